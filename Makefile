@@ -1,0 +1,62 @@
+# Kingsville-EIS build and checks. Tool commands live in tools/tools.mk.
+
+SHELL    := /bin/bash
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+TOP      := kv_eis
+RTL_F    := rtl/kv_eis.f
+PYTHON   ?= python3
+TESTS    ?= $(sort $(wildcard dv/unit/*/tests.list)) $(wildcard dv/top/tests.list)
+
+include tools/tools.mk
+
+.PHONY: all check lint lint-verilator lint-slang test header-test elab coverage formal mutants synth pnr clean
+
+all: check
+
+check: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall lint/waivers.vlt -DKV_MACROS -f $(RTL_F) -f syn/macro_models.f --top-module $(TOP)
+
+lint-slang:
+	slang -q --top $(TOP) -f $(RTL_F)
+	slang -q --top $(TOP) -DKV_MACROS -f $(RTL_F) -f syn/macro_models.f
+
+# TESTS
+test: header-test
+	$(PYTHON) tools/run_tests.py --build $(BUILD)/test --jobs $(JOBS) \
+	  --known dv/known_failures.list $(TESTS)
+
+header-test:
+	mkdir -p $(BUILD)/sw
+	gcc -std=c11 -Wall -Wextra -Werror -Isw sw/test/test_regs_header.c -o $(BUILD)/sw/test_regs_header
+	$(BUILD)/sw/test_regs_header
+
+# ELABORATION
+elab: $(SIM_ELAB_DEPS)
+	$(ELAB_CMD) -f $(RTL_F)
+
+# COVERAGE, FORMAL, MUTANTS
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(TESTS)
+
+formal:
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal formal/*/*.sby
+
+mutants:
+	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
+
+# IMPLEMENTATION
+synth:
+	$(MAKE) -f tools/impl.mk synth BUILD=$(abspath $(BUILD))
+
+pnr:
+	$(MAKE) -f tools/impl.mk pnr BUILD=$(abspath $(BUILD))
+
+clean:
+	rm -rf $(BUILD)
