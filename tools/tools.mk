@@ -1,0 +1,4 @@
+# Commands of the licensed tools, kept here so that the rest of the build names none of them.
+
+# Elaboration lint: no latches, loops, undriven or multiply driven nets.
+ELAB_CMD := gatesyn lint --top $(TOP) --rules chip --no-latches
