@@ -1,0 +1,21 @@
+# One 360 MHz clock for the datapath, AXI, APB and IMU ports. Times in picoseconds.
+set clock_period 2778
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Ports are registered at the neighbouring blocks, which leave 40% of the period to us
+# at the slow corner and hold their data 20 ps past the edge at the fast one.
+set data_inputs  [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+set input_max    [expr {0.6 * $clock_period}]
+set output_max   [expr {0.6 * $clock_period}]
+set_input_delay  -clock core_clk -max $input_max $data_inputs
+set_input_delay  -clock core_clk -min 20 $data_inputs
+set_output_delay -clock core_clk -max $output_max [all_outputs]
+set_output_delay -clock core_clk -min -20 [all_outputs]
+
+# The reset is synchronized inside and is timed as a data input.
+set_input_delay  -clock core_clk -max $input_max [get_ports i_rst_n]
+set_input_delay  -clock core_clk -min 20 [get_ports i_rst_n]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
