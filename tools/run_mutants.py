@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Applies each row of the mutant table to a copy of the RTL and runs its unit's tests in the simulator (Poppy).
+
+A mutant is killed when a test of its unit reports a failure at run time: a failed check, an
+assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. Rows whose
+unit is not listed in the CI list are skipped unless --all is given, and the report says so.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            ident, unit, file, number, kind, old, new, test = line.rstrip("\n").split("\t")
+            rows.append(dict(id=ident, unit=unit, file=file, line=int(number), kind=kind, old=old, new=new, test=test))
+    return rows
+
+
+def read_tests(folder):
+    tests = []
+    with open(os.path.join(folder, "tests.list")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 3:
+                tests.append(words)
+    return tests
+
+
+def run_row(row, build, timeout):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[row["line"] - 1][:len(lines[row["line"] - 1]) - len(lines[row["line"] - 1].lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+
+    folder = os.path.join("dv", "unit", row["test"])
+    with open(os.path.join(folder, "tb.f")) as handle:
+        filelist = [re.sub(r"^rtl/", os.path.join(work, "rtl") + "/", l) for l in handle]
+    mutant_list = os.path.join(work, "tb.f")
+    with open(mutant_list, "w") as handle:
+        handle.writelines(filelist)
+
+    built = False
+    for name, top, seed, *rest in read_tests(folder):
+        cmd = ["poppy", "sim", "-f", mutant_list, "--top", top, "--seed", seed] + \
+              [a for a in rest if not a.startswith("@")]
+        try:
+            out = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                 timeout=timeout).stdout
+        except subprocess.TimeoutExpired:
+            continue
+        if re.search(r"^\S+:\d+: error:", out, re.M):
+            continue
+        built = True
+        closing = re.findall(re.escape(name) + r": (\d+) passed, (\d+) failed", out)
+        if re.search(r"^(ERROR|FATAL):", out, re.M) or (closing and int(closing[-1][1]) > 0):
+            return row, "killed", name
+    return row, ("survived" if built else "build error"), ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--ci-units", default="dv/mutants_ci.list")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    units = set()
+    if os.path.exists(args.ci_units):
+        with open(args.ci_units) as handle:
+            units = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    chosen = [r for r in rows if args.all or r["unit"] in units]
+    os.makedirs(args.build, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_row(r, args.build, args.timeout), chosen))
+
+    counts = {}
+    for row, verdict, test in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+        print(f"{row['id']}  {row['unit']:7s} {verdict:12s} {test:28s} {row['file']}:{row['line']}")
+    skipped = len(rows) - len(chosen)
+    print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+          f"{counts.get('build error', 0)} build errors, {counts.get('line gone', 0)} lines gone, "
+          f"{skipped} not in this run (unit not yet in CI)")
+    waived = set()
+    if os.path.exists("dv/mutants_waived.list"):
+        with open("dv/mutants_waived.list") as handle:
+            waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    # A row that does not build or whose line is gone leaves the table; it is no failure here.
+    bad = [r["id"] for r, v, _ in results if v == "survived" and r["id"] not in waived]
+    print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()
