@@ -1,0 +1,23 @@
+# OpenROAD-flow-scripts settings for the engine or one of its units (DESIGN_NAME).
+export DESIGN_NAME      ?= kv_eis
+export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
+export PLATFORM         = asap7
+
+export SDC_FILE         = $(PROJECT_DIR)/syn/constraints.sdc
+export SYNTH_NETLIST_FILES ?= $(NETLIST)
+
+MACRO_NAMES = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export HOLD_SLACK_MARGIN = 10
