@@ -35,6 +35,7 @@ package kv_pkg;
   localparam int SLOT_W = 4;
   localparam int PIX_PER_CLK = 4;
   localparam int MUL_LAT = 4;  // kv_mul, any size up to 32x32
+  localparam int RECIP_LAT = 22;  // kv_recip, input to result
   localparam int QUADS_PER_ROW = BLOCK_W / PIX_PER_CLK;
 
   // mesh

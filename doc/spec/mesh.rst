@@ -1,0 +1,223 @@
+Mesh generator
+--------------
+
+The mesh generator computes, for every stream frame, the 33x17 vertices of the
+mesh grid (see `Mesh grid`_) and keeps the most recent four vertex rows of each
+stream in a ring that the coordinate unit and the planner read. Vertex rows are
+generated one at a time, in order, as row jobs. A row job runs all 33 vertices
+of the row through a short program on a column-serial vector engine: each
+program step is applied to columns 0 to 32 in consecutive cycles, so 33
+vertices are in flight in every step and the latency of the multipliers, the
+reciprocal and the orientation queries is spread over the row. The engine has
+three shared pipelined multipliers and one reciprocal unit, and keeps the
+values of each vertex in small per-column RAMs between steps. The query times
+and the row horizons have small multipliers of their own.
+
+Vertex geometry
+~~~~~~~~~~~~~~~
+
+For vertex ``(i, j)`` of a stream, with ``u = i * cell_w`` and ``v = j * cell_h``,
+the crop point and the virtual-camera direction are
+
+.. code-block:: text
+
+   xc = crop_x + scale_x * (u + 0.5) - 0.5
+   yc = crop_y + scale_y * (v + 0.5) - 0.5
+   d  = ((xc - cx) / fx, (yc - cy) / fy, 1)
+
+The direction is rotated into the world by ``q_v`` and back into the source
+camera by the measured orientation ``q_m``, and projected:
+
+.. code-block:: text
+
+   w  = R(q_v) d
+   s  = R(q_m)^T w
+   xs = fx * s.x / s.z + cx
+   ys = fy * s.y / s.z + cy
+
+``q_v`` is ``fo.q_virtual`` of the frame. How ``q_m`` is chosen is given under
+`Rolling-shutter solve`_. The stored vertex is ``(xs, ys)`` rounded to the
+nearest 1/256 pixel (ties toward plus infinity) in the 24-bit coordinate
+format.
+
+Every intrinsic comes from the frame record ``i_frame[n].src`` and every crop,
+scale and size from the active stream bank ``i_stream_cfg[n]``. Both are read
+while the frame's row jobs run, and the frame control keeps them constant for
+the frame.
+
+Rolling-shutter solve
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``rs_en`` clear, ``q_m = fo.q_frame`` for every vertex of the frame and no
+orientation query is made.
+
+With ``rs_en`` set, every vertex is solved on its own:
+
+1. Estimate 0 is ``(xs, ys)`` computed with ``q_m = fo.q_frame``.
+2. Iterations ``k = 1`` and ``k = 2`` each take the previous estimate's
+   ``ys`` as stored (8 fraction bits, after saturation), clamp it to the
+   source, form the exposure-midpoint time of that row, query the orientation
+   at that time and compute a new ``(xs, ys)`` with the answer as ``q_m``.
+3. The vertex is estimate 2, so both of its coordinates come from the second
+   query.
+
+The row and time of an iteration are exact integer arithmetic on the raw
+values:
+
+.. code-block:: text
+
+   row_q8 = clamp(ys_raw, 0, (height - 1) * 256)       8 fraction bits
+   time   = sof_stamp + ((row_q8 * line_time) >> 8) + (exposure >> 1)
+
+The query of vertex ``(i, j)`` carries ``time_stamp = time``, the source of the
+frame, the horizon ``H(j)`` of its row (below), the row's ``give_up`` flag and
+``tag = i``. The orientation unit clamps the time to the horizon. The
+computation of ``w`` does not depend on ``q_m`` and is done once per vertex.
+
+Horizons
+~~~~~~~~
+
+Each vertex row has a horizon that depends on the configuration and the frame
+record alone. The nominal source row of vertex row ``j`` is the row of its crop
+point plus the vertical margin, clamped to the source, and all of it is exact
+integer arithmetic:
+
+.. code-block:: text
+
+   yc_q17 = crop_y * 2^9 + scale_y * (2 * j * cell_h + 1) - 2^16
+   nominal(j) = clamp((yc_q17 >>> 17) + margin_y, 0, height - 1)
+   H(j) = sof_stamp + nominal(j) * line_time + (exposure >> 1) - lead
+
+``yc_q17`` is the crop-point row of the vertex row with 17 fraction bits, so
+``>>> 17`` is its floor. ``lead`` is sign-extended and ``H(j)`` is taken modulo
+2^64. The horizon is reported with every vertex of the row on the write
+interface, also when ``rs_en`` is clear.
+
+Scheduling of row jobs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Generation of a stream frame starts when the mesh generator accepts ``i_fo``
+for that stream (``o_fo_ready`` is high whenever the block is out of reset).
+Rows are generated in order 0 to 16. Row ``j`` of stream ``n`` is ready when all
+of the following hold:
+
+* the frame's ``fo`` has been accepted and rows ``0`` to ``j - 1`` are stored;
+* ``j < i_mesh_free[n] + 4``, so its ring slot ``j mod 4`` is free;
+* ``rs_en`` is clear, or ``i_newest_stamp[source] >= H(j)`` (unsigned), or the
+  row has been otherwise ready for ``giveup_limit`` cycles.
+
+The row's queries carry ``give_up = 1`` exactly when the third condition was met
+by the wait limit alone. The wait is counted per stream from the first cycle in
+which the first two conditions hold. When the engine is free it starts the
+ready row with the lowest horizon (unsigned compare), and the lowest stream
+number among equal horizons. A row job of one stream never waits for another
+stream's horizon, because only ready rows are started.
+
+A row job takes at most about 1,600 cycles plus the query latency twice when
+``rs_en`` is set, and about 800 cycles otherwise.
+
+Write interface and ring
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each vertex is written into ring slot ``j mod 4`` of its stream and, in the
+same cycle, shown on ``o_mesh_wr_valid`` with ``o_mesh_wr``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - value
+   * - ``stream``
+     - stream number
+   * - ``frame_id``
+     - ``i_frame[n].frame_id`` when the frame's ``fo`` was accepted
+   * - ``vrow``, ``vcol``
+     - ``j`` and ``i``
+   * - ``vtx``
+     - the stored coordinates
+   * - ``horizon``
+     - ``H(j)``
+
+The 33 vertices of a row are written in column order. ``o_mesh_rows[n]`` counts
+the vertex rows of the current frame that are stored. It is zeroed in the cycle
+after ``i_frame_start[n]`` and increases by one in the cycle after column 32 of
+a row is written, so a row is never counted before all its vertices can be read.
+
+Read ports A and B are identical. A request ``i_rd?_valid`` with
+``i_rd?_stream`` and ``i_rd?_col`` in cycle ``c`` gives, in cycle
+``c + MESH_RD_LAT``, the vertex of that column in each of the four ring slots
+of the stream on ``o_rd?_data[slot]``. Both ports accept a request every cycle.
+A slot that holds no stored row of the current frame returns an older value,
+and the output in a cycle without a request is not specified. A read in the
+same cycle as the write of that vertex returns the old value.
+
+``i_stream_drop[n]`` stops stream ``n``: a row job of that stream in progress
+finishes without writing, no further rows are started, and ``o_mesh_rows[n]``
+keeps its value until the next ``i_frame_start[n]``. ``i_frame_start[n]`` also
+cancels any row job of the previous frame still running. Reset clears every
+count and stops all generation, and the ring contents are not reset.
+
+Number formats and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine works in 32-bit two's complement with fixed binary points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - value
+     - format
+     - note
+   * - crop point offsets ``xc - cx``
+     - Q15.17
+     - exact
+   * - ``d``, ``w``, ``s``, ``s.x / s.z``
+     - Q4.28
+     - ``|d|`` below 4 on each axis
+   * - quaternions
+     - Q2.30
+     - as received
+   * - vertex
+     - Q16.8 (24 bits)
+     - rounded, saturated
+
+Every product is truncated to the working format and every sum saturates at
+the 32-bit range. The configuration must keep ``|xc - cx| < 4 fx`` and
+``|yc - cy| < 4 fy`` at every vertex (a field of view below 152 degrees); outside
+that range the vertices are not specified. The engine also needs ``fx`` and
+``fy`` below 32768 pixels and ``line_time`` below 2^31 ticks. A projected coordinate outside the
+24-bit range saturates to -32768 or 32768 - 1/256. A direction with ``s.z``
+below 1/16 (at least 86 degrees off the source axis) gives the vertex
+(-32768, -32768). The planner and the resampler treat such vertices as points
+outside the source.
+
+Reciprocal unit
+~~~~~~~~~~~~~~~
+
+``kv_recip`` is shared with the orientation unit. It takes an unsigned 32-bit
+``x`` and returns ``o_mant`` (unsigned Q1.31) and ``o_exp`` with
+``1 / x = o_mant * 2^-o_exp``, ``o_exp = floor(log2 x)`` and ``o_mant`` between
+0.5 and 1. It accepts one operand per cycle and answers 22 cycles later. A
+256-entry table indexed by the eight bits after the leading one seeds two
+Newton steps ``y <- y (2 - x y)`` in Q2.30. The relative error
+``|o_mant * 2^-o_exp * x - 1|`` is below 2^-28, and the result never exceeds
+the true reciprocal by more than that. ``x = 0`` sets ``o_zero`` and returns
+the result for ``x = 1``.
+
+Accuracy
+~~~~~~~~
+
+Against a double-precision solve of the same formulas, with the same ``fo``
+orientations and the same query answers, every vertex is within 1/16 pixel on
+each axis. The fixed-point error budget is dominated by the Q4.28 direction
+and the reciprocal (each below 2^-26 relative, so under 1/500 pixel at a focal
+length of 8,192 pixels) and by the final rounding (1/512 pixel). With
+``rs_en`` set, a double-precision model that forms the query time from its own
+``ys`` can see a different row only through that rounding, which changes the
+time by less than one line time in 256.
+
+The mesh testbench measures the worst vertex error over random orientations
+up to the margin limit, roll up to 3 degrees and scales from 0.25 to 2.0 and
+prints it (test ``mesh_accuracy``).

@@ -1,0 +1,664 @@
+// Mesh generator testbench with a double-precision reference solve.
+module tb_mesh;
+  import kv_pkg::*;
+
+  localparam int ORIENT_LAT = 32;
+  localparam real TOLERANCE = 1.0 / 16.0;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  string test_name;
+  int    passed = 0;
+  int    failed = 0;
+  int    frames_per_stream = 6;
+  int    watchdog_cycles = 4000000;
+  real   worst_error = 0.0;
+  int    cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $error("%s", what);
+    end
+  endtask
+
+  // DUT PORTS
+  imu_cfg_t            imu_cfg;
+  stream_cfg_t         stream_cfg   [NUM_STREAMS];
+  frame_t              frame        [NUM_STREAMS];
+  logic                frame_start  [NUM_STREAMS];
+  logic                stream_drop  [NUM_STREAMS];
+  logic [STAMP_W-1:0]  newest_stamp [NUM_SOURCES];
+  logic                fo_valid;
+  logic                fo_ready;
+  frame_orient_t       fo;
+  logic                q_valid;
+  logic                q_ready;
+  orient_req_t         q_req;
+  logic                r_valid;
+  orient_rsp_t         r_rsp;
+  logic                wr_valid;
+  mesh_wr_t            wr;
+  logic [VROW_W-1:0]   mesh_rows    [NUM_STREAMS];
+  logic [VROW_W-1:0]   mesh_free    [NUM_STREAMS];
+  logic                rda_valid;
+  logic [STREAM_W-1:0] rda_stream;
+  logic [VCOL_W-1:0]   rda_col;
+  vertex_t             rda_data     [MESH_RING];
+  logic                rdb_valid;
+  logic [STREAM_W-1:0] rdb_stream;
+  logic [VCOL_W-1:0]   rdb_col;
+  vertex_t             rdb_data     [MESH_RING];
+
+  kv_mesh u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_imu_cfg      (imu_cfg),
+    .i_stream_cfg   (stream_cfg),
+    .i_frame        (frame),
+    .i_frame_start  (frame_start),
+    .i_stream_drop  (stream_drop),
+    .i_newest_stamp (newest_stamp),
+    .i_fo_valid     (fo_valid),
+    .o_fo_ready     (fo_ready),
+    .i_fo           (fo),
+    .o_q_valid      (q_valid),
+    .i_q_ready      (q_ready),
+    .o_q_req        (q_req),
+    .i_r_valid      (r_valid),
+    .i_r_rsp        (r_rsp),
+    .o_mesh_wr_valid(wr_valid),
+    .o_mesh_wr      (wr),
+    .o_mesh_rows    (mesh_rows),
+    .i_mesh_free    (mesh_free),
+    .i_rda_valid    (rda_valid),
+    .i_rda_stream   (rda_stream),
+    .i_rda_col      (rda_col),
+    .o_rda_data     (rda_data),
+    .i_rdb_valid    (rdb_valid),
+    .i_rdb_stream   (rdb_stream),
+    .i_rdb_col      (rdb_col),
+    .o_rdb_data     (rdb_data)
+  );
+
+  // QUATERNION MATH
+  typedef real vec3_t[3];
+  typedef real quat4_t[4];  // w, x, y, z
+
+  function automatic quat4_t qmul(quat4_t a, quat4_t b);
+    quat4_t r;
+    r[0] = a[0] * b[0] - a[1] * b[1] - a[2] * b[2] - a[3] * b[3];
+    r[1] = a[0] * b[1] + a[1] * b[0] + a[2] * b[3] - a[3] * b[2];
+    r[2] = a[0] * b[2] - a[1] * b[3] + a[2] * b[0] + a[3] * b[1];
+    r[3] = a[0] * b[3] + a[1] * b[2] - a[2] * b[1] + a[3] * b[0];
+    return r;
+  endfunction
+
+  function automatic quat4_t axis_angle(real ax, real ay, real az, real angle);
+    quat4_t r;
+    real n = $sqrt(ax * ax + ay * ay + az * az);
+    if (n == 0.0) begin
+      r = '{1.0, 0.0, 0.0, 0.0};
+      return r;
+    end
+    r[0] = $cos(angle / 2.0);
+    r[1] = $sin(angle / 2.0) * ax / n;
+    r[2] = $sin(angle / 2.0) * ay / n;
+    r[3] = $sin(angle / 2.0) * az / n;
+    return r;
+  endfunction
+
+  // R(q) v as a rotation matrix product
+  function automatic vec3_t rotate(quat4_t q, vec3_t v);
+    vec3_t r;
+    real w = q[0], x = q[1], y = q[2], z = q[3];
+    r[0] = (1 - 2 * (y * y + z * z)) * v[0] + 2 * (x * y - w * z) * v[1] + 2 * (x * z + w * y) * v[2];
+    r[1] = 2 * (x * y + w * z) * v[0] + (1 - 2 * (x * x + z * z)) * v[1] + 2 * (y * z - w * x) * v[2];
+    r[2] = 2 * (x * z - w * y) * v[0] + 2 * (y * z + w * x) * v[1] + (1 - 2 * (x * x + y * y)) * v[2];
+    return r;
+  endfunction
+
+  function automatic vec3_t rotate_inverse(quat4_t q, vec3_t v);
+    quat4_t c;
+    c = '{q[0], -q[1], -q[2], -q[3]};
+    return rotate(c, v);
+  endfunction
+
+  function automatic quat_t to_fixed(quat4_t q);
+    quat_t r;
+    r.w = QUAT_W'($rtoi($floor(q[0] * 2.0 ** 30 + 0.5)));
+    r.x = QUAT_W'($rtoi($floor(q[1] * 2.0 ** 30 + 0.5)));
+    r.y = QUAT_W'($rtoi($floor(q[2] * 2.0 ** 30 + 0.5)));
+    r.z = QUAT_W'($rtoi($floor(q[3] * 2.0 ** 30 + 0.5)));
+    return r;
+  endfunction
+
+  function automatic quat4_t from_fixed(quat_t q);
+    quat4_t r;
+    r[0] = real'(q.w) / 2.0 ** 30;
+    r[1] = real'(q.x) / 2.0 ** 30;
+    r[2] = real'(q.y) / 2.0 ** 30;
+    r[3] = real'(q.z) / 2.0 ** 30;
+    return r;
+  endfunction
+
+  // ORIENTATION MODEL
+  // Each source turns at a constant rate about a fixed axis from a base
+  // orientation, restarting every 40 million ticks where the frames are
+  // spaced, which stands in for the gyro history.
+  quat4_t src_base  [NUM_SOURCES];
+  real    src_rate  [NUM_SOURCES][3];  // rad per tick
+
+  function automatic quat4_t orientation_at(int source, longint unsigned t);
+    real    elapsed = real'(t % 64'd40_000_000) - 2.0e6;
+    quat4_t step;
+    step = axis_angle(src_rate[source][0], src_rate[source][1], src_rate[source][2],
+                      elapsed * $sqrt(src_rate[source][0] ** 2 + src_rate[source][1] ** 2
+                                      + src_rate[source][2] ** 2));
+    return qmul(src_base[source], step);
+  endfunction
+
+  // QUERY RESPONDER
+  typedef struct {
+    int          due;
+    orient_rsp_t rsp;
+  } pending_t;
+
+  pending_t pending [$];
+  int       queries = 0;
+  int       queries_given_up = 0;
+  int       ready_percent = 80;
+
+  always @(posedge clk) begin
+    if (rst_n && q_valid && q_ready) begin
+      pending_t       p;
+      longint unsigned t;
+      t = (q_req.time_stamp < q_req.horizon) ? q_req.time_stamp : q_req.horizon;
+      p.due = cycle + ORIENT_LAT;
+      p.rsp.q = to_fixed(orientation_at(q_req.source, t));
+      p.rsp.tag = q_req.tag;
+      p.rsp.before_oldest = 1'b0;
+      p.rsp.after_newest = q_req.give_up;
+      pending.push_back(p);
+      queries++;
+      if (q_req.give_up) queries_given_up++;
+    end
+  end
+
+  always @(negedge clk) begin
+    q_ready <= rst_n && ($urandom_range(0, 99) < ready_percent);
+    r_valid <= 1'b0;
+    if (pending.size() > 0 && pending[0].due <= cycle) begin
+      r_valid <= 1'b1;
+      r_rsp <= pending.pop_front().rsp;
+    end
+  end
+
+  // STREAM SETUP
+  typedef struct {
+    real    fx, fy, cx, cy;
+    int     width, height;
+    longint line_time, exposure, lead;
+    longint unsigned sof;
+    real    crop_x, crop_y, scale_x, scale_y;
+    int     out_w, out_h, margin_y;
+    bit     rs_en;
+    int     source;
+    quat4_t q_v, q_f;
+    int     frame_id;
+  } setup_t;
+
+  setup_t setup [NUM_STREAMS];
+
+  function automatic real quantize(real value, int frac);
+    return $floor(value * 2.0 ** frac + 0.5) / 2.0 ** frac;
+  endfunction
+
+  // Builds a random legal frame for stream n: scale 0.25 to 2.0 on each axis,
+  // a crop inside the source with its margin, and a correction of up to the
+  // margin angle plus up to 3 degrees of roll.
+  function automatic setup_t random_setup(int n, int frame_id, int rs_mode);
+    setup_t s;
+    real    max_scale, angle_x, angle_y, roll;
+    real    crop_w, crop_h, margin_x;
+    s.source = n % NUM_SOURCES;
+    s.width = 2 * $urandom_range(1024, 4096);
+    s.height = 2 * $urandom_range(768, 2048);
+    s.fx = quantize(real'(s.width) * (0.7 + 0.5 * $urandom_range(0, 1000) / 1000.0), 16);
+    s.fy = quantize(s.fx * (0.98 + 0.04 * $urandom_range(0, 1000) / 1000.0), 16);
+    s.cx = quantize(real'(s.width) / 2.0 + $urandom_range(0, 2000) / 100.0 - 10.0, 16);
+    s.cy = quantize(real'(s.height) / 2.0 + $urandom_range(0, 2000) / 100.0 - 10.0, 16);
+    s.line_time = $urandom_range(2000, 9000);
+    s.exposure = $urandom_range(1000, 4000000);
+    s.lead = longint'($urandom_range(0, 200000)) - 100000;
+    s.sof = 64'd2_000_000 + 64'(frame_id) * 64'd40_000_000 + 64'($urandom_range(0, 1000));
+    s.out_w = 4 * $urandom_range(64, 1024);
+    s.out_h = 2 * $urandom_range(128, 2048);
+    s.margin_y = int'(0.1 * s.height);
+    margin_x = 0.1 * s.width;
+    // scale so that the crop with its margin fits the source
+    max_scale = (real'(s.width) - 2.0 * margin_x) / real'(s.out_w);
+    if ((real'(s.height) - 2.0 * s.margin_y) / real'(s.out_h) < max_scale) begin
+      max_scale = (real'(s.height) - 2.0 * s.margin_y) / real'(s.out_h);
+    end
+    if (max_scale > 2.0) max_scale = 2.0;
+    if (max_scale < 0.25) begin
+      // shrink the output until a scale of 0.25 fits
+      s.out_w = 4 * $rtoi((real'(s.width) - 2.0 * margin_x) / 0.25 / 4.0);
+      if (s.out_w > 4096) s.out_w = 4096;
+      s.out_h = 2 * $rtoi((real'(s.height) - 2.0 * s.margin_y) / 0.25 / 2.0);
+      if (s.out_h > 4096) s.out_h = 4096;
+      max_scale = 0.25;
+    end
+    s.scale_x = quantize(0.25 + (max_scale - 0.25) * $urandom_range(0, 1000) / 1000.0, 16);
+    s.scale_y = quantize(0.25 + (max_scale - 0.25) * $urandom_range(0, 1000) / 1000.0, 16);
+    if (s.scale_x * s.out_w > s.width - 2.0 * margin_x) s.scale_x = 0.25;
+    if (s.scale_y * s.out_h > s.height - 2.0 * s.margin_y) s.scale_y = 0.25;
+    crop_w = s.scale_x * s.out_w;
+    crop_h = s.scale_y * s.out_h;
+    s.crop_x = quantize(margin_x + (real'(s.width) - 2.0 * margin_x - crop_w) * $urandom_range(0, 1000) / 1000.0, 8);
+    s.crop_y = quantize(s.margin_y + (real'(s.height) - 2.0 * s.margin_y - crop_h) * $urandom_range(0, 1000) / 1000.0, 8);
+    s.rs_en = (rs_mode == 2) ? ($urandom_range(0, 1) == 1) : (rs_mode == 1);
+    // correction: pan and tilt up to the margin angle, roll up to 3 degrees
+    angle_x = $atan(margin_x / s.fx) * ($urandom_range(0, 2000) / 1000.0 - 1.0);
+    angle_y = $atan(s.margin_y / s.fy) * ($urandom_range(0, 2000) / 1000.0 - 1.0);
+    roll = 3.0 * PI / 180.0 * ($urandom_range(0, 2000) / 1000.0 - 1.0);
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = qmul(s.q_f, qmul(axis_angle(0, 1, 0, angle_x), qmul(axis_angle(1, 0, 0, angle_y),
+                                                                 axis_angle(0, 0, 1, roll))));
+    s.frame_id = frame_id;
+    return s;
+  endfunction
+
+  function automatic void apply_setup(int n, setup_t s);
+    stream_cfg_t c;
+    frame_t      f;
+    c = '0;
+    f = '0;
+    c.enable = 1'b1;
+    c.source = SOURCE_W'(s.source);
+    c.out_w = OUT_DIM_W'(s.out_w);
+    c.out_h = OUT_DIM_W'(s.out_h);
+    c.crop_x = 24'($rtoi(s.crop_x * 256.0));
+    c.crop_y = 24'($rtoi(s.crop_y * 256.0));
+    c.scale_x = 18'($rtoi(s.scale_x * 65536.0));
+    c.scale_y = 18'($rtoi(s.scale_y * 65536.0));
+    c.margin_x = 16'($rtoi(0.1 * s.width));
+    c.margin_y = 16'(s.margin_y);
+    c.eis_en = 1'b1;
+    c.rs_en = s.rs_en;
+    c.lead = 32'(s.lead);
+    f.running = 1'b1;
+    f.frame_id = SEQ_W'(s.frame_id);
+    f.src.width = SRC_X_W'(s.width);
+    f.src.height = SRC_Y_W'(s.height);
+    f.src.line_time = 32'(s.line_time);
+    f.src.exposure = 32'(s.exposure);
+    f.src.fx = 32'($rtoi(s.fx * 65536.0));
+    f.src.fy = 32'($rtoi(s.fy * 65536.0));
+    f.src.cx = 32'($rtoi(s.cx * 65536.0));
+    f.src.cy = 32'($rtoi(s.cy * 65536.0));
+    f.sof_stamp = s.sof;
+    stream_cfg[n] = c;
+    frame[n] = f;
+  endfunction
+
+  // REFERENCE SOLVE
+  function automatic longint unsigned horizon_of(setup_t s, int j);
+    longint yc_q17, nominal, cell_h;
+    cell_h = (s.out_h + 15) >> 4;
+    yc_q17 = longint'($rtoi(s.crop_y * 256.0)) * 512 + longint'($rtoi(s.scale_y * 65536.0)) * (2 * j * cell_h + 1) - 65536;
+    nominal = (yc_q17 >>> 17) + s.margin_y;
+    if (nominal < 0) nominal = 0;
+    if (nominal > s.height - 1) nominal = s.height - 1;
+    return s.sof + longint'(nominal) * s.line_time + (s.exposure >> 1) - s.lead;
+  endfunction
+
+  function automatic void project(setup_t s, vec3_t w, quat4_t q_m, output real xs, output real ys);
+    vec3_t d;
+    d = rotate_inverse(q_m, w);
+    if (d[2] < 1.0 / 16.0) begin
+      xs = -32768.0;
+      ys = -32768.0;
+      return;
+    end
+    xs = s.fx * d[0] / d[2] + s.cx;
+    ys = s.fy * d[1] / d[2] + s.cy;
+    if (xs < -32768.0) xs = -32768.0;
+    if (xs > 32768.0 - 1.0 / 256) xs = 32768.0 - 1.0 / 256;
+    if (ys < -32768.0) ys = -32768.0;
+    if (ys > 32768.0 - 1.0 / 256) ys = 32768.0 - 1.0 / 256;
+  endfunction
+
+  function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
+    longint      cell_w, cell_h;
+    real         xc, yc;
+    vec3_t       d, w;
+    longint unsigned horizon, t;
+    real         row;
+    cell_w = (s.out_w + 31) >> 5;
+    cell_h = (s.out_h + 15) >> 4;
+    xc = s.crop_x + s.scale_x * (real'(i * cell_w) + 0.5) - 0.5;
+    yc = s.crop_y + s.scale_y * (real'(j * cell_h) + 0.5) - 0.5;
+    d = '{(xc - s.cx) / s.fx, (yc - s.cy) / s.fy, 1.0};
+    w = rotate(s.q_v, d);
+    project(s, w, s.q_f, xs, ys);
+    if (!s.rs_en) return;
+    horizon = horizon_of(s, j);
+    for (int k = 0; k < 2; k++) begin
+      row = quantize(ys, 8);
+      if (row < 0.0) row = 0.0;
+      if (row > s.height - 1) row = s.height - 1;
+      t = s.sof + longint'($floor(row * real'(s.line_time))) + (s.exposure >> 1);
+      if (t > horizon) t = horizon;
+      project(s, w, orientation_at(s.source, t), xs, ys);
+    end
+  endfunction
+
+  // WRITE MONITOR
+  vertex_t stored [NUM_STREAMS][MESH_VTX_Y][MESH_VTX_X];
+  int      expect_row [NUM_STREAMS];
+  int      expect_col [NUM_STREAMS];
+  int      rows_done [NUM_STREAMS];
+  int      vertices_checked = 0;
+  bit      expect_give_up = 1'b0;
+  bit      dropped [NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_valid) begin
+      int     n;
+      real    xs, ys, ex, ey;
+      setup_t s;
+      n = int'(wr.stream);
+      s = setup[n];
+      check(!dropped[n], $sformatf("stream %0d: vertex written after its frame was dropped", n));
+      check(int'(wr.vrow) == expect_row[n] && int'(wr.vcol) == expect_col[n],
+            $sformatf("stream %0d: vertex (%0d, %0d) out of order, expected (%0d, %0d)", n,
+                      wr.vcol, wr.vrow, expect_col[n], expect_row[n]));
+      check(int'(wr.frame_id) == s.frame_id, $sformatf("stream %0d: frame_id %0d, expected %0d",
+                                                        n, wr.frame_id, s.frame_id));
+      check(wr.horizon == horizon_of(s, int'(wr.vrow)),
+            $sformatf("stream %0d row %0d: horizon %0d, expected %0d", n, wr.vrow, wr.horizon,
+                      horizon_of(s, int'(wr.vrow))));
+      check(int'(wr.vrow) < int'(mesh_free[n]) + MESH_RING,
+            $sformatf("stream %0d: row %0d written with free row %0d", n, wr.vrow, mesh_free[n]));
+      reference_vertex(s, int'(wr.vcol), int'(wr.vrow), xs, ys);
+      ex = real'(wr.vtx.x) / 256.0 - xs;
+      ey = real'(wr.vtx.y) / 256.0 - ys;
+      if (ex < 0.0) ex = -ex;
+      if (ey < 0.0) ey = -ey;
+      if (ex > worst_error) worst_error = ex;
+      if (ey > worst_error) worst_error = ey;
+      check(ex <= TOLERANCE && ey <= TOLERANCE,
+            $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
+                      wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
+      stored[n][wr.vrow][wr.vcol] = wr.vtx;
+      vertices_checked++;
+      if (expect_col[n] == MESH_VTX_X - 1) begin
+        expect_col[n] = 0;
+        expect_row[n]++;
+      end else begin
+        expect_col[n]++;
+      end
+    end
+  end
+
+  // Queries must carry the row's horizon, and the give-up flag only when the
+  // test holds the newest stamp back.
+  always @(posedge clk) begin
+    if (rst_n && q_valid && q_ready) begin
+      check(q_req.give_up == expect_give_up, $sformatf("query give_up %0d, expected %0d",
+                                                       q_req.give_up, expect_give_up));
+    end
+  end
+
+  // CONSUMER AND READ PORTS
+  // The free row trails the stored rows by a random distance, so the ring
+  // fills and the generator must wait for it.
+  int hold [NUM_STREAMS];
+
+  typedef struct {
+    int due;
+    int stream;
+    int col;
+    int rows;
+    int free;
+    int port;
+  } read_t;
+
+  read_t reads [$];
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (hold[n] > 0) begin
+        hold[n]--;
+      end else if (int'(mesh_free[n]) + 2 < int'(mesh_rows[n])) begin
+        mesh_free[n] <= mesh_free[n] + 1'b1;
+        hold[n] = $urandom_range(0, 3000);
+      end else if (int'(mesh_rows[n]) == MESH_VTX_Y && int'(mesh_free[n]) < MESH_VTX_Y) begin
+        mesh_free[n] <= mesh_free[n] + 1'b1;
+      end
+    end
+    rda_valid <= $urandom_range(0, 1);
+    rda_stream <= STREAM_W'($urandom_range(0, NUM_STREAMS - 1));
+    rda_col <= VCOL_W'($urandom_range(0, MESH_VTX_X - 1));
+    rdb_valid <= $urandom_range(0, 1);
+    rdb_stream <= STREAM_W'($urandom_range(0, NUM_STREAMS - 1));
+    rdb_col <= VCOL_W'($urandom_range(0, MESH_VTX_X - 1));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      read_t r;
+      if (rda_valid) begin
+        r = '{cycle + MESH_RD_LAT, int'(rda_stream), int'(rda_col), int'(mesh_rows[rda_stream]),
+              int'(mesh_free[rda_stream]), 0};
+        reads.push_back(r);
+      end
+      if (rdb_valid) begin
+        r = '{cycle + MESH_RD_LAT, int'(rdb_stream), int'(rdb_col), int'(mesh_rows[rdb_stream]),
+              int'(mesh_free[rdb_stream]), 1};
+        reads.push_back(r);
+      end
+      while (reads.size() > 0 && reads[0].due == cycle) begin
+        r = reads.pop_front();
+        // every stored row the consumers may still use must read back
+        for (int row = r.free; row < r.rows; row++) begin
+          vertex_t got;
+          got = (r.port == 0) ? rda_data[row % MESH_RING] : rdb_data[row % MESH_RING];
+          check(got == stored[r.stream][row][r.col],
+                $sformatf("port %0d stream %0d row %0d col %0d: read %h, stored %h", r.port,
+                          r.stream, row, r.col, got, stored[r.stream][row][r.col]));
+        end
+      end
+    end
+  end
+
+  // FRAME DRIVER
+  semaphore fo_lock;
+
+  task automatic run_frame(int n, setup_t s);
+    setup[n] = s;
+    @(negedge clk);
+    apply_setup(n, s);
+    dropped[n] = 1'b0;
+    frame_start[n] = 1'b1;
+    @(negedge clk);
+    frame_start[n] = 1'b0;
+    mesh_free[n] <= '0;
+    expect_row[n] = 0;
+    expect_col[n] = 0;
+    repeat ($urandom_range(1, 50)) @(negedge clk);
+    check(mesh_rows[n] == '0, $sformatf("stream %0d: rows not zeroed at frame start", n));
+    fo_lock.get(1);
+    fo.stream = STREAM_W'(n);
+    fo.q_virtual = to_fixed(s.q_v);
+    fo.q_frame = to_fixed(s.q_f);
+    fo.clamped = 1'b0;
+    fo_valid = 1'b1;
+    do @(posedge clk); while (!fo_ready);
+    @(negedge clk);
+    fo_valid = 1'b0;
+    fo_lock.put(1);
+    // the reference uses the quaternions as the engine received them
+    setup[n].q_v = from_fixed(to_fixed(s.q_v));
+    setup[n].q_f = from_fixed(to_fixed(s.q_f));
+    while (int'(mesh_rows[n]) < MESH_VTX_Y || expect_row[n] < MESH_VTX_Y) @(negedge clk);
+    check(expect_row[n] == MESH_VTX_Y && expect_col[n] == 0,
+          $sformatf("stream %0d: frame ended at vertex (%0d, %0d)", n, expect_col[n], expect_row[n]));
+    rows_done[n] += MESH_VTX_Y;
+    repeat ($urandom_range(1, 200)) @(negedge clk);
+  endtask
+
+  task automatic run_stream(int n, int frames, int rs_mode);
+    for (int f = 0; f < frames; f++) begin
+      run_frame(n, random_setup(n, f + 1, rs_mode));
+    end
+  endtask
+
+  task automatic start_frame_only(int n, setup_t s);
+    setup[n] = s;
+    @(negedge clk);
+    apply_setup(n, s);
+    dropped[n] = 1'b0;
+    frame_start[n] = 1'b1;
+    @(negedge clk);
+    frame_start[n] = 1'b0;
+    mesh_free[n] <= '0;
+    expect_row[n] = 0;
+    expect_col[n] = 0;
+    fo_lock.get(1);
+    fo.stream = STREAM_W'(n);
+    fo.q_virtual = to_fixed(s.q_v);
+    fo.q_frame = to_fixed(s.q_f);
+    fo_valid = 1'b1;
+    do @(posedge clk); while (!fo_ready);
+    @(negedge clk);
+    fo_valid = 1'b0;
+    fo_lock.put(1);
+    setup[n].q_v = from_fixed(to_fixed(s.q_v));
+    setup[n].q_f = from_fixed(to_fixed(s.q_f));
+  endtask
+
+  // TESTS
+  task automatic test_accuracy(int rs_mode);
+    fork
+      run_stream(0, frames_per_stream, rs_mode);
+      run_stream(1, frames_per_stream, rs_mode);
+      run_stream(2, frames_per_stream, rs_mode);
+      run_stream(3, frames_per_stream, rs_mode);
+    join
+  endtask
+
+  // Holds the newest stamp below every horizon, so each row waits out the
+  // give-up limit and queries with give_up set.
+  task automatic test_give_up();
+    int start;
+    expect_give_up = 1'b1;
+    newest_stamp[0] = '0;
+    newest_stamp[1] = '0;
+    imu_cfg.giveup_limit = 24'd500;
+    start = cycle;
+    run_frame(0, random_setup(0, 1, 1));
+    check(queries_given_up == queries && queries == 2 * MESH_VTX_X * MESH_VTX_Y,
+          $sformatf("give-up queries %0d of %0d", queries_given_up, queries));
+    check(cycle - start > MESH_VTX_Y * 500, $sformatf("frame took only %0d cycles", cycle - start));
+  endtask
+
+  // Drops stream 0 in the middle of a frame while stream 1 runs, restarts it,
+  // then resets the block in the middle of a stream 2 frame and runs again.
+  task automatic test_drop_reset();
+    int rows_at_drop;
+    fork
+      run_stream(1, 2, 1);
+      begin
+        start_frame_only(0, random_setup(0, 1, 1));
+        while (int'(mesh_rows[0]) < 3) @(negedge clk);
+        repeat ($urandom_range(0, 600)) @(negedge clk);
+        stream_drop[0] = 1'b1;
+        dropped[0] = 1'b1;
+        @(negedge clk);
+        stream_drop[0] = 1'b0;
+        rows_at_drop = int'(mesh_rows[0]);
+        repeat (5000) @(negedge clk);
+        check(int'(mesh_rows[0]) == rows_at_drop,
+              $sformatf("rows moved from %0d to %0d after the drop", rows_at_drop, mesh_rows[0]));
+        run_frame(0, random_setup(0, 2, 1));
+      end
+    join
+    start_frame_only(2, random_setup(2, 1, 1));
+    while (int'(mesh_rows[2]) < 2) @(negedge clk);
+    repeat ($urandom_range(0, 900)) @(negedge clk);
+    rst_n = 1'b0;
+    dropped[2] = 1'b1;
+    repeat (3) @(negedge clk);
+    pending.delete();
+    rst_n = 1'b1;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      check(mesh_rows[n] == '0, $sformatf("stream %0d: rows %0d after reset", n, mesh_rows[n]));
+    end
+    check(!q_valid && !wr_valid, "query or write in the first cycle after reset");
+    check(fo_ready == 1'b0, "fo accepted in the first cycle after reset");
+    run_frame(2, random_setup(2, 2, 1));
+  endtask
+
+  initial begin
+    int rs_mode;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mesh_accuracy";
+    void'($value$plusargs("frames=%d", frames_per_stream));
+    fo_lock = new(1);
+    imu_cfg = '0;
+    imu_cfg.giveup_limit = 24'hffffff;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      src_base[s] = axis_angle(0.3, -0.2, 1.0, 0.1 * (s + 1));
+      for (int k = 0; k < 3; k++) src_rate[s][k] = ($urandom_range(0, 2000) / 1000.0 - 1.0) * 1.5e-9;
+      newest_stamp[s] = '1;
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stream_cfg[n] = '0;
+      frame[n] = '0;
+      frame_start[n] = 1'b0;
+      stream_drop[n] = 1'b0;
+      mesh_free[n] = '0;
+      hold[n] = 0;
+      expect_row[n] = 0;
+      expect_col[n] = 0;
+      rows_done[n] = 0;
+      dropped[n] = 1'b0;
+    end
+    fo_valid = 1'b0;
+    fo = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    case (test_name)
+      "mesh_accuracy": test_accuracy(2);
+      "mesh_rs_off": test_accuracy(0);
+      "mesh_give_up": test_give_up();
+      "mesh_drop_reset": test_drop_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    repeat (100) @(negedge clk);
+    check(vertices_checked > 0, "no vertex was checked");
+    $display("%s: worst vertex error %f pixel over %0d vertices, %0d queries", test_name,
+             worst_error, vertices_checked, queries);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  end
+
+  initial begin
+    #1;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
+    $fatal(1, "%s: watchdog expired after %0d cycles", test_name, watchdog_cycles);
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/kv_pkg.sv
+rtl/common/kv_mul.sv
+dv/unit/mul/tb_mul.sv

@@ -1,0 +1,749 @@
+// Column-serial vector engine that runs the row program over the 33 vertices of a row.
+module kv_mesh_engine
+  import kv_pkg::*;
+  import kv_mesh_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_start,
+    input  job_t                       i_job,
+    // A job reads a few fields of the configuration and frame records.
+    // verilator lint_off UNUSEDSIGNAL
+    input  stream_cfg_t                i_cfg,
+    input  frame_t                     i_frame,
+    // verilator lint_on UNUSEDSIGNAL
+    input  quat_t                      i_q_virtual,
+    input  quat_t                      i_q_frame,
+    input  logic                       i_cancel,
+    output logic                       o_busy,
+    output logic                       o_q_valid,
+    input  logic                       i_q_ready,
+    output orient_req_t                o_q_req,
+    input  logic                       i_r_valid,
+    // The flags of an answer are counted by the orientation unit itself.
+    // verilator lint_off UNUSEDSIGNAL
+    input  orient_rsp_t                i_r_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                       o_store_valid,
+    output mesh_wr_t                   o_store,
+    output logic                       o_row_done,
+    output logic        [STREAM_W-1:0] o_row_stream
+);
+
+  localparam int MUL_W = 2 * WORD_W;
+  localparam int TERM_W = 34;
+  localparam int SUM_W = TERM_W + 3;
+  localparam int DOT_LAT = 10;  // issue to write
+  localparam int RECIP_WB_LAT = 3 + RECIP_LAT;  // issue to write
+  localparam int DRAIN_LAT = RECIP_WB_LAT + 2;
+  localparam int CNT_W = 6;
+  localparam int ROW_Q8_W = SRC_Y_W + COORD_FRAC;
+  localparam int QFIFO_DEPTH = 40;
+  localparam int QFIFO_W = STAMP_W + COL_W;
+
+  typedef enum logic [2:0] {
+    ST_IDLE     = 3'd0,
+    ST_PROLOGUE = 3'd1,
+    ST_BASE     = 3'd2,
+    ST_RUN      = 3'd3,
+    ST_WAIT_Q   = 3'd4,
+    ST_DRAIN    = 3'd5
+  } state_e;
+
+  // JOB CONSTANTS
+  job_t                        job_r;
+  logic                        cancel_r;
+  logic                        rs_en_r;
+  logic        [ SOURCE_W-1:0] source_r;
+  logic        [         17:0] scale_x_r;
+  logic        [         17:0] scale_y_r;
+  logic        [OUT_DIM_W-1:0] cell_w_r;
+  logic        [OUT_DIM_W-1:0] cell_h_r;
+  logic signed [         23:0] crop_x_r;
+  logic signed [         23:0] crop_y_r;
+  logic signed [   WORD_W-1:0] kx_r;
+  logic signed [   WORD_W-1:0] ky_r;
+  logic signed [   WORD_W-1:0] v2p1_r;
+  logic signed [   WORD_W-1:0] fx_r;
+  logic signed [   WORD_W-1:0] fy_r;
+  logic signed [   WORD_W-1:0] cx_r;
+  logic signed [   WORD_W-1:0] cy_r;
+  logic        [  SRC_Y_W-1:0] height_r;
+  logic        [         31:0] line_time_r;
+  logic        [         30:0] exposure_half_r;
+  logic        [  STAMP_W-1:0] sof_r;
+  logic        [  STAMP_W-1:0] time_base_r;
+  logic        [         32:0] time_base_low_r;
+  quat_t                       q_virtual_r;
+  quat_t                       q_frame_r;
+
+  // CONTROL
+  state_e                      state_r;
+  logic        [     PC_W-1:0] pc_r;
+  logic        [    COL_W-1:0] col_r;
+  logic        [          1:0] iter_r;
+  logic        [   WORD_W-1:0] u2p1_r;
+  logic        [    CNT_W-1:0] resp_count_r;
+  logic        [    CNT_W-1:0] drain_r;
+  instr_t                      instr;
+  logic                        issue;
+  logic                        last_col;
+  logic                        query_first;
+
+  assign instr    = program_step(pc_r);
+  assign issue    = (state_r == ST_RUN);
+  assign last_col = (col_r == COL_W'(NUM_COLS - 1));
+  assign o_busy   = (state_r != ST_IDLE);
+
+  // No response can be outstanding when a query step begins, because the
+  // previous one waited for all of its answers.
+  assign query_first = issue && (instr.op == OP_QUERY) && (col_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_IDLE;
+      pc_r         <= '0;
+      col_r        <= '0;
+      iter_r       <= '0;
+      u2p1_r       <= '0;
+      resp_count_r <= '0;
+      drain_r      <= '0;
+      cancel_r     <= 1'b0;
+    end else begin
+      if (i_cancel) begin
+        cancel_r <= 1'b1;
+      end
+
+      if (i_r_valid) begin
+        resp_count_r <= resp_count_r + 1'b1;
+      end
+
+      case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r  <= ST_PROLOGUE;
+            cancel_r <= i_cancel;
+          end
+        end
+
+        ST_PROLOGUE: begin
+          state_r <= ST_BASE;
+        end
+
+        ST_BASE: begin
+          state_r <= ST_RUN;
+          pc_r    <= '0;
+          col_r   <= '0;
+          iter_r  <= '0;
+          u2p1_r  <= WORD_W'(1);
+        end
+
+        ST_RUN: begin
+          col_r  <= last_col ? '0 : col_r + 1'b1;
+          u2p1_r <= last_col ? WORD_W'(1) : u2p1_r + WORD_W'({cell_w_r, 1'b0});
+          if (last_col) begin
+            if (instr.op == OP_QUERY) begin
+              state_r <= ST_WAIT_Q;
+            end else if (pc_r == PC_W'(PC_LAST)) begin
+              if (!rs_en_r || (iter_r == 2'(ITERATIONS))) begin
+                state_r <= ST_DRAIN;
+                drain_r <= '0;
+              end else begin
+                iter_r <= iter_r + 1'b1;
+                pc_r   <= PC_W'(PC_QUERY);
+              end
+            end else if (pc_r == PC_W'(PC_QUERY - 1)) begin
+              // the first estimate uses q_frame and makes no query
+              pc_r <= PC_W'(PC_QUERY + 1);
+            end else begin
+              pc_r <= pc_r + 1'b1;
+            end
+          end
+          if (query_first) begin
+            resp_count_r <= '0;
+          end
+        end
+
+        ST_WAIT_Q: begin
+          if (resp_count_r == CNT_W'(NUM_COLS)) begin
+            state_r <= ST_RUN;
+            pc_r    <= pc_r + 1'b1;
+          end
+        end
+
+        ST_DRAIN: begin
+          drain_r <= drain_r + 1'b1;
+          if (drain_r == CNT_W'(DRAIN_LAT)) begin
+            state_r <= ST_IDLE;
+          end
+        end
+
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+
+  // JOB LATCH
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == ST_IDLE)) begin
+      job_r           <= i_job;
+      rs_en_r         <= i_cfg.rs_en;
+      source_r        <= i_cfg.source;
+      scale_x_r       <= i_cfg.scale_x;
+      scale_y_r       <= i_cfg.scale_y;
+      cell_w_r        <= (i_cfg.out_w + OUT_DIM_W'(31)) >> 5;
+      cell_h_r        <= (i_cfg.out_h + OUT_DIM_W'(15)) >> 4;
+      crop_x_r        <= i_cfg.crop_x;
+      crop_y_r        <= i_cfg.crop_y;
+      fx_r            <= i_frame.src.fx;
+      fy_r            <= i_frame.src.fy;
+      cx_r            <= i_frame.src.cx;
+      cy_r            <= i_frame.src.cy;
+      height_r        <= i_frame.src.height;
+      line_time_r     <= i_frame.src.line_time;
+      exposure_half_r <= i_frame.src.exposure[31:1];
+      sof_r           <= i_frame.sof_stamp;
+      q_virtual_r     <= i_q_virtual;
+      q_frame_r       <= i_q_frame;
+    end
+  end
+
+  // Crop offsets in Q15.17: KX = crop_x 2^9 - 2^16 - 2 cx.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_PROLOGUE) begin
+      kx_r <= WORD_W'({crop_x_r, 9'd0}) - WORD_W'(1 << 16) - {cx_r[WORD_W-2:0], 1'b0};
+      ky_r <= WORD_W'({crop_y_r, 9'd0}) - WORD_W'(1 << 16) - {cy_r[WORD_W-2:0], 1'b0};
+      v2p1_r <= WORD_W'({job_r.vrow * cell_h_r, 1'b1});
+      time_base_low_r <= {1'b0, sof_r[31:0]} + {2'b0, exposure_half_r};
+    end
+    if (state_r == ST_BASE) begin
+      time_base_r <= {sof_r[63:32] + 32'(time_base_low_r[32]), time_base_low_r[31:0]};
+    end
+  end
+
+  // REGISTER FILE
+  // One small RAM per column register, all read at the issuing column, so a
+  // step sees every register of its vertex in the same cycle.
+  logic [WORD_W-1:0] reg_rdata  [NUM_REGS];
+  logic              wb_valid_r;
+  reg_e              wb_dst_r;
+  logic [ COL_W-1:0] wb_col_r;
+  logic [WORD_W-1:0] wb_data_r;
+  logic              rc_valid_r;
+  logic [ COL_W-1:0] rc_col_r;
+  logic [WORD_W-1:0] rc_mant_r;
+  logic [WORD_W-1:0] rc_exp_r;
+
+  for (genvar r = 0; r < NUM_REGS; r++) begin : g_reg
+    logic              wr_en;
+    logic [ COL_W-1:0] wr_addr;
+    logic [WORD_W-1:0] wr_data;
+
+    if (r == int'(REG_RM)) begin : g_mant
+      assign wr_en   = rc_valid_r;
+      assign wr_addr = rc_col_r;
+      assign wr_data = rc_mant_r;
+    end else if (r == int'(REG_RE)) begin : g_exp
+      assign wr_en   = rc_valid_r;
+      assign wr_addr = rc_col_r;
+      assign wr_data = rc_exp_r;
+    end else if (r >= int'(REG_QW)) begin : g_quat
+      assign wr_en = i_r_valid;
+      assign wr_addr = i_r_rsp.tag[COL_W-1:0];
+      assign wr_data = (r == int'(REG_QW)) ? i_r_rsp.q.w :
+                       (r == int'(REG_QX)) ? i_r_rsp.q.x :
+                       (r == int'(REG_QY)) ? i_r_rsp.q.y : i_r_rsp.q.z;
+    end else begin : g_dot
+      assign wr_en   = wb_valid_r && (wb_dst_r == reg_e'(r));
+      assign wr_addr = wb_col_r;
+      assign wr_data = wb_data_r;
+    end
+
+    kv_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(NUM_COLS)
+    ) u_reg (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_en),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(wr_data),
+        .i_rd_en  (issue),
+        .i_rd_addr(col_r),
+        .o_rd_data(reg_rdata[r])
+    );
+  end
+
+  // OPERAND SELECT
+  logic                s1_valid_r;
+  instr_t              s1_instr_r;
+  logic   [ COL_W-1:0] s1_col_r;
+  logic   [WORD_W-1:0] s1_u2p1_r;
+  logic                s1_queried_r;
+  logic                s1_store_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_instr_r   <= instr;
+    s1_col_r     <= col_r;
+    s1_u2p1_r    <= u2p1_r;
+    s1_queried_r <= (iter_r != '0);
+    s1_store_r   <= (pc_r == PC_W'(PC_LAST)) && (!rs_en_r || (iter_r == 2'(ITERATIONS)));
+  end
+
+  function automatic logic [WORD_W-1:0] operand(input src_e sel);
+    case (sel)
+      SRC_ZERO:    return '0;
+      SRC_ONE:     return WORD_W'(Q28_ONE);
+      SRC_DX:      return reg_rdata[REG_DX];
+      SRC_DY:      return reg_rdata[REG_DY];
+      SRC_TX:      return reg_rdata[REG_TX];
+      SRC_TY:      return reg_rdata[REG_TY];
+      SRC_TZ:      return reg_rdata[REG_TZ];
+      SRC_WX:      return reg_rdata[REG_WX];
+      SRC_WY:      return reg_rdata[REG_WY];
+      SRC_WZ:      return reg_rdata[REG_WZ];
+      SRC_SX:      return reg_rdata[REG_SX];
+      SRC_SY:      return reg_rdata[REG_SY];
+      SRC_SZ:      return reg_rdata[REG_SZ];
+      SRC_RM:      return reg_rdata[REG_RM];
+      SRC_VW:      return q_virtual_r.w;
+      SRC_VX:      return q_virtual_r.x;
+      SRC_VY:      return q_virtual_r.y;
+      SRC_VZ:      return q_virtual_r.z;
+      SRC_MW:      return s1_queried_r ? reg_rdata[REG_QW] : q_frame_r.w;
+      SRC_MX:      return s1_queried_r ? reg_rdata[REG_QX] : q_frame_r.x;
+      SRC_MY:      return s1_queried_r ? reg_rdata[REG_QY] : q_frame_r.y;
+      SRC_MZ:      return s1_queried_r ? reg_rdata[REG_QZ] : q_frame_r.z;
+      SRC_SCALE_X: return WORD_W'(scale_x_r);
+      SRC_SCALE_Y: return WORD_W'(scale_y_r);
+      SRC_U2P1:    return s1_u2p1_r;
+      SRC_V2P1:    return v2p1_r;
+      SRC_FX:      return fx_r;
+      SRC_FY:      return fy_r;
+      SRC_KX:      return kx_r;
+      SRC_KY:      return ky_r;
+      SRC_CX:      return cx_r;
+      SRC_CY:      return cy_r;
+      default:     return '0;
+    endcase
+  endfunction
+
+  logic                        s2_valid_r;
+  op_e                         s2_op_r;
+  reg_e                        s2_dst_r;
+  logic        [    COL_W-1:0] s2_col_r;
+  logic        [   WORD_W-1:0] s2_a_r       [NUM_SLOTS];
+  logic        [   WORD_W-1:0] s2_b_r       [NUM_SLOTS];
+  logic        [NUM_SLOTS-1:0] s2_neg_r;
+  logic        [   WORD_W-1:0] s2_c_r;
+  logic        [  SHIFT_W-1:0] s2_shift_r;
+  logic                        s2_invalid_r;
+  logic        [   WORD_W-1:0] s2_aux_r;
+  logic                        s2_store_r;
+  logic        [ ROW_Q8_W-1:0] s2_row_q8_r;
+
+  // Row estimate of a query, clamped to the source.
+  logic signed [   WORD_W-1:0] ys_estimate;
+  logic signed [   WORD_W-1:0] row_max_q8;
+  logic        [ ROW_Q8_W-1:0] row_q8_nxt;
+
+  assign ys_estimate = reg_rdata[REG_YS];
+  assign row_max_q8 = WORD_W'({height_r - 1'b1, 8'd0});
+  assign row_q8_nxt  = (ys_estimate < 0) ? '0 :
+                       (ys_estimate > row_max_q8) ? ROW_Q8_W'(row_max_q8) :
+                       ROW_Q8_W'(ys_estimate);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_op_r      <= s1_instr_r.op;
+    s2_dst_r     <= s1_instr_r.dst;
+    s2_col_r     <= s1_col_r;
+    s2_neg_r     <= s1_instr_r.neg;
+    s2_c_r       <= operand(s1_instr_r.c);
+    s2_shift_r   <= s1_instr_r.shift + (s1_instr_r.use_exp ? SHIFT_W'(reg_rdata[REG_RE][4:0]) : '0);
+    s2_invalid_r <= reg_rdata[REG_RE][RE_INVALID];
+    s2_aux_r     <= reg_rdata[REG_XS];
+    s2_store_r   <= s1_store_r;
+    s2_row_q8_r  <= row_q8_nxt;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      s2_a_r[k] <= operand(s1_instr_r.a[k]);
+      s2_b_r[k] <= operand(s1_instr_r.b[k]);
+    end
+  end
+
+  // SHARED MULTIPLIERS
+  logic             mul_valid [NUM_SLOTS];
+  logic [MUL_W-1:0] mul_p     [NUM_SLOTS];
+  logic             dot_issue;
+
+  assign dot_issue = s2_valid_r && ((s2_op_r == OP_DOT) || (s2_op_r == OP_OUT));
+
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_slot
+    kv_mul #(
+        .A_W(WORD_W),
+        .B_W(WORD_W)
+    ) u_mul (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(dot_issue),
+        .i_a    (s2_a_r[k]),
+        .i_b    (s2_b_r[k]),
+        .o_valid(mul_valid[k]),
+        .o_p    (mul_p[k])
+    );
+  end
+
+  // side band carried beside the products
+  typedef struct packed {
+    logic                 out;
+    reg_e                 dst;
+    logic [COL_W-1:0]     col;
+    logic [NUM_SLOTS-1:0] neg;
+    logic [WORD_W-1:0]    c;
+    logic [SHIFT_W-1:0]   shift;
+    logic                 invalid;
+    logic [WORD_W-1:0]    aux;
+    logic                 store;
+  } side_t;
+
+  side_t side_line_r[MUL_LAT];
+  side_t s6_side;
+
+  always_ff @(posedge i_clk) begin
+    side_line_r[0] <= '{
+        out: (s2_op_r == OP_OUT),
+        dst: s2_dst_r,
+        col: s2_col_r,
+        neg: s2_neg_r,
+        c: s2_c_r,
+        shift: s2_shift_r,
+        invalid: s2_invalid_r,
+        aux: s2_aux_r,
+        store: s2_store_r
+    };
+    for (int k = 1; k < MUL_LAT; k++) begin
+      side_line_r[k] <= side_line_r[k-1];
+    end
+  end
+
+  assign s6_side = side_line_r[MUL_LAT-1];
+
+  // SHIFT AND SIGN
+  localparam logic signed [TERM_W-1:0] TERM_MAX = {1'b0, {(TERM_W - 1) {1'b1}}};
+  localparam logic signed [TERM_W-1:0] TERM_MIN = {1'b1, {(TERM_W - 1) {1'b0}}};
+
+  logic                    s7_valid_r;
+  side_t                   s7_side_r;
+  logic signed [SUM_W-1:0] s7_term_r  [NUM_SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s7_valid_r <= 1'b0;
+    end else begin
+      s7_valid_r <= mul_valid[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s7_side_r <= s6_side;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      logic signed [ MUL_W-1:0] shifted;
+      logic signed [TERM_W-1:0] term;
+      shifted = $signed(mul_p[k]) >>> s6_side.shift;
+      if (shifted > MUL_W'(TERM_MAX)) begin
+        term = TERM_MAX;
+      end else if (shifted < $signed(MUL_W'(TERM_MIN))) begin
+        term = TERM_MIN;
+      end else begin
+        term = TERM_W'(shifted);
+      end
+      s7_term_r[k] <= s6_side.neg[k] ? -SUM_W'(term) : SUM_W'(term);
+    end
+  end
+
+  // SUM
+  logic                    s8_valid_r;
+  side_t                   s8_side_r;
+  logic signed [SUM_W-1:0] s8_pair_r;
+  logic signed [SUM_W-1:0] s8_rest_r;
+  logic signed [SUM_W-1:0] c_term;
+
+  // The constant term of a coordinate is Q16.16, which matches the products
+  // after their shift, so it is added the same way in both kinds of step.
+  assign c_term = SUM_W'($signed(s7_side_r.c));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s8_valid_r <= 1'b0;
+    end else begin
+      s8_valid_r <= s7_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s8_side_r <= s7_side_r;
+    s8_pair_r <= s7_term_r[0] + s7_term_r[1];
+    s8_rest_r <= s7_term_r[2] + c_term;
+  end
+
+  logic                    s9_valid_r;
+  // The last stages read only the tail of the side band.
+  // verilator lint_off UNUSEDSIGNAL
+  side_t                   s9_side_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [SUM_W-1:0] s9_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s9_valid_r <= 1'b0;
+    end else begin
+      s9_valid_r <= s8_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s9_side_r <= s8_side_r;
+    s9_sum_r  <= s8_pair_r + s8_rest_r;
+  end
+
+  // SATURATE OR ROUND
+  localparam logic signed [SUM_W-1:0] WORD_MAX = SUM_W'(2 ** (WORD_W - 1) - 1);
+  localparam logic signed [SUM_W-1:0] WORD_MIN = -SUM_W'(2 ** (WORD_W - 1));
+  localparam logic signed [SUM_W-1:0] COORD_MAX = SUM_W'(2 ** (COORD_W - 1) - 1);
+  localparam logic signed [SUM_W-1:0] COORD_MIN = -SUM_W'(2 ** (COORD_W - 1));
+
+  logic signed [ SUM_W-1:0] rounded;
+  logic signed [WORD_W-1:0] result;
+
+  assign rounded = (s9_sum_r + SUM_W'(128)) >>> 8;
+
+  always_comb begin
+    if (s9_side_r.out) begin
+      if (s9_side_r.invalid || (rounded < COORD_MIN)) begin
+        result = WORD_W'(COORD_MIN);
+      end else if (rounded > COORD_MAX) begin
+        result = WORD_W'(COORD_MAX);
+      end else begin
+        result = WORD_W'(rounded);
+      end
+    end else begin
+      if (s9_sum_r > WORD_MAX) begin
+        result = WORD_W'(WORD_MAX);
+      end else if (s9_sum_r < WORD_MIN) begin
+        result = WORD_W'(WORD_MIN);
+      end else begin
+        result = WORD_W'(s9_sum_r);
+      end
+    end
+  end
+
+  logic wb_store_r;
+  logic [COORD_W-1:0] wb_x_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+      wb_store_r <= 1'b0;
+    end else begin
+      wb_valid_r <= s9_valid_r;
+      wb_store_r <= s9_valid_r && s9_side_r.store;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_dst_r  <= s9_side_r.dst;
+    wb_col_r  <= s9_side_r.col;
+    wb_data_r <= result;
+    wb_x_r    <= COORD_W'(s9_side_r.aux);
+  end
+
+  // RECIPROCAL
+  localparam int RC_LINE = RECIP_LAT;
+
+  logic              recip_issue;
+  logic              recip_valid;
+  logic [WORD_W-1:0] recip_mant;
+  logic [       4:0] recip_exp;
+  logic              recip_zero;
+  logic [ COL_W-1:0] rc_col_line_r    [RC_LINE];
+  logic              rc_invalid_line_r[RC_LINE];
+
+  assign recip_issue = s2_valid_r && (s2_op_r == OP_RECIP);
+
+  kv_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(recip_issue),
+      .i_x    (s2_a_r[0]),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_exp  (recip_exp),
+      .o_zero (recip_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    rc_col_line_r[0]     <= s2_col_r;
+    rc_invalid_line_r[0] <= ($signed(s2_a_r[0]) < $signed(WORD_W'(SZ_MIN)));
+    for (int k = 1; k < RC_LINE; k++) begin
+      rc_col_line_r[k]     <= rc_col_line_r[k-1];
+      rc_invalid_line_r[k] <= rc_invalid_line_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rc_valid_r <= 1'b0;
+    end else begin
+      rc_valid_r <= recip_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rc_col_r  <= rc_col_line_r[RC_LINE-1];
+    rc_mant_r <= recip_mant >> 1;
+    rc_exp_r  <= WORD_W'({rc_invalid_line_r[RC_LINE-1] || recip_zero, recip_exp});
+  end
+
+  // QUERY TIME
+  logic                     time_valid;
+  logic [ROW_Q8_W+WORD_W:0] time_p;
+  logic [        COL_W-1:0] q_col_line_r[MUL_LAT];
+  logic                     query_issue;
+
+  assign query_issue = s2_valid_r && (s2_op_r == OP_QUERY);
+
+  always_ff @(posedge i_clk) begin
+    q_col_line_r[0] <= s2_col_r;
+    for (int k = 1; k < MUL_LAT; k++) begin
+      q_col_line_r[k] <= q_col_line_r[k-1];
+    end
+  end
+
+  kv_mul #(
+      .A_W(ROW_Q8_W + 1),
+      .B_W(WORD_W)
+  ) u_mul_time (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(query_issue),
+      .i_a    ({1'b0, s2_row_q8_r}),
+      .i_b    (line_time_r),
+      .o_valid(time_valid),
+      .o_p    (time_p)
+  );
+
+  // Offset plus base, split at bit 32 to keep each add within one word.
+  logic               tq_valid_r;
+  logic [       32:0] tq_low_r;
+  logic [       31:0] tq_high_r;
+  logic [  COL_W-1:0] tq_col_r;
+  logic               tf_valid_r;
+  logic [STAMP_W-1:0] tf_time_r;
+  logic [  COL_W-1:0] tf_col_r;
+  logic [STAMP_W-1:0] time_offset;
+
+  assign time_offset = STAMP_W'(time_p >> COORD_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tq_valid_r <= 1'b0;
+      tf_valid_r <= 1'b0;
+    end else begin
+      tq_valid_r <= time_valid;
+      tf_valid_r <= tq_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tq_low_r  <= {1'b0, time_base_r[31:0]} + {1'b0, time_offset[31:0]};
+    tq_high_r <= time_base_r[63:32] + time_offset[63:32];
+    tq_col_r  <= q_col_line_r[MUL_LAT-1];
+    tf_time_r <= {tq_high_r + 32'(tq_low_r[32]), tq_low_r[31:0]};
+    tf_col_r  <= tq_col_r;
+  end
+
+  // QUERY QUEUE
+  // Holds a whole row of queries, so issue never waits for the orientation unit.
+  logic                             qf_push_ready;
+  logic                             qf_pop_valid;
+  logic [              QFIFO_W-1:0] qf_pop_data;
+  logic [$clog2(QFIFO_DEPTH+1)-1:0] qf_count;
+
+  kv_fifo #(
+      .WIDTH(QFIFO_W),
+      .DEPTH(QFIFO_DEPTH)
+  ) u_query_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(tf_valid_r),
+      .o_push_ready(qf_push_ready),
+      .i_push_data ({tf_time_r, tf_col_r}),
+      .o_pop_valid (qf_pop_valid),
+      .i_pop_ready (i_q_ready),
+      .o_pop_data  (qf_pop_data),
+      .o_count     (qf_count)
+  );
+
+  assign o_q_valid          = qf_pop_valid;
+  assign o_q_req.source     = source_r;
+  assign o_q_req.time_stamp = qf_pop_data[QFIFO_W-1:COL_W];
+  assign o_q_req.horizon    = job_r.horizon;
+  assign o_q_req.give_up    = job_r.give_up;
+  assign o_q_req.tag        = QTAG_W'(qf_pop_data[COL_W-1:0]);
+
+  // VERTEX STORE
+  assign o_store_valid      = wb_store_r && !cancel_r && !i_cancel;
+  assign o_store.stream     = job_r.stream;
+  assign o_store.frame_id   = job_r.frame_id;
+  assign o_store.vrow       = job_r.vrow;
+  assign o_store.vcol       = wb_col_r;
+  assign o_store.vtx.x      = wb_x_r;
+  assign o_store.vtx.y      = COORD_W'(wb_data_r);
+  assign o_store.horizon    = job_r.horizon;
+  assign o_row_done         = o_store_valid && (wb_col_r == COL_W'(NUM_COLS - 1));
+  assign o_row_stream       = job_r.stream;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (DOT_LAT < NUM_COLS && RECIP_WB_LAT < NUM_COLS)
+    else $fatal(1, "a step must write back before the next step reads its column");
+  end
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tf_valid_r |-> qf_push_ready);
+  a_response_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> (i_r_rsp.tag[COL_W-1:0] == COL_W'(resp_count_r)));
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> (state_r == ST_RUN) || (state_r == ST_WAIT_Q));
+  a_query_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_q_valid && !i_q_ready |=> o_q_valid && $stable(
+      o_q_req
+  ));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+  a_dot_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dot_issue |-> ##(DOT_LAT-2) wb_valid_r);
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(qf_count) <= NUM_COLS);
+`endif
+
+endmodule

@@ -1,0 +1,425 @@
+// Per-stream row state, row horizons and the choice of the next row job.
+module kv_mesh_sched
+  import kv_pkg::*;
+  import kv_mesh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // Only a few fields of the shared records matter here.
+    // verilator lint_off UNUSEDSIGNAL
+    input imu_cfg_t i_imu_cfg,
+    input stream_cfg_t i_stream_cfg[NUM_STREAMS],
+    input frame_t i_frame[NUM_STREAMS],
+    // verilator lint_on UNUSEDSIGNAL
+    input logic i_frame_start[NUM_STREAMS],
+    input logic i_stream_drop[NUM_STREAMS],
+    input logic [STAMP_W-1:0] i_newest_stamp[NUM_SOURCES],
+    input logic i_fo_valid,
+    output logic o_fo_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    input frame_orient_t i_fo,  // the clamp flag is for the registers
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [VROW_W-1:0] i_mesh_free[NUM_STREAMS],
+    output logic [VROW_W-1:0] o_mesh_rows[NUM_STREAMS],
+    input logic i_engine_busy,
+    input logic i_row_done,
+    input logic [STREAM_W-1:0] i_row_stream,
+    output logic o_start,
+    output job_t o_job,
+    output logic o_cancel,
+    output quat_t o_q_virtual[NUM_STREAMS],
+    output quat_t o_q_frame[NUM_STREAMS]
+);
+
+  localparam int EPOCH_W = 2;
+  localparam int WAIT_W = 24;
+  localparam int ROW_W = VROW_W + 1;
+  localparam int HMUL_A_W = 19;  // scale_y, unsigned Q2.16
+  localparam int HMUL_B_W = 15;  // 2 v + 1, up to 8193
+  localparam int NOMINAL_W = SRC_Y_W + 1;
+  localparam int H_LAT = MUL_LAT + 1 + MUL_LAT + 2;  // issue to result
+
+  // STREAM STATE
+  logic                fo_ready_r;
+  logic                active_r   [NUM_STREAMS];
+  logic  [ VROW_W-1:0] next_row_r [NUM_STREAMS];
+  logic  [ VROW_W-1:0] rows_r     [NUM_STREAMS];
+  logic  [  SEQ_W-1:0] frame_id_r [NUM_STREAMS];
+  quat_t               q_virtual_r[NUM_STREAMS];
+  quat_t               q_frame_r  [NUM_STREAMS];
+  logic  [EPOCH_W-1:0] epoch_r    [NUM_STREAMS];
+  logic                h_valid_r  [NUM_STREAMS];
+  logic                h_busy_r   [NUM_STREAMS];
+  logic  [STAMP_W-1:0] horizon_r  [NUM_STREAMS];
+  logic  [ WAIT_W-1:0] wait_r     [NUM_STREAMS];
+
+  logic                fo_take    [NUM_STREAMS];
+  logic                slot_free  [NUM_STREAMS];
+  logic                stamp_ok   [NUM_STREAMS];
+  logic                waited_out [NUM_STREAMS];
+  logic                ready      [NUM_STREAMS];
+  logic                pick       [NUM_STREAMS];
+  logic                h_issue    [NUM_STREAMS];
+  logic                h_done     [NUM_STREAMS];
+
+  assign o_fo_ready = fo_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fo_ready_r <= 1'b0;
+    end else begin
+      fo_ready_r <= 1'b1;
+    end
+  end
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_ready
+    logic [ROW_W-1:0] row_limit;
+
+    assign fo_take[n] = i_fo_valid && fo_ready_r && (i_fo.stream == STREAM_W'(n));
+    assign row_limit = ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING);
+    assign slot_free[n]  = active_r[n] && (next_row_r[n] < VROW_W'(NUM_ROWS))
+                         && (ROW_W'(next_row_r[n]) < row_limit);
+    assign stamp_ok[n] = (i_newest_stamp[i_stream_cfg[n].source] >= horizon_r[n]);
+    assign waited_out[n] = (wait_r[n] >= i_imu_cfg.giveup_limit);
+    assign ready[n]      = slot_free[n] && h_valid_r[n]
+                         && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
+  end
+
+  // JOB CHOICE
+  // Lowest horizon first, lowest stream on a tie. The compare runs on the
+  // registered horizons and the job starts one cycle later.
+  logic                start_r;
+  job_t                job_r;
+  logic                any_ready;
+  logic [STREAM_W-1:0] best;
+
+  always_comb begin
+    any_ready = 1'b0;
+    best      = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (ready[n] && (!any_ready || (horizon_r[n] < horizon_r[best]))) begin
+        any_ready = 1'b1;
+        best      = STREAM_W'(n);
+      end
+    end
+  end
+
+  logic choose;
+
+  assign choose = any_ready && !i_engine_busy && !start_r;
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_pick
+    assign pick[n] = choose && (best == STREAM_W'(n));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+    end else begin
+      start_r <= choose;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (choose) begin
+      job_r.stream   <= best;
+      job_r.vrow     <= next_row_r[best];
+      job_r.frame_id <= frame_id_r[best];
+      job_r.horizon  <= horizon_r[best];
+      job_r.give_up  <= i_stream_cfg[best].rs_en && !stamp_ok[best];
+    end
+  end
+
+  assign o_start = start_r;
+  assign o_job   = job_r;
+
+  // A job is cancelled when its stream drops or restarts while it runs.
+  logic cancel;
+
+  always_comb begin
+    cancel = 1'b0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if ((i_stream_drop[n] || i_frame_start[n]) && (job_r.stream == STREAM_W'(n))) begin
+        cancel = 1'b1;
+      end
+    end
+  end
+
+  assign o_cancel = cancel && (i_engine_busy || start_r);
+
+  // HORIZON PIPELINE
+  // One request per cycle at most, and the configuration is read at the
+  // stage that needs it because it is constant while a frame runs.
+  logic                h_any;
+  logic [STREAM_W-1:0] h_stream;
+
+  always_comb begin
+    h_any    = 1'b0;
+    h_stream = '0;
+    for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
+      if (active_r[n] && !h_valid_r[n] && !h_busy_r[n] && (next_row_r[n] < VROW_W'(NUM_ROWS))) begin
+        h_any    = 1'b1;
+        h_stream = STREAM_W'(n);
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_h_issue
+    assign h_issue[n] = h_any && (h_stream == STREAM_W'(n));
+  end
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [VROW_W-1:0]   row;
+    logic [EPOCH_W-1:0]  epoch;
+  } h_tag_t;
+
+  logic                   h0_valid_r;
+  h_tag_t                 h0_tag_r;
+  logic   [ HMUL_B_W-1:0] h0_v2p1_r;
+  logic   [         17:0] h0_scale_r;
+  logic   [OUT_DIM_W-1:0] cell_h;
+
+  assign cell_h = (i_stream_cfg[h_stream].out_h + OUT_DIM_W'(15)) >> 4;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h0_valid_r <= 1'b0;
+    end else begin
+      h0_valid_r <= h_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    h0_tag_r   <= '{stream: h_stream, row: next_row_r[h_stream], epoch: epoch_r[h_stream]};
+    h0_v2p1_r  <= HMUL_B_W'({next_row_r[h_stream] * cell_h, 1'b1});
+    h0_scale_r <= i_stream_cfg[h_stream].scale_y;
+  end
+
+  // crop-point row, Q.17
+  logic                           h1_valid;
+  logic   [HMUL_A_W+HMUL_B_W-1:0] h1_p;
+  h_tag_t                         h_tag_line_r[H_LAT];
+
+  kv_mul #(
+      .A_W(HMUL_A_W),
+      .B_W(HMUL_B_W)
+  ) u_mul_row (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(h0_valid_r),
+      .i_a    ({1'b0, h0_scale_r}),
+      .i_b    (h0_v2p1_r),
+      .o_valid(h1_valid),
+      .o_p    (h1_p)
+  );
+
+  always_ff @(posedge i_clk) begin
+    h_tag_line_r[0] <= h0_tag_r;
+    for (int k = 1; k < H_LAT; k++) begin
+      h_tag_line_r[k] <= h_tag_line_r[k-1];
+    end
+  end
+
+  // nominal row
+  // Each stage reads the fields it needs from the shared records.
+  // verilator lint_off UNUSEDSIGNAL
+  h_tag_t                      h1_tag;
+  stream_cfg_t                 h1_cfg;
+  frame_t                      h3_frame;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [         34:0] yc_q17;
+  logic signed [NOMINAL_W+3:0] row_floor;
+  logic signed [NOMINAL_W+3:0] row_margin;
+  logic signed [NOMINAL_W+3:0] row_last;
+  logic                        h2_valid_r;
+  logic        [  SRC_Y_W-1:0] h2_nominal_r;
+
+  assign h1_tag     = h_tag_line_r[MUL_LAT-1];
+  assign h1_cfg     = i_stream_cfg[h1_tag.stream];
+  assign yc_q17     = 35'($signed({h1_cfg.crop_y, 9'd0})) + 35'(h1_p) - 35'(1 << 16);
+  assign row_floor  = (NOMINAL_W + 4)'(yc_q17 >>> 17);
+  assign row_margin = row_floor + (NOMINAL_W + 4)'(h1_cfg.margin_y);
+  assign row_last   = (NOMINAL_W + 4)'(i_frame[h1_tag.stream].src.height) - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h2_valid_r <= 1'b0;
+    end else begin
+      h2_valid_r <= h1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_margin < 0) begin
+      h2_nominal_r <= '0;
+    end else if (row_margin > row_last) begin
+      h2_nominal_r <= SRC_Y_W'(row_last);
+    end else begin
+      h2_nominal_r <= SRC_Y_W'(row_margin);
+    end
+  end
+
+  // row time
+  logic                    h3_valid;
+  logic [NOMINAL_W+32-1:0] h3_p;
+
+  kv_mul #(
+      .A_W(NOMINAL_W),
+      .B_W(32)
+  ) u_mul_time (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(h2_valid_r),
+      .i_a    ({1'b0, h2_nominal_r}),
+      .i_b    (i_frame[h_tag_line_r[MUL_LAT].stream].src.line_time),
+      .o_valid(h3_valid),
+      .o_p    (h3_p)
+  );
+
+  // H = sof + row time + exposure / 2 - lead, in two word-wide halves
+  h_tag_t                    h3_tag;
+  logic signed [       31:0] h3_lead;
+  logic        [STAMP_W-1:0] h3_offset;
+  logic        [STAMP_W-1:0] h3_lead_ext;
+  logic        [STAMP_W-1:0] h3_lead_inv;
+  logic                      h4_valid_r;
+  h_tag_t                    h4_tag_r;
+  logic        [       33:0] h4_low_r;
+  logic        [       31:0] h4_high_r;
+  logic                      h5_valid_r;
+  h_tag_t                    h5_tag_r;
+  logic        [STAMP_W-1:0] h5_horizon_r;
+
+  assign h3_tag      = h_tag_line_r[2*MUL_LAT];
+  assign h3_frame    = i_frame[h3_tag.stream];
+  assign h3_lead     = i_stream_cfg[h3_tag.stream].lead;
+  assign h3_offset   = STAMP_W'(h3_p);
+  assign h3_lead_ext = STAMP_W'(h3_lead);
+  assign h3_lead_inv = ~h3_lead_ext;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h4_valid_r <= 1'b0;
+      h5_valid_r <= 1'b0;
+    end else begin
+      h4_valid_r <= h3_valid;
+      h5_valid_r <= h4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    h4_tag_r <= h3_tag;
+    h4_low_r  <= 34'(h3_frame.sof_stamp[31:0]) + 34'(h3_offset[31:0])
+               + 34'(h3_frame.src.exposure[31:1]) + 34'(h3_lead_inv[31:0]) + 34'd1;
+    h4_high_r <= h3_frame.sof_stamp[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
+    h5_tag_r <= h4_tag_r;
+    h5_horizon_r <= {h4_high_r + 32'(h4_low_r[33:32]), h4_low_r[31:0]};
+  end
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_h_done
+    assign h_done[n] = h5_valid_r && (h5_tag_r.stream == STREAM_W'(n));
+  end
+
+  // STREAM UPDATE
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
+    logic take_result;
+    logic row_stored;
+
+    assign take_result = h_done[n] && (h5_tag_r.epoch == epoch_r[n])
+                       && (h5_tag_r.row == next_row_r[n]);
+    assign row_stored = i_row_done && (i_row_stream == STREAM_W'(n));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_r[n]   <= 1'b0;
+        next_row_r[n] <= '0;
+        rows_r[n]     <= '0;
+        epoch_r[n]    <= '0;
+        h_valid_r[n]  <= 1'b0;
+        h_busy_r[n]   <= 1'b0;
+        wait_r[n]     <= '0;
+      end else begin
+        // horizon
+        if (h_issue[n]) begin
+          h_busy_r[n] <= 1'b1;
+        end else if (h_done[n]) begin
+          h_busy_r[n] <= 1'b0;
+        end
+        if (take_result) begin
+          h_valid_r[n] <= 1'b1;
+        end
+
+        // wait for the horizon
+        if (slot_free[n] && !pick[n]) begin
+          if (wait_r[n] != '1) begin
+            wait_r[n] <= wait_r[n] + 1'b1;
+          end
+        end else begin
+          wait_r[n] <= '0;
+        end
+
+        // row start and store
+        if (pick[n]) begin
+          next_row_r[n] <= next_row_r[n] + 1'b1;
+          h_valid_r[n]  <= 1'b0;
+        end
+        if (row_stored) begin
+          rows_r[n] <= rows_r[n] + 1'b1;
+        end
+
+        // frame control
+        if (fo_take[n]) begin
+          active_r[n]   <= 1'b1;
+          next_row_r[n] <= '0;
+          h_valid_r[n]  <= 1'b0;
+          epoch_r[n]    <= epoch_r[n] + 1'b1;
+          wait_r[n]     <= '0;
+        end
+        if (i_stream_drop[n]) begin
+          active_r[n] <= 1'b0;
+        end
+        if (i_frame_start[n]) begin
+          active_r[n]   <= 1'b0;
+          next_row_r[n] <= '0;
+          rows_r[n]     <= '0;
+          h_valid_r[n]  <= 1'b0;
+          epoch_r[n]    <= epoch_r[n] + 1'b1;
+          wait_r[n]     <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (take_result) begin
+        horizon_r[n] <= h5_horizon_r;
+      end
+      if (fo_take[n]) begin
+        frame_id_r[n]  <= i_frame[n].frame_id;
+        q_virtual_r[n] <= i_fo.q_virtual;
+        q_frame_r[n]   <= i_fo.q_frame;
+      end
+    end
+
+    assign o_mesh_rows[n] = rows_r[n];
+    assign o_q_virtual[n] = q_virtual_r[n];
+    assign o_q_frame[n]   = q_frame_r[n];
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_assert
+    a_rows_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rows_r[n] <= VROW_W'(NUM_ROWS));
+    a_rows_follow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rows_r[n] <= next_row_r[n] || !active_r[n]);
+    a_ring_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick[n] |-> (ROW_W'(next_row_r[n]) < ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING)));
+  end
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) choose |-> !i_engine_busy);
+`endif
+
+endmodule
