@@ -1,0 +1,5 @@
+rtl/kv_pkg.sv
+rtl/regs/kv_regs_pkg.sv
+rtl/regs/kv_regs.sv
+dv/unit/regs/tb_regs_pkg.sv
+dv/unit/regs/tb_regs.sv

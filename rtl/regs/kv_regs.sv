@@ -1,0 +1,544 @@
+// APB4 register block with shadow, pending and active configuration banks.
+module kv_regs
+  import kv_pkg::*;
+  import kv_regs_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_psel,
+    input  logic                             i_penable,
+    input  logic                             i_pwrite,
+    input  logic          [  APB_ADDR_W-1:0] i_paddr,
+    input  logic          [  APB_DATA_W-1:0] i_pwdata,
+    input  logic          [APB_DATA_W/8-1:0] i_pstrb,
+    // Protection attributes are accepted and ignored, every access has the same rights.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [             2:0] i_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          [  APB_DATA_W-1:0] o_prdata,
+    output logic                             o_pready,
+    output logic                             o_pslverr,
+    output imu_cfg_t                         o_imu_cfg,
+    output stream_cfg_t                      o_stream_cfg     [NUM_STREAMS],
+    output logic                             o_stream_pending [NUM_STREAMS],
+    output stream_cfg_t                      o_stream_pend_cfg[NUM_STREAMS],
+    output src_cfg_t                         o_stream_pend_src[NUM_STREAMS],
+    output logic          [       GEN_W-1:0] o_stream_pend_gen[NUM_STREAMS],
+    input  logic                             i_stream_activate[NUM_STREAMS],
+    output logic                             o_src_pending    [NUM_SOURCES],
+    output src_cfg_t                         o_src_pend_cfg   [NUM_SOURCES],
+    input  logic                             i_src_switch     [NUM_SOURCES],
+    output src_cfg_t                         o_src_cfg        [NUM_SOURCES],
+    output logic          [       GEN_W-1:0] o_src_gen        [NUM_SOURCES],
+    output logic                             o_abort          [NUM_STREAMS],
+    input  stream_event_t                    i_stream_event   [NUM_STREAMS],
+    input  stream_state_e                    i_stream_state   [NUM_STREAMS],
+    input  logic                             i_gap_event,
+    input  logic                             i_query_early,
+    input  logic                             i_query_late,
+    input  logic                             i_clamp_event    [NUM_STREAMS],
+    output logic                             o_irq
+);
+
+  localparam int STATUS_WORDS = 5;
+  localparam int SRC_WORDS = 12;
+  localparam int STM_WORDS = 30;
+
+  // APB PHASES
+  logic                          ready_r;
+  logic                          access;
+  logic                          write;
+  logic                          prepare;
+  logic        [     WORD_W-1:0] prdata_r;
+  logic        [     WORD_W-1:0] prdata_nxt;
+  logic                          slverr_r;
+  logic                          slverr_nxt;
+
+  // ADDRESS DECODE
+  logic        [            4:0] page;
+  logic                          sel_global;
+  logic                          sel_imu;
+  logic                          sel_src_shadow;
+  logic                          sel_src_active;
+  logic                          sel_stm_shadow;
+  logic                          sel_stm_active;
+  logic                          sel_status;
+  logic        [            4:0] glb_index;
+  logic        [            5:0] imu_index;
+  logic        [            3:0] src_index;
+  logic        [   SOURCE_W-1:0] src_sel;
+  logic        [            4:0] stm_index;
+  logic        [   STREAM_W-1:0] stm_sel;
+  logic        [            2:0] sts_index;
+  logic        [   STREAM_W-1:0] sts_sel;
+  logic                          mapped;
+  logic                          writable;
+  logic        [     WORD_W-1:0] read_word;
+
+  // WRITE ACTIONS
+  logic        [      IRQ_W-1:0] wdata_lanes;
+  logic        [NUM_STREAMS-1:0] commit;
+  logic        [NUM_STREAMS-1:0] abort;
+  logic        [      IRQ_W-1:0] irq_clear;
+  logic                          write_imu;
+  logic                          write_src;
+  logic                          write_stm;
+  logic                          write_irq_enable;
+
+  // BANKS
+  imu_cfg_t                      imu_r;
+  imu_cfg_t                      imu_nxt;
+  src_cfg_t                      src_shadow_r     [NUM_SOURCES];
+  src_cfg_t                      src_shadow_nxt   [NUM_SOURCES];
+  src_cfg_t                      src_pend_r       [NUM_SOURCES];
+  src_cfg_t                      src_pend_nxt     [NUM_SOURCES];
+  logic                          src_pending_r    [NUM_SOURCES];
+  logic                          src_pending_nxt  [NUM_SOURCES];
+  src_cfg_t                      src_active_r     [NUM_SOURCES];
+  src_cfg_t                      src_active_nxt   [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_r        [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_nxt      [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_r      [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_nxt    [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_commit       [NUM_SOURCES];
+  logic                          src_commit       [NUM_SOURCES];
+  stream_cfg_t                   stm_shadow_r     [NUM_STREAMS];
+  stream_cfg_t                   stm_shadow_nxt   [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_r       [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_nxt     [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_r   [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_nxt [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_r   [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_nxt [NUM_STREAMS];
+  logic                          stm_pending_r    [NUM_STREAMS];
+  logic                          stm_pending_nxt  [NUM_STREAMS];
+  stream_cfg_t                   stm_active_r     [NUM_STREAMS];
+  stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
+  logic        [NUM_STREAMS-1:0] abort_r;
+
+  // STATUS AND COUNTERS
+  logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
+  err_e                          last_error_r     [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] gap_count_r;
+  logic        [    COUNT_W-1:0] early_count_r;
+  logic        [    COUNT_W-1:0] giveup_count_r;
+  logic        [      IRQ_W-1:0] irq_status_r;
+  logic        [      IRQ_W-1:0] irq_status_nxt;
+  logic        [      IRQ_W-1:0] irq_set;
+  logic        [      IRQ_W-1:0] irq_enable_r;
+  logic                          irq_r;
+
+  // APB PHASES
+  // Read data and the error response are loaded in the setup phase, and again in
+  // every cycle an access phase waits, so every APB output leaves a flop. The
+  // error flag clears when the access completes, which keeps it low outside
+  // access phases.
+  assign access  = i_psel && i_penable && ready_r;
+  assign write   = access && i_pwrite;
+  assign prepare = i_psel && !access;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r  <= 1'b0;
+      prdata_r <= '0;
+      slverr_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      if (prepare) begin
+        prdata_r <= prdata_nxt;
+        slverr_r <= slverr_nxt;
+      end else if (access) begin
+        slverr_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_pready       = ready_r;
+  assign o_prdata       = prdata_r;
+  assign o_pslverr      = slverr_r;
+  assign prdata_nxt     = (mapped && !i_pwrite) ? read_word : '0;
+  assign slverr_nxt     = !mapped || (i_pwrite && !writable);
+
+  // ADDRESS DECODE
+  assign page           = i_paddr[11:7];
+  assign sel_global     = (page == PAGE_GLOBAL);
+  assign sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
+  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
+  assign sel_src_active = (page == PAGE_SRC_ACTIVE);
+  assign sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
+  assign sel_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
+  assign sel_status     = (page == PAGE_STATUS);
+  assign glb_index      = i_paddr[6:2];
+  assign imu_index      = i_paddr[7:2];
+  assign src_index      = i_paddr[5:2];
+  assign src_sel        = i_paddr[6];
+  assign stm_index      = i_paddr[6:2];
+  assign stm_sel        = i_paddr[8:7];
+  assign sts_index      = i_paddr[4:2];
+  assign sts_sel        = i_paddr[6:5];
+
+  always_comb begin
+    mapped    = 1'b0;
+    writable  = 1'b0;
+    read_word = '0;
+    if (sel_global) begin
+      case (glb_index)
+        GLB_ID: begin
+          mapped    = 1'b1;
+          read_word = ID_VALUE;
+        end
+        GLB_COMMIT: begin
+          mapped   = 1'b1;
+          writable = 1'b1;
+          for (int n = 0; n < NUM_STREAMS; n++) begin
+            read_word[n] = stm_pending_r[n];
+          end
+          for (int s = 0; s < NUM_SOURCES; s++) begin
+            read_word[COMMIT_SRC_LSB+s] = src_pending_r[s];
+          end
+        end
+        GLB_ABORT: begin
+          mapped   = 1'b1;
+          writable = 1'b1;
+        end
+        GLB_IRQ_STATUS: begin
+          mapped               = 1'b1;
+          writable             = 1'b1;
+          read_word[IRQ_W-1:0] = irq_status_r;
+        end
+        GLB_IRQ_ENABLE: begin
+          mapped               = 1'b1;
+          writable             = 1'b1;
+          read_word[IRQ_W-1:0] = irq_enable_r;
+        end
+        GLB_GAP_COUNT: begin
+          mapped    = 1'b1;
+          read_word = gap_count_r;
+        end
+        GLB_EARLY_COUNT: begin
+          mapped    = 1'b1;
+          read_word = early_count_r;
+        end
+        GLB_GIVEUP_COUNT: begin
+          mapped    = 1'b1;
+          read_word = giveup_count_r;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+    if (sel_imu) begin
+      mapped    = imu_mapped(imu_index);
+      writable  = mapped;
+      read_word = imu_read(imu_r, imu_index);
+    end
+    if (sel_src_shadow) begin
+      mapped    = (int'(src_index) < SRC_WORDS);
+      writable  = mapped;
+      read_word = src_read(src_shadow_r[src_sel], src_index);
+    end
+    if (sel_src_active) begin
+      mapped = (int'(src_index) <= SRC_WORDS);
+      read_word = (src_index == SRC_GEN) ? WORD_W'(src_gen_r[src_sel]) :
+          src_read(src_active_r[src_sel], src_index);
+    end
+    if (sel_stm_shadow) begin
+      mapped    = (int'(stm_index) < STM_WORDS);
+      writable  = mapped;
+      read_word = stream_read(stm_shadow_r[stm_sel], stm_index);
+    end
+    if (sel_stm_active) begin
+      mapped    = (int'(stm_index) < STM_WORDS);
+      read_word = stream_read(stm_active_r[stm_sel], stm_index);
+    end
+    if (sel_status) begin
+      mapped = (int'(sts_index) < STATUS_WORDS);
+      case (sts_index)
+        STS_STATUS: begin
+          read_word[1:0] = i_stream_state[sts_sel];
+          read_word[STATUS_ERROR_LSB+:4] = last_error_r[sts_sel];
+        end
+        STS_FRAMES_DONE: read_word = frames_done_r[sts_sel];
+        STS_FRAMES_DROPPED: read_word = frames_dropped_r[sts_sel];
+        STS_FRAMES_SKIPPED: read_word = frames_skipped_r[sts_sel];
+        STS_CLAMP_COUNT: read_word = clamp_count_r[sts_sel];
+        default: read_word = '0;
+      endcase
+    end
+  end
+
+  // WRITE ACTIONS
+  // Action and W1C bits take only the lanes whose strobe is set.
+  assign wdata_lanes = IRQ_W'(i_pwdata & lane_mask(i_pstrb));
+  assign commit           = (write && sel_global && glb_index == GLB_COMMIT) ?
+      wdata_lanes[NUM_STREAMS-1:0] : '0;
+  assign abort            = (write && sel_global && glb_index == GLB_ABORT) ?
+      wdata_lanes[NUM_STREAMS-1:0] : '0;
+  assign irq_clear        = (write && sel_global && glb_index == GLB_IRQ_STATUS) ?
+      wdata_lanes[IRQ_W-1:0] : '0;
+  assign write_irq_enable = write && sel_global && (glb_index == GLB_IRQ_ENABLE);
+  assign write_imu = write && sel_imu && writable;
+  assign write_src = write && sel_src_shadow && writable;
+  assign write_stm = write && sel_stm_shadow && writable;
+
+  // IMU BANK
+  always_comb begin
+    imu_nxt = imu_r;
+    if (write_imu) begin
+      imu_nxt =
+          imu_write(imu_r, imu_index, merge_lanes(imu_read(imu_r, imu_index), i_pwdata, i_pstrb));
+    end
+  end
+
+  // SOURCE BANKS
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      src_commit[s] = 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (commit[n] && int'(stm_shadow_r[n].source) == s) begin
+          src_commit[s] = 1'b1;
+        end
+      end
+      gen_commit[s]     = gen_count_r[s] + 1'b1;
+      gen_count_nxt[s]  = src_commit[s] ? gen_commit[s] : gen_count_r[s];
+
+      src_shadow_nxt[s] = src_shadow_r[s];
+      if (write_src && int'(src_sel) == s) begin
+        src_shadow_nxt[s] = src_write(
+          src_shadow_r[s],
+          src_index,
+          merge_lanes(
+            src_read(src_shadow_r[s], src_index), i_pwdata, i_pstrb)
+        );
+      end
+
+      src_pend_nxt[s]    = src_commit[s] ? src_shadow_r[s] : src_pend_r[s];
+      src_pending_nxt[s] = (src_commit[s] || src_pending_r[s]) && !i_src_switch[s];
+
+      // A commit on the switch cycle goes straight to the active bank.
+      src_active_nxt[s]  = src_active_r[s];
+      src_gen_nxt[s]     = src_gen_r[s];
+      if (i_src_switch[s] && src_commit[s]) begin
+        src_active_nxt[s] = src_shadow_r[s];
+        src_gen_nxt[s]    = gen_commit[s];
+      end else if (i_src_switch[s] && src_pending_r[s]) begin
+        src_active_nxt[s] = src_pend_r[s];
+        src_gen_nxt[s]    = gen_count_r[s];
+      end
+    end
+  end
+
+  // STREAM BANKS
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stm_shadow_nxt[n] = stm_shadow_r[n];
+      if (write_stm && int'(stm_sel) == n) begin
+        stm_shadow_nxt[n] = stream_write(
+          stm_shadow_r[n],
+          stm_index,
+          merge_lanes(
+            stream_read(stm_shadow_r[n], stm_index), i_pwdata, i_pstrb)
+        );
+      end
+
+      stm_pend_nxt[n]     = stm_pend_r[n];
+      stm_pend_src_nxt[n] = stm_pend_src_r[n];
+      stm_pend_gen_nxt[n] = stm_pend_gen_r[n];
+      if (commit[n]) begin
+        stm_pend_nxt[n]     = stm_shadow_r[n];
+        stm_pend_src_nxt[n] = src_shadow_r[stm_shadow_r[n].source];
+        stm_pend_gen_nxt[n] = gen_commit[stm_shadow_r[n].source];
+      end
+      stm_pending_nxt[n] = (commit[n] || stm_pending_r[n]) && !i_stream_activate[n];
+
+      // A commit on the activation cycle goes straight to the active bank.
+      stm_active_nxt[n]  = stm_active_r[n];
+      if (i_stream_activate[n] && commit[n]) begin
+        stm_active_nxt[n] = stm_shadow_r[n];
+      end else if (i_stream_activate[n] && stm_pending_r[n]) begin
+        stm_active_nxt[n] = stm_pend_r[n];
+      end
+
+      if (abort[n]) begin
+        stm_shadow_nxt[n].enable = 1'b0;
+        stm_pend_nxt[n].enable   = 1'b0;
+        stm_active_nxt[n].enable = 1'b0;
+      end
+    end
+  end
+
+  // BANK REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      imu_r   <= imu_reset();
+      abort_r <= '0;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        src_shadow_r[s]  <= '0;
+        src_pend_r[s]    <= '0;
+        src_pending_r[s] <= 1'b0;
+        src_active_r[s]  <= '0;
+        src_gen_r[s]     <= '0;
+        gen_count_r[s]   <= '0;
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stm_shadow_r[n]   <= '0;
+        stm_pend_r[n]     <= '0;
+        stm_pend_src_r[n] <= '0;
+        stm_pend_gen_r[n] <= '0;
+        stm_pending_r[n]  <= 1'b0;
+        stm_active_r[n]   <= '0;
+      end
+    end else begin
+      imu_r   <= imu_nxt;
+      abort_r <= abort;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        src_shadow_r[s]  <= src_shadow_nxt[s];
+        src_pend_r[s]    <= src_pend_nxt[s];
+        src_pending_r[s] <= src_pending_nxt[s];
+        src_active_r[s]  <= src_active_nxt[s];
+        src_gen_r[s]     <= src_gen_nxt[s];
+        gen_count_r[s]   <= gen_count_nxt[s];
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stm_shadow_r[n]   <= stm_shadow_nxt[n];
+        stm_pend_r[n]     <= stm_pend_nxt[n];
+        stm_pend_src_r[n] <= stm_pend_src_nxt[n];
+        stm_pend_gen_r[n] <= stm_pend_gen_nxt[n];
+        stm_pending_r[n]  <= stm_pending_nxt[n];
+        stm_active_r[n]   <= stm_active_nxt[n];
+      end
+    end
+  end
+
+  // STATUS AND COUNTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_count_r    <= '0;
+      early_count_r  <= '0;
+      giveup_count_r <= '0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        frames_done_r[n]    <= '0;
+        frames_dropped_r[n] <= '0;
+        frames_skipped_r[n] <= '0;
+        clamp_count_r[n]    <= '0;
+        last_error_r[n]     <= ERR_NONE;
+      end
+    end else begin
+      if (i_gap_event) begin
+        gap_count_r <= gap_count_r + 1'b1;
+      end
+      if (i_query_early) begin
+        early_count_r <= early_count_r + 1'b1;
+      end
+      if (i_query_late) begin
+        giveup_count_r <= giveup_count_r + 1'b1;
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (i_stream_event[n].frame_done) begin
+          frames_done_r[n] <= frames_done_r[n] + 1'b1;
+        end
+        if (i_stream_event[n].frame_dropped) begin
+          frames_dropped_r[n] <= frames_dropped_r[n] + 1'b1;
+          last_error_r[n]     <= i_stream_event[n].error;
+        end
+        if (i_stream_event[n].frame_skipped) begin
+          frames_skipped_r[n] <= frames_skipped_r[n] + 1'b1;
+        end
+        if (i_clamp_event[n]) begin
+          clamp_count_r[n] <= clamp_count_r[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // INTERRUPTS
+  always_comb begin
+    irq_set             = '0;
+    irq_set[IRQ_GAP]    = i_gap_event;
+    irq_set[IRQ_GIVEUP] = i_query_late;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      irq_set[IRQ_DONE_LSB+n] = i_stream_event[n].frame_done;
+      irq_set[IRQ_DROP_LSB+n] = i_stream_event[n].frame_dropped;
+    end
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      if (write_irq_enable) begin
+        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), i_pwdata, i_pstrb) [IRQ_W-1:0];
+      end
+      irq_r <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  // OUTPUTS
+  assign o_imu_cfg = imu_r;
+  assign o_irq     = irq_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      o_src_pending[s]  = src_pending_r[s];
+      o_src_pend_cfg[s] = src_pend_r[s];
+      o_src_cfg[s]      = src_active_r[s];
+      o_src_gen[s]      = src_gen_r[s];
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      o_stream_cfg[n]      = stm_active_r[n];
+      o_stream_pending[n]  = stm_pending_r[n];
+      o_stream_pend_cfg[n] = stm_pend_r[n];
+      o_stream_pend_src[n] = stm_pend_src_r[n];
+      o_stream_pend_gen[n] = stm_pend_gen_r[n];
+      o_abort[n]           = abort_r[n];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_not_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable);
+  a_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ));
+  a_slverr_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+      |(irq_status_r & irq_enable_r)
+  ));
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_checks
+    a_abort_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort[n] |=> !o_abort[n]);
+    a_abort_disables :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abort[n] |-> !o_stream_cfg[n].enable && !o_stream_pend_cfg[n].enable);
+    a_activate_clears :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stream_activate[n] |=> !o_stream_pending[n]);
+    a_commit_pends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit[n] && !i_stream_activate[n] |=> o_stream_pending[n]);
+  end
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks
+    a_switch_clears :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_src_switch[s] |=> !o_src_pending[s]);
+  end
+`endif
+
+endmodule
