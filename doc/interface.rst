@@ -32,7 +32,7 @@ Ports
    * - ``i_rst_n``
      - 1
      - in
-     - synchronous active-low reset; its release is delayed two cycles inside
+     - synchronous active-low reset, see Reset
    * - ``i_psel``, ``i_penable``, ``i_pwrite``
      - 1 each
      - in
@@ -122,16 +122,25 @@ boundary.
 Reset
 -----
 
-The block has one clock and one reset. While ``i_rst_n`` is low and for two
-cycles after it rises, ``o_imu_tready``, ``o_pready``, ``o_axi_awvalid``,
-``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready`` and ``o_axi_rready`` are
-low, ``o_irq`` is low, ``o_written_rows`` is zero and ``o_written_buf`` is zero.
-Reset returns every unit to idle, empties every queue and history, clears status
-and counters, and sets every register to its reset value. A transaction that was
-in flight on the AXI port when reset was asserted is abandoned: the system must
-reset the interconnect with the block. The first APB access after reset is
-accepted in the first cycle in which ``o_pready`` may be high, which is the
-third cycle after ``i_rst_n`` rises.
+The block has one clock and one reset. Reset takes effect at the first rising
+edge of ``i_clk`` that samples ``i_rst_n`` low. From that edge on,
+``o_imu_tready``, ``o_pready``, ``o_axi_awvalid``, ``o_axi_wvalid``,
+``o_axi_arvalid``, ``o_axi_bready``, ``o_axi_rready`` and ``o_irq`` are low,
+``o_written_rows`` and ``o_written_buf`` are zero, and no port accepts a
+transfer. Before the first such edge after power-up these outputs are unknown,
+so the system must hold ``i_rst_n`` low for at least one clock edge (we use
+eight).
+
+Let E0 be the first rising edge that samples ``i_rst_n`` high. The units stay
+in reset at E0 and E1 and leave it at E2. The ready outputs and the AXI valids
+may first be high in the cycle that follows E2. An APB setup phase may be
+driven in that cycle (or earlier), and its access phase then completes at the
+next edge with no wait.
+
+Reset returns every unit to idle, empties every queue and history, clears
+status and counters, and sets every register to its reset value. A transaction
+that was in flight on the AXI port when reset was asserted is abandoned, so the
+system must reset the interconnect with the block.
 
 Geometry and number formats
 ---------------------------
