@@ -293,7 +293,9 @@ Source lines
 
 The cache holds 64-byte lines. Line ``(source, buffer, plane, row, col)`` is at
 ``base + buffer * buf_stride + (plane ? chroma_offset : 0) + row * pitch + 64 col``
-where ``row`` counts rows of that plane. A chroma row ``l`` holds chroma of luma
+where ``row`` counts rows of that plane. ``base``, ``buf_stride``,
+``chroma_offset`` and ``pitch`` are multiples of 64, so a line never crosses a
+4 KB boundary and its first beat holds bytes 0 to 31. A chroma row ``l`` holds chroma of luma
 rows ``2l`` and ``2l + 1`` and counts as released once luma row ``2l + 1`` is.
 
 Sections

@@ -154,7 +154,9 @@ same cycle as the write of that vertex returns the old value.
 
 ``i_stream_drop[n]`` stops stream ``n``: a row job of that stream in progress
 finishes without writing, no further rows are started, and ``o_mesh_rows[n]``
-keeps its value until the next ``i_frame_start[n]``. ``i_frame_start[n]`` also
+keeps its value until the next ``i_frame_start[n]``. A frame orientation of
+stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is discarded and
+starts no rows. ``i_frame_start[n]`` also
 cancels any row job of the previous frame still running. Reset clears every
 count and stops all generation, and the ring contents are not reset.
 

@@ -696,7 +696,8 @@ resets to zero. Counters are 32 bits and wrap.
      - ``STM_FRAMES_SKIPPED``
      - 31:0
      - ``count``
-     - start-of-frame events replaced while waiting
+     - start-of-frame events that began no frame, for any of the causes that
+       Frames and scheduling lists
    * - ``0x10``
      - ``STM_CLAMP_COUNT``
      - 31:0

@@ -1,0 +1,392 @@
+Tile cache and read master
+--------------------------
+
+The tile cache (``kv_cache``) holds 3,072 source lines of 64 bytes, 192 KB in
+all, as 8 ways by 384 sets. The sets are split over 8 banks of 48 sets. In each
+bank the line data sits in a single-port RAM of 384 words of 512 bits, so a
+bank reads or writes one whole line per cycle, and the tags sit in a
+single-port RAM of 48 words, one word per set. A tag word holds, for each of
+the 8 ways, the 25-bit line tag (``line_tag_t``) and the 7-bit index of the MSHR
+that fills the way. Valid, pending, pin and pseudo-LRU state is kept in flops.
+
+Two kinds of lookup reach the cache. The planner sends prefetch lookups, which
+allocate, pin and fetch lines ahead of execution. The resampler's window loader
+sends execute lookups on four lanes, which read lines that a prefetch has
+pinned. Misses are tracked in 128 MSHRs, and the read master (``kv_axi_rd``)
+turns each MSHR into one AXI read of the line and returns the data as a fill.
+
+Each stream owns the ways set in its ``way_mask``. A stream's lookups match
+only lines in its own ways and take victims only from them, so streams that
+read the same source keep separate copies.
+
+Set index
+~~~~~~~~~
+
+A line ``(source, buffer, plane, row, col)`` is placed in bank ``b`` and set
+``p`` of that bank (set number ``48 b + p``):
+
+.. code-block:: text
+
+   b = (row mod 8) xor (4 * (col mod 2))
+   g = (row[4:3] + buffer + 2 * source) mod 4
+   p = ((col mod 48) + 12 * g + 6 * plane) mod 48
+
+``row`` counts rows of the line's plane. Eight consecutive rows of one column
+fall in eight different banks. Lookups of rows that are equal modulo 4 always
+share the low two bank bits, so the four execute lanes, which the window
+loader assigns by row modulo 4, never meet in one bank.
+
+Within a bank, line column ``c`` of row group ``g`` sits at ``c + 12 g``. Two
+lines of one plane whose columns differ by less than 12 therefore share a set
+only when they are in the same column and their rows differ by a multiple
+of 32. A chroma line sits 6 sets away from the luma line of the same column and
+row group, so a luma and a chroma line whose columns differ by less than 6
+never share a set.
+
+Footprint bound
+~~~~~~~~~~~~~~~
+
+``F`` is the most lines that one block can place in one set. It follows from
+the set index and the extent of the block's footprint, and both the cache and
+the scheduler's commit check use it. A way mask must have at least ``F + 1``
+ways.
+
+For a block of 128x16 output pixels at scales ``sx`` and ``sy`` we bound the
+footprint by a rotation of the block up to a slope of 1/16 (3.6 degrees) plus
+the reach of the 4-tap filter and the planner's growth:
+
+.. code-block:: text
+
+   luma rows     R = 16 sy + 8 sx + 6
+   bytes per row B = (128 sx + 2 sy + 16) * bps        (bps 1 NV12, 2 P010)
+   n = ceil(R / 32)
+   F = n        if B <= 320     (both planes within 6 line columns)
+   F = n + 1    otherwise       (at most 12 line columns, one chroma line)
+
+The chroma footprint has at most ``R / 2 + 3`` rows, fewer than 32, so it adds
+at most one line per set, and none when the block stays within 6 line columns.
+At scale 2.0 a P010 block spans at most 10 line columns, so the limit of 12
+columns always holds. ``kv_cache_pkg::footprint_ways(format, scale_x,
+scale_y)`` evaluates the rule on the Q2.16 scale fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - scale
+     - R
+     - B
+     - F
+     - smallest way mask
+   * - P010
+     - 1.08 (bulk product stream)
+     - 31.9
+     - 313
+     - 1
+     - 2
+   * - P010
+     - 1.52 (preview product stream)
+     - 42.5
+     - 427
+     - 3
+     - 4
+   * - NV12
+     - 1.52
+     - 42.5
+     - 214
+     - 2
+     - 3
+   * - P010
+     - 2.0
+     - 54
+     - 552
+     - 3
+     - 4
+   * - NV12
+     - 0.25
+     - 12
+     - 49
+     - 1
+     - 2
+
+A block whose real footprint exceeds the bound (a larger roll, for instance)
+can leave the planner without a victim. The cache flags in simulation a miss
+of a block that already pins ``F`` ways of the set.
+
+Line state
+~~~~~~~~~~
+
+Each way of each set has a valid bit, a pending bit, a pin bit and an 8-bit pin
+sequence number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - valid
+     - pending
+     - meaning
+   * - 0
+     - 0
+     - empty
+   * - 1
+     - 1
+     - allocated, fill outstanding in the MSHR named in the tag word
+   * - 1
+     - 0
+     - holds the line
+
+A pin records the youngest block that looked the line up. With ``r`` the
+stream's ``i_retired_seq`` and ``s`` the pin's sequence number, the pin is live
+while the pin bit is set and ``(s - r) mod 256 < 128``. A pin whose block has
+retired is dead. A background sweep visits one set per cycle, all 384 in 384
+cycles, and clears the pin bit of every dead pin, so a dead pin never looks
+live again after the sequence number wraps. The scheduler must therefore never
+move ``i_retired_seq`` on by 128 or more within 384 cycles.
+
+Each set has a 7-bit tree pseudo-LRU. Bit 0 chooses between ways 0-3 and 4-7,
+bits 1 and 2 between the pairs of each half, and bits 3 to 6 between the ways
+of each pair. A bit of 0 points to the lower half as the older side. A touch of
+way ``w`` sets every bit on the path of ``w`` to point away from it.
+
+Prefetch lookups
+~~~~~~~~~~~~~~~~
+
+A prefetch lookup (``pf_req_t``) names a stream ``n``, the block ``s``, the
+oldest flag, the line tag and the byte address. It is answered exactly two
+cycles after it is taken, in order, with ``PF_DONE``, ``PF_RETRY_WAY`` or
+``PF_RETRY_MSHR``. ``PF_DONE`` means the line is present, pending or newly
+allocated, and in every case pinned for block ``s``. A refused lookup changes
+nothing and can be sent again.
+
+The cache keeps, for each stream, the sequence number of its latest lookup
+with the oldest flag set. This reference ``o`` is used while it is live by the
+rule above, and ``r`` is used otherwise. The walk that the planner calls oldest
+can only be the same block or a younger one, so ``o`` never counts fewer pins
+as younger than there really are. Within the stream's ``K`` ways of the set
+we count:
+
+* ``U``, the unpinned ways: neither pending nor holding a live pin;
+* ``Y``, the ways whose live pin belongs to a block younger than ``o``, that is
+  with ``(pin - o) mod 256`` between 1 and 127.
+
+The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - case
+     - lookup with the oldest flag
+     - lookup without it
+   * - hit or merge
+     - ``PF_DONE``
+     - ``PF_DONE`` if the line already holds a live pin younger than ``o``,
+       or ``Y + 1 <= L``; otherwise ``PF_RETRY_WAY``
+   * - miss
+     - ``PF_DONE`` if ``U >= 1`` and an MSHR may be taken; ``PF_RETRY_WAY`` if
+       ``U = 0``
+     - ``PF_DONE`` if ``U - 1 >= F``, ``Y + 1 <= L`` and an MSHR may be taken;
+       ``PF_RETRY_WAY`` if either way condition fails
+
+When a miss passes the way conditions but no MSHR may be taken, the answer is
+``PF_RETRY_MSHR``.
+
+A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
+had no live pin, and otherwise keeps the younger of the two. It touches the
+pseudo-LRU. A merge (the line is pending) also moves the MSHR's block to ``s``
+when ``s`` is older than the block it holds, so the fill counts against the
+older block. A miss answered ``PF_DONE`` takes a victim among the unpinned
+ways: the lowest-numbered empty way if there is one, otherwise the way that the
+pseudo-LRU reaches by following, at each node, its older side when that side
+holds an unpinned way and the other side when not. The way becomes pending,
+pinned by ``s`` and touched, and the MSHR is sent to the read master.
+
+These rules keep the planner free of deadlock. A block younger than the oldest
+walk can never leave more than ``L`` ways of a set pinned by younger blocks,
+whether it pins them by a miss, by a hit, or by taking over the pin of an older
+block. The oldest walk pins at most ``F`` lines of any set itself. Once the
+blocks before it retire, which depends on nothing the planner holds, it finds
+at most ``L + F - 1 = K - 1`` pinned ways when it needs a line, so at least one
+way is free.
+
+An example with two ways and ``F = 1``: blocks ``N + 1`` and ``N + 2`` hit lines
+``A`` and ``B`` of one set while block ``N`` waits for a row. ``N + 1`` pins
+``A``, and ``N + 2`` is refused because ``Y + 1 = 2 > L = 1``. When ``N`` then
+misses in that set it takes ``B``'s way.
+
+MSHRs
+~~~~~
+
+An MSHR holds its stream, its block, and the set and way it fills. Stream
+``n`` holds ``h[n]`` MSHRs, the free count is ``128 - sum h``, and the unused
+reserve of a stream is ``max(mshr_reserve - h, 0)``. Stream ``n`` may take an
+MSHR when
+
+* ``h[n] < mshr_quota[n]``, and
+* the free count is greater than the sum of the unused reserves of the other
+  three streams.
+
+The check counts every allocation at once. An MSHR freed by a fill is counted
+as held for the lookups decided in the following two cycles.
+
+Only one prefetch lookup is decided per cycle, so two streams never ask for an
+MSHR in the same cycle at the cache. The planner's port sets the order, with
+PREVIEW streams first, and the read master's address arbitration again favours
+PREVIEW.
+
+``o_fill_busy[n][k]`` is set while an MSHR of stream ``n`` is held for a block
+whose sequence number modulo 16 is ``k``, and ``o_mshr_busy[n]`` while stream
+``n`` holds any MSHR. Both follow the MSHR file without delay. An allocation is
+visible in the cycle of its ``PF_DONE`` answer, and a fill clears its bit in
+the cycle after the fill is taken.
+
+Execute lookups
+~~~~~~~~~~~~~~~
+
+Each of the ``EX_LANES = 4`` lanes takes one lookup per cycle (``ex_req_t``)
+and answers exactly ``EX_LAT = 4`` cycles after it is taken, in order and with
+no backpressure. A lookup hits when a way of the stream holds the line, valid
+and not pending. The answer carries the line and the lookup's ``id``. Execute
+lookups change no pin and no pseudo-LRU state, because the lines they read are
+pinned by the block in execution.
+
+A miss is an internal error. The answer has ``miss`` set and its data is
+undefined, and ``o_ex_miss[n]`` pulses for one cycle with it. An assertion
+flags a miss of a stream that has had no error fill since its last
+invalidation.
+
+Banks and pipeline
+~~~~~~~~~~~~~~~~~~
+
+Every lookup reads the tag word of its set in the cycle it is taken. The cycle
+after, it compares the tags and decides, and pin, valid, pending, pseudo-LRU
+and MSHR state change at the end of that cycle. A miss writes the new tag word
+in the cycle after the decision. An execute hit reads the data RAM in the
+cycle after the decision. The fill of a line writes the data RAM in the cycle
+it is taken.
+
+A bank takes at most one lookup per cycle. A lookup whose decision comes one
+cycle after another in the same set sees that decision, including a tag
+written by it, so a second lookup of a line just allocated merges.
+
+Collisions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - two lanes in one bank in one cycle
+     - cannot occur while lanes carry rows modulo 4; otherwise the
+       lower-numbered lane is taken and the other refused
+   * - prefetch and lane in one bank in one cycle
+     - the lane is taken and the prefetch refused, unless the prefetch was
+       refused in the previous cycle, in which case it is taken and the lane
+       refused
+   * - any lookup in a bank whose tag word is written in this cycle
+     - refused (the tag RAM has one port)
+   * - fill and lookup in one bank in one cycle
+     - both are taken; the fill is refused only in a cycle in which the bank's
+       data RAM is read by an execute hit, and an error fill is never refused
+   * - prefetch decision and fill of the same line in one cycle
+     - the prefetch sees the line pending and merges (``PF_DONE``); the fill
+       frees the MSHR as usual
+   * - error fill and prefetch of the same line in one cycle
+     - the prefetch answers ``PF_DONE``, then the line becomes empty
+   * - two MSHR requests in one cycle
+     - cannot occur (one prefetch decision per cycle)
+   * - sweep and lookup decision in the same set
+     - the lookup's pin update is kept
+   * - ``i_invalidate[n]`` with a lookup or a fill of stream ``n``
+     - not allowed; invalidation wins
+
+Fills
+~~~~~
+
+A fill names its MSHR. A good fill writes the line into its way, clears
+pending and frees the MSHR. An error fill frees the MSHR and empties the way,
+clearing its pin, without writing the data. The read master reports the error
+to the scheduler, which drops the stream's frame.
+
+Invalidation
+~~~~~~~~~~~~
+
+``i_invalidate[n]`` empties, in one cycle, every way of stream ``n`` in every
+set and clears their pins. It uses the way mask of ``i_stream_cfg[n]`` in that
+cycle, which must already be the mask of the frame being begun, so ways handed
+over from another stream are cleared too. The scheduler raises it only when
+stream ``n`` holds no MSHR and has no lookup in flight.
+
+The scheduler must also keep the block in execute unretired until its last
+execute lookup has returned, and move ``i_retired_seq[n]`` past every block it
+discards.
+
+Read master
+~~~~~~~~~~~
+
+The read master takes one read request per MSHR from the cache and issues one
+AXI read for it: ``ARLEN`` 1 (two beats), ``ARSIZE`` 5, ``ARBURST`` INCR,
+``ARCACHE`` 4'b0011, ``ARPROT`` 3'b000, ``ARID`` the stream and ``ARADDR`` the
+line address. ``ARQOS`` comes from the stream's class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - ``ARQOS``
+   * - PREVIEW
+     - 4'hC
+   * - BULK
+     - 4'h4
+
+Requests wait in one queue per stream. Each cycle the master picks a stream
+with a waiting request, a PREVIEW stream before any BULK stream, and rotates
+among streams of the same class. The address enters a four-entry issue queue
+that drives the AR channel, so one read can issue per cycle.
+
+Every stream's reads are kept, in issue order, in a list of MSHR indices, and
+the read data of ID ``n`` belongs to the oldest read of the list of stream
+``n``. Read data of different IDs may arrive in any order and may interleave
+beat by beat. The first beat of a read holds bytes 0 to 31 of the line and the
+second bytes 32 to 63. A read whose two beats are in is passed to the cache as
+a fill. A read with ``RRESP`` of SLVERR or DECERR on either beat becomes an
+error fill and reports ``ERR_RD_RESP``.
+
+Firewall
+^^^^^^^^
+
+A request is checked against the stream's read window when the read master
+takes it. The line must satisfy ``rd_win_lo <= addr`` and
+``addr + 64 <= rd_win_hi``. A line outside the window is never issued, is
+returned to the cache as an error fill and reports ``ERR_RD_FIREWALL``.
+
+Timeout
+^^^^^^^
+
+The age of a read counts cycles from the cycle its address enters the issue
+queue. When ``rd_timeout`` of the stream is not zero and the age of the
+stream's oldest outstanding read exceeds it, ``ERR_RD_TIMEOUT`` is reported
+once. The report is armed again when the stream has no read queued or
+outstanding.
+
+Errors and status
+^^^^^^^^^^^^^^^^^
+
+``o_rd_err_valid[n]`` pulses for one cycle with ``o_rd_err_code[n]``. A stream
+reports at most one error per cycle. When several arise together the order is
+``ERR_RD_RESP``, ``ERR_RD_FIREWALL``, ``ERR_RD_TIMEOUT``, and the others of that
+cycle are not reported. A timeout counts as reported in that case too.
+
+``o_rd_busy[n]`` is high from the cycle after the read master takes a request
+of stream ``n`` until its fill has been taken by the cache.
+
+Reset
+~~~~~
+
+Reset empties both units: every way becomes empty, every MSHR is free and
+every queue and list is empty. ``o_pf_ready``, ``o_ex_ready``, ``o_fill_ready``,
+``o_rrq_ready``, ``o_axi_arvalid`` and ``o_axi_rready`` are low in reset and
+rise in the first cycle after it. Data and tag RAM contents are not cleared and
+are never used before a line is allocated.

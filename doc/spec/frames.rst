@@ -1,0 +1,402 @@
+Frames and scheduling
+---------------------
+
+The scheduler decides when each stream begins a frame, which source frame it
+reads, and in which order the 128x16 blocks of all streams are planned and
+executed. It also turns every fault of a stream into a dropped frame of that
+stream alone. It sits between the register block, the producer ports, the
+planner, the cache and the execute path.
+
+Source frames
+~~~~~~~~~~~~~
+
+Each source keeps two records: the frame being written and the last complete
+frame. A record holds the source settings, their generation, the buffer index
+and the SOF stamp of its frame. A frame becomes the frame being written at its
+SOF and becomes the last complete frame at the next SOF of the same source, so
+the producer must have released every row of a frame before it starts the
+next one. Before the first SOF after reset neither record exists, and after it
+only the frame being written does.
+
+The scheduler pulses ``i_src_switch[s]`` one cycle after every ``i_sof[s]``,
+so the source pending bank becomes active at that SOF and never in the middle
+of a frame. The record of the new frame takes the active source bank and
+generation of the cycle after the switch. A commit that copies source ``s``
+and lands in the SOF cycle or in the cycle after it therefore takes effect at
+that frame, and a later commit waits for the next SOF.
+
+In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
+rows released. Its released-row count is ``i_rows_released[s]`` until its
+source's next SOF.
+
+Start-of-frame events
+~~~~~~~~~~~~~~~~~~~~~
+
+A stream's start-of-frame event is the SOF of its source when ``trigger`` is
+``TRIG_SOF``, and its ``i_trigger[n]`` pulse when ``trigger`` is ``TRIG_EXT``.
+The source and the trigger mode are taken from the stream's pending bank if it
+has one, and otherwise from its active bank. Events are ignored while that bank
+has ``enable`` clear and while the stream is blocked by a configuration error
+(see Configuration check).
+
+At its event the stream chooses the source frame it will read:
+
+* on ``TRIG_SOF`` the frame that starts with this SOF;
+* on ``TRIG_EXT`` the frame being written, if its released-row count in the
+  trigger cycle is at least ``trig_rows``, and otherwise the last complete
+  frame.
+
+A trigger in the cycle of its source's SOF sees the new frame with no rows
+released, so it takes the frame that has just completed unless ``trig_rows``
+is zero. An event that finds no record to take is counted as skipped.
+
+The event and a copy of the chosen record wait in a queue of one entry. The
+frame begins once the stream's previous frame has been written in full or
+dropped and drained, and ``i_rd_busy[n]`` and ``i_mshr_busy[n]`` are both low.
+A newer event that finds the entry full replaces it, and the older event counts
+as a skipped frame. A waiting event whose buffer is overwritten (an SOF of its
+source with the same buffer index) is discarded and also counts as skipped.
+The ``frame_skipped`` event pulses at most once per cycle.
+
+The scheduler sees each SOF and trigger two cycles after the port, together
+with the source records of that cycle. Every frame takes the latest event that
+lies at least three cycles before its ``o_frame_start[n]``, because an event
+that arrives while a frame begin is in progress restarts that begin.
+
+Frame begin
+~~~~~~~~~~~
+
+When the frame can begin, the scheduler picks the bank to run with, checks it
+against the settings of the chosen record, and applies it. The bank is chosen
+as follows, where the record has generation ``g_r`` and a pending bank has
+generation ``g_p`` (``o_stream_pend_gen``). Generations are compared modulo
+256: ``g_r`` is older than ``g_p`` when ``(g_p - g_r) mod 256`` lies in 1 to
+127.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - situation
+     - bank used
+   * - no pending bank
+     - the active bank
+   * - pending bank of the record's source, ``g_r`` not older than ``g_p``
+     - the pending bank
+   * - pending bank, and the record predates it (older generation or other
+       source)
+     - the active bank if it is enabled and reads the record's source, and
+       otherwise none: the event is skipped
+
+The check of the second row is made against the record's settings, which
+equal the source bank committed with the stream bank (``o_stream_pend_src``)
+when the generations are equal. The third row lets a stream keep running on
+its old bank while a source change that was committed with its new bank has not
+yet reached the source. If the old bank fails the check against a record of
+the old generation, the event is skipped without an error.
+
+A pending bank with ``enable`` clear is applied as soon as the stream has no
+frame in progress, without a check and without waiting for an event.
+
+With a bank that passes, the frame begins. ``o_stream_activate[n]`` is
+pulsed when the pending bank is used. Two cycles later ``o_frame[n]`` holds the
+stream's private copy of the record with ``running`` set, and
+``o_frame_start[n]``, ``o_invalidate[n]`` and the ``sof_taken`` event pulse.
+The active bank at ``i_stream_cfg[n]`` already holds the new settings in that
+cycle. ``frame_id`` is the number of frames begun before this one modulo 256,
+and ``dst_buf`` the same number modulo ``dst_count``. Both count from zero after
+reset.
+
+A commit of the stream that lands two or more cycles before ``o_frame_start[n]``
+takes effect at that frame, and a later one stays pending for the next frame.
+While the check runs, a commit of the stream or a newer event restarts it. A
+commit that lands in the cycle of ``o_stream_activate[n]`` is taken into the
+active bank by the register block at once. The scheduler sees this from the
+changed ``o_stream_pend_gen`` and checks the new active bank before the frame
+begins, so a bank that fails is refused as usual, although it stays in the
+active bank while the stream is idle.
+
+Ways and MSHR reserves
+~~~~~~~~~~~~~~~~~~~~~~
+
+Ways and reserved MSHRs move between streams only when they are free. Each
+stream holds a set of ways and a reserve, those of the last bank it applied. A
+stream with a frame running or draining therefore holds exactly the way mask
+and reserve of its active bank. An idle stream whose active bank has ``enable``
+clear holds nothing.
+
+A bank may begin a frame only if its way mask meets no way held by another
+stream and its reserve plus the reserves held by the other streams is at most
+128. Otherwise the stream stays idle (``STATE_WAITING``) with its event queued,
+and it reduces its holding to the ways that both its active and its new mask
+contain and to the smaller of the two reserves. It begins as soon as the other
+streams have released what it needs. Only one stream applies a bank in any
+cycle, the lowest-numbered one, so two streams can never take the same free way
+at once.
+
+Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
+gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Each finishes its frame.
+At its next event stream 1 finds ways 6 and 7 held, so it waits holding ways 2
+to 5, and stream 2 waits holding no way. Stream 2 then finds ways 0 and 1 free
+and begins, and stream 1 begins at its following event. Neither waits longer
+than one frame of the other, and no way is ever held by two streams.
+
+The cache sees the active banks. While a stream waits, its active bank still
+names its old reserve, so the cache can keep the old reserve apart until the
+waiting stream begins.
+
+Configuration check
+~~~~~~~~~~~~~~~~~~~
+
+A bank that breaks one of these rules is never applied. The frame is dropped
+with ``ERR_CONFIG`` at once (there is nothing to drain), the old active bank
+stays, and the stream ignores events until a new commit of it is pending.
+``W`` and ``H`` are the record's ``width`` and ``height``, crop values are
+Q14.8 and scales Q2.16 as the register map gives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - field
+     - rule
+   * - ``out_w``
+     - multiple of 4, 256 to 4096
+   * - ``out_h``
+     - even, 256 to 4096
+   * - ``scale_x``, ``scale_y``
+     - 0.25 to 2.0 inclusive (``0x04000`` to ``0x20000``)
+   * - crop, horizontal
+     - ``crop_x - 256 margin_x >= 0`` and
+       ``256 crop_x + scale_x out_w + 65536 margin_x <= 65536 W``
+   * - crop, vertical
+     - the same with ``crop_y``, ``scale_y``, ``out_h``, ``margin_y`` and ``H``
+   * - ``way_mask``
+     - at least ``F + 1`` ways, with ``F`` the footprint bound of the Cache
+       section for the record's format and the two scales
+   * - ``mshr_quota``, ``mshr_reserve``
+     - ``reserve <= quota <= 128`` and ``quota >= 1``
+   * - read and write windows
+     - ``rd_win_lo < rd_win_hi`` and ``wr_win_lo < wr_win_hi``
+   * - destination
+     - ``dst_count`` 1 to 4, ``dst_base``, ``dst_stride``, ``dst_pitch`` and
+       ``dst_chroma_offset`` multiples of 256 bytes, and ``dst_pitch`` at least
+       ``out_w`` times the bytes per sample of the record's format
+   * - ``weight``
+     - at least 1
+   * - ``bucket_depth``, ``bucket_period``
+     - for ``CLASS_PREVIEW`` only: depth 1 to 16, period at least 1
+
+The crop rule is exact and uses the crop edges, so the scaled crop with its
+margins lies inside the source on both axes.
+
+Blocks
+~~~~~~
+
+A frame has ``ceil(out_w / 128)`` blocks across and ``ceil(out_h / 16)`` bands.
+Blocks are numbered in raster order and each gets the next value of the
+stream's 8-bit sequence number, which runs on across frames. A block passes
+these steps in order:
+
+* dispatch to the planner (``o_plan``), in raster order per stream, while the
+  stream has fewer than 16 blocks dispatched and not retired;
+* walk done (``i_walk_done``);
+* ready, from the cycle after its walk is done, while no fill is outstanding
+  for it or any earlier unretired block of its stream
+  (``i_fill_busy[n][seq mod 16]`` of the current cycle);
+* issue to execute (``o_exec``), in order within the stream;
+* retirement at ``i_read_done``;
+* written at ``i_blk_written``.
+
+The frame is done, with the ``frame_done`` event, when its last block is
+written. ``o_retired_seq[n]`` is the sequence number of the oldest block not
+yet retired, or of the next block to be dispatched when none is outstanding.
+``o_mesh_free[n]`` is ``floor(16 by / cell_h)`` for band ``by`` of that block,
+with ``cell_h = (out_h + 15) >> 4``. It is zero in the cycle of
+``o_frame_start[n]`` and equals the value for ``by = ceil(out_h / 16)`` once
+every block has retired.
+
+``o_rows_avail[n]`` is the released-row count of the frame the stream reads,
+one cycle late, while that frame is still being written, and its height once
+the frame is complete.
+
+When several streams have a block to dispatch, PREVIEW streams go first and
+ties are broken round robin. A dispatch or issue offer, once made, is held
+until it is accepted, except that it is withdrawn in the cycle in which its
+stream drops. A block accepted in the cycle before ``o_stream_drop[n]``
+belongs to the dropped frame and execute discards it.
+
+Issue arbitration
+~~~~~~~~~~~~~~~~~
+
+One block is issued per accepted handshake, with no bubble between blocks,
+even across streams. In each cycle in which the execute offer is free, the
+winner is chosen in two steps.
+
+#. PREVIEW streams with a ready block and at least one token win. Among several
+   the choice rotates, starting after the last stream that won this way. The
+   winner spends one token.
+#. Otherwise deficit round robin over every stream with a ready block, with
+   ``weight`` as the quantum and one block as the cost. The current stream
+   keeps the grant while it is ready and its deficit is at least one, and each
+   issue lowers its deficit by one. Otherwise the next ready stream after it,
+   in stream order and wrapping round, becomes current with a deficit of
+   ``weight - 1``. After reset stream 0 is current and every deficit is zero.
+
+Grants of the first step leave the round-robin state unchanged. Tokens are
+blocks. A stream whose active bank is an enabled PREVIEW bank counts cycles
+from zero, starting in the first such cycle. In a cycle in which the count has
+reached ``bucket_period - 1`` it gains a token and the count restarts at zero.
+The token is usable from the next cycle, and the count never exceeds
+``bucket_depth``. Other streams hold no token and no count.
+
+A stream that keeps a ready block is issued before the other streams receive
+more than ``B = sum(weight) + sum(bucket_depth + r)`` blocks, where the first
+sum runs over the other streams and the second over the other PREVIEW streams,
+with ``r`` the tokens each gains while the stream waits. The formal proof of
+the scheduler shows this bound at reduced sizes.
+
+Errors, drop and drain
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these causes drops the running frame of its stream:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - cause
+     - code
+     - seen as
+   * - read error response
+     - ``ERR_RD_RESP``
+     - ``i_rd_err_valid[n]`` with that code
+   * - oldest read older than ``rd_timeout``
+     - ``ERR_RD_TIMEOUT``
+     - ``i_rd_err_valid[n]`` with that code
+   * - read outside the read window
+     - ``ERR_RD_FIREWALL``
+     - ``i_rd_err_valid[n]`` with that code
+   * - write error response
+     - ``ERR_WR_RESP``
+     - ``i_wr_err_valid[n]`` with that code
+   * - write outside the write window
+     - ``ERR_WR_FIREWALL``
+     - ``i_wr_err_valid[n]`` with that code
+   * - producer wait
+     - ``ERR_PROD_TIMEOUT``
+     - ``i_row_wait[n]`` high for ``prod_timeout`` cycles in a row while
+       ``o_rows_avail[n]`` does not change (zero disables)
+   * - source overrun
+     - ``ERR_OVERRUN``
+     - an SOF of the frame's source with the frame's buffer index, while the
+       frame still has a block not retired
+   * - execute miss
+     - ``ERR_EXEC_MISS``
+     - ``i_ex_miss[n]``
+   * - abort
+     - ``ERR_ABORT``
+     - ``i_abort[n]``
+
+A cause seen in cycle ``t`` pulses ``o_stream_drop[n]`` in cycle ``t + 1``.
+From then on the stream dispatches and issues nothing, and its planned, walked
+and ready blocks are discarded. The stream is ``STATE_DRAINING`` for at least
+64 cycles and until ``i_rd_busy[n]``, ``i_mshr_busy[n]`` and ``i_wr_busy[n]``
+are all low. It then reports ``frame_dropped`` with the code, and becomes idle
+or begins its waiting frame. A stream whose transactions never complete stays
+draining. Causes that arrive while a stream drains, or while it has no frame
+running, are ignored, and so is ``i_blk_written`` of a dropped frame.
+
+Blocks already issued may still be in execute, where their lookups need their
+pins. While the stream drains, ``i_read_done`` of such a block still retires
+it in order. When the drain ends, ``o_retired_seq[n]`` moves past every block
+the stream dispatched, so the pins of the discarded blocks die. The 64 cycles
+cover the lookups that execute still makes for a block it cuts short.
+
+An abort also empties the event queue and stops a frame begin in progress.
+The register block clears ``enable``, so the stream stays idle after the drain
+until it is committed again. An abort of a stream with no frame running
+reports nothing.
+
+Streams are independent. A drop never changes the bandwidth, ways, reserve,
+tokens or deficit of another stream.
+
+Reported state and events
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - ``o_stream_state[n]``
+     - meaning
+   * - ``STATE_IDLE``
+     - no frame running and no event waiting
+   * - ``STATE_WAITING``
+     - an event waits, for the previous frame, the check or a handover
+   * - ``STATE_RUNNING``
+     - a frame runs, from ``o_frame_start`` to its last write
+   * - ``STATE_DRAINING``
+     - a dropped frame waits for its reads and writes
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - ``o_stream_event[n]``
+     - pulses when
+   * - ``sof_taken``
+     - a frame begins, with ``o_frame_start[n]``
+   * - ``frame_done``
+     - the last block of a frame is written
+   * - ``frame_dropped``
+     - a drain ends, or a bank fails the check, with ``error``
+   * - ``frame_skipped``
+     - a waiting or unusable event is lost (see Start-of-frame events)
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - outcome
+   * - APB shadow write and commit in one cycle
+     - the register block decides (see Registers); the scheduler sees the
+       pending bank from the next cycle
+   * - commit of ``n`` in the event cycle of ``n``
+     - takes effect at that frame
+   * - commit of ``n`` while the check runs
+     - the check restarts with the new bank
+   * - commit of ``n`` in the cycle of ``o_stream_activate[n]``
+     - takes effect at that frame after a second check
+   * - commit of ``n`` in the cycle before ``o_frame_start[n]`` or later
+     - stays pending for the next frame
+   * - commit that copies source ``s`` in the SOF cycle of ``s`` or the cycle
+       after
+     - the source takes it at that SOF
+   * - abort and event in one cycle
+     - the event is discarded and no frame begins
+   * - abort during the check or a handover wait
+     - the frame does not begin, no event is reported
+   * - abort in the cycle of ``o_frame_start``
+     - the frame is dropped with ``ERR_ABORT``
+   * - abort while draining
+     - the queue is emptied, the first error code is kept
+   * - two causes in one cycle
+     - one drop, with the smallest code
+   * - event while draining
+     - queued; the frame begins after the drain
+   * - two events while a frame runs
+     - the second replaces the first, one skipped frame
+   * - trigger and SOF of its source in one cycle
+     - the trigger sees the new frame with no rows released
+   * - SOF overwriting the buffer of a waiting event
+     - the event is discarded, one skipped frame; a newer event of the same
+       cycle still enters the queue
+   * - last block written and a cause in one cycle
+     - the frame is done, the cause is ignored
+   * - two streams able to apply a bank in one cycle
+     - the lower-numbered stream applies first, the other one cycle later

@@ -1,0 +1,340 @@
+Orientation
+-----------
+
+The orientation path has three units. The IMU ingress takes gyro samples from
+the AXI4-Stream port, stamps them, removes bias and group delay and rotates each
+sample into the camera frame of both sources. The integrator keeps one
+quaternion per source, a 512-entry history of it and a query port that answers
+the orientation at any time inside the history. The smoother runs once per
+stream frame and produces the virtual camera orientation that the mesh
+generator warps to.
+
+All arithmetic of the ingress and the integrator is integer and is given below
+bit for bit. The reference model may compute it in real arithmetic instead and
+compare within the tolerances given in `Accuracy`_. In the formulas, ``>>>`` is
+an arithmetic (floor) shift and ``sat_n(v)`` clamps ``v`` to the signed
+``n``-bit range. Rounding is to nearest with ties toward plus infinity
+(add half, then shift).
+
+Sample payload
+~~~~~~~~~~~~~~
+
+One beat of ``i_imu_tdata`` is one gyro sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bits
+     - field
+   * - 31:0
+     - ``raw[0]``, rate about the IMU x axis, signed, rad/s with 20 fraction bits
+   * - 63:32
+     - ``raw[1]``, rate about the IMU y axis, same format
+   * - 95:64
+     - ``raw[2]``, rate about the IMU z axis, same format
+   * - 111:96
+     - ``count``, sample counter, incremented by one per sample (mod 2^16)
+   * - 127:112
+     - reserved, ignored
+
+IMU ingress
+~~~~~~~~~~~
+
+``o_imu_tready`` is high whenever the four-entry input FIFO has room, except in
+reset and in the first cycle after reset. A beat is accepted in every cycle in
+which ``i_imu_tvalid`` and ``o_imu_tready`` are both high. The stamp of a sample
+is ``i_timebase`` in the cycle of acceptance.
+
+Samples leave the FIFO in order, at most one every 128 cycles. For each one the
+ingress computes
+
+.. code-block:: text
+
+   stamp   = (i_timebase at acceptance - group_delay) mod 2^64
+   d[i]    = sat32(raw[i] - bias[i])                          i = 0..2
+   rate[s][r] = sat32((sum_c mount[s][3r + c] * d[c] + 2^15) >>> 16)
+
+with ``mount`` in Q2.16, so ``rate`` has 20 fraction bits again. The settings
+are read when the sample leaves the FIFO.
+
+Against the previous sample accepted since reset (``prev``), the ingress forms
+
+.. code-block:: text
+
+   dt  = min(stamp - prev.stamp, 2^31 - 1)
+   gap = (count != (prev.count + 1) mod 2^16)
+         or (gap_limit != 0 and stamp - prev.stamp > gap_limit)
+
+The first sample after reset has ``dt = 0`` and no gap. A sample whose stamp is
+not above ``prev.stamp`` (only possible when ``group_delay`` grows between
+samples) is discarded. It still raises a gap event, and ``prev`` keeps its old
+value.
+
+Every sample with ``gap`` set or discarded pulses ``o_gap_event`` for one cycle,
+which the registers count in ``GAP_COUNT``. A gap does not change the
+integration. The next step simply covers the whole interval ``dt`` with the rate
+of the sample that ends it.
+
+Integration
+~~~~~~~~~~~
+
+Each source ``s`` has its own orientation ``q = (w, x, y, z)``, a Q2.30
+quaternion in the convention of `Camera and orientation`_. The first sample
+after reset sets ``q`` of both sources to the identity ``(2^30, 0, 0, 0)`` and
+becomes the first history entry. Each later sample ``k`` advances both sources
+over ``(stamp[k-1], stamp[k]]`` with its own rate:
+
+.. code-block:: text
+
+   P    = dt * tick_scale[30:0]                  seconds, 48 fraction bits
+   hdt  = min((P + 2^13) >> 14, 2^31 - 1)        dt / 2 in seconds, 35 fraction bits
+   h[i] = clamp((rate[s][i] * hdt + 2^24) >>> 25, -2^26, 2^26)     Q2.30
+   p    = round30(q (x) (2^30, h[0], h[1], h[2]))
+   n    = p.w^2 + p.x^2 + p.y^2 + p.z^2          60 fraction bits, exact
+   g    = (3 * 2^60 - n + 2^30) >>> 31           Q2.30
+   q'   = round30(p * g)
+
+``(x)`` is the Hamilton product. ``round30`` sums each output component exactly
+at 60 fraction bits and returns ``sat32((sum + 2^29) >>> 30)``. The product with
+``(2^30, h)`` is the first-order step ``q (1, w dt / 2)`` of
+`Camera and orientation`_, and the last two lines are one Newton step of
+``q (3 - |q|^2) / 2``.
+
+Notes on range:
+
+* ``tick_scale`` must be below 2^31, so a tick is at most about 7.6 us.
+* ``hdt`` saturates at 62.5 ms, so a single step covers at most 125 ms.
+* The clamp of ``h`` limits one step to a half angle of 2^-4 rad per axis. At
+  8 kHz it never engages below 1,000 rad/s. It bounds ``|p|^2`` to 1.012, from
+  which the Newton step returns within 10^-4 of unit norm, and the following
+  steps converge. Only the norm is affected, never the direction.
+
+History
+~~~~~~~
+
+Each accepted sample appends one entry to the history. An entry holds the stamp,
+the quaternion of each source and the reciprocal of the interval to the next
+entry. The reciprocal is computed when the next entry arrives. Both sources share
+the stamps.
+
+The history is a ring of 512 positions in 32 segments of 16. The first entry
+after reset goes to position 0. When the ring wraps, the first entry written
+into a segment retires the whole segment, so the history holds between 497 and
+512 entries once full, and the oldest entry is always the first of a segment.
+Reset empties the history.
+
+``o_newest_stamp[s]`` is the stamp of the newest entry (the same for both
+sources), or zero while the history is empty. It changes in the same cycle as
+the history that queries see.
+
+Queries
+~~~~~~~
+
+The query port has two requesters, port 0 (the smoother) and port 1 (the mesh
+generator), each with a valid/ready request and a response valid without ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - meaning
+   * - ``req.source``
+     - source whose orientation is wanted
+   * - ``req.time_stamp``
+     - time wanted, in ticks
+   * - ``req.horizon``
+     - latest stamp the answer may depend on
+   * - ``req.give_up``
+     - the requester stopped waiting for its horizon
+   * - ``req.tag``
+     - returned unchanged
+   * - ``rsp.q``
+     - Q2.30 orientation, near unit norm
+   * - ``rsp.before_oldest``
+     - the query time was before the oldest entry
+   * - ``rsp.after_newest``
+     - the query time was after the newest entry, or the history was empty
+
+A requester computes its horizon and waits until ``o_newest_stamp[source] >=
+horizon`` (unsigned) or until it has waited ``giveup_limit`` cycles, whichever
+comes first, and then raises its request with ``give_up`` set only in the
+second case. A request must stay valid and unchanged until it is accepted.
+
+At most one request is accepted per cycle. When both ports request in the same
+cycle, the port that was not accepted last wins, so ``o_q_ready`` of one port
+depends on ``i_q_valid`` of the other in the same cycle and a requester must not
+make its valid depend on its ready. ``o_q_ready`` is low in reset, in the first
+cycle after reset and while a sample is being added to the history, which takes
+at most 16 cycles per sample. Otherwise a request is accepted in the cycle it is
+raised.
+
+The response to a request accepted in cycle ``c`` appears on ``o_r_valid`` of the
+same port in cycle ``c + 32``. Responses are therefore in order on each port and
+in acceptance order across ports.
+
+The answer is computed from the history as it is in the cycle of acceptance.
+The query time is first clamped to the horizon, ``t = min(time_stamp,
+horizon)``. Then, with ``t_old`` and ``t_new`` the stamps of the oldest and
+newest entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 10 10
+
+   * - case
+     - ``rsp.q``
+     - before
+     - after
+   * - history empty
+     - identity
+     - 0
+     - 1
+   * - ``t < t_old``
+     - oldest quaternion
+     - 1
+     - 0
+   * - ``t = t_new``
+     - newest quaternion
+     - 0
+     - 0
+   * - ``t > t_new``
+     - newest quaternion
+     - 0
+     - 1
+   * - otherwise
+     - nlerp of the bracketing pair
+     - 0
+     - 0
+
+For the last case, ``e`` is the entry with ``t_e <= t < t_e+1`` and
+
+.. code-block:: text
+
+   f  = (t - t_e) / (t_e+1 - t_e)             Q1.30, truncated, at most 2^30
+   l  = round30(q_e * 2^30 + f * (q_e+1 - q_e))
+   n  = |l|^2,   g = (3 * 2^60 - n + 2^30) >>> 31
+   q  = round30(l * g)
+
+``f`` is formed from the stored reciprocal of the interval, whose relative error
+is below 2^-28, so ``f`` may differ from the exact ratio by a few units of
+2^-30. The three other cases pass their quaternion through the same
+normalization with ``f = 0``, which can move a component by one unit of 2^-30.
+
+``o_query_early`` pulses with every response that has ``before_oldest`` set and
+``o_query_late`` with every response to a request that had ``give_up`` set. The
+registers count them in ``EARLY_COUNT`` and ``GIVEUP_COUNT``.
+
+Path smoother
+~~~~~~~~~~~~~
+
+The smoother keeps, for each stream, the virtual camera orientation ``q_v`` of
+its last frame and a horizon-lock reference ``q_ref``. Both are invalid after
+reset.
+
+Frame query
+^^^^^^^^^^^
+
+In the cycle after ``i_frame_start[n]`` the smoother reads stream ``n``'s frame
+record ``i_frame[n]`` and ``stream_cfg.lead`` and forms, in 64-bit unsigned
+arithmetic,
+
+.. code-block:: text
+
+   time    = sof_stamp + (src.exposure >> 1)
+   horizon = time - lead                      (lead sign-extended)
+
+It then waits for the horizon as in `Queries`_, with the wait counted from the
+second cycle after the pulse, and queries port 0 with
+``source = stream_cfg.source``, ``time_stamp = time``, ``horizon`` and ``tag``
+holding the stream number. The answer is the measured orientation ``q_m``.
+Streams waiting for their horizons wait independently, and among the streams
+that may query, the lowest stream number goes first. One frame is computed at a
+time. The other stream settings and the intrinsics of the frame record are read
+while the frame is computed, so they must hold for the whole frame, as the
+active bank and the frame record do.
+
+Virtual orientation
+^^^^^^^^^^^^^^^^^^^
+
+The steps below are exact in real arithmetic. The unit computes them in Q2.30
+with every quaternion normalized to within 2^-26, so the reference model
+compares ``q_virtual`` within the tolerance in `Accuracy`_.
+
+With ``stream_cfg.eis_en`` clear, ``q_v = q_m``, the result is not clamped and
+the lock reference is dropped. The same holds for the first frame after reset or
+after ``q_v`` was invalid, so switching stabilization on starts from the current
+measured orientation.
+
+With ``eis_en`` set, the smoother forms:
+
+1. The correction before smoothing, ``c0 = q_m* (x) q_v``. If ``c0.w < 0``, the
+   previous ``q_v`` is negated first, so the shortest path is taken.
+2. The margin use ``m0 = use(c0)`` as defined below.
+3. The coefficient ``a = smooth_coef[k] / 2^16`` with ``k = min(floor(8 m0), 7)``.
+   Firmware programs a rising table, so the virtual camera follows faster as the
+   correction grows. A correction beyond the margin takes the last entry and is
+   then held by the clamp.
+4. The smoothed orientation ``q_s = nlerp(q_v, q_m, a)``, where
+   ``nlerp(p, q, a) = (p + a (q - p)) / |p + a (q - p)|``.
+5. Horizon lock, if ``stream_cfg.horizon_lock`` is set. In the first frame with
+   the lock set after it was clear (or after ``q_ref`` was dropped),
+   ``q_ref = q_s``. In every frame with the lock set, with
+   ``r = q_ref* (x) q_s``, the roll of the virtual camera about its optical axis
+   is removed: ``q_l = q_s (x) (r.w, 0, 0, -r.z) / |(r.w, r.z)|``, with the
+   twist negated if ``r.w < 0``. This is the twist of a swing-twist split of
+   ``r`` about the optical axis. When ``r.w^2 + r.z^2 < 2^-20`` the camera points
+   almost opposite to the reference, the roll is undefined and ``q_l = q_s`` for
+   that frame. Without the lock, ``q_l = q_s`` and ``q_ref`` is dropped.
+6. The correction after smoothing, ``c = q_m* (x) q_l`` (sign as in step 1), and
+   ``m = use(c)``.
+7. The clamp. If ``m > 1``, ``q_v = nlerp(q_m, q_l, 1 / m)`` and the frame is
+   clamped. Otherwise ``q_v = q_l``.
+
+The margin use of a correction ``c`` is a small-angle bound on how far the crop
+moves in the source, relative to the margin the stream allows:
+
+.. code-block:: text
+
+   ux  = 2 fx |c.y| + out_h scale_y |c.z|
+   uy  = 2 fy |c.x| + out_w scale_x |c.z|
+   use = max(ux / margin_x, uy / margin_y)
+
+``fx`` and ``fy`` come from the frame record, the rest from ``stream_cfg``. The
+first term of each is the shift of the crop center by yaw or pitch, the second
+the extra shift of a crop corner by roll (half the crop size times the roll
+angle). A margin of zero makes any nonzero correction clamp to ``q_m``. The
+bound ignores the principal point offset and the growth of the shift toward the
+edge of a wide field of view, so firmware should keep a few pixels of margin in
+reserve.
+
+Output
+^^^^^^
+
+Each computed frame is offered on ``o_fo`` with valid/ready. ``o_fo.stream`` is
+the stream, ``q_virtual`` is ``q_v``, ``q_frame`` is ``q_m`` and ``clamped`` is
+set when step 7 clamped. The smoother stores ``q_v`` for the next frame when the
+result is accepted. ``o_clamp_event[n]`` pulses in the cycle a clamped result of
+stream ``n`` is accepted.
+
+``i_stream_drop[n]`` discards stream ``n``'s work in every state. A frame still
+waiting for its horizon is forgotten, a frame being computed is finished without
+output, and a result offered on ``o_fo`` is withdrawn in the cycle after the
+drop. ``q_v`` and ``q_ref`` keep the values of the last accepted frame. A new
+``i_frame_start[n]`` while stream ``n`` still has a frame pending replaces that
+frame in the same way.
+
+Accuracy
+~~~~~~~~
+
+* The ingress and the integrator are exact as written above.
+* The integrated orientation stays within 0.01 degree of a double-precision
+  integration of the same samples over 64,000 samples, for the rates of a hand
+  held camera panning at up to 2 rad/s at 8 kHz. The double-precision reference
+  integrates ``q <- normalize(q (1, w dt / 2))`` with the same ``dt``.
+* A query answer is within 2^-26 of the normalized nlerp of the two stored
+  entries in real arithmetic.
+* The smoother output is within 2^-24 of its real-arithmetic steps, except where
+  ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
+  table index or the clamp decision may then go either way.

@@ -1,0 +1,290 @@
+Coordinates and fetch planning
+------------------------------
+
+Two units read the mesh. The coordinate unit (``kv_coord``) turns each block
+that the scheduler issues to execute into a stream of coordinate beats, four
+luma pixels and one chroma pair per clock. The planner (``kv_planner``) takes
+each block earlier, when the scheduler dispatches it, works out which source
+lines the block can touch and looks them up in the tile cache, row by row, as
+the producer releases the rows. Both evaluate coordinates with the
+interpolation rule of Coordinate interpolation above, so the planner's
+footprint is built from the same numbers that the resampler later sees.
+
+Cell constants
+~~~~~~~~~~~~~~
+
+Each unit keeps ``cell_w``, ``cell_h``, ``RX`` and ``RY`` for every stream. They
+are recomputed by a shift-and-subtract sequence whenever ``out_w`` or ``out_h``
+of the stream's active bank differs from the values they were computed for,
+which takes about 200 cycles for all four streams. Until the constants of a
+stream are current, the coordinate unit does not accept a block of that stream
+and the planner does not start the footprint of one. A frame needs its first
+mesh rows long before that, so the wait is never seen in normal operation.
+
+Mesh reads
+~~~~~~~~~~
+
+A block ``(bx, by)`` of a stream covers output columns ``128 bx`` to
+``min(128 bx + 127, out_w - 1)`` and rows ``16 by`` to
+``min(16 by + 15, out_h - 1)``. We call its width ``W_b = 4 Q`` (``Q`` quads per
+row) and its height ``R``. Its pixels lie in cell columns ``i_f`` to ``i_l`` and
+cell rows ``j_f`` to ``j_l``, where ``i_f = floor(128 bx / cell_w)`` and
+``j_f = floor(16 by / cell_h)``. Because ``cell_w >= 8`` and ``cell_h >= 16``,
+a block spans at most 16 cell columns and two cell rows.
+
+Both units read vertex columns ``i_f`` to ``min(i_f + 16, 32)`` once per block,
+one column per cycle, and keep vertex rows ``j_f`` to ``j_f + 2`` of each
+column. The planner starts the footprint of a block only when
+``i_mesh_rows[n] > j_l + 1``, so every vertex row it reads is stored. The
+coordinate unit has no such check, because a block reaches execute only after
+its walk is complete, and the scheduler keeps the vertex rows of the oldest
+unretired block in the ring.
+
+Coordinate beats
+~~~~~~~~~~~~~~~~
+
+Beat order
+^^^^^^^^^^
+
+A block of ``Q`` quads and ``R`` rows is sent as exactly ``Q R`` beats. Beat
+``t`` (from 0) carries luma quad ``t mod Q`` of block row ``floor(t / Q)`` and
+chroma pair ``t mod 2Q`` of block chroma row ``floor(t / 2Q)``. Luma therefore
+runs in raster order over the block, and chroma runs in raster order over the
+block's ``2Q`` by ``R/2`` chroma pairs, one pair per beat, and both end on the
+same beat.
+
+.. list-table:: Fields of beat ``t`` of block ``(bx, by)``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - value
+   * - ``stream``, ``seq``, ``bx``, ``by``
+     - copied from the block
+   * - ``row``, ``quad``
+     - ``floor(t / Q)``, ``t mod Q``
+   * - ``crow``, ``ccol``
+     - ``floor(t / 2Q)``, ``t mod 2Q``
+   * - ``row_last``
+     - ``quad == Q - 1``
+   * - ``crow_last``
+     - ``ccol == 2Q - 1``
+   * - ``block_last``
+     - ``t == Q R - 1``
+   * - ``luma[k]``
+     - the luma-plane coordinate of output pixel
+       ``(u, v) = (128 bx + 4 quad + k, 16 by + row)``
+   * - ``chroma``
+     - the chroma-plane coordinate of output chroma pair
+       ``(m, n) = (64 bx + ccol, 8 by + crow)``, sited and converted as in
+       Chroma siting
+
+Every coordinate follows the rule of Coordinate interpolation bit for bit.
+Nothing is accumulated from one pixel to the next. The cell index and the
+offset in the cell (``i``, ``ax``, ``j``, ``ay``) are found by stepping integer
+counters, and the coordinate itself is evaluated afresh for every pixel.
+
+Flow
+^^^^
+
+The unit accepts a block on ``i_blk_valid`` and ``o_blk_ready`` while it has a
+free block buffer (three buffers). It reads the block's vertex columns while
+earlier blocks are still being sent, so it sends one beat per clock across cell
+boundaries, row ends and block ends whenever ``i_beat_ready`` allows. The one
+exception is a block that needs more vertex columns than the two blocks before
+it have beats together, which only happens when two blocks of a single quad
+width meet a full block. The latency from a block to its first beat is not part
+of the contract. ``o_beat_valid`` stays high, with the beat unchanged, until the
+beat is taken.
+
+Drop
+^^^^
+
+From the cycle in which ``i_stream_drop[n]`` is high, no beat of a block of
+stream ``n`` taken before that cycle is offered, so a beat of that stream
+presented in the drop cycle is withdrawn. The unit forgets those blocks,
+whether queued, being read or being sent. A block of stream ``n`` offered in
+the drop cycle is taken and discarded. Blocks offered after the drop cycle are
+handled normally.
+
+Footprint
+~~~~~~~~~
+
+Strips and points
+^^^^^^^^^^^^^^^^^
+
+The planner splits a block into strips of 32 output columns. Strip ``k`` holds
+block columns ``32 k`` to ``min(32 k + 31, W_b - 1)``, so a full block has four
+strips. Each strip is split further at every cell column and cell row boundary,
+so every piece lies inside one bilinear cell. Bilinear interpolation maps a
+rectangle inside one cell onto the convex hull of its corner images, and the
+weights grow monotonically with ``ax`` and ``ay``, so the corners of the pieces
+bound every pixel. A piece that spanned a cell boundary would not be bounded by
+its corners, because the mesh bends there.
+
+The corners are evaluated at these output positions, for a strip from column
+``u_s`` to ``u_e`` and for the block rows ``v_s = 16 by`` to
+``v_e = 16 by + R - 1``:
+
+* columns: ``u_s``, every ``b cell_w`` with ``u_s < b cell_w <= u_e``, and
+  ``u_e``;
+* rows: ``v_s``, ``(j_f + 1) cell_h`` if it is at most ``v_e``, and ``v_e``.
+
+A cell boundary is evaluated once, at the first pixel of the cell to its right
+or below, where the weight is zero. That value equals the limit of the cell on
+the other side, so one point serves both pieces.
+
+At each point ``(u, v)`` the planner evaluates two coordinates in the luma
+plane with ``i``, ``ax``, ``j`` and ``ay`` of that point. The luma coordinate
+uses ``wy`` as in Coordinate interpolation. The chroma coordinate uses the
+chroma ``wy`` of Chroma siting at ``v_s`` and ``v_e`` and ``wy = 0`` at a cell
+row boundary, and is then converted to the chroma plane. Chroma pairs sit on
+even ``u``, between ``u_s`` and ``u_e``, and on positions ``v + 0.5`` between
+the first and last row, so the same corners bound them.
+
+Box growth and clamping
+^^^^^^^^^^^^^^^^^^^^^^^
+
+For each strip and plane the planner takes the smallest and largest coordinate
+over the points, ``x_min`` to ``x_max`` and ``y_min`` to ``y_max`` (raw values
+with 8 fraction bits). A pixel coordinate is rounded once more than a corner
+coordinate, so it can lie up to one LSB outside the corners' range. The tap
+range on each axis is
+
+.. code-block:: text
+
+   lo = ((c_min - 1 + 2) >>> 8) - A
+   hi = ((c_max + 1 + 2) >>> 8) + B
+
+with ``A = 1``, ``B = 2`` for bicubic and ``A = 0``, ``B = 1`` for bilinear, and
+``(c + 2) >>> 8`` being the tap origin ``i0`` of Resampling. Both ends are then
+clamped to the plane, ``0`` to ``N - 1``, separately. For luma ``N`` is the
+source width or height, and for chroma half of it. A box entirely outside the
+source collapses onto the edge row or column, which is where edge replication
+reads.
+
+Line set
+^^^^^^^^
+
+A box with tap rows ``r_lo`` to ``r_hi`` and tap columns ``x_lo`` to ``x_hi``
+needs the lines of rows ``r_lo`` to ``r_hi`` and line columns ``c_lo`` to
+``c_hi``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - plane
+     - ``c_lo``
+     - ``c_hi``
+   * - luma
+     - ``(x_lo bps) >> 6``
+     - ``(x_hi bps) >> 6``
+   * - chroma
+     - ``(2 x_lo bps) >> 6``
+     - ``(2 x_hi bps) >> 6``
+
+The line set of a block is the union of the line sets of its strips in both
+planes. It holds every line that the window loader looks up for the block's
+beats. The block's producer gate is the number of luma rows that must be
+released before the whole set may be read, ``max(R_L + 1, 2 R_C + 2)``, where
+``R_L`` and ``R_C`` are the highest luma and chroma rows in the set.
+
+Walk
+~~~~
+
+Lookups
+^^^^^^^
+
+Each lookup names one line. ``o_pf.tag`` holds the stream's ``source``, the
+frame's ``src_buf``, the plane, the plane row and the line column, and
+``o_pf.addr`` holds the byte address of Source lines. ``o_pf.seq`` is the
+block's sequence number, and ``o_pf.oldest`` is set when the block is the
+oldest block of its stream whose walk is not complete. ``o_pf_valid`` stays
+high, with the lookup unchanged, until it is taken.
+
+Row order
+^^^^^^^^^
+
+A block is walked one plane row at a time. Its luma rows run from the lowest
+``r_lo`` to the highest ``r_hi`` over its strips and its chroma rows likewise.
+The two planes are merged by the release count each row needs, ``r + 1`` for
+luma row ``r`` and ``2 l + 2`` for chroma row ``l``, the luma row going first
+when both need the same count. A row is sent only when its count is at most
+``i_rows_avail[n]``. Note that no lookup ever names a luma row ``r`` with
+``r >= i_rows_avail[n]`` or a chroma row ``l`` with
+``2 l + 2 > i_rows_avail[n]``.
+
+Within a row the strips are visited from left to right, and each strip whose
+row range holds the row sends its line columns ``c_lo`` to ``c_hi`` in
+increasing order. Lines that the previous strip of the same row has already
+covered are skipped: when a strip's ``c_lo`` lies inside the run of columns
+just sent, the strip continues from the end of that run, and a strip entirely
+inside it sends nothing. Any other strip sends its whole range, so a line can
+be looked up twice when the strips overlap in an unusual order. Lookups are
+idempotent, so that costs only a cycle.
+
+Choosing the work
+^^^^^^^^^^^^^^^^^
+
+The planner has one walk engine, which sends at most one lookup per clock, and
+keeps a resume point (plane rows, strip and line column) for every block in
+each stream's lookahead. A block can be walked when its footprint is ready,
+its next row is released, it is not waiting after a refusal and no earlier
+lookup of it is outstanding after a refusal. The engine serves PREVIEW streams
+ahead of BULK streams and rotates among streams of the same class. Within a
+stream it takes the oldest block that can be walked, so a block stopped at an
+unreleased row lets the rows of later blocks go ahead.
+
+The engine stays with a block to the end of the current row. It then moves on
+when the next row is not released, when another stream of the same or a higher
+class has work, or when an older block of the same stream can be walked.
+Switching blocks costs two cycles.
+
+``o_row_wait[n]`` is high while some block of stream ``n`` has a ready
+footprint, has rows left to send and is stopped because its next row is not
+released.
+
+Footprints are computed by a separate engine, one block at a time, in order
+within a stream. It serves the stream whose oldest block without a footprint
+has its vertex rows stored, PREVIEW first. A block takes about 20 cycles of
+mesh reads and one cycle for every point.
+
+Responses
+^^^^^^^^^
+
+Responses arrive in lookup order. ``PF_DONE`` completes its line. On
+``PF_RETRY_WAY`` the block's resume point is set back to the refused line and
+the block waits. On ``PF_RETRY_MSHR`` the same is done, and the whole stream
+waits, because its quota covers all its blocks. Responses to lookups of that
+block sent after the refused line are ignored, and the block is not walked
+again until they have all arrived. A waiting stream or block is released when
+``i_retired_seq[n]`` changes, because a retirement unpins lines and frees
+MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
+at the planner's ports. Other blocks and streams go on meanwhile.
+
+``o_walk_done_valid`` pulses for one cycle with the block when every line of
+its set has been answered with ``PF_DONE`` since the last refusal before it.
+At most one block completes per cycle, and blocks of a stream can complete out
+of order.
+
+Dispatch and drop
+^^^^^^^^^^^^^^^^^
+
+A block is stored in slot ``seq mod 16`` of its stream. The scheduler holds at
+most 16 blocks of a stream between dispatch and retirement, so the slot is
+always free and ``o_plan_ready`` is high in every cycle after reset.
+Dispatching a block of one stream therefore never waits for another.
+
+``i_stream_drop[n]`` empties every slot of stream ``n`` and stops its footprint
+and walk. Lookups of the stream that have not reached ``o_pf`` are removed. A
+lookup already offered on ``o_pf`` stays there until it is taken, because the
+cache cannot see the drop, and responses to the stream's earlier lookups are
+ignored.
+
+Reset
+~~~~~
+
+Reset empties both units. ``o_blk_ready``, ``o_beat_valid``, ``o_pf_valid``,
+``o_walk_done_valid`` and ``o_row_wait`` are low in reset, and
+``o_plan_ready`` goes high in the first cycle after it.
