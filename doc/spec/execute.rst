@@ -40,17 +40,20 @@ taps, because their weights are zero. A tap column ``x`` lies in line column
 (P010 chroma). No other line is ever looked up, so a planner footprint that
 holds these lines is enough.
 
-A line is looked up at most once while it stays in the window buffer. The
-buffer holds 64 lines per plane, direct mapped on the row modulo 8 and the line
-column modulo 8, so a line is normally read once per output row and is kept
-from one block to the next while the stream and frame stay the same. When a
-beat of another stream or another ``frame_id`` arrives, the buffer stops
-matching every line it holds. Lookups are spread over the four lanes by the
-line row, lane ``row mod 4`` for both planes, and their order among lanes is
-not defined. The request ``id`` names the buffer slot and the response is
-matched by it, so any ``EX_LAT`` up to 8 works. A response with ``miss`` set is
-written like any other, so the samples of that beat are undefined while the
-block still completes.
+The window buffer holds 64 lines per plane. A line sits in row slot ``row mod
+8`` and in a column slot that is the line column plus an offset of its output
+row (of its chroma row for chroma). Each output row takes the offset that puts
+its first line in the column slot after the last one used by the previous row,
+so a row start never waits for the lines that the end of the previous row still
+holds. A line is therefore looked up about once per output row, and at most once
+while its row keeps it. When a beat of another stream or another ``frame_id``
+arrives, the buffer stops matching every line it holds. Lookups are spread over
+the four lanes by the line row, lane ``row mod 4`` for both planes, and their
+order among lanes is not defined. The request ``id`` names the buffer slot
+(``{plane, row slot, column slot}``) and the response is matched by it, so any
+``EX_LAT`` up to 8 works. Byte ``k`` of a line is in bits ``8k+7:8k`` of
+``ex_rsp.data``. A response with ``miss`` set is written like any other, so the
+samples of that beat are undefined while the block still completes.
 
 ``o_read_done`` reports a block once every lookup made for its beats has
 returned. Blocks are reported in the order of their last beats, one per block,
@@ -59,18 +62,51 @@ for every block whose ``block_last`` beat was accepted.
 Throughput
 ^^^^^^^^^^
 
-The loader runs ahead of the filter by up to 12 beats, so the cache latency
+The loader runs ahead of the filter by up to 16 beats, so the cache latency
 and the bursts of lookups at row starts and block changes are hidden and the
 path sustains one beat per clock while lines hit. A lane that is refused only
-delays the lookups queued on it. Two cases cost cycles:
+delays the lookups queued on it. Three cases cost cycles:
 
-* A beat whose four luma pixels reach taps over more than 8 rows, more than 16
-  columns or more than two line columns is split into four passes, one per
-  pixel. This needs a roll well beyond any stabilization margin at the highest
-  scale.
-* A line whose buffer slot still holds a line that a beat in flight needs waits
-  until that beat has been filtered. This can happen at a row start when a
-  block row spans eight or more line columns (P010 near scale 2.0).
+* A beat whose four luma pixels reach taps over more than 8 rows or more than
+  16 columns is split into four passes, one per pixel. This needs a roll far
+  beyond any stabilization margin at the highest scale.
+* A line whose slot still holds a line that a beat in flight needs waits until
+  that beat has been filtered. With the row offsets this is rare.
+* The first beats after a change of stream find the buffer empty.
+
+The unit testbench measures the rate with a cache model of fixed latency, no
+refusals and no output backpressure, over four blocks from the first output
+beat:
+
+.. list-table:: Measured cycles per 512 beats (4 pixels per clock is 512)
+   :header-rows: 1
+   :widths: 44 14 14 14 14
+
+   * - case
+     - latency
+     - lookups per beat
+     - cycles
+     - pixels per clock
+   * - P010, scale 2.0, roll 3 degrees, bicubic
+     - 4
+     - 2.10
+     - 512.5
+     - 4.00
+   * - P010, scale 1.52, roll -2 degrees, bicubic
+     - 4
+     - 1.62
+     - 512.5
+     - 4.00
+   * - P010, scale 1.08, roll 3 degrees, bicubic
+     - 4
+     - 1.32
+     - 512.5
+     - 4.00
+   * - P010, scale 2.0, roll 3 degrees, bicubic
+     - 8
+     - 2.10
+     - 526.2
+     - 3.89
 
 Drop
 ^^^^
