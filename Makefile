@@ -10,7 +10,8 @@ TESTS    ?= $(sort $(wildcard dv/unit/*/tests.list)) $(wildcard dv/top/tests.lis
 
 include tools/tools.mk
 
-.PHONY: all check lint lint-verilator lint-slang test header-test elab coverage formal mutants synth pnr clean
+
+.PHONY: frames all check lint lint-verilator lint-slang test header-test elab coverage formal mutants synth pnr clean
 
 all: check
 
@@ -28,7 +29,15 @@ lint-slang:
 	slang -q --top $(TOP) -DKV_MACROS -f $(RTL_F) -f syn/macro_models.f
 
 # TESTS
-test: header-test
+FRAME_CASES := $(wildcard dv/tests/cases/src_*.txt)
+FRAMES      := $(patsubst dv/tests/cases/%.txt,build/frames/%/meta.txt,$(FRAME_CASES))
+
+frames: $(FRAMES)
+
+build/frames/%/meta.txt: dv/tests/cases/%.txt dv/scripts/gen_frames.py
+	$(PYTHON) dv/scripts/gen_frames.py $< $(dir $@)
+
+test: header-test frames
 	$(PYTHON) tools/run_tests.py --build $(BUILD)/test --jobs $(JOBS) \
 	  --known dv/known_failures.list $(TESTS)
 

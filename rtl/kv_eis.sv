@@ -85,12 +85,39 @@ module kv_eis
 
   // RESET
   logic rst_n;
+  logic run;
 
   kv_reset_sync u_reset_sync (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .o_rst_n(rst_n)
+    .o_rst_n(rst_n),
+    .o_run  (run)
   );
+
+  // PORT GATING
+  // Handshake outputs close at the first edge that samples reset, one edge
+  // before the units themselves reset.
+  logic                                  pready;
+  logic                                  imu_tready;
+  logic                                  axi_awvalid;
+  logic                                  axi_wvalid;
+  logic                                  axi_bready;
+  logic                                  axi_arvalid;
+  logic                                  axi_rready;
+  logic                                  irq;
+  logic [NUM_STREAMS-1:0][ROW_CNT_W-1:0] written_rows;
+  logic [NUM_STREAMS-1:0][BUF_IDX_W-1:0] written_buf;
+
+  assign o_pready       = pready && run;
+  assign o_imu_tready   = imu_tready && run;
+  assign o_axi_awvalid  = axi_awvalid && run;
+  assign o_axi_wvalid   = axi_wvalid && run;
+  assign o_axi_bready   = axi_bready && run;
+  assign o_axi_arvalid  = axi_arvalid && run;
+  assign o_axi_rready   = axi_rready && run;
+  assign o_irq          = irq && run;
+  assign o_written_rows = run ? written_rows : '0;
+  assign o_written_buf  = run ? written_buf : '0;
 
   // CONFIGURATION
   imu_cfg_t       imu_cfg;
@@ -130,8 +157,11 @@ module kv_eis
   frame_orient_t  fo;
 
   // MESH
+  // The mesh write interface is observed by the testbench and has no consumer.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           mesh_wr_valid;
   mesh_wr_t       mesh_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [VROW_W-1:0] mesh_rows       [NUM_STREAMS];
   logic [VROW_W-1:0] mesh_free       [NUM_STREAMS];
   logic           coord_mrd_valid;
@@ -206,7 +236,7 @@ module kv_eis
     .i_pstrb          (i_pstrb),
     .i_pprot          (i_pprot),
     .o_prdata         (o_prdata),
-    .o_pready         (o_pready),
+    .o_pready         (pready),
     .o_pslverr        (o_pslverr),
     .o_imu_cfg        (imu_cfg),
     .o_stream_cfg     (stream_cfg),
@@ -227,7 +257,7 @@ module kv_eis
     .i_query_early    (query_early),
     .i_query_late     (query_late),
     .i_clamp_event    (clamp_event),
-    .o_irq            (o_irq)
+    .o_irq            (irq)
   );
 
   // ORIENTATION PATH
@@ -235,7 +265,7 @@ module kv_eis
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
     .i_tvalid      (i_imu_tvalid),
-    .o_tready      (o_imu_tready),
+    .o_tready      (imu_tready),
     .i_tdata       (i_imu_tdata),
     .i_timebase    (i_timebase),
     .i_imu_cfg     (imu_cfg),
@@ -398,6 +428,7 @@ module kv_eis
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
     .i_stream_cfg  (stream_cfg),
+    .i_frame       (frame),
     .i_invalidate  (invalidate),
     .i_retired_seq (retired_seq),
     .i_pf_valid    (pf_valid),
@@ -442,14 +473,14 @@ module kv_eis
     .o_axi_arcache (o_axi_arcache),
     .o_axi_arprot  (o_axi_arprot),
     .o_axi_arqos   (o_axi_arqos),
-    .o_axi_arvalid (o_axi_arvalid),
+    .o_axi_arvalid (axi_arvalid),
     .i_axi_arready (i_axi_arready),
     .i_axi_rid     (i_axi_rid),
     .i_axi_rdata   (i_axi_rdata),
     .i_axi_rresp   (i_axi_rresp),
     .i_axi_rlast   (i_axi_rlast),
     .i_axi_rvalid  (i_axi_rvalid),
-    .o_axi_rready  (o_axi_rready)
+    .o_axi_rready  (axi_rready)
   );
 
   // EXECUTE PATH
@@ -506,8 +537,8 @@ module kv_eis
     .o_wr_err_valid   (wr_err_valid),
     .o_wr_err_code    (wr_err_code),
     .o_wr_busy        (wr_busy),
-    .o_written_rows   (o_written_rows),
-    .o_written_buf    (o_written_buf),
+    .o_written_rows   (written_rows),
+    .o_written_buf    (written_buf),
     .o_axi_awid       (o_axi_awid),
     .o_axi_awaddr     (o_axi_awaddr),
     .o_axi_awlen      (o_axi_awlen),
@@ -516,17 +547,17 @@ module kv_eis
     .o_axi_awcache    (o_axi_awcache),
     .o_axi_awprot     (o_axi_awprot),
     .o_axi_awqos      (o_axi_awqos),
-    .o_axi_awvalid    (o_axi_awvalid),
+    .o_axi_awvalid    (axi_awvalid),
     .i_axi_awready    (i_axi_awready),
     .o_axi_wdata      (o_axi_wdata),
     .o_axi_wstrb      (o_axi_wstrb),
     .o_axi_wlast      (o_axi_wlast),
-    .o_axi_wvalid     (o_axi_wvalid),
+    .o_axi_wvalid     (axi_wvalid),
     .i_axi_wready     (i_axi_wready),
     .i_axi_bid        (i_axi_bid),
     .i_axi_bresp      (i_axi_bresp),
     .i_axi_bvalid     (i_axi_bvalid),
-    .o_axi_bready     (o_axi_bready)
+    .o_axi_bready     (axi_bready)
   );
 
 endmodule

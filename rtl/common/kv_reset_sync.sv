@@ -1,11 +1,13 @@
-// Reset synchronizer: asserts with the input, releases two clock edges after it.
+// Reset synchronizer with a port enable that drops at the first edge of reset.
 module kv_reset_sync (
   input  logic i_clk,
   input  logic i_rst_n,
-  output logic o_rst_n
+  output logic o_rst_n,
+  output logic o_run
 );
 
   logic [1:0] sync_r;
+  logic       run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -15,14 +17,19 @@ module kv_reset_sync (
     end
   end
 
-  // The input also gates the output, so the units see reset at the first edge
-  // that samples it low and no port keeps a transfer open into the reset.
-  assign o_rst_n = i_rst_n && sync_r[1];
+  // The units see reset one edge after the port enable drops, so the reset
+  // net leaves a register and the port handshakes close at the first edge.
+  always_ff @(posedge i_clk) begin
+    run_r <= i_rst_n && sync_r[1];
+  end
+
+  assign o_rst_n = sync_r[1];
+  assign o_run   = run_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_reset_follows : assert property (@(posedge i_clk) !i_rst_n |-> !o_rst_n);
-  a_release_delay : assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !o_rst_n ##1 !o_rst_n);
+  a_run_drops : assert property (@(posedge i_clk) !i_rst_n |=> !o_run && !o_rst_n ##1 !o_run);
+  a_run_after_reset : assert property (@(posedge i_clk) o_run |-> o_rst_n);
 `endif
 
 endmodule
