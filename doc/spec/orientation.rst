@@ -43,8 +43,8 @@ IMU ingress
 
 ``o_imu_tready`` is high whenever the four-entry input FIFO has room, except in
 reset and in the first cycle after reset. A beat is accepted in every cycle in
-which ``i_imu_tvalid`` and ``o_imu_tready`` are both high. The stamp of a sample
-is ``i_timebase`` in the cycle of acceptance.
+which ``i_imu_tvalid`` and ``o_imu_tready`` are both high, and the ingress
+records ``i_timebase`` of that cycle with it.
 
 Samples leave the FIFO in order, at most one every 128 cycles. For each one the
 ingress computes
@@ -105,15 +105,18 @@ Notes on range:
 
 * ``tick_scale`` must be below 2^31, so a tick is at most about 7.6 us.
 * ``hdt`` saturates at 62.5 ms, so a single step covers at most 125 ms.
+* ``dt`` saturates at 2^31 - 1 ticks. A query inside a longer interval takes
+  both the interval and ``t - t_e`` as at most 2^31 - 1 ticks, so ``f`` reaches
+  one before the end of the interval.
 * The clamp of ``h`` limits one step to a half angle of 2^-4 rad per axis. At
-  8 kHz it never engages below 1,000 rad/s. It bounds ``|p|^2`` to 1.012, from
-  which the Newton step returns within 10^-4 of unit norm, and the following
-  steps converge. Only the norm is affected, never the direction.
+  8 kHz it never engages below 1,000 rad/s, so it only shortens a step that
+  follows a long gap. It bounds ``|p|^2`` to 1.012, from which the Newton step
+  returns within 10^-4 of unit norm, and the following steps converge.
 
 History
 ~~~~~~~
 
-Each accepted sample appends one entry to the history. An entry holds the stamp,
+Each sample that the ingress passes on appends one entry to the history. An entry holds the stamp,
 the quaternion of each source and the reciprocal of the interval to the next
 entry. The reciprocal is computed when the next entry arrives. Both sources share
 the stamps.
@@ -221,6 +224,8 @@ For the last case, ``e`` is the entry with ``t_e <= t < t_e+1`` and
 is below 2^-28, so ``f`` may differ from the exact ratio by a few units of
 2^-30. The three other cases pass their quaternion through the same
 normalization with ``f = 0``, which can move a component by one unit of 2^-30.
+A single Newton step is enough because consecutive entries are close. Its
+limits are given under `Accuracy`_.
 
 ``o_query_early`` pulses with every response that has ``before_oldest`` set and
 ``o_query_late`` with every response to a request that had ``give_up`` set. The
@@ -245,15 +250,17 @@ arithmetic,
    time    = sof_stamp + (src.exposure >> 1)
    horizon = time - lead                      (lead sign-extended)
 
-It then waits for the horizon as in `Queries`_, with the wait counted from the
-second cycle after the pulse, and queries port 0 with
+It then waits for the horizon as in `Queries`_ and queries port 0 with
 ``source = stream_cfg.source``, ``time_stamp = time``, ``horizon`` and ``tag``
 holding the stream number. The answer is the measured orientation ``q_m``.
 Streams waiting for their horizons wait independently, and among the streams
-that may query, the lowest stream number goes first. One frame is computed at a
-time. The other stream settings and the intrinsics of the frame record are read
-while the frame is computed, so they must hold for the whole frame, as the
-active bank and the frame record do.
+that may query, the lowest stream number goes first. The horizon is ready in the
+third cycle after the pulse, the wait is counted from then, and the horizon test
+is registered and reads ``i_newest_stamp`` of the cycle before, so a query is
+raised at the earliest in the fifth cycle after the pulse. One frame is
+computed at a time. The other stream settings and the intrinsics of the frame
+record are read while the frame is computed, so they must hold for the whole
+frame, as the active bank and the frame record do.
 
 Virtual orientation
 ^^^^^^^^^^^^^^^^^^^
@@ -282,13 +289,15 @@ With ``eis_en`` set, the smoother forms:
    the lock set after it was clear (or after ``q_ref`` was dropped),
    ``q_ref = q_s``. In every frame with the lock set, with
    ``r = q_ref* (x) q_s``, the roll of the virtual camera about its optical axis
-   is removed: ``q_l = q_s (x) (r.w, 0, 0, -r.z) / |(r.w, r.z)|``, with the
-   twist negated if ``r.w < 0``. This is the twist of a swing-twist split of
-   ``r`` about the optical axis. When ``r.w^2 + r.z^2 < 2^-20`` the camera points
-   almost opposite to the reference, the roll is undefined and ``q_l = q_s`` for
-   that frame. Without the lock, ``q_l = q_s`` and ``q_ref`` is dropped.
-6. The correction after smoothing, ``c = q_m* (x) q_l`` (sign as in step 1), and
-   ``m = use(c)``.
+   is removed: ``q_l = q_s (x) (r.w, 0, 0, -r.z) / |(r.w, r.z)|``. This is the
+   twist of a swing-twist split of ``r`` about the optical axis, and its sign
+   does not matter because step 6 fixes the sign of ``q_l``. When ``r.w^2 + r.z^2 < 2^-12`` the camera points
+   within about 1.8 degrees of the opposite of the reference, the roll is
+   undefined (and the twist too ill-conditioned to hold the accuracy below) and
+   ``q_l = q_s`` for that frame. Without the lock, ``q_l = q_s`` and ``q_ref``
+   is dropped.
+6. The correction after smoothing, ``c = q_m* (x) q_l``. If ``c.w < 0``, both
+   ``q_l`` and ``c`` are negated. Then ``m = use(c)``.
 7. The clamp. If ``m > 1``, ``q_v = nlerp(q_m, q_l, 1 / m)`` and the frame is
    clamped. Otherwise ``q_v = q_l``.
 
@@ -304,10 +313,11 @@ moves in the source, relative to the margin the stream allows:
 ``fx`` and ``fy`` come from the frame record, the rest from ``stream_cfg``. The
 first term of each is the shift of the crop center by yaw or pitch, the second
 the extra shift of a crop corner by roll (half the crop size times the roll
-angle). A margin of zero makes any nonzero correction clamp to ``q_m``. The
-bound ignores the principal point offset and the growth of the shift toward the
-edge of a wide field of view, so firmware should keep a few pixels of margin in
-reserve.
+angle). The unit holds ``use`` with 24 fraction bits and saturates it just below
+128. A saturated use, which includes any nonzero correction with a margin of
+zero, clamps the frame to ``q_v = q_m``. The bound ignores the principal point
+offset and the growth of the shift toward the edge of a wide field of view, so
+firmware should keep a few pixels of margin in reserve.
 
 Output
 ^^^^^^
@@ -315,15 +325,17 @@ Output
 Each computed frame is offered on ``o_fo`` with valid/ready. ``o_fo.stream`` is
 the stream, ``q_virtual`` is ``q_v``, ``q_frame`` is ``q_m`` and ``clamped`` is
 set when step 7 clamped. The smoother stores ``q_v`` for the next frame when the
-result is accepted. ``o_clamp_event[n]`` pulses in the cycle a clamped result of
-stream ``n`` is accepted.
+result is accepted. ``o_clamp_event[n]`` pulses in the cycle after a clamped
+result of stream ``n`` is accepted.
 
 ``i_stream_drop[n]`` discards stream ``n``'s work in every state. A frame still
 waiting for its horizon is forgotten, a frame being computed is finished without
-output, and a result offered on ``o_fo`` is withdrawn in the cycle after the
-drop. ``q_v`` and ``q_ref`` keep the values of the last accepted frame. A new
-``i_frame_start[n]`` while stream ``n`` still has a frame pending replaces that
-frame in the same way.
+output, and a result offered on ``o_fo`` is withdrawn in the cycle of the drop
+itself (``o_fo_valid`` is low in that cycle), so a result of a dropped frame is
+never accepted, stored or counted. ``q_v`` and ``q_ref`` keep the values of the
+last accepted frame. A new ``i_frame_start[n]`` while stream ``n`` still has a
+frame pending replaces that frame in the same way. A query already raised for
+the discarded frame stays valid until it is accepted, and its answer is ignored.
 
 Accuracy
 ~~~~~~~~
@@ -333,8 +345,12 @@ Accuracy
   integration of the same samples over 64,000 samples, for the rates of a hand
   held camera panning at up to 2 rad/s at 8 kHz. The double-precision reference
   integrates ``q <- normalize(q (1, w dt / 2))`` with the same ``dt``.
-* A query answer is within 2^-26 of the normalized nlerp of the two stored
-  entries in real arithmetic.
+* A query answer points within 2^-26 (per component, once normalized) of the
+  normalized nlerp of the two stored entries in real arithmetic. Its norm is the
+  norm that one Newton step gives from the nlerp, ``|l| (3 - |l|^2) / 2``. That
+  is within 2^-26 of one while the two entries are less than about 3 degrees
+  apart, which every step at 8 kHz is. Only across a larger step after a gap
+  does the norm fall short of one by more, never the direction.
 * The smoother output is within 2^-24 of its real-arithmetic steps, except where
   ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
   table index or the clamp decision may then go either way.

@@ -1,0 +1,225 @@
+// Real-arithmetic smoother model and camera path for the smoother testbench.
+package smoother_tb_pkg;
+
+  import kv_pkg::*;
+  import orient_tb_pkg::*;
+
+  localparam real TICKS_PER_SECOND = 360.0e6;
+
+  // Settings of one stream that the smoother reads.
+  class stream_settings;
+    bit     eis_en;
+    bit     lock;
+    int     source;
+    int     out_w;
+    int     out_h;
+    int     scale_x;  // Q2.16
+    int     scale_y;
+    int     margin_x;
+    int     margin_y;
+    int     coef              [8];  // Q0.16
+    longint lead;
+    longint fx;  // Q16.16
+    longint fy;
+    longint exposure;
+
+    function new();
+      eis_en = 1;
+      lock = 0;
+      source = 0;
+      out_w = 1920;
+      out_h = 1080;
+      scale_x = 65536;
+      scale_y = 65536;
+      margin_x = 120;
+      margin_y = 80;
+      for (int k = 0; k < 8; k++) coef[k] = 3000 + k * k * 900;
+      lead = 20000;
+      fx = 64'd1600 << 16;
+      fy = 64'd1600 << 16;
+      exposure = 3600000;
+    endfunction
+
+    function void pack(ref stream_cfg_t cfg, ref frame_t frame);
+      cfg.eis_en = eis_en;
+      cfg.horizon_lock = lock;
+      cfg.source = SOURCE_W'(source);
+      cfg.out_w = OUT_DIM_W'(out_w);
+      cfg.out_h = OUT_DIM_W'(out_h);
+      cfg.scale_x = 18'(scale_x);
+      cfg.scale_y = 18'(scale_y);
+      cfg.margin_x = 16'(margin_x);
+      cfg.margin_y = 16'(margin_y);
+      for (int k = 0; k < 8; k++) cfg.smooth_coef[k] = 16'(coef[k]);
+      cfg.lead = 32'(lead);
+      frame.src.fx = 32'(fx);
+      frame.src.fy = 32'(fy);
+      frame.src.exposure = 32'(exposure);
+    endfunction
+
+    function real use_of(real c[4]);
+      real ux;
+      real uy;
+      real ax;
+      real ay;
+      real az;
+      real mx;
+      real my;
+      ax = (c[1] < 0.0) ? -c[1] : c[1];
+      ay = (c[2] < 0.0) ? -c[2] : c[2];
+      az = (c[3] < 0.0) ? -c[3] : c[3];
+      ux = 2.0 * real'(fx) / 65536.0 * ay + real'(out_h) * real'(scale_y) / 65536.0 * az;
+      uy = 2.0 * real'(fy) / 65536.0 * ax + real'(out_w) * real'(scale_x) / 65536.0 * az;
+      mx = (margin_x == 0) ? ((ux > 0.0) ? 1.0e9 : 0.0) : ux / real'(margin_x);
+      my = (margin_y == 0) ? ((uy > 0.0) ? 1.0e9 : 0.0) : uy / real'(margin_y);
+      return (mx > my) ? mx : my;
+    endfunction
+  endclass
+
+  function automatic void nlerp_real(input real p[4], input real q[4], input real t,
+                                     output real r[4]);
+    for (int c = 0; c < 4; c++) r[c] = p[c] + t * (q[c] - p[c]);
+    qnorm_real(r);
+  endfunction
+
+  // One frame of the virtual camera, as the specification states it.
+  typedef struct {
+    real q_virtual[4];
+    bit  clamped;
+    real q_ref[4];
+    bit  ref_valid;
+    real m0;
+    real m;
+  } smooth_result_t;
+
+  // Alpha index override: -1 follows the rule, else forces the table entry used.
+  function automatic smooth_result_t smooth_step(stream_settings st, real q_m[4], real q_v_in[4],
+                                                 bit v_valid, real q_ref_in[4], bit ref_valid,
+                                                 int force_index, int force_clamp);
+    smooth_result_t res;
+    real q_v[4];
+    real cm[4];
+    real c0[4];
+    real c[4];
+    real q_s[4];
+    real q_l[4];
+    real r[4];
+    real rr[4];
+    real t[4];
+    real alpha;
+    real tw;
+    int k;
+    bit clamp;
+    res.clamped = 0;
+    res.q_ref = q_ref_in;
+    res.ref_valid = 0;
+    res.m0 = 0.0;
+    res.m = 0.0;
+    if (!st.eis_en || !v_valid) begin
+      res.q_virtual = q_m;
+      return res;
+    end
+    q_v = q_v_in;
+    qconj_real(q_m, cm);
+    qmul_real(cm, q_v, c0);
+    if (c0[0] < 0.0) begin
+      for (int i = 0; i < 4; i++) begin
+        c0[i]  = -c0[i];
+        q_v[i] = -q_v[i];
+      end
+    end
+    res.m0 = st.use_of(c0);
+    k = (res.m0 >= 1.0) ? 7 : int'($floor(8.0 * res.m0));
+    if (force_index >= 0) k = force_index;
+    alpha = real'(st.coef[k]) / 65536.0;
+    nlerp_real(q_v, q_m, alpha, q_s);
+    q_l = q_s;
+    if (st.lock) begin
+      if (!ref_valid) begin
+        res.q_ref = q_s;
+      end else begin
+        qconj_real(q_ref_in, rr);
+        qmul_real(rr, q_s, r);
+        tw = r[0] * r[0] + r[3] * r[3];
+        if (tw >= 1.0 / 4096.0) begin
+          t = '{r[0], 0.0, 0.0, -r[3]};
+          qmul_real(q_s, t, q_l);
+          qnorm_real(q_l);
+        end
+      end
+      res.ref_valid = 1;
+    end
+    qmul_real(cm, q_l, c);
+    if (c[0] < 0.0) begin
+      for (int i = 0; i < 4; i++) begin
+        c[i]   = -c[i];
+        q_l[i] = -q_l[i];
+      end
+    end
+    res.m = st.use_of(c);
+    clamp = (res.m > 1.0);
+    if (force_clamp >= 0) clamp = force_clamp[0];
+    if (clamp && res.m >= 2147483647.0 / 16777216.0) begin
+      // a saturated margin use removes the correction
+      res.q_virtual = q_m;
+      res.clamped   = 1;
+    end else if (clamp) begin
+      nlerp_real(q_m, q_l, 1.0 / res.m, res.q_virtual);
+      res.clamped = 1;
+    end else begin
+      res.q_virtual = q_l;
+    end
+    return res;
+  endfunction
+
+  // CAMERA PATH
+  // Yaw, pitch and roll of the measured camera by time, from hand shake and an optional pan.
+  class camera_path;
+    real amp[3][2];
+    real freq[3][2];
+    real phase[3][2];
+    real pan_rate;     // rad/s of yaw during the pan
+    real pan_start;
+    real pan_len;
+    real roll_rate;
+
+    function new(real shake_deg);
+      for (int a = 0; a < 3; a++) begin
+        for (int k = 0; k < 2; k++) begin
+          amp[a][k]   = shake_deg * (0.3 + real'($urandom_range(700)) / 1000.0) * PI / 180.0;
+          freq[a][k]  = 2.0 + real'($urandom_range(800)) / 100.0;
+          phase[a][k] = real'($urandom_range(6283)) / 1000.0;
+        end
+      end
+      pan_rate  = 0.0;
+      pan_start = 0.0;
+      pan_len   = 0.0;
+      roll_rate = 0.0;
+    endfunction
+
+    function void at(longint stamp, output real q[4]);
+      real s;
+      real ang[3];
+      real qa [4];
+      real qb [4];
+      real qc [4];
+      real tmp[4];
+      s = real'(stamp) / TICKS_PER_SECOND;
+      for (int a = 0; a < 3; a++) begin
+        ang[a] = 0.0;
+        for (int k = 0; k < 2; k++)
+        ang[a] += amp[a][k] * $sin(2.0 * PI * freq[a][k] * s + phase[a][k]);
+      end
+      if (s > pan_start) begin
+        ang[1] += pan_rate * ((s < pan_start + pan_len) ? (s - pan_start) : pan_len);
+      end
+      ang[2] += roll_rate * s;
+      qa = '{$cos(ang[1] / 2.0), 0.0, $sin(ang[1] / 2.0), 0.0};
+      qb = '{$cos(ang[0] / 2.0), $sin(ang[0] / 2.0), 0.0, 0.0};
+      qc = '{$cos(ang[2] / 2.0), 0.0, 0.0, $sin(ang[2] / 2.0)};
+      qmul_real(qa, qb, tmp);
+      qmul_real(tmp, qc, q);
+    endfunction
+  endclass
+
+endpackage

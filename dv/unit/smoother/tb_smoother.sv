@@ -1,0 +1,548 @@
+// Testbench of the path smoother against a real-arithmetic model.
+module tb_smoother;
+
+  import kv_pkg::*;
+  import orient_tb_pkg::*;
+  import smoother_tb_pkg::*;
+
+  localparam int Q_LAT = 32;
+  localparam longint TICKS_PER_CYCLE = 1000;
+  localparam longint SAMPLE_TICKS = 45000;
+  localparam real Q_TOL_LSB = 64.0;  // 2^-24
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT
+  imu_cfg_t                    imu_cfg;
+  stream_cfg_t                 stream_cfg  [NUM_STREAMS];
+  frame_t                      frame       [NUM_STREAMS];
+  logic                        frame_start [NUM_STREAMS];
+  logic                        stream_drop [NUM_STREAMS];
+  logic          [STAMP_W-1:0] newest_stamp[NUM_SOURCES];
+  logic                        q_valid;
+  logic                        q_ready;
+  orient_req_t                 q_req;
+  logic                        r_valid;
+  orient_rsp_t                 r_rsp;
+  logic                        fo_valid;
+  logic                        fo_ready;
+  frame_orient_t               fo;
+  logic                        clamp_event [NUM_STREAMS];
+
+  kv_smoother u_smoother (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_imu_cfg     (imu_cfg),
+      .i_stream_cfg  (stream_cfg),
+      .i_frame       (frame),
+      .i_frame_start (frame_start),
+      .i_stream_drop (stream_drop),
+      .i_newest_stamp(newest_stamp),
+      .o_q_valid     (q_valid),
+      .i_q_ready     (q_ready),
+      .o_q_req       (q_req),
+      .i_r_valid     (r_valid),
+      .i_r_rsp       (r_rsp),
+      .o_fo_valid    (fo_valid),
+      .i_fo_ready    (fo_ready),
+      .o_fo          (fo),
+      .o_clamp_event (clamp_event)
+  );
+
+  // TEST STATE
+  string          test_name;
+  string          test_mode;
+  longint         cycle;
+  longint         timebase;
+  longint         watchdog_limit;
+  int             passed;
+  int             failed;
+  int             frames_per_stream;
+  int             active_streams;
+  longint         giveup_limit;
+  stream_settings settings                                           [NUM_STREAMS];
+  camera_path     path                                               [NUM_SOURCES];
+  longint         stall_from;  // newest stamp frozen from this cycle
+  longint         stall_until;
+  longint         newest_hold                                        [NUM_SOURCES];
+  int             ready_percent;
+  int             flip_percent;
+  int             fo_ready_percent;
+
+  // model state per stream, updated when a result is accepted
+  real            model_q_v                                          [NUM_STREAMS] [4];
+  bit             model_v_ok                                         [NUM_STREAMS];
+  real            model_q_ref                                        [NUM_STREAMS] [4];
+  bit             model_ref_ok                                       [NUM_STREAMS];
+
+  // frame bookkeeping per stream
+  bit             outstanding                                        [NUM_STREAMS];
+  longint         start_cycle                                        [NUM_STREAMS];
+  longint         exp_time                                           [NUM_STREAMS];
+  longint         exp_horizon                                        [NUM_STREAMS];
+  longint         prev_time                                          [NUM_STREAMS];
+  longint         prev_horizon                                       [NUM_STREAMS];
+  quat_t          last_qm                                            [NUM_STREAMS];
+  bit             answered                                           [NUM_STREAMS];
+  int             frames_done                                        [NUM_STREAMS];
+  int             clamps_model;
+  int             clamps_seen;
+  int             clamp_events;
+  int             giveups;
+  int             drops;
+  real            worst_lsb;
+  real            worst_use;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: cycle %0d: %s", test_name, cycle, what);
+    end
+  endfunction
+
+  // CYCLE, TIMEBASE, NEWEST STAMP AND WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    timebase <= timebase + TICKS_PER_CYCLE;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      longint fresh;
+      fresh = ((timebase - 3 * SAMPLE_TICKS) / SAMPLE_TICKS) * SAMPLE_TICKS;
+      if (!(cycle >= stall_from && cycle < stall_until) && fresh > newest_hold[s]) begin
+        newest_hold[s] <= fresh;
+      end
+    end
+    if (cycle > watchdog_limit)
+      $fatal(1, "%s: watchdog expired after %0d cycles", test_name, cycle);
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) newest_stamp[s] = 64'(newest_hold[s]);
+  end
+
+  // QUERY RESPONDER
+  // It stands in for the orientation unit: fixed latency, answers from the
+  // camera path at the clamped time, held at the newest stamp.
+  typedef struct {
+    longint      cycle;
+    orient_rsp_t rsp;
+  } answer_t;
+
+  answer_t answers[$];
+
+  function automatic quat_t to_q230(real q[4]);
+    quat_t r;
+    r.w = 32'($rtoi(q[0] * 1073741824.0 + (q[0] < 0 ? -0.5 : 0.5)));
+    r.x = 32'($rtoi(q[1] * 1073741824.0 + (q[1] < 0 ? -0.5 : 0.5)));
+    r.y = 32'($rtoi(q[2] * 1073741824.0 + (q[2] < 0 ? -0.5 : 0.5)));
+    r.z = 32'($rtoi(q[3] * 1073741824.0 + (q[3] < 0 ? -0.5 : 0.5)));
+    return r;
+  endfunction
+
+  always @(negedge clk) begin
+    q_ready <= rst_n && ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    r_valid <= 1'b0;
+    if (rst_n && answers.size() > 0 && answers[0].cycle == cycle + 1) begin
+      answer_t a;
+      a = answers.pop_front();
+      r_valid <= 1'b1;
+      r_rsp   <= a.rsp;
+    end
+    if (rst_n && q_valid && q_ready) begin
+      answer_t a;
+      int n;
+      logic [63:0] t;
+      logic [63:0] held;
+      real q[4];
+      n = int'(q_req.tag);
+      check(n < NUM_STREAMS, $sformatf("query tag %0d", n));
+      // A frame dropped or replaced after its query was raised still completes the handshake.
+      if (n < NUM_STREAMS && outstanding[n] && !(q_req.time_stamp == 64'(prev_time[n])
+                                                 && q_req.horizon == 64'(prev_horizon[n]))) begin
+        check(q_req.time_stamp == 64'(exp_time[n]) && q_req.horizon == 64'(exp_horizon[n]),
+              $sformatf(
+              "stream %0d query time %0d horizon %0d, expected %0d %0d",
+              n,
+              q_req.time_stamp,
+              q_req.horizon,
+              exp_time[n],
+              exp_horizon[n]
+              ));
+        check(int'(q_req.source) == settings[n].source, "query source");
+        if (q_req.give_up) begin
+          giveups++;
+          check(cycle - start_cycle[n] >= giveup_limit, $sformatf(
+                "stream %0d gave up after %0d cycles", n, cycle - start_cycle[n]));
+        end else begin
+          check(newest_stamp[q_req.source] >= q_req.horizon, $sformatf(
+                "stream %0d queried before its horizon", n));
+        end
+      end
+      t = (q_req.time_stamp > q_req.horizon) ? q_req.horizon : q_req.time_stamp;
+      held = (t > newest_stamp[q_req.source]) ? newest_stamp[q_req.source] : t;
+      path[q_req.source].at(longint'(held), q);
+      // q and -q are the same orientation; a flipped answer exercises the sign rules
+      if (flip_percent > 0 && $urandom_range(99) < flip_percent) begin
+        for (int c = 0; c < 4; c++) q[c] = -q[c];
+      end
+      a.rsp.q = to_q230(q);
+      a.rsp.tag = q_req.tag;
+      a.rsp.before_oldest = 1'b0;
+      a.rsp.after_newest = (t > newest_stamp[q_req.source]);
+      a.cycle = cycle + Q_LAT;
+      answers.push_back(a);
+      if (n < NUM_STREAMS) begin
+        last_qm[n]  = a.rsp.q;
+        answered[n] = 1'b1;
+      end
+    end
+  end
+
+  // RESULT CHECK
+  always @(negedge clk) begin
+    fo_ready <= ($urandom_range(99) < fo_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) if (clamp_event[n]) clamp_events++;
+    end
+    if (rst_n && fo_valid) begin
+      check(!stream_drop[fo.stream] && !frame_start[fo.stream], $sformatf(
+            "stream %0d result offered in the cycle of its drop or restart", fo.stream));
+    end
+    if (rst_n && fo_valid && fo_ready) begin
+      int n;
+      n = int'(fo.stream);
+      check(outstanding[n] && answered[n], $sformatf("result for stream %0d without a frame", n));
+      check(fo.q_frame == last_qm[n], $sformatf("stream %0d q_frame is not the answer", n));
+      check_result(n);
+      outstanding[n] = 1'b0;
+      answered[n] = 1'b0;
+      frames_done[n]++;
+    end
+  end
+
+  task automatic check_result(int n);
+    real q_m[4];
+    real got[4];
+    real best_lsb;
+    smooth_result_t best;
+    smooth_result_t cand;
+    int idx_lo;
+    int idx_hi;
+    bit clamp_near;
+    quat_to_real(last_qm[n], q_m);
+    quat_to_real(fo.q_virtual, got);
+    // nominal step first, then the neighbours the specification allows near a bin edge
+    best = smooth_step(settings[n], q_m, model_q_v[n], model_v_ok[n], model_q_ref[n],
+                       model_ref_ok[n], -1, -1);
+    best_lsb = align_lsb(got, best.q_virtual);
+    idx_lo = int'($floor(8.0 * best.m0 - 8.0 / 4096.0));
+    idx_hi = int'($floor(8.0 * best.m0 + 8.0 / 4096.0));
+    clamp_near = (best.m > 1.0 - 1.0 / 4096.0) && (best.m < 1.0 + 1.0 / 4096.0);
+    for (int i = idx_lo; i <= idx_hi; i++) begin
+      for (int c = -1; c <= (clamp_near ? 1 : -1); c++) begin
+        real lsb;
+        cand = smooth_step(
+            settings[n],
+            q_m,
+            model_q_v[n],
+            model_v_ok[n],
+            model_q_ref[n],
+            model_ref_ok[n],
+            (i < 0) ? 0 : ((i > 7) ? 7 : i),
+            c
+        );
+        lsb = align_lsb(got, cand.q_virtual);
+        if (lsb < best_lsb && cand.clamped == fo.clamped) begin
+          best = cand;
+          best_lsb = lsb;
+        end
+      end
+    end
+    if (best_lsb > worst_lsb) worst_lsb = best_lsb;
+    check(best_lsb <= Q_TOL_LSB, $sformatf(
+          "stream %0d q_virtual off by %.1f LSB (m0 %.4f m %.4f)", n, best_lsb, best.m0, best.m));
+    check(fo.clamped == best.clamped, $sformatf(
+          "stream %0d clamped %0b, expected %0b (m %.5f)", n, fo.clamped, best.clamped, best.m));
+    if (best.clamped) clamps_model++;
+    if (fo.clamped) clamps_seen++;
+    // the clamped correction must sit on the margin
+    if (settings[n].eis_en && model_v_ok[n]) begin
+      real cm[4];
+      real c [4];
+      real u;
+      qconj_real(q_m, cm);
+      qmul_real(cm, got, c);
+      u = settings[n].use_of(c);
+      if (u > worst_use) worst_use = u;
+      check(u <= 1.0 + 1.0 / 1024.0, $sformatf("stream %0d correction uses %.5f of the margin", n, u
+            ));
+    end
+    model_q_v[n] = got;
+    model_v_ok[n] = 1'b1;
+    model_q_ref[n] = best.q_ref;
+    model_ref_ok[n] = best.ref_valid;
+  endtask
+
+  function automatic real align_lsb(real got[4], real want[4]);
+    real w [4];
+    real m;
+    real d;
+    w = want;
+    if (qdot_real(got, want) < 0.0) begin
+      for (int c = 0; c < 4; c++) w[c] = -w[c];
+    end
+    m = 0.0;
+    for (int c = 0; c < 4; c++) begin
+      d = (got[c] - w[c]) * 1073741824.0;
+      if (d < 0.0) d = -d;
+      if (d > m) m = d;
+    end
+    return m;
+  endfunction
+
+  // FRAME SOURCE
+  task automatic start_frame(int n);
+    @(negedge clk);
+    if (!rst_n) return;
+    pulse_frame(n);
+  endtask
+
+  // Raise the start pulse now, at a falling edge, for one cycle.
+  task automatic pulse_frame(int n);
+    longint sof;
+    sof = timebase - 2000000 + longint'($urandom_range(1000));
+    settings[n].pack(stream_cfg[n], frame[n]);
+    frame[n].sof_stamp = 64'(sof);
+    frame[n].running = 1'b1;
+    frame_start[n] = 1'b1;
+    prev_time[n] = exp_time[n];
+    prev_horizon[n] = exp_horizon[n];
+    exp_time[n] = sof + settings[n].exposure / 2;
+    exp_horizon[n] = exp_time[n] - settings[n].lead;
+    start_cycle[n] = cycle + 1;
+    outstanding[n] = 1'b1;
+    answered[n] = 1'b0;
+    @(negedge clk);
+    frame_start[n] = 1'b0;
+  endtask
+
+  task automatic drop_stream(int n);
+    @(negedge clk);
+    stream_drop[n] = 1'b1;
+    @(posedge clk);
+    #1;
+    outstanding[n] = 1'b0;
+    answered[n] = 1'b0;
+    drops++;
+    @(negedge clk);
+    stream_drop[n] = 1'b0;
+  endtask
+
+  task automatic random_settings(int n);
+    settings[n] = new();
+    settings[n].source = $urandom_range(1);
+    settings[n].out_w = 512 + 64 * $urandom_range(40);
+    settings[n].out_h = 384 + 64 * $urandom_range(20);
+    settings[n].scale_x = 32768 + $urandom_range(98304);
+    settings[n].scale_y = settings[n].scale_x;
+    settings[n].margin_x = 40 + $urandom_range(200);
+    settings[n].margin_y = 30 + $urandom_range(150);
+    settings[n].lead = longint'($urandom_range(4000000)) - 2000000;
+    settings[n].fx = longint'(800 + $urandom_range(3000)) << 16;
+    settings[n].fy = settings[n].fx + (longint'($urandom_range(2000)) << 4);
+    settings[n].exposure = longint'($urandom_range(8000000));
+    for (int k = 0; k < 8; k++) begin
+      settings[n].coef[k] = 1000 + k * 4000 + $urandom_range(2000);
+    end
+  endtask
+
+  // Reset with frames waiting, computing and offered, then a frame start in
+  // the first cycle after reset.
+  task automatic reset_in_traffic();
+    repeat (2) begin
+      repeat (frames_per_stream * 1500 + $urandom_range(3000)) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      answers.delete();
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        outstanding[n]  = 1'b0;
+        answered[n]     = 1'b0;
+        model_v_ok[n]   = 1'b0;
+        model_ref_ok[n] = 1'b0;
+      end
+      @(posedge clk);
+      #1;
+      check(!q_valid && !fo_valid, "query or result valid in reset");
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      pulse_frame(1);
+    end
+  endtask
+
+  // One stream's frames, every period cycles, with the test's changes between frames.
+  task automatic stream_frames(int n, int period);
+    repeat ($urandom_range(period)) @(posedge clk);
+    for (int f = 0; f < frames_per_stream; f++) begin
+      if (test_mode == "toggle") begin
+        // settings change only between frames, once the last result is taken
+        repeat (4000) begin
+          if (!outstanding[n]) break;
+          @(posedge clk);
+        end
+        settings[n].eis_en = ($urandom_range(3) != 0);
+        settings[n].lock = ($urandom_range(2) == 0);
+        // now and then a margin of zero, which leaves no room for a correction
+        settings[n].margin_x = ($urandom_range(9) == 0) ? 0 : 40 + $urandom_range(200);
+        settings[n].margin_y = ($urandom_range(9) == 0) ? 0 : 30 + $urandom_range(150);
+      end
+      start_frame(n);
+      if (test_mode == "drop" && $urandom_range(3) == 0) begin
+        repeat ($urandom_range(period / 2)) @(posedge clk);
+        if ($urandom_range(1) == 0) begin
+          drop_stream(n);
+        end else begin
+          // a new start replaces the frame in progress
+          start_frame(n);
+        end
+      end
+      repeat (period - 2) @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    timebase = 64'd400000000;
+    passed = 0;
+    failed = 0;
+    clamps_model = 0;
+    clamps_seen = 0;
+    clamp_events = 0;
+    giveups = 0;
+    drops = 0;
+    worst_lsb = 0.0;
+    worst_use = 0.0;
+    stall_from = -1;
+    stall_until = -1;
+    ready_percent = 70;
+    flip_percent = 0;
+    void'($value$plusargs("flip=%d", flip_percent));
+    fo_ready_percent = 60;
+    giveup_limit = 3000;
+    active_streams = NUM_STREAMS;
+    if (!$value$plusargs("test=%s", test_mode)) test_mode = "track";
+    if (!$value$plusargs("name=%s", test_name)) test_name = {"smoother_", test_mode};
+    if (!$value$plusargs("frames=%d", frames_per_stream)) frames_per_stream = 30;
+    watchdog_limit = longint'(frames_per_stream) * 6000 + 200000;
+    imu_cfg = '0;
+    imu_cfg.giveup_limit = 24'(giveup_limit);
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      path[s] = new(0.5);
+      newest_hold[s] = 0;
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      random_settings(n);
+      stream_cfg[n] = '0;
+      frame[n] = '0;
+      frame_start[n] = 1'b0;
+      stream_drop[n] = 1'b0;
+      outstanding[n] = 1'b0;
+      answered[n] = 1'b0;
+      exp_time[n] = -1;
+      exp_horizon[n] = -1;
+      model_v_ok[n] = 1'b0;
+      model_ref_ok[n] = 1'b0;
+      frames_done[n] = 0;
+      settings[n].pack(stream_cfg[n], frame[n]);
+    end
+    r_valid = 1'b0;
+    r_rsp   = '0;
+
+    unique case (test_mode)
+      "track": begin
+        settings[0].lock = 1'b1;
+      end
+      "pan": begin
+        // a yaw pan at up to 3 rad/s exhausts any margin within a frame or two
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          path[s].pan_rate  = 1.5 + real'($urandom_range(1500)) / 1000.0;
+          path[s].pan_start = 1.13;
+          path[s].pan_len   = 0.12;
+          path[s].roll_rate = 0.2;
+        end
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          settings[n].coef = '{1000, 2000, 3000, 4500, 6000, 9000, 12000, 16000};
+        end
+        settings[1].lock = 1'b1;
+      end
+      "gap": begin
+        // the gyro stream stops for 12,000 cycles, longer than the give-up limit
+        stall_from  = 20000;
+        stall_until = 32000;
+        for (int n = 0; n < NUM_STREAMS; n++) settings[n].lead = longint'($urandom_range(200000));
+      end
+      "flip": begin
+        // a yaw pan of exactly half a turn with the lock on drives the virtual
+        // camera to face away from its reference, where the roll is undefined
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          path[s] = new(0.0);
+          path[s].pan_rate = 3.14159265358979 / 0.04;
+          path[s].pan_start = 1.135;
+          path[s].pan_len = 0.04;
+        end
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          settings[n].lock = 1'b1;
+          settings[n].margin_x = 2000;
+          settings[n].margin_y = 2000;
+          settings[n].coef = '{20000, 30000, 40000, 50000, 60000, 64000, 65000, 65535};
+        end
+      end
+      "toggle", "drop", "reset": begin
+      end
+      default: $fatal(1, "unknown test %s", test_mode);
+    endcase
+
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (10) @(posedge clk);
+
+    fork
+      stream_frames(0, 3600);
+      stream_frames(1, 4100);
+      stream_frames(2, 5200);
+      stream_frames(3, 2900);
+      if (test_mode == "reset") reset_in_traffic();
+    join
+    repeat (20000) @(posedge clk);
+
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      check(!outstanding[n], $sformatf("stream %0d frame never produced a result", n));
+      check(frames_done[n] > 0, $sformatf("stream %0d produced no result", n));
+    end
+    check(clamp_events == clamps_seen, $sformatf(
+          "clamp events %0d, clamped results %0d", clamp_events, clamps_seen));
+    if (test_mode == "pan") check(clamps_seen > 0, "no frame was clamped in the fast pan");
+    if (test_mode == "gap") check(giveups > 0, "no query gave up during the gap");
+    if (test_mode == "drop") check(drops > 0, "no drop was exercised");
+    $display(
+        "%s: %0d/%0d/%0d/%0d results, %0d clamped (model %0d), %0d gave up, %0d drops, worst %.1f LSB, worst margin use %.4f",
+        test_name, frames_done[0], frames_done[1], frames_done[2], frames_done[3], clamps_seen,
+        clamps_model, giveups, drops, worst_lsb, worst_use);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  end
+
+endmodule

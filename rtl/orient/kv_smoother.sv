@@ -1,0 +1,330 @@
+// Per-stream virtual camera: frame query, low-pass, horizon lock and margin clamp.
+module kv_smoother
+  import kv_pkg::*;
+  import kv_orient_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // Only the give-up limit, the stream settings of the frame step and the
+    // intrinsics, exposure and start stamp of the frame record are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  imu_cfg_t                    i_imu_cfg,
+    input  stream_cfg_t                 i_stream_cfg  [NUM_STREAMS],
+    input  frame_t                      i_frame       [NUM_STREAMS],
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                        i_frame_start [NUM_STREAMS],
+    input  logic                        i_stream_drop [NUM_STREAMS],
+    input  logic          [STAMP_W-1:0] i_newest_stamp[NUM_SOURCES],
+    output logic                        o_q_valid,
+    input  logic                        i_q_ready,
+    output orient_req_t                 o_q_req,
+    input  logic                        i_r_valid,
+    // The answer flags are counted by the orientation unit, not here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  orient_rsp_t                 i_r_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                        o_fo_valid,
+    input  logic                        i_fo_ready,
+    output frame_orient_t               o_fo,
+    output logic                        o_clamp_event [NUM_STREAMS]
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_REQ,
+    ST_RSP,
+    ST_CALC,
+    ST_OUT
+  } state_e;
+
+  // FRAME REQUESTS
+  // The frame record is read one cycle after the start pulse, when it is
+  // settled whichever way the scheduler registers it.
+  logic                       arm_r      [NUM_STREAMS];
+  logic                       pend_r     [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] time_r     [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] horizon_r  [NUM_STREAMS];
+  logic        [GIVEUP_W-1:0] wait_r     [NUM_STREAMS];
+  logic                       passed     [NUM_STREAMS];
+  logic                       passed_r   [NUM_STREAMS];
+  logic                       arm2_r     [NUM_STREAMS];
+  logic signed [        31:0] lead_r     [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] newest_r   [NUM_STREAMS];  // newest stamp of the stream's source
+  logic                       may_query_r[NUM_STREAMS];
+  logic                       eligible   [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] time_nxt   [NUM_STREAMS];
+
+  state_e                     state_r;
+  logic        [STREAM_W-1:0] cur_r;
+  logic                       cancel_r;
+  logic                       pick_any;
+  logic        [STREAM_W-1:0] pick;
+
+  always_comb begin
+    pick_any = 1'b0;
+    pick     = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      time_nxt[n] = i_frame[n].sof_stamp + STAMP_W'(i_frame[n].src.exposure >> 1);
+      passed[n]   = newest_r[n] >= horizon_r[n];
+      eligible[n] = pend_r[n] && may_query_r[n] && !i_frame_start[n] && !i_stream_drop[n];
+    end
+    for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
+      if (eligible[n]) begin
+        pick_any = 1'b1;
+        pick     = STREAM_W'(n);
+      end
+    end
+  end
+
+  // The horizon test and the wait limit are registered, so the pick and the
+  // request latch start from flops. A stream just armed waits one more cycle
+  // for the test of its new horizon.
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
+    logic picked;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        passed_r[n]    <= 1'b0;
+        may_query_r[n] <= 1'b0;
+      end else if (arm_r[n] || arm2_r[n]) begin
+        passed_r[n]    <= 1'b0;
+        may_query_r[n] <= 1'b0;
+      end else begin
+        passed_r[n]    <= passed[n];
+        may_query_r[n] <= passed[n] || (wait_r[n] >= i_imu_cfg.giveup_limit);
+      end
+    end
+
+    assign picked = (state_r == ST_IDLE) && pick_any && (pick == STREAM_W'(n));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        arm_r[n]  <= 1'b0;
+        arm2_r[n] <= 1'b0;
+        pend_r[n] <= 1'b0;
+        wait_r[n] <= '0;
+      end else begin
+        arm_r[n]  <= i_frame_start[n] && !i_stream_drop[n];
+        arm2_r[n] <= arm_r[n] && !i_frame_start[n] && !i_stream_drop[n];
+        if (i_stream_drop[n] || i_frame_start[n]) begin
+          pend_r[n] <= 1'b0;
+        end else if (arm2_r[n]) begin
+          pend_r[n] <= 1'b1;
+          wait_r[n] <= '0;
+        end else if (picked) begin
+          pend_r[n] <= 1'b0;
+        end else if (pend_r[n] && (wait_r[n] != '1)) begin
+          wait_r[n] <= wait_r[n] + 1'b1;
+        end
+      end
+    end
+
+    // One 64-bit add per cycle: the time, then the horizon from it.
+    always_ff @(posedge i_clk) begin
+      if (arm_r[n]) begin
+        time_r[n] <= time_nxt[n];
+        lead_r[n] <= i_stream_cfg[n].lead;
+      end
+      if (arm2_r[n]) begin
+        horizon_r[n] <= time_r[n] - STAMP_W'($signed(lead_r[n]));
+      end
+      newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
+    end
+  end
+
+  // PER-STREAM STATE
+  quat_t       q_virtual_r    [NUM_STREAMS];
+  logic        virtual_ok_r   [NUM_STREAMS];
+  quat_t       q_ref_r        [NUM_STREAMS];
+  logic        ref_ok_r       [NUM_STREAMS];
+
+  // ENGINE
+  orient_req_t req_r;
+  quat_t       q_meas_r;
+  logic        calc_start;
+  logic        calc_done;
+  quat_t       calc_q_virtual;
+  logic        calc_clamped;
+  quat_t       calc_q_ref;
+  logic        calc_ref_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  stream_cfg_t cur_cfg;
+  frame_t      cur_frame;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        accepted;
+
+  assign cur_cfg    = i_stream_cfg[cur_r];
+  assign cur_frame  = i_frame[cur_r];
+  assign calc_start = (state_r == ST_RSP) && i_r_valid;
+  assign accepted   = o_fo_valid && i_fo_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= ST_IDLE;
+      cur_r    <= '0;
+      cancel_r <= 1'b0;
+    end else begin
+      if (state_r != ST_IDLE && (i_stream_drop[cur_r] || i_frame_start[cur_r])) begin
+        cancel_r <= 1'b1;
+      end
+
+      unique case (state_r)
+        ST_IDLE: begin
+          cancel_r <= 1'b0;
+          if (pick_any) begin
+            cur_r            <= pick;
+            req_r.source     <= i_stream_cfg[pick].source;
+            req_r.time_stamp <= time_r[pick];
+            req_r.horizon    <= horizon_r[pick];
+            req_r.tag        <= QTAG_W'(pick);
+            req_r.give_up    <= !passed_r[pick];
+            state_r          <= ST_REQ;
+          end
+        end
+        ST_REQ: begin
+          if (i_q_ready) begin
+            state_r <= ST_RSP;
+          end
+        end
+        ST_RSP: begin
+          if (i_r_valid) begin
+            state_r <= ST_CALC;
+          end
+        end
+        ST_CALC: begin
+          if (calc_done) begin
+            state_r <= cancel_r ? ST_IDLE : ST_OUT;
+          end
+        end
+        ST_OUT: begin
+          if (cancel_r || i_fo_ready || i_stream_drop[cur_r] || i_frame_start[cur_r]) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (calc_start) begin
+      q_meas_r <= i_r_rsp.q;
+    end
+  end
+
+  // QUERY
+  // The request is latched when the stream is picked, so a new frame start of
+  // the same stream cannot change it while it waits for ready.
+  assign o_q_valid = (state_r == ST_REQ);
+  assign o_q_req   = req_r;
+
+  // CALCULATION
+  kv_smoother_calc u_calc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (calc_start),
+      .i_q_meas    (i_r_rsp.q),
+      .i_q_prev    (q_virtual_r[cur_r]),
+      .i_prev_valid(virtual_ok_r[cur_r]),
+      .i_q_ref     (q_ref_r[cur_r]),
+      .i_ref_valid (ref_ok_r[cur_r]),
+      .i_eis_en    (cur_cfg.eis_en),
+      .i_lock      (cur_cfg.horizon_lock),
+      .i_fx        (cur_frame.src.fx),
+      .i_fy        (cur_frame.src.fy),
+      .i_out_w     (cur_cfg.out_w),
+      .i_out_h     (cur_cfg.out_h),
+      .i_scale_x   (cur_cfg.scale_x),
+      .i_scale_y   (cur_cfg.scale_y),
+      .i_margin_x  (cur_cfg.margin_x),
+      .i_margin_y  (cur_cfg.margin_y),
+      .i_coef      (cur_cfg.smooth_coef),
+      .o_done      (calc_done),
+      .o_q_virtual (calc_q_virtual),
+      .o_clamped   (calc_clamped),
+      .o_q_ref     (calc_q_ref),
+      .o_ref_valid (calc_ref_valid)
+  );
+
+  // STATE UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        virtual_ok_r[n] <= 1'b0;
+        ref_ok_r[n]     <= 1'b0;
+      end
+    end else if (accepted) begin
+      virtual_ok_r[cur_r] <= 1'b1;
+      ref_ok_r[cur_r]     <= calc_ref_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accepted) begin
+      q_virtual_r[cur_r] <= calc_q_virtual;
+      q_ref_r[cur_r]     <= calc_q_ref;
+    end
+  end
+
+  // OUTPUT
+  // The clamp event is registered, so it follows the acceptance by one cycle.
+  logic clamp_event_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        clamp_event_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        clamp_event_r[n] <= accepted && calc_clamped && (cur_r == STREAM_W'(n));
+      end
+    end
+  end
+
+  always_comb begin
+    // A drop or a new start of the stream withdraws the result in its own cycle,
+    // so a result of a dropped frame is never taken.
+    o_fo_valid = (state_r == ST_OUT) && !cancel_r && !i_stream_drop[cur_r] && !i_frame_start[cur_r];
+    o_fo.stream = cur_r;
+    o_fo.q_virtual = calc_q_virtual;
+    o_fo.q_frame = q_meas_r;
+    o_fo.clamped = calc_clamped;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      o_clamp_event[n] = clamp_event_r[n];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Held values are compared with registered copies rather than with $stable,
+  // which one of the simulators misjudges on wide structures.
+  orient_req_t   req_last_r;
+  frame_orient_t fo_last_r;
+  logic          req_wait_r;
+  logic          fo_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    req_last_r <= o_q_req;
+    fo_last_r <= o_fo;
+    req_wait_r <= i_rst_n && o_q_valid && !i_q_ready;
+    fo_wait_r  <= i_rst_n && o_fo_valid && !i_fo_ready && !i_stream_drop[o_fo.stream]
+                  && !i_frame_start[o_fo.stream];
+  end
+
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_wait_r |-> o_q_valid && (o_q_req == req_last_r));
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (state_r == ST_RSP));
+  a_rsp_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> (i_r_rsp.tag == QTAG_W'(cur_r)));
+  a_fo_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fo_wait_r |-> o_fo_valid && (o_fo == fo_last_r));
+`endif
+
+endmodule

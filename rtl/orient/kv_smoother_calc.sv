@@ -1,0 +1,617 @@
+// Virtual camera step of one stream frame: low-pass, horizon lock and margin clamp.
+module kv_smoother_calc
+  import kv_pkg::*;
+  import kv_orient_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start,
+    input  quat_t                       i_q_meas,      // measured at the row-0 exposure midpoint
+    input  quat_t                       i_q_prev,      // virtual orientation of the last frame
+    input  logic                        i_prev_valid,
+    input  quat_t                       i_q_ref,       // horizon-lock reference
+    input  logic                        i_ref_valid,
+    input  logic                        i_eis_en,
+    input  logic                        i_lock,
+    input  logic  [         31:0]       i_fx,          // Q16.16
+    input  logic  [         31:0]       i_fy,
+    input  logic  [OUT_DIM_W-1:0]       i_out_w,
+    input  logic  [OUT_DIM_W-1:0]       i_out_h,
+    input  logic  [         17:0]       i_scale_x,     // Q2.16
+    input  logic  [         17:0]       i_scale_y,
+    input  logic  [         15:0]       i_margin_x,
+    input  logic  [         15:0]       i_margin_y,
+    input  logic  [          7:0][15:0] i_coef,        // Q0.16 by correction eighths
+    output logic                        o_done,
+    output quat_t                       o_q_virtual,
+    output logic                        o_clamped,
+    output quat_t                       o_q_ref,
+    output logic                        o_ref_valid
+);
+
+  localparam int ITERATIONS = 4;
+  localparam int USE_W = 32;  // margin use, Q8.24
+  localparam logic [USE_W-1:0] USE_ONE = 32'h0100_0000;
+  localparam logic [USE_W-1:0] USE_MAX = 32'h7fff_ffff;
+  localparam logic signed [SUM_W-1:0] TWIST_MIN = SUM_W'(64'sd1 << 48);  // 2^-12
+
+  // Seeds of 1 / sqrt(n) for n in [0.25, 1), indexed by the top four fraction bits.
+  localparam logic [31:0] SEED[16] = '{
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h78ad_f778,
+      32'h6d28_a4f0,
+      32'h6469_5585,
+      32'h5d7a_5d1b,
+      32'h57ce_a99d,
+      32'h530e_afa5,
+      32'h4f00_d944,
+      32'h4b7d_8317,
+      32'h4868_6148,
+      32'h45ac_a3d5,
+      32'h433a_98c6,
+      32'h4106_2920
+  };
+
+  typedef enum logic [5:0] {
+    ST_IDLE,
+    ST_START,
+    ST_ISSUE,
+    ST_WAIT,
+    ST_C0,
+    ST_C0_DONE,
+    ST_USE_A,
+    ST_USE_B,
+    ST_USE_C,
+    ST_ALPHA,
+    ST_LERP_DONE,
+    ST_LOCK,
+    ST_TWIST,
+    ST_TWIST_CHECK,
+    ST_TWIST_DONE,
+    ST_LOCK_DONE,
+    ST_C1,
+    ST_C1_DONE,
+    ST_CLAMP,
+    ST_BETA_WAIT,
+    ST_BETA_DONE,
+    ST_CLAMP_DONE,
+    ST_NZ_DOT,
+    ST_NZ_HALF,
+    ST_NZ_SUM,
+    ST_NZ_PREP,
+    ST_NZ_Y2,
+    ST_NZ_T,
+    ST_NZ_Y,
+    ST_NZ_NEXT,
+    ST_NZ_DONE,
+    ST_DONE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    OP_ELEM,
+    OP_QMUL,
+    OP_LERP
+  } op_e;
+
+  // LANES
+  logic mac_valid;
+  logic mac_first;
+  logic mac_last;
+  lanes_t mac_a;
+  lanes_t mac_b;
+  logic mac_done;
+  acc_t mac_acc[4];
+  lanes_t acc_round;
+
+  kv_quat_mac u_mac (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mac_valid),
+      .i_first(mac_first),
+      .i_last (mac_last),
+      .i_a    (mac_a),
+      .i_b    (mac_b),
+      .o_valid(mac_done),
+      .o_acc  (mac_acc)
+  );
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      acc_round[c] = round30(mac_acc[c]);
+    end
+  end
+
+  // RECIPROCALS
+  logic          recip_start;
+  logic   [31:0] recip_x;
+  logic          recip_valid;
+  logic   [31:0] recip_mant;
+  logic   [ 4:0] recip_exp;
+  logic          recip_zero;
+  logic   [ 1:0] recip_seen_r;
+  recip_t        margin_recip_r[2];
+  logic          margin_zero_r [2];
+  recip_t        beta_recip_r;
+
+  kv_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(recip_start),
+      .i_x    (recip_x),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_exp  (recip_exp),
+      .o_zero (recip_zero)
+  );
+
+  // SEQUENCER STATE
+  state_e                      state_r;
+  state_e                      ret_r;  // step after the lane operation
+  state_e                      use_ret_r;  // step after the margin use
+  state_e                      norm_ret_r;  // step after a normalization
+  op_e                         op_r;
+  lanes_t                      op_a_r;
+  lanes_t                      op_b_r;
+  logic                        op_conj_r;
+  lane_t                       op_t_r;  // lerp weight
+  logic        [          1:0] term_r;
+  logic        [          1:0] iter_r;
+
+  lanes_t                      q_meas_r;
+  lanes_t                      q_prev_r;
+  lanes_t                      q_ref_r;
+  lanes_t                      q_smooth_r;
+  lanes_t                      q_level_r;
+  lanes_t                      q_out_r;
+  lanes_t                      corr_r;
+  logic                        clamped_r;
+  logic                        done_r;
+  logic                        ref_valid_r;
+
+  logic        [    USE_W-1:0] use_r;
+  logic        [    USE_W-1:0] m0_r;
+
+  logic        [OUT_DIM_W-1:0] out_w_r;
+  logic        [OUT_DIM_W-1:0] out_h_r;
+  logic        [         17:0] scale_x_r;
+  logic        [         17:0] scale_y_r;
+  logic        [         31:0] span_x_r;  // out_w * scale_x, Q15.16
+  logic        [         31:0] span_y_r;
+
+  lanes_t                      norm_in_r;
+  lanes_t                      norm_out;
+  lane_t                       norm_n_r;  // scaled squared norm in [0.25, 1)
+  lane_t                       norm_y_r;
+  logic signed [          5:0] norm_k_r;  // 1 / |x| = y * 2^k
+
+  // OPERATION ISSUE
+  logic        [          1:0] op_terms;
+
+  always_comb begin
+    unique case (op_r)
+      OP_QMUL: op_terms = 2'd3;
+      OP_LERP: op_terms = 2'd1;
+      default: op_terms = 2'd0;
+    endcase
+  end
+
+  always_comb begin
+    mac_valid = (state_r == ST_ISSUE);
+    mac_first = (term_r == 2'd0);
+    mac_last  = (term_r == op_terms);
+    mac_a     = op_a_r;
+    mac_b     = op_b_r;
+    unique case (op_r)
+      OP_QMUL: begin
+        mac_a = qmul_term_a(op_a_r, op_conj_r, 32'(term_r));
+        mac_b = qmul_term_b(op_b_r, 32'(term_r));
+      end
+      OP_LERP: begin
+        // Term 0 carries p at full weight and term 1 adds t (q - p).
+        if (term_r == 2'd0) begin
+          mac_b = broadcast(Q_ONE);
+        end else begin
+          for (int c = 0; c < 4; c++) begin
+            mac_a[c] = sub_sat(op_b_r[c], op_a_r[c]);
+          end
+          mac_b = broadcast(op_t_r);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // MARGIN USE ARITHMETIC
+  logic        [USE_W-1:0] u_x_r;
+  logic        [USE_W-1:0] u_y_r;
+  // The margin use reads the vector part only.
+  // verilator lint_off UNUSEDSIGNAL
+  lanes_t                  corr_abs;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [SUM_W-1:0] span_u_x;
+  logic signed [SUM_W-1:0] span_u_y;
+  logic        [USE_W-1:0] u_x16;
+  logic        [USE_W-1:0] u_y16;
+  logic        [SUM_W-1:0] use_x_full;
+  logic        [SUM_W-1:0] use_y_full;
+  logic        [USE_W-1:0] use_x_nxt;
+  logic        [USE_W-1:0] use_y_nxt;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      corr_abs[c] = corr_r[c][QUAT_W-1] ? neg_sat(corr_r[c]) : corr_r[c];
+    end
+    span_u_x = (SUM_W'(mac_acc[0]) <<< 1) + SUM_W'(mac_acc[1]);
+    span_u_y = (SUM_W'(mac_acc[2]) <<< 1) + SUM_W'(mac_acc[3]);
+    u_x16 = ((span_u_x >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_x >>> 30);
+    u_y16 = ((span_u_y >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_y >>> 30);
+    use_x_full = SUM_W'(mac_acc[0]) >> (22 + int'(margin_recip_r[0].exp));
+    use_y_full = SUM_W'(mac_acc[1]) >> (22 + int'(margin_recip_r[1].exp));
+    use_x_nxt = (use_x_full > SUM_W'(USE_MAX)) ? USE_MAX : use_x_full[USE_W-1:0];
+    use_y_nxt = (use_y_full > SUM_W'(USE_MAX)) ? USE_MAX : use_y_full[USE_W-1:0];
+    if (margin_zero_r[0]) begin
+      use_x_nxt = (u_x_r != '0) ? USE_MAX : '0;
+    end
+    if (margin_zero_r[1]) begin
+      use_y_nxt = (u_y_r != '0) ? USE_MAX : '0;
+    end
+  end
+
+  // NORMALIZATION ARITHMETIC
+  logic signed [SUM_W-1:0] norm_half_r                                   [2];
+  logic signed [SUM_W-1:0] norm_sum;
+  logic signed [SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
+  int                      norm_msb;
+  int                      norm_shift;
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
+  // verilator lint_on UNUSEDSIGNAL
+  lane_t                   norm_n_nxt;
+  lane_t                   norm_newton;
+
+  always_comb begin
+    norm_sum = norm_half_r[0] + norm_half_r[1];
+    norm_msb = 0;
+    for (int b = 0; b < 62; b++) begin
+      if (norm_sum_r[b]) begin
+        norm_msb = b;
+      end
+    end
+    // Shift by an even count so that the squared norm lands in [2^58, 2^60).
+    norm_shift = 58 - norm_msb;
+    if (norm_shift[0]) begin
+      norm_shift = norm_shift + 1;
+    end
+    if (norm_shift > 30) begin
+      norm_shift = 30;
+    end
+    norm_scaled = (norm_shift >= 0) ? (norm_sum_r <<< norm_shift) : (norm_sum_r >>> (-norm_shift));
+    norm_n_nxt  = norm_scaled[QUAT_W+29:30];
+    norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round[0])) >>> 1);
+    for (int c = 0; c < 4; c++) begin
+      norm_out[c] =
+          sat_lane((SUM_W'(mac_acc[c]) + (SUM_W'(1) <<< (29 - norm_k_r))) >>> (30 - norm_k_r));
+    end
+  end
+
+  // SEQUENCER
+  logic        [USE_W-1:0] use_nxt;
+  logic signed [SUM_W-1:0] twist_norm;
+  lane_t                   beta_nxt;
+  lane_t                   alpha_nxt;
+  logic        [      2:0] coef_index;
+
+  always_comb begin
+    use_nxt    = (use_x_nxt > use_y_nxt) ? use_x_nxt : use_y_nxt;
+    twist_norm = SUM_W'(mac_acc[0]) + SUM_W'(mac_acc[1]);
+    beta_nxt   = lane_t'({1'b0, beta_recip_r.mant} >> (int'(beta_recip_r.exp) - 23));
+    // Corrections at or beyond the margin take the last entry, and the clamp does the rest.
+    coef_index = (m0_r >= USE_ONE) ? 3'd7 : m0_r[23:21];
+    alpha_nxt  = lane_t'({i_coef[coef_index], 14'd0});
+  end
+
+  assign recip_start = (state_r == ST_START) || (state_r == ST_C0)
+                     || ((state_r == ST_CLAMP) && (use_r > USE_ONE) && (use_r != USE_MAX));
+  assign recip_x = (state_r == ST_START) ? 32'(i_margin_x)
+                 : (state_r == ST_C0) ? 32'(i_margin_y) : use_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_seen_r <= '0;
+    end else if (state_r == ST_START) begin
+      recip_seen_r <= '0;
+    end else if (recip_valid && (recip_seen_r != 2'd3)) begin
+      recip_seen_r <= recip_seen_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (recip_valid) begin
+      unique case (recip_seen_r)
+        2'd0: begin
+          margin_recip_r[0] <= '{mant: recip_mant, exp: recip_exp};
+          margin_zero_r[0]  <= recip_zero;
+        end
+        2'd1: begin
+          margin_recip_r[1] <= '{mant: recip_mant, exp: recip_exp};
+          margin_zero_r[1]  <= recip_zero;
+        end
+        default: begin
+          beta_recip_r <= '{mant: recip_mant, exp: recip_exp};
+        end
+      endcase
+    end
+  end
+
+  // Set up one lane operation and the step that reads its result.
+  task automatic start_op(input op_e op, input lanes_t a, input lanes_t b, input logic conj_a,
+                          input lane_t t, input state_e ret);
+    op_r      <= op;
+    op_t_r    <= t;
+    op_a_r    <= a;
+    op_b_r    <= b;
+    op_conj_r <= conj_a;
+    term_r    <= '0;
+    ret_r     <= ret;
+    state_r   <= ST_ISSUE;
+  endtask
+
+  task automatic start_norm(input lanes_t x, input state_e ret);
+    norm_in_r  <= x;
+    norm_ret_r <= ret;
+    start_op(OP_ELEM, x, x, 1'b0, '0, ST_NZ_HALF);
+  endtask
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      done_r  <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      unique case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r <= ST_START;
+          end
+        end
+        ST_START: begin
+          clamped_r   <= 1'b0;
+          ref_valid_r <= i_ref_valid && i_lock && i_eis_en;
+          q_ref_r     <= quat_to_lanes(i_q_ref);
+          q_meas_r    <= quat_to_lanes(i_q_meas);
+          q_prev_r    <= quat_to_lanes(i_q_prev);
+          q_out_r     <= quat_to_lanes(i_q_meas);
+          out_w_r     <= i_out_w;
+          out_h_r     <= i_out_h;
+          scale_x_r   <= i_scale_x;
+          scale_y_r   <= i_scale_y;
+          if (!i_eis_en || !i_prev_valid) begin
+            ref_valid_r <= 1'b0;
+            state_r     <= ST_DONE;
+          end else begin
+            state_r <= ST_C0;
+          end
+        end
+        ST_ISSUE: begin
+          term_r <= term_r + 1'b1;
+          if (term_r == op_terms) begin
+            state_r <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (mac_done) begin
+            state_r <= ret_r;
+          end
+        end
+
+        // correction before smoothing
+        ST_C0: begin
+          span_x_r <= 32'(out_w_r) * 32'(scale_x_r);
+          span_y_r <= 32'(out_h_r) * 32'(scale_y_r);
+          start_op(OP_QMUL, q_meas_r, q_prev_r, 1'b1, '0, ST_C0_DONE);
+        end
+        ST_C0_DONE: begin
+          if (acc_round[0] < 0) begin
+            for (int c = 0; c < 4; c++) begin
+              corr_r[c]   <= neg_sat(acc_round[c]);
+              q_prev_r[c] <= neg_sat(q_prev_r[c]);
+            end
+          end else begin
+            corr_r <= acc_round;
+          end
+          use_ret_r <= ST_ALPHA;
+          state_r   <= ST_USE_A;
+        end
+
+        // margin use
+        ST_USE_A: begin
+          start_op(OP_ELEM, {corr_abs[3], corr_abs[1], corr_abs[3], corr_abs[2]}, {
+                   lane_t'(span_x_r), lane_t'(i_fy), lane_t'(span_y_r), lane_t'(i_fx)}, 1'b0, '0,
+                   ST_USE_B);
+        end
+        ST_USE_B: begin
+          u_x_r <= u_x16;
+          u_y_r <= u_y16;
+          if (recip_seen_r >= 2'd2) begin
+            start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y16), lane_t'(u_x16)}, {
+                     lane_t'(0),
+                     lane_t'(0),
+                     lane_t'({1'b0, margin_recip_r[1].mant[31:1]}),
+                     lane_t'({1'b0, margin_recip_r[0].mant[31:1]})
+                     }, 1'b0, '0, ST_USE_C);
+          end
+        end
+        ST_USE_C: begin
+          use_r <= use_nxt;
+          if (use_ret_r == ST_ALPHA) begin
+            m0_r <= use_nxt;
+          end
+          state_r <= use_ret_r;
+        end
+
+        // low-pass
+        ST_ALPHA: begin
+          start_op(OP_LERP, q_prev_r, q_meas_r, 1'b0, alpha_nxt, ST_LERP_DONE);
+        end
+        ST_LERP_DONE: begin
+          start_norm(acc_round, ST_LOCK);
+        end
+
+        // horizon lock
+        ST_LOCK: begin
+          q_smooth_r <= norm_out;
+          q_level_r  <= norm_out;
+          if (!i_lock) begin
+            ref_valid_r <= 1'b0;
+            state_r     <= ST_C1;
+          end else if (!ref_valid_r) begin
+            ref_valid_r <= 1'b1;
+            q_ref_r     <= norm_out;
+            state_r     <= ST_C1;
+          end else begin
+            start_op(OP_QMUL, q_ref_r, norm_out, 1'b1, '0, ST_TWIST);
+          end
+        end
+        ST_TWIST: begin
+          // Keep (w, z) of the relative rotation. Its sign needs no care, since
+          // the sign rule of the next correction settles the sign of the result.
+          corr_r <= {lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]};
+          start_op(OP_ELEM, {lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]}, {
+                   lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]}, 1'b0, '0, ST_TWIST_CHECK);
+        end
+        ST_TWIST_CHECK: begin
+          if (twist_norm < TWIST_MIN) begin
+            state_r <= ST_C1;
+          end else begin
+            start_op(OP_QMUL, q_smooth_r, {neg_sat(corr_r[1]), lane_t'(0), lane_t'(0), corr_r[0]},
+                     1'b0, '0, ST_TWIST_DONE);
+          end
+        end
+        ST_TWIST_DONE: begin
+          start_norm(acc_round, ST_LOCK_DONE);
+        end
+        ST_LOCK_DONE: begin
+          q_level_r <= norm_out;
+          state_r   <= ST_C1;
+        end
+
+        // correction after smoothing
+        ST_C1: begin
+          start_op(OP_QMUL, q_meas_r, q_level_r, 1'b1, '0, ST_C1_DONE);
+        end
+        ST_C1_DONE: begin
+          if (acc_round[0] < 0) begin
+            for (int c = 0; c < 4; c++) begin
+              corr_r[c]    <= neg_sat(acc_round[c]);
+              q_level_r[c] <= neg_sat(q_level_r[c]);
+            end
+          end else begin
+            corr_r <= acc_round;
+          end
+          use_ret_r <= ST_CLAMP;
+          state_r   <= ST_USE_A;
+        end
+
+        // clamp
+        ST_CLAMP: begin
+          // A saturated use (a zero margin or a correction of 128 margins) removes
+          // the correction rather than scaling it by a wrong 1 / m.
+          if (use_r == USE_MAX) begin
+            clamped_r <= 1'b1;
+            q_out_r   <= q_meas_r;
+            state_r   <= ST_DONE;
+          end else if (use_r > USE_ONE) begin
+            clamped_r <= 1'b1;
+            state_r   <= ST_BETA_WAIT;
+          end else begin
+            q_out_r <= q_level_r;
+            state_r <= ST_DONE;
+          end
+        end
+        ST_BETA_WAIT: begin
+          if (recip_seen_r == 2'd3) begin
+            start_op(OP_LERP, q_meas_r, q_level_r, 1'b0, beta_nxt, ST_BETA_DONE);
+          end
+        end
+        ST_BETA_DONE: begin
+          start_norm(acc_round, ST_CLAMP_DONE);
+        end
+        ST_CLAMP_DONE: begin
+          q_out_r <= norm_out;
+          state_r <= ST_DONE;
+        end
+
+        // normalization by Newton iterations on 1 / sqrt(n)
+        ST_NZ_HALF: begin
+          norm_half_r[0] <= SUM_W'(mac_acc[0]) + SUM_W'(mac_acc[1]);
+          norm_half_r[1] <= SUM_W'(mac_acc[2]) + SUM_W'(mac_acc[3]);
+          state_r        <= ST_NZ_SUM;
+        end
+        ST_NZ_SUM: begin
+          norm_sum_r <= norm_sum;
+          state_r    <= ST_NZ_PREP;
+        end
+        ST_NZ_PREP: begin
+          norm_n_r <= norm_n_nxt;
+          norm_y_r <= lane_t'(SEED[norm_n_nxt[29:26]]);
+          norm_k_r <= 6'(norm_shift / 2);
+          iter_r   <= '0;
+          state_r  <= ST_NZ_Y2;
+        end
+        // n y is formed before (n y) y, because y * y reaches 4 and leaves Q2.30
+        ST_NZ_Y2: begin
+          start_op(OP_ELEM, broadcast(norm_n_r), broadcast(norm_y_r), 1'b0, '0, ST_NZ_T);
+        end
+        ST_NZ_T: begin
+          start_op(OP_ELEM, broadcast(acc_round[0]), broadcast(norm_y_r), 1'b0, '0, ST_NZ_Y);
+        end
+        ST_NZ_Y: begin
+          start_op(OP_ELEM, broadcast(norm_y_r), broadcast(norm_newton), 1'b0, '0, ST_NZ_NEXT);
+        end
+        ST_NZ_NEXT: begin
+          iter_r <= iter_r + 1'b1;
+          if (iter_r == 2'(ITERATIONS - 1)) begin
+            start_op(OP_ELEM, norm_in_r, broadcast(acc_round[0]), 1'b0, '0, ST_NZ_DONE);
+          end else begin
+            norm_y_r <= acc_round[0];
+            state_r  <= ST_NZ_Y2;
+          end
+        end
+        ST_NZ_DONE: begin
+          state_r <= norm_ret_r;
+        end
+
+        ST_DONE: begin
+          done_r  <= 1'b1;
+          state_r <= ST_IDLE;
+        end
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // OUTPUT
+  assign o_done      = done_r;
+  assign o_q_virtual = lanes_to_quat(q_out_r);
+  assign o_clamped   = clamped_r;
+  assign o_q_ref     = lanes_to_quat(q_ref_r);
+  assign o_ref_valid = ref_valid_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_norm_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_NZ_Y2) |-> (norm_n_r >= 32'sh1000_0000) && (norm_n_r < Q_ONE));
+`endif
+
+endmodule
