@@ -37,9 +37,13 @@ frames: $(FRAMES)
 build/frames/%/meta.txt: dv/tests/cases/%.txt dv/scripts/gen_frames.py
 	$(PYTHON) dv/scripts/gen_frames.py $< $(dir $@)
 
+SCIPY_PYTHON ?= /usr/bin/python3
+
 test: header-test frames
+	mkdir -p build/trace
 	$(PYTHON) tools/run_tests.py --build $(BUILD)/test --jobs $(JOBS) \
 	  --known dv/known_failures.list $(TESTS)
+	$(SCIPY_PYTHON) dv/unit/orient/check_orientation.py build/trace/orient_accuracy.txt
 
 header-test:
 	mkdir -p $(BUILD)/sw
