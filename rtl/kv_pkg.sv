@@ -133,75 +133,75 @@ package kv_pkg;
 
   // CONFIGURATION BANKS
   typedef struct packed {
-    logic [ADDR_W-1:0]    base;           // luma plane of buffer 0
-    logic [31:0]          buf_stride;     // bytes between ring buffers
-    logic [2:0]           ring_count;     // buffers in the ring, 1..4
-    logic [SRC_X_W-1:0]   width;
-    logic [SRC_Y_W-1:0]   height;
-    logic [PITCH_W-1:0]   pitch;          // bytes, multiple of 64
-    logic [31:0]          chroma_offset;  // bytes from luma plane to chroma plane
-    logic [31:0]          line_time;      // timebase ticks per row
-    logic [31:0]          exposure;       // timebase ticks
-    fmt_e                 format;
-    logic [31:0]          fx;             // Q16.16 source pixels
-    logic [31:0]          fy;
-    logic signed [31:0]   cx;             // Q16.16 source pixels
-    logic signed [31:0]   cy;
+    logic [ADDR_W-1:0]  base;           // luma plane of buffer 0
+    logic [31:0]        buf_stride;     // bytes between ring buffers
+    logic [2:0]         ring_count;     // buffers in the ring, 1..4
+    logic [SRC_X_W-1:0] width;
+    logic [SRC_Y_W-1:0] height;
+    logic [PITCH_W-1:0] pitch;          // bytes, multiple of 64
+    logic [31:0]        chroma_offset;  // bytes from luma plane to chroma plane
+    logic [31:0]        line_time;      // timebase ticks per row
+    logic [31:0]        exposure;       // timebase ticks
+    fmt_e               format;
+    logic [31:0]        fx;             // Q16.16 source pixels
+    logic [31:0]        fy;
+    logic signed [31:0] cx;             // Q16.16 source pixels
+    logic signed [31:0] cy;
   } src_cfg_t;
 
   typedef struct packed {
-    logic                 enable;
-    logic [SOURCE_W-1:0]  source;
-    logic [OUT_DIM_W-1:0] out_w;          // multiple of 4, 256..4096
-    logic [OUT_DIM_W-1:0] out_h;          // even, 256..4096
-    logic signed [23:0]   crop_x;         // Q14.8 source pixels, crop top-left edge
-    logic signed [23:0]   crop_y;
-    logic [17:0]          scale_x;        // Q2.16 source pixels per output pixel
-    logic [17:0]          scale_y;
-    logic [15:0]          margin_x;       // source pixels the crop may shift
-    logic [15:0]          margin_y;
-    logic                 eis_en;
-    logic                 rs_en;
-    logic                 horizon_lock;
-    interp_e              interp;
-    class_e               cls;
-    logic [7:0]           weight;         // DRR quantum in blocks
-    logic [15:0]          bucket_period;  // cycles per token
-    logic [4:0]           bucket_depth;   // tokens, 1..16
+    logic enable;
+    logic [SOURCE_W-1:0] source;
+    logic [OUT_DIM_W-1:0] out_w;  // multiple of 4, 256..4096
+    logic [OUT_DIM_W-1:0] out_h;  // even, 256..4096
+    logic signed [23:0] crop_x;  // Q14.8 source pixels, crop top-left edge
+    logic signed [23:0] crop_y;
+    logic [17:0] scale_x;  // Q2.16 source pixels per output pixel
+    logic [17:0] scale_y;
+    logic [15:0] margin_x;  // source pixels the crop may shift
+    logic [15:0] margin_y;
+    logic eis_en;
+    logic rs_en;
+    logic horizon_lock;
+    interp_e interp;
+    class_e cls;
+    logic [7:0] weight;  // DRR quantum in blocks
+    logic [15:0] bucket_period;  // cycles per token
+    logic [4:0] bucket_depth;  // tokens, 1..16
     logic [CACHE_WAYS-1:0] way_mask;
     logic [MSHR_CNT_W-1:0] mshr_quota;
     logic [MSHR_CNT_W-1:0] mshr_reserve;
-    logic [ADDR_W-1:0]    rd_win_lo;      // inclusive
-    logic [ADDR_W-1:0]    rd_win_hi;      // exclusive
-    logic [ADDR_W-1:0]    wr_win_lo;
-    logic [ADDR_W-1:0]    wr_win_hi;
-    logic [ADDR_W-1:0]    dst_base;       // luma plane of buffer 0
-    logic [31:0]          dst_stride;
-    logic [2:0]           dst_count;      // 1..4
-    logic [PITCH_W-1:0]   dst_pitch;
-    logic [31:0]          dst_chroma_offset;
-    trig_e                trigger;
-    logic [ROW_CNT_W-1:0] trig_rows;      // rows released before a trigger takes the frame in progress
-    logic signed [31:0]   lead;           // horizon lead, ticks
-    logic [23:0]          prod_timeout;   // cycles, 0 disables
-    logic [23:0]          rd_timeout;     // cycles, 0 disables
-    logic [7:0][15:0]     smooth_coef;    // Q0.16 low-pass coefficient by correction eighths
+    logic [ADDR_W-1:0] rd_win_lo;  // inclusive
+    logic [ADDR_W-1:0] rd_win_hi;  // exclusive
+    logic [ADDR_W-1:0] wr_win_lo;
+    logic [ADDR_W-1:0] wr_win_hi;
+    logic [ADDR_W-1:0] dst_base;  // luma plane of buffer 0
+    logic [31:0] dst_stride;
+    logic [2:0] dst_count;  // 1..4
+    logic [PITCH_W-1:0] dst_pitch;
+    logic [31:0] dst_chroma_offset;
+    trig_e trigger;
+    logic [ROW_CNT_W-1:0] trig_rows;  // rows released before a trigger takes the frame in progress
+    logic signed [31:0] lead;  // horizon lead, ticks
+    logic [23:0] prod_timeout;  // cycles, 0 disables
+    logic [23:0] rd_timeout;  // cycles, 0 disables
+    logic [7:0][15:0] smooth_coef;  // Q0.16 low-pass coefficient by correction eighths
   } stream_cfg_t;
 
   typedef struct packed {
-    logic [2:0][31:0]     bias;           // rate units, signed
-    logic [31:0]          group_delay;    // ticks
-    logic [31:0]          gap_limit;      // ticks
-    logic [31:0]          tick_scale;     // seconds per tick, 48 fraction bits
-    logic [23:0]          giveup_limit;   // cycles a requester waits for its horizon
-    logic [NUM_SOURCES-1:0][8:0][17:0] mount;  // Q2.16 signed, row-major
+    logic [2:0][31:0]                  bias;          // rate units, signed
+    logic [31:0]                       group_delay;   // ticks
+    logic [31:0]                       gap_limit;     // ticks
+    logic [31:0]                       tick_scale;    // seconds per tick, 48 fraction bits
+    logic [23:0]                       giveup_limit;  // cycles a requester waits for its horizon
+    logic [NUM_SOURCES-1:0][8:0][17:0] mount;         // Q2.16 signed, row-major
   } imu_cfg_t;
 
   // FRAME RECORD
   typedef struct packed {
     logic                 running;
     logic [SEQ_W-1:0]     frame_id;
-    src_cfg_t             src;            // source settings of the frame taken
+    src_cfg_t             src;        // source settings of the frame taken
     logic [BUF_IDX_W-1:0] src_buf;
     logic [STAMP_W-1:0]   sof_stamp;
     logic [BUF_IDX_W-1:0] dst_buf;
@@ -217,32 +217,32 @@ package kv_pkg;
 
   // one gyro sample after ingress, rotated into each source frame
   typedef struct packed {
-    logic [STAMP_W-1:0]   stamp;          // timebase at acceptance minus group delay
-    logic [31:0]          dt;             // ticks since the previous sample
-    logic [NUM_SOURCES-1:0][2:0][RATE_W-1:0] rate;  // signed, RATE_FRAC fraction bits
-    logic                 gap;
+    logic [STAMP_W-1:0]                      stamp;  // timebase at acceptance minus group delay
+    logic [31:0]                             dt;     // ticks since the previous sample
+    logic [NUM_SOURCES-1:0][2:0][RATE_W-1:0] rate;   // signed, RATE_FRAC fraction bits
+    logic                                    gap;
   } imu_sample_t;
 
   typedef struct packed {
-    logic [SOURCE_W-1:0]  source;
-    logic [STAMP_W-1:0]   time_stamp;
-    logic [STAMP_W-1:0]   horizon;
-    logic                 give_up;
-    logic [QTAG_W-1:0]    tag;
+    logic [SOURCE_W-1:0] source;
+    logic [STAMP_W-1:0]  time_stamp;
+    logic [STAMP_W-1:0]  horizon;
+    logic                give_up;
+    logic [QTAG_W-1:0]   tag;
   } orient_req_t;
 
   typedef struct packed {
-    quat_t                q;
-    logic [QTAG_W-1:0]    tag;
-    logic                 before_oldest;
-    logic                 after_newest;
+    quat_t             q;
+    logic [QTAG_W-1:0] tag;
+    logic              before_oldest;
+    logic              after_newest;
   } orient_rsp_t;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    quat_t                q_virtual;      // virtual camera after the clamp
-    quat_t                q_frame;        // measured at the row-0 exposure midpoint
-    logic                 clamped;
+    logic [STREAM_W-1:0] stream;
+    quat_t               q_virtual;  // virtual camera after the clamp
+    quat_t               q_frame;    // measured at the row-0 exposure midpoint
+    logic                clamped;
   } frame_orient_t;
 
   // MESH
@@ -252,28 +252,28 @@ package kv_pkg;
   } vertex_t;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     frame_id;
-    logic [VROW_W-1:0]    vrow;
-    logic [VCOL_W-1:0]    vcol;
-    vertex_t              vtx;
-    logic [STAMP_W-1:0]   horizon;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    frame_id;
+    logic [VROW_W-1:0]   vrow;
+    logic [VCOL_W-1:0]   vcol;
+    vertex_t             vtx;
+    logic [STAMP_W-1:0]  horizon;
   } mesh_wr_t;
 
   // BLOCKS
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     seq;
-    logic [BX_W-1:0]      bx;
-    logic [BY_W-1:0]      by;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [BX_W-1:0]     bx;
+    logic [BY_W-1:0]     by;
   } block_t;
 
   // CACHE LINES
   typedef struct packed {
-    logic [SOURCE_W-1:0]  source;
-    logic [BUF_IDX_W-1:0] buffer;
-    plane_e               plane;
-    logic [SRC_Y_W-1:0]   row;
+    logic [SOURCE_W-1:0]   source;
+    logic [BUF_IDX_W-1:0]  buffer;
+    plane_e                plane;
+    logic [SRC_Y_W-1:0]    row;
     logic [LINE_COL_W-1:0] col;
   } line_tag_t;
 
@@ -284,85 +284,85 @@ package kv_pkg;
   } pf_status_e;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     seq;
-    logic                 oldest;         // block is the oldest being walked
-    line_tag_t            tag;
-    logic [ADDR_W-1:0]    addr;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic                oldest;  // block is the oldest being walked
+    line_tag_t           tag;
+    logic [ADDR_W-1:0]   addr;
   } pf_req_t;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     seq;
-    line_tag_t            tag;
-    pf_status_e           status;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    line_tag_t           tag;
+    pf_status_e          status;
   } pf_rsp_t;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    line_tag_t            tag;
-    logic [EX_TAG_W-1:0]  id;
+    logic [STREAM_W-1:0] stream;
+    line_tag_t           tag;
+    logic [EX_TAG_W-1:0] id;
   } ex_req_t;
 
   typedef struct packed {
-    logic [LINE_W-1:0]    data;
-    logic [EX_TAG_W-1:0]  id;
-    logic                 miss;
+    logic [LINE_W-1:0]   data;
+    logic [EX_TAG_W-1:0] id;
+    logic                miss;
   } ex_rsp_t;
 
   typedef struct packed {
-    logic [MSHR_W-1:0]    mshr;
-    logic [STREAM_W-1:0]  stream;
-    logic [ADDR_W-1:0]    addr;           // 64-byte aligned
+    logic [MSHR_W-1:0]   mshr;
+    logic [STREAM_W-1:0] stream;
+    logic [ADDR_W-1:0]   addr;    // 64-byte aligned
   } rd_req_t;
 
   typedef struct packed {
-    logic [MSHR_W-1:0]    mshr;
-    logic [LINE_W-1:0]    data;
-    logic                 error;          // any beat had an error response
+    logic [MSHR_W-1:0] mshr;
+    logic [LINE_W-1:0] data;
+    logic              error;  // any beat had an error response
   } rd_fill_t;
 
   // EXECUTE STREAM
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     seq;
-    logic [BX_W-1:0]      bx;
-    logic [BY_W-1:0]      by;
-    logic [3:0]           row;            // luma row in block
-    logic [4:0]           quad;           // luma quad in row
-    logic [2:0]           crow;           // chroma row in block
-    logic [5:0]           ccol;           // chroma pair in row
-    logic                 row_last;       // last quad of the luma row
-    logic                 crow_last;      // last pair of the chroma row
-    logic                 block_last;
-    vertex_t [PIX_PER_CLK-1:0] luma;     // luma plane coordinates
-    vertex_t              chroma;         // chroma plane coordinates
+    logic [STREAM_W-1:0]       stream;
+    logic [SEQ_W-1:0]          seq;
+    logic [BX_W-1:0]           bx;
+    logic [BY_W-1:0]           by;
+    logic [3:0]                row;         // luma row in block
+    logic [4:0]                quad;        // luma quad in row
+    logic [2:0]                crow;        // chroma row in block
+    logic [5:0]                ccol;        // chroma pair in row
+    logic                      row_last;    // last quad of the luma row
+    logic                      crow_last;   // last pair of the chroma row
+    logic                      block_last;
+    vertex_t [PIX_PER_CLK-1:0] luma;        // luma plane coordinates
+    vertex_t                   chroma;      // chroma plane coordinates
   } coord_beat_t;
 
   typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SEQ_W-1:0]     seq;
-    logic [BX_W-1:0]      bx;
-    logic [BY_W-1:0]      by;
-    logic [3:0]           row;
-    logic [4:0]           quad;
-    logic [2:0]           crow;
-    logic [5:0]           ccol;
-    logic                 row_last;
-    logic                 crow_last;
-    logic                 block_last;
+    logic [STREAM_W-1:0]                  stream;
+    logic [SEQ_W-1:0]                     seq;
+    logic [BX_W-1:0]                      bx;
+    logic [BY_W-1:0]                      by;
+    logic [3:0]                           row;
+    logic [4:0]                           quad;
+    logic [2:0]                           crow;
+    logic [5:0]                           ccol;
+    logic                                 row_last;
+    logic                                 crow_last;
+    logic                                 block_last;
     logic [PIX_PER_CLK-1:0][SAMPLE_W-1:0] luma;
-    logic [SAMPLE_W-1:0]  cb;
-    logic [SAMPLE_W-1:0]  cr;
+    logic [SAMPLE_W-1:0]                  cb;
+    logic [SAMPLE_W-1:0]                  cr;
   } pix_beat_t;
 
   // STATUS EVENTS
   typedef struct packed {
-    logic                 frame_done;
-    logic                 frame_dropped;
-    logic                 frame_skipped;
-    logic                 sof_taken;      // frame began
-    err_e                 error;          // with frame_dropped
+    logic frame_done;
+    logic frame_dropped;
+    logic frame_skipped;
+    logic sof_taken;      // frame began
+    err_e error;          // with frame_dropped
   } stream_event_t;
 
   /* verilator lint_on UNUSEDPARAM */

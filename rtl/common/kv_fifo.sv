@@ -1,23 +1,23 @@
 // Flop-based synchronous FIFO with valid/ready on both sides.
 module kv_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push_valid,
-  output logic             o_push_ready,
-  input  logic [WIDTH-1:0] i_push_data,
-  output logic             o_pop_valid,
-  input  logic             i_pop_ready,
-  output logic [WIDTH-1:0] o_pop_data,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push_valid,
+    output logic             o_push_ready,
+    input  logic [WIDTH-1:0] i_push_data,
+    output logic             o_pop_valid,
+    input  logic             i_pop_ready,
+    output logic [WIDTH-1:0] o_pop_data,
+    output logic [CNT_W-1:0] o_count
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r    [DEPTH];
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -69,10 +69,11 @@ module kv_fifo #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   if ((1 << CNT_W) > DEPTH + 1) begin : g_count_check
-    a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r <= CNT_W'(DEPTH));
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   end
-  a_pop_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pop_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid && !i_pop_ready |=> o_pop_valid);
 `endif
 

@@ -1,16 +1,16 @@
 // Two-port RAM wrapper, one read and one write port, one-cycle read latency.
 module kv_ram_1r1w #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 64,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]  i_wr_data,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]  o_rd_data
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
 `ifdef KV_MACROS
@@ -28,11 +28,11 @@ module kv_ram_1r1w #(
     localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [ROWS-1:0][COLS*MACRO_W-1:0] tile_rdata;
-    logic [COLS*MACRO_W-1:0]           wdata_wide;
-    logic [ROW_W-1:0]                  wr_row;
-    logic [ROW_W-1:0]                  rd_row;
-    logic [ROW_W-1:0]                  rd_row_r;
+    logic [        ROWS-1:0][COLS*MACRO_W-1:0] tile_rdata;
+    logic [COLS*MACRO_W-1:0]                   wdata_wide;
+    logic [       ROW_W-1:0]                   wr_row;
+    logic [       ROW_W-1:0]                   rd_row;
+    logic [       ROW_W-1:0]                   rd_row_r;
 
     assign wdata_wide = (COLS * MACRO_W)'(i_wr_data);
     if (ROWS > 1) begin : g_rows
@@ -52,16 +52,16 @@ module kv_ram_1r1w #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         kv_macro_1r1w #(
-          .MACRO_D(MACRO_D),
-          .MACRO_W(MACRO_W)
+            .MACRO_D(MACRO_D),
+            .MACRO_W(MACRO_W)
         ) u_macro (
-          .i_clk    (i_clk),
-          .i_wr_en  (i_wr_en && (wr_row == ROW_W'(r))),
-          .i_wr_addr(MACRO_A'(i_wr_addr)),
-          .i_wr_data(wdata_wide[c*MACRO_W+:MACRO_W]),
-          .i_rd_en  (i_rd_en && (rd_row == ROW_W'(r))),
-          .i_rd_addr(MACRO_A'(i_rd_addr)),
-          .o_rd_data(tile_rdata[r][c*MACRO_W+:MACRO_W])
+            .i_clk    (i_clk),
+            .i_wr_en  (i_wr_en && (wr_row == ROW_W'(r))),
+            .i_wr_addr(MACRO_A'(i_wr_addr)),
+            .i_wr_data(wdata_wide[c*MACRO_W+:MACRO_W]),
+            .i_rd_en  (i_rd_en && (rd_row == ROW_W'(r))),
+            .i_rd_addr(MACRO_A'(i_rd_addr)),
+            .o_rd_data(tile_rdata[r][c*MACRO_W+:MACRO_W])
         );
       end
     end
@@ -70,7 +70,7 @@ module kv_ram_1r1w #(
 
   end else begin : g_model
     // BEHAVIOURAL MODEL
-    logic [WIDTH-1:0] mem_r [DEPTH];
+    logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
@@ -89,8 +89,10 @@ module kv_ram_1r1w #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
-    a_wr_range : assert property (@(posedge i_clk) i_wr_en |-> (i_wr_addr < ADDR_W'(DEPTH)));
-    a_rd_range : assert property (@(posedge i_clk) i_rd_en |-> (i_rd_addr < ADDR_W'(DEPTH)));
+    a_wr_range :
+    assert property (@(posedge i_clk) i_wr_en |-> (i_wr_addr < ADDR_W'(DEPTH)));
+    a_rd_range :
+    assert property (@(posedge i_clk) i_rd_en |-> (i_rd_addr < ADDR_W'(DEPTH)));
   end
 `endif
 

@@ -1,15 +1,15 @@
 // Single-port RAM wrapper with one-cycle read latency.
 module kv_ram_sp #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 64,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
 `ifdef KV_MACROS
@@ -29,10 +29,10 @@ module kv_ram_sp #(
     localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [ROWS-1:0][COLS*MACRO_W-1:0] tile_rdata;
-    logic [COLS*MACRO_W-1:0]           wdata_wide;
-    logic [ROW_W-1:0]                  row_sel;
-    logic [ROW_W-1:0]                  row_sel_r;
+    logic [        ROWS-1:0][COLS*MACRO_W-1:0] tile_rdata;
+    logic [COLS*MACRO_W-1:0]                   wdata_wide;
+    logic [       ROW_W-1:0]                   row_sel;
+    logic [       ROW_W-1:0]                   row_sel_r;
 
     assign wdata_wide = (COLS * MACRO_W)'(i_wdata);
     if (ROWS > 1) begin : g_rows
@@ -50,15 +50,15 @@ module kv_ram_sp #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         kv_macro_sp #(
-          .MACRO_D(MACRO_D),
-          .MACRO_W(MACRO_W)
+            .MACRO_D(MACRO_D),
+            .MACRO_W(MACRO_W)
         ) u_macro (
-          .i_clk  (i_clk),
-          .i_ce   (i_en && (row_sel == ROW_W'(r))),
-          .i_we   (i_we),
-          .i_addr (MACRO_A'(i_addr)),
-          .i_wdata(wdata_wide[c*MACRO_W+:MACRO_W]),
-          .o_rdata(tile_rdata[r][c*MACRO_W+:MACRO_W])
+            .i_clk  (i_clk),
+            .i_ce   (i_en && (row_sel == ROW_W'(r))),
+            .i_we   (i_we),
+            .i_addr (MACRO_A'(i_addr)),
+            .i_wdata(wdata_wide[c*MACRO_W+:MACRO_W]),
+            .o_rdata(tile_rdata[r][c*MACRO_W+:MACRO_W])
         );
       end
     end
@@ -67,7 +67,7 @@ module kv_ram_sp #(
 
   end else begin : g_model
     // BEHAVIOURAL MODEL
-    logic [WIDTH-1:0] mem_r [DEPTH];
+    logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
@@ -83,7 +83,8 @@ module kv_ram_sp #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
-    a_addr_range : assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(DEPTH)));
+    a_addr_range :
+    assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(DEPTH)));
   end
 `endif
 

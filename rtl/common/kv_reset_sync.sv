@@ -1,9 +1,9 @@
 // Reset synchronizer with a port enable that drops at the first edge of reset.
 module kv_reset_sync (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  output logic o_rst_n,
-  output logic o_run
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_rst_n,
+    output logic o_run
 );
 
   logic [1:0] sync_r;
@@ -28,8 +28,10 @@ module kv_reset_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_run_drops : assert property (@(posedge i_clk) !i_rst_n |=> !o_run && !o_rst_n ##1 !o_run);
-  a_run_after_reset : assert property (@(posedge i_clk) o_run |-> o_rst_n);
+  a_run_drops :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_run && !o_rst_n ##1 !o_run);
+  a_run_after_reset :
+  assert property (@(posedge i_clk) o_run |-> o_rst_n);
 `endif
 
 endmodule

@@ -327,6 +327,9 @@ module kv_imu_ingress
   ))'(IMU_FIFO_DEPTH));
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> pop_valid);
+  a_stream_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tvalid && !o_tready |=> i_tvalid && $stable(i_tdata));
 `endif
 
 endmodule

@@ -265,8 +265,8 @@ module kv_smoother_calc
   logic signed [SUM_W-1:0] norm_half_r                                   [2];
   logic signed [SUM_W-1:0] norm_sum;
   logic signed [SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
-  int                      norm_msb;
-  int                      norm_shift;
+  logic signed [7:0]       norm_msb;
+  logic signed [7:0]       norm_shift;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
   // verilator lint_on UNUSEDSIGNAL
@@ -278,7 +278,7 @@ module kv_smoother_calc
     norm_msb = 0;
     for (int b = 0; b < 62; b++) begin
       if (norm_sum_r[b]) begin
-        norm_msb = b;
+        norm_msb = 8'(b);
       end
     end
     // Shift by an even count so that the squared norm lands in [2^58, 2^60).
@@ -558,7 +558,7 @@ module kv_smoother_calc
         ST_NZ_PREP: begin
           norm_n_r <= norm_n_nxt;
           norm_y_r <= lane_t'(SEED[norm_n_nxt[29:26]]);
-          norm_k_r <= 6'(norm_shift / 2);
+          norm_k_r <= 6'(norm_shift >>> 1);
           iter_r   <= '0;
           state_r  <= ST_NZ_Y2;
         end
