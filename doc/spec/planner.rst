@@ -10,16 +10,79 @@ the producer releases the rows. Both evaluate coordinates with the
 interpolation rule of Coordinate interpolation above, so the planner's
 footprint is built from the same numbers that the resampler later sees.
 
+Ports
+~~~~~
+
+Both units run on ``i_clk`` with the synchronous reset. Per-stream inputs are
+arrays indexed by stream.
+
+.. list-table:: Coordinate unit
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - port
+     - dir
+     - description
+   * - ``i_stream_cfg[n]``, ``i_stream_drop[n]``
+     - in
+     - active bank (``out_w``, ``out_h``) and the drop pulse of stream ``n``
+   * - ``i_blk_valid``, ``o_blk_ready``, ``i_blk``
+     - in, out, in
+     - blocks issued to execute (``block_t``)
+   * - ``o_mrd_valid``, ``o_mrd_stream``, ``o_mrd_col``, ``i_mrd_data[slot]``
+     - out, out, out, in
+     - mesh read port A, data ``MESH_RD_LAT`` cycles after the request
+   * - ``o_beat_valid``, ``i_beat_ready``, ``o_beat``
+     - out, in, out
+     - coordinate beats (``coord_beat_t``)
+
+.. list-table:: Planner
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - port
+     - dir
+     - description
+   * - ``i_stream_cfg[n]``, ``i_frame[n]``, ``i_stream_drop[n]``
+     - in
+     - active bank (sizes, ``interp``, ``cls``, ``source``), frame record
+       (source settings and ``src_buf``) and drop pulse
+   * - ``i_plan_valid``, ``o_plan_ready``, ``i_plan``
+     - in, out, in
+     - blocks dispatched for planning (``block_t``)
+   * - ``o_walk_done_valid``, ``o_walk_done``
+     - out
+     - one-cycle pulse with a block whose walk is complete
+   * - ``i_rows_avail[n]``, ``o_row_wait[n]``
+     - in, out
+     - released luma rows of the frame read, and the producer-wait flag
+   * - ``i_retired_seq[n]``, ``i_mesh_rows[n]``
+     - in
+     - oldest unretired block, and vertex rows of the frame stored so far
+   * - ``o_mrd_valid``, ``o_mrd_stream``, ``o_mrd_col``, ``i_mrd_data[slot]``
+     - out, out, out, in
+     - mesh read port B
+   * - ``o_pf_valid``, ``i_pf_ready``, ``o_pf``
+     - out, in, out
+     - line lookups (``pf_req_t``)
+   * - ``i_pf_rsp_valid``, ``i_pf_rsp``
+     - in
+     - lookup responses (``pf_rsp_t``) in lookup order
+
 Cell constants
 ~~~~~~~~~~~~~~
 
 Each unit keeps ``cell_w``, ``cell_h``, ``RX`` and ``RY`` for every stream. They
 are recomputed by a shift-and-subtract sequence whenever ``out_w`` or ``out_h``
 of the stream's active bank differs from the values they were computed for,
-which takes about 200 cycles for all four streams. Until the constants of a
-stream are current, the coordinate unit does not accept a block of that stream
-and the planner does not start the footprint of one. A frame needs its first
-mesh rows long before that, so the wait is never seen in normal operation.
+which takes about 200 cycles for all four streams. The output size is
+registered before the comparison, so the constants still read as current in
+the cycle after a bank switch. While the constants of any enabled stream with a
+non-zero output size are not current, the coordinate unit accepts no block, so
+its ready never depends on the block offered. The planner does not start the
+footprint of a block of a stream whose constants are not current. A frame needs
+its first mesh rows long before that, so the wait is not seen in normal
+operation.
 
 Mesh reads
 ~~~~~~~~~~
@@ -88,9 +151,10 @@ Flow
 ^^^^
 
 The unit accepts a block on ``i_blk_valid`` and ``o_blk_ready`` while it has a
-free block buffer (three buffers). It reads the block's vertex columns while
-earlier blocks are still being sent, so it sends one beat per clock across cell
-boundaries, row ends and block ends whenever ``i_beat_ready`` allows. The one
+free block buffer (three buffers) and the cell constants are current. It reads
+the block's vertex columns while earlier blocks are still being sent, so it
+sends one beat per clock across cell boundaries, row ends and block ends
+whenever ``i_beat_ready`` allows. The one
 exception is a block that needs more vertex columns than the two blocks before
 it have beats together, which only happens when two blocks of a single quad
 width meet a full block. The latency from a block to its first beat is not part
@@ -117,7 +181,7 @@ The planner splits a block into strips of 32 output columns. Strip ``k`` holds
 block columns ``32 k`` to ``min(32 k + 31, W_b - 1)``, so a full block has four
 strips. Each strip is split further at every cell column and cell row boundary,
 so every piece lies inside one bilinear cell. Bilinear interpolation maps a
-rectangle inside one cell onto the convex hull of its corner images, and the
+rectangle inside one cell into the convex hull of its corner images, and the
 weights grow monotonically with ``ax`` and ``ay``, so the corners of the pieces
 bound every pixel. A piece that spanned a cell boundary would not be bounded by
 its corners, because the mesh bends there.
@@ -200,8 +264,12 @@ Each lookup names one line. ``o_pf.tag`` holds the stream's ``source``, the
 frame's ``src_buf``, the plane, the plane row and the line column, and
 ``o_pf.addr`` holds the byte address of Source lines. ``o_pf.seq`` is the
 block's sequence number, and ``o_pf.oldest`` is set when the block is the
-oldest block of its stream whose walk is not complete. ``o_pf_valid`` stays
-high, with the lookup unchanged, until it is taken.
+oldest block of its stream whose walk is not complete. The flag is computed a
+few cycles before the lookup leaves, so it can be low for a lookup sent just
+after an older block completed, but it is never set for a block that has an
+older one still being walked. ``o_pf_valid`` stays high, with the lookup
+unchanged, until it is taken. At most 32 lookups are between the walk and
+their responses.
 
 Row order
 ^^^^^^^^^
@@ -211,7 +279,8 @@ A block is walked one plane row at a time. Its luma rows run from the lowest
 The two planes are merged by the release count each row needs, ``r + 1`` for
 luma row ``r`` and ``2 l + 2`` for chroma row ``l``, the luma row going first
 when both need the same count. A row is sent only when its count is at most
-``i_rows_avail[n]``. Note that no lookup ever names a luma row ``r`` with
+``i_rows_avail[n]`` as registered one cycle earlier, which is never above the
+current count. Note that no lookup ever names a luma row ``r`` with
 ``r >= i_rows_avail[n]`` or a chroma row ``l`` with
 ``2 l + 2 > i_rows_avail[n]``.
 
@@ -237,18 +306,22 @@ stream it takes the oldest block that can be walked, so a block stopped at an
 unreleased row lets the rows of later blocks go ahead.
 
 The engine stays with a block to the end of the current row. It then moves on
-when the next row is not released, when another stream of the same or a higher
-class has work, or when an older block of the same stream can be walked.
-Switching blocks costs two cycles.
+when the next row is not released, when the stream waits after a refusal, when
+another stream of the same or a higher class has work, or when an older block
+of the same stream can be walked. Ending a row costs one cycle, a strip that
+sends nothing one cycle, and switching blocks two more.
 
-``o_row_wait[n]`` is high while some block of stream ``n`` has a ready
-footprint, has rows left to send and is stopped because its next row is not
-released.
+``o_row_wait[n]`` is high, one cycle after the fact, while some block of
+stream ``n`` has a ready footprint, has rows left to send and is stopped
+because its next row is not released.
 
 Footprints are computed by a separate engine, one block at a time, in order
 within a stream. It serves the stream whose oldest block without a footprint
-has its vertex rows stored, PREVIEW first. A block takes about 20 cycles of
-mesh reads and one cycle for every point.
+has its vertex rows stored, PREVIEW first. A block takes about 30 cycles of
+set-up and mesh reads, one cycle for every point and about 12 cycles to
+finish, so between 50 and 110 cycles. When the vertex rows of that block are
+not stored yet, the stream is passed over until ``i_mesh_rows[n]`` reaches the
+count it needs.
 
 Responses
 ^^^^^^^^^
@@ -263,10 +336,10 @@ again until they have all arrived. A waiting stream or block is released when
 MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
 at the planner's ports. Other blocks and streams go on meanwhile.
 
-``o_walk_done_valid`` pulses for one cycle with the block when every line of
-its set has been answered with ``PF_DONE`` since the last refusal before it.
-At most one block completes per cycle, and blocks of a stream can complete out
-of order.
+``o_walk_done_valid`` pulses for one cycle with the block once every line of
+its set has been answered with ``PF_DONE``. A refused line counts only when a
+later lookup of it is answered with ``PF_DONE``. At most one block completes
+per cycle, and blocks of a stream can complete out of order.
 
 Dispatch and drop
 ^^^^^^^^^^^^^^^^^
@@ -285,6 +358,9 @@ ignored.
 Reset
 ~~~~~
 
-Reset empties both units. ``o_blk_ready``, ``o_beat_valid``, ``o_pf_valid``,
-``o_walk_done_valid`` and ``o_row_wait`` are low in reset, and
-``o_plan_ready`` goes high in the first cycle after it.
+Reset empties both units and clears their cell constants. ``o_blk_ready``,
+``o_beat_valid``, ``o_mrd_valid``, ``o_plan_ready``, ``o_pf_valid``,
+``o_walk_done_valid`` and ``o_row_wait`` are low from the first clock edge
+that samples the reset. ``o_plan_ready`` rises after the first edge that
+samples it released. The coordinate unit takes its first block once the
+constants are computed again, about 200 cycles later.

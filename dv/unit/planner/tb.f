@@ -1,0 +1,11 @@
+rtl/kv_pkg.sv
+rtl/common/kv_fifo.sv
+rtl/common/kv_macro_1r1w.sv
+rtl/common/kv_ram_1r1w.sv
+rtl/plan/kv_plan_pkg.sv
+rtl/plan/kv_cell_const.sv
+rtl/plan/kv_blk_geom.sv
+rtl/plan/kv_plan_fp.sv
+rtl/plan/kv_planner.sv
+rtl/plan/kv_coord.sv
+dv/unit/planner/tb_planner.sv

@@ -1,0 +1,834 @@
+// Unit testbench of the fetch planner with models of the scheduler, producer, mesh and cache.
+module tb_planner;
+  import kv_pkg::*;
+
+  localparam int WATCHDOG = 2000000;
+  localparam int MAX_OUT = 16;
+
+  // PLUSARGS
+  string                       test_name;
+  int                          blocks_per_stream;
+  int                          pf_ready_pct;
+  int                          retry_pct;
+  int                          rsp_delay;
+  int                          drop_pct;
+  int                          rows_step;
+  int                          stall_pct;
+  int                          mesh_lag;
+  int                          max_roll;
+  int                          max_errors;
+  int                          num_active;
+  bit                          expect_wait;
+  int                          reset_at;
+  int                          freeze;
+
+  // DUT PORTS
+  logic                        clk;
+  logic                        rst_n;
+  stream_cfg_t                 stream_cfg        [NUM_STREAMS];
+  frame_t                      frame             [NUM_STREAMS];
+  logic                        stream_drop       [NUM_STREAMS];
+  logic                        plan_valid;
+  logic                        plan_ready;
+  block_t                      plan;
+  logic                        walk_done_valid;
+  block_t                      walk_done;
+  logic        [ROW_CNT_W-1:0] rows_avail        [NUM_STREAMS];
+  logic                        row_wait          [NUM_STREAMS];
+  logic        [    SEQ_W-1:0] retired_seq       [NUM_STREAMS];
+  logic        [   VROW_W-1:0] mesh_rows         [NUM_STREAMS];
+  logic                        mrd_valid;
+  logic        [ STREAM_W-1:0] mrd_stream;
+  logic        [   VCOL_W-1:0] mrd_col;
+  vertex_t                     mrd_data          [  MESH_RING];
+  logic                        pf_valid;
+  logic                        pf_ready;
+  pf_req_t                     pf;
+  logic                        pf_rsp_valid;
+  pf_rsp_t                     pf_rsp;
+
+  kv_planner u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_stream_cfg     (stream_cfg),
+      .i_frame          (frame),
+      .i_stream_drop    (stream_drop),
+      .i_plan_valid     (plan_valid),
+      .o_plan_ready     (plan_ready),
+      .i_plan           (plan),
+      .o_walk_done_valid(walk_done_valid),
+      .o_walk_done      (walk_done),
+      .i_rows_avail     (rows_avail),
+      .o_row_wait       (row_wait),
+      .i_retired_seq    (retired_seq),
+      .i_mesh_rows      (mesh_rows),
+      .o_mrd_valid      (mrd_valid),
+      .o_mrd_stream     (mrd_stream),
+      .o_mrd_col        (mrd_col),
+      .i_mrd_data       (mrd_data),
+      .o_pf_valid       (pf_valid),
+      .i_pf_ready       (pf_ready),
+      .o_pf             (pf),
+      .i_pf_rsp_valid   (pf_rsp_valid),
+      .i_pf_rsp         (pf_rsp)
+  );
+
+  // COORDINATE UNIT
+  // Walked blocks run through the coordinate unit, and the lines its beats
+  // reach are checked against the lookups answered for the block.
+  logic                       exec_valid;
+  logic                       exec_ready;
+  block_t                     exec_blk;
+  logic                       cmrd_valid;
+  logic        [STREAM_W-1:0] cmrd_stream;
+  logic        [  VCOL_W-1:0] cmrd_col;
+  vertex_t                    cmrd_data   [MESH_RING];
+  logic                       beat_valid;
+  logic                       beat_ready;
+  coord_beat_t                beat;
+
+  kv_coord u_coord (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_stream_cfg (stream_cfg),
+      .i_stream_drop(stream_drop),
+      .i_blk_valid  (exec_valid),
+      .o_blk_ready  (exec_ready),
+      .i_blk        (exec_blk),
+      .o_mrd_valid  (cmrd_valid),
+      .o_mrd_stream (cmrd_stream),
+      .o_mrd_col    (cmrd_col),
+      .i_mrd_data   (cmrd_data),
+      .o_beat_valid (beat_valid),
+      .i_beat_ready (beat_ready),
+      .o_beat       (beat)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // CHECK COUNTS
+  int passed;
+  int failed;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= max_errors) begin
+        $error("%s: %s", test_name, what);
+      end
+    end
+  endtask
+
+  // STREAM SETUP
+  int unsigned out_w  [NUM_STREAMS];
+  int unsigned out_h  [NUM_STREAMS];
+  int unsigned src_w  [NUM_STREAMS];
+  int unsigned src_h  [NUM_STREAMS];
+  int          bps    [NUM_STREAMS];
+  bit          bicubic[NUM_STREAMS];
+  bit          active [NUM_STREAMS];
+  int          vx     [NUM_STREAMS] [MESH_VTX_X][MESH_VTX_Y];
+  int          vy     [NUM_STREAMS] [MESH_VTX_X][MESH_VTX_Y];
+
+  function automatic int cell_w_of(int n);
+    return (out_w[n] + 31) >> 5;
+  endfunction
+
+  function automatic int cell_h_of(int n);
+    return (out_h[n] + 15) >> 4;
+  endfunction
+
+  function automatic int blocks_across(int n);
+    return (out_w[n] + 127) / 128;
+  endfunction
+
+  task automatic setup_streams();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      real scale_x, scale_y, angle, cos_a, sin_a;
+      real shift_x, shift_y;
+      active[n]     = (n < num_active);
+      stream_cfg[n] = '0;
+      frame[n]      = '0;
+      out_w[n]      = 4 * $urandom_range(64, 1024);
+      out_h[n]      = 2 * $urandom_range(128, 2048);
+      scale_x       = 0.25 + 1.75 * ($urandom_range(1000) / 1000.0);
+      scale_y       = scale_x * (0.9 + 0.2 * ($urandom_range(100) / 100.0));
+      if ($urandom_range(3) == 0) begin
+        out_w[n] = 4 * $urandom_range(64, 200);
+        out_h[n] = 2 * $urandom_range(128, 300);
+      end
+      src_w[n] = 2 * ((int'(out_w[n] * scale_x) + 64) / 2);
+      src_h[n] = 2 * ((int'(out_h[n] * scale_y) + 32) / 2);
+      if (src_w[n] > 8192) src_w[n] = 8192;
+      if (src_h[n] > 4096) src_h[n] = 4096;
+      if (src_w[n] < 64) src_w[n] = 64;
+      if (src_h[n] < 32) src_h[n] = 32;
+      bps[n] = $urandom_range(1, 2);
+      bicubic[n] = $urandom_range(1);
+      stream_cfg[n].enable = active[n];
+      stream_cfg[n].source = SOURCE_W'(n % 2);
+      stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
+      stream_cfg[n].out_h = OUT_DIM_W'(out_h[n]);
+      stream_cfg[n].interp = bicubic[n] ? INTERP_BICUBIC : INTERP_BILINEAR;
+      stream_cfg[n].cls = ($urandom_range(1) == 1) ? CLASS_PREVIEW : CLASS_BULK;
+      frame[n].running = 1'b1;
+      frame[n].src.width = SRC_X_W'(src_w[n]);
+      frame[n].src.height = SRC_Y_W'(src_h[n]);
+      frame[n].src.format = (bps[n] == 2) ? FMT_P010 : FMT_NV12;
+      frame[n].src.pitch = PITCH_W'(64 * ((src_w[n] * bps[n] + 63) / 64 + $urandom_range(2)));
+      frame[n].src.base = {$urandom_range(255), 32'h0} | (ADDR_W'($urandom()) & 40'h00_FFFF_F000);
+      frame[n].src.buf_stride = 32'h0100_0000 + 32'h1000 * $urandom_range(15);
+      frame[n].src.chroma_offset = 32'h0080_0000 + 32'h40 * $urandom_range(1000);
+      frame[n].src_buf = BUF_IDX_W'($urandom_range(3));
+
+      // a mesh of scale, roll and shift with some noise, reaching past the edges
+      angle = (($urandom_range(2000) / 1000.0) - 1.0) * max_roll * 3.14159265 / 180.0;
+      cos_a = $cos(angle);
+      sin_a = $sin(angle);
+      shift_x = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_w[n];
+      shift_y = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_h[n];
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        for (int j = 0; j < MESH_VTX_Y; j++) begin
+          real px, py, sx, sy;
+          px = (i * cell_w_of(n) - out_w[n] / 2.0) * scale_x;
+          py = (j * cell_h_of(n) - out_h[n] / 2.0) * scale_y;
+          sx = cos_a * px - sin_a * py + src_w[n] / 2.0 + shift_x;
+          sy = sin_a * px + cos_a * py + src_h[n] / 2.0 + shift_y;
+          vx[n][i][j] = int'(sx * 256.0) + $urandom_range(512) - 256;
+          vy[n][i][j] = int'(sy * 256.0) + $urandom_range(512) - 256;
+        end
+      end
+      $display("%s: stream %0d %s out %0dx%0d src %0dx%0d %s %s %s", test_name, n,
+               active[n] ? "on" : "off", out_w[n], out_h[n], src_w[n], src_h[n],
+               (bps[n] == 2) ? "P010" : "NV12", bicubic[n] ? "bicubic" : "bilinear",
+               (stream_cfg[n].cls == CLASS_PREVIEW) ? "PREVIEW" : "BULK");
+    end
+  endtask
+
+  // COORDINATE MODEL
+  function automatic longint lerp(longint a, longint b, longint w);
+    return a * (4096 - w) + b * w;
+  endfunction
+
+  function automatic void model_point(input int n, input int u, input int v, input bit chroma,
+                                      output int px, output int py);
+    int     cw = cell_w_of(n);
+    int     ch = cell_h_of(n);
+    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
+    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
+    int     i = u / cw;
+    int     ax = u - i * cw;
+    int     j = v / ch;
+    int     ay = v - j * ch;
+    longint wx = (longint'(ax) * rx + 128) >>> 8;
+    longint wy;
+    longint c0, c1;
+    if (chroma) begin
+      wy = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
+    end else begin
+      wy = (longint'(ay) * ry + 128) >>> 8;
+    end
+    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
+    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
+    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
+    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
+    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    if (chroma) begin
+      px = px >>> 1;
+      py = (py - 128) >>> 1;
+    end
+  endfunction
+
+  function automatic int clamp(int value, int lo, int hi);
+    return (value < lo) ? lo : (value > hi) ? hi : value;
+  endfunction
+
+  function automatic int unsigned line_key(int plane, int row, int col);
+    return (plane << 30) | (row << 8) | col;
+  endfunction
+
+  // Every line the window loader reads for the block's beats, from the tap rule.
+  task automatic needed_lines(input block_t b, ref bit need[int unsigned]);
+    int n = b.stream;
+    int u0 = b.bx * 128;
+    int v0 = b.by * 16;
+    int q = ((out_w[n] - u0) >= 128) ? 32 : (out_w[n] - u0) / 4;
+    int r = ((out_h[n] - v0) >= 16) ? 16 : (out_h[n] - v0);
+    int lo = bicubic[n] ? 1 : 0;
+    int hi = bicubic[n] ? 2 : 1;
+    for (int plane = 0; plane < 2; plane++) begin
+      int pw = plane ? src_w[n] / 2 : src_w[n];
+      int ph = plane ? src_h[n] / 2 : src_h[n];
+      int pixels_w = plane ? 2 * q : 4 * q;
+      int pixels_h = plane ? r / 2 : r;
+      int line_shift = plane ? ((bps[n] == 2) ? 4 : 5) : ((bps[n] == 2) ? 5 : 6);
+      for (int y = 0; y < pixels_h; y++) begin
+        for (int x = 0; x < pixels_w; x++) begin
+          int px, py, ix, iy;
+          if (plane) begin
+            model_point(n, 2 * (b.bx * 64 + x), 2 * (b.by * 8 + y), 1'b1, px, py);
+          end else begin
+            model_point(n, u0 + x, v0 + y, 1'b0, px, py);
+          end
+          ix = ((px + 2) >>> 2) >>> 6;
+          iy = ((py + 2) >>> 2) >>> 6;
+          for (int ty = iy - lo; ty <= iy + hi; ty++) begin
+            for (int tx = ix - lo; tx <= ix + hi; tx++) begin
+              need[line_key(plane, clamp(ty, 0, ph-1), clamp(tx, 0, pw-1)>>line_shift)] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // SCHEDULER MODEL
+  int dispatched[NUM_STREAMS];
+  int retired[NUM_STREAMS];
+  logic [SEQ_W-1:0] seq_base[NUM_STREAMS];
+  bit walked[NUM_STREAMS][int];  // by dispatch index
+  int drop_floor[NUM_STREAMS];  // blocks below were dropped
+  int drops;
+  bit done_lines[NUM_STREAMS][int][int unsigned];
+  int lookups;
+  int needed_total;
+  int planned_total;
+
+  function automatic block_t block_of(int n, int index);
+    block_t b;
+    int     cols = blocks_across(n);
+    int     bands = (out_h[n] + 15) / 16;
+    int     k = index % (cols * bands);
+    b.stream = STREAM_W'(n);
+    b.seq    = seq_base[n] + SEQ_W'(index);
+    b.bx     = BX_W'(k % cols);
+    b.by     = BY_W'(k / cols);
+    return b;
+  endfunction
+
+  function automatic int index_of(int n, logic [SEQ_W-1:0] seq);
+    logic [SEQ_W-1:0] delta = seq - (seq_base[n] + SEQ_W'(retired[n]));
+    return retired[n] + int'(delta);
+  endfunction
+
+  // Blocks follow the frame in raster order; the ring base is the oldest unretired block.
+  function automatic int ring_base(int n);
+    block_t b = block_of(n, retired[n]);
+    return (b.by * 16) / cell_h_of(n);
+  endfunction
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      retired_seq[n] = seq_base[n] + SEQ_W'(retired[n]);
+    end
+  end
+
+  pf_rsp_t rsp_queue [          $];
+  int      rsp_time  [          $];
+  int      now;
+  bit      executed  [NUM_STREAMS] [int];
+  block_t  exec_queue[          $];
+  int      exec_next [NUM_STREAMS];
+
+  // A reset in traffic abandons every block, lookup and response of the models.
+  int      resets;
+  logic    rst_seen;
+
+  task automatic model_restart();
+    rsp_queue.delete();
+    rsp_time.delete();
+    exec_queue.delete();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      dispatched[n] = 0;
+      retired[n]    = 0;
+      drop_floor[n] = 0;
+      exec_next[n]  = 0;
+      seq_base[n]   = SEQ_W'($urandom());
+      walked[n].delete();
+      executed[n].delete();
+      done_lines[n].delete();
+    end
+  endtask
+
+  // dispatch port
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n) begin
+      plan_valid <= 1'b0;
+      if (now > 0) begin
+        if (rst_seen) begin
+          check(!plan_ready && !pf_valid && !walk_done_valid, "ports idle in reset");
+        end
+        model_restart();
+      end
+    end else begin
+      automatic int choices[$];
+      if (plan_valid && plan_ready) begin
+        dispatched[plan.stream]++;
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (stream_drop[n]) begin
+          // every block of the stream is gone; the scheduler retires them
+          drops++;
+          for (int k = retired[n]; k < dispatched[n]; k++) begin
+            walked[n][k] = 1'b1;
+          end
+          drop_floor[n] = dispatched[n];
+          done_lines[n].delete();
+        end
+      end
+      plan_valid <= 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        automatic int next = dispatched[n];
+        if (active[n] && next < blocks_per_stream && next - retired[n] < MAX_OUT && !stream_drop[n]) begin
+          choices.push_back(n);
+        end
+      end
+      if (choices.size() > 0 && $urandom_range(3) != 0) begin
+        automatic int n = choices[$urandom_range(choices.size()-1)];
+        automatic int next = dispatched[n];
+        plan_valid <= 1'b1;
+        plan       <= block_of(n, next);
+      end
+    end
+  end
+
+  // retirement, oldest first, once its beats are out
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (retired[n] < dispatched[n] && executed[n].exists(
+                retired[n]
+            ) && $urandom_range(
+                3
+            ) == 0) begin
+          done_lines[n].delete(retired[n]);
+          retired[n]++;
+        end
+      end
+    end
+  end
+
+  // execute issue, in order within a stream
+  int beat_lines_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exec_valid <= 1'b0;
+      beat_ready <= 1'b0;
+    end else begin
+      beat_ready <= ($urandom_range(99) < 80);
+      if (exec_valid && exec_ready) begin
+        void'(exec_queue.pop_front());
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (stream_drop[n]) begin
+          automatic block_t kept[$];
+          foreach (exec_queue[k]) begin
+            if (exec_queue[k].stream != n) kept.push_back(exec_queue[k]);
+          end
+          exec_queue = kept;
+          for (int k = retired[n]; k < dispatched[n]; k++) begin
+            executed[n][k] = 1'b1;
+          end
+          exec_next[n] = drop_floor[n];
+        end else if (exec_next[n] < dispatched[n] && walked[n].exists(
+                exec_next[n]
+            ) && exec_next[n] >= drop_floor[n]) begin
+          exec_queue.push_back(block_of(n, exec_next[n]));
+          exec_next[n]++;
+        end
+      end
+      exec_valid <= 1'b0;
+      if (exec_queue.size() > 0 && !stream_drop[exec_queue[0].stream]) begin
+        exec_valid <= 1'b1;
+        exec_blk   <= exec_queue[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid && beat_ready) begin
+      automatic int n = beat.stream;
+      automatic int idx = index_of(n, beat.seq);
+      automatic int lo = bicubic[n] ? 1 : 0;
+      automatic int hi = bicubic[n] ? 2 : 1;
+      for (int p = 0; p <= PIX_PER_CLK; p++) begin
+        automatic int plane = (p == PIX_PER_CLK) ? 1 : 0;
+        automatic int cx = (p == PIX_PER_CLK) ? int'(beat.chroma.x) : int'(beat.luma[p].x);
+        automatic int cy = (p == PIX_PER_CLK) ? int'(beat.chroma.y) : int'(beat.luma[p].y);
+        automatic int pw = plane ? src_w[n] / 2 : src_w[n];
+        automatic int ph = plane ? src_h[n] / 2 : src_h[n];
+        automatic int line_shift = plane ? ((bps[n] == 2) ? 4 : 5) : ((bps[n] == 2) ? 5 : 6);
+        automatic int ix = ((cx + 2) >>> 2) >>> 6;
+        automatic int iy = ((cy + 2) >>> 2) >>> 6;
+        for (int ty = iy - lo; ty <= iy + hi; ty++) begin
+          for (int tx = ix - lo; tx <= ix + hi; tx++) begin
+            automatic
+            int unsigned
+            key = line_key(
+                plane, clamp(ty, 0, ph - 1), clamp(tx, 0, pw - 1) >> line_shift
+            );
+            beat_lines_checked++;
+            if (!done_lines[n][idx].exists(key)) begin
+              check(1'b0, $sformatf(
+                    "beat of stream %0d seq %0d reads %s row %0d col %0d, not looked up",
+                    n,
+                    beat.seq,
+                    plane ? "chroma" : "luma",
+                    clamp(
+                        ty, 0, ph - 1
+                    ),
+                    clamp(
+                        tx, 0, pw - 1
+                    ) >> line_shift
+                    ));
+            end
+          end
+        end
+      end
+      passed++;
+      if (beat.block_last) begin
+        executed[n][idx] = 1'b1;
+      end
+    end
+  end
+
+  // PRODUCER AND MESH
+  int rows_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        rows_avail[n] <= '0;
+        mesh_rows[n]  <= '0;
+      end
+    end else begin
+      rows_cycle++;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        automatic int limit = ring_base(n) + 4;
+        // a frozen producer releases no row of stream 0
+        if ($urandom_range(
+                99
+            ) >= stall_pct && rows_avail[n] < src_h[n] && !(n == 0 && rows_cycle < freeze)) begin
+          rows_avail[n] <=
+              ROW_CNT_W'(clamp(rows_avail[n] + $urandom_range(rows_step), 0, src_h[n]));
+        end
+        if (limit > MESH_VTX_Y) limit = MESH_VTX_Y;
+        if (mesh_rows[n] < limit && (mesh_lag == 0 || rows_cycle % mesh_lag == 0)) begin
+          mesh_rows[n] <= mesh_rows[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic                rd_valid_d [MESH_RD_LAT];
+  logic [STREAM_W-1:0] rd_stream_d[MESH_RD_LAT];
+  logic [  VCOL_W-1:0] rd_col_d   [MESH_RD_LAT];
+
+  always @(posedge clk) begin
+    rd_valid_d[0]  <= mrd_valid;
+    rd_stream_d[0] <= mrd_stream;
+    rd_col_d[0]    <= mrd_col;
+    for (int d = 1; d < MESH_RD_LAT; d++) begin
+      rd_valid_d[d]  <= rd_valid_d[d-1];
+      rd_stream_d[d] <= rd_stream_d[d-1];
+      rd_col_d[d]    <= rd_col_d[d-1];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < MESH_RING; s++) begin
+      mrd_data[s] = 'x;
+    end
+    if (rd_valid_d[MESH_RD_LAT-1]) begin
+      automatic int n = rd_stream_d[MESH_RD_LAT-1];
+      automatic int base = ring_base(n);
+      for (int s = 0; s < MESH_RING; s++) begin
+        automatic int row = base + ((s - base) % 4 + 4) % 4;
+        if (row < mesh_rows[n]) begin
+          mrd_data[s].x = COORD_W'(vx[n][rd_col_d[MESH_RD_LAT-1]][row]);
+          mrd_data[s].y = COORD_W'(vy[n][rd_col_d[MESH_RD_LAT-1]][row]);
+        end
+      end
+    end
+  end
+
+  logic                cd_valid_d [MESH_RD_LAT];
+  logic [STREAM_W-1:0] cd_stream_d[MESH_RD_LAT];
+  logic [  VCOL_W-1:0] cd_col_d   [MESH_RD_LAT];
+
+  always @(posedge clk) begin
+    cd_valid_d[0]  <= cmrd_valid;
+    cd_stream_d[0] <= cmrd_stream;
+    cd_col_d[0]    <= cmrd_col;
+    for (int d = 1; d < MESH_RD_LAT; d++) begin
+      cd_valid_d[d]  <= cd_valid_d[d-1];
+      cd_stream_d[d] <= cd_stream_d[d-1];
+      cd_col_d[d]    <= cd_col_d[d-1];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < MESH_RING; s++) begin
+      cmrd_data[s] = 'x;
+    end
+    if (cd_valid_d[MESH_RD_LAT-1]) begin
+      automatic int n = cd_stream_d[MESH_RD_LAT-1];
+      automatic int base = ring_base(n);
+      for (int s = 0; s < MESH_RING; s++) begin
+        automatic int row = base + ((s - base) % 4 + 4) % 4;
+        if (row < mesh_rows[n]) begin
+          cmrd_data[s].x = COORD_W'(vx[n][cd_col_d[MESH_RD_LAT-1]][row]);
+          cmrd_data[s].y = COORD_W'(vy[n][cd_col_d[MESH_RD_LAT-1]][row]);
+        end
+      end
+    end
+  end
+
+  // CACHE MODEL
+  // Responses come back in request order, each no earlier than its own delay.
+  int late_lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_ready     <= 1'b0;
+      pf_rsp_valid <= 1'b0;
+    end else begin
+      now++;
+      pf_ready <= ($urandom_range(99) < pf_ready_pct);
+      if (pf_valid && pf_ready) begin
+        automatic pf_rsp_t              r;
+        automatic int                   n = pf.stream;
+        automatic int                   idx = index_of(n, pf.seq);
+        automatic logic    [ADDR_W-1:0] want;
+        automatic int                   row_limit;
+        lookups++;
+        r.stream = pf.stream;
+        r.seq    = pf.seq;
+        r.tag    = pf.tag;
+        r.status = PF_DONE;
+        if ($urandom_range(999) < retry_pct) begin
+          r.status = ($urandom_range(1) == 1) ? PF_RETRY_MSHR : PF_RETRY_WAY;
+        end
+        rsp_queue.push_back(r);
+        rsp_time.push_back(now + $urandom_range(1, rsp_delay));
+
+        // gate, tag and address
+        if (pf.tag.plane == PLANE_LUMA) begin
+          check(pf.tag.row < rows_avail[n], $sformatf(
+                "luma row %0d with %0d released", pf.tag.row, rows_avail[n]));
+          row_limit = src_h[n];
+        end else begin
+          check(2 * pf.tag.row + 2 <= rows_avail[n], $sformatf(
+                "chroma row %0d with %0d released", pf.tag.row, rows_avail[n]));
+          row_limit = src_h[n] / 2;
+        end
+        check(pf.tag.row < row_limit, "row inside the plane");
+        check((pf.tag.source == n % 2) && (pf.tag.buffer == frame[n].src_buf),
+              "tag source and buffer");
+        want = frame[n].src.base + ADDR_W'(frame[n].src_buf) * ADDR_W'(frame[n].src.buf_stride)
+             + ((pf.tag.plane == PLANE_CHROMA) ? ADDR_W'(frame[n].src.chroma_offset) : '0)
+             + ADDR_W'(pf.tag.row) * ADDR_W'(frame[n].src.pitch) + ADDR_W'(pf.tag.col) * 64;
+        check(pf.addr == want, $sformatf("address %h, want %h", pf.addr, want));
+        if (stream_drop[n] || idx < drop_floor[n]) begin
+          late_lookups++;
+        end else begin
+          check(idx >= retired[n] && idx < dispatched[n] && !walked[n].exists(idx), $sformatf(
+                "lookup of stream %0d seq %0d, not a block being walked", n, pf.seq));
+          if (pf.oldest) begin
+            automatic int oldest = retired[n];
+            while (walked[n].exists(oldest)) oldest++;
+            check(idx == oldest, $sformatf("oldest flag on stream %0d seq %0d", n, pf.seq));
+          end
+        end
+      end
+      pf_rsp_valid <= 1'b0;
+      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && $urandom_range(3) != 0) begin
+        automatic pf_rsp_t r = rsp_queue.pop_front();
+        void'(rsp_time.pop_front());
+        pf_rsp_valid <= 1'b1;
+        pf_rsp       <= r;
+        if (r.status == PF_DONE) begin
+          automatic int idx = index_of(r.stream, r.seq);
+          done_lines[r.stream][idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // WALK DONE AND DROPS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stream_drop[n] <= 1'b0;
+      end
+    end else begin
+      if (walk_done_valid) begin
+        automatic int n = walk_done.stream;
+        automatic int idx = index_of(n, walk_done.seq);
+        if (idx < drop_floor[n]) begin
+          // finished before the drop took effect
+        end else begin
+          automatic bit need[int unsigned];
+          automatic int missing = 0;
+          check(idx >= retired[n] && idx < dispatched[n] && !walked[n].exists(idx), $sformatf(
+                "walk done of stream %0d seq %0d", n, walk_done.seq));
+          check(walk_done == block_of(n, idx), "walk done block fields");
+          walked[n][idx] = 1'b1;
+          needed_lines(walk_done, need);
+          foreach (need[key]) begin
+            if (!done_lines[n][idx].exists(key)) begin
+              missing++;
+              if (missing <= 3) begin
+                check(1'b0, $sformatf(
+                      "stream %0d seq %0d block (%0d,%0d) misses %s row %0d col %0d",
+                      n,
+                      walk_done.seq,
+                      walk_done.bx,
+                      walk_done.by,
+                      key[30] ? "chroma" : "luma",
+                      (key >> 8) & 16'h3fff,
+                      key & 8'hff
+                      ));
+              end
+            end else begin
+              passed++;
+            end
+          end
+          check(missing == 0, $sformatf("block %0d of stream %0d covers its pixels", idx, n));
+          needed_total += need.size();
+          planned_total += done_lines[n][idx].size();
+        end
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stream_drop[n] <= 1'b0;
+        if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]) begin
+          stream_drop[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ROW WAIT
+  int row_wait_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (row_wait[n]) begin
+          row_wait_cycles++;
+          check(retired[n] < dispatched[n], "row wait with no block outstanding");
+        end
+      end
+    end
+  end
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "planner";
+    if (!$value$plusargs("BLOCKS=%d", blocks_per_stream)) blocks_per_stream = 40;
+    if (!$value$plusargs("PF_READY_PCT=%d", pf_ready_pct)) pf_ready_pct = 90;
+    if (!$value$plusargs("RETRY_PERMILLE=%d", retry_pct)) retry_pct = 0;
+    if (!$value$plusargs("RSP_DELAY=%d", rsp_delay)) rsp_delay = 6;
+    if (!$value$plusargs("DROP=%d", drop_pct)) drop_pct = 0;
+    if (!$value$plusargs("ROWS_STEP=%d", rows_step)) rows_step = 1;
+    if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("MESH_LAG=%d", mesh_lag)) mesh_lag = 0;
+    if (!$value$plusargs("MAX_ROLL=%d", max_roll)) max_roll = 3;
+    if (!$value$plusargs("MAX_ERRORS=%d", max_errors)) max_errors = 20;
+    if (!$value$plusargs("STREAMS=%d", num_active)) num_active = NUM_STREAMS;
+    expect_wait = $test$plusargs("EXPECT_ROW_WAIT");
+    if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("FREEZE=%d", freeze)) freeze = 0;
+    passed = 0;
+    failed = 0;
+    rst_n  = 1'b0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      seq_base[n] = SEQ_W'($urandom());
+    end
+    setup_streams();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (active[n] && blocks_per_stream > blocks_across(n) * ((out_h[n] + 15) / 16)) begin
+        blocks_per_stream = blocks_across(n) * ((out_h[n] + 15) / 16);
+      end
+    end
+    repeat (5) @(posedge clk);
+    check(!plan_ready && !pf_valid && !walk_done_valid, "ports idle in reset");
+    rst_n <= 1'b1;
+    if (reset_at > 0) begin
+      fork
+        begin
+          repeat (reset_at) @(posedge clk);
+          rst_n <= 1'b0;
+          repeat (3) @(posedge clk);
+          rst_n <= 1'b1;
+          resets++;
+        end
+      join_none
+    end
+    if (freeze > 0) begin
+      fork
+        begin
+          // every other stream finishes while stream 0 waits for its producer
+          repeat (freeze - 10) @(posedge clk);
+          check(retired[0] < blocks_per_stream, "stream 0 held by its producer");
+          for (int n = 1; n < NUM_STREAMS; n++) begin
+            if (active[n]) begin
+              check(retired[n] == blocks_per_stream, $sformatf(
+                    "stream %0d finished while stream 0 waited", n));
+            end
+          end
+        end
+      join_none
+    end
+    fork
+      begin
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          if (active[n]) begin
+            wait (retired[n] == blocks_per_stream || (drops > 0 && dispatched[n] == blocks_per_stream
+                  && retired[n] == dispatched[n]));
+          end
+        end
+        repeat (50) @(posedge clk);
+      end
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          $display("%s: stream %0d dispatched %0d retired %0d rows %0d mesh %0d", test_name, n,
+                   dispatched[n], retired[n], rows_avail[n], mesh_rows[n]);
+        end
+        $fatal(1, "%s: watchdog expired", test_name);
+      end
+    join_any
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (active[n]) begin
+        check(dispatched[n] == blocks_per_stream && retired[n] == dispatched[n], $sformatf(
+              "stream %0d finished its blocks", n));
+      end
+    end
+    check(rsp_queue.size() == 0, "every lookup answered");
+    if (reset_at > 0) begin
+      check(resets == 1, "reset in traffic applied");
+    end
+    if (expect_wait) begin
+      check(row_wait_cycles > 0, "walks stopped at unreleased rows");
+    end
+    check(late_lookups <= drops, $sformatf("%0d lookups after %0d drops", late_lookups, drops));
+    $display(
+        "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d cycles",
+        test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
+        row_wait_cycles, now);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    if (failed > 0 || passed == 0) begin
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  end
+
+endmodule

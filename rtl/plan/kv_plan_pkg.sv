@@ -1,0 +1,176 @@
+// Types and arithmetic shared by the coordinate unit and the planner.
+package kv_plan_pkg;
+
+  import kv_pkg::*;
+
+  // SIZES
+  localparam int CELL_W = 9;  // cell size in output pixels, 8..256
+  localparam int OFS_W = 8;  // offset inside a cell
+  localparam int RECIP_W = CELL_RECIP_W;
+  localparam int BLK_COLS = 17;  // vertex columns kept per block
+  localparam int BLK_VROWS = 3;  // vertex rows kept per block
+  localparam int TCOL_W = 5;  // column index inside a block buffer
+  localparam int Q_W = 6;  // quads per block row, 1..32
+  localparam int R_W = 5;  // rows per block, 2..16
+  localparam int LERP_W = 38;  // column value, 4096 x coordinate
+  localparam int SUM_W = 52;  // pixel value, 2^24 x coordinate
+  localparam int DIV_STEPS = 21;  // quotient bits of 2^20 / cell
+
+  // CELL CONSTANTS
+  typedef struct packed {
+    logic [CELL_W-1:0]  cell_w;
+    logic [CELL_W-1:0]  cell_h;
+    logic [RECIP_W-1:0] recip_x;
+    logic [RECIP_W-1:0] recip_y;
+  } cell_const_t;
+
+  // BLOCK GEOMETRY
+  typedef struct packed {
+    logic [Q_W-1:0]    quads;      // quads per row
+    logic [R_W-1:0]    rows;
+    logic [VCOL_W-1:0] col_first;  // cell column of the first pixel
+    logic [OFS_W-1:0]  ax_first;
+    logic [VROW_W-1:0] row_first;  // cell row of the first row
+    logic [OFS_W-1:0]  ay_first;
+    logic [TCOL_W-1:0] col_last;   // offset of the last vertex column read
+    logic              row_cross;  // rows reach into the next cell row
+  } blk_geom_t;
+
+  // FOOTPRINT
+  localparam int NUM_STRIPS = BLOCK_W / 32;
+  // verilator lint_off UNUSEDPARAM
+  // Only the planner walks strips; the coordinate unit linted alone does not use it.
+  localparam int STRIP_W = 3;  // strip index, NUM_STRIPS marks a row end
+  // verilator lint_on UNUSEDPARAM
+
+  typedef struct packed {
+    logic [SRC_Y_W-1:0]    row_lo;
+    logic [SRC_Y_W-1:0]    row_hi;
+    logic [LINE_COL_W-1:0] col_lo;
+    logic [LINE_COL_W-1:0] col_hi;
+  } box_t;
+
+  typedef struct packed {
+    box_t [NUM_STRIPS-1:0] luma;
+    box_t [NUM_STRIPS-1:0] chroma;
+    logic [SRC_Y_W-1:0]    luma_lo;
+    logic [SRC_Y_W-1:0]    luma_hi;
+    logic [SRC_Y_W-1:0]    chroma_lo;
+    logic [SRC_Y_W-1:0]    chroma_hi;
+  } footprint_t;
+
+  // BEAT FIELDS WITHOUT COORDINATES
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [BX_W-1:0]     bx;
+    logic [BY_W-1:0]     by;
+    logic [3:0]          row;
+    logic [4:0]          quad;
+    logic [2:0]          crow;
+    logic [5:0]          ccol;
+    logic                row_last;
+    logic                crow_last;
+    logic                block_last;
+  } beat_meta_t;
+
+  function automatic logic [CELL_W-1:0] cell_width(input logic [OUT_DIM_W-1:0] out_w);
+    logic [OUT_DIM_W:0] sum;
+    sum = {1'b0, out_w} + (OUT_DIM_W + 1)'(31);
+    return CELL_W'(sum >> 5);
+  endfunction
+
+  function automatic logic [CELL_W-1:0] cell_height(input logic [OUT_DIM_W-1:0] out_h);
+    logic [OUT_DIM_W:0] sum;
+    sum = {1'b0, out_h} + (OUT_DIM_W + 1)'(15);
+    return CELL_W'(sum >> 4);
+  endfunction
+
+  // INTERPOLATION WEIGHTS
+  function automatic logic [WEIGHT_W-1:0] weight(input logic [OFS_W-1:0] ofs,
+                                                 input logic [RECIP_W-1:0] recip);
+    logic [OFS_W+RECIP_W-1:0] prod;
+    prod = (OFS_W + RECIP_W)'(ofs) * (OFS_W + RECIP_W)'(recip) + (OFS_W + RECIP_W)'(128);
+    return WEIGHT_W'(prod >> 8);
+  endfunction
+
+  // Chroma rows sit half a luma row lower.
+  function automatic logic [WEIGHT_W-1:0] weight_half(input logic [OFS_W-1:0] ofs,
+                                                      input logic [RECIP_W-1:0] recip);
+    logic [OFS_W+RECIP_W:0] prod;
+    prod = (OFS_W + RECIP_W + 1)'({ofs, 1'b1}) * (OFS_W + RECIP_W + 1)'(recip)
+         + (OFS_W + RECIP_W + 1)'(256);
+    return WEIGHT_W'(prod >> 9);
+  endfunction
+
+  // LERP STEPS
+  // Each product is formed as two partial products on the upper and lower six
+  // bits of the weight, and the partial sums are added with the base in the
+  // next stage, so no stage holds a full multiply and a wide add.
+  localparam int WEIGHT_SPLIT = 6;
+  localparam int LPART_W = COORD_W + 1 + WEIGHT_W - WEIGHT_SPLIT + 1;
+  localparam int PPART_W = LERP_W + 1 + WEIGHT_W - WEIGHT_SPLIT + 1;
+
+  typedef struct packed {
+    logic signed [LPART_W-1:0] hi;
+    logic signed [LPART_W-1:0] lo;
+  } lerp_prod_t;
+
+  typedef struct packed {
+    logic signed [PPART_W-1:0] hi;
+    logic signed [PPART_W-1:0] lo;
+  } pixel_prod_t;
+
+  function automatic logic signed [COORD_W:0] lerp_diff(input logic signed [COORD_W-1:0] a,
+                                                        input logic signed [COORD_W-1:0] b);
+    return (COORD_W + 1)'(b) - (COORD_W + 1)'(a);
+  endfunction
+
+  function automatic lerp_prod_t lerp_scale(input logic signed [COORD_W:0] diff,
+                                            input logic [WEIGHT_W-1:0] w);
+    lerp_prod_t prod;
+    logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
+    logic signed [WEIGHT_SPLIT:0] w_lo;
+    w_hi = {1'b0, w[WEIGHT_W-1:WEIGHT_SPLIT]};
+    w_lo = {1'b0, w[WEIGHT_SPLIT-1:0]};
+    prod.hi = diff * w_hi;
+    prod.lo = diff * w_lo;
+    return prod;
+  endfunction
+
+  function automatic logic signed [LERP_W-1:0] lerp_base(input logic signed [COORD_W-1:0] a,
+                                                         input lerp_prod_t scaled);
+    return (LERP_W'(a) <<< 12) + (LERP_W'(scaled.hi) <<< WEIGHT_SPLIT) + LERP_W'(scaled.lo);
+  endfunction
+
+  function automatic pixel_prod_t pixel_scale(input logic signed [LERP_W:0] diff,
+                                              input logic [WEIGHT_W-1:0] w);
+    pixel_prod_t prod;
+    logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
+    logic signed [WEIGHT_SPLIT:0] w_lo;
+    w_hi = {1'b0, w[WEIGHT_W-1:WEIGHT_SPLIT]};
+    w_lo = {1'b0, w[WEIGHT_SPLIT-1:0]};
+    prod.hi = diff * w_hi;
+    prod.lo = diff * w_lo;
+    return prod;
+  endfunction
+
+  function automatic logic signed [COORD_W-1:0] pixel_round(input logic signed [LERP_W-1:0] base,
+                                                            input pixel_prod_t scaled);
+    logic signed [SUM_W-1:0] sum;
+    sum = (SUM_W'(base) <<< 12) + (SUM_W'(scaled.hi) <<< WEIGHT_SPLIT) + SUM_W'(scaled.lo)
+        + SUM_W'(1 << 23);
+    return COORD_W'(sum >>> 24);
+  endfunction
+
+  // CHROMA PLANE
+  function automatic vertex_t to_chroma(input vertex_t luma);
+    vertex_t chroma;
+    logic signed [COORD_W:0] y_shift;
+    y_shift  = (COORD_W + 1)'(luma.y) - (COORD_W + 1)'(128);
+    chroma.x = luma.x >>> 1;
+    chroma.y = COORD_W'(y_shift >>> 1);
+    return chroma;
+  endfunction
+
+endpackage
