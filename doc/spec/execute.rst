@@ -71,7 +71,10 @@ delays the lookups queued on it. Three cases cost cycles:
   16 columns is split into four passes, one per pixel. This needs a roll far
   beyond any stabilization margin at the highest scale.
 * A line whose slot still holds a line that a beat in flight needs waits until
-  that beat has been filtered. With the row offsets this is rare.
+  that beat has been filtered. With the row offsets this is rare, but a beat
+  holds its slots from its lookups until it enters the filter, so the cost
+  grows with the cache latency. It accounts for the loss at latency 8 in the
+  table below.
 * The first beats after a change of stream find the buffer empty.
 
 The unit testbench measures the rate with a cache model of fixed latency, no
@@ -90,8 +93,8 @@ beat:
    * - P010, scale 2.0, roll 3 degrees, bicubic
      - 4
      - 2.10
-     - 512.5
-     - 4.00
+     - 514.5
+     - 3.98
    * - P010, scale 1.52, roll -2 degrees, bicubic
      - 4
      - 1.62
@@ -105,16 +108,38 @@ beat:
    * - P010, scale 2.0, roll 3 degrees, bicubic
      - 8
      - 2.10
-     - 526.2
-     - 3.89
+     - 530.2
+     - 3.86
 
 Drop
 ^^^^
 
-``i_stream_drop[n]`` marks every beat of stream ``n`` inside the resampler.
-Those beats still make their lookups, so the lanes drain and ``o_read_done``
-is reported as above, but they produce no output beat. Beats accepted after the
-pulse are handled normally.
+``i_stream_drop[n]`` marks every beat of stream ``n`` inside the resampler,
+including a beat accepted in the cycle of the pulse. A marked beat makes no new
+cache lookup. Its lookups that are still queued leave their lanes without
+reaching the cache, and the window slots they name count as filled with
+undefined data. Only lookups taken in the cycle of the pulse or before it are
+answered, so the last answer for stream ``n`` comes at most ``EX_LAT`` cycles
+after the pulse, well inside the scheduler's drain of 64 cycles. From the cycle
+after the pulse no lookup of stream ``n`` is offered until beats accepted after
+the pulse reach the lanes. A beat accepted in cycle ``c`` offers its first
+lookup in cycle ``c + 5`` at the earliest.
+
+Marked beats still pass through the filter, so ``o_read_done`` is reported for
+every block whose ``block_last`` beat was accepted, as above. They produce no
+output beat and take no output credit, so the writer never holds them up
+directly. A marked beat still leaves the beat queue in order, behind the beats
+of other streams ahead of it, and those wait for the writer. Its
+``o_read_done`` can therefore come after the drain has ended and after the
+stream's next frame has begun. Its ``seq`` then names a block of the dropped
+frame, which the scheduler has already retired, and the scheduler must ignore
+it.
+
+A beat of stream ``n`` on ``o_pix`` in the cycle of the pulse is taken by the
+writer or withdrawn, and from the next cycle ``o_pix_valid`` shows no beat
+that was inside the resampler at the pulse. The coordinate source may withdraw
+a beat of stream ``n`` that is on offer and not yet accepted in the cycle of
+the pulse. Beats accepted after the pulse are handled normally.
 
 Output writer
 ~~~~~~~~~~~~~
@@ -234,6 +259,9 @@ Reset
 
 Reset empties the window buffer, the beat queue, the lane queues, the write
 buffers and the response queues. ``o_axi_awvalid`` and ``o_axi_wvalid`` are low
-and ``o_axi_bready`` is low while reset is asserted. A lookup whose response
-was due after reset is lost with the rest of the cache state, because the cache
-is reset with the execute path.
+and ``o_axi_bready`` is low while reset is asserted. The handshake outputs
+between the units (``o_beat_ready``, ``o_ex_valid``, ``o_pix_valid`` and
+``o_pix_ready``) are driven from registers with no path from an input, and the
+first edge of reset clears them. Both units take a transfer in the first cycle
+after reset. A lookup whose response was due after reset is lost with the rest
+of the cache state, because the cache is reset with the execute path.

@@ -20,11 +20,12 @@ package kv_exec_pkg;
   localparam int LINE_ROW_W = 12;
   localparam int PIX_W = 10;  // sample value, P010 range
   localparam int RS_SEQ_W = 8;
+  localparam int IN_DEPTH = 2;  // coordinate beats ahead of the tap stage
   localparam int BEAT_DEPTH = 16;  // loaded beats waiting for the filter
   localparam int LANE_DEPTH = 16;  // queued lookups per lane
   localparam int LANE_CNT_W = $clog2(LANE_DEPTH + 1);
   localparam int OUT_DEPTH = 12;  // filtered beats waiting for the writer
-  localparam int FILTER_LAT = 8;  // issue to output push
+  localparam int FILTER_LAT = 9;  // issue to output push
   localparam int EPOCH_W = 2;
 
   // BEATS

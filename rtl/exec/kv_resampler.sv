@@ -66,8 +66,11 @@ module kv_resampler
   // The windows stay in flops for the issue check; the rest of each beat waits in a RAM that the
   // filter reads at issue, in step with the window RAMs.
   typedef struct packed {
-    window_t luma_win;
-    window_t chroma_win;
+    logic [STREAM_W-1:0] stream;
+    logic [EPOCH_W-1:0]  epoch;
+    fmt_e                format;
+    window_t             luma_win;
+    window_t             chroma_win;
   } head_t;
 
   localparam int BQ_A = $clog2(BEAT_DEPTH);
@@ -84,15 +87,21 @@ module kv_resampler
       .WIDTH($bits(head_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_beat_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_push_valid(load_valid),
       .o_push_ready(load_ready),
-      .i_push_data ({load_rec.luma_win, load_rec.chroma_win}),
-      .o_pop_valid (head_valid),
-      .i_pop_ready (head_ready),
-      .o_pop_data  (head_win),
-      .o_count     (beat_count)
+      .i_push_data({
+        load_rec.info.stream,
+        load_rec.epoch,
+        load_rec.format,
+        load_rec.luma_win,
+        load_rec.chroma_win
+      }),
+      .o_pop_valid(head_valid),
+      .i_pop_ready(head_ready),
+      .o_pop_data(head_win),
+      .o_count(beat_count)
   );
 
   kv_ram_1r1w #(
@@ -123,9 +132,12 @@ module kv_resampler
   end
 
   always_comb begin
-    head_rec            = '0;
-    head_rec.luma_win   = head_win.luma_win;
-    head_rec.chroma_win = head_win.chroma_win;
+    head_rec             = '0;
+    head_rec.info.stream = head_win.stream;
+    head_rec.epoch       = head_win.epoch;
+    head_rec.format      = head_win.format;
+    head_rec.luma_win    = head_win.luma_win;
+    head_rec.chroma_win  = head_win.chroma_win;
   end
 
   kv_rs_filter u_filter (
@@ -138,6 +150,7 @@ module kv_resampler
       .i_slot_valid     (slot_valid),
       .o_issue          (issue),
       .i_epoch          (epoch),
+      .i_stream_drop    (i_stream_drop),
       .i_ex_rsp_valid   (i_ex_rsp_valid),
       .i_ex_rsp         (i_ex_rsp),
       .o_pix_valid      (o_pix_valid),

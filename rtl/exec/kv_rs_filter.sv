@@ -10,13 +10,15 @@ module kv_rs_filter
     input logic i_rec_valid,
     output logic o_rec_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // At issue only the windows of the head beat are valid; the rest arrives with i_s1_rec.
+    // At issue only the stream, epoch, format and windows of the head beat are valid; the rest
+    // arrives with i_s1_rec.
     input rs_beat_t i_rec,
     // verilator lint_on UNUSEDSIGNAL
     input rs_beat_t i_s1_rec,  // whole beat, in the cycle after issue
     input logic [WIN_ROWS*WIN_COLS-1:0] i_slot_valid[2],
     output logic o_issue,
     input logic [EPOCH_W-1:0] i_epoch[NUM_STREAMS],
+    input logic i_stream_drop[NUM_STREAMS],
 
     // line fills
     input logic    i_ex_rsp_valid[EX_LANES],
@@ -45,14 +47,13 @@ module kv_rs_filter
     fmt_e                   format;
     logic [PIX_PER_CLK-1:0] mask;
     logic                   final_pass;
+    logic                   credit;      // holds an output credit
   } meta_t;
 
   typedef logic [PIX_W-1:0] sample_t;
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  // ---------------------------------------------------------------------------
   // ISSUE
-  // ---------------------------------------------------------------------------
   logic [    SLOTS-1:0] need_mask   [2];
   logic                 lines_ready;
   logic                 credit_ok;
@@ -60,6 +61,7 @@ module kv_rs_filter
   logic [    LAT_W-1:0] in_pipe_r;
   logic                 push_done;
   logic                 issue;
+  logic                 head_dead;
 
   // verilator lint_off UNUSEDSIGNAL
   // The slot set does not depend on the sample shift.
@@ -85,9 +87,11 @@ module kv_rs_filter
   assign lines_ready  = ((need_mask[0] & ~i_slot_valid[0]) == '0)
                      && ((need_mask[1] & ~i_slot_valid[1]) == '0);
 
-  // Every pass takes an output credit, so the pipeline never needs to stall.
+  // Every pass of a live beat takes an output credit, so the pipeline never needs to stall. A
+  // beat of a dropped stream needs none, so the writer never holds it up.
+  assign head_dead = (i_rec.epoch != i_epoch[i_rec.info.stream]);
   assign credit_ok = (32'(out_count) + 32'(in_pipe_r)) < OUT_DEPTH;
-  assign issue = i_rec_valid && lines_ready && credit_ok;
+  assign issue = i_rec_valid && lines_ready && (credit_ok || head_dead);
   assign o_rec_ready = issue;
   assign o_issue = issue;
 
@@ -95,13 +99,31 @@ module kv_rs_filter
     if (!i_rst_n) begin
       in_pipe_r <= '0;
     end else begin
-      in_pipe_r <= in_pipe_r + LAT_W'(issue) - LAT_W'(push_done);
+      in_pipe_r <= in_pipe_r + LAT_W'(issue && !head_dead) - LAT_W'(push_done);
     end
   end
 
-  // ---------------------------------------------------------------------------
+  // shift controls, registered at issue from the head flops
+  logic [5:0] luma_shift_r;
+  logic [5:0] chroma_shift_r;
+  logic       luma_odd_r;
+  logic       chroma_odd_r;
+  logic       s1_credit_r;
+
+  always_ff @(posedge i_clk) begin
+    logic p010;
+    p010 = (i_rec.format == FMT_P010);
+    if (issue) begin
+      luma_shift_r <= p010 ? {i_rec.luma_win.shift[4:0], 1'b0} : i_rec.luma_win.shift;
+      chroma_shift_r <= p010 ? {i_rec.chroma_win.shift[3:0], 2'b00}
+                             : {i_rec.chroma_win.shift[4:0], 1'b0};
+      luma_odd_r <= i_rec.luma_win.col_base[0];
+      chroma_odd_r <= i_rec.chroma_win.col_base[0];
+      s1_credit_r <= !head_dead;
+    end
+  end
+
   // WINDOW RAMS
-  // ---------------------------------------------------------------------------
   logic [LINE_W-1:0] ram_data[2][WIN_ROWS][2];
 
   for (genvar p = 0; p < 2; p++) begin : g_plane
@@ -140,9 +162,7 @@ module kv_rs_filter
     end
   end
 
-  // ---------------------------------------------------------------------------
   // STAGE 1: WINDOW ROWS
-  // ---------------------------------------------------------------------------
   logic     s1_valid_r;
   rs_beat_t s1_r;
 
@@ -174,41 +194,79 @@ module kv_rs_filter
     end
   end
 
+  // coarse shift by whole 8-byte words
+  localparam int LUMA_SPAN = 40;  // bytes: 32 of samples and up to 7 of fine shift
+  localparam int CHROMA_SPAN = 24;
+
+  logic [  LUMA_SPAN*8-1:0] luma_coarse  [WIN_ROWS];
+  logic [CHROMA_SPAN*8-1:0] chroma_coarse[WIN_ROWS];
+
+  always_comb begin
+    logic [2*LINE_W-1:0] pair;
+    for (int s = 0; s < WIN_ROWS; s++) begin
+      pair = luma_odd_r ? {ram_data[0][s][0], ram_data[0][s][1]}
+                        : {ram_data[0][s][1], ram_data[0][s][0]};
+      luma_coarse[s] = pair[{1'b0, luma_shift_r[5:3], 6'b000000}+:LUMA_SPAN*8];
+      pair = chroma_odd_r ? {ram_data[1][s][0], ram_data[1][s][1]}
+                          : {ram_data[1][s][1], ram_data[1][s][0]};
+      chroma_coarse[s] = pair[{1'b0, chroma_shift_r[5:3], 6'b000000}+:CHROMA_SPAN*8];
+    end
+  end
+
+  // STAGE 1B: FINE SHIFT AND SAMPLES
+  logic                         s1b_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // the windows were used at issue
+  rs_beat_t                     s1b_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         s1b_credit_r;
+  logic     [              2:0] s1b_luma_fine_r;
+  logic     [              2:0] s1b_chroma_fine_r;
+  logic     [  LUMA_SPAN*8-1:0] s1b_luma_r        [WIN_ROWS];
+  logic     [CHROMA_SPAN*8-1:0] s1b_chroma_r      [WIN_ROWS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1b_valid_r <= 1'b0;
+    end else begin
+      s1b_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s1b_r             <= s1_r;
+      s1b_credit_r      <= s1_credit_r;
+      s1b_luma_fine_r   <= luma_shift_r[2:0];
+      s1b_chroma_fine_r <= chroma_shift_r[2:0];
+      s1b_luma_r        <= luma_coarse;
+      s1b_chroma_r      <= chroma_coarse;
+    end
+  end
+
   sample_t luma_row [WIN_ROWS][WIN_SAMPLES];
   sample_t chroma_cb[WIN_ROWS][CHROMA_TAPS];
   sample_t chroma_cr[WIN_ROWS][CHROMA_TAPS];
 
   always_comb begin
-    logic [2*LINE_W-1:0] pair;
-    logic [2*LINE_W-1:0] moved;
-    logic [         6:0] byte_shift;
-    logic                p010;
-    p010 = (s1_r.format == FMT_P010);
+    logic [  LUMA_SPAN*8-1:0] luma_moved;
+    logic [CHROMA_SPAN*8-1:0] chroma_moved;
+    logic                     p010;
+    p010 = (s1b_r.format == FMT_P010);
     for (int s = 0; s < WIN_ROWS; s++) begin
-      // luma
-      pair = s1_r.luma_win.col_base[0] ? {ram_data[0][s][0], ram_data[0][s][1]}
-                                        : {ram_data[0][s][1], ram_data[0][s][0]};
-      byte_shift = p010 ? {s1_r.luma_win.shift, 1'b0} : {1'b0, s1_r.luma_win.shift};
-      moved = pair >> {byte_shift, 3'b000};
+      luma_moved = s1b_luma_r[s] >> {s1b_luma_fine_r, 3'b000};
       for (int i = 0; i < WIN_SAMPLES; i++) begin
-        luma_row[s][i] = p010 ? moved[16*i+6+:PIX_W] : {2'b00, moved[8*i+:8]};
+        luma_row[s][i] = p010 ? luma_moved[16*i+6+:PIX_W] : {2'b00, luma_moved[8*i+:8]};
       end
-
-      // chroma pairs
-      pair = s1_r.chroma_win.col_base[0] ? {ram_data[1][s][0], ram_data[1][s][1]}
-                                          : {ram_data[1][s][1], ram_data[1][s][0]};
-      byte_shift = p010 ? {s1_r.chroma_win.shift[4:0], 2'b00} : {s1_r.chroma_win.shift, 1'b0};
-      moved = pair >> {byte_shift, 3'b000};
+      chroma_moved = s1b_chroma_r[s] >> {s1b_chroma_fine_r, 3'b000};
       for (int i = 0; i < CHROMA_TAPS; i++) begin
-        chroma_cb[s][i] = p010 ? moved[32*i+6+:PIX_W] : {2'b00, moved[16*i+:8]};
-        chroma_cr[s][i] = p010 ? moved[32*i+22+:PIX_W] : {2'b00, moved[16*i+8+:8]};
+        chroma_cb[s][i] = p010 ? chroma_moved[32*i+6+:PIX_W] : {2'b00, chroma_moved[16*i+:8]};
+        chroma_cr[s][i] = p010 ? chroma_moved[32*i+22+:PIX_W] : {2'b00, chroma_moved[16*i+8+:8]};
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // STAGE 2: TAP SELECT AND COEFFICIENTS
-  // ---------------------------------------------------------------------------
   logic      s2_valid_r;
   meta_t     s2_meta_r;
   interp_e   s2_interp_r;
@@ -222,21 +280,22 @@ module kv_rs_filter
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= s1b_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_meta_r.info       <= s1_r.info;
-      s2_meta_r.epoch      <= s1_r.epoch;
-      s2_meta_r.format     <= s1_r.format;
-      s2_meta_r.mask       <= s1_r.mask;
-      s2_meta_r.final_pass <= s1_r.final_pass;
-      s2_interp_r          <= s1_r.interp;
-      s2_chroma_r          <= s1_r.chroma;
+    if (s1b_valid_r) begin
+      s2_meta_r.info       <= s1b_r.info;
+      s2_meta_r.epoch      <= s1b_r.epoch;
+      s2_meta_r.format     <= s1b_r.format;
+      s2_meta_r.mask       <= s1b_r.mask;
+      s2_meta_r.final_pass <= s1b_r.final_pass;
+      s2_meta_r.credit     <= s1b_credit_r;
+      s2_interp_r          <= s1b_r.interp;
+      s2_chroma_r          <= s1b_r.chroma;
       for (int k = 0; k < PIX_PER_CLK; k++) begin
-        s2_luma_r[k] <= s1_r.luma[k];
+        s2_luma_r[k] <= s1b_r.luma[k];
       end
       s2_luma_row_r <= luma_row;
       s2_cb_r       <= chroma_cb;
@@ -314,9 +373,7 @@ module kv_rs_filter
     end
   end
 
-  // ---------------------------------------------------------------------------
   // STAGES 3 TO 7: ARITHMETIC
-  // ---------------------------------------------------------------------------
   // channels: 0..3 luma pixels, 4 Cb, 5 Cr
   localparam int CHANNELS = PIX_PER_CLK + 2;
 
@@ -453,9 +510,7 @@ module kv_rs_filter
     end
   end
 
-  // ---------------------------------------------------------------------------
   // PASS MERGE AND OUTPUT
-  // ---------------------------------------------------------------------------
   sample_t   merge_r  [PIX_PER_CLK];
   sample_t   merged   [PIX_PER_CLK];
   pix_beat_t out_beat;
@@ -488,7 +543,7 @@ module kv_rs_filter
     out_beat.cr = container(result[PIX_PER_CLK+1], s7_meta_r.format);
   end
 
-  assign push_done = s7_valid_r;
+  assign push_done = s7_valid_r && s7_meta_r.credit;
   // Beats of a stream dropped since they entered are filtered but never leave.
   assign out_keep  = (s7_meta_r.epoch == i_epoch[s7_meta_r.info.stream]);
   assign out_push  = s7_valid_r && s7_meta_r.final_pass && out_keep;
@@ -501,10 +556,15 @@ module kv_rs_filter
     end
   end
 
-  logic               out_push_ready;
-  logic               head_valid;
-  logic               head_fresh;
-  logic [EPOCH_W-1:0] head_epoch;
+  logic                    out_push_ready;
+  logic                    head_valid;
+  logic                    head_live;
+  logic      [EPOCH_W-1:0] head_epoch;
+  pix_beat_t               head_beat;
+  logic                    port_valid_r;
+  pix_beat_t               port_r;
+  logic      [EPOCH_W-1:0] port_epoch_r;
+  logic                    port_free;
 
   // A beat that was waiting here when its stream was dropped is discarded at the head.
   kv_fifo #(
@@ -517,13 +577,33 @@ module kv_rs_filter
       .o_push_ready(out_push_ready),
       .i_push_data ({s7_meta_r.epoch, out_beat}),
       .o_pop_valid (head_valid),
-      .i_pop_ready (i_pix_ready || !head_fresh),
-      .o_pop_data  ({head_epoch, o_pix}),
+      .i_pop_ready (port_free || !head_live),
+      .o_pop_data  ({head_epoch, head_beat}),
       .o_count     (out_count)
   );
 
-  assign head_fresh  = (head_epoch == i_epoch[o_pix.stream]);
-  assign o_pix_valid = head_valid && head_fresh;
+  // OUTPUT REGISTER
+  // A beat on the port whose stream is dropped in this cycle is taken by the writer or gone.
+  assign head_live = (head_epoch == i_epoch[head_beat.stream]) && !i_stream_drop[head_beat.stream];
+  assign port_free = !port_valid_r || i_pix_ready || i_stream_drop[port_r.stream];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_valid_r <= 1'b0;
+    end else if (port_free) begin
+      port_valid_r <= head_valid && head_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (port_free && head_valid && head_live) begin
+      port_r       <= head_beat;
+      port_epoch_r <= head_epoch;
+    end
+  end
+
+  assign o_pix_valid = port_valid_r;
+  assign o_pix       = port_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -531,12 +611,15 @@ module kv_rs_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready);
   a_pipe_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(in_pipe_r) <= FILTER_LAT);
-  // a drop in the next cycle may retire the waiting beat
+  // a drop of its stream retires the waiting beat
   a_pix_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pix_valid && !i_pix_ready ##1 head_fresh |-> o_pix_valid && $stable(
+    o_pix_valid && !i_pix_ready && !i_stream_drop[o_pix.stream] |=> o_pix_valid && $stable(
       o_pix
   ));
+  a_pix_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pix_valid |-> (port_epoch_r == i_epoch[o_pix.stream]));
 `endif
 
 endmodule

@@ -69,9 +69,7 @@ module kv_rs_loader
     line_base_t           chroma_base;
   } look_beat_t;
 
-  // ---------------------------------------------------------------------------
   // TAP ORIGINS AND EDGE CLAMP
-  // ---------------------------------------------------------------------------
   function automatic taps_t plane_taps(input vertex_t coord, input logic [SRC_X_W-1:0] width,
                                        input logic [SRC_Y_W-1:0] height, input interp_e interp);
     taps_t taps;
@@ -125,40 +123,92 @@ module kv_rs_loader
   // Only a few fields of the configuration and frame records matter here.
   stream_cfg_t               beat_cfg;
   frame_t                    beat_frame;
+  stream_cfg_t               cfg_r       [NUM_STREAMS];
+  frame_t                    frame_r     [NUM_STREAMS];
   // verilator lint_on UNUSEDSIGNAL
   tap_beat_t                 tap_nxt;
 
-  assign beat_cfg   = i_stream_cfg[i_beat.stream];
-  assign beat_frame = i_frame[i_beat.stream];
+  // INPUT QUEUE
+  // The beat is registered before the tap decode, and the queue's ready is a count compare. Each
+  // beat keeps the drop epoch of its stream from the cycle it is accepted.
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    coord_beat_t        beat;
+  } in_beat_t;
+
+  localparam int IN_CNT_W = $clog2(IN_DEPTH + 1);
+
+  in_beat_t                in_head;
+  logic                    in_valid;
+  logic                    in_ready;
+  logic                    run_r;  // out of reset, so that no beat is taken in reset
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [IN_CNT_W-1:0] in_count;  // not needed, the ready comes from the queue
+  // verilator lint_on UNUSEDSIGNAL
+
+  kv_fifo #(
+      .WIDTH($bits(in_beat_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_beat_valid && run_r),
+      .o_push_ready(in_ready),
+      .i_push_data ({epoch_r[i_beat.stream], i_beat}),
+      .o_pop_valid (in_valid),
+      .i_pop_ready (tap_free),
+      .o_pop_data  (in_head),
+      .o_count     (in_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // The tap decode reads registered copies of the settings. They change only at a frame start,
+  // long before the frame's first beat.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      cfg_r[n]   <= i_stream_cfg[n];
+      frame_r[n] <= i_frame[n];
+    end
+  end
+
+  assign o_beat_ready = in_ready && run_r;
+  assign beat_cfg     = cfg_r[in_head.beat.stream];
+  assign beat_frame   = frame_r[in_head.beat.stream];
 
   always_comb begin
-    tap_nxt.info.stream     = i_beat.stream;
-    tap_nxt.info.seq        = i_beat.seq;
-    tap_nxt.info.bx         = i_beat.bx;
-    tap_nxt.info.by         = i_beat.by;
-    tap_nxt.info.row        = i_beat.row;
-    tap_nxt.info.quad       = i_beat.quad;
-    tap_nxt.info.crow       = i_beat.crow;
-    tap_nxt.info.ccol       = i_beat.ccol;
-    tap_nxt.info.row_last   = i_beat.row_last;
-    tap_nxt.info.crow_last  = i_beat.crow_last;
-    tap_nxt.info.block_last = i_beat.block_last;
-    tap_nxt.epoch           = epoch_r[i_beat.stream];
+    tap_nxt.info.stream     = in_head.beat.stream;
+    tap_nxt.info.seq        = in_head.beat.seq;
+    tap_nxt.info.bx         = in_head.beat.bx;
+    tap_nxt.info.by         = in_head.beat.by;
+    tap_nxt.info.row        = in_head.beat.row;
+    tap_nxt.info.quad       = in_head.beat.quad;
+    tap_nxt.info.crow       = in_head.beat.crow;
+    tap_nxt.info.ccol       = in_head.beat.ccol;
+    tap_nxt.info.row_last   = in_head.beat.row_last;
+    tap_nxt.info.crow_last  = in_head.beat.crow_last;
+    tap_nxt.info.block_last = in_head.beat.block_last;
+    tap_nxt.epoch           = in_head.epoch;
     tap_nxt.frame_id        = beat_frame.frame_id;
     tap_nxt.source          = beat_cfg.source;
     tap_nxt.buffer          = beat_frame.src_buf;
     tap_nxt.format          = beat_frame.src.format;
     tap_nxt.interp          = beat_cfg.interp;
     for (int k = 0; k < PIX_PER_CLK; k++) begin
-      tap_nxt.luma[k] =
-          plane_taps(i_beat.luma[k], beat_frame.src.width, beat_frame.src.height, beat_cfg.interp);
+      tap_nxt.luma[k] = plane_taps(in_head.beat.luma[k], beat_frame.src.width,
+                                   beat_frame.src.height, beat_cfg.interp);
     end
-    tap_nxt.chroma = plane_taps(i_beat.chroma, beat_frame.src.width >> 1,
+    tap_nxt.chroma = plane_taps(in_head.beat.chroma, beat_frame.src.width >> 1,
                                 beat_frame.src.height >> 1, beat_cfg.interp);
   end
 
-  assign o_beat_ready = tap_free;
-  assign tap_load     = i_beat_valid && tap_free;
+  assign tap_load = in_valid && tap_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,9 +243,7 @@ module kv_rs_loader
 
   assign o_epoch = epoch_r;
 
-  // ---------------------------------------------------------------------------
   // WINDOWS AND PASSES
-  // ---------------------------------------------------------------------------
   logic       [TAP_X_W-1:0] full_x_min;
   logic       [TAP_X_W-1:0] full_x_max;
   logic       [TAP_Y_W-1:0] full_y_min;
@@ -210,17 +258,42 @@ module kv_rs_loader
   logic       [TAP_X_W-1:0] win_x_max;
   look_beat_t               look_nxt;
 
+  // bounds of the four pixels, as a two-level tree
+  function automatic logic [TAP_X_W-1:0] min_x(input logic [TAP_X_W-1:0] a,
+                                               input logic [TAP_X_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [TAP_X_W-1:0] max_x(input logic [TAP_X_W-1:0] a,
+                                               input logic [TAP_X_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [TAP_Y_W-1:0] min_y(input logic [TAP_Y_W-1:0] a,
+                                               input logic [TAP_Y_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [TAP_Y_W-1:0] max_y(input logic [TAP_Y_W-1:0] a,
+                                               input logic [TAP_Y_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
   always_comb begin
-    full_x_min = tap_r.luma[0].x[0];
-    full_x_max = tap_r.luma[0].x[TAPS-1];
-    full_y_min = tap_r.luma[0].y[0];
-    full_y_max = tap_r.luma[0].y[TAPS-1];
-    for (int k = 1; k < PIX_PER_CLK; k++) begin
-      if (tap_r.luma[k].x[0] < full_x_min) full_x_min = tap_r.luma[k].x[0];
-      if (tap_r.luma[k].x[TAPS-1] > full_x_max) full_x_max = tap_r.luma[k].x[TAPS-1];
-      if (tap_r.luma[k].y[0] < full_y_min) full_y_min = tap_r.luma[k].y[0];
-      if (tap_r.luma[k].y[TAPS-1] > full_y_max) full_y_max = tap_r.luma[k].y[TAPS-1];
+    logic [TAP_X_W-1:0] x_lo[PIX_PER_CLK];
+    logic [TAP_X_W-1:0] x_hi[PIX_PER_CLK];
+    logic [TAP_Y_W-1:0] y_lo[PIX_PER_CLK];
+    logic [TAP_Y_W-1:0] y_hi[PIX_PER_CLK];
+    for (int k = 0; k < PIX_PER_CLK; k++) begin
+      x_lo[k] = tap_r.luma[k].x[0];
+      x_hi[k] = tap_r.luma[k].x[TAPS-1];
+      y_lo[k] = tap_r.luma[k].y[0];
+      y_hi[k] = tap_r.luma[k].y[TAPS-1];
     end
+    full_x_min = min_x(min_x(x_lo[0], x_lo[1]), min_x(x_lo[2], x_lo[3]));
+    full_x_max = max_x(max_x(x_hi[0], x_hi[1]), max_x(x_hi[2], x_hi[3]));
+    full_y_min = min_y(min_y(y_lo[0], y_lo[1]), min_y(y_lo[2], y_lo[3]));
+    full_y_max = max_y(max_y(y_hi[0], y_hi[1]), max_y(y_hi[2], y_hi[3]));
     // 16 samples never span more than two lines, so the column check covers the line count.
     full_fits = ((full_y_max - full_y_min) < TAP_Y_W'(WIN_ROWS))
              && ((full_x_max - full_x_min) < TAP_X_W'(WIN_SAMPLES));
@@ -349,9 +422,7 @@ module kv_rs_loader
     end
   end
 
-  // ---------------------------------------------------------------------------
   // LOOKUP AND ALLOCATION
-  // ---------------------------------------------------------------------------
   look_beat_t look_r;
   logic look_valid_r;
   logic look_go;
@@ -433,18 +504,31 @@ module kv_rs_loader
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // ---------------------------------------------------------------------------
   // LANE QUEUES
-  // ---------------------------------------------------------------------------
-  lane_req_t                          lane_mem_r[EX_LANES] [LANE_DEPTH];
-  logic      [$clog2(LANE_DEPTH)-1:0] lane_wr_r [EX_LANES];
-  logic      [$clog2(LANE_DEPTH)-1:0] lane_rd_r [EX_LANES];
-  logic      [        LANE_CNT_W-1:0] lane_cnt_r[EX_LANES];
-  logic      [              CAND-1:0] cand_miss [EX_LANES];
-  lane_req_t                          cand_req  [EX_LANES] [      CAND];
-  logic      [                   3:0] cand_total[EX_LANES];
+  lane_req_t                          lane_mem_r  [EX_LANES]                      [LANE_DEPTH];
+  logic      [$clog2(LANE_DEPTH)-1:0] lane_wr_r   [EX_LANES];
+  logic      [$clog2(LANE_DEPTH)-1:0] lane_rd_r   [EX_LANES];
+  logic      [        LANE_CNT_W-1:0] lane_cnt_r  [EX_LANES];  // reserved entries
+  logic      [        LANE_CNT_W-1:0] lane_avail_r[EX_LANES];  // written entries
+  logic      [              CAND-1:0] cand_miss   [EX_LANES];
+  lane_req_t                          cand_req    [EX_LANES]                      [      CAND];
+  logic      [                   3:0] cand_total  [EX_LANES];
   logic                               lane_full;
-  logic                               lane_pop  [EX_LANES];
+  logic                               lane_pop    [EX_LANES];
+  logic      [        LANE_DEPTH-1:0] lane_live_r [EX_LANES];
+  lane_req_t                          lane_head   [EX_LANES];
+  logic                               lane_dead   [EX_LANES];
+  logic                               look_live;
+  logic                               enq_valid_r;
+  logic                               enq_live_r;
+  logic      [              CAND-1:0] enq_miss_r  [EX_LANES];
+  lane_req_t                          enq_req_r   [EX_LANES]                      [      CAND];
+  logic      [                   3:0] enq_total_r [EX_LANES];
+
+  // A lookup of a dropped stream never reaches the cache. It leaves its lane as if answered, so
+  // its slot becomes valid with whatever the RAM holds and the beat waiting for it can retire.
+  assign look_live = (look_r.rec.epoch == epoch_r[look_r.rec.info.stream])
+                  && !i_stream_drop[look_r.rec.info.stream];
 
   // Lane L serves row slots L and L+4 of both planes, so every window RAM has one writer.
   always_comb begin
@@ -472,7 +556,9 @@ module kv_rs_loader
         cand_req[lane][q].col      = exp_col[p][j];
         cand_total[lane]           = cand_total[lane] + 4'(miss[p][s][j]);
       end
-      if ((5'(lane_cnt_r[lane]) + 5'(cand_total[lane])) > 5'(LANE_DEPTH)) begin
+      // A lane takes a beat only with room for the most a beat can add, so the check does not
+      // wait for the tag compare.
+      if (32'(lane_cnt_r[lane]) > LANE_DEPTH - CAND) begin
         lane_full = 1'b1;
       end
     end
@@ -491,12 +577,57 @@ module kv_rs_loader
     end
   end
 
+  // ENQUEUE STAGE
+  // The misses of a beat are written into the lanes in the cycle after it leaves the lookup stage,
+  // which reserves their entries, so the tag compare and the queue write are in separate cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enq_valid_r <= 1'b0;
+    end else begin
+      enq_valid_r <= look_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_go) begin
+      enq_live_r  <= look_live;
+      enq_miss_r  <= cand_miss;
+      enq_req_r   <= cand_req;
+      enq_total_r <= cand_total;
+    end
+  end
+
   for (genvar lane = 0; lane < EX_LANES; lane++) begin : g_lane
-    assign o_ex_valid[lane] = (lane_cnt_r[lane] != '0);
-    assign lane_pop[lane]   = o_ex_valid[lane] && i_ex_ready[lane];
+    logic                       enq_write;
+    logic      [LANE_DEPTH-1:0] head_sel_r;  // read pointer, one-hot
+    lane_req_t                  head;
+    logic                       head_live;
+
+    assign lane_head[lane] = head;
+
+    // head select as an and-or of the one-hot pointer, which keeps the port path short
     always_comb begin
-      lane_req_t head;
-      head                      = lane_mem_r[lane][lane_rd_r[lane]];
+      head      = '0;
+      head_live = 1'b0;
+      for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+        head      = head | (lane_mem_r[lane][entry] & {$bits(lane_req_t) {head_sel_r[entry]}});
+        head_live = head_live | (lane_live_r[lane][entry] & head_sel_r[entry]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_sel_r <= LANE_DEPTH'(1);
+      end else if (lane_pop[lane]) begin
+        head_sel_r <= {head_sel_r[LANE_DEPTH-2:0], head_sel_r[LANE_DEPTH-1]};
+      end
+    end
+
+    assign enq_write        = enq_valid_r && (enq_total_r[lane] != '0);
+    assign o_ex_valid[lane] = (lane_avail_r[lane] != '0) && head_live;
+    assign lane_dead[lane]  = (lane_avail_r[lane] != '0) && !head_live;
+    assign lane_pop[lane]   = (o_ex_valid[lane] && i_ex_ready[lane]) || lane_dead[lane];
+    always_comb begin
       o_ex_req[lane].stream     = head.stream;
       o_ex_req[lane].tag.source = head.source;
       o_ex_req[lane].tag.buffer = head.buffer;
@@ -508,14 +639,18 @@ module kv_rs_loader
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        lane_wr_r[lane]  <= '0;
-        lane_rd_r[lane]  <= '0;
-        lane_cnt_r[lane] <= '0;
+        lane_wr_r[lane]    <= '0;
+        lane_rd_r[lane]    <= '0;
+        lane_cnt_r[lane]   <= '0;
+        lane_avail_r[lane] <= '0;
       end else begin
-        lane_wr_r[lane] <= lane_wr_r[lane] + (look_go ? cand_total[lane] : 4'd0);
+        lane_wr_r[lane] <= lane_wr_r[lane] + (enq_valid_r ? enq_total_r[lane] : 4'd0);
         lane_rd_r[lane] <= lane_rd_r[lane] + 4'(lane_pop[lane]);
         lane_cnt_r[lane] <= lane_cnt_r[lane] + (look_go ? LANE_CNT_W'(cand_total[lane]) : '0)
                           - LANE_CNT_W'(lane_pop[lane]);
+        lane_avail_r[lane] <= lane_avail_r[lane]
+                            + (enq_valid_r ? LANE_CNT_W'(enq_total_r[lane]) : '0)
+                            - LANE_CNT_W'(lane_pop[lane]);
       end
     end
 
@@ -527,24 +662,40 @@ module kv_rs_loader
       next = lane_wr_r[lane];
       for (int q = 0; q < CAND; q++) begin
         cand_slot[q] = next;
-        next = next + $clog2(LANE_DEPTH)'(cand_miss[lane][q]);
+        next = next + $clog2(LANE_DEPTH)'(enq_miss_r[lane][q]);
       end
     end
 
     always_ff @(posedge i_clk) begin
       for (int entry = 0; entry < LANE_DEPTH; entry++) begin
         for (int q = 0; q < CAND; q++) begin
-          if (look_go && cand_miss[lane][q] && (int'(cand_slot[q]) == entry)) begin
-            lane_mem_r[lane][entry] <= cand_req[lane][q];
+          if (enq_write && enq_miss_r[lane][q] && (int'(cand_slot[q]) == entry)) begin
+            lane_mem_r[lane][entry] <= enq_req_r[lane][q];
+          end
+        end
+      end
+    end
+
+    // live flags
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_live_r[lane] <= '0;
+      end else begin
+        for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+          if (i_stream_drop[lane_mem_r[lane][entry].stream]) begin
+            lane_live_r[lane][entry] <= 1'b0;
+          end
+          for (int q = 0; q < CAND; q++) begin
+            if (enq_write && enq_miss_r[lane][q] && (int'(cand_slot[q]) == entry)) begin
+              lane_live_r[lane][entry] <= enq_live_r && !i_stream_drop[enq_req_r[lane][q].stream];
+            end
           end
         end
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // SLOT STATE
-  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < 2; p++) begin
@@ -577,6 +728,16 @@ module kv_rs_loader
         if (i_ex_rsp_valid[lane]) begin
           valid_r[i_ex_rsp[lane].id[6]][i_ex_rsp[lane].id[5:0]] <= 1'b1;
         end
+        if (lane_dead[lane]) begin
+          valid_r[lane_head[lane].plane][{
+            lane_head[lane].slot_row, lane_head[lane].slot_col
+          }] <= 1'b1;
+        end
+      end
+
+      // A drop also ends the key, so no later beat matches a slot that a dropped lookup left.
+      if (i_stream_drop[key_stream_r]) begin
+        key_valid_r <= 1'b0;
       end
 
       if (look_go) begin
@@ -584,7 +745,7 @@ module kv_rs_loader
         if (key_change) begin
           key_stream_r <= look_r.rec.info.stream;
           key_frame_r  <= look_r.frame_id;
-          key_valid_r  <= 1'b1;
+          key_valid_r  <= !i_stream_drop[look_r.rec.info.stream];
           stale_r[0]   <= '1;
           stale_r[1]   <= '1;
         end
@@ -637,25 +798,46 @@ module kv_rs_loader
     // explicit copy instead of $stable, which one simulator samples wrongly on this struct
     ex_req_t req_prev_r;
     logic    req_held_r;
+    // a request of a stream being dropped may be withdrawn
     always_ff @(posedge i_clk) begin
       req_prev_r <= o_ex_req[lane];
-      req_held_r <= i_rst_n && o_ex_valid[lane] && !i_ex_ready[lane];
+      req_held_r <= i_rst_n && o_ex_valid[lane] && !i_ex_ready[lane]
+                 && !i_stream_drop[o_ex_req[lane].stream];
     end
     a_lane_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_cnt_r[lane] <= LANE_CNT_W'(LANE_DEPTH));
+    a_lane_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_avail_r[lane] <= lane_cnt_r[lane]);
+    a_head_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_lane[lane].head_sel_r == (LANE_DEPTH'(1) << lane_rd_r[lane]));
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_held_r |-> o_ex_valid[lane] && (o_ex_req[lane] == req_prev_r));
+    // no lookup of a stream in the cycle after its drop
+    logic [NUM_STREAMS-1:0] drop_prev_r;
+    always_ff @(posedge i_clk) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        drop_prev_r[n] <= i_stream_drop[n];
+      end
+    end
+    a_no_lookup_after_drop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ex_valid[lane] |-> !drop_prev_r[o_ex_req[lane].stream]);
     a_rsp_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ex_rsp_valid[lane] |-> (i_ex_rsp[lane].id[1+WIN_COL_W:WIN_COL_W] == 2'(lane)));
   end
+  // a beat on offer may be withdrawn in the cycle its stream is dropped
   a_beat_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+    i_beat_valid && !o_beat_ready |=> i_stream_drop[$past(
+      i_beat.stream
+  )] || (i_beat_valid && $stable(
       i_beat
-  ));
+  )));
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (load_seq_r - read_seq_r) <= RS_SEQ_W'(BEAT_DEPTH + FILTER_LAT + 2));

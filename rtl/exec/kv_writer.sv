@@ -77,9 +77,7 @@ module kv_writer
     logic                zero;        // send with WSTRB zero
   } w_entry_t;
 
-  // ---------------------------------------------------------------------------
   // ASSEMBLY
-  // ---------------------------------------------------------------------------
   logic   [        AXI_DATA_W-1:0] luma_word_r;
   logic   [        AXI_DATA_W-1:0] chroma_word_r;
   logic   [            FILL_W-1:0] luma_fill_r;
@@ -90,6 +88,10 @@ module kv_writer
   logic   [      CHROMA_PTR_W-1:0] chroma_row_start_r;
   logic   [          LUMA_PTR_W:0] luma_used_r;
   logic   [        CHROMA_PTR_W:0] chroma_used_r;
+  logic   [          LUMA_PTR_W:0] luma_used_nxt;
+  logic   [        CHROMA_PTR_W:0] chroma_used_nxt;
+  logic   [          BQ_CNT_W-1:0] bq_count_nxt;
+  logic                            pix_ready_r;
   logic   [          STREAM_W-1:0] asm_stream_r;
   logic                            asm_open_r;  // a block is partly assembled
   logic   [          BQ_CNT_W-1:0] bq_count_r;
@@ -138,11 +140,19 @@ module kv_writer
 
   // A beat of a stream being dropped in this cycle is taken and discarded.
   assign keep = !i_stream_drop[i_pix.stream];
-  assign o_pix_ready = i_rst_n
-                    && (32'(luma_used_r) < LUMA_WORDS)
-                    && (32'(chroma_used_r) < CHROMA_WORDS)
-                    && (32'(bq_count_r) + 2 <= BURST_DEPTH);
+  assign o_pix_ready = pix_ready_r;
   assign take = i_pix_valid && o_pix_ready;
+
+  // ready from the next ring and queue counts, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pix_ready_r <= 1'b0;
+    end else begin
+      pix_ready_r <= (32'(luma_used_nxt) < LUMA_WORDS)
+                  && (32'(chroma_used_nxt) < CHROMA_WORDS)
+                  && (32'(bq_count_nxt) + 2 <= BURST_DEPTH);
+    end
+  end
 
   always_comb begin
     luma_bytes   = p010 ? FILL_W'(8) : FILL_W'(4);
@@ -246,18 +256,19 @@ module kv_writer
       luma_used_r   <= '0;
       chroma_used_r <= '0;
     end else begin
-      luma_used_r <= luma_used_r + (LUMA_PTR_W + 1)'(luma_flush)
-                   - (asm_drop ? (LUMA_PTR_W + 1)'(luma_wr_r - luma_row_start_r) : '0)
-                   - (luma_release ? (LUMA_PTR_W + 1)'(luma_release_n) : '0);
-      chroma_used_r <= chroma_used_r + (CHROMA_PTR_W + 1)'(chroma_flush)
-                     - (asm_drop ? (CHROMA_PTR_W + 1)'(chroma_wr_r - chroma_row_start_r) : '0)
-                     - (chroma_release ? (CHROMA_PTR_W + 1)'(chroma_release_n) : '0);
+      luma_used_r   <= luma_used_nxt;
+      chroma_used_r <= chroma_used_nxt;
     end
   end
 
-  // ---------------------------------------------------------------------------
+  assign luma_used_nxt = luma_used_r + (LUMA_PTR_W + 1)'(luma_flush)
+                       - (asm_drop ? (LUMA_PTR_W + 1)'(luma_wr_r - luma_row_start_r) : '0)
+                       - (luma_release ? (LUMA_PTR_W + 1)'(luma_release_n) : '0);
+  assign chroma_used_nxt = chroma_used_r + (CHROMA_PTR_W + 1)'(chroma_flush)
+                         - (asm_drop ? (CHROMA_PTR_W + 1)'(chroma_wr_r - chroma_row_start_r) : '0)
+                         - (chroma_release ? (CHROMA_PTR_W + 1)'(chroma_release_n) : '0);
+
   // WORD RINGS
-  // ---------------------------------------------------------------------------
   logic                    luma_rd_en;
   logic                    chroma_rd_en;
   logic [  LUMA_PTR_W-1:0] luma_rd_r;
@@ -291,9 +302,7 @@ module kv_writer
       .o_rd_data(chroma_rd_data)
   );
 
-  // ---------------------------------------------------------------------------
   // BURST QUEUE
-  // ---------------------------------------------------------------------------
   bq_entry_t                bq_mem_r      [BURST_DEPTH];
   logic      [BQ_PTR_W-1:0] bq_rd_r;
   logic      [BQ_PTR_W-1:0] bq_wr_r;
@@ -305,6 +314,7 @@ module kv_writer
   assign bq_pop_n = 2'(bq_pop);
   assign bq_head_valid = (bq_count_r != '0);
   assign bq_head = bq_mem_r[bq_rd_r];
+  assign bq_count_nxt = bq_count_r + BQ_CNT_W'(bq_push_n) - BQ_CNT_W'(bq_pop_n);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,7 +324,7 @@ module kv_writer
     end else begin
       bq_wr_r    <= bq_wr_r + BQ_PTR_W'(bq_push_n);
       bq_rd_r    <= bq_rd_r + BQ_PTR_W'(bq_pop_n);
-      bq_count_r <= bq_count_r + BQ_CNT_W'(bq_push_n) - BQ_CNT_W'(bq_pop_n);
+      bq_count_r <= bq_count_nxt;
     end
   end
 
@@ -335,9 +345,22 @@ module kv_writer
     end
   end
 
-  // ---------------------------------------------------------------------------
   // ADDRESS PIPELINE
-  // ---------------------------------------------------------------------------
+  // The address stages read registered copies of the configuration, so that each starts from
+  // flops. A bank changes only at a frame start, long before the frame's first burst.
+  // verilator lint_off UNUSEDSIGNAL
+  // the writer reads the destination, window, size and class fields
+  stream_cfg_t cfg_r [NUM_STREAMS];
+  // verilator lint_on UNUSEDSIGNAL
+  logic        p010_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      cfg_r[n]  <= i_stream_cfg[n];
+      p010_r[n] <= (i_frame[n].src.format == FMT_P010);
+    end
+  end
+
   logic      [BUF_IDX_W-1:0] dst_buf_r   [NUM_STREAMS];
   logic                      a_valid_r;
   bq_entry_t                 a_r;
@@ -384,7 +407,7 @@ module kv_writer
   always_ff @(posedge i_clk) begin
     stream_cfg_t cfg;
     logic [12:0] plane_row;
-    cfg = i_stream_cfg[bq_head.burst.stream];
+    cfg = cfg_r[bq_head.burst.stream];
     plane_row = (bq_head.burst.plane == PLANE_LUMA) ? {1'b0, bq_head.burst.by, bq_head.burst.row}
                                                     : {2'b00, bq_head.burst.by, bq_head.burst.row[2:0]};
     if (a_go) begin
@@ -416,14 +439,15 @@ module kv_writer
   end
 
   // verilator lint_off UNUSEDSIGNAL
+  // the window compare reads a few fields of the configuration record
   always_ff @(posedge i_clk) begin
     stream_cfg_t              cfg;
     logic        [ADDR_W-1:0] addr;
     logic        [  ADDR_W:0] last;
-    cfg = i_stream_cfg[a_r.burst.stream];
+    cfg = cfg_r[a_r.burst.stream];
     addr = cfg.dst_base + ADDR_W'(a_buf_off_r) + ADDR_W'(a_row_off_r)
          + ((a_r.burst.plane == PLANE_CHROMA) ? ADDR_W'(cfg.dst_chroma_offset) : '0)
-         + ((i_frame[a_r.burst.stream].src.format == FMT_P010) ? ADDR_W'({a_r.burst.bx, 8'h00})
+         + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
                                                               : ADDR_W'({a_r.burst.bx, 7'h00}));
     last = {1'b0, addr} + (ADDR_W + 1)'({a_r.burst.beats, 5'h00}) + (ADDR_W + 1)'(BEAT_BYTES);
     if (a_valid_r && b_free) begin
@@ -463,7 +487,7 @@ module kv_writer
     if (b_issue) begin
       aw_r <= b_r;
       o_axi_awaddr <= b_addr_r;
-      o_axi_awqos <= (i_stream_cfg[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW : QOS_BULK;
+      o_axi_awqos <= (cfg_r[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW : QOS_BULK;
       aw_zero_r <= 1'b0;
     end else if (aw_valid_r && i_stream_drop[aw_r.burst.stream]) begin
       // AW cannot be withdrawn, so the burst goes out with its strobes cleared
@@ -502,9 +526,7 @@ module kv_writer
     end
   end
 
-  // ---------------------------------------------------------------------------
   // W QUEUE AND DATA
-  // ---------------------------------------------------------------------------
   logic     wq_push;
   w_entry_t wq_in;
   logic     wq_head_valid;
@@ -653,9 +675,7 @@ module kv_writer
       .o_count(wout_count)
   );
 
-  // ---------------------------------------------------------------------------
   // RESPONSES
-  // ---------------------------------------------------------------------------
   rsp_rec_t                           rsp_in;
   logic                               rsp_push [NUM_STREAMS];
   logic                               rsp_ready[NUM_STREAMS];
@@ -673,11 +693,12 @@ module kv_writer
   logic                               b_error;
 
   // verilator lint_off UNUSEDSIGNAL
+  // the response record reads the output size of the configuration record
   always_comb begin
     stream_cfg_t               cfg;
     logic        [     BX_W:0] last_bx;
     logic        [ROW_CNT_W:0] band_end;
-    cfg = i_stream_cfg[b_r.burst.stream];
+    cfg = cfg_r[b_r.burst.stream];
     last_bx = (BX_W + 1)'((32'(cfg.out_w) + 127) >> 7) - 1'b1;
     band_end = ((ROW_CNT_W + 1)'(b_r.burst.by) << 4) + (ROW_CNT_W + 1)'(16);
     rsp_in.stream = b_r.burst.stream;
@@ -802,12 +823,37 @@ module kv_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push |-> wq_push_ready);
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> rsp_valid[i_axi_bid]);
+  // explicit copies of the payloads for the hold checks
+  logic                  aw_wait_r;
+  logic                  w_wait_r;
+  logic [    ADDR_W-1:0] awaddr_prev_r;
+  logic [           7:0] awlen_prev_r;
+  logic [  AXI_ID_W-1:0] awid_prev_r;
+  logic [           3:0] awqos_prev_r;
+  logic [AXI_DATA_W-1:0] wdata_prev_r;
+  logic [AXI_STRB_W-1:0] wstrb_prev_r;
+  logic                  wlast_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_wait_r     <= o_axi_awvalid && !i_axi_awready;
+    w_wait_r      <= o_axi_wvalid && !i_axi_wready;
+    awaddr_prev_r <= o_axi_awaddr;
+    awlen_prev_r  <= o_axi_awlen;
+    awid_prev_r   <= o_axi_awid;
+    awqos_prev_r  <= o_axi_awqos;
+    wdata_prev_r  <= o_axi_wdata;
+    wstrb_prev_r  <= o_axi_wstrb;
+    wlast_prev_r  <= o_axi_wlast;
+  end
+
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid);
+    aw_wait_r |-> o_axi_awvalid && (o_axi_awaddr == awaddr_prev_r) && (o_axi_awlen == awlen_prev_r)
+                  && (o_axi_awid == awid_prev_r) && (o_axi_awqos == awqos_prev_r));
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid);
+    w_wait_r |-> o_axi_wvalid && (o_axi_wdata == wdata_prev_r) && (o_axi_wstrb == wstrb_prev_r)
+                 && (o_axi_wlast == wlast_prev_r));
   a_pix_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pix_valid && !o_pix_ready |=> i_pix_valid);

@@ -20,7 +20,13 @@ module tb_resampler;
   int     out_w;
   int     out_h;
   int     drop_at;  // beat index of the drop pulse, -1 for none
+  int     hold_block;
+  int     hold_beat;  // beat of block hold_block whose handover starts a long sink stall
+  int     hold_len;  // cycles of that stall
+  int     drop_delay;  // cycles from the stall start to a drop of block 1's stream, -1 for none
   int     two_streams;
+  int     reset_beat;  // beats taken before a reset in traffic, -1 for none
+  int     reset_len;
   int     watchdog;
 
   // CLOCK AND RESET
@@ -78,6 +84,7 @@ module tb_resampler;
   longint    last_out = 0;
   int        out_beats = 0;
   int        lookups = 0;
+  int        beats_in = 0;
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -96,6 +103,7 @@ module tb_resampler;
     ex_rsp_t rsp;
   } pending_t;
   pending_t lane_q[EX_LANES][$];
+  int       lane_owner[EX_LANES][$];  // stream of each pending lookup
 
   function automatic logic [LINE_W-1:0] line_data(source_t s, bit chroma, int row, int col);
     logic [LINE_W-1:0] data;
@@ -126,6 +134,7 @@ module tb_resampler;
         p.rsp.id = o_ex_req[l].id;
         p.rsp.miss = 1'b0;
         lane_q[l].push_back(p);
+        lane_owner[l].push_back(int'(o_ex_req[l].stream));
         lookups++;
       end
     end
@@ -139,10 +148,47 @@ module tb_resampler;
         i_ex_rsp_valid[l] <= 1'b1;
         i_ex_rsp[l] <= lane_q[l][0].rsp;
         void'(lane_q[l].pop_front());
+        void'(lane_owner[l].pop_front());
       end else begin
         i_ex_rsp_valid[l] <= 1'b0;
         i_ex_rsp[l] <= 'x;
       end
+    end
+  end
+
+  // LATE DROP
+  // The stream of block 1 is dropped while the sink stalls, behind beats of the other stream that
+  // wait for the sink. From the cycle after the pulse it makes no lookup, and its remaining beats
+  // are never sent.
+  longint hold_until = -1;
+  longint late_drop_cycle = -1;
+  longint late_pulse_cycle = -1;
+  int     late_stream = -1;
+  int     late_lookups = 0;
+  int     late_done = 0;  // read done of the dropped stream after the pulse
+  int     late_done_min;
+  int     late_done_within;  // cycles from the pulse to the last such read done, -1 for no bound
+  longint late_done_cycle = -1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && late_pulse_cycle >= 0 && cycle > late_pulse_cycle) begin
+      for (int l = 0; l < EX_LANES; l++) begin
+        if (o_ex_valid[l] && i_ex_ready[l] && int'(o_ex_req[l].stream) == late_stream) begin
+          late_lookups++;
+          check(0, $sformatf("lookup of stream %0d %0d cycles after its drop", late_stream,
+                             cycle - late_pulse_cycle));
+        end
+      end
+    end
+    // the scheduler's drain ends 64 cycles after the pulse at the earliest
+    if (i_rst_n && late_pulse_cycle >= 0 && cycle == late_pulse_cycle + 64) begin
+      int open;
+      open = 0;
+      for (int l = 0; l < EX_LANES; l++) begin
+        for (int j = 0; j < lane_owner[l].size(); j++) if (lane_owner[l][j] == late_stream) open++;
+      end
+      check(open == 0, $sformatf("%0d lookups of the dropped stream still open after 64 cycles",
+                                 open));
     end
   end
 
@@ -151,13 +197,18 @@ module tb_resampler;
   logic sink_ready;
   logic drop_any;
 
-  // the writer takes every beat in the cycle of a drop
-  assign drop_any    = i_stream_drop[0] || i_stream_drop[1] || i_stream_drop[2] || i_stream_drop[3];
+  // the writer takes a beat of a stream in the cycle of its drop
+  assign drop_any    = o_pix_valid && i_stream_drop[o_pix.stream];
   assign i_pix_ready = sink_ready || drop_any;
 
   block_t done_expect[$];
   always @(posedge i_clk) begin
     if (i_rst_n && o_read_done_valid) begin
+      if (late_pulse_cycle >= 0 && cycle >= late_pulse_cycle
+          && int'(o_read_done.stream) == late_stream) begin
+        late_done++;
+        late_done_cycle = cycle;
+      end
       if (done_expect.size() == 0) begin
         check(0, "read done with no block");
       end else begin
@@ -175,6 +226,7 @@ module tb_resampler;
     coord_beat_t beat;
     pix_beat_t   want;
     bit          drop;  // drop the stream once this beat is taken
+    bit          hold;  // start the long sink stall once this beat is taken
   } stim_t;
   stim_t stim[$];
 
@@ -252,16 +304,16 @@ module tb_resampler;
       t.beat = b;
       t.want = e;
       t.drop = drop_here && (i == drop_at);
+      t.hold = (seq == hold_block) && (i == hold_beat);
       stim.push_back(t);
       if (t.drop) return;
     end
-    done_expect.push_back('{stream: STREAM_W'(stream), seq: SEQ_W'(seq), bx: BX_W'(bx),
-                           by: BY_W'(by)});
   endtask
 
   // One process takes the output, then drives the source, so their order in a cycle is fixed.
   always @(posedge i_clk) begin
-    sink_ready <= ($urandom_range(99) >= stall_pct);
+    bit late_pulse;
+    sink_ready <= ($urandom_range(99) >= stall_pct) && (cycle + 1 >= hold_until);
     if (i_rst_n && o_pix_valid && i_pix_ready && i_stream_drop[o_pix.stream]) begin
       dropped_expect++;
     end else if (i_rst_n && o_pix_valid && i_pix_ready) begin
@@ -280,10 +332,29 @@ module tb_resampler;
       end
     end
 
+    // the drop pulse is high in the next cycle, where the source already withdraws the stream
+    late_pulse = i_rst_n && (cycle == late_drop_cycle);
     for (int n = 0; n < NUM_STREAMS; n++) i_stream_drop[n] <= 1'b0;
+    if (late_pulse) begin
+      i_stream_drop[late_stream] <= 1'b1;
+      late_pulse_cycle = cycle + 1;
+    end
     if (i_rst_n && i_beat_valid && o_beat_ready) begin
       stim_t t;
       t = stim.pop_front();
+      beats_in++;
+      // read done comes for every block whose last beat was taken
+      if (t.beat.block_last) begin
+        done_expect.push_back('{stream: t.beat.stream, seq: t.beat.seq, bx: t.beat.bx,
+                               by: t.beat.by});
+      end
+      if (t.hold) begin
+        hold_until = cycle + hold_len;
+        if (drop_delay >= 0) begin
+          late_drop_cycle = cycle + drop_delay;
+          late_stream = two_streams ? 1 : 0;
+        end
+      end
       if (t.drop) begin
         pix_beat_t keep[$];
         int        stream;
@@ -296,7 +367,18 @@ module tb_resampler;
         expected.push_back(t.want);
       end
     end
-    if (i_beat_valid && !o_beat_ready) begin
+    if (late_pulse) begin
+      // beats already taken never come out, the rest of the frame is never sent, and a beat on
+      // offer is withdrawn
+      pix_beat_t keep[$];
+      stim_t     rest[$];
+      foreach (expected[j]) if (int'(expected[j].stream) != late_stream) keep.push_back(expected[j]);
+      dropped_expect += expected.size() - keep.size();
+      expected = keep;
+      foreach (stim[j]) if (int'(stim[j].beat.stream) != late_stream) rest.push_back(stim[j]);
+      stim = rest;
+    end
+    if (i_beat_valid && !o_beat_ready && !(late_pulse && int'(i_beat.stream) == late_stream)) begin
       i_beat_valid <= 1'b1;
     end else if (i_rst_n && stim.size() > 0 && $urandom_range(99) >= gap_pct) begin
       i_beat <= stim[0].beat;
@@ -336,6 +418,21 @@ module tb_resampler;
     i_frame[n].src_buf = BUF_IDX_W'(buffer);
   endtask
 
+  task automatic make_blocks();
+    for (int b = 0; b < blocks; b++) begin
+      int stream;
+      int bx;
+      int by;
+      int nbx;
+      nbx = (out_w + 127) / 128;
+      stream = two_streams ? (b % 2) : 0;
+      bx = b % nbx;
+      by = (b / nbx) % ((out_h + 15) / 16);
+      make_block(stream, b, bx, by, offset_x, offset_y, scale, roll_deg,
+                 (drop_at >= 0) && (b == 1));
+    end
+  endtask
+
   // WATCHDOG
   initial begin
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 200000;
@@ -361,6 +458,14 @@ module tb_resampler;
     if (!$value$plusargs("out_w=%d", out_w)) out_w = 512;
     if (!$value$plusargs("out_h=%d", out_h)) out_h = 64;
     if (!$value$plusargs("drop_at=%d", drop_at)) drop_at = -1;
+    if (!$value$plusargs("hold_block=%d", hold_block)) hold_block = 1;
+    if (!$value$plusargs("hold_beat=%d", hold_beat)) hold_beat = -1;
+    if (!$value$plusargs("hold_len=%d", hold_len)) hold_len = 0;
+    if (!$value$plusargs("drop_delay=%d", drop_delay)) drop_delay = -1;
+    if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 4;
+    if (!$value$plusargs("late_done_min=%d", late_done_min)) late_done_min = 0;
+    if (!$value$plusargs("late_done_within=%d", late_done_within)) late_done_within = -1;
     if (!$value$plusargs("two_streams=%d", two_streams)) two_streams = 0;
 
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -377,19 +482,40 @@ module tb_resampler;
     sink_ready = 1'b0;
     repeat (5) @(posedge i_clk);
 
-    for (int b = 0; b < blocks; b++) begin
-      int stream;
-      int bx;
-      int by;
-      int nbx;
-      nbx = (out_w + 127) / 128;
-      stream = two_streams ? (b % 2) : 0;
-      bx = b % nbx;
-      by = (b / nbx) % ((out_h + 15) / 16);
-      make_block(stream, b, bx, by, offset_x, offset_y, scale, roll_deg,
-                 (drop_at >= 0) && (b == 1));
-    end
+    make_blocks();
     i_rst_n <= 1'b1;
+
+    if (reset_beat >= 0) begin
+      // reset in traffic; the ports are quiet from the first reset edge on
+      while (beats_in < reset_beat) @(posedge i_clk);
+      i_rst_n <= 1'b0;
+      @(posedge i_clk);
+      for (int l = 0; l < EX_LANES; l++) begin
+        lane_q[l].delete();
+        lane_owner[l].delete();
+      end
+      for (int c = 0; c < reset_len; c++) begin
+        bit quiet;
+        @(negedge i_clk);
+        quiet = !o_beat_ready && !o_pix_valid && !o_read_done_valid;
+        for (int l = 0; l < EX_LANES; l++) quiet &= !o_ex_valid[l];
+        check(quiet, $sformatf("a port is active in reset cycle %0d", c + 1));
+      end
+
+      // the whole run again, with a beat offered in the first cycle after reset
+      stim.delete();
+      expected.delete();
+      done_expect.delete();
+      out_beats = 0;
+      lookups = 0;
+      first_out = -1;
+      make_blocks();
+      @(posedge i_clk);
+      i_rst_n <= 1'b1;
+      @(negedge i_clk);
+      @(negedge i_clk);
+      check(i_beat_valid && o_beat_ready, "no beat taken in the first cycle after reset");
+    end
 
     // drain
     // the watchdog bounds the drain
@@ -400,6 +526,20 @@ module tb_resampler;
     check(done_expect.size() == 0, $sformatf("%0d blocks never reported read done",
                                              done_expect.size()));
     if (drop_at >= 0) check(dropped_expect > 0, "drop test dropped nothing");
+    if (drop_delay >= 0) begin
+      check(late_pulse_cycle >= 0, "the late drop never happened");
+      check(dropped_expect > 0, "late drop test dropped nothing");
+      check(late_done >= late_done_min, $sformatf("%0d read done of the dropped stream, want %0d",
+                                                  late_done, late_done_min));
+      // marked beats take no output credit, so a stalled sink does not hold their read done
+      if (late_done_within >= 0 && late_done > 0) begin
+        check(late_done_cycle - late_pulse_cycle <= late_done_within,
+              $sformatf("read done of the dropped stream %0d cycles after the pulse",
+                        late_done_cycle - late_pulse_cycle));
+      end
+      $display("%s: drop pulse at cycle %0d, %0d beats dropped, %0d late lookups, %0d read done",
+               test_name, late_pulse_cycle, dropped_expect, late_lookups, late_done);
+    end
 
     cpb = (out_beats > 0) ? real'(last_out - first_out + 1) / real'(out_beats) * 512.0 : 0.0;
     $display("%s: %0d beats out, %0d lookups (%.2f per beat), %.1f cycles per 512 beats",

@@ -515,8 +515,8 @@ module tb_writer;
       i_rst_n <= 1'b0;
       @(posedge i_clk);
       @(posedge i_clk);
-      check(!o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && o_written_rows == '0,
-            "reset state");
+      check(!o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_pix_ready
+            && o_written_rows == '0, "reset state");
       stim.delete();
       stim_drop.delete();
       for (int n = 0; n < NUM_STREAMS; n++) expect_aw[n].delete();
@@ -552,6 +552,7 @@ module tb_writer;
       @(posedge i_clk);
       for (int n = 0; n < NUM_STREAMS; n++) i_frame_start[n] <= 1'b1;
       @(posedge i_clk);
+      check(o_pix_ready, "samples refused in the first cycle after reset");
       for (int n = 0; n < NUM_STREAMS; n++) i_frame_start[n] <= 1'b0;
     end
 
