@@ -21,7 +21,7 @@ def main():
         name = os.path.splitext(os.path.basename(job))[0]
         workdir = os.path.join(args.build, os.path.basename(os.path.dirname(job)) + "_" + name)
         try:
-            result = subprocess.run(["sby", "-f", "-d", workdir, job], stdout=subprocess.PIPE,
+            result = subprocess.run(["sby", "-f", "--prefix", workdir, job], stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, text=True, timeout=args.timeout,
                                     cwd=os.getcwd())
             output, code = result.stdout, result.returncode
