@@ -13,15 +13,32 @@ import subprocess
 import sys
 
 UNITS = {
-    "regs": ("rtl/regs", "regs"),
-    "orient": ("rtl/orient", "orient"),
-    "mesh": ("rtl/mesh", "mesh"),
-    "plan": ("rtl/plan", "planner"),
-    "cache": ("rtl/cache", "cache"),
-    "exec": ("rtl/exec", "resampler"),
-    "sched": ("rtl/sched", "sched"),
-    "common": ("rtl/common", "common"),
+    "regs": "rtl/regs",
+    "orient": "rtl/orient",
+    "mesh": "rtl/mesh",
+    "plan": "rtl/plan",
+    "cache": "rtl/cache",
+    "exec": "rtl/exec",
+    "sched": "rtl/sched",
+    "common": "rtl/common",
 }
+
+# The unit test folder that exercises each file; the first pattern that matches wins.
+FILE_TESTS = [
+    ("kv_imu_ingress", "imu"), ("kv_smoother", "smoother"), ("rtl/orient/", "orient"),
+    ("kv_coord", "coord"), ("kv_cell_const", "coord"), ("rtl/plan/", "planner"),
+    ("kv_axi_rd", "axi_rd"), ("rtl/cache/", "cache"),
+    ("kv_writer", "writer"), ("rtl/exec/", "resampler"),
+    ("kv_mul", "mul"), ("kv_recip", "recip"), ("kv_fifo", "common"), ("kv_ram", "common,macros"),
+    ("rtl/regs/", "regs"), ("rtl/mesh/", "mesh"), ("rtl/sched/", "sched"),
+]
+
+
+def test_of(path):
+    for pattern, folder in FILE_TESTS:
+        if pattern in path:
+            return folder
+    return None
 
 # Fixed operator list, tried in this order; the first that applies to a line is used.
 OPERATORS = [
@@ -48,9 +65,9 @@ def candidates(folder):
     rows = []
     for root, _, files in os.walk(folder):
         for name in sorted(files):
-            if not name.endswith(".sv") or name.endswith("_pkg.sv") or name.startswith("kv_macro"):
-                continue
             path = os.path.join(root, name)
+            if not name.endswith(".sv") or name.endswith("_pkg.sv") or test_of(path) is None:
+                continue
             with open(path) as handle:
                 lines = handle.readlines()
             in_assert = False
@@ -60,7 +77,8 @@ def candidates(folder):
                     in_assert = True
                 if "`endif" in text:
                     in_assert = False
-                if in_assert or SKIP.match(text) or "assert property" in text:
+                # Reset branches are left out: every test kills a fault there at once.
+                if in_assert or SKIP.match(text) or "assert property" in text or "i_rst_n" in text:
                     continue
                 code = text.split("//", 1)[0]
                 if ";" not in code and not re.search(r"\bif \(", code):
@@ -94,24 +112,18 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
     taken = {(row[2], row[3]) for row in existing}
 
-    per_unit = max(1, args.count // len(UNITS))
+    # Half control, half datapath; each half spread evenly over the units, the
+    # remainder going to different units for the two halves.
+    units = list(UNITS)
     drawn = []
-    for unit, (folder, test_unit) in UNITS.items():
-        rows = [r for r in candidates(folder) if (r[0], str(r[1])) not in taken]
-        for kind in ("control", "data"):
-            pool = [r for r in rows if r[2] == kind]
-            want = (per_unit + (1 if kind == "control" else 0)) // 2
-            drawn += [(unit, test_unit) + r for r in shuf(pool, want, args.seed_file)]
-    # top up from all units, alternating kinds, until the count is reached
-    rest = [(u, t) + r for u, (f, t) in UNITS.items() for r in candidates(f)
-            if (r[0], str(r[1])) not in taken and (u, t) + r not in drawn]
-    for kind in ("control", "data", "control", "data"):
-        need = args.count - len(drawn)
-        if need <= 0:
-            break
-        pool = [r for r in rest if r[4] == kind and r not in drawn]
-        drawn += shuf(pool, (need + 1) // 2, args.seed_file)
-    drawn = drawn[:args.count]
+    for half, kind in enumerate(("control", "data")):
+        want = args.count // 2 + (args.count % 2 if kind == "control" else 0)
+        base, extra = divmod(want, len(units))
+        order = units[half * extra:] + units[:half * extra]
+        for index, unit in enumerate(order):
+            pool = [r for r in candidates(UNITS[unit]) if r[2] == kind and (r[0], str(r[1])) not in taken]
+            count = base + (1 if index < extra else 0)
+            drawn += [(unit, test_of(r[0])) + r for r in shuf(pool, min(count, len(pool)), args.seed_file)]
 
     next_id = 1 + max([int(row[0][1:]) for row in existing] or [0])
     with open(args.table, "a") as handle:
