@@ -50,28 +50,28 @@ def run_row(row, build, timeout):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    folder = os.path.join("dv", "unit", row["test"])
-    with open(os.path.join(folder, "tb.f")) as handle:
-        filelist = [re.sub(r"^rtl/", os.path.join(work, "rtl") + "/", l) for l in handle]
-    mutant_list = os.path.join(work, "tb.f")
-    with open(mutant_list, "w") as handle:
-        handle.writelines(filelist)
-
     built = False
-    for name, top, seed, *rest in read_tests(folder):
-        cmd = ["poppy", "sim", "-f", mutant_list, "--top", top, "--seed", seed] + \
-              [a for a in rest if not a.startswith("@")]
-        try:
-            out = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                 timeout=timeout).stdout
-        except subprocess.TimeoutExpired:
-            continue
-        if re.search(r"^\S+:\d+: error:", out, re.M):
-            continue
-        built = True
-        closing = re.findall(re.escape(name) + r": (\d+) passed, (\d+) failed", out)
-        if re.search(r"^(ERROR|FATAL):", out, re.M) or (closing and int(closing[-1][1]) > 0):
-            return row, "killed", name
+    for unit in row["test"].split(","):
+        folder = os.path.join("dv", "unit", unit)
+        with open(os.path.join(folder, "tb.f")) as handle:
+            filelist = [re.sub(r"^rtl/", os.path.join(work, "rtl") + "/", l) for l in handle]
+        mutant_list = os.path.join(work, unit + ".f")
+        with open(mutant_list, "w") as handle:
+            handle.writelines(filelist)
+        for name, top, seed, *rest in read_tests(folder):
+            cmd = ["poppy", "sim", "-f", mutant_list, "--top", top, "--seed", seed] + \
+                  [a for a in rest if not a.startswith("@")]
+            try:
+                out = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                     timeout=timeout).stdout
+            except subprocess.TimeoutExpired:
+                continue
+            if re.search(r"^\S+:\d+: error:", out, re.M):
+                continue
+            built = True
+            closing = re.findall(re.escape(name) + r": (\d+) passed, (\d+) failed", out)
+            if re.search(r"^(ERROR|FATAL):", out, re.M) or (closing and int(closing[-1][1]) > 0):
+                return row, "killed", name
     return row, ("survived" if built else "build error"), ""
 
 
