@@ -175,7 +175,9 @@ raised.
 
 The response to a request accepted in cycle ``c`` appears on ``o_r_valid`` of the
 same port in cycle ``c + 32``. Responses are therefore in order on each port and
-in acceptance order across ports.
+in acceptance order across ports. The response fields are defined only in the
+cycle in which ``o_r_valid`` is high, because both ports share one output stage,
+so a requester that uses the answer later keeps its own copy.
 
 The answer is computed from the history as it is in the cycle of acceptance.
 The query time is first clamped to the horizon, ``t = min(time_stamp,
@@ -285,17 +287,20 @@ With ``eis_en`` set, the smoother forms:
    then held by the clamp.
 4. The smoothed orientation ``q_s = nlerp(q_v, q_m, a)``, where
    ``nlerp(p, q, a) = (p + a (q - p)) / |p + a (q - p)|``.
-5. Horizon lock, if ``stream_cfg.horizon_lock`` is set. In the first frame with
-   the lock set after it was clear (or after ``q_ref`` was dropped),
-   ``q_ref = q_s``. In every frame with the lock set, with
-   ``r = q_ref* (x) q_s``, the roll of the virtual camera about its optical axis
-   is removed: ``q_l = q_s (x) (r.w, 0, 0, -r.z) / |(r.w, r.z)|``. This is the
-   twist of a swing-twist split of ``r`` about the optical axis, and its sign
-   does not matter because step 6 fixes the sign of ``q_l``. When ``r.w^2 + r.z^2 < 2^-12`` the camera points
-   within about 1.8 degrees of the opposite of the reference, the roll is
-   undefined (and the twist too ill-conditioned to hold the accuracy below) and
-   ``q_l = q_s`` for that frame. Without the lock, ``q_l = q_s`` and ``q_ref``
-   is dropped.
+5. Horizon lock, if ``stream_cfg.horizon_lock`` is set. When ``q_ref`` is
+   invalid, which is the case in the first frame with the lock set after it was
+   clear or after ``q_ref`` was dropped, ``q_ref = q_s``. In every frame with
+   the lock set, with ``r = q_ref* (x) q_s``, the roll of the virtual camera
+   about its optical axis is removed:
+   ``q_l = q_s (x) (r.w, 0, 0, -r.z) / |(r.w, r.z)|``. This is the twist of a
+   swing-twist split of ``r`` about the optical axis. It is removed on the
+   right, so the camera turns about its own optical axis and not about that of
+   ``q_ref``, and ``q_ref* (x) q_l`` has no z component. The sign of the twist
+   does not matter because step 6 fixes the sign of ``q_l``. When
+   ``r.w^2 + r.z^2 < 2^-12`` the camera points within about 1.8 degrees of the
+   opposite of the reference, the roll is undefined (and the twist too
+   ill-conditioned to hold the accuracy below) and ``q_l = q_s`` for that
+   frame. Without the lock, ``q_l = q_s`` and ``q_ref`` is dropped.
 6. The correction after smoothing, ``c = q_m* (x) q_l``. If ``c.w < 0``, both
    ``q_l`` and ``c`` are negated. Then ``m = use(c)``.
 7. The clamp. If ``m > 1``, ``q_v = nlerp(q_m, q_l, 1 / m)`` and the frame is
@@ -324,18 +329,22 @@ Output
 
 Each computed frame is offered on ``o_fo`` with valid/ready. ``o_fo.stream`` is
 the stream, ``q_virtual`` is ``q_v``, ``q_frame`` is ``q_m`` and ``clamped`` is
-set when step 7 clamped. The smoother stores ``q_v`` for the next frame when the
-result is accepted. ``o_clamp_event[n]`` pulses in the cycle after a clamped
-result of stream ``n`` is accepted.
+set when step 7 clamped. The smoother stores ``q_v`` and ``q_ref`` for the next
+frame, with their validity, only when the result is accepted. A reference that a
+frame captures or drops therefore counts only if that frame's result is
+accepted. ``o_clamp_event[n]`` pulses in the cycle after a clamped result of
+stream ``n`` is accepted.
 
 ``i_stream_drop[n]`` discards stream ``n``'s work in every state. A frame still
 waiting for its horizon is forgotten, a frame being computed is finished without
 output, and a result offered on ``o_fo`` is withdrawn in the cycle of the drop
 itself (``o_fo_valid`` is low in that cycle), so a result of a dropped frame is
 never accepted, stored or counted. ``q_v`` and ``q_ref`` keep the values of the
-last accepted frame. A new ``i_frame_start[n]`` while stream ``n`` still has a
-frame pending replaces that frame in the same way. A query already raised for
-the discarded frame stays valid until it is accepted, and its answer is ignored.
+last accepted frame, and the next frame of the stream starts from them, however
+many frames were discarded in between. A new ``i_frame_start[n]`` while stream
+``n`` still has a frame pending replaces that frame in the same way. A query
+already raised for the discarded frame stays valid until it is accepted, and its
+answer is ignored.
 
 Accuracy
 ~~~~~~~~

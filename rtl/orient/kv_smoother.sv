@@ -208,6 +208,8 @@ module kv_smoother
     end
   end
 
+  // The answer is valid only with i_r_valid, and the calculation reads it one
+  // cycle later, so it takes this copy rather than the response bus.
   always_ff @(posedge i_clk) begin
     if (calc_start) begin
       q_meas_r <= i_r_rsp.q;
@@ -225,7 +227,7 @@ module kv_smoother
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (calc_start),
-      .i_q_meas    (i_r_rsp.q),
+      .i_q_meas    (q_meas_r),
       .i_q_prev    (q_virtual_r[cur_r]),
       .i_prev_valid(virtual_ok_r[cur_r]),
       .i_q_ref     (q_ref_r[cur_r]),
@@ -322,9 +324,11 @@ module kv_smoother
   a_rsp_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> (i_r_rsp.tag == QTAG_W'(cur_r)));
+  // A drop or a new start of the stream may withdraw a waiting result.
   a_fo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fo_wait_r |-> o_fo_valid && (o_fo == fo_last_r));
+    fo_wait_r && !i_stream_drop[fo_last_r.stream] && !i_frame_start[fo_last_r.stream]
+    |-> o_fo_valid && (o_fo == fo_last_r));
 `endif
 
 endmodule

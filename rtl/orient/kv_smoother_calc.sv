@@ -265,8 +265,8 @@ module kv_smoother_calc
   logic signed [SUM_W-1:0] norm_half_r                                   [2];
   logic signed [SUM_W-1:0] norm_sum;
   logic signed [SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
-  logic signed [7:0]       norm_msb;
-  logic signed [7:0]       norm_shift;
+  logic signed [      7:0] norm_msb;
+  logic signed [      7:0] norm_shift;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
   // verilator lint_on UNUSEDSIGNAL

@@ -72,6 +72,8 @@ module tb_smoother;
   int             ready_percent;
   int             flip_percent;
   int             fo_ready_percent;
+  bit             forced_on                                          [NUM_STREAMS];
+  real            forced_q                                           [NUM_STREAMS] [4];
 
   // model state per stream, updated when a result is accepted
   real            model_q_v                                          [NUM_STREAMS] [4];
@@ -148,6 +150,8 @@ module tb_smoother;
     q_ready <= rst_n && ($urandom_range(99) < ready_percent);
   end
 
+  // Outside its valid cycle the answer bus carries unrelated data, as the
+  // orientation unit's shared output stage does.
   always @(posedge clk) begin
     r_valid <= 1'b0;
     if (rst_n && answers.size() > 0 && answers[0].cycle == cycle + 1) begin
@@ -155,6 +159,14 @@ module tb_smoother;
       a = answers.pop_front();
       r_valid <= 1'b1;
       r_rsp   <= a.rsp;
+    end else begin
+      r_rsp.q.w <= $urandom();
+      r_rsp.q.x <= $urandom();
+      r_rsp.q.y <= $urandom();
+      r_rsp.q.z <= $urandom();
+      r_rsp.tag <= QTAG_W'($urandom());
+      r_rsp.before_oldest <= 1'($urandom());
+      r_rsp.after_newest <= 1'($urandom());
     end
     if (rst_n && q_valid && q_ready) begin
       answer_t a;
@@ -189,6 +201,7 @@ module tb_smoother;
       t = (q_req.time_stamp > q_req.horizon) ? q_req.horizon : q_req.time_stamp;
       held = (t > newest_stamp[q_req.source]) ? newest_stamp[q_req.source] : t;
       path[q_req.source].at(longint'(held), q);
+      if (n < NUM_STREAMS && forced_on[n]) q = forced_q[n];
       // q and -q are the same orientation; a flipped answer exercises the sign rules
       if (flip_percent > 0 && $urandom_range(99) < flip_percent) begin
         for (int c = 0; c < 4; c++) q[c] = -q[c];
@@ -349,6 +362,207 @@ module tb_smoother;
     stream_drop[n] = 1'b0;
   endtask
 
+  // DIRECTED FRAMES
+  // A frame of stream n answered with q, taken at once, or offered and then
+  // dropped before it is taken.
+  task automatic directed_frame(int n, real q[4], bit drop_offered);
+    int done_before;
+    done_before = frames_done[n];
+    forced_q[n] = q;
+    forced_on[n] = 1'b1;
+    fo_ready_percent = drop_offered ? 0 : 100;
+    start_frame(n);
+    if (drop_offered) begin
+      repeat (20000) begin
+        @(posedge clk);
+        if (fo_valid && int'(fo.stream) == n) break;
+      end
+      check(fo_valid && int'(fo.stream) == n, $sformatf("stream %0d result never offered", n));
+      repeat (3) @(posedge clk);
+      drop_stream(n);
+      repeat (10) @(posedge clk);
+      check(frames_done[n] == done_before, $sformatf("stream %0d took a dropped result", n));
+    end else begin
+      repeat (20000) begin
+        if (frames_done[n] != done_before) break;
+        @(posedge clk);
+      end
+      check(frames_done[n] == done_before + 1, $sformatf("stream %0d frame not taken", n));
+    end
+    fo_ready_percent = 60;
+  endtask
+
+  function automatic void axis_quat(int axis, real deg, output real q[4]);
+    q = '{$cos(deg * PI / 360.0), 0.0, 0.0, 0.0};
+    q[axis] = $sin(deg * PI / 360.0);
+  endfunction
+
+  // Rotation a (x) b (x) c from three axis angles in degrees.
+  function automatic void chain_quat(int a_axis, real a_deg, int b_axis, real b_deg, int c_axis,
+                                     real c_deg, output real q[4]);
+    real qa [4];
+    real qb [4];
+    real qc [4];
+    real tmp[4];
+    axis_quat(a_axis, a_deg, qa);
+    axis_quat(b_axis, b_deg, qb);
+    axis_quat(c_axis, c_deg, qc);
+    qmul_real(qa, qb, tmp);
+    qmul_real(tmp, qc, q);
+  endfunction
+
+  // The result must also match a value computed outside the simulator from
+  // the same printed inputs, which carry six decimals.
+  task automatic check_known(int n, real want[4], string what);
+    real d;
+    real worst;
+    worst = 0.0;
+    for (int c = 0; c < 4; c++) begin
+      d = model_q_v[n][c] - want[c];
+      if (d < 0.0) d = -d;
+      if (d > worst) worst = d;
+    end
+    check(worst < 2.0e-6, $sformatf(
+          "%s: q_virtual (%.6f %.6f %.6f %.6f) is %.2e from (%.6f %.6f %.6f %.6f)",
+          what,
+          model_q_v[n][0],
+          model_q_v[n][1],
+          model_q_v[n][2],
+          model_q_v[n][3],
+          worst,
+          want[0],
+          want[1],
+          want[2],
+          want[3]
+          ));
+  endtask
+
+  // Bring stream n to a previous q_v of p with a lock reference of about p:
+  // stabilization off takes p exactly and drops the reference, the next
+  // frame with the lock captures it.
+  task automatic lock_on_at(int n, real p[4]);
+    settings[n].eis_en = 1'b0;
+    directed_frame(n, p, 1'b0);
+    settings[n].eis_en = 1'b1;
+    settings[n].lock   = 1'b1;
+    directed_frame(n, p, 1'b0);
+    check(model_ref_ok[n], "lock reference not captured");
+  endtask
+
+  // Horizon lock cases: the reported mismatches and a tilted reference with a
+  // previous q_v that carries roll against it after a clamp.
+  task automatic lock_cases();
+    real p[4];
+    real q[4];
+    real want[4];
+    real r[4];
+    int clamps_before;
+    settings[0].out_w = 256;
+    settings[0].out_h = 256;
+    settings[0].scale_x = 88474;  // 1.35
+    settings[0].scale_y = 88474;
+    settings[0].margin_x = 83;
+    settings[0].margin_y = 19;
+    settings[0].fx = 64'd500 << 16;
+    settings[0].fy = 64'd500 << 16;
+    settings[0].coef = '{1000, 2000, 4000, 16'h1999, 8000, 12000, 20000, 30000};
+
+    // throughput, seed 19, cycle 121044, stream 0
+    p = '{0.999990, -0.000696, 0.000045, 0.004347};
+    q = '{0.999766, -0.003975, 0.002510, 0.021107};
+    qnorm_real(p);
+    qnorm_real(q);
+    lock_on_at(0, p);
+    directed_frame(0, q, 1'b0);
+    want = '{0.999990, -0.001024, 0.000289, 0.004347};
+    check_known(0, want, "throughput case");
+
+    // drop_storm, seed 19, cycle 179130, stream 1, coefficient 0.2 at k = 3
+    settings[0].coef[3] = 16'h3333;
+    p = '{0.999986, -0.002233, 0.000486, 0.004827};
+    q = '{0.999650, -0.001354, -0.000281, 0.026433};
+    qnorm_real(p);
+    qnorm_real(q);
+    lock_on_at(0, p);
+    directed_frame(0, q, 1'b0);
+    want = '{0.999986, -0.002058, 0.000324, 0.004827};
+    check_known(0, want, "drop_storm case");
+
+    // reference pitched 3 degrees and rolled 2, then a clamped frame that
+    // leaves roll against it, then a free frame
+    chain_quat(1, 3.0, 3, 2.0, 2, 0.0, r);
+    lock_on_at(0, r);
+    settings[0].margin_x = 4;
+    settings[0].margin_y = 3;
+    chain_quat(1, 3.4, 3, 6.0, 2, 0.3, q);
+    clamps_before = clamps_seen;
+    directed_frame(0, q, 1'b0);
+    check(clamps_seen == clamps_before + 1, "tilted reference: frame not clamped");
+    settings[0].margin_x = 200;
+    settings[0].margin_y = 200;
+    settings[0].coef = '{30000, 30000, 30000, 30000, 30000, 30000, 30000, 30000};
+    chain_quat(1, 2.2, 3, -1.5, 2, 1.0, q);
+    directed_frame(0, q, 1'b0);
+    chain_quat(1, 4.0, 2, 2.0, 3, 5.0, q);
+    directed_frame(0, q, 1'b0);
+  endtask
+
+  // Drops of offered results: the next frame starts from the last accepted
+  // q_v, and a reference captured in a dropped frame is not kept.
+  task automatic drop_cases();
+    real a[4];
+    real b[4];
+    real c[4];
+    settings[0].margin_x = 300;
+    settings[0].margin_y = 300;
+    settings[0].coef = '{6000, 6000, 6000, 6000, 6000, 6000, 6000, 6000};
+    chain_quat(1, 0.5, 2, 0.2, 3, 0.4, a);
+    chain_quat(1, 1.5, 2, -0.6, 3, 2.0, b);
+    chain_quat(1, -0.5, 2, 0.8, 3, -1.5, c);
+
+    settings[0].lock   = 1'b0;
+    settings[0].eis_en = 1'b0;
+    directed_frame(0, a, 1'b0);
+    settings[0].eis_en = 1'b1;
+    directed_frame(0, b, 1'b1);
+    directed_frame(0, c, 1'b0);
+
+    settings[0].eis_en = 1'b0;
+    directed_frame(0, a, 1'b0);
+    settings[0].eis_en = 1'b1;
+    settings[0].lock   = 1'b1;
+    directed_frame(0, b, 1'b1);
+    check(!model_ref_ok[0], "reference kept from a dropped frame");
+    directed_frame(0, c, 1'b0);
+    directed_frame(0, b, 1'b0);
+
+    // every frame dropped at some stage, one in four taken
+    for (int f = 0; f < 24; f++) begin
+      real q[4];
+      chain_quat(1, 0.1 * real'(f), 2, -0.05 * real'(f), 3, 0.3 * real'(f % 5), q);
+      if (f % 4 == 3) begin
+        directed_frame(0, q, 1'b0);
+      end else if (f % 4 == 2) begin
+        directed_frame(0, q, 1'b1);
+      end else begin
+        forced_q[0] = q;
+        forced_on[0] = 1'b1;
+        fo_ready_percent = 0;
+        start_frame(0);
+        repeat ($urandom_range(400)) @(posedge clk);
+        if (f % 2 == 0) begin
+          drop_stream(0);
+        end else begin
+          start_frame(0);
+          repeat ($urandom_range(400)) @(posedge clk);
+          drop_stream(0);
+        end
+        repeat (4) @(posedge clk);
+        fo_ready_percent = 60;
+      end
+    end
+  endtask
+
   task automatic random_settings(int n);
     settings[n] = new();
     settings[n].source = $urandom_range(1);
@@ -464,6 +678,7 @@ module tb_smoother;
       model_v_ok[n] = 1'b0;
       model_ref_ok[n] = 1'b0;
       frames_done[n] = 0;
+      forced_on[n] = 1'b0;
       settings[n].pack(stream_cfg[n], frame[n]);
     end
     r_valid = 1'b0;
@@ -510,6 +725,11 @@ module tb_smoother;
       end
       "toggle", "drop", "reset": begin
       end
+      "lock_case", "drop_offered": begin
+        active_streams = 1;
+        flip_percent = 0;
+        settings[0] = new();
+      end
       default: $fatal(1, "unknown test %s", test_mode);
     endcase
 
@@ -518,16 +738,22 @@ module tb_smoother;
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
 
-    fork
-      stream_frames(0, 3600);
-      stream_frames(1, 4100);
-      stream_frames(2, 5200);
-      stream_frames(3, 2900);
-      if (test_mode == "reset") reset_in_traffic();
-    join
+    if (test_mode == "lock_case") begin
+      lock_cases();
+    end else if (test_mode == "drop_offered") begin
+      drop_cases();
+    end else begin
+      fork
+        stream_frames(0, 3600);
+        stream_frames(1, 4100);
+        stream_frames(2, 5200);
+        stream_frames(3, 2900);
+        if (test_mode == "reset") reset_in_traffic();
+      join
+    end
     repeat (20000) @(posedge clk);
 
-    for (int n = 0; n < NUM_STREAMS; n++) begin
+    for (int n = 0; n < active_streams; n++) begin
       check(!outstanding[n], $sformatf("stream %0d frame never produced a result", n));
       check(frames_done[n] > 0, $sformatf("stream %0d produced no result", n));
     end
