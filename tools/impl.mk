@@ -1,30 +1,48 @@
 # Synthesis, layout and equivalence of the engine with the licensed tools.
 # Called from the Makefile as: make -f tools/impl.mk synth|pnr BUILD=<absolute folder> [DESIGN=<module>]
 
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DELETE_ON_ERROR:
+
 DESIGN      ?= kv_eis
 BUILD       ?= $(CURDIR)/build
+THREADS     ?= $(shell nproc)
+RTL_LISTS   ?= rtl/kv_eis.f syn/macros.f
+SDC         ?= syn/constraints.sdc
 PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 LIB_DIR      = $(PLATFORM_DIR)/lib/NLDM
-CELL_LIBS    = $(wildcard $(foreach g,SEQ INVBUF SIMPLE AO OA,$(LIB_DIR)/asap7sc7p5t_$(g)_RVT_SS_nldm_*.lib*))
-MACRO_LIBS   = $(foreach m,fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
-                 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(LIB_DIR)/$(m).lib)
+
+# Slow corner, RVT. The cells come first because the first library sets the time unit.
+CELL_LIBS    = $(foreach g,SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz \
+                 OA_RVT_SS_nldm_211120.lib.gz,$(LIB_DIR)/asap7sc7p5t_$(g))
+MACRO_NAMES  = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+               fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS   = $(foreach m,$(MACRO_NAMES),$(LIB_DIR)/$(m).lib)
+# The platform's DONT_USE_CELLS, so that layout repair and synthesis draw on the same cells.
+DONT_USE     = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
 SYN_DIR      = $(BUILD)/synth/$(DESIGN)
 NETLIST      = $(SYN_DIR)/$(DESIGN).v
+SYN_SOURCES  = $(shell cat $(RTL_LISTS) | sed -e 's://.*::' -e 's:#.*::')
 
 .PHONY: synth pnr
 
 synth: $(NETLIST)
 
-$(NETLIST): $(shell cat rtl/kv_eis.f syn/macros.f) syn/constraints.sdc
+# The run fails where the clock is out of reach (FLOW-042) or missed, after the reports are written.
+$(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
+	rm -rf $(SYN_DIR)
 	mkdir -p $(SYN_DIR)
-	gatesyn --top $(DESIGN) $(foreach l,$(CELL_LIBS) $(MACRO_LIBS),--lib $(l)) \
-	  --sdc syn/constraints.sdc --same-polarity --threads $(shell nproc) \
-	  --stages $(SYN_DIR)/stages -D KV_MACROS -f rtl/kv_eis.f -f syn/macros.f \
-	  -o $@ 2>&1 | tee $(SYN_DIR)/synth.log
-	grep -E "FLOW-04[0-6]" $(SYN_DIR)/synth.log
+	gatesyn tools/synth.tcl $(DESIGN) $(SYN_DIR) $(SDC) \
+	  "$(CELL_LIBS) $(MACRO_LIBS)" "$(RTL_LISTS)" "KV_MACROS" "$(DONT_USE)" $(THREADS) \
+	  2>&1 | tee $(SYN_DIR)/synth.log
+	grep -E "FLOW-04[0-6]" $(SYN_DIR)/synth.log | tee $(SYN_DIR)/timing.txt
+	! grep -qE "FLOW-042|clock of [0-9]+ ps is missed" $(SYN_DIR)/timing.txt
 
 pnr: $(NETLIST)
 	mkdir -p $(BUILD)/pnr/$(DESIGN)
 	cd $(BUILD)/pnr/$(DESIGN) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_DIR=$(CURDIR) DESIGN_NAME=$(DESIGN) \
-	  NETLIST=$(NETLIST) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(shell nproc)
+	  NETLIST=$(NETLIST) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(THREADS)
