@@ -19,3 +19,11 @@ set_input_delay  -clock core_clk -min 20 [get_ports i_rst_n]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# The scheduler drives the drop and frame-start pulses straight from registers, so a unit
+# built alone sees them early in the cycle. Units withdraw work in the cycle of such a pulse,
+# which puts a few gates between these inputs and some outputs.
+set register_inputs [get_ports -quiet {i_stream_drop* i_frame_start*}]
+if {[llength $register_inputs] > 0} {
+  set_input_delay -clock core_clk -max [expr {0.2 * $clock_period}] $register_inputs
+}
