@@ -19,8 +19,8 @@ next one. Before the first SOF after reset neither record exists, and after it
 only the frame being written does.
 
 The scheduler pulses ``i_src_switch[s]`` one cycle after every ``i_sof[s]``,
-so the source pending bank becomes active at that SOF and never in the middle
-of a frame. The record of the new frame takes the active source bank and
+whether or not a source bank is pending, so the source pending bank becomes
+active at that SOF and never in the middle of a frame. The record of the new frame takes the active source bank and
 generation of the cycle after the switch. A commit that copies source ``s``
 and lands in the SOF cycle or in the cycle after it therefore takes effect at
 that frame, and a later commit waits for the next SOF.
@@ -34,8 +34,9 @@ Start-of-frame events
 
 A stream's start-of-frame event is the SOF of its source when ``trigger`` is
 ``TRIG_SOF``, and its ``i_trigger[n]`` pulse when ``trigger`` is ``TRIG_EXT``.
-The source and the trigger mode are taken from the stream's pending bank if it
-has one, and otherwise from its active bank. Events are ignored while that bank
+The source, the trigger mode and ``trig_rows`` are taken from the stream's
+pending bank if it has one, and otherwise from its active bank, as they stand
+in the cycle after the event. Events are ignored while that bank
 has ``enable`` clear and while the stream is blocked by a configuration error
 (see Configuration check).
 
@@ -128,18 +129,20 @@ clear holds nothing.
 A bank may begin a frame only if its way mask meets no way held by another
 stream and its reserve plus the reserves held by the other streams is at most
 128. Otherwise the stream stays idle (``STATE_WAITING``) with its event queued,
-and it reduces its holding to the ways that both its active and its new mask
-contain and to the smaller of the two reserves. It begins as soon as the other
-streams have released what it needs. Only one stream applies a bank in any
+and it reduces its holding to the ways that both its holding and its new mask
+contain and to the smaller of the two reserves. It checks again in every cycle
+and begins as soon as the other streams have released what it needs. Only one stream applies a bank in any
 cycle, the lowest-numbered one, so two streams can never take the same free way
 at once.
 
 Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
 gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Each finishes its frame.
-At its next event stream 1 finds ways 6 and 7 held, so it waits holding ways 2
-to 5, and stream 2 waits holding no way. Stream 2 then finds ways 0 and 1 free
-and begins, and stream 1 begins at its following event. Neither waits longer
-than one frame of the other, and no way is ever held by two streams.
+If stream 1 reaches its next event first, it finds ways 6 and 7 held, so it
+waits holding ways 2 to 5. At its own event stream 2 finds ways 0 and 1 free
+and begins, and from the next cycle stream 1 finds ways 6 and 7 free and begins
+too. In the other order stream 2 waits holding no way and stream 1 begins at
+its event. Neither waits longer than one frame of the other, and no way is ever
+held by two streams.
 
 The cache sees the active banks. While a stream waits, its active bank still
 names its old reserve, so the cache can keep the old reserve apart until the
@@ -201,15 +204,18 @@ these steps in order:
 * dispatch to the planner (``o_plan``), in raster order per stream, while the
   stream has fewer than 16 blocks dispatched and not retired;
 * walk done (``i_walk_done``);
-* ready, from the cycle after its walk is done, while no fill is outstanding
-  for it or any earlier unretired block of its stream
-  (``i_fill_busy[n][seq mod 16]`` of the current cycle);
+* ready, from the second cycle after its walk is done, while
+  ``i_fill_busy[n]`` of the previous cycle shows no fill outstanding for it or
+  any earlier unretired block of its stream (bit ``seq mod 16``);
 * issue to execute (``o_exec``), in order within the stream;
 * retirement at ``i_read_done``;
 * written at ``i_blk_written``.
 
 The frame is done, with the ``frame_done`` event, when its last block is
-written. ``o_retired_seq[n]`` is the sequence number of the oldest block not
+written. The scheduler registers ``i_walk_done``, ``i_read_done``,
+``i_blk_written`` and ``i_fill_busy`` before it uses them, so
+``o_retired_seq[n]`` and ``o_mesh_free[n]`` follow ``i_read_done`` two cycles
+later, and ``frame_done`` follows the last ``i_blk_written`` two cycles later. ``o_retired_seq[n]`` is the sequence number of the oldest block not
 yet retired, or of the next block to be dispatched when none is outstanding.
 ``o_mesh_free[n]`` is ``floor(16 by / cell_h)`` for band ``by`` of that block,
 with ``cell_h = (out_h + 15) >> 4``. It is zero in the cycle of
@@ -243,12 +249,13 @@ winner is chosen in two steps.
    in stream order and wrapping round, becomes current with a deficit of
    ``weight - 1``. After reset stream 0 is current and every deficit is zero.
 
-Grants of the first step leave the round-robin state unchanged. Tokens are
-blocks. A stream whose active bank is an enabled PREVIEW bank counts cycles
-from zero, starting in the first such cycle. In a cycle in which the count has
+Grants of the first step leave the round-robin state unchanged. The arbiters
+see the ``enable``, ``cls``, ``weight`` and bucket fields of the active bank one
+cycle late. Tokens are blocks. A stream that the arbiter sees as an enabled
+PREVIEW stream counts cycles from zero, starting in the first such cycle. In a cycle in which the count has
 reached ``bucket_period - 1`` it gains a token and the count restarts at zero.
-The token is usable from the next cycle, and the count never exceeds
-``bucket_depth``. Other streams hold no token and no count.
+The token is usable from the next cycle, and a stream never holds more than
+``bucket_depth`` tokens. Other streams hold no token and no count.
 
 A stream that keeps a ready block is issued before the other streams receive
 more than ``B = sum(weight) + sum(bucket_depth + r)`` blocks, where the first
@@ -285,8 +292,9 @@ Each of these causes drops the running frame of its stream:
      - ``i_wr_err_valid[n]`` with that code
    * - producer wait
      - ``ERR_PROD_TIMEOUT``
-     - ``i_row_wait[n]`` high for ``prod_timeout`` cycles in a row while
-       ``o_rows_avail[n]`` does not change (zero disables)
+     - the cycle after the ``prod_timeout``-th cycle in a row in which
+       ``i_row_wait[n]`` is high and ``o_rows_avail[n]`` does not change (zero
+       disables)
    * - source overrun
      - ``ERR_OVERRUN``
      - an SOF of the frame's source with the frame's buffer index, while the
@@ -298,9 +306,11 @@ Each of these causes drops the running frame of its stream:
      - ``ERR_ABORT``
      - ``i_abort[n]``
 
-A cause seen in cycle ``t`` pulses ``o_stream_drop[n]`` in cycle ``t + 1``.
-From then on the stream dispatches and issues nothing, and its planned, walked
-and ready blocks are discarded. The stream is ``STATE_DRAINING`` for at least
+An error input or an abort in cycle ``t`` pulses ``o_stream_drop[n]`` in
+cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
+producer wait in the cycle after the one that the table gives. The stream
+dispatches and issues nothing from the cycle before the pulse, and its planned,
+walked and ready blocks are discarded. The stream is ``STATE_DRAINING`` for at least
 64 cycles and until ``i_rd_busy[n]``, ``i_mshr_busy[n]`` and ``i_wr_busy[n]``
 are all low. It then reports ``frame_dropped`` with the code, and becomes idle
 or begins its waiting frame. A stream whose transactions never complete stays

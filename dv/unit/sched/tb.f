@@ -1,0 +1,11 @@
+rtl/kv_pkg.sv
+rtl/cache/kv_cache_pkg.sv
+rtl/sched/kv_sched_pkg.sv
+rtl/sched/kv_sched_source.sv
+rtl/sched/kv_sched_check.sv
+rtl/sched/kv_sched_frame.sv
+rtl/sched/kv_sched_arb.sv
+rtl/sched/kv_sched.sv
++incdir+dv/unit/sched
+dv/unit/sched/tb_sched_pkg.sv
+dv/unit/sched/tb_sched.sv

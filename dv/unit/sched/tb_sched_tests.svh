@@ -1,0 +1,926 @@
+// Directed and random tests of the scheduler testbench, included in tb_sched.
+
+  // Waits for a posedge at which the producer of source s raises its SOF.
+  task automatic wait_sof_edge(input int s);
+    do @(posedge clk); while (!(prod_on[s] && prod_in_gap[s] && prod_count[s] >= prod_gap[s]));
+  endtask
+
+  task automatic wait_rows(input int s, input int rows);
+    do @(posedge clk); while (!(int'(rows_released[s]) >= rows && !sof[s]));
+  endtask
+
+  task automatic run_producer(input int s, input int lines, input int height, input int gap,
+                              input int ring);
+    line_cycles[s] = lines;
+    prod_height[s] = height;
+    prod_gap[s] = gap;
+    prod_ring[s] = ring;
+    prod_on[s] = 1;
+  endtask
+
+  task automatic check_counts(input int n, input int done, input int dropped, input string what);
+    check(ev_done[n] == done, $sformatf("%s: stream %0d done %0d, expected %0d", what, n, ev_done[n], done));
+    check(ev_dropped[n] == dropped, $sformatf("%s: stream %0d dropped %0d, expected %0d", what, n, ev_dropped[n], dropped));
+  endtask
+
+  task automatic check_skips(input int n);
+    check(ev_skipped[n] == exp_skips[n], $sformatf("stream %0d: %0d skipped frames, model %0d", n, ev_skipped[n], exp_skips[n]));
+  endtask
+
+  // BASIC FRAMES
+  task automatic test_basic();
+    stream_cfg_t cfg;
+    run_producer(0, 2, 512, 200, 3);
+    shadow_src[0] = default_src(0);
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    wait_done(0, 4, 20000);
+    check_counts(0, ev_done[0], 0, "basic");
+    check(ev_taken[0] >= 4, "basic: frames begun");
+
+    // a new bank takes effect at the next frame
+    cfg.out_w = 512;
+    cfg.out_h = 288;
+    cfg.dst_count = 2;
+    start_stream(0, cfg);
+    wait_done(0, 3, 20000);
+    check(act_cfg[0].out_w == 512 && act_cfg[0].out_h == 288, "basic: new bank not applied");
+    wait_cycles(50);
+    check_skips(0);
+    check(ev_dropped[0] == 0, "basic: no drop expected");
+  endtask
+
+  // EXTERNAL TRIGGER
+  task automatic test_trigger();
+    stream_cfg_t cfg;
+    run_producer(0, 4, 512, 100, 3);
+    cfg = default_stream(0);
+    cfg.trigger = TRIG_EXT;
+    cfg.trig_rows = 200;
+    start_stream(0, cfg);
+
+    // no source frame yet: the trigger is skipped
+    wait_cycles(20);
+    pulse_trigger(0);
+    wait_cycles(20);
+    check(ev_skipped[0] == 1 && ev_taken[0] == 0, "trigger: a trigger with no frame is skipped");
+
+    // first frame, too few rows and no complete frame: skipped
+    wait_rows(0, 50);
+    pulse_trigger(0);
+    wait_cycles(20);
+    check(ev_skipped[0] == 2 && ev_taken[0] == 0, "trigger: early trigger without a complete frame is skipped");
+
+    // enough rows: the frame being written
+    wait_rows(0, 250);
+    pulse_trigger(0);
+    wait_done(0, 1, 5000);
+
+    // next frame, early: the last complete frame
+    wait_sof_edge(0);
+    wait_rows(0, 20);
+    pulse_trigger(0);
+    wait_done(0, 1, 5000);
+
+    // trigger in the SOF cycle: the frame that has just completed
+    wait_sof_edge(0);
+    trigger[0] <= 1'b1;
+    @(posedge clk);
+    trigger[0] <= 1'b0;
+    wait_done(0, 1, 5000);
+
+    // with trig_rows zero the trigger in the SOF cycle takes the new frame
+    cfg.trig_rows = 0;
+    start_stream(0, cfg);
+    wait_rows(0, 100);
+    pulse_trigger(0);
+    wait_done(0, 1, 5000);
+    wait_sof_edge(0);
+    trigger[0] <= 1'b1;
+    @(posedge clk);
+    trigger[0] <= 1'b0;
+    wait_done(0, 1, 5000);
+
+    // triggers at several phases of a frame
+    cfg.trig_rows = 300;
+    start_stream(0, cfg);
+    for (int phase = 0; phase < 6; phase++) begin
+      wait_rows(0, 40 + 90 * phase);
+      pulse_trigger(0);
+      wait_done(0, 1, 8000);
+    end
+    wait_cycles(20);
+    check_skips(0);
+    check(ev_dropped[0] == 0, "trigger: no drop expected");
+  endtask
+
+  // SKIPPED FRAMES
+  task automatic test_skip();
+    stream_cfg_t cfg;
+    // a frame outlasts a source frame but not the ring of four buffers
+    run_producer(0, 1, 300, 40, 4);
+    exec_time_max = 45;
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    wait_done(0, 3, 40000);
+    check(ev_skipped[0] > 0, "skip: a slow stream must skip source frames");
+
+    // external triggers in bursts while a frame runs
+    exec_time_max = 10;
+    cfg.trigger = TRIG_EXT;
+    cfg.trig_rows = 0;
+    start_stream(0, cfg);
+    for (int i = 0; i < 12; i++) begin
+      wait_cycles($urandom_range(30, 400));
+      pulse_trigger(0);
+    end
+    wait_cycles(6000);
+    check_skips(0);
+    check(ev_dropped[0] == 0, $sformatf("skip: no drop expected, last error %0d", last_error[0]));
+  endtask
+
+  // DEFICIT ROUND ROBIN
+  task automatic test_drr();
+    stream_cfg_t cfg;
+    int total;
+    run_producer(0, 1, 256, 4000, 3);
+    walk_max = 0;
+    fill_max = 0;
+    exec_time_max = 0;
+    exec_ready_pct = 70;
+    arb_check_on = 1;
+    for (int n = 0; n < NS; n++) begin
+      cfg = default_stream(n);
+      cfg.weight = 8'(n + 1);
+      shadow_stream[n] = cfg;
+    end
+    commit(4'b1111);
+    wait_done(3, 2, 30000);
+    total = 0;
+    foreach (issued_count[n]) total += issued_count[n];
+    check(total > 100, "drr: too few issues");
+    // while all four were backlogged each round gives n + 1 blocks to stream n
+    begin
+      int run_length[NS];
+      int last = -1;
+      int run = 0;
+      int wrong = 0;
+      for (int i = 0; i < 40 && i < issue_order.size(); i++) begin
+        if (issue_order[i] == last) begin
+          run++;
+        end else begin
+          if (last >= 0 && i > 12 && run > last + 1) wrong++;
+          last = issue_order[i];
+          run = 1;
+        end
+      end
+      check(wrong == 0, "drr: a stream got more than its quantum in a row");
+    end
+    arb_check_on = 0;
+  endtask
+
+  // PREVIEW PRIORITY WITH TOKENS
+  task automatic test_preview();
+    stream_cfg_t cfg;
+    int preview_issues;
+    run_producer(0, 1, 256, 4000, 3);
+    walk_max = 2;
+    fill_max = 3;
+    exec_time_max = 2;
+    exec_ready_pct = 60;
+    arb_check_on = 1;
+    cfg = default_stream(0);
+    cfg.cls = CLASS_PREVIEW;
+    cfg.weight = 1;
+    cfg.bucket_depth = 3;
+    cfg.bucket_period = 30;
+    shadow_stream[0] = cfg;
+    for (int n = 1; n < 3; n++) begin
+      cfg = default_stream(n);
+      cfg.weight = 4;
+      shadow_stream[n] = cfg;
+    end
+    commit(4'b0111);
+    wait_done(0, 2, 30000);
+    wait_done(1, 1, 30000);
+    preview_issues = issued_count[0];
+    check(preview_issues > 0, "preview: preview stream issued nothing");
+
+    // a second PREVIEW stream shares the priority step
+    cfg = default_stream(3);
+    cfg.cls = CLASS_PREVIEW;
+    cfg.bucket_depth = 1;
+    cfg.bucket_period = 12;
+    cfg.weight = 2;
+    start_stream(3, cfg);
+    wait_done(3, 2, 30000);
+    arb_check_on = 0;
+  endtask
+
+  // DROP CAUSES
+  task automatic test_drop(input string cause);
+    stream_cfg_t cfg;
+    int done_before;
+    int witness_before;
+    run_producer(0, 2, 512, 200, 3);
+    run_producer(1, 3, 300, 150, 3);
+    exec_time_max = 12;
+    cfg = default_stream(0);
+    if (cause == "prod_timeout") cfg.prod_timeout = 24'd50;
+    shadow_stream[0] = cfg;
+    // the witness stream reads the other source
+    cfg = default_stream(1);
+    cfg.source = 1'b1;
+    shadow_stream[1] = cfg;
+    commit(4'b0011);
+    wait_done(0, 1, 20000);
+
+    // inject in the middle of the next frame
+    do @(posedge clk); while (!(tb_run[0] && ret_idx[0] > 6));
+    witness_before = ev_dropped[1];
+    done_before = ev_done[0];
+    rd_hold[0] = 1;
+    case (cause)
+      "rd_resp": begin expected_error[0] = ERR_RD_RESP; pulse_rd_error(0, ERR_RD_RESP); end
+      "rd_timeout": begin expected_error[0] = ERR_RD_TIMEOUT; pulse_rd_error(0, ERR_RD_TIMEOUT); end
+      "rd_firewall": begin expected_error[0] = ERR_RD_FIREWALL; pulse_rd_error(0, ERR_RD_FIREWALL); end
+      "wr_resp": begin expected_error[0] = ERR_WR_RESP; pulse_wr_error(0, ERR_WR_RESP); end
+      "wr_firewall": begin expected_error[0] = ERR_WR_FIREWALL; pulse_wr_error(0, ERR_WR_FIREWALL); end
+      "exec_miss": begin expected_error[0] = ERR_EXEC_MISS; pulse_ex_miss(0); end
+      "abort": begin expected_error[0] = ERR_ABORT; abort(0); end
+      "prod_timeout": begin
+        expected_error[0] = ERR_PROD_TIMEOUT;
+        row_wait[0] <= 1'b1;
+        // the producer stops releasing rows until the timeout has struck
+        prod_on[0] = 0;
+      end
+      "overrun": begin
+        expected_error[0] = ERR_OVERRUN;
+        queue_check_on = 0;
+        prod_on[0] = 0;
+        pulse_sof(0, int'(frame[0].src_buf));
+      end
+      "two": begin
+        // two causes in one cycle report the smaller code
+        expected_error[0] = ERR_RD_TIMEOUT;
+        fork
+          pulse_rd_error(0, ERR_RD_TIMEOUT);
+          pulse_wr_error(0, ERR_WR_RESP);
+          pulse_ex_miss(0);
+        join
+      end
+      default: begin
+        check(0, $sformatf("unknown cause %s", cause));
+      end
+    endcase
+    do @(posedge clk); while (!tb_drain[0] && cyc < watchdog);
+    row_wait[0] <= 1'b0;
+    check(stream_state[0] == STATE_DRAINING, "drop: stream not draining after the drop");
+
+    // nothing is dispatched or issued while draining, and the drain waits for reads
+    begin
+      int disp_at_drop = disp_seq[0];
+      int iss_at_drop = issued_count[0];
+      wait_cycles(300);
+      check(disp_seq[0] == disp_at_drop && issued_count[0] == iss_at_drop, "drop: blocks dispatched or issued while draining");
+      check(stream_state[0] == STATE_DRAINING, "drop: drain ended with a read outstanding");
+      check(ev_dropped[0] == 0 || last_error[0] != expected_error[0], "drop: dropped before the reads completed");
+    end
+    rd_hold[0] = 0;
+    wait_cycles(DRAIN_MIN + 20);
+    check(ev_dropped[0] == 1, "drop: frame_dropped not reported after the drain");
+    check(last_error[0] == err_e'(expected_error[0]), $sformatf("drop: last error %0d, expected %0d", last_error[0], expected_error[0]));
+
+    // the other stream is unaffected
+    check(ev_dropped[1] == witness_before, "drop: the other stream dropped a frame");
+    if (cause == "overrun" || cause == "prod_timeout") begin
+      prod_on[0] = 1;
+    end
+    wait_done(1, 2, 20000);
+    if (cause == "abort") begin
+      wait_cycles(3000);
+      check(ev_done[0] == done_before, "abort: the stream ran a frame after the abort");
+      check(stream_state[0] == STATE_IDLE, "abort: stream not idle");
+      check(!act_cfg[0].enable, "abort: enable not cleared");
+    end else begin
+      wait_done(0, 1, 20000);
+    end
+  endtask
+
+  // DRAIN THAT NEVER ENDS
+  task automatic test_drain_stuck();
+    run_producer(0, 2, 512, 200, 3);
+    exec_time_max = 10;
+    shadow_stream[0] = default_stream(0);
+    shadow_stream[1] = default_stream(1);
+    commit(4'b0011);
+    do @(posedge clk); while (!(tb_run[0] && ret_idx[0] > 4));
+    wr_hold[0] = 1;
+    expected_error[0] = ERR_WR_RESP;
+    pulse_wr_error(0, ERR_WR_RESP);
+    wait_done(1, 4, 20000);
+    check(stream_state[0] == STATE_DRAINING, "drain: stream must stay draining");
+    check(ev_dropped[0] == 0, "drain: dropped reported with a write outstanding");
+    wr_hold[0] = 0;
+    wait_cycles(DRAIN_MIN + 10);
+    check(ev_dropped[0] == 1 && last_error[0] == ERR_WR_RESP, "drain: drop not reported once the writes ended");
+    wait_done(0, 1, 20000);
+  endtask
+
+  // ABORT WITH READS IN FLIGHT
+  task automatic test_abort_inflight();
+    stream_cfg_t cfg;
+    run_producer(0, 2, 512, 200, 3);
+    exec_time_max = 10;
+    fill_max = 40;
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    do @(posedge clk); while (!(tb_run[0] && mshr_busy[0] && ret_idx[0] > 2));
+    mshr_hold[0] = 1;
+    expected_error[0] = ERR_ABORT;
+    abort(0);
+    wait_cycles(6);
+    check(tb_drain[0], "abort: no drop");
+    wait_cycles(500);
+    check(stream_state[0] == STATE_DRAINING && ev_dropped[0] == 0, "abort: drain ended with MSHRs held");
+    mshr_hold[0] = 0;
+    wait_state(0, STATE_IDLE, 1000);
+    check(ev_dropped[0] == 1 && last_error[0] == ERR_ABORT, "abort: ERR_ABORT not reported");
+    begin
+      int taken = ev_taken[0];
+      wait_cycles(3000);
+      check(ev_taken[0] == taken, "abort: a frame began after the abort");
+    end
+    // a new commit brings the stream back
+    start_stream(0, cfg);
+    wait_done(0, 2, 20000);
+  endtask
+
+  // CONFIGURATION CHECK
+  function automatic stream_cfg_t mutate(input stream_cfg_t base, input int kind);
+    stream_cfg_t b = base;
+    case (kind)
+      0: b.out_w = 13'(254);
+      1: b.out_w = 13'(258);
+      2: b.out_w = 13'(256 + 4 * $urandom_range(0, 60));
+      3: b.out_h = 13'(255);
+      4: b.out_h = 13'(254);
+      5: b.out_h = 13'(256 + 2 * $urandom_range(0, 60));
+      6: b.scale_x = 18'h03fff;
+      7: b.scale_x = 18'h04000;
+      8: b.scale_y = 18'h20001;
+      9: begin b.scale_y = 18'h08000; end
+      10: b.crop_x = 24'(16 * 256);  // left edge exactly at the margin
+      11: b.crop_x = 24'(16 * 256 - 1);
+      12: b.crop_y = 24'(16 * 256 - 1);
+      13: b.crop_x = 24'((1024 - 16 - 256) * 256);  // right edge exactly at the width
+      14: b.crop_x = 24'((1024 - 16 - 256) * 256 + 1);
+      15: b.crop_y = 24'((512 - 16 - 256) * 256 + 1);
+      16: b.way_mask = 8'b0000_0001;
+      17: b.way_mask = 8'b0000_0011;
+      18: b.mshr_reserve = b.mshr_quota + 1;
+      19: b.mshr_quota = 0;
+      20: b.mshr_quota = 8'd129;
+      21: b.rd_win_hi = b.rd_win_lo;
+      22: b.wr_win_hi = b.wr_win_lo;
+      23: b.dst_base = b.dst_base + 40'h80;
+      24: b.dst_pitch = 16'd256;
+      25: b.dst_pitch = 16'd200;
+      26: b.dst_count = 0;
+      27: b.dst_count = 5;
+      28: b.weight = 0;
+      29: begin b.cls = CLASS_PREVIEW; b.bucket_depth = 0; end
+      30: begin b.cls = CLASS_PREVIEW; b.bucket_depth = 17; end
+      31: begin b.cls = CLASS_PREVIEW; b.bucket_period = 0; end
+      32: begin b.cls = CLASS_PREVIEW; b.bucket_depth = 16; end
+      33: begin b.scale_x = 18'h20000; b.way_mask = 8'h0f; b.crop_x = 24'(16 * 256); end
+      36: begin b.scale_y = 18'h20000; b.way_mask = 8'h0f; b.crop_y = 24'(0); b.margin_y = 16'd0; end
+      37: begin b.scale_y = 18'h20000; b.way_mask = 8'h03; b.crop_y = 24'(0); b.margin_y = 16'd0; end
+      38: begin b.scale_x = 18'h20000; b.way_mask = 8'h0f; b.crop_x = 24'(16 * 256 + 1); end
+      34: b.dst_chroma_offset = 32'h100;
+      35: b.dst_stride = 32'h1080;
+      default: begin
+        b.out_w = 13'(4 * $urandom_range(60, 300));
+        b.out_h = 13'(2 * $urandom_range(120, 300));
+        b.scale_x = 18'($urandom_range(18'h03000, 18'h21000));
+        b.scale_y = 18'($urandom_range(18'h03000, 18'h21000));
+        b.crop_x = 24'($urandom_range(0, 300 * 256));
+        b.crop_y = 24'($urandom_range(0, 200 * 256));
+        b.margin_x = 16'($urandom_range(0, 40));
+        b.margin_y = 16'($urandom_range(0, 40));
+        b.way_mask = 8'($urandom_range(1, 255));
+      end
+    endcase
+    return b;
+  endfunction
+
+  task automatic test_config();
+    stream_cfg_t cfg;
+    stream_cfg_t previous_active;
+    int kinds = 39 + 40;
+    int legal_count = 0;
+    int illegal_count = 0;
+    queue_check_on = 0;
+    check_mesh_on = 1;
+    run_producer(0, 1, 512, 60, 3);
+    exec_time_max = 0;
+    shadow_src[0] = default_src(0);
+    for (int k = 0; k < kinds; k++) begin
+      bit legal;
+      int taken;
+      int dropped;
+      cfg = mutate(default_stream(0), k);
+      cfg.enable = 1'b1;
+      legal = bank_legal(cfg, src_act[0].width == 0 ? shadow_src[0] : src_act[0]);
+      previous_active = act_cfg[0];
+      taken = ev_taken[0];
+      dropped = ev_dropped[0];
+      start_stream(0, cfg);
+      begin
+        int waited = 0;
+        while (ev_taken[0] == taken && ev_dropped[0] == dropped && waited < 6000) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      if (legal) begin
+        legal_count++;
+        check(ev_taken[0] == taken + 1 && ev_dropped[0] == dropped, $sformatf("config kind %0d: legal bank not applied", k));
+        check(act_cfg[0] == cfg, $sformatf("config kind %0d: active bank differs from the commit", k));
+        // stop the frame so the next bank starts from idle
+        expected_error[0] = ERR_ABORT;
+        abort(0);
+        wait_state(0, STATE_IDLE, 40000);
+        expected_error[0] = -1;
+      end else begin
+        illegal_count++;
+        check(ev_dropped[0] == dropped + 1 && last_error[0] == ERR_CONFIG && ev_taken[0] == taken,
+              $sformatf("config kind %0d: illegal bank not refused", k));
+        check(act_cfg[0] == previous_active, $sformatf("config kind %0d: refused bank became active", k));
+        // the stream ignores events until a new commit
+        begin
+          int d = ev_dropped[0];
+          int t = ev_taken[0];
+          wait_cycles(1500);
+          check(ev_dropped[0] == d && ev_taken[0] == t, $sformatf("config kind %0d: stream not blocked after ERR_CONFIG", k));
+        end
+      end
+    end
+    check(legal_count > 5 && illegal_count > 20, $sformatf("config: %0d legal and %0d illegal banks", legal_count, illegal_count));
+  endtask
+
+  // WAY AND RESERVE HANDOVER
+  int handover_waits;
+
+  task automatic test_handover();
+    stream_cfg_t one;
+    stream_cfg_t two;
+    run_producer(0, 1, 512, 100, 3);
+    run_producer(1, 2, 300, 100, 3);
+    exec_time_max = 3;
+    one = default_stream(1);
+    one.way_mask = 8'h3f;
+    one.mshr_reserve = 100;
+    one.mshr_quota = 120;
+    two = default_stream(2);
+    two.way_mask = 8'hc0;
+    two.mshr_reserve = 20;
+    two.source = 1'b1;
+    shadow_stream[1] = one;
+    shadow_stream[2] = two;
+    commit(4'b0110);
+    wait_done(1, 2, 20000);
+    wait_done(2, 2, 20000);
+
+    // one commit swaps both; the blocked waits are counted from the scheduler's own
+    // state, only to show that the case was reached
+    fork
+      begin
+        handover_waits = 0;
+        repeat (30000) begin
+          @(posedge clk);
+          if ((u_dut.g_stream[1].u_frame.state_r == 3'd2 && !u_dut.g_stream[1].u_frame.ways_free)
+              || (u_dut.g_stream[2].u_frame.state_r == 3'd2 && !u_dut.g_stream[2].u_frame.ways_free))
+            handover_waits++;
+        end
+      end
+    join_none
+    one.way_mask = 8'hfc;
+    one.mshr_reserve = 20;
+    two.way_mask = 8'h03;
+    two.mshr_reserve = 100;
+    two.mshr_quota = 110;
+    shadow_stream[1] = one;
+    shadow_stream[2] = two;
+    commit(4'b0110);
+    wait_done(1, 2, 20000);
+    wait_done(2, 2, 20000);
+    check(act_cfg[1].way_mask == 8'hfc && act_cfg[2].way_mask == 8'h03, "handover: new masks not active");
+    check(handover_waits > 0, "handover: no stream ever waited for a way or reserve");
+    check(ev_dropped[1] == 0 && ev_dropped[2] == 0, "handover: a frame was dropped");
+
+    // and back, committed while both run at different phases
+    one.way_mask = 8'h0f;
+    two.way_mask = 8'hf0;
+    shadow_stream[1] = one;
+    shadow_stream[2] = two;
+    commit(4'b0010);
+    wait_cycles(700);
+    commit(4'b0100);
+    wait_done(1, 2, 20000);
+    wait_done(2, 2, 20000);
+    check(act_cfg[1].way_mask == 8'h0f && act_cfg[2].way_mask == 8'hf0, "handover: second swap not active");
+  endtask
+
+  // SOURCE CHANGE WITH AN EXTERNALLY TRIGGERED STREAM
+  task automatic test_srcgen();
+    stream_cfg_t cfg;
+    stream_cfg_t wide;
+    src_cfg_t src;
+    run_producer(0, 4, 512, 100, 3);
+    queue_check_on = 0;
+    cfg = default_stream(0);
+    cfg.trigger = TRIG_EXT;
+    cfg.trig_rows = 100;
+    start_stream(0, cfg);
+    wait_rows(0, 150);
+    pulse_trigger(0);
+    wait_done(0, 1, 10000);
+
+    // the new bank needs the new source width
+    src = default_src(0);
+    src.width = 14'(2048);
+    wide = cfg;
+    wide.out_w = 13'(1024);
+    wide.dst_pitch = 16'(2048);
+    check(!bank_legal(wide, default_src(0)) && bank_legal(wide, src), "srcgen: setup");
+    wait_rows(0, 200);
+    shadow_src[0] = src;
+    shadow_stream[0] = wide;
+    commit(4'b0001);
+
+    // triggers previous_active the source SOF take frames of the old generation
+    pulse_trigger(0);
+    wait_done(0, 1, 10000);
+    check(act_cfg[0].out_w == 256, "srcgen: old bank not kept for a frame of the old generation");
+    check(frame[0].src.width == 14'(1024), "srcgen: frame record not of the old generation");
+    check(ev_dropped[0] == 0, "srcgen: configuration error for a frame of the old generation");
+
+    // after the SOF the frame of the new generation takes the new bank
+    wait_sof_edge(0);
+    wait_rows(0, 150);
+    pulse_trigger(0);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_w == 1024, "srcgen: new bank not applied");
+    check(frame[0].src.width == 14'(2048), "srcgen: frame not of the new generation");
+    check(ev_dropped[0] == 0, "srcgen: configuration error");
+
+    // an idle stream: a trigger previous_active the SOF is skipped, not an error
+    expected_error[0] = ERR_ABORT;
+    abort(0);
+    wait_state(0, STATE_IDLE, 20000);
+    expected_error[0] = -1;
+    wait_rows(0, 150);
+    src.width = 14'(4096);
+    wide.out_w = 13'(2048);
+    wide.dst_pitch = 16'(2048);
+    wide.enable = 1'b1;
+    shadow_src[0] = src;
+    shadow_stream[0] = wide;
+    commit(4'b0001);
+    begin
+      int skipped = ev_skipped[0];
+      int dropped = ev_dropped[0];
+      pulse_trigger(0);
+      wait_cycles(100);
+      check(ev_skipped[0] == skipped + 1 && ev_dropped[0] == dropped, "srcgen: idle stream must skip a trigger of the old generation");
+    end
+    wait_sof_edge(0);
+    wait_rows(0, 150);
+    pulse_trigger(0);
+    wait_done(0, 1, 40000);
+    check(act_cfg[0].out_w == 2048 && frame[0].src.width == 14'(4096), "srcgen: idle stream did not start with the new bank");
+    check(ev_dropped[0] == 0, $sformatf("srcgen: %0d drops, last error %0d", ev_dropped[0], last_error[0]));
+  endtask
+
+  // COMMIT ON THE START-OF-FRAME CYCLE
+  task automatic test_commit_sof();
+    stream_cfg_t cfg;
+    int blocks;
+    run_producer(0, 1, 512, 600, 3);
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    wait_done(0, 2, 20000);
+
+    // commit in the SOF cycle: the frame of this SOF uses it
+    cfg.out_h = 13'(320);
+    shadow_stream[0] = cfg;
+    wait_sof_edge(0);
+    commit_mask <= 4'b0001;
+    @(posedge clk);
+    commit_mask <= '0;
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 320 && frame_nby[0] == 20, "commit on SOF: the frame of that SOF did not take the commit");
+
+    // a source commit in the cycle after the SOF reaches that frame
+    shadow_src[0] = default_src(0);
+    shadow_src[0].exposure = 32'd4321;
+    wait_sof_edge(0);
+    @(posedge clk);
+    commit_mask <= 4'b0001;
+    @(posedge clk);
+    commit_mask <= '0;
+    wait_done(0, 1, 20000);
+    check(frame[0].src.exposure == 32'd4321, "commit after SOF: source bank not taken at that SOF");
+
+    // a commit well after the frame began waits for the next frame
+    wait_sof_edge(0);
+    wait_cycles(20);
+    cfg.out_h = 13'(256);
+    shadow_stream[0] = cfg;
+    commit(4'b0001);
+    check(act_cfg[0].out_h == 320, "late commit: applied to the running frame");
+    wait_done(0, 2, 20000);
+    check(act_cfg[0].out_h == 256, "late commit: not applied at the next frame");
+  endtask
+
+  // COMMIT IN THE ACTIVATION CYCLE
+  // The testbench watches the scheduler's own apply grant only to time the commit.
+  // A lag of one lands the commit in the cycle before the activation pulse, two in
+  // the cycle of the pulse.
+  task automatic commit_at_activation(input int n, input int lag);
+    do @(posedge clk); while (!u_dut.apply_grant[n]);
+    repeat (lag - 1) @(posedge clk);
+    commit_mask <= NS'(1) << n;
+    @(posedge clk);
+    commit_mask <= '0;
+  endtask
+
+  task automatic test_commit_activate();
+    stream_cfg_t cfg;
+    run_producer(0, 1, 512, 600, 3);
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    wait_done(0, 1, 20000);
+
+    // first commit pending, second lands on the activation: the frame uses the second
+    cfg.out_h = 13'(288);
+    start_stream(0, cfg);
+    cfg.out_h = 13'(352);
+    shadow_stream[0] = cfg;
+    commit_at_activation(0, 1);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 352 && frame_nby[0] == 22, $sformatf("commit before activation: frame ran with out_h %0d", act_cfg[0].out_h));
+
+    // the same with the commit in the cycle of the pulse, which the register block bypasses
+    cfg.out_h = 13'(288);
+    start_stream(0, cfg);
+    cfg.out_h = 13'(384);
+    shadow_stream[0] = cfg;
+    commit_at_activation(0, 2);
+    check(activate[0], "commit at activation: commit not in the cycle of the pulse");
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 384 && frame_nby[0] == 24, $sformatf("commit at activation: frame ran with out_h %0d", act_cfg[0].out_h));
+
+    // an illegal bank landing on the activation is refused before the frame begins
+    cfg.out_h = 13'(320);
+    start_stream(0, cfg);
+    cfg.out_h = 13'(257);
+    shadow_stream[0] = cfg;
+    begin
+      int taken = ev_taken[0];
+      commit_at_activation(0, 2);
+      wait_cycles(300);
+      check(ev_taken[0] == taken && last_error[0] == ERR_CONFIG, "commit at activation: illegal bank not refused");
+    end
+    cfg.out_h = 13'(256);
+    start_stream(0, cfg);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 256, "commit at activation: stream did not recover");
+  endtask
+
+  // WAITING EVENT OVERWRITTEN
+  task automatic test_overwrite();
+    stream_cfg_t cfg;
+    int taken;
+    int skipped;
+    exec_time_max = 100;
+    cfg = default_stream(0);
+    cfg.trigger = TRIG_EXT;
+    cfg.trig_rows = 0;
+    start_stream(0, cfg);
+    pulse_sof(0, 0);
+    wait_cycles(10);
+    pulse_trigger(0);
+    do @(posedge clk); while (!tb_run[0]);
+    pulse_sof(0, 1);
+    wait_cycles(10);
+    pulse_trigger(0);
+    wait_cycles(10);
+    check(stream_state[0] == STATE_RUNNING && u_dut.g_stream[0].u_frame.queue_valid_r, "overwrite: event not waiting");
+    taken = ev_taken[0];
+    skipped = ev_skipped[0];
+    // the producer starts writing buffer 1 again: the waiting event is lost
+    pulse_sof(0, 1);
+    wait_cycles(10);
+    check(ev_skipped[0] == skipped + 1, "overwrite: the overwritten event was not counted as skipped");
+    wait_done(0, 1, 20000);
+    wait_cycles(200);
+    check(ev_taken[0] == taken && ev_dropped[0] == 0, "overwrite: a frame began from an overwritten buffer");
+    check_skips(0);
+  endtask
+
+  // DISABLE BY COMMIT
+  task automatic test_disable();
+    stream_cfg_t cfg;
+    stream_cfg_t other;
+    int taken;
+    run_producer(0, 2, 512, 100, 3);
+    exec_time_max = 20;
+    cfg = default_stream(0);
+    cfg.way_mask = 8'h0f;
+    start_stream(0, cfg);
+    do @(posedge clk); while (!(tb_run[0] && ret_idx[0] > 3));
+    // the stream gives up its ways after the frame
+    cfg.enable = 1'b0;
+    start_stream(0, cfg);
+    other = default_stream(1);
+    other.way_mask = 8'h07;
+    start_stream(1, other);
+    wait_done(0, 1, 20000);
+    taken = ev_taken[0];
+    wait_done(1, 2, 20000);
+    check(!act_cfg[0].enable && !pend[0], "disable: disabled bank not applied after the frame");
+    check(u_dut.held_ways[0] == '0, "disable: ways still held");
+    check(ev_taken[0] == taken && stream_state[0] == STATE_IDLE, "disable: disabled stream began a frame");
+  endtask
+
+  // REQUESTS THAT MEET
+  // The apply grant and the writer model's queue are watched only to time the requests.
+  task automatic test_collide();
+    stream_cfg_t cfg;
+    int taken;
+    int dropped;
+    run_producer(0, 1, 512, 400, 3);
+    exec_time_max = 2;
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    wait_done(0, 1, 20000);
+
+    // abort in the cycle of o_frame_start: the frame is dropped with ERR_ABORT
+    do @(posedge clk); while (!u_dut.apply_grant[0]);
+    @(posedge clk);
+    @(posedge clk);
+    abort_mask[0] <= 1'b1;
+    @(posedge clk);
+    abort_mask[0] <= 1'b0;
+    @(posedge clk);
+    check(frame_start[0] && abort_pulse[0], "collide: abort not aligned with the frame start");
+    expected_error[0] = ERR_ABORT;
+    wait_state(0, STATE_IDLE, 2000);
+    check(ev_dropped[0] == 1 && last_error[0] == ERR_ABORT, "collide: abort at frame start not reported");
+    expected_error[0] = -1;
+
+    // abort while the check runs: no frame, no event
+    start_stream(0, cfg);
+    do @(posedge clk); while (u_dut.g_stream[0].u_frame.state_r != 3'd1);
+    taken = ev_taken[0];
+    dropped = ev_dropped[0];
+    abort(0);
+    wait_cycles(2000);
+    check(ev_taken[0] == taken && ev_dropped[0] == dropped && stream_state[0] == STATE_IDLE,
+          "collide: abort during the check must leave the stream idle without an event");
+
+    // last block written and a read error in the same cycle: the frame is done
+    start_stream(0, cfg);
+    wait_done(0, 1, 20000);
+    do begin
+      @(posedge clk);
+    end while (!(tb_run[0] && write_q.size() > 0 && write_q[0].timer == 0 && write_q[0].blk.stream == 2'd0
+                 && int'(write_q[0].blk.bx) == frame_nbx[0] - 1 && int'(write_q[0].blk.by) == frame_nby[0] - 1
+                 && !(exec_q.size() > 0 && exec_q[0].timer == 0)));
+    rd_err_valid[0] <= 1'b1;
+    rd_err_code[0]  <= ERR_RD_RESP;
+    @(posedge clk);
+    rd_err_valid[0] <= 1'b0;
+    check(blk_written_valid, "collide: error not aligned with the last write");
+    dropped = ev_dropped[0];
+    wait_cycles(200);
+    check(ev_dropped[0] == dropped, "collide: a cause in the cycle of the last write dropped the frame");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    stream_cfg_t cfg;
+    run_producer(0, 2, 512, 200, 3);
+    run_producer(1, 3, 300, 100, 2);
+    exec_time_max = 6;
+    cfg = default_stream(0);
+    shadow_stream[0] = cfg;
+    cfg = default_stream(1);
+    cfg.source = 1'b1;
+    cfg.trigger = TRIG_EXT;
+    shadow_stream[1] = cfg;
+    commit(4'b0011);
+    wait_rows(1, 100);
+    pulse_trigger(1);
+    do @(posedge clk); while (!(tb_run[0] && ret_idx[0] > 5));
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      check(!plan_valid && !exec_valid, "reset: offers during reset");
+      for (int n = 0; n < NS; n++) begin
+        check(!frame[n].running && stream_state[n] == STATE_IDLE && !activate[n] && !frame_start[n]
+              && stream_event[n] == '0 && !stream_drop[n], $sformatf("reset: stream %0d not idle", n));
+      end
+      check(!src_switch[0] && !src_switch[1], "reset: source switch during reset");
+    end
+    clear_counts();
+    shadow_stream[0] = default_stream(0);
+    rst_n <= 1'b1;
+    // commit and SOF in the first cycle after reset
+    prod_on[0] = 0;
+    commit_mask <= 4'b0001;
+    manual_sof[0] <= 1'b1;
+    manual_buf[0] <= 2'd1;
+    @(posedge clk);
+    commit_mask <= '0;
+    manual_sof[0] <= 1'b0;
+    wait_done(0, 1, 20000);
+    check(ev_taken[0] == 1 && frame[0].src_buf == 2'd1, "reset: the SOF of the first cycle after reset was not taken");
+    prod_on[0] = 1;
+    wait_done(0, 2, 20000);
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic test_random();
+    stream_cfg_t cfg;
+    int errors_injected = 0;
+    run_producer(0, 2, 512, 150, 3);
+    run_producer(1, 3, 400, 100, 4);
+    plan_ready_pct = 80;
+    exec_ready_pct = 70;
+    walk_max = 10;
+    fill_max = 12;
+    exec_time_max = 8;
+    for (int n = 0; n < NS; n++) begin
+      cfg = default_stream(n);
+      cfg.source = 1'(n % 2);
+      cfg.weight = 8'($urandom_range(1, 8));
+      cfg.cls = (n == 0) ? CLASS_PREVIEW : CLASS_BULK;
+      cfg.bucket_period = 16'($urandom_range(20, 200));
+      cfg.bucket_depth = 5'($urandom_range(1, 4));
+      cfg.trigger = (n == 2) ? TRIG_EXT : TRIG_SOF;
+      cfg.trig_rows = 13'($urandom_range(0, 300));
+      shadow_stream[n] = cfg;
+    end
+    commit(4'b1111);
+    for (int round = 0; round < 60; round++) begin
+      wait_cycles($urandom_range(50, 600));
+      case ($urandom_range(0, 5))
+        0: pulse_trigger(2);
+        1: if (tb_run[3]) begin pulse_rd_error(3, ERR_RD_RESP); errors_injected++; end
+        2: if (tb_run[2]) begin pulse_wr_error(2, ERR_WR_RESP); errors_injected++; end
+        3: if (tb_run[3]) begin pulse_ex_miss(3); errors_injected++; end
+        default: pulse_trigger(2);
+      endcase
+    end
+    wait_cycles(3000);
+    for (int n = 0; n < NS; n++) begin
+      check(ev_done[n] > 0, $sformatf("random: stream %0d finished no frame", n));
+      check_skips(n);
+    end
+    check(ev_dropped[0] == 0 && ev_dropped[1] == 0, "random: streams without errors dropped frames");
+  endtask
+
+  // DISPATCH
+  task automatic run_test(input string name);
+    string cause;
+    case (name)
+      "sched_basic": test_basic();
+      "sched_trigger": test_trigger();
+      "sched_skip": test_skip();
+      "sched_drr": test_drr();
+      "sched_preview": test_preview();
+      "sched_drop": begin
+        if (!$value$plusargs("cause=%s", cause)) cause = "rd_resp";
+        test_name = {name, "_", cause};
+        test_drop(cause);
+      end
+      "sched_drain_stuck": test_drain_stuck();
+      "sched_abort_inflight": test_abort_inflight();
+      "sched_config": test_config();
+      "sched_handover": test_handover();
+      "sched_srcgen": test_srcgen();
+      "sched_commit_sof": test_commit_sof();
+      "sched_commit_activate": test_commit_activate();
+      "sched_reset": test_reset();
+      "sched_collide": test_collide();
+      "sched_overwrite": test_overwrite();
+      "sched_disable": test_disable();
+      "sched_random": test_random();
+      default: check(0, $sformatf("unknown test %s", name));
+    endcase
+  endtask

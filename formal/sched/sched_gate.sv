@@ -1,0 +1,238 @@
+// Producer sync gate at the scheduler, for the proof.
+module sched_gate (
+  input logic                                          i_clk,
+  input logic                                          i_rst_n,
+  input kv_pkg::trig_e                                i_active_trigger,
+  input logic               [kv_pkg::ROW_CNT_W-1:0]    i_active_trig_rows,
+  input logic                                          i_pending,
+  input kv_pkg::trig_e                                i_pend_trigger,
+  input logic               [kv_pkg::ROW_CNT_W-1:0]    i_pend_trig_rows,
+  input logic               [kv_pkg::GEN_W-1:0]        i_pend_gen,
+  input logic                                          i_abort,
+  input logic               [kv_pkg::NUM_SOURCES-1:0]  i_sof,
+  input logic               [kv_pkg::BUF_IDX_W*2-1:0]  i_sof_buf,
+  input logic               [kv_pkg::ROW_CNT_W-1:0]    i_rows0,
+
+  input logic               [kv_pkg::GEN_W-1:0]        i_src_gen,
+  input logic                                          i_trigger,
+  input logic                                          i_apply_grant,
+  input logic                                          i_plan_take,
+  input logic                                          i_walk_done,
+  input logic               [kv_pkg::SEQ_W-1:0]        i_seq,
+  input logic                                          i_row_wait,
+  input logic               [kv_pkg::LOOKAHEAD-1:0]    i_fill_busy,
+  input logic                                          i_busy,
+  input logic                                          i_error
+);
+
+  import kv_pkg::*;
+  import kv_sched_pkg::*;
+
+  logic [      7:0] sof_count_r;
+  logic [STAMP_W-1:0] stamp0;
+
+  // BANKS
+  // One legal bank, with the trigger fields left free, keeps the check's arithmetic
+  // constant. The frame selection depends on the trigger fields only.
+  stream_cfg_t active;
+  stream_cfg_t pend_cfg;
+  src_cfg_t    src_cfg;
+
+  always_comb begin
+    src_cfg            = '0;
+    src_cfg.width      = SRC_X_W'(1024);
+    src_cfg.height     = SRC_Y_W'(512);
+    src_cfg.format     = FMT_NV12;
+    active             = '0;
+    active.enable      = 1'b1;
+    active.out_w       = OUT_DIM_W'(256);
+    active.out_h       = OUT_DIM_W'(256);
+    active.crop_x      = 24'(32 * 256);
+    active.crop_y      = 24'(32 * 256);
+    active.scale_x     = 18'h10000;
+    active.scale_y     = 18'h10000;
+    active.weight      = 8'd1;
+    active.way_mask    = 8'h03;
+    active.mshr_quota  = 8'd8;
+    active.rd_win_hi   = '1;
+    active.wr_win_hi   = '1;
+    active.dst_count   = 3'd2;
+    active.dst_pitch   = PITCH_W'(512);
+    pend_cfg           = active;
+    active.trigger     = i_active_trigger;
+    active.trig_rows   = i_active_trig_rows;
+    pend_cfg.trigger   = i_pend_trigger;
+    pend_cfg.trig_rows = i_pend_trig_rows;
+  end
+
+  // SOURCES
+  // Source 1 stays silent and the stream reads source 0.
+  logic                  sof           [NUM_SOURCES];
+  logic [ ROW_CNT_W-1:0] rows          [NUM_SOURCES];
+  logic                  src_event     [NUM_SOURCES];
+  logic [ BUF_IDX_W-1:0] src_event_buf [NUM_SOURCES];
+  logic [ ROW_CNT_W-1:0] src_event_rows[NUM_SOURCES];
+  src_rec_t              src_writing   [NUM_SOURCES];
+  src_rec_t              src_complete  [NUM_SOURCES];
+  logic [FRAME_NO_W-1:0] src_count     [NUM_SOURCES];
+  logic                  src_switch    [NUM_SOURCES];
+
+  assign sof[0]  = i_sof[0];
+  assign sof[1]  = 1'b0;
+  assign rows[0] = i_rows0;
+  assign rows[1] = '0;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    kv_sched_source u_source (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sof          (sof[s]),
+      .i_sof_buf      (i_sof_buf[BUF_IDX_W*s+:BUF_IDX_W]),
+      .i_sof_stamp    (stamp0),
+      .i_rows_released(rows[s]),
+      .i_src_cfg      (src_cfg),
+      .i_src_gen      (i_src_gen),
+      .o_switch       (src_switch[s]),
+      .o_sof_event    (src_event[s]),
+      .o_event_buf    (src_event_buf[s]),
+      .o_event_rows   (src_event_rows[s]),
+      .o_writing      (src_writing[s]),
+      .o_complete     (src_complete[s]),
+      .o_frame_count  (src_count[s])
+    );
+  end
+
+  // STREAM
+  frame_t               frame;
+  logic [ROW_CNT_W-1:0] rows_avail;
+  logic                 activate;
+  stream_event_t        stream_event;
+  stream_state_e        state;
+  logic                 apply_request;
+  logic [CACHE_WAYS-1:0] held_ways;
+  logic [MSHR_CNT_W-1:0] held_reserve;
+  logic                 frame_start;
+  logic                 invalidate;
+  logic                 drop;
+  logic                 drop_now;
+  logic [SEQ_W-1:0]     retired_seq;
+  logic [VROW_W-1:0]    mesh_free;
+  logic                 plan_request;
+  block_t               plan_block;
+  logic                 head_ready;
+  block_t               head_block;
+
+  kv_sched_frame #(
+    .STREAM(0)
+  ) u_frame (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_active         (active),
+    .i_pending        (i_pending),
+    .i_pend_cfg       (pend_cfg),
+    .i_pend_src       (src_cfg),
+    .i_pend_gen       (i_pend_gen),
+    .o_activate       (activate),
+    .i_abort          (i_abort),
+    .o_event          (stream_event),
+    .o_state          (state),
+    .i_src_event      (src_event),
+    .i_src_event_buf  (src_event_buf),
+    .i_src_event_rows (src_event_rows),
+    .i_src_writing    (src_writing),
+    .i_src_complete   (src_complete),
+    .i_src_count      (src_count),
+    .i_trigger_event  (i_trigger),
+    .i_sof            (sof),
+    .i_rows_released  (rows),
+    .i_others_ways    ('0),
+    .i_others_reserve ('0),
+    .o_apply_request  (apply_request),
+    .i_apply_grant    (i_apply_grant && apply_request),
+    .o_held_ways      (held_ways),
+    .o_held_reserve   (held_reserve),
+    .o_frame          (frame),
+    .o_frame_start    (frame_start),
+    .o_invalidate     (invalidate),
+    .o_drop           (drop),
+    .o_drop_now       (drop_now),
+    .o_retired_seq    (retired_seq),
+    .o_mesh_free      (mesh_free),
+    .o_rows_avail     (rows_avail),
+    .o_plan_request   (plan_request),
+    .o_plan_block     (plan_block),
+    .i_plan_take      (i_plan_take && plan_request),
+    .i_walk_done      (i_walk_done),
+    .i_walk_done_seq  (i_seq),
+    .i_row_wait       (i_row_wait),
+    .i_fill_busy      (i_fill_busy),
+    .i_mshr_busy      (i_busy),
+    .i_ex_miss        (i_error),
+    .o_head_ready     (head_ready),
+    .o_head_block     (head_block),
+    .i_issue_take     (1'b0),
+    .i_read_done      (1'b0),
+    .i_read_done_seq  (i_seq),
+    .i_blk_written    (1'b0),
+    .i_blk_written_seq(i_seq),
+    .i_rd_err_valid   (1'b0),
+    .i_rd_err_code    (ERR_NONE),
+    .i_rd_busy        (i_busy),
+    .i_wr_err_valid   (1'b0),
+    .i_wr_err_code    (ERR_NONE),
+    .i_wr_busy        (1'b0)
+  );
+
+  // PRODUCER MODEL
+  // The frame being written is named by its stamp, a count of SOFs, which no run
+  // of the proof's depth can wrap.
+  logic                 first_r = 1'b1;
+
+  assign stamp0 = STAMP_W'(sof_count_r) + 1'b1;
+  logic [ROW_CNT_W-1:0] rows_r;
+  logic [  STAMP_W-1:0] stamp_r;
+  logic                 writing_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    rows_r  <= i_rows0;
+    if (!i_rst_n) begin
+      writing_valid_r <= 1'b0;
+      stamp_r         <= '0;
+      sof_count_r     <= '0;
+    end else if (i_sof[0]) begin
+      writing_valid_r <= 1'b1;
+      stamp_r         <= stamp0;
+      sof_count_r     <= sof_count_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (i_rst_n == !first_r);
+    assume (!i_sof[1]);
+    if (i_sof[0]) begin
+      assume (i_rows0 == '0);
+    end else if (!first_r) begin
+      assume (i_rows0 >= rows_r);
+    end
+  end
+
+  // PROPERTY
+  // While the frame read is still being written, the stream never reports more rows
+  // than the producer has released.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (!(frame.running && writing_valid_r && !i_sof[0] && (frame.sof_stamp == stamp_r))
+              || (rows_avail <= i_rows0));
+    end
+  end
+
+  // A frame that begins while its source frame is still being written shows the
+  // proof reaches the case it is about.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (frame.running && writing_valid_r && (frame.sof_stamp == stamp_r) && (rows_avail != '0));
+    end
+  end
+
+endmodule

@@ -1,0 +1,834 @@
+// Frame control, block sequencing and fault handling of one stream.
+module kv_sched_frame
+  import kv_pkg::*;
+  import kv_sched_pkg::*;
+#(
+    parameter int STREAM = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // banks
+    input  stream_cfg_t               i_active,
+    input  logic                      i_pending,
+    input  stream_cfg_t               i_pend_cfg,
+    input  src_cfg_t                  i_pend_src,
+    input  logic          [GEN_W-1:0] i_pend_gen,
+    output logic                      o_activate,
+    input  logic                      i_abort,
+    output stream_event_t             o_event,
+    output stream_state_e             o_state,
+
+    // source records, aligned with the event stage
+    input logic                      i_src_event     [NUM_SOURCES],
+    input logic     [ BUF_IDX_W-1:0] i_src_event_buf [NUM_SOURCES],
+    input logic     [ ROW_CNT_W-1:0] i_src_event_rows[NUM_SOURCES],
+    input src_rec_t                  i_src_writing   [NUM_SOURCES],
+    input src_rec_t                  i_src_complete  [NUM_SOURCES],
+    input logic     [FRAME_NO_W-1:0] i_src_count     [NUM_SOURCES],
+    input logic                      i_trigger_event,
+
+    // producer, direct
+    input logic                 i_sof          [NUM_SOURCES],
+    input logic [ROW_CNT_W-1:0] i_rows_released[NUM_SOURCES],
+
+    // way and reserve handover
+    input  logic [CACHE_WAYS-1:0] i_others_ways,
+    input  logic [ RES_SUM_W-1:0] i_others_reserve,
+    output logic                  o_apply_request,
+    input  logic                  i_apply_grant,
+    output logic [CACHE_WAYS-1:0] o_held_ways,
+    output logic [MSHR_CNT_W-1:0] o_held_reserve,
+
+    // frame
+    output frame_t                 o_frame,
+    output logic                   o_frame_start,
+    output logic                   o_invalidate,
+    output logic                   o_drop,
+    output logic                   o_drop_now,
+    output logic   [    SEQ_W-1:0] o_retired_seq,
+    output logic   [   VROW_W-1:0] o_mesh_free,
+    output logic   [ROW_CNT_W-1:0] o_rows_avail,
+
+    // planner
+    output logic               o_plan_request,
+    output block_t             o_plan_block,
+    input  logic               i_plan_take,
+    input  logic               i_walk_done,
+    input  logic   [SEQ_W-1:0] i_walk_done_seq,
+    input  logic               i_row_wait,
+
+    // cache
+    input logic [LOOKAHEAD-1:0] i_fill_busy,
+    input logic                 i_mshr_busy,
+    input logic                 i_ex_miss,
+
+    // execute
+    output logic               o_head_ready,
+    output block_t             o_head_block,
+    input  logic               i_issue_take,
+    input  logic               i_read_done,
+    input  logic   [SEQ_W-1:0] i_read_done_seq,
+    input  logic               i_blk_written,
+    input  logic   [SEQ_W-1:0] i_blk_written_seq,
+
+    // read and write paths
+    input logic i_rd_err_valid,
+    input err_e i_rd_err_code,
+    input logic i_rd_busy,
+    input logic i_wr_err_valid,
+    input err_e i_wr_err_code,
+    input logic i_wr_busy
+);
+
+  // STATE
+  frame_state_e                    state_r;
+  frame_state_e                    state_nxt;
+
+  // event queue
+  logic                            queue_valid_r;
+  logic                            queue_valid_nxt;
+  // The record is valid whenever the queue is, so its valid bit is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  src_rec_t                        queue_rec_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [   SOURCE_W-1:0] queue_source_r;
+
+  // frame begin
+  logic                            use_pending_r;
+  logic                            fallback_r;
+  logic                            launch_pending_r;
+  logic          [   SOURCE_W-1:0] launch_source_r;
+  logic          [      GEN_W-1:0] launch_gen_r;
+  logic          [            1:0] check_count_r;
+  logic                            blocked_r;
+  logic                            blocked_pending_r;
+  logic          [   SOURCE_W-1:0] blocked_source_r;
+  logic          [      GEN_W-1:0] blocked_gen_r;
+  logic          [ CACHE_WAYS-1:0] held_ways_r;
+  logic          [ MSHR_CNT_W-1:0] held_reserve_r;
+
+  // running frame
+  frame_t                          frame_r;
+  logic          [   SOURCE_W-1:0] frame_source_r;
+  logic          [ FRAME_NO_W-1:0] frame_no_r;
+  logic          [      SEQ_W-1:0] begun_r;
+  logic          [  DST_MOD_W-1:0] begun_mod_r;
+  logic                            frame_start_r;
+  logic                            drop_r;
+  err_e                            error_r;
+  logic          [DRAIN_CNT_W-1:0] drain_count_r;
+  stream_event_t                   event_r;
+  stream_event_t                   event_nxt;
+
+  // block pointers
+  logic          [      SEQ_W-1:0] dispatch_seq_r;
+  logic          [      SEQ_W-1:0] issue_seq_r;
+  logic          [      SEQ_W-1:0] retire_seq_r;
+  logic          [      SEQ_W-1:0] written_seq_r;
+  raster_t                         dispatch_pos_r;
+  raster_t                         issue_pos_r;
+  raster_t                         retire_pos_r;
+  raster_t                         written_pos_r;
+  logic                            dispatch_done_r;
+  logic          [  LOOKAHEAD-1:0] walked_r;
+  logic          [   CELL_H_W-1:0] retire_offset_r;
+  logic          [     VROW_W-1:0] retire_vrow_r;
+  logic          [  ROW_CNT_W-1:0] rows_avail_r;
+  logic          [     WAIT_W-1:0] wait_count_r;
+
+  // BANK OF THE NEXT EVENT
+  // The fields that pick and time an event are registered off the bank ports.
+  // Only the trigger fields of the bank select the event.
+  // verilator lint_off UNUSEDSIGNAL
+  stream_cfg_t                     event_bank;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            event_enable_r;
+  logic          [   SOURCE_W-1:0] event_source_r;
+  trig_e                           event_trigger_r;
+  logic          [  ROW_CNT_W-1:0] event_trig_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_enable_r    <= 1'b0;
+      event_source_r    <= '0;
+      event_trigger_r   <= TRIG_SOF;
+      event_trig_rows_r <= '0;
+    end else begin
+      event_enable_r    <= event_bank.enable;
+      event_source_r    <= event_bank.source;
+      event_trigger_r   <= event_bank.trigger;
+      event_trig_rows_r <= event_bank.trig_rows;
+    end
+  end
+
+  logic     [SOURCE_W-1:0] event_source;
+  logic                    event_fire;
+  logic                    take_writing;
+  src_rec_t                event_rec;
+  logic                    event_take;
+  logic                    queue_overwritten;
+
+  always_comb begin
+    event_bank = i_pending ? i_pend_cfg : i_active;
+    event_source = event_source_r;
+    event_fire   = event_enable_r && !blocked_r && !i_abort
+        && ((event_trigger_r == TRIG_SOF) ? i_src_event[event_source] : i_trigger_event);
+    take_writing = (event_trigger_r == TRIG_SOF) || (i_src_writing[event_source].valid
+        && (i_src_event_rows[event_source] >= event_trig_rows_r));
+    event_rec = take_writing ? i_src_writing[event_source] : i_src_complete[event_source];
+    event_take = event_fire && event_rec.valid;
+    queue_overwritten = queue_valid_r && i_src_event[queue_source_r]
+        && (i_src_event_buf[queue_source_r] == queue_rec_r.buf_idx);
+  end
+
+  // BANK SELECTION AT LAUNCH
+  logic pending_usable;
+  logic active_usable;
+  logic quiet;
+  logic launch;
+  logic launch_use_pending;
+  logic launch_discard;
+  logic disable_apply;
+  logic activate_r;
+  logic pending_same;
+
+  always_comb begin
+    pending_usable = i_pending && (i_pend_cfg.source == queue_source_r) &&
+        !gen_older(queue_rec_r.gen, i_pend_gen);
+    active_usable = i_active.enable && (i_active.source == queue_source_r);
+    quiet = !i_rd_busy && !i_mshr_busy;
+    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort
+        && !activate_r;
+    launch = (state_r == FS_IDLE) && !disable_apply && queue_valid_r && quiet && !i_abort
+        && !queue_overwritten && !event_take;
+    launch_use_pending = pending_usable;
+    launch_discard = launch && !pending_usable && !active_usable;
+    pending_same = (i_pending == launch_pending_r) && (!launch_pending_r
+        || ((i_pend_cfg.source == launch_source_r) && (i_pend_gen == launch_gen_r)));
+  end
+
+  // CONFIGURATION CHECK
+  logic check_ok;
+  logic check_valid;
+  logic check_done;
+
+  kv_sched_check u_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(launch),
+      .i_bank (launch_use_pending ? i_pend_cfg : i_active),
+      .i_src  (queue_rec_r.cfg),
+      .o_valid(check_valid),
+      .o_ok   (check_ok)
+  );
+
+  assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
+
+  // HANDOVER
+  logic [CACHE_WAYS-1:0] new_ways;
+  logic [MSHR_CNT_W-1:0] new_reserve;
+  logic                  ways_free;
+  logic                  restart;
+  logic                  confirm;
+
+  always_comb begin
+    new_ways = use_pending_r ? i_pend_cfg.way_mask : i_active.way_mask;
+    new_reserve = use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
+    ways_free   = ((new_ways & i_others_ways) == '0)
+        && ((RES_SUM_W'(new_reserve) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
+
+    // A newer event, an overwrite, an abort or a commit sends the begin back to
+    // the launch. After the activation the pending bank is clear, so only a
+    // change of its generation tells that a commit was bypassed into the active bank.
+    restart = event_take || queue_overwritten || i_abort;
+    if ((state_r == FS_CONFIRM) && use_pending_r) begin
+      restart = restart || (i_pend_cfg.source != launch_source_r) || (i_pend_gen != launch_gen_r);
+    end else begin
+      restart = restart || !pending_same;
+    end
+
+    confirm = (state_r == FS_CONFIRM) && !restart;
+  end
+
+  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !restart;
+  // ACTIVATION
+  // The pulse leaves from a register. A commit that lands before or with it is
+  // caught by the generation check of the confirm cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      activate_r <= 1'b0;
+    end else begin
+      activate_r <= disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
+    end
+  end
+
+  assign o_activate = activate_r;
+
+  // BLOCK GEOMETRY
+  logic [    BX_W-1:0] bx_last;
+  logic [    BY_W-1:0] by_last;
+  logic [CELL_H_W-1:0] cell_h;
+  logic                running;
+
+  // The frame geometry is taken once, in the confirm cycle, when the active bank
+  // already holds the bank of the frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bx_last <= '0;
+      by_last <= '0;
+      cell_h  <= CELL_H_W'(BLOCK_H);
+    end else if (state_r == FS_CONFIRM) begin
+      bx_last <= last_bx(i_active.out_w);
+      by_last <= last_by(i_active.out_h);
+      cell_h  <= CELL_H_W'((i_active.out_h + OUT_DIM_W'(15)) >> 4);
+    end
+  end
+
+  assign running = (state_r == FS_RUN);
+
+  // BLOCK FLOW
+  logic [INFLIGHT_W-1:0] inflight;
+  logic [INFLIGHT_W-1:0] issued_span;
+  logic [ LOOKAHEAD-1:0] fill_mask;
+  logic                  head_valid;
+  logic                  walk_in_window;
+  logic                  walk_done_r;
+  logic                  read_done_r;
+  logic [     SEQ_W-1:0] read_seq_r;
+  logic                  written_r;
+  logic [     SEQ_W-1:0] written_in_seq_r;
+  logic [     SEQ_W-1:0] walk_seq_r;
+  logic [ LOOKAHEAD-1:0] fill_busy_r;
+  logic                  retire_take;
+  logic                  written_take;
+  logic                  done_now;
+  logic                  all_retired;
+  logic [    SLOT_W-1:0] slot_offset;
+
+  always_comb begin
+    inflight    = INFLIGHT_W'(dispatch_seq_r - retire_seq_r);
+    issued_span = INFLIGHT_W'(issue_seq_r - retire_seq_r);
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      slot_offset  = SLOT_W'(k) - retire_seq_r[SLOT_W-1:0];
+      fill_mask[k] = INFLIGHT_W'(slot_offset) <= issued_span;
+    end
+    head_valid = issue_seq_r != dispatch_seq_r;
+    walk_in_window = (walk_seq_r - issue_seq_r) < (dispatch_seq_r - issue_seq_r);
+    retire_take = (running || (state_r == FS_DRAIN)) && read_done_r
+        && (read_seq_r == retire_seq_r)
+        && (retire_seq_r != issue_seq_r);
+    written_take = running && written_r && (written_in_seq_r == written_seq_r)
+        && (written_seq_r != issue_seq_r);
+    done_now = written_take && (written_pos_r.bx == bx_last) && (written_pos_r.by == by_last);
+    all_retired = dispatch_done_r && (retire_seq_r == dispatch_seq_r);
+  end
+
+  // ROWS OF THE FRAME READ
+  logic                 frame_live;
+  logic [ROW_CNT_W-1:0] rows_avail_nxt;
+  logic                 rows_change;
+
+  always_comb begin
+    frame_live = (frame_no_r == i_src_count[frame_source_r]) && !i_sof[frame_source_r];
+    if (!running) begin
+      rows_avail_nxt = '0;
+    end else if (frame_live) begin
+      rows_avail_nxt = i_rows_released[frame_source_r];
+    end else begin
+      rows_avail_nxt = ROW_CNT_W'(frame_r.src.height);
+    end
+    rows_change = rows_avail_nxt != rows_avail_r;
+  end
+
+  // DROP CAUSES
+  // Error inputs are registered first, which keeps them off the issue path.
+  logic rd_err_r;
+  logic wr_err_r;
+  logic ex_miss_r;
+  logic abort_r;
+  err_e rd_code_r;
+  err_e wr_code_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_err_r  <= 1'b0;
+      wr_err_r  <= 1'b0;
+      ex_miss_r <= 1'b0;
+      abort_r   <= 1'b0;
+      rd_code_r <= ERR_NONE;
+      wr_code_r <= ERR_NONE;
+    end else begin
+      rd_err_r  <= i_rd_err_valid;
+      wr_err_r  <= i_wr_err_valid;
+      ex_miss_r <= i_ex_miss;
+      abort_r   <= i_abort;
+      rd_code_r <= i_rd_err_code;
+      wr_code_r <= i_wr_err_code;
+    end
+  end
+
+  logic       wait_step;
+  logic       timeout_hit_r;
+  logic       cause_any;
+  logic       producer_timeout;
+  logic       overrun;
+  logic [3:0] local_code;
+  err_e       drop_code;
+  logic       drop_now;
+
+  always_comb begin
+    wait_step = running && i_row_wait && !rows_change;
+    producer_timeout = running && timeout_hit_r;
+    overrun = running && i_src_event[frame_source_r]
+        && (i_src_event_buf[frame_source_r] == frame_r.src_buf) && !all_retired;
+
+    if (producer_timeout) begin
+      local_code = ERR_PROD_TIMEOUT;
+    end else if (overrun) begin
+      local_code = ERR_OVERRUN;
+    end else if (ex_miss_r) begin
+      local_code = ERR_EXEC_MISS;
+    end else if (abort_r) begin
+      local_code = ERR_ABORT;
+    end else begin
+      local_code = ERR_NONE;
+    end
+
+    drop_code = first_error(rd_err_r ? rd_code_r : ERR_NONE, wr_err_r ? wr_code_r : ERR_NONE,
+                            local_code, ERR_NONE);
+    cause_any = rd_err_r || wr_err_r || ex_miss_r || abort_r || overrun || producer_timeout;
+    drop_now = running && !done_now && cause_any;
+  end
+
+  // FRAME CONTROL
+  logic config_error;
+  logic skip;
+  logic drain_end;
+
+  always_comb begin
+    state_nxt       = state_r;
+    queue_valid_nxt = queue_valid_r;
+    event_nxt       = '0;
+    config_error    = 1'b0;
+    skip            = 1'b0;
+    drain_end       = 1'b0;
+
+    case (state_r)
+      FS_IDLE: begin
+        if (disable_apply) begin
+          queue_valid_nxt = 1'b0;
+          skip = queue_valid_r;
+        end else if (launch_discard) begin
+          queue_valid_nxt = 1'b0;
+          skip = 1'b1;
+        end else if (launch) begin
+          state_nxt = FS_CHECK;
+        end
+      end
+
+      FS_CHECK: begin
+        if (restart) begin
+          state_nxt = FS_IDLE;
+        end else if (check_done) begin
+          if (check_ok) begin
+            state_nxt = FS_HANDOVER;
+          end else begin
+            state_nxt = FS_IDLE;
+            queue_valid_nxt = 1'b0;
+            skip = fallback_r;
+            config_error = !fallback_r;
+          end
+        end
+      end
+
+      FS_HANDOVER: begin
+        if (restart) begin
+          state_nxt = FS_IDLE;
+        end else if (i_apply_grant) begin
+          state_nxt = FS_APPLY;
+        end
+      end
+
+      FS_APPLY: begin
+        state_nxt = restart ? FS_IDLE : FS_SETTLE;
+      end
+
+      FS_SETTLE: begin
+        state_nxt = (event_take || queue_overwritten || i_abort) ? FS_IDLE : FS_CONFIRM;
+      end
+
+      FS_CONFIRM: begin
+        if (restart) begin
+          state_nxt = FS_IDLE;
+        end else begin
+          state_nxt = FS_RUN;
+          queue_valid_nxt = 1'b0;
+        end
+      end
+
+      FS_RUN: begin
+        if (done_now) begin
+          state_nxt = FS_IDLE;
+          event_nxt.frame_done = 1'b1;
+        end else if (drop_now) begin
+          state_nxt = FS_DRAIN;
+        end
+      end
+
+      FS_DRAIN: begin
+        if ((drain_count_r == DRAIN_CNT_W'(DRAIN_MIN)) && !i_rd_busy && !i_mshr_busy && !i_wr_busy)
+        begin
+          state_nxt = FS_IDLE;
+          drain_end = 1'b1;
+        end
+      end
+
+      default: begin
+        state_nxt = FS_IDLE;
+      end
+    endcase
+
+    // The overwrite discards the waiting event in any state, and so does an abort.
+    if (queue_overwritten && !confirm) begin
+      queue_valid_nxt = 1'b0;
+      skip = 1'b1;
+    end
+    if (i_abort) begin
+      queue_valid_nxt = 1'b0;
+    end
+    if (event_fire) begin
+      if (event_rec.valid) begin
+        skip = skip || (queue_valid_nxt && !confirm);
+        queue_valid_nxt = 1'b1;
+      end else begin
+        skip = 1'b1;
+      end
+    end
+
+    event_nxt.sof_taken = confirm;
+    event_nxt.frame_skipped = skip;
+    if (config_error) begin
+      event_nxt.frame_dropped = 1'b1;
+      event_nxt.error = ERR_CONFIG;
+    end else if (drain_end) begin
+      event_nxt.frame_dropped = 1'b1;
+      event_nxt.error = error_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= FS_IDLE;
+      queue_valid_r <= 1'b0;
+      event_r       <= '0;
+      check_count_r <= '0;
+      drain_count_r <= '0;
+    end else begin
+      state_r       <= state_nxt;
+      queue_valid_r <= queue_valid_nxt;
+      event_r       <= event_nxt;
+      check_count_r <= (state_r == FS_CHECK) ? check_count_r + 1'b1 : '0;
+      if (state_r != FS_DRAIN) begin
+        drain_count_r <= '0;
+      end else if (drain_count_r != DRAIN_CNT_W'(DRAIN_MIN)) begin
+        drain_count_r <= drain_count_r + 1'b1;
+      end
+    end
+  end
+
+  // QUEUE AND LAUNCH RECORDS
+  always_ff @(posedge i_clk) begin
+    if (event_take) begin
+      queue_rec_r    <= event_rec;
+      queue_source_r <= event_source;
+    end
+    if (launch) begin
+      use_pending_r    <= launch_use_pending;
+      fallback_r       <= i_pending && !pending_usable;
+      launch_pending_r <= i_pending;
+      launch_source_r  <= i_pend_cfg.source;
+      launch_gen_r     <= i_pend_gen;
+    end
+  end
+
+  // CONFIGURATION ERROR BLOCK
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r         <= 1'b0;
+      blocked_pending_r <= 1'b0;
+      blocked_source_r  <= '0;
+      blocked_gen_r     <= '0;
+    end else if (config_error) begin
+      blocked_r         <= 1'b1;
+      blocked_pending_r <= use_pending_r;
+      blocked_source_r  <= launch_source_r;
+      blocked_gen_r     <= launch_gen_r;
+    end else if (blocked_r && i_pending && (!blocked_pending_r
+        || (i_pend_cfg.source != blocked_source_r) || (i_pend_gen != blocked_gen_r))) begin
+      blocked_r <= 1'b0;
+    end
+  end
+
+  // HELD WAYS AND RESERVE
+  logic idle_like;
+  assign idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_ways_r    <= '0;
+      held_reserve_r <= '0;
+    end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
+      held_ways_r    <= new_ways;
+      held_reserve_r <= new_reserve;
+    end else if (idle_like && !i_active.enable) begin
+      held_ways_r    <= '0;
+      held_reserve_r <= '0;
+    end else if ((state_r == FS_HANDOVER) && !ways_free) begin
+      held_ways_r    <= held_ways_r & new_ways;
+      held_reserve_r <= (new_reserve < held_reserve_r) ? new_reserve : held_reserve_r;
+    end
+  end
+
+  // FRAME RECORD
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r        <= '0;
+      frame_source_r <= '0;
+      frame_no_r     <= '0;
+      begun_r        <= '0;
+      begun_mod_r    <= '0;
+      frame_start_r  <= 1'b0;
+      drop_r         <= 1'b0;
+      error_r        <= ERR_NONE;
+    end else begin
+      frame_start_r <= confirm;
+      drop_r        <= drop_now;
+      if (confirm) begin
+        frame_r.running   <= 1'b1;
+        frame_r.frame_id  <= begun_r;
+        frame_r.src       <= queue_rec_r.cfg;
+        frame_r.src_buf   <= queue_rec_r.buf_idx;
+        frame_r.sof_stamp <= queue_rec_r.stamp;
+        frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
+        frame_source_r    <= queue_source_r;
+        frame_no_r        <= queue_rec_r.frame_no;
+        begun_r           <= begun_r + 1'b1;
+        begun_mod_r       <= (begun_mod_r == DST_MOD_W'(DST_MOD - 1)) ? '0 : begun_mod_r + 1'b1;
+      end else if (done_now || drop_now) begin
+        frame_r.running <= 1'b0;
+      end
+      if (drop_now) begin
+        error_r <= drop_code;
+      end
+    end
+  end
+
+  // BLOCK POINTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dispatch_seq_r  <= '0;
+      issue_seq_r     <= '0;
+      retire_seq_r    <= '0;
+      written_seq_r   <= '0;
+      dispatch_pos_r  <= '0;
+      issue_pos_r     <= '0;
+      retire_pos_r    <= '0;
+      written_pos_r   <= '0;
+      dispatch_done_r <= 1'b1;
+      walked_r        <= '0;
+    end else if (drop_now) begin
+      issue_seq_r     <= dispatch_seq_r;
+      dispatch_done_r <= 1'b1;
+      walked_r        <= '0;
+    end else if (frame_start_r) begin
+      // Nothing is dispatched in the first running cycle, so the positions restart here.
+      dispatch_pos_r  <= '0;
+      issue_pos_r     <= '0;
+      retire_pos_r    <= '0;
+      written_pos_r   <= '0;
+      dispatch_done_r <= 1'b0;
+      walked_r        <= '0;
+    end else if (drain_end) begin
+      // Blocks still in execute have had DRAIN_MIN cycles to finish their
+      // lookups, so everything dispatched now counts as retired and its pins die.
+      retire_seq_r  <= dispatch_seq_r;
+      written_seq_r <= dispatch_seq_r;
+    end else begin
+      if (i_plan_take) begin
+        dispatch_seq_r <= dispatch_seq_r + 1'b1;
+        dispatch_pos_r <= raster_next(dispatch_pos_r, bx_last);
+        walked_r[dispatch_seq_r[SLOT_W-1:0]] <= 1'b0;
+        if ((dispatch_pos_r.bx == bx_last) && (dispatch_pos_r.by == by_last)) begin
+          dispatch_done_r <= 1'b1;
+        end
+      end
+      if (running && walk_done_r && walk_in_window) begin
+        walked_r[walk_seq_r[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (i_issue_take) begin
+        issue_seq_r <= issue_seq_r + 1'b1;
+        issue_pos_r <= raster_next(issue_pos_r, bx_last);
+      end
+      if (retire_take) begin
+        retire_seq_r <= retire_seq_r + 1'b1;
+        retire_pos_r <= raster_next(retire_pos_r, bx_last);
+      end
+      if (written_take) begin
+        written_seq_r <= written_seq_r + 1'b1;
+        written_pos_r <= raster_next(written_pos_r, bx_last);
+      end
+    end
+  end
+
+  // MESH ROW OF THE OLDEST BLOCK
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || confirm) begin
+      retire_offset_r <= '0;
+      retire_vrow_r   <= '0;
+    end else if (retire_take && !drop_now && (retire_pos_r.bx == bx_last)) begin
+      if ((retire_offset_r + CELL_H_W'(BLOCK_H)) >= cell_h) begin
+        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H) - cell_h;
+        retire_vrow_r   <= retire_vrow_r + 1'b1;
+      end else begin
+        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H);
+      end
+    end
+  end
+
+  // WALK AND FILL INPUTS
+  // Both are registered, so a block is ready from the second cycle after its walk
+  // is done and is judged by the fill flags of the previous cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_done_r      <= 1'b0;
+      walk_seq_r       <= '0;
+      fill_busy_r      <= '0;
+      read_done_r      <= 1'b0;
+      read_seq_r       <= '0;
+      written_r        <= 1'b0;
+      written_in_seq_r <= '0;
+    end else begin
+      read_done_r      <= i_read_done;
+      read_seq_r       <= i_read_done_seq;
+      written_r        <= i_blk_written;
+      written_in_seq_r <= i_blk_written_seq;
+      walk_done_r      <= i_walk_done;
+      walk_seq_r       <= i_walk_done_seq;
+      fill_busy_r      <= i_fill_busy;
+    end
+  end
+
+  // PRODUCER WAIT AND ROWS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_avail_r  <= '0;
+      wait_count_r  <= '0;
+      timeout_hit_r <= 1'b0;
+    end else begin
+      rows_avail_r <= rows_avail_nxt;
+      wait_count_r <= wait_step ? wait_count_r + 1'b1 : '0;
+      // The limit is compared a cycle ahead to keep the compare off the issue path.
+      timeout_hit_r <= wait_step && (i_active.prod_timeout != '0)
+          && ((wait_count_r + 1'b1) == i_active.prod_timeout);
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    o_plan_request       = running && !dispatch_done_r && (inflight < INFLIGHT_W'(LOOKAHEAD))
+        && !cause_any;
+    o_plan_block.stream = STREAM_W'(STREAM);
+    o_plan_block.seq = dispatch_seq_r;
+    o_plan_block.bx = dispatch_pos_r.bx;
+    o_plan_block.by = dispatch_pos_r.by;
+
+    o_head_ready         = running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
+        && ((fill_busy_r & fill_mask) == '0) && !cause_any;
+    o_head_block.stream = STREAM_W'(STREAM);
+    o_head_block.seq = issue_seq_r;
+    o_head_block.bx = issue_pos_r.bx;
+    o_head_block.by = issue_pos_r.by;
+
+    case (state_r)
+      FS_RUN:   o_state = STATE_RUNNING;
+      FS_DRAIN: o_state = STATE_DRAINING;
+      FS_IDLE:  o_state = queue_valid_r ? STATE_WAITING : STATE_IDLE;
+      default:  o_state = STATE_WAITING;
+    endcase
+  end
+
+  assign o_event        = event_r;
+  assign o_frame        = frame_r;
+  assign o_frame_start  = frame_start_r;
+  assign o_invalidate   = frame_start_r;
+  assign o_drop         = drop_r;
+  assign o_drop_now     = drop_now;
+  assign o_retired_seq  = retire_seq_r;
+  assign o_mesh_free    = retire_vrow_r;
+  assign o_rows_avail   = rows_avail_r;
+  assign o_held_ways    = held_ways_r;
+  assign o_held_reserve = held_reserve_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_inflight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight <= INFLIGHT_W'(LOOKAHEAD))
+  else $error("stream %0d: more than %0d blocks in flight", STREAM, LOOKAHEAD);
+
+  a_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   SEQ_W'(issue_seq_r - retire_seq_r) <= SEQ_W'(dispatch_seq_r - retire_seq_r))
+  else $error("stream %0d: block pointers out of order", STREAM);
+
+  a_read_done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && read_done_r |-> retire_take)
+  else $error("stream %0d: read done of block %0d, expected %0d", STREAM, read_seq_r, retire_seq_r);
+
+  a_written_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && written_r |-> written_take)
+  else
+    $error("stream %0d: block %0d written, expected %0d", STREAM, written_in_seq_r, written_seq_r);
+
+  a_walk_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running && walk_done_r |-> walk_in_window)
+  else $error("stream %0d: walk done for a block not dispatched", STREAM);
+
+  a_issue_only_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_head_ready)
+  else $error("stream %0d: issue of a block that is not ready", STREAM);
+
+  a_plan_only_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_take |-> o_plan_request)
+  else $error("stream %0d: dispatch without a request", STREAM);
+
+  a_running_holds_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running |-> (held_ways_r == i_active.way_mask)
+                   && (held_reserve_r == i_active.mshr_reserve))
+  else $error("stream %0d: running with ways or reserve it does not hold", STREAM);
+
+  a_check_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_done |-> check_valid)
+  else $error("stream %0d: check result not aligned", STREAM);
+
+  a_pending_source_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch && launch_use_pending && (queue_rec_r.gen == i_pend_gen)
+                   |-> queue_rec_r.cfg == i_pend_src)
+  else $error("stream %0d: source record differs from the source bank committed with it", STREAM);
+
+  // The planner reads no row that this count does not cover, so it must never pass
+  // the producer's count of the frame while that frame is being written.
+  a_rows_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running && frame_live |-> rows_avail_r <= i_rows_released[frame_source_r])
+  else $error("stream %0d: rows available above the rows released", STREAM);
+
+  a_begin_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_rd_busy && !i_mshr_busy)
+  else $error("stream %0d: frame begins with reads outstanding", STREAM);
+`endif
+
+endmodule

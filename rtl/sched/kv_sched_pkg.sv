@@ -1,0 +1,132 @@
+// Scheduler types, sizes and small helpers.
+package kv_sched_pkg;
+
+  import kv_pkg::*;
+
+  // SIZES
+  localparam int FRAME_NO_W = 4;  // source frame count, wraps far beyond any ring
+  localparam int CHECK_LAT = 3;  // configuration check pipeline depth
+  localparam int DRAIN_MIN = 64;  // cycles before a drain may end
+  localparam int DRAIN_CNT_W = $clog2(DRAIN_MIN + 1);
+  localparam int TOKEN_W = 5;
+  localparam int DEFICIT_W = 8;
+  localparam int RES_SUM_W = MSHR_CNT_W + STREAM_W;
+  localparam int DST_MOD = 12;  // every legal dst_count divides 12
+  localparam int DST_MOD_W = 4;
+  localparam int CELL_H_W = 9;  // (4096 + 15) >> 4 = 256
+  localparam int WAIT_W = 24;  // prod_timeout width
+  localparam int INFLIGHT_W = SLOT_W + 1;  // 0..LOOKAHEAD blocks between dispatch and retirement
+
+  // Destination alignment, 256 bytes.
+  localparam int DST_ALIGN_BITS = 8;
+
+  // FRAME CONTROL STATES
+  typedef enum logic [2:0] {
+    FS_IDLE     = 3'd0,
+    FS_CHECK    = 3'd1,
+    FS_HANDOVER = 3'd2,
+    FS_APPLY    = 3'd3,
+    FS_CONFIRM  = 3'd4,
+    FS_RUN      = 3'd5,
+    FS_DRAIN    = 3'd6,
+    FS_SETTLE   = 3'd7
+  } frame_state_e;
+
+  // SOURCE FRAME RECORD
+  typedef struct packed {
+    logic                  valid;
+    src_cfg_t              cfg;
+    logic [GEN_W-1:0]      gen;
+    logic [BUF_IDX_W-1:0]  buf_idx;
+    logic [STAMP_W-1:0]    stamp;
+    logic [FRAME_NO_W-1:0] frame_no;
+  } src_rec_t;
+
+  // RASTER POSITION
+  typedef struct packed {
+    logic [BX_W-1:0] bx;
+    logic [BY_W-1:0] by;
+  } raster_t;
+
+  function automatic logic [BX_W-1:0] last_bx(input logic [OUT_DIM_W-1:0] out_w);
+    logic [OUT_DIM_W-1:0] blocks;
+    blocks = (out_w + OUT_DIM_W'(BLOCK_W - 1)) >> $clog2(BLOCK_W);
+    return BX_W'(blocks - 1'b1);
+  endfunction
+
+  function automatic logic [BY_W-1:0] last_by(input logic [OUT_DIM_W-1:0] out_h);
+    logic [OUT_DIM_W-1:0] bands;
+    bands = (out_h + OUT_DIM_W'(BLOCK_H - 1)) >> $clog2(BLOCK_H);
+    return BY_W'(bands - 1'b1);
+  endfunction
+
+  function automatic raster_t raster_next(input raster_t pos, input logic [BX_W-1:0] bx_last);
+    raster_t next;
+    if (pos.bx == bx_last) begin
+      next.bx = '0;
+      next.by = pos.by + 1'b1;
+    end else begin
+      next.bx = pos.bx + 1'b1;
+      next.by = pos.by;
+    end
+    return next;
+  endfunction
+
+  // Generation a is older than b when b - a mod 2^GEN_W lies in 1 .. 2^(GEN_W-1) - 1.
+  function automatic logic gen_older(input logic [GEN_W-1:0] a, input logic [GEN_W-1:0] b);
+    logic [GEN_W-1:0] diff;
+    diff = b - a;
+    return (diff != '0) && !diff[GEN_W-1];
+  endfunction
+
+  function automatic logic [3:0] popcount8(input logic [CACHE_WAYS-1:0] mask);
+    logic [3:0] count;
+    count = '0;
+    for (int i = 0; i < CACHE_WAYS; i++) begin
+      count = count + 4'(mask[i]);
+    end
+    return count;
+  endfunction
+
+  // Destination buffer of a frame from the frames begun modulo DST_MOD.
+  function automatic logic [BUF_IDX_W-1:0] dst_index(input logic [DST_MOD_W-1:0] begun,
+                                                     input logic [2:0] count);
+    logic [BUF_IDX_W-1:0] index;
+    case (count)
+      3'd2: index = {1'b0, begun[0]};
+      3'd3:
+      index = (begun >= 4'd9) ? BUF_IDX_W'(begun - 4'd9)
+                     : (begun >= 4'd6) ? BUF_IDX_W'(begun - 4'd6)
+                     : (begun >= 4'd3) ? BUF_IDX_W'(begun - 4'd3) : BUF_IDX_W'(begun);
+      3'd4: index = begun[1:0];
+      default: index = '0;
+    endcase
+    return index;
+  endfunction
+
+  // Smallest error code of a set of causes, ERR_NONE for none.
+  function automatic err_e first_error(input logic [3:0] a, input logic [3:0] b,
+                                       input logic [3:0] c, input logic [3:0] d);
+    logic [3:0] ab;
+    logic [3:0] cd;
+    ab = ((a != 4'd0) && ((b == 4'd0) || (a < b))) ? a : b;
+    cd = ((c != 4'd0) && ((d == 4'd0) || (c < d))) ? c : d;
+    return err_e'(((ab != 4'd0) && ((cd == 4'd0) || (ab < cd))) ? ab : cd);
+  endfunction
+
+  // Index of the first set bit at or after start, wrapping round.
+  function automatic logic [STREAM_W-1:0] rr_pick(input logic [NUM_STREAMS-1:0] request,
+                                                  input logic [STREAM_W-1:0] start);
+    logic [STREAM_W-1:0] pick;
+    logic [STREAM_W-1:0] index;
+    pick = start;
+    for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
+      index = start + STREAM_W'(i);
+      if (request[index]) begin
+        pick = index;
+      end
+    end
+    return pick;
+  endfunction
+
+endpackage
