@@ -321,7 +321,11 @@ Blocks already issued may still be in execute, where their lookups need their
 pins. While the stream drains, ``i_read_done`` of such a block still retires
 it in order. When the drain ends, ``o_retired_seq[n]`` moves past every block
 the stream dispatched, so the pins of the discarded blocks die. The 64 cycles
-cover the lookups that execute still makes for a block it cuts short.
+cover the lookups that execute still makes for a block it cuts short. An
+``i_read_done`` of a dropped block can also arrive after the drain, even after
+the next frame has begun, when it waits behind another stream's beats. Its
+sequence number then lies outside the issued window of the running frame, and
+it is ignored.
 
 An abort also empties the event queue and stops a frame begin in progress.
 The register block clears ``enable``, so the stream stays idle after the drain

@@ -782,7 +782,9 @@ module kv_sched_frame
   else $error("stream %0d: block pointers out of order", STREAM);
 
   a_read_done_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && read_done_r |-> retire_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    running && read_done_r && (SEQ_W'(read_seq_r - retire_seq_r) < SEQ_W'(issue_seq_r - retire_seq_r))
+    |-> retire_take)
   else $error("stream %0d: read done of block %0d, expected %0d", STREAM, read_seq_r, retire_seq_r);
 
   a_written_in_order :
