@@ -138,10 +138,11 @@ sequence number.
 A pin records the youngest block that looked the line up. With ``r`` the
 stream's ``i_retired_seq`` and ``s`` the pin's sequence number, the pin is live
 while the pin bit is set and ``(s - r) mod 256 < 128``. A pin whose block has
-retired is dead. A background sweep visits one set per cycle, all 384 in 384
-cycles, and clears the pin bit of every dead pin, so a dead pin never looks
-live again after the sequence number wraps. The scheduler must therefore never
-move ``i_retired_seq`` on by 128 or more within 384 cycles.
+retired is dead. A background sweep visits one set of every bank per cycle, all
+384 sets in 48 cycles, and clears the pin bit of every dead pin, so a dead pin
+never looks live again after the sequence number wraps. The scheduler must
+therefore never move ``i_retired_seq`` on by 128 or more within 48 cycles. A way
+that no enabled stream owns has its pins cleared by the sweep.
 
 Each set has a 7-bit tree pseudo-LRU. Bit 0 chooses between ways 0-3 and 4-7,
 bits 1 and 2 between the pairs of each half, and bits 3 to 6 between the ways
@@ -152,8 +153,9 @@ Prefetch lookups
 ~~~~~~~~~~~~~~~~
 
 A prefetch lookup (``pf_req_t``) names a stream ``n``, the block ``s``, the
-oldest flag, the line tag and the byte address. It is answered exactly two
-cycles after it is taken, in order, with ``PF_DONE``, ``PF_RETRY_WAY`` or
+oldest flag, the line tag and the byte address. Lookups enter a two-entry
+queue, so ``o_pf_ready`` depends on no input, and are answered in order, at
+least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY`` or
 ``PF_RETRY_MSHR``. ``PF_DONE`` means the line is present, pending or newly
 allocated, and in every case pinned for block ``s``. A refused lookup changes
 nothing and can be sent again.
@@ -193,9 +195,11 @@ When a miss passes the way conditions but no MSHR may be taken, the answer is
 
 A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
 had no live pin, and otherwise keeps the younger of the two. It touches the
-pseudo-LRU. A merge (the line is pending) also moves the MSHR's block to ``s``
-when ``s`` is older than the block it holds, so the fill counts against the
-older block. A miss answered ``PF_DONE`` takes a victim among the unpinned
+pseudo-LRU. Every lookup that finds its line pending, answered ``PF_DONE`` or
+refused, moves the MSHR's block to ``s`` when ``s`` is older than the block it
+holds, so the fill counts against the older block. For a refused lookup this
+only makes block ``s`` wait for a fill that arrives anyway. A miss answered
+``PF_DONE`` takes a victim among the unpinned
 ways: the lowest-numbered empty way if there is one, otherwise the way that the
 pseudo-LRU reaches by following, at each node, its older side when that side
 holds an unpinned way and the other side when not. The way becomes pending,
@@ -227,7 +231,8 @@ MSHR when
   three streams.
 
 The check counts every allocation at once. An MSHR freed by a fill is counted
-as held for the lookups decided in the following two cycles.
+as held for the lookups decided in the cycle the fill is taken and in the cycle
+after.
 
 Only one prefetch lookup is decided per cycle, so two streams never ask for an
 MSHR in the same cycle at the cache. The planner's port sets the order, with
@@ -236,17 +241,25 @@ PREVIEW.
 
 ``o_fill_busy[n][k]`` is set while an MSHR of stream ``n`` is held for a block
 whose sequence number modulo 16 is ``k``, and ``o_mshr_busy[n]`` while stream
-``n`` holds any MSHR. Both follow the MSHR file without delay. An allocation is
-visible in the cycle of its ``PF_DONE`` answer, and a fill clears its bit in
-the cycle after the fill is taken.
+``n`` holds any MSHR. Both are registered. An allocation, or a merge that moves
+an MSHR to an older block, shows by the cycle of its ``PF_DONE`` answer, and a
+fill clears its bit two cycles after it is written.
+
+The cache takes way masks, quotas, reserves and ``i_retired_seq`` through a
+register, so a change reaches the pin and MSHR rules one cycle later. A
+retirement seen a cycle late only keeps a pin live for that cycle.
 
 Execute lookups
 ~~~~~~~~~~~~~~~
 
 Each of the ``EX_LANES = 4`` lanes takes one lookup per cycle (``ex_req_t``)
 and answers exactly ``EX_LAT = 4`` cycles after it is taken, in order and with
-no backpressure. A lookup hits when a way of the stream holds the line, valid
-and not pending. The answer carries the line and the lookup's ``id``. Execute
+no backpressure. Lane ``i`` must only carry lines of banks ``i`` and ``i + 4``,
+which holds when the window loader assigns lookups to lanes by row modulo 4, so
+lanes never meet in a bank. ``o_ex_ready[i]`` is registered. It is low for one
+cycle when the bank pair of lane ``i`` is reserved, for a tag write or for a
+prefetch that has yielded to the lane for two cycles. A lookup hits when a way
+of the stream holds the line, valid and not pending. The answer carries the line and the lookup's ``id``. Execute
 lookups change no pin and no pseudo-LRU state, because the lines they read are
 pinned by the block in execution.
 
@@ -258,12 +271,19 @@ invalidation.
 Banks and pipeline
 ~~~~~~~~~~~~~~~~~~
 
-Every lookup reads the tag word of its set in the cycle it is taken. The cycle
-after, it compares the tags and decides, and pin, valid, pending, pseudo-LRU
-and MSHR state change at the end of that cycle. A miss writes the new tag word
+Every lookup reads the tag word of its set in the cycle it reaches its bank,
+which for a lane is the cycle it is taken. The cycle after, it compares the
+tags and decides, and pin, valid, pending, pseudo-LRU and MSHR state change at
+the end of that cycle. A miss writes the new tag word
 in the cycle after the decision. An execute hit reads the data RAM in the
-cycle after the decision. The fill of a line writes the data RAM in the cycle
-it is taken.
+cycle after the decision. A prefetch lookup is answered two cycles after its
+decision.
+
+Fills enter a two-entry buffer, so ``o_fill_ready`` depends on no input. The
+MSHR's set and way are looked up as the fill enters. The fill at the head of
+the buffer writes the data RAM in the first cycle in which its bank's data RAM
+is not read for an execute hit, and its state changes and MSHR free take place
+in that cycle. An error fill writes no data and never waits for the bank.
 
 A bank takes at most one lookup per cycle. A lookup whose decision comes one
 cycle after another in the same set sees that decision, including a tag
@@ -279,21 +299,22 @@ Collisions
    * - requests
      - outcome
    * - two lanes in one bank in one cycle
-     - cannot occur while lanes carry rows modulo 4; otherwise the
-       lower-numbered lane is taken and the other refused
+     - cannot occur, because lane ``i`` only reaches banks ``i`` and ``i + 4``
+       (an assertion checks the lane rule)
    * - prefetch and lane in one bank in one cycle
-     - the lane is taken and the prefetch refused, unless the prefetch was
-       refused in the previous cycle, in which case it is taken and the lane
-       refused
-   * - any lookup in a bank whose tag word is written in this cycle
-     - refused (the tag RAM has one port)
-   * - fill and lookup in one bank in one cycle
-     - both are taken; the fill is refused only in a cycle in which the bank's
-       data RAM is read by an execute hit, and an error fill is never refused
-   * - prefetch decision and fill of the same line in one cycle
+     - the lane is taken and the prefetch waits; after the prefetch has waited
+       two cycles for lanes, the lane of that bank is not ready in the next
+       cycle and the prefetch is taken then
+   * - lookup in a bank whose tag word is written in this cycle
+     - the prefetch waits, and the lane of that bank is not ready (the tag RAM
+       has one port)
+   * - fill and execute hit on one bank's data RAM in one cycle
+     - the hit reads and the fill waits in its buffer; an error fill never
+       waits
+   * - prefetch decision and fill write of the same line in one cycle
      - the prefetch sees the line pending and merges (``PF_DONE``); the fill
        frees the MSHR as usual
-   * - error fill and prefetch of the same line in one cycle
+   * - error fill write and prefetch decision of the same line in one cycle
      - the prefetch answers ``PF_DONE``, then the line becomes empty
    * - two MSHR requests in one cycle
      - cannot occur (one prefetch decision per cycle)
@@ -341,7 +362,10 @@ line address. ``ARQOS`` comes from the stream's class:
    * - BULK
      - 4'h4
 
-Requests wait in one queue per stream. Each cycle the master picks a stream
+The read master registers each request and places it in the next cycle. It
+takes a request in every cycle after reset, except while the four-entry
+firewall error queue could not hold it. Requests wait in one queue per stream.
+Each cycle the master picks a stream
 with a waiting request, a PREVIEW stream before any BULK stream, and rotates
 among streams of the same class. The address enters a four-entry issue queue
 that drives the AR channel, so one read can issue per cycle.
@@ -350,15 +374,18 @@ Every stream's reads are kept, in issue order, in a list of MSHR indices, and
 the read data of ID ``n`` belongs to the oldest read of the list of stream
 ``n``. Read data of different IDs may arrive in any order and may interleave
 beat by beat. The first beat of a read holds bytes 0 to 31 of the line and the
-second bytes 32 to 63. A read whose two beats are in is passed to the cache as
-a fill. A read with ``RRESP`` of SLVERR or DECERR on either beat becomes an
-error fill and reports ``ERR_RD_RESP``.
+second bytes 32 to 63. Each beat is registered and handled in the next cycle.
+A read whose two beats are in is passed to the cache as a fill through a
+four-entry fill queue, and ``RREADY`` is high while that queue has room for the
+beat, the beat registered before it and one firewall error. A read with
+``RRESP`` of SLVERR or DECERR on either beat becomes an error fill and reports
+``ERR_RD_RESP``.
 
 Firewall
 ^^^^^^^^
 
-A request is checked against the stream's read window when the read master
-takes it. The line must satisfy ``rd_win_lo <= addr`` and
+A request is checked against the stream's read window in the cycle after the
+read master takes it. The line must satisfy ``rd_win_lo <= addr`` and
 ``addr + 64 <= rd_win_hi``. A line outside the window is never issued, is
 returned to the cache as an error fill and reports ``ERR_RD_FIREWALL``.
 
@@ -387,6 +414,8 @@ Reset
 
 Reset empties both units: every way becomes empty, every MSHR is free and
 every queue and list is empty. ``o_pf_ready``, ``o_ex_ready``, ``o_fill_ready``,
-``o_rrq_ready``, ``o_axi_arvalid`` and ``o_axi_rready`` are low in reset and
-rise in the first cycle after it. Data and tag RAM contents are not cleared and
-are never used before a line is allocated.
+``o_rrq_ready``, ``o_axi_arvalid`` and ``o_axi_rready`` come from a register that
+reset clears. They are low while the units' reset is asserted and in the first
+cycle after it, and may be high from the second cycle on.
+Data and tag RAM contents are not cleared and are never used before a line is
+allocated.

@@ -1,0 +1,1059 @@
+// Tile cache testbench: planner, scheduler, window loader and read models.
+module tb_cache;
+  import kv_pkg::*;
+
+  localparam int CLK_HALF = 5;
+  localparam int MAX_BLOCKS = 64;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #CLK_HALF clk = ~clk;
+
+  // DUT PORTS
+  stream_cfg_t                 cfg          [NUM_STREAMS];
+  frame_t                      frame        [NUM_STREAMS];
+  logic                        invalidate   [NUM_STREAMS];
+  logic        [    SEQ_W-1:0] retired_seq  [NUM_STREAMS];
+  logic                        pf_valid;
+  logic                        pf_ready;
+  pf_req_t                     pf;
+  logic                        pf_rsp_valid;
+  pf_rsp_t                     pf_rsp;
+  logic                        ex_valid     [   EX_LANES];
+  logic                        ex_ready     [   EX_LANES];
+  ex_req_t                     ex_req       [   EX_LANES];
+  logic                        ex_rsp_valid [   EX_LANES];
+  ex_rsp_t                     ex_rsp       [   EX_LANES];
+  logic        [LOOKAHEAD-1:0] fill_busy    [NUM_STREAMS];
+  logic                        mshr_busy    [NUM_STREAMS];
+  logic                        ex_miss      [NUM_STREAMS];
+  logic                        rrq_valid;
+  logic                        rrq_ready;
+  rd_req_t                     rrq;
+  logic                        fill_valid;
+  logic                        fill_ready;
+  rd_fill_t                    fill;
+
+  kv_cache u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_stream_cfg  (cfg),
+      .i_frame       (frame),
+      .i_invalidate  (invalidate),
+      .i_retired_seq (retired_seq),
+      .i_pf_valid    (pf_valid),
+      .o_pf_ready    (pf_ready),
+      .i_pf          (pf),
+      .o_pf_rsp_valid(pf_rsp_valid),
+      .o_pf_rsp      (pf_rsp),
+      .i_ex_valid    (ex_valid),
+      .o_ex_ready    (ex_ready),
+      .i_ex_req      (ex_req),
+      .o_ex_rsp_valid(ex_rsp_valid),
+      .o_ex_rsp      (ex_rsp),
+      .o_fill_busy   (fill_busy),
+      .o_mshr_busy   (mshr_busy),
+      .o_ex_miss     (ex_miss),
+      .o_rrq_valid   (rrq_valid),
+      .i_rrq_ready   (rrq_ready),
+      .o_rrq         (rrq),
+      .i_fill_valid  (fill_valid),
+      .o_fill_ready  (fill_ready),
+      .i_fill        (fill)
+  );
+
+  // CHECK COUNTS
+  string test_name;
+  string test_kind;
+  int    n_pass = 0;
+  int    n_fail = 0;
+  longint cycle = 0;
+  longint watchdog = 400000;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      $error("%s: cycle %0d: %s", test_name, cycle, what);
+    end
+  endfunction
+
+  // LINE MODEL
+  // Set index and addresses from the specification, written independently.
+  function automatic int model_bank(input line_tag_t t);
+    return (int'(t.row) % 8) ^ (4 * (int'(t.col) % 2));
+  endfunction
+
+  function automatic int model_set(input line_tag_t t);
+    int g;
+    g = ((int'(t.row) / 8) + int'(t.buffer) + 2 * int'(t.source)) % 4;
+    return ((int'(t.col) % 48) + 12 * g + 6 * int'(t.plane)) % 48;
+  endfunction
+
+  function automatic int set_key(input line_tag_t t);
+    return model_bank(t) * 48 + model_set(t);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] line_addr(input line_tag_t t);
+    logic [ADDR_W-1:0] a;
+    a = (ADDR_W'(t.source) << 36) + (ADDR_W'(t.buffer) << 32) + (ADDR_W'(t.plane) << 28) +
+        (ADDR_W'(t.row) << 14) + (ADDR_W'(t.col) << 6);
+    return a;
+  endfunction
+
+  // The memory changes between frames, so a stale line shows in the data.
+  int mem_gen = 0;
+
+  function automatic logic [LINE_W-1:0] mem_line(input logic [ADDR_W-1:0] a);
+    logic [LINE_W-1:0] d;
+    for (int k = 0; k < 16; k++) begin
+      d[32*k+:32] = 32'(a[ADDR_W-1:6]) * 32'h9E37_79B1 + 32'(k) * 32'h7F4A_7C15 + 32'(a[ADDR_W-1:32]) +
+          32'(mem_gen) * 32'h0101_0101;
+    end
+    return d;
+  endfunction
+
+  // BLOCKS
+  class block_c;
+    int        stream;
+    int        seq;
+    line_tag_t lines      [$];
+    int        todo       [$];
+    int        in_flight;
+    int        done_cnt;
+    bit        walk_done;
+    int        hold_until;
+  endclass
+
+  int     ways_k      [NUM_STREAMS];
+  int     foot_f      [NUM_STREAMS];
+  int     limit_l     [NUM_STREAMS];
+  bit     active      [NUM_STREAMS];
+  int     src_of      [NUM_STREAMS];
+  int     blocks_total[NUM_STREAMS];
+  int     next_seq    [NUM_STREAMS];
+  int     retired     [NUM_STREAMS];
+  block_c blocks      [NUM_STREAMS] [$];
+  int     cursor_row  [NUM_STREAMS];
+  int     buf_of      [NUM_STREAMS];
+  int     cursor_col  [NUM_STREAMS];
+  int     max_rows    [NUM_STREAMS];
+  int     max_cols    [NUM_STREAMS];
+  int     pf_gap = 0;
+
+  // pinned lines of one set of a stream: line key -> youngest block
+  class set_pins_c;
+    int youngest[int];
+  endclass
+
+  // lines whose last fill was an error, by stream: line key -> cycle of the fill
+  longint    poisoned          [NUM_STREAMS] [int];
+  bit        had_error         [NUM_STREAMS];
+  int        poison_misses = 0;
+
+  set_pins_c pinned            [NUM_STREAMS] [int];
+
+  function automatic int line_key(input line_tag_t t);
+    return int'(t);
+  endfunction
+
+  // Drops the pins of retired blocks from one set of the pin model.
+  function automatic set_pins_c pins_of(input int n, input int key);
+    set_pins_c sp;
+    int keys[$];
+    if (!pinned[n].exists(key)) begin
+      pinned[n][key] = new();
+    end
+    sp = pinned[n][key];
+    // pins retired a while ago can no longer matter to a decision in flight
+    foreach (sp.youngest[lk]) begin
+      if (sp.youngest[lk] < retired[n] - 8) begin
+        keys.push_back(lk);
+      end
+    end
+    foreach (keys[i]) begin
+      sp.youngest.delete(keys[i]);
+    end
+    return sp;
+  endfunction
+
+  function automatic int oldest_walk(input int n);
+    for (int i = 0; i < blocks[n].size(); i++) begin
+      if (!blocks[n][i].walk_done) begin
+        return blocks[n][i].seq;
+      end
+    end
+    return next_seq[n];
+  endfunction
+
+  function automatic void new_block(input int n);
+    block_c b;
+    int rows;
+    int cols;
+    int crow;
+    int count[int];
+    b = new();
+    b.stream = n;
+    b.seq = next_seq[n];
+    next_seq[n]++;
+    rows = 4 + $urandom_range(max_rows[n] - 4);
+    cols = 1 + $urandom_range(max_cols[n] - 1);
+    for (int r = 0; r < rows; r++) begin
+      for (int c = 0; c < cols; c++) begin
+        line_tag_t t;
+        t.source = SOURCE_W'(src_of[n]);
+        t.buffer = BUF_IDX_W'(buf_of[n]);
+        t.plane  = PLANE_LUMA;
+        t.row    = SRC_Y_W'(cursor_row[n] + r);
+        t.col    = LINE_COL_W'(cursor_col[n] + c);
+        b.lines.push_back(t);
+      end
+    end
+    crow = cursor_row[n] / 2;
+    for (int r = 0; r < (rows + 1) / 2 + 2; r++) begin
+      for (int c = 0; c < cols; c++) begin
+        line_tag_t t;
+        t.source = SOURCE_W'(src_of[n]);
+        t.buffer = BUF_IDX_W'(buf_of[n]);
+        t.plane  = PLANE_CHROMA;
+        t.row    = SRC_Y_W'(crow + r);
+        t.col    = LINE_COL_W'(cursor_col[n] + c);
+        b.lines.push_back(t);
+      end
+    end
+    b.lines.shuffle();
+
+    // The footprint must respect the bound of the specification.
+    foreach (b.lines[i]) begin
+      int k;
+      k = set_key(b.lines[i]);
+      if (count.exists(k)) begin
+        count[k]++;
+      end else begin
+        count[k] = 1;
+      end
+      check(count[k] <= foot_f[n], $sformatf(
+            "footprint of stream %0d puts %0d lines in set %0d", n, count[k], k));
+    end
+
+    foreach (b.lines[i]) begin
+      b.todo.push_back(i);
+    end
+    blocks[n].push_back(b);
+
+    // next block overlaps the last column of this one
+    cursor_col[n] += (cols > 1) ? cols - 1 : 1;
+    if (cursor_col[n] > 200) begin
+      cursor_col[n] = $urandom_range(7);
+      cursor_row[n] += 16;
+    end
+  endfunction
+
+  // PREFETCH MODEL
+  typedef struct {
+    block_c blk;
+    int     idx;
+    bit     oldest;
+    longint take_cycle;
+  } pf_exp_t;
+
+  pf_exp_t pf_exp       [$];
+  block_c  pf_blk;
+  int      pf_idx;
+  int      rsp_done = 0;
+  int      rsp_way = 0;
+  int      rsp_mshr = 0;
+
+  function automatic bit pick_lookup(output block_c blk, output int idx);
+    int order[$];
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      order.push_back(n);
+    end
+    order.shuffle();
+    foreach (order[o]) begin
+      int n;
+      block_c cands[$];
+      n = order[o];
+      for (int i = 0; i < blocks[n].size(); i++) begin
+        if ((blocks[n][i].todo.size() != 0) && (blocks[n][i].hold_until <= cycle)) begin
+          cands.push_back(blocks[n][i]);
+        end
+      end
+      if (cands.size() != 0) begin
+        if ($urandom_range(99) < 50) begin
+          blk = cands[0];
+        end else begin
+          blk = cands[$urandom_range(cands.size()-1)];
+        end
+        idx = blk.todo.pop_front();
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // retirement seen by the cache in each recent cycle, which it takes one
+  // cycle late through a register
+  int retired_hist[NUM_STREAMS][16];
+
+  function automatic int retired_at(input int n, input longint c);
+    return retired_hist[n][int'(c%16)];
+  endfunction
+
+  function automatic int live_count(input set_pins_c sp, input int r);
+    int count;
+    count = 0;
+    foreach (sp.youngest[lk]) begin
+      if (sp.youngest[lk] >= r) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void handle_pf_rsp();
+    pf_exp_t e;
+    line_tag_t t;
+    int n;
+    int key;
+    int lk;
+    set_pins_c sp;
+    longint decided;
+    int r_dec;
+    int pinned_before;
+    e = pf_exp.pop_front();
+    t = e.blk.lines[e.idx];
+    n = e.blk.stream;
+    check(pf_rsp.stream == STREAM_W'(n) && pf_rsp.seq == SEQ_W'(e.blk.seq) && pf_rsp.tag == t,
+          "prefetch answer out of order");
+    check(cycle >= e.take_cycle + 4, $sformatf(
+          "prefetch answer after %0d cycles", cycle - e.take_cycle));
+    e.blk.in_flight--;
+    key = set_key(t);
+    lk = line_key(t);
+    // the answer leaves two cycles after the decision
+    decided = cycle - 2;
+    r_dec = retired_at(n, decided - 1);
+    sp = pins_of(n, key);
+    pinned_before = live_count(sp, r_dec);
+    case (pf_rsp.status)
+      PF_DONE: begin
+        rsp_done++;
+        e.blk.done_cnt++;
+        if (poisoned[n].exists(lk) && (poisoned[n][lk] == decided)) begin
+          // decided in the cycle of an error fill of the line, which empties it
+        end else if (sp.youngest.exists(lk)) begin
+          if (sp.youngest[lk] < e.blk.seq) begin
+            sp.youngest[lk] = e.blk.seq;
+          end
+        end else begin
+          sp.youngest[lk] = e.blk.seq;
+        end
+        check(live_count(sp, r_dec) <= ways_k[n], $sformatf(
+              "stream %0d pins %0d lines in set %0d with %0d ways",
+              n,
+              live_count(
+                  sp, r_dec
+              ),
+              key,
+              ways_k[n]
+              ));
+        begin
+          int younger;
+          int oldest;
+          younger = 0;
+          oldest  = oldest_walk(n);
+          foreach (sp.youngest[k2]) begin
+            if ((sp.youngest[k2] >= r_dec) && (sp.youngest[k2] > oldest)) begin
+              younger++;
+            end
+          end
+          check(younger <= limit_l[n], $sformatf(
+                "set %0d of stream %0d has %0d younger pins, limit %0d", key, n, younger, limit_l[n]
+                ));
+        end
+        if ((e.blk.done_cnt == e.blk.lines.size()) && (e.blk.todo.size() == 0)) begin
+          e.blk.walk_done = 1'b1;
+        end
+      end
+      PF_RETRY_WAY: begin
+        rsp_way++;
+        if (e.oldest) begin
+          check(pinned_before >= ways_k[n], $sformatf(
+                "oldest block %0d refused a way with %0d of %0d ways pinned",
+                e.blk.seq,
+                pinned_before,
+                ways_k[n]
+                ));
+        end
+        e.blk.todo.push_back(e.idx);
+        e.blk.hold_until = int'(cycle) + $urandom_range(30);
+      end
+      PF_RETRY_MSHR: begin
+        rsp_mshr++;
+        e.blk.todo.push_back(e.idx);
+        e.blk.hold_until = int'(cycle) + $urandom_range(30);
+      end
+      default: check(1'b0, "prefetch answer with an unknown status");
+    endcase
+  endfunction
+
+  // READ MODEL
+  typedef struct {
+    logic [MSHR_W-1:0] mshr;
+    int                stream;
+    logic [ADDR_W-1:0] addr;
+    longint            due;
+    bit                error;
+    line_tag_t         tag;
+  } read_t;
+
+  read_t reads              [          $];
+  read_t fill_wait          [int];
+  bit    fill_active = 1'b0;
+  read_t fill_cur;
+  int    outstanding        [NUM_STREAMS];
+  int    fill_lat_min = 4;
+  int    fill_lat_max = 120;
+  int    rrq_ready_pct = 80;
+  int    fills_done = 0;
+  int    err_pct = 0;
+
+
+  function automatic line_tag_t tag_of(input int n, input logic [ADDR_W-1:0] a);
+    for (int i = 0; i < blocks[n].size(); i++) begin
+      block_c b;
+      b = blocks[n][i];
+      foreach (b.lines[j]) begin
+        if (line_addr(b.lines[j]) == a) begin
+          return b.lines[j];
+        end
+      end
+    end
+    return '0;
+  endfunction
+
+  // An error fill empties the line and drops its pin.
+  function automatic void fill_taken(input read_t r);
+    int lk;
+    set_pins_c sp;
+    lk = line_key(r.tag);
+    if (r.error) begin
+      poisoned[r.stream][lk] = cycle;
+      had_error[r.stream] = 1'b1;
+      sp = pins_of(r.stream, set_key(r.tag));
+      if (sp.youngest.exists(lk)) begin
+        sp.youngest.delete(lk);
+      end
+    end else if (poisoned[r.stream].exists(lk)) begin
+      poisoned[r.stream].delete(lk);
+    end
+  endfunction
+
+  function automatic bit addr_known(input int n, input logic [ADDR_W-1:0] a);
+    for (int i = 0; i < blocks[n].size(); i++) begin
+      block_c b;
+      b = blocks[n][i];
+      foreach (b.lines[j]) begin
+        if (line_addr(b.lines[j]) == a) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void handle_rrq();
+    read_t r;
+    int n;
+    n = int'(rrq.stream);
+    foreach (reads[i]) begin
+      check(reads[i].mshr != rrq.mshr, $sformatf("MSHR %0d issued twice", rrq.mshr));
+      check(!(reads[i].stream == n && reads[i].addr == rrq.addr), $sformatf(
+            "line %h of stream %0d read twice", rrq.addr, n));
+    end
+    if (fill_active) begin
+      check(fill_cur.mshr != rrq.mshr, "MSHR issued while its fill is offered");
+    end
+    check(active[n] && addr_known(n, rrq.addr), $sformatf("read of unknown line %h", rrq.addr));
+    outstanding[n]++;
+    check(outstanding[n] <= int'(cfg[n].mshr_quota), $sformatf(
+          "stream %0d holds %0d reads over quota %0d", n, outstanding[n], cfg[n].mshr_quota));
+    r.mshr   = rrq.mshr;
+    r.stream = n;
+    r.addr   = rrq.addr;
+    r.due    = cycle + $urandom_range(fill_lat_max, fill_lat_min);
+    r.error  = ($urandom_range(99) < err_pct);
+    r.tag    = tag_of(n, rrq.addr);
+    reads.push_back(r);
+  endfunction
+
+  // EXECUTE MODEL
+  typedef struct {
+    line_tag_t tag;
+    logic [EX_TAG_W-1:0] id;
+    longint    take_cycle;
+  } ex_exp_t;
+
+  ex_exp_t   ex_exp               [EX_LANES][$];
+  line_tag_t lane_todo            [EX_LANES][$];
+  block_c    exec_blk;
+  int        exec_left = 0;
+  int        exec_done_blocks = 0;
+  int        ex_checked = 0;
+  int        ex_valid_pct = 85;
+
+  function automatic bit block_ready(input int n);
+    block_c b;
+    if (blocks[n].size() == 0) begin
+      return 1'b0;
+    end
+    b = blocks[n][0];
+    return b.walk_done && (fill_busy[n][b.seq%LOOKAHEAD] == 1'b0);
+  endfunction
+
+  function automatic void start_exec();
+    int order[$];
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      order.push_back(n);
+    end
+    order.shuffle();
+    foreach (order[o]) begin
+      int n;
+      n = order[o];
+      if (active[n] && block_ready(n)) begin
+        exec_blk  = blocks[n][0];
+        exec_left = exec_blk.lines.size();
+        foreach (exec_blk.lines[i]) begin
+          lane_todo[int'(exec_blk.lines[i].row)%EX_LANES].push_back(exec_blk.lines[i]);
+        end
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void retire_exec();
+    int n;
+    n = exec_blk.stream;
+    void'(blocks[n].pop_front());
+    retired[n]++;
+    exec_done_blocks++;
+    exec_blk = null;
+  endfunction
+
+  // CONFIGURATION
+  function automatic void set_stream(input int n, input logic [7:0] mask, input fmt_e fmt,
+                                     input logic [17:0] scale, input int quota, input int reserve,
+                                     input class_e cls, input int rows, input int cols,
+                                     input int total);
+    cfg[n] = '0;
+    frame[n] = '0;
+    cfg[n].enable = (mask != '0);
+    cfg[n].way_mask = mask;
+    cfg[n].scale_x = scale;
+    cfg[n].scale_y = scale;
+    cfg[n].mshr_quota = MSHR_CNT_W'(quota);
+    cfg[n].mshr_reserve = MSHR_CNT_W'(reserve);
+    cfg[n].cls = cls;
+    frame[n].src.format = fmt;
+    active[n] = (mask != '0);
+    ways_k[n] = $countones(mask);
+    max_rows[n] = rows;
+    max_cols[n] = cols;
+    blocks_total[n] = total;
+  endfunction
+
+  // Q2.16 scales and the F they give, from the table of the specification
+  localparam logic [17:0] SCALE_1_00 = 18'h10000;
+  localparam logic [17:0] SCALE_1_08 = 18'h1147B;
+  localparam logic [17:0] SCALE_1_52 = 18'h18520;
+  localparam logic [17:0] SCALE_2_00 = 18'h20000;
+
+  function automatic int model_f(input fmt_e fmt, input logic [17:0] sc);
+    real s;
+    real rows;
+    real bytes;
+    int  n;
+    s = real'(sc) / 65536.0;
+    rows = 24.0 * s + 6.0;
+    bytes = (130.0 * s + 16.0) * ((fmt == FMT_P010) ? 2.0 : 1.0);
+    n = 1;
+    while (rows > 32.0 * n) begin
+      n++;
+    end
+    return (bytes <= 320.0) ? n : n + 1;
+  endfunction
+
+  function automatic void finish_config();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      foot_f[n] = model_f(frame[n].src.format, cfg[n].scale_x);
+      limit_l[n] = (ways_k[n] > foot_f[n]) ? ways_k[n] - foot_f[n] : 0;
+      src_of[n] = n / 2;
+      buf_of[n] = n % 4;
+      cursor_row[n] = 8 * n;
+      cursor_col[n] = 0;
+    end
+  endfunction
+
+  // CYCLE LOOP
+  bit traffic_on = 1'b0;
+  bit done_flag = 1'b0;
+
+  function automatic bit all_done();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (active[n] && (retired[n] < blocks_total[n])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  bit trace = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (u_dut.alloc) begin
+        $display("%0d alloc mshr %0d bank %0d set %0d way %0d stream %0d tag %h seq %0d oldest %0d",
+                 cycle, u_dut.free_idx, u_dut.pf_s1_bank_r, u_dut.s1_set[u_dut.pf_s1_bank_r],
+                 u_dut.pf_way, u_dut.pf_stream, u_dut.pf_s1_r.tag, u_dut.pf_s1_r.seq,
+                 u_dut.pf_s1_r.oldest);
+      end
+      if (fill_valid) begin
+        $display("%0d offer mshr %0d ready %0d held %0d bank %0d set %0d way %0d", cycle, fill.mshr,
+                 fill_ready, u_dut.fill_held, u_dut.fill_bank, u_dut.fill_set, u_dut.fill_way);
+      end
+      if (u_dut.fill_write) begin
+        $display("%0d fill mshr %0d bank %0d set %0d way %0d error %0d", cycle, u_dut.fill_q.mshr,
+                 u_dut.fill_q.bank, u_dut.fill_q.set, u_dut.fill_q.way, u_dut.fill_q.error);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && traffic_on) begin
+      // answers first, so the pin model matches the decision in flight
+      if (pf_rsp_valid) begin
+        check(pf_exp.size() != 0, "prefetch answer without a lookup");
+        if (pf_exp.size() != 0) begin
+          handle_pf_rsp();
+        end
+      end
+
+      // prefetch port
+      if (pf_valid && pf_ready) begin
+        pf_exp_t e;
+        e.blk = pf_blk;
+        e.idx = pf_idx;
+        e.oldest = pf.oldest;
+        e.take_cycle = cycle;
+        pf_exp.push_back(e);
+        pf_blk.in_flight++;
+        pf_valid <= 1'b0;
+      end
+      if (!(pf_valid && !pf_ready)) begin
+        block_c b;
+        int idx;
+        if (($urandom_range(99) >= pf_gap) && pick_lookup(b, idx)) begin
+          pf_blk <= b;
+          pf_idx <= idx;
+          pf_valid <= 1'b1;
+          pf.stream <= STREAM_W'(b.stream);
+          pf.seq <= SEQ_W'(b.seq);
+          pf.oldest <= (oldest_walk(b.stream) == b.seq);
+          pf.tag <= b.lines[idx];
+          pf.addr <= line_addr(b.lines[idx]);
+        end else begin
+          pf_valid <= 1'b0;
+        end
+      end
+
+      // read requests and fills
+      if (rrq_valid && rrq_ready) begin
+        handle_rrq();
+      end
+      rrq_ready <= ($urandom_range(99) < rrq_ready_pct);
+      // the cache writes a fill some cycles after taking it; the pin model
+      // follows the write
+      if (u_dut.fill_write) begin
+        check(fill_wait.exists(int'(u_dut.fill_q.mshr)), "fill written that was never offered");
+        if (fill_wait.exists(int'(u_dut.fill_q.mshr))) begin
+          fill_taken(fill_wait[int'(u_dut.fill_q.mshr)]);
+          fill_wait.delete(int'(u_dut.fill_q.mshr));
+        end
+      end
+      if (fill_valid && fill_ready) begin
+        outstanding[fill_cur.stream]--;
+        fill_wait[int'(fill_cur.mshr)] = fill_cur;
+        fills_done++;
+        fill_active = 1'b0;
+      end
+      if (!fill_active) begin
+        int due[$];
+        due.delete();
+        foreach (reads[i]) begin
+          if (reads[i].due <= cycle) begin
+            due.push_back(i);
+          end
+        end
+        if (due.size() != 0) begin
+          int pick;
+          pick = due[$urandom_range(due.size()-1)];
+          fill_cur = reads[pick];
+          reads.delete(pick);
+          fill_active = 1'b1;
+        end
+      end
+      fill_valid <= fill_active;
+      fill.mshr  <= fill_cur.mshr;
+      fill.error <= fill_cur.error;
+      fill.data  <= mem_line(fill_cur.addr);
+
+      // execute lanes
+      for (int i = 0; i < EX_LANES; i++) begin
+        if (ex_rsp_valid[i]) begin
+          ex_exp_t x;
+          check(ex_exp[i].size() != 0, $sformatf("lane %0d answer without a lookup", i));
+          if (ex_exp[i].size() != 0) begin
+            x = ex_exp[i].pop_front();
+            check(cycle == x.take_cycle + EX_LAT, $sformatf(
+                  "lane %0d answer after %0d cycles", i, cycle - x.take_cycle));
+            check(ex_rsp[i].id == x.id, $sformatf("lane %0d answer id", i));
+            if (poisoned[exec_blk.stream].exists(line_key(x.tag)) && ex_rsp[i].miss) begin
+              poison_misses++;
+            end else begin
+              check(!ex_rsp[i].miss, $sformatf("lane %0d missed line %h", i, line_addr(x.tag)));
+              check(ex_rsp[i].data == mem_line(line_addr(x.tag)), $sformatf(
+                    "lane %0d data of line %h", i, line_addr(x.tag)));
+            end
+            ex_checked++;
+            exec_left--;
+          end
+        end
+        if (ex_valid[i] && ex_ready[i]) begin
+          ex_exp_t x;
+          x.tag = ex_req[i].tag;
+          x.id = ex_req[i].id;
+          x.take_cycle = cycle;
+          ex_exp[i].push_back(x);
+          void'(lane_todo[i].pop_front());
+        end
+        if (lane_todo[i].size() != 0 && ($urandom_range(
+                99
+            ) < ex_valid_pct || (ex_valid[i] && !ex_ready[i]))) begin
+          ex_valid[i] <= 1'b1;
+          ex_req[i].stream <= STREAM_W'(exec_blk.stream);
+          ex_req[i].tag <= lane_todo[i][0];
+          if (!ex_valid[i] || ex_ready[i]) begin
+            ex_req[i].id <= EX_TAG_W'($urandom);
+          end
+        end else begin
+          ex_valid[i] <= 1'b0;
+        end
+      end
+      if (exec_blk != null && exec_left == 0) begin
+        retire_exec();
+      end
+      if (exec_blk == null) begin
+        start_exec();
+      end
+
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        check(!ex_miss[n] || had_error[n], $sformatf("execute miss of stream %0d", n));
+        retired_seq[n] <= SEQ_W'(retired[n]);
+        retired_hist[n][int'((cycle+1)%16)] = retired[n];
+        while (active[n] && (blocks[n].size() < LOOKAHEAD) && (next_seq[n] < blocks_total[n])) begin
+          new_block(n);
+        end
+      end
+      if (all_done()) begin
+        done_flag = 1'b1;
+      end
+    end
+  end
+
+  // A lookup that is offered is held unchanged until taken.
+  a_pf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_valid && !pf_ready |=> pf_valid && $stable(
+      pf
+  ));
+
+  // TEST SEQUENCES
+  task automatic reset_models();
+    pf_exp.delete();
+    reads.delete();
+    fill_wait.delete();
+    fill_active = 1'b0;
+    exec_blk = null;
+    exec_left = 0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      poisoned[n].delete();
+      had_error[n] = 1'b0;
+      for (int k = 0; k < 16; k++) begin
+        retired_hist[n][k] = 0;
+      end
+      blocks[n].delete();
+      pinned[n].delete();
+      next_seq[n] = 0;
+      retired[n] = 0;
+      outstanding[n] = 0;
+      retired_seq[n] = '0;
+      invalidate[n] = 1'b0;
+    end
+    for (int i = 0; i < EX_LANES; i++) begin
+      ex_exp[i].delete();
+      lane_todo[i].delete();
+      ex_valid[i] = 1'b0;
+      ex_req[i]   = '0;
+    end
+    pf_valid = 1'b0;
+    pf = '0;
+    fill_valid = 1'b0;
+    fill = '0;
+    rrq_ready = 1'b0;
+  endtask
+
+  task automatic run_traffic();
+    traffic_on = 1'b1;
+    done_flag  = 1'b0;
+    wait (done_flag);
+    traffic_on = 1'b0;
+    @(posedge clk);
+    pf_valid <= 1'b0;
+    for (int i = 0; i < EX_LANES; i++) begin
+      ex_valid[i] <= 1'b0;
+    end
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      check(!mshr_busy[n], $sformatf("stream %0d holds an MSHR at the end", n));
+      check(fill_busy[n] == '0, $sformatf("stream %0d has fills busy at the end", n));
+      check(outstanding[n] == 0, $sformatf(
+            "stream %0d has %0d reads never filled", n, outstanding[n]));
+    end
+    check(reads.size() == 0 && !fill_active, "reads left in the fill model");
+    $display(
+        "%s: %0d blocks, %0d lookups done, %0d way retries, %0d MSHR retries, %0d fills, %0d line reads, %0d misses after error fills",
+        test_name, exec_done_blocks, rsp_done, rsp_way, rsp_mshr, fills_done, ex_checked,
+        poison_misses);
+  endtask
+
+  // Frame begin of one stream: the new bank and the invalidation in one cycle.
+  task automatic new_frame(input int n, input logic [7:0] mask, input int row);
+    @(posedge clk);
+    cfg[n].way_mask <= mask;
+    invalidate[n]   <= 1'b1;
+    @(posedge clk);
+    invalidate[n] <= 1'b0;
+    ways_k[n] = $countones(mask);
+    limit_l[n] = (ways_k[n] > foot_f[n]) ? ways_k[n] - foot_f[n] : 0;
+    cursor_row[n] = row;
+    cursor_col[n] = 0;
+    blocks_total[n] = next_seq[n] + 12;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    check(!pf_ready && !fill_ready && !ex_ready[0] && !ex_ready[1] && !ex_ready[2] && !ex_ready[3],
+          "a port is ready in reset");
+    reset_models();
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Review case: blocks N+1 and N+2 hit A and B of one set while N waits,
+  // then N misses C in that set. Two ways, F = 1.
+  task automatic directed_review();
+    line_tag_t a;
+    line_tag_t b;
+    line_tag_t c;
+    a = '0;
+    b = '0;
+    c = '0;
+    b.row = 13'd32;
+    c.row = 13'd64;
+    check(set_key(a) == set_key(b) && set_key(b) == set_key(c), "review lines share one set");
+    @(posedge clk);
+    // blocks 0 and 1 bring A and B in, then retire
+    review_lookup(a, 0, 1'b1, PF_DONE);
+    review_lookup(b, 1, 1'b1, PF_DONE);
+    review_fill();
+    review_fill();
+    retired_seq[0] <= SEQ_W'(2);
+    repeat (3) @(posedge clk);
+    // block 3 pins A, block 4 is refused B, block 2 takes B's way for C
+    review_lookup(a, 3, 1'b0, PF_DONE);
+    review_lookup(b, 4, 1'b0, PF_RETRY_WAY);
+    review_lookup(c, 2, 1'b1, PF_DONE);
+    review_fill();
+    // with block 2 still walking, block 4 cannot take any way of the set
+    review_lookup(b, 4, 1'b0, PF_RETRY_WAY);
+    repeat (5) @(posedge clk);
+    check(fill_busy[0] == 16'h0000, "fills of the review case complete");
+  endtask
+
+  task automatic review_lookup(input line_tag_t t, input int seq, input bit oldest,
+                               input pf_status_e expect_status);
+    pf_valid <= 1'b1;
+    pf.stream <= '0;
+    pf.seq <= SEQ_W'(seq);
+    pf.oldest <= oldest;
+    pf.tag <= t;
+    pf.addr <= line_addr(t);
+    @(posedge clk);
+    while (!pf_ready) begin
+      @(posedge clk);
+    end
+    pf_valid <= 1'b0;
+    while (!pf_rsp_valid) begin
+      @(posedge clk);
+    end
+    check(pf_rsp.status == expect_status, $sformatf(
+          "review lookup row %0d of block %0d: status %s, expected %s",
+          t.row,
+          seq,
+          pf_rsp.status.name(),
+          expect_status.name()
+          ));
+  endtask
+
+  task automatic review_fill();
+    rd_req_t r;
+    rrq_ready <= 1'b1;
+    while (!rrq_valid) begin
+      @(posedge clk);
+    end
+    r = rrq;
+    @(posedge clk);
+    rrq_ready  <= 1'b0;
+    fill_valid <= 1'b1;
+    fill.mshr  <= r.mshr;
+    fill.error <= 1'b0;
+    fill.data  <= mem_line(r.addr);
+    @(posedge clk);
+    while (!fill_ready) begin
+      @(posedge clk);
+    end
+    fill_valid <= 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_kind)) begin
+      test_kind = "cache_random";
+    end
+    if (!$value$plusargs("name=%s", test_name)) begin
+      test_name = test_kind;
+    end
+    void'($value$plusargs("watchdog=%d", watchdog));
+    trace = $test$plusargs("trace");
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      set_stream(n, '0, FMT_NV12, SCALE_1_00, 0, 0, CLASS_BULK, 4, 1, 0);
+    end
+    reset_models();
+
+    case (test_kind)
+      "cache_pressure": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 30, 6, 36);
+      end
+      "cache_quota": begin
+        set_stream(0, 8'b0000_0111, FMT_NV12, SCALE_1_52, 6, 4, CLASS_PREVIEW, 24, 5, 14);
+        set_stream(1, 8'b0011_1000, FMT_NV12, SCALE_1_00, 10, 4, CLASS_BULK, 24, 5, 14);
+        set_stream(2, 8'b1100_0000, FMT_P010, SCALE_1_08, 12, 0, CLASS_BULK, 24, 5, 14);
+        fill_lat_min = 60;
+        fill_lat_max = 200;
+      end
+      "cache_review": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
+      end
+      "cache_error": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 8, CLASS_PREVIEW, 28, 6, 18);
+        set_stream(1, 8'b0001_1100, FMT_NV12, SCALE_1_52, 40, 8, CLASS_BULK, 56, 6, 12);
+        set_stream(2, 8'b1110_0000, FMT_P010, SCALE_1_08, 40, 8, CLASS_BULK, 28, 6, 12);
+        err_pct = 3;
+      end
+      "cache_invalidate": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 8, CLASS_PREVIEW, 28, 6, 12);
+        set_stream(1, 8'b0001_1100, FMT_NV12, SCALE_1_52, 40, 8, CLASS_BULK, 56, 6, 8);
+        set_stream(2, 8'b1110_0000, FMT_P010, SCALE_1_08, 40, 8, CLASS_BULK, 28, 6, 8);
+      end
+      "cache_wide": begin
+        set_stream(0, 8'b0000_1111, FMT_P010, SCALE_2_00, 64, 8, CLASS_PREVIEW, 50, 10, 18);
+        set_stream(1, 8'b1111_0000, FMT_NV12, SCALE_1_00, 64, 8, CLASS_BULK, 28, 6, 24);
+      end
+      default: begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 8, CLASS_PREVIEW, 28, 6, 24);
+        set_stream(1, 8'b0001_1100, FMT_NV12, SCALE_1_52, 40, 8, CLASS_BULK, 56, 6, 18);
+        set_stream(2, 8'b1110_0000, FMT_P010, SCALE_1_08, 40, 8, CLASS_BULK, 28, 6, 18);
+      end
+    endcase
+    finish_config();
+    do_reset(5);
+    repeat (3) @(posedge clk);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (active[n]) begin
+        check(int'(u_dut.footprint_r[n]) == foot_f[n], $sformatf(
+              "F of stream %0d is %0d, the specification gives %0d",
+              n,
+              u_dut.footprint_r[n],
+              foot_f[n]
+              ));
+      end
+    end
+
+    case (test_kind)
+      "cache_review": directed_review();
+      "cache_reset": begin
+        fork
+          run_traffic();
+          begin
+            repeat (1200) @(posedge clk);
+            check(!all_done() && (reads.size() != 0 || pf_exp.size() != 0),
+                  "reset lands in mid-traffic");
+            traffic_on = 1'b0;
+            do_reset(3);
+            traffic_on = 1'b1;
+          end
+        join
+      end
+      "cache_invalidate": begin
+        run_traffic();
+        // new frame of stream 0 over the same lines, with new memory contents
+        mem_gen++;
+        active[1] = 1'b0;
+        active[2] = 1'b0;
+        new_frame(0, cfg[0].way_mask, 8 * 0);
+        run_traffic();
+        // ways 5 to 7 move from stream 2 to stream 0, which now reads the
+        // lines stream 2 read, with new memory contents again
+        mem_gen++;
+        cfg[2].enable = 1'b0;
+        cfg[2].way_mask = '0;
+        src_of[0] = src_of[2];
+        buf_of[0] = buf_of[2];
+        new_frame(0, 8'b1110_0011, 8 * 2);
+        run_traffic();
+      end
+      default: run_traffic();
+    endcase
+
+    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail);
+    if (n_fail != 0 || n_pass == 0) begin
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    wait (cycle >= watchdog);
+    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail + 1);
+    $fatal(1, "%s: watchdog after %0d cycles", test_name, cycle);
+  end
+
+endmodule

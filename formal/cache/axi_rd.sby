@@ -1,0 +1,23 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -G NUM=2 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+prep -top axi_rd_check
+memory_map
+opt -fast
+
+[files]
+../../rtl/kv_pkg.sv
+../../rtl/cache/kv_cache_pkg.sv
+../../rtl/common/kv_fifo.sv
+../../rtl/common/kv_ram_1r1w.sv
+../../rtl/cache/kv_axi_rd.sv
+axi_rd_check.sv

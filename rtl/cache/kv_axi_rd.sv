@@ -1,0 +1,675 @@
+// AXI read master: line reads per MSHR, per-stream ID lists, firewall, timeout.
+module kv_axi_rd
+  import kv_pkg::*;
+  import kv_cache_pkg::*;
+#(
+    parameter int NUM = NUM_MSHRS,  // power of two
+    localparam int IDX_W = $clog2(NUM),
+    localparam int CNT_W = $clog2(NUM + 1)
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input stream_cfg_t i_stream_cfg[NUM_STREAMS],
+
+    // cache side
+    input  logic     i_rrq_valid,
+    output logic     o_rrq_ready,
+    input  rd_req_t  i_rrq,
+    output logic     o_fill_valid,
+    input  logic     i_fill_ready,
+    output rd_fill_t o_fill,
+
+    // scheduler side
+    output logic o_rd_err_valid[NUM_STREAMS],
+    output err_e o_rd_err_code [NUM_STREAMS],
+    output logic o_rd_busy     [NUM_STREAMS],
+
+    // AXI read address
+    output logic [AXI_ID_W-1:0] o_axi_arid,
+    output logic [  ADDR_W-1:0] o_axi_araddr,
+    output logic [         7:0] o_axi_arlen,
+    output logic [         2:0] o_axi_arsize,
+    output logic [         1:0] o_axi_arburst,
+    output logic [         3:0] o_axi_arcache,
+    output logic [         2:0] o_axi_arprot,
+    output logic [         3:0] o_axi_arqos,
+    output logic                o_axi_arvalid,
+    input  logic                i_axi_arready,
+
+    // AXI read data
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    // OKAY and EXOKAY both complete a read, so only bit 1 is read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [           1:0] i_axi_rresp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  i_axi_rlast,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready
+);
+
+  localparam int LADDR_W = ADDR_W - 6;  // line address
+  localparam int STAMP_BITS = 24;
+  localparam int AR_DEPTH = 4;
+  localparam int AR_CNT_W = $clog2(AR_DEPTH + 1);
+  localparam int LERR_DEPTH = 4;
+  localparam int FILL_DEPTH = 4;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [LADDR_W-1:0]  addr;
+    logic [3:0]          qos;
+  } ar_entry_t;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [IDX_W-1:0]    idx;
+  } lerr_entry_t;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [IDX_W-1:0]    idx;
+    logic [LINE_W-1:0]   data;
+    logic                error;
+  } fill_entry_t;
+
+  // STREAM SETTINGS
+  logic                                   preview_r       [NUM_STREAMS];
+  logic        [              ADDR_W-1:0] win_lo_r        [NUM_STREAMS];
+  logic        [              ADDR_W-1:0] win_hi_r        [NUM_STREAMS];
+  logic        [                    23:0] timeout_r       [NUM_STREAMS];
+
+  // REQUEST INTAKE
+  logic                                   rrq_take;
+  logic                                   rq_valid_r;
+  rd_req_t                                rq_r;
+  logic                                   rb_valid_r;
+  logic        [            AXI_ID_W-1:0] rb_id_r;
+  logic        [          AXI_DATA_W-1:0] rb_data_r;
+  logic                                   rb_error_r;
+  logic                                   rb_last_r;
+  logic                                   accept;
+  logic        [            STREAM_W-1:0] acc_stream;
+  logic        [               IDX_W-1:0] acc_idx;
+  logic                                   acc_in_window;
+  logic                                   acc_list;
+  logic                                   acc_local;
+  logic                                   lerr_ready;
+  logic                                   lerr_valid;
+  lerr_entry_t                            lerr_head;
+  logic                                   lerr_pop;
+  logic        [$clog2(LERR_DEPTH+1)-1:0] lerr_count;
+  logic        [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  logic                                   ar_push_ready;
+
+  // LISTS
+  logic        [               IDX_W-1:0] next_r          [        NUM];
+  logic        [               IDX_W-1:0] head_r          [NUM_STREAMS];
+  logic        [               IDX_W-1:0] issue_r         [NUM_STREAMS];
+  logic        [               IDX_W-1:0] tail_r          [NUM_STREAMS];
+  logic        [               CNT_W-1:0] queued_r        [NUM_STREAMS];
+  logic        [               CNT_W-1:0] outst_r         [NUM_STREAMS];
+  logic        [                 CNT_W:0] busy_cnt_r      [NUM_STREAMS];
+
+  // ISSUE
+  logic                                   grant;
+  logic        [            STREAM_W-1:0] grant_stream;
+  logic        [               IDX_W-1:0] grant_idx;
+  logic        [            STREAM_W-1:0] rr_r;
+  logic                                   ar_load_r;
+  logic        [            AXI_ID_W-1:0] ar_load_id_r;
+  logic        [                     3:0] ar_load_qos_r;
+  logic        [             LADDR_W-1:0] ar_rdata;
+  logic        [            AR_CNT_W-1:0] ar_count;
+  ar_entry_t                              ar_push_data;
+  ar_entry_t                              ar_head;
+  logic                                   ar_ready_en_r;
+  logic                                   ar_pop_valid;
+
+  // READ DATA
+  logic                                   r_take;
+  logic        [            STREAM_W-1:0] r_stream;
+  logic                                   r_error;
+  logic                                   r_done;
+  logic                                   beat_r          [NUM_STREAMS];
+  logic                                   half_err_r      [NUM_STREAMS];
+  logic        [          AXI_DATA_W-1:0] half_r          [NUM_STREAMS];
+  logic                                   fill_push;
+  logic                                   fill_push_ready;
+  fill_entry_t                            fill_push_data;
+  logic                                   fill_pop_valid;
+  fill_entry_t                            fill_head;
+  logic                                   fill_pop;
+
+  // TIMEOUT
+  logic        [          STAMP_BITS-1:0] now_r;
+  logic        [          STAMP_BITS-1:0] head_stamp_r    [NUM_STREAMS];
+  logic                                   reload_r;
+  logic        [            STREAM_W-1:0] reload_stream_r;
+  logic        [          STAMP_BITS-1:0] stamp_rdata;
+  logic                                   stamp_rd;
+  logic        [               IDX_W-1:0] stamp_rd_idx;
+  logic                                   timeout_armed_r [NUM_STREAMS];
+  logic                                   timeout_hit     [NUM_STREAMS];
+  logic                                   resp_err        [NUM_STREAMS];
+  logic                                   fw_err          [NUM_STREAMS];
+
+  // STREAM SETTINGS
+  // Settings reach the master through a register, one cycle after a change.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_r[n] <= 1'b0;
+        win_lo_r[n]  <= '0;
+        win_hi_r[n]  <= '0;
+        timeout_r[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_r[n] <= i_stream_cfg[n].cls == CLASS_PREVIEW;
+        win_lo_r[n]  <= i_stream_cfg[n].rd_win_lo;
+        win_hi_r[n]  <= i_stream_cfg[n].rd_win_hi;
+        timeout_r[n] <= i_stream_cfg[n].rd_timeout;
+      end
+    end
+  end
+
+  // REQUEST INTAKE
+  // A request is registered first and placed in the next cycle. Requests are
+  // taken whenever the local error queue has room for them, because every
+  // stream's list can hold all MSHRs.
+  assign o_rrq_ready = ar_ready_en_r && ((32'(lerr_count) + 32'(rq_valid_r)) < LERR_DEPTH);
+  assign rrq_take = i_rrq_valid && o_rrq_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_valid_r <= 1'b0;
+    end else begin
+      rq_valid_r <= rrq_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rrq_take) begin
+      rq_r <= i_rrq;
+    end
+  end
+
+  assign accept = rq_valid_r;
+  assign acc_stream = rq_r.stream;
+  assign acc_idx = IDX_W'(rq_r.mshr);
+  assign acc_in_window = (rq_r.addr >= win_lo_r[acc_stream]) &&
+                         (({1'b0, rq_r.addr} + (ADDR_W + 1)'(LINE_BYTES)) <=
+                          {1'b0, win_hi_r[acc_stream]});
+  assign acc_list = accept && acc_in_window;
+  assign acc_local = accept && !acc_in_window;
+
+  kv_ram_1r1w #(
+      .WIDTH(LADDR_W),
+      .DEPTH(NUM)
+  ) u_addr_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (acc_list),
+      .i_wr_addr(acc_idx),
+      .i_wr_data(rq_r.addr[ADDR_W-1:6]),
+      .i_rd_en  (grant),
+      .i_rd_addr(grant_idx),
+      .o_rd_data(ar_rdata)
+  );
+
+  kv_fifo #(
+      .WIDTH($bits(lerr_entry_t)),
+      .DEPTH(LERR_DEPTH)
+  ) u_lerr_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(acc_local),
+      .o_push_ready(lerr_ready),
+      .i_push_data ({acc_stream, acc_idx}),
+      .o_pop_valid (lerr_valid),
+      .i_pop_ready (lerr_pop),
+      .o_pop_data  (lerr_head),
+      .o_count     (lerr_count)
+  );
+
+  // ISSUE ARBITRATION
+  // PREVIEW streams go first; the search starts after the last stream served.
+  always_comb begin
+    logic found_preview;
+    logic found_bulk;
+    logic [STREAM_W-1:0] pick_preview;
+    logic [STREAM_W-1:0] pick_bulk;
+    found_preview = 1'b0;
+    found_bulk    = 1'b0;
+    pick_preview  = '0;
+    pick_bulk     = '0;
+    for (int k = 1; k <= NUM_STREAMS; k++) begin
+      logic [STREAM_W-1:0] n;
+      n = rr_r + STREAM_W'(k);
+      if (queued_r[n] != '0) begin
+        if (preview_r[n]) begin
+          if (!found_preview) begin
+            found_preview = 1'b1;
+            pick_preview  = n;
+          end
+        end else if (!found_bulk) begin
+          found_bulk = 1'b1;
+          pick_bulk  = n;
+        end
+      end
+    end
+    grant = ar_ready_en_r && (found_preview || found_bulk) &&
+            ((32'(ar_count) + 32'(ar_load_r)) < (AR_DEPTH - 1));
+    grant_stream = found_preview ? pick_preview : pick_bulk;
+    grant_idx = issue_r[grant_stream];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r          <= '0;
+      ar_load_r     <= 1'b0;
+      ar_ready_en_r <= 1'b0;
+    end else begin
+      ar_load_r     <= grant;
+      ar_ready_en_r <= 1'b1;
+      if (grant) begin
+        rr_r <= grant_stream;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant) begin
+      ar_load_id_r  <= AXI_ID_W'(grant_stream);
+      ar_load_qos_r <= preview_r[grant_stream] ? QOS_PREVIEW : QOS_BULK;
+    end
+  end
+
+  assign ar_push_data.id   = ar_load_id_r;
+  assign ar_push_data.addr = ar_rdata;
+  assign ar_push_data.qos  = ar_load_qos_r;
+
+  kv_fifo #(
+      .WIDTH($bits(ar_entry_t)),
+      .DEPTH(AR_DEPTH)
+  ) u_ar_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(ar_load_r),
+      .o_push_ready(ar_push_ready),
+      .i_push_data (ar_push_data),
+      .o_pop_valid (ar_pop_valid),
+      .i_pop_ready (i_axi_arready && ar_ready_en_r),
+      .o_pop_data  (ar_head),
+      .o_count     (ar_count)
+  );
+
+  assign o_axi_arvalid = ar_ready_en_r && ar_pop_valid;
+  assign o_axi_arid    = ar_head.id;
+  assign o_axi_araddr  = {ar_head.addr, 6'd0};
+  assign o_axi_arlen   = 8'd1;
+  assign o_axi_arsize  = 3'd5;
+  assign o_axi_arburst = 2'b01;
+  assign o_axi_arcache = 4'b0011;
+  assign o_axi_arprot  = 3'b000;
+  assign o_axi_arqos   = ar_head.qos;
+
+  // READ DATA
+  // A beat is registered first and handled in the next cycle, so a beat is
+  // taken only while the fill queue has room for it and the one registered
+  // before, with one entry kept for a firewall error of the same cycle.
+  // A line completes on its second beat; the first beat waits per ID, so
+  // beats of different IDs may interleave.
+  assign o_axi_rready = ar_ready_en_r && ((32'(fill_count) + 32'(rb_valid_r)) < (FILL_DEPTH - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_valid_r <= 1'b0;
+    end else begin
+      rb_valid_r <= i_axi_rvalid && o_axi_rready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_rvalid && o_axi_rready) begin
+      rb_id_r    <= i_axi_rid;
+      rb_data_r  <= i_axi_rdata;
+      rb_error_r <= i_axi_rresp[1];
+      rb_last_r  <= i_axi_rlast;
+    end
+  end
+
+  assign r_take   = rb_valid_r;
+  assign r_stream = STREAM_W'(rb_id_r);
+  assign r_error  = rb_error_r;
+  assign r_done   = r_take && beat_r[r_stream];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        beat_r[n]     <= 1'b0;
+        half_err_r[n] <= 1'b0;
+      end
+    end else if (r_take) begin
+      beat_r[r_stream]     <= !beat_r[r_stream];
+      half_err_r[r_stream] <= r_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take && !beat_r[r_stream]) begin
+      half_r[r_stream] <= rb_data_r;
+    end
+  end
+
+  // FILLS
+  always_comb begin
+    fill_push_data.stream = r_stream;
+    fill_push_data.idx    = head_r[r_stream];
+    fill_push_data.data   = {rb_data_r, half_r[r_stream]};
+    fill_push_data.error  = r_error || half_err_r[r_stream];
+    fill_push             = r_done;
+    lerr_pop              = 1'b0;
+    if (!r_done && lerr_valid && ((32'(fill_count) + 1) < FILL_DEPTH)) begin
+      fill_push_data.stream = lerr_head.stream;
+      fill_push_data.idx    = lerr_head.idx;
+      fill_push_data.data   = '0;
+      fill_push_data.error  = 1'b1;
+      fill_push             = 1'b1;
+      lerr_pop              = 1'b1;
+    end
+  end
+
+  kv_fifo #(
+      .WIDTH($bits(fill_entry_t)),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fill_push),
+      .o_push_ready(fill_push_ready),
+      .i_push_data (fill_push_data),
+      .o_pop_valid (fill_pop_valid),
+      .i_pop_ready (i_fill_ready),
+      .o_pop_data  (fill_head),
+      .o_count     (fill_count)
+  );
+
+  assign o_fill_valid = fill_pop_valid;
+  assign o_fill.mshr  = MSHR_W'(fill_head.idx);
+  assign o_fill.data  = fill_head.data;
+  assign o_fill.error = fill_head.error;
+  assign fill_pop     = fill_pop_valid && i_fill_ready;
+
+  // STREAM LISTS
+  // Each stream keeps its reads in one list: outstanding ones from the head,
+  // queued ones from the issue pointer to the tail. Read data of an ID always
+  // belongs to the head.
+  always_ff @(posedge i_clk) begin
+    if (acc_list && ((queued_r[acc_stream] != '0) || (outst_r[acc_stream] != '0))) begin
+      next_r[tail_r[acc_stream]] <= acc_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        head_r[n]   <= '0;
+        issue_r[n]  <= '0;
+        tail_r[n]   <= '0;
+        queued_r[n] <= '0;
+        outst_r[n]  <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        logic app;
+        logic gr;
+        logic pop;
+        logic [CNT_W:0] total;
+        app   = acc_list && (acc_stream == STREAM_W'(n));
+        gr    = grant && (grant_stream == STREAM_W'(n));
+        pop   = r_done && (r_stream == STREAM_W'(n));
+        total = (CNT_W + 1)'(queued_r[n]) + (CNT_W + 1)'(outst_r[n]);
+
+        if (app && ((total - (CNT_W + 1)'(pop)) == '0)) begin
+          head_r[n] <= acc_idx;
+        end else if (pop) begin
+          head_r[n] <= next_r[head_r[n]];
+        end
+
+        if (gr && (queued_r[n] > CNT_W'(1))) begin
+          issue_r[n] <= next_r[issue_r[n]];
+        end else if (app && ((queued_r[n] - CNT_W'(gr)) == '0)) begin
+          issue_r[n] <= acc_idx;
+        end
+
+        if (app) begin
+          tail_r[n] <= acc_idx;
+        end
+
+        queued_r[n] <= queued_r[n] + CNT_W'(app) - CNT_W'(gr);
+        outst_r[n]  <= outst_r[n] + CNT_W'(gr) - CNT_W'(pop);
+      end
+    end
+  end
+
+  // BUSY
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        busy_cnt_r[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        busy_cnt_r[n] <= busy_cnt_r[n] + (CNT_W + 1)'(rrq_take && (i_rrq.stream == STREAM_W'(n))) -
+                         (CNT_W + 1)'(fill_pop && (fill_head.stream == STREAM_W'(n)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      o_rd_busy[n] = busy_cnt_r[n] != '0;
+    end
+  end
+
+  // TIMEOUT
+  // The stamp of a read is written when it is granted. When the head of a
+  // list completes, the stamp of the next outstanding read is read back and
+  // used directly in the following cycle.
+  kv_ram_1r1w #(
+      .WIDTH(STAMP_BITS),
+      .DEPTH(NUM)
+  ) u_stamp_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (grant),
+      .i_wr_addr(grant_idx),
+      .i_wr_data(now_r),
+      .i_rd_en  (stamp_rd),
+      .i_rd_addr(stamp_rd_idx),
+      .o_rd_data(stamp_rdata)
+  );
+
+  assign stamp_rd     = r_done && (outst_r[r_stream] > CNT_W'(1));
+  assign stamp_rd_idx = next_r[head_r[r_stream]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r           <= '0;
+      reload_r        <= 1'b0;
+      reload_stream_r <= '0;
+    end else begin
+      now_r           <= now_r + 1'b1;
+      reload_r        <= stamp_rd;
+      reload_stream_r <= r_stream;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (reload_r && (reload_stream_r == STREAM_W'(n))) begin
+        head_stamp_r[n] <= stamp_rdata;
+      end
+      if (grant && (grant_stream == STREAM_W'(n)) &&
+          ((outst_r[n] == '0) || (r_done && (r_stream == STREAM_W'(n)) && (outst_r[n] == CNT_W'(1))))) begin
+        head_stamp_r[n] <= now_r;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [STAMP_BITS-1:0] stamp;
+      stamp = (reload_r && (reload_stream_r == STREAM_W'(n))) ? stamp_rdata : head_stamp_r[n];
+      timeout_hit[n] = timeout_armed_r[n] && (outst_r[n] != '0) &&
+                       (timeout_r[n] != '0) &&
+                       ((now_r - stamp) > timeout_r[n]);
+      resp_err[n] = r_done && (r_stream == STREAM_W'(n)) && fill_push_data.error;
+      fw_err[n] = acc_local && (acc_stream == STREAM_W'(n));
+    end
+  end
+
+  // ERROR REPORTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        o_rd_err_valid[n]  <= 1'b0;
+        o_rd_err_code[n]   <= ERR_NONE;
+        timeout_armed_r[n] <= 1'b1;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        o_rd_err_valid[n] <= resp_err[n] || fw_err[n] || timeout_hit[n];
+        if (resp_err[n]) begin
+          o_rd_err_code[n] <= ERR_RD_RESP;
+        end else if (fw_err[n]) begin
+          o_rd_err_code[n] <= ERR_RD_FIREWALL;
+        end else if (timeout_hit[n]) begin
+          o_rd_err_code[n] <= ERR_RD_TIMEOUT;
+        end
+
+        if (timeout_hit[n]) begin
+          timeout_armed_r[n] <= 1'b0;
+        end else if ((queued_r[n] == '0) && (outst_r[n] == '0)) begin
+          timeout_armed_r[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // CHECKS
+  // The proof and the simulation assertions share these checks. Every request
+  // taken is listed once, in its stream's list, the firewall queue or the fill
+  // queue, until its fill is taken, and no fill names an MSHR not in flight.
+`ifdef FORMAL
+  `define KV_AXI_RD_CHECKS
+`elsif SYNTHESIS
+`else
+  `define KV_AXI_RD_CHECKS
+`endif
+
+`ifdef KV_AXI_RD_CHECKS
+  logic [NUM-1:0] check_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_busy_r <= '0;
+    end else begin
+      if (accept) begin
+        check_busy_r[acc_idx] <= 1'b1;
+      end
+      if (fill_pop) begin
+        check_busy_r[fill_head.idx] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic lists_sound();
+    logic [  NUM-1:0] seen;
+    logic [CNT_W+2:0] placed;
+    seen   = '0;
+    placed = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [IDX_W-1:0] cur;
+      logic [  CNT_W:0] total;
+      cur    = head_r[n];
+      total  = (CNT_W + 1)'(queued_r[n]) + (CNT_W + 1)'(outst_r[n]);
+      placed = placed + (CNT_W + 3)'(total);
+      for (int k = 0; k < NUM; k++) begin
+        if ((CNT_W + 1)'(k) < total) begin
+          if (seen[cur] || !check_busy_r[cur]) begin
+            return 1'b0;
+          end
+          if (((CNT_W + 1)'(k) == (CNT_W + 1)'(outst_r[n])) && (cur != issue_r[n])) begin
+            return 1'b0;
+          end
+          if (((CNT_W + 1)'(k) == total - 1'b1) && (cur != tail_r[n])) begin
+            return 1'b0;
+          end
+          seen[cur] = 1'b1;
+          cur = next_r[cur];
+        end
+      end
+    end
+    return (placed + (CNT_W + 3)'(lerr_count) + (CNT_W + 3)'(fill_count)) ==
+           (CNT_W + 3)'($countones(
+        check_busy_r
+    ));
+  endfunction
+`endif
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      assert (lists_sound());
+      assert (!fill_pop || check_busy_r[fill_head.idx]);
+      assert (!accept || !check_busy_r[acc_idx]);
+      assert (!r_take || (outst_r[r_stream] != '0));
+    end
+  end
+`endif
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_lists_sound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lists_sound());
+  a_fill_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_pop |-> check_busy_r[fill_head.idx]);
+  a_request_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !check_busy_r[acc_idx]);
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> outst_r[r_stream] != '0);
+  a_r_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_take |-> rb_last_r == beat_r[r_stream]);
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      ar_head
+  ));
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ));
+  a_ar_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load_r |-> ar_push_ready);
+  a_lerr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(lerr_count) <= LERR_DEPTH && int'(fill_count) <= FILL_DEPTH);
+  a_lerr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_local |-> lerr_ready);
+  a_fill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_push |-> fill_push_ready);
+  a_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_take |-> int'(i_rrq.mshr) < NUM);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !ar_ready_en_r |-> !o_axi_rready && !o_rrq_ready);
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !ar_ready_en_r |-> !o_axi_arvalid);
+`endif
+
+  `undef KV_AXI_RD_CHECKS
+
+endmodule

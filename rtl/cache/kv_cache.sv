@@ -1,0 +1,730 @@
+// Tile cache: 8 banks, prefetch and execute lookups, pins and MSHRs.
+module kv_cache
+  import kv_pkg::*;
+  import kv_cache_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input stream_cfg_t             i_stream_cfg [NUM_STREAMS],
+    input frame_t                  i_frame      [NUM_STREAMS],
+    input logic                    i_invalidate [NUM_STREAMS],
+    input logic        [SEQ_W-1:0] i_retired_seq[NUM_STREAMS],
+
+    // prefetch lookups
+    input  logic    i_pf_valid,
+    output logic    o_pf_ready,
+    input  pf_req_t i_pf,
+    output logic    o_pf_rsp_valid,
+    output pf_rsp_t o_pf_rsp,
+
+    // execute lookups
+    input  logic    i_ex_valid    [EX_LANES],
+    output logic    o_ex_ready    [EX_LANES],
+    input  ex_req_t i_ex_req      [EX_LANES],
+    output logic    o_ex_rsp_valid[EX_LANES],
+    output ex_rsp_t o_ex_rsp      [EX_LANES],
+
+    // scheduler status
+    output logic [LOOKAHEAD-1:0] o_fill_busy[NUM_STREAMS],
+    output logic                 o_mshr_busy[NUM_STREAMS],
+    output logic                 o_ex_miss  [NUM_STREAMS],
+
+    // read master
+    output logic     o_rrq_valid,
+    input  logic     i_rrq_ready,
+    output rd_req_t  o_rrq,
+    input  logic     i_fill_valid,
+    output logic     o_fill_ready,
+    input  rd_fill_t i_fill
+);
+
+  localparam int RRQ_CNT_W = $clog2(RRQ_DEPTH + 1);
+  localparam int PF_DEPTH = 2;
+  localparam int FILL_DEPTH = 2;
+  localparam int PF_PATIENCE = 2;  // cycles a prefetch yields to lanes
+
+  typedef struct packed {
+    logic [MSHR_W-1:0]   mshr;
+    logic [STREAM_W-1:0] stream;
+    logic [BANK_W-1:0]   bank;
+    logic [SET_W-1:0]    set;
+    logic [WAY_W-1:0]    way;
+    logic                error;
+    logic [LINE_W-1:0]   data;
+  } fill_entry_t;
+
+  // STREAM SETTINGS
+  logic                                              run_r;
+  logic        [                    17:0]            scale_x_r         [NUM_STREAMS];
+  logic        [                    17:0]            scale_y_r         [NUM_STREAMS];
+  fmt_e                                              format_r          [NUM_STREAMS];
+  logic        [          CACHE_WAYS-1:0]            mask_r            [NUM_STREAMS];
+  logic        [               SEQ_W-1:0]            retired_r         [NUM_STREAMS];
+  logic        [                 F_W-1:0]            footprint_r       [NUM_STREAMS];
+  logic        [           WAY_CNT_W-1:0]            limit_r           [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            quota_r           [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            reserve_r         [NUM_STREAMS];
+  logic        [               SEQ_W-1:0]            oldest_seq_r      [NUM_STREAMS];
+  logic                                              err_seen_r        [NUM_STREAMS];
+  logic        [          CACHE_WAYS-1:0]            way_owned_r;
+  logic        [            STREAM_W-1:0]            way_owner_r       [ CACHE_WAYS];
+  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
+  logic        [          CACHE_WAYS-1:0]            inv_ways;
+  logic        [               SET_W-1:0]            sweep_set_r;
+
+  // PREFETCH QUEUE AND ISSUE
+  logic                                              pf_push_ready;
+  logic        [  $clog2(PF_DEPTH+1)-1:0]            pf_count;
+  logic        [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
+  logic                                              pf_q_valid;
+  pf_req_t                                           pf_q;
+  logic                                              pf_issue;
+  logic        [              BANK_W-1:0]            pf_bank;
+  logic        [               SET_W-1:0]            pf_set;
+  logic        [                     1:0]            pf_wait_r;
+  logic                                              rrq_room;
+  logic        [           RRQ_CNT_W-1:0]            rrq_count;
+  logic                                              rrq_push_ready;
+
+  // EXECUTE ACCEPTANCE
+  logic        [              BANK_W-1:0]            ex_bank           [   EX_LANES];
+  logic        [               SET_W-1:0]            ex_set            [   EX_LANES];
+  logic                                              lane_take         [   EX_LANES];
+  logic        [         CACHE_BANKS-1:0]            lane_bank;
+  logic        [            EX_LANES-1:0]            lane_block_r;
+  logic        [            EX_LANES-1:0]            lane_block_nxt;
+
+  // TAG READ
+  logic        [         CACHE_BANKS-1:0]            lk_valid;
+  logic        [               SET_W-1:0]            lk_set            [CACHE_BANKS];
+  line_tag_t                                         lk_tag            [CACHE_BANKS];
+  logic        [            STREAM_W-1:0]            lk_stream         [CACHE_BANKS];
+
+  // DECISION STAGE
+  logic        [            STREAM_W-1:0]            s1_stream_r       [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_mask           [CACHE_BANKS];
+  logic        [               SET_W-1:0]            s1_set            [CACHE_BANKS];
+  logic        [          TAG_WORD_W-1:0]            s1_word           [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_match          [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_valid          [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_pending        [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_pin            [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq        [CACHE_BANKS];
+  logic        [              PLRU_W-1:0]            s1_plru           [CACHE_BANKS];
+
+  logic                                              pf_s1_valid_r;
+  pf_req_t                                           pf_s1_r;
+  logic        [              BANK_W-1:0]            pf_s1_bank_r;
+
+  logic                                              lane_s1_valid_r   [   EX_LANES];
+  logic        [              BANK_W-1:0]            lane_s1_bank_r    [   EX_LANES];
+  logic        [            EX_TAG_W-1:0]            lane_s1_id_r      [   EX_LANES];
+  logic        [            STREAM_W-1:0]            lane_s1_stream_r  [   EX_LANES];
+  logic                                              lane_s1_hit       [   EX_LANES];
+  logic        [               WAY_W-1:0]            lane_s1_way       [   EX_LANES];
+
+  // PREFETCH DECISION
+  logic        [            STREAM_W-1:0]            pf_stream;
+  logic        [               SEQ_W-1:0]            pf_retired;
+  logic        [               SEQ_W-1:0]            pf_oldest_seq;
+  pf_status_e                                        pf_status;
+  logic                                              pf_hit;
+  logic                                              pf_alloc;
+  logic        [               WAY_W-1:0]            pf_way;
+  logic        [               SEQ_W-1:0]            pf_pin_seq;
+  logic        [              PLRU_W-1:0]            pf_plru;
+  logic                                              pf_over_footprint;
+  logic                                              hit_done;
+  logic                                              alloc;
+  logic                                              merge;
+  logic        [              MSHR_W-1:0]            merge_idx;
+  logic        [          TAG_WORD_W-1:0]            pf_new_word;
+  logic        [              MSHR_W-1:0]            free_idx;
+  logic                                              alloc_ok          [NUM_STREAMS];
+
+  // TAG WRITE AND DATA READ STAGE
+  logic        [         CACHE_BANKS-1:0]            tag_wr_valid_r;
+  logic        [               SET_W-1:0]            tag_wr_set_r;
+  logic        [          TAG_WORD_W-1:0]            tag_wr_word_r;
+  logic        [         CACHE_BANKS-1:0]            data_rd_valid_r;
+  logic        [         LINE_ADDR_W-1:0]            data_rd_addr_r    [CACHE_BANKS];
+  logic        [              LINE_W-1:0]            bank_data         [CACHE_BANKS];
+  logic                                              rsp_s2_valid_r;
+  pf_rsp_t                                           rsp_s2_r;
+  logic                                              rsp_valid_r;
+  pf_rsp_t                                           rsp_r;
+  logic                                              rrq_push_r;
+  rd_req_t                                           rrq_push_data_r;
+
+  logic                                              lane_s2_valid_r   [   EX_LANES];
+  logic        [              BANK_W-1:0]            lane_s2_bank_r    [   EX_LANES];
+  logic        [            EX_TAG_W-1:0]            lane_s2_id_r      [   EX_LANES];
+  logic        [            STREAM_W-1:0]            lane_s2_stream_r  [   EX_LANES];
+  logic                                              lane_s2_miss_r    [   EX_LANES];
+  logic                                              lane_s3_valid_r   [   EX_LANES];
+  logic        [              BANK_W-1:0]            lane_s3_bank_r    [   EX_LANES];
+  logic        [            EX_TAG_W-1:0]            lane_s3_id_r      [   EX_LANES];
+  logic        [            STREAM_W-1:0]            lane_s3_stream_r  [   EX_LANES];
+  logic                                              lane_s3_miss_r    [   EX_LANES];
+
+  // FILLS
+  // The MSHR's place is looked up as the fill enters the buffer; held MSHRs
+  // never change their place.
+  logic                                              fill_held;
+  logic        [            STREAM_W-1:0]            fill_stream;
+  logic        [              BANK_W-1:0]            fill_bank;
+  logic        [               SET_W-1:0]            fill_set;
+  logic        [               WAY_W-1:0]            fill_way;
+  fill_entry_t                                       fill_push_data;
+  logic                                              fill_q_valid;
+  fill_entry_t                                       fill_q;
+  logic                                              fill_write;
+  logic                                              fill_push_ready;
+
+  // PORT ENABLE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // STREAM SETTINGS
+  // Settings and retirement are taken through a register; a retirement seen a
+  // cycle late only keeps a pin live for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        mask_r[n]      <= '0;
+        scale_x_r[n]   <= '0;
+        scale_y_r[n]   <= '0;
+        format_r[n]    <= FMT_NV12;
+        retired_r[n]   <= '0;
+        footprint_r[n] <= F_W'(1);
+        limit_r[n]     <= '0;
+        quota_r[n]     <= '0;
+        reserve_r[n]   <= '0;
+      end
+      way_owned_r <= '0;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        way_owner_r[w] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        logic [      F_W-1:0] footprint;
+        logic [WAY_CNT_W-1:0] ways;
+        footprint = footprint_ways(format_r[n], scale_x_r[n], scale_y_r[n]);
+        ways      = count_ways(mask_r[n]);
+        mask_r[n]      <= i_stream_cfg[n].way_mask;
+        scale_x_r[n]   <= i_stream_cfg[n].scale_x;
+        scale_y_r[n]   <= i_stream_cfg[n].scale_y;
+        format_r[n]    <= i_frame[n].src.format;
+        retired_r[n]   <= i_retired_seq[n];
+        footprint_r[n] <= footprint;
+        limit_r[n]     <= (ways > WAY_CNT_W'(footprint)) ? ways - WAY_CNT_W'(footprint) : '0;
+        quota_r[n]     <= i_stream_cfg[n].mshr_quota;
+        reserve_r[n]   <= i_stream_cfg[n].mshr_reserve;
+      end
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        way_owned_r[w] <= 1'b0;
+        for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
+          if (i_stream_cfg[n].enable && i_stream_cfg[n].way_mask[w]) begin
+            way_owned_r[w] <= 1'b1;
+            way_owner_r[w] <= STREAM_W'(n);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    inv_ways = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (i_invalidate[n]) begin
+        inv_ways = inv_ways | i_stream_cfg[n].way_mask;
+      end
+    end
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      way_retired[w] = retired_r[way_owner_r[w]];
+    end
+  end
+
+  // PIN SWEEP
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_set_r <= '0;
+    end else if (sweep_set_r == SET_W'(SETS_PER_BANK - 1)) begin
+      sweep_set_r <= '0;
+    end else begin
+      sweep_set_r <= sweep_set_r + 1'b1;
+    end
+  end
+
+  // PREFETCH QUEUE
+  kv_fifo #(
+      .WIDTH($bits(pf_req_t)),
+      .DEPTH(PF_DEPTH)
+  ) u_pf_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_pf_valid && o_pf_ready),
+      .o_push_ready(pf_push_ready),
+      .i_push_data (i_pf),
+      .o_pop_valid (pf_q_valid),
+      .i_pop_ready (pf_issue),
+      .o_pop_data  (pf_q),
+      .o_count     (pf_count)
+  );
+
+  assign o_pf_ready = run_r && pf_push_ready;
+
+  // EXECUTE ACCEPTANCE
+  // Lane i only reaches banks i and i + 4, so lanes never meet in a bank and
+  // a lane is held back only by a registered reservation.
+  always_comb begin
+    for (int i = 0; i < EX_LANES; i++) begin
+      ex_bank[i]    = line_bank(i_ex_req[i].tag.row[2:0], i_ex_req[i].tag.col[0]);
+      ex_set[i]     = line_set(i_ex_req[i].tag);
+      o_ex_ready[i] = run_r && !lane_block_r[i];
+      lane_take[i]  = i_ex_valid[i] && o_ex_ready[i];
+    end
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      lane_bank[b] = lane_take[b%EX_LANES] && (ex_bank[b%EX_LANES][2] == b[2]);
+    end
+  end
+
+  // PREFETCH ISSUE
+  // A prefetch takes a bank that no lane takes in this cycle and whose tag
+  // word is not written. After yielding to lanes for a while it reserves the
+  // bank, which holds back the one lane that reaches it for a cycle.
+  assign pf_bank  = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
+  assign pf_set   = line_set(pf_q.tag);
+  assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
+  assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank];
+
+  always_comb begin
+    lane_block_nxt = '0;
+    if (alloc) begin
+      lane_block_nxt[pf_s1_bank_r[1:0]] = 1'b1;
+    end
+    if (pf_q_valid && !pf_issue && (pf_wait_r == 2'(PF_PATIENCE))) begin
+      lane_block_nxt[pf_bank[1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_wait_r    <= '0;
+      lane_block_r <= '0;
+    end else begin
+      lane_block_r <= lane_block_nxt;
+      if (pf_issue || !pf_q_valid) begin
+        pf_wait_r <= '0;
+      end else if (lane_bank[pf_bank] && (pf_wait_r != 2'(PF_PATIENCE))) begin
+        pf_wait_r <= pf_wait_r + 1'b1;
+      end
+    end
+  end
+
+  // TAG READ
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      lk_valid[b]  = lane_bank[b] || (pf_issue && (pf_bank == BANK_W'(b)));
+      lk_set[b]    = pf_set;
+      lk_tag[b]    = pf_q.tag;
+      lk_stream[b] = pf_q.stream;
+      if (lane_bank[b]) begin
+        lk_set[b]    = ex_set[b%EX_LANES];
+        lk_tag[b]    = i_ex_req[b%EX_LANES].tag;
+        lk_stream[b] = i_ex_req[b%EX_LANES].stream;
+      end
+    end
+  end
+
+  // BANKS
+  for (genvar b = 0; b < CACHE_BANKS; b++) begin : g_bank
+    assign s1_mask[b] = mask_r[s1_stream_r[b]];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        s1_stream_r[b] <= '0;
+      end else if (lk_valid[b]) begin
+        s1_stream_r[b] <= lk_stream[b];
+      end
+    end
+
+    kv_cache_bank u_bank (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_lk_valid     (lk_valid[b]),
+        .i_lk_set       (lk_set[b]),
+        .i_lk_tag       (lk_tag[b]),
+        .i_s1_mask      (s1_mask[b]),
+        .o_s1_set       (s1_set[b]),
+        .o_s1_word      (s1_word[b]),
+        .o_s1_match     (s1_match[b]),
+        .o_s1_valid     (s1_valid[b]),
+        .o_s1_pending   (s1_pending[b]),
+        .o_s1_pin       (s1_pin[b]),
+        .o_s1_pin_seq   (s1_pin_seq[b]),
+        .o_s1_plru      (s1_plru[b]),
+        .i_upd_valid    ((hit_done || alloc) && (pf_s1_bank_r == BANK_W'(b))),
+        .i_upd_alloc    (alloc),
+        .i_upd_way      (pf_way),
+        .i_upd_seq      (pf_pin_seq),
+        .i_upd_plru     (pf_plru),
+        .i_tag_wr_valid (tag_wr_valid_r[b]),
+        .i_tag_wr_set   (tag_wr_set_r),
+        .i_tag_wr_word  (tag_wr_word_r),
+        .i_data_rd_valid(data_rd_valid_r[b]),
+        .i_data_rd_addr (data_rd_addr_r[b]),
+        .o_data         (bank_data[b]),
+        .i_fill_valid   (fill_write && (fill_q.bank == BANK_W'(b))),
+        .i_fill_error   (fill_q.error),
+        .i_fill_set     (fill_q.set),
+        .i_fill_way     (fill_q.way),
+        .i_fill_data    (fill_q.data),
+        .i_inv_ways     (inv_ways),
+        .i_sweep_set    (sweep_set_r),
+        .i_way_owned    (way_owned_r),
+        .i_way_retired  (way_retired)
+    );
+  end
+
+  // EXECUTE DECISION
+  always_comb begin
+    for (int i = 0; i < EX_LANES; i++) begin
+      logic [CACHE_WAYS-1:0] ready_ways;
+      ready_ways     = s1_match[lane_s1_bank_r[i]] & ~s1_pending[lane_s1_bank_r[i]];
+      lane_s1_hit[i] = ready_ways != '0;
+      lane_s1_way[i] = first_way(ready_ways);
+    end
+  end
+
+  // PREFETCH DECISION
+  assign pf_stream  = pf_s1_r.stream;
+  assign pf_retired = retired_r[pf_stream];
+
+  always_comb begin
+    pf_oldest_seq = oldest_seq_r[pf_stream];
+    if (pf_s1_r.oldest) begin
+      pf_oldest_seq = pf_s1_r.seq;
+    end else if (!seq_live(oldest_seq_r[pf_stream], pf_retired)) begin
+      pf_oldest_seq = pf_retired;
+    end
+  end
+
+  kv_cache_policy u_policy (
+      .i_mask          (s1_mask[pf_s1_bank_r]),
+      .i_match         (s1_match[pf_s1_bank_r]),
+      .i_valid         (s1_valid[pf_s1_bank_r]),
+      .i_pending       (s1_pending[pf_s1_bank_r]),
+      .i_pin           (s1_pin[pf_s1_bank_r]),
+      .i_pin_seq       (s1_pin_seq[pf_s1_bank_r]),
+      .i_plru          (s1_plru[pf_s1_bank_r]),
+      .i_retired       (pf_retired),
+      .i_oldest_seq    (pf_oldest_seq),
+      .i_seq           (pf_s1_r.seq),
+      .i_oldest        (pf_s1_r.oldest),
+      .i_footprint     (footprint_r[pf_stream]),
+      .i_limit         (limit_r[pf_stream]),
+      .i_mshr_ok       (alloc_ok[pf_stream]),
+      .o_status        (pf_status),
+      .o_hit           (pf_hit),
+      .o_alloc         (pf_alloc),
+      .o_way           (pf_way),
+      .o_pin_seq       (pf_pin_seq),
+      .o_plru          (pf_plru),
+      .o_over_footprint(pf_over_footprint)
+  );
+
+  assign hit_done = pf_s1_valid_r && pf_hit;
+  assign alloc    = pf_s1_valid_r && pf_alloc;
+  // A lookup that finds its line pending moves the MSHR to an older block even
+  // when it is refused, which only makes that block wait for the fill; this
+  // keeps the policy out of the MSHR update path.
+  always_comb begin
+    logic [CACHE_WAYS-1:0] pending_match;
+    pending_match = s1_match[pf_s1_bank_r] & s1_pending[pf_s1_bank_r];
+    merge         = pf_s1_valid_r && (pending_match != '0);
+    merge_idx     = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (pending_match[w]) begin
+        merge_idx = merge_idx | s1_word[pf_s1_bank_r][w*ENTRY_W+:MSHR_W];
+      end
+    end
+  end
+
+  always_comb begin
+    way_entry_t entry;
+    entry.tag = pf_s1_r.tag;
+    entry.mshr = free_idx;
+    pf_new_word = s1_word[pf_s1_bank_r];
+    pf_new_word[pf_way*ENTRY_W+:ENTRY_W] = entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        oldest_seq_r[n] <= '0;
+      end
+    end else if (pf_s1_valid_r && pf_s1_r.oldest) begin
+      oldest_seq_r[pf_stream] <= pf_s1_r.seq;
+    end
+  end
+
+  // MSHR FILE
+  kv_cache_mshr u_mshr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_quota        (quota_r),
+      .i_reserve      (reserve_r),
+      .o_free_idx     (free_idx),
+      .o_alloc_ok     (alloc_ok),
+      .i_alloc        (alloc),
+      .i_alloc_stream (pf_stream),
+      .i_alloc_seq    (pf_s1_r.seq),
+      .i_alloc_bank   (pf_s1_bank_r),
+      .i_alloc_set    (s1_set[pf_s1_bank_r]),
+      .i_alloc_way    (pf_way),
+      .i_merge        (merge),
+      .i_merge_idx    (merge_idx),
+      .i_merge_seq    (pf_s1_r.seq),
+      .i_merge_retired(pf_retired),
+      .i_fill_idx     (i_fill.mshr),
+      .o_fill_held    (fill_held),
+      .o_fill_stream  (fill_stream),
+      .o_fill_bank    (fill_bank),
+      .o_fill_set     (fill_set),
+      .o_fill_way     (fill_way),
+      .i_free         (fill_write),
+      .i_free_idx     (fill_q.mshr),
+      .o_fill_busy    (o_fill_busy),
+      .o_mshr_busy    (o_mshr_busy)
+  );
+
+  // PIPELINE REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_s1_valid_r   <= 1'b0;
+      tag_wr_valid_r  <= '0;
+      data_rd_valid_r <= '0;
+      rsp_s2_valid_r  <= 1'b0;
+      rsp_valid_r     <= 1'b0;
+      rrq_push_r      <= 1'b0;
+      for (int i = 0; i < EX_LANES; i++) begin
+        lane_s1_valid_r[i] <= 1'b0;
+        lane_s2_valid_r[i] <= 1'b0;
+        lane_s3_valid_r[i] <= 1'b0;
+      end
+    end else begin
+      pf_s1_valid_r  <= pf_issue;
+
+      tag_wr_valid_r <= '0;
+      if (alloc) begin
+        tag_wr_valid_r[pf_s1_bank_r] <= 1'b1;
+      end
+      rsp_s2_valid_r  <= pf_s1_valid_r;
+      rsp_valid_r     <= rsp_s2_valid_r;
+      rrq_push_r      <= alloc;
+
+      data_rd_valid_r <= '0;
+      for (int i = 0; i < EX_LANES; i++) begin
+        lane_s1_valid_r[i] <= lane_take[i];
+        lane_s2_valid_r[i] <= lane_s1_valid_r[i];
+        lane_s3_valid_r[i] <= lane_s2_valid_r[i];
+        if (lane_s1_valid_r[i] && lane_s1_hit[i]) begin
+          data_rd_valid_r[lane_s1_bank_r[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pf_issue) begin
+      pf_s1_r      <= pf_q;
+      pf_s1_bank_r <= pf_bank;
+    end
+    if (alloc) begin
+      tag_wr_set_r           <= s1_set[pf_s1_bank_r];
+      tag_wr_word_r          <= pf_new_word;
+      rrq_push_data_r.mshr   <= free_idx;
+      rrq_push_data_r.stream <= pf_stream;
+      rrq_push_data_r.addr   <= {pf_s1_r.addr[ADDR_W-1:6], 6'd0};
+    end
+    rsp_s2_r.stream <= pf_stream;
+    rsp_s2_r.seq    <= pf_s1_r.seq;
+    rsp_s2_r.tag    <= pf_s1_r.tag;
+    rsp_s2_r.status <= pf_status;
+    rsp_r           <= rsp_s2_r;
+
+    for (int i = 0; i < EX_LANES; i++) begin
+      if (lane_take[i]) begin
+        lane_s1_bank_r[i]   <= ex_bank[i];
+        lane_s1_id_r[i]     <= i_ex_req[i].id;
+        lane_s1_stream_r[i] <= i_ex_req[i].stream;
+      end
+      if (lane_s1_valid_r[i] && lane_s1_hit[i]) begin
+        data_rd_addr_r[lane_s1_bank_r[i]] <= {s1_set[lane_s1_bank_r[i]], lane_s1_way[i]};
+      end
+      lane_s2_bank_r[i]   <= lane_s1_bank_r[i];
+      lane_s2_id_r[i]     <= lane_s1_id_r[i];
+      lane_s2_stream_r[i] <= lane_s1_stream_r[i];
+      lane_s2_miss_r[i]   <= !lane_s1_hit[i];
+      lane_s3_bank_r[i]   <= lane_s2_bank_r[i];
+      lane_s3_id_r[i]     <= lane_s2_id_r[i];
+      lane_s3_stream_r[i] <= lane_s2_stream_r[i];
+      lane_s3_miss_r[i]   <= lane_s2_miss_r[i];
+    end
+  end
+
+  // The answer leaves one stage after the decision, so the MSHR it took is
+  // already visible on o_fill_busy.
+  assign o_pf_rsp_valid = rsp_valid_r;
+  assign o_pf_rsp       = rsp_r;
+
+  // EXECUTE RESPONSES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < EX_LANES; i++) begin
+        o_ex_rsp_valid[i] <= 1'b0;
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        o_ex_miss[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        o_ex_miss[n] <= 1'b0;
+      end
+      for (int i = 0; i < EX_LANES; i++) begin
+        o_ex_rsp_valid[i] <= lane_s3_valid_r[i];
+        if (lane_s3_valid_r[i] && lane_s3_miss_r[i]) begin
+          o_ex_miss[lane_s3_stream_r[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < EX_LANES; i++) begin
+      o_ex_rsp[i].id   <= lane_s3_id_r[i];
+      o_ex_rsp[i].miss <= lane_s3_miss_r[i];
+      o_ex_rsp[i].data <= lane_s3_miss_r[i] ? '0 : bank_data[lane_s3_bank_r[i]];
+    end
+  end
+
+  // READ REQUESTS
+  kv_fifo #(
+      .WIDTH($bits(rd_req_t)),
+      .DEPTH(RRQ_DEPTH)
+  ) u_rrq_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(rrq_push_r),
+      .o_push_ready(rrq_push_ready),
+      .i_push_data (rrq_push_data_r),
+      .o_pop_valid (o_rrq_valid),
+      .i_pop_ready (i_rrq_ready),
+      .o_pop_data  (o_rrq),
+      .o_count     (rrq_count)
+  );
+
+  // FILLS
+  // A good fill waits in the buffer for a cycle in which its bank's data RAM
+  // is not read; an error fill writes no data and never waits.
+  always_comb begin
+    fill_push_data.mshr   = i_fill.mshr;
+    fill_push_data.stream = fill_stream;
+    fill_push_data.bank   = fill_bank;
+    fill_push_data.set    = fill_set;
+    fill_push_data.way    = fill_way;
+    fill_push_data.error  = i_fill.error;
+    fill_push_data.data   = i_fill.data;
+  end
+
+  kv_fifo #(
+      .WIDTH($bits(fill_entry_t)),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_fill_valid && o_fill_ready),
+      .o_push_ready(fill_push_ready),
+      .i_push_data (fill_push_data),
+      .o_pop_valid (fill_q_valid),
+      .i_pop_ready (fill_write),
+      .o_pop_data  (fill_q),
+      .o_count     (fill_count)
+  );
+
+  assign o_fill_ready = run_r && fill_push_ready;
+  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid_r[fill_q.bank]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        err_seen_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (i_invalidate[n]) begin
+          err_seen_r[n] <= 1'b0;
+        end else if (fill_write && fill_q.error && (fill_q.stream == STREAM_W'(n))) begin
+          err_seen_r[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Ways of running streams never overlap; an idle stream may keep a stale mask.
+  function automatic logic ways_disjoint();
+    logic [CACHE_WAYS-1:0] seen;
+    seen = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (i_stream_cfg[n].enable) begin
+        if ((seen & i_stream_cfg[n].way_mask) != '0) begin
+          return 1'b0;
+        end
+        seen = seen | i_stream_cfg[n].way_mask;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_rrq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_push_r |-> rrq_push_ready);
+  a_fill_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid && o_fill_ready |-> fill_held);
+  a_pf_rsp_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_issue |=> ##1 rsp_s2_valid_r ##1 o_pf_rsp_valid);
+  a_queue_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(pf_count) <= PF_DEPTH && int'(fill_count) <= FILL_DEPTH);
+  a_footprint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !pf_over_footprint);
+  a_way_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_disjoint());
+
+  for (genvar i = 0; i < EX_LANES; i++) begin : g_lane_assert
+    a_ex_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ex_valid[i] && o_ex_ready[i] |-> ##EX_LAT o_ex_rsp_valid[i]);
+    a_ex_lane_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ex_valid[i] |-> ex_bank[i][1:0] == 2'(i));
+  end
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_assert
+    a_ex_no_miss :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ex_miss[n] |-> err_seen_r[n]);
+    a_invalidate_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_invalidate[n] |-> !o_mshr_busy[n]);
+  end
+`endif
+
+endmodule
