@@ -104,6 +104,8 @@ module kv_quat_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_valid[0] == prod_valid[3]);
   a_last_has_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_r[MUL_LAT-1] |-> prod_valid[0]);
+  a_done_after_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> $past(settle_r));
 `endif
 
 endmodule
