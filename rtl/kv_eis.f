@@ -5,16 +5,43 @@ rtl/common/kv_ram_sp.sv
 rtl/common/kv_ram_1r1w.sv
 rtl/common/kv_mul.sv
 rtl/common/kv_recip.sv
+rtl/regs/kv_regs_pkg.sv
 rtl/regs/kv_regs.sv
+rtl/orient/kv_orient_pkg.sv
+rtl/orient/kv_quat_mac.sv
 rtl/orient/kv_imu_ingress.sv
+rtl/orient/kv_orient_integ.sv
+rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient.sv
+rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
+rtl/mesh/kv_mesh_pkg.sv
+rtl/mesh/kv_mesh_engine.sv
+rtl/mesh/kv_mesh_sched.sv
+rtl/mesh/kv_mesh_ring.sv
 rtl/mesh/kv_mesh.sv
+rtl/plan/kv_plan_pkg.sv
+rtl/plan/kv_cell_const.sv
+rtl/plan/kv_blk_geom.sv
 rtl/plan/kv_coord.sv
+rtl/plan/kv_plan_fp.sv
 rtl/plan/kv_planner.sv
+rtl/cache/kv_cache_pkg.sv
+rtl/cache/kv_cache_policy.sv
+rtl/cache/kv_cache_bank.sv
+rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd.sv
+rtl/exec/kv_exec_pkg.sv
+rtl/exec/kv_rs_coef.sv
+rtl/exec/kv_rs_loader.sv
+rtl/exec/kv_rs_filter.sv
 rtl/exec/kv_resampler.sv
 rtl/exec/kv_writer.sv
+rtl/sched/kv_sched_pkg.sv
+rtl/sched/kv_sched_source.sv
+rtl/sched/kv_sched_check.sv
+rtl/sched/kv_sched_frame.sv
+rtl/sched/kv_sched_arb.sv
 rtl/sched/kv_sched.sv
 rtl/kv_eis.sv
