@@ -6,7 +6,7 @@ JOBS     ?= $(shell nproc)
 TOP      := kv_eis
 RTL_F    := rtl/kv_eis.f
 PYTHON   ?= python3
-TESTS    ?= $(sort $(wildcard dv/unit/*/tests.list)) $(wildcard dv/top/tests.list)
+TESTS    ?= $(sort $(wildcard dv/unit/*/tests.list)) dv/model/tests.list dv/top/tests.list
 
 include tools/tools.mk
 
@@ -44,6 +44,8 @@ test: header-test frames
 	$(PYTHON) tools/run_tests.py --build $(BUILD)/test --jobs $(JOBS) \
 	  --known dv/known_failures.list $(TESTS)
 	$(SCIPY_PYTHON) dv/unit/orient/check_orientation.py build/trace/orient_accuracy.txt
+	$(SCIPY_PYTHON) dv/scripts/check_resample.py build/pixel_dump.txt
+	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
 
 header-test:
 	mkdir -p $(BUILD)/sw

@@ -89,8 +89,9 @@ Observation points
      - every sample within 1 LSB of the pixel model fed with the design's
        vertices, every byte written exactly once, nothing outside
    * - ports in reset
-     - ready and valid outputs low while reset is asserted and for two cycles
-       after, ``o_pready`` high in the third
+     - ready and valid outputs low from the first edge that samples reset low
+       until the units leave reset at E2, and an APB access whose setup phase
+       follows E1 completes without a wait state
 
 The pixel model is checked on its own by the ``model_pixel`` test of
 ``dv/model``, which dumps coordinates and samples for
@@ -98,6 +99,18 @@ The pixel model is checked on its own by the ``model_pixel`` test of
 ``scipy.ndimage.map_coordinates`` at order 1 at the model's 1/64-pixel sampling
 positions, and bicubic samples with a Catmull-Rom filter written in Python from
 the specification, and exits non-zero beyond 1 LSB.
+
+Running
+-------
+
+The frames must exist before a test runs. For every recipe ``R`` in
+``dv/tests/cases`` we run ``python3 dv/scripts/gen_frames.py
+dv/tests/cases/R.txt build/frames/R``. The testbench reads them from
+``build/frames`` (``+frames=DIR`` moves it). ``dv/top/tests.list`` holds the
+top-level tests and ``dv/model/tests.list`` the model self-tests. After
+``model_pixel`` and ``model_orient`` we run ``dv/scripts/check_resample.py
+build/pixel_dump.txt`` and ``dv/scripts/check_orient.py
+build/orient_dump.txt``, which need SciPy.
 
 Test frames
 -----------
@@ -127,8 +140,8 @@ fails when ``M > 0`` or ``N == 0``.
        active views read only
    * - ``reset_first_access``
      - reset asserted in mid-traffic (reads in flight, frame running), ports
-       quiet in reset and for two cycles after, an APB access in the third
-       cycle after reset rises, then a full frame
+       quiet in reset, an APB access in the first cycle after reset ends, then
+       a full frame
    * - ``one_p010_bicubic``
      - one stream end to end, P010, bicubic, stabilization and rolling-shutter
        correction on, AXI backpressure
@@ -141,18 +154,21 @@ fails when ``M > 0`` or ``N == 0``.
    * - ``crop_scales``
      - scales 0.75, 1.0, 1.5 and 2.0 in successive frames
    * - ``random_start``
-     - the same as ``one_p010_bicubic`` from a random two-state start of the
-       design
+     - one stream from a random two-state start of ``kv_eis`` (the test list
+       asks the runner for it with ``@random_init=kv_eis``)
    * - ``two_bulk_slverr``
-     - preview and bulk streams, SLVERR on the bulk source; the preview output
-       must be bit-identical to a run without the fault
+     - preview on source 0 and bulk on source 1 (the same frames and timing,
+       a load the engine can sustain),
+       SLVERR on reads of the bulk source; the test runs once without and once
+       with the fault, restarting the block and the timebase in between, and
+       every preview frame of the same source frame must be bit-identical
    * - ``two_bulk_stall``
      - the same with producer stalls on the bulk source only
    * - ``two_bulk_illegal``
      - the same with an illegal bulk bank (``ERR_CONFIG``)
-   * - ``trigger_120hz``
-     - external trigger at twice the source rate at several phases, skipped
-       frames counted, no frame overlap
+   * - ``trigger_120hz_a``, ``_b``, ``_c``
+     - external trigger at twice the source rate at three phases, the source
+       frame each trigger takes, skipped frames counted, no frame overlap
    * - ``commit_on_sof``
      - a commit written so that its access phase ends on the SOF cycle
    * - ``outside_sensor``
@@ -163,6 +179,26 @@ fails when ``M > 0`` or ``N == 0``.
      - a fast pan that exhausts the margin, clamp counted
    * - ``imu_gap``
      - several missing IMU samples, gap counted, orientation still matched
+   * - ``imu_stop``
+     - the gyro stops for longer than the give-up limit; ``give_up`` only when
+       the history had not reached the horizon, ``GIVEUP_COUNT`` and
+       ``EARLY_COUNT`` against the queries seen, both interrupt status bits
+   * - ``read_firewall``, ``write_firewall``, ``write_error``,
+       ``read_decerr``, ``read_timeout``, ``producer_timeout``, ``overrun``
+     - one fault each on a single stream; the frame drops with the code of the
+       specification, no read or write leaves its window
+   * - ``bulk_backlog``
+     - a bulk stream slower than its source next to the preview: events replace
+       each other, overwritten buffers are never read, preview frames exact
+   * - ``bulk_two_ways``
+     - the same with the smallest legal way mask for the bulk stream (two ways
+       at scale 1.08 in P010) over 16 preview frames
+   * - ``way_handover``
+     - one commit swaps the way masks of the running preview and bulk streams;
+       both must go on and finish two more frames each without a drop
+   * - ``drop_storm``
+     - both streams locked to the horizon under a 3 degree roll while every
+       frame drops by overrun; the smoother state must follow accepted results
    * - ``throughput``
      - two bicubic P010 streams, 3 degrees of roll; prints output pixels per
        cycle over a frame and fails below 3.4
@@ -193,3 +229,12 @@ What is not covered
 * The orientation accuracy over 64,000 samples is measured by the orientation
   unit's own testbench, not at the top level, because 64,000 samples take over
   8 million cycles.
+* No test reaches a query before the oldest history entry, so that cover point
+  stays empty at the top level.
+* Way ownership, MSHR quotas and pins are internal to the cache and are not
+  observed by this testbench. Its read observer covers what reaches the port.
+* There is no top-level test yet of a format change on a source shared by two
+  running streams, of a missing SOF, or of a reserve handover between streams.
+* The latency and throughput tests use 512x384 sources, so a mesh cell spans one
+  to two bands instead of the six of the product's preview. Their figures are
+  for these set-ups only.

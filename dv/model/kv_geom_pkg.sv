@@ -1,0 +1,486 @@
+// Real-arithmetic model of orientation, smoothing and the mesh solve.
+package kv_geom_pkg;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real Q30 = 1073741824.0;
+
+  typedef struct {
+    real w;
+    real x;
+    real y;
+    real z;
+  } quat_r;
+
+  typedef struct {
+    real x;
+    real y;
+    real z;
+  } vec_r;
+
+  // QUATERNION ALGEBRA
+  function automatic quat_r quat(real w, real x, real y, real z);
+    quat_r q;
+    q.w = w;
+    q.x = x;
+    q.y = y;
+    q.z = z;
+    return q;
+  endfunction
+
+  function automatic quat_r identity();
+    return quat(1.0, 0.0, 0.0, 0.0);
+  endfunction
+
+  function automatic quat_r from_q30(bit [127:0] packed_q);
+    // kv_pkg::quat_t packs w in the top word
+    return quat(real'($signed(packed_q[127:96])) / Q30, real'($signed(packed_q[95:64])) / Q30,
+                real'($signed(packed_q[63:32])) / Q30, real'($signed(packed_q[31:0])) / Q30);
+  endfunction
+
+  function automatic quat_r mul(quat_r a, quat_r b);
+    return quat(a.w * b.w - a.x * b.x - a.y * b.y - a.z * b.z,
+                a.w * b.x + a.x * b.w + a.y * b.z - a.z * b.y,
+                a.w * b.y - a.x * b.z + a.y * b.w + a.z * b.x,
+                a.w * b.z + a.x * b.y - a.y * b.x + a.z * b.w);
+  endfunction
+
+  function automatic quat_r conj(quat_r a);
+    return quat(a.w, -a.x, -a.y, -a.z);
+  endfunction
+
+  function automatic quat_r negate(quat_r a);
+    return quat(-a.w, -a.x, -a.y, -a.z);
+  endfunction
+
+  function automatic quat_r scaled(quat_r a, real k);
+    return quat(a.w * k, a.x * k, a.y * k, a.z * k);
+  endfunction
+
+  function automatic real norm(quat_r a);
+    return $sqrt(a.w * a.w + a.x * a.x + a.y * a.y + a.z * a.z);
+  endfunction
+
+  function automatic quat_r normalize(quat_r a);
+    return scaled(a, 1.0 / norm(a));
+  endfunction
+
+  function automatic quat_r nlerp(quat_r p, quat_r q, real a);
+    return normalize(quat(p.w + a * (q.w - p.w), p.x + a * (q.x - p.x), p.y + a * (q.y - p.y),
+                          p.z + a * (q.z - p.z)));
+  endfunction
+
+  function automatic real magnitude(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  // Rotation angle between two orientations, in degrees.
+  function automatic real angle_deg(quat_r a, quat_r b);
+    quat_r r;
+    real v;
+    r = mul(conj(normalize(a)), normalize(b));
+    v = $sqrt(r.x * r.x + r.y * r.y + r.z * r.z);
+    return 2.0 * $atan2(v, magnitude(r.w)) * 180.0 / PI;
+  endfunction
+
+  // Largest component difference, taking q and -q as the same rotation.
+  function automatic real component_error(quat_r a, quat_r b);
+    real plus, minus;
+    plus = 0.0;
+    minus = 0.0;
+    plus = max4(magnitude(a.w - b.w), magnitude(a.x - b.x), magnitude(a.y - b.y),
+                magnitude(a.z - b.z));
+    minus = max4(magnitude(a.w + b.w), magnitude(a.x + b.x), magnitude(a.y + b.y),
+                 magnitude(a.z + b.z));
+    return (plus < minus) ? plus : minus;
+  endfunction
+
+  function automatic real max4(real a, real b, real c, real d);
+    real m;
+    m = a;
+    if (b > m) m = b;
+    if (c > m) m = c;
+    if (d > m) m = d;
+    return m;
+  endfunction
+
+  // v rotated by q: q v q*
+  function automatic vec_r rotate(quat_r q, vec_r v);
+    quat_r p;
+    vec_r out;
+    p = mul(mul(q, quat(0.0, v.x, v.y, v.z)), conj(q));
+    out.x = p.x;
+    out.y = p.y;
+    out.z = p.z;
+    return out;
+  endfunction
+
+  function automatic vec_r rotate_back(quat_r q, vec_r v);
+    return rotate(conj(q), v);
+  endfunction
+
+  // ORIENTATION HISTORY
+  class kv_orient_model;
+    localparam int RING = 512;
+    localparam int SEGMENT = 16;
+
+    // settings
+    longint group_delay;
+    longint gap_limit;
+    longint tick_scale;
+    longint bias[3];
+    longint mount[2][9];
+
+    // history, all entries since reset
+    longint stamp[$];
+    quat_r  hist0[$];
+    quat_r  hist1[$];
+    quat_r  q[2];
+    bit     have_prev;
+    longint prev_stamp;
+    int     prev_count;
+    int     gaps;
+    int     discarded;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      stamp.delete();
+      hist0.delete();
+      hist1.delete();
+      have_prev = 0;
+      gaps = 0;
+      discarded = 0;
+      q[0] = identity();
+      q[1] = identity();
+    endfunction
+
+    static function longint sat32(longint v);
+      if (v > 64'sd2147483647) return 64'sd2147483647;
+      if (v < -64'sd2147483648) return -64'sd2147483648;
+      return v;
+    endfunction
+
+    // Ingress arithmetic is exact integer in the specification, so it is kept exact here.
+    function void rates(int raw[3], output real rate[2][3]);
+      longint d[3];
+      for (int i = 0; i < 3; i++) d[i] = sat32(longint'(raw[i]) - bias[i]);
+      for (int s = 0; s < 2; s++)
+        for (int r = 0; r < 3; r++) begin
+          longint sum;
+          sum = 0;
+          for (int c = 0; c < 3; c++) sum += mount[s][3*r+c] * d[c];
+          rate[s][r] = real'(sat32((sum + 32768) >>> 16)) / 1048576.0;
+        end
+    endfunction
+
+    function void add_sample(longint accept_stamp, int raw[3], int count);
+      longint now;
+      longint dt;
+      real rate[2][3];
+      now = accept_stamp - group_delay;
+      if (have_prev && !(unsigned'(now) > unsigned'(prev_stamp))) begin
+        discarded++;
+        gaps++;
+        return;
+      end
+      rates(raw, rate);
+      if (!have_prev) begin
+        q[0] = identity();
+        q[1] = identity();
+      end else begin
+        real seconds;
+        if (count != ((prev_count + 1) & 16'hFFFF) || (gap_limit != 0 && now - prev_stamp > gap_limit))
+          gaps++;
+        dt = now - prev_stamp;
+        if (dt > 64'sd2147483647) dt = 64'sd2147483647;
+        seconds = real'(dt) * real'(tick_scale & 64'h7FFF_FFFF) / 281474976710656.0;
+        for (int s = 0; s < 2; s++) begin
+          quat_r step;
+          step = quat(1.0, rate[s][0] * seconds / 2.0, rate[s][1] * seconds / 2.0,
+                      rate[s][2] * seconds / 2.0);
+          q[s] = normalize(mul(q[s], step));
+        end
+      end
+      stamp.push_back(now);
+      hist0.push_back(q[0]);
+      hist1.push_back(q[1]);
+      have_prev = 1;
+      prev_stamp = now;
+      prev_count = count;
+    endfunction
+
+    function int size();
+      return stamp.size();
+    endfunction
+
+    // Oldest entry still held when entry newest is the latest one.
+    static function int oldest_index(int newest);
+      if (newest < RING) return 0;
+      return (newest / SEGMENT) * SEGMENT - RING + SEGMENT;
+    endfunction
+
+    function quat_r entry(int src, int index);
+      return (src == 0) ? hist0[index] : hist1[index];
+    endfunction
+
+    // Answer with entries 0..newest visible; newest < 0 means an empty history.
+    function quat_r query(int src, longint time_stamp, longint horizon, int newest,
+                          output bit before_oldest, output bit after_newest);
+      longint t;
+      int oldest;
+      before_oldest = 0;
+      after_newest = 0;
+      t = (unsigned'(time_stamp) < unsigned'(horizon)) ? time_stamp : horizon;
+      if (newest < 0) begin
+        after_newest = 1;
+        return identity();
+      end
+      oldest = oldest_index(newest);
+      if (unsigned'(t) < unsigned'(stamp[oldest])) begin
+        before_oldest = 1;
+        return normalize(entry(src, oldest));
+      end
+      if (t == stamp[newest]) return normalize(entry(src, newest));
+      if (unsigned'(t) > unsigned'(stamp[newest])) begin
+        after_newest = 1;
+        return normalize(entry(src, newest));
+      end
+      for (int e = newest - 1; e >= oldest; e--) begin
+        if (unsigned'(stamp[e]) <= unsigned'(t)) begin
+          real f;
+          f = real'(t - stamp[e]) / real'(stamp[e+1] - stamp[e]);
+          return nlerp(entry(src, e), entry(src, e + 1), f);
+        end
+      end
+      before_oldest = 1;
+      return normalize(entry(src, oldest));
+    endfunction
+
+    // Index of the newest entry whose stamp is at most the given value, or -1.
+    function int index_at(longint newest_stamp);
+      for (int e = stamp.size() - 1; e >= 0; e--)
+        if (unsigned'(stamp[e]) <= unsigned'(newest_stamp)) return e;
+      return -1;
+    endfunction
+  endclass
+
+  // SMOOTHER
+  typedef struct {
+    real fx;
+    real fy;
+    real out_w;
+    real out_h;
+    real scale_x;
+    real scale_y;
+    real margin_x;
+    real margin_y;
+    bit  eis_en;
+    bit  horizon_lock;
+    real coef[8];
+  } smooth_cfg_t;
+
+  class kv_smoother_model;
+    quat_r qv[4];
+    bit    qv_valid[4];
+    quat_r qref[4];
+    bit    qref_valid[4];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (qv_valid[n]) begin
+        qv_valid[n] = 0;
+        qref_valid[n] = 0;
+        qv[n] = identity();
+        qref[n] = identity();
+      end
+    endfunction
+
+    static function real ratio(real value, real margin);
+      if (margin > 0.0) return value / margin;
+      return (value > 0.0) ? 1.0e30 : 0.0;
+    endfunction
+
+    static function real margin_use(quat_r c, smooth_cfg_t cfg);
+      real ux, uy, a, b;
+      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
+      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
+      a = ratio(ux, cfg.margin_x);
+      b = ratio(uy, cfg.margin_y);
+      return (a > b) ? a : b;
+    endfunction
+
+    // One frame. index_shift and clamp_choice pick the alternative near a decision boundary
+    // (0 is the real-arithmetic choice); ambiguous tells whether alternatives exist.
+    function quat_r step(int n, quat_r q_m, smooth_cfg_t cfg, int index_shift, int clamp_choice,
+                         output bit clamped, output bit valid_choice, output bit near_index,
+                         output bit near_clamp, output quat_r q_ref_next,
+                         output bit q_ref_valid_next);
+      quat_r prev, c0, q_s, q_l, c;
+      real m0, m, a;
+      int k;
+      clamped = 0;
+      valid_choice = 1;
+      near_index = 0;
+      near_clamp = 0;
+      q_ref_next = qref[n];
+      q_ref_valid_next = qref_valid[n];
+      if (!cfg.eis_en || !qv_valid[n]) begin
+        q_ref_valid_next = 0;
+        valid_choice = (index_shift == 0 && clamp_choice == 0);
+        return q_m;
+      end
+      prev = qv[n];
+      c0 = mul(conj(q_m), prev);
+      if (c0.w < 0.0) begin
+        prev = negate(prev);
+        c0 = negate(c0);
+      end
+      m0 = margin_use(c0, cfg);
+      k = int'($floor(8.0 * m0));
+      if (m0 < 1.0e20) begin
+        real frac;
+        frac = 8.0 * m0 - $floor(8.0 * m0);
+        near_index = k < 8 && ((frac < 8.0 / 4096.0 && k > 0) || (frac > 1.0 - 8.0 / 4096.0 && k < 7));
+      end
+      if (index_shift != 0) begin
+        if (!near_index) valid_choice = 0;
+        k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
+      end
+      a = (k >= 7) ? cfg.coef[7] : (k < 0) ? cfg.coef[0] : cfg.coef[k];
+      q_s = nlerp(prev, q_m, a);
+      if (cfg.horizon_lock) begin
+        quat_r r, twist;
+        real len;
+        if (!q_ref_valid_next) begin
+          q_ref_next = q_s;
+          q_ref_valid_next = 1;
+        end
+        r = mul(conj(q_ref_next), q_s);
+        len = $sqrt(r.w * r.w + r.z * r.z);
+        twist = quat(r.w / len, 0.0, 0.0, -r.z / len);
+        if (r.w < 0.0) twist = negate(twist);
+        q_l = mul(q_s, twist);
+      end else begin
+        q_l = q_s;
+        q_ref_valid_next = 0;
+      end
+      c = mul(conj(q_m), q_l);
+      if (c.w < 0.0) begin
+        q_l = negate(q_l);
+        c = negate(c);
+      end
+      m = margin_use(c, cfg);
+      near_clamp = magnitude(m - 1.0) < 1.0 / 4096.0;
+      if (clamp_choice != 0 && !near_clamp) valid_choice = 0;
+      if ((m > 1.0) != (clamp_choice != 0)) begin
+        clamped = 1;
+        return nlerp(q_m, q_l, 1.0 / m);
+      end
+      return q_l;
+    endfunction
+
+    // Keep the design's accepted result as the state of the next frame.
+    function void accept(int n, quat_r q_v, quat_r q_ref_next, bit q_ref_valid_next);
+      qv[n] = q_v;
+      qv_valid[n] = 1;
+      qref[n] = q_ref_next;
+      qref_valid[n] = q_ref_valid_next;
+    endfunction
+  endclass
+
+  // MESH SOLVE
+  typedef struct {
+    real    fx;
+    real    fy;
+    real    cx;
+    real    cy;
+    longint height;
+    longint line_time;
+    longint exposure;
+    longint sof_stamp;
+    longint crop_x;  // Q14.8
+    longint crop_y;
+    longint scale_x;  // Q2.16
+    longint scale_y;
+    longint margin_y;
+    longint out_w;
+    longint out_h;
+    longint lead;
+  } mesh_cfg_t;
+
+  class kv_mesh_model;
+    localparam longint COORD_MAX = (64'sd1 <<< 23) - 1;
+    localparam longint COORD_MIN = -(64'sd1 <<< 23);
+
+    static function longint cell_w(mesh_cfg_t cfg);
+      return (cfg.out_w + 31) >>> 5;
+    endfunction
+
+    static function longint cell_h(mesh_cfg_t cfg);
+      return (cfg.out_h + 15) >>> 4;
+    endfunction
+
+    static function longint nominal_row(mesh_cfg_t cfg, int j);
+      longint yc_q17, row;
+      yc_q17 = cfg.crop_y * 512 + cfg.scale_y * (2 * j * cell_h(cfg) + 1) - 65536;
+      row = (yc_q17 >>> 17) + cfg.margin_y;
+      if (row < 0) row = 0;
+      if (row > cfg.height - 1) row = cfg.height - 1;
+      return row;
+    endfunction
+
+    static function longint horizon(mesh_cfg_t cfg, int j);
+      return cfg.sof_stamp + nominal_row(cfg, j) * cfg.line_time + (cfg.exposure >>> 1) - cfg.lead;
+    endfunction
+
+    static function longint query_time(mesh_cfg_t cfg, longint ys_raw);
+      longint row_q8;
+      row_q8 = ys_raw;
+      if (row_q8 < 0) row_q8 = 0;
+      if (row_q8 > (cfg.height - 1) * 256) row_q8 = (cfg.height - 1) * 256;
+      return cfg.sof_stamp + ((row_q8 * cfg.line_time) >>> 8) + (cfg.exposure >>> 1);
+    endfunction
+
+    static function longint to_raw(real value);
+      real scaled_value;
+      scaled_value = $floor(value * 256.0 + 0.5);
+      if (scaled_value > real'(COORD_MAX)) return COORD_MAX;
+      if (scaled_value < real'(COORD_MIN)) return COORD_MIN;
+      return longint'(scaled_value);
+    endfunction
+
+    // Source point of vertex (i, j) for one measured orientation, raw 8 fraction bits.
+    static function void project(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
+                                 output longint xs, output longint ys, output real xr,
+                                 output real yr);
+      real u, v, xc, yc;
+      vec_r d, w, s;
+      u = real'(i * cell_w(cfg));
+      v = real'(j * cell_h(cfg));
+      xc = real'(cfg.crop_x) / 256.0 + real'(cfg.scale_x) / 65536.0 * (u + 0.5) - 0.5;
+      yc = real'(cfg.crop_y) / 256.0 + real'(cfg.scale_y) / 65536.0 * (v + 0.5) - 0.5;
+      d.x = (xc - cfg.cx) / cfg.fx;
+      d.y = (yc - cfg.cy) / cfg.fy;
+      d.z = 1.0;
+      w = rotate(normalize(q_v), d);
+      s = rotate_back(normalize(q_m), w);
+      if (s.z < 1.0 / 16.0) begin
+        xs = COORD_MIN;
+        ys = COORD_MIN;
+        xr = -32768.0;
+        yr = -32768.0;
+        return;
+      end
+      xr = cfg.fx * s.x / s.z + cfg.cx;
+      yr = cfg.fy * s.y / s.z + cfg.cy;
+      xs = to_raw(xr);
+      ys = to_raw(yr);
+    endfunction
+  endclass
+
+endpackage

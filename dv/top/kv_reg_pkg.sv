@@ -1,0 +1,337 @@
+// Register layer written from the register map of the interface specification.
+package kv_reg_pkg;
+
+  import kv_bfm_pkg::*;
+
+  // GLOBAL MAP
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_COMMIT = 12'h004;
+  localparam bit [11:0] REG_ABORT = 12'h008;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam bit [11:0] REG_GAP_COUNT = 12'h020;
+  localparam bit [11:0] REG_EARLY_COUNT = 12'h024;
+  localparam bit [11:0] REG_GIVEUP_COUNT = 12'h028;
+  localparam bit [31:0] ID_VALUE = 32'h4B56_0100;
+
+  // IMU
+  localparam bit [11:0] REG_IMU_BIAS = 12'h100;
+  localparam bit [11:0] REG_IMU_GROUP_DELAY = 12'h10C;
+  localparam bit [11:0] REG_IMU_GAP_LIMIT = 12'h110;
+  localparam bit [11:0] REG_IMU_TICK_SCALE = 12'h114;
+  localparam bit [11:0] REG_IMU_GIVEUP_LIMIT = 12'h118;
+  localparam bit [11:0] REG_IMU_MOUNT = 12'h120;
+
+  // BANKS
+  localparam bit [11:0] SRC_SHADOW = 12'h200;
+  localparam bit [11:0] SRC_ACTIVE = 12'h280;
+  localparam int SRC_SPAN = 'h40;
+  localparam bit [11:0] STM_SHADOW = 12'h400;
+  localparam bit [11:0] STM_ACTIVE = 12'h600;
+  localparam int STM_SPAN = 'h80;
+  localparam bit [11:0] STM_STATUS_BASE = 12'h800;
+  localparam int STATUS_SPAN = 'h20;
+
+  // stream status offsets
+  localparam int ST_STATUS = 'h00;
+  localparam int ST_DONE = 'h04;
+  localparam int ST_DROPPED = 'h08;
+  localparam int ST_SKIPPED = 'h0C;
+  localparam int ST_CLAMPED = 'h10;
+
+  // Writable bits of each shadow register, by offset.
+  function automatic bit [31:0] src_mask(int offset);
+    case (offset)
+      'h04: return 32'h0000_00FF;
+      'h0C: return 32'h1FFF_3FFF;
+      'h10: return 32'h0107_FFFF;
+      default: return (offset <= 'h2C) ? 32'hFFFF_FFFF : 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] stm_mask(int offset);
+    case (offset)
+      'h00: return 32'h0000_7711;
+      'h04: return 32'h1FFF_1FFF;
+      'h08, 'h0C, 'h20, 'h60, 'h64: return 32'h00FF_FFFF;
+      'h10, 'h14: return 32'h0003_FFFF;
+      'h1C: return 32'hFFFF_1FFF;
+      'h28, 'h30, 'h38, 'h40, 'h48: return 32'h0000_00FF;
+      'h50: return 32'h0007_FFFF;
+      'h58: return 32'h0000_1FFF;
+      default: return (offset <= 'h74) ? 32'hFFFF_FFFF : 32'h0;
+    endcase
+  endfunction
+
+  // SOURCE SETTINGS
+  class kv_src_config;
+    bit [39:0] base = 40'h00_1000_0000;
+    bit [31:0] buf_stride = 32'h0010_0000;
+    int        ring_count = 3;
+    int        width = 512;
+    int        height = 384;
+    int        pitch = 1024;
+    int        chroma_offset = 393216;
+    int        line_time = 64;
+    int        exposure = 2000;
+    bit        p010 = 1;
+    bit [31:0] fx = 32'd500 << 16;  // Q16.16
+    bit [31:0] fy = 32'd500 << 16;
+    bit [31:0] cx = 32'h00FF_8000;  // 255.5
+    bit [31:0] cy = 32'h00BF_8000;  // 191.5
+
+    function void center_principal_point();
+      cx = 32'((width - 1) * 32768);
+      cy = 32'((height - 1) * 32768);
+    endfunction
+
+    function real fx_real();
+      return real'(fx) / 65536.0;
+    endfunction
+
+    function real fy_real();
+      return real'(fy) / 65536.0;
+    endfunction
+
+    function real cx_real();
+      return real'($signed(cx)) / 65536.0;
+    endfunction
+
+    function real cy_real();
+      return real'($signed(cy)) / 65536.0;
+    endfunction
+
+    function bit [39:0] buffer_base(int index);
+      return base + 40'(index) * buf_stride;
+    endfunction
+
+    function bit [31:0] word(int offset);
+      case (offset)
+        'h00: return base[31:0];
+        'h04: return {24'h0, base[39:32]};
+        'h08: return buf_stride;
+        'h0C: return {3'b0, 13'(height), 2'b0, 14'(width)};
+        'h10: return {7'b0, p010, 5'b0, 3'(ring_count), 16'(pitch)};
+        'h14: return 32'(chroma_offset);
+        'h18: return 32'(line_time);
+        'h1C: return 32'(exposure);
+        'h20: return fx;
+        'h24: return fy;
+        'h28: return cx;
+        'h2C: return cy;
+        default: return 32'h0;
+      endcase
+    endfunction
+  endclass
+
+  // STREAM SETTINGS
+  class kv_stream_config;
+    bit        enable = 1;
+    int        source = 0;
+    bit        eis_en = 1;
+    bit        rs_en = 1;
+    bit        horizon_lock = 0;
+    bit        bicubic = 1;
+    bit        preview = 0;
+    bit        ext_trigger = 0;
+    int        out_w = 256;
+    int        out_h = 256;
+    int        crop_x = 0;  // Q14.8, left edge
+    int        crop_y = 0;
+    int        scale_x = 1 << 16;  // Q2.16
+    int        scale_y = 1 << 16;
+    int        margin_x = 0;
+    int        margin_y = 0;
+    int        weight = 16;
+    int        bucket_depth = 4;
+    int        bucket_period = 600;
+    bit [7:0]  way_mask = 8'hFF;
+    int        mshr_quota = 96;
+    int        mshr_reserve = 16;
+    bit [39:0] rd_win_lo = 40'h0;
+    bit [39:0] rd_win_hi = 40'hFF_FFFF_FFFF;
+    bit [39:0] wr_win_lo = 40'h0;
+    bit [39:0] wr_win_hi = 40'hFF_FFFF_FFFF;
+    bit [39:0] dst_base = 40'h0;
+    bit [31:0] dst_stride = 32'h0010_0000;
+    int        dst_pitch = 1024;
+    int        dst_count = 2;
+    bit [31:0] dst_chroma_offset = 32'h0004_0000;
+    int        trig_rows = 0;
+    int        lead = 0;
+    int        prod_timeout = 0;
+    int        rd_timeout = 0;
+    bit [15:0] smooth_coef[8];
+
+    function new();
+      // Light smoothing that rises to one near the margin.
+      smooth_coef = '{16'h0666, 16'h0666, 16'h0CCD, 16'h1999, 16'h3333, 16'h6666, 16'hB333, 16'hFFFF};
+    endfunction
+
+    // Crop of a margin in percent, centered, as firmware derives it.
+    function void set_margin(kv_src_config src, int percent);
+      longint scale;
+      scale = (longint'(src.height) * (100 - percent) * 65536 * 2 + 100 * out_h) / (200 * out_h);
+      set_scale(src, int'(scale));
+    endfunction
+
+    // Centered crop at a given scale; the margins take the room left on each side.
+    function void set_scale(kv_src_config src, int scale);
+      longint x, y;
+      scale_x = scale;
+      scale_y = scale;
+      x = (longint'(src.width) * 65536 - longint'(scale) * out_w);
+      y = (longint'(src.height) * 65536 - longint'(scale) * out_h);
+      crop_x = int'(x >>> 9);
+      crop_y = int'(y >>> 9);
+      margin_x = (crop_x < 0) ? 0 : crop_x >> 8;
+      margin_y = (crop_y < 0) ? 0 : crop_y >> 8;
+    endfunction
+
+    function int bytes_per_sample(kv_src_config src);
+      return src.p010 ? 2 : 1;
+    endfunction
+
+    // Output buffers at a base, each luma plane followed by its chroma plane.
+    function void place_output(kv_src_config src, bit [39:0] base, int count);
+      int bps;
+      bps = bytes_per_sample(src);
+      dst_base = base;
+      dst_count = count;
+      dst_pitch = ((out_w * bps + 255) / 256) * 256;
+      dst_chroma_offset = 32'(((dst_pitch * out_h + 255) / 256) * 256);
+      dst_stride = 32'(((dst_chroma_offset + dst_pitch * out_h / 2 + 4095) / 4096) * 4096);
+      wr_win_lo = base;
+      wr_win_hi = base + 40'(dst_stride) * count;
+    endfunction
+
+    function bit [31:0] word(int offset);
+      case (offset)
+        'h00:
+        return {17'b0, ext_trigger, preview, bicubic, 1'b0, horizon_lock, rs_en, eis_en, 3'b0,
+                1'(source), 3'b0, enable};
+        'h04: return {3'b0, 13'(out_h), 3'b0, 13'(out_w)};
+        'h08: return {8'b0, 24'(crop_x)};
+        'h0C: return {8'b0, 24'(crop_y)};
+        'h10: return {14'b0, 18'(scale_x)};
+        'h14: return {14'b0, 18'(scale_y)};
+        'h18: return {16'(margin_y), 16'(margin_x)};
+        'h1C: return {16'(bucket_period), 3'b0, 5'(bucket_depth), 8'(weight)};
+        'h20: return {8'b0, 8'(mshr_reserve), 8'(mshr_quota), way_mask};
+        'h24: return rd_win_lo[31:0];
+        'h28: return {24'h0, rd_win_lo[39:32]};
+        'h2C: return rd_win_hi[31:0];
+        'h30: return {24'h0, rd_win_hi[39:32]};
+        'h34: return wr_win_lo[31:0];
+        'h38: return {24'h0, wr_win_lo[39:32]};
+        'h3C: return wr_win_hi[31:0];
+        'h40: return {24'h0, wr_win_hi[39:32]};
+        'h44: return dst_base[31:0];
+        'h48: return {24'h0, dst_base[39:32]};
+        'h4C: return dst_stride;
+        'h50: return {13'b0, 3'(dst_count), 16'(dst_pitch)};
+        'h54: return dst_chroma_offset;
+        'h58: return {19'b0, 13'(trig_rows)};
+        'h5C: return 32'(lead);
+        'h60: return {8'b0, 24'(prod_timeout)};
+        'h64: return {8'b0, 24'(rd_timeout)};
+        'h68, 'h6C, 'h70, 'h74: begin
+          int j;
+          j = (offset - 'h68) / 4;
+          return {smooth_coef[2*j+1], smooth_coef[2*j]};
+        end
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    function real crop_x_real();
+      return real'(crop_x) / 256.0;
+    endfunction
+
+    function real crop_y_real();
+      return real'(crop_y) / 256.0;
+    endfunction
+
+    function real scale_x_real();
+      return real'(scale_x) / 65536.0;
+    endfunction
+
+    function real scale_y_real();
+      return real'(scale_y) / 65536.0;
+    endfunction
+  endclass
+
+  // IMU SETTINGS
+  class kv_imu_config;
+    int        bias[3];
+    bit [31:0] group_delay = 30;
+    bit [31:0] gap_limit = 190;
+    bit [31:0] tick_scale = 32'd281474977;  // 1 us per tick, 48 fraction bits
+    int        giveup_limit = 200000;
+    int        mount[2][9];  // Q2.16
+
+    function new();
+      foreach (bias[i]) bias[i] = 0;
+      foreach (mount[s, k]) mount[s][k] = (k % 4 == 0) ? 65536 : 0;
+    endfunction
+
+    function real tick_seconds();
+      return real'(tick_scale[30:0]) / 281474976710656.0;
+    endfunction
+  endclass
+
+  // REGISTER ACCESS
+  class kv_regs;
+    kv_apb_driver apb;
+
+    function new(kv_apb_driver apb);
+      this.apb = apb;
+    endfunction
+
+    task program_imu(kv_imu_config cfg);
+      for (int i = 0; i < 3; i++) apb.write(12'(REG_IMU_BIAS + 4 * i), 32'(cfg.bias[i]));
+      apb.write(REG_IMU_GROUP_DELAY, cfg.group_delay);
+      apb.write(REG_IMU_GAP_LIMIT, cfg.gap_limit);
+      apb.write(REG_IMU_TICK_SCALE, cfg.tick_scale);
+      apb.write(REG_IMU_GIVEUP_LIMIT, 32'(cfg.giveup_limit));
+      for (int s = 0; s < 2; s++)
+        for (int k = 0; k < 9; k++)
+          apb.write(12'(REG_IMU_MOUNT + SRC_SPAN * s + 4 * k), {14'b0, 18'(cfg.mount[s][k])});
+    endtask
+
+    task program_source(int s, kv_src_config cfg);
+      for (int offset = 0; offset <= 'h2C; offset += 4)
+        apb.write(12'(SRC_SHADOW + SRC_SPAN * s + offset), cfg.word(offset));
+    endtask
+
+    task program_stream(int n, kv_stream_config cfg);
+      for (int offset = 0; offset <= 'h74; offset += 4)
+        apb.write(12'(STM_SHADOW + STM_SPAN * n + offset), cfg.word(offset));
+    endtask
+
+    task commit(bit [3:0] streams);
+      apb.write(REG_COMMIT, {28'h0, streams});
+    endtask
+
+    task abort(bit [3:0] streams);
+      apb.write(REG_ABORT, {28'h0, streams});
+    endtask
+
+    task status(int n, output int state, output int last_error, output int done,
+                output int dropped, output int skipped, output int clamped);
+      bit [31:0] value;
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_STATUS), value);
+      state = value[1:0];
+      last_error = value[11:8];
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_DONE), value);
+      done = value;
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_DROPPED), value);
+      dropped = value;
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_SKIPPED), value);
+      skipped = value;
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_CLAMPED), value);
+      clamped = value;
+    endtask
+  endclass
+
+endpackage
