@@ -2,11 +2,13 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. A second reading of the plan against the
-requirements found six more cases. Every case below was checked against the plan
+requirements and the plan (R1 to R9). A second reading of the plan against the
+requirements found six more cases (R10 to R15). Once the unit specifications
+were written, a reading of the interfaces between units found five more (R16
+to R20). Every case below was checked against the plan or the specification,
 and the plan, the specification or the design was changed. The last column
 names the test or run that covers the case. A test that is not written yet says
-so, and it is also on the known-issues list in the README.
+so, and it is also in the known-issues list (``doc/known_issues.rst``).
 
 Severity: critical means wrong output, a hang or a missed target in normal
 product use; major means the same under a rarer sequence of events.
@@ -30,8 +32,8 @@ product use; major means the same under a rarer sequence of events.
        is written or dropped and no read is outstanding. A newer event replaces
        the waiting one and is counted as skipped. An externally triggered stream
        takes the frame in progress only past a programmed row count.
-     - ``sched_sof_queue``, ``sched_trigger_choice`` (unit); top-level
-       ``top_trigger_120hz`` not written yet
+     - ``sched_skip``, ``sched_trigger`` (unit); ``trigger_120hz_a``,
+       ``trigger_120hz_b``, ``trigger_120hz_c`` (top level, three trigger phases)
    * - R2
      - A source switches from NV12 to P010 while one stream is mid-frame; a
        trigger of the other stream copies the new source bank and both streams
@@ -40,8 +42,8 @@ product use; major means the same under a rarer sequence of events.
      - A source bank switches only at that source's own SOF. Each source keeps
        records of the frame being written and the last complete frame, and each
        stream takes a private copy with the frame it takes.
-     - ``sched_source_switch`` (unit); top-level ``top_format_change`` not
-       written yet
+     - ``sched_srcgen`` (unit); a top-level format change on a shared source
+       is not written yet
    * - R3
      - Ways move from the preview (0xFF to 0x3F) to a starting bulk stream
        (0xC0). Depending on which frame starts first, a legal change is rejected
@@ -50,8 +52,8 @@ product use; major means the same under a rarer sequence of events.
      - Ways and reserved MSHRs move only when free. The gaining stream keeps its
        old bank, or stays idle, until the giver has switched and has no fill
        outstanding in those ways.
-     - ``sched_way_handover`` (unit) with the assertion that no way is held by
-       two streams
+     - ``sched_handover`` (unit) with the assertion that no way is held by
+       two streams; ``way_handover`` (top level)
    * - R4
      - A bulk stream with one way at scale 2.0 P010 needs about 486 lines per
        block against 384. The walk never completes, or lines are evicted before
@@ -61,22 +63,23 @@ product use; major means the same under a rarer sequence of events.
        may take any unpinned way and younger blocks leave F ways per set. The
        commit check rejects masks smaller than F + 1. An execute miss is an
        internal error and an assertion.
-     - ``cache_pin_pressure`` (unit); ``sched_config_check`` (illegal mask);
-       top-level smallest-mask test not written yet
+     - ``cache_pressure``, ``cache_wide`` (unit, F = 3); ``sched_config``
+       (illegal mask); ``bulk_two_ways`` (top level, smallest legal mask)
    * - R5
      - The engine derived the buffer from its frame count. After a reset in
        mid-traffic, a lost SOF or a count wrap with a ring of three, it reads an
        old buffer under the new frame's rows and stamp.
      - major
      - The producer port carries a 2-bit buffer index sampled with SOF.
-     - ``sched_overrun`` (unit); top-level ``top_reset_mid_traffic``
+     - ``sched_drop_overrun`` (unit); ``overrun``, ``reset_first_access``
+       (top level, reset in mid-traffic)
    * - R6
      - With responses in order per ID the read latency is close to 250 cycles,
        so 64 MSHRs give 16.4 B per cycle against the 20 B per cycle that 3.4
        pixels per clock need.
      - critical
      - 128 MSHRs, twice the count in the requirements.
-     - top-level ``top_throughput`` (measures pixels per cycle)
+     - ``throughput`` (top level, prints output pixels per cycle)
    * - R7
      - Level horizon, P010 preview at scale 1.52: all 16 blocks of a band wait
        for one row, one planner context stops there, and 150 to 240 KB remain to
@@ -85,7 +88,8 @@ product use; major means the same under a rarer sequence of events.
      - A resume row per lookahead block, so released rows of later blocks are
        walked; 16 blocks per stream; the preview fills its ways up to the
        reserve rule; 128 MSHRs.
-     - ``planner_resume`` (unit); top-level ``top_preview_latency``
+     - ``planner_slow_producer``, ``planner_producer_gate`` (unit);
+       ``preview_latency`` (top level)
    * - R8
      - A 120 Hz viewfinder on a 60 Hz source re-reads a complete frame every
        other trigger, so no bound timed from the release of the last row can
@@ -94,7 +98,8 @@ product use; major means the same under a rarer sequence of events.
      - The latency bound applies to bands whose last row is released after
        their frame starts. For re-read frames the time from frame start is
        reported with no bound.
-     - top-level ``top_preview_latency`` reports both figures
+     - ``preview_latency`` (top level) reports the time from frame start for
+       re-read frames
    * - R9
      - The rolling-shutter solve queries past the newest gyro entry, so the
        answer depends on when the shared mesh sequencer reached the row and the
@@ -103,8 +108,9 @@ product use; major means the same under a rarer sequence of events.
      - Every query has a horizon computed from data, the requester waits until
        the history passes it, and the time is clamped to it. The horizon is
        visible at the mesh buffer write interface.
-     - ``orient_query`` (unit); ``mesh_accuracy`` (unit, replays horizons);
-       top-level isolation tests
+     - ``orient_query``, ``mesh_give_up`` (unit); ``mesh_accuracy`` (unit,
+       replays horizons); ``two_bulk_slverr``, ``two_bulk_stall`` (top level,
+       preview bit-identical with and without the bulk fault)
    * - R10
      - Output writes have no address window. A bulk stream committed with the
        preview's source address as its destination overwrites the source that
@@ -113,7 +119,7 @@ product use; major means the same under a rarer sequence of events.
      - Each stream has a write window. The writer checks the whole byte range of
        every burst before AW and drops the stream's frame with a firewall error
        if it falls outside.
-     - ``writer_firewall`` (unit)
+     - ``wr_firewall`` (unit); ``write_firewall`` (top level)
    * - R11
      - NV12, 512 wide, two ways, F = 1. Younger blocks N+1 and N+2 hit and pin
        lines A and B of a set while block N waits for a row. N then misses in
@@ -122,7 +128,7 @@ product use; major means the same under a rarer sequence of events.
      - In each set the ways pinned by blocks younger than the oldest walk are
        limited to the mask size minus F, counting pins made by hits and pins
        taken over. Lookups that would exceed the limit are refused and retried.
-     - ``cache_young_pin_limit`` (unit)
+     - ``cache_review`` (unit, the case as stated)
    * - R12
      - Stream 1 holds ways 0-5 and stream 2 ways 6-7, and one commit swaps them.
        Each keeps its old bank waiting for the other, so neither new
@@ -130,7 +136,7 @@ product use; major means the same under a rarer sequence of events.
      - major
      - Streams that block each other each finish their frame, release what
        their new bank omits and stay idle until the new bank is free.
-     - ``sched_way_swap`` (unit)
+     - ``sched_handover`` (unit, the swap); ``way_handover`` (top level)
    * - R13
      - A commit only marked the shadow bank pending, so shadow writes made for
        the next setup before the frame began leaked into the committed one (a
@@ -138,7 +144,7 @@ product use; major means the same under a rarer sequence of events.
      - critical
      - A commit copies the stream's and its source's shadow registers into a
        pending bank in one cycle. Only that copy is checked and activated.
-     - ``regs_commit_copy`` (unit)
+     - ``regs_commit`` (unit)
    * - R14
      - A source change commits a smaller source with a new viewfinder size. A
        trigger before the source's next SOF takes a frame with the old settings,
@@ -148,12 +154,55 @@ product use; major means the same under a rarer sequence of events.
      - The stream's bank is checked against the source settings committed with
        it. Until a source frame of that commit exists, the stream keeps its old
        bank (or skips the trigger when idle) without a configuration error.
-     - ``sched_source_generation`` (unit)
+     - ``sched_srcgen`` (unit)
    * - R15
      - Planner boxes that span a mesh cell column can miss a source row, because
        bilinear interpolation is convex only inside one cell.
      - critical
      - Sub-blocks are split at mesh cell columns as well as rows, so each box
        lies inside one cell.
-     - ``planner_footprint`` (unit, every coordinate's taps against the planned
-       lines)
+     - ``planner_basic``, ``planner_roll`` (unit, every tap of every
+       coordinate that the coordinate unit emits against the planned lines)
+   * - R16
+     - A commit lands in the cycle that activates the stream's pending bank. The
+       register block puts it straight into the active bank, and the scheduler
+       checked it against an older source record, so a legal commit was refused.
+     - major
+     - The scheduler detects a commit bypassed into the activation (its
+       generation changes while nothing is pending) and checks it again before
+       the frame starts. The register block holds the last commit's pending
+       outputs, bypassed or not. An unchecked bank while idle remains a known
+       weakness.
+     - ``sched_commit_activate`` (unit), ``regs_commit`` (unit)
+   * - R17
+     - Beats of a dropped stream, held behind the writer, made cache lookups
+       hundreds of cycles after the drop, after the next frame had invalidated
+       the stream's ways, so that frame was dropped with an execute miss.
+     - major
+     - The window loader makes no lookup of a dropped stream from the cycle
+       after the drop; the last answer returns within the execute latency. A
+       late read-done of a dropped block is ignored by the scheduler.
+     - ``rs_drop_stalled_lookups``, ``rs_drop_stalled_done``,
+       ``rs_drop_credit_wall`` (unit)
+   * - R18
+     - The cache counted the MSHR reserve of every active bank while the
+       scheduler counted only reserves held, so an abort of a stream with a
+       large reserve, or a reserve swap, could starve the other stream.
+     - major
+     - Not fully settled: see the known-issues list.
+     - reserve handover test not written yet
+   * - R19
+     - While a waiting stream's active mask overlapped a running stream's, the
+       cache gave the way to the lower stream, so the running stream's pins were
+       judged against the other stream's retired block.
+     - major
+     - Way ownership must change only at a frame begin.
+     - ``way_handover`` (top level; fails today, see the known-issues list)
+   * - R20
+     - The handshake outputs kept their values for two edges after reset was
+       asserted, so AXI valids stayed high into the interconnect's reset.
+     - major
+     - Handshake outputs close at the first edge that samples reset, through a
+       registered enable in the reset synchronizer; the units reset one edge
+       later.
+     - ``reset_first_access`` (top level), ``random_start`` (top level)

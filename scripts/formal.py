@@ -19,11 +19,12 @@ def main():
     passed = failed = 0
     for job in args.jobs:
         name = os.path.splitext(os.path.basename(job))[0]
-        workdir = os.path.join(args.build, os.path.basename(os.path.dirname(job)) + "_" + name)
+        workdir = os.path.abspath(os.path.join(args.build, os.path.basename(os.path.dirname(job)) + "_" + name))
         try:
-            result = subprocess.run(["sby", "-f", "--prefix", workdir, job], stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True, timeout=args.timeout,
-                                    cwd=os.getcwd())
+            # Jobs name their files relative to their own folder.
+            result = subprocess.run(["sby", "-f", "--prefix", workdir, os.path.basename(job)],
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                    timeout=args.timeout, cwd=os.path.dirname(os.path.abspath(job)))
             output, code = result.stdout, result.returncode
         except subprocess.TimeoutExpired:
             output, code = "time-out\n", -1

@@ -25,12 +25,12 @@ memory_map
 opt -fast
 
 [files]
-rtl/kv_pkg.sv
-rtl/plan/kv_plan_pkg.sv
-rtl/common/kv_fifo.sv
-rtl/common/kv_ram_1r1w.sv
-rtl/plan/kv_cell_const.sv
-rtl/plan/kv_blk_geom.sv
-rtl/plan/kv_plan_fp.sv
-rtl/plan/kv_planner.sv
-formal/plan/plan_gate.sv
+../../rtl/kv_pkg.sv
+../../rtl/plan/kv_plan_pkg.sv
+../../rtl/common/kv_fifo.sv
+../../rtl/common/kv_ram_1r1w.sv
+../../rtl/plan/kv_cell_const.sv
+../../rtl/plan/kv_blk_geom.sv
+../../rtl/plan/kv_plan_fp.sv
+../../rtl/plan/kv_planner.sv
+plan_gate.sv
