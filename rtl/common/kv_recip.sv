@@ -25,6 +25,8 @@ module kv_recip (
   typedef seed_t [SEED_DEPTH-1:0] seed_table_t;
 
   // Entry i is 1 / (1 + (i + 0.5) / 256) rounded to 12 fraction bits.
+  // Elaboration only: the table is a constant, so this body never runs in simulation.
+  /* verilator coverage_off */
   function automatic seed_table_t build_seed_table();
     seed_table_t table_value;
     for (int i = 0; i < SEED_DEPTH; i++) begin
@@ -32,6 +34,7 @@ module kv_recip (
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam seed_table_t SEED_TABLE = build_seed_table();
 

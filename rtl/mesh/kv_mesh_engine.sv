@@ -178,7 +178,10 @@ module kv_mesh_engine
           end
         end
 
+        // Unreachable: state_r leaves reset in ST_IDLE and takes only named states.
+        /* verilator coverage_off */
         default: state_r <= ST_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end
@@ -299,41 +302,43 @@ module kv_mesh_engine
   end
 
   function automatic logic [WORD_W-1:0] operand(input src_e sel);
+    logic [WORD_W-1:0] value;
     case (sel)
-      SRC_ZERO:    return '0;
-      SRC_ONE:     return WORD_W'(Q28_ONE);
-      SRC_DX:      return reg_rdata[REG_DX];
-      SRC_DY:      return reg_rdata[REG_DY];
-      SRC_TX:      return reg_rdata[REG_TX];
-      SRC_TY:      return reg_rdata[REG_TY];
-      SRC_TZ:      return reg_rdata[REG_TZ];
-      SRC_WX:      return reg_rdata[REG_WX];
-      SRC_WY:      return reg_rdata[REG_WY];
-      SRC_WZ:      return reg_rdata[REG_WZ];
-      SRC_SX:      return reg_rdata[REG_SX];
-      SRC_SY:      return reg_rdata[REG_SY];
-      SRC_SZ:      return reg_rdata[REG_SZ];
-      SRC_RM:      return reg_rdata[REG_RM];
-      SRC_VW:      return q_virtual_r.w;
-      SRC_VX:      return q_virtual_r.x;
-      SRC_VY:      return q_virtual_r.y;
-      SRC_VZ:      return q_virtual_r.z;
-      SRC_MW:      return s1_queried_r ? reg_rdata[REG_QW] : q_frame_r.w;
-      SRC_MX:      return s1_queried_r ? reg_rdata[REG_QX] : q_frame_r.x;
-      SRC_MY:      return s1_queried_r ? reg_rdata[REG_QY] : q_frame_r.y;
-      SRC_MZ:      return s1_queried_r ? reg_rdata[REG_QZ] : q_frame_r.z;
-      SRC_SCALE_X: return WORD_W'(scale_x_r);
-      SRC_SCALE_Y: return WORD_W'(scale_y_r);
-      SRC_U2P1:    return s1_u2p1_r;
-      SRC_V2P1:    return v2p1_r;
-      SRC_FX:      return fx_r;
-      SRC_FY:      return fy_r;
-      SRC_KX:      return kx_r;
-      SRC_KY:      return ky_r;
-      SRC_CX:      return cx_r;
-      SRC_CY:      return cy_r;
-      default:     return '0;
+      SRC_ZERO:    value = '0;
+      SRC_ONE:     value = WORD_W'(Q28_ONE);
+      SRC_DX:      value = reg_rdata[REG_DX];
+      SRC_DY:      value = reg_rdata[REG_DY];
+      SRC_TX:      value = reg_rdata[REG_TX];
+      SRC_TY:      value = reg_rdata[REG_TY];
+      SRC_TZ:      value = reg_rdata[REG_TZ];
+      SRC_WX:      value = reg_rdata[REG_WX];
+      SRC_WY:      value = reg_rdata[REG_WY];
+      SRC_WZ:      value = reg_rdata[REG_WZ];
+      SRC_SX:      value = reg_rdata[REG_SX];
+      SRC_SY:      value = reg_rdata[REG_SY];
+      SRC_SZ:      value = reg_rdata[REG_SZ];
+      SRC_RM:      value = reg_rdata[REG_RM];
+      SRC_VW:      value = q_virtual_r.w;
+      SRC_VX:      value = q_virtual_r.x;
+      SRC_VY:      value = q_virtual_r.y;
+      SRC_VZ:      value = q_virtual_r.z;
+      SRC_MW:      value = s1_queried_r ? reg_rdata[REG_QW] : q_frame_r.w;
+      SRC_MX:      value = s1_queried_r ? reg_rdata[REG_QX] : q_frame_r.x;
+      SRC_MY:      value = s1_queried_r ? reg_rdata[REG_QY] : q_frame_r.y;
+      SRC_MZ:      value = s1_queried_r ? reg_rdata[REG_QZ] : q_frame_r.z;
+      SRC_SCALE_X: value = WORD_W'(scale_x_r);
+      SRC_SCALE_Y: value = WORD_W'(scale_y_r);
+      SRC_U2P1:    value = s1_u2p1_r;
+      SRC_V2P1:    value = v2p1_r;
+      SRC_FX:      value = fx_r;
+      SRC_FY:      value = fy_r;
+      SRC_KX:      value = kx_r;
+      SRC_KY:      value = ky_r;
+      SRC_CX:      value = cx_r;
+      SRC_CY:      value = cy_r;
+      default:     value = '0;
     endcase
+    return value;
   endfunction
 
   logic                        s2_valid_r;

@@ -368,6 +368,8 @@ module tb_mesh;
   int      expect_col [NUM_STREAMS];
   int      rows_done [NUM_STREAMS];
   int      vertices_checked = 0;
+  int      vertices_saturated = 0;
+  int      vertices_behind = 0;
   bit      expect_give_up = 1'b0;
   bit      dropped [NUM_STREAMS];
 
@@ -401,6 +403,12 @@ module tb_mesh;
                       wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
       stored[n][wr.vrow][wr.vcol] = wr.vtx;
       vertices_checked++;
+      if (xs == -32768.0 && ys == -32768.0) begin
+        vertices_behind++;
+      end else if (xs <= -32768.0 || xs >= 32768.0 - 1.0 / 256 || ys <= -32768.0 ||
+                   ys >= 32768.0 - 1.0 / 256) begin
+        vertices_saturated++;
+      end
       if (expect_col[n] == MESH_VTX_X - 1) begin
         expect_col[n] = 0;
         expect_row[n]++;
@@ -557,6 +565,36 @@ module tb_mesh;
     join
   endtask
 
+  // Turns the virtual camera 70 or 84 degrees off the source axis with a long
+  // focal length, so vertices saturate on each side and near the 1/16 limit of
+  // s.z, or 120 degrees, so every direction lies behind the sensor. Signs
+  // alternate from frame to frame.
+  function automatic setup_t extreme_setup(int n, int frame_id);
+    setup_t s;
+    real    angle;
+    s = random_setup(n, frame_id, 1);
+    s.fx = quantize(real'($urandom_range(24000, 30000)), 16);
+    s.fy = quantize(s.fx * (0.98 + 0.04 * $urandom_range(0, 1000) / 1000.0), 16);
+    angle = ((frame_id % 2) ? 1.0 : -1.0) * ((n == 2) ? 120.0 : (frame_id % 2) ? 70.0 : 84.0);
+    angle = angle * PI / 180.0;
+    case (n)
+      0, 3:    s.q_v = qmul(s.q_f, axis_angle(0, 1, 0, (n == 3) ? -angle : angle));
+      default: s.q_v = qmul(s.q_f, axis_angle(1, 0, 0, angle));
+    endcase
+    return s;
+  endfunction
+
+  task automatic test_extreme();
+    fork
+      for (int f = 0; f < frames_per_stream; f++) run_frame(0, extreme_setup(0, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(1, extreme_setup(1, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(2, extreme_setup(2, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(3, extreme_setup(3, f + 1));
+    join
+    check(vertices_saturated > 0, "no saturated vertex");
+    check(vertices_behind > 0, "no vertex behind the sensor");
+  endtask
+
   // Holds the newest stamp below every horizon, so each row waits out the
   // give-up limit and queries with give_up set.
   task automatic test_give_up();
@@ -643,12 +681,15 @@ module tb_mesh;
       "mesh_rs_off": test_accuracy(0);
       "mesh_give_up": test_give_up();
       "mesh_drop_reset": test_drop_reset();
+      "mesh_extreme": test_extreme();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
     check(vertices_checked > 0, "no vertex was checked");
     $display("%s: worst vertex error %f pixel over %0d vertices, %0d queries", test_name,
              worst_error, vertices_checked, queries);
+    $display("%s: %0d vertices saturated, %0d behind the sensor", test_name, vertices_saturated,
+             vertices_behind);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
     $finish;
