@@ -15,9 +15,10 @@ sends execute lookups on four lanes, which read lines that a prefetch has
 pinned. Misses are tracked in 128 MSHRs, and the read master (``kv_axi_rd``)
 turns each MSHR into one AXI read of the line and returns the data as a fill.
 
-Each stream owns the ways set in its ``way_mask``. A stream's lookups match
-only lines in its own ways and take victims only from them, so streams that
-read the same source keep separate copies.
+A stream's lookups match only lines in the ways set in its ``way_mask`` and
+take victims only from them, so streams that read the same source keep
+separate copies. While a frame runs, these are the ways the stream owns (see
+Invalidation).
 
 Set index
 ~~~~~~~~~
@@ -141,8 +142,10 @@ while the pin bit is set and ``(s - r) mod 256 < 128``. A pin whose block has
 retired is dead. A background sweep visits one set of every bank per cycle, all
 384 sets in 48 cycles, and clears the pin bit of every dead pin, so a dead pin
 never looks live again after the sequence number wraps. The scheduler must
-therefore never move ``i_retired_seq`` on by 128 or more within 48 cycles. A way
-that no enabled stream owns has its pins cleared by the sweep.
+therefore never move ``i_retired_seq`` on by 128 or more within 48 cycles. The
+sweep judges the pins of a way with the ``i_retired_seq`` of the way's owner
+(see Invalidation), and clears every pin of a way whose owner's active bank
+has ``enable`` clear.
 
 Each set has a 7-bit tree pseudo-LRU. Bit 0 chooses between ways 0-3 and 4-7,
 bits 1 and 2 between the pairs of each half, and bits 3 to 6 between the ways
@@ -338,7 +341,19 @@ Invalidation
 set and clears their pins. It uses the way mask of ``i_stream_cfg[n]`` in that
 cycle, which must already be the mask of the frame being begun, so ways handed
 over from another stream are cleared too. The scheduler raises it only when
-stream ``n`` holds no MSHR and has no lookup in flight.
+stream ``n`` holds no MSHR and has no lookup in flight, and never for two
+streams with a common way in one cycle.
+
+A way changes holder only at a frame begin, so the owner of each way is the
+stream whose ``i_invalidate[n]`` cleared it last, from the cycle after. The
+active banks do not decide ownership: a waiting stream's active bank still
+names its old ways, and in a handover one stream's active bank can name a way
+for a cycle or more before the other stream's active bank lets it go. Until
+its first invalidation after reset a way holds no pin of a frame, and the
+lowest-numbered enabled stream whose active bank names it stands in as owner.
+A stream with a frame running owns every way of its active bank, and the cache
+allocates a line only in a way that the allocating stream owns, so no stream
+fills another stream's ways.
 
 The scheduler must also keep the block in execute unretired until its last
 execute lookup has returned, and move ``i_retired_seq[n]`` past every block it

@@ -66,8 +66,13 @@ module kv_cache
   logic        [          MSHR_CNT_W-1:0]            reserve_r         [NUM_STREAMS];
   logic        [               SEQ_W-1:0]            oldest_seq_r      [NUM_STREAMS];
   logic                                              err_seen_r        [NUM_STREAMS];
-  logic        [          CACHE_WAYS-1:0]            way_owned_r;
-  logic        [            STREAM_W-1:0]            way_owner_r       [ CACHE_WAYS];
+  logic                                              enable_r          [NUM_STREAMS];
+  logic        [          CACHE_WAYS-1:0]            way_taken_r;
+  logic        [            STREAM_W-1:0]            way_taker_r       [ CACHE_WAYS];
+  logic        [          CACHE_WAYS-1:0]            way_named_r;
+  logic        [            STREAM_W-1:0]            way_namer_r       [ CACHE_WAYS];
+  logic        [          CACHE_WAYS-1:0]            way_owned;
+  logic        [            STREAM_W-1:0]            way_owner         [ CACHE_WAYS];
   logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
   logic        [          CACHE_WAYS-1:0]            inv_ways;
   logic        [               SET_W-1:0]            sweep_set_r;
@@ -196,6 +201,7 @@ module kv_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
+        enable_r[n]    <= 1'b0;
         mask_r[n]      <= '0;
         scale_x_r[n]   <= '0;
         scale_y_r[n]   <= '0;
@@ -206,9 +212,11 @@ module kv_cache
         quota_r[n]     <= '0;
         reserve_r[n]   <= '0;
       end
-      way_owned_r <= '0;
+      way_taken_r <= '0;
+      way_named_r <= '0;
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        way_owner_r[w] <= '0;
+        way_taker_r[w] <= '0;
+        way_namer_r[w] <= '0;
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -216,6 +224,7 @@ module kv_cache
         logic [WAY_CNT_W-1:0] ways;
         footprint = footprint_ways(format_r[n], scale_x_r[n], scale_y_r[n]);
         ways      = count_ways(mask_r[n]);
+        enable_r[n]    <= i_stream_cfg[n].enable;
         mask_r[n]      <= i_stream_cfg[n].way_mask;
         scale_x_r[n]   <= i_stream_cfg[n].scale_x;
         scale_y_r[n]   <= i_stream_cfg[n].scale_y;
@@ -226,12 +235,23 @@ module kv_cache
         quota_r[n]     <= i_stream_cfg[n].mshr_quota;
         reserve_r[n]   <= i_stream_cfg[n].mshr_reserve;
       end
+      // A way changes holder only at a frame begin, so its owner is the stream
+      // whose invalidation cleared it last. Active banks can name a way twice
+      // while a stream waits or a handover is under way. Until its first
+      // invalidation after reset, a way holds no pin of a frame, and the
+      // lowest enabled stream whose active bank names it stands in as owner.
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        way_owned_r[w] <= 1'b0;
+        way_named_r[w] <= 1'b0;
         for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
           if (i_stream_cfg[n].enable && i_stream_cfg[n].way_mask[w]) begin
-            way_owned_r[w] <= 1'b1;
-            way_owner_r[w] <= STREAM_W'(n);
+            way_named_r[w] <= 1'b1;
+            way_namer_r[w] <= STREAM_W'(n);
+          end
+        end
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          if (i_invalidate[n] && i_stream_cfg[n].way_mask[w]) begin
+            way_taken_r[w] <= 1'b1;
+            way_taker_r[w] <= STREAM_W'(n);
           end
         end
       end
@@ -246,7 +266,9 @@ module kv_cache
       end
     end
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      way_retired[w] = retired_r[way_owner_r[w]];
+      way_owner[w]   = way_taken_r[w] ? way_taker_r[w] : way_namer_r[w];
+      way_owned[w]   = way_taken_r[w] ? enable_r[way_taker_r[w]] : way_named_r[w];
+      way_retired[w] = retired_r[way_owner[w]];
     end
   end
 
@@ -387,7 +409,7 @@ module kv_cache
         .i_fill_data    (fill_q.data),
         .i_inv_ways     (inv_ways),
         .i_sweep_set    (sweep_set_r),
-        .i_way_owned    (way_owned_r),
+        .i_way_owned    (way_owned),
         .i_way_retired  (way_retired)
     );
   end
@@ -679,16 +701,29 @@ module kv_cache
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Ways of running streams never overlap; an idle stream may keep a stale mask.
-  function automatic logic ways_disjoint();
-    logic [CACHE_WAYS-1:0] seen;
-    seen = '0;
+  // A way's owner, whether or not an abort has cleared its enable since.
+  function automatic logic owns(logic [STREAM_W-1:0] n, logic [WAY_W-1:0] w);
+    return way_taken_r[w] ? (way_taker_r[w] == n) : (way_named_r[w] && (way_namer_r[w] == n));
+  endfunction
+
+  // No way is held by two streams: a running stream owns every way of its
+  // active mask (from the cycle after its invalidation), and invalidations of
+  // one cycle never share a way. Active masks of idle streams may overlap.
+  function automatic logic ways_exclusive();
+    logic [CACHE_WAYS-1:0] inv_seen;
+    inv_seen = '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (i_stream_cfg[n].enable) begin
-        if ((seen & i_stream_cfg[n].way_mask) != '0) begin
+      if (i_invalidate[n]) begin
+        if ((inv_seen & i_stream_cfg[n].way_mask) != '0) begin
           return 1'b0;
         end
-        seen = seen | i_stream_cfg[n].way_mask;
+        inv_seen = inv_seen | i_stream_cfg[n].way_mask;
+      end else if (i_frame[n].running) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          if (i_stream_cfg[n].way_mask[w] && !owns(STREAM_W'(n), WAY_W'(w))) begin
+            return 1'b0;
+          end
+        end
       end
     end
     return 1'b1;
@@ -708,7 +743,10 @@ module kv_cache
   a_footprint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !pf_over_footprint);
   a_way_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_disjoint());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_exclusive());
+  // No stream fills another stream's ways.
+  a_alloc_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> owns(pf_stream, pf_way));
 
   for (genvar i = 0; i < EX_LANES; i++) begin : g_lane_assert
     a_ex_latency :
