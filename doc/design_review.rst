@@ -189,15 +189,18 @@ product use; major means the same under a rarer sequence of events.
        scheduler counted only reserves held, so an abort of a stream with a
        large reserve, or a reserve swap, could starve the other stream.
      - major
-     - Not fully settled: see the known-issues list.
+     - Not fixed: the cache still counts the reserve of every active bank (see
+       the known-issues list).
      - reserve handover test not written yet
    * - R19
      - While a waiting stream's active mask overlapped a running stream's, the
        cache gave the way to the lower stream, so the running stream's pins were
        judged against the other stream's retired block.
      - major
-     - Way ownership must change only at a frame begin.
-     - ``way_handover`` (top level; fails today, see the known-issues list)
+     - A way belongs to the stream whose frame begin last cleared it, so
+       ownership changes only at a frame begin; the cache checks that a running
+       stream owns its mask and allocates only in ways it owns.
+     - ``way_handover`` (top level, a swap of masks between running streams)
    * - R20
      - The handshake outputs kept their values for two edges after reset was
        asserted, so AXI valids stayed high into the interconnect's reset.

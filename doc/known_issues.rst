@@ -15,19 +15,14 @@ Failing tests
 
    * - test
      - what fails and why
-   * - ``drop_storm``
-     - After an overrun drop, the stream still presents reads of the overwritten
-       buffer for up to 10 cycles after the producer's SOF, from reads queued
-       before the drop. The data is discarded with the dropped frame, but the
-       invariant that no read names an unreleased row is broken.
-   * - ``bulk_two_ways``
-     - After the bulk stream drops a frame by overrun, the preview stream stops
-       finishing frames and the test ends on its watchdog. This breaks stream
-       isolation.
-   * - ``way_handover``
-     - The cache's way-exclusion assertion fires for one cycle when one commit
-       swaps the way masks of two running streams, just before both begin their
-       frames with the new masks. Both streams then finish bit-exact.
+   * - ``drop_storm``, ``bulk_two_ways``
+     - After an overrun drop, the stream still presents reads of the
+       overwritten buffer for up to 10 cycles after the producer's SOF. The
+       reads were queued in the read master before the drop, and it has no
+       input that would let it discard them. The data is thrown away with the
+       dropped frame, but the invariant that no read names an unreleased row is
+       broken. ``drop_storm`` also fires the mesh's row-order assertion in that
+       storm of drops, which has not been looked into.
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency target of 11,000 cycles is missed in these small
        set-ups (35,153 and 22,705 cycles worst). Their mesh cells span one or two
@@ -62,9 +57,15 @@ Weaknesses
   footprint can leave the planner without a way to take. Only a simulation
   assertion checks it.
 - A commit that lands in the activation cycle sits unchecked in the active
-  bank while the stream is idle, and the cache counts its way mask and MSHR
-  reserve meanwhile. Reserve sums that can never fit make a stream wait
-  (``STATE_WAITING``) instead of reporting a configuration error.
+  bank while the stream is idle. The cache keeps apart the MSHR reserve of
+  every active bank, while the scheduler counts only the reserves a stream
+  holds, so an aborted stream with a large reserve, or a reserve swap between
+  two streams, can starve the other stream. Reserve sums that can never fit
+  make a stream wait (``STATE_WAITING``) instead of reporting a configuration
+  error.
+- The resampler tests ``rs_reset_in_traffic`` and ``rs_drop_credit_wall`` pass
+  in the simulator but fail when the same testbench runs in Verilator, so
+  ``make coverage`` fails; the cause is not known.
 - The scheduler's 4-bit source frame count wraps after 16 source frames; a
   stream that reads one frame that long sees it as still being written.
 - The coordinate unit can stall between two very narrow edge blocks and a full
