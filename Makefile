@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: check
 
-check: lint test elab
+check: lint test elab mutants
 
 # LINT
 lint: lint-verilator lint-slang
