@@ -87,8 +87,8 @@ committed. Simulated frames are small (sources of 512x384, outputs of 256 to
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000324 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
 | clock at the slow corner | 360 MHz | met by the synthesis layout estimate with 68 ps to spare; 1.21 M cells, 274 k registers, 301,099 um2; layout not run | `make synth` |
 | line and branch coverage | 90% | unit lists 98.5% of lines and 97.4% of branches; the top-level list was measured on an earlier build only | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 28 of 30 caught, 2 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
-| proofs | pass | pass: MSHR file (unbounded, four MSHRs), read-master ID tracker (bounded at depth 12, two MSHRs), planner producer gate (unbounded, one frame per stream); the scheduler's service bound (unbounded) and gate (bounded at depth 40) are in `formal/sched` | `make formal` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught, 1 waived as equivalent (`dv/mutants_waived.list`); two rows whose lines changed left the table and two more were drawn | `make mutants` |
+| proofs | pass | all six jobs pass: MSHR file (unbounded, four MSHRs), read-master ID tracker (bounded at depth 12, two MSHRs), planner producer gate (unbounded, one frame per stream) and its cover, scheduler service bound (unbounded) and scheduler gate (bounded at depth 40) | `make formal` |
 
 `make test`, `make mutants`, `make lint` and `make elab` run in CI. `make
 formal`, `make coverage` and `make synth` take longer and run outside it.
