@@ -27,9 +27,10 @@ Failing tests
      - The preview band latency target of 11,000 cycles is missed in these small
        set-ups (35,153 and 22,705 cycles worst). Their mesh cells span one or two
        output bands, so the shared mesh row engine, which runs one row job at a
-       time, paces the preview. The tests also run the preview with a horizon
-       lead of zero, so each vertex row waits for rows a margin and a cell past
-       the band; a larger lead, as a viewfinder would program, was not tried.
+       time, paces the preview. The tests also give the preview a horizon lead
+       of ten line times, less than its vertical margin plus one cell, so each
+       vertex row waits for rows past the band that needs it; a larger lead, as
+       a viewfinder would program, was not tried.
        The product sizes, with about six bands per cell, were not simulated.
 
 Missed or unmeasured targets
