@@ -53,7 +53,7 @@ header-test:
 	$(BUILD)/sw/test_regs_header
 
 # ELABORATION
-elab: $(SIM_ELAB_DEPS)
+elab:
 	$(ELAB_CMD) -f $(RTL_F)
 
 # COVERAGE, FORMAL, MUTANTS
