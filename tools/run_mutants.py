@@ -14,6 +14,8 @@ import shutil
 import subprocess
 import sys
 
+from run_tests import read_lists
+
 
 def read_table(path):
     rows = []
@@ -24,16 +26,6 @@ def read_table(path):
             ident, unit, file, number, kind, old, new, test = line.rstrip("\n").split("\t")
             rows.append(dict(id=ident, unit=unit, file=file, line=int(number), kind=kind, old=old, new=new, test=test))
     return rows
-
-
-def read_tests(folder):
-    tests = []
-    with open(os.path.join(folder, "tests.list")) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) >= 3:
-                tests.append(words)
-    return tests
 
 
 def run_row(row, build, timeout):
@@ -58,9 +50,10 @@ def run_row(row, build, timeout):
         mutant_list = os.path.join(work, unit + ".f")
         with open(mutant_list, "w") as handle:
             handle.writelines(filelist)
-        for name, top, seed, *rest in read_tests(folder):
-            cmd = ["poppy", "sim", "-f", mutant_list, "--top", top, "--seed", seed] + \
-                  [a for a in rest if not a.startswith("@")]
+        for test in read_lists([os.path.join(folder, "tests.list")]):
+            name = test["name"]
+            cmd = ["poppy", "sim", "-f", mutant_list, "--top", test["top"], "--seed", test["seed"]] + \
+                  [a for a in test["args"] if not a.startswith("@")]
             try:
                 out = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                      timeout=timeout).stdout
