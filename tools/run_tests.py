@@ -83,6 +83,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--select", default=None, help="regular expression; run only the tests whose name matches")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
@@ -91,6 +92,8 @@ def main():
         with open(args.known) as handle:
             known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     tests = read_lists(args.lists)
+    if args.select:
+        tests = [test for test in tests if re.fullmatch(args.select, test["name"])]
     if not tests:
         sys.exit("no tests found")
 
