@@ -966,6 +966,11 @@ module tb_eis;
                                triggers.pulses[0].size(), done, skipped, drops));
   endtask
 
+  // TEST GROUPS
+  `include "tests_random.svh"
+  `include "tests_product.svh"
+  `include "tests_isolation.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
     kv_report::test_name = test_name;
@@ -1027,7 +1032,13 @@ module tb_eis;
       "trigger_120hz_a": test_trigger_120hz(0);
       "trigger_120hz_b": test_trigger_120hz(9001);
       "trigger_120hz_c": test_trigger_120hz(21017);
-      default: kv_report::error({"unknown test ", test_name});
+      default: begin
+        bit found;
+        random_tests(test_name, found);
+        if (!found) product_tests(test_name, found);
+        if (!found) isolation_tests(test_name, found);
+        if (!found) kv_report::error({"unknown test ", test_name});
+      end
     endcase
     finish_test(0);
   end
