@@ -121,7 +121,8 @@ package kv_pkg;
     ERR_PROD_TIMEOUT = 4'd7,
     ERR_OVERRUN      = 4'd8,
     ERR_EXEC_MISS    = 4'd9,
-    ERR_ABORT        = 4'd10
+    ERR_ABORT        = 4'd10,
+    ERR_FOOTPRINT    = 4'd11
   } err_e;
 
   typedef enum logic [1:0] {

@@ -205,5 +205,6 @@
 #define KV_ERR_OVERRUN           8u
 #define KV_ERR_EXEC_MISS         9u
 #define KV_ERR_ABORT             10u
+#define KV_ERR_FOOTPRINT         11u
 
 #endif

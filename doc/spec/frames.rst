@@ -305,6 +305,9 @@ Each of these causes drops the running frame of its stream:
    * - abort
      - ``ERR_ABORT``
      - ``i_abort[n]``
+   * - block footprint larger than the stream's ways
+     - ``ERR_FOOTPRINT``
+     - ``i_fp_err_valid`` with ``i_fp_err_stream`` equal to ``n``
 
 An error input or an abort in cycle ``t`` pulses ``o_stream_drop[n]`` in
 cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
