@@ -207,6 +207,22 @@ fails when ``M > 0`` or ``N == 0``.
        with the bulk stream backlogged; prints the worst band and fails above
        11,000 cycles
 
+Random regression
+-----------------
+
+The random tests run all four streams at once, two on each source.
+
+Product load
+------------
+
+These tests program the sizes and line time of the product.
+
+Isolation and frame control
+---------------------------
+
+These tests drive one fault or frame-control corner each, next to a running
+stream whose output must not change.
+
 Cover points
 ------------
 
