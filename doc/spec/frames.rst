@@ -320,6 +320,18 @@ or begins its waiting frame. A stream whose transactions never complete stays
 draining. Causes that arrive while a stream drains, or while it has no frame
 running, are ignored, and so is ``i_blk_written`` of a dropped frame.
 
+An overrun also stops the reads of the stream at once, because the producer
+is now writing the buffer they name. The read master compares every SOF at the
+port with the source of each stream's active bank and the ``src_buf`` of its
+``o_frame[n]``. From the cycle after a matching SOF it shows no new read of the
+stream on AR. A read already shown in the SOF cycle or earlier stays on AR until
+it is taken, as AXI requires. Every other read of the stream, queued in the read
+master or arriving later, completes without a bus read. It is returned to the
+cache as an error fill, in the order of the stream's reads, and raises no
+``i_rd_err_valid[n]``. This lasts until the next ``o_frame_start[n]``, which can
+only come once all of these reads have completed. The match is made whether the
+stream runs, drains or is idle, and it has no effect on a stream with no reads.
+
 Blocks already issued may still be in execute, where their lookups need their
 pins. While the stream drains, ``i_read_done`` of such a block still retires
 it in order. When the drain ends, ``o_retired_seq[n]`` moves past every block

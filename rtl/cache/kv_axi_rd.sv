@@ -1,4 +1,4 @@
-// AXI read master: line reads per MSHR, per-stream ID lists, firewall, timeout.
+// AXI read master: line reads per MSHR, per-stream ID lists, firewall, timeout, overrun discard.
 module kv_axi_rd
   import kv_pkg::*;
   import kv_cache_pkg::*;
@@ -10,6 +10,15 @@ module kv_axi_rd
     input logic        i_clk,
     input logic        i_rst_n,
     input stream_cfg_t i_stream_cfg[NUM_STREAMS],
+
+    // producers and frames
+    input logic   [NUM_SOURCES-1:0]                i_sof,
+    input logic   [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
+    // Only the source buffer of a frame record names the reads of a stream.
+    // verilator lint_off UNUSEDSIGNAL
+    input frame_t                                  i_frame      [NUM_STREAMS],
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                    i_frame_start[NUM_STREAMS],
 
     // cache side
     input  logic     i_rrq_valid,
@@ -57,6 +66,7 @@ module kv_axi_rd
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
+    logic [IDX_W-1:0]    idx;
     logic [LADDR_W-1:0]  addr;
     logic [3:0]          qos;
   } ar_entry_t;
@@ -125,6 +135,19 @@ module kv_axi_rd
   ar_entry_t                              ar_head;
   logic                                   ar_ready_en_r;
   logic                                   ar_pop_valid;
+  logic                                   ar_pop;
+  logic        [               IDX_W-1:0] ar_load_idx_r;
+  logic                                   ar_shown_r;
+
+  // OVERWRITTEN FRAMES
+  logic                                   stale_r         [NUM_STREAMS];
+  logic                                   stale_hit       [NUM_STREAMS];
+  logic                                   grant_discard;
+  logic                                   head_discard;
+  logic        [                 NUM-1:0] discard_r;
+  logic                                   local_any;
+  logic        [            STREAM_W-1:0] local_stream;
+  logic                                   local_pop;
 
   // READ DATA
   logic                                   r_take;
@@ -170,6 +193,32 @@ module kv_axi_rd
         win_lo_r[n]  <= i_stream_cfg[n].rd_win_lo;
         win_hi_r[n]  <= i_stream_cfg[n].rd_win_hi;
         timeout_r[n] <= i_stream_cfg[n].rd_timeout;
+      end
+    end
+  end
+
+  // OVERWRITTEN FRAMES
+  // Once the producer starts writing the buffer of a stream's frame, every read
+  // of that stream still waiting here belongs to the overwritten frame. Such
+  // reads are never shown on AR. They complete locally as errors, in list
+  // order, until the stream begins its next frame, which it can only do once
+  // all of them have completed.
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [SOURCE_W-1:0] source;
+      source       = i_stream_cfg[n].source;
+      stale_hit[n] = i_sof[source] && (i_sof_buf[source] == i_frame[n].src_buf);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stale_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stale_r[n] <= (stale_r[n] && !i_frame_start[n]) || stale_hit[n];
       end
     end
   end
@@ -264,13 +313,16 @@ module kv_axi_rd
     grant_idx = issue_r[grant_stream];
   end
 
+  // A read of a stale stream is granted as usual but goes no further.
+  assign grant_discard = grant && stale_r[grant_stream];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_r          <= '0;
       ar_load_r     <= 1'b0;
       ar_ready_en_r <= 1'b0;
     end else begin
-      ar_load_r     <= grant;
+      ar_load_r     <= grant && !grant_discard;
       ar_ready_en_r <= 1'b1;
       if (grant) begin
         rr_r <= grant_stream;
@@ -281,11 +333,13 @@ module kv_axi_rd
   always_ff @(posedge i_clk) begin
     if (grant) begin
       ar_load_id_r  <= AXI_ID_W'(grant_stream);
+      ar_load_idx_r <= grant_idx;
       ar_load_qos_r <= preview_r[grant_stream] ? QOS_PREVIEW : QOS_BULK;
     end
   end
 
   assign ar_push_data.id   = ar_load_id_r;
+  assign ar_push_data.idx  = ar_load_idx_r;
   assign ar_push_data.addr = ar_rdata;
   assign ar_push_data.qos  = ar_load_qos_r;
 
@@ -299,12 +353,25 @@ module kv_axi_rd
       .o_push_ready(ar_push_ready),
       .i_push_data (ar_push_data),
       .o_pop_valid (ar_pop_valid),
-      .i_pop_ready (i_axi_arready && ar_ready_en_r),
+      .i_pop_ready (ar_pop),
       .o_pop_data  (ar_head),
       .o_count     (ar_count)
   );
 
-  assign o_axi_arvalid = ar_ready_en_r && ar_pop_valid;
+  // A head already shown stays on AR until it is taken, as AXI requires. A head
+  // of a stale stream that was never shown leaves the queue without a bus read.
+  assign head_discard  = ar_ready_en_r && ar_pop_valid && stale_r[ar_head.id] && !ar_shown_r;
+  assign o_axi_arvalid = ar_ready_en_r && ar_pop_valid && !head_discard;
+  assign ar_pop        = (o_axi_arvalid && i_axi_arready) || head_discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_shown_r <= 1'b0;
+    end else begin
+      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end
+  end
+
   assign o_axi_arid    = ar_head.id;
   assign o_axi_araddr  = {ar_head.addr, 6'd0};
   assign o_axi_arlen   = 8'd1;
@@ -362,7 +429,38 @@ module kv_axi_rd
     end
   end
 
+  // DISCARDED READS
+  // A discarded read completes once it is the oldest read of its list, so the
+  // read data of the same ID still finds its own MSHR at the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= '0;
+    end else begin
+      if (grant_discard) begin
+        discard_r[grant_idx] <= 1'b1;
+      end
+      if (head_discard) begin
+        discard_r[ar_head.idx] <= 1'b1;
+      end
+      if (local_pop) begin
+        discard_r[head_r[local_stream]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    local_any    = 1'b0;
+    local_stream = '0;
+    for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
+      if ((outst_r[n] != '0) && discard_r[head_r[n]]) begin
+        local_any    = 1'b1;
+        local_stream = STREAM_W'(n);
+      end
+    end
+  end
+
   // FILLS
+  // Read data goes first, then firewall errors, then discarded reads.
   always_comb begin
     fill_push_data.stream = r_stream;
     fill_push_data.idx    = head_r[r_stream];
@@ -370,13 +468,23 @@ module kv_axi_rd
     fill_push_data.error  = r_error || half_err_r[r_stream];
     fill_push             = r_done;
     lerr_pop              = 1'b0;
-    if (!r_done && lerr_valid && ((32'(fill_count) + 1) < FILL_DEPTH)) begin
-      fill_push_data.stream = lerr_head.stream;
-      fill_push_data.idx    = lerr_head.idx;
-      fill_push_data.data   = '0;
-      fill_push_data.error  = 1'b1;
-      fill_push             = 1'b1;
-      lerr_pop              = 1'b1;
+    local_pop             = 1'b0;
+    if (!r_done && ((32'(fill_count) + 1) < FILL_DEPTH)) begin
+      if (lerr_valid) begin
+        fill_push_data.stream = lerr_head.stream;
+        fill_push_data.idx    = lerr_head.idx;
+        fill_push_data.data   = '0;
+        fill_push_data.error  = 1'b1;
+        fill_push             = 1'b1;
+        lerr_pop              = 1'b1;
+      end else if (local_any) begin
+        fill_push_data.stream = local_stream;
+        fill_push_data.idx    = head_r[local_stream];
+        fill_push_data.data   = '0;
+        fill_push_data.error  = 1'b1;
+        fill_push             = 1'b1;
+        local_pop             = 1'b1;
+      end
     end
   end
 
@@ -426,9 +534,9 @@ module kv_axi_rd
         logic gr;
         logic pop;
         logic [CNT_W:0] total;
-        app   = acc_list && (acc_stream == STREAM_W'(n));
-        gr    = grant && (grant_stream == STREAM_W'(n));
-        pop   = r_done && (r_stream == STREAM_W'(n));
+        app = acc_list && (acc_stream == STREAM_W'(n));
+        gr = grant && (grant_stream == STREAM_W'(n));
+        pop   = (r_done && (r_stream == STREAM_W'(n))) || (local_pop && (local_stream == STREAM_W'(n)));
         total = (CNT_W + 1)'(queued_r[n]) + (CNT_W + 1)'(outst_r[n]);
 
         if (app && ((total - (CNT_W + 1)'(pop)) == '0)) begin
@@ -521,7 +629,9 @@ module kv_axi_rd
     for (int n = 0; n < NUM_STREAMS; n++) begin
       logic [STAMP_BITS-1:0] stamp;
       stamp = (reload_r && (reload_stream_r == STREAM_W'(n))) ? stamp_rdata : head_stamp_r[n];
-      timeout_hit[n] = timeout_armed_r[n] && (outst_r[n] != '0) &&
+      // The head stamp is not reloaded after a local completion, and a stale
+      // stream is dropping anyway, so its reads are not timed.
+      timeout_hit[n] = timeout_armed_r[n] && (outst_r[n] != '0) && !stale_r[n] &&
                        (timeout_r[n] != '0) &&
                        ((now_r - stamp) > timeout_r[n]);
       resp_err[n] = r_done && (r_stream == STREAM_W'(n)) && fill_push_data.error;
@@ -668,6 +778,18 @@ module kv_axi_rd
   assert property (@(posedge i_clk) !ar_ready_en_r |-> !o_axi_rready && !o_rrq_ready);
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !ar_ready_en_r |-> !o_axi_arvalid);
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stale_checks
+    a_stale_not_shown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !ar_shown_r |-> !stale_r[o_axi_arid]);
+    a_data_not_discarded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_done && (r_stream == STREAM_W'(n)) |-> !discard_r[head_r[n]]);
+    a_start_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_frame_start[n] |-> (queued_r[n] == '0) && (outst_r[n] == '0));
+  end
 `endif
 
   `undef KV_AXI_RD_CHECKS

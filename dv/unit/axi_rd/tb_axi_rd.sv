@@ -38,11 +38,19 @@ module tb_axi_rd;
   logic                         rlast;
   logic                         rvalid;
   logic                         rready;
+  logic [NUM_SOURCES-1:0]                sof;
+  logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf;
+  frame_t                       frame       [NUM_STREAMS];
+  logic                         frame_start [NUM_STREAMS];
 
   kv_axi_rd u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_stream_cfg  (cfg),
+      .i_sof         (sof),
+      .i_sof_buf     (sof_buf),
+      .i_frame       (frame),
+      .i_frame_start (frame_start),
       .i_rrq_valid   (rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),
@@ -108,6 +116,8 @@ module tb_axi_rd;
     bit                in_window;
     bit                error;         // an error beat was sent for it
     longint            accept_cycle;
+    bit                shown;         // its address has been on AR
+    bit                doomed;        // its frame was overwritten before it was shown
   } req_t;
 
   req_t reqs[int];  // by MSHR index, from acceptance to fill
@@ -129,6 +139,16 @@ module tb_axi_rd;
   int stall_stream = -1;  // stream whose reads the memory holds back
   bit traffic_on = 1'b0;
   bit trace = 1'b0;
+
+  // overrun model: a stream is stale from the cycle after an SOF that names the
+  // buffer of its frame until its next frame start
+  bit hold_stream[NUM_STREAMS];
+  bit tb_stale[NUM_STREAMS];
+  bit sof_pending[NUM_SOURCES];
+  int sof_pending_buf[NUM_SOURCES];
+  bit ar_wait_prev = 1'b0;
+  int doomed_total = 0;
+  int doomed_seen = 0;
 
   // expected error reports, per stream, for the next cycle
   err_e exp_err[NUM_STREAMS];
@@ -198,6 +218,37 @@ module tb_axi_rd;
       // handshakes close at the first edge of reset
       check(!arvalid && !rready && !rrq_ready, "AXI valid or ready in reset");
     end else if (traffic_on) begin
+      // first presentation of an address on AR; a stale stream shows nothing new
+      if (arvalid && !ar_wait_prev) begin
+        int idx;
+        idx = find_idx(int'(arid), araddr);
+        check(!tb_stale[int'(arid)], $sformatf(
+              "stream %0d showed a read of an overwritten frame on AR (%h)", arid, araddr));
+        if (idx >= 0) begin
+          reqs[idx].shown = 1'b1;
+        end
+      end
+      ar_wait_prev = arvalid && !arready;
+
+      // an SOF driven at the last edge was seen by the design in the cycle just ended
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (sof_pending[s]) begin
+          for (int n = 0; n < NUM_STREAMS; n++) begin
+            if (int'(cfg[n].source) == s && int'(frame[n].src_buf) == sof_pending_buf[s]) begin
+              tb_stale[n] = 1'b1;
+              foreach (reqs[i]) begin
+                if (reqs[i].stream == n && !reqs[i].shown && reqs[i].in_window && !reqs[i].doomed) begin
+                  reqs[i].doomed = 1'b1;
+                  reqs[i].error  = 1'b1;
+                  doomed_total++;
+                end
+              end
+            end
+          end
+          sof_pending[s] = 1'b0;
+        end
+      end
+
       // error reports
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (rd_err_valid[n] && rd_err_code[n] == ERR_RD_TIMEOUT) begin
@@ -237,6 +288,12 @@ module tb_axi_rd;
                    ({1'b0, rrq.addr} + 41'd64 <= {1'b0, cfg[r.stream].rd_win_hi});
         r.error = !r.in_window;
         r.accept_cycle = cycle;
+        r.shown = 1'b0;
+        r.doomed = tb_stale[r.stream] && r.in_window;
+        if (r.doomed) begin
+          r.error = 1'b1;
+          doomed_total++;
+        end
         check(!reqs.exists(int'(rrq.mshr)), "request of a busy MSHR accepted");
         reqs[int'(rrq.mshr)] = r;
         busy_cnt[r.stream]++;
@@ -257,6 +314,9 @@ module tb_axi_rd;
           free_idx.shuffle();
           idx = free_idx.pop_front();
           n   = $urandom_range(NUM_STREAMS - 1);
+          while (hold_stream[n]) begin
+            n = (n + 1) % NUM_STREAMS;
+          end
           a   = win_lo(n) + ADDR_W'($urandom_range(16383)) * 64;
           if ($urandom_range(99) < outside_pct) begin
             case ($urandom_range(
@@ -276,7 +336,8 @@ module tb_axi_rd;
           rrq.mshr   <= MSHR_W'(idx);
           rrq.stream <= STREAM_W'(n);
           rrq.addr   <= a;
-          offered[idx] = '{stream: n, addr: a, in_window: 1'b0, error: 1'b0, accept_cycle: -1};
+          offered[idx] = '{stream: n, addr: a, in_window: 1'b0, error: 1'b0, accept_cycle: -1,
+                           shown: 1'b0, doomed: 1'b0};
         end
       end
 
@@ -294,6 +355,8 @@ module tb_axi_rd;
         if (b.idx >= 0) begin
           check(reqs[b.idx].in_window, $sformatf(
                 "AR to %h outside the window of stream %0d", araddr, n));
+          check(!reqs[b.idx].doomed, $sformatf(
+                "AR to %h of stream %0d after its frame was overwritten", araddr, n));
         end
         b.addr = araddr;
         b.due  = cycle + $urandom_range(lat_max, lat_min);
@@ -367,6 +430,9 @@ module tb_axi_rd;
             check(fill.data == mem_line(reqs[idx].addr), $sformatf("fill data of MSHR %0d", idx));
           end
           busy_cnt[reqs[idx].stream]--;
+          if (reqs[idx].doomed) begin
+            doomed_seen++;
+          end
           if (fill.error) begin
             err_seen[reqs[idx].stream]++;
           end
@@ -408,6 +474,17 @@ module tb_axi_rd;
       exp2_valid[n] = 1'b0;
       exp2_err[n] = ERR_NONE;
     end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      hold_stream[n] = 1'b0;
+      tb_stale[n] = 1'b0;
+      frame_start[n] = 1'b0;
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      sof_pending[s] = 1'b0;
+    end
+    sof = '0;
+    sof_buf = '0;
+    ar_wait_prev = 1'b0;
     r_active = 1'b0;
     rrq_valid = 1'b0;
     rrq = '0;
@@ -441,6 +518,65 @@ module tb_axi_rd;
     end
   endtask
 
+  // OVERRUN
+  // Pulses an SOF of source s into buffer b in the next cycle.
+  task automatic pulse_sof(input int s, input int b);
+    sof[s]     <= 1'b1;
+    sof_buf[s] <= BUF_IDX_W'(b);
+    @(posedge clk);
+    sof_pending[s]  = 1'b1;
+    sof_pending_buf[s] = b;
+    sof[s] <= 1'b0;
+  endtask
+
+  // Begins the next frame of every stale stream once its reads have completed,
+  // as the scheduler does, with a buffer that the last SOF did not name.
+  task automatic restart_stale(input int limit);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (tb_stale[n]) begin
+        int waited;
+        hold_stream[n] = 1'b1;
+        waited = 0;
+        while ((busy_cnt[n] != 0 || (rrq_valid && int'(rrq.stream) == n)) && waited < limit) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(busy_cnt[n] == 0, $sformatf("stream %0d: discarded reads never completed", n));
+        frame_start[n] <= 1'b1;
+        frame[n].src_buf <= frame[n].src_buf + 1'b1;
+        @(posedge clk);
+        frame_start[n] <= 1'b0;
+        tb_stale[n] = 1'b0;
+        hold_stream[n] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic run_overrun();
+    for (int k = 0; k < 24; k++) begin
+      int n;
+      repeat ($urandom_range(100, 600)) @(posedge clk);
+      n = $urandom_range(NUM_STREAMS - 1);
+      if (k % 4 == 3) begin
+        // an SOF into a buffer that no stream reads changes nothing
+        pulse_sof(int'(cfg[n].source), 3);
+        repeat (20) @(posedge clk);
+        for (int m = 0; m < NUM_STREAMS; m++) begin
+          check(!tb_stale[m], "SOF of an unread buffer made a stream stale");
+        end
+      end else begin
+        pulse_sof(int'(cfg[n].source), int'(frame[n].src_buf));
+        repeat ($urandom_range(10, 150)) @(posedge clk);
+        restart_stale(20000);
+      end
+    end
+    drain(100000);
+    $display("%s: %0d reads discarded, %0d of them seen as error fills", test_name, doomed_total,
+             doomed_seen);
+    check(doomed_total > 50, $sformatf("only %0d reads were discarded", doomed_total));
+    check(doomed_seen == doomed_total, "a discarded read did not complete as an error fill");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_kind)) begin
@@ -457,8 +593,15 @@ module tb_axi_rd;
       cfg[n].rd_win_lo = win_lo(n);
       cfg[n].rd_win_hi = win_lo(n) + 40'h0010_0000;
       cfg[n].rd_timeout = '0;
+      cfg[n].source = SOURCE_W'(n % NUM_SOURCES);
       timeout_reports[n] = 0;
       err_seen[n] = 0;
+      frame[n] = '0;
+      // streams 0 and 2 share source 0 and its buffer 0; 1 and 3 read buffers 1 and 2
+      frame[n].src_buf = BUF_IDX_W'((n < 2) ? 0 : n - 1);
+      if (n == 2) begin
+        frame[n].src_buf = '0;
+      end
     end
     reset_models();
     case (test_kind)
@@ -472,6 +615,13 @@ module tb_axi_rd;
         fill_ready_pct = 30;
         arready_pct = 30;
         rvalid_pct = 50;
+      end
+      "axi_overrun": begin
+        outside_pct = 2;
+        err_pct = 1;
+        arready_pct = 50;
+        rrq_pct = 80;
+        requests_total = 6000;
       end
       default: begin
         outside_pct = 2;
@@ -545,6 +695,7 @@ module tb_axi_rd;
         traffic_on = 1'b1;
         drain(20000);
       end
+      "axi_overrun": run_overrun();
       default: drain(100000);
     endcase
 
