@@ -224,7 +224,9 @@ every block has retired.
 
 ``o_rows_avail[n]`` is the released-row count of the frame the stream reads,
 one cycle late, while that frame is still being written, and its height once
-the frame is complete.
+the frame is complete. The frame counts as complete from the next SOF of its
+source at the port, whether the event that took it is still queued or its
+frame runs, and however many source frames pass before the stream finishes it.
 
 When several streams have a block to dispatch, PREVIEW streams go first and
 ties are broken round robin. A dispatch or issue offer, once made, is held

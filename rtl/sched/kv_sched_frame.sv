@@ -93,6 +93,7 @@ module kv_sched_frame
   src_rec_t                        queue_rec_r;
   // verilator lint_on UNUSEDSIGNAL
   logic          [   SOURCE_W-1:0] queue_source_r;
+  logic                            queue_live_r;
 
   // frame begin
   logic                            use_pending_r;
@@ -111,7 +112,7 @@ module kv_sched_frame
   // running frame
   frame_t                          frame_r;
   logic          [   SOURCE_W-1:0] frame_source_r;
-  logic          [ FRAME_NO_W-1:0] frame_no_r;
+  logic                            frame_live_r;
   logic          [      SEQ_W-1:0] begun_r;
   logic          [  DST_MOD_W-1:0] begun_mod_r;
   logic                            frame_start_r;
@@ -167,6 +168,7 @@ module kv_sched_frame
   logic                    take_writing;
   src_rec_t                event_rec;
   logic                    event_take;
+  logic                    event_live;
   logic                    queue_overwritten;
 
   always_comb begin
@@ -178,6 +180,9 @@ module kv_sched_frame
         && (i_src_event_rows[event_source] >= event_trig_rows_r));
     event_rec = take_writing ? i_src_writing[event_source] : i_src_complete[event_source];
     event_take = event_fire && event_rec.valid;
+    // The record of the frame being written is at most two cycles old here, so
+    // the short frame count identifies it exactly.
+    event_live = (event_rec.frame_no == i_src_count[event_source]) && !i_sof[event_source];
     queue_overwritten = queue_valid_r && i_src_event[queue_source_r]
         && (i_src_event_buf[queue_source_r] == queue_rec_r.buf_idx);
   end
@@ -330,7 +335,7 @@ module kv_sched_frame
   logic                 rows_change;
 
   always_comb begin
-    frame_live = (frame_no_r == i_src_count[frame_source_r]) && !i_sof[frame_source_r];
+    frame_live = frame_live_r && !i_sof[frame_source_r];
     if (!running) begin
       rows_avail_nxt = '0;
     end else if (frame_live) begin
@@ -538,6 +543,26 @@ module kv_sched_frame
   end
 
   // QUEUE AND LAUNCH RECORDS
+  // A record stays live, that is still being written, until the next SOF of its
+  // source at the port, however long it waits or runs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_live_r <= 1'b0;
+      frame_live_r <= 1'b0;
+    end else begin
+      if (event_take) begin
+        queue_live_r <= event_live;
+      end else if (i_sof[queue_source_r]) begin
+        queue_live_r <= 1'b0;
+      end
+      if (confirm) begin
+        frame_live_r <= queue_live_r && !i_sof[queue_source_r];
+      end else if (i_sof[frame_source_r]) begin
+        frame_live_r <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (event_take) begin
       queue_rec_r    <= event_rec;
@@ -595,7 +620,6 @@ module kv_sched_frame
     if (!i_rst_n) begin
       frame_r        <= '0;
       frame_source_r <= '0;
-      frame_no_r     <= '0;
       begun_r        <= '0;
       begun_mod_r    <= '0;
       frame_start_r  <= 1'b0;
@@ -612,7 +636,6 @@ module kv_sched_frame
         frame_r.sof_stamp <= queue_rec_r.stamp;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
         frame_source_r    <= queue_source_r;
-        frame_no_r        <= queue_rec_r.frame_no;
         begun_r           <= begun_r + 1'b1;
         begun_mod_r       <= (begun_mod_r == DST_MOD_W'(DST_MOD - 1)) ? '0 : begun_mod_r + 1'b1;
       end else if (done_now || drop_now) begin

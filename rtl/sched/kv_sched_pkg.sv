@@ -4,7 +4,7 @@ package kv_sched_pkg;
   import kv_pkg::*;
 
   // SIZES
-  localparam int FRAME_NO_W = 4;  // source frame count, wraps far beyond any ring
+  localparam int FRAME_NO_W = 4;  // source frame count, compared only near its SOF
   localparam int CHECK_LAT = 3;  // configuration check pipeline depth
   localparam int DRAIN_MIN = 64;  // cycles before a drain may end
   localparam int DRAIN_CNT_W = $clog2(DRAIN_MIN + 1);

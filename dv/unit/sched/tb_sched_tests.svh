@@ -896,6 +896,32 @@
   endtask
 
   // DISPATCH
+  // LONG FRAME PAST THE SOURCE FRAME COUNT
+  // The stream reads one frame while the source starts 20 more into other
+  // buffers; the monitor checks o_rows_avail against the height in every cycle.
+  task automatic test_count_wrap();
+    stream_cfg_t cfg;
+    int taken;
+    exec_time_max = 0;
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    pulse_sof(0, 0);
+    do @(posedge clk); while (!tb_run[0]);
+    taken = ev_taken[0];
+    exec_ready_pct = 0;
+    wait_cycles(20);
+    for (int k = 0; k < 20; k++) begin
+      pulse_sof(0, 1 + k % 3);
+      wait_cycles(30);
+      check(tb_run[0] && int'(rows_avail[0]) == int'(frame[0].src.height),
+            $sformatf("count wrap: rows_avail %0d after %0d more source frames", rows_avail[0], k + 1));
+    end
+    exec_ready_pct = 100;
+    wait_done(0, 1, 20000);
+    check(ev_dropped[0] == 0, "count wrap: the frame was dropped");
+    check(ev_taken[0] == taken, "count wrap: a frame began while the long one ran");
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -920,6 +946,7 @@
       "sched_collide": test_collide();
       "sched_overwrite": test_overwrite();
       "sched_disable": test_disable();
+      "sched_count_wrap": test_count_wrap();
       "sched_random": test_random();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
