@@ -108,14 +108,24 @@ cycle. ``frame_id`` is the number of frames begun before this one modulo 256,
 and ``dst_buf`` the same number modulo ``dst_count``. Both count from zero after
 reset.
 
-A commit of the stream that lands two or more cycles before ``o_frame_start[n]``
-takes effect at that frame, and a later one stays pending for the next frame.
-While the check runs, a commit of the stream or a newer event restarts it. A
-commit that lands in the cycle of ``o_stream_activate[n]`` is taken into the
-active bank by the register block at once. The scheduler sees this from the
-changed ``o_stream_pend_gen`` and checks the new active bank before the frame
-begins, so a bank that fails is refused as usual, although it stays in the
-active bank while the stream is idle.
+A begin runs through the check (three cycles), the handover (one cycle or
+more) and an apply cycle, which lies two cycles before ``o_frame_start[n]``.
+When the pending bank is used, ``o_stream_activate[n]`` is asserted in the
+apply cycle, and the register block copies the pending bank that it holds in
+that same cycle. The scheduler compares the source and generation of that bank
+with those it launched with in the same cycle, so the bank that becomes active
+is always the bank that was checked. Apart from a bank with ``enable`` clear,
+no bank reaches the active bank without passing the check.
+
+A commit of the stream that lands before the apply cycle, that is three or
+more cycles before ``o_frame_start[n]``, restarts the begin, and the restarted
+begin chooses its bank again by the table above. Its record usually predates
+the new generation, so the frame then runs with the active bank and the new
+bank waits for a record of its generation. A commit in the apply cycle or
+later stays pending. The frame runs with the bank that was checked, and the new
+bank is checked at the next begin. An illegal bank committed in the apply
+cycle is therefore reported with ``ERR_CONFIG`` at that next begin and never
+becomes active.
 
 Ways and MSHR reserves
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -401,8 +411,12 @@ Requests that meet
      - takes effect at that frame
    * - commit of ``n`` while the check runs
      - the check restarts with the new bank
-   * - commit of ``n`` in the cycle of ``o_stream_activate[n]``
-     - takes effect at that frame after a second check
+   * - commit of ``n`` in the cycle before the apply cycle
+     - the begin restarts and chooses its bank again
+   * - commit of ``n`` in the apply cycle (the cycle of
+       ``o_stream_activate[n]``)
+     - stays pending, the frame runs with the checked bank and the new bank is
+       checked at the next begin
    * - commit of ``n`` in the cycle before ``o_frame_start[n]`` or later
      - stays pending for the next frame
    * - commit that copies source ``s`` in the SOF cycle of ``s`` or the cycle

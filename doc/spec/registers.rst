@@ -713,10 +713,8 @@ start of frame. The active bank drives the engine (``o_stream_cfg[n]``,
 ``o_src_cfg[s]``). The pending banks are visible to the scheduler at
 ``o_stream_pending[n]``, ``o_stream_pend_cfg[n]``, ``o_stream_pend_src[n]``,
 ``o_stream_pend_gen[n]``, ``o_src_pending[s]`` and ``o_src_pend_cfg[s]``.
-Every commit loads the pending bank and generation outputs, also a commit that
-goes straight to the active bank, and they keep their value until the next
-commit. The scheduler can therefore see a bypassed commit by the change of
-``o_stream_pend_gen[n]`` while ``o_stream_pending[n]`` is low.
+Every commit loads the pending bank and generation outputs, and they keep
+their value until the next commit.
 
 A write of one to bit ``n`` of ``COMMIT`` does the following at the clock edge
 that ends the access phase:
@@ -740,7 +738,9 @@ finds a bank already pending replaces it.
 
 A pulse on ``i_stream_activate[n]`` copies the pending bank of stream ``n`` to
 its active bank and clears ``o_stream_pending[n]``. With no bank pending the
-pulse changes nothing. A pulse on ``i_src_switch[s]`` does the same for source
+pulse changes nothing. The scheduler raises the pulse in the cycle in which it
+has compared the pending bank with the one it checked, so a stream bank never
+goes to the active bank without passing through the pending bank. A pulse on ``i_src_switch[s]`` does the same for source
 ``s`` and also copies the pending generation to ``o_src_gen[s]``. The new
 active bank drives the outputs from the next cycle.
 
@@ -759,7 +759,8 @@ cycle of a commit or an abort is the access phase of its write.
    * - case
      - outcome
    * - commit of ``n`` and ``i_stream_activate[n]`` in the same cycle
-     - the active bank takes the bank of this commit, nothing stays pending
+     - the active bank takes the bank that was pending before, and the bank of
+       this commit stays pending
    * - commit of ``n`` one or more cycles before the activation
      - the activation takes the committed bank
    * - commit of ``n`` one or more cycles after the activation

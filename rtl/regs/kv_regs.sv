@@ -351,13 +351,11 @@ module kv_regs
         stm_pend_src_nxt[n] = src_shadow_r[stm_shadow_r[n].source];
         stm_pend_gen_nxt[n] = gen_commit[stm_shadow_r[n].source];
       end
-      stm_pending_nxt[n] = (commit[n] || stm_pending_r[n]) && !i_stream_activate[n];
-
-      // A commit on the activation cycle goes straight to the active bank.
+      // The activation takes the bank that the scheduler checked. A commit in
+      // the same cycle stays pending for the next frame.
+      stm_pending_nxt[n] = commit[n] || (stm_pending_r[n] && !i_stream_activate[n]);
       stm_active_nxt[n]  = stm_active_r[n];
-      if (i_stream_activate[n] && commit[n]) begin
-        stm_active_nxt[n] = stm_shadow_r[n];
-      end else if (i_stream_activate[n] && stm_pending_r[n]) begin
+      if (i_stream_activate[n] && stm_pending_r[n]) begin
         stm_active_nxt[n] = stm_pend_r[n];
       end
 
@@ -529,10 +527,12 @@ module kv_regs
       o_abort[n] |-> !o_stream_cfg[n].enable && !o_stream_pend_cfg[n].enable);
     a_activate_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_activate[n] |=> !o_stream_pending[n]);
+      i_stream_activate[n] && !commit[n] |=> !o_stream_pending[n]);
     a_commit_pends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) commit[n] |=> o_stream_pending[n]);
+    a_activate_keeps_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit[n] && !i_stream_activate[n] |=> o_stream_pending[n]);
+      i_stream_activate[n] && stm_pending_r[n] && !abort[n] |-> stm_active_nxt[n] == stm_pend_r[n]);
   end
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks

@@ -195,7 +195,6 @@ module kv_sched_frame
   logic launch_use_pending;
   logic launch_discard;
   logic disable_apply;
-  logic activate_r;
   logic pending_same;
 
   always_comb begin
@@ -203,8 +202,7 @@ module kv_sched_frame
         !gen_older(queue_rec_r.gen, i_pend_gen);
     active_usable = i_active.enable && (i_active.source == queue_source_r);
     quiet = !i_rd_busy && !i_mshr_busy;
-    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort
-        && !activate_r;
+    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort;
     launch = (state_r == FS_IDLE) && !disable_apply && queue_valid_r && quiet && !i_abort
         && !queue_overwritten && !event_take;
     launch_use_pending = pending_usable;
@@ -244,12 +242,10 @@ module kv_sched_frame
         && ((RES_SUM_W'(new_reserve) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
-    // the launch. After the activation the pending bank is clear, so only a
-    // change of its generation tells that a commit was bypassed into the active bank.
+    // the launch. From the apply cycle on a commit stays pending for the next
+    // frame, so the confirm cycle no longer looks at the pending bank.
     restart = event_take || queue_overwritten || i_abort;
-    if ((state_r == FS_CONFIRM) && use_pending_r) begin
-      restart = restart || (i_pend_cfg.source != launch_source_r) || (i_pend_gen != launch_gen_r);
-    end else begin
+    if (state_r != FS_CONFIRM) begin
       restart = restart || !pending_same;
     end
 
@@ -258,17 +254,10 @@ module kv_sched_frame
 
   assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !restart;
   // ACTIVATION
-  // The pulse leaves from a register. A commit that lands before or with it is
-  // caught by the generation check of the confirm cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      activate_r <= 1'b0;
-    end else begin
-      activate_r <= disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
-    end
-  end
-
-  assign o_activate = activate_r;
+  // The register block copies its pending bank in the cycle of the pulse, which
+  // is the bank the apply cycle has just compared with the one checked. A commit
+  // in that cycle stays pending.
+  assign o_activate = disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
 
   // BLOCK GEOMETRY
   logic [    BX_W-1:0] bx_last;
@@ -456,11 +445,7 @@ module kv_sched_frame
       end
 
       FS_APPLY: begin
-        state_nxt = restart ? FS_IDLE : FS_SETTLE;
-      end
-
-      FS_SETTLE: begin
-        state_nxt = (event_take || queue_overwritten || i_abort) ? FS_IDLE : FS_CONFIRM;
+        state_nxt = restart ? FS_IDLE : FS_CONFIRM;
       end
 
       FS_CONFIRM: begin

@@ -416,12 +416,15 @@ module tb_regs;
           pulse_activate(n, offset);
         join
         idle(2);
-        // offsets 0 and 1 activate before the commit, 2 is the access cycle
+        // offsets 0 and 1 activate before the commit, 2 is the access cycle, in
+        // which the commit stays pending and the active bank keeps its value
         if (offset == 2) begin
-          check(!stream_pending[n] && stream_pend_cfg[n].out_w == 13'(13'h800 + tag),
-                "a bypassed commit still loads the pending outputs");
+          check(stream_pending[n] && stream_pend_cfg[n].out_w == 13'(13'h800 + tag),
+                "a commit in the activation cycle is not pending");
+          check(stream_cfg[n].out_w != 13'(13'h800 + tag),
+                "a commit in the activation cycle reached the active bank");
         end
-        if (offset >= 2) begin
+        if (offset >= 3) begin
           expect_reg(stm_addr(n, 1, 1'b1), 'h0600_0800 + tag, "activated bank");
           expect_reg(A_COMMIT, 1 << (8 + n % 2), "only the source pending after activation");
         end else begin

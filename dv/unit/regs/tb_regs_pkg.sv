@@ -507,19 +507,15 @@ package tb_regs_pkg;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         int s;
         s = int'(old_stm_shadow[n][0][4]);
+        // the activation takes the bank pending before this cycle's commit
+        if (e.activate[n] && stm_pending[n]) begin
+          stm_active[n] = stm_pend[n];
+        end
+        stm_pending[n] = commit[n] || (stm_pending[n] && !e.activate[n]);
         if (commit[n]) begin
           stm_pend[n] = old_stm_shadow[n];
           stm_pend_src[n] = old_src_shadow[s];
           stm_pend_gen[n] = new_gen[s];
-        end
-        if (e.activate[n] && commit[n]) begin
-          stm_active[n]  = old_stm_shadow[n];
-          stm_pending[n] = 0;
-        end else if (e.activate[n]) begin
-          if (stm_pending[n]) stm_active[n] = stm_pend[n];
-          stm_pending[n] = 0;
-        end else if (commit[n]) begin
-          stm_pending[n] = 1;
         end
         abort_pulse[n] = abort_mask[n];
         if (abort_mask[n]) begin

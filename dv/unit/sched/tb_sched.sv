@@ -131,7 +131,7 @@ module tb_sched;
   );
 
   // REGISTER BLOCK MODEL
-  // Shadow banks, commit, activation with bypass, source switch and abort as the
+  // Shadow banks, commit, activation, source switch and abort as the
   // register map specifies them.
   stream_cfg_t      shadow_stream[NS];
   src_cfg_t         shadow_src   [NSRC];
@@ -191,9 +191,8 @@ module tb_sched;
           pend_src[n] <= shadow_src[shadow_stream[n].source];
           pend_gen[n] <= gen_new[shadow_stream[n].source];
         end
-        pend[n] <= (commit_mask[n] || pend[n]) && !activate[n];
-        if (activate[n] && commit_mask[n]) next_act = shadow_stream[n];
-        else if (activate[n] && pend[n]) next_act = pend_cfg[n];
+        pend[n] <= commit_mask[n] || (pend[n] && !activate[n]);
+        if (activate[n] && pend[n]) next_act = pend_cfg[n];
         if (abort_mask[n]) begin
           next_act.enable  = 1'b0;
           next_pend.enable = 1'b0;

@@ -645,58 +645,110 @@
   endtask
 
   // COMMIT IN THE ACTIVATION CYCLE
-  // The testbench watches the scheduler's own apply grant only to time the commit.
-  // A lag of one lands the commit in the cycle before the activation pulse, two in
-  // the cycle of the pulse.
-  task automatic commit_at_activation(input int n, input int lag);
+  // The testbench watches the scheduler's own check and apply grant only to time
+  // the commits. The grant is made in the cycle before the activation pulse and
+  // the last check cycle two cycles before it.
+  task automatic commit_in_activation(input int n);
     do @(posedge clk); while (!u_dut.apply_grant[n]);
-    repeat (lag - 1) @(posedge clk);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
+    check(activate[n], "commit at activation: the commit missed the cycle of the pulse");
   endtask
+
+  task automatic commit_before_activation(input int n);
+    do @(posedge clk); while (!(u_dut.g_stream[0].u_frame.check_done && n == 0));
+    commit_mask <= NS'(1) << n;
+    @(posedge clk);
+    commit_mask <= '0;
+    check(!activate[n], "commit before activation: the pulse came with the commit");
+  endtask
+
+  bit illegal_seen;
 
   task automatic test_commit_activate();
     stream_cfg_t cfg;
+    int taken;
+    int dropped;
     run_producer(0, 1, 512, 600, 3);
     cfg = default_stream(0);
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
 
-    // first commit pending, second lands on the activation: the frame uses the second
+    // a commit in the cycle before the activation restarts the begin; the record
+    // then predates the new generation, so the frame runs with the active bank
+    // and the next source frame takes the new one
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(352);
     shadow_stream[0] = cfg;
-    commit_at_activation(0, 1);
+    commit_before_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 256 && pend[0] && pend_cfg[0].out_h == 352,
+          $sformatf("commit before activation: frame began with out_h %0d", act_cfg[0].out_h));
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 352 && frame_nby[0] == 22, $sformatf("commit before activation: frame ran with out_h %0d", act_cfg[0].out_h));
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 352 && frame_nby[0] == 22 && !pend[0],
+          $sformatf("commit before activation: next frame ran with out_h %0d", act_cfg[0].out_h));
 
-    // the same with the commit in the cycle of the pulse, which the register block bypasses
+    // a legal commit in the activation cycle stays pending for the next frame
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(384);
     shadow_stream[0] = cfg;
-    commit_at_activation(0, 2);
-    check(activate[0], "commit at activation: commit not in the cycle of the pulse");
+    commit_in_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 288 && pend[0] && pend_cfg[0].out_h == 384,
+          $sformatf("commit at activation: frame began with out_h %0d, pending %0b", act_cfg[0].out_h, pend[0]));
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 384 && frame_nby[0] == 24, $sformatf("commit at activation: frame ran with out_h %0d", act_cfg[0].out_h));
+    check(frame_nby[0] == 18, "commit at activation: frame geometry of the checked bank");
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 384 && frame_nby[0] == 24 && !pend[0],
+          $sformatf("commit at activation: next frame ran with out_h %0d", act_cfg[0].out_h));
 
-    // an illegal bank landing on the activation is refused before the frame begins
+    // an illegal commit in the activation cycle is never active: the frame runs with
+    // the checked bank and the next event reports the illegal one
+    illegal_seen = 0;
+    fork
+      begin
+        repeat (40000) begin
+          @(posedge clk);
+          if (act_cfg[0].out_h == 13'(257)) illegal_seen = 1;
+        end
+      end
+    join_none
     cfg.out_h = 13'(320);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(257);
     shadow_stream[0] = cfg;
+    dropped = ev_dropped[0];
+    commit_in_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 320 && pend[0], "illegal commit at activation: frame did not begin with the checked bank");
+    wait_done(0, 1, 20000);
     begin
-      int taken = ev_taken[0];
-      commit_at_activation(0, 2);
-      wait_cycles(300);
-      check(ev_taken[0] == taken && last_error[0] == ERR_CONFIG, "commit at activation: illegal bank not refused");
+      int waited = 0;
+      while (ev_dropped[0] == dropped && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
     end
+    check(ev_dropped[0] == dropped + 1 && last_error[0] == ERR_CONFIG,
+          $sformatf("illegal commit at activation: not reported (dropped %0d, error %0d)", ev_dropped[0] - dropped, last_error[0]));
+    taken = ev_taken[0];
+    wait_cycles(1500);
+    check(ev_taken[0] == taken && ev_dropped[0] == dropped + 1, "illegal commit at activation: stream not blocked after ERR_CONFIG");
+    check(act_cfg[0].out_h == 320 && stream_state[0] == STATE_IDLE, "illegal commit at activation: active bank changed");
+    check(!illegal_seen, "illegal commit at activation: the illegal bank reached the active bank");
+
+    // a legal commit unblocks the stream
     cfg.out_h = 13'(256);
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 256, "commit at activation: stream did not recover");
+    check(act_cfg[0].out_h == 256 && !illegal_seen, "commit at activation: stream did not recover");
   endtask
 
   // WAITING EVENT OVERWRITTEN
@@ -769,7 +821,6 @@
 
     // abort in the cycle of o_frame_start: the frame is dropped with ERR_ABORT
     do @(posedge clk); while (!u_dut.apply_grant[0]);
-    @(posedge clk);
     @(posedge clk);
     abort_mask[0] <= 1'b1;
     @(posedge clk);
