@@ -343,6 +343,8 @@ module kv_eis
   );
 
   // SCHEDULER
+  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
+
   kv_sched u_sched (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
@@ -365,6 +367,7 @@ module kv_eis
       .i_sof_stamp        (i_sof_stamp),
       .i_rows_released    (i_rows_released),
       .i_trigger          (i_trigger),
+      .o_reserve_held     (reserve_held),
       .o_frame            (frame),
       .o_frame_start      (frame_start),
       .o_stream_drop      (stream_drop),

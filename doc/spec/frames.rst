@@ -131,19 +131,26 @@ Ways and MSHR reserves
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Ways and reserved MSHRs move between streams only when they are free. Each
-stream holds a set of ways and a reserve, those of the last bank it applied. A
-stream with a frame running or draining therefore holds exactly the way mask
-and reserve of its active bank. An idle stream whose active bank has ``enable``
-clear holds nothing.
+stream holds a set of ways, those of the last bank it applied, also between
+frames. A stream with a frame running or draining therefore holds exactly the
+way mask of its active bank. An idle stream whose active bank has ``enable``
+clear holds no way.
+
+A stream holds an MSHR reserve only for a frame. It takes the reserve of its
+bank in the cycle after the grant of its handover and releases it in the cycle
+of the ``frame_done`` event of that frame, in the cycle of the
+``frame_dropped`` event that ends its drain, or when the begin restarts after
+the grant. An idle or waiting stream holds no reserve. ``o_reserve_held[n]``
+is a register that shows the reserve stream ``n`` holds, and the cache keeps
+apart exactly these reserves.
 
 A bank may begin a frame only if its way mask meets no way held by another
 stream and its reserve plus the reserves held by the other streams is at most
 128. Otherwise the stream stays idle (``STATE_WAITING``) with its event queued,
-and it reduces its holding to the ways that both its holding and its new mask
-contain and to the smaller of the two reserves. It checks again in every cycle
-and begins as soon as the other streams have released what it needs. Only one stream applies a bank in any
-cycle, the lowest-numbered one, so two streams can never take the same free way
-at once.
+and it reduces its held ways to the ways that both its holding and its new mask
+contain. It checks again in every cycle and begins as soon as the other streams
+have released what it needs. Only one stream applies a bank in any cycle, the
+lowest-numbered one, so two streams can never take the same free way at once.
 
 Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
 gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Each finishes its frame.
@@ -154,9 +161,20 @@ too. In the other order stream 2 waits holding no way and stream 1 begins at
 its event. Neither waits longer than one frame of the other, and no way is ever
 held by two streams.
 
-The cache sees the active banks. While a stream waits, its active bank still
-names its old reserve, so the cache can keep the old reserve apart until the
-waiting stream begins.
+A reserve that can never fit is a configuration error. Each stream has a claim,
+the least reserve it will hold in its next frame. The claim is zero while a
+configuration error blocks the stream or while its pending bank has ``enable``
+clear. Otherwise it is the reserve of its active bank (zero if that bank has
+``enable`` clear), or the reserve of its pending bank if one is pending and that
+is smaller. Claims are registered, so they are one cycle old where they are
+used. In every handover cycle the stream compares the reserve of the bank it
+applies plus the claims of the other streams with 128. If the sum is larger,
+the bank is refused as in Configuration check, with ``ERR_CONFIG``, or the
+event is skipped when the bank is an active bank used in place of a newer
+pending one. The stream that would complete an impossible sum is therefore the
+one refused, and a stream that runs on its active bank is never refused because
+of the new bank of another stream. Reserves swapped between two streams in one
+commit pass, because each claim is the smaller of the two banks.
 
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
@@ -188,7 +206,8 @@ Q14.8 and scales Q2.16 as the register map gives them.
      - at least ``F + 1`` ways, with ``F`` the footprint bound of the Cache
        section for the record's format and the two scales
    * - ``mshr_quota``, ``mshr_reserve``
-     - ``reserve <= quota <= 128`` and ``quota >= 1``
+     - ``reserve <= quota <= 128`` and ``quota >= 1``, and ``reserve`` plus the
+       claims of the other streams at most 128 (see Ways and MSHR reserves)
    * - read and write windows
      - ``rd_win_lo < rd_win_hi`` and ``wr_win_lo < wr_win_hi``
    * - destination

@@ -33,6 +33,9 @@ module kv_sched
     input logic [NUM_SOURCES-1:0][ROW_CNT_W-1:0] i_rows_released,
     input logic [NUM_STREAMS-1:0]                i_trigger,
 
+    // cache reserves
+    output logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] o_reserve_held,
+
     // frames
     output frame_t              o_frame      [NUM_STREAMS],
     output logic                o_frame_start[NUM_STREAMS],
@@ -135,6 +138,8 @@ module kv_sched
   logic   [MSHR_CNT_W-1:0] held_reserve  [NUM_STREAMS];
   logic   [CACHE_WAYS-1:0] others_ways   [NUM_STREAMS];
   logic   [ RES_SUM_W-1:0] others_reserve[NUM_STREAMS];
+  logic   [MSHR_CNT_W-1:0] claim         [NUM_STREAMS];
+  logic   [ RES_SUM_W-1:0] others_claim  [NUM_STREAMS];
   logic                    apply_request [NUM_STREAMS];
   logic                    apply_grant   [NUM_STREAMS];
   logic                    drop_now      [NUM_STREAMS];
@@ -171,10 +176,12 @@ module kv_sched
         .i_rows_released  (rows_released),
         .i_others_ways    (others_ways[n]),
         .i_others_reserve (others_reserve[n]),
+        .i_others_claim   (others_claim[n]),
         .o_apply_request  (apply_request[n]),
         .i_apply_grant    (apply_grant[n]),
         .o_held_ways      (held_ways[n]),
         .o_held_reserve   (held_reserve[n]),
+        .o_claim          (claim[n]),
         .o_frame          (o_frame[n]),
         .o_frame_start    (o_frame_start[n]),
         .o_invalidate     (o_invalidate[n]),
@@ -215,10 +222,12 @@ module kv_sched
     for (int n = 0; n < NUM_STREAMS; n++) begin
       others_ways[n]    = '0;
       others_reserve[n] = '0;
+      others_claim[n]   = '0;
       for (int m = 0; m < NUM_STREAMS; m++) begin
         if (m != n) begin
           others_ways[n]    = others_ways[n] | held_ways[m];
           others_reserve[n] = others_reserve[n] + RES_SUM_W'(held_reserve[m]);
+          others_claim[n]   = others_claim[n] + RES_SUM_W'(claim[m]);
         end
       end
     end
@@ -229,6 +238,13 @@ module kv_sched
           apply_grant[n] = 1'b0;
         end
       end
+    end
+  end
+
+  // The cache keeps apart exactly the reserves that the streams hold.
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      o_reserve_held[n] = held_reserve[n];
     end
   end
 

@@ -35,10 +35,12 @@ module kv_sched_frame
     // way and reserve handover
     input  logic [CACHE_WAYS-1:0] i_others_ways,
     input  logic [ RES_SUM_W-1:0] i_others_reserve,
+    input  logic [ RES_SUM_W-1:0] i_others_claim,
     output logic                  o_apply_request,
     input  logic                  i_apply_grant,
     output logic [CACHE_WAYS-1:0] o_held_ways,
     output logic [MSHR_CNT_W-1:0] o_held_reserve,
+    output logic [MSHR_CNT_W-1:0] o_claim,
 
     // frame
     output frame_t                 o_frame,
@@ -108,6 +110,7 @@ module kv_sched_frame
   logic          [      GEN_W-1:0] blocked_gen_r;
   logic          [ CACHE_WAYS-1:0] held_ways_r;
   logic          [ MSHR_CNT_W-1:0] held_reserve_r;
+  logic          [ MSHR_CNT_W-1:0] claim_r;
 
   // running frame
   frame_t                          frame_r;
@@ -232,6 +235,7 @@ module kv_sched_frame
   logic [CACHE_WAYS-1:0] new_ways;
   logic [MSHR_CNT_W-1:0] new_reserve;
   logic                  ways_free;
+  logic                  reserve_never;
   logic                  restart;
   logic                  confirm;
 
@@ -240,6 +244,9 @@ module kv_sched_frame
     new_reserve = use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
     ways_free   = ((new_ways & i_others_ways) == '0)
         && ((RES_SUM_W'(new_reserve) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
+    // The other streams will hold at least their claims once each has moved to
+    // its next bank, so a reserve beyond what the claims leave can never be met.
+    reserve_never = (RES_SUM_W'(new_reserve) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
     // the launch. From the apply cycle on a commit stays pending for the next
@@ -252,7 +259,7 @@ module kv_sched_frame
     confirm = (state_r == FS_CONFIRM) && !restart;
   end
 
-  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !restart;
+  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !reserve_never && !restart;
   // ACTIVATION
   // The register block copies its pending bank in the cycle of the pulse, which
   // is the bank the apply cycle has just compared with the one checked. A commit
@@ -439,6 +446,11 @@ module kv_sched_frame
       FS_HANDOVER: begin
         if (restart) begin
           state_nxt = FS_IDLE;
+        end else if (reserve_never) begin
+          state_nxt = FS_IDLE;
+          queue_valid_nxt = 1'b0;
+          skip = fallback_r;
+          config_error = !fallback_r;
         end else if (i_apply_grant) begin
           state_nxt = FS_APPLY;
         end
@@ -581,22 +593,53 @@ module kv_sched_frame
   end
 
   // HELD WAYS AND RESERVE
+  // Ways stay held between frames until a new bank gives them up. The reserve
+  // is held from the grant until the frame is written or its drain ends.
   logic idle_like;
-  assign idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
+  logic holding;
+  logic [MSHR_CNT_W-1:0] active_reserve;
+
+  always_comb begin
+    idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
+    holding = (state_nxt == FS_APPLY) || (state_nxt == FS_CONFIRM) || (state_nxt == FS_RUN)
+        || (state_nxt == FS_DRAIN);
+    active_reserve = i_active.enable ? i_active.mshr_reserve : '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_ways_r    <= '0;
-      held_reserve_r <= '0;
+      held_ways_r <= '0;
     end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
-      held_ways_r    <= new_ways;
-      held_reserve_r <= new_reserve;
+      held_ways_r <= new_ways;
     end else if (idle_like && !i_active.enable) begin
-      held_ways_r    <= '0;
-      held_reserve_r <= '0;
+      held_ways_r <= '0;
     end else if ((state_r == FS_HANDOVER) && !ways_free) begin
-      held_ways_r    <= held_ways_r & new_ways;
-      held_reserve_r <= (new_reserve < held_reserve_r) ? new_reserve : held_reserve_r;
+      held_ways_r <= held_ways_r & new_ways;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_reserve_r <= '0;
+    end else if (!holding) begin
+      held_reserve_r <= '0;
+    end else if (state_r == FS_HANDOVER) begin
+      held_reserve_r <= new_reserve;
+    end
+  end
+
+  // The claim is the least reserve the stream will hold in its next frame: none
+  // while a configuration error blocks it, and otherwise the smaller of its
+  // active and pending banks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else if (blocked_r || (i_pending && !i_pend_cfg.enable)) begin
+      claim_r <= '0;
+    end else if (i_pending && (i_pend_cfg.mshr_reserve < active_reserve)) begin
+      claim_r <= i_pend_cfg.mshr_reserve;
+    end else begin
+      claim_r <= active_reserve;
     end
   end
 
@@ -777,6 +820,7 @@ module kv_sched_frame
   assign o_rows_avail   = rows_avail_r;
   assign o_held_ways    = held_ways_r;
   assign o_held_reserve = held_reserve_r;
+  assign o_claim        = claim_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -47,6 +47,7 @@ module tb_sched;
   logic [NSRC-1:0][STAMP_W-1:0]    sof_stamp;
   logic [NSRC-1:0][ROW_CNT_W-1:0]  rows_released;
   logic [NS-1:0]                   trigger;
+  logic [NS-1:0][MSHR_CNT_W-1:0]   reserve_held;
   frame_t                 frame         [NS];
   logic                   frame_start   [NS];
   logic                   stream_drop   [NS];
@@ -99,6 +100,7 @@ module tb_sched;
     .i_sof_stamp        (sof_stamp),
     .i_rows_released    (rows_released),
     .i_trigger          (trigger),
+    .o_reserve_held     (reserve_held),
     .o_frame            (frame),
     .o_frame_start      (frame_start),
     .o_stream_drop      (stream_drop),
@@ -734,6 +736,22 @@ module tb_sched;
         if (tb_run[n]) begin
           check(stream_state[n] == STATE_RUNNING, $sformatf("stream %0d: state %0d while running", n, stream_state[n]));
         end
+      end
+
+      // MSHR reserves: a running or draining stream holds the reserve of its
+      // frame's bank, an idle one holds none, and the sum never passes the count
+      begin
+        automatic int reserve_sum = 0;
+        for (int n = 0; n < NS; n++) begin
+          reserve_sum += int'(reserve_held[n]);
+          if (stream_state[n] == STATE_RUNNING || stream_state[n] == STATE_DRAINING) begin
+            check(reserve_held[n] == act_cfg[n].mshr_reserve,
+                  $sformatf("stream %0d: holds reserve %0d while its frame's bank has %0d", n, reserve_held[n], act_cfg[n].mshr_reserve));
+          end else if (stream_state[n] == STATE_IDLE) begin
+            check(reserve_held[n] == '0, $sformatf("stream %0d: holds reserve %0d while idle", n, reserve_held[n]));
+          end
+        end
+        check(reserve_sum <= NUM_MSHRS, $sformatf("held reserves sum to %0d", reserve_sum));
       end
 
       // exact arbitration: the offer of this cycle against the last decision

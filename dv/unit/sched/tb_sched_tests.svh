@@ -973,6 +973,62 @@
     check(ev_taken[0] == taken, "count wrap: a frame began while the long one ran");
   endtask
 
+  // RESERVE SUMS THAT CAN NEVER FIT
+  task automatic test_reserve();
+    stream_cfg_t one;
+    stream_cfg_t two;
+    int dropped;
+    int witness;
+    int taken;
+    run_producer(0, 1, 512, 200, 3);
+    exec_time_max = 3;
+    one = default_stream(1);
+    one.mshr_quota = 120;
+    one.mshr_reserve = 100;
+    start_stream(1, one);
+    wait_done(1, 1, 20000);
+
+    // 100 + 40 can never fit: the second stream is refused, the first runs on
+    two = default_stream(2);
+    two.mshr_quota = 64;
+    two.mshr_reserve = 40;
+    dropped = ev_dropped[2];
+    witness = ev_dropped[1];
+    start_stream(2, two);
+    begin
+      int waited = 0;
+      while (ev_dropped[2] == dropped && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check(ev_dropped[2] == dropped + 1 && last_error[2] == ERR_CONFIG,
+          $sformatf("reserve: sum past the MSHR count not refused (error %0d)", last_error[2]));
+    taken = ev_taken[2];
+    wait_done(1, 2, 20000);
+    check(ev_taken[2] == taken && ev_dropped[2] == dropped + 1 && stream_state[2] == STATE_IDLE,
+          "reserve: refused stream not blocked");
+    check(ev_dropped[1] == witness, "reserve: the running stream dropped a frame");
+
+    // 100 + 28 fits exactly
+    two.mshr_reserve = 28;
+    start_stream(2, two);
+    wait_done(2, 2, 20000);
+    check(ev_dropped[2] == dropped + 1, "reserve: a reserve that fits was refused");
+
+    // both change in one commit: each waits at most for a frame of the other
+    one.mshr_reserve = 28;
+    two.mshr_quota = 110;
+    two.mshr_reserve = 100;
+    shadow_stream[1] = one;
+    shadow_stream[2] = two;
+    commit(4'b0110);
+    wait_done(1, 2, 20000);
+    wait_done(2, 2, 20000);
+    check(act_cfg[1].mshr_reserve == 28 && act_cfg[2].mshr_reserve == 100, "reserve: swap not applied");
+    check(ev_dropped[1] == witness && ev_dropped[2] == dropped + 1, "reserve: a frame was dropped in the swap");
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -998,6 +1054,7 @@
       "sched_overwrite": test_overwrite();
       "sched_disable": test_disable();
       "sched_count_wrap": test_count_wrap();
+      "sched_reserve": test_reserve();
       "sched_random": test_random();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
