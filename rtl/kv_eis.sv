@@ -344,6 +344,8 @@ module kv_eis
 
   // SCHEDULER
   logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
+  logic                                   fp_err_valid;
+  logic [   STREAM_W-1:0]                 fp_err_stream;
 
   kv_sched u_sched (
       .i_clk              (i_clk),
@@ -379,6 +381,8 @@ module kv_eis
       .i_walk_done        (walk_done),
       .o_rows_avail       (rows_avail),
       .i_row_wait         (row_wait),
+      .i_fp_err_valid     (fp_err_valid),
+      .i_fp_err_stream    (fp_err_stream),
       .o_invalidate       (invalidate),
       .o_retired_seq      (retired_seq),
       .i_fill_busy        (fill_busy),

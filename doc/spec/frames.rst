@@ -340,8 +340,8 @@ Each of these causes drops the running frame of its stream:
      - ``ERR_FOOTPRINT``
      - ``i_fp_err_valid`` with ``i_fp_err_stream`` equal to ``n``
 
-An error input or an abort in cycle ``t`` pulses ``o_stream_drop[n]`` in
-cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
+An error input (``i_fp_err_valid`` included) or an abort in cycle ``t``
+pulses ``o_stream_drop[n]`` in cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
 producer wait in the cycle after the one that the table gives. The stream
 dispatches and issues nothing from the cycle before the pulse, and its planned,
 walked and ready blocks are discarded. The stream is ``STATE_DRAINING`` for at least

@@ -53,6 +53,8 @@ module kv_sched
     // verilator lint_on UNUSEDSIGNAL
     output logic   [ROW_CNT_W-1:0] o_rows_avail     [NUM_STREAMS],
     input  logic                   i_row_wait       [NUM_STREAMS],
+    input  logic                   i_fp_err_valid,
+    input  logic   [ STREAM_W-1:0] i_fp_err_stream,
 
     // cache
     output logic                 o_invalidate [NUM_STREAMS],
@@ -199,6 +201,7 @@ module kv_sched
         .i_fill_busy      (i_fill_busy[n]),
         .i_mshr_busy      (i_mshr_busy[n]),
         .i_ex_miss        (i_ex_miss[n]),
+        .i_fp_err         (i_fp_err_valid && (i_fp_err_stream == STREAM_W'(n))),
         .o_head_ready     (head_ready[n]),
         .o_head_block     (head_block[n]),
         .i_issue_take     (issue_take[n]),

@@ -64,6 +64,7 @@ module kv_sched_frame
     input logic [LOOKAHEAD-1:0] i_fill_busy,
     input logic                 i_mshr_busy,
     input logic                 i_ex_miss,
+    input logic                 i_fp_err,
 
     // execute
     output logic               o_head_ready,
@@ -347,6 +348,7 @@ module kv_sched_frame
   logic rd_err_r;
   logic wr_err_r;
   logic ex_miss_r;
+  logic fp_err_r;
   logic abort_r;
   err_e rd_code_r;
   err_e wr_code_r;
@@ -356,6 +358,7 @@ module kv_sched_frame
       rd_err_r  <= 1'b0;
       wr_err_r  <= 1'b0;
       ex_miss_r <= 1'b0;
+      fp_err_r  <= 1'b0;
       abort_r   <= 1'b0;
       rd_code_r <= ERR_NONE;
       wr_code_r <= ERR_NONE;
@@ -364,6 +367,11 @@ module kv_sched_frame
       wr_err_r  <= i_wr_err_valid;
       ex_miss_r <= i_ex_miss;
       abort_r   <= i_abort;
+      if (i_fp_err) begin
+        fp_err_r <= 1'b1;
+      end else begin
+        fp_err_r <= 1'b0;
+      end
       rd_code_r <= i_rd_err_code;
       wr_code_r <= i_wr_err_code;
     end
@@ -392,13 +400,16 @@ module kv_sched_frame
       local_code = ERR_EXEC_MISS;
     end else if (abort_r) begin
       local_code = ERR_ABORT;
+    end else if (fp_err_r) begin
+      local_code = ERR_FOOTPRINT;
     end else begin
       local_code = ERR_NONE;
     end
 
     drop_code = first_error(rd_err_r ? rd_code_r : ERR_NONE, wr_err_r ? wr_code_r : ERR_NONE,
                             local_code, ERR_NONE);
-    cause_any = rd_err_r || wr_err_r || ex_miss_r || abort_r || overrun || producer_timeout;
+    cause_any = rd_err_r || wr_err_r || ex_miss_r || abort_r || fp_err_r || overrun
+        || producer_timeout;
     drop_now = running && !done_now && cause_any;
   end
 

@@ -59,6 +59,8 @@ module tb_sched;
   block_t                 walk_done;
   logic [ROW_CNT_W-1:0]   rows_avail    [NS];
   logic                   row_wait      [NS];
+  logic                   fp_err_valid;
+  logic [STREAM_W-1:0]    fp_err_stream;
   logic                   invalidate    [NS];
   logic [SEQ_W-1:0]       retired_seq   [NS];
   logic [LOOKAHEAD-1:0]   fill_busy     [NS];
@@ -112,6 +114,8 @@ module tb_sched;
     .i_walk_done        (walk_done),
     .o_rows_avail       (rows_avail),
     .i_row_wait         (row_wait),
+    .i_fp_err_valid     (fp_err_valid),
+    .i_fp_err_stream    (fp_err_stream),
     .o_invalidate       (invalidate),
     .o_retired_seq      (retired_seq),
     .i_fill_busy        (fill_busy),
@@ -454,6 +458,13 @@ module tb_sched;
     wr_err_code[n]  <= code;
     @(posedge clk);
     wr_err_valid[n] <= 1'b0;
+  endtask
+
+  task automatic pulse_fp_err(input int n);
+    fp_err_valid  <= 1'b1;
+    fp_err_stream <= STREAM_W'(n);
+    @(posedge clk);
+    fp_err_valid  <= 1'b0;
   endtask
 
   task automatic pulse_ex_miss(input int n);
@@ -989,6 +1000,8 @@ module tb_sched;
 
   // TEST HELPERS
   task automatic idle_all();
+    fp_err_valid = 1'b0;
+    fp_err_stream = '0;
     for (int s = 0; s < NSRC; s++) begin
       prod_on[s] = 0;
       line_cycles[s] = 2;

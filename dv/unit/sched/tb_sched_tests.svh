@@ -247,6 +247,15 @@
       "wr_resp": begin expected_error[0] = ERR_WR_RESP; pulse_wr_error(0, ERR_WR_RESP); end
       "wr_firewall": begin expected_error[0] = ERR_WR_FIREWALL; pulse_wr_error(0, ERR_WR_FIREWALL); end
       "exec_miss": begin expected_error[0] = ERR_EXEC_MISS; pulse_ex_miss(0); end
+      "footprint": begin
+        // a footprint error of a stream with no frame running changes nothing
+        pulse_fp_err(3);
+        wait_cycles(4);
+        check(!tb_drain[0] && stream_state[3] == STATE_IDLE && ev_dropped[3] == 0,
+              "footprint: an error of an idle stream had an effect");
+        expected_error[0] = ERR_FOOTPRINT;
+        pulse_fp_err(0);
+      end
       "abort": begin expected_error[0] = ERR_ABORT; abort(0); end
       "prod_timeout": begin
         expected_error[0] = ERR_PROD_TIMEOUT;
