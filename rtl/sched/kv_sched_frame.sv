@@ -126,19 +126,7 @@ module kv_sched_frame
   stream_event_t                   event_r;
   stream_event_t                   event_nxt;
 
-  // block pointers
-  logic          [      SEQ_W-1:0] dispatch_seq_r;
-  logic          [      SEQ_W-1:0] issue_seq_r;
-  logic          [      SEQ_W-1:0] retire_seq_r;
-  logic          [      SEQ_W-1:0] written_seq_r;
-  raster_t                         dispatch_pos_r;
-  raster_t                         issue_pos_r;
-  raster_t                         retire_pos_r;
-  raster_t                         written_pos_r;
-  logic                            dispatch_done_r;
-  logic          [  LOOKAHEAD-1:0] walked_r;
-  logic          [   CELL_H_W-1:0] retire_offset_r;
-  logic          [     VROW_W-1:0] retire_vrow_r;
+  // producer rows
   logic          [  ROW_CNT_W-1:0] rows_avail_r;
   logic          [     WAIT_W-1:0] wait_count_r;
 
@@ -267,64 +255,48 @@ module kv_sched_frame
   // in that cycle stays pending.
   assign o_activate = disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
 
-  // BLOCK GEOMETRY
-  logic [    BX_W-1:0] bx_last;
-  logic [    BY_W-1:0] by_last;
-  logic [CELL_H_W-1:0] cell_h;
-  logic                running;
-
-  // The frame geometry is taken once, in the confirm cycle, when the active bank
-  // already holds the bank of the frame.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bx_last <= '0;
-      by_last <= '0;
-      cell_h  <= CELL_H_W'(BLOCK_H);
-    end else if (state_r == FS_CONFIRM) begin
-      bx_last <= last_bx(i_active.out_w);
-      by_last <= last_by(i_active.out_h);
-      cell_h  <= CELL_H_W'((i_active.out_h + OUT_DIM_W'(15)) >> 4);
-    end
-  end
+  // BLOCKS
+  logic running;
+  logic done_now;
+  logic all_retired;
+  logic cause_any;
+  logic drop_now;
+  logic drain_end;
 
   assign running = (state_r == FS_RUN);
 
-  // BLOCK FLOW
-  logic [INFLIGHT_W-1:0] inflight;
-  logic [INFLIGHT_W-1:0] issued_span;
-  logic [ LOOKAHEAD-1:0] fill_mask;
-  logic                  head_valid;
-  logic                  walk_in_window;
-  logic                  walk_done_r;
-  logic                  read_done_r;
-  logic [     SEQ_W-1:0] read_seq_r;
-  logic                  written_r;
-  logic [     SEQ_W-1:0] written_in_seq_r;
-  logic [     SEQ_W-1:0] walk_seq_r;
-  logic [ LOOKAHEAD-1:0] fill_busy_r;
-  logic                  retire_take;
-  logic                  written_take;
-  logic                  done_now;
-  logic                  all_retired;
-  logic [    SLOT_W-1:0] slot_offset;
-
-  always_comb begin
-    inflight    = INFLIGHT_W'(dispatch_seq_r - retire_seq_r);
-    issued_span = INFLIGHT_W'(issue_seq_r - retire_seq_r);
-    for (int k = 0; k < LOOKAHEAD; k++) begin
-      slot_offset  = SLOT_W'(k) - retire_seq_r[SLOT_W-1:0];
-      fill_mask[k] = INFLIGHT_W'(slot_offset) <= issued_span;
-    end
-    head_valid = issue_seq_r != dispatch_seq_r;
-    walk_in_window = (walk_seq_r - issue_seq_r) < (dispatch_seq_r - issue_seq_r);
-    retire_take = (running || (state_r == FS_DRAIN)) && read_done_r
-        && (read_seq_r == retire_seq_r)
-        && (retire_seq_r != issue_seq_r);
-    written_take = running && written_r && (written_in_seq_r == written_seq_r)
-        && (written_seq_r != issue_seq_r);
-    done_now = written_take && (written_pos_r.bx == bx_last) && (written_pos_r.by == by_last);
-    all_retired = dispatch_done_r && (retire_seq_r == dispatch_seq_r);
-  end
+  kv_sched_blocks #(
+      .STREAM(STREAM)
+  ) u_blocks (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_confirm        (confirm),
+      .i_out_w          (i_active.out_w),
+      .i_out_h          (i_active.out_h),
+      .i_frame_start    (frame_start_r),
+      .i_running        (running),
+      .i_draining       (state_r == FS_DRAIN),
+      .i_drop           (drop_now),
+      .i_drain_end      (drain_end),
+      .i_hold           (cause_any),
+      .o_done           (done_now),
+      .o_all_retired    (all_retired),
+      .o_plan_request   (o_plan_request),
+      .o_plan_block     (o_plan_block),
+      .i_plan_take      (i_plan_take),
+      .i_walk_done      (i_walk_done),
+      .i_walk_done_seq  (i_walk_done_seq),
+      .i_fill_busy      (i_fill_busy),
+      .o_head_ready     (o_head_ready),
+      .o_head_block     (o_head_block),
+      .i_issue_take     (i_issue_take),
+      .i_read_done      (i_read_done),
+      .i_read_done_seq  (i_read_done_seq),
+      .i_blk_written    (i_blk_written),
+      .i_blk_written_seq(i_blk_written_seq),
+      .o_retired_seq    (o_retired_seq),
+      .o_mesh_free      (o_mesh_free)
+  );
 
   // ROWS OF THE FRAME READ
   logic                 frame_live;
@@ -379,12 +351,10 @@ module kv_sched_frame
 
   logic       wait_step;
   logic       timeout_hit_r;
-  logic       cause_any;
   logic       producer_timeout;
   logic       overrun;
   logic [3:0] local_code;
   err_e       drop_code;
-  logic       drop_now;
 
   always_comb begin
     wait_step = running && i_row_wait && !rows_change;
@@ -416,7 +386,6 @@ module kv_sched_frame
   // FRAME CONTROL
   logic config_error;
   logic skip;
-  logic drain_end;
 
   always_comb begin
     state_nxt       = state_r;
@@ -686,101 +655,6 @@ module kv_sched_frame
     end
   end
 
-  // BLOCK POINTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dispatch_seq_r  <= '0;
-      issue_seq_r     <= '0;
-      retire_seq_r    <= '0;
-      written_seq_r   <= '0;
-      dispatch_pos_r  <= '0;
-      issue_pos_r     <= '0;
-      retire_pos_r    <= '0;
-      written_pos_r   <= '0;
-      dispatch_done_r <= 1'b1;
-      walked_r        <= '0;
-    end else if (drop_now) begin
-      issue_seq_r     <= dispatch_seq_r;
-      dispatch_done_r <= 1'b1;
-      walked_r        <= '0;
-    end else if (frame_start_r) begin
-      // Nothing is dispatched in the first running cycle, so the positions restart here.
-      dispatch_pos_r  <= '0;
-      issue_pos_r     <= '0;
-      retire_pos_r    <= '0;
-      written_pos_r   <= '0;
-      dispatch_done_r <= 1'b0;
-      walked_r        <= '0;
-    end else if (drain_end) begin
-      // Blocks still in execute have had DRAIN_MIN cycles to finish their
-      // lookups, so everything dispatched now counts as retired and its pins die.
-      retire_seq_r  <= dispatch_seq_r;
-      written_seq_r <= dispatch_seq_r;
-    end else begin
-      if (i_plan_take) begin
-        dispatch_seq_r <= dispatch_seq_r + 1'b1;
-        dispatch_pos_r <= raster_next(dispatch_pos_r, bx_last);
-        walked_r[dispatch_seq_r[SLOT_W-1:0]] <= 1'b0;
-        if ((dispatch_pos_r.bx == bx_last) && (dispatch_pos_r.by == by_last)) begin
-          dispatch_done_r <= 1'b1;
-        end
-      end
-      if (running && walk_done_r && walk_in_window) begin
-        walked_r[walk_seq_r[SLOT_W-1:0]] <= 1'b1;
-      end
-      if (i_issue_take) begin
-        issue_seq_r <= issue_seq_r + 1'b1;
-        issue_pos_r <= raster_next(issue_pos_r, bx_last);
-      end
-      if (retire_take) begin
-        retire_seq_r <= retire_seq_r + 1'b1;
-        retire_pos_r <= raster_next(retire_pos_r, bx_last);
-      end
-      if (written_take) begin
-        written_seq_r <= written_seq_r + 1'b1;
-        written_pos_r <= raster_next(written_pos_r, bx_last);
-      end
-    end
-  end
-
-  // MESH ROW OF THE OLDEST BLOCK
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || confirm) begin
-      retire_offset_r <= '0;
-      retire_vrow_r   <= '0;
-    end else if (retire_take && !drop_now && (retire_pos_r.bx == bx_last)) begin
-      if ((retire_offset_r + CELL_H_W'(BLOCK_H)) >= cell_h) begin
-        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H) - cell_h;
-        retire_vrow_r   <= retire_vrow_r + 1'b1;
-      end else begin
-        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H);
-      end
-    end
-  end
-
-  // WALK AND FILL INPUTS
-  // Both are registered, so a block is ready from the second cycle after its walk
-  // is done and is judged by the fill flags of the previous cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_done_r      <= 1'b0;
-      walk_seq_r       <= '0;
-      fill_busy_r      <= '0;
-      read_done_r      <= 1'b0;
-      read_seq_r       <= '0;
-      written_r        <= 1'b0;
-      written_in_seq_r <= '0;
-    end else begin
-      read_done_r      <= i_read_done;
-      read_seq_r       <= i_read_done_seq;
-      written_r        <= i_blk_written;
-      written_in_seq_r <= i_blk_written_seq;
-      walk_done_r      <= i_walk_done;
-      walk_seq_r       <= i_walk_done_seq;
-      fill_busy_r      <= i_fill_busy;
-    end
-  end
-
   // PRODUCER WAIT AND ROWS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -798,20 +672,6 @@ module kv_sched_frame
 
   // OUTPUTS
   always_comb begin
-    o_plan_request       = running && !dispatch_done_r && (inflight < INFLIGHT_W'(LOOKAHEAD))
-        && !cause_any;
-    o_plan_block.stream = STREAM_W'(STREAM);
-    o_plan_block.seq = dispatch_seq_r;
-    o_plan_block.bx = dispatch_pos_r.bx;
-    o_plan_block.by = dispatch_pos_r.by;
-
-    o_head_ready         = running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
-        && ((fill_busy_r & fill_mask) == '0) && !cause_any;
-    o_head_block.stream = STREAM_W'(STREAM);
-    o_head_block.seq = issue_seq_r;
-    o_head_block.bx = issue_pos_r.bx;
-    o_head_block.by = issue_pos_r.by;
-
     case (state_r)
       FS_RUN:   o_state = STATE_RUNNING;
       FS_DRAIN: o_state = STATE_DRAINING;
@@ -826,8 +686,6 @@ module kv_sched_frame
   assign o_invalidate   = frame_start_r;
   assign o_drop         = drop_r;
   assign o_drop_now     = drop_now;
-  assign o_retired_seq  = retire_seq_r;
-  assign o_mesh_free    = retire_vrow_r;
   assign o_rows_avail   = rows_avail_r;
   assign o_held_ways    = held_ways_r;
   assign o_held_reserve = held_reserve_r;
@@ -835,39 +693,6 @@ module kv_sched_frame
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight <= INFLIGHT_W'(LOOKAHEAD))
-  else $error("stream %0d: more than %0d blocks in flight", STREAM, LOOKAHEAD);
-
-  a_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   SEQ_W'(issue_seq_r - retire_seq_r) <= SEQ_W'(dispatch_seq_r - retire_seq_r))
-  else $error("stream %0d: block pointers out of order", STREAM);
-
-  a_read_done_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    running && read_done_r && (SEQ_W'(read_seq_r - retire_seq_r) < SEQ_W'(issue_seq_r - retire_seq_r))
-    |-> retire_take)
-  else $error("stream %0d: read done of block %0d, expected %0d", STREAM, read_seq_r, retire_seq_r);
-
-  a_written_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && written_r |-> written_take)
-  else
-    $error("stream %0d: block %0d written, expected %0d", STREAM, written_in_seq_r, written_seq_r);
-
-  a_walk_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   running && walk_done_r |-> walk_in_window)
-  else $error("stream %0d: walk done for a block not dispatched", STREAM);
-
-  a_issue_only_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_head_ready)
-  else $error("stream %0d: issue of a block that is not ready", STREAM);
-
-  a_plan_only_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_take |-> o_plan_request)
-  else $error("stream %0d: dispatch without a request", STREAM);
-
   a_running_holds_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    running |-> (held_ways_r == i_active.way_mask)

@@ -1,0 +1,265 @@
+// Block sequencing of one stream: dispatch, walk, issue, retirement and writes in raster order.
+module kv_sched_blocks
+  import kv_pkg::*;
+  import kv_sched_pkg::*;
+#(
+    parameter int STREAM = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // frame control
+    input  logic                 i_confirm,
+    input  logic [OUT_DIM_W-1:0] i_out_w,
+    input  logic [OUT_DIM_W-1:0] i_out_h,
+    input  logic                 i_frame_start,
+    input  logic                 i_running,
+    input  logic                 i_draining,
+    input  logic                 i_drop,
+    input  logic                 i_drain_end,
+    input  logic                 i_hold,
+    output logic                 o_done,
+    output logic                 o_all_retired,
+
+    // planner
+    output logic                   o_plan_request,
+    output block_t                 o_plan_block,
+    input  logic                   i_plan_take,
+    input  logic                   i_walk_done,
+    input  logic   [    SEQ_W-1:0] i_walk_done_seq,
+    input  logic   [LOOKAHEAD-1:0] i_fill_busy,
+
+    // execute and cache
+    output logic                o_head_ready,
+    output block_t              o_head_block,
+    input  logic                i_issue_take,
+    input  logic                i_read_done,
+    input  logic   [ SEQ_W-1:0] i_read_done_seq,
+    input  logic                i_blk_written,
+    input  logic   [ SEQ_W-1:0] i_blk_written_seq,
+    output logic   [ SEQ_W-1:0] o_retired_seq,
+    output logic   [VROW_W-1:0] o_mesh_free
+);
+
+  // BLOCK POINTERS
+  logic    [    SEQ_W-1:0] dispatch_seq_r;
+  logic    [    SEQ_W-1:0] issue_seq_r;
+  logic    [    SEQ_W-1:0] retire_seq_r;
+  logic    [    SEQ_W-1:0] written_seq_r;
+  raster_t                 dispatch_pos_r;
+  raster_t                 issue_pos_r;
+  raster_t                 retire_pos_r;
+  raster_t                 written_pos_r;
+  logic                    dispatch_done_r;
+  logic    [LOOKAHEAD-1:0] walked_r;
+  logic    [ CELL_H_W-1:0] retire_offset_r;
+  logic    [   VROW_W-1:0] retire_vrow_r;
+
+  // BLOCK GEOMETRY
+  // The frame geometry is taken once, in the confirm cycle, when the active bank
+  // already holds the bank of the frame.
+  logic    [     BX_W-1:0] bx_last;
+  logic    [     BY_W-1:0] by_last;
+  logic    [ CELL_H_W-1:0] cell_h;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bx_last <= '0;
+      by_last <= '0;
+      cell_h  <= CELL_H_W'(BLOCK_H);
+    end else if (i_confirm) begin
+      bx_last <= last_bx(i_out_w);
+      by_last <= last_by(i_out_h);
+      cell_h  <= CELL_H_W'((i_out_h + OUT_DIM_W'(15)) >> 4);
+    end
+  end
+
+  // BLOCK FLOW
+  logic [INFLIGHT_W-1:0] inflight;
+  logic [INFLIGHT_W-1:0] issued_span;
+  logic [ LOOKAHEAD-1:0] fill_mask;
+  logic                  head_valid;
+  logic                  walk_in_window;
+  logic                  walk_done_r;
+  logic                  read_done_r;
+  logic [     SEQ_W-1:0] read_seq_r;
+  logic                  written_r;
+  logic [     SEQ_W-1:0] written_in_seq_r;
+  logic [     SEQ_W-1:0] walk_seq_r;
+  logic [ LOOKAHEAD-1:0] fill_busy_r;
+  logic                  retire_take;
+  logic                  written_take;
+  logic                  done_now;
+  logic [    SLOT_W-1:0] slot_offset;
+
+  always_comb begin
+    inflight    = INFLIGHT_W'(dispatch_seq_r - retire_seq_r);
+    issued_span = INFLIGHT_W'(issue_seq_r - retire_seq_r);
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      slot_offset  = SLOT_W'(k) - retire_seq_r[SLOT_W-1:0];
+      fill_mask[k] = INFLIGHT_W'(slot_offset) <= issued_span;
+    end
+    head_valid = issue_seq_r != dispatch_seq_r;
+    walk_in_window = (walk_seq_r - issue_seq_r) < (dispatch_seq_r - issue_seq_r);
+    retire_take = (i_running || i_draining) && read_done_r
+        && (read_seq_r == retire_seq_r)
+        && (retire_seq_r != issue_seq_r);
+    written_take = i_running && written_r && (written_in_seq_r == written_seq_r)
+        && (written_seq_r != issue_seq_r);
+    done_now = written_take && (written_pos_r.bx == bx_last) && (written_pos_r.by == by_last);
+  end
+
+  // POINTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dispatch_seq_r  <= '0;
+      issue_seq_r     <= '0;
+      retire_seq_r    <= '0;
+      written_seq_r   <= '0;
+      dispatch_pos_r  <= '0;
+      issue_pos_r     <= '0;
+      retire_pos_r    <= '0;
+      written_pos_r   <= '0;
+      dispatch_done_r <= 1'b1;
+      walked_r        <= '0;
+    end else if (i_drop) begin
+      issue_seq_r     <= dispatch_seq_r;
+      dispatch_done_r <= 1'b1;
+      walked_r        <= '0;
+    end else if (i_frame_start) begin
+      // Nothing is dispatched in the first running cycle, so the positions restart here.
+      dispatch_pos_r  <= '0;
+      issue_pos_r     <= '0;
+      retire_pos_r    <= '0;
+      written_pos_r   <= '0;
+      dispatch_done_r <= 1'b0;
+      walked_r        <= '0;
+    end else if (i_drain_end) begin
+      // Blocks still in execute have had DRAIN_MIN cycles to finish their
+      // lookups, so everything dispatched now counts as retired and its pins die.
+      retire_seq_r  <= dispatch_seq_r;
+      written_seq_r <= dispatch_seq_r;
+    end else begin
+      if (i_plan_take) begin
+        dispatch_seq_r <= dispatch_seq_r + 1'b1;
+        dispatch_pos_r <= raster_next(dispatch_pos_r, bx_last);
+        walked_r[dispatch_seq_r[SLOT_W-1:0]] <= 1'b0;
+        if ((dispatch_pos_r.bx == bx_last) && (dispatch_pos_r.by == by_last)) begin
+          dispatch_done_r <= 1'b1;
+        end
+      end
+      if (i_running && walk_done_r && walk_in_window) begin
+        walked_r[walk_seq_r[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (i_issue_take) begin
+        issue_seq_r <= issue_seq_r + 1'b1;
+        issue_pos_r <= raster_next(issue_pos_r, bx_last);
+      end
+      if (retire_take) begin
+        retire_seq_r <= retire_seq_r + 1'b1;
+        retire_pos_r <= raster_next(retire_pos_r, bx_last);
+      end
+      if (written_take) begin
+        written_seq_r <= written_seq_r + 1'b1;
+        written_pos_r <= raster_next(written_pos_r, bx_last);
+      end
+    end
+  end
+
+  // MESH ROW OF THE OLDEST BLOCK
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_confirm) begin
+      retire_offset_r <= '0;
+      retire_vrow_r   <= '0;
+    end else if (retire_take && !i_drop && (retire_pos_r.bx == bx_last)) begin
+      if ((retire_offset_r + CELL_H_W'(BLOCK_H)) >= cell_h) begin
+        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H) - cell_h;
+        retire_vrow_r   <= retire_vrow_r + 1'b1;
+      end else begin
+        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H);
+      end
+    end
+  end
+
+  // WALK AND FILL INPUTS
+  // Both are registered, so a block is ready from the second cycle after its walk
+  // is done and is judged by the fill flags of the previous cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_done_r      <= 1'b0;
+      walk_seq_r       <= '0;
+      fill_busy_r      <= '0;
+      read_done_r      <= 1'b0;
+      read_seq_r       <= '0;
+      written_r        <= 1'b0;
+      written_in_seq_r <= '0;
+    end else begin
+      read_done_r      <= i_read_done;
+      read_seq_r       <= i_read_done_seq;
+      written_r        <= i_blk_written;
+      written_in_seq_r <= i_blk_written_seq;
+      walk_done_r      <= i_walk_done;
+      walk_seq_r       <= i_walk_done_seq;
+      fill_busy_r      <= i_fill_busy;
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    o_plan_request = i_running && !dispatch_done_r && (inflight < INFLIGHT_W'(LOOKAHEAD))
+        && !i_hold;
+    o_plan_block.stream = STREAM_W'(STREAM);
+    o_plan_block.seq = dispatch_seq_r;
+    o_plan_block.bx = dispatch_pos_r.bx;
+    o_plan_block.by = dispatch_pos_r.by;
+
+    o_head_ready = i_running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
+        && ((fill_busy_r & fill_mask) == '0) && !i_hold;
+    o_head_block.stream = STREAM_W'(STREAM);
+    o_head_block.seq = issue_seq_r;
+    o_head_block.bx = issue_pos_r.bx;
+    o_head_block.by = issue_pos_r.by;
+  end
+
+  assign o_done        = done_now;
+  assign o_all_retired = dispatch_done_r && (retire_seq_r == dispatch_seq_r);
+  assign o_retired_seq = retire_seq_r;
+  assign o_mesh_free   = retire_vrow_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_inflight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight <= INFLIGHT_W'(LOOKAHEAD))
+  else $error("stream %0d: more than %0d blocks in flight", STREAM, LOOKAHEAD);
+
+  a_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   SEQ_W'(issue_seq_r - retire_seq_r) <= SEQ_W'(dispatch_seq_r - retire_seq_r))
+  else $error("stream %0d: block pointers out of order", STREAM);
+
+  a_read_done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_running && read_done_r && (SEQ_W'(read_seq_r - retire_seq_r) < SEQ_W'(issue_seq_r - retire_seq_r))
+    |-> retire_take)
+  else $error("stream %0d: read done of block %0d, expected %0d", STREAM, read_seq_r, retire_seq_r);
+
+  a_written_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_running && written_r |-> written_take)
+  else
+    $error("stream %0d: block %0d written, expected %0d", STREAM, written_in_seq_r, written_seq_r);
+
+  a_walk_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_running && walk_done_r |-> walk_in_window)
+  else $error("stream %0d: walk done for a block not dispatched", STREAM);
+
+  a_issue_only_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_head_ready)
+  else $error("stream %0d: issue of a block that is not ready", STREAM);
+
+  a_plan_only_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_take |-> o_plan_request)
+  else $error("stream %0d: dispatch without a request", STREAM);
+`endif
+
+endmodule
