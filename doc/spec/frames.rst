@@ -29,6 +29,14 @@ In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
 rows released. Its released-row count is ``i_rows_released[s]`` until its
 source's next SOF.
 
+The engine knows frames only by their SOF. A lost SOF pulse is not detected.
+The frame being written keeps its record and its buffer index, and
+``o_rows_avail[n]`` of a stream that reads it follows ``i_rows_released[s]``
+down and up again, so the planner waits for the rows to be released once more
+and then reads them from the buffer of the record. If the count does not rise
+for ``prod_timeout`` cycles while the planner waits, the frame is dropped with
+``ERR_PROD_TIMEOUT``. The next SOF that arrives starts a new frame as usual.
+
 Start-of-frame events
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -181,7 +189,13 @@ Configuration check
 
 A bank that breaks one of these rules is never applied. The frame is dropped
 with ``ERR_CONFIG`` at once (there is nothing to drain), the old active bank
-stays, and the stream ignores events until a new commit of it is pending.
+stays, and the stream ignores events until a new commit of it is pending. The
+field rules are decided at the end of the check and the reserve rule in every
+handover cycle. For a stream that is idle with no read outstanding, an event at
+the port in cycle ``t`` therefore reports ``frame_dropped`` in cycle ``t + 7``
+when a field rule fails and in cycle ``t + 8`` when the reserve can never fit.
+A stream that already waits in its handover reports it in the cycle after the
+claims make the sum too large.
 ``W`` and ``H`` are the record's ``width`` and ``height``, crop values are
 Q14.8 and scales Q2.16 as the register map gives them.
 
@@ -352,16 +366,19 @@ draining. Causes that arrive while a stream drains, or while it has no frame
 running, are ignored, and so is ``i_blk_written`` of a dropped frame.
 
 An overrun also stops the reads of the stream at once, because the producer
-is now writing the buffer they name. The read master compares every SOF at the
-port with the source of each stream's active bank and the ``src_buf`` of its
-``o_frame[n]``. From the cycle after a matching SOF it shows no new read of the
-stream on AR. A read already shown in the SOF cycle or earlier stays on AR until
-it is taken, as AXI requires. Every other read of the stream, queued in the read
-master or arriving later, completes without a bus read. It is returned to the
-cache as an error fill, in the order of the stream's reads, and raises no
-``i_rd_err_valid[n]``. This lasts until the next ``o_frame_start[n]``, which can
-only come once all of these reads have completed. The match is made whether the
-stream runs, drains or is idle, and it has no effect on a stream with no reads.
+is now writing the buffer they name. No read that names the overwritten buffer
+is first presented on AR after the SOF cycle. The read master compares every
+SOF at the port with the source of each stream's active bank and the
+``src_buf`` of its ``o_frame[n]``, and from the cycle after a matching SOF it
+presents no new read of the stream. A read first presented in the SOF cycle or
+earlier and held there by ARREADY low stays on AR until it is taken, as AXI
+requires. It completes normally, and its data is dropped with the frame. Every
+other read of the stream, queued in the read master or arriving later,
+completes without a bus read. It is returned to the cache as an error fill, in
+the order of the stream's reads, and raises no ``i_rd_err_valid[n]``. This
+lasts until the next ``o_frame_start[n]``, which can only come once all of
+these reads have completed. The match is made whether the stream runs, drains
+or is idle, and it has no effect on a stream with no reads.
 
 Blocks already issued may still be in execute, where their lookups need their
 pins. While the stream drains, ``i_read_done`` of such a block still retires
