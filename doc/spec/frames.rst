@@ -370,7 +370,11 @@ is now writing the buffer they name. No read that names the overwritten buffer
 is first presented on AR after the SOF cycle. The read master compares every
 SOF at the port with the source of each stream's active bank and the
 ``src_buf`` of its ``o_frame[n]``, and from the cycle after a matching SOF it
-presents no new read of the stream. A read first presented in the SOF cycle or
+presents no new read of the stream. In the cycle of ``o_frame_start[n]`` it
+also holds the SOFs of the two cycles before against the new record, because
+the scheduler discards a waiting event only for SOFs up to three cycles before
+its frame start. Such a frame is dropped with ``ERR_OVERRUN`` right after it
+begins, as the table gives. A read first presented in the SOF cycle or
 earlier and held there by ARREADY low stays on AR until it is taken, as AXI
 requires. It completes normally, and its data is dropped with the frame. Every
 other read of the stream, queued in the read master or arriving later,

@@ -202,12 +202,37 @@ module kv_axi_rd
   // of that stream still waiting here belongs to the overwritten frame. Such
   // reads are never shown on AR. They complete locally as errors, in list
   // order, until the stream begins its next frame, which it can only do once
-  // all of them have completed.
+  // all of them have completed. The scheduler discards a waiting event whose
+  // buffer is overwritten up to three cycles before its frame start, so the
+  // SOFs of the last two cycles are also held against a new record.
+  logic [NUM_SOURCES-1:0]                sof_d1_r;
+  logic [NUM_SOURCES-1:0]                sof_d2_r;
+  logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf_d1_r;
+  logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf_d2_r;
+  logic                                  stale_late   [NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sof_d1_r <= '0;
+      sof_d2_r <= '0;
+    end else begin
+      sof_d1_r <= i_sof;
+      sof_d2_r <= sof_d1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sof_buf_d1_r <= i_sof_buf;
+    sof_buf_d2_r <= sof_buf_d1_r;
+  end
+
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       logic [SOURCE_W-1:0] source;
-      source       = i_stream_cfg[n].source;
+      source = i_stream_cfg[n].source;
       stale_hit[n] = i_sof[source] && (i_sof_buf[source] == i_frame[n].src_buf);
+      stale_late[n] = (sof_d1_r[source] && (sof_buf_d1_r[source] == i_frame[n].src_buf))
+          || (sof_d2_r[source] && (sof_buf_d2_r[source] == i_frame[n].src_buf));
     end
   end
 
@@ -218,7 +243,11 @@ module kv_axi_rd
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        stale_r[n] <= (stale_r[n] && !i_frame_start[n]) || stale_hit[n];
+        if (i_frame_start[n]) begin
+          stale_r[n] <= stale_hit[n] || stale_late[n];
+        end else begin
+          stale_r[n] <= stale_r[n] || stale_hit[n];
+        end
       end
     end
   end

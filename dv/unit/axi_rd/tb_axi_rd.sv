@@ -530,11 +530,18 @@ module tb_axi_rd;
   endtask
 
   // Begins the next frame of every stale stream once its reads have completed,
-  // as the scheduler does, with a buffer that the last SOF did not name.
-  task automatic restart_stale(input int limit);
+  // as the scheduler does, with a buffer that the last SOF did not name. With
+  // late set, the producer starts writing the new buffer zero, one or two cycles
+  // before the frame start, which the scheduler does not catch, so the new frame
+  // is stale from its start.
+  int late_starts = 0;
+
+  task automatic restart_stale(input int limit, input bit late);
     for (int n = 0; n < NUM_STREAMS; n++) begin
       if (tb_stale[n]) begin
         int waited;
+        int lag;
+        logic [BUF_IDX_W-1:0] next_buf;
         hold_stream[n] = 1'b1;
         waited = 0;
         while ((busy_cnt[n] != 0 || (rrq_valid && int'(rrq.stream) == n)) && waited < limit) begin
@@ -542,11 +549,27 @@ module tb_axi_rd;
           waited++;
         end
         check(busy_cnt[n] == 0, $sformatf("stream %0d: discarded reads never completed", n));
+        next_buf = frame[n].src_buf + 1'b1;
+        lag = late ? $urandom_range(2) : -1;
+        if (lag > 0) begin
+          pulse_sof(int'(cfg[n].source), int'(next_buf));
+          repeat (lag - 1) @(posedge clk);
+        end
+        if (lag == 0) begin
+          sof[cfg[n].source]     <= 1'b1;
+          sof_buf[cfg[n].source] <= next_buf;
+        end
         frame_start[n] <= 1'b1;
-        frame[n].src_buf <= frame[n].src_buf + 1'b1;
+        frame[n].src_buf <= next_buf;
         @(posedge clk);
         frame_start[n] <= 1'b0;
-        tb_stale[n] = 1'b0;
+        if (lag == 0) begin
+          sof[cfg[n].source] <= 1'b0;
+        end
+        tb_stale[n] = (lag >= 0);
+        if (lag >= 0) begin
+          late_starts++;
+        end
         hold_stream[n] = 1'b0;
       end
     end
@@ -559,7 +582,17 @@ module tb_axi_rd;
       n = $urandom_range(NUM_STREAMS - 1);
       if (k % 4 == 3) begin
         // an SOF into a buffer that no stream reads changes nothing
-        pulse_sof(int'(cfg[n].source), 3);
+        int unread;
+        unread = 0;
+        for (int b = 0; b < 4; b++) begin
+          bit used;
+          used = 1'b0;
+          for (int m = 0; m < NUM_STREAMS; m++) begin
+            if (cfg[m].source == cfg[n].source && int'(frame[m].src_buf) == b) used = 1'b1;
+          end
+          if (!used) unread = b;
+        end
+        pulse_sof(int'(cfg[n].source), unread);
         repeat (20) @(posedge clk);
         for (int m = 0; m < NUM_STREAMS; m++) begin
           check(!tb_stale[m], "SOF of an unread buffer made a stream stale");
@@ -567,13 +600,17 @@ module tb_axi_rd;
       end else begin
         pulse_sof(int'(cfg[n].source), int'(frame[n].src_buf));
         repeat ($urandom_range(10, 150)) @(posedge clk);
-        restart_stale(20000);
+        restart_stale(20000, (k % 4 == 1));
+        // a stream that began stale discards the reads of its new frame too
+        repeat ($urandom_range(20, 120)) @(posedge clk);
+        restart_stale(20000, 1'b0);
       end
     end
     drain(100000);
     $display("%s: %0d reads discarded, %0d of them seen as error fills", test_name, doomed_total,
              doomed_seen);
     check(doomed_total > 50, $sformatf("only %0d reads were discarded", doomed_total));
+    check(late_starts > 3, $sformatf("only %0d frames began on a buffer overwritten late", late_starts));
     check(doomed_seen == doomed_total, "a discarded read did not complete as an error fill");
   endtask
 
