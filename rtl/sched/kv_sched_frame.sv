@@ -239,7 +239,7 @@ module kv_sched_frame
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
     // the launch. From the apply cycle on a commit stays pending for the next
-    // frame, so the confirm cycle no longer looks at the pending bank.
+    // frame, so the confirm cycle does not look at the pending bank.
     restart = event_take || queue_overwritten || i_abort;
     if (state_r != FS_CONFIRM) begin
       restart = restart || !pending_same;
@@ -249,6 +249,7 @@ module kv_sched_frame
   end
 
   assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !reserve_never && !restart;
+
   // ACTIVATION
   // The register block copies its pending bank in the cycle of the pulse, which
   // is the bank the apply cycle has just compared with the one checked. A commit
