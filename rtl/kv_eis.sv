@@ -424,6 +424,8 @@ module kv_eis
   );
 
   // TILE CACHE AND READ MASTER
+  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
+
   kv_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -431,6 +433,7 @@ module kv_eis
       .i_frame       (frame),
       .i_invalidate  (invalidate),
       .i_retired_seq (retired_seq),
+      .i_reserve_held(reserve_held),
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),

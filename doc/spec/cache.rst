@@ -226,12 +226,21 @@ MSHRs
 
 An MSHR holds its stream, its block, and the set and way it fills. Stream
 ``n`` holds ``h[n]`` MSHRs, the free count is ``128 - sum h``, and the unused
-reserve of a stream is ``max(mshr_reserve - h, 0)``. Stream ``n`` may take an
-MSHR when
+reserve of a stream is ``max(i_reserve_held[n] - h[n], 0)``. Stream ``n`` may
+take an MSHR when
 
 * ``h[n] < mshr_quota[n]``, and
 * the free count is greater than the sum of the unused reserves of the other
   three streams.
+
+``i_reserve_held[n]`` is the reserve that the scheduler has handed to stream
+``n`` (see Ways and MSHR reserves), not the ``mshr_reserve`` field of its
+active bank.
+The scheduler grants a reserve only while the held reserves sum to at most
+128, and takes it back when the stream is aborted or its new bank names a
+smaller one, so an idle stream, or a stream waiting for a reserve that another
+still holds, keeps nothing apart. A stream that is under its held reserve can
+therefore always take an MSHR.
 
 The check counts every allocation at once. An MSHR freed by a fill is counted
 as held for the lookups decided in the cycle the fill is taken and in the cycle
@@ -248,7 +257,7 @@ whose sequence number modulo 16 is ``k``, and ``o_mshr_busy[n]`` while stream
 an MSHR to an older block, shows by the cycle of its ``PF_DONE`` answer, and a
 fill clears its bit two cycles after it is written.
 
-The cache takes way masks, quotas, reserves and ``i_retired_seq`` through a
+The cache takes way masks, quotas, held reserves and ``i_retired_seq`` through a
 register, so a change reaches the pin and MSHR rules one cycle later. A
 retirement seen a cycle late only keeps a pin live for that cycle.
 

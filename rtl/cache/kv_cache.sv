@@ -10,6 +10,9 @@ module kv_cache
     input logic                    i_invalidate [NUM_STREAMS],
     input logic        [SEQ_W-1:0] i_retired_seq[NUM_STREAMS],
 
+    // MSHR reserve that each stream holds, from the scheduler
+    input logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] i_reserve_held,
+
     // prefetch lookups
     input  logic    i_pf_valid,
     output logic    o_pf_ready,
@@ -197,7 +200,10 @@ module kv_cache
 
   // STREAM SETTINGS
   // Settings and retirement are taken through a register; a retirement seen a
-  // cycle late only keeps a pin live for that cycle.
+  // cycle late only keeps a pin live for that cycle. The MSHR reserve kept
+  // apart for a stream is the one the scheduler says it holds, not the one its
+  // active bank names, because an idle or waiting stream's bank can still name
+  // a reserve that was never granted or was already given up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -233,7 +239,7 @@ module kv_cache
         footprint_r[n] <= footprint;
         limit_r[n]     <= (ways > WAY_CNT_W'(footprint)) ? ways - WAY_CNT_W'(footprint) : '0;
         quota_r[n]     <= i_stream_cfg[n].mshr_quota;
-        reserve_r[n]   <= i_stream_cfg[n].mshr_reserve;
+        reserve_r[n]   <= i_reserve_held[n];
       end
       // A way changes holder only at a frame begin, so its owner is the stream
       // whose invalidation cleared it last. Active banks can name a way twice

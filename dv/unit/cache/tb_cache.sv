@@ -11,29 +11,30 @@ module tb_cache;
   always #CLK_HALF clk = ~clk;
 
   // DUT PORTS
-  stream_cfg_t                 cfg          [NUM_STREAMS];
-  frame_t                      frame        [NUM_STREAMS];
-  logic                        invalidate   [NUM_STREAMS];
-  logic        [    SEQ_W-1:0] retired_seq  [NUM_STREAMS];
-  logic                        pf_valid;
-  logic                        pf_ready;
-  pf_req_t                     pf;
-  logic                        pf_rsp_valid;
-  pf_rsp_t                     pf_rsp;
-  logic                        ex_valid     [   EX_LANES];
-  logic                        ex_ready     [   EX_LANES];
-  ex_req_t                     ex_req       [   EX_LANES];
-  logic                        ex_rsp_valid [   EX_LANES];
-  ex_rsp_t                     ex_rsp       [   EX_LANES];
-  logic        [LOOKAHEAD-1:0] fill_busy    [NUM_STREAMS];
-  logic                        mshr_busy    [NUM_STREAMS];
-  logic                        ex_miss      [NUM_STREAMS];
-  logic                        rrq_valid;
-  logic                        rrq_ready;
-  rd_req_t                     rrq;
-  logic                        fill_valid;
-  logic                        fill_ready;
-  rd_fill_t                    fill;
+  stream_cfg_t                                   cfg          [NUM_STREAMS];
+  frame_t                                        frame        [NUM_STREAMS];
+  logic                                          invalidate   [NUM_STREAMS];
+  logic        [      SEQ_W-1:0]                 retired_seq  [NUM_STREAMS];
+  logic                                          pf_valid;
+  logic                                          pf_ready;
+  pf_req_t                                       pf;
+  logic                                          pf_rsp_valid;
+  pf_rsp_t                                       pf_rsp;
+  logic                                          ex_valid     [   EX_LANES];
+  logic                                          ex_ready     [   EX_LANES];
+  ex_req_t                                       ex_req       [   EX_LANES];
+  logic                                          ex_rsp_valid [   EX_LANES];
+  ex_rsp_t                                       ex_rsp       [   EX_LANES];
+  logic        [  LOOKAHEAD-1:0]                 fill_busy    [NUM_STREAMS];
+  logic                                          mshr_busy    [NUM_STREAMS];
+  logic                                          ex_miss      [NUM_STREAMS];
+  logic                                          rrq_valid;
+  logic                                          rrq_ready;
+  rd_req_t                                       rrq;
+  logic                                          fill_valid;
+  logic                                          fill_ready;
+  rd_fill_t                                      fill;
+  logic        [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
 
   kv_cache u_dut (
       .i_clk         (clk),
@@ -42,6 +43,7 @@ module tb_cache;
       .i_frame       (frame),
       .i_invalidate  (invalidate),
       .i_retired_seq (retired_seq),
+      .i_reserve_held(reserve_held),
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf),
@@ -556,6 +558,7 @@ module tb_cache;
     cfg[n].scale_y = scale;
     cfg[n].mshr_quota = MSHR_CNT_W'(quota);
     cfg[n].mshr_reserve = MSHR_CNT_W'(reserve);
+    reserve_held[n] = (mask != '0) ? MSHR_CNT_W'(reserve) : '0;
     cfg[n].cls = cls;
     frame[n].src.format = fmt;
     active[n] = (mask != '0);
@@ -942,6 +945,200 @@ module tb_cache;
     fill_valid <= 1'b0;
   endtask
 
+
+  // RESERVE MODEL
+  // Directed lookups with the fills held back, so every MSHR a stream takes
+  // stays held. Each miss is checked against the allocation rule of the
+  // specification on the reserves the scheduler hands over.
+  int      held_cnt          [NUM_STREAMS];
+  int      line_cnt          [NUM_STREAMS];
+  bit      hold_reads = 1'b0;
+  rd_req_t held_reads        [          $];
+
+  always @(posedge clk) begin
+    if (rst_n && hold_reads && rrq_valid && rrq_ready) begin
+      held_reads.push_back(rrq);
+    end
+  end
+
+  function automatic bit model_may_alloc(input int n);
+    int free;
+    int others;
+    free   = NUM_MSHRS;
+    others = 0;
+    for (int m = 0; m < NUM_STREAMS; m++) begin
+      free -= held_cnt[m];
+      if ((m != n) && (int'(reserve_held[m]) > held_cnt[m])) begin
+        others += int'(reserve_held[m]) - held_cnt[m];
+      end
+    end
+    return (held_cnt[n] < int'(cfg[n].mshr_quota)) && (free > others);
+  endfunction
+
+  // One line per set for each stream, so an oldest lookup always finds a way.
+  function automatic line_tag_t fresh_line(input int n);
+    line_tag_t t;
+    int i;
+    i = line_cnt[n];
+    line_cnt[n]++;
+    t = '0;
+    t.buffer = BUF_IDX_W'(n);
+    t.plane = PLANE_LUMA;
+    t.row = SRC_Y_W'(i % 8);
+    t.col = LINE_COL_W'(i / 8);
+    return t;
+  endfunction
+
+  task automatic send_lookup(input int n, input line_tag_t t, input int seq, input bit oldest,
+                             output pf_status_e status);
+    pf_valid <= 1'b1;
+    pf.stream <= STREAM_W'(n);
+    pf.seq <= SEQ_W'(seq);
+    pf.oldest <= oldest;
+    pf.tag <= t;
+    pf.addr <= line_addr(t);
+    @(posedge clk);
+    while (!pf_ready) begin
+      @(posedge clk);
+    end
+    pf_valid <= 1'b0;
+    while (!pf_rsp_valid) begin
+      @(posedge clk);
+    end
+    status = pf_rsp.status;
+  endtask
+
+  // Misses of stream n until the first refusal or until limit lines; returns
+  // the MSHRs taken.
+  task automatic take_mshrs(input int n, input int limit, output int taken);
+    pf_status_e status;
+    bit expect_ok;
+    taken = 0;
+    for (int k = 0; k < limit; k++) begin
+      expect_ok = model_may_alloc(n);
+      send_lookup(n, fresh_line(n), 0, 1'b1, status);
+      check(status == (expect_ok ? PF_DONE : PF_RETRY_MSHR), $sformatf(
+            "stream %0d holding %0d MSHRs (reserves held %0d %0d %0d %0d): status %s, expected %s",
+            n,
+            held_cnt[n],
+            reserve_held[0],
+            reserve_held[1],
+            reserve_held[2],
+            reserve_held[3],
+            status.name(),
+            expect_ok ? "PF_DONE" : "PF_RETRY_MSHR"
+            ));
+      if (status != PF_DONE) begin
+        break;
+      end
+      held_cnt[n]++;
+      taken++;
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  // Fills every held read of stream n, then waits past the cycles in which a
+  // freed MSHR still counts as held.
+  task automatic release_mshrs(input int n);
+    rd_req_t kept[$];
+    repeat (6) @(posedge clk);
+    foreach (held_reads[i]) begin
+      if (int'(held_reads[i].stream) != n) begin
+        kept.push_back(held_reads[i]);
+        continue;
+      end
+      fill_valid <= 1'b1;
+      fill.mshr  <= held_reads[i].mshr;
+      fill.error <= 1'b0;
+      fill.data  <= mem_line(held_reads[i].addr);
+      @(posedge clk);
+      while (!fill_ready) begin
+        @(posedge clk);
+      end
+      fill_valid <= 1'b0;
+      held_cnt[n]--;
+    end
+    held_reads = kept;
+    repeat (6) @(posedge clk);
+    check(held_cnt[n] == 0 && !mshr_busy[n], $sformatf("stream %0d released its MSHRs", n));
+  endtask
+
+  task automatic set_reserves(input int r0, input int r1, input int r2, input int r3);
+    reserve_held[0] <= MSHR_CNT_W'(r0);
+    reserve_held[1] <= MSHR_CNT_W'(r1);
+    reserve_held[2] <= MSHR_CNT_W'(r2);
+    reserve_held[3] <= MSHR_CNT_W'(r3);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // An aborted stream whose active bank still names a large reserve, while
+  // the scheduler says it holds none.
+  task automatic directed_reserve_abort();
+    int taken;
+    hold_reads = 1'b1;
+    rrq_ready <= 1'b1;
+    set_reserves(0, 0, 20, 0);
+    take_mshrs(1, 200, taken);
+    check(taken == 100, $sformatf("stream 1 took %0d MSHRs, its quota is 100", taken));
+    take_mshrs(2, 200, taken);
+    check(taken == 28, $sformatf("stream 2 took %0d MSHRs, 28 were free", taken));
+    release_mshrs(1);
+    release_mshrs(2);
+
+    // the stream starts again and is granted 60, while stream 1 needs MSHRs
+    cfg[0].enable <= 1'b1;
+    set_reserves(60, 0, 20, 0);
+    take_mshrs(1, 200, taken);
+    check(taken == 48, $sformatf("stream 1 took %0d MSHRs next to reserves of 80", taken));
+    take_mshrs(0, 200, taken);
+    check(taken == 60, $sformatf("stream 0 took %0d MSHRs with a reserve of 60", taken));
+    take_mshrs(2, 200, taken);
+    check(taken == 20, $sformatf("stream 2 took %0d MSHRs, its reserve is 20", taken));
+    release_mshrs(0);
+    release_mshrs(1);
+    release_mshrs(2);
+    hold_reads = 1'b0;
+  endtask
+
+  // Streams 0 and 1 swap reserves of 90 and 20 while both run, and stream 2,
+  // which has none, must not lose the MSHRs that are left.
+  task automatic directed_reserve_handover();
+    int taken;
+    hold_reads = 1'b1;
+    rrq_ready <= 1'b1;
+    set_reserves(90, 20, 0, 0);
+    take_mshrs(0, 30, taken);
+    check(taken == 30, $sformatf("stream 0 took %0d of 30 MSHRs inside its reserve", taken));
+    take_mshrs(2, 200, taken);
+    check(taken == 18, $sformatf("stream 2 took %0d MSHRs next to reserves of 80", taken));
+    release_mshrs(2);
+
+    // stream 1 has switched to its new bank, stream 0 not yet
+    cfg[1].mshr_reserve <= MSHR_CNT_W'(90);
+    repeat (4) @(posedge clk);
+    take_mshrs(2, 200, taken);
+    check(taken == 18, $sformatf("stream 2 took %0d MSHRs during the handover", taken));
+    take_mshrs(1, 200, taken);
+    check(taken == 20, $sformatf("stream 1 took %0d MSHRs before its reserve grew", taken));
+    release_mshrs(1);
+    release_mshrs(2);
+
+    // stream 0 gives up 70, then the scheduler grants them to stream 1
+    cfg[0].mshr_reserve <= MSHR_CNT_W'(20);
+    set_reserves(20, 20, 0, 0);
+    set_reserves(20, 90, 0, 0);
+    take_mshrs(2, 200, taken);
+    check(taken == 8, $sformatf("stream 2 took %0d MSHRs after the handover", taken));
+    take_mshrs(1, 200, taken);
+    check(taken == 90, $sformatf("stream 1 took %0d MSHRs with a reserve of 90", taken));
+    take_mshrs(0, 200, taken);
+    check(taken == 0, $sformatf("stream 0 took %0d MSHRs with its reserve used", taken));
+    release_mshrs(0);
+    release_mshrs(1);
+    release_mshrs(2);
+    hold_reads = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_kind)) begin
@@ -970,6 +1167,18 @@ module tb_cache;
       end
       "cache_review": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
+      end
+      "cache_reserve_abort": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 120, 120, CLASS_BULK, 4, 1, 0);
+        set_stream(1, 8'b0000_1100, FMT_NV12, SCALE_1_00, 100, 0, CLASS_PREVIEW, 4, 1, 0);
+        set_stream(2, 8'b1111_0000, FMT_NV12, SCALE_1_00, 100, 20, CLASS_BULK, 4, 1, 0);
+        // aborted: the enable is clear, the active bank keeps its reserve
+        cfg[0].enable = 1'b0;
+      end
+      "cache_reserve_handover": begin
+        set_stream(0, 8'b0000_1111, FMT_NV12, SCALE_1_00, 100, 90, CLASS_PREVIEW, 4, 1, 0);
+        set_stream(1, 8'b0011_0000, FMT_NV12, SCALE_1_00, 100, 20, CLASS_BULK, 4, 1, 0);
+        set_stream(2, 8'b1100_0000, FMT_NV12, SCALE_1_00, 64, 0, CLASS_BULK, 4, 1, 0);
       end
       "cache_error": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 8, CLASS_PREVIEW, 28, 6, 18);
@@ -1008,6 +1217,8 @@ module tb_cache;
 
     case (test_kind)
       "cache_review": directed_review();
+      "cache_reserve_abort": directed_reserve_abort();
+      "cache_reserve_handover": directed_reserve_handover();
       "cache_reset": begin
         fork
           run_traffic();
