@@ -397,6 +397,9 @@ module kv_eis
   );
 
   // PLANNER
+  logic                fp_err_valid;
+  logic [STREAM_W-1:0] fp_err_stream;
+
   kv_planner u_planner (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -420,7 +423,9 @@ module kv_eis
       .i_pf_ready       (pf_ready),
       .o_pf             (pf_req),
       .i_pf_rsp_valid   (pf_rsp_valid),
-      .i_pf_rsp         (pf_rsp)
+      .i_pf_rsp         (pf_rsp),
+      .o_fp_err_valid   (fp_err_valid),
+      .o_fp_err_stream  (fp_err_stream)
   );
 
   // TILE CACHE AND READ MASTER

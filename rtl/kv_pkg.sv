@@ -281,7 +281,8 @@ package kv_pkg;
   typedef enum logic [1:0] {
     PF_DONE       = 2'd0,
     PF_RETRY_WAY  = 2'd1,
-    PF_RETRY_MSHR = 2'd2
+    PF_RETRY_MSHR = 2'd2,
+    PF_FOOTPRINT  = 2'd3   // oldest block cannot place its line: footprint past F
   } pf_status_e;
 
   typedef struct packed {

@@ -110,9 +110,12 @@ scale_y)`` evaluates the rule on the Q2.16 scale fields.
      - 1
      - 2
 
-A block whose real footprint exceeds the bound (a larger roll, for instance)
-can leave the planner without a victim. The cache flags in simulation a miss
-of a block that already pins ``F`` ways of the set.
+A block whose real footprint exceeds the bound (a roll past 3.6 degrees, for
+instance) can need more lines in one set than its stream has ways. The cache
+detects this and answers ``PF_FOOTPRINT`` (see Prefetch lookups), the planner
+reports it to the scheduler, and the scheduler drops the frame with
+``ERR_FOOTPRINT``. A block that only exceeds ``F`` while ways are left is
+served normally.
 
 Line state
 ~~~~~~~~~~
@@ -158,8 +161,8 @@ Prefetch lookups
 A prefetch lookup (``pf_req_t``) names a stream ``n``, the block ``s``, the
 oldest flag, the line tag and the byte address. Lookups enter a two-entry
 queue, so ``o_pf_ready`` depends on no input, and are answered in order, at
-least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY`` or
-``PF_RETRY_MSHR``. ``PF_DONE`` means the line is present, pending or newly
+least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY``,
+``PF_RETRY_MSHR`` or ``PF_FOOTPRINT``. ``PF_DONE`` means the line is present, pending or newly
 allocated, and in every case pinned for block ``s``. A refused lookup changes
 nothing and can be sent again.
 
@@ -195,6 +198,15 @@ The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
 
 When a miss passes the way conditions but no MSHR may be taken, the answer is
 ``PF_RETRY_MSHR``.
+
+A miss with the oldest flag is answered ``PF_FOOTPRINT`` instead of
+``PF_RETRY_WAY`` when the block is the stream's oldest unretired block
+(``s = r``) and every one of the ``K`` ways holds its line (valid and not
+pending) under a live pin. Those pins belong to the block or to younger
+blocks, so none goes before the block retires, and the line can never be
+placed. Ways still pending are left to their fills, because an error fill
+empties its way, so an overflow next to a read error is reported as the read
+error. Like a refusal, the answer changes nothing.
 
 A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
 had no live pin, and otherwise keeps the younger of the two. It touches the

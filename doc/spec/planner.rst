@@ -68,6 +68,9 @@ arrays indexed by stream.
    * - ``i_pf_rsp_valid``, ``i_pf_rsp``
      - in
      - lookup responses (``pf_rsp_t``) in lookup order
+   * - ``o_fp_err_valid``, ``o_fp_err_stream``
+     - out
+     - one-cycle pulse with a stream whose block overflowed its ways
 
 Cell constants
 ~~~~~~~~~~~~~~
@@ -336,6 +339,16 @@ again until they have all arrived. A waiting stream or block is released when
 MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
 at the planner's ports. Other blocks and streams go on meanwhile.
 
+``PF_FOOTPRINT`` is handled like ``PF_RETRY_WAY`` for the block, and in
+addition the stream stops: the walk engine leaves a block of the stream at once
+and takes none until ``i_stream_drop[n]``. The first such answer of the stream
+raises ``o_fp_err_valid`` with ``o_fp_err_stream`` in the next cycle, unless
+the stream is dropped in the cycle of the answer, and later ones are not
+reported again. The scheduler is expected to drop the frame with
+``ERR_FOOTPRINT``. Up to three lookups of the stream that are already past the
+walk engine can still be offered after the report. The drop clears the stop,
+so the next frame is planned normally, and other streams never wait for it.
+
 ``o_walk_done_valid`` pulses for one cycle with the block once every line of
 its set has been answered with ``PF_DONE``. A refused line counts only when a
 later lookup of it is answered with ``PF_DONE``. At most one block completes
@@ -349,8 +362,8 @@ most 16 blocks of a stream between dispatch and retirement, so the slot is
 always free and ``o_plan_ready`` is high in every cycle after reset.
 Dispatching a block of one stream therefore never waits for another.
 
-``i_stream_drop[n]`` empties every slot of stream ``n`` and stops its footprint
-and walk. Lookups of the stream that have not reached ``o_pf`` are removed. A
+``i_stream_drop[n]`` empties every slot of stream ``n``, stops its footprint
+and walk, and clears a stop after a footprint overflow. Lookups of the stream that have not reached ``o_pf`` are removed. A
 lookup already offered on ``o_pf`` stays there until it is taken, because the
 cache cannot see the drop, and responses to the stream's earlier lookups are
 ignored.
@@ -360,7 +373,7 @@ Reset
 
 Reset empties both units and clears their cell constants. ``o_blk_ready``,
 ``o_beat_valid``, ``o_mrd_valid``, ``o_plan_ready``, ``o_pf_valid``,
-``o_walk_done_valid`` and ``o_row_wait`` are low from the first clock edge
-that samples the reset. ``o_plan_ready`` rises after the first edge that
+``o_walk_done_valid``, ``o_fp_err_valid`` and ``o_row_wait`` are low from the
+first clock edge that samples the reset. ``o_plan_ready`` rises after the first edge that
 samples it released. The coordinate unit takes its first block once the
 constants are computed again, about 200 cycles later.

@@ -746,8 +746,16 @@ module kv_cache
   a_queue_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(pf_count) <= PF_DEPTH && int'(fill_count) <= FILL_DEPTH);
-  a_footprint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !pf_over_footprint);
+  // A block past F is legal input; it is seen here and, when it leaves the
+  // oldest walk without a way, answered with PF_FOOTPRINT.
+  c_over_footprint :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc && pf_over_footprint);
+  c_footprint_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_s1_valid_r && (pf_status == PF_FOOTPRINT));
+  a_footprint_no_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_s1_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
   a_way_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_exclusive());
   // No stream fills another stream's ways.

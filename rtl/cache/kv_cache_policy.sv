@@ -39,6 +39,7 @@ module kv_cache_policy
   logic [     WAY_W-1:0] victim;
   logic                  hit_ok;
   logic                  way_ok;
+  logic                  stuck;
   logic [     SEQ_W-1:0] old_pin;
 
   // PIN CLASSES
@@ -68,6 +69,13 @@ module kv_cache_policy
   assign way_ok = i_oldest ? (cand != '0) :
                   ((unpinned_cnt >= WAY_CNT_W'(i_footprint) + 1'b1) && younger_room);
 
+  // FOOTPRINT OVERFLOW
+  // The oldest unretired block finds every way of the set filled and pinned
+  // by itself or by younger blocks. Those pins go only when it retires, so the
+  // line can never be placed. Pending ways are left to their fills, so a read
+  // error reports first.
+  assign stuck = i_oldest && (i_seq == i_retired) && ((i_mask & (~live | i_pending)) == '0);
+
   // OUTCOME
   always_comb begin
     o_hit   = 1'b0;
@@ -81,6 +89,8 @@ module kv_cache_policy
       end else begin
         o_status = PF_RETRY_WAY;
       end
+    end else if (stuck) begin
+      o_status = PF_FOOTPRINT;
     end else if (!way_ok) begin
       o_status = PF_RETRY_WAY;
     end else if (!i_mshr_ok) begin

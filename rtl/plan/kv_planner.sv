@@ -25,7 +25,9 @@ module kv_planner
     input  logic                        i_pf_ready,
     output pf_req_t                     o_pf,
     input  logic                        i_pf_rsp_valid,
-    input  pf_rsp_t                     i_pf_rsp
+    input  pf_rsp_t                     i_pf_rsp,
+    output logic                        o_fp_err_valid,
+    output logic        [ STREAM_W-1:0] o_fp_err_stream
 );
 
   localparam int SLOTS = LOOKAHEAD;
@@ -120,6 +122,7 @@ module kv_planner
   logic [VROW_W:0] mesh_need_r[NUM_STREAMS];
   logic [SLOT_IDX_W-1:0] oldest_r[NUM_STREAMS];
   logic oldest_ok_r[NUM_STREAMS];
+  logic fp_err_r[NUM_STREAMS];  // footprint overflow reported, drop awaited
 
   // ROTATING PRIORITY
   // Slots are searched in age order, starting at the oldest unretired block.
@@ -288,7 +291,8 @@ module kv_planner
         ready_row = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
                            cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
         walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
-                      && !rewound_r[n][s] && !hold_r[n] && !engaged && ready_row && !i_stream_drop[n];
+                      && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row
+                      && !i_stream_drop[n];
         waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
                       && !ready_row;
       end
@@ -387,14 +391,16 @@ module kv_planner
   logic                     stop;
   logic                     switch_wanted;
 
-  assign act_drop = act_valid_r && i_stream_drop[act_stream_r];
+  // A stream that reported a footprint overflow sends nothing more until its drop.
+  assign act_drop = act_valid_r && (i_stream_drop[act_stream_r] || fp_err_r[act_stream_r]);
   assign act_refused  = act_valid_r && rsp_refuse && (trk_head.stream == act_stream_r)
                      && (trk_head.slot == act_slot_r);
   assign load_refused = load_valid_r && rsp_refuse && (trk_head.stream == load_stream_r)
                      && (trk_head.slot == load_slot_r);
   assign load_ok      = load_valid_r && !load_refused && !i_stream_drop[load_stream_r]
                      && slot_valid_r[load_stream_r][load_slot_r] && !retry_r[load_stream_r][load_slot_r]
-                     && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r];
+                     && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r]
+                     && !fp_err_r[load_stream_r];
   assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused;
 
   always_comb begin
@@ -665,6 +671,36 @@ module kv_planner
   assign rsp_refuse = rsp_live && (i_pf_rsp.status != PF_DONE)
                    && !rewound_r[trk_head.stream][trk_head.slot];
 
+  // FOOTPRINT OVERFLOW
+  // The first PF_FOOTPRINT answer of a stream is reported once; the stream
+  // then stops walking until the scheduler drops its frame.
+  logic rsp_footprint;
+
+  assign rsp_footprint = rsp_refuse && (i_pf_rsp.status == PF_FOOTPRINT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fp_err_valid <= 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        fp_err_r[n] <= 1'b0;
+      end
+    end else begin
+      o_fp_err_valid <= rsp_footprint && !fp_err_r[trk_head.stream]
+                     && !i_stream_drop[trk_head.stream];
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (i_stream_drop[n]) begin
+          fp_err_r[n] <= 1'b0;
+        end else if (rsp_footprint && (trk_head.stream == STREAM_W'(n))) begin
+          fp_err_r[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fp_err_stream <= trk_head.stream;
+  end
+
   // RETRY WAKE
   logic [  SEQ_W-1:0] retired_prev_r[NUM_STREAMS];
   logic [TIMER_W-1:0] timer_r       [NUM_STREAMS];
@@ -923,6 +959,9 @@ module kv_planner
         && (i_pf_rsp.tag.plane == trk_head.cursor.plane) && (i_pf_rsp.tag.row == track_row(
       trk_head.cursor.plane, trk_head.cursor.luma_row, trk_head.cursor.chroma_row
   )) && (i_pf_rsp.tag.col == trk_head.cursor.col));
+  a_fp_err_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fp_err_valid |-> fp_err_r[o_fp_err_stream]);
   a_no_reset_valid :
   assert property (@(posedge i_clk) !run_r |-> !o_plan_ready && !o_pf_valid);
 `endif

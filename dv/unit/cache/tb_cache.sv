@@ -1139,6 +1139,92 @@ module tb_cache;
     hold_reads = 1'b0;
   endtask
 
+  task automatic expect_lookup(input int n, input line_tag_t t, input int seq, input bit oldest,
+                               input pf_status_e expect_status, input string what);
+    pf_status_e status;
+    send_lookup(n, t, seq, oldest, status);
+    check(status == expect_status, $sformatf(
+          "%s: status %s, expected %s", what, status.name(), expect_status.name()));
+  endtask
+
+  // One execute lookup on the lane of its row, checked against the memory.
+  task automatic expect_hit(input int n, input line_tag_t t);
+    int lane;
+    lane = int'(t.row) % EX_LANES;
+    ex_valid[lane] <= 1'b1;
+    ex_req[lane].stream <= STREAM_W'(n);
+    ex_req[lane].tag <= t;
+    ex_req[lane].id <= EX_TAG_W'(lane + 1);
+    @(posedge clk);
+    while (!ex_ready[lane]) begin
+      @(posedge clk);
+    end
+    ex_valid[lane] <= 1'b0;
+    repeat (EX_LAT - 1) @(posedge clk);
+    #1;
+    check(
+        ex_rsp_valid[lane] && !ex_rsp[lane].miss && (ex_rsp[lane].id == EX_TAG_W'(lane + 1))
+          && (ex_rsp[lane].data == mem_line(
+        line_addr(t))), $sformatf(
+        "execute lookup of stream %0d row %0d hits with its data", n, t.row));
+    @(posedge clk);
+  endtask
+
+  // Footprint overflow: block 0 of stream 0 places lines A and B of one set in
+  // its two ways (F = 1) and then needs C of that set. With no older block
+  // left to retire it can never place C, and the cache answers PF_FOOTPRINT.
+  // Stream 1 runs beside it. After the drop the next frame proceeds.
+  task automatic directed_footprint();
+    line_tag_t a;
+    line_tag_t b;
+    line_tag_t c;
+    line_tag_t x;
+    a = '0;
+    b = '0;
+    c = '0;
+    b.row = 13'd32;
+    c.row = 13'd64;
+    x = '0;
+    x.buffer = BUF_IDX_W'(1);
+    x.row = 13'd5;
+    check(set_key(a) == set_key(b) && set_key(b) == set_key(c), "overflow lines share one set");
+    @(posedge clk);
+    expect_lookup(1, x, 0, 1'b1, PF_DONE, "stream 1 line X");
+    review_fill();
+    expect_lookup(0, a, 0, 1'b1, PF_DONE, "block 0 line A");
+    review_fill();
+    expect_lookup(0, b, 0, 1'b1, PF_DONE, "block 0 line B, past F");
+    // a way still filling may come free through an error fill
+    expect_lookup(0, c, 0, 1'b1, PF_RETRY_WAY, "block 0 line C while B fills");
+    review_fill();
+    expect_lookup(0, c, 0, 1'b1, PF_FOOTPRINT, "block 0 line C, every way pinned by it");
+    expect_lookup(0, c, 0, 1'b1, PF_FOOTPRINT, "block 0 line C again");
+    expect_lookup(0, a, 0, 1'b1, PF_DONE, "block 0 line A still hits");
+    check(fill_busy[0] == '0 && !rrq_valid, "an overflow answer takes no MSHR");
+    expect_hit(1, x);
+
+    // the scheduler drops the frame, discards block 0 and begins the next frame
+    retired_seq[0] <= SEQ_W'(1);
+    repeat (60) @(posedge clk);
+    new_frame(0, cfg[0].way_mask, 0);
+    expect_lookup(0, a, 1, 1'b1, PF_DONE, "next frame, block 1 line A");
+    review_fill();
+    // block 2 is the oldest walk while block 1 waits to execute; block 1 will
+    // retire, so the same set gives no overflow
+    expect_lookup(0, b, 2, 1'b1, PF_DONE, "block 2 line B");
+    review_fill();
+    expect_lookup(0, c, 2, 1'b1, PF_RETRY_WAY, "block 2 line C before block 1 retires");
+    retired_seq[0] <= SEQ_W'(2);
+    repeat (4) @(posedge clk);
+    expect_lookup(0, c, 2, 1'b1, PF_DONE, "block 2 line C after block 1 retires");
+    review_fill();
+    expect_hit(0, c);
+    expect_lookup(1, x, 1, 1'b1, PF_DONE, "stream 1 line X after the drop");
+    expect_hit(1, x);
+    repeat (5) @(posedge clk);
+    check(fill_busy[0] == '0 && fill_busy[1] == '0, "fills of the overflow case complete");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_kind)) begin
@@ -1167,6 +1253,10 @@ module tb_cache;
       end
       "cache_review": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
+      end
+      "cache_footprint": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 0, CLASS_BULK, 4, 1, 0);
+        set_stream(1, 8'b0000_1100, FMT_NV12, SCALE_1_00, 40, 0, CLASS_PREVIEW, 4, 1, 0);
       end
       "cache_reserve_abort": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 120, 120, CLASS_BULK, 4, 1, 0);
@@ -1218,6 +1308,7 @@ module tb_cache;
     case (test_kind)
       "cache_review": directed_review();
       "cache_reserve_abort": directed_reserve_abort();
+      "cache_footprint": directed_footprint();
       "cache_reserve_handover": directed_reserve_handover();
       "cache_reset": begin
         fork

@@ -21,6 +21,7 @@ module tb_planner;
   bit                          expect_wait;
   int                          reset_at;
   int                          freeze;
+  int                          fp_err_pm;
 
   // DUT PORTS
   logic                        clk;
@@ -46,6 +47,8 @@ module tb_planner;
   pf_req_t                     pf;
   logic                        pf_rsp_valid;
   pf_rsp_t                     pf_rsp;
+  logic                        fp_err_valid;
+  logic        [ STREAM_W-1:0] fp_err_stream;
 
   kv_planner u_dut (
       .i_clk            (clk),
@@ -70,7 +73,9 @@ module tb_planner;
       .i_pf_ready       (pf_ready),
       .o_pf             (pf),
       .i_pf_rsp_valid   (pf_rsp_valid),
-      .i_pf_rsp         (pf_rsp)
+      .i_pf_rsp         (pf_rsp),
+      .o_fp_err_valid   (fp_err_valid),
+      .o_fp_err_stream  (fp_err_stream)
   );
 
   // COORDINATE UNIT
@@ -593,7 +598,25 @@ module tb_planner;
 
   // CACHE MODEL
   // Responses come back in request order, each no earlier than its own delay.
-  int late_lookups;
+  int          late_lookups;
+
+  // Footprint overflow: one line of the oldest unretired block is answered
+  // PF_FOOTPRINT, as the cache does when every way of its set is pinned, on
+  // every lookup until the stream is dropped.
+  int          fp_victim    [NUM_STREAMS];
+  int unsigned fp_line      [NUM_STREAMS];
+  int          fp_answered  [NUM_STREAMS];  // cycle of the last PF_FOOTPRINT answer
+  bit          fp_reported  [NUM_STREAMS];
+  int          fp_after     [NUM_STREAMS];  // lookups taken after the report
+  int          fp_injected;
+  int          fp_pulses;
+
+  initial begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      fp_victim[n]   = -1;
+      fp_answered[n] = -100;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,6 +638,25 @@ module tb_planner;
         r.status = PF_DONE;
         if ($urandom_range(999) < retry_pct) begin
           r.status = ($urandom_range(1) == 1) ? PF_RETRY_MSHR : PF_RETRY_WAY;
+        end
+        if (fp_err_pm > 0 && fp_victim[n] < 0 && pf.oldest && idx == retired[n]
+            && idx >= drop_floor[n] && !stream_drop[n] && fp_injected < 8
+            && $urandom_range(
+                999
+            ) < fp_err_pm) begin
+          fp_victim[n] = idx;
+          fp_line[n]   = line_key(pf.tag.plane, pf.tag.row, pf.tag.col);
+          fp_injected++;
+        end
+        if (fp_victim[n] == idx && fp_line[n] == line_key(
+                pf.tag.plane, pf.tag.row, pf.tag.col
+            )) begin
+          r.status = PF_FOOTPRINT;
+        end
+        if (fp_reported[n]) begin
+          fp_after[n]++;
+          check(fp_after[n] <= 3, $sformatf(
+                "stream %0d sent %0d lookups after its footprint error", n, fp_after[n]));
         end
         rsp_queue.push_back(r);
         rsp_time.push_back(now + $urandom_range(1, rsp_delay));
@@ -654,6 +696,9 @@ module tb_planner;
         void'(rsp_time.pop_front());
         pf_rsp_valid <= 1'b1;
         pf_rsp       <= r;
+        if (r.status == PF_FOOTPRINT) begin
+          fp_answered[r.stream] = now;
+        end
         if (r.status == PF_DONE) begin
           automatic int idx = index_of(r.stream, r.seq);
           done_lines[r.stream][idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
@@ -711,6 +756,23 @@ module tb_planner;
         if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]) begin
           stream_drop[n] <= 1'b1;
         end
+        if (stream_drop[n]) begin
+          fp_victim[n]   = -1;
+          fp_reported[n] = 1'b0;
+          fp_after[n]    = 0;
+        end
+      end
+      // the scheduler drops the frame of a stream that reports an overflow
+      if (fp_err_valid) begin
+        automatic int n = fp_err_stream;
+        fp_pulses++;
+        check(fp_victim[n] >= 0 && !fp_reported[n], $sformatf(
+              "footprint error of stream %0d without an overflow", n));
+        check(now - fp_answered[n] <= 3, $sformatf(
+              "footprint error of stream %0d %0d cycles after the answer", n, now - fp_answered[n]
+              ));
+        fp_reported[n] = 1'b1;
+        stream_drop[n] <= 1'b1;
       end
     end
   end
@@ -746,6 +808,7 @@ module tb_planner;
     expect_wait = $test$plusargs("EXPECT_ROW_WAIT");
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("FREEZE=%d", freeze)) freeze = 0;
+    if (!$value$plusargs("FP_ERR=%d", fp_err_pm)) fp_err_pm = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -820,10 +883,15 @@ module tb_planner;
       check(row_wait_cycles > 0, "walks stopped at unreleased rows");
     end
     check(late_lookups <= drops, $sformatf("%0d lookups after %0d drops", late_lookups, drops));
+    if (fp_err_pm > 0) begin
+      check(fp_injected > 0 && fp_pulses == fp_injected, $sformatf(
+            "%0d footprint overflows reported of %0d", fp_pulses, fp_injected));
+    end
+    check(fp_err_pm > 0 || fp_pulses == 0, "footprint error without an overflow");
     $display(
-        "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d cycles",
+        "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
-        row_wait_cycles, now);
+        row_wait_cycles, fp_pulses, now);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) begin
       $fatal(1, "%s failed", test_name);
