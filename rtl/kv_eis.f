@@ -24,7 +24,11 @@ rtl/plan/kv_plan_pkg.sv
 rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
 rtl/plan/kv_coord.sv
+rtl/plan/kv_plan_corner.sv
 rtl/plan/kv_plan_fp.sv
+rtl/plan/kv_plan_jobs.sv
+rtl/plan/kv_plan_step.sv
+rtl/plan/kv_plan_lookup.sv
 rtl/plan/kv_planner.sv
 rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv

@@ -333,220 +333,36 @@ module kv_plan_fp
     end
   end
 
-  // STAGE 2: WEIGHTS AND VERTICAL DIFFERENCES
-  logic                       q2_valid_r;
-  logic                       q2_first_r;
-  logic                       q2_last_r;
-  logic                       q2_end_r;
-  logic        [         1:0] q2_strip_r;
-  logic signed [ COORD_W-1:0] q2_base_r  [2]             [2];  // [column][coordinate]
-  logic signed [   COORD_W:0] q2_diff_r  [2]             [2];
-  logic        [WEIGHT_W-1:0] q2_wx_r;
-  logic        [WEIGHT_W-1:0] q2_wy_r    [2];  // [plane]
+  // STAGES 2 TO 8
+  logic          pt_valid;
+  logic          pt_first;
+  logic          pt_last;
+  logic          pt_end;
+  logic    [1:0] pt_strip;
+  vertex_t       pt_pix   [2];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q2_valid_r <= 1'b0;
-    end else begin
-      q2_valid_r <= q1_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q2_first_r <= q1_first_r;
-    q2_last_r  <= q1_last_r;
-    q2_end_r   <= q1_end_r;
-    q2_strip_r <= q1_strip_r;
-    q2_wx_r    <= weight(q1_ax_r, const_r.recip_x);
-    q2_wy_r[0] <= weight(q1_ay_r, const_r.recip_y);
-    q2_wy_r[1] <= q1_czero_r ? '0 : weight_half(q1_ay_r, const_r.recip_y);
-    for (int d = 0; d < 2; d++) begin
-      q2_base_r[d][0] <= q1_vtx_r[d][0].x;
-      q2_base_r[d][1] <= q1_vtx_r[d][0].y;
-      q2_diff_r[d][0] <= lerp_diff(q1_vtx_r[d][0].x, q1_vtx_r[d][1].x);
-      q2_diff_r[d][1] <= lerp_diff(q1_vtx_r[d][0].y, q1_vtx_r[d][1].y);
-    end
-  end
-
-  // STAGE 3: VERTICAL PRODUCTS
-  logic                       q3_valid_r;
-  logic                       q3_first_r;
-  logic                       q3_last_r;
-  logic                       q3_end_r;
-  logic        [         1:0] q3_strip_r;
-  logic signed [ COORD_W-1:0] q3_base_r  [2][2];
-  lerp_prod_t                 q3_scaled_r[2][2] [2];  // [plane][column][coordinate]
-  logic        [WEIGHT_W-1:0] q3_wx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q3_valid_r <= 1'b0;
-    end else begin
-      q3_valid_r <= q2_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q3_first_r <= q2_first_r;
-    q3_last_r  <= q2_last_r;
-    q3_end_r   <= q2_end_r;
-    q3_strip_r <= q2_strip_r;
-    q3_base_r  <= q2_base_r;
-    q3_wx_r    <= q2_wx_r;
-    for (int p = 0; p < 2; p++) begin
-      for (int d = 0; d < 2; d++) begin
-        for (int c = 0; c < 2; c++) begin
-          q3_scaled_r[p][d][c] <= lerp_scale(q2_diff_r[d][c], q2_wy_r[p]);
-        end
-      end
-    end
-  end
-
-  // STAGE 4: COLUMN VALUES
-  logic                       q4_valid_r;
-  logic                       q4_first_r;
-  logic                       q4_last_r;
-  logic                       q4_end_r;
-  logic        [         1:0] q4_strip_r;
-  logic signed [  LERP_W-1:0] q4_col_r   [2][2][2];
-  logic        [WEIGHT_W-1:0] q4_wx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q4_valid_r <= 1'b0;
-    end else begin
-      q4_valid_r <= q3_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q4_first_r <= q3_first_r;
-    q4_last_r  <= q3_last_r;
-    q4_end_r   <= q3_end_r;
-    q4_strip_r <= q3_strip_r;
-    q4_wx_r    <= q3_wx_r;
-    for (int p = 0; p < 2; p++) begin
-      for (int d = 0; d < 2; d++) begin
-        for (int c = 0; c < 2; c++) begin
-          q4_col_r[p][d][c] <= lerp_base(q3_base_r[d][c], q3_scaled_r[p][d][c]);
-        end
-      end
-    end
-  end
-
-  // STAGE 5: HORIZONTAL DIFFERENCES
-  logic                       q5_valid_r;
-  logic                       q5_first_r;
-  logic                       q5_last_r;
-  logic                       q5_end_r;
-  logic        [         1:0] q5_strip_r;
-  logic signed [  LERP_W-1:0] q5_left_r  [2][2];  // [plane][coordinate]
-  logic signed [    LERP_W:0] q5_diff_r  [2][2];
-  logic        [WEIGHT_W-1:0] q5_wx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q5_valid_r <= 1'b0;
-    end else begin
-      q5_valid_r <= q4_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q5_first_r <= q4_first_r;
-    q5_last_r  <= q4_last_r;
-    q5_end_r   <= q4_end_r;
-    q5_strip_r <= q4_strip_r;
-    q5_wx_r    <= q4_wx_r;
-    for (int p = 0; p < 2; p++) begin
-      for (int c = 0; c < 2; c++) begin
-        q5_left_r[p][c] <= q4_col_r[p][0][c];
-        q5_diff_r[p][c] <= (LERP_W + 1)'(q4_col_r[p][1][c]) - (LERP_W + 1)'(q4_col_r[p][0][c]);
-      end
-    end
-  end
-
-  // STAGE 6: HORIZONTAL PRODUCTS
-  logic                     q6_valid_r;
-  logic                     q6_first_r;
-  logic                     q6_last_r;
-  logic                     q6_end_r;
-  logic        [       1:0] q6_strip_r;
-  logic signed [LERP_W-1:0] q6_left_r  [2][2];
-  pixel_prod_t              q6_scaled_r[2][2];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q6_valid_r <= 1'b0;
-    end else begin
-      q6_valid_r <= q5_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q6_first_r <= q5_first_r;
-    q6_last_r  <= q5_last_r;
-    q6_end_r   <= q5_end_r;
-    q6_strip_r <= q5_strip_r;
-    q6_left_r  <= q5_left_r;
-    for (int p = 0; p < 2; p++) begin
-      for (int c = 0; c < 2; c++) begin
-        q6_scaled_r[p][c] <= pixel_scale(q5_diff_r[p][c], q5_wx_r);
-      end
-    end
-  end
-
-  // STAGE 7: ROUNDED COORDINATES
-  logic          q7_valid_r;
-  logic          q7_first_r;
-  logic          q7_last_r;
-  logic          q7_end_r;
-  logic    [1:0] q7_strip_r;
-  vertex_t       q7_pix_r   [2];  // [plane], chroma still in the luma plane
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q7_valid_r <= 1'b0;
-    end else begin
-      q7_valid_r <= q6_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q7_first_r <= q6_first_r;
-    q7_last_r  <= q6_last_r;
-    q7_end_r   <= q6_end_r;
-    q7_strip_r <= q6_strip_r;
-    for (int p = 0; p < 2; p++) begin
-      q7_pix_r[p].x <= pixel_round(q6_left_r[p][0], q6_scaled_r[p][0]);
-      q7_pix_r[p].y <= pixel_round(q6_left_r[p][1], q6_scaled_r[p][1]);
-    end
-  end
-
-  // STAGE 8: PLANE COORDINATES
-  logic          q8_valid_r;
-  logic          q8_first_r;
-  logic          q8_last_r;
-  logic          q8_end_r;
-  logic    [1:0] q8_strip_r;
-  vertex_t       q8_pix_r   [2];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q8_valid_r <= 1'b0;
-    end else begin
-      q8_valid_r <= q7_valid_r && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q8_first_r  <= q7_first_r;
-    q8_last_r   <= q7_last_r;
-    q8_end_r    <= q7_end_r;
-    q8_strip_r  <= q7_strip_r;
-    q8_pix_r[0] <= q7_pix_r[0];
-    q8_pix_r[1] <= to_chroma(q7_pix_r[1]);
-  end
+  kv_plan_corner u_corner (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (abort),
+      .i_valid  (q1_valid_r),
+      .i_first  (q1_first_r),
+      .i_last   (q1_last_r),
+      .i_end    (q1_end_r),
+      .i_strip  (q1_strip_r),
+      .i_vtx    (q1_vtx_r),
+      .i_ax     (q1_ax_r),
+      .i_ay     (q1_ay_r),
+      .i_czero  (q1_czero_r),
+      .i_recip_x(const_r.recip_x),
+      .i_recip_y(const_r.recip_y),
+      .o_valid  (pt_valid),
+      .o_first  (pt_first),
+      .o_last   (pt_last),
+      .o_end    (pt_end),
+      .o_strip  (pt_strip),
+      .o_pix    (pt_pix)
+  );
 
   // STRIP RANGE
   logic signed [COORD_W-1:0] min_r       [2][2];  // [plane][coordinate]
@@ -560,19 +376,19 @@ module kv_plan_fp
       acc_done_r <= 1'b0;
       acc_end_r  <= 1'b0;
     end else begin
-      acc_done_r <= q8_valid_r && q8_last_r && !abort;
-      acc_end_r  <= q8_valid_r && q8_end_r && !abort;
+      acc_done_r <= pt_valid && pt_last && !abort;
+      acc_end_r  <= pt_valid && pt_end && !abort;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (q8_valid_r) begin
-      acc_strip_r <= q8_strip_r;
+    if (pt_valid) begin
+      acc_strip_r <= pt_strip;
       for (int p = 0; p < 2; p++) begin
-        if (q8_first_r || (q8_pix_r[p].x < min_r[p][0])) min_r[p][0] <= q8_pix_r[p].x;
-        if (q8_first_r || (q8_pix_r[p].y < min_r[p][1])) min_r[p][1] <= q8_pix_r[p].y;
-        if (q8_first_r || (q8_pix_r[p].x > max_r[p][0])) max_r[p][0] <= q8_pix_r[p].x;
-        if (q8_first_r || (q8_pix_r[p].y > max_r[p][1])) max_r[p][1] <= q8_pix_r[p].y;
+        if (pt_first || (pt_pix[p].x < min_r[p][0])) min_r[p][0] <= pt_pix[p].x;
+        if (pt_first || (pt_pix[p].y < min_r[p][1])) min_r[p][1] <= pt_pix[p].y;
+        if (pt_first || (pt_pix[p].x > max_r[p][0])) max_r[p][0] <= pt_pix[p].x;
+        if (pt_first || (pt_pix[p].y > max_r[p][1])) max_r[p][1] <= pt_pix[p].y;
       end
     end
   end

@@ -59,6 +59,66 @@ package kv_plan_pkg;
     logic [SRC_Y_W-1:0]    chroma_hi;
   } footprint_t;
 
+  // WALK
+  // verilator lint_off UNUSEDPARAM
+  localparam int PLAN_GEN_W = 2;  // drop generation of a stream's lookups
+  localparam int TRK_DEPTH = 32;  // lookups between the walk and their responses
+  localparam int TRK_CNT_W = $clog2(TRK_DEPTH + 1);
+  localparam int KEY_W = SRC_Y_W + 2;  // released rows a plane row needs
+  // verilator lint_on UNUSEDPARAM
+
+  // Resume point of a block walk.
+  typedef struct packed {
+    plane_e                plane;
+    logic [SRC_Y_W-1:0]    luma_row;    // next luma row
+    logic [SRC_Y_W-1:0]    chroma_row;  // next chroma row
+    logic [STRIP_W-1:0]    strip;
+    logic [LINE_COL_W-1:0] col;         // next line, or the column after the covered run
+    logic [LINE_COL_W-1:0] cov_lo;      // first column of the covered run
+    logic                  cov_valid;
+    logic                  in_strip;    // col lies inside the strip's range
+  } cursor_t;
+
+  // A lookup in flight.
+  typedef struct packed {
+    logic [STREAM_W-1:0]   stream;
+    logic [SLOT_W-1:0]     slot;
+    logic [PLAN_GEN_W-1:0] gen;
+    logic [SEQ_W-1:0]      seq;
+    cursor_t               cursor;  // at the lookup, for a resume
+  } track_t;
+
+  // Released rows a plane row needs: r + 1 for luma, 2 l + 2 for chroma.
+  function automatic logic [KEY_W-1:0] key_of(input plane_e plane,
+                                              input logic [SRC_Y_W-1:0] luma_row,
+                                              input logic [SRC_Y_W-1:0] chroma_row);
+    if (plane == PLANE_CHROMA) begin
+      return {1'b0, chroma_row, 1'b0} + KEY_W'(2);
+    end
+    return KEY_W'(luma_row) + KEY_W'(1);
+  endfunction
+
+  function automatic logic [SRC_Y_W-1:0] track_row(input plane_e plane,
+                                                   input logic [SRC_Y_W-1:0] luma_row,
+                                                   input logic [SRC_Y_W-1:0] chroma_row);
+    return (plane == PLANE_CHROMA) ? chroma_row : luma_row;
+  endfunction
+
+  // Slots are searched in age order, starting at the oldest unretired block.
+  function automatic logic [SLOT_W:0] first_from(input logic [LOOKAHEAD-1:0] mask,
+                                                 input logic [SLOT_W-1:0] start);
+    logic [LOOKAHEAD-1:0] rotated;
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      rotated[k] = mask[SLOT_W'(start+SLOT_W'(k))];
+    end
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      if (rotated[k]) begin
+        return {1'b1, SLOT_W'(start + SLOT_W'(k))};
+      end
+    end
+    return '0;
+  endfunction
+
   // BEAT FIELDS WITHOUT COORDINATES
   typedef struct packed {
     logic [STREAM_W-1:0] stream;

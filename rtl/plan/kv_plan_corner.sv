@@ -1,0 +1,262 @@
+// Corner points of a footprint: bilinear interpolation to luma and chroma plane coordinates.
+module kv_plan_corner
+  import kv_pkg::*;
+  import kv_plan_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // point with its four vertices
+    input logic                  i_valid,
+    input logic                  i_first,
+    input logic                  i_last,
+    input logic                  i_end,
+    input logic    [        1:0] i_strip,
+    input vertex_t               i_vtx    [2][2],  // [column][row]
+    input logic    [  OFS_W-1:0] i_ax,
+    input logic    [  OFS_W-1:0] i_ay,
+    input logic                  i_czero,
+    input logic    [RECIP_W-1:0] i_recip_x,
+    input logic    [RECIP_W-1:0] i_recip_y,
+
+    // plane coordinates, seven cycles later
+    output logic          o_valid,
+    output logic          o_first,
+    output logic          o_last,
+    output logic          o_end,
+    output logic    [1:0] o_strip,
+    output vertex_t       o_pix  [2]  // [plane]
+);
+
+  // STAGE 2: WEIGHTS AND VERTICAL DIFFERENCES
+  logic                       q2_valid_r;
+  logic                       q2_first_r;
+  logic                       q2_last_r;
+  logic                       q2_end_r;
+  logic        [         1:0] q2_strip_r;
+  logic signed [ COORD_W-1:0] q2_base_r  [2]             [2];  // [column][coordinate]
+  logic signed [   COORD_W:0] q2_diff_r  [2]             [2];
+  logic        [WEIGHT_W-1:0] q2_wx_r;
+  logic        [WEIGHT_W-1:0] q2_wy_r    [2];  // [plane]
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q2_valid_r <= 1'b0;
+    end else begin
+      q2_valid_r <= i_valid && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q2_first_r <= i_first;
+    q2_last_r  <= i_last;
+    q2_end_r   <= i_end;
+    q2_strip_r <= i_strip;
+    q2_wx_r    <= weight(i_ax, i_recip_x);
+    q2_wy_r[0] <= weight(i_ay, i_recip_y);
+    q2_wy_r[1] <= i_czero ? '0 : weight_half(i_ay, i_recip_y);
+    for (int d = 0; d < 2; d++) begin
+      q2_base_r[d][0] <= i_vtx[d][0].x;
+      q2_base_r[d][1] <= i_vtx[d][0].y;
+      q2_diff_r[d][0] <= lerp_diff(i_vtx[d][0].x, i_vtx[d][1].x);
+      q2_diff_r[d][1] <= lerp_diff(i_vtx[d][0].y, i_vtx[d][1].y);
+    end
+  end
+
+  // STAGE 3: VERTICAL PRODUCTS
+  logic                       q3_valid_r;
+  logic                       q3_first_r;
+  logic                       q3_last_r;
+  logic                       q3_end_r;
+  logic        [         1:0] q3_strip_r;
+  logic signed [ COORD_W-1:0] q3_base_r  [2][2];
+  lerp_prod_t                 q3_scaled_r[2][2] [2];  // [plane][column][coordinate]
+  logic        [WEIGHT_W-1:0] q3_wx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q3_valid_r <= 1'b0;
+    end else begin
+      q3_valid_r <= q2_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q3_first_r <= q2_first_r;
+    q3_last_r  <= q2_last_r;
+    q3_end_r   <= q2_end_r;
+    q3_strip_r <= q2_strip_r;
+    q3_base_r  <= q2_base_r;
+    q3_wx_r    <= q2_wx_r;
+    for (int p = 0; p < 2; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < 2; c++) begin
+          q3_scaled_r[p][d][c] <= lerp_scale(q2_diff_r[d][c], q2_wy_r[p]);
+        end
+      end
+    end
+  end
+
+  // STAGE 4: COLUMN VALUES
+  logic                       q4_valid_r;
+  logic                       q4_first_r;
+  logic                       q4_last_r;
+  logic                       q4_end_r;
+  logic        [         1:0] q4_strip_r;
+  logic signed [  LERP_W-1:0] q4_col_r   [2][2][2];
+  logic        [WEIGHT_W-1:0] q4_wx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q4_valid_r <= 1'b0;
+    end else begin
+      q4_valid_r <= q3_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q4_first_r <= q3_first_r;
+    q4_last_r  <= q3_last_r;
+    q4_end_r   <= q3_end_r;
+    q4_strip_r <= q3_strip_r;
+    q4_wx_r    <= q3_wx_r;
+    for (int p = 0; p < 2; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < 2; c++) begin
+          q4_col_r[p][d][c] <= lerp_base(q3_base_r[d][c], q3_scaled_r[p][d][c]);
+        end
+      end
+    end
+  end
+
+  // STAGE 5: HORIZONTAL DIFFERENCES
+  logic                       q5_valid_r;
+  logic                       q5_first_r;
+  logic                       q5_last_r;
+  logic                       q5_end_r;
+  logic        [         1:0] q5_strip_r;
+  logic signed [  LERP_W-1:0] q5_left_r  [2][2];  // [plane][coordinate]
+  logic signed [    LERP_W:0] q5_diff_r  [2][2];
+  logic        [WEIGHT_W-1:0] q5_wx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q5_valid_r <= 1'b0;
+    end else begin
+      q5_valid_r <= q4_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q5_first_r <= q4_first_r;
+    q5_last_r  <= q4_last_r;
+    q5_end_r   <= q4_end_r;
+    q5_strip_r <= q4_strip_r;
+    q5_wx_r    <= q4_wx_r;
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        q5_left_r[p][c] <= q4_col_r[p][0][c];
+        q5_diff_r[p][c] <= (LERP_W + 1)'(q4_col_r[p][1][c]) - (LERP_W + 1)'(q4_col_r[p][0][c]);
+      end
+    end
+  end
+
+  // STAGE 6: HORIZONTAL PRODUCTS
+  logic                     q6_valid_r;
+  logic                     q6_first_r;
+  logic                     q6_last_r;
+  logic                     q6_end_r;
+  logic        [       1:0] q6_strip_r;
+  logic signed [LERP_W-1:0] q6_left_r  [2][2];
+  pixel_prod_t              q6_scaled_r[2][2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q6_valid_r <= 1'b0;
+    end else begin
+      q6_valid_r <= q5_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q6_first_r <= q5_first_r;
+    q6_last_r  <= q5_last_r;
+    q6_end_r   <= q5_end_r;
+    q6_strip_r <= q5_strip_r;
+    q6_left_r  <= q5_left_r;
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        q6_scaled_r[p][c] <= pixel_scale(q5_diff_r[p][c], q5_wx_r);
+      end
+    end
+  end
+
+  // STAGE 7: ROUNDED COORDINATES
+  logic          q7_valid_r;
+  logic          q7_first_r;
+  logic          q7_last_r;
+  logic          q7_end_r;
+  logic    [1:0] q7_strip_r;
+  vertex_t       q7_pix_r   [2];  // [plane], chroma still in the luma plane
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q7_valid_r <= 1'b0;
+    end else begin
+      q7_valid_r <= q6_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q7_first_r <= q6_first_r;
+    q7_last_r  <= q6_last_r;
+    q7_end_r   <= q6_end_r;
+    q7_strip_r <= q6_strip_r;
+    for (int p = 0; p < 2; p++) begin
+      q7_pix_r[p].x <= pixel_round(q6_left_r[p][0], q6_scaled_r[p][0]);
+      q7_pix_r[p].y <= pixel_round(q6_left_r[p][1], q6_scaled_r[p][1]);
+    end
+  end
+
+  // STAGE 8: PLANE COORDINATES
+  logic          q8_valid_r;
+  logic          q8_first_r;
+  logic          q8_last_r;
+  logic          q8_end_r;
+  logic    [1:0] q8_strip_r;
+  vertex_t       q8_pix_r   [2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q8_valid_r <= 1'b0;
+    end else begin
+      q8_valid_r <= q7_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q8_first_r  <= q7_first_r;
+    q8_last_r   <= q7_last_r;
+    q8_end_r    <= q7_end_r;
+    q8_strip_r  <= q7_strip_r;
+    q8_pix_r[0] <= q7_pix_r[0];
+    q8_pix_r[1] <= to_chroma(q7_pix_r[1]);
+  end
+
+
+  assign o_valid = q8_valid_r;
+  assign o_first = q8_first_r;
+  assign o_last  = q8_last_r;
+  assign o_end   = q8_end_r;
+  assign o_strip = q8_strip_r;
+  assign o_pix   = q8_pix_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // the last point of a block also closes its strip
+  a_end_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_end |-> o_last);
+`endif
+
+endmodule
