@@ -34,6 +34,8 @@ rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv
 rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
+rtl/cache/kv_cache_ways.sv
+rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv

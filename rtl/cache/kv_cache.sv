@@ -58,27 +58,20 @@ module kv_cache
 
   // STREAM SETTINGS
   logic                                              run_r;
-  logic        [                    17:0]            scale_x_r         [NUM_STREAMS];
-  logic        [                    17:0]            scale_y_r         [NUM_STREAMS];
-  fmt_e                                              format_r          [NUM_STREAMS];
-  logic        [          CACHE_WAYS-1:0]            mask_r            [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            retired_r         [NUM_STREAMS];
-  logic        [                 F_W-1:0]            footprint_r       [NUM_STREAMS];
-  logic        [           WAY_CNT_W-1:0]            limit_r           [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            quota_r           [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            reserve_r         [NUM_STREAMS];
+  logic        [          CACHE_WAYS-1:0]            stream_mask       [NUM_STREAMS];
+  logic        [               SEQ_W-1:0]            stream_retired    [NUM_STREAMS];
+  logic        [                 F_W-1:0]            stream_footprint  [NUM_STREAMS];
+  logic        [           WAY_CNT_W-1:0]            stream_limit      [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            stream_quota      [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            stream_reserve    [NUM_STREAMS];
   logic        [               SEQ_W-1:0]            oldest_seq_r      [NUM_STREAMS];
   logic                                              err_seen_r        [NUM_STREAMS];
-  logic                                              enable_r          [NUM_STREAMS];
-  logic        [          CACHE_WAYS-1:0]            way_taken_r;
-  logic        [            STREAM_W-1:0]            way_taker_r       [ CACHE_WAYS];
-  logic        [          CACHE_WAYS-1:0]            way_named_r;
-  logic        [            STREAM_W-1:0]            way_namer_r       [ CACHE_WAYS];
   logic        [          CACHE_WAYS-1:0]            way_owned;
+  logic        [          CACHE_WAYS-1:0]            way_claimed;
   logic        [            STREAM_W-1:0]            way_owner         [ CACHE_WAYS];
   logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
   logic        [          CACHE_WAYS-1:0]            inv_ways;
-  logic        [               SET_W-1:0]            sweep_set_r;
+  logic        [               SET_W-1:0]            sweep_set;
 
   // PREFETCH QUEUE AND ISSUE
   logic                                              pf_push_ready;
@@ -94,12 +87,9 @@ module kv_cache
   logic        [           RRQ_CNT_W-1:0]            rrq_count;
   logic                                              rrq_push_ready;
 
-  // EXECUTE ACCEPTANCE
-  logic        [              BANK_W-1:0]            ex_bank           [   EX_LANES];
+  // EXECUTE LANES
   logic        [               SET_W-1:0]            ex_set            [   EX_LANES];
-  logic                                              lane_take         [   EX_LANES];
   logic        [         CACHE_BANKS-1:0]            lane_bank;
-  logic        [            EX_LANES-1:0]            lane_block_r;
   logic        [            EX_LANES-1:0]            lane_block_nxt;
 
   // TAG READ
@@ -124,13 +114,6 @@ module kv_cache
   pf_req_t                                           pf_s1_r;
   logic        [              BANK_W-1:0]            pf_s1_bank_r;
 
-  logic                                              lane_s1_valid_r   [   EX_LANES];
-  logic        [              BANK_W-1:0]            lane_s1_bank_r    [   EX_LANES];
-  logic        [            EX_TAG_W-1:0]            lane_s1_id_r      [   EX_LANES];
-  logic        [            STREAM_W-1:0]            lane_s1_stream_r  [   EX_LANES];
-  logic                                              lane_s1_hit       [   EX_LANES];
-  logic        [               WAY_W-1:0]            lane_s1_way       [   EX_LANES];
-
   // PREFETCH DECISION
   logic        [            STREAM_W-1:0]            pf_stream;
   logic        [               SEQ_W-1:0]            pf_retired;
@@ -154,8 +137,8 @@ module kv_cache
   logic        [         CACHE_BANKS-1:0]            tag_wr_valid_r;
   logic        [               SET_W-1:0]            tag_wr_set_r;
   logic        [          TAG_WORD_W-1:0]            tag_wr_word_r;
-  logic        [         CACHE_BANKS-1:0]            data_rd_valid_r;
-  logic        [         LINE_ADDR_W-1:0]            data_rd_addr_r    [CACHE_BANKS];
+  logic        [         CACHE_BANKS-1:0]            data_rd_valid;
+  logic        [         LINE_ADDR_W-1:0]            data_rd_addr      [CACHE_BANKS];
   logic        [              LINE_W-1:0]            bank_data         [CACHE_BANKS];
   logic                                              rsp_s2_valid_r;
   pf_rsp_t                                           rsp_s2_r;
@@ -163,17 +146,6 @@ module kv_cache
   pf_rsp_t                                           rsp_r;
   logic                                              rrq_push_r;
   rd_req_t                                           rrq_push_data_r;
-
-  logic                                              lane_s2_valid_r   [   EX_LANES];
-  logic        [              BANK_W-1:0]            lane_s2_bank_r    [   EX_LANES];
-  logic        [            EX_TAG_W-1:0]            lane_s2_id_r      [   EX_LANES];
-  logic        [            STREAM_W-1:0]            lane_s2_stream_r  [   EX_LANES];
-  logic                                              lane_s2_miss_r    [   EX_LANES];
-  logic                                              lane_s3_valid_r   [   EX_LANES];
-  logic        [              BANK_W-1:0]            lane_s3_bank_r    [   EX_LANES];
-  logic        [            EX_TAG_W-1:0]            lane_s3_id_r      [   EX_LANES];
-  logic        [            STREAM_W-1:0]            lane_s3_stream_r  [   EX_LANES];
-  logic                                              lane_s3_miss_r    [   EX_LANES];
 
   // FILLS
   // The MSHR's place is looked up as the fill enters the buffer; held MSHRs
@@ -198,96 +170,28 @@ module kv_cache
     end
   end
 
-  // STREAM SETTINGS
-  // Settings and retirement are taken through a register; a retirement seen a
-  // cycle late only keeps a pin live for that cycle. The MSHR reserve kept
-  // apart for a stream is the one the scheduler says it holds, not the one its
-  // active bank names, because an idle or waiting stream's bank can still name
-  // a reserve that was never granted or was already given up.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        enable_r[n]    <= 1'b0;
-        mask_r[n]      <= '0;
-        scale_x_r[n]   <= '0;
-        scale_y_r[n]   <= '0;
-        format_r[n]    <= FMT_NV12;
-        retired_r[n]   <= '0;
-        footprint_r[n] <= F_W'(1);
-        limit_r[n]     <= '0;
-        quota_r[n]     <= '0;
-        reserve_r[n]   <= '0;
-      end
-      way_taken_r <= '0;
-      way_named_r <= '0;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        way_taker_r[w] <= '0;
-        way_namer_r[w] <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        logic [      F_W-1:0] footprint;
-        logic [WAY_CNT_W-1:0] ways;
-        footprint = footprint_ways(format_r[n], scale_x_r[n], scale_y_r[n]);
-        ways      = count_ways(mask_r[n]);
-        enable_r[n]    <= i_stream_cfg[n].enable;
-        mask_r[n]      <= i_stream_cfg[n].way_mask;
-        scale_x_r[n]   <= i_stream_cfg[n].scale_x;
-        scale_y_r[n]   <= i_stream_cfg[n].scale_y;
-        format_r[n]    <= i_frame[n].src.format;
-        retired_r[n]   <= i_retired_seq[n];
-        footprint_r[n] <= footprint;
-        limit_r[n]     <= (ways > WAY_CNT_W'(footprint)) ? ways - WAY_CNT_W'(footprint) : '0;
-        quota_r[n]     <= i_stream_cfg[n].mshr_quota;
-        reserve_r[n]   <= i_reserve_held[n];
-      end
-      // A way changes holder only at a frame begin, so its owner is the stream
-      // whose invalidation cleared it last. Active banks can name a way twice
-      // while a stream waits or a handover is under way. Until its first
-      // invalidation after reset, a way holds no pin of a frame, and the
-      // lowest enabled stream whose active bank names it stands in as owner.
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        way_named_r[w] <= 1'b0;
-        for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
-          if (i_stream_cfg[n].enable && i_stream_cfg[n].way_mask[w]) begin
-            way_named_r[w] <= 1'b1;
-            way_namer_r[w] <= STREAM_W'(n);
-          end
-        end
-        for (int n = 0; n < NUM_STREAMS; n++) begin
-          if (i_invalidate[n] && i_stream_cfg[n].way_mask[w]) begin
-            way_taken_r[w] <= 1'b1;
-            way_taker_r[w] <= STREAM_W'(n);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    inv_ways = '0;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (i_invalidate[n]) begin
-        inv_ways = inv_ways | i_stream_cfg[n].way_mask;
-      end
-    end
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      way_owner[w]   = way_taken_r[w] ? way_taker_r[w] : way_namer_r[w];
-      way_owned[w]   = way_taken_r[w] ? enable_r[way_taker_r[w]] : way_named_r[w];
-      way_retired[w] = retired_r[way_owner[w]];
-    end
-  end
-
-  // PIN SWEEP
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_set_r <= '0;
-    end else if (sweep_set_r == SET_W'(SETS_PER_BANK - 1)) begin
-      sweep_set_r <= '0;
-    end else begin
-      sweep_set_r <= sweep_set_r + 1'b1;
-    end
-  end
+  // STREAM SETTINGS AND WAYS
+  kv_cache_ways u_ways (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stream_cfg  (i_stream_cfg),
+      .i_frame       (i_frame),
+      .i_invalidate  (i_invalidate),
+      .i_retired_seq (i_retired_seq),
+      .i_reserve_held(i_reserve_held),
+      .o_mask        (stream_mask),
+      .o_retired     (stream_retired),
+      .o_footprint   (stream_footprint),
+      .o_limit       (stream_limit),
+      .o_quota       (stream_quota),
+      .o_reserve     (stream_reserve),
+      .o_inv_ways    (inv_ways),
+      .o_way_owned   (way_owned),
+      .o_way_claimed (way_claimed),
+      .o_way_owner   (way_owner),
+      .o_way_retired (way_retired),
+      .o_sweep_set   (sweep_set)
+  );
 
   // PREFETCH QUEUE
   kv_fifo #(
@@ -307,27 +211,12 @@ module kv_cache
 
   assign o_pf_ready = run_r && pf_push_ready;
 
-  // EXECUTE ACCEPTANCE
-  // Lane i only reaches banks i and i + 4, so lanes never meet in a bank and
-  // a lane is held back only by a registered reservation.
-  always_comb begin
-    for (int i = 0; i < EX_LANES; i++) begin
-      ex_bank[i]    = line_bank(i_ex_req[i].tag.row[2:0], i_ex_req[i].tag.col[0]);
-      ex_set[i]     = line_set(i_ex_req[i].tag);
-      o_ex_ready[i] = run_r && !lane_block_r[i];
-      lane_take[i]  = i_ex_valid[i] && o_ex_ready[i];
-    end
-    for (int b = 0; b < CACHE_BANKS; b++) begin
-      lane_bank[b] = lane_take[b%EX_LANES] && (ex_bank[b%EX_LANES][2] == b[2]);
-    end
-  end
-
   // PREFETCH ISSUE
   // A prefetch takes a bank that no lane takes in this cycle and whose tag
   // word is not written. After yielding to lanes for a while it reserves the
   // bank, which holds back the one lane that reaches it for a cycle.
-  assign pf_bank  = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
-  assign pf_set   = line_set(pf_q.tag);
+  assign pf_bank = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
+  assign pf_set = line_set(pf_q.tag);
   assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
   assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank];
 
@@ -343,10 +232,8 @@ module kv_cache
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pf_wait_r    <= '0;
-      lane_block_r <= '0;
+      pf_wait_r <= '0;
     end else begin
-      lane_block_r <= lane_block_nxt;
       if (pf_issue || !pf_q_valid) begin
         pf_wait_r <= '0;
       end else if (lane_bank[pf_bank] && (pf_wait_r != 2'(PF_PATIENCE))) begin
@@ -372,7 +259,7 @@ module kv_cache
 
   // BANKS
   for (genvar b = 0; b < CACHE_BANKS; b++) begin : g_bank
-    assign s1_mask[b] = mask_r[s1_stream_r[b]];
+    assign s1_mask[b] = stream_mask[s1_stream_r[b]];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -405,8 +292,8 @@ module kv_cache
         .i_tag_wr_valid (tag_wr_valid_r[b]),
         .i_tag_wr_set   (tag_wr_set_r),
         .i_tag_wr_word  (tag_wr_word_r),
-        .i_data_rd_valid(data_rd_valid_r[b]),
-        .i_data_rd_addr (data_rd_addr_r[b]),
+        .i_data_rd_valid(data_rd_valid[b]),
+        .i_data_rd_addr (data_rd_addr[b]),
         .o_data         (bank_data[b]),
         .i_fill_valid   (fill_write && (fill_q.bank == BANK_W'(b))),
         .i_fill_error   (fill_q.error),
@@ -414,25 +301,37 @@ module kv_cache
         .i_fill_way     (fill_q.way),
         .i_fill_data    (fill_q.data),
         .i_inv_ways     (inv_ways),
-        .i_sweep_set    (sweep_set_r),
+        .i_sweep_set    (sweep_set),
         .i_way_owned    (way_owned),
         .i_way_retired  (way_retired)
     );
   end
 
-  // EXECUTE DECISION
-  always_comb begin
-    for (int i = 0; i < EX_LANES; i++) begin
-      logic [CACHE_WAYS-1:0] ready_ways;
-      ready_ways     = s1_match[lane_s1_bank_r[i]] & ~s1_pending[lane_s1_bank_r[i]];
-      lane_s1_hit[i] = ready_ways != '0;
-      lane_s1_way[i] = first_way(ready_ways);
-    end
-  end
+  // EXECUTE LANES
+  kv_cache_lanes u_lanes (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (run_r),
+      .i_ex_valid     (i_ex_valid),
+      .o_ex_ready     (o_ex_ready),
+      .i_ex_req       (i_ex_req),
+      .o_ex_rsp_valid (o_ex_rsp_valid),
+      .o_ex_rsp       (o_ex_rsp),
+      .o_ex_miss      (o_ex_miss),
+      .i_block_nxt    (lane_block_nxt),
+      .o_lane_bank    (lane_bank),
+      .o_ex_set       (ex_set),
+      .i_s1_match     (s1_match),
+      .i_s1_pending   (s1_pending),
+      .i_s1_set       (s1_set),
+      .o_data_rd_valid(data_rd_valid),
+      .o_data_rd_addr (data_rd_addr),
+      .i_bank_data    (bank_data)
+  );
 
   // PREFETCH DECISION
   assign pf_stream  = pf_s1_r.stream;
-  assign pf_retired = retired_r[pf_stream];
+  assign pf_retired = stream_retired[pf_stream];
 
   always_comb begin
     pf_oldest_seq = oldest_seq_r[pf_stream];
@@ -455,8 +354,8 @@ module kv_cache
       .i_oldest_seq    (pf_oldest_seq),
       .i_seq           (pf_s1_r.seq),
       .i_oldest        (pf_s1_r.oldest),
-      .i_footprint     (footprint_r[pf_stream]),
-      .i_limit         (limit_r[pf_stream]),
+      .i_footprint     (stream_footprint[pf_stream]),
+      .i_limit         (stream_limit[pf_stream]),
       .i_mshr_ok       (alloc_ok[pf_stream]),
       .o_status        (pf_status),
       .o_hit           (pf_hit),
@@ -506,8 +405,8 @@ module kv_cache
   kv_cache_mshr u_mshr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_quota        (quota_r),
-      .i_reserve      (reserve_r),
+      .i_quota        (stream_quota),
+      .i_reserve      (stream_reserve),
       .o_free_idx     (free_idx),
       .o_alloc_ok     (alloc_ok),
       .i_alloc        (alloc),
@@ -535,17 +434,11 @@ module kv_cache
   // PIPELINE REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pf_s1_valid_r   <= 1'b0;
-      tag_wr_valid_r  <= '0;
-      data_rd_valid_r <= '0;
-      rsp_s2_valid_r  <= 1'b0;
-      rsp_valid_r     <= 1'b0;
-      rrq_push_r      <= 1'b0;
-      for (int i = 0; i < EX_LANES; i++) begin
-        lane_s1_valid_r[i] <= 1'b0;
-        lane_s2_valid_r[i] <= 1'b0;
-        lane_s3_valid_r[i] <= 1'b0;
-      end
+      pf_s1_valid_r  <= 1'b0;
+      tag_wr_valid_r <= '0;
+      rsp_s2_valid_r <= 1'b0;
+      rsp_valid_r    <= 1'b0;
+      rrq_push_r     <= 1'b0;
     end else begin
       pf_s1_valid_r  <= pf_issue;
 
@@ -553,19 +446,10 @@ module kv_cache
       if (alloc) begin
         tag_wr_valid_r[pf_s1_bank_r] <= 1'b1;
       end
-      rsp_s2_valid_r  <= pf_s1_valid_r;
-      rsp_valid_r     <= rsp_s2_valid_r;
-      rrq_push_r      <= alloc;
+      rsp_s2_valid_r <= pf_s1_valid_r;
+      rsp_valid_r    <= rsp_s2_valid_r;
+      rrq_push_r     <= alloc;
 
-      data_rd_valid_r <= '0;
-      for (int i = 0; i < EX_LANES; i++) begin
-        lane_s1_valid_r[i] <= lane_take[i];
-        lane_s2_valid_r[i] <= lane_s1_valid_r[i];
-        lane_s3_valid_r[i] <= lane_s2_valid_r[i];
-        if (lane_s1_valid_r[i] && lane_s1_hit[i]) begin
-          data_rd_valid_r[lane_s1_bank_r[i]] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -587,60 +471,12 @@ module kv_cache
     rsp_s2_r.status <= pf_status;
     rsp_r           <= rsp_s2_r;
 
-    for (int i = 0; i < EX_LANES; i++) begin
-      if (lane_take[i]) begin
-        lane_s1_bank_r[i]   <= ex_bank[i];
-        lane_s1_id_r[i]     <= i_ex_req[i].id;
-        lane_s1_stream_r[i] <= i_ex_req[i].stream;
-      end
-      if (lane_s1_valid_r[i] && lane_s1_hit[i]) begin
-        data_rd_addr_r[lane_s1_bank_r[i]] <= {s1_set[lane_s1_bank_r[i]], lane_s1_way[i]};
-      end
-      lane_s2_bank_r[i]   <= lane_s1_bank_r[i];
-      lane_s2_id_r[i]     <= lane_s1_id_r[i];
-      lane_s2_stream_r[i] <= lane_s1_stream_r[i];
-      lane_s2_miss_r[i]   <= !lane_s1_hit[i];
-      lane_s3_bank_r[i]   <= lane_s2_bank_r[i];
-      lane_s3_id_r[i]     <= lane_s2_id_r[i];
-      lane_s3_stream_r[i] <= lane_s2_stream_r[i];
-      lane_s3_miss_r[i]   <= lane_s2_miss_r[i];
-    end
   end
 
   // The answer leaves one stage after the decision, so the MSHR it took is
   // already visible on o_fill_busy.
   assign o_pf_rsp_valid = rsp_valid_r;
   assign o_pf_rsp       = rsp_r;
-
-  // EXECUTE RESPONSES
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < EX_LANES; i++) begin
-        o_ex_rsp_valid[i] <= 1'b0;
-      end
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        o_ex_miss[n] <= 1'b0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        o_ex_miss[n] <= 1'b0;
-      end
-      for (int i = 0; i < EX_LANES; i++) begin
-        o_ex_rsp_valid[i] <= lane_s3_valid_r[i];
-        if (lane_s3_valid_r[i] && lane_s3_miss_r[i]) begin
-          o_ex_miss[lane_s3_stream_r[i]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < EX_LANES; i++) begin
-      o_ex_rsp[i].id   <= lane_s3_id_r[i];
-      o_ex_rsp[i].miss <= lane_s3_miss_r[i];
-      o_ex_rsp[i].data <= lane_s3_miss_r[i] ? '0 : bank_data[lane_s3_bank_r[i]];
-    end
-  end
 
   // READ REQUESTS
   kv_fifo #(
@@ -687,7 +523,7 @@ module kv_cache
   );
 
   assign o_fill_ready = run_r && fill_push_ready;
-  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid_r[fill_q.bank]);
+  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid[fill_q.bank]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -707,34 +543,6 @@ module kv_cache
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A way's owner, whether or not an abort has cleared its enable since.
-  function automatic logic owns(logic [STREAM_W-1:0] n, logic [WAY_W-1:0] w);
-    return way_taken_r[w] ? (way_taker_r[w] == n) : (way_named_r[w] && (way_namer_r[w] == n));
-  endfunction
-
-  // No way is held by two streams: a running stream owns every way of its
-  // active mask (from the cycle after its invalidation), and invalidations of
-  // one cycle never share a way. Active masks of idle streams may overlap.
-  function automatic logic ways_exclusive();
-    logic [CACHE_WAYS-1:0] inv_seen;
-    inv_seen = '0;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (i_invalidate[n]) begin
-        if ((inv_seen & i_stream_cfg[n].way_mask) != '0) begin
-          return 1'b0;
-        end
-        inv_seen = inv_seen | i_stream_cfg[n].way_mask;
-      end else if (i_frame[n].running) begin
-        for (int w = 0; w < CACHE_WAYS; w++) begin
-          if (i_stream_cfg[n].way_mask[w] && !owns(STREAM_W'(n), WAY_W'(w))) begin
-            return 1'b0;
-          end
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
   a_rrq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_push_r |-> rrq_push_ready);
   a_fill_held :
@@ -756,20 +564,9 @@ module kv_cache
   a_footprint_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_s1_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
-  a_way_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_exclusive());
   // No stream fills another stream's ways.
   a_alloc_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> owns(pf_stream, pf_way));
-
-  for (genvar i = 0; i < EX_LANES; i++) begin : g_lane_assert
-    a_ex_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ex_valid[i] && o_ex_ready[i] |-> ##EX_LAT o_ex_rsp_valid[i]);
-    a_ex_lane_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ex_valid[i] |-> ex_bank[i][1:0] == 2'(i));
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_stream));
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_assert
     a_ex_no_miss :

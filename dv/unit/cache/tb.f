@@ -6,5 +6,7 @@ rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv
 rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
+rtl/cache/kv_cache_ways.sv
+rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache.sv
 dv/unit/cache/tb_cache.sv

@@ -1296,10 +1296,10 @@ module tb_cache;
     repeat (3) @(posedge clk);
     for (int n = 0; n < NUM_STREAMS; n++) begin
       if (active[n]) begin
-        check(int'(u_dut.footprint_r[n]) == foot_f[n], $sformatf(
+        check(int'(u_dut.u_ways.footprint_r[n]) == foot_f[n], $sformatf(
               "F of stream %0d is %0d, the specification gives %0d",
               n,
-              u_dut.footprint_r[n],
+              u_dut.u_ways.footprint_r[n],
               foot_f[n]
               ));
       end
