@@ -10,6 +10,13 @@ the producer releases the rows. Both evaluate coordinates with the
 interpolation rule of Coordinate interpolation above, so the planner's
 footprint is built from the same numbers that the resampler later sees.
 
+The planner is built from ``kv_planner`` (slots, walk choice and engine,
+responses), ``kv_plan_jobs`` (footprint job choice, cell constants and the
+footprint store), ``kv_plan_fp`` (the footprint of one block, with
+``kv_blk_geom`` and the corner interpolation ``kv_plan_corner``),
+``kv_plan_step`` (one step of a walk) and ``kv_plan_lookup`` (line addresses,
+the lookup port and the lookups in flight).
+
 Ports
 ~~~~~
 
