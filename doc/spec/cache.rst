@@ -205,14 +205,24 @@ The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
 When a miss passes the way conditions but no MSHR may be taken, the answer is
 ``PF_RETRY_MSHR``.
 
-A miss with the oldest flag is answered ``PF_FOOTPRINT`` instead of
-``PF_RETRY_WAY`` when the block is the stream's oldest unretired block
-(``s = r``) and every one of the ``K`` ways holds its line (valid and not
-pending) under a live pin. Those pins belong to the block or to younger
-blocks, so none goes before the block retires, and the line can never be
-placed. Ways still pending are left to their fills, because an error fill
-empties its way, so an overflow next to a read error is reported as the read
-error. Like a refusal, the answer changes nothing.
+A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its decision
+cycle:
+
+* it has the oldest flag;
+* its block is the stream's oldest unretired block, ``s = r`` with ``r`` as
+  the cache has registered it;
+* it misses, so no way of the stream holds the line, valid or pending;
+* each of the stream's ``K`` ways of the set is valid, not pending, and holds
+  a live pin.
+
+Those pins belong to the block itself or to younger blocks, so none goes
+before the block retires, and the line can never be placed. The rule reports
+an overflow exactly when it would stop the stream. A block with more than
+``F`` lines in one set is served normally while a way is still free in that
+set, for instance because younger blocks have not pinned their share. Ways
+still pending are left to their fills, because an error fill empties its way,
+so an overflow next to a read error is reported as the read error. The answer
+comes at the usual latency and, like a refusal, changes nothing.
 
 A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
 had no live pin, and otherwise keeps the younger of the two. It touches the

@@ -346,12 +346,16 @@ again until they have all arrived. A waiting stream or block is released when
 MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
 at the planner's ports. Other blocks and streams go on meanwhile.
 
-``PF_FOOTPRINT`` is handled like ``PF_RETRY_WAY`` for the block, and in
-addition the stream stops: the walk engine leaves a block of the stream at once
-and takes none until ``i_stream_drop[n]``. The first such answer of the stream
-raises ``o_fp_err_valid`` with ``o_fp_err_stream`` in the next cycle, unless
-the stream is dropped in the cycle of the answer, and later ones are not
-reported again. The scheduler is expected to drop the frame with
+``PF_FOOTPRINT`` (the cache's footprint overflow, see Prefetch lookups in the
+tile cache) is handled like ``PF_RETRY_WAY`` for the block, and in addition the
+stream stops: the walk engine leaves a block of the stream at once and takes
+none until ``i_stream_drop[n]``. An answer counts when it would count as a
+refusal, that is when its stream has not been dropped since the lookup and no
+earlier refusal of the same block is still being answered. The first such
+answer of the stream raises ``o_fp_err_valid`` for one cycle with
+``o_fp_err_stream``, in the cycle after ``i_pf_rsp_valid``, unless the stream
+is dropped in the cycle of the answer. Later answers of the stream are not
+reported again until its drop. The scheduler is expected to drop the frame with
 ``ERR_FOOTPRINT``. Up to three lookups of the stream that are already past the
 walk engine can still be offered after the report. The drop clears the stop,
 so the next frame is planned normally, and other streams never wait for it.
