@@ -24,12 +24,18 @@ rtl/plan/kv_plan_pkg.sv
 rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
 rtl/plan/kv_coord.sv
+rtl/plan/kv_plan_corner.sv
 rtl/plan/kv_plan_fp.sv
+rtl/plan/kv_plan_jobs.sv
+rtl/plan/kv_plan_step.sv
+rtl/plan/kv_plan_lookup.sv
 rtl/plan/kv_planner.sv
 rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv
 rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
+rtl/cache/kv_cache_ways.sv
+rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv

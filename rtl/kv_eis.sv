@@ -404,6 +404,9 @@ module kv_eis
   );
 
   // PLANNER
+  logic                fp_err_valid;
+  logic [STREAM_W-1:0] fp_err_stream;
+
   kv_planner u_planner (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -427,10 +430,14 @@ module kv_eis
       .i_pf_ready       (pf_ready),
       .o_pf             (pf_req),
       .i_pf_rsp_valid   (pf_rsp_valid),
-      .i_pf_rsp         (pf_rsp)
+      .i_pf_rsp         (pf_rsp),
+      .o_fp_err_valid   (fp_err_valid),
+      .o_fp_err_stream  (fp_err_stream)
   );
 
   // TILE CACHE AND READ MASTER
+  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
+
   kv_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -438,6 +445,7 @@ module kv_eis
       .i_frame       (frame),
       .i_invalidate  (invalidate),
       .i_retired_seq (retired_seq),
+      .i_reserve_held(reserve_held),
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),
