@@ -14,6 +14,8 @@ module tb_coord;
   int                         max_errors;
   bit                         throughput;
   int                         reset_at;
+  int                         edge_pairs;
+  int                         edge_rows;
 
   // DUT PORTS
   logic                       clk;
@@ -209,6 +211,7 @@ module tb_coord;
   int                 cycle;
   int                 last_beat_cycle;
   int                 gaps;
+  int                 gap_cycles;
 
   function automatic block_t next_block(int n);
     block_t b;
@@ -276,6 +279,44 @@ module tb_coord;
     end
   endtask
 
+  // NARROW EDGE PAIRS
+  // Streams 0 and 1 end each block row with a block four pixels wide, and stream 2 has full blocks
+  // over the most vertex columns a block can touch. Each round offers the two edge blocks and then
+  // a full block, back to back.
+  task automatic setup_edge_pairs();
+    for (int n = 0; n < 2; n++) begin
+      out_w[n] = 128 * $urandom_range(2, 31) + 4;
+      out_h[n] = 16 * $urandom_range(16, 64) + ((edge_rows < 16) ? edge_rows : 0);
+      stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
+      stream_cfg[n].out_h = OUT_DIM_W'(out_h[n]);
+    end
+    out_w[2] = 256;
+    out_h[2] = 16 * $urandom_range(16, 64);
+    stream_cfg[2].out_w = OUT_DIM_W'(out_w[2]);
+    stream_cfg[2].out_h = OUT_DIM_W'(out_h[2]);
+    for (int n = 0; n < 3; n++) begin
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        for (int j = 0; j < MESH_VTX_Y; j++) begin
+          vx[n][i][j] = (i * cell_w_of(n) * 300 + $urandom_range(0, 20000)) - 30000;
+          vy[n][i][j] = (j * cell_h_of(n) * 300 + $urandom_range(0, 20000)) - 30000;
+        end
+      end
+      $display("%s: edge pairs, stream %0d out %0dx%0d cell %0dx%0d", test_name, n, out_w[n],
+               out_h[n], cell_w_of(n), cell_h_of(n));
+    end
+    for (int k = 0; k < edge_pairs; k++) begin
+      for (int n = 0; n < 3; n++) begin
+        block_t b;
+        b.stream = STREAM_W'(n);
+        b.seq    = next_seq[n];
+        b.bx     = BX_W'((n < 2) ? (out_w[n] + 127) / 128 - 1 : k % 2);
+        b.by     = BY_W'((n < 2) ? ((edge_rows < 16) ? (out_h[n] + 15) / 16 - 1 : k) : k / 2);
+        next_seq[n]++;
+        pending.push_back(b);
+      end
+    end
+  endtask
+
   // Blocks are offered from a queue, so a block is held until it is taken.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -338,8 +379,9 @@ module tb_coord;
       end
       if (beat_valid && beat_ready) begin
         beats_seen++;
-        if (throughput && (last_beat_cycle != 0) && (cycle != last_beat_cycle + 1)) begin
+        if ((last_beat_cycle != 0) && (cycle != last_beat_cycle + 1)) begin
           gaps++;
+          gap_cycles += cycle - last_beat_cycle - 1;
         end
         last_beat_cycle = cycle;
         if (expected.size() == 0) begin
@@ -391,10 +433,19 @@ module tb_coord;
     throughput = $test$plusargs("THROUGHPUT");
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("MAX_ERRORS=%d", max_errors)) max_errors = 20;
+    if (!$value$plusargs("EDGE_PAIRS=%d", edge_pairs)) edge_pairs = 0;
+    if (!$value$plusargs("EDGE_ROWS=%d", edge_rows)) edge_rows = 16;
+    // Two edge blocks of a full band have beats enough to cover the fetch of the full block
+    // behind them, so no cycle may be lost. Bottom corner blocks may leave a gap.
+    throughput = throughput || ((edge_pairs > 0) && (edge_rows == 16));
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
     setup_streams();
+    if (edge_pairs > 0) begin
+      setup_edge_pairs();
+      num_blocks = 0;
+    end
     // A stream stops at the end of its frame, because the mesh ring of the
     // model follows one frame.
     for (int k = 0; k < num_blocks; k++) begin
@@ -438,7 +489,8 @@ module tb_coord;
     if (throughput) begin
       check(gaps == 0, $sformatf("%0d gaps between beats", gaps));
     end
-    $display("%s: %0d blocks, %0d beats, %0d cycles", test_name, blocks_taken, beats_seen, cycle);
+    $display("%s: %0d blocks, %0d beats, %0d cycles, %0d gaps of %0d cycles in all", test_name,
+             blocks_taken, beats_seen, cycle, gaps, gap_cycles);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) begin
       $fatal(1, "%s failed", test_name);
