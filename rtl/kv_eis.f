@@ -23,6 +23,7 @@ rtl/mesh/kv_mesh.sv
 rtl/plan/kv_plan_pkg.sv
 rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
+rtl/plan/kv_coord_lerp.sv
 rtl/plan/kv_coord.sv
 rtl/plan/kv_plan_fp.sv
 rtl/plan/kv_planner.sv

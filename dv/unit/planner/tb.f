@@ -7,5 +7,6 @@ rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
 rtl/plan/kv_plan_fp.sv
 rtl/plan/kv_planner.sv
+rtl/plan/kv_coord_lerp.sv
 rtl/plan/kv_coord.sv
 dv/unit/planner/tb_planner.sv
