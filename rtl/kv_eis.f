@@ -35,6 +35,8 @@ rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv
+rtl/exec/kv_rs_taps.sv
+rtl/exec/kv_rs_lanes.sv
 rtl/exec/kv_rs_loader.sv
 rtl/exec/kv_rs_filter.sv
 rtl/exec/kv_resampler.sv

@@ -72,7 +72,29 @@ package kv_exec_pkg;
     pix_taps_t                   chroma;
   } rs_beat_t;
 
+  // DECODED TAPS
+  typedef struct packed {
+    logic [TAPS-1:0][TAP_X_W-1:0] x;
+    logic [TAPS-1:0][TAP_Y_W-1:0] y;
+    logic [PHASE_W-1:0]           phase_x;
+    logic [PHASE_W-1:0]           phase_y;
+  } taps_t;
+
+  typedef struct packed {
+    beat_info_t              info;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [SEQ_W-1:0]        frame_id;
+    logic [SOURCE_W-1:0]     source;
+    logic [BUF_IDX_W-1:0]    buffer;
+    fmt_e                    format;
+    interp_e                 interp;
+    taps_t [PIX_PER_CLK-1:0] luma;
+    taps_t                   chroma;
+  } tap_beat_t;
+
   // LOOKUPS
+  localparam int LANE_CAND = 8;  // lookups a lane can take from one beat
+
   typedef struct packed {
     logic [STREAM_W-1:0]   stream;
     logic [SOURCE_W-1:0]   source;
