@@ -40,6 +40,9 @@ rtl/exec/kv_rs_lanes.sv
 rtl/exec/kv_rs_loader.sv
 rtl/exec/kv_rs_filter.sv
 rtl/exec/kv_resampler.sv
+rtl/exec/kv_wr_addr.sv
+rtl/exec/kv_wr_data.sv
+rtl/exec/kv_wr_resp.sv
 rtl/exec/kv_writer.sv
 rtl/sched/kv_sched_pkg.sv
 rtl/sched/kv_sched_source.sv

@@ -140,6 +140,20 @@ package kv_exec_pkg;
     logic [ROW_CNT_W-1:0] rows_done;   // written rows once this burst is answered
   } rsp_rec_t;
 
+  typedef struct packed {
+    burst_t burst;
+    logic   skip;   // dropped before AW
+  } bq_entry_t;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    plane_e              plane;
+    logic [3:0]          beats;
+    logic [4:0]          last_bytes;
+    logic                skip;        // release the words, send nothing
+    logic                zero;        // send with WSTRB zero
+  } w_entry_t;
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage
