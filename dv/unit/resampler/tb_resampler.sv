@@ -114,6 +114,13 @@ module tb_resampler;
   endfunction
 
   always @(posedge i_clk) begin
+    // the cache is reset with the resampler and forgets its open lookups
+    if (!i_rst_n) begin
+      for (int l = 0; l < EX_LANES; l++) begin
+        lane_q[l].delete();
+        lane_owner[l].delete();
+      end
+    end
     for (int l = 0; l < EX_LANES; l++) begin
       if (i_rst_n && o_ex_valid[l] && i_ex_ready[l]) begin
         pending_t p;
@@ -378,7 +385,9 @@ module tb_resampler;
       foreach (stim[j]) if (int'(stim[j].beat.stream) != late_stream) rest.push_back(stim[j]);
       stim = rest;
     end
-    if (i_beat_valid && !o_beat_ready && !(late_pulse && int'(i_beat.stream) == late_stream)) begin
+    // The source is reset with the resampler, so no beat stays on offer across a reset.
+    if (i_rst_n && i_beat_valid && !o_beat_ready
+        && !(late_pulse && int'(i_beat.stream) == late_stream)) begin
       i_beat_valid <= 1'b1;
     end else if (i_rst_n && stim.size() > 0 && $urandom_range(99) >= gap_pct) begin
       i_beat <= stim[0].beat;
@@ -486,14 +495,12 @@ module tb_resampler;
     i_rst_n <= 1'b1;
 
     if (reset_beat >= 0) begin
-      // reset in traffic; the ports are quiet from the first reset edge on
-      while (beats_in < reset_beat) @(posedge i_clk);
+      // Reset in traffic. The count is read and the reset driven between clock edges, so the
+      // reset edge does not depend on the order of processes at a clock edge. The ports are quiet
+      // from the first reset edge on.
+      while (beats_in < reset_beat) @(negedge i_clk);
       i_rst_n <= 1'b0;
       @(posedge i_clk);
-      for (int l = 0; l < EX_LANES; l++) begin
-        lane_q[l].delete();
-        lane_owner[l].delete();
-      end
       for (int c = 0; c < reset_len; c++) begin
         bit quiet;
         @(negedge i_clk);
