@@ -240,8 +240,10 @@ Drop
 
 ``i_stream_drop[n]`` discards the writer's data of stream ``n``:
 
-* a beat of stream ``n`` offered in the cycle of the pulse is taken and
-  dropped, and so are the partial rows being assembled;
+* a beat of stream ``n`` offered in the cycle of the pulse is dropped, and so
+  are the partial rows being assembled. The writer takes the beat if
+  ``o_pix_ready`` is high, and otherwise the resampler withdraws it, so
+  ``i_pix_valid`` need not stay high after a refused beat of a dropped stream;
 * a burst of stream ``n`` that has not yet been offered on AW is removed
   without an error;
 * a burst of stream ``n`` already offered on AW is completed, because AXI

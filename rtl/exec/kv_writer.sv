@@ -443,9 +443,10 @@ module kv_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(luma_used_r) <= LUMA_WORDS);
   a_chroma_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(chroma_used_r) <= CHROMA_WORDS);
+  // the resampler may withdraw a beat whose stream is dropped in that cycle
   a_pix_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pix_valid && !o_pix_ready |=> i_pix_valid);
+    i_pix_valid && !o_pix_ready && !i_stream_drop[i_pix.stream] |=> i_pix_valid);
 `endif
 
 endmodule
