@@ -11,6 +11,13 @@ interface between the coordinate unit and the AXI write channels uses
 valid/ready, so backpressure from the write channels stalls the path without
 loss.
 
+In the resampler, the tap decode (``kv_rs_taps``) feeds the window loader
+(``kv_rs_loader``), which queues its line lookups per cache lane in
+``kv_rs_lanes``. The filters are in ``kv_rs_filter``. The writer assembles rows
+in ``kv_writer`` and passes each burst through the address stages
+(``kv_wr_addr``), the W channel (``kv_wr_data``) and the response queues
+(``kv_wr_resp``).
+
 Resampler
 ~~~~~~~~~
 
