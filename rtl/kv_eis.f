@@ -23,6 +23,7 @@ rtl/mesh/kv_mesh.sv
 rtl/plan/kv_plan_pkg.sv
 rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
+rtl/plan/kv_coord_lerp.sv
 rtl/plan/kv_coord.sv
 rtl/plan/kv_plan_corner.sv
 rtl/plan/kv_plan_fp.sv
@@ -40,9 +41,14 @@ rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv
+rtl/exec/kv_rs_taps.sv
+rtl/exec/kv_rs_lanes.sv
 rtl/exec/kv_rs_loader.sv
 rtl/exec/kv_rs_filter.sv
 rtl/exec/kv_resampler.sv
+rtl/exec/kv_wr_addr.sv
+rtl/exec/kv_wr_data.sv
+rtl/exec/kv_wr_resp.sv
 rtl/exec/kv_writer.sv
 rtl/sched/kv_sched_pkg.sv
 rtl/sched/kv_sched_source.sv
