@@ -165,13 +165,15 @@ horizon`` (unsigned) or until it has waited ``giveup_limit`` cycles, whichever
 comes first, and then raises its request with ``give_up`` set only in the
 second case. A request must stay valid and unchanged until it is accepted.
 
-At most one request is accepted per cycle. When both ports request in the same
-cycle, the port that was not accepted last wins, so ``o_q_ready`` of one port
-depends on ``i_q_valid`` of the other in the same cycle and a requester must not
-make its valid depend on its ready. ``o_q_ready`` is low in reset, in the first
-cycle after reset and while a sample is being added to the history, which takes
-at most 16 cycles per sample. Otherwise a request is accepted in the cycle it is
-raised.
+At most one request is accepted per cycle. ``o_q_ready`` comes from a register
+and is high on at most one port, the one that holds the grant (port 1 after
+reset). The grant moves to the other port in the cycle after that port is valid
+while the holder is either accepted or not valid. Two ports that keep requesting
+are therefore accepted in turn, and a request raised on the port without the
+grant waits one cycle. ``o_q_ready`` is also low in reset, in the first cycle
+after reset and while a sample is being added to the history, which takes at
+most 16 cycles per sample. A requester must not make its valid depend on its
+ready.
 
 The response to a request accepted in cycle ``c`` appears on ``o_r_valid`` of the
 same port in cycle ``c + 32``. Responses are therefore in order on each port and

@@ -22,7 +22,7 @@ module kv_orient
 );
 
   localparam int PORT_W = $clog2(NUM_QPORTS);
-  localparam int SEARCH_LAT = 6;  // accept to the cycle the entry pair is read out
+  localparam int SEARCH_LAT = 7;  // accept to the cycle the entry pair is read out
 
   typedef enum logic [1:0] {
     KIND_INTERP,
@@ -124,33 +124,37 @@ module kv_orient
   end
 
   // ARBITRATION
+  // The ready of each port is a registered grant. The grant stays with its
+  // port while that port holds a request that has not been accepted, and
+  // moves to the other port once that port is valid and the holder is either
+  // accepted or idle, so two requesting ports take turns.
   logic                     open_r;
   logic                     freeze_r;
-  logic        [PORT_W-1:0] last_port_r;
+  logic        [PORT_W-1:0] grant_r;
+  logic        [PORT_W-1:0] other_port;
   logic                     accept_any;
   logic        [PORT_W-1:0] accept_port;
   orient_req_t              accept_req;
 
+  assign other_port = grant_r + 1'b1;
+
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
-      o_q_ready[p] = open_r && !freeze_r;
+      o_q_ready[p] = open_r && !freeze_r && (grant_r == PORT_W'(p));
     end
-    if (i_q_valid[0] && i_q_valid[1]) begin
-      o_q_ready[last_port_r] = 1'b0;
-    end
-    accept_any  = (i_q_valid[0] && o_q_ready[0]) || (i_q_valid[1] && o_q_ready[1]);
-    accept_port = (i_q_valid[1] && o_q_ready[1]) ? PORT_W'(1) : PORT_W'(0);
-    accept_req  = i_q_req[accept_port];
+    accept_port = grant_r;
+    accept_any  = i_q_valid[grant_r] && o_q_ready[grant_r];
+    accept_req  = i_q_req[grant_r];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r      <= 1'b0;
-      last_port_r <= PORT_W'(1);
+      open_r  <= 1'b0;
+      grant_r <= PORT_W'(1);
     end else begin
       open_r <= 1'b1;
-      if (accept_any) begin
-        last_port_r <= accept_port;
+      if (i_q_valid[other_port] && (accept_any || !i_q_valid[grant_r])) begin
+        grant_r <= other_port;
       end
     end
   end
@@ -334,9 +338,8 @@ module kv_orient
   end
 
   // STAGE 5: PAIR READ
-  logic [ HIST_W-1:0] lower_pos;
-  logic [ HIST_W-1:0] upper_pos;
-  logic [STAMP_W-1:0] offset_full;
+  logic [HIST_W-1:0] lower_pos;
+  logic [HIST_W-1:0] upper_pos;
 
   always_comb begin
     unique case (kind5_r)
@@ -344,9 +347,11 @@ module kv_orient
       KIND_EARLY:  lower_pos = {oldest_seg_r, SEG_W'(0)};
       default:     lower_pos = newest_pos_r;
     endcase
-    upper_pos   = lower_pos + 1'b1;
-    offset_full = time5_r - lower5_r;
+    upper_pos = lower_pos + 1'b1;
   end
+
+  // The stamp difference is taken in two word halves over stages 5 and 6.
+  localparam int HALF_W = STAMP_W / 2;
 
   logic                 v6_r;
   info_t                info6_r;
@@ -356,7 +361,9 @@ module kv_orient
   logic                 upper_newest6_r;
   logic                 empty6_r;
   logic                 f_zero6_r;
-  logic  [    DT_W-1:0] offset6_r;
+  logic  [    HALF_W:0] offset_low6_r;
+  logic  [  HALF_W-1:0] time_high6_r;
+  logic  [  HALF_W-1:0] lower_high6_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,18 +382,22 @@ module kv_orient
       upper_newest6_r <= (upper_pos == newest_pos_r);
       empty6_r <= (kind5_r == KIND_EMPTY);
       f_zero6_r <= (kind5_r != KIND_INTERP);
-      offset6_r <= (offset_full > STAMP_W'({DT_W{1'b1}})) ? {DT_W{1'b1}} : offset_full[DT_W-1:0];
+      offset_low6_r <= {1'b0, time5_r[HALF_W-1:0]} - {1'b0, lower5_r[HALF_W-1:0]};
+      time_high6_r <= time5_r[STAMP_W-1:HALF_W];
+      lower_high6_r <= lower5_r[STAMP_W-1:HALF_W];
     end
   end
 
-  // STAGE 6: PAIR SELECT
-  entry_t lower_entry;
+  // STAGE 6: PAIR SELECT AND OFFSET
+  entry_t              lower_entry;
   // The upper entry's reciprocal belongs to the interval after the pair.
   // verilator lint_off UNUSEDSIGNAL
-  entry_t upper_entry;
+  entry_t              upper_entry;
   // verilator lint_on UNUSEDSIGNAL
-  quat_t  lower_q;
-  quat_t  upper_q;
+  quat_t               lower_q;
+  quat_t               upper_q;
+  logic   [HALF_W-1:0] offset_high;
+  logic                offset_over;
 
   always_comb begin
     lower_entry = lower_odd6_r ? pair_rdata[1] : pair_rdata[0];
@@ -403,6 +414,35 @@ module kv_orient
     end else if (upper_newest6_r) begin
       upper_q = newest_q_r[source6_r];
     end
+    offset_high = time_high6_r - lower_high6_r - HALF_W'(offset_low6_r[HALF_W]);
+    offset_over = (offset_high != '0) || (offset_low6_r[HALF_W-1:DT_W] != '0);
+  end
+
+  logic              v7_r;
+  info_t             info7_r;
+  quat_t             lower_q7_r;
+  quat_t             upper_q7_r;
+  recip_t            recip7_r;
+  logic              f_zero7_r;
+  logic   [DT_W-1:0] offset7_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v7_r <= 1'b0;
+    end else begin
+      v7_r <= v6_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v6_r) begin
+      info7_r    <= info6_r;
+      lower_q7_r <= lower_q;
+      upper_q7_r <= upper_q;
+      recip7_r   <= lower_entry.recip;
+      f_zero7_r  <= f_zero6_r;
+      offset7_r  <= offset_over ? {DT_W{1'b1}} : offset_low6_r[DT_W-1:0];
+    end
   end
 
   // NLERP
@@ -415,13 +455,13 @@ module kv_orient
   ) u_nlerp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (v6_r),
-      .i_info  (info6_r),
-      .i_qa    (lower_q),
-      .i_qb    (upper_q),
-      .i_offset(offset6_r),
-      .i_recip (lower_entry.recip),
-      .i_f_zero(f_zero6_r),
+      .i_valid (v7_r),
+      .i_info  (info7_r),
+      .i_qa    (lower_q7_r),
+      .i_qb    (upper_q7_r),
+      .i_offset(offset7_r),
+      .i_recip (recip7_r),
+      .i_f_zero(f_zero7_r),
       .o_valid (out_valid),
       .o_info  (out_info),
       .o_q     (out_q)
@@ -631,7 +671,7 @@ module kv_orient
       i_q_valid[p] && o_q_ready[p] |-> ##Q_LAT o_r_valid[p]);
   end
   a_latency_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v6_r |-> ##NLERP_LAT out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v7_r |-> ##NLERP_LAT out_valid);
   a_no_commit_under_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_r == CM_WRITE) |-> !lookup_busy);
   a_seg_port_free :

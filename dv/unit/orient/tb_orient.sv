@@ -108,7 +108,7 @@ module tb_orient;
   bit      probe_hold  [NUM_QPORTS];
   bit      probe_mark  [NUM_QPORTS];
   bit      probe_owner [NUM_QPORTS];  // the probe drives the port
-  int      last_port;
+  int      grant_port;
   int      stall_run;
   real     probe_got   [         2]                               [4];
   real     probe_qd    [         2]                               [4];
@@ -277,17 +277,16 @@ module tb_orient;
     sync_history();
     for (int p = 0; p < NUM_QPORTS; p++) q_ready_seen[p] = rst_n && q_valid[p] && q_ready[p];
     if (!rst_n) begin
-      last_port = 1;
-      stall_run = 0;
+      grant_port = 1;
+      stall_run  = 0;
     end else begin
-      // one acceptance per cycle, and the port not accepted last wins a tie
+      // one acceptance per cycle, only the port holding the grant is ready,
+      // and the grant passes to a waiting port once the holder is accepted or idle
       check(!(q_ready_seen[0] && q_ready_seen[1]), "two queries accepted in one cycle");
-      if (q_valid[0] && q_valid[1]) begin
-        check(q_ready_seen[1-last_port] && !q_ready_seen[last_port] || !(q_ready[0] || q_ready[1]),
-              $sformatf("tie won by port %0d after port %0d", q_ready_seen[1], last_port));
+      check(!q_ready[1-grant_port], $sformatf("port %0d ready without the grant", 1 - grant_port));
+      if (q_valid[1-grant_port] && (q_ready_seen[grant_port] || !q_valid[grant_port])) begin
+        grant_port = 1 - grant_port;
       end
-      if (q_ready_seen[0]) last_port = 0;
-      if (q_ready_seen[1]) last_port = 1;
       // a waiting request is refused for at most 16 cycles in a row
       if ((q_valid[0] || q_valid[1]) && !q_ready_seen[0] && !q_ready_seen[1]) begin
         stall_run++;
