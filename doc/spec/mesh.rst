@@ -153,8 +153,10 @@ and the output in a cycle without a request is not specified. A read in the
 same cycle as the write of that vertex returns the old value.
 
 ``i_stream_drop[n]`` stops stream ``n``: a row job of that stream in progress
-finishes without writing, no further rows are started, and ``o_mesh_rows[n]``
-keeps its value until the next ``i_frame_start[n]``. A frame orientation of
+writes nothing from that cycle on, no further rows are started, and
+``o_mesh_rows[n]`` keeps its value until the next ``i_frame_start[n]``. A drop
+that lands while a row is being written therefore cuts the row after the
+columns already written, and that row is never counted. A frame orientation of
 stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is discarded and
 starts no rows. ``i_frame_start[n]`` also
 cancels any row job of the previous frame still running. Reset clears every
