@@ -443,9 +443,13 @@ module tb_mesh;
 
   read_t reads [$];
 
+  bit paced [NUM_STREAMS];
+
   always @(negedge clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (hold[n] > 0) begin
+      if (paced[n]) begin
+        // the pacing test frees rows itself
+      end else if (hold[n] > 0) begin
         hold[n]--;
       end else if (int'(mesh_free[n]) + 2 < int'(mesh_rows[n])) begin
         mesh_free[n] <= mesh_free[n] + 1'b1;
@@ -647,6 +651,196 @@ module tb_mesh;
     run_frame(2, random_setup(2, 2, 1));
   endtask
 
+  // PRODUCT LOAD PACING
+  // Source 0 at 4608x2592 with 2304 cycles per row, one tick per cycle, gyro
+  // samples every 45,000 ticks with 3,600 ticks of group delay. Stream 1 is the
+  // viewfinder with the lead that the mesh specification derives for it, and
+  // stream 2 the bulk stream with a lead of -360,000 ticks. Both start at the
+  // source SOF, with the crop moved up by nearly the whole margin and 2.9
+  // degrees of roll. The last source row of a band comes from the reference
+  // vertices (the band's bottom row, two filter taps below). A consumer frees
+  // a vertex row 11,000 cycles after the last row of its last band can be
+  // released. Each preview band must find its vertex rows stored before its
+  // last row reaches its exposure midpoint.
+  localparam longint PACE_LINE = 2304;
+  localparam longint PACE_EXPOSURE = 720000;
+  localparam longint PACE_PERIOD = 45000;
+  localparam longint PACE_DELAY = 3600;
+  localparam int PACE_BANDS = 256;
+
+  longint unsigned pace_sof;
+  int              pace_sof_cycle;
+  int              row_stored_cycle[NUM_STREAMS][MESH_VTX_Y];
+  longint          band_row        [NUM_STREAMS][PACE_BANDS];
+
+  function automatic setup_t product_setup(bit preview, real pitch);
+    setup_t s;
+    s.source = 0;
+    s.width = 4608;
+    s.height = 2592;
+    s.fx = 3600.0;
+    s.fy = 3600.0;
+    s.cx = 2303.5;
+    s.cy = 1295.5;
+    s.line_time = PACE_LINE;
+    s.exposure = PACE_EXPOSURE;
+    s.sof = pace_sof;
+    s.rs_en = 1'b1;
+    s.margin_y = 129;
+    if (preview) begin
+      s.out_w = 2048;
+      s.out_h = 1536;
+      s.scale_x = 99533.0 / 65536.0;
+      s.crop_x = 191692.0 / 256.0;
+      s.lead = 406 * PACE_LINE;
+    end else begin
+      s.out_w = 3840;
+      s.out_h = 2160;
+      s.scale_x = 70779.0 / 65536.0;
+      s.crop_x = 58981.0 / 256.0;
+      s.lead = -360000;
+    end
+    s.scale_y = s.scale_x;
+    s.crop_y = 33177.0 / 256.0;
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = qmul(s.q_f, qmul(axis_angle(1, 0, 0, pitch), axis_angle(0, 0, 1, 0.05)));
+    s.frame_id = 1;
+    return s;
+  endfunction
+
+  // The pitch that moves the crop up by 95% of the margin.
+  function automatic real pace_pitch();
+    setup_t s;
+    real angle, x0, y0, x1, y1;
+    angle = 0.95 * $atan(129.0 / 3600.0);
+    s = product_setup(1'b1, angle);
+    s.rs_en = 1'b0;
+    reference_vertex(s, 16, 8, x0, y0);
+    s = product_setup(1'b1, -angle);
+    s.rs_en = 1'b0;
+    reference_vertex(s, 16, 8, x1, y1);
+    return (y0 < y1) ? angle : -angle;
+  endfunction
+
+  function automatic void pace_band_rows(int n, setup_t s);
+    int cell_h, bands, j;
+    real top[MESH_VTX_X];
+    real bottom[MESH_VTX_X];
+    real x, y, t, worst;
+    cell_h = (s.out_h + 15) >> 4;
+    bands  = (s.out_h + 15) / 16;
+    for (int k = 0; k < bands; k++) begin
+      j = (16 * k + 15) / cell_h;
+      if (j > MESH_VTX_Y - 2) j = MESH_VTX_Y - 2;
+      t = real'(16 * k + 15 - j * cell_h) / real'(cell_h);
+      worst = -1.0e9;
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        reference_vertex(s, i, j, x, top[i]);
+        reference_vertex(s, i, j + 1, x, bottom[i]);
+        y = top[i] + t * (bottom[i] - top[i]);
+        if (y > worst) worst = y;
+      end
+      band_row[n][k] = longint'($ceil(worst)) + 2;
+      if (band_row[n][k] < 0) band_row[n][k] = 0;
+      if (band_row[n][k] > s.height - 1) band_row[n][k] = s.height - 1;
+    end
+  endfunction
+
+  function automatic int pace_cycle(longint unsigned stamp);
+    return pace_sof_cycle + int'(longint'(stamp - pace_sof));
+  endfunction
+
+  // gyro history: a sample accepted every period, stamped at acceptance minus
+  // the group delay, reaches the history 200 cycles later
+  task automatic pace_imu();
+    longint unsigned accepted;
+    accepted = pace_sof - 64'(2 * PACE_PERIOD);
+    forever begin
+      while (pace_cycle(accepted + 64'(200)) > cycle) @(negedge clk);
+      newest_stamp[0] = accepted - 64'(PACE_DELAY);
+      newest_stamp[1] = newest_stamp[0];
+      accepted += 64'(PACE_PERIOD);
+    end
+  endtask
+
+  task automatic pace_consumer(int n);
+    setup_t s;
+    int cell_h, bands, last_band, done_cycle;
+    s = setup[n];
+    cell_h = (s.out_h + 15) >> 4;
+    bands = (s.out_h + 15) / 16;
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      last_band = ((j + 1) * cell_h - 1) / 16;
+      if (last_band >= bands) last_band = bands - 1;
+      done_cycle = pace_sof_cycle + int'(band_row[n][last_band] * s.line_time + s.exposure) + 11000;
+      while (cycle < done_cycle || int'(mesh_rows[n]) <= j) @(negedge clk);
+      mesh_free[n] <= VROW_W'(j + 1);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && wr_valid && (int'(wr.vcol) == MESH_VTX_X - 1)) begin
+      row_stored_cycle[wr.stream][wr.vrow] = cycle;
+    end
+  end
+
+  task automatic test_product_pace();
+    setup_t preview, bulk;
+    int cell_h, bands, j, worst_slack, midpoint;
+    real pitch;
+    pace_sof = 64'd42_000_000;
+    pace_sof_cycle = cycle + 1000;
+    pitch = pace_pitch();
+    preview = product_setup(1'b1, pitch);
+    bulk = product_setup(1'b0, pitch);
+    pace_band_rows(1, preview);
+    pace_band_rows(2, bulk);
+    paced[1] = 1'b1;
+    paced[2] = 1'b1;
+    fork
+      pace_imu();
+    join_none
+    while (cycle < pace_sof_cycle) @(negedge clk);
+    fork
+      run_frame(1, preview);
+      run_frame(2, bulk);
+      begin
+        @(negedge clk);
+        pace_consumer(1);
+      end
+      begin
+        @(negedge clk);
+        pace_consumer(2);
+      end
+    join
+    cell_h = (preview.out_h + 15) >> 4;
+    bands = preview.out_h / 16;
+    worst_slack = 1 << 30;
+    for (int k = 0; k < bands; k++) begin
+      j = (16 * k + 15) / cell_h + 1;
+      if (j > MESH_VTX_Y - 1) j = MESH_VTX_Y - 1;
+      midpoint = pace_sof_cycle + int'(band_row[1][k] * preview.line_time + (preview.exposure >> 1));
+      if (midpoint - row_stored_cycle[1][j] < worst_slack) begin
+        worst_slack = midpoint - row_stored_cycle[1][j];
+      end
+      check(row_stored_cycle[1][j] <= midpoint, $sformatf(
+            "preview band %0d: vertex row %0d stored in cycle %0d, after the midpoint of row %0d in cycle %0d",
+            k,
+            j,
+            row_stored_cycle[1][j],
+            band_row[1][k],
+            midpoint
+            ));
+    end
+    $display(
+        "%s: preview vertex rows stored at least %0d cycles before their bands' last rows reach the exposure midpoint, over %0d bands",
+        test_name, worst_slack, bands);
+    $display(
+        "%s: preview band 0 needs row %0d, rows 0 and 1 stored %0d and %0d cycles after the source SOF",
+        test_name, band_row[1][0], row_stored_cycle[1][0] - pace_sof_cycle,
+        row_stored_cycle[1][1] - pace_sof_cycle);
+  endtask
+
   initial begin
     int rs_mode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mesh_accuracy";
@@ -670,6 +864,7 @@ module tb_mesh;
       expect_col[n] = 0;
       rows_done[n] = 0;
       dropped[n] = 1'b0;
+      paced[n] = 1'b0;
     end
     fo_valid = 1'b0;
     fo = '0;
@@ -682,6 +877,7 @@ module tb_mesh;
       "mesh_give_up": test_give_up();
       "mesh_drop_reset": test_drop_reset();
       "mesh_extreme": test_extreme();
+      "mesh_product_pace": test_product_pace();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
