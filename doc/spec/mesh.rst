@@ -13,6 +13,117 @@ three shared pipelined multipliers and one reciprocal unit, and keeps the
 values of each vertex in small per-column RAMs between steps. The query times
 and the row horizons have small multipliers of their own.
 
+Viewfinder lead
+~~~~~~~~~~~~~~~
+
+A PREVIEW stream must finish each band of 16 output rows soon after the
+producer releases the last source row that the band needs. The band also needs
+the vertex row at the bottom of its mesh cell, and with ``rs_en`` set that row
+is not started before the gyro history reaches its horizon ``H(j)`` (see
+`Horizons`_). Firmware sets the stream's ``lead`` so that this wait is over
+before the band's rows are released. The rule below covers the mesh only. How
+fast the band then executes depends on the scheduler settings of the stream.
+
+Band ``k`` covers output rows ``16k`` to ``16k + 15`` and needs vertex rows up
+to ``j = floor((16k + 15) / cell_h) + 1``. The nominal row of that vertex row
+lies at most ``D`` source rows below the last source row the band needs:
+
+.. code-block:: text
+
+   D = ceil(scale_y * dv) + 2 * margin_y + 1
+
+``dv`` is the largest distance in output rows from the last row of a band down
+to the vertex row below it, ``cell_h - 15`` when ``cell_h`` is a multiple of 16
+and ``cell_h`` otherwise. One ``margin_y`` is part of the nominal row itself.
+The other covers a correction that moves the crop up by the whole margin, which
+moves the band's source rows up but leaves the horizon where it is. Roll and
+the filter taps only move the band's last row down, so they are left out.
+
+The lead must then be at least
+
+.. code-block:: text
+
+   lead >= D * line_time + group_delay + sample_period + A
+
+in timebase ticks, where ``A`` is 3,600 cycles converted to ticks. The terms
+are:
+
+* ``D * line_time`` puts ``H(j)`` at or before the exposure midpoint of the
+  band's last needed row, so no vertex row a band needs waits for gyro data of
+  rows below that row.
+* A sample stamped at or after ``H(j)`` is accepted at most
+  ``group_delay + sample_period`` ticks after ``H(j)``, because the stamp is the
+  acceptance time minus the group delay.
+* ``A`` covers the ingress and the history commit (under 200 cycles), a row job
+  of another stream already running and the row job itself, each at most
+  1,700 cycles with ``rs_en`` set (see `Scheduling of row jobs`_).
+
+With the rule met, the vertex row is stored before the band's last row reaches
+its exposure midpoint, which is half an exposure before the producer can
+release that row. The preview's horizons are then far below those of a bulk
+stream with a negative lead, so the generator always starts the preview's row
+first. The ring holds four vertex rows, so the bottom row of the next cell is
+written while the current cell is still being read. The mesh testbench checks
+the rule at the product load below, with the crop moved up by nearly the whole
+margin (test ``mesh_product_pace``).
+
+The rule does not help when a cell spans only one or two bands and another
+stream needs vertex rows as often. One row job per band of each stream then
+keeps the single row engine busy, and the engine paces the preview. The
+product's cells span six bands, and its bulk stream needs one vertex row for
+about eight of its bands, so the engine is busy for under 2% of the time.
+
+Two other settings bound the wait for a vertex row:
+
+* ``giveup_limit`` ends the wait when gyro data stops. With the rule met it
+  never engages while samples arrive, and a band can be late by up to the limit
+  when they do not.
+* At the start of a frame, rows 0 and 1 are stored two row jobs (at most
+  3,400 cycles) after the frame orientation is accepted. The lead puts the
+  smoother's horizon (``time - lead``) in the past as well, so the smoother does
+  not wait for gyro data either. A frame that starts at the source SOF releases
+  the last row of its first band at least ``16 scale_y`` line times later
+  (56,000 cycles for the product), so only bands whose rows were released
+  before their frame began, which have no latency bound, can wait for rows 0
+  and 1.
+
+For the product's viewfinder (stream 1 of the firmware example in the register
+map), the numbers are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - quantity
+     - value
+   * - ``cell_h``, ``dv``
+     - 96, 81
+   * - ``scale_y``, ``margin_y``
+     - 1.51875, 129
+   * - ``D``
+     - 124 + 258 + 1 = 383 rows
+   * - ``D * line_time``
+     - 882,432 ticks
+   * - ``group_delay``, ``sample_period``, ``A``
+     - 3,600, 45,000 and 3,600 ticks
+   * - least lead
+     - 934,632 ticks
+   * - programmed lead
+     - 406 line times, 935,424 ticks (``0x000E_4600``), 2.60 ms
+
+The price is rolling-shutter accuracy. Every query time is clamped to the
+horizon, so a vertex whose source row ``y`` is exposed after ``H(j)`` takes the
+orientation at ``H(j)``, which is ``lead - (nominal(j) - y) * line_time`` ticks
+older than its own exposure. The frame query of the smoother is held the same
+way. With the crop centered the lag is ``lead - margin_y * line_time`` (1.77 ms
+for the product), and it never exceeds ``lead`` (2.60 ms). Every vertex row lags
+by about the same time, so the skew between rows is still corrected, at the
+rate seen one lag earlier. What the viewfinder gives up is the rotation during
+the lag, ``fy * w * lag`` pixels for an angular rate ``w``. At ``fy`` = 3600
+pixels and a lag of 1.77 ms this is 0.6 pixel at 0.1 rad/s of hand shake and
+6.4 pixels in a 1 rad/s pan. A bulk stream with a negative lead gives up
+nothing.
+
 Vertex geometry
 ~~~~~~~~~~~~~~~
 
