@@ -16,6 +16,8 @@ rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv
+rtl/mesh/kv_mesh_dot.sv
+rtl/mesh/kv_mesh_query.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv

@@ -30,16 +30,9 @@ module kv_mesh_engine
     output logic        [STREAM_W-1:0] o_row_stream
 );
 
-  localparam int MUL_W = 2 * WORD_W;
-  localparam int TERM_W = 34;
-  localparam int SUM_W = TERM_W + 3;
-  localparam int DOT_LAT = 10;  // issue to write
   localparam int RECIP_WB_LAT = 3 + RECIP_LAT;  // issue to write
   localparam int DRAIN_LAT = RECIP_WB_LAT + 2;
   localparam int CNT_W = 6;
-  localparam int ROW_Q8_W = SRC_Y_W + COORD_FRAC;
-  localparam int QFIFO_DEPTH = 40;
-  localparam int QFIFO_W = STAMP_W + COL_W;
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
@@ -228,15 +221,17 @@ module kv_mesh_engine
   // REGISTER FILE
   // One small RAM per column register, all read at the issuing column, so a
   // step sees every register of its vertex in the same cycle.
-  logic [WORD_W-1:0] reg_rdata  [NUM_REGS];
-  logic              wb_valid_r;
-  reg_e              wb_dst_r;
-  logic [ COL_W-1:0] wb_col_r;
-  logic [WORD_W-1:0] wb_data_r;
-  logic              rc_valid_r;
-  logic [ COL_W-1:0] rc_col_r;
-  logic [WORD_W-1:0] rc_mant_r;
-  logic [WORD_W-1:0] rc_exp_r;
+  logic [ WORD_W-1:0] reg_rdata  [NUM_REGS];
+  logic               wb_valid_r;
+  logic               wb_store_r;
+  reg_e               wb_dst_r;
+  logic [  COL_W-1:0] wb_col_r;
+  logic [ WORD_W-1:0] wb_data_r;
+  logic [COORD_W-1:0] wb_x_r;
+  logic               rc_valid_r;
+  logic [  COL_W-1:0] rc_col_r;
+  logic [ WORD_W-1:0] rc_mant_r;
+  logic [ WORD_W-1:0] rc_exp_r;
 
   for (genvar r = 0; r < NUM_REGS; r++) begin : g_reg
     logic              wr_en;
@@ -391,191 +386,38 @@ module kv_mesh_engine
     end
   end
 
-  // SHARED MULTIPLIERS
-  logic             mul_valid [NUM_SLOTS];
-  logic [MUL_W-1:0] mul_p     [NUM_SLOTS];
-  logic             dot_issue;
+  // DOT STEPS
+  logic      dot_issue;
+  dot_side_t dot_side;
 
   assign dot_issue = s2_valid_r && ((s2_op_r == OP_DOT) || (s2_op_r == OP_OUT));
 
-  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_slot
-    kv_mul #(
-        .A_W(WORD_W),
-        .B_W(WORD_W)
-    ) u_mul (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(dot_issue),
-        .i_a    (s2_a_r[k]),
-        .i_b    (s2_b_r[k]),
-        .o_valid(mul_valid[k]),
-        .o_p    (mul_p[k])
-    );
-  end
-
-  // side band carried beside the products
-  typedef struct packed {
-    logic                 out;
-    reg_e                 dst;
-    logic [COL_W-1:0]     col;
-    logic [NUM_SLOTS-1:0] neg;
-    logic [WORD_W-1:0]    c;
-    logic [SHIFT_W-1:0]   shift;
-    logic                 invalid;
-    logic [WORD_W-1:0]    aux;
-    logic                 store;
-  } side_t;
-
-  side_t side_line_r[MUL_LAT];
-  side_t s6_side;
-
-  always_ff @(posedge i_clk) begin
-    side_line_r[0] <= '{
-        out: (s2_op_r == OP_OUT),
-        dst: s2_dst_r,
-        col: s2_col_r,
-        neg: s2_neg_r,
-        c: s2_c_r,
-        shift: s2_shift_r,
-        invalid: s2_invalid_r,
-        aux: s2_aux_r,
-        store: s2_store_r
-    };
-    for (int k = 1; k < MUL_LAT; k++) begin
-      side_line_r[k] <= side_line_r[k-1];
-    end
-  end
-
-  assign s6_side = side_line_r[MUL_LAT-1];
-
-  // SHIFT AND SIGN
-  localparam logic signed [TERM_W-1:0] TERM_MAX = {1'b0, {(TERM_W - 1) {1'b1}}};
-  localparam logic signed [TERM_W-1:0] TERM_MIN = {1'b1, {(TERM_W - 1) {1'b0}}};
-
-  logic                    s7_valid_r;
-  side_t                   s7_side_r;
-  logic signed [SUM_W-1:0] s7_term_r  [NUM_SLOTS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s7_valid_r <= 1'b0;
-    end else begin
-      s7_valid_r <= mul_valid[0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s7_side_r <= s6_side;
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      logic signed [ MUL_W-1:0] shifted;
-      logic signed [TERM_W-1:0] term;
-      shifted = $signed(mul_p[k]) >>> s6_side.shift;
-      if (shifted > MUL_W'(TERM_MAX)) begin
-        term = TERM_MAX;
-      end else if (shifted < $signed(MUL_W'(TERM_MIN))) begin
-        term = TERM_MIN;
-      end else begin
-        term = TERM_W'(shifted);
-      end
-      s7_term_r[k] <= s6_side.neg[k] ? -SUM_W'(term) : SUM_W'(term);
-    end
-  end
-
-  // SUM
-  logic                    s8_valid_r;
-  side_t                   s8_side_r;
-  logic signed [SUM_W-1:0] s8_pair_r;
-  logic signed [SUM_W-1:0] s8_rest_r;
-  logic signed [SUM_W-1:0] c_term;
-
-  // The constant term of a coordinate is Q16.16, which matches the products
-  // after their shift, so it is added the same way in both kinds of step.
-  assign c_term = SUM_W'($signed(s7_side_r.c));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s8_valid_r <= 1'b0;
-    end else begin
-      s8_valid_r <= s7_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s8_side_r <= s7_side_r;
-    s8_pair_r <= s7_term_r[0] + s7_term_r[1];
-    s8_rest_r <= s7_term_r[2] + c_term;
-  end
-
-  logic                    s9_valid_r;
-  // The last stages read only the tail of the side band.
-  // verilator lint_off UNUSEDSIGNAL
-  side_t                   s9_side_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] s9_sum_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s9_valid_r <= 1'b0;
-    end else begin
-      s9_valid_r <= s8_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s9_side_r <= s8_side_r;
-    s9_sum_r  <= s8_pair_r + s8_rest_r;
-  end
-
-  // SATURATE OR ROUND
-  localparam logic signed [SUM_W-1:0] WORD_MAX = SUM_W'(2 ** (WORD_W - 1) - 1);
-  localparam logic signed [SUM_W-1:0] WORD_MIN = -SUM_W'(2 ** (WORD_W - 1));
-  localparam logic signed [SUM_W-1:0] COORD_MAX = SUM_W'(2 ** (COORD_W - 1) - 1);
-  localparam logic signed [SUM_W-1:0] COORD_MIN = -SUM_W'(2 ** (COORD_W - 1));
-
-  logic signed [ SUM_W-1:0] rounded;
-  logic signed [WORD_W-1:0] result;
-
-  assign rounded = (s9_sum_r + SUM_W'(128)) >>> 8;
-
   always_comb begin
-    if (s9_side_r.out) begin
-      if (s9_side_r.invalid || (rounded < COORD_MIN)) begin
-        result = WORD_W'(COORD_MIN);
-      end else if (rounded > COORD_MAX) begin
-        result = WORD_W'(COORD_MAX);
-      end else begin
-        result = WORD_W'(rounded);
-      end
-    end else begin
-      if (s9_sum_r > WORD_MAX) begin
-        result = WORD_W'(WORD_MAX);
-      end else if (s9_sum_r < WORD_MIN) begin
-        result = WORD_W'(WORD_MIN);
-      end else begin
-        result = WORD_W'(s9_sum_r);
-      end
-    end
+    dot_side.out     = (s2_op_r == OP_OUT);
+    dot_side.dst     = s2_dst_r;
+    dot_side.col     = s2_col_r;
+    dot_side.neg     = s2_neg_r;
+    dot_side.c       = s2_c_r;
+    dot_side.shift   = s2_shift_r;
+    dot_side.invalid = s2_invalid_r;
+    dot_side.aux     = s2_aux_r;
+    dot_side.store   = s2_store_r;
   end
 
-  logic wb_store_r;
-  logic [COORD_W-1:0] wb_x_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= 1'b0;
-      wb_store_r <= 1'b0;
-    end else begin
-      wb_valid_r <= s9_valid_r;
-      wb_store_r <= s9_valid_r && s9_side_r.store;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wb_dst_r  <= s9_side_r.dst;
-    wb_col_r  <= s9_side_r.col;
-    wb_data_r <= result;
-    wb_x_r    <= COORD_W'(s9_side_r.aux);
-  end
+  kv_mesh_dot u_dot (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_issue   (dot_issue),
+      .i_side    (dot_side),
+      .i_a       (s2_a_r),
+      .i_b       (s2_b_r),
+      .o_wb_valid(wb_valid_r),
+      .o_wb_store(wb_store_r),
+      .o_wb_dst  (wb_dst_r),
+      .o_wb_col  (wb_col_r),
+      .o_wb_data (wb_data_r),
+      .o_wb_x    (wb_x_r)
+  );
 
   // RECIPROCAL
   localparam int RC_LINE = RECIP_LAT;
@@ -624,104 +466,38 @@ module kv_mesh_engine
     rc_exp_r  <= WORD_W'({rc_invalid_line_r[RC_LINE-1] || recip_zero, recip_exp});
   end
 
-  // QUERY TIME
-  logic                     time_valid;
-  logic [ROW_Q8_W+WORD_W:0] time_p;
-  logic [        COL_W-1:0] q_col_line_r[MUL_LAT];
-  logic                     query_issue;
+  // QUERIES
+  logic query_issue;
 
   assign query_issue = s2_valid_r && (s2_op_r == OP_QUERY);
 
-  always_ff @(posedge i_clk) begin
-    q_col_line_r[0] <= s2_col_r;
-    for (int k = 1; k < MUL_LAT; k++) begin
-      q_col_line_r[k] <= q_col_line_r[k-1];
-    end
-  end
-
-  kv_mul #(
-      .A_W(ROW_Q8_W + 1),
-      .B_W(WORD_W)
-  ) u_mul_time (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(query_issue),
-      .i_a    ({1'b0, s2_row_q8_r}),
-      .i_b    (line_time_r),
-      .o_valid(time_valid),
-      .o_p    (time_p)
+  kv_mesh_query u_query (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_issue    (query_issue),
+      .i_col      (s2_col_r),
+      .i_row_q8   (s2_row_q8_r),
+      .i_line_time(line_time_r),
+      .i_time_base(time_base_r),
+      .i_source   (source_r),
+      .i_horizon  (job_r.horizon),
+      .i_give_up  (job_r.give_up),
+      .o_q_valid  (o_q_valid),
+      .i_q_ready  (i_q_ready),
+      .o_q_req    (o_q_req)
   );
-
-  // Offset plus base, split at bit 32 to keep each add within one word.
-  logic               tq_valid_r;
-  logic [       32:0] tq_low_r;
-  logic [       31:0] tq_high_r;
-  logic [  COL_W-1:0] tq_col_r;
-  logic               tf_valid_r;
-  logic [STAMP_W-1:0] tf_time_r;
-  logic [  COL_W-1:0] tf_col_r;
-  logic [STAMP_W-1:0] time_offset;
-
-  assign time_offset = STAMP_W'(time_p >> COORD_FRAC);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tq_valid_r <= 1'b0;
-      tf_valid_r <= 1'b0;
-    end else begin
-      tq_valid_r <= time_valid;
-      tf_valid_r <= tq_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    tq_low_r  <= {1'b0, time_base_r[31:0]} + {1'b0, time_offset[31:0]};
-    tq_high_r <= time_base_r[63:32] + time_offset[63:32];
-    tq_col_r  <= q_col_line_r[MUL_LAT-1];
-    tf_time_r <= {tq_high_r + 32'(tq_low_r[32]), tq_low_r[31:0]};
-    tf_col_r  <= tq_col_r;
-  end
-
-  // QUERY QUEUE
-  // Holds a whole row of queries, so issue never waits for the orientation unit.
-  logic                             qf_push_ready;
-  logic                             qf_pop_valid;
-  logic [              QFIFO_W-1:0] qf_pop_data;
-  logic [$clog2(QFIFO_DEPTH+1)-1:0] qf_count;
-
-  kv_fifo #(
-      .WIDTH(QFIFO_W),
-      .DEPTH(QFIFO_DEPTH)
-  ) u_query_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(tf_valid_r),
-      .o_push_ready(qf_push_ready),
-      .i_push_data ({tf_time_r, tf_col_r}),
-      .o_pop_valid (qf_pop_valid),
-      .i_pop_ready (i_q_ready),
-      .o_pop_data  (qf_pop_data),
-      .o_count     (qf_count)
-  );
-
-  assign o_q_valid          = qf_pop_valid;
-  assign o_q_req.source     = source_r;
-  assign o_q_req.time_stamp = qf_pop_data[QFIFO_W-1:COL_W];
-  assign o_q_req.horizon    = job_r.horizon;
-  assign o_q_req.give_up    = job_r.give_up;
-  assign o_q_req.tag        = QTAG_W'(qf_pop_data[COL_W-1:0]);
 
   // VERTEX STORE
-  assign o_store_valid      = wb_store_r && !cancel_r && !i_cancel;
-  assign o_store.stream     = job_r.stream;
-  assign o_store.frame_id   = job_r.frame_id;
-  assign o_store.vrow       = job_r.vrow;
-  assign o_store.vcol       = wb_col_r;
-  assign o_store.vtx.x      = wb_x_r;
-  assign o_store.vtx.y      = COORD_W'(wb_data_r);
-  assign o_store.horizon    = job_r.horizon;
-  assign o_row_done         = o_store_valid && (wb_col_r == COL_W'(NUM_COLS - 1));
-  assign o_row_stream       = job_r.stream;
+  assign o_store_valid    = wb_store_r && !cancel_r && !i_cancel;
+  assign o_store.stream   = job_r.stream;
+  assign o_store.frame_id = job_r.frame_id;
+  assign o_store.vrow     = job_r.vrow;
+  assign o_store.vcol     = wb_col_r;
+  assign o_store.vtx.x    = wb_x_r;
+  assign o_store.vtx.y    = COORD_W'(wb_data_r);
+  assign o_store.horizon  = job_r.horizon;
+  assign o_row_done       = o_store_valid && (wb_col_r == COL_W'(NUM_COLS - 1));
+  assign o_row_stream     = job_r.stream;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -730,25 +506,14 @@ module kv_mesh_engine
     else $fatal(1, "a step must write back before the next step reads its column");
   end
 
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tf_valid_r |-> qf_push_ready);
   a_response_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> (i_r_rsp.tag[COL_W-1:0] == COL_W'(resp_count_r)));
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> (state_r == ST_RUN) || (state_r == ST_WAIT_Q));
-  a_query_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_q_valid && !i_q_ready |=> o_q_valid && $stable(
-      o_q_req
-  ));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
-  a_dot_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dot_issue |-> ##(DOT_LAT-2) wb_valid_r);
-  a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(qf_count) <= NUM_COLS);
 `endif
 
 endmodule

@@ -13,6 +13,8 @@ package kv_mesh_pkg;
   localparam int ITERATIONS = 2;  // rolling-shutter solve
   localparam int Q28_ONE = 1 << 28;
   localparam int SZ_MIN = 1 << 24;  // 1/16 in Q4.28
+  localparam int DOT_LAT = 10;  // dot step, issue to write
+  localparam int ROW_Q8_W = kv_pkg::SRC_Y_W + kv_pkg::COORD_FRAC;
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {
@@ -271,6 +273,19 @@ package kv_mesh_pkg;
     endcase
     return instr;
   endfunction
+
+  // DOT STEP SIDE BAND
+  typedef struct packed {
+    logic                 out;
+    reg_e                 dst;
+    logic [COL_W-1:0]     col;
+    logic [NUM_SLOTS-1:0] neg;
+    logic [WORD_W-1:0]    c;
+    logic [SHIFT_W-1:0]   shift;
+    logic                 invalid;
+    logic [WORD_W-1:0]    aux;
+    logic                 store;
+  } dot_side_t;
 
   // JOB
   typedef struct packed {

@@ -4,6 +4,8 @@ rtl/common/kv_ram_1r1w.sv
 rtl/common/kv_mul.sv
 rtl/common/kv_recip.sv
 rtl/mesh/kv_mesh_pkg.sv
+rtl/mesh/kv_mesh_dot.sv
+rtl/mesh/kv_mesh_query.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv
