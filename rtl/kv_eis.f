@@ -12,6 +12,7 @@ rtl/orient/kv_quat_mac.sv
 rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
+rtl/orient/kv_orient_search.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv

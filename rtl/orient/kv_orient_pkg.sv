@@ -46,6 +46,32 @@ package kv_orient_pkg;
   localparam int ENTRY_W = $bits(entry_t);
   localparam int SEGWORD_W = SEG_LEN * STAMP_W;
 
+  // LOOKUP
+  localparam int QPORT_W = $clog2(kv_pkg::NUM_QPORTS);
+  localparam int STAMP_HALF_W = kv_pkg::STAMP_W / 2;
+
+  typedef struct packed {
+    logic [QPORT_W-1:0]        port;
+    logic [kv_pkg::QTAG_W-1:0] tag;
+    logic                      before_oldest;
+    logic                      after_newest;
+    logic                      give_up;
+  } query_info_t;
+
+  // a found pair, with the stamp difference taken over its low half
+  typedef struct packed {
+    query_info_t                 info;
+    logic [kv_pkg::SOURCE_W-1:0] source;
+    logic                        lower_odd;
+    logic                        lower_newest;
+    logic                        upper_newest;
+    logic                        empty;
+    logic                        f_zero;
+    logic [STAMP_HALF_W:0]       offset_low;
+    logic [STAMP_HALF_W-1:0]     time_high;
+    logic [STAMP_HALF_W-1:0]     lower_high;
+  } pair_sel_t;
+
   // QUATERNION HELPERS
   function automatic lanes_t quat_to_lanes(input quat_t q);
     lanes_t lanes;

@@ -9,6 +9,7 @@ rtl/orient/kv_quat_mac.sv
 rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
+rtl/orient/kv_orient_search.sv
 rtl/orient/kv_orient.sv
 dv/unit/orient/orient_tb_pkg.sv
 dv/unit/orient/tb_orient.sv
