@@ -404,9 +404,6 @@ module kv_eis
   );
 
   // PLANNER
-  logic                fp_err_valid;
-  logic [STREAM_W-1:0] fp_err_stream;
-
   kv_planner u_planner (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -436,8 +433,6 @@ module kv_eis
   );
 
   // TILE CACHE AND READ MASTER
-  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
-
   kv_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
