@@ -874,6 +874,13 @@ The IMU registers are written once before any commit. The example takes the
 gyro at 8 kHz, a 10 us group delay, and a gap limit of one and a half sample
 periods. The mounting matrices keep their identity reset values.
 
+The give-up limit must be longer than the longest wait of any stream for its
+horizon, or that stream's vertex rows give up and take the newest orientation.
+Here the longest wait is the first vertex row of stream 2, whose nominal row
+lies about 258 source rows into the frame and whose lead is -360,000 ticks, so
+it waits about 258 x 2,304 + 360,000 = 954,432 cycles after its SOF stamp. The
+example sets 1,441,792 cycles (4.0 ms), which leaves room above that.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 22 18 48
@@ -896,8 +903,8 @@ periods. The mounting matrices keep their identity reset values.
      - round(2^48 / 360e6)
    * - ``0x118``
      - ``IMU_GIVEUP_LIMIT``
-     - ``0x0005_7E40``
-     - 360000 cycles, 1 ms
+     - ``0x0016_0000``
+     - 1,441,792 cycles, 4.0 ms
 
 Source 0
 ^^^^^^^^
@@ -970,8 +977,13 @@ Streams 1 and 2
 Stream 1 is the viewfinder. It runs on the external 120 Hz trigger, so one
 frame in two re-reads a complete source frame. Its token bucket gives a block
 every 1,500 cycles, against the 1,953 cycles per block that 1,536 blocks in
-1/120 s need, and it owns six cache ways. Stream 2 runs on the source SOF, owns the other two
-ways and waits 1 ms past each row for real gyro data (negative lead). Both
+1/120 s need, and it owns six cache ways. Its lead follows the viewfinder rule
+of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of
+1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must
+be at least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
+programs 406 line times, 935,424 ticks. Stream 2 runs on the source SOF, owns
+the other two ways and waits 1 ms past each row for real gyro data (negative
+lead). Both
 read windows cover the three source buffers, from ``0x8000_0000`` to
 ``0x86C0_0000``. The output of stream 1 is placed at ``0xA000_0000`` in two
 buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
@@ -1079,9 +1091,9 @@ both streams.
      - ``0x0000_0000``
      - 1296 rows, unused by stream 2
    * - ``STM_LEAD`` (+0x5C)
-     - ``0x0000_5A00``
+     - ``0x000E_4600``
      - ``0xFFFA_81C0``
-     - 10 rows (stream 1), -360000 ticks (stream 2)
+     - 406 rows (stream 1), -360000 ticks (stream 2)
    * - ``STM_PROD_TIMEOUT`` (+0x60)
      - ``0x000A_FC80``
      - ``0x000A_FC80``
