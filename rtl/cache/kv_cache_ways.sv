@@ -176,8 +176,20 @@ module kv_cache_ways
     return 1'b1;
   endfunction
 
+  // The scheduler grants reserves only while they fit in the MSHR file.
+  function automatic int reserve_sum();
+    int sum;
+    sum = 0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      sum += int'(i_reserve_held[n]);
+    end
+    return sum;
+  endfunction
+
   a_way_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_exclusive());
+  a_reserve_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sum() <= NUM_MSHRS);
 `endif
 
 endmodule

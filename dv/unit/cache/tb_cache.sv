@@ -1262,8 +1262,10 @@ module tb_cache;
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 120, 120, CLASS_BULK, 4, 1, 0);
         set_stream(1, 8'b0000_1100, FMT_NV12, SCALE_1_00, 100, 0, CLASS_PREVIEW, 4, 1, 0);
         set_stream(2, 8'b1111_0000, FMT_NV12, SCALE_1_00, 100, 20, CLASS_BULK, 4, 1, 0);
-        // aborted: the enable is clear, the active bank keeps its reserve
-        cfg[0].enable = 1'b0;
+        // aborted: the enable is clear, the active bank keeps its reserve and
+        // the scheduler has taken the held reserve back
+        cfg[0].enable   = 1'b0;
+        reserve_held[0] = '0;
       end
       "cache_reserve_handover": begin
         set_stream(0, 8'b0000_1111, FMT_NV12, SCALE_1_00, 100, 90, CLASS_PREVIEW, 4, 1, 0);
