@@ -20,7 +20,7 @@ module kv_plan_corner
     input logic    [RECIP_W-1:0] i_recip_x,
     input logic    [RECIP_W-1:0] i_recip_y,
 
-    // plane coordinates, seven cycles later
+    // plane coordinates, eight cycles later
     output logic          o_valid,
     output logic          o_first,
     output logic          o_last,
@@ -28,6 +28,14 @@ module kv_plan_corner
     output logic    [1:0] o_strip,
     output vertex_t       o_pix  [2]  // [plane]
 );
+
+  localparam int DIFF_SPLIT = 20;  // lower bits of a horizontal difference
+  localparam int PART_W = LERP_W + 1 - DIFF_SPLIT + WEIGHT_W - WEIGHT_SPLIT + 2;
+  localparam int PARTS = 4;
+  localparam int PART_UPPER_HI = 0;
+  localparam int PART_LOWER_HI = 1;
+  localparam int PART_UPPER_LO = 2;
+  localparam int PART_LOWER_LO = 3;
 
   // STAGE 2: WEIGHTS AND VERTICAL DIFFERENCES
   logic                       q2_valid_r;
@@ -162,14 +170,16 @@ module kv_plan_corner
     end
   end
 
-  // STAGE 6: HORIZONTAL PRODUCTS
+  // STAGE 6: HORIZONTAL PARTIAL PRODUCTS
+  // Each weight part multiplies the upper and the lower bits of the difference
+  // apart, so no product of this stage carries across the full width.
   logic                     q6_valid_r;
   logic                     q6_first_r;
   logic                     q6_last_r;
   logic                     q6_end_r;
   logic        [       1:0] q6_strip_r;
   logic signed [LERP_W-1:0] q6_left_r  [2][2];
-  pixel_prod_t              q6_scaled_r[2][2];
+  logic signed [PART_W-1:0] q6_part_r  [2][2] [PARTS];  // [plane][coordinate][part]
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -187,18 +197,30 @@ module kv_plan_corner
     q6_left_r  <= q5_left_r;
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
-        q6_scaled_r[p][c] <= pixel_scale(q5_diff_r[p][c], q5_wx_r);
+        logic signed [    LERP_W-DIFF_SPLIT:0] upper;
+        logic signed [           DIFF_SPLIT:0] lower;
+        logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
+        logic signed [         WEIGHT_SPLIT:0] w_lo;
+        upper = q5_diff_r[p][c][LERP_W:DIFF_SPLIT];
+        lower = {1'b0, q5_diff_r[p][c][DIFF_SPLIT-1:0]};
+        w_hi  = {1'b0, q5_wx_r[WEIGHT_W-1:WEIGHT_SPLIT]};
+        w_lo  = {1'b0, q5_wx_r[WEIGHT_SPLIT-1:0]};
+        q6_part_r[p][c][PART_UPPER_HI] <= PART_W'(upper * w_hi);
+        q6_part_r[p][c][PART_LOWER_HI] <= PART_W'(lower * w_hi);
+        q6_part_r[p][c][PART_UPPER_LO] <= PART_W'(upper * w_lo);
+        q6_part_r[p][c][PART_LOWER_LO] <= PART_W'(lower * w_lo);
       end
     end
   end
 
-  // STAGE 7: ROUNDED COORDINATES
-  logic          q7_valid_r;
-  logic          q7_first_r;
-  logic          q7_last_r;
-  logic          q7_end_r;
-  logic    [1:0] q7_strip_r;
-  vertex_t       q7_pix_r   [2];  // [plane], chroma still in the luma plane
+  // STAGE 7: HORIZONTAL PRODUCTS
+  logic                     q7_valid_r;
+  logic                     q7_first_r;
+  logic                     q7_last_r;
+  logic                     q7_end_r;
+  logic        [       1:0] q7_strip_r;
+  logic signed [LERP_W-1:0] q7_left_r  [2][2];
+  pixel_prod_t              q7_scaled_r[2][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,19 +235,24 @@ module kv_plan_corner
     q7_last_r  <= q6_last_r;
     q7_end_r   <= q6_end_r;
     q7_strip_r <= q6_strip_r;
+    q7_left_r  <= q6_left_r;
     for (int p = 0; p < 2; p++) begin
-      q7_pix_r[p].x <= pixel_round(q6_left_r[p][0], q6_scaled_r[p][0]);
-      q7_pix_r[p].y <= pixel_round(q6_left_r[p][1], q6_scaled_r[p][1]);
+      for (int c = 0; c < 2; c++) begin
+        q7_scaled_r[p][c].hi <= (PPART_W'(q6_part_r[p][c][PART_UPPER_HI]) <<< DIFF_SPLIT)
+                              + PPART_W'(q6_part_r[p][c][PART_LOWER_HI]);
+        q7_scaled_r[p][c].lo <= (PPART_W'(q6_part_r[p][c][PART_UPPER_LO]) <<< DIFF_SPLIT)
+                              + PPART_W'(q6_part_r[p][c][PART_LOWER_LO]);
+      end
     end
   end
 
-  // STAGE 8: PLANE COORDINATES
+  // STAGE 8: ROUNDED COORDINATES
   logic          q8_valid_r;
   logic          q8_first_r;
   logic          q8_last_r;
   logic          q8_end_r;
   logic    [1:0] q8_strip_r;
-  vertex_t       q8_pix_r   [2];
+  vertex_t       q8_pix_r   [2];  // [plane], chroma still in the luma plane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,21 +263,48 @@ module kv_plan_corner
   end
 
   always_ff @(posedge i_clk) begin
-    q8_first_r  <= q7_first_r;
-    q8_last_r   <= q7_last_r;
-    q8_end_r    <= q7_end_r;
-    q8_strip_r  <= q7_strip_r;
-    q8_pix_r[0] <= q7_pix_r[0];
-    q8_pix_r[1] <= to_chroma(q7_pix_r[1]);
+    q8_first_r <= q7_first_r;
+    q8_last_r  <= q7_last_r;
+    q8_end_r   <= q7_end_r;
+    q8_strip_r <= q7_strip_r;
+    for (int p = 0; p < 2; p++) begin
+      q8_pix_r[p].x <= pixel_round(q7_left_r[p][0], q7_scaled_r[p][0]);
+      q8_pix_r[p].y <= pixel_round(q7_left_r[p][1], q7_scaled_r[p][1]);
+    end
+  end
+
+  // STAGE 9: PLANE COORDINATES
+  logic          q9_valid_r;
+  logic          q9_first_r;
+  logic          q9_last_r;
+  logic          q9_end_r;
+  logic    [1:0] q9_strip_r;
+  vertex_t       q9_pix_r   [2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q9_valid_r <= 1'b0;
+    end else begin
+      q9_valid_r <= q8_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q9_first_r  <= q8_first_r;
+    q9_last_r   <= q8_last_r;
+    q9_end_r    <= q8_end_r;
+    q9_strip_r  <= q8_strip_r;
+    q9_pix_r[0] <= q8_pix_r[0];
+    q9_pix_r[1] <= to_chroma(q8_pix_r[1]);
   end
 
 
-  assign o_valid = q8_valid_r;
-  assign o_first = q8_first_r;
-  assign o_last  = q8_last_r;
-  assign o_end   = q8_end_r;
-  assign o_strip = q8_strip_r;
-  assign o_pix   = q8_pix_r;
+  assign o_valid = q9_valid_r;
+  assign o_first = q9_first_r;
+  assign o_last  = q9_last_r;
+  assign o_end   = q9_end_r;
+  assign o_strip = q9_strip_r;
+  assign o_pix   = q9_pix_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -30,16 +30,19 @@ module kv_plan_lookup
 
   // Stage 1 names the line, stage 2 forms its offset in the plane and stage 3
   // holds the request on the port. A full port stalls all three.
+  // The buffer base is built over three cycles from the frame record, which
+  // stays constant while the frame's lookups run, so no add follows another.
+  logic [ADDR_W-1:0] buf_offset_r[NUM_STREAMS];
   logic [ADDR_W-1:0] base_r      [NUM_STREAMS];
   logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS] [2];
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       logic [ADDR_W-1:0] stride;
-      logic [ADDR_W-1:0] offset;
       stride = ADDR_W'(i_frame[n].src.buf_stride);
-      offset = (i_frame[n].src_buf[0] ? stride : '0) + (i_frame[n].src_buf[1] ? (stride << 1) : '0);
-      base_r[n]          <= i_frame[n].src.base + offset;
+      buf_offset_r[n] <= (i_frame[n].src_buf[0] ? stride : '0)
+                       + (i_frame[n].src_buf[1] ? (stride << 1) : '0);
+      base_r[n] <= i_frame[n].src.base + buf_offset_r[n];
       plane_base_r[n][0] <= base_r[n];
       plane_base_r[n][1] <= base_r[n] + ADDR_W'(i_frame[n].src.chroma_offset);
     end
@@ -67,9 +70,12 @@ module kv_plan_lookup
   assign o_credit_ok = (TRK_CNT_W + 1)'(trk_count) + (TRK_CNT_W + 1)'(e1_valid_r) + (TRK_CNT_W + 1)'(e2_valid_r)
                    + (TRK_CNT_W + 1)'(e3_valid_r) < (TRK_CNT_W + 1)'(TRK_DEPTH);
 
+  // The pitch is a multiple of 64, so only its upper bits enter the product.
   function automatic logic [SRC_Y_W+PITCH_W-1:0] row_offset(input logic [SRC_Y_W-1:0] row,
-                                                            input logic [PITCH_W-1:0] pitch);
-    return (SRC_Y_W + PITCH_W)'(row) * (SRC_Y_W + PITCH_W)'(pitch);
+                                                            input logic [PITCH_W-7:0] pitch);
+    logic [SRC_Y_W+PITCH_W-7:0] lines;
+    lines = (SRC_Y_W + PITCH_W - 6)'(row) * (SRC_Y_W + PITCH_W - 6)'(pitch);
+    return {lines, 6'd0};
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -97,7 +103,7 @@ module kv_plan_lookup
           track_row(
               e1_trk_r.cursor.plane, e1_trk_r.cursor.luma_row, e1_trk_r.cursor.chroma_row
           ),
-          i_frame[e1_trk_r.stream].src.pitch
+          i_frame[e1_trk_r.stream].src.pitch[PITCH_W-1:6]
       )) + (ADDR_W'(e1_trk_r.cursor.col) << 6);
       e3_trk_r <= e2_trk_r;
       e3_oldest_r <= e2_oldest_r;
