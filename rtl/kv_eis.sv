@@ -343,6 +343,10 @@ module kv_eis
   );
 
   // SCHEDULER
+  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
+  logic                                   fp_err_valid;
+  logic [   STREAM_W-1:0]                 fp_err_stream;
+
   kv_sched u_sched (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
@@ -365,6 +369,7 @@ module kv_eis
       .i_sof_stamp        (i_sof_stamp),
       .i_rows_released    (i_rows_released),
       .i_trigger          (i_trigger),
+      .o_reserve_held     (reserve_held),
       .o_frame            (frame),
       .o_frame_start      (frame_start),
       .o_stream_drop      (stream_drop),
@@ -376,6 +381,8 @@ module kv_eis
       .i_walk_done        (walk_done),
       .o_rows_avail       (rows_avail),
       .i_row_wait         (row_wait),
+      .i_fp_err_valid     (fp_err_valid),
+      .i_fp_err_stream    (fp_err_stream),
       .o_invalidate       (invalidate),
       .o_retired_seq      (retired_seq),
       .i_fill_busy        (fill_busy),
@@ -397,9 +404,6 @@ module kv_eis
   );
 
   // PLANNER
-  logic                fp_err_valid;
-  logic [STREAM_W-1:0] fp_err_stream;
-
   kv_planner u_planner (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -429,8 +433,6 @@ module kv_eis
   );
 
   // TILE CACHE AND READ MASTER
-  logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
-
   kv_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -464,6 +466,10 @@ module kv_eis
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
       .i_stream_cfg  (stream_cfg),
+      .i_sof         (i_sof),
+      .i_sof_buf     (i_sof_buf),
+      .i_frame       (frame),
+      .i_frame_start (frame_start),
       .i_rrq_valid   (rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),

@@ -11,5 +11,6 @@ rtl/plan/kv_plan_jobs.sv
 rtl/plan/kv_plan_step.sv
 rtl/plan/kv_plan_lookup.sv
 rtl/plan/kv_planner.sv
+rtl/plan/kv_coord_lerp.sv
 rtl/plan/kv_coord.sv
 dv/unit/planner/tb_planner.sv
