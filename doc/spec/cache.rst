@@ -286,8 +286,10 @@ an MSHR to an older block, shows by the cycle of its ``PF_DONE`` answer, and a
 fill clears its bit two cycles after it is written.
 
 The cache takes way masks, quotas, held reserves and ``i_retired_seq`` through a
-register, so a change reaches the pin and MSHR rules one cycle later. A
-retirement seen a cycle late only keeps a pin live for that cycle.
+register, so a change reaches the pin rules one cycle later. The MSHR check of
+a decision is formed in the cycle before it, so a change of a quota or a held
+reserve reaches the MSHR rule two cycles later. A retirement seen a cycle late
+only keeps a pin live for that cycle.
 
 Execute lookups
 ~~~~~~~~~~~~~~~

@@ -271,16 +271,27 @@ module kv_cache_mshr
   a_counts_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_match());
 
-  function automatic logic [SUM_W-1:0] others_unused(input logic [STREAM_W-1:0] stream);
-    logic [SUM_W-1:0] sum;
-    sum = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if ((STREAM_W'(s) != stream) && (SUM_W'(i_reserve[s]) > used_r[s])) begin
-        sum = sum + SUM_W'(i_reserve[s]) - used_r[s];
+  // The check of a decision is formed in the cycle before it, from the
+  // reserves of that cycle, so a reserve that changes meanwhile counts from the
+  // next decision on. The sums are signals, so the assertion samples them with
+  // the counts of the decision cycle.
+  logic [MSHR_CNT_W-1:0] reserve_prev_r[NUM_STREAMS];
+  logic [     SUM_W-1:0] others_unused [NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    reserve_prev_r <= i_reserve;
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      others_unused[n] = '0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if ((s != n) && (SUM_W'(reserve_prev_r[s]) > used_r[s])) begin
+          others_unused[n] = others_unused[n] + SUM_W'(reserve_prev_r[s]) - used_r[s];
+        end
       end
     end
-    return sum;
-  endfunction
+  end
 
   a_alloc_from_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -296,9 +307,7 @@ module kv_cache_mshr
     i_alloc |-> used_r[i_alloc_stream] < SUM_W'(i_quota[i_alloc_stream]));
   a_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> SUM_W'(free_cnt_r) > others_unused(
-      i_alloc_stream
-  ));
+    i_alloc |-> SUM_W'(free_cnt_r) > others_unused[i_alloc_stream]);
   a_merge_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge |-> held_r[i_merge_idx]);
 `endif

@@ -975,6 +975,25 @@ module tb_cache;
     return (held_cnt[n] < int'(cfg[n].mshr_quota)) && (free > others);
   endfunction
 
+  typedef struct {
+    bit low;   // allowed with the smaller reserve
+    bit high;  // allowed with the larger reserve
+  } bool_pair_t;
+
+  // The rule with stream m's reserve at each of two values.
+  function automatic bool_pair_t may_alloc_either(input int n, input int m, input int low,
+                                                  input int high);
+    bool_pair_t result;
+    logic [MSHR_CNT_W-1:0] saved;
+    saved = reserve_held[m];
+    reserve_held[m] = MSHR_CNT_W'(low);
+    result.low = model_may_alloc(n);
+    reserve_held[m] = MSHR_CNT_W'(high);
+    result.high = model_may_alloc(n);
+    reserve_held[m] = saved;
+    return result;
+  endfunction
+
   // One line per set for each stream, so an oldest lookup always finds a way.
   function automatic line_tag_t fresh_line(input int n);
     line_tag_t t;
@@ -1133,11 +1152,45 @@ module tb_cache;
     check(taken == 90, $sformatf("stream 1 took %0d MSHRs with a reserve of 90", taken));
     take_mshrs(0, 200, taken);
     check(taken == 0, $sformatf("stream 0 took %0d MSHRs with its reserve used", taken));
-    release_mshrs(0);
     release_mshrs(1);
+    release_mshrs(2);
+
+    // Stream 1's reserve moves between 20 and 90 every few cycles while stream
+    // 2 allocates. A decision may use the reserve of either value, so an
+    // allocation must be allowed by the smaller one and a refusal by the larger.
+    fork
+      begin
+        for (int k = 0; k < 80; k++) begin
+          reserve_held[1] <= MSHR_CNT_W'((k % 2 == 0) ? 90 : 20);
+          repeat ($urandom_range(3, 1)) @(posedge clk);
+        end
+        reserve_held[1] <= MSHR_CNT_W'(90);
+      end
+      begin
+        for (int k = 0; k < 40; k++) begin
+          pf_status_e status;
+          bool_pair_t allowed;
+          allowed = may_alloc_either(2, 1, 20, 90);
+          send_lookup(2, fresh_line(2), 0, 1'b1, status);
+          check((status == PF_DONE) ? allowed.low : !allowed.high, $sformatf(
+                "stream 2 holding %0d MSHRs while reserve 1 moves: status %s",
+                held_cnt[2],
+                status.name()
+                ));
+          if (status == PF_DONE) begin
+            held_cnt[2]++;
+          end
+        end
+      end
+    join
+    repeat (6) @(posedge clk);
+    check(held_cnt[2] >= 8, $sformatf("stream 2 took %0d MSHRs while reserve 1 moved", held_cnt[2]
+          ));
+    release_mshrs(0);
     release_mshrs(2);
     hold_reads = 1'b0;
   endtask
+
 
   task automatic expect_lookup(input int n, input line_tag_t t, input int seq, input bit oldest,
                                input pf_status_e expect_status, input string what);
