@@ -19,8 +19,10 @@ module kv_coord
     output coord_beat_t                o_beat
 );
 
-  localparam int NUM_BUF = 3;
-  localparam int BUF_W = 2;
+  // A fourth buffer lets a full block fetch its columns while two short blocks ahead of it are
+  // sent, and keeps every buffer index in range.
+  localparam int NUM_BUF = 4;
+  localparam int BUF_W = $clog2(NUM_BUF);
   localparam int NUM_COLS = 5;  // three luma columns, two chroma columns
   localparam int NUM_PIX = PIX_PER_CLK + 1;  // four luma lanes, one chroma pair
   localparam int CHROMA = PIX_PER_CLK;

@@ -282,7 +282,7 @@ module tb_coord;
   // NARROW EDGE PAIRS
   // Streams 0 and 1 end each block row with a block four pixels wide, and stream 2 has full blocks
   // over the most vertex columns a block can touch. Each round offers the two edge blocks and then
-  // a full block, back to back.
+  // a full block, back to back. With EDGE_ROWS under 16 the edge blocks are the bottom corners.
   task automatic setup_edge_pairs();
     for (int n = 0; n < 2; n++) begin
       out_w[n] = 128 * $urandom_range(2, 31) + 4;
@@ -304,13 +304,14 @@ module tb_coord;
       $display("%s: edge pairs, stream %0d out %0dx%0d cell %0dx%0d", test_name, n, out_w[n],
                out_h[n], cell_w_of(n), cell_h_of(n));
     end
-    for (int k = 0; k < edge_pairs; k++) begin
-      for (int n = 0; n < 3; n++) begin
+    // A full block leads, so that every round starts from a running unit.
+    for (int k = -1; k < edge_pairs; k++) begin
+      for (int n = (k < 0) ? 2 : 0; n < 3; n++) begin
         block_t b;
         b.stream = STREAM_W'(n);
         b.seq    = next_seq[n];
-        b.bx     = BX_W'((n < 2) ? (out_w[n] + 127) / 128 - 1 : k % 2);
-        b.by     = BY_W'((n < 2) ? ((edge_rows < 16) ? (out_h[n] + 15) / 16 - 1 : k) : k / 2);
+        b.bx     = BX_W'((n < 2) ? (out_w[n] + 127) / 128 - 1 : (k + 1) % 2);
+        b.by     = BY_W'((n < 2) ? ((edge_rows < 16) ? (out_h[n] + 15) / 16 - 1 : k) : (k + 1) / 2);
         next_seq[n]++;
         pending.push_back(b);
       end
@@ -435,9 +436,9 @@ module tb_coord;
     if (!$value$plusargs("MAX_ERRORS=%d", max_errors)) max_errors = 20;
     if (!$value$plusargs("EDGE_PAIRS=%d", edge_pairs)) edge_pairs = 0;
     if (!$value$plusargs("EDGE_ROWS=%d", edge_rows)) edge_rows = 16;
-    // Two edge blocks of a full band have beats enough to cover the fetch of the full block
-    // behind them, so no cycle may be lost. Bottom corner blocks may leave a gap.
-    throughput = throughput || ((edge_pairs > 0) && (edge_rows == 16));
+    // Two edge blocks, even bottom corner blocks of two rows, may not cost a cycle once the unit
+    // runs: the full block behind them is fetched while the full block ahead of them is sent.
+    throughput = throughput || (edge_pairs > 0);
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
