@@ -29,7 +29,7 @@ module kv_coord
   localparam int QUEUE_DEPTH = 10;
   localparam int QPTR_W = 4;
   localparam int QCNT_W = 4;
-  localparam int SEL_W = 3;
+  localparam int SEL_W = 2;
 
   typedef enum logic [2:0] {
     BUF_FREE  = 3'd0,

@@ -5,7 +5,7 @@ module kv_coord_lerp
 #(
     parameter int NUM_COLS    = 5,
     parameter int NUM_PIX     = PIX_PER_CLK + 1,
-    parameter int SEL_W       = 3,
+    parameter int SEL_W       = 2,
     parameter int QUEUE_DEPTH = 10,
     parameter int QPTR_W      = 4,
     parameter int QCNT_W      = 4
@@ -135,6 +135,17 @@ module kv_coord_lerp
     end
   end
 
+  // left and right column of each cell, so that every select stays inside its array
+  logic signed [LERP_W-1:0] p4_left [NUM_COLS-1][2];
+  logic signed [LERP_W-1:0] p4_right[NUM_COLS-1][2];
+
+  always_comb begin
+    for (int d = 0; d < NUM_COLS - 1; d++) begin
+      p4_left[d]  = p4_col_r[d];
+      p4_right[d] = p4_col_r[d+1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     p5_meta_r <= p4_meta_r;
     p5_wx_r   <= p4_wx_r;
@@ -142,8 +153,8 @@ module kv_coord_lerp
       for (int c = 0; c < 2; c++) begin
         logic signed [LERP_W-1:0] left;
         logic signed [LERP_W-1:0] right;
-        left  = p4_col_r[p4_sel_r[p]][c];
-        right = p4_col_r[p4_sel_r[p]+1'b1][c];
+        left  = p4_left[p4_sel_r[p]][c];
+        right = p4_right[p4_sel_r[p]][c];
         p5_left_r[p][c] <= left;
         p5_diff_r[p][c] <= (LERP_W + 1)'(right) - (LERP_W + 1)'(left);
       end
@@ -196,16 +207,18 @@ module kv_coord_lerp
   end
 
   // OUTPUT QUEUE
-  coord_beat_t              queue_r     [QUEUE_DEPTH];
-  logic                     queue_live_r[QUEUE_DEPTH];
-  logic        [QPTR_W-1:0] head_r;
-  logic        [QPTR_W-1:0] tail_r;
-  logic        [QCNT_W-1:0] count_r;
-  coord_beat_t              push_beat;
-  logic                     push;
-  logic                     head_live;
-  logic                     pop;
-  logic        [       2:0] pipe_busy;
+  coord_beat_t                   queue_r                              [QUEUE_DEPTH];
+  logic                          queue_live_r                         [QUEUE_DEPTH];
+  logic        [QUEUE_DEPTH-1:0] head_sel_r;  // read pointer, one-hot
+  coord_beat_t                   head_beat;
+  logic                          head_flag;
+  logic        [     QPTR_W-1:0] tail_r;
+  logic        [     QCNT_W-1:0] count_r;
+  coord_beat_t                   push_beat;
+  logic                          push;
+  logic                          head_live;
+  logic                          pop;
+  logic        [            2:0] pipe_busy;
 
   function automatic logic [QPTR_W-1:0] queue_next(input logic [QPTR_W-1:0] ptr);
     return (ptr == QPTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -230,9 +243,19 @@ module kv_coord_lerp
   end
 
   assign push = p7_valid_r && !i_stream_drop[p7_meta_r.stream];
-  assign head_live    = (count_r != '0) && queue_live_r[head_r] && !i_stream_drop[queue_r[head_r].stream];
+  // head select as an and-or of the one-hot pointer
+  always_comb begin
+    head_beat = '0;
+    head_flag = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      head_beat = head_beat | (queue_r[e] & {$bits(coord_beat_t) {head_sel_r[e]}});
+      head_flag = head_flag | (queue_live_r[e] & head_sel_r[e]);
+    end
+  end
+
+  assign head_live = (count_r != '0) && head_flag && !i_stream_drop[head_beat.stream];
   assign o_beat_valid = head_live;
-  assign o_beat = queue_r[head_r];
+  assign o_beat = head_beat;
   assign pop = (count_r != '0) && (!head_live || i_beat_ready);
 
   assign pipe_busy = 3'(p2_valid_r) + 3'(p3_valid_r) + 3'(p4_valid_r)
@@ -241,8 +264,8 @@ module kv_coord_lerp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r  <= '0;
-      tail_r  <= '0;
+      head_sel_r <= QUEUE_DEPTH'(1);
+      tail_r <= '0;
       count_r <= '0;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         queue_live_r[e] <= 1'b0;
@@ -258,7 +281,7 @@ module kv_coord_lerp
         tail_r               <= queue_next(tail_r);
       end
       if (pop) begin
-        head_r <= queue_next(head_r);
+        head_sel_r <= {head_sel_r[QUEUE_DEPTH-2:0], head_sel_r[QUEUE_DEPTH-1]};
       end
       if (push && !pop) begin
         count_r <= count_r + 1'b1;
