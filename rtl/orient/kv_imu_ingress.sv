@@ -329,7 +329,9 @@ module kv_imu_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> pop_valid);
   a_stream_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tvalid && !o_tready |=> i_tvalid && $stable(i_tdata));
+    i_tvalid && !o_tready |=> i_tvalid && $stable(
+      i_tdata
+  ));
 `endif
 
 endmodule
