@@ -75,9 +75,27 @@ about eight of its bands, so the engine is busy for under 2% of the time.
 
 Two other settings bound the wait for a vertex row:
 
-* ``giveup_limit`` ends the wait when gyro data stops. With the rule met it
-  never engages while samples arrive, and a band can be late by up to the limit
-  when they do not.
+* ``giveup_limit`` ends the wait when gyro data stops, and a band can then be
+  late by up to the limit. It is shared by all streams and the smoother, so it
+  must be longer than any wait while samples arrive, or rows give up and lose
+  their rolling-shutter correction. The wait is counted in cycles, and with
+  ``W`` the time from a sample to the next in the history (``sample_period``
+  plus 200 cycles), the longest waits of a stream are:
+
+  .. code-block:: text
+
+     frame query   exposure / 2 - lead + group_delay + W
+     vertex row 0  nominal(0) * line_time + W
+     later rows    ceil(scale_y * cell_h) * line_time + W
+
+  The frame query counts from the frame start, which is never before the SOF
+  stamp. Row 0 counts from the acceptance of the frame orientation, which
+  follows the frame query's horizon, and a later row from the storing of the
+  row before it, which follows that row's horizon. So the lead drops out of the
+  row waits. For the product the bulk stream sets the bound: its frame query
+  waits up to 360,000 + 360,000 + 3,600 + 45,200 = 768,800 cycles, and rows 0
+  and later of either stream up to 639,632 and 381,584. A limit of 1,000,000
+  cycles (``0x0F_4240``) covers them.
 * At the start of a frame, rows 0 and 1 are stored two row jobs (at most
   3,400 cycles) after the frame orientation is accepted. The lead puts the
   smoother's horizon (``time - lead``) in the past as well, so the smoother does
