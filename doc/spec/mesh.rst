@@ -65,7 +65,8 @@ stream with a negative lead, so the generator always starts the preview's row
 first. The ring holds four vertex rows, so the bottom row of the next cell is
 written while the current cell is still being read. The mesh testbench checks
 the rule at the product load below, with the crop moved up by nearly the whole
-margin (test ``mesh_product_pace``).
+margin and the give-up limit given below, so that no row may give up (test
+``mesh_product_pace``).
 
 The rule does not help when a cell spans only one or two bands and another
 stream needs vertex rows as often. One row job per band of each stream then

@@ -784,6 +784,15 @@ module tb_mesh;
     end
   end
 
+  // The frame orientation comes once the history passes the smoother's horizon,
+  // the exposure midpoint of row 0 less the lead.
+  task automatic pace_frame(int n, setup_t s);
+    longint unsigned horizon;
+    horizon = s.sof + 64'(s.exposure >> 1) - 64'(s.lead);
+    while (newest_stamp[s.source] < horizon) @(negedge clk);
+    run_frame(n, s);
+  endtask
+
   task automatic test_product_pace();
     setup_t preview, bulk;
     int cell_h, bands, j, worst_slack, midpoint;
@@ -800,10 +809,13 @@ module tb_mesh;
     fork
       pace_imu();
     join_none
+    // the limit that the mesh specification gives for the product, so any row that
+    // gives up fails the give-up check of every query
+    imu_cfg.giveup_limit = 24'd1_000_000;
     while (cycle < pace_sof_cycle) @(negedge clk);
     fork
-      run_frame(1, preview);
-      run_frame(2, bulk);
+      pace_frame(1, preview);
+      pace_frame(2, bulk);
       begin
         @(negedge clk);
         pace_consumer(1);
