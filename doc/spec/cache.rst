@@ -15,6 +15,12 @@ sends execute lookups on four lanes, which read lines that a prefetch has
 pinned. Misses are tracked in 128 MSHRs, and the read master (``kv_axi_rd``)
 turns each MSHR into one AXI read of the line and returns the data as a fill.
 
+The RTL splits the cache into ``kv_cache`` (queues, prefetch issue and
+decision, fills), ``kv_cache_ways`` (registered stream settings, way ownership
+and pin sweep), ``kv_cache_lanes`` (execute lanes), ``kv_cache_bank`` (one bank
+with its RAMs and line state), ``kv_cache_policy`` (the prefetch decision of
+one set) and ``kv_cache_mshr`` (the MSHR file).
+
 A stream's lookups match only lines in the ways set in its ``way_mask`` and
 take victims only from them, so streams that read the same source keep
 separate copies. While a frame runs, these are the ways the stream owns (see
@@ -110,9 +116,12 @@ scale_y)`` evaluates the rule on the Q2.16 scale fields.
      - 1
      - 2
 
-A block whose real footprint exceeds the bound (a larger roll, for instance)
-can leave the planner without a victim. The cache flags in simulation a miss
-of a block that already pins ``F`` ways of the set.
+A block whose real footprint exceeds the bound (a roll past 3.6 degrees, for
+instance) can need more lines in one set than its stream has ways. The cache
+detects this and answers ``PF_FOOTPRINT`` (see Prefetch lookups), the planner
+reports it to the scheduler, and the scheduler drops the frame with
+``ERR_FOOTPRINT``. A block that only exceeds ``F`` while ways are left is
+served normally.
 
 Line state
 ~~~~~~~~~~
@@ -158,8 +167,8 @@ Prefetch lookups
 A prefetch lookup (``pf_req_t``) names a stream ``n``, the block ``s``, the
 oldest flag, the line tag and the byte address. Lookups enter a two-entry
 queue, so ``o_pf_ready`` depends on no input, and are answered in order, at
-least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY`` or
-``PF_RETRY_MSHR``. ``PF_DONE`` means the line is present, pending or newly
+least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY``,
+``PF_RETRY_MSHR`` or ``PF_FOOTPRINT``. ``PF_DONE`` means the line is present, pending or newly
 allocated, and in every case pinned for block ``s``. A refused lookup changes
 nothing and can be sent again.
 
@@ -196,6 +205,25 @@ The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
 When a miss passes the way conditions but no MSHR may be taken, the answer is
 ``PF_RETRY_MSHR``.
 
+A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its decision
+cycle:
+
+* it has the oldest flag;
+* its block is the stream's oldest unretired block, ``s = r`` with ``r`` as
+  the cache has registered it;
+* it misses, so no way of the stream holds the line, valid or pending;
+* each of the stream's ``K`` ways of the set is valid, not pending, and holds
+  a live pin.
+
+Those pins belong to the block itself or to younger blocks, so none goes
+before the block retires, and the line can never be placed. The rule reports
+an overflow exactly when it would stop the stream. A block with more than
+``F`` lines in one set is served normally while a way is still free in that
+set, for instance because younger blocks have not pinned their share. Ways
+still pending are left to their fills, because an error fill empties its way,
+so an overflow next to a read error is reported as the read error. The answer
+comes at the usual latency and, like a refusal, changes nothing.
+
 A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
 had no live pin, and otherwise keeps the younger of the two. It touches the
 pseudo-LRU. Every lookup that finds its line pending, answered ``PF_DONE`` or
@@ -226,12 +254,21 @@ MSHRs
 
 An MSHR holds its stream, its block, and the set and way it fills. Stream
 ``n`` holds ``h[n]`` MSHRs, the free count is ``128 - sum h``, and the unused
-reserve of a stream is ``max(mshr_reserve - h, 0)``. Stream ``n`` may take an
-MSHR when
+reserve of a stream is ``max(i_reserve_held[n] - h[n], 0)``. Stream ``n`` may
+take an MSHR when
 
 * ``h[n] < mshr_quota[n]``, and
 * the free count is greater than the sum of the unused reserves of the other
   three streams.
+
+``i_reserve_held[n]`` is the reserve that the scheduler has handed to stream
+``n`` (see Ways and MSHR reserves), not the ``mshr_reserve`` field of its
+active bank.
+The scheduler grants a reserve only while the held reserves sum to at most
+128, and takes it back when the stream is aborted or its new bank names a
+smaller one, so an idle stream, or a stream waiting for a reserve that another
+still holds, keeps nothing apart. A stream that is under its held reserve can
+therefore always take an MSHR.
 
 The check counts every allocation at once. An MSHR freed by a fill is counted
 as held for the lookups decided in the cycle the fill is taken and in the cycle
@@ -248,7 +285,7 @@ whose sequence number modulo 16 is ``k``, and ``o_mshr_busy[n]`` while stream
 an MSHR to an older block, shows by the cycle of its ``PF_DONE`` answer, and a
 fill clears its bit two cycles after it is written.
 
-The cache takes way masks, quotas, reserves and ``i_retired_seq`` through a
+The cache takes way masks, quotas, held reserves and ``i_retired_seq`` through a
 register, so a change reaches the pin and MSHR rules one cycle later. A
 retirement seen a cycle late only keeps a pin live for that cycle.
 

@@ -35,10 +35,12 @@ module kv_sched_frame
     // way and reserve handover
     input  logic [CACHE_WAYS-1:0] i_others_ways,
     input  logic [ RES_SUM_W-1:0] i_others_reserve,
+    input  logic [ RES_SUM_W-1:0] i_others_claim,
     output logic                  o_apply_request,
     input  logic                  i_apply_grant,
     output logic [CACHE_WAYS-1:0] o_held_ways,
     output logic [MSHR_CNT_W-1:0] o_held_reserve,
+    output logic [MSHR_CNT_W-1:0] o_claim,
 
     // frame
     output frame_t                 o_frame,
@@ -62,6 +64,7 @@ module kv_sched_frame
     input logic [LOOKAHEAD-1:0] i_fill_busy,
     input logic                 i_mshr_busy,
     input logic                 i_ex_miss,
+    input logic                 i_fp_err,
 
     // execute
     output logic               o_head_ready,
@@ -93,6 +96,7 @@ module kv_sched_frame
   src_rec_t                        queue_rec_r;
   // verilator lint_on UNUSEDSIGNAL
   logic          [   SOURCE_W-1:0] queue_source_r;
+  logic                            queue_live_r;
 
   // frame begin
   logic                            use_pending_r;
@@ -107,11 +111,12 @@ module kv_sched_frame
   logic          [      GEN_W-1:0] blocked_gen_r;
   logic          [ CACHE_WAYS-1:0] held_ways_r;
   logic          [ MSHR_CNT_W-1:0] held_reserve_r;
+  logic          [ MSHR_CNT_W-1:0] claim_r;
 
   // running frame
   frame_t                          frame_r;
   logic          [   SOURCE_W-1:0] frame_source_r;
-  logic          [ FRAME_NO_W-1:0] frame_no_r;
+  logic                            frame_live_r;
   logic          [      SEQ_W-1:0] begun_r;
   logic          [  DST_MOD_W-1:0] begun_mod_r;
   logic                            frame_start_r;
@@ -121,19 +126,7 @@ module kv_sched_frame
   stream_event_t                   event_r;
   stream_event_t                   event_nxt;
 
-  // block pointers
-  logic          [      SEQ_W-1:0] dispatch_seq_r;
-  logic          [      SEQ_W-1:0] issue_seq_r;
-  logic          [      SEQ_W-1:0] retire_seq_r;
-  logic          [      SEQ_W-1:0] written_seq_r;
-  raster_t                         dispatch_pos_r;
-  raster_t                         issue_pos_r;
-  raster_t                         retire_pos_r;
-  raster_t                         written_pos_r;
-  logic                            dispatch_done_r;
-  logic          [  LOOKAHEAD-1:0] walked_r;
-  logic          [   CELL_H_W-1:0] retire_offset_r;
-  logic          [     VROW_W-1:0] retire_vrow_r;
+  // producer rows
   logic          [  ROW_CNT_W-1:0] rows_avail_r;
   logic          [     WAIT_W-1:0] wait_count_r;
 
@@ -167,6 +160,7 @@ module kv_sched_frame
   logic                    take_writing;
   src_rec_t                event_rec;
   logic                    event_take;
+  logic                    event_live;
   logic                    queue_overwritten;
 
   always_comb begin
@@ -178,6 +172,9 @@ module kv_sched_frame
         && (i_src_event_rows[event_source] >= event_trig_rows_r));
     event_rec = take_writing ? i_src_writing[event_source] : i_src_complete[event_source];
     event_take = event_fire && event_rec.valid;
+    // The record of the frame being written is at most two cycles old here, so
+    // the short frame count identifies it exactly.
+    event_live = (event_rec.frame_no == i_src_count[event_source]) && !i_sof[event_source];
     queue_overwritten = queue_valid_r && i_src_event[queue_source_r]
         && (i_src_event_buf[queue_source_r] == queue_rec_r.buf_idx);
   end
@@ -190,7 +187,6 @@ module kv_sched_frame
   logic launch_use_pending;
   logic launch_discard;
   logic disable_apply;
-  logic activate_r;
   logic pending_same;
 
   always_comb begin
@@ -198,8 +194,7 @@ module kv_sched_frame
         !gen_older(queue_rec_r.gen, i_pend_gen);
     active_usable = i_active.enable && (i_active.source == queue_source_r);
     quiet = !i_rd_busy && !i_mshr_busy;
-    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort
-        && !activate_r;
+    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort;
     launch = (state_r == FS_IDLE) && !disable_apply && queue_valid_r && quiet && !i_abort
         && !queue_overwritten && !event_take;
     launch_use_pending = pending_usable;
@@ -229,6 +224,7 @@ module kv_sched_frame
   logic [CACHE_WAYS-1:0] new_ways;
   logic [MSHR_CNT_W-1:0] new_reserve;
   logic                  ways_free;
+  logic                  reserve_never;
   logic                  restart;
   logic                  confirm;
 
@@ -237,92 +233,71 @@ module kv_sched_frame
     new_reserve = use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
     ways_free   = ((new_ways & i_others_ways) == '0)
         && ((RES_SUM_W'(new_reserve) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
+    // The other streams will hold at least their claims once each has moved to
+    // its next bank, so a reserve beyond what the claims leave can never be met.
+    reserve_never = (RES_SUM_W'(new_reserve) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
-    // the launch. After the activation the pending bank is clear, so only a
-    // change of its generation tells that a commit was bypassed into the active bank.
+    // the launch. From the apply cycle on a commit stays pending for the next
+    // frame, so the confirm cycle does not look at the pending bank.
     restart = event_take || queue_overwritten || i_abort;
-    if ((state_r == FS_CONFIRM) && use_pending_r) begin
-      restart = restart || (i_pend_cfg.source != launch_source_r) || (i_pend_gen != launch_gen_r);
-    end else begin
+    if (state_r != FS_CONFIRM) begin
       restart = restart || !pending_same;
     end
 
     confirm = (state_r == FS_CONFIRM) && !restart;
   end
 
-  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !restart;
+  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !reserve_never && !restart;
+
   // ACTIVATION
-  // The pulse leaves from a register. A commit that lands before or with it is
-  // caught by the generation check of the confirm cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      activate_r <= 1'b0;
-    end else begin
-      activate_r <= disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
-    end
-  end
+  // The register block copies its pending bank in the cycle of the pulse, which
+  // is the bank the apply cycle has just compared with the one checked. A commit
+  // in that cycle stays pending.
+  assign o_activate = disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
 
-  assign o_activate = activate_r;
-
-  // BLOCK GEOMETRY
-  logic [    BX_W-1:0] bx_last;
-  logic [    BY_W-1:0] by_last;
-  logic [CELL_H_W-1:0] cell_h;
-  logic                running;
-
-  // The frame geometry is taken once, in the confirm cycle, when the active bank
-  // already holds the bank of the frame.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bx_last <= '0;
-      by_last <= '0;
-      cell_h  <= CELL_H_W'(BLOCK_H);
-    end else if (state_r == FS_CONFIRM) begin
-      bx_last <= last_bx(i_active.out_w);
-      by_last <= last_by(i_active.out_h);
-      cell_h  <= CELL_H_W'((i_active.out_h + OUT_DIM_W'(15)) >> 4);
-    end
-  end
+  // BLOCKS
+  logic running;
+  logic done_now;
+  logic all_retired;
+  logic cause_any;
+  logic drop_now;
+  logic drain_end;
 
   assign running = (state_r == FS_RUN);
 
-  // BLOCK FLOW
-  logic [INFLIGHT_W-1:0] inflight;
-  logic [INFLIGHT_W-1:0] issued_span;
-  logic [ LOOKAHEAD-1:0] fill_mask;
-  logic                  head_valid;
-  logic                  walk_in_window;
-  logic                  walk_done_r;
-  logic                  read_done_r;
-  logic [     SEQ_W-1:0] read_seq_r;
-  logic                  written_r;
-  logic [     SEQ_W-1:0] written_in_seq_r;
-  logic [     SEQ_W-1:0] walk_seq_r;
-  logic [ LOOKAHEAD-1:0] fill_busy_r;
-  logic                  retire_take;
-  logic                  written_take;
-  logic                  done_now;
-  logic                  all_retired;
-  logic [    SLOT_W-1:0] slot_offset;
-
-  always_comb begin
-    inflight    = INFLIGHT_W'(dispatch_seq_r - retire_seq_r);
-    issued_span = INFLIGHT_W'(issue_seq_r - retire_seq_r);
-    for (int k = 0; k < LOOKAHEAD; k++) begin
-      slot_offset  = SLOT_W'(k) - retire_seq_r[SLOT_W-1:0];
-      fill_mask[k] = INFLIGHT_W'(slot_offset) <= issued_span;
-    end
-    head_valid = issue_seq_r != dispatch_seq_r;
-    walk_in_window = (walk_seq_r - issue_seq_r) < (dispatch_seq_r - issue_seq_r);
-    retire_take = (running || (state_r == FS_DRAIN)) && read_done_r
-        && (read_seq_r == retire_seq_r)
-        && (retire_seq_r != issue_seq_r);
-    written_take = running && written_r && (written_in_seq_r == written_seq_r)
-        && (written_seq_r != issue_seq_r);
-    done_now = written_take && (written_pos_r.bx == bx_last) && (written_pos_r.by == by_last);
-    all_retired = dispatch_done_r && (retire_seq_r == dispatch_seq_r);
-  end
+  kv_sched_blocks #(
+      .STREAM(STREAM)
+  ) u_blocks (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_confirm        (confirm),
+      .i_out_w          (i_active.out_w),
+      .i_out_h          (i_active.out_h),
+      .i_frame_start    (frame_start_r),
+      .i_running        (running),
+      .i_draining       (state_r == FS_DRAIN),
+      .i_drop           (drop_now),
+      .i_drain_end      (drain_end),
+      .i_hold           (cause_any),
+      .o_done           (done_now),
+      .o_all_retired    (all_retired),
+      .o_plan_request   (o_plan_request),
+      .o_plan_block     (o_plan_block),
+      .i_plan_take      (i_plan_take),
+      .i_walk_done      (i_walk_done),
+      .i_walk_done_seq  (i_walk_done_seq),
+      .i_fill_busy      (i_fill_busy),
+      .o_head_ready     (o_head_ready),
+      .o_head_block     (o_head_block),
+      .i_issue_take     (i_issue_take),
+      .i_read_done      (i_read_done),
+      .i_read_done_seq  (i_read_done_seq),
+      .i_blk_written    (i_blk_written),
+      .i_blk_written_seq(i_blk_written_seq),
+      .o_retired_seq    (o_retired_seq),
+      .o_mesh_free      (o_mesh_free)
+  );
 
   // ROWS OF THE FRAME READ
   logic                 frame_live;
@@ -330,7 +305,7 @@ module kv_sched_frame
   logic                 rows_change;
 
   always_comb begin
-    frame_live = (frame_no_r == i_src_count[frame_source_r]) && !i_sof[frame_source_r];
+    frame_live = frame_live_r && !i_sof[frame_source_r];
     if (!running) begin
       rows_avail_nxt = '0;
     end else if (frame_live) begin
@@ -346,6 +321,7 @@ module kv_sched_frame
   logic rd_err_r;
   logic wr_err_r;
   logic ex_miss_r;
+  logic fp_err_r;
   logic abort_r;
   err_e rd_code_r;
   err_e wr_code_r;
@@ -355,6 +331,7 @@ module kv_sched_frame
       rd_err_r  <= 1'b0;
       wr_err_r  <= 1'b0;
       ex_miss_r <= 1'b0;
+      fp_err_r  <= 1'b0;
       abort_r   <= 1'b0;
       rd_code_r <= ERR_NONE;
       wr_code_r <= ERR_NONE;
@@ -363,6 +340,11 @@ module kv_sched_frame
       wr_err_r  <= i_wr_err_valid;
       ex_miss_r <= i_ex_miss;
       abort_r   <= i_abort;
+      if (i_fp_err) begin
+        fp_err_r <= 1'b1;
+      end else begin
+        fp_err_r <= 1'b0;
+      end
       rd_code_r <= i_rd_err_code;
       wr_code_r <= i_wr_err_code;
     end
@@ -370,12 +352,10 @@ module kv_sched_frame
 
   logic       wait_step;
   logic       timeout_hit_r;
-  logic       cause_any;
   logic       producer_timeout;
   logic       overrun;
   logic [3:0] local_code;
   err_e       drop_code;
-  logic       drop_now;
 
   always_comb begin
     wait_step = running && i_row_wait && !rows_change;
@@ -391,20 +371,22 @@ module kv_sched_frame
       local_code = ERR_EXEC_MISS;
     end else if (abort_r) begin
       local_code = ERR_ABORT;
+    end else if (fp_err_r) begin
+      local_code = ERR_FOOTPRINT;
     end else begin
       local_code = ERR_NONE;
     end
 
     drop_code = first_error(rd_err_r ? rd_code_r : ERR_NONE, wr_err_r ? wr_code_r : ERR_NONE,
                             local_code, ERR_NONE);
-    cause_any = rd_err_r || wr_err_r || ex_miss_r || abort_r || overrun || producer_timeout;
+    cause_any = rd_err_r || wr_err_r || ex_miss_r || abort_r || fp_err_r || overrun
+        || producer_timeout;
     drop_now = running && !done_now && cause_any;
   end
 
   // FRAME CONTROL
   logic config_error;
   logic skip;
-  logic drain_end;
 
   always_comb begin
     state_nxt       = state_r;
@@ -445,17 +427,18 @@ module kv_sched_frame
       FS_HANDOVER: begin
         if (restart) begin
           state_nxt = FS_IDLE;
+        end else if (reserve_never) begin
+          state_nxt = FS_IDLE;
+          queue_valid_nxt = 1'b0;
+          skip = fallback_r;
+          config_error = !fallback_r;
         end else if (i_apply_grant) begin
           state_nxt = FS_APPLY;
         end
       end
 
       FS_APPLY: begin
-        state_nxt = restart ? FS_IDLE : FS_SETTLE;
-      end
-
-      FS_SETTLE: begin
-        state_nxt = (event_take || queue_overwritten || i_abort) ? FS_IDLE : FS_CONFIRM;
+        state_nxt = restart ? FS_IDLE : FS_CONFIRM;
       end
 
       FS_CONFIRM: begin
@@ -538,6 +521,26 @@ module kv_sched_frame
   end
 
   // QUEUE AND LAUNCH RECORDS
+  // A record stays live, that is still being written, until the next SOF of its
+  // source at the port, however long it waits or runs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_live_r <= 1'b0;
+      frame_live_r <= 1'b0;
+    end else begin
+      if (event_take) begin
+        queue_live_r <= event_live;
+      end else if (i_sof[queue_source_r]) begin
+        queue_live_r <= 1'b0;
+      end
+      if (confirm) begin
+        frame_live_r <= queue_live_r && !i_sof[queue_source_r];
+      end else if (i_sof[frame_source_r]) begin
+        frame_live_r <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (event_take) begin
       queue_rec_r    <= event_rec;
@@ -571,22 +574,53 @@ module kv_sched_frame
   end
 
   // HELD WAYS AND RESERVE
+  // Ways stay held between frames until a new bank gives them up. The reserve
+  // is held from the grant until the frame is written or its drain ends.
   logic idle_like;
-  assign idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
+  logic holding;
+  logic [MSHR_CNT_W-1:0] active_reserve;
+
+  always_comb begin
+    idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
+    holding = (state_nxt == FS_APPLY) || (state_nxt == FS_CONFIRM) || (state_nxt == FS_RUN)
+        || (state_nxt == FS_DRAIN);
+    active_reserve = i_active.enable ? i_active.mshr_reserve : '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_ways_r    <= '0;
-      held_reserve_r <= '0;
+      held_ways_r <= '0;
     end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
-      held_ways_r    <= new_ways;
-      held_reserve_r <= new_reserve;
+      held_ways_r <= new_ways;
     end else if (idle_like && !i_active.enable) begin
-      held_ways_r    <= '0;
-      held_reserve_r <= '0;
+      held_ways_r <= '0;
     end else if ((state_r == FS_HANDOVER) && !ways_free) begin
-      held_ways_r    <= held_ways_r & new_ways;
-      held_reserve_r <= (new_reserve < held_reserve_r) ? new_reserve : held_reserve_r;
+      held_ways_r <= held_ways_r & new_ways;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_reserve_r <= '0;
+    end else if (!holding) begin
+      held_reserve_r <= '0;
+    end else if (state_r == FS_HANDOVER) begin
+      held_reserve_r <= new_reserve;
+    end
+  end
+
+  // The claim is the least reserve the stream will hold in its next frame: none
+  // while a configuration error blocks it, and otherwise the smaller of its
+  // active and pending banks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else if (blocked_r || (i_pending && !i_pend_cfg.enable)) begin
+      claim_r <= '0;
+    end else if (i_pending && (i_pend_cfg.mshr_reserve < active_reserve)) begin
+      claim_r <= i_pend_cfg.mshr_reserve;
+    end else begin
+      claim_r <= active_reserve;
     end
   end
 
@@ -595,7 +629,6 @@ module kv_sched_frame
     if (!i_rst_n) begin
       frame_r        <= '0;
       frame_source_r <= '0;
-      frame_no_r     <= '0;
       begun_r        <= '0;
       begun_mod_r    <= '0;
       frame_start_r  <= 1'b0;
@@ -612,7 +645,6 @@ module kv_sched_frame
         frame_r.sof_stamp <= queue_rec_r.stamp;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
         frame_source_r    <= queue_source_r;
-        frame_no_r        <= queue_rec_r.frame_no;
         begun_r           <= begun_r + 1'b1;
         begun_mod_r       <= (begun_mod_r == DST_MOD_W'(DST_MOD - 1)) ? '0 : begun_mod_r + 1'b1;
       end else if (done_now || drop_now) begin
@@ -621,101 +653,6 @@ module kv_sched_frame
       if (drop_now) begin
         error_r <= drop_code;
       end
-    end
-  end
-
-  // BLOCK POINTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dispatch_seq_r  <= '0;
-      issue_seq_r     <= '0;
-      retire_seq_r    <= '0;
-      written_seq_r   <= '0;
-      dispatch_pos_r  <= '0;
-      issue_pos_r     <= '0;
-      retire_pos_r    <= '0;
-      written_pos_r   <= '0;
-      dispatch_done_r <= 1'b1;
-      walked_r        <= '0;
-    end else if (drop_now) begin
-      issue_seq_r     <= dispatch_seq_r;
-      dispatch_done_r <= 1'b1;
-      walked_r        <= '0;
-    end else if (frame_start_r) begin
-      // Nothing is dispatched in the first running cycle, so the positions restart here.
-      dispatch_pos_r  <= '0;
-      issue_pos_r     <= '0;
-      retire_pos_r    <= '0;
-      written_pos_r   <= '0;
-      dispatch_done_r <= 1'b0;
-      walked_r        <= '0;
-    end else if (drain_end) begin
-      // Blocks still in execute have had DRAIN_MIN cycles to finish their
-      // lookups, so everything dispatched now counts as retired and its pins die.
-      retire_seq_r  <= dispatch_seq_r;
-      written_seq_r <= dispatch_seq_r;
-    end else begin
-      if (i_plan_take) begin
-        dispatch_seq_r <= dispatch_seq_r + 1'b1;
-        dispatch_pos_r <= raster_next(dispatch_pos_r, bx_last);
-        walked_r[dispatch_seq_r[SLOT_W-1:0]] <= 1'b0;
-        if ((dispatch_pos_r.bx == bx_last) && (dispatch_pos_r.by == by_last)) begin
-          dispatch_done_r <= 1'b1;
-        end
-      end
-      if (running && walk_done_r && walk_in_window) begin
-        walked_r[walk_seq_r[SLOT_W-1:0]] <= 1'b1;
-      end
-      if (i_issue_take) begin
-        issue_seq_r <= issue_seq_r + 1'b1;
-        issue_pos_r <= raster_next(issue_pos_r, bx_last);
-      end
-      if (retire_take) begin
-        retire_seq_r <= retire_seq_r + 1'b1;
-        retire_pos_r <= raster_next(retire_pos_r, bx_last);
-      end
-      if (written_take) begin
-        written_seq_r <= written_seq_r + 1'b1;
-        written_pos_r <= raster_next(written_pos_r, bx_last);
-      end
-    end
-  end
-
-  // MESH ROW OF THE OLDEST BLOCK
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || confirm) begin
-      retire_offset_r <= '0;
-      retire_vrow_r   <= '0;
-    end else if (retire_take && !drop_now && (retire_pos_r.bx == bx_last)) begin
-      if ((retire_offset_r + CELL_H_W'(BLOCK_H)) >= cell_h) begin
-        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H) - cell_h;
-        retire_vrow_r   <= retire_vrow_r + 1'b1;
-      end else begin
-        retire_offset_r <= retire_offset_r + CELL_H_W'(BLOCK_H);
-      end
-    end
-  end
-
-  // WALK AND FILL INPUTS
-  // Both are registered, so a block is ready from the second cycle after its walk
-  // is done and is judged by the fill flags of the previous cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_done_r      <= 1'b0;
-      walk_seq_r       <= '0;
-      fill_busy_r      <= '0;
-      read_done_r      <= 1'b0;
-      read_seq_r       <= '0;
-      written_r        <= 1'b0;
-      written_in_seq_r <= '0;
-    end else begin
-      read_done_r      <= i_read_done;
-      read_seq_r       <= i_read_done_seq;
-      written_r        <= i_blk_written;
-      written_in_seq_r <= i_blk_written_seq;
-      walk_done_r      <= i_walk_done;
-      walk_seq_r       <= i_walk_done_seq;
-      fill_busy_r      <= i_fill_busy;
     end
   end
 
@@ -736,20 +673,6 @@ module kv_sched_frame
 
   // OUTPUTS
   always_comb begin
-    o_plan_request       = running && !dispatch_done_r && (inflight < INFLIGHT_W'(LOOKAHEAD))
-        && !cause_any;
-    o_plan_block.stream = STREAM_W'(STREAM);
-    o_plan_block.seq = dispatch_seq_r;
-    o_plan_block.bx = dispatch_pos_r.bx;
-    o_plan_block.by = dispatch_pos_r.by;
-
-    o_head_ready         = running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
-        && ((fill_busy_r & fill_mask) == '0) && !cause_any;
-    o_head_block.stream = STREAM_W'(STREAM);
-    o_head_block.seq = issue_seq_r;
-    o_head_block.bx = issue_pos_r.bx;
-    o_head_block.by = issue_pos_r.by;
-
     case (state_r)
       FS_RUN:   o_state = STATE_RUNNING;
       FS_DRAIN: o_state = STATE_DRAINING;
@@ -764,47 +687,13 @@ module kv_sched_frame
   assign o_invalidate   = frame_start_r;
   assign o_drop         = drop_r;
   assign o_drop_now     = drop_now;
-  assign o_retired_seq  = retire_seq_r;
-  assign o_mesh_free    = retire_vrow_r;
   assign o_rows_avail   = rows_avail_r;
   assign o_held_ways    = held_ways_r;
   assign o_held_reserve = held_reserve_r;
+  assign o_claim        = claim_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight <= INFLIGHT_W'(LOOKAHEAD))
-  else $error("stream %0d: more than %0d blocks in flight", STREAM, LOOKAHEAD);
-
-  a_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   SEQ_W'(issue_seq_r - retire_seq_r) <= SEQ_W'(dispatch_seq_r - retire_seq_r))
-  else $error("stream %0d: block pointers out of order", STREAM);
-
-  a_read_done_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    running && read_done_r && (SEQ_W'(read_seq_r - retire_seq_r) < SEQ_W'(issue_seq_r - retire_seq_r))
-    |-> retire_take)
-  else $error("stream %0d: read done of block %0d, expected %0d", STREAM, read_seq_r, retire_seq_r);
-
-  a_written_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && written_r |-> written_take)
-  else
-    $error("stream %0d: block %0d written, expected %0d", STREAM, written_in_seq_r, written_seq_r);
-
-  a_walk_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   running && walk_done_r |-> walk_in_window)
-  else $error("stream %0d: walk done for a block not dispatched", STREAM);
-
-  a_issue_only_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_head_ready)
-  else $error("stream %0d: issue of a block that is not ready", STREAM);
-
-  a_plan_only_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_take |-> o_plan_request)
-  else $error("stream %0d: dispatch without a request", STREAM);
-
   a_running_holds_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    running |-> (held_ways_r == i_active.way_mask)

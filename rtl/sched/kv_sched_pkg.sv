@@ -4,7 +4,7 @@ package kv_sched_pkg;
   import kv_pkg::*;
 
   // SIZES
-  localparam int FRAME_NO_W = 4;  // source frame count, wraps far beyond any ring
+  localparam int FRAME_NO_W = 4;  // source frame count, compared only near its SOF
   localparam int CHECK_LAT = 3;  // configuration check pipeline depth
   localparam int DRAIN_MIN = 64;  // cycles before a drain may end
   localparam int DRAIN_CNT_W = $clog2(DRAIN_MIN + 1);
@@ -28,8 +28,7 @@ package kv_sched_pkg;
     FS_APPLY    = 3'd3,
     FS_CONFIRM  = 3'd4,
     FS_RUN      = 3'd5,
-    FS_DRAIN    = 3'd6,
-    FS_SETTLE   = 3'd7
+    FS_DRAIN    = 3'd6
   } frame_state_e;
 
   // SOURCE FRAME RECORD

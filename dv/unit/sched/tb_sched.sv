@@ -47,6 +47,7 @@ module tb_sched;
   logic [NSRC-1:0][STAMP_W-1:0]    sof_stamp;
   logic [NSRC-1:0][ROW_CNT_W-1:0]  rows_released;
   logic [NS-1:0]                   trigger;
+  logic [NS-1:0][MSHR_CNT_W-1:0]   reserve_held;
   frame_t                 frame         [NS];
   logic                   frame_start   [NS];
   logic                   stream_drop   [NS];
@@ -58,6 +59,8 @@ module tb_sched;
   block_t                 walk_done;
   logic [ROW_CNT_W-1:0]   rows_avail    [NS];
   logic                   row_wait      [NS];
+  logic                   fp_err_valid;
+  logic [STREAM_W-1:0]    fp_err_stream;
   logic                   invalidate    [NS];
   logic [SEQ_W-1:0]       retired_seq   [NS];
   logic [LOOKAHEAD-1:0]   fill_busy     [NS];
@@ -99,6 +102,7 @@ module tb_sched;
     .i_sof_stamp        (sof_stamp),
     .i_rows_released    (rows_released),
     .i_trigger          (trigger),
+    .o_reserve_held     (reserve_held),
     .o_frame            (frame),
     .o_frame_start      (frame_start),
     .o_stream_drop      (stream_drop),
@@ -110,6 +114,8 @@ module tb_sched;
     .i_walk_done        (walk_done),
     .o_rows_avail       (rows_avail),
     .i_row_wait         (row_wait),
+    .i_fp_err_valid     (fp_err_valid),
+    .i_fp_err_stream    (fp_err_stream),
     .o_invalidate       (invalidate),
     .o_retired_seq      (retired_seq),
     .i_fill_busy        (fill_busy),
@@ -131,7 +137,7 @@ module tb_sched;
   );
 
   // REGISTER BLOCK MODEL
-  // Shadow banks, commit, activation with bypass, source switch and abort as the
+  // Shadow banks, commit, activation, source switch and abort as the
   // register map specifies them.
   stream_cfg_t      shadow_stream[NS];
   src_cfg_t         shadow_src   [NSRC];
@@ -191,9 +197,8 @@ module tb_sched;
           pend_src[n] <= shadow_src[shadow_stream[n].source];
           pend_gen[n] <= gen_new[shadow_stream[n].source];
         end
-        pend[n] <= (commit_mask[n] || pend[n]) && !activate[n];
-        if (activate[n] && commit_mask[n]) next_act = shadow_stream[n];
-        else if (activate[n] && pend[n]) next_act = pend_cfg[n];
+        pend[n] <= commit_mask[n] || (pend[n] && !activate[n]);
+        if (activate[n] && pend[n]) next_act = pend_cfg[n];
         if (abort_mask[n]) begin
           next_act.enable  = 1'b0;
           next_pend.enable = 1'b0;
@@ -453,6 +458,13 @@ module tb_sched;
     wr_err_code[n]  <= code;
     @(posedge clk);
     wr_err_valid[n] <= 1'b0;
+  endtask
+
+  task automatic pulse_fp_err(input int n);
+    fp_err_valid  <= 1'b1;
+    fp_err_stream <= STREAM_W'(n);
+    @(posedge clk);
+    fp_err_valid  <= 1'b0;
   endtask
 
   task automatic pulse_ex_miss(input int n);
@@ -737,6 +749,22 @@ module tb_sched;
         end
       end
 
+      // MSHR reserves: a running or draining stream holds the reserve of its
+      // frame's bank, an idle one holds none, and the sum never passes the count
+      begin
+        automatic int reserve_sum = 0;
+        for (int n = 0; n < NS; n++) begin
+          reserve_sum += int'(reserve_held[n]);
+          if (stream_state[n] == STATE_RUNNING || stream_state[n] == STATE_DRAINING) begin
+            check(reserve_held[n] == act_cfg[n].mshr_reserve,
+                  $sformatf("stream %0d: holds reserve %0d while its frame's bank has %0d", n, reserve_held[n], act_cfg[n].mshr_reserve));
+          end else if (stream_state[n] == STATE_IDLE) begin
+            check(reserve_held[n] == '0, $sformatf("stream %0d: holds reserve %0d while idle", n, reserve_held[n]));
+          end
+        end
+        check(reserve_sum <= NUM_MSHRS, $sformatf("held reserves sum to %0d", reserve_sum));
+      end
+
       // exact arbitration: the offer of this cycle against the last decision
       if (arb_check_on && offer_expected) begin
         check(exec_valid == offer_valid_exp, $sformatf("issue offer valid %0b, reference %0b", exec_valid, offer_valid_exp));
@@ -972,6 +1000,8 @@ module tb_sched;
 
   // TEST HELPERS
   task automatic idle_all();
+    fp_err_valid = 1'b0;
+    fp_err_stream = '0;
     for (int s = 0; s < NSRC; s++) begin
       prod_on[s] = 0;
       line_cycles[s] = 2;

@@ -247,6 +247,15 @@
       "wr_resp": begin expected_error[0] = ERR_WR_RESP; pulse_wr_error(0, ERR_WR_RESP); end
       "wr_firewall": begin expected_error[0] = ERR_WR_FIREWALL; pulse_wr_error(0, ERR_WR_FIREWALL); end
       "exec_miss": begin expected_error[0] = ERR_EXEC_MISS; pulse_ex_miss(0); end
+      "footprint": begin
+        // a footprint error of a stream with no frame running changes nothing
+        pulse_fp_err(3);
+        wait_cycles(4);
+        check(!tb_drain[0] && stream_state[3] == STATE_IDLE && ev_dropped[3] == 0,
+              "footprint: an error of an idle stream had an effect");
+        expected_error[0] = ERR_FOOTPRINT;
+        pulse_fp_err(0);
+      end
       "abort": begin expected_error[0] = ERR_ABORT; abort(0); end
       "prod_timeout": begin
         expected_error[0] = ERR_PROD_TIMEOUT;
@@ -645,58 +654,110 @@
   endtask
 
   // COMMIT IN THE ACTIVATION CYCLE
-  // The testbench watches the scheduler's own apply grant only to time the commit.
-  // A lag of one lands the commit in the cycle before the activation pulse, two in
-  // the cycle of the pulse.
-  task automatic commit_at_activation(input int n, input int lag);
+  // The testbench watches the scheduler's own check and apply grant only to time
+  // the commits. The grant is made in the cycle before the activation pulse and
+  // the last check cycle two cycles before it.
+  task automatic commit_in_activation(input int n);
     do @(posedge clk); while (!u_dut.apply_grant[n]);
-    repeat (lag - 1) @(posedge clk);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
+    check(activate[n], "commit at activation: the commit missed the cycle of the pulse");
   endtask
+
+  task automatic commit_before_activation(input int n);
+    do @(posedge clk); while (!(u_dut.g_stream[0].u_frame.check_done && n == 0));
+    commit_mask <= NS'(1) << n;
+    @(posedge clk);
+    commit_mask <= '0;
+    check(!activate[n], "commit before activation: the pulse came with the commit");
+  endtask
+
+  bit illegal_seen;
 
   task automatic test_commit_activate();
     stream_cfg_t cfg;
+    int taken;
+    int dropped;
     run_producer(0, 1, 512, 600, 3);
     cfg = default_stream(0);
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
 
-    // first commit pending, second lands on the activation: the frame uses the second
+    // a commit in the cycle before the activation restarts the begin; the record
+    // then predates the new generation, so the frame runs with the active bank
+    // and the next source frame takes the new one
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(352);
     shadow_stream[0] = cfg;
-    commit_at_activation(0, 1);
+    commit_before_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 256 && pend[0] && pend_cfg[0].out_h == 352,
+          $sformatf("commit before activation: frame began with out_h %0d", act_cfg[0].out_h));
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 352 && frame_nby[0] == 22, $sformatf("commit before activation: frame ran with out_h %0d", act_cfg[0].out_h));
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 352 && frame_nby[0] == 22 && !pend[0],
+          $sformatf("commit before activation: next frame ran with out_h %0d", act_cfg[0].out_h));
 
-    // the same with the commit in the cycle of the pulse, which the register block bypasses
+    // a legal commit in the activation cycle stays pending for the next frame
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(384);
     shadow_stream[0] = cfg;
-    commit_at_activation(0, 2);
-    check(activate[0], "commit at activation: commit not in the cycle of the pulse");
+    commit_in_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 288 && pend[0] && pend_cfg[0].out_h == 384,
+          $sformatf("commit at activation: frame began with out_h %0d, pending %0b", act_cfg[0].out_h, pend[0]));
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 384 && frame_nby[0] == 24, $sformatf("commit at activation: frame ran with out_h %0d", act_cfg[0].out_h));
+    check(frame_nby[0] == 18, "commit at activation: frame geometry of the checked bank");
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 384 && frame_nby[0] == 24 && !pend[0],
+          $sformatf("commit at activation: next frame ran with out_h %0d", act_cfg[0].out_h));
 
-    // an illegal bank landing on the activation is refused before the frame begins
+    // an illegal commit in the activation cycle is never active: the frame runs with
+    // the checked bank and the next event reports the illegal one
+    illegal_seen = 0;
+    fork
+      begin
+        repeat (40000) begin
+          @(posedge clk);
+          if (act_cfg[0].out_h == 13'(257)) illegal_seen = 1;
+        end
+      end
+    join_none
     cfg.out_h = 13'(320);
     start_stream(0, cfg);
+    wait_sof_edge(0);
     cfg.out_h = 13'(257);
     shadow_stream[0] = cfg;
+    dropped = ev_dropped[0];
+    commit_in_activation(0);
+    do @(posedge clk); while (!frame_start[0]);
+    check(act_cfg[0].out_h == 320 && pend[0], "illegal commit at activation: frame did not begin with the checked bank");
+    wait_done(0, 1, 20000);
     begin
-      int taken = ev_taken[0];
-      commit_at_activation(0, 2);
-      wait_cycles(300);
-      check(ev_taken[0] == taken && last_error[0] == ERR_CONFIG, "commit at activation: illegal bank not refused");
+      int waited = 0;
+      while (ev_dropped[0] == dropped && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
     end
+    check(ev_dropped[0] == dropped + 1 && last_error[0] == ERR_CONFIG,
+          $sformatf("illegal commit at activation: not reported (dropped %0d, error %0d)", ev_dropped[0] - dropped, last_error[0]));
+    taken = ev_taken[0];
+    wait_cycles(1500);
+    check(ev_taken[0] == taken && ev_dropped[0] == dropped + 1, "illegal commit at activation: stream not blocked after ERR_CONFIG");
+    check(act_cfg[0].out_h == 320 && stream_state[0] == STATE_IDLE, "illegal commit at activation: active bank changed");
+    check(!illegal_seen, "illegal commit at activation: the illegal bank reached the active bank");
+
+    // a legal commit unblocks the stream
     cfg.out_h = 13'(256);
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
-    check(act_cfg[0].out_h == 256, "commit at activation: stream did not recover");
+    check(act_cfg[0].out_h == 256 && !illegal_seen, "commit at activation: stream did not recover");
   endtask
 
   // WAITING EVENT OVERWRITTEN
@@ -769,7 +830,6 @@
 
     // abort in the cycle of o_frame_start: the frame is dropped with ERR_ABORT
     do @(posedge clk); while (!u_dut.apply_grant[0]);
-    @(posedge clk);
     @(posedge clk);
     abort_mask[0] <= 1'b1;
     @(posedge clk);
@@ -896,6 +956,88 @@
   endtask
 
   // DISPATCH
+  // LONG FRAME PAST THE SOURCE FRAME COUNT
+  // The stream reads one frame while the source starts 20 more into other
+  // buffers; the monitor checks o_rows_avail against the height in every cycle.
+  task automatic test_count_wrap();
+    stream_cfg_t cfg;
+    int taken;
+    exec_time_max = 0;
+    cfg = default_stream(0);
+    start_stream(0, cfg);
+    pulse_sof(0, 0);
+    do @(posedge clk); while (!tb_run[0]);
+    taken = ev_taken[0];
+    exec_ready_pct = 0;
+    wait_cycles(20);
+    for (int k = 0; k < 20; k++) begin
+      pulse_sof(0, 1 + k % 3);
+      wait_cycles(30);
+      check(tb_run[0] && int'(rows_avail[0]) == int'(frame[0].src.height),
+            $sformatf("count wrap: rows_avail %0d after %0d more source frames", rows_avail[0], k + 1));
+    end
+    exec_ready_pct = 100;
+    wait_done(0, 1, 20000);
+    check(ev_dropped[0] == 0, "count wrap: the frame was dropped");
+    check(ev_taken[0] == taken, "count wrap: a frame began while the long one ran");
+  endtask
+
+  // RESERVE SUMS THAT CAN NEVER FIT
+  task automatic test_reserve();
+    stream_cfg_t one;
+    stream_cfg_t two;
+    int dropped;
+    int witness;
+    int taken;
+    run_producer(0, 1, 512, 200, 3);
+    exec_time_max = 3;
+    one = default_stream(1);
+    one.mshr_quota = 120;
+    one.mshr_reserve = 100;
+    start_stream(1, one);
+    wait_done(1, 1, 20000);
+
+    // 100 + 40 can never fit: the second stream is refused, the first runs on
+    two = default_stream(2);
+    two.mshr_quota = 64;
+    two.mshr_reserve = 40;
+    dropped = ev_dropped[2];
+    witness = ev_dropped[1];
+    start_stream(2, two);
+    begin
+      int waited = 0;
+      while (ev_dropped[2] == dropped && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check(ev_dropped[2] == dropped + 1 && last_error[2] == ERR_CONFIG,
+          $sformatf("reserve: sum past the MSHR count not refused (error %0d)", last_error[2]));
+    taken = ev_taken[2];
+    wait_done(1, 2, 20000);
+    check(ev_taken[2] == taken && ev_dropped[2] == dropped + 1 && stream_state[2] == STATE_IDLE,
+          "reserve: refused stream not blocked");
+    check(ev_dropped[1] == witness, "reserve: the running stream dropped a frame");
+
+    // 100 + 28 fits exactly
+    two.mshr_reserve = 28;
+    start_stream(2, two);
+    wait_done(2, 2, 20000);
+    check(ev_dropped[2] == dropped + 1, "reserve: a reserve that fits was refused");
+
+    // both change in one commit: each waits at most for a frame of the other
+    one.mshr_reserve = 28;
+    two.mshr_quota = 110;
+    two.mshr_reserve = 100;
+    shadow_stream[1] = one;
+    shadow_stream[2] = two;
+    commit(4'b0110);
+    wait_done(1, 2, 20000);
+    wait_done(2, 2, 20000);
+    check(act_cfg[1].mshr_reserve == 28 && act_cfg[2].mshr_reserve == 100, "reserve: swap not applied");
+    check(ev_dropped[1] == witness && ev_dropped[2] == dropped + 1, "reserve: a frame was dropped in the swap");
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -920,6 +1062,8 @@
       "sched_collide": test_collide();
       "sched_overwrite": test_overwrite();
       "sched_disable": test_disable();
+      "sched_count_wrap": test_count_wrap();
+      "sched_reserve": test_reserve();
       "sched_random": test_random();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
