@@ -1,4 +1,4 @@
-# Synthesis, layout and equivalence of the engine with the licensed tools.
+# Synthesis and layout of the engine with the team's tools.
 # Called from the Makefile as: make -f tools/impl.mk synth|pnr BUILD=<absolute folder> [DESIGN=<module>]
 
 SHELL       := /bin/bash
@@ -32,12 +32,13 @@ SYN_SOURCES  = $(shell cat $(RTL_LISTS) | sed -e 's://.*::' -e 's:#.*::')
 synth: $(NETLIST)
 
 # The run fails where the clock is out of reach (FLOW-042) or missed, after the reports are written.
-$(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
+$(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl tools/synth_report.py
 	rm -rf $(SYN_DIR)
 	mkdir -p $(SYN_DIR)
 	gatesyn tools/synth.tcl $(DESIGN) $(SYN_DIR) $(SDC) \
 	  "$(CELL_LIBS) $(MACRO_LIBS)" "$(RTL_LISTS)" "KV_MACROS" "$(DONT_USE)" $(THREADS) \
 	  2>&1 | tee $(SYN_DIR)/synth.log
+	python3 tools/synth_report.py $(SYN_DIR) --top $(DESIGN) > /dev/null
 	grep -E "FLOW-04[0-6]" $(SYN_DIR)/synth.log | tee $(SYN_DIR)/timing.txt
 	! grep -qE "FLOW-042|clock of [0-9]+ ps is missed" $(SYN_DIR)/timing.txt
 

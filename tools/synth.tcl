@@ -39,6 +39,9 @@ set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
 }
+# Every module is kept as a group of cells, with logic optimised across its borders,
+# so that the report can give the area and flops of each unit.
+set_keep_hierarchy -all -across
 read_rtl {*}$rtl_options {*}$sources
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity -no_loops
@@ -53,6 +56,10 @@ report_results
 report_results > $out_dir/summary.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 20 > $out_dir/paths.txt
+report_checks -as_given -path_count 10 > $out_dir/worst_paths.txt
+report_checks -as_given -path_count 100000 -format end > $out_dir/endpoints.txt
+report_memories > $out_dir/memories.txt
+write_register_record -declared $out_dir/registers.tsv
 report_checks -from [all_inputs] -to [all_outputs] -path_count 100 -format end > $out_dir/feedthrough.txt
 report_cell_usage > $out_dir/cells.txt
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
