@@ -8,3 +8,4 @@ dv/top/kv_reg_pkg.sv
 dv/top/kv_sb_pkg.sv
 +incdir+dv/top
 dv/top/tb_eis.sv
+dv/top/kv_props.sv
