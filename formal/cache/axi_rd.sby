@@ -1,15 +1,19 @@
 [tasks]
-bmc
+prove default
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
 
 [engines]
-bmc: smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -G NUM=2 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=2 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=2 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
 prep -top axi_rd_check
 memory_map
 opt -fast

@@ -1,6 +1,7 @@
 // Environment of the read master for the proof that its ID lists lose and duplicate nothing.
 module axi_rd_check #(
-    parameter int NUM = 4
+    parameter int NUM = 4,
+    parameter bit LEMMAS = 1'b1
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -176,6 +177,174 @@ module axi_rd_check #(
     end
     if (i_rst_n && ar_take) begin
       assert (arlen == 8'd1 && arsize == 3'd5 && arburst == 2'b01);
+    end
+  end
+
+  // A line fill, an error fill and every MSHR in flight on two IDs at once
+  // show that the environment leaves the properties something to check.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (fill_valid && i_fill_ready && !fill.error);
+      cover (fill_valid && i_fill_ready && fill.error);
+      cover ((busy_r == '1) && (ar_count_r[0] != '0) && (ar_count_r[1] != '0));
+    end
+  end
+
+  // LEMMAS
+  // These make the properties provable by induction. Every MSHR in flight sits
+  // exactly once in a stream list, the firewall queue or the fill queue. The
+  // reads of a stream's list, from its head, are: the one whose last beat waits
+  // in the beat register, those open at the memory, those in the address queue
+  // and the one being loaded into it, in that order, and each carries the line
+  // that the cache asked for. Held beats and queued fills carry their line too.
+  if (LEMMAS) begin : g_lemmas
+    localparam int LIST_W = $clog2(NUM + 1) + 1;
+    localparam int AR_DEPTH = 4;
+    localparam int FIFO_DEPTH = 4;
+    localparam int AR_ID_LSB = ADDR_W - 6 + 4;  // queue entries are {id, line, qos}
+    localparam int FILL_IDX_LSB = LINE_W + 1;  // fill entries are {stream, index, data, error}
+
+    function automatic logic [IDX_W-1:0] element(input int stream, input int position);
+      logic [IDX_W-1:0] cur;
+      cur = u_axi_rd.head_r[stream];
+      for (int k = 0; k < NUM; k++) begin
+        if (k < position) begin
+          cur = u_axi_rd.next_r[cur];
+        end
+      end
+      return cur;
+    endfunction
+
+    logic [LIST_W-1:0] pending  [NUM_STREAMS];
+    logic [LIST_W-1:0] queued_ar[NUM_STREAMS];
+    logic [LIST_W-1:0] loading  [NUM_STREAMS];
+    logic [       7:0] occurs   [        NUM];
+
+    always_comb begin
+      for (int i = 0; i < NUM; i++) begin
+        occurs[i] = '0;
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        logic [LIST_W-1:0] total;
+        total = LIST_W'(u_axi_rd.queued_r[n]) + LIST_W'(u_axi_rd.outst_r[n]);
+        for (int p = 0; p < NUM; p++) begin
+          if (LIST_W'(p) < total) begin
+            occurs[element(n, p)] = occurs[element(n, p)] + 1'b1;
+          end
+        end
+        pending[n] = LIST_W'(u_axi_rd.rb_valid_r && (u_axi_rd.rb_id_r == AXI_ID_W'(n)) &&
+                             u_axi_rd.beat_r[n]);
+        loading[n] = LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n)));
+        queued_ar[n] = '0;
+      end
+      for (int k = 0; k < AR_DEPTH; k++) begin
+        if (k < int'(u_axi_rd.u_ar_fifo.count_r)) begin
+          queued_ar[u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W]] =
+              queued_ar[u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W]] + 1'b1;
+        end
+      end
+      for (int k = 0; k < 4; k++) begin
+        if (k < int'(u_axi_rd.u_lerr_fifo.count_r)) begin
+          occurs[u_axi_rd.u_lerr_fifo.mem_r[(int'(u_axi_rd.u_lerr_fifo.rd_ptr_r) + k) % 4][IDX_W-1:0]] =
+              occurs[u_axi_rd.u_lerr_fifo.mem_r[(int'(u_axi_rd.u_lerr_fifo.rd_ptr_r) + k) % 4][IDX_W-1:0]] + 1'b1;
+        end
+      end
+      for (int k = 0; k < FIFO_DEPTH; k++) begin
+        if (k < int'(u_axi_rd.u_fill_fifo.count_r)) begin
+          occurs[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]] =
+              occurs[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n && !first_r) begin
+        // queues
+        assert (u_axi_rd.u_ar_fifo.count_r <= 3'(AR_DEPTH));
+        assert (u_axi_rd.u_ar_fifo.wr_ptr_r == 2'(u_axi_rd.u_ar_fifo.rd_ptr_r + u_axi_rd.u_ar_fifo.count_r));
+        assert (u_axi_rd.u_lerr_fifo.count_r <= 3'(4));
+        assert (u_axi_rd.u_lerr_fifo.wr_ptr_r ==
+                2'(u_axi_rd.u_lerr_fifo.rd_ptr_r + u_axi_rd.u_lerr_fifo.count_r));
+        assert (u_axi_rd.u_fill_fifo.count_r <= 3'(FIFO_DEPTH));
+        assert (u_axi_rd.u_fill_fifo.wr_ptr_r ==
+                2'(u_axi_rd.u_fill_fifo.rd_ptr_r + u_axi_rd.u_fill_fifo.count_r));
+
+        // ownership
+        for (int i = 0; i < NUM; i++) begin
+          assert (occurs[i] == 8'(u_axi_rd.check_busy_r[i]));
+          assert (busy_r[i] == (u_axi_rd.check_busy_r[i] ||
+                                (u_axi_rd.rq_valid_r && (IDX_W'(u_axi_rd.rq_r.mshr) == IDX_W'(i)))));
+        end
+        if (u_axi_rd.rq_valid_r) begin
+          assert (!u_axi_rd.check_busy_r[IDX_W'(u_axi_rd.rq_r.mshr)]);
+          assert (u_axi_rd.rq_r.addr == ADDR_W'({line_r[IDX_W'(u_axi_rd.rq_r.mshr)], 6'd0}));
+          assert (u_axi_rd.rq_r.mshr < MSHR_W'(NUM));
+        end
+
+        // reads of each stream
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          logic [LIST_W-1:0] total;
+          total = LIST_W'(u_axi_rd.queued_r[n]) + LIST_W'(u_axi_rd.outst_r[n]);
+          assert (total <= LIST_W'(NUM));
+          assert (pending[n] + LIST_W'(ar_count_r[n]) + queued_ar[n] + loading[n] ==
+                  LIST_W'(u_axi_rd.outst_r[n]));
+          assert (beat_r[n] == (u_axi_rd.beat_r[n] ^ (u_axi_rd.rb_valid_r &&
+                                                     (u_axi_rd.rb_id_r == AXI_ID_W'(n)))));
+          assert (!beat_r[n] || (ar_count_r[n] != '0));
+          for (int p = 0; p < NUM; p++) begin
+            if (LIST_W'(p) < total) begin
+              assert (u_axi_rd.u_addr_ram.g_model.mem_r[element(n, p)] ==
+                      (ADDR_W - 6)'(line_r[element(n, p)]));
+            end
+            if ((LIST_W'(p) < LIST_W'(ar_count_r[n]))) begin
+              assert (ar_addr_r[n][p] == line_r[element(n, p+int'(pending[n]))]);
+            end
+          end
+          if (u_axi_rd.beat_r[n]) begin
+            assert (u_axi_rd.outst_r[n] != '0);
+            assert (u_axi_rd.half_r[n][7:0] == line_r[u_axi_rd.head_r[n]]);
+          end
+        end
+        if (u_axi_rd.rb_valid_r) begin
+          assert (u_axi_rd.rb_data_r[7:0] == line_r[u_axi_rd.head_r[u_axi_rd.rb_id_r]]);
+        end
+        if (u_axi_rd.ar_load_r) begin
+          assert (u_axi_rd.ar_rdata[7:0] == line_r[element(
+              int'(u_axi_rd.ar_load_id_r), int'(u_axi_rd.outst_r[u_axi_rd.ar_load_id_r])-1
+          )]);
+          assert (u_axi_rd.ar_rdata[ADDR_W-7:8] == '0);
+        end
+
+        // address queue, in order within each ID
+        for (int k = 0; k < AR_DEPTH; k++) begin
+          if (k < int'(u_axi_rd.u_ar_fifo.count_r)) begin
+            logic [1:0] id;
+            int rank;
+            id = u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W];
+            rank = 0;
+            for (int j = 0; j < AR_DEPTH; j++) begin
+              if ((j < k) && (u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + j) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W] == id)) begin
+                rank = rank + 1;
+              end
+            end
+            assert (u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][4+:ADDR_W-6] ==
+                    (ADDR_W - 6)'(line_r[element(
+                int'(id), int'(pending[id])+int'(ar_count_r[id])+rank
+            )]));
+          end
+        end
+
+        // fill queue
+        for (int k = 0; k < FIFO_DEPTH; k++) begin
+          if ((k < int'(u_axi_rd.u_fill_fifo.count_r)) &&
+              !u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][0]) begin
+            assert (u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][1+:8] ==
+                    line_r[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]]);
+            assert (u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][257+:8] ==
+                    line_r[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]]);
+          end
+        end
+      end
     end
   end
 
