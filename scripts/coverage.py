@@ -4,8 +4,11 @@
 Each tests.list is rebuilt in Verilator with line and user coverage and run on its seeds. A test
 counts only when it exits 0 and prints 'NAME: N passed, 0 failed' with N > 0, as in the simulator
 runs. '@random_init=MODULE' becomes +verilator+rand+reset+2, which starts the whole model at random
-values. Points are merged over all tests and counted once per source location, so a line or branch
-of a module is covered when any instance in any testbench reaches it.
+values. Only passing tests give coverage; a test named in --known is reported and does not
+fail the run, as in the test target. Points are merged over all tests and counted once per
+source location, so a line or branch of a module is covered when any instance in any testbench
+reaches it. Figures are given per RTL file, per list (over the files its testbench builds) and
+in total.
 
 A source line counts when a line or branch point names it (its start line or its line set) and is
 hit when one of those points has a count over zero; with --annotate-min 1, verilator_coverage marks
@@ -67,7 +70,9 @@ def run(test, binary, out, timeout):
     for arg in test["args"]:
         if arg.startswith("@random_init="):
             cmd.append("+verilator+rand+reset+2")
-        elif not arg.startswith("@"):
+        elif arg.startswith("@"):
+            return test, f"unknown test option {arg}", data, ""
+        else:
             cmd.append(arg)
     log = os.path.join(out, "logs", f"{test['unit']}_{test['name']}.log")
     try:
@@ -104,9 +109,11 @@ def line_set(text):
 def read_points(path):
     """Points of the merged file, keyed by source location with counts summed over instances."""
     points = collections.defaultdict(lambda: {"count": 0, "lines": set()})
-    for text in open(path, errors="replace"):
+    for number, text in enumerate(open(path, errors="replace"), 1):
         found = re.match(r"C '(.*)' (\d+)\s*$", text)
         if not found:
+            if text.strip() and not text.startswith("#"):
+                sys.exit(f"{path}:{number}: unreadable coverage line")
             continue
         fields = dict(re.findall(r"\x01([^\x02]*)\x02([^\x01]*)", found.group(1)))
         kind = fields.get("t") or fields.get("page", "").split("/", 1)[0].replace("v_", "")
@@ -155,14 +162,58 @@ def covergroup_benches(tests):
     return folders
 
 
+def rtl_figures(points):
+    """Lines and branches of each RTL file: {file: ({line: hit}, [branches, hit])}."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: [0, 0])
+    for (file, kind, *_), point in points.items():
+        if not file.startswith(RTL + os.sep):
+            continue
+        if kind in ("line", "branch"):
+            for number in point["lines"]:
+                lines[file][number] = lines[file].get(number, False) or point["count"] > 0
+        if kind == "branch":
+            branches[file][0] += 1
+            branches[file][1] += point["count"] > 0
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def totals(lines, branches, files):
+    line_hit = sum(sum(lines[f].values()) for f in files)
+    line_all = sum(len(lines[f]) for f in files)
+    branch_all = sum(branches[f][0] for f in files)
+    branch_hit = sum(branches[f][1] for f in files)
+    return line_hit, line_all, branch_hit, branch_all
+
+
+def merge_points(paths):
+    points = collections.defaultdict(lambda: {"count": 0, "lines": set()})
+    for path in paths:
+        for key, point in read_points(path).items():
+            points[key]["count"] += point["count"]
+            points[key]["lines"] |= point["lines"]
+    return points
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
     args = parser.parse_args()
 
+    known = set()
+    if args.known:
+        if not os.path.exists(args.known):
+            sys.exit(f"no list of known failures at {args.known}")
+        with open(args.known) as handle:
+            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     tests = read_lists(args.lists)
     if not tests:
         sys.exit("no tests found")
@@ -185,18 +236,27 @@ def main():
                 failures.append(f"build {unit}")
 
     # RUN
+    # Only tests that pass give coverage. A known failure is reported and does not
+    # fail the run, as in the simulator's test target.
     for test in tests:
         if test["unit"] not in binaries:
             failures.append(f"test {test['unit']}/{test['name']} (not built)")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         runs = list(pool.map(lambda t: run(t, binaries[t["unit"]], args.build, args.timeout),
                              [t for t in tests if t["unit"] in binaries]))
-    for test, reason, _, log in runs:
-        print(f"{'FAIL' if reason else 'PASS'}  {test['unit']}/{test['name']}  {reason}  {log if reason else ''}")
-        if reason:
+    datas = collections.defaultdict(list)
+    for test, reason, data, log in runs:
+        if not reason:
+            datas[test["unit"]].append(data)
+            note = " (listed as a known failure, now passing)" if test["name"] in known else ""
+            print(f"PASS  {test['unit']}/{test['name']}{note}")
+        elif test["name"] in known:
+            print(f"KNOWN {test['unit']}/{test['name']}  {reason}  {log}")
+        else:
+            print(f"FAIL  {test['unit']}/{test['name']}  {reason}  {log}")
             failures.append(f"test {test['unit']}/{test['name']}: {reason}")
-    datas = [data for _, _, data, _ in runs if os.path.exists(data)]
-    if not datas:
+    every = [data for unit in sorted(datas) for data in datas[unit]]
+    if not every:
         print("no coverage data")
         print("0 passed, 1 failed")
         sys.exit(1)
@@ -204,48 +264,45 @@ def main():
     # MERGE AND ANNOTATE
     merged = os.path.join(args.build, "merged.dat")
     annotate = os.path.join(args.build, "annotate")
-    subprocess.run(["verilator_coverage", "--write", merged] + datas, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write", merged] + every, check=True, stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", annotate, merged],
                    check=True, stdout=subprocess.DEVNULL)
     points = read_points(merged)
+    lines, branches = rtl_figures(points)
 
     # LINES AND BRANCHES PER RTL FILE
-    lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(lambda: [0, 0])
-    for (file, kind, *_), point in points.items():
-        if not file.startswith(RTL + os.sep):
-            continue
-        if kind in ("line", "branch"):
-            for number in point["lines"]:
-                lines[file][number] = lines[file].get(number, False) or point["count"] > 0
-        if kind == "branch":
-            branches[file][0] += 1
-            branches[file][1] += point["count"] > 0
-    total = {"line": [0, 0], "branch": [0, 0]}
     print(f"\n{'file':44s} {'lines':>15s} {'branches':>15s}")
-    for file in sorted(set(lines) | set(branches)):
-        line_hit, line_all = sum(lines[file].values()), len(lines[file])
-        branch_all, branch_hit = branches[file]
-        total["line"][0] += line_hit
-        total["line"][1] += line_all
-        total["branch"][0] += branch_hit
-        total["branch"][1] += branch_all
-        figures = [100.0 * hit / all_ if all_ else 100.0 for hit, all_ in
-                   ((line_hit, line_all), (branch_hit, branch_all))]
+    measured = sorted(set(lines) | set(branches))
+    for file in measured:
+        line_hit, line_all, branch_hit, branch_all = totals(lines, branches, [file])
+        figures = [percent(line_hit, line_all), percent(branch_hit, branch_all) if branch_all else 100.0]
         mark = "  <" if min(figures) < TARGET else ""
         print(f"{file:44s} {line_hit:5d}/{line_all:<5d}{figures[0]:5.1f}% "
               f"{branch_hit:5d}/{branch_all:<5d}{figures[1]:5.1f}%{mark}")
-    measured = set(lines) | set(branches)
     unmeasured = [f for f in sorted(glob.glob(os.path.join(RTL, "**", "*.sv"), recursive=True))
                   if os.path.normpath(f) not in measured]
     if unmeasured:
         print("no line or branch points in these lists: " + " ".join(unmeasured))
 
-    line_pct = 100.0 * total["line"][0] / max(total["line"][1], 1)
-    branch_pct = 100.0 * total["branch"][0] / max(total["branch"][1], 1)
-    print(f"line coverage {line_pct:.1f}% ({total['line'][0]}/{total['line'][1]}), "
-          f"branch coverage {branch_pct:.1f}% ({total['branch'][0]}/{total['branch'][1]}), target {TARGET}%")
-    if not total["line"][1] or not total["branch"][1]:
+    # PER LIST
+    # Each list alone, over the RTL files that its testbench builds.
+    print(f"\n{'list':44s} {'lines':>15s} {'branches':>15s}")
+    for unit in sorted(units):
+        if not datas[unit]:
+            print(f"{units[unit][0]:44s} no passing test")
+            continue
+        unit_lines, unit_branches = rtl_figures(merge_points(datas[unit]))
+        files = sorted(set(unit_lines) | set(unit_branches))
+        line_hit, line_all, branch_hit, branch_all = totals(unit_lines, unit_branches, files)
+        print(f"{units[unit][0]:44s} {line_hit:5d}/{line_all:<5d}{percent(line_hit, line_all):5.1f}% "
+              f"{branch_hit:5d}/{branch_all:<5d}{percent(branch_hit, branch_all):5.1f}%")
+
+    line_hit, line_all, branch_hit, branch_all = totals(lines, branches, measured)
+    line_pct = percent(line_hit, line_all)
+    branch_pct = percent(branch_hit, branch_all)
+    print(f"\nline coverage {line_pct:.1f}% ({line_hit}/{line_all}), "
+          f"branch coverage {branch_pct:.1f}% ({branch_hit}/{branch_all}), target {TARGET}%")
+    if not line_all or not branch_all:
         failures.append("no line or branch points in the RTL")
     if line_pct < TARGET:
         failures.append(f"line coverage {line_pct:.1f}% under {TARGET}%")
