@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: check
 
-check: lint test elab mutants
+check: lint elab formal test mutants coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -57,11 +57,13 @@ elab:
 	$(ELAB_CMD) -f $(RTL_F)
 
 # COVERAGE, FORMAL, MUTANTS
-coverage:
-	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(TESTS)
+coverage: frames
+	mkdir -p build/trace
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --known dv/known_failures.list $(TESTS)
 
 formal:
-	$(PYTHON) scripts/formal.py --build $(BUILD)/formal formal/*/*.sby
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) formal/*/*.sby
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
