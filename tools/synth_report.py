@@ -36,10 +36,13 @@ def unit_of(name):
     return name.split(".", 1)[0] if "." in name else TOP_LEVEL
 
 
-def base_of(name):
-    """Register variable of a cell or record name: indices and the cell suffix go."""
+def base_of(name, instances=False):
+    """Register variable of a cell or record name: indices and the cell suffix go, and
+    generate indices too unless each instance counts apart."""
     name = name.lstrip("\\").split("$", 1)[0]
-    return re.sub(r"(\[[^\]]*\])+$", "", re.sub(r"\[[0-9]+\](?=\.)", "[*]", name))
+    if not instances:
+        name = re.sub(r"\[[0-9]+\](?=\.)", "[*]", name)
+    return re.sub(r"(\[[^\]]*\])+$", "", name)
 
 
 def summary(lines):
@@ -144,7 +147,7 @@ def register_arrays(lines):
         if len(fields) < 6:
             fail(f"registers.tsv: cannot read '{line}'")
         if fields[1] == "kept":
-            bits[base_of(fields[0])] += 1
+            bits[base_of(fields[0], instances=True)] += 1
     if not bits:
         fail("registers.tsv lists no kept register")
     return bits
@@ -208,6 +211,7 @@ def main():
     out += ["", f"REGISTER VARIABLES OVER {ARRAY_LIMIT} BITS IN FLOPS: {len(big)}"]
     for bits, name in big:
         out.append(f"  {bits:7d} bits  {name}")
+    out.append("  largest: " + ", ".join(f"{name} {bits}" for name, bits in arrays.most_common(3)))
 
     with open(os.path.join(args.folder, "report.txt"), "w") as handle:
         handle.write("\n".join(out) + "\n")
