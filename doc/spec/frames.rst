@@ -117,22 +117,24 @@ and ``dst_buf`` the same number modulo ``dst_count``. Both count from zero after
 reset.
 
 A begin runs through the check (three cycles), the handover (one cycle or
-more) and an apply cycle, which lies two cycles before ``o_frame_start[n]``.
-When the pending bank is used, ``o_stream_activate[n]`` is asserted in the
-apply cycle, and the register block copies the pending bank that it holds in
-that same cycle. The scheduler compares the source and generation of that bank
-with those it launched with in the same cycle, so the bank that becomes active
-is always the bank that was checked. Apart from a bank with ``enable`` clear,
-no bank reaches the active bank without passing the check.
+more) and an apply cycle. When the pending bank is used,
+``o_stream_activate[n]`` pulses in the cycle after the apply cycle, two cycles
+before ``o_frame_start[n]``, from a register. With it come
+``o_stream_activate_src[n]`` and ``o_stream_activate_gen[n]``, the source and
+generation of the pending bank in the apply cycle, which are those of the bank
+that was checked. The register block copies its pending bank only if that bank
+still has this source and generation, so no bank reaches the active bank
+without passing the check, apart from a bank with ``enable`` clear.
 
-A commit of the stream that lands before the apply cycle, that is three or
-more cycles before ``o_frame_start[n]``, restarts the begin, and the restarted
-begin chooses its bank again by the table above. Its record usually predates
-the new generation, so the frame then runs with the active bank and the new
-bank waits for a record of its generation. A commit in the apply cycle or
-later stays pending. The frame runs with the bank that was checked, and the new
-bank is checked at the next begin. An illegal bank committed in the apply
-cycle is therefore reported with ``ERR_CONFIG`` at that next begin and never
+A commit of the stream that lands in the cycle of the pulse or earlier, that is
+two or more cycles before ``o_frame_start[n]``, restarts the begin. If it
+landed before the pulse, the pulse copies nothing. If it landed with the pulse,
+the pulse copies the checked bank and the new bank stays pending. Either way the
+restarted begin chooses its bank again by the table above. Its record usually
+predates the new generation, so the frame then runs with the active bank and
+the new bank waits for a record of its generation. A commit in the cycle before
+``o_frame_start[n]`` or later stays pending for the next frame. An illegal bank
+is therefore reported with ``ERR_CONFIG`` at the begin that takes it and never
 becomes active.
 
 Ways and MSHR reserves
@@ -451,12 +453,11 @@ Requests that meet
      - takes effect at that frame
    * - commit of ``n`` while the check runs
      - the check restarts with the new bank
-   * - commit of ``n`` in the cycle before the apply cycle
-     - the begin restarts and chooses its bank again
-   * - commit of ``n`` in the apply cycle (the cycle of
-       ``o_stream_activate[n]``)
-     - stays pending, the frame runs with the checked bank and the new bank is
-       checked at the next begin
+   * - commit of ``n`` in the cycle before ``o_stream_activate[n]``
+     - the pulse copies nothing, the begin restarts and chooses its bank again
+   * - commit of ``n`` in the cycle of ``o_stream_activate[n]``
+     - the pulse copies the checked bank, the new bank stays pending and the
+       begin restarts
    * - commit of ``n`` in the cycle before ``o_frame_start[n]`` or later
      - stays pending for the next frame
    * - commit that copies source ``s`` in the SOF cycle of ``s`` or the cycle

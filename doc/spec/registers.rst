@@ -736,11 +736,13 @@ the same generation.
 Shadow writes after a commit never reach the committed banks. A commit that
 finds a bank already pending replaces it.
 
-A pulse on ``i_stream_activate[n]`` copies the pending bank of stream ``n`` to
-its active bank and clears ``o_stream_pending[n]``. With no bank pending the
-pulse changes nothing. The scheduler raises the pulse in the cycle in which it
-has compared the pending bank with the one it checked, so a stream bank never
-goes to the active bank without passing through the pending bank. A pulse on ``i_src_switch[s]`` does the same for source
+A pulse on ``i_stream_activate[n]`` names a bank by ``i_stream_activate_src[n]``
+and ``i_stream_activate_gen[n]``. If a bank is pending and its source and
+generation (``o_stream_pend_cfg[n].source`` and ``o_stream_pend_gen[n]``) are
+those named, the pulse copies it to the active bank and clears
+``o_stream_pending[n]``. Otherwise the pulse changes nothing. The scheduler
+names the bank it has checked, so a commit that lands between its check and
+its pulse never reaches the active bank. A pulse on ``i_src_switch[s]`` does the same for source
 ``s`` and also copies the pending generation to ``o_src_gen[s]``. The new
 active bank drives the outputs from the next cycle.
 
@@ -759,10 +761,13 @@ cycle of a commit or an abort is the access phase of its write.
    * - case
      - outcome
    * - commit of ``n`` and ``i_stream_activate[n]`` in the same cycle
-     - the active bank takes the bank that was pending before, and the bank of
-       this commit stays pending
+     - the active bank takes the bank that was pending before if the pulse
+       names it, and the bank of this commit stays pending
+   * - ``i_stream_activate[n]`` naming a bank that is no longer pending
+     - nothing changes
    * - commit of ``n`` one or more cycles before the activation
-     - the activation takes the committed bank
+     - the activation takes the committed bank if the pulse names it, and
+       otherwise changes nothing
    * - commit of ``n`` one or more cycles after the activation
      - the activation takes the older pending bank, or nothing, and the new
        commit stays pending

@@ -19,24 +19,26 @@ module kv_regs
     output logic                             o_pready,
     output logic                             o_pslverr,
     output imu_cfg_t                         o_imu_cfg,
-    output stream_cfg_t                      o_stream_cfg     [NUM_STREAMS],
-    output logic                             o_stream_pending [NUM_STREAMS],
-    output stream_cfg_t                      o_stream_pend_cfg[NUM_STREAMS],
-    output src_cfg_t                         o_stream_pend_src[NUM_STREAMS],
-    output logic          [       GEN_W-1:0] o_stream_pend_gen[NUM_STREAMS],
-    input  logic                             i_stream_activate[NUM_STREAMS],
-    output logic                             o_src_pending    [NUM_SOURCES],
-    output src_cfg_t                         o_src_pend_cfg   [NUM_SOURCES],
-    input  logic                             i_src_switch     [NUM_SOURCES],
-    output src_cfg_t                         o_src_cfg        [NUM_SOURCES],
-    output logic          [       GEN_W-1:0] o_src_gen        [NUM_SOURCES],
-    output logic                             o_abort          [NUM_STREAMS],
-    input  stream_event_t                    i_stream_event   [NUM_STREAMS],
-    input  stream_state_e                    i_stream_state   [NUM_STREAMS],
+    output stream_cfg_t                      o_stream_cfg         [NUM_STREAMS],
+    output logic                             o_stream_pending     [NUM_STREAMS],
+    output stream_cfg_t                      o_stream_pend_cfg    [NUM_STREAMS],
+    output src_cfg_t                         o_stream_pend_src    [NUM_STREAMS],
+    output logic          [       GEN_W-1:0] o_stream_pend_gen    [NUM_STREAMS],
+    input  logic                             i_stream_activate    [NUM_STREAMS],
+    input  logic          [    SOURCE_W-1:0] i_stream_activate_src[NUM_STREAMS],
+    input  logic          [       GEN_W-1:0] i_stream_activate_gen[NUM_STREAMS],
+    output logic                             o_src_pending        [NUM_SOURCES],
+    output src_cfg_t                         o_src_pend_cfg       [NUM_SOURCES],
+    input  logic                             i_src_switch         [NUM_SOURCES],
+    output src_cfg_t                         o_src_cfg            [NUM_SOURCES],
+    output logic          [       GEN_W-1:0] o_src_gen            [NUM_SOURCES],
+    output logic                             o_abort              [NUM_STREAMS],
+    input  stream_event_t                    i_stream_event       [NUM_STREAMS],
+    input  stream_state_e                    i_stream_state       [NUM_STREAMS],
     input  logic                             i_gap_event,
     input  logic                             i_query_early,
     input  logic                             i_query_late,
-    input  logic                             i_clamp_event    [NUM_STREAMS],
+    input  logic                             i_clamp_event        [NUM_STREAMS],
     output logic                             o_irq
 );
 
@@ -115,6 +117,7 @@ module kv_regs
   stream_cfg_t                   stm_active_r     [NUM_STREAMS];
   stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] abort_r;
+  logic        [NUM_STREAMS-1:0] activate_ok;
 
   // STATUS AND COUNTERS
   logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
@@ -351,11 +354,15 @@ module kv_regs
         stm_pend_src_nxt[n] = src_shadow_r[stm_shadow_r[n].source];
         stm_pend_gen_nxt[n] = gen_commit[stm_shadow_r[n].source];
       end
-      // The activation takes the bank that the scheduler checked. A commit in
-      // the same cycle stays pending for the next frame.
-      stm_pending_nxt[n] = commit[n] || (stm_pending_r[n] && !i_stream_activate[n]);
-      stm_active_nxt[n]  = stm_active_r[n];
-      if (i_stream_activate[n] && stm_pending_r[n]) begin
+      // The activation takes the pending bank only if it is the bank that the
+      // scheduler checked, named by its source and generation. A commit in the
+      // same cycle stays pending.
+      activate_ok[n] = i_stream_activate[n] && stm_pending_r[n]
+          && (stm_pend_r[n].source == i_stream_activate_src[n])
+          && (stm_pend_gen_r[n] == i_stream_activate_gen[n]);
+      stm_pending_nxt[n] = commit[n] || (stm_pending_r[n] && !activate_ok[n]);
+      stm_active_nxt[n] = stm_active_r[n];
+      if (activate_ok[n]) begin
         stm_active_nxt[n] = stm_pend_r[n];
       end
 
@@ -527,12 +534,15 @@ module kv_regs
       o_abort[n] |-> !o_stream_cfg[n].enable && !o_stream_pend_cfg[n].enable);
     a_activate_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_activate[n] && !commit[n] |=> !o_stream_pending[n]);
+      activate_ok[n] && !commit[n] |=> !o_stream_pending[n]);
     a_commit_pends :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) commit[n] |=> o_stream_pending[n]);
     a_activate_keeps_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_activate[n] && stm_pending_r[n] && !abort[n] |-> stm_active_nxt[n] == stm_pend_r[n]);
+      activate_ok[n] && !abort[n] |-> stm_active_nxt[n] == stm_pend_r[n]);
+    a_stale_activate_ignored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !activate_ok[n] && !abort[n] |-> stm_active_nxt[n] == stm_active_r[n]);
   end
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks

@@ -7,24 +7,26 @@ module kv_sched
     input logic i_rst_n,
 
     // configuration banks
-    input  stream_cfg_t               i_stream_cfg     [NUM_STREAMS],
-    input  logic                      i_stream_pending [NUM_STREAMS],
-    input  stream_cfg_t               i_stream_pend_cfg[NUM_STREAMS],
-    input  src_cfg_t                  i_stream_pend_src[NUM_STREAMS],
-    input  logic          [GEN_W-1:0] i_stream_pend_gen[NUM_STREAMS],
-    output logic                      o_stream_activate[NUM_STREAMS],
+    input  stream_cfg_t                  i_stream_cfg         [NUM_STREAMS],
+    input  logic                         i_stream_pending     [NUM_STREAMS],
+    input  stream_cfg_t                  i_stream_pend_cfg    [NUM_STREAMS],
+    input  src_cfg_t                     i_stream_pend_src    [NUM_STREAMS],
+    input  logic          [   GEN_W-1:0] i_stream_pend_gen    [NUM_STREAMS],
+    output logic                         o_stream_activate    [NUM_STREAMS],
+    output logic          [SOURCE_W-1:0] o_stream_activate_src[NUM_STREAMS],
+    output logic          [   GEN_W-1:0] o_stream_activate_gen[NUM_STREAMS],
     // The source switch is pulsed at every SOF, and the register block applies it only
     // when a bank is pending, so the pending source bank itself is not read here.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                      i_src_pending    [NUM_SOURCES],
-    input  src_cfg_t                  i_src_pend_cfg   [NUM_SOURCES],
+    input  logic                         i_src_pending        [NUM_SOURCES],
+    input  src_cfg_t                     i_src_pend_cfg       [NUM_SOURCES],
     // verilator lint_on UNUSEDSIGNAL
-    output logic                      o_src_switch     [NUM_SOURCES],
-    input  src_cfg_t                  i_src_cfg        [NUM_SOURCES],
-    input  logic          [GEN_W-1:0] i_src_gen        [NUM_SOURCES],
-    input  logic                      i_abort          [NUM_STREAMS],
-    output stream_event_t             o_stream_event   [NUM_STREAMS],
-    output stream_state_e             o_stream_state   [NUM_STREAMS],
+    output logic                         o_src_switch         [NUM_SOURCES],
+    input  src_cfg_t                     i_src_cfg            [NUM_SOURCES],
+    input  logic          [   GEN_W-1:0] i_src_gen            [NUM_SOURCES],
+    input  logic                         i_abort              [NUM_STREAMS],
+    output stream_event_t                o_stream_event       [NUM_STREAMS],
+    output stream_state_e                o_stream_state       [NUM_STREAMS],
 
     // producers and triggers
     input logic [NUM_SOURCES-1:0]                i_sof,
@@ -164,6 +166,8 @@ module kv_sched
         .i_pend_src       (i_stream_pend_src[n]),
         .i_pend_gen       (i_stream_pend_gen[n]),
         .o_activate       (o_stream_activate[n]),
+        .o_activate_src   (o_stream_activate_src[n]),
+        .o_activate_gen   (o_stream_activate_gen[n]),
         .i_abort          (i_abort[n]),
         .o_event          (o_stream_event[n]),
         .o_state          (o_stream_state[n]),

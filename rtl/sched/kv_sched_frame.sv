@@ -9,15 +9,17 @@ module kv_sched_frame
     input logic i_rst_n,
 
     // banks
-    input  stream_cfg_t               i_active,
-    input  logic                      i_pending,
-    input  stream_cfg_t               i_pend_cfg,
-    input  src_cfg_t                  i_pend_src,
-    input  logic          [GEN_W-1:0] i_pend_gen,
-    output logic                      o_activate,
-    input  logic                      i_abort,
-    output stream_event_t             o_event,
-    output stream_state_e             o_state,
+    input  stream_cfg_t                  i_active,
+    input  logic                         i_pending,
+    input  stream_cfg_t                  i_pend_cfg,
+    input  src_cfg_t                     i_pend_src,
+    input  logic          [   GEN_W-1:0] i_pend_gen,
+    output logic                         o_activate,
+    output logic          [SOURCE_W-1:0] o_activate_src,
+    output logic          [   GEN_W-1:0] o_activate_gen,
+    input  logic                         i_abort,
+    output stream_event_t                o_event,
+    output stream_state_e                o_state,
 
     // source records, aligned with the event stage
     input logic                      i_src_event     [NUM_SOURCES],
@@ -187,6 +189,7 @@ module kv_sched_frame
   logic launch_use_pending;
   logic launch_discard;
   logic disable_apply;
+  logic activate_r;
   logic pending_same;
 
   always_comb begin
@@ -194,7 +197,8 @@ module kv_sched_frame
         !gen_older(queue_rec_r.gen, i_pend_gen);
     active_usable = i_active.enable && (i_active.source == queue_source_r);
     quiet = !i_rd_busy && !i_mshr_busy;
-    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort;
+    disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort
+        && !activate_r;
     launch = (state_r == FS_IDLE) && !disable_apply && queue_valid_r && quiet && !i_abort
         && !queue_overwritten && !event_take;
     launch_use_pending = pending_usable;
@@ -238,10 +242,13 @@ module kv_sched_frame
     reserve_never = (RES_SUM_W'(new_reserve) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
-    // the launch. From the apply cycle on a commit stays pending for the next
-    // frame, so the confirm cycle does not look at the pending bank.
+    // the launch. In the confirm cycle the pending bank is clear after a
+    // successful activation, so only a change of its generation shows a commit
+    // that landed with or before the pulse.
     restart = event_take || queue_overwritten || i_abort;
-    if (state_r != FS_CONFIRM) begin
+    if ((state_r == FS_CONFIRM) && use_pending_r) begin
+      restart = restart || (i_pend_cfg.source != launch_source_r) || (i_pend_gen != launch_gen_r);
+    end else begin
       restart = restart || !pending_same;
     end
 
@@ -251,10 +258,28 @@ module kv_sched_frame
   assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !reserve_never && !restart;
 
   // ACTIVATION
-  // The register block copies its pending bank in the cycle of the pulse, which
-  // is the bank the apply cycle has just compared with the one checked. A commit
-  // in that cycle stays pending.
-  assign o_activate = disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
+  // The pulse leaves from a register with the source and generation of the bank
+  // it names, which equal those checked. The register block copies its pending
+  // bank only if that bank still has them, so a commit that lands before the
+  // pulse leaves the active bank alone.
+  logic [SOURCE_W-1:0] activate_src_r;
+  logic [   GEN_W-1:0] activate_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      activate_r     <= 1'b0;
+      activate_src_r <= '0;
+      activate_gen_r <= '0;
+    end else begin
+      activate_r     <= disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
+      activate_src_r <= i_pend_cfg.source;
+      activate_gen_r <= i_pend_gen;
+    end
+  end
+
+  assign o_activate     = activate_r;
+  assign o_activate_src = activate_src_r;
+  assign o_activate_gen = activate_gen_r;
 
   // BLOCKS
   logic running;
@@ -438,7 +463,11 @@ module kv_sched_frame
       end
 
       FS_APPLY: begin
-        state_nxt = restart ? FS_IDLE : FS_CONFIRM;
+        state_nxt = restart ? FS_IDLE : FS_SETTLE;
+      end
+
+      FS_SETTLE: begin
+        state_nxt = (event_take || queue_overwritten || i_abort) ? FS_IDLE : FS_CONFIRM;
       end
 
       FS_CONFIRM: begin
@@ -577,13 +606,14 @@ module kv_sched_frame
   // Ways stay held between frames until a new bank gives them up. The reserve
   // is held from the grant until the frame is written or its drain ends.
   logic idle_like;
-  logic holding;
+  logic releasing;
   logic [MSHR_CNT_W-1:0] active_reserve;
 
   always_comb begin
     idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
-    holding = (state_nxt == FS_APPLY) || (state_nxt == FS_CONFIRM) || (state_nxt == FS_RUN)
-        || (state_nxt == FS_DRAIN);
+    releasing = idle_like || done_now || drain_end
+        || (((state_r == FS_APPLY) || (state_r == FS_CONFIRM)) && restart)
+        || ((state_r == FS_SETTLE) && (event_take || queue_overwritten || i_abort));
     active_reserve = i_active.enable ? i_active.mshr_reserve : '0;
   end
 
@@ -602,10 +632,10 @@ module kv_sched_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_reserve_r <= '0;
-    end else if (!holding) begin
-      held_reserve_r <= '0;
-    end else if (state_r == FS_HANDOVER) begin
+    end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
       held_reserve_r <= new_reserve;
+    end else if (releasing) begin
+      held_reserve_r <= '0;
     end
   end
 

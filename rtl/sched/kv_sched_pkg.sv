@@ -28,7 +28,8 @@ package kv_sched_pkg;
     FS_APPLY    = 3'd3,
     FS_CONFIRM  = 3'd4,
     FS_RUN      = 3'd5,
-    FS_DRAIN    = 3'd6
+    FS_DRAIN    = 3'd6,
+    FS_SETTLE   = 3'd7
   } frame_state_e;
 
   // SOURCE FRAME RECORD

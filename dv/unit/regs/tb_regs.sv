@@ -32,6 +32,8 @@ module tb_regs;
   src_cfg_t             stream_pend_src   [NUM_STREAMS];
   logic [GEN_W-1:0]     stream_pend_gen   [NUM_STREAMS];
   logic                 stream_activate   [NUM_STREAMS];
+  logic [SOURCE_W-1:0]  stream_activate_src[NUM_STREAMS];
+  logic [GEN_W-1:0]     stream_activate_gen[NUM_STREAMS];
   logic                 src_pending       [NUM_SOURCES];
   src_cfg_t             src_pend_cfg      [NUM_SOURCES];
   logic                 src_switch        [NUM_SOURCES];
@@ -66,6 +68,8 @@ module tb_regs;
     .o_stream_pend_src(stream_pend_src),
     .o_stream_pend_gen(stream_pend_gen),
     .i_stream_activate(stream_activate),
+    .i_stream_activate_src(stream_activate_src),
+    .i_stream_activate_gen(stream_activate_gen),
     .o_src_pending    (src_pending),
     .o_src_pend_cfg   (src_pend_cfg),
     .i_src_switch     (src_switch),
@@ -120,6 +124,8 @@ module tb_regs;
     e.late    = query_late;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       e.activate[n] = stream_activate[n];
+      e.activate_src[n] = int'(stream_activate_src[n]);
+      e.activate_gen[n] = int'(stream_activate_gen[n]);
       e.events[n]   = stream_event[n];
       e.states[n]   = stream_state[n];
       e.clamp[n]    = clamp_event[n];
@@ -248,6 +254,8 @@ module tb_regs;
     query_late  = 1'b0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       stream_activate[n] = 1'b0;
+      stream_activate_src[n] = '0;
+      stream_activate_gen[n] = '0;
       stream_event[n]    = '0;
       stream_state[n]    = STATE_IDLE;
       clamp_event[n]     = 1'b0;
@@ -264,10 +272,30 @@ module tb_regs;
     rst_n = 1'b1;
   endtask
 
+  // A pulse names the bank it activates by source and generation. The scheduler
+  // registers the pending outputs of the cycle before its pulse; with name_last
+  // clear the pulse names the bank pending in its own cycle instead.
+  logic [SOURCE_W-1:0] last_src[NUM_STREAMS];
+  logic [GEN_W-1:0]    last_gen[NUM_STREAMS];
+  bit                  name_last = 1'b0;
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      last_src[n] <= stream_pend_cfg[n].source;
+      last_gen[n] <= stream_pend_gen[n];
+    end
+  end
+
+  task automatic name_activation(input int n);
+    stream_activate_src[n] = name_last ? last_src[n] : stream_pend_cfg[n].source;
+    stream_activate_gen[n] = name_last ? last_gen[n] : stream_pend_gen[n];
+  endtask
+
   // Pulses activate of stream n in the cycle at offset cycles from now (0 is the current cycle).
   task automatic pulse_activate(input int n, input int offset);
     repeat (offset) @(negedge clk);
     stream_activate[n] = 1'b1;
+    name_activation(n);
     @(negedge clk);
     stream_activate[n] = 1'b0;
   endtask
@@ -405,8 +433,9 @@ module tb_regs;
   task automatic test_commit();
     int data;
     int tag;
-    // activation before, on and after the commit cycle
-    for (int offset = 0; offset <= 4; offset++) begin
+    // activation before, on and after the commit cycle, named as the scheduler names it
+    name_last = 1'b1;
+    for (int offset = 0; offset <= 5; offset++) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         tag = 16 * offset + n + 1;
         program_stream(n, n % 2, tag);
@@ -416,15 +445,16 @@ module tb_regs;
           pulse_activate(n, offset);
         join
         idle(2);
-        // offsets 0 and 1 activate before the commit, 2 is the access cycle, in
-        // which the commit stays pending and the active bank keeps its value
-        if (offset == 2) begin
+        // offsets 0 and 1 activate before the commit and 2 in its access cycle,
+        // where the commit stays pending. At offset 3 the pulse still names the
+        // bank pending before the commit, so it copies nothing either.
+        if (offset == 2 || offset == 3) begin
           check(stream_pending[n] && stream_pend_cfg[n].out_w == 13'(13'h800 + tag),
-                "a commit in the activation cycle is not pending");
+                "a commit in or just before the activation cycle is not pending");
           check(stream_cfg[n].out_w != 13'(13'h800 + tag),
-                "a commit in the activation cycle reached the active bank");
+                "a commit in or just before the activation cycle reached the active bank");
         end
-        if (offset >= 3) begin
+        if (offset >= 4) begin
           expect_reg(stm_addr(n, 1, 1'b1), 'h0600_0800 + tag, "activated bank");
           expect_reg(A_COMMIT, 1 << (8 + n % 2), "only the source pending after activation");
         end else begin
@@ -440,6 +470,7 @@ module tb_regs;
         expect_reg(src_addr(n % 2, 3, 1'b1), 'h0A20_1200 + tag, "source bank after switch");
       end
     end
+    name_last = 1'b0;
 
     // source commit on the switch cycle
     for (int offset = 0; offset <= 4; offset++) begin
@@ -665,6 +696,7 @@ module tb_regs;
     bit err;
     int pick;
     int addr;
+    name_last = 1'b1;
     fork
       begin
         repeat (accesses) begin
@@ -694,6 +726,7 @@ module tb_regs;
           @(negedge clk);
           for (int n = 0; n < NUM_STREAMS; n++) begin
             stream_activate[n] = ($urandom_range(99) < 10);
+            name_activation(n);
           end
           for (int s = 0; s < NUM_SOURCES; s++) begin
             src_switch[s] = ($urandom_range(99) < 10);

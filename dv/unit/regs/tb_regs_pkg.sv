@@ -251,6 +251,8 @@ package tb_regs_pkg;
     int            pwdata;
     logic [3:0]    pstrb;
     logic          activate[NUM_STREAMS];
+    int            activate_src[NUM_STREAMS];
+    int            activate_gen[NUM_STREAMS];
     logic          src_switch[NUM_SOURCES];
     stream_event_t events[NUM_STREAMS];
     stream_state_e states[NUM_STREAMS];
@@ -507,11 +509,17 @@ package tb_regs_pkg;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         int s;
         s = int'(old_stm_shadow[n][0][4]);
-        // the activation takes the bank pending before this cycle's commit
-        if (e.activate[n] && stm_pending[n]) begin
-          stm_active[n] = stm_pend[n];
+        // the activation takes the bank pending before this cycle's commit, and
+        // only the bank it names by source and generation
+        begin
+          bit match;
+          match = e.activate[n] && stm_pending[n] && (int'(stm_pend[n][0][4]) == e.activate_src[n])
+              && (int'(stm_pend_gen[n]) == e.activate_gen[n]);
+          if (match) begin
+            stm_active[n] = stm_pend[n];
+          end
+          stm_pending[n] = commit[n] || (stm_pending[n] && !match);
         end
-        stm_pending[n] = commit[n] || (stm_pending[n] && !e.activate[n]);
         if (commit[n]) begin
           stm_pend[n] = old_stm_shadow[n];
           stm_pend_src[n] = old_src_shadow[s];

@@ -34,6 +34,8 @@ module tb_sched;
   src_cfg_t               pend_src      [NS];
   logic [GEN_W-1:0]       pend_gen      [NS];
   logic                   activate      [NS];
+  logic [SOURCE_W-1:0]    activate_src  [NS];
+  logic [GEN_W-1:0]       activate_gen  [NS];
   logic                   src_pend_v    [NSRC];
   src_cfg_t               src_pend      [NSRC];
   logic                   src_switch    [NSRC];
@@ -89,6 +91,8 @@ module tb_sched;
     .i_stream_pend_src  (pend_src),
     .i_stream_pend_gen  (pend_gen),
     .o_stream_activate  (activate),
+    .o_stream_activate_src(activate_src),
+    .o_stream_activate_gen(activate_gen),
     .i_src_pending      (src_pend_v),
     .i_src_pend_cfg     (src_pend),
     .o_src_switch       (src_switch),
@@ -190,6 +194,7 @@ module tb_sched;
       for (int n = 0; n < NS; n++) begin
         stream_cfg_t next_act;
         stream_cfg_t next_pend;
+        logic activate_match;
         next_act  = act_cfg[n];
         next_pend = pend_cfg[n];
         if (commit_mask[n]) begin
@@ -197,8 +202,11 @@ module tb_sched;
           pend_src[n] <= shadow_src[shadow_stream[n].source];
           pend_gen[n] <= gen_new[shadow_stream[n].source];
         end
-        pend[n] <= commit_mask[n] || (pend[n] && !activate[n]);
-        if (activate[n] && pend[n]) next_act = pend_cfg[n];
+        // the activation takes the pending bank only if it is the one named
+        activate_match = activate[n] && pend[n] && (pend_cfg[n].source == activate_src[n])
+            && (pend_gen[n] == activate_gen[n]);
+        pend[n] <= commit_mask[n] || (pend[n] && !activate_match);
+        if (activate_match) next_act = pend_cfg[n];
         if (abort_mask[n]) begin
           next_act.enable  = 1'b0;
           next_pend.enable = 1'b0;

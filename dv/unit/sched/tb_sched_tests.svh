@@ -654,11 +654,11 @@
   endtask
 
   // COMMIT IN THE ACTIVATION CYCLE
-  // The testbench watches the scheduler's own check and apply grant only to time
-  // the commits. The grant is made in the cycle before the activation pulse and
-  // the last check cycle two cycles before it.
+  // The testbench watches the scheduler's own apply grant only to time the
+  // commits. The grant is made two cycles before the activation pulse.
   task automatic commit_in_activation(input int n);
     do @(posedge clk); while (!u_dut.apply_grant[n]);
+    @(posedge clk);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
@@ -666,7 +666,7 @@
   endtask
 
   task automatic commit_before_activation(input int n);
-    do @(posedge clk); while (!(u_dut.g_stream[0].u_frame.check_done && n == 0));
+    do @(posedge clk); while (!u_dut.apply_grant[n]);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
@@ -684,9 +684,10 @@
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
 
-    // a commit in the cycle before the activation restarts the begin; the record
-    // then predates the new generation, so the frame runs with the active bank
-    // and the next source frame takes the new one
+    // a commit in the cycle before the activation pulse: the pulse names the
+    // checked bank, which is no longer pending, so it copies nothing; the begin
+    // restarts, its record predates the new generation, so the frame runs with
+    // the active bank and the next source frame takes the new one
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
     wait_sof_edge(0);
@@ -830,6 +831,7 @@
 
     // abort in the cycle of o_frame_start: the frame is dropped with ERR_ABORT
     do @(posedge clk); while (!u_dut.apply_grant[0]);
+    @(posedge clk);
     @(posedge clk);
     abort_mask[0] <= 1'b1;
     @(posedge clk);
