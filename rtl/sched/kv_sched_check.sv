@@ -16,7 +16,8 @@ module kv_sched_check
 );
 
   localparam int SCALE_W = 18;
-  localparam int PROD_W = SCALE_W + OUT_DIM_W;
+  localparam int HALF_W = SCALE_W / 2;
+  localparam int PART_W = HALF_W + OUT_DIM_W;  // one half of the scale times a size
   localparam int SUM_W = 36;  // signed Q.16 source positions
   localparam logic [SCALE_W-1:0] SCALE_MIN = 18'h04000;
   localparam logic [SCALE_W-1:0] SCALE_MAX = 18'h20000;
@@ -100,11 +101,15 @@ module kv_sched_check
     base_y = (SUM_W'(bank_1_r.crop_y) <<< COORD_FRAC) + (SUM_W'({1'b0, bank_1_r.margin_y}) <<< 16);
   end
 
+  // The spans scale x size are formed as two partial products here and summed
+  // with the crop edge in the next stage, so no stage holds a whole multiply.
   logic                     valid_2_r;
   logic                     fields_ok_2_r;
   logic                     low_ok_2_r;
-  logic        [PROD_W-1:0] span_x_2_r;
-  logic        [PROD_W-1:0] span_y_2_r;
+  logic        [PART_W-1:0] span_x_lo_2_r;
+  logic        [PART_W-1:0] span_x_hi_2_r;
+  logic        [PART_W-1:0] span_y_lo_2_r;
+  logic        [PART_W-1:0] span_y_hi_2_r;
   logic signed [ SUM_W-1:0] base_x_2_r;
   logic signed [ SUM_W-1:0] base_y_2_r;
   logic signed [ SUM_W-1:0] limit_x_2_r;
@@ -121,8 +126,10 @@ module kv_sched_check
   always_ff @(posedge i_clk) begin
     fields_ok_2_r <= sizes_ok && scale_ok && ways_ok && mshr_ok && windows_ok && dst_ok && class_ok;
     low_ok_2_r <= !low_x[SUM_W-1] && !low_y[SUM_W-1];
-    span_x_2_r <= bank_1_r.scale_x * bank_1_r.out_w;
-    span_y_2_r <= bank_1_r.scale_y * bank_1_r.out_h;
+    span_x_lo_2_r <= PART_W'(bank_1_r.scale_x[HALF_W-1:0]) * PART_W'(bank_1_r.out_w);
+    span_x_hi_2_r <= PART_W'(bank_1_r.scale_x[SCALE_W-1:HALF_W]) * PART_W'(bank_1_r.out_w);
+    span_y_lo_2_r <= PART_W'(bank_1_r.scale_y[HALF_W-1:0]) * PART_W'(bank_1_r.out_h);
+    span_y_hi_2_r <= PART_W'(bank_1_r.scale_y[SCALE_W-1:HALF_W]) * PART_W'(bank_1_r.out_h);
     base_x_2_r <= base_x;
     base_y_2_r <= base_y;
     limit_x_2_r <= SUM_W'({1'b0, width_1_r}) <<< 16;
@@ -135,8 +142,8 @@ module kv_sched_check
   logic                    valid_3_r;
   logic                    ok_3_r;
 
-  assign high_x = base_x_2_r + SUM_W'({1'b0, span_x_2_r});
-  assign high_y = base_y_2_r + SUM_W'({1'b0, span_y_2_r});
+  assign high_x = base_x_2_r + (SUM_W'(span_x_hi_2_r) <<< HALF_W) + SUM_W'(span_x_lo_2_r);
+  assign high_y = base_y_2_r + (SUM_W'(span_y_hi_2_r) <<< HALF_W) + SUM_W'(span_y_lo_2_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
