@@ -265,10 +265,10 @@ take an MSHR when
 ``n`` (see Ways and MSHR reserves), not the ``mshr_reserve`` field of its
 active bank.
 The scheduler grants a reserve only while the held reserves sum to at most
-128, and takes it back when the stream is aborted or its new bank names a
-smaller one, so an idle stream, or a stream waiting for a reserve that another
-still holds, keeps nothing apart. A stream that is under its held reserve can
-therefore always take an MSHR.
+128, and a stream holds it only from its frame's handover until that frame is
+done or its drop has drained (see Ways and MSHR reserves). An idle or waiting
+stream therefore keeps nothing apart, and a stream that is under its held
+reserve can always take an MSHR.
 
 The check counts every allocation at once. An MSHR freed by a fill is counted
 as held for the lookups decided in the cycle the fill is taken and in the cycle
