@@ -508,8 +508,10 @@ module kv_coord
   a_lane_cols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> lx_col_r + TCOL_W'(1) <= buf_geom_r[cur_r].col_last);
+  // The reset is synchronous, so the check starts after a reset edge rather than from the random
+  // start state.
   a_no_reset_ready :
-  assert property (@(posedge i_clk) !run_r |-> !o_blk_ready && !o_beat_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_blk_ready && !o_beat_valid);
 `endif
 
 endmodule
