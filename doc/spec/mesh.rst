@@ -13,6 +13,12 @@ three shared pipelined multipliers and one reciprocal unit, and keeps the
 values of each vertex in small per-column RAMs between steps. The query times
 and the row horizons have small multipliers of their own.
 
+The row scheduler and the horizons are in ``kv_mesh_sched`` and the ring in
+``kv_mesh_ring``. The engine (``kv_mesh_engine``) sequences the program and
+holds the column registers, and passes dot steps to the shared multipliers
+and the round stages (``kv_mesh_dot``) and query steps to the query time and
+queue (``kv_mesh_query``).
+
 Viewfinder lead
 ~~~~~~~~~~~~~~~
 
