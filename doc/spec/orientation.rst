@@ -371,3 +371,8 @@ Accuracy
 * The smoother output is within 2^-24 of its real-arithmetic steps, except where
   ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
   table index or the clamp decision may then go either way.
+* The unit holds ``ux`` and ``uy`` in pixels with 16 fraction bits, truncated.
+  With ``margin_x`` (or ``margin_y``) zero, a correction whose ``ux`` (or
+  ``uy``) is below 2^-16 may therefore count as zero or as nonzero, in ``m0``
+  and in ``m``. The table index, the clamp decision, ``clamped`` and ``q_v``
+  may then follow either value.
