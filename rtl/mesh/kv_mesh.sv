@@ -33,16 +33,17 @@ module kv_mesh
     output vertex_t                      o_rdb_data     [  MESH_RING]
 );
 
-  logic                    engine_busy;
-  logic                    row_done;
-  logic     [STREAM_W-1:0] row_stream;
-  logic                    start;
-  job_t                    job;
-  logic                    cancel;
-  quat_t                   q_virtual   [NUM_STREAMS];
-  quat_t                   q_frame     [NUM_STREAMS];
-  logic                    store_valid;
-  mesh_wr_t                store;
+  logic                       engine_busy;
+  logic                       row_done;
+  logic     [   STREAM_W-1:0] row_stream;
+  logic                       start;
+  job_t                       job;
+  logic                       cancel;
+  quat_t                      q_virtual   [NUM_STREAMS];
+  quat_t                      q_frame     [NUM_STREAMS];
+  logic                       store_valid;
+  mesh_wr_t                   store;
+  logic     [RING_ADDR_W-1:0] store_addr;
 
   // ROW SCHEDULING
   kv_mesh_sched u_sched (
@@ -88,6 +89,7 @@ module kv_mesh
       .i_r_rsp      (i_r_rsp),
       .o_store_valid(store_valid),
       .o_store      (store),
+      .o_store_addr (store_addr),
       .o_row_done   (row_done),
       .o_row_stream (row_stream)
   );
@@ -101,6 +103,7 @@ module kv_mesh
       .i_rst_n     (i_rst_n),
       .i_wr_valid  (store_valid),
       .i_wr        (store),
+      .i_wr_addr   (store_addr),
       .i_rda_valid (i_rda_valid),
       .i_rda_stream(i_rda_stream),
       .i_rda_col   (i_rda_col),

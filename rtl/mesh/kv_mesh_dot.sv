@@ -3,18 +3,20 @@ module kv_mesh_dot
   import kv_pkg::*;
   import kv_mesh_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_issue,
-    input  dot_side_t               i_side,
-    input  logic      [ WORD_W-1:0] i_a       [NUM_SLOTS],
-    input  logic      [ WORD_W-1:0] i_b       [NUM_SLOTS],
-    output logic                    o_wb_valid,
-    output logic                    o_wb_store,
-    output reg_e                    o_wb_dst,
-    output logic      [  COL_W-1:0] o_wb_col,
-    output logic      [ WORD_W-1:0] o_wb_data,
-    output logic      [COORD_W-1:0] o_wb_x
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_issue,
+    input  dot_side_t                   i_side,
+    input  logic      [     WORD_W-1:0] i_a        [NUM_SLOTS],
+    input  logic      [     WORD_W-1:0] i_b        [NUM_SLOTS],
+    input  logic      [RING_ADDR_W-1:0] i_addr_base,
+    output logic                        o_wb_valid,
+    output logic                        o_wb_store,
+    output reg_e                        o_wb_dst,
+    output logic      [      COL_W-1:0] o_wb_col,
+    output logic      [     WORD_W-1:0] o_wb_data,
+    output logic      [    COORD_W-1:0] o_wb_x,
+    output logic      [RING_ADDR_W-1:0] o_wb_addr
 );
 
   localparam int MUL_W = 2 * WORD_W;
@@ -178,6 +180,7 @@ module kv_mesh_dot
     o_wb_col  <= s9_side_r.col;
     o_wb_data <= result;
     o_wb_x    <= COORD_W'(s9_side_r.aux);
+    o_wb_addr <= i_addr_base + RING_ADDR_W'(s9_side_r.col);
   end
 
   // ASSERTIONS

@@ -3,31 +3,32 @@ module kv_mesh_engine
   import kv_pkg::*;
   import kv_mesh_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_start,
-    input  job_t                       i_job,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_start,
+    input  job_t                          i_job,
     // A job reads a few fields of the configuration and frame records.
     // verilator lint_off UNUSEDSIGNAL
-    input  stream_cfg_t                i_cfg,
-    input  frame_t                     i_frame,
+    input  stream_cfg_t                   i_cfg,
+    input  frame_t                        i_frame,
     // verilator lint_on UNUSEDSIGNAL
-    input  quat_t                      i_q_virtual,
-    input  quat_t                      i_q_frame,
-    input  logic                       i_cancel,
-    output logic                       o_busy,
-    output logic                       o_q_valid,
-    input  logic                       i_q_ready,
-    output orient_req_t                o_q_req,
-    input  logic                       i_r_valid,
+    input  quat_t                         i_q_virtual,
+    input  quat_t                         i_q_frame,
+    input  logic                          i_cancel,
+    output logic                          o_busy,
+    output logic                          o_q_valid,
+    input  logic                          i_q_ready,
+    output orient_req_t                   o_q_req,
+    input  logic                          i_r_valid,
     // The flags of an answer are counted by the orientation unit itself.
     // verilator lint_off UNUSEDSIGNAL
-    input  orient_rsp_t                i_r_rsp,
+    input  orient_rsp_t                   i_r_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                       o_store_valid,
-    output mesh_wr_t                   o_store,
-    output logic                       o_row_done,
-    output logic        [STREAM_W-1:0] o_row_stream
+    output logic                          o_store_valid,
+    output mesh_wr_t                      o_store,
+    output logic        [RING_ADDR_W-1:0] o_store_addr,
+    output logic                          o_row_done,
+    output logic        [   STREAM_W-1:0] o_row_stream
 );
 
   localparam int RECIP_WB_LAT = 3 + RECIP_LAT;  // issue to write
@@ -44,44 +45,45 @@ module kv_mesh_engine
   } state_e;
 
   // JOB CONSTANTS
-  job_t                        job_r;
-  logic                        cancel_r;
-  logic                        rs_en_r;
-  logic        [ SOURCE_W-1:0] source_r;
-  logic        [         17:0] scale_x_r;
-  logic        [         17:0] scale_y_r;
-  logic        [OUT_DIM_W-1:0] cell_w_r;
-  logic        [OUT_DIM_W-1:0] cell_h_r;
-  logic signed [         23:0] crop_x_r;
-  logic signed [         23:0] crop_y_r;
-  logic signed [   WORD_W-1:0] kx_r;
-  logic signed [   WORD_W-1:0] ky_r;
-  logic signed [   WORD_W-1:0] v2p1_r;
-  logic signed [   WORD_W-1:0] fx_r;
-  logic signed [   WORD_W-1:0] fy_r;
-  logic signed [   WORD_W-1:0] cx_r;
-  logic signed [   WORD_W-1:0] cy_r;
-  logic        [  SRC_Y_W-1:0] height_r;
-  logic        [         31:0] line_time_r;
-  logic        [         30:0] exposure_half_r;
-  logic        [  STAMP_W-1:0] sof_r;
-  logic        [  STAMP_W-1:0] time_base_r;
-  logic        [         32:0] time_base_low_r;
-  quat_t                       q_virtual_r;
-  quat_t                       q_frame_r;
+  job_t                          job_r;
+  logic        [RING_ADDR_W-1:0] ring_base_r;  // first ring word of the job's stream
+  logic                          cancel_r;
+  logic                          rs_en_r;
+  logic        [   SOURCE_W-1:0] source_r;
+  logic        [           17:0] scale_x_r;
+  logic        [           17:0] scale_y_r;
+  logic        [  OUT_DIM_W-1:0] cell_w_r;
+  logic        [  OUT_DIM_W-1:0] cell_h_r;
+  logic signed [           23:0] crop_x_r;
+  logic signed [           23:0] crop_y_r;
+  logic signed [     WORD_W-1:0] kx_r;
+  logic signed [     WORD_W-1:0] ky_r;
+  logic signed [     WORD_W-1:0] v2p1_r;
+  logic signed [     WORD_W-1:0] fx_r;
+  logic signed [     WORD_W-1:0] fy_r;
+  logic signed [     WORD_W-1:0] cx_r;
+  logic signed [     WORD_W-1:0] cy_r;
+  logic        [    SRC_Y_W-1:0] height_r;
+  logic        [           31:0] line_time_r;
+  logic        [           30:0] exposure_half_r;
+  logic        [    STAMP_W-1:0] sof_r;
+  logic        [    STAMP_W-1:0] time_base_r;
+  logic        [           32:0] time_base_low_r;
+  quat_t                         q_virtual_r;
+  quat_t                         q_frame_r;
 
   // CONTROL
-  state_e                      state_r;
-  logic        [     PC_W-1:0] pc_r;
-  logic        [    COL_W-1:0] col_r;
-  logic        [          1:0] iter_r;
-  logic        [   WORD_W-1:0] u2p1_r;
-  logic        [    CNT_W-1:0] resp_count_r;
-  logic        [    CNT_W-1:0] drain_r;
-  instr_t                      instr;
-  logic                        issue;
-  logic                        last_col;
-  logic                        query_first;
+  state_e                        state_r;
+  logic        [       PC_W-1:0] pc_r;
+  logic        [      COL_W-1:0] col_r;
+  logic        [            1:0] iter_r;
+  logic        [     WORD_W-1:0] u2p1_r;
+  logic        [      CNT_W-1:0] resp_count_r;
+  logic        [      CNT_W-1:0] drain_r;
+  instr_t                        instr;
+  logic                          issue;
+  logic                          last_col;
+  logic                          query_first;
 
   assign instr    = program_step(pc_r);
   assign issue    = (state_r == ST_RUN);
@@ -184,6 +186,7 @@ module kv_mesh_engine
   always_ff @(posedge i_clk) begin
     if (i_start && (state_r == ST_IDLE)) begin
       job_r           <= i_job;
+      ring_base_r     <= RING_ADDR_W'(i_job.stream) * RING_ADDR_W'(NUM_COLS);
       rs_en_r         <= i_cfg.rs_en;
       source_r        <= i_cfg.source;
       scale_x_r       <= i_cfg.scale_x;
@@ -221,17 +224,18 @@ module kv_mesh_engine
   // REGISTER FILE
   // One small RAM per column register, all read at the issuing column, so a
   // step sees every register of its vertex in the same cycle.
-  logic [ WORD_W-1:0] reg_rdata  [NUM_REGS];
-  logic               wb_valid_r;
-  logic               wb_store_r;
-  reg_e               wb_dst_r;
-  logic [  COL_W-1:0] wb_col_r;
-  logic [ WORD_W-1:0] wb_data_r;
-  logic [COORD_W-1:0] wb_x_r;
-  logic               rc_valid_r;
-  logic [  COL_W-1:0] rc_col_r;
-  logic [ WORD_W-1:0] rc_mant_r;
-  logic [ WORD_W-1:0] rc_exp_r;
+  logic [     WORD_W-1:0] reg_rdata  [NUM_REGS];
+  logic                   wb_valid_r;
+  logic                   wb_store_r;
+  reg_e                   wb_dst_r;
+  logic [      COL_W-1:0] wb_col_r;
+  logic [     WORD_W-1:0] wb_data_r;
+  logic [    COORD_W-1:0] wb_x_r;
+  logic [RING_ADDR_W-1:0] wb_addr_r;
+  logic                   rc_valid_r;
+  logic [      COL_W-1:0] rc_col_r;
+  logic [     WORD_W-1:0] rc_mant_r;
+  logic [     WORD_W-1:0] rc_exp_r;
 
   for (genvar r = 0; r < NUM_REGS; r++) begin : g_reg
     logic              wr_en;
@@ -405,18 +409,20 @@ module kv_mesh_engine
   end
 
   kv_mesh_dot u_dot (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_issue   (dot_issue),
-      .i_side    (dot_side),
-      .i_a       (s2_a_r),
-      .i_b       (s2_b_r),
-      .o_wb_valid(wb_valid_r),
-      .o_wb_store(wb_store_r),
-      .o_wb_dst  (wb_dst_r),
-      .o_wb_col  (wb_col_r),
-      .o_wb_data (wb_data_r),
-      .o_wb_x    (wb_x_r)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_issue    (dot_issue),
+      .i_side     (dot_side),
+      .i_a        (s2_a_r),
+      .i_b        (s2_b_r),
+      .i_addr_base(ring_base_r),
+      .o_wb_valid (wb_valid_r),
+      .o_wb_store (wb_store_r),
+      .o_wb_dst   (wb_dst_r),
+      .o_wb_col   (wb_col_r),
+      .o_wb_data  (wb_data_r),
+      .o_wb_x     (wb_x_r),
+      .o_wb_addr  (wb_addr_r)
   );
 
   // RECIPROCAL
@@ -493,6 +499,7 @@ module kv_mesh_engine
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;
   assign o_store.vcol     = wb_col_r;
+  assign o_store_addr     = wb_addr_r;
   assign o_store.vtx.x    = wb_x_r;
   assign o_store.vtx.y    = COORD_W'(wb_data_r);
   assign o_store.horizon  = job_r.horizon;

@@ -3,21 +3,22 @@ module kv_mesh_ring
   import kv_pkg::*;
   import kv_mesh_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_wr_valid,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_wr_valid,
     // The ring keeps the vertex alone, not the frame and horizon fields.
     // verilator lint_off UNUSEDSIGNAL
-    input  mesh_wr_t                i_wr,
+    input  mesh_wr_t                   i_wr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    i_rda_valid,
-    input  logic     [STREAM_W-1:0] i_rda_stream,
-    input  logic     [  VCOL_W-1:0] i_rda_col,
-    output vertex_t                 o_rda_data  [MESH_RING],
-    input  logic                    i_rdb_valid,
-    input  logic     [STREAM_W-1:0] i_rdb_stream,
-    input  logic     [  VCOL_W-1:0] i_rdb_col,
-    output vertex_t                 o_rdb_data  [MESH_RING]
+    input  logic     [RING_ADDR_W-1:0] i_wr_addr,                // registered by the engine
+    input  logic                       i_rda_valid,
+    input  logic     [   STREAM_W-1:0] i_rda_stream,
+    input  logic     [     VCOL_W-1:0] i_rda_col,
+    output vertex_t                    o_rda_data  [MESH_RING],
+    input  logic                       i_rdb_valid,
+    input  logic     [   STREAM_W-1:0] i_rdb_stream,
+    input  logic     [     VCOL_W-1:0] i_rdb_col,
+    output vertex_t                    o_rdb_data  [MESH_RING]
 );
 
   localparam int PORTS = 2;
@@ -48,11 +49,11 @@ module kv_mesh_ring
   end
 
   // WRITE
+  // The engine computes the write address a cycle ahead, because the address
+  // fans out to every slot RAM.
   logic [RING_SLOT_W-1:0] wr_slot;
-  logic [RING_ADDR_W-1:0] wr_addr;
 
   assign wr_slot = i_wr.vrow[RING_SLOT_W-1:0];
-  assign wr_addr = ring_addr(i_wr.stream, i_wr.vcol);
 
   // SLOT RAMS
   // Each slot is written alone and read by both ports in the same cycle, so
@@ -67,7 +68,7 @@ module kv_mesh_ring
       ) u_slot (
           .i_clk    (i_clk),
           .i_wr_en  (i_wr_valid && (wr_slot == RING_SLOT_W'(s))),
-          .i_wr_addr(wr_addr),
+          .i_wr_addr(i_wr_addr),
           .i_wr_data(i_wr.vtx),
           .i_rd_en  (rd_valid_r[p]),
           .i_rd_addr(rd_addr_r[p]),
@@ -88,6 +89,10 @@ module kv_mesh_ring
   a_write_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid |-> (i_wr.vcol < VCOL_W'(NUM_COLS)));
+  a_write_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (i_wr_addr == ring_addr(
+      i_wr.stream, i_wr.vcol
+  )));
   a_read_col_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rda_valid |-> (i_rda_col < VCOL_W'(NUM_COLS)));
