@@ -56,6 +56,7 @@ module kv_mesh_sched
   logic                fo_take    [NUM_STREAMS];
   logic                slot_free  [NUM_STREAMS];
   logic                stamp_ok   [NUM_STREAMS];
+  logic                stamp_ok_r [NUM_STREAMS];
   logic                waited_out [NUM_STREAMS];
   logic                ready      [NUM_STREAMS];
   logic                pick       [NUM_STREAMS];
@@ -79,7 +80,7 @@ module kv_mesh_sched
     assign row_limit = ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING);
     assign slot_free[n]  = active_r[n] && (next_row_r[n] < VROW_W'(NUM_ROWS))
                          && (ROW_W'(next_row_r[n]) < row_limit);
-    assign stamp_ok[n] = (i_newest_stamp[i_stream_cfg[n].source] >= horizon_r[n]);
+    assign stamp_ok[n] = stamp_ok_r[n];
     assign waited_out[n] = (wait_r[n] >= i_imu_cfg.giveup_limit);
     assign ready[n]      = slot_free[n] && h_valid_r[n]
                          && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
@@ -387,6 +388,20 @@ module kv_mesh_sched
           epoch_r[n]    <= epoch_r[n] + 1'b1;
           wait_r[n]     <= '0;
         end
+      end
+    end
+
+    // The horizon test is registered and compares the newest stamp with the
+    // horizon that the row holds in the next cycle.
+    logic [STAMP_W-1:0] horizon_nxt;
+
+    assign horizon_nxt = take_result ? h5_horizon_r : horizon_r[n];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stamp_ok_r[n] <= 1'b0;
+      end else begin
+        stamp_ok_r[n] <= (i_newest_stamp[i_stream_cfg[n].source] >= horizon_nxt);
       end
     end
 
