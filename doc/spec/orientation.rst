@@ -265,9 +265,9 @@ It then waits for the horizon as in `Queries`_ and queries port 0 with
 holding the stream number. The answer is the measured orientation ``q_m``.
 Streams waiting for their horizons wait independently, and among the streams
 that may query, the lowest stream number goes first. The horizon is ready in the
-third cycle after the pulse, the wait is counted from then, and the horizon test
+fourth cycle after the pulse, the wait is counted from then, and the horizon test
 is registered and reads ``i_newest_stamp`` of the cycle before, so a query is
-raised at the earliest in the fifth cycle after the pulse. One frame is
+raised at the earliest in the sixth cycle after the pulse. One frame is
 computed at a time. The other stream settings and the intrinsics of the frame
 record are read while the frame is computed, so they must hold for the whole
 frame, as the active bank and the frame record do.

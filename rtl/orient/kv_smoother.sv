@@ -40,19 +40,21 @@ module kv_smoother
   // FRAME REQUESTS
   // The frame record is read one cycle after the start pulse, when it is
   // settled whichever way the scheduler registers it.
-  logic                       arm_r      [NUM_STREAMS];
-  logic                       pend_r     [NUM_STREAMS];
-  logic        [ STAMP_W-1:0] time_r     [NUM_STREAMS];
-  logic        [ STAMP_W-1:0] horizon_r  [NUM_STREAMS];
-  logic        [GIVEUP_W-1:0] wait_r     [NUM_STREAMS];
-  logic                       passed     [NUM_STREAMS];
-  logic                       passed_r   [NUM_STREAMS];
-  logic                       arm2_r     [NUM_STREAMS];
-  logic signed [        31:0] lead_r     [NUM_STREAMS];
-  logic        [ STAMP_W-1:0] newest_r   [NUM_STREAMS];  // newest stamp of the stream's source
-  logic                       may_query_r[NUM_STREAMS];
-  logic                       eligible   [NUM_STREAMS];
-  logic        [ STAMP_W-1:0] time_nxt   [NUM_STREAMS];
+  logic                       arm_r       [NUM_STREAMS];
+  logic                       pend_r      [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] time_r      [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] horizon_r   [NUM_STREAMS];
+  logic        [GIVEUP_W-1:0] wait_r      [NUM_STREAMS];
+  logic                       passed      [NUM_STREAMS];
+  logic                       passed_r    [NUM_STREAMS];
+  logic                       arm2_r      [NUM_STREAMS];
+  logic                       arm3_r      [NUM_STREAMS];
+  logic        [        32:0] horizon_lo_r[NUM_STREAMS];
+  logic signed [        31:0] lead_r      [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] newest_r    [NUM_STREAMS];  // newest stamp of the stream's source
+  logic                       may_query_r [NUM_STREAMS];
+  logic                       eligible    [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] time_nxt    [NUM_STREAMS];
 
   state_e                     state_r;
   logic        [STREAM_W-1:0] cur_r;
@@ -86,7 +88,7 @@ module kv_smoother
       if (!i_rst_n) begin
         passed_r[n]    <= 1'b0;
         may_query_r[n] <= 1'b0;
-      end else if (arm_r[n] || arm2_r[n]) begin
+      end else if (arm_r[n] || arm2_r[n] || arm3_r[n]) begin
         passed_r[n]    <= 1'b0;
         may_query_r[n] <= 1'b0;
       end else begin
@@ -101,14 +103,16 @@ module kv_smoother
       if (!i_rst_n) begin
         arm_r[n]  <= 1'b0;
         arm2_r[n] <= 1'b0;
+        arm3_r[n] <= 1'b0;
         pend_r[n] <= 1'b0;
         wait_r[n] <= '0;
       end else begin
         arm_r[n]  <= i_frame_start[n] && !i_stream_drop[n];
         arm2_r[n] <= arm_r[n] && !i_frame_start[n] && !i_stream_drop[n];
+        arm3_r[n] <= arm2_r[n] && !i_frame_start[n] && !i_stream_drop[n];
         if (i_stream_drop[n] || i_frame_start[n]) begin
           pend_r[n] <= 1'b0;
-        end else if (arm2_r[n]) begin
+        end else if (arm3_r[n]) begin
           pend_r[n] <= 1'b1;
           wait_r[n] <= '0;
         end else if (picked) begin
@@ -119,14 +123,19 @@ module kv_smoother
       end
     end
 
-    // One 64-bit add per cycle: the time, then the horizon from it.
+    // The time, then the horizon from it in two word-wide halves.
     always_ff @(posedge i_clk) begin
       if (arm_r[n]) begin
         time_r[n] <= time_nxt[n];
         lead_r[n] <= i_stream_cfg[n].lead;
       end
       if (arm2_r[n]) begin
-        horizon_r[n] <= time_r[n] - STAMP_W'($signed(lead_r[n]));
+        horizon_lo_r[n] <= {1'b0, time_r[n][31:0]} + {1'b0, ~lead_r[n]} + 33'd1;
+      end
+      if (arm3_r[n]) begin
+        horizon_r[n] <= {
+          time_r[n][63:32] + {32{~lead_r[n][31]}} + 32'(horizon_lo_r[n][32]), horizon_lo_r[n][31:0]
+        };
       end
       newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
     end
