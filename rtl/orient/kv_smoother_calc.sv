@@ -60,6 +60,7 @@ module kv_smoother_calc
     ST_START,
     ST_ISSUE,
     ST_WAIT,
+    ST_HOLD,
     ST_C0,
     ST_C0_DONE,
     ST_USE_A,
@@ -81,6 +82,7 @@ module kv_smoother_calc
     ST_NZ_DOT,
     ST_NZ_HALF,
     ST_NZ_SUM,
+    ST_NZ_SUM2,
     ST_NZ_PREP,
     ST_NZ_Y2,
     ST_NZ_T,
@@ -183,6 +185,8 @@ module kv_smoother_calc
 
   lanes_t                      norm_in_r;
   lanes_t                      norm_out;
+  lanes_t                      acc_round_r;  // lane results, rounded in the hold step
+  lanes_t                      norm_out_r;
   lane_t                       norm_n_r;  // scaled squared norm in [0.25, 1)
   lane_t                       norm_y_r;
   logic signed [          5:0] norm_k_r;  // 1 / |x| = y * 2^k
@@ -228,6 +232,8 @@ module kv_smoother_calc
   // MARGIN USE ARITHMETIC
   logic        [USE_W-1:0] u_x_r;
   logic        [USE_W-1:0] u_y_r;
+  logic        [USE_W-1:0] use_x_r;
+  logic        [USE_W-1:0] use_y_r;
   // The margin use reads the vector part only.
   // verilator lint_off UNUSEDSIGNAL
   lanes_t                  corr_abs;
@@ -262,19 +268,28 @@ module kv_smoother_calc
   end
 
   // NORMALIZATION ARITHMETIC
-  logic signed [SUM_W-1:0] norm_half_r                                   [2];
-  logic signed [SUM_W-1:0] norm_sum;
-  logic signed [SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
-  logic signed [      7:0] norm_msb;
-  logic signed [      7:0] norm_shift;
+  // The squared norm is summed in halves of HALF_SUM_W bits over three steps.
+  localparam int HALF_SUM_W = SUM_W / 2;
+
+  logic        [  HALF_SUM_W:0] half_lo_r                                     [2];
+  logic        [HALF_SUM_W-1:0] half_hi_r                                     [2];
+  logic        [  HALF_SUM_W:0] sum_lo_r;
+  logic        [HALF_SUM_W-1:0] sum_hi_r;
+  logic signed [     SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
+  logic signed [           7:0] norm_msb;
+  logic signed [           7:0] norm_shift;
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
+  logic signed [     SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
   // verilator lint_on UNUSEDSIGNAL
-  lane_t                   norm_n_nxt;
-  lane_t                   norm_newton;
+  lane_t                        norm_n_nxt;
+  lane_t                        norm_newton;
+  logic        [HALF_SUM_W-1:0] sq_lo                                         [4];
+  logic        [HALF_SUM_W-1:0] sq_hi                                         [4];
 
   always_comb begin
-    norm_sum = norm_half_r[0] + norm_half_r[1];
+    for (int c = 0; c < 4; c++) begin
+      {sq_hi[c], sq_lo[c]} = SUM_W'(mac_acc[c]);
+    end
     norm_msb = 0;
     for (int b = 0; b < 62; b++) begin
       if (norm_sum_r[b]) begin
@@ -291,7 +306,7 @@ module kv_smoother_calc
     end
     norm_scaled = (norm_shift >= 0) ? (norm_sum_r <<< norm_shift) : (norm_sum_r >>> (-norm_shift));
     norm_n_nxt  = norm_scaled[QUAT_W+29:30];
-    norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round[0])) >>> 1);
+    norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round_r[0])) >>> 1);
     for (int c = 0; c < 4; c++) begin
       norm_out[c] =
           sat_lane((SUM_W'(mac_acc[c]) + (SUM_W'(1) <<< (29 - norm_k_r))) >>> (30 - norm_k_r));
@@ -306,7 +321,7 @@ module kv_smoother_calc
   logic        [      2:0] coef_index;
 
   always_comb begin
-    use_nxt    = (use_x_nxt > use_y_nxt) ? use_x_nxt : use_y_nxt;
+    use_nxt    = (use_x_r > use_y_r) ? use_x_r : use_y_r;
     twist_norm = SUM_W'(mac_acc[0]) + SUM_W'(mac_acc[1]);
     beta_nxt   = lane_t'({1'b0, beta_recip_r.mant} >> (int'(beta_recip_r.exp) - 23));
     // Corrections at or beyond the margin take the last entry, and the clamp does the rest.
@@ -404,8 +419,17 @@ module kv_smoother_calc
         end
         ST_WAIT: begin
           if (mac_done) begin
-            state_r <= ret_r;
+            state_r <= ST_HOLD;
           end
+        end
+        // The lane results are rounded and scaled into registers here, so the
+        // step that reads them starts from flops.
+        ST_HOLD: begin
+          acc_round_r <= acc_round;
+          norm_out_r  <= norm_out;
+          use_x_r     <= use_x_nxt;
+          use_y_r     <= use_y_nxt;
+          state_r     <= ret_r;
         end
 
         // correction before smoothing
@@ -415,13 +439,13 @@ module kv_smoother_calc
           start_op(OP_QMUL, q_meas_r, q_prev_r, 1'b1, '0, ST_C0_DONE);
         end
         ST_C0_DONE: begin
-          if (acc_round[0] < 0) begin
+          if (acc_round_r[0] < 0) begin
             for (int c = 0; c < 4; c++) begin
-              corr_r[c]   <= neg_sat(acc_round[c]);
+              corr_r[c]   <= neg_sat(acc_round_r[c]);
               q_prev_r[c] <= neg_sat(q_prev_r[c]);
             end
           end else begin
-            corr_r <= acc_round;
+            corr_r <= acc_round_r;
           end
           use_ret_r <= ST_ALPHA;
           state_r   <= ST_USE_A;
@@ -458,30 +482,31 @@ module kv_smoother_calc
           start_op(OP_LERP, q_prev_r, q_meas_r, 1'b0, alpha_nxt, ST_LERP_DONE);
         end
         ST_LERP_DONE: begin
-          start_norm(acc_round, ST_LOCK);
+          start_norm(acc_round_r, ST_LOCK);
         end
 
         // horizon lock
         ST_LOCK: begin
-          q_smooth_r <= norm_out;
-          q_level_r  <= norm_out;
+          q_smooth_r <= norm_out_r;
+          q_level_r  <= norm_out_r;
           if (!i_lock) begin
             ref_valid_r <= 1'b0;
             state_r     <= ST_C1;
           end else if (!ref_valid_r) begin
             ref_valid_r <= 1'b1;
-            q_ref_r     <= norm_out;
+            q_ref_r     <= norm_out_r;
             state_r     <= ST_C1;
           end else begin
-            start_op(OP_QMUL, q_ref_r, norm_out, 1'b1, '0, ST_TWIST);
+            start_op(OP_QMUL, q_ref_r, norm_out_r, 1'b1, '0, ST_TWIST);
           end
         end
         ST_TWIST: begin
           // Keep (w, z) of the relative rotation. Its sign needs no care, since
           // the sign rule of the next correction settles the sign of the result.
-          corr_r <= {lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]};
-          start_op(OP_ELEM, {lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]}, {
-                   lane_t'(0), lane_t'(0), acc_round[3], acc_round[0]}, 1'b0, '0, ST_TWIST_CHECK);
+          corr_r <= {lane_t'(0), lane_t'(0), acc_round_r[3], acc_round_r[0]};
+          start_op(OP_ELEM, {lane_t'(0), lane_t'(0), acc_round_r[3], acc_round_r[0]}, {
+                   lane_t'(0), lane_t'(0), acc_round_r[3], acc_round_r[0]}, 1'b0, '0,
+                   ST_TWIST_CHECK);
         end
         ST_TWIST_CHECK: begin
           if (twist_norm < TWIST_MIN) begin
@@ -492,10 +517,10 @@ module kv_smoother_calc
           end
         end
         ST_TWIST_DONE: begin
-          start_norm(acc_round, ST_LOCK_DONE);
+          start_norm(acc_round_r, ST_LOCK_DONE);
         end
         ST_LOCK_DONE: begin
-          q_level_r <= norm_out;
+          q_level_r <= norm_out_r;
           state_r   <= ST_C1;
         end
 
@@ -504,13 +529,13 @@ module kv_smoother_calc
           start_op(OP_QMUL, q_meas_r, q_level_r, 1'b1, '0, ST_C1_DONE);
         end
         ST_C1_DONE: begin
-          if (acc_round[0] < 0) begin
+          if (acc_round_r[0] < 0) begin
             for (int c = 0; c < 4; c++) begin
-              corr_r[c]    <= neg_sat(acc_round[c]);
+              corr_r[c]    <= neg_sat(acc_round_r[c]);
               q_level_r[c] <= neg_sat(q_level_r[c]);
             end
           end else begin
-            corr_r <= acc_round;
+            corr_r <= acc_round_r;
           end
           use_ret_r <= ST_CLAMP;
           state_r   <= ST_USE_A;
@@ -538,21 +563,29 @@ module kv_smoother_calc
           end
         end
         ST_BETA_DONE: begin
-          start_norm(acc_round, ST_CLAMP_DONE);
+          start_norm(acc_round_r, ST_CLAMP_DONE);
         end
         ST_CLAMP_DONE: begin
-          q_out_r <= norm_out;
+          q_out_r <= norm_out_r;
           state_r <= ST_DONE;
         end
 
         // normalization by Newton iterations on 1 / sqrt(n)
         ST_NZ_HALF: begin
-          norm_half_r[0] <= SUM_W'(mac_acc[0]) + SUM_W'(mac_acc[1]);
-          norm_half_r[1] <= SUM_W'(mac_acc[2]) + SUM_W'(mac_acc[3]);
-          state_r        <= ST_NZ_SUM;
+          for (int k = 0; k < 2; k++) begin
+            half_lo_r[k] <= {1'b0, sq_lo[2*k]} + {1'b0, sq_lo[2*k+1]};
+            half_hi_r[k] <= sq_hi[2*k] + sq_hi[2*k+1];
+          end
+          state_r <= ST_NZ_SUM;
         end
         ST_NZ_SUM: begin
-          norm_sum_r <= norm_sum;
+          sum_lo_r <= {1'b0, half_lo_r[0][HALF_SUM_W-1:0]} + {1'b0, half_lo_r[1][HALF_SUM_W-1:0]};
+          sum_hi_r <= half_hi_r[0] + half_hi_r[1] + HALF_SUM_W'(half_lo_r[0][HALF_SUM_W])
+                    + HALF_SUM_W'(half_lo_r[1][HALF_SUM_W]);
+          state_r <= ST_NZ_SUM2;
+        end
+        ST_NZ_SUM2: begin
+          norm_sum_r <= {sum_hi_r + HALF_SUM_W'(sum_lo_r[HALF_SUM_W]), sum_lo_r[HALF_SUM_W-1:0]};
           state_r    <= ST_NZ_PREP;
         end
         ST_NZ_PREP: begin
@@ -567,7 +600,7 @@ module kv_smoother_calc
           start_op(OP_ELEM, broadcast(norm_n_r), broadcast(norm_y_r), 1'b0, '0, ST_NZ_T);
         end
         ST_NZ_T: begin
-          start_op(OP_ELEM, broadcast(acc_round[0]), broadcast(norm_y_r), 1'b0, '0, ST_NZ_Y);
+          start_op(OP_ELEM, broadcast(acc_round_r[0]), broadcast(norm_y_r), 1'b0, '0, ST_NZ_Y);
         end
         ST_NZ_Y: begin
           start_op(OP_ELEM, broadcast(norm_y_r), broadcast(norm_newton), 1'b0, '0, ST_NZ_NEXT);
@@ -575,9 +608,9 @@ module kv_smoother_calc
         ST_NZ_NEXT: begin
           iter_r <= iter_r + 1'b1;
           if (iter_r == 2'(ITERATIONS - 1)) begin
-            start_op(OP_ELEM, norm_in_r, broadcast(acc_round[0]), 1'b0, '0, ST_NZ_DONE);
+            start_op(OP_ELEM, norm_in_r, broadcast(acc_round_r[0]), 1'b0, '0, ST_NZ_DONE);
           end else begin
-            norm_y_r <= acc_round[0];
+            norm_y_r <= acc_round_r[0];
             state_r  <= ST_NZ_Y2;
           end
         end
