@@ -9,11 +9,11 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=2 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
-cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=2 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
 prep -top axi_rd_check
 memory_map
 opt -fast

@@ -181,7 +181,9 @@ module axi_rd_check #(
   end
 
   // A line fill, an error fill and every MSHR in flight on two IDs at once
-  // show that the environment leaves the properties something to check.
+  // show that the environment leaves the properties something to check. With
+  // four MSHRs no grant finds a second read of its stream queued, because the
+  // address queue takes three reads before it holds the grant back.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (fill_valid && i_fill_ready && !fill.error);
