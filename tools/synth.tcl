@@ -56,7 +56,7 @@ report_results
 report_results > $out_dir/summary.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 20 > $out_dir/paths.txt
-report_checks -as_given -path_count 10 > $out_dir/worst_paths.txt
+report_checks -as_given -path_count 500 > $out_dir/worst_paths.txt
 report_checks -as_given -path_count 100000 -format end > $out_dir/endpoints.txt
 report_memories > $out_dir/memories.txt
 write_register_record -declared $out_dir/registers.tsv

@@ -16,6 +16,7 @@ import sys
 PERIOD_PS = 2778.0
 NEAR_SHARE = 0.10
 ARRAY_LIMIT = 4096
+ENDPOINT_LIMIT = 100000  # -path_count of endpoints.txt in synth.tcl
 TOP_LEVEL = "(top level)"
 
 
@@ -31,9 +32,14 @@ def read(folder, name):
         return handle.read().splitlines()
 
 
-def unit_of(name):
+def unit_of(name, pin=False):
+    """Instance of the top level that holds a cell: kept levels are split by /, others by a dot.
+    A pin of a path point follows its cell after the last /."""
     name = name.lstrip("\\")
-    return name.split(".", 1)[0] if "." in name else TOP_LEVEL
+    if pin and "/" in name:
+        name = name.rsplit("/", 1)[0]
+    found = re.match(r"([^./]+)[./]", name)
+    return found.group(1) if found else TOP_LEVEL
 
 
 def base_of(name, instances=False):
@@ -113,9 +119,9 @@ def paths(lines):
         if start and found:
             found[-1]["start"] = start.group(1)
             continue
-        cell = re.match(r"\s+[0-9.]+\s+[0-9.]+ [v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ -> \S+ \((\S+)\)", line)
+        cell = re.match(r"\s+([0-9.]+)\s+[0-9.]+ [v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ -> \S+ \((\S+)\)", line)
         if cell and found:
-            found[-1]["cells"].append((cell.group(2), int(cell.group(1))))
+            found[-1]["cells"].append((cell.group(3), int(cell.group(2)), float(cell.group(1))))
     if not found:
         fail("worst_paths.txt holds no path")
     for path in found:
@@ -154,12 +160,14 @@ def register_arrays(lines):
 
 
 def logic_text(cells):
-    kinds = collections.Counter(re.sub(r"_ASAP7.*$", "", cell) for cell, _ in cells[1:])
-    wide = [f"{re.sub(r'_ASAP7.*$', '', cell)} to {fanout}" for cell, fanout in cells[1:] if fanout >= 32]
-    text = f"{len(cells) - 1} cells ({', '.join(f'{n} {k}' for k, n in kinds.most_common(4))})"
-    if wide:
-        text += "; fan-out " + ", ".join(wide)
-    return text
+    """Cells after the launching register, the commonest kinds and the slowest stage."""
+    short = [(re.sub(r"_ASAP7.*$", "", cell), fanout, delay) for cell, fanout, delay in cells[1:]]
+    if not short:
+        return "no cells between the registers"
+    kinds = collections.Counter(cell for cell, _, _ in short)
+    slowest = max(short, key=lambda stage: stage[2])
+    return (f"{len(short)} cells ({', '.join(f'{n} {k}' for k, n in kinds.most_common(4))}); "
+            f"slowest {slowest[0]} {slowest[2]:.0f} ps at fan-out {slowest[1]}")
 
 
 def main():
@@ -173,6 +181,8 @@ def main():
     units = netlist_units(read(args.folder, args.top + ".v"), args.top, areas)
     worst = paths(read(args.folder, "worst_paths.txt"))
     ends = endpoints(read(args.folder, "endpoints.txt"))
+    if len(ends) >= ENDPOINT_LIMIT and max(slack for _, slack, _ in ends) < NEAR_SHARE * PERIOD_PS:
+        fail("endpoints.txt stops at its limit inside the near-critical range")
     arrays = register_arrays(read(args.folder, "registers.tsv"))
     near_limit = NEAR_SHARE * PERIOD_PS
 
@@ -181,9 +191,13 @@ def main():
                f"worst slack {figures['worst slack']} ps, total negative slack "
                f"{figures.get('total negative slack', '-')} ps")
 
-    out += ["", "TEN WORST PATHS"]
-    for number, path in enumerate(worst[:10], 1):
-        out.append(f"{number:2d}. slack {path['slack']:8.1f} ps  {unit_of(path['end'])}")
+    # One path for each pair of start and end registers, so that a wide bus shows once.
+    pairs = {}
+    for path in worst:
+        pairs.setdefault((base_of(path["start"]), base_of(path["end"])), path)
+    out += ["", "TEN WORST PATHS, ONE FOR EACH PAIR OF REGISTERS"]
+    for number, path in enumerate(list(pairs.values())[:10], 1):
+        out.append(f"{number:2d}. slack {path['slack']:8.1f} ps  {unit_of(path['end'], pin=True)}")
         out.append(f"    from {path['start']}")
         out.append(f"    to   {path['end']}")
         out.append(f"    {logic_text(path['cells'])}")
@@ -191,10 +205,12 @@ def main():
     near = [e for e in ends if e[1] < near_limit]
     groups = collections.defaultdict(list)
     for end, slack, start in near:
-        groups[(unit_of(end), base_of(start), base_of(end))].append(slack)
+        groups[(unit_of(end, pin=True), base_of(start), base_of(end))].append(slack)
     out += ["", f"ENDPOINTS UNDER {near_limit:.0f} PS OF SLACK: {len(near)}, by register pair"]
     for (unit, start, end), slacks in sorted(groups.items(), key=lambda item: min(item[1])):
         out.append(f"  {min(slacks):8.1f} ps  {len(slacks):5d} bits  {unit}: {start} -> {end}")
+        if (start, end) in pairs:
+            out.append(f"                             {logic_text(pairs[(start, end)]['cells'])}")
 
     out += ["", "AREA AND FLOPS BY INSTANCE",
             f"  {'instance':20s} {'cells':>9s} {'area um2':>11s} {'flops':>8s} {'latches':>8s} {'macros':>7s}"]
