@@ -11,6 +11,13 @@ interface between the coordinate unit and the AXI write channels uses
 valid/ready, so backpressure from the write channels stalls the path without
 loss.
 
+In the resampler, the tap decode (``kv_rs_taps``) feeds the window loader
+(``kv_rs_loader``), which queues its line lookups per cache lane in
+``kv_rs_lanes``. The filters are in ``kv_rs_filter``. The writer assembles rows
+in ``kv_writer`` and passes each burst through the address stages
+(``kv_wr_addr``), the W channel (``kv_wr_data``) and the response queues
+(``kv_wr_resp``).
+
 Resampler
 ~~~~~~~~~
 
@@ -240,8 +247,10 @@ Drop
 
 ``i_stream_drop[n]`` discards the writer's data of stream ``n``:
 
-* a beat of stream ``n`` offered in the cycle of the pulse is taken and
-  dropped, and so are the partial rows being assembled;
+* a beat of stream ``n`` offered in the cycle of the pulse is dropped, and so
+  are the partial rows being assembled. The writer takes the beat if
+  ``o_pix_ready`` is high, and otherwise the resampler withdraws it, so
+  ``i_pix_valid`` need not stay high after a refused beat of a dropped stream;
 * a burst of stream ``n`` that has not yet been offered on AW is removed
   without an error;
 * a burst of stream ``n`` already offered on AW is completed, because AXI

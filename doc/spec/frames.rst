@@ -29,6 +29,14 @@ In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
 rows released. Its released-row count is ``i_rows_released[s]`` until its
 source's next SOF.
 
+The engine knows frames only by their SOF. A lost SOF pulse is not detected.
+The frame being written keeps its record and its buffer index, and
+``o_rows_avail[n]`` of a stream that reads it follows ``i_rows_released[s]``
+down and up again, so the planner waits for the rows to be released once more
+and then reads them from the buffer of the record. If the count does not rise
+for ``prod_timeout`` cycles while the planner waits, the frame is dropped with
+``ERR_PROD_TIMEOUT``. The next SOF that arrives starts a new frame as usual.
+
 Start-of-frame events
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -108,32 +116,49 @@ cycle. ``frame_id`` is the number of frames begun before this one modulo 256,
 and ``dst_buf`` the same number modulo ``dst_count``. Both count from zero after
 reset.
 
-A commit of the stream that lands two or more cycles before ``o_frame_start[n]``
-takes effect at that frame, and a later one stays pending for the next frame.
-While the check runs, a commit of the stream or a newer event restarts it. A
-commit that lands in the cycle of ``o_stream_activate[n]`` is taken into the
-active bank by the register block at once. The scheduler sees this from the
-changed ``o_stream_pend_gen`` and checks the new active bank before the frame
-begins, so a bank that fails is refused as usual, although it stays in the
-active bank while the stream is idle.
+A begin runs through the check (three cycles), the handover (one cycle or
+more) and an apply cycle, which lies two cycles before ``o_frame_start[n]``.
+When the pending bank is used, ``o_stream_activate[n]`` is asserted in the
+apply cycle, and the register block copies the pending bank that it holds in
+that same cycle. The scheduler compares the source and generation of that bank
+with those it launched with in the same cycle, so the bank that becomes active
+is always the bank that was checked. Apart from a bank with ``enable`` clear,
+no bank reaches the active bank without passing the check.
+
+A commit of the stream that lands before the apply cycle, that is three or
+more cycles before ``o_frame_start[n]``, restarts the begin, and the restarted
+begin chooses its bank again by the table above. Its record usually predates
+the new generation, so the frame then runs with the active bank and the new
+bank waits for a record of its generation. A commit in the apply cycle or
+later stays pending. The frame runs with the bank that was checked, and the new
+bank is checked at the next begin. An illegal bank committed in the apply
+cycle is therefore reported with ``ERR_CONFIG`` at that next begin and never
+becomes active.
 
 Ways and MSHR reserves
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Ways and reserved MSHRs move between streams only when they are free. Each
-stream holds a set of ways and a reserve, those of the last bank it applied. A
-stream with a frame running or draining therefore holds exactly the way mask
-and reserve of its active bank. An idle stream whose active bank has ``enable``
-clear holds nothing.
+stream holds a set of ways, those of the last bank it applied, also between
+frames. A stream with a frame running or draining therefore holds exactly the
+way mask of its active bank. An idle stream whose active bank has ``enable``
+clear holds no way.
+
+A stream holds an MSHR reserve only for a frame. It takes the reserve of its
+bank in the cycle after the grant of its handover and releases it in the cycle
+of the ``frame_done`` event of that frame, in the cycle of the
+``frame_dropped`` event that ends its drain, or when the begin restarts after
+the grant. An idle or waiting stream holds no reserve. ``o_reserve_held[n]``
+is a register that shows the reserve stream ``n`` holds, and the cache keeps
+apart exactly these reserves.
 
 A bank may begin a frame only if its way mask meets no way held by another
 stream and its reserve plus the reserves held by the other streams is at most
 128. Otherwise the stream stays idle (``STATE_WAITING``) with its event queued,
-and it reduces its holding to the ways that both its holding and its new mask
-contain and to the smaller of the two reserves. It checks again in every cycle
-and begins as soon as the other streams have released what it needs. Only one stream applies a bank in any
-cycle, the lowest-numbered one, so two streams can never take the same free way
-at once.
+and it reduces its held ways to the ways that both its holding and its new mask
+contain. It checks again in every cycle and begins as soon as the other streams
+have released what it needs. Only one stream applies a bank in any cycle, the
+lowest-numbered one, so two streams can never take the same free way at once.
 
 Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
 gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Each finishes its frame.
@@ -144,16 +169,33 @@ too. In the other order stream 2 waits holding no way and stream 1 begins at
 its event. Neither waits longer than one frame of the other, and no way is ever
 held by two streams.
 
-The cache sees the active banks. While a stream waits, its active bank still
-names its old reserve, so the cache can keep the old reserve apart until the
-waiting stream begins.
+A reserve that can never fit is a configuration error. Each stream has a claim,
+the least reserve it will hold in its next frame. The claim is zero while a
+configuration error blocks the stream or while its pending bank has ``enable``
+clear. Otherwise it is the reserve of its active bank (zero if that bank has
+``enable`` clear), or the reserve of its pending bank if one is pending and that
+is smaller. Claims are registered, so they are one cycle old where they are
+used. In every handover cycle the stream compares the reserve of the bank it
+applies plus the claims of the other streams with 128. If the sum is larger,
+the bank is refused as in Configuration check, with ``ERR_CONFIG``, or the
+event is skipped when the bank is an active bank used in place of a newer
+pending one. The stream that would complete an impossible sum is therefore the
+one refused, and a stream that runs on its active bank is never refused because
+of the new bank of another stream. Reserves swapped between two streams in one
+commit pass, because each claim is the smaller of the two banks.
 
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
 
 A bank that breaks one of these rules is never applied. The frame is dropped
 with ``ERR_CONFIG`` at once (there is nothing to drain), the old active bank
-stays, and the stream ignores events until a new commit of it is pending.
+stays, and the stream ignores events until a new commit of it is pending. The
+field rules are decided at the end of the check and the reserve rule in every
+handover cycle. For a stream that is idle with no read outstanding, an event at
+the port in cycle ``t`` therefore reports ``frame_dropped`` in cycle ``t + 7``
+when a field rule fails and in cycle ``t + 8`` when the reserve can never fit.
+A stream that already waits in its handover reports it in the cycle after the
+claims make the sum too large.
 ``W`` and ``H`` are the record's ``width`` and ``height``, crop values are
 Q14.8 and scales Q2.16 as the register map gives them.
 
@@ -178,7 +220,8 @@ Q14.8 and scales Q2.16 as the register map gives them.
      - at least ``F + 1`` ways, with ``F`` the footprint bound of the Cache
        section for the record's format and the two scales
    * - ``mshr_quota``, ``mshr_reserve``
-     - ``reserve <= quota <= 128`` and ``quota >= 1``
+     - ``reserve <= quota <= 128`` and ``quota >= 1``, and ``reserve`` plus the
+       claims of the other streams at most 128 (see Ways and MSHR reserves)
    * - read and write windows
      - ``rd_win_lo < rd_win_hi`` and ``wr_win_lo < wr_win_hi``
    * - destination
@@ -224,7 +267,9 @@ every block has retired.
 
 ``o_rows_avail[n]`` is the released-row count of the frame the stream reads,
 one cycle late, while that frame is still being written, and its height once
-the frame is complete.
+the frame is complete. The frame counts as complete from the next SOF of its
+source at the port, whether the event that took it is still queued or its
+frame runs, and however many source frames pass before the stream finishes it.
 
 When several streams have a block to dispatch, PREVIEW streams go first and
 ties are broken round robin. A dispatch or issue offer, once made, is held
@@ -309,8 +354,8 @@ Each of these causes drops the running frame of its stream:
      - ``ERR_FOOTPRINT``
      - ``i_fp_err_valid`` with ``i_fp_err_stream`` equal to ``n``
 
-An error input or an abort in cycle ``t`` pulses ``o_stream_drop[n]`` in
-cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
+An error input (``i_fp_err_valid`` included) or an abort in cycle ``t``
+pulses ``o_stream_drop[n]`` in cycle ``t + 2``, an overrunning SOF in cycle ``t`` in cycle ``t + 3``, and a
 producer wait in the cycle after the one that the table gives. The stream
 dispatches and issues nothing from the cycle before the pulse, and its planned,
 walked and ready blocks are discarded. The stream is ``STATE_DRAINING`` for at least
@@ -319,6 +364,25 @@ are all low. It then reports ``frame_dropped`` with the code, and becomes idle
 or begins its waiting frame. A stream whose transactions never complete stays
 draining. Causes that arrive while a stream drains, or while it has no frame
 running, are ignored, and so is ``i_blk_written`` of a dropped frame.
+
+An overrun also stops the reads of the stream at once, because the producer
+is now writing the buffer they name. No read that names the overwritten buffer
+is first presented on AR after the SOF cycle. The read master compares every
+SOF at the port with the source of each stream's active bank and the
+``src_buf`` of its ``o_frame[n]``, and from the cycle after a matching SOF it
+presents no new read of the stream. In the cycle of ``o_frame_start[n]`` it
+also holds the SOFs of the two cycles before against the new record, because
+the scheduler discards a waiting event only for SOFs up to three cycles before
+its frame start. Such a frame is dropped with ``ERR_OVERRUN`` right after it
+begins, as the table gives. A read first presented in the SOF cycle or
+earlier and held there by ARREADY low stays on AR until it is taken, as AXI
+requires. It completes normally, and its data is dropped with the frame. Every
+other read of the stream, queued in the read master or arriving later,
+completes without a bus read. It is returned to the cache as an error fill, in
+the order of the stream's reads, and raises no ``i_rd_err_valid[n]``. This
+lasts until the next ``o_frame_start[n]``, which can only come once all of
+these reads have completed. The match is made whether the stream runs, drains
+or is idle, and it has no effect on a stream with no reads.
 
 Blocks already issued may still be in execute, where their lookups need their
 pins. While the stream drains, ``i_read_done`` of such a block still retires
@@ -387,8 +451,12 @@ Requests that meet
      - takes effect at that frame
    * - commit of ``n`` while the check runs
      - the check restarts with the new bank
-   * - commit of ``n`` in the cycle of ``o_stream_activate[n]``
-     - takes effect at that frame after a second check
+   * - commit of ``n`` in the cycle before the apply cycle
+     - the begin restarts and chooses its bank again
+   * - commit of ``n`` in the apply cycle (the cycle of
+       ``o_stream_activate[n]``)
+     - stays pending, the frame runs with the checked bank and the new bank is
+       checked at the next begin
    * - commit of ``n`` in the cycle before ``o_frame_start[n]`` or later
      - stays pending for the next frame
    * - commit that copies source ``s`` in the SOF cycle of ``s`` or the cycle
