@@ -127,6 +127,8 @@ module kv_eis
   src_cfg_t                      stream_pend_src   [NUM_STREAMS];
   logic          [    GEN_W-1:0] stream_pend_gen   [NUM_STREAMS];
   logic                          stream_activate   [NUM_STREAMS];
+  logic          [ SOURCE_W-1:0] stream_activate_src[NUM_STREAMS];
+  logic          [    GEN_W-1:0] stream_activate_gen[NUM_STREAMS];
   logic                          src_pending       [NUM_SOURCES];
   src_cfg_t                      src_pend_cfg      [NUM_SOURCES];
   logic                          src_switch        [NUM_SOURCES];
@@ -346,8 +348,6 @@ module kv_eis
 
   // SCHEDULER
   logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
-  logic [   SOURCE_W-1:0]                 stream_activate_src[NUM_STREAMS];
-  logic [      GEN_W-1:0]                 stream_activate_gen[NUM_STREAMS];
   logic                                   fp_err_valid;
   logic [   STREAM_W-1:0]                 fp_err_stream;
 
