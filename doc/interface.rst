@@ -298,6 +298,29 @@ where ``row`` counts rows of that plane. ``base``, ``buf_stride``,
 4 KB boundary and its first beat holds bytes 0 to 31. A chroma row ``l`` holds chroma of luma
 rows ``2l`` and ``2l + 1`` and counts as released once luma row ``2l + 1`` is.
 
+Preview latency
+~~~~~~~~~~~~~~~
+
+The latency of a band of 16 output rows of a PREVIEW stream runs from the
+cycle in which ``i_rows_released`` of its source first reaches the band's last
+needed row to the cycle in which ``o_written_rows`` of the stream first covers
+the band. The last needed row is the highest source row of any tap of any
+pixel of the band, for chroma the luma row ``2l + 1`` of chroma row ``l``,
+clamped to the source. The requirements bound this latency at 11,000 cycles
+for every band whose last needed row is released after both of these events:
+
+- the stream's frame has begun;
+- the stream has written every earlier band of its frame.
+
+A frame that re-reads a complete source frame has no such band. A viewfinder
+that takes the frame being written with many rows already released first
+catches up with the producer, and its bands released during the catch-up wait
+for the earlier bands to execute; no engine that writes 4 pixels per clock can
+bound them. Both kinds are reported as a time from the frame start with no
+bound. The bound holds only for a stream programmed as a viewfinder: its lead
+by the rule of Mesh, Viewfinder lead, and its token bucket by the rule of
+Frames, so that a whole band can issue at strict priority.
+
 Sections
 --------
 
