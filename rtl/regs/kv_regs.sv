@@ -57,25 +57,53 @@ module kv_regs
   logic                          slverr_nxt;
 
   // ADDRESS DECODE
+  logic        [            4:0] rd_page;
+  logic                          rd_sel_global;
+  logic                          rd_sel_imu;
+  logic                          rd_sel_src_shadow;
+  logic                          sel_src_active;
+  logic                          rd_sel_stm_shadow;
+  logic                          sel_stm_active;
+  logic                          sel_status;
+  logic        [            4:0] rd_glb_index;
+  logic        [            5:0] rd_imu_index;
+  logic        [            3:0] rd_src_index;
+  logic        [   SOURCE_W-1:0] rd_src_sel;
+  logic        [            4:0] rd_stm_index;
+  logic        [   STREAM_W-1:0] rd_stm_sel;
+  logic        [            2:0] sts_index;
+  logic        [   STREAM_W-1:0] sts_sel;
+  logic                          mapped;
+  logic                          writable;
+  logic        [     WORD_W-1:0] read_word;
+
+  // REQUEST OF THE ACCESS PHASE
+  logic        [ APB_ADDR_W-1:0] req_addr_r;
+  logic                          req_write_r;
+  logic        [     WORD_W-1:0] req_wdata_r;
+  logic        [     STRB_W-1:0] req_strb_r;
   logic        [            4:0] page;
   logic                          sel_global;
   logic                          sel_imu;
   logic                          sel_src_shadow;
-  logic                          sel_src_active;
   logic                          sel_stm_shadow;
-  logic                          sel_stm_active;
-  logic                          sel_status;
   logic        [            4:0] glb_index;
   logic        [            5:0] imu_index;
   logic        [            3:0] src_index;
   logic        [   SOURCE_W-1:0] src_sel;
   logic        [            4:0] stm_index;
   logic        [   STREAM_W-1:0] stm_sel;
-  logic        [            2:0] sts_index;
-  logic        [   STREAM_W-1:0] sts_sel;
-  logic                          mapped;
-  logic                          writable;
-  logic        [     WORD_W-1:0] read_word;
+
+  // READ WORDS BY BLOCK
+  logic        [     WORD_W-1:0] word_global;
+  logic        [     WORD_W-1:0] word_imu;
+  logic        [     WORD_W-1:0] word_src_shadow;
+  logic        [     WORD_W-1:0] word_src_active;
+  logic        [     WORD_W-1:0] word_stm_shadow;
+  logic        [     WORD_W-1:0] word_stm_active;
+  logic        [     WORD_W-1:0] word_status;
+  logic                          glb_mapped;
+  logic                          glb_writable;
 
   // WRITE ACTIONS
   logic        [      IRQ_W-1:0] wdata_lanes;
@@ -90,41 +118,41 @@ module kv_regs
   // BANKS
   imu_cfg_t                      imu_r;
   imu_cfg_t                      imu_nxt;
-  src_cfg_t                      src_shadow_r     [NUM_SOURCES];
-  src_cfg_t                      src_shadow_nxt   [NUM_SOURCES];
-  src_cfg_t                      src_pend_r       [NUM_SOURCES];
-  src_cfg_t                      src_pend_nxt     [NUM_SOURCES];
-  logic                          src_pending_r    [NUM_SOURCES];
-  logic                          src_pending_nxt  [NUM_SOURCES];
-  src_cfg_t                      src_active_r     [NUM_SOURCES];
-  src_cfg_t                      src_active_nxt   [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_r        [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_nxt      [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_r      [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_nxt    [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_commit       [NUM_SOURCES];
-  logic                          src_commit       [NUM_SOURCES];
-  stream_cfg_t                   stm_shadow_r     [NUM_STREAMS];
-  stream_cfg_t                   stm_shadow_nxt   [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_r       [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_nxt     [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_r   [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_nxt [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_r   [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_nxt [NUM_STREAMS];
-  logic                          stm_pending_r    [NUM_STREAMS];
-  logic                          stm_pending_nxt  [NUM_STREAMS];
-  stream_cfg_t                   stm_active_r     [NUM_STREAMS];
-  stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
+  src_cfg_t                      src_shadow_r      [NUM_SOURCES];
+  src_cfg_t                      src_shadow_nxt    [NUM_SOURCES];
+  src_cfg_t                      src_pend_r        [NUM_SOURCES];
+  src_cfg_t                      src_pend_nxt      [NUM_SOURCES];
+  logic                          src_pending_r     [NUM_SOURCES];
+  logic                          src_pending_nxt   [NUM_SOURCES];
+  src_cfg_t                      src_active_r      [NUM_SOURCES];
+  src_cfg_t                      src_active_nxt    [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_r         [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_nxt       [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_r       [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_nxt     [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_commit        [NUM_SOURCES];
+  logic                          src_commit        [NUM_SOURCES];
+  stream_cfg_t                   stm_shadow_r      [NUM_STREAMS];
+  stream_cfg_t                   stm_shadow_nxt    [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_r        [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_nxt      [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_r    [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_nxt  [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_r    [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_nxt  [NUM_STREAMS];
+  logic                          stm_pending_r     [NUM_STREAMS];
+  logic                          stm_pending_nxt   [NUM_STREAMS];
+  stream_cfg_t                   stm_active_r      [NUM_STREAMS];
+  stream_cfg_t                   stm_active_nxt    [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] abort_r;
   logic        [NUM_STREAMS-1:0] activate_ok;
 
   // STATUS AND COUNTERS
-  logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
-  err_e                          last_error_r     [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_done_r     [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_dropped_r  [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_skipped_r  [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] clamp_count_r     [NUM_STREAMS];
+  err_e                          last_error_r      [NUM_STREAMS];
   logic        [    COUNT_W-1:0] gap_count_r;
   logic        [    COUNT_W-1:0] early_count_r;
   logic        [    COUNT_W-1:0] giveup_count_r;
@@ -140,8 +168,20 @@ module kv_regs
   // error flag clears when the access completes, which keeps it low outside
   // access phases.
   assign access  = i_psel && i_penable && ready_r;
-  assign write   = access && i_pwrite;
+  assign write   = access && req_write_r;
   assign prepare = i_psel && !access;
+
+  // The request is registered in every cycle that prepares an access, so the
+  // write of the access phase decodes flops and not the late APB inputs. APB
+  // holds the address, direction, data and strobes from setup to completion.
+  always_ff @(posedge i_clk) begin
+    if (prepare) begin
+      req_addr_r  <= i_paddr;
+      req_write_r <= i_pwrite;
+      req_wdata_r <= i_pwdata;
+      req_strb_r  <= i_pstrb;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,122 +199,130 @@ module kv_regs
     end
   end
 
-  assign o_pready       = ready_r;
-  assign o_prdata       = prdata_r;
-  assign o_pslverr      = slverr_r;
-  assign prdata_nxt     = (mapped && !i_pwrite) ? read_word : '0;
-  assign slverr_nxt     = !mapped || (i_pwrite && !writable);
+  assign o_pready          = ready_r;
+  assign o_prdata          = prdata_r;
+  assign o_pslverr         = slverr_r;
+  assign prdata_nxt        = (mapped && !i_pwrite) ? read_word : '0;
+  assign slverr_nxt        = !mapped || (i_pwrite && !writable);
 
-  // ADDRESS DECODE
-  assign page           = i_paddr[11:7];
-  assign sel_global     = (page == PAGE_GLOBAL);
-  assign sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
-  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
-  assign sel_src_active = (page == PAGE_SRC_ACTIVE);
-  assign sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
-  assign sel_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
-  assign sel_status     = (page == PAGE_STATUS);
-  assign glb_index      = i_paddr[6:2];
-  assign imu_index      = i_paddr[7:2];
-  assign src_index      = i_paddr[5:2];
-  assign src_sel        = i_paddr[6];
-  assign stm_index      = i_paddr[6:2];
-  assign stm_sel        = i_paddr[8:7];
-  assign sts_index      = i_paddr[4:2];
-  assign sts_sel        = i_paddr[6:5];
+  // READ DECODE
+  assign rd_page           = i_paddr[11:7];
+  assign rd_sel_global     = (rd_page == PAGE_GLOBAL);
+  assign rd_sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
+  assign rd_sel_src_shadow = (rd_page == PAGE_SRC_SHADOW);
+  assign sel_src_active    = (rd_page == PAGE_SRC_ACTIVE);
+  assign rd_sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
+  assign sel_stm_active    = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
+  assign sel_status        = (rd_page == PAGE_STATUS);
+  assign rd_glb_index      = i_paddr[6:2];
+  assign rd_imu_index      = i_paddr[7:2];
+  assign rd_src_index      = i_paddr[5:2];
+  assign rd_src_sel        = i_paddr[6];
+  assign rd_stm_index      = i_paddr[6:2];
+  assign rd_stm_sel        = i_paddr[8:7];
+  assign sts_index         = i_paddr[4:2];
+  assign sts_sel           = i_paddr[6:5];
 
+  // Each block forms its own word from the low address bits, and one parallel
+  // select picks the block, which keeps the read of the setup cycle short.
   always_comb begin
-    mapped    = 1'b0;
-    writable  = 1'b0;
-    read_word = '0;
-    if (sel_global) begin
-      case (glb_index)
-        GLB_ID: begin
-          mapped    = 1'b1;
-          read_word = ID_VALUE;
+    glb_mapped   = 1'b0;
+    glb_writable = 1'b0;
+    word_global  = '0;
+    case (rd_glb_index)
+      GLB_ID: begin
+        glb_mapped  = 1'b1;
+        word_global = ID_VALUE;
+      end
+      GLB_COMMIT: begin
+        glb_mapped   = 1'b1;
+        glb_writable = 1'b1;
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          word_global[n] = stm_pending_r[n];
         end
-        GLB_COMMIT: begin
-          mapped   = 1'b1;
-          writable = 1'b1;
-          for (int n = 0; n < NUM_STREAMS; n++) begin
-            read_word[n] = stm_pending_r[n];
-          end
-          for (int s = 0; s < NUM_SOURCES; s++) begin
-            read_word[COMMIT_SRC_LSB+s] = src_pending_r[s];
-          end
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          word_global[COMMIT_SRC_LSB+s] = src_pending_r[s];
         end
-        GLB_ABORT: begin
-          mapped   = 1'b1;
-          writable = 1'b1;
-        end
-        GLB_IRQ_STATUS: begin
-          mapped               = 1'b1;
-          writable             = 1'b1;
-          read_word[IRQ_W-1:0] = irq_status_r;
-        end
-        GLB_IRQ_ENABLE: begin
-          mapped               = 1'b1;
-          writable             = 1'b1;
-          read_word[IRQ_W-1:0] = irq_enable_r;
-        end
-        GLB_GAP_COUNT: begin
-          mapped    = 1'b1;
-          read_word = gap_count_r;
-        end
-        GLB_EARLY_COUNT: begin
-          mapped    = 1'b1;
-          read_word = early_count_r;
-        end
-        GLB_GIVEUP_COUNT: begin
-          mapped    = 1'b1;
-          read_word = giveup_count_r;
-        end
-        default: mapped = 1'b0;
-      endcase
-    end
-    if (sel_imu) begin
-      mapped    = imu_mapped(imu_index);
-      writable  = mapped;
-      read_word = imu_read(imu_r, imu_index);
-    end
-    if (sel_src_shadow) begin
-      mapped    = (int'(src_index) < SRC_WORDS);
-      writable  = mapped;
-      read_word = src_read(src_shadow_r[src_sel], src_index);
-    end
-    if (sel_src_active) begin
-      mapped = (int'(src_index) <= SRC_WORDS);
-      read_word = (src_index == SRC_GEN) ? WORD_W'(src_gen_r[src_sel]) :
-          src_read(src_active_r[src_sel], src_index);
-    end
-    if (sel_stm_shadow) begin
-      mapped    = (int'(stm_index) < STM_WORDS);
-      writable  = mapped;
-      read_word = stream_read(stm_shadow_r[stm_sel], stm_index);
-    end
-    if (sel_stm_active) begin
-      mapped    = (int'(stm_index) < STM_WORDS);
-      read_word = stream_read(stm_active_r[stm_sel], stm_index);
-    end
-    if (sel_status) begin
-      mapped = (int'(sts_index) < STATUS_WORDS);
-      case (sts_index)
-        STS_STATUS: begin
-          read_word[1:0] = i_stream_state[sts_sel];
-          read_word[STATUS_ERROR_LSB+:4] = last_error_r[sts_sel];
-        end
-        STS_FRAMES_DONE: read_word = frames_done_r[sts_sel];
-        STS_FRAMES_DROPPED: read_word = frames_dropped_r[sts_sel];
-        STS_FRAMES_SKIPPED: read_word = frames_skipped_r[sts_sel];
-        STS_CLAMP_COUNT: read_word = clamp_count_r[sts_sel];
-        default: read_word = '0;
-      endcase
-    end
+      end
+      GLB_ABORT: begin
+        glb_mapped   = 1'b1;
+        glb_writable = 1'b1;
+      end
+      GLB_IRQ_STATUS: begin
+        glb_mapped             = 1'b1;
+        glb_writable           = 1'b1;
+        word_global[IRQ_W-1:0] = irq_status_r;
+      end
+      GLB_IRQ_ENABLE: begin
+        glb_mapped             = 1'b1;
+        glb_writable           = 1'b1;
+        word_global[IRQ_W-1:0] = irq_enable_r;
+      end
+      GLB_GAP_COUNT: begin
+        glb_mapped  = 1'b1;
+        word_global = gap_count_r;
+      end
+      GLB_EARLY_COUNT: begin
+        glb_mapped  = 1'b1;
+        word_global = early_count_r;
+      end
+      GLB_GIVEUP_COUNT: begin
+        glb_mapped  = 1'b1;
+        word_global = giveup_count_r;
+      end
+      default: glb_mapped = 1'b0;
+    endcase
+
+    word_imu = imu_read(imu_r, rd_imu_index);
+    word_src_shadow = src_read(src_shadow_r[rd_src_sel], rd_src_index);
+    word_src_active = (rd_src_index == SRC_GEN) ? WORD_W'(src_gen_r[rd_src_sel]) :
+        src_read(src_active_r[rd_src_sel], rd_src_index);
+    word_stm_shadow = stream_read(stm_shadow_r[rd_stm_sel], rd_stm_index);
+    word_stm_active = stream_read(stm_active_r[rd_stm_sel], rd_stm_index);
+
+    word_status = '0;
+    case (sts_index)
+      STS_STATUS: begin
+        word_status[1:0] = i_stream_state[sts_sel];
+        word_status[STATUS_ERROR_LSB+:4] = last_error_r[sts_sel];
+      end
+      STS_FRAMES_DONE: word_status = frames_done_r[sts_sel];
+      STS_FRAMES_DROPPED: word_status = frames_dropped_r[sts_sel];
+      STS_FRAMES_SKIPPED: word_status = frames_skipped_r[sts_sel];
+      STS_CLAMP_COUNT: word_status = clamp_count_r[sts_sel];
+      default: word_status = '0;
+    endcase
+
+    mapped = (rd_sel_global && glb_mapped) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
+        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
+        (sel_src_active && (int'(rd_src_index) <= SRC_WORDS)) ||
+        ((rd_sel_stm_shadow || sel_stm_active) && (int'(rd_stm_index) < STM_WORDS)) ||
+        (sel_status && (int'(sts_index) < STATUS_WORDS));
+    writable = (rd_sel_global && glb_writable) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
+        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
+        (rd_sel_stm_shadow && (int'(rd_stm_index) < STM_WORDS));
+    read_word = ({WORD_W{rd_sel_global}} & word_global) | ({WORD_W{rd_sel_imu}} & word_imu)
+        | ({WORD_W{rd_sel_src_shadow}} & word_src_shadow) | ({WORD_W{sel_src_active}} & word_src_active)
+        | ({WORD_W{rd_sel_stm_shadow}} & word_stm_shadow) | ({WORD_W{sel_stm_active}} & word_stm_active)
+        | ({WORD_W{sel_status}} & word_status);
   end
+
+  // WRITE DECODE
+  assign page = req_addr_r[11:7];
+  assign sel_global = (page == PAGE_GLOBAL);
+  assign sel_imu = (req_addr_r[11:8] == BLOCK_IMU);
+  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
+  assign sel_stm_shadow = (req_addr_r[11:9] == BLOCK_STM_SHADOW);
+  assign glb_index = req_addr_r[6:2];
+  assign imu_index = req_addr_r[7:2];
+  assign src_index = req_addr_r[5:2];
+  assign src_sel = req_addr_r[6];
+  assign stm_index = req_addr_r[6:2];
+  assign stm_sel = req_addr_r[8:7];
 
   // WRITE ACTIONS
   // Action and W1C bits take only the lanes whose strobe is set.
-  assign wdata_lanes = IRQ_W'(i_pwdata & lane_mask(i_pstrb));
+  assign wdata_lanes = IRQ_W'(req_wdata_r & lane_mask(req_strb_r));
   assign commit           = (write && sel_global && glb_index == GLB_COMMIT) ?
       wdata_lanes[NUM_STREAMS-1:0] : '0;
   assign abort            = (write && sel_global && glb_index == GLB_ABORT) ?
@@ -282,16 +330,16 @@ module kv_regs
   assign irq_clear        = (write && sel_global && glb_index == GLB_IRQ_STATUS) ?
       wdata_lanes[IRQ_W-1:0] : '0;
   assign write_irq_enable = write && sel_global && (glb_index == GLB_IRQ_ENABLE);
-  assign write_imu = write && sel_imu && writable;
-  assign write_src = write && sel_src_shadow && writable;
-  assign write_stm = write && sel_stm_shadow && writable;
+  assign write_imu = write && sel_imu && imu_mapped(imu_index);
+  assign write_src = write && sel_src_shadow && (int'(src_index) < SRC_WORDS);
+  assign write_stm = write && sel_stm_shadow && (int'(stm_index) < STM_WORDS);
 
   // IMU BANK
   always_comb begin
     imu_nxt = imu_r;
     if (write_imu) begin
-      imu_nxt =
-          imu_write(imu_r, imu_index, merge_lanes(imu_read(imu_r, imu_index), i_pwdata, i_pstrb));
+      imu_nxt = imu_write(imu_r, imu_index,
+                          merge_lanes(imu_read(imu_r, imu_index), req_wdata_r, req_strb_r));
     end
   end
 
@@ -313,7 +361,7 @@ module kv_regs
           src_shadow_r[s],
           src_index,
           merge_lanes(
-            src_read(src_shadow_r[s], src_index), i_pwdata, i_pstrb)
+            src_read(src_shadow_r[s], src_index), req_wdata_r, req_strb_r)
         );
       end
 
@@ -342,7 +390,7 @@ module kv_regs
           stm_shadow_r[n],
           stm_index,
           merge_lanes(
-            stream_read(stm_shadow_r[n], stm_index), i_pwdata, i_pstrb)
+            stream_read(stm_shadow_r[n], stm_index), req_wdata_r, req_strb_r)
         );
       end
 
@@ -478,7 +526,7 @@ module kv_regs
     end else begin
       irq_status_r <= irq_status_nxt;
       if (write_irq_enable) begin
-        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), i_pwdata, i_pstrb) [IRQ_W-1:0];
+        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), req_wdata_r, req_strb_r) [IRQ_W-1:0];
       end
       irq_r <= |(irq_status_r & irq_enable_r);
     end
@@ -519,6 +567,10 @@ module kv_regs
   ) && $stable(
       i_pwrite
   ));
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
+               && (!i_pwrite || ((i_pwdata == req_wdata_r) && (i_pstrb == req_strb_r))));
   a_slverr_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
   a_irq_level :
