@@ -340,8 +340,8 @@ Each of these causes drops the running frame of its stream:
    * - producer wait
      - ``ERR_PROD_TIMEOUT``
      - the cycle after the ``prod_timeout``-th cycle in a row in which
-       ``i_row_wait[n]`` is high and ``o_rows_avail[n]`` does not change (zero
-       disables)
+       ``i_row_wait[n]`` is high and ``o_rows_avail[n]`` equals its value of the
+       cycle before (zero disables)
    * - source overrun
      - ``ERR_OVERRUN``
      - an SOF of the frame's source with the frame's buffer index, while the

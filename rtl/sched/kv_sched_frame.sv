@@ -325,8 +325,11 @@ module kv_sched_frame
   );
 
   // ROWS OF THE FRAME READ
+  // A wait cycle compares the count with its value of the cycle before, both
+  // registered, which keeps the producer ports off the wait counter.
   logic                 frame_live;
   logic [ROW_CNT_W-1:0] rows_avail_nxt;
+  logic [ROW_CNT_W-1:0] rows_prev_r;
   logic                 rows_change;
 
   always_comb begin
@@ -338,7 +341,7 @@ module kv_sched_frame
     end else begin
       rows_avail_nxt = ROW_CNT_W'(frame_r.src.height);
     end
-    rows_change = rows_avail_nxt != rows_avail_r;
+    rows_change = rows_avail_r != rows_prev_r;
   end
 
   // DROP CAUSES
@@ -690,10 +693,12 @@ module kv_sched_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rows_avail_r  <= '0;
+      rows_prev_r   <= '0;
       wait_count_r  <= '0;
       timeout_hit_r <= 1'b0;
     end else begin
       rows_avail_r <= rows_avail_nxt;
+      rows_prev_r <= rows_avail_r;
       wait_count_r <= wait_step ? wait_count_r + 1'b1 : '0;
       // The limit is compared a cycle ahead to keep the compare off the issue path.
       timeout_hit_r <= wait_step && (i_active.prod_timeout != '0)

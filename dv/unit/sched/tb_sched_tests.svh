@@ -259,6 +259,30 @@
       "abort": begin expected_error[0] = ERR_ABORT; abort(0); end
       "prod_timeout": begin
         expected_error[0] = ERR_PROD_TIMEOUT;
+        // the drop pulses two cycles after the 50th cycle in a row in which the
+        // wait is high and o_rows_avail equals its value of the cycle before;
+        // the watcher starts a cycle early so that it has the value before
+        fork
+          begin
+            int run = 0;
+            int prev_rows = -1;
+            int edge_count = 0;
+            int expect_at = -1;
+            while (edge_count < 5000) begin
+              @(posedge clk);
+              edge_count++;
+              if (stream_drop[0]) begin
+                check(edge_count == expect_at, $sformatf("prod_timeout: drop %0d cycles after the wait began, expected %0d", edge_count, expect_at));
+                break;
+              end
+              run = (row_wait[0] && int'(rows_avail[0]) == prev_rows) ? run + 1 : 0;
+              prev_rows = int'(rows_avail[0]);
+              if (run == 50 && expect_at < 0) expect_at = edge_count + 2;
+            end
+            check(expect_at > 0, "prod_timeout: the wait never reached the limit");
+          end
+        join_none
+        @(posedge clk);
         row_wait[0] <= 1'b1;
         // the producer stops releasing rows until the timeout has struck
         prod_on[0] = 0;
