@@ -656,13 +656,15 @@ module kv_axi_rd
 
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      logic [STAMP_BITS-1:0] stamp;
-      stamp = (reload_r && (reload_stream_r == STREAM_W'(n))) ? stamp_rdata : head_stamp_r[n];
-      // The head stamp is not reloaded after a local completion, and a stale
-      // stream is dropping anyway, so its reads are not timed.
+      // The stamp read back for a new head is taken into the head register
+      // first and not compared in its read cycle, which keeps the RAM output off
+      // the compare; the head is not timed in that cycle. The head stamp is not
+      // reloaded after a local completion, and a stale stream is dropping
+      // anyway, so its reads are not timed.
       timeout_hit[n] = timeout_armed_r[n] && (outst_r[n] != '0) && !stale_r[n] &&
+                       !(reload_r && (reload_stream_r == STREAM_W'(n))) &&
                        (timeout_r[n] != '0) &&
-                       ((now_r - stamp) > timeout_r[n]);
+                       ((now_r - head_stamp_r[n]) > timeout_r[n]);
       resp_err[n] = r_done && (r_stream == STREAM_W'(n)) && fill_push_data.error;
       fw_err[n] = acc_local && (acc_stream == STREAM_W'(n));
     end
