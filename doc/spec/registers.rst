@@ -29,7 +29,12 @@ next cycle, both to a read and at the ports of the block.
 
 ``o_pslverr`` is asserted in the access phase of an access to an address that
 no register occupies (read or write) and of a write to a read-only register,
-and is low in every other cycle. Every APB output comes straight from a flop.
+and is low in every other cycle. ``o_pready`` and ``o_pslverr`` come straight
+from a flop. In the setup phase the block registers the word at the access's
+low address bits in every register bank, and ``o_prdata`` is the one of these
+flops that a registered pick of the high bits selects, so no APB output depends
+on an input of its own cycle. The write of the access phase uses the address,
+data and strobes registered in its setup phase.
 Such a write has no effect and such a read returns zero. A write to a
 write-only register is not an error, and a read of it returns zero.
 

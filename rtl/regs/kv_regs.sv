@@ -47,37 +47,55 @@ module kv_regs
   localparam int STM_WORDS = 30;
 
   // APB PHASES
-  logic                          ready_r;
-  logic                          access;
-  logic                          write;
-  logic                          prepare;
-  logic        [     WORD_W-1:0] prdata_r;
-  logic        [     WORD_W-1:0] prdata_nxt;
-  logic                          slverr_r;
-  logic                          slverr_nxt;
+  logic                ready_r;
+  logic                access;
+  logic                write;
+  logic                prepare;
+  logic                slverr_r;
+  logic                slverr_nxt;
 
   // ADDRESS DECODE
-  logic        [            4:0] rd_page;
-  logic                          rd_sel_global;
-  logic                          rd_sel_imu;
-  logic                          rd_sel_src_shadow;
-  logic                          sel_src_active;
-  logic                          rd_sel_stm_shadow;
-  logic                          sel_stm_active;
-  logic                          sel_status;
-  logic        [            4:0] rd_glb_index;
-  logic        [            5:0] rd_imu_index;
-  logic        [            3:0] rd_src_index;
-  logic        [   SOURCE_W-1:0] rd_src_sel;
-  logic        [            4:0] rd_stm_index;
-  logic        [   STREAM_W-1:0] rd_stm_sel;
-  logic        [            2:0] sts_index;
-  logic        [   STREAM_W-1:0] sts_sel;
-  logic                          mapped;
-  logic                          writable;
-  logic        [     WORD_W-1:0] read_word;
+  logic [         4:0] rd_page;
+  logic                rd_sel_global;
+  logic                rd_sel_imu;
+  logic                rd_sel_src_shadow;
+  logic                sel_src_active;
+  logic                rd_sel_stm_shadow;
+  logic                sel_stm_active;
+  logic                sel_status;
+  logic [         4:0] rd_glb_index;
+  logic [         5:0] rd_imu_index;
+  logic [         3:0] rd_src_index;
+  logic [SOURCE_W-1:0] rd_src_sel;
+  logic [         4:0] rd_stm_index;
+  logic [STREAM_W-1:0] rd_stm_sel;
+  logic [         2:0] sts_index;
+  logic [STREAM_W-1:0] sts_sel;
+  logic                mapped;
+  logic                writable;
+
+  // READ BANKS
+  // A read takes the word of every bank at its low address bits in the setup
+  // phase, and the high bits pick one of these flops while the access runs.
+  localparam int RD_GLOBAL = 0;
+  localparam int RD_IMU = 1;
+  localparam int RD_SRC_SHADOW = 2;  // + source
+  localparam int RD_SRC_ACTIVE = RD_SRC_SHADOW + NUM_SOURCES;  // + source
+  localparam int RD_STM_SHADOW = RD_SRC_ACTIVE + NUM_SOURCES;  // + stream
+  localparam int RD_STM_ACTIVE = RD_STM_SHADOW + NUM_STREAMS;  // + stream
+  localparam int RD_STATUS = RD_STM_ACTIVE + NUM_STREAMS;  // + stream
+  localparam int RD_BANKS = RD_STATUS + NUM_STREAMS;
+
+  logic        [     WORD_W-1:0] bank_word        [   RD_BANKS];
+  logic        [     WORD_W-1:0] bank_word_r      [   RD_BANKS];
+  logic        [   RD_BANKS-1:0] bank_pick;
+  logic        [   RD_BANKS-1:0] bank_pick_r;
+  logic                          glb_mapped;
+  logic                          glb_writable;
+  logic        [     WORD_W-1:0] prdata;
 
   // REQUEST OF THE ACCESS PHASE
+  logic                          req_valid_r;
   logic        [ APB_ADDR_W-1:0] req_addr_r;
   logic                          req_write_r;
   logic        [     WORD_W-1:0] req_wdata_r;
@@ -94,17 +112,6 @@ module kv_regs
   logic        [            4:0] stm_index;
   logic        [   STREAM_W-1:0] stm_sel;
 
-  // READ WORDS BY BLOCK
-  logic        [     WORD_W-1:0] word_global;
-  logic        [     WORD_W-1:0] word_imu;
-  logic        [     WORD_W-1:0] word_src_shadow;
-  logic        [     WORD_W-1:0] word_src_active;
-  logic        [     WORD_W-1:0] word_stm_shadow;
-  logic        [     WORD_W-1:0] word_stm_active;
-  logic        [     WORD_W-1:0] word_status;
-  logic                          glb_mapped;
-  logic                          glb_writable;
-
   // WRITE ACTIONS
   logic        [      IRQ_W-1:0] wdata_lanes;
   logic        [NUM_STREAMS-1:0] commit;
@@ -118,41 +125,41 @@ module kv_regs
   // BANKS
   imu_cfg_t                      imu_r;
   imu_cfg_t                      imu_nxt;
-  src_cfg_t                      src_shadow_r      [NUM_SOURCES];
-  src_cfg_t                      src_shadow_nxt    [NUM_SOURCES];
-  src_cfg_t                      src_pend_r        [NUM_SOURCES];
-  src_cfg_t                      src_pend_nxt      [NUM_SOURCES];
-  logic                          src_pending_r     [NUM_SOURCES];
-  logic                          src_pending_nxt   [NUM_SOURCES];
-  src_cfg_t                      src_active_r      [NUM_SOURCES];
-  src_cfg_t                      src_active_nxt    [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_r         [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_nxt       [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_r       [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_nxt     [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_commit        [NUM_SOURCES];
-  logic                          src_commit        [NUM_SOURCES];
-  stream_cfg_t                   stm_shadow_r      [NUM_STREAMS];
-  stream_cfg_t                   stm_shadow_nxt    [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_r        [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_nxt      [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_r    [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_nxt  [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_r    [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_nxt  [NUM_STREAMS];
-  logic                          stm_pending_r     [NUM_STREAMS];
-  logic                          stm_pending_nxt   [NUM_STREAMS];
-  stream_cfg_t                   stm_active_r      [NUM_STREAMS];
-  stream_cfg_t                   stm_active_nxt    [NUM_STREAMS];
+  src_cfg_t                      src_shadow_r     [NUM_SOURCES];
+  src_cfg_t                      src_shadow_nxt   [NUM_SOURCES];
+  src_cfg_t                      src_pend_r       [NUM_SOURCES];
+  src_cfg_t                      src_pend_nxt     [NUM_SOURCES];
+  logic                          src_pending_r    [NUM_SOURCES];
+  logic                          src_pending_nxt  [NUM_SOURCES];
+  src_cfg_t                      src_active_r     [NUM_SOURCES];
+  src_cfg_t                      src_active_nxt   [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_r        [NUM_SOURCES];
+  logic        [      GEN_W-1:0] src_gen_nxt      [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_r      [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_count_nxt    [NUM_SOURCES];
+  logic        [      GEN_W-1:0] gen_commit       [NUM_SOURCES];
+  logic                          src_commit       [NUM_SOURCES];
+  stream_cfg_t                   stm_shadow_r     [NUM_STREAMS];
+  stream_cfg_t                   stm_shadow_nxt   [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_r       [NUM_STREAMS];
+  stream_cfg_t                   stm_pend_nxt     [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_r   [NUM_STREAMS];
+  src_cfg_t                      stm_pend_src_nxt [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_r   [NUM_STREAMS];
+  logic        [      GEN_W-1:0] stm_pend_gen_nxt [NUM_STREAMS];
+  logic                          stm_pending_r    [NUM_STREAMS];
+  logic                          stm_pending_nxt  [NUM_STREAMS];
+  stream_cfg_t                   stm_active_r     [NUM_STREAMS];
+  stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] abort_r;
   logic        [NUM_STREAMS-1:0] activate_ok;
 
   // STATUS AND COUNTERS
-  logic        [    COUNT_W-1:0] frames_done_r     [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_dropped_r  [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_skipped_r  [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] clamp_count_r     [NUM_STREAMS];
-  err_e                          last_error_r      [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
+  err_e                          last_error_r     [NUM_STREAMS];
   logic        [    COUNT_W-1:0] gap_count_r;
   logic        [    COUNT_W-1:0] early_count_r;
   logic        [    COUNT_W-1:0] giveup_count_r;
@@ -168,12 +175,22 @@ module kv_regs
   // error flag clears when the access completes, which keeps it low outside
   // access phases.
   assign access  = i_psel && i_penable && ready_r;
-  assign write   = access && req_write_r;
   assign prepare = i_psel && !access;
+  assign write   = req_valid_r && ready_r && req_write_r;
 
   // The request is registered in every cycle that prepares an access, so the
   // write of the access phase decodes flops and not the late APB inputs. APB
-  // holds the address, direction, data and strobes from setup to completion.
+  // holds the address, direction, data and strobes from setup to completion,
+  // and a cycle that prepares an access is always followed by its access
+  // phase, which completes when the block is ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= prepare;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (prepare) begin
       req_addr_r  <= i_paddr;
@@ -185,13 +202,13 @@ module kv_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r  <= 1'b0;
-      prdata_r <= '0;
+      ready_r <= 1'b0;
+      bank_pick_r <= '0;
       slverr_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
       if (prepare) begin
-        prdata_r <= prdata_nxt;
+        bank_pick_r <= bank_pick;
         slverr_r <= slverr_nxt;
       end else if (access) begin
         slverr_r <= 1'b0;
@@ -200,9 +217,8 @@ module kv_regs
   end
 
   assign o_pready          = ready_r;
-  assign o_prdata          = prdata_r;
+  assign o_prdata          = prdata;
   assign o_pslverr         = slverr_r;
-  assign prdata_nxt        = (mapped && !i_pwrite) ? read_word : '0;
   assign slverr_nxt        = !mapped || (i_pwrite && !writable);
 
   // READ DECODE
@@ -223,25 +239,24 @@ module kv_regs
   assign sts_index         = i_paddr[4:2];
   assign sts_sel           = i_paddr[6:5];
 
-  // Each block forms its own word from the low address bits, and one parallel
-  // select picks the block, which keeps the read of the setup cycle short.
+  // Words of every bank at the low address bits.
   always_comb begin
-    glb_mapped   = 1'b0;
+    glb_mapped = 1'b0;
     glb_writable = 1'b0;
-    word_global  = '0;
+    bank_word[RD_GLOBAL] = '0;
     case (rd_glb_index)
       GLB_ID: begin
-        glb_mapped  = 1'b1;
-        word_global = ID_VALUE;
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = ID_VALUE;
       end
       GLB_COMMIT: begin
         glb_mapped   = 1'b1;
         glb_writable = 1'b1;
         for (int n = 0; n < NUM_STREAMS; n++) begin
-          word_global[n] = stm_pending_r[n];
+          bank_word[RD_GLOBAL][n] = stm_pending_r[n];
         end
         for (int s = 0; s < NUM_SOURCES; s++) begin
-          word_global[COMMIT_SRC_LSB+s] = src_pending_r[s];
+          bank_word[RD_GLOBAL][COMMIT_SRC_LSB+s] = src_pending_r[s];
         end
       end
       GLB_ABORT: begin
@@ -249,50 +264,56 @@ module kv_regs
         glb_writable = 1'b1;
       end
       GLB_IRQ_STATUS: begin
-        glb_mapped             = 1'b1;
-        glb_writable           = 1'b1;
-        word_global[IRQ_W-1:0] = irq_status_r;
+        glb_mapped = 1'b1;
+        glb_writable = 1'b1;
+        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
       end
       GLB_IRQ_ENABLE: begin
-        glb_mapped             = 1'b1;
-        glb_writable           = 1'b1;
-        word_global[IRQ_W-1:0] = irq_enable_r;
+        glb_mapped = 1'b1;
+        glb_writable = 1'b1;
+        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
       end
       GLB_GAP_COUNT: begin
-        glb_mapped  = 1'b1;
-        word_global = gap_count_r;
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = gap_count_r;
       end
       GLB_EARLY_COUNT: begin
-        glb_mapped  = 1'b1;
-        word_global = early_count_r;
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = early_count_r;
       end
       GLB_GIVEUP_COUNT: begin
-        glb_mapped  = 1'b1;
-        word_global = giveup_count_r;
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = giveup_count_r;
       end
       default: glb_mapped = 1'b0;
     endcase
 
-    word_imu = imu_read(imu_r, rd_imu_index);
-    word_src_shadow = src_read(src_shadow_r[rd_src_sel], rd_src_index);
-    word_src_active = (rd_src_index == SRC_GEN) ? WORD_W'(src_gen_r[rd_src_sel]) :
-        src_read(src_active_r[rd_src_sel], rd_src_index);
-    word_stm_shadow = stream_read(stm_shadow_r[rd_stm_sel], rd_stm_index);
-    word_stm_active = stream_read(stm_active_r[rd_stm_sel], rd_stm_index);
+    bank_word[RD_IMU] = imu_read(imu_r, rd_imu_index);
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_r[s], rd_src_index);
+      bank_word[RD_SRC_ACTIVE+s] = (rd_src_index == SRC_GEN) ? WORD_W'(src_gen_r[s]) :
+          src_read(src_active_r[s], rd_src_index);
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], rd_stm_index);
+      bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], rd_stm_index);
+      bank_word[RD_STATUS+n] = '0;
+      case (sts_index)
+        STS_STATUS: begin
+          bank_word[RD_STATUS+n][1:0] = i_stream_state[n];
+          bank_word[RD_STATUS+n][STATUS_ERROR_LSB+:4] = last_error_r[n];
+        end
+        STS_FRAMES_DONE: bank_word[RD_STATUS+n] = frames_done_r[n];
+        STS_FRAMES_DROPPED: bank_word[RD_STATUS+n] = frames_dropped_r[n];
+        STS_FRAMES_SKIPPED: bank_word[RD_STATUS+n] = frames_skipped_r[n];
+        STS_CLAMP_COUNT: bank_word[RD_STATUS+n] = clamp_count_r[n];
+        default: bank_word[RD_STATUS+n] = '0;
+      endcase
+    end
+  end
 
-    word_status = '0;
-    case (sts_index)
-      STS_STATUS: begin
-        word_status[1:0] = i_stream_state[sts_sel];
-        word_status[STATUS_ERROR_LSB+:4] = last_error_r[sts_sel];
-      end
-      STS_FRAMES_DONE: word_status = frames_done_r[sts_sel];
-      STS_FRAMES_DROPPED: word_status = frames_dropped_r[sts_sel];
-      STS_FRAMES_SKIPPED: word_status = frames_skipped_r[sts_sel];
-      STS_CLAMP_COUNT: word_status = clamp_count_r[sts_sel];
-      default: word_status = '0;
-    endcase
-
+  // Map, rights and the bank a read picks, from the address alone.
+  always_comb begin
     mapped = (rd_sel_global && glb_mapped) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
         (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
         (sel_src_active && (int'(rd_src_index) <= SRC_WORDS)) ||
@@ -301,10 +322,37 @@ module kv_regs
     writable = (rd_sel_global && glb_writable) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
         (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
         (rd_sel_stm_shadow && (int'(rd_stm_index) < STM_WORDS));
-    read_word = ({WORD_W{rd_sel_global}} & word_global) | ({WORD_W{rd_sel_imu}} & word_imu)
-        | ({WORD_W{rd_sel_src_shadow}} & word_src_shadow) | ({WORD_W{sel_src_active}} & word_src_active)
-        | ({WORD_W{rd_sel_stm_shadow}} & word_stm_shadow) | ({WORD_W{sel_stm_active}} & word_stm_active)
-        | ({WORD_W{sel_status}} & word_status);
+    bank_pick = '0;
+    if (mapped && !i_pwrite) begin
+      bank_pick[RD_GLOBAL] = rd_sel_global;
+      bank_pick[RD_IMU] = rd_sel_imu;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        bank_pick[RD_SRC_SHADOW+s] = rd_sel_src_shadow && (int'(rd_src_sel) == s);
+        bank_pick[RD_SRC_ACTIVE+s] = sel_src_active && (int'(rd_src_sel) == s);
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        bank_pick[RD_STM_SHADOW+n] = rd_sel_stm_shadow && (int'(rd_stm_sel) == n);
+        bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(rd_stm_sel) == n);
+        bank_pick[RD_STATUS+n] = sel_status && (int'(sts_sel) == n);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prepare) begin
+      for (int k = 0; k < RD_BANKS; k++) begin
+        bank_word_r[k] <= bank_word[k];
+      end
+    end
+  end
+
+  // PRDATA is an OR of flops gated by the registered pick, at most one of which
+  // is set, so it depends on no input of its cycle.
+  always_comb begin
+    prdata = '0;
+    for (int k = 0; k < RD_BANKS; k++) begin
+      prdata = prdata | (bank_pick_r[k] ? bank_word_r[k] : '0);
+    end
   end
 
   // WRITE DECODE
@@ -569,8 +617,12 @@ module kv_regs
   ));
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access |-> (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
+    access |-> req_valid_r && (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
                && (!i_pwrite || ((i_pwdata == req_wdata_r) && (i_pstrb == req_strb_r))));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick_r));
+  a_request_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r && ready_r |-> access);
   a_slverr_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
   a_irq_level :
