@@ -18,8 +18,8 @@ turns each MSHR into one AXI read of the line and returns the data as a fill.
 The RTL splits the cache into ``kv_cache`` (queues, prefetch issue and
 decision, fills), ``kv_cache_ways`` (registered stream settings, way ownership
 and pin sweep), ``kv_cache_lanes`` (execute lanes), ``kv_cache_bank`` (one bank
-with its RAMs and line state), ``kv_cache_policy`` (the prefetch decision of
-one set) and ``kv_cache_mshr`` (the MSHR file).
+with its RAMs and line state), ``kv_cache_policy`` (the prefetch classification
+of one set) and ``kv_cache_mshr`` (the MSHR file).
 
 A stream's lookups match only lines in the ways set in its ``way_mask`` and
 take victims only from them, so streams that read the same source keep
@@ -167,7 +167,7 @@ Prefetch lookups
 A prefetch lookup (``pf_req_t``) names a stream ``n``, the block ``s``, the
 oldest flag, the line tag and the byte address. Lookups enter a two-entry
 queue, so ``o_pf_ready`` depends on no input, and are answered in order, at
-least four cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY``,
+least five cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY``,
 ``PF_RETRY_MSHR`` or ``PF_FOOTPRINT``. ``PF_DONE`` means the line is present, pending or newly
 allocated, and in every case pinned for block ``s``. A refused lookup changes
 nothing and can be sent again.
@@ -205,8 +205,8 @@ The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
 When a miss passes the way conditions but no MSHR may be taken, the answer is
 ``PF_RETRY_MSHR``.
 
-A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its decision
-cycle:
+A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its
+classification cycle:
 
 * it has the oldest flag;
 * its block is the stream's oldest unretired block, ``s = r`` with ``r`` as
@@ -314,12 +314,15 @@ Banks and pipeline
 ~~~~~~~~~~~~~~~~~~
 
 Every lookup reads the tag word of its set in the cycle it reaches its bank,
-which for a lane is the cycle it is taken. The cycle after, it compares the
-tags and decides, and pin, valid, pending, pseudo-LRU and MSHR state change at
-the end of that cycle. A miss writes the new tag word
-in the cycle after the decision. An execute hit reads the data RAM in the
-cycle after the decision. A prefetch lookup is answered two cycles after its
-decision.
+which for a lane is the cycle it is taken. A lane compares the tags and decides
+in the cycle after, and an execute hit reads the data RAM in the cycle after
+its decision. A prefetch lookup compares the tags in the cycle after its tag
+read and classifies the ways of its set from their state in that cycle
+(match, live and younger pins, candidates). It decides in the next cycle, when
+it also reads the MSHR check, and pin, valid, pending, pseudo-LRU and MSHR
+state change at the end of the decision cycle. A miss writes the new tag word
+in the cycle after the decision. A prefetch lookup is answered two cycles after
+its decision.
 
 Fills enter a two-entry buffer, so ``o_fill_ready`` depends on no input. The
 MSHR's set and way are looked up as the fill enters. The fill at the head of
@@ -327,9 +330,11 @@ the buffer writes the data RAM in the first cycle in which its bank's data RAM
 is not read for an execute hit, and its state changes and MSHR free take place
 in that cycle. An error fill writes no data and never waits for the bank.
 
-A bank takes at most one lookup per cycle. A lookup whose decision comes one
-cycle after another in the same set sees that decision, including a tag
-written by it, so a second lookup of a line just allocated merges.
+A bank takes at most one lookup per cycle. A prefetch lookup is not taken by
+a bank in the cycle after another prefetch lookup was taken by it, so a
+prefetch lookup classifies its set only after the decision of the one before
+it in that bank, and sees that decision, including a tag written by it. A
+second lookup of a line just allocated therefore merges.
 
 Collisions
 ~~~~~~~~~~
@@ -353,10 +358,14 @@ Collisions
    * - fill and execute hit on one bank's data RAM in one cycle
      - the hit reads and the fill waits in its buffer; an error fill never
        waits
-   * - prefetch decision and fill write of the same line in one cycle
+   * - two prefetch lookups of one bank in consecutive cycles
+     - the second waits a cycle
+   * - fill write of a line in the classification or decision cycle of a
+       prefetch of that line
      - the prefetch sees the line pending and merges (``PF_DONE``); the fill
-       frees the MSHR as usual
-   * - error fill write and prefetch decision of the same line in one cycle
+       frees the MSHR as usual, and the merge moves no block
+   * - error fill write of a line in the classification or decision cycle of
+       a prefetch of that line
      - the prefetch answers ``PF_DONE``, then the line becomes empty
    * - two MSHR requests in one cycle
      - cannot occur (one prefetch decision per cycle)

@@ -58,17 +58,17 @@ module kv_cache
 
   // STREAM SETTINGS
   logic                                              run_r;
-  logic        [          CACHE_WAYS-1:0]            stream_mask       [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            stream_retired    [NUM_STREAMS];
-  logic        [                 F_W-1:0]            stream_footprint  [NUM_STREAMS];
-  logic        [           WAY_CNT_W-1:0]            stream_limit      [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_quota      [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_reserve    [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            oldest_seq_r      [NUM_STREAMS];
-  logic                                              err_seen_r        [NUM_STREAMS];
+  logic        [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
+  logic        [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
+  logic        [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
+  logic        [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
+  logic        [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
+  logic        [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
+  logic                                              err_seen_r                    [NUM_STREAMS];
   logic        [          CACHE_WAYS-1:0]            way_owned;
   logic        [          CACHE_WAYS-1:0]            way_claimed;
-  logic        [            STREAM_W-1:0]            way_owner         [ CACHE_WAYS];
+  logic        [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
   logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
   logic        [          CACHE_WAYS-1:0]            inv_ways;
   logic        [               SET_W-1:0]            sweep_set;
@@ -88,58 +88,74 @@ module kv_cache
   logic                                              rrq_push_ready;
 
   // EXECUTE LANES
-  logic        [               SET_W-1:0]            ex_set            [   EX_LANES];
+  logic        [               SET_W-1:0]            ex_set                        [   EX_LANES];
   logic        [         CACHE_BANKS-1:0]            lane_bank;
   logic        [            EX_LANES-1:0]            lane_block_nxt;
 
   // TAG READ
   logic        [         CACHE_BANKS-1:0]            lk_valid;
-  logic        [               SET_W-1:0]            lk_set            [CACHE_BANKS];
-  line_tag_t                                         lk_tag            [CACHE_BANKS];
-  logic        [            STREAM_W-1:0]            lk_stream         [CACHE_BANKS];
+  logic        [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
+  line_tag_t                                         lk_tag                        [CACHE_BANKS];
+  logic        [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
 
   // DECISION STAGE
-  logic        [            STREAM_W-1:0]            s1_stream_r       [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_mask           [CACHE_BANKS];
-  logic        [               SET_W-1:0]            s1_set            [CACHE_BANKS];
-  logic        [          TAG_WORD_W-1:0]            s1_word           [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_match          [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_valid          [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pending        [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pin            [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq        [CACHE_BANKS];
-  logic        [              PLRU_W-1:0]            s1_plru           [CACHE_BANKS];
+  logic        [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
+  logic        [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
+  logic        [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
+  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
+  logic        [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
 
   logic                                              pf_s1_valid_r;
   pf_req_t                                           pf_s1_r;
   logic        [              BANK_W-1:0]            pf_s1_bank_r;
 
-  // PREFETCH DECISION
+  // PREFETCH CLASSIFICATION
   logic        [            STREAM_W-1:0]            pf_stream;
   logic        [               SEQ_W-1:0]            pf_retired;
   logic        [               SEQ_W-1:0]            pf_oldest_seq;
+  pf_class_t                                         pf_class;
+  logic        [          CACHE_WAYS-1:0]            pf_pending_match;
+  logic        [              MSHR_W-1:0]            pf_merge_idx;
+
+  // PREFETCH DECISION
+  logic                                              pf_d2_valid_r;
+  logic        [            STREAM_W-1:0]            pf_d2_stream_r;
+  logic        [               SEQ_W-1:0]            pf_d2_seq_r;
+  line_tag_t                                         pf_d2_tag_r;
+  logic        [              ADDR_W-7:0]            pf_d2_line_r;  // line address
+  logic        [              BANK_W-1:0]            pf_d2_bank_r;
+  logic        [               SET_W-1:0]            pf_d2_set_r;
+  logic        [          TAG_WORD_W-1:0]            pf_d2_word_r;
+  logic        [              PLRU_W-1:0]            pf_d2_plru_r;
+  pf_class_t                                         pf_d2_class_r;
+  logic                                              pf_d2_merge_r;
+  logic        [              MSHR_W-1:0]            pf_d2_merge_idx_r;
   pf_status_e                                        pf_status;
   logic                                              pf_hit;
   logic                                              pf_alloc;
   logic        [               WAY_W-1:0]            pf_way;
   logic        [               SEQ_W-1:0]            pf_pin_seq;
   logic        [              PLRU_W-1:0]            pf_plru;
-  logic                                              pf_over_footprint;
   logic                                              hit_done;
   logic                                              alloc;
   logic                                              merge;
-  logic        [              MSHR_W-1:0]            merge_idx;
+  logic                                              merge_held;
   logic        [          TAG_WORD_W-1:0]            pf_new_word;
   logic        [              MSHR_W-1:0]            free_idx;
-  logic                                              alloc_ok          [NUM_STREAMS];
+  logic                                              alloc_ok                      [NUM_STREAMS];
 
   // TAG WRITE AND DATA READ STAGE
   logic        [         CACHE_BANKS-1:0]            tag_wr_valid_r;
   logic        [               SET_W-1:0]            tag_wr_set_r;
   logic        [          TAG_WORD_W-1:0]            tag_wr_word_r;
   logic        [         CACHE_BANKS-1:0]            data_rd_valid;
-  logic        [         LINE_ADDR_W-1:0]            data_rd_addr      [CACHE_BANKS];
-  logic        [              LINE_W-1:0]            bank_data         [CACHE_BANKS];
+  logic        [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
+  logic        [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
   logic                                              rsp_s2_valid_r;
   pf_rsp_t                                           rsp_s2_r;
   logic                                              rsp_valid_r;
@@ -217,13 +233,16 @@ module kv_cache
   // bank, which holds back the one lane that reaches it for a cycle.
   assign pf_bank = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
   assign pf_set = line_set(pf_q.tag);
-  assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
-  assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank];
+  assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(pf_d2_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
+  // A lookup in the classification stage leaves its bank's state unchanged
+  // until its decision, so the next lookup of that bank waits a cycle.
+  assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank]
+                 && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank));
 
   always_comb begin
     lane_block_nxt = '0;
     if (alloc) begin
-      lane_block_nxt[pf_s1_bank_r[1:0]] = 1'b1;
+      lane_block_nxt[pf_d2_bank_r[1:0]] = 1'b1;
     end
     if (pf_q_valid && !pf_issue && (pf_wait_r == 2'(PF_PATIENCE))) begin
       lane_block_nxt[pf_bank[1:0]] = 1'b1;
@@ -284,7 +303,8 @@ module kv_cache
         .o_s1_pin       (s1_pin[b]),
         .o_s1_pin_seq   (s1_pin_seq[b]),
         .o_s1_plru      (s1_plru[b]),
-        .i_upd_valid    ((hit_done || alloc) && (pf_s1_bank_r == BANK_W'(b))),
+        .i_upd_valid    ((hit_done || alloc) && (pf_d2_bank_r == BANK_W'(b))),
+        .i_upd_set      (pf_d2_set_r),
         .i_upd_alloc    (alloc),
         .i_upd_way      (pf_way),
         .i_upd_seq      (pf_pin_seq),
@@ -343,51 +363,99 @@ module kv_cache
   end
 
   kv_cache_policy u_policy (
-      .i_mask          (s1_mask[pf_s1_bank_r]),
-      .i_match         (s1_match[pf_s1_bank_r]),
-      .i_valid         (s1_valid[pf_s1_bank_r]),
-      .i_pending       (s1_pending[pf_s1_bank_r]),
-      .i_pin           (s1_pin[pf_s1_bank_r]),
-      .i_pin_seq       (s1_pin_seq[pf_s1_bank_r]),
-      .i_plru          (s1_plru[pf_s1_bank_r]),
-      .i_retired       (pf_retired),
-      .i_oldest_seq    (pf_oldest_seq),
-      .i_seq           (pf_s1_r.seq),
-      .i_oldest        (pf_s1_r.oldest),
-      .i_footprint     (stream_footprint[pf_stream]),
-      .i_limit         (stream_limit[pf_stream]),
-      .i_mshr_ok       (alloc_ok[pf_stream]),
-      .o_status        (pf_status),
-      .o_hit           (pf_hit),
-      .o_alloc         (pf_alloc),
-      .o_way           (pf_way),
-      .o_pin_seq       (pf_pin_seq),
-      .o_plru          (pf_plru),
-      .o_over_footprint(pf_over_footprint)
+      .i_mask      (s1_mask[pf_s1_bank_r]),
+      .i_match     (s1_match[pf_s1_bank_r]),
+      .i_valid     (s1_valid[pf_s1_bank_r]),
+      .i_pending   (s1_pending[pf_s1_bank_r]),
+      .i_pin       (s1_pin[pf_s1_bank_r]),
+      .i_pin_seq   (s1_pin_seq[pf_s1_bank_r]),
+      .i_retired   (pf_retired),
+      .i_oldest_seq(pf_oldest_seq),
+      .i_seq       (pf_s1_r.seq),
+      .i_oldest    (pf_s1_r.oldest),
+      .i_footprint (stream_footprint[pf_stream]),
+      .i_limit     (stream_limit[pf_stream]),
+      .o_class     (pf_class)
   );
 
-  assign hit_done = pf_s1_valid_r && pf_hit;
-  assign alloc    = pf_s1_valid_r && pf_alloc;
-  // A lookup that finds its line pending moves the MSHR to an older block even
-  // when it is refused, which only makes that block wait for the fill; this
-  // keeps the policy out of the MSHR update path.
   always_comb begin
-    logic [CACHE_WAYS-1:0] pending_match;
-    pending_match = s1_match[pf_s1_bank_r] & s1_pending[pf_s1_bank_r];
-    merge         = pf_s1_valid_r && (pending_match != '0);
-    merge_idx     = '0;
+    pf_pending_match = s1_match[pf_s1_bank_r] & s1_pending[pf_s1_bank_r];
+    pf_merge_idx     = '0;
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      if (pending_match[w]) begin
-        merge_idx = merge_idx | s1_word[pf_s1_bank_r][w*ENTRY_W+:MSHR_W];
+      if (pf_pending_match[w]) begin
+        pf_merge_idx = pf_merge_idx | s1_word[pf_s1_bank_r][w*ENTRY_W+:MSHR_W];
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_d2_valid_r <= 1'b0;
+    end else begin
+      pf_d2_valid_r <= pf_s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pf_d2_stream_r    <= pf_s1_r.stream;
+    pf_d2_seq_r       <= pf_s1_r.seq;
+    pf_d2_tag_r       <= pf_s1_r.tag;
+    pf_d2_line_r      <= pf_s1_r.addr[ADDR_W-1:6];
+    pf_d2_bank_r      <= pf_s1_bank_r;
+    pf_d2_set_r       <= s1_set[pf_s1_bank_r];
+    pf_d2_word_r      <= s1_word[pf_s1_bank_r];
+    pf_d2_plru_r      <= s1_plru[pf_s1_bank_r];
+    pf_d2_class_r     <= pf_class;
+    pf_d2_merge_r     <= pf_pending_match != '0;
+    pf_d2_merge_idx_r <= pf_merge_idx;
+  end
+
+  // PREFETCH DECISION
+  // A miss takes the lowest empty candidate, or else the one the pseudo-LRU
+  // reaches. The MSHR check is read here, in the cycle of the decision.
+  always_comb begin
+    logic [WAY_W-1:0] victim;
+    victim = (pf_d2_class_r.empty != '0) ? first_way(pf_d2_class_r.empty) :
+        plru_pick(pf_d2_plru_r, pf_d2_class_r.cand);
+    pf_hit = 1'b0;
+    pf_alloc = 1'b0;
+    pf_way = victim;
+    pf_pin_seq = pf_d2_seq_r;
+    if (pf_d2_class_r.found) begin
+      pf_way = pf_d2_class_r.hit_way;
+      if (pf_d2_class_r.hit_ok) begin
+        pf_status  = PF_DONE;
+        pf_hit     = 1'b1;
+        pf_pin_seq = pf_d2_class_r.hit_pin_seq;
+      end else begin
+        pf_status = PF_RETRY_WAY;
+      end
+    end else if (pf_d2_class_r.stuck) begin
+      pf_status = PF_FOOTPRINT;
+    end else if (!pf_d2_class_r.way_ok) begin
+      pf_status = PF_RETRY_WAY;
+    end else if (!alloc_ok[pf_d2_stream_r]) begin
+      pf_status = PF_RETRY_MSHR;
+    end else begin
+      pf_status = PF_DONE;
+      pf_alloc  = 1'b1;
+    end
+  end
+
+  assign pf_plru  = plru_touch(pf_d2_plru_r, pf_way);
+  assign hit_done = pf_d2_valid_r && pf_hit;
+  assign alloc    = pf_d2_valid_r && pf_alloc;
+  // A lookup that finds its line pending moves the MSHR to an older block even
+  // when it is refused, which only makes that block wait for the fill; this
+  // keeps the decision out of the MSHR update path. A fill that frees the MSHR
+  // after the classification leaves nothing to move.
+  assign merge    = pf_d2_valid_r && pf_d2_merge_r && merge_held;
+
   always_comb begin
     way_entry_t entry;
-    entry.tag = pf_s1_r.tag;
+    entry.tag = pf_d2_tag_r;
     entry.mshr = free_idx;
-    pf_new_word = s1_word[pf_s1_bank_r];
+    pf_new_word = pf_d2_word_r;
     pf_new_word[pf_way*ENTRY_W+:ENTRY_W] = entry;
   end
 
@@ -410,15 +478,16 @@ module kv_cache
       .o_free_idx     (free_idx),
       .o_alloc_ok     (alloc_ok),
       .i_alloc        (alloc),
-      .i_alloc_stream (pf_stream),
-      .i_alloc_seq    (pf_s1_r.seq),
-      .i_alloc_bank   (pf_s1_bank_r),
-      .i_alloc_set    (s1_set[pf_s1_bank_r]),
+      .i_alloc_stream (pf_d2_stream_r),
+      .i_alloc_seq    (pf_d2_seq_r),
+      .i_alloc_bank   (pf_d2_bank_r),
+      .i_alloc_set    (pf_d2_set_r),
       .i_alloc_way    (pf_way),
       .i_merge        (merge),
-      .i_merge_idx    (merge_idx),
-      .i_merge_seq    (pf_s1_r.seq),
-      .i_merge_retired(pf_retired),
+      .i_merge_idx    (pf_d2_merge_idx_r),
+      .o_merge_held   (merge_held),
+      .i_merge_seq    (pf_d2_seq_r),
+      .i_merge_retired(stream_retired[pf_d2_stream_r]),
       .i_fill_idx     (i_fill.mshr),
       .o_fill_held    (fill_held),
       .o_fill_stream  (fill_stream),
@@ -444,9 +513,9 @@ module kv_cache
 
       tag_wr_valid_r <= '0;
       if (alloc) begin
-        tag_wr_valid_r[pf_s1_bank_r] <= 1'b1;
+        tag_wr_valid_r[pf_d2_bank_r] <= 1'b1;
       end
-      rsp_s2_valid_r <= pf_s1_valid_r;
+      rsp_s2_valid_r <= pf_d2_valid_r;
       rsp_valid_r    <= rsp_s2_valid_r;
       rrq_push_r     <= alloc;
 
@@ -459,15 +528,15 @@ module kv_cache
       pf_s1_bank_r <= pf_bank;
     end
     if (alloc) begin
-      tag_wr_set_r           <= s1_set[pf_s1_bank_r];
+      tag_wr_set_r           <= pf_d2_set_r;
       tag_wr_word_r          <= pf_new_word;
       rrq_push_data_r.mshr   <= free_idx;
-      rrq_push_data_r.stream <= pf_stream;
-      rrq_push_data_r.addr   <= {pf_s1_r.addr[ADDR_W-1:6], 6'd0};
+      rrq_push_data_r.stream <= pf_d2_stream_r;
+      rrq_push_data_r.addr   <= {pf_d2_line_r, 6'd0};
     end
-    rsp_s2_r.stream <= pf_stream;
-    rsp_s2_r.seq    <= pf_s1_r.seq;
-    rsp_s2_r.tag    <= pf_s1_r.tag;
+    rsp_s2_r.stream <= pf_d2_stream_r;
+    rsp_s2_r.seq    <= pf_d2_seq_r;
+    rsp_s2_r.tag    <= pf_d2_tag_r;
     rsp_s2_r.status <= pf_status;
     rsp_r           <= rsp_s2_r;
 
@@ -550,23 +619,23 @@ module kv_cache
     i_fill_valid && o_fill_ready |-> fill_held);
   a_pf_rsp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_issue |=> ##1 rsp_s2_valid_r ##1 o_pf_rsp_valid);
+    pf_issue |=> ##2 rsp_s2_valid_r ##1 o_pf_rsp_valid);
   a_queue_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(pf_count) <= PF_DEPTH && int'(fill_count) <= FILL_DEPTH);
   // A block past F is legal input; it is seen here and, when it leaves the
   // oldest walk without a way, answered with PF_FOOTPRINT.
   c_over_footprint :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc && pf_over_footprint);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc && pf_d2_class_r.over_footprint);
   c_footprint_answer :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_s1_valid_r && (pf_status == PF_FOOTPRINT));
+    pf_d2_valid_r && (pf_status == PF_FOOTPRINT));
   a_footprint_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_s1_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
+    pf_d2_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
   // No stream fills another stream's ways.
   a_alloc_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_stream));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream_r));
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_assert
     a_ex_no_miss :

@@ -22,8 +22,9 @@ module kv_cache_bank
     output logic [CACHE_WAYS-1:0][SEQ_W-1:0] o_s1_pin_seq,
     output logic [    PLRU_W-1:0]            o_s1_plru,
 
-    // decision result for the set in the decision stage
+    // decision of a prefetch lookup, a cycle after its set left the decision stage
     input logic              i_upd_valid,
+    input logic [ SET_W-1:0] i_upd_set,
     input logic              i_upd_alloc,
     input logic [ WAY_W-1:0] i_upd_way,
     input logic [ SEQ_W-1:0] i_upd_seq,
@@ -157,7 +158,7 @@ module kv_cache_bank
             pin_r[s][w] <= 1'b0;
           end
 
-          if (i_upd_valid && (SET_W'(s) == s1_set_r) && (WAY_W'(w) == i_upd_way)) begin
+          if (i_upd_valid && (SET_W'(s) == i_upd_set) && (WAY_W'(w) == i_upd_way)) begin
             pin_r[s][w] <= 1'b1;
             if (i_upd_alloc) begin
               valid_r[s][w]   <= 1'b1;
@@ -180,7 +181,7 @@ module kv_cache_bank
           end
         end
 
-        if (i_upd_valid && (SET_W'(s) == s1_set_r)) begin
+        if (i_upd_valid && (SET_W'(s) == i_upd_set)) begin
           plru_r[s] <= i_upd_plru;
         end
       end
@@ -190,7 +191,7 @@ module kv_cache_bank
   // Pin numbers carry no control meaning without their pin bit.
   always_ff @(posedge i_clk) begin
     if (i_upd_valid) begin
-      pin_seq_r[s1_set_r][i_upd_way] <= i_upd_seq;
+      pin_seq_r[i_upd_set][i_upd_way] <= i_upd_seq;
     end
   end
 
@@ -207,7 +208,7 @@ module kv_cache_bank
     i_fill_valid |-> pending_r[i_fill_set][i_fill_way]);
   a_alloc_free_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_upd_valid && i_upd_alloc |-> !pending_r[s1_set_r][i_upd_way]);
+    i_upd_valid && i_upd_alloc |-> !pending_r[i_upd_set][i_upd_way]);
   a_pending_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pending_r[s1_set_r] & ~valid_r[s1_set_r]) == '0);

@@ -23,10 +23,11 @@ module kv_cache_mshr
     input  logic [   WAY_W-1:0] i_alloc_way,
 
     // merge of an older block into a pending line
-    input logic             i_merge,
-    input logic [IDX_W-1:0] i_merge_idx,
-    input logic [SEQ_W-1:0] i_merge_seq,
-    input logic [SEQ_W-1:0] i_merge_retired,
+    input  logic             i_merge,
+    input  logic [IDX_W-1:0] i_merge_idx,
+    output logic             o_merge_held,
+    input  logic [SEQ_W-1:0] i_merge_seq,
+    input  logic [SEQ_W-1:0] i_merge_retired,
 
     // fill
     input  logic [   IDX_W-1:0] i_fill_idx,
@@ -67,7 +68,8 @@ module kv_cache_mshr
   logic                prev_alloc_r;
   logic [STREAM_W-1:0] prev_stream_r;
 
-  assign o_free_idx = list_r[rd_ptr_r];
+  assign o_free_idx   = list_r[rd_ptr_r];
+  assign o_merge_held = held_r[i_merge_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

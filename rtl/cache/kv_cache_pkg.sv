@@ -24,6 +24,20 @@ package kv_cache_pkg;
     logic [MSHR_W-1:0] mshr;
   } way_entry_t;
 
+  // Ways of a set classified for a prefetch lookup, passed from the
+  // classification cycle to the decision cycle.
+  typedef struct packed {
+    logic                  found;           // the line is in a way of the stream
+    logic [WAY_W-1:0]      hit_way;
+    logic                  hit_ok;          // a hit or merge may pin the line
+    logic [SEQ_W-1:0]      hit_pin_seq;     // the pin a hit leaves
+    logic                  way_ok;          // a miss may take a way
+    logic                  stuck;           // footprint overflow
+    logic [CACHE_WAYS-1:0] cand;            // neither pending nor live-pinned
+    logic [CACHE_WAYS-1:0] empty;           // candidates not valid
+    logic                  over_footprint;  // miss of a block already pinning F ways
+  } pf_class_t;
+
   // SET INDEX
   function automatic logic [BANK_W-1:0] line_bank(input logic [2:0] row, input logic col);
     return {row[2] ^ col, row[1:0]};

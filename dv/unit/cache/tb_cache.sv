@@ -330,14 +330,15 @@ module tb_cache;
     n = e.blk.stream;
     check(pf_rsp.stream == STREAM_W'(n) && pf_rsp.seq == SEQ_W'(e.blk.seq) && pf_rsp.tag == t,
           "prefetch answer out of order");
-    check(cycle >= e.take_cycle + 4, $sformatf(
+    check(cycle >= e.take_cycle + 5, $sformatf(
           "prefetch answer after %0d cycles", cycle - e.take_cycle));
     e.blk.in_flight--;
     key = set_key(t);
     lk = line_key(t);
-    // the answer leaves two cycles after the decision
+    // the answer leaves two cycles after the decision, and the ways are
+    // classified the cycle before it with the retirement registered a cycle late
     decided = cycle - 2;
-    r_dec = retired_at(n, decided - 1);
+    r_dec = retired_at(n, decided - 2);
     sp = pins_of(n, key);
     pinned_before = live_count(sp, r_dec);
     case (pf_rsp.status)
@@ -618,10 +619,9 @@ module tb_cache;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (u_dut.alloc) begin
-        $display("%0d alloc mshr %0d bank %0d set %0d way %0d stream %0d tag %h seq %0d oldest %0d",
-                 cycle, u_dut.free_idx, u_dut.pf_s1_bank_r, u_dut.s1_set[u_dut.pf_s1_bank_r],
-                 u_dut.pf_way, u_dut.pf_stream, u_dut.pf_s1_r.tag, u_dut.pf_s1_r.seq,
-                 u_dut.pf_s1_r.oldest);
+        $display("%0d alloc mshr %0d bank %0d set %0d way %0d stream %0d tag %h seq %0d", cycle,
+                 u_dut.free_idx, u_dut.pf_d2_bank_r, u_dut.pf_d2_set_r, u_dut.pf_way,
+                 u_dut.pf_d2_stream_r, u_dut.pf_d2_tag_r, u_dut.pf_d2_seq_r);
       end
       if (fill_valid) begin
         $display("%0d offer mshr %0d ready %0d held %0d bank %0d set %0d way %0d", cycle, fill.mshr,
