@@ -20,7 +20,7 @@ module kv_plan_corner
     input logic    [RECIP_W-1:0] i_recip_x,
     input logic    [RECIP_W-1:0] i_recip_y,
 
-    // plane coordinates, eight cycles later
+    // plane coordinates, nine cycles later
     output logic          o_valid,
     output logic          o_first,
     output logic          o_last,
@@ -29,6 +29,8 @@ module kv_plan_corner
     output vertex_t       o_pix  [2]  // [plane]
 );
 
+  localparam int VDIFF_SPLIT = 12;  // lower bits of a vertical difference
+  localparam int VPART_W = COORD_W + 1 - VDIFF_SPLIT + WEIGHT_W - WEIGHT_SPLIT + 2;
   localparam int DIFF_SPLIT = 20;  // lower bits of a horizontal difference
   localparam int PART_W = LERP_W + 1 - DIFF_SPLIT + WEIGHT_W - WEIGHT_SPLIT + 2;
   localparam int PARTS = 4;
@@ -72,14 +74,16 @@ module kv_plan_corner
     end
   end
 
-  // STAGE 3: VERTICAL PRODUCTS
+  // STAGE 3: VERTICAL PARTIAL PRODUCTS
+  // The same split as the horizontal products below, on the vertical
+  // differences.
   logic                       q3_valid_r;
   logic                       q3_first_r;
   logic                       q3_last_r;
   logic                       q3_end_r;
   logic        [         1:0] q3_strip_r;
   logic signed [ COORD_W-1:0] q3_base_r  [2][2];
-  lerp_prod_t                 q3_scaled_r[2][2] [2];  // [plane][column][coordinate]
+  logic signed [ VPART_W-1:0] q3_part_r  [2][2] [2][PARTS];  // [plane][column][coordinate][part]
   logic        [WEIGHT_W-1:0] q3_wx_r;
 
   always_ff @(posedge i_clk) begin
@@ -100,19 +104,31 @@ module kv_plan_corner
     for (int p = 0; p < 2; p++) begin
       for (int d = 0; d < 2; d++) begin
         for (int c = 0; c < 2; c++) begin
-          q3_scaled_r[p][d][c] <= lerp_scale(q2_diff_r[d][c], q2_wy_r[p]);
+          logic signed [COORD_W-VDIFF_SPLIT:0] upper;
+          logic signed [VDIFF_SPLIT:0] lower;
+          logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
+          logic signed [WEIGHT_SPLIT:0] w_lo;
+          upper = q2_diff_r[d][c][COORD_W:VDIFF_SPLIT];
+          lower = {1'b0, q2_diff_r[d][c][VDIFF_SPLIT-1:0]};
+          w_hi  = {1'b0, q2_wy_r[p][WEIGHT_W-1:WEIGHT_SPLIT]};
+          w_lo  = {1'b0, q2_wy_r[p][WEIGHT_SPLIT-1:0]};
+          q3_part_r[p][d][c][PART_UPPER_HI] <= VPART_W'(upper * w_hi);
+          q3_part_r[p][d][c][PART_LOWER_HI] <= VPART_W'(lower * w_hi);
+          q3_part_r[p][d][c][PART_UPPER_LO] <= VPART_W'(upper * w_lo);
+          q3_part_r[p][d][c][PART_LOWER_LO] <= VPART_W'(lower * w_lo);
         end
       end
     end
   end
 
-  // STAGE 4: COLUMN VALUES
+  // STAGE 4: VERTICAL PRODUCTS
   logic                       q4_valid_r;
   logic                       q4_first_r;
   logic                       q4_last_r;
   logic                       q4_end_r;
   logic        [         1:0] q4_strip_r;
-  logic signed [  LERP_W-1:0] q4_col_r   [2][2][2];
+  logic signed [ COORD_W-1:0] q4_base_r  [2][2];
+  lerp_prod_t                 q4_scaled_r[2][2] [2];  // [plane][column][coordinate]
   logic        [WEIGHT_W-1:0] q4_wx_r;
 
   always_ff @(posedge i_clk) begin
@@ -128,24 +144,27 @@ module kv_plan_corner
     q4_last_r  <= q3_last_r;
     q4_end_r   <= q3_end_r;
     q4_strip_r <= q3_strip_r;
+    q4_base_r  <= q3_base_r;
     q4_wx_r    <= q3_wx_r;
     for (int p = 0; p < 2; p++) begin
       for (int d = 0; d < 2; d++) begin
         for (int c = 0; c < 2; c++) begin
-          q4_col_r[p][d][c] <= lerp_base(q3_base_r[d][c], q3_scaled_r[p][d][c]);
+          q4_scaled_r[p][d][c].hi <= (LPART_W'(q3_part_r[p][d][c][PART_UPPER_HI]) <<< VDIFF_SPLIT)
+                                   + LPART_W'(q3_part_r[p][d][c][PART_LOWER_HI]);
+          q4_scaled_r[p][d][c].lo <= (LPART_W'(q3_part_r[p][d][c][PART_UPPER_LO]) <<< VDIFF_SPLIT)
+                                   + LPART_W'(q3_part_r[p][d][c][PART_LOWER_LO]);
         end
       end
     end
   end
 
-  // STAGE 5: HORIZONTAL DIFFERENCES
+  // STAGE 5: COLUMN VALUES
   logic                       q5_valid_r;
   logic                       q5_first_r;
   logic                       q5_last_r;
   logic                       q5_end_r;
   logic        [         1:0] q5_strip_r;
-  logic signed [  LERP_W-1:0] q5_left_r  [2][2];  // [plane][coordinate]
-  logic signed [    LERP_W:0] q5_diff_r  [2][2];
+  logic signed [  LERP_W-1:0] q5_col_r   [2][2][2];
   logic        [WEIGHT_W-1:0] q5_wx_r;
 
   always_ff @(posedge i_clk) begin
@@ -163,23 +182,23 @@ module kv_plan_corner
     q5_strip_r <= q4_strip_r;
     q5_wx_r    <= q4_wx_r;
     for (int p = 0; p < 2; p++) begin
-      for (int c = 0; c < 2; c++) begin
-        q5_left_r[p][c] <= q4_col_r[p][0][c];
-        q5_diff_r[p][c] <= (LERP_W + 1)'(q4_col_r[p][1][c]) - (LERP_W + 1)'(q4_col_r[p][0][c]);
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < 2; c++) begin
+          q5_col_r[p][d][c] <= lerp_base(q4_base_r[d][c], q4_scaled_r[p][d][c]);
+        end
       end
     end
   end
 
-  // STAGE 6: HORIZONTAL PARTIAL PRODUCTS
-  // Each weight part multiplies the upper and the lower bits of the difference
-  // apart, so no product of this stage carries across the full width.
-  logic                     q6_valid_r;
-  logic                     q6_first_r;
-  logic                     q6_last_r;
-  logic                     q6_end_r;
-  logic        [       1:0] q6_strip_r;
-  logic signed [LERP_W-1:0] q6_left_r  [2][2];
-  logic signed [PART_W-1:0] q6_part_r  [2][2] [PARTS];  // [plane][coordinate][part]
+  // STAGE 6: HORIZONTAL DIFFERENCES
+  logic                       q6_valid_r;
+  logic                       q6_first_r;
+  logic                       q6_last_r;
+  logic                       q6_end_r;
+  logic        [         1:0] q6_strip_r;
+  logic signed [  LERP_W-1:0] q6_left_r  [2][2];  // [plane][coordinate]
+  logic signed [    LERP_W:0] q6_diff_r  [2][2];
+  logic        [WEIGHT_W-1:0] q6_wx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,33 +213,25 @@ module kv_plan_corner
     q6_last_r  <= q5_last_r;
     q6_end_r   <= q5_end_r;
     q6_strip_r <= q5_strip_r;
-    q6_left_r  <= q5_left_r;
+    q6_wx_r    <= q5_wx_r;
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
-        logic signed [    LERP_W-DIFF_SPLIT:0] upper;
-        logic signed [           DIFF_SPLIT:0] lower;
-        logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
-        logic signed [         WEIGHT_SPLIT:0] w_lo;
-        upper = q5_diff_r[p][c][LERP_W:DIFF_SPLIT];
-        lower = {1'b0, q5_diff_r[p][c][DIFF_SPLIT-1:0]};
-        w_hi  = {1'b0, q5_wx_r[WEIGHT_W-1:WEIGHT_SPLIT]};
-        w_lo  = {1'b0, q5_wx_r[WEIGHT_SPLIT-1:0]};
-        q6_part_r[p][c][PART_UPPER_HI] <= PART_W'(upper * w_hi);
-        q6_part_r[p][c][PART_LOWER_HI] <= PART_W'(lower * w_hi);
-        q6_part_r[p][c][PART_UPPER_LO] <= PART_W'(upper * w_lo);
-        q6_part_r[p][c][PART_LOWER_LO] <= PART_W'(lower * w_lo);
+        q6_left_r[p][c] <= q5_col_r[p][0][c];
+        q6_diff_r[p][c] <= (LERP_W + 1)'(q5_col_r[p][1][c]) - (LERP_W + 1)'(q5_col_r[p][0][c]);
       end
     end
   end
 
-  // STAGE 7: HORIZONTAL PRODUCTS
+  // STAGE 7: HORIZONTAL PARTIAL PRODUCTS
+  // Each weight part multiplies the upper and the lower bits of the difference
+  // apart, so no product of this stage carries across the full width.
   logic                     q7_valid_r;
   logic                     q7_first_r;
   logic                     q7_last_r;
   logic                     q7_end_r;
   logic        [       1:0] q7_strip_r;
   logic signed [LERP_W-1:0] q7_left_r  [2][2];
-  pixel_prod_t              q7_scaled_r[2][2];
+  logic signed [PART_W-1:0] q7_part_r  [2][2] [PARTS];  // [plane][coordinate][part]
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,21 +249,30 @@ module kv_plan_corner
     q7_left_r  <= q6_left_r;
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
-        q7_scaled_r[p][c].hi <= (PPART_W'(q6_part_r[p][c][PART_UPPER_HI]) <<< DIFF_SPLIT)
-                              + PPART_W'(q6_part_r[p][c][PART_LOWER_HI]);
-        q7_scaled_r[p][c].lo <= (PPART_W'(q6_part_r[p][c][PART_UPPER_LO]) <<< DIFF_SPLIT)
-                              + PPART_W'(q6_part_r[p][c][PART_LOWER_LO]);
+        logic signed [    LERP_W-DIFF_SPLIT:0] upper;
+        logic signed [           DIFF_SPLIT:0] lower;
+        logic signed [WEIGHT_W-WEIGHT_SPLIT:0] w_hi;
+        logic signed [         WEIGHT_SPLIT:0] w_lo;
+        upper = q6_diff_r[p][c][LERP_W:DIFF_SPLIT];
+        lower = {1'b0, q6_diff_r[p][c][DIFF_SPLIT-1:0]};
+        w_hi  = {1'b0, q6_wx_r[WEIGHT_W-1:WEIGHT_SPLIT]};
+        w_lo  = {1'b0, q6_wx_r[WEIGHT_SPLIT-1:0]};
+        q7_part_r[p][c][PART_UPPER_HI] <= PART_W'(upper * w_hi);
+        q7_part_r[p][c][PART_LOWER_HI] <= PART_W'(lower * w_hi);
+        q7_part_r[p][c][PART_UPPER_LO] <= PART_W'(upper * w_lo);
+        q7_part_r[p][c][PART_LOWER_LO] <= PART_W'(lower * w_lo);
       end
     end
   end
 
-  // STAGE 8: ROUNDED COORDINATES
-  logic          q8_valid_r;
-  logic          q8_first_r;
-  logic          q8_last_r;
-  logic          q8_end_r;
-  logic    [1:0] q8_strip_r;
-  vertex_t       q8_pix_r   [2];  // [plane], chroma still in the luma plane
+  // STAGE 8: HORIZONTAL PRODUCTS
+  logic                     q8_valid_r;
+  logic                     q8_first_r;
+  logic                     q8_last_r;
+  logic                     q8_end_r;
+  logic        [       1:0] q8_strip_r;
+  logic signed [LERP_W-1:0] q8_left_r  [2][2];
+  pixel_prod_t              q8_scaled_r[2][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,19 +287,24 @@ module kv_plan_corner
     q8_last_r  <= q7_last_r;
     q8_end_r   <= q7_end_r;
     q8_strip_r <= q7_strip_r;
+    q8_left_r  <= q7_left_r;
     for (int p = 0; p < 2; p++) begin
-      q8_pix_r[p].x <= pixel_round(q7_left_r[p][0], q7_scaled_r[p][0]);
-      q8_pix_r[p].y <= pixel_round(q7_left_r[p][1], q7_scaled_r[p][1]);
+      for (int c = 0; c < 2; c++) begin
+        q8_scaled_r[p][c].hi <= (PPART_W'(q7_part_r[p][c][PART_UPPER_HI]) <<< DIFF_SPLIT)
+                              + PPART_W'(q7_part_r[p][c][PART_LOWER_HI]);
+        q8_scaled_r[p][c].lo <= (PPART_W'(q7_part_r[p][c][PART_UPPER_LO]) <<< DIFF_SPLIT)
+                              + PPART_W'(q7_part_r[p][c][PART_LOWER_LO]);
+      end
     end
   end
 
-  // STAGE 9: PLANE COORDINATES
+  // STAGE 9: ROUNDED COORDINATES
   logic          q9_valid_r;
   logic          q9_first_r;
   logic          q9_last_r;
   logic          q9_end_r;
   logic    [1:0] q9_strip_r;
-  vertex_t       q9_pix_r   [2];
+  vertex_t       q9_pix_r   [2];  // [plane], chroma still in the luma plane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,21 +315,48 @@ module kv_plan_corner
   end
 
   always_ff @(posedge i_clk) begin
-    q9_first_r  <= q8_first_r;
-    q9_last_r   <= q8_last_r;
-    q9_end_r    <= q8_end_r;
-    q9_strip_r  <= q8_strip_r;
-    q9_pix_r[0] <= q8_pix_r[0];
-    q9_pix_r[1] <= to_chroma(q8_pix_r[1]);
+    q9_first_r <= q8_first_r;
+    q9_last_r  <= q8_last_r;
+    q9_end_r   <= q8_end_r;
+    q9_strip_r <= q8_strip_r;
+    for (int p = 0; p < 2; p++) begin
+      q9_pix_r[p].x <= pixel_round(q8_left_r[p][0], q8_scaled_r[p][0]);
+      q9_pix_r[p].y <= pixel_round(q8_left_r[p][1], q8_scaled_r[p][1]);
+    end
+  end
+
+  // STAGE 10: PLANE COORDINATES
+  logic          q10_valid_r;
+  logic          q10_first_r;
+  logic          q10_last_r;
+  logic          q10_end_r;
+  logic    [1:0] q10_strip_r;
+  vertex_t       q10_pix_r   [2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q10_valid_r <= 1'b0;
+    end else begin
+      q10_valid_r <= q9_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q10_first_r  <= q9_first_r;
+    q10_last_r   <= q9_last_r;
+    q10_end_r    <= q9_end_r;
+    q10_strip_r  <= q9_strip_r;
+    q10_pix_r[0] <= q9_pix_r[0];
+    q10_pix_r[1] <= to_chroma(q9_pix_r[1]);
   end
 
 
-  assign o_valid = q9_valid_r;
-  assign o_first = q9_first_r;
-  assign o_last  = q9_last_r;
-  assign o_end   = q9_end_r;
-  assign o_strip = q9_strip_r;
-  assign o_pix   = q9_pix_r;
+  assign o_valid = q10_valid_r;
+  assign o_first = q10_first_r;
+  assign o_last  = q10_last_r;
+  assign o_end   = q10_end_r;
+  assign o_strip = q10_strip_r;
+  assign o_pix   = q10_pix_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -55,6 +55,7 @@ module kv_plan_lookup
   track_t                 e2_trk_r;
   logic                   e2_oldest_r;
   logic   [   ADDR_W-1:0] e2_offset_r;
+  logic   [   ADDR_W-1:0] e2_base_r;
   logic                   e3_valid_r;
   track_t                 e3_trk_r;
   logic                   e3_oldest_r;
@@ -99,6 +100,7 @@ module kv_plan_lookup
       e1_oldest_r <= i_oldest;
       e2_trk_r <= e1_trk_r;
       e2_oldest_r <= e1_oldest_r;
+      e2_base_r <= plane_base_r[e1_trk_r.stream][e1_trk_r.cursor.plane];
       e2_offset_r <= ADDR_W'(row_offset(
           track_row(
               e1_trk_r.cursor.plane, e1_trk_r.cursor.luma_row, e1_trk_r.cursor.chroma_row
@@ -107,7 +109,7 @@ module kv_plan_lookup
       )) + (ADDR_W'(e1_trk_r.cursor.col) << 6);
       e3_trk_r <= e2_trk_r;
       e3_oldest_r <= e2_oldest_r;
-      e3_addr_r <= plane_base_r[e2_trk_r.stream][e2_trk_r.cursor.plane] + e2_offset_r;
+      e3_addr_r <= e2_base_r + e2_offset_r;
       e3_source_r <= i_stream_cfg[e2_trk_r.stream].source;
       e3_buffer_r <= i_frame[e2_trk_r.stream].src_buf;
     end
