@@ -288,11 +288,15 @@ A block is walked one plane row at a time. Its luma rows run from the lowest
 ``r_lo`` to the highest ``r_hi`` over its strips and its chroma rows likewise.
 The two planes are merged by the release count each row needs, ``r + 1`` for
 luma row ``r`` and ``2 l + 2`` for chroma row ``l``, the luma row going first
-when both need the same count. A row is sent only when its count is at most
-``i_rows_avail[n]`` as registered one cycle earlier, which is never above the
-current count. Note that no lookup ever names a luma row ``r`` with
-``r >= i_rows_avail[n]`` or a chroma row ``l`` with
-``2 l + 2 > i_rows_avail[n]``.
+when both need the same count. A line is sent only when the count of its row
+is at most ``i_rows_avail[n]`` as registered one cycle earlier and
+``i_rows_avail[n]`` is not below that registered value. The count normally
+only grows, but it falls after a lost SOF. A walk whose current row is no
+longer released then pauses at its current line, and the block waits for the
+row like any other. No lookup leaves the walk engine naming a luma row ``r``
+with ``r >= i_rows_avail[n]`` or a chroma row ``l`` with
+``2 l + 2 > i_rows_avail[n]`` in that cycle. Up to three lookups that had left
+the walk engine before the count fell can still be offered.
 
 Within a row the strips are visited from left to right, and each strip whose
 row range holds the row sends its line columns ``c_lo`` to ``c_hi`` in

@@ -164,10 +164,36 @@ module kv_plan_lookup
     end
   end
 
+  // A lookup in the pipeline when its stream's count falls (a lost SOF) was
+  // gated by the count before the fall and may name a row above the new one.
+  logic [ROW_CNT_W-1:0] rows_prev_r            [NUM_STREAMS];
+  logic [          2:0] stale_r;  // e1, e2, e3
+  logic                 fell                   [NUM_STREAMS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      fell[n] = i_rows_avail[n] < rows_prev_r[n];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rows_prev_r <= i_rows_avail;
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else if (!stall) begin
+      stale_r[0] <= 1'b0;
+      stale_r[1] <= stale_r[0] || fell[e1_trk_r.stream];
+      stale_r[2] <= stale_r[1] || fell[e2_trk_r.stream];
+    end else begin
+      stale_r[0] <= stale_r[0] || fell[e1_trk_r.stream];
+      stale_r[1] <= stale_r[1] || fell[e2_trk_r.stream];
+      stale_r[2] <= stale_r[2] || fell[e3_trk_r.stream];
+    end
+  end
+
   a_pf_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pf_valid && i_pf_ready && !pf_orphan_r
-    |-> key_of(
+    o_pf_valid && i_pf_ready && !pf_orphan_r && !stale_r[2] && !fell[o_pf.stream] |-> key_of(
       o_pf.tag.plane, o_pf.tag.row, o_pf.tag.row
   ) <= KEY_W'(i_rows_avail[o_pf.stream]));
   a_pf_stable :

@@ -54,6 +54,7 @@ module kv_planner
   // released count one cycle old is never above the true one, so the gate holds,
   // and slots between an old and a new oldest slot are empty, so the age order holds.
   logic [ ROW_CNT_W-1:0] rows_avail_r[NUM_STREAMS];
+  logic                  rows_fell   [NUM_STREAMS];  // count below last cycle's
   logic [SLOT_IDX_W-1:0] oldest_seq_r[NUM_STREAMS];
 
   always_ff @(posedge i_clk) begin
@@ -67,6 +68,15 @@ module kv_planner
         rows_avail_r[n] <= i_rows_avail[n];
         oldest_seq_r[n] <= i_retired_seq[n][SLOT_IDX_W-1:0];
       end
+    end
+  end
+
+  // A released count normally only grows, but a lost SOF makes it fall. A
+  // stream whose count fell in this cycle sends nothing, because the count of
+  // the cycle before is no longer a bound.
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      rows_fell[n] = i_rows_avail[n] < rows_avail_r[n];
     end
   end
 
@@ -84,6 +94,13 @@ module kv_planner
   logic [SLOT_IDX_W-1:0] oldest_r[NUM_STREAMS];
   logic oldest_ok_r[NUM_STREAMS];
   logic fp_err_r[NUM_STREAMS];  // footprint overflow reported, drop awaited
+
+  // A walk that stops leaves its cursor here for a cycle before the slot takes it.
+  logic wb_valid_r;
+  logic [STREAM_W-1:0] wb_stream_r;
+  logic [SLOT_IDX_W-1:0] wb_slot_r;
+  cursor_t wb_cur_r;
+  logic wb_issued_r;
 
   // AGE ORDER
   function automatic logic [SLOT_IDX_W-1:0] age_of(input logic [SLOT_IDX_W-1:0] slot,
@@ -152,11 +169,13 @@ module kv_planner
         logic engaged;
         logic ready_row;
         engaged   = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
+                 || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
                  || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
         ready_row = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
                            cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
         walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
                       && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row
+                      && !rows_fell[n]
                       && !i_stream_drop[n];
         waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
                       && !ready_row;
@@ -242,6 +261,8 @@ module kv_planner
   logic                     act_refused;
   logic                     load_refused;
   logic                     load_ok;
+  logic                     cur_ready;
+  logic                     act_pause;
   logic                     rsp_refuse;
   track_t                   trk_head;
   logic                     rsp_live;
@@ -265,8 +286,15 @@ module kv_planner
   assign load_ok      = load_valid_r && !load_refused && !i_stream_drop[load_stream_r]
                      && slot_valid_r[load_stream_r][load_slot_r] && !retry_r[load_stream_r][load_slot_r]
                      && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r]
-                     && !fp_err_r[load_stream_r];
-  assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused;
+                     && !fp_err_r[load_stream_r] && !rows_fell[load_stream_r];
+
+  // The row under the cursor is checked again in every step, so a walk pauses
+  // at its current line when the released count has fallen below it.
+  assign cur_ready = !rows_fell[act_stream_r] && (key_of(
+      act_cur_r.plane, act_cur_r.luma_row, act_cur_r.chroma_row
+  ) <= KEY_W'(rows_avail_r[act_stream_r]));
+  assign act_pause = act_valid_r && !act_drop && !act_refused && !cur_ready;
+  assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused && cur_ready;
 
   always_comb begin
     switch_wanted = 1'b0;
@@ -321,7 +349,7 @@ module kv_planner
           walk_rr_r    <= load_stream_r + 1'b1;
         end
       end
-      if (act_drop || act_refused) begin
+      if (act_drop || act_refused || act_pause) begin
         act_valid_r <= 1'b0;
       end else if (step_ok) begin
         act_cur_r <= next_cur;
@@ -330,6 +358,22 @@ module kv_planner
         end
       end
     end
+  end
+
+  // WALK WRITE-BACK
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else begin
+      wb_valid_r <= (step_ok && stop) || act_pause;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_stream_r <= act_stream_r;
+    wb_slot_r   <= act_slot_r;
+    wb_cur_r    <= act_pause ? act_cur_r : next_cur;
+    wb_issued_r <= !act_pause && walk_end;
   end
 
   // LOOKUP PIPELINE
@@ -444,6 +488,7 @@ module kv_planner
       for (int s = 0; s < SLOTS; s++) begin
         logic engaged;
         engaged = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
+               || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
                || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
         if (!done_found && slot_valid_r[n][s] && issued_r[n][s] && (inflight_r[n][s] == '0)
             && !rewound_r[n][s] && !retry_r[n][s] && !engaged && !i_stream_drop[n]) begin
@@ -496,8 +541,8 @@ module kv_planner
       end
 
       // walk write-back
-      if (act_valid_r && step_ok && stop) begin
-        issued_r[act_stream_r][act_slot_r] <= walk_end;
+      if (wb_valid_r) begin
+        issued_r[wb_stream_r][wb_slot_r] <= wb_issued_r;
       end
 
       // lookups sent and answered
@@ -580,8 +625,8 @@ module kv_planner
       start.in_strip = 1'b0;
       cursor_r[fp_done_blk.stream][fp_done_blk.seq[SLOT_IDX_W-1:0]] <= start;
     end
-    if (act_valid_r && step_ok && stop) begin
-      cursor_r[act_stream_r][act_slot_r] <= next_cur;
+    if (wb_valid_r) begin
+      cursor_r[wb_stream_r][wb_slot_r] <= wb_cur_r;
     end
     if (rsp_refuse) begin
       cursor_r[trk_head.stream][trk_head.slot] <= trk_head.cursor;

@@ -22,6 +22,7 @@ module tb_planner;
   int                          reset_at;
   int                          freeze;
   int                          fp_err_pm;
+  int                          fall_at;
 
   // DUT PORTS
   logic                        clk;
@@ -507,6 +508,30 @@ module tb_planner;
   // PRODUCER AND MESH
   int rows_cycle;
 
+  // A lost SOF: when the walk sends a lookup of stream 0 after cycle FALL_AT,
+  // the released count falls to zero in the next cycle and starts again. Lookups already past the walk
+  // engine may still name rows above the new count, at most three of them.
+  bit fall_seen;
+  bit fall_armed;
+  int fall_row;
+  int fall_late;
+
+  function automatic bit fall_slack(input int n);
+    if (n == 0 && fall_seen && fall_late < 3) begin
+      fall_late++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && fall_at > 0 && !fall_seen && !fall_armed && rows_cycle >= fall_at
+        && u_dut.issue && u_dut.act_stream_r == '0) begin
+      fall_armed = 1'b1;
+      fall_row   = 0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -518,7 +543,11 @@ module tb_planner;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         automatic int limit = ring_base(n) + 4;
         // a frozen producer releases no row of stream 0
-        if ($urandom_range(
+        if (n == 0 && fall_armed) begin
+          rows_avail[n] <= ROW_CNT_W'(fall_row);
+          fall_armed = 1'b0;
+          fall_seen  = 1'b1;
+        end else if ($urandom_range(
                 99
             ) >= stall_pct && rows_avail[n] < src_h[n] && !(n == 0 && rows_cycle < freeze)) begin
           rows_avail[n] <=
@@ -663,11 +692,11 @@ module tb_planner;
 
         // gate, tag and address
         if (pf.tag.plane == PLANE_LUMA) begin
-          check(pf.tag.row < rows_avail[n], $sformatf(
+          check(pf.tag.row < rows_avail[n] || fall_slack(n), $sformatf(
                 "luma row %0d with %0d released", pf.tag.row, rows_avail[n]));
           row_limit = src_h[n];
         end else begin
-          check(2 * pf.tag.row + 2 <= rows_avail[n], $sformatf(
+          check(2 * pf.tag.row + 2 <= rows_avail[n] || fall_slack(n), $sformatf(
                 "chroma row %0d with %0d released", pf.tag.row, rows_avail[n]));
           row_limit = src_h[n] / 2;
         end
@@ -809,6 +838,7 @@ module tb_planner;
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("FREEZE=%d", freeze)) freeze = 0;
     if (!$value$plusargs("FP_ERR=%d", fp_err_pm)) fp_err_pm = 0;
+    if (!$value$plusargs("FALL_AT=%d", fall_at)) fall_at = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -888,6 +918,9 @@ module tb_planner;
             "%0d footprint overflows reported of %0d", fp_pulses, fp_injected));
     end
     check(fp_err_pm > 0 || fp_pulses == 0, "footprint error without an overflow");
+    if (fall_at > 0) begin
+      check(fall_seen, "the released count fell");
+    end
     $display(
         "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
