@@ -319,9 +319,10 @@ in the cycle after, and an execute hit reads the data RAM in the cycle after
 its decision. A prefetch lookup compares the tags in the cycle after its tag
 read and classifies the ways of its set from their state in that cycle
 (match, live and younger pins, candidates). It decides in the next cycle, when
-it also reads the MSHR check, and pin, valid, pending, pseudo-LRU and MSHR
-state change at the end of the decision cycle. A miss writes the new tag word
-in the cycle after the decision. A prefetch lookup is answered two cycles after
+it also reads the MSHR check, and MSHR state changes at the end of the
+decision cycle. Pin, valid, pending and pseudo-LRU state change at the end of
+the cycle after the decision, the update cycle, in which a miss also writes the
+new tag word. A prefetch lookup is answered two cycles after
 its decision.
 
 Fills enter a two-entry buffer, so ``o_fill_ready`` depends on no input. The
@@ -331,8 +332,8 @@ is not read for an execute hit, and its state changes and MSHR free take place
 in that cycle. An error fill writes no data and never waits for the bank.
 
 A bank takes at most one lookup per cycle. A prefetch lookup is not taken by
-a bank in the cycle after another prefetch lookup was taken by it, so a
-prefetch lookup classifies its set only after the decision of the one before
+a bank in the two cycles after another prefetch lookup was taken by it, so a
+prefetch lookup classifies its set only after the update of the one before
 it in that bank, and sees that decision, including a tag written by it. A
 second lookup of a line just allocated therefore merges.
 
@@ -358,15 +359,16 @@ Collisions
    * - fill and execute hit on one bank's data RAM in one cycle
      - the hit reads and the fill waits in its buffer; an error fill never
        waits
-   * - two prefetch lookups of one bank in consecutive cycles
-     - the second waits a cycle
-   * - fill write of a line in the classification or decision cycle of a
-       prefetch of that line
+   * - two prefetch lookups of one bank within two cycles
+     - the second waits until two cycles have passed
+   * - fill write of a line in the classification, decision or update cycle
+       of a prefetch of that line
      - the prefetch sees the line pending and merges (``PF_DONE``); the fill
        frees the MSHR as usual, and the merge moves no block
-   * - error fill write of a line in the classification or decision cycle of
-       a prefetch of that line
-     - the prefetch answers ``PF_DONE``, then the line becomes empty
+   * - error fill write of a line in the classification, decision or update
+       cycle of a prefetch of that line
+     - the prefetch answers ``PF_DONE``, then the line becomes empty (an error
+       fill before the update cycle leaves the empty way pinned by the block)
    * - two MSHR requests in one cycle
      - cannot occur (one prefetch decision per cycle)
    * - sweep and lookup decision in the same set

@@ -142,6 +142,12 @@ module kv_cache
   logic        [               SEQ_W-1:0]            pf_pin_seq;
   logic        [              PLRU_W-1:0]            pf_plru;
   logic                                              hit_done;
+  logic        [         CACHE_BANKS-1:0]            upd_valid_r;
+  logic        [               SET_W-1:0]            upd_set_r;
+  logic                                              upd_alloc_r;
+  logic        [               WAY_W-1:0]            upd_way_r;
+  logic        [               SEQ_W-1:0]            upd_seq_r;
+  logic        [              PLRU_W-1:0]            upd_plru_r;
   logic                                              alloc;
   logic                                              merge;
   logic                                              merge_held;
@@ -234,10 +240,12 @@ module kv_cache
   assign pf_bank = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
   assign pf_set = line_set(pf_q.tag);
   assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(pf_d2_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
-  // A lookup in the classification stage leaves its bank's state unchanged
-  // until its decision, so the next lookup of that bank waits a cycle.
+  // A lookup changes its bank's line state only in the cycle after its
+  // decision, so a prefetch waits while one of its bank is being classified or
+  // decided.
   assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank]
-                 && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank));
+                 && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank))
+                 && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank));
 
   always_comb begin
     lane_block_nxt = '0;
@@ -303,12 +311,12 @@ module kv_cache
         .o_s1_pin       (s1_pin[b]),
         .o_s1_pin_seq   (s1_pin_seq[b]),
         .o_s1_plru      (s1_plru[b]),
-        .i_upd_valid    ((hit_done || alloc) && (pf_d2_bank_r == BANK_W'(b))),
-        .i_upd_set      (pf_d2_set_r),
-        .i_upd_alloc    (alloc),
-        .i_upd_way      (pf_way),
-        .i_upd_seq      (pf_pin_seq),
-        .i_upd_plru     (pf_plru),
+        .i_upd_valid    (upd_valid_r[b]),
+        .i_upd_set      (upd_set_r),
+        .i_upd_alloc    (upd_alloc_r),
+        .i_upd_way      (upd_way_r),
+        .i_upd_seq      (upd_seq_r),
+        .i_upd_plru     (upd_plru_r),
         .i_tag_wr_valid (tag_wr_valid_r[b]),
         .i_tag_wr_set   (tag_wr_set_r),
         .i_tag_wr_word  (tag_wr_word_r),
@@ -444,12 +452,33 @@ module kv_cache
 
   assign pf_plru  = plru_touch(pf_d2_plru_r, pf_way);
   assign hit_done = pf_d2_valid_r && pf_hit;
-  assign alloc    = pf_d2_valid_r && pf_alloc;
+
+  // LINE STATE UPDATE
+  // The decision is registered and written into its bank in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= '0;
+    end else begin
+      upd_valid_r <= '0;
+      if (hit_done || alloc) begin
+        upd_valid_r[pf_d2_bank_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upd_set_r   <= pf_d2_set_r;
+    upd_alloc_r <= alloc;
+    upd_way_r   <= pf_way;
+    upd_seq_r   <= pf_pin_seq;
+    upd_plru_r  <= pf_plru;
+  end
+  assign alloc = pf_d2_valid_r && pf_alloc;
   // A lookup that finds its line pending moves the MSHR to an older block even
   // when it is refused, which only makes that block wait for the fill; this
   // keeps the decision out of the MSHR update path. A fill that frees the MSHR
   // after the classification leaves nothing to move.
-  assign merge    = pf_d2_valid_r && pf_d2_merge_r && merge_held;
+  assign merge = pf_d2_valid_r && pf_d2_merge_r && merge_held;
 
   always_comb begin
     way_entry_t entry;

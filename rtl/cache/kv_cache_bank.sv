@@ -22,7 +22,7 @@ module kv_cache_bank
     output logic [CACHE_WAYS-1:0][SEQ_W-1:0] o_s1_pin_seq,
     output logic [    PLRU_W-1:0]            o_s1_plru,
 
-    // decision of a prefetch lookup, a cycle after its set left the decision stage
+    // decision of a prefetch lookup, two cycles after its set left the decision stage
     input logic              i_upd_valid,
     input logic [ SET_W-1:0] i_upd_set,
     input logic              i_upd_alloc,
