@@ -466,7 +466,7 @@ module kv_coord
     p1_sel_r[CHROMA]  <= SEL_W'(3);
   end
 
-  // STAGES 2 TO 7 AND OUTPUT QUEUE
+  // STAGES 2 TO 8 AND OUTPUT QUEUE
   // The sequencer issues only while the queue has room for every beat in the pipeline, so the
   // pipeline never stalls and backpressure stops at issue.
   logic [QCNT_W:0] lerp_in_flight;

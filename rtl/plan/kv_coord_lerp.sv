@@ -29,17 +29,102 @@ module kv_coord_lerp
     output logic                   o_beat_valid,
     input  logic                   i_beat_ready,
     output coord_beat_t            o_beat,
-    output logic        [QCNT_W:0] o_in_flight    // stages 2 to 7 and the queue
+    output logic        [QCNT_W:0] o_in_flight    // stages 2 to 8 and the queue
 );
 
   localparam int CHROMA = PIX_PER_CLK;
+
+  // PARTIAL PRODUCTS
+  // Each weight product is formed as four partial products, on the low and high parts of the
+  // difference and of the weight, and the next stage adds them with the base. This keeps every
+  // carry chain of the product stage short enough for the clock.
+  localparam int WLO_W = WEIGHT_SPLIT;
+  localparam int WHI_W = WEIGHT_W - WEIGHT_SPLIT;
+  localparam int VLO_W = 12;  // low part of a vertical difference
+  localparam int VHI_W = COORD_W + 1 - VLO_W;
+  localparam int HLO_W = 20;  // low part of a horizontal difference
+  localparam int HHI_W = LERP_W + 1 - HLO_W;
+
+  typedef struct packed {
+    logic [VLO_W+WLO_W-1:0]      ll;
+    logic [VLO_W+WHI_W-1:0]      lh;
+    logic signed [VHI_W+WLO_W:0] hl;
+    logic signed [VHI_W+WHI_W:0] hh;
+  } vert_part_t;
+
+  typedef struct packed {
+    logic [HLO_W+WLO_W-1:0]      ll;
+    logic [HLO_W+WHI_W-1:0]      lh;
+    logic signed [HHI_W+WLO_W:0] hl;
+    logic signed [HHI_W+WHI_W:0] hh;
+  } horz_part_t;
+
+  function automatic vert_part_t vert_parts(input logic signed [COORD_W:0] diff,
+                                            input logic [WEIGHT_W-1:0] w);
+    vert_part_t              parts;
+    logic        [VLO_W-1:0] d_lo;
+    logic signed [VHI_W-1:0] d_hi;
+    logic signed [  WLO_W:0] w_lo;
+    logic signed [  WHI_W:0] w_hi;
+    d_lo     = diff[VLO_W-1:0];
+    d_hi     = diff[COORD_W:VLO_W];
+    w_lo     = {1'b0, w[WLO_W-1:0]};
+    w_hi     = {1'b0, w[WEIGHT_W-1:WLO_W]};
+    parts.ll = d_lo * w[WLO_W-1:0];
+    parts.lh = d_lo * w[WEIGHT_W-1:WLO_W];
+    parts.hl = d_hi * w_lo;
+    parts.hh = d_hi * w_hi;
+    return parts;
+  endfunction
+
+  // base * 4096 + diff * w, as the sum of the base and the four partial products
+  function automatic logic signed [LERP_W-1:0] vert_sum(input logic signed [COORD_W-1:0] base,
+                                                        input vert_part_t parts);
+    return (LERP_W'(base) <<< 12) + (LERP_W'(parts.hh) <<< (VLO_W + WLO_W))
+         + (LERP_W'(parts.hl) <<< VLO_W) + (LERP_W'(parts.lh) << WLO_W) + LERP_W'(parts.ll);
+  endfunction
+
+  // The horizontal products take two stages, the low part of the difference first, so that each
+  // weight register drives half the partial product bits.
+  function automatic horz_part_t horz_low(input logic [HLO_W-1:0] d_lo,
+                                          input logic [WEIGHT_W-1:0] w);
+    horz_part_t parts;
+    parts    = '0;
+    parts.ll = d_lo * w[WLO_W-1:0];
+    parts.lh = d_lo * w[WEIGHT_W-1:WLO_W];
+    return parts;
+  endfunction
+
+  function automatic horz_part_t horz_high(
+      input horz_part_t low, input logic signed [HHI_W-1:0] d_hi, input logic [WEIGHT_W-1:0] w);
+    horz_part_t            parts;
+    logic signed [WLO_W:0] w_lo;
+    logic signed [WHI_W:0] w_hi;
+    w_lo     = {1'b0, w[WLO_W-1:0]};
+    w_hi     = {1'b0, w[WEIGHT_W-1:WLO_W]};
+    parts    = low;
+    parts.hl = d_hi * w_lo;
+    parts.hh = d_hi * w_hi;
+    return parts;
+  endfunction
+
+  // (base * 4096 + diff * w) / 2^24, rounded to nearest
+  function automatic logic signed [COORD_W-1:0] horz_round(input logic signed [LERP_W-1:0] base,
+                                                           input horz_part_t parts);
+    logic signed [SUM_W-1:0] sum;
+    sum = (SUM_W'(base) <<< 12) + (SUM_W'(parts.hh) <<< (HLO_W + WLO_W))
+        + (SUM_W'(parts.hl) <<< HLO_W) + (SUM_W'(parts.lh) << WLO_W) + SUM_W'(parts.ll)
+        + SUM_W'(1 << 23);
+    return COORD_W'(sum >>> 24);
+  endfunction
 
   // STAGE 2: WEIGHTS AND VERTICAL DIFFERENCES
   logic                       p2_valid_r;
   beat_meta_t                 p2_meta_r;
   logic signed [ COORD_W-1:0] p2_base_r  [NUM_COLS] [2];
   logic signed [   COORD_W:0] p2_diff_r  [NUM_COLS] [2];
-  logic        [WEIGHT_W-1:0] p2_wy_r    [NUM_COLS];
+  // A weight drives every partial product bit of its column, so each coordinate has its own copy.
+  (* keep *)logic        [WEIGHT_W-1:0] p2_wy_r    [NUM_COLS] [2];
   logic        [WEIGHT_W-1:0] p2_wx_r    [ NUM_PIX];
   logic        [   SEL_W-1:0] p2_sel_r   [ NUM_PIX];
 
@@ -58,7 +143,9 @@ module kv_coord_lerp
       p2_base_r[d][1] <= i_vtx[d][0].y;
       p2_diff_r[d][0] <= lerp_diff(i_vtx[d][0].x, i_vtx[d][1].x);
       p2_diff_r[d][1] <= lerp_diff(i_vtx[d][0].y, i_vtx[d][1].y);
-      p2_wy_r[d]      <= (d < 3) ? weight(i_ly_ofs, i_recip_y) : weight_half(i_cy_ofs, i_recip_y);
+      for (int c = 0; c < 2; c++) begin
+        p2_wy_r[d][c] <= (d < 3) ? weight(i_ly_ofs, i_recip_y) : weight_half(i_cy_ofs, i_recip_y);
+      end
     end
     for (int p = 0; p < NUM_PIX; p++) begin
       p2_wx_r[p]  <= weight(i_xofs[p], i_recip_x);
@@ -70,7 +157,7 @@ module kv_coord_lerp
   logic                       p3_valid_r;
   beat_meta_t                 p3_meta_r;
   logic signed [ COORD_W-1:0] p3_base_r  [NUM_COLS] [2];
-  lerp_prod_t                 p3_scaled_r[NUM_COLS] [2];
+  vert_part_t                 p3_scaled_r[NUM_COLS] [2];
   logic        [WEIGHT_W-1:0] p3_wx_r    [ NUM_PIX];
   logic        [   SEL_W-1:0] p3_sel_r   [ NUM_PIX];
 
@@ -89,7 +176,7 @@ module kv_coord_lerp
     p3_sel_r  <= p2_sel_r;
     for (int d = 0; d < NUM_COLS; d++) begin
       for (int c = 0; c < 2; c++) begin
-        p3_scaled_r[d][c] <= lerp_scale(p2_diff_r[d][c], p2_wy_r[d]);
+        p3_scaled_r[d][c] <= vert_parts(p2_diff_r[d][c], p2_wy_r[d][c]);
       end
     end
   end
@@ -115,17 +202,22 @@ module kv_coord_lerp
     p4_sel_r  <= p3_sel_r;
     for (int d = 0; d < NUM_COLS; d++) begin
       for (int c = 0; c < 2; c++) begin
-        p4_col_r[d][c] <= lerp_base(p3_base_r[d][c], p3_scaled_r[d][c]);
+        p4_col_r[d][c] <= vert_sum(p3_base_r[d][c], p3_scaled_r[d][c]);
       end
     end
   end
 
-  // STAGE 5: HORIZONTAL DIFFERENCES
-  logic                       p5_valid_r;
-  beat_meta_t                 p5_meta_r;
-  logic signed [  LERP_W-1:0] p5_left_r  [NUM_PIX] [2];
-  logic signed [    LERP_W:0] p5_diff_r  [NUM_PIX] [2];
-  logic        [WEIGHT_W-1:0] p5_wx_r    [NUM_PIX];
+  // STAGE 5: HORIZONTAL DIFFERENCES, LOW PART
+  // Only the low part of the difference is formed here, with its borrow. The high part is formed
+  // in the next stage, which is the first to need it, so no stage holds a full-width subtract.
+  logic                           p5_valid_r;
+  beat_meta_t                     p5_meta_r;
+  logic signed [      LERP_W-1:0] p5_left_r    [NUM_PIX][2];
+  logic        [LERP_W-HLO_W-1:0] p5_right_hi_r[NUM_PIX][2];
+  logic        [       HLO_W-1:0] p5_dlo_r     [NUM_PIX][2];
+  logic                           p5_borrow_r  [NUM_PIX][2];
+  // A weight drives every partial product bit of its pixel, so each coordinate has its own copy.
+  (* keep *)logic        [    WEIGHT_W-1:0] p5_wx_r      [NUM_PIX][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,24 +240,33 @@ module kv_coord_lerp
 
   always_ff @(posedge i_clk) begin
     p5_meta_r <= p4_meta_r;
-    p5_wx_r   <= p4_wx_r;
+    for (int p = 0; p < NUM_PIX; p++) begin
+      p5_wx_r[p][0] <= p4_wx_r[p];
+      p5_wx_r[p][1] <= p4_wx_r[p];
+    end
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int c = 0; c < 2; c++) begin
         logic signed [LERP_W-1:0] left;
         logic signed [LERP_W-1:0] right;
+        logic        [   HLO_W:0] low;
         left  = p4_left[p4_sel_r[p]][c];
         right = p4_right[p4_sel_r[p]][c];
-        p5_left_r[p][c] <= left;
-        p5_diff_r[p][c] <= (LERP_W + 1)'(right) - (LERP_W + 1)'(left);
+        low   = {1'b0, right[HLO_W-1:0]} - {1'b0, left[HLO_W-1:0]};
+        p5_left_r[p][c]     <= left;
+        p5_right_hi_r[p][c] <= right[LERP_W-1:HLO_W];
+        p5_dlo_r[p][c]      <= low[HLO_W-1:0];
+        p5_borrow_r[p][c]   <= low[HLO_W];
       end
     end
   end
 
-  // STAGE 6: HORIZONTAL PRODUCTS
-  logic                     p6_valid_r;
-  beat_meta_t               p6_meta_r;
-  logic signed [LERP_W-1:0] p6_left_r  [NUM_PIX][2];
-  pixel_prod_t              p6_scaled_r[NUM_PIX][2];
+  // STAGE 6: HORIZONTAL PRODUCTS, LOW PART
+  logic                       p6_valid_r;
+  beat_meta_t                 p6_meta_r;
+  logic signed [  LERP_W-1:0] p6_left_r  [NUM_PIX][2];
+  logic signed [   HHI_W-1:0] p6_dhi_r   [NUM_PIX][2];
+  (* keep *)logic        [WEIGHT_W-1:0] p6_wx_r    [NUM_PIX][2];
+  horz_part_t                 p6_scaled_r[NUM_PIX][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,17 +279,24 @@ module kv_coord_lerp
   always_ff @(posedge i_clk) begin
     p6_meta_r <= p5_meta_r;
     p6_left_r <= p5_left_r;
+    p6_wx_r   <= p5_wx_r;
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int c = 0; c < 2; c++) begin
-        p6_scaled_r[p][c] <= pixel_scale(p5_diff_r[p][c], p5_wx_r[p]);
+        logic signed [LERP_W-HLO_W-1:0] right_hi;
+        logic signed [LERP_W-HLO_W-1:0] left_hi;
+        right_hi = p5_right_hi_r[p][c];
+        left_hi  = p5_left_r[p][c][LERP_W-1:HLO_W];
+        p6_dhi_r[p][c]    <= HHI_W'(right_hi) - HHI_W'(left_hi) - HHI_W'(p5_borrow_r[p][c]);
+        p6_scaled_r[p][c] <= horz_low(p5_dlo_r[p][c], p5_wx_r[p][c]);
       end
     end
   end
 
-  // STAGE 7: ROUNDED COORDINATES
-  logic       p7_valid_r;
-  beat_meta_t p7_meta_r;
-  vertex_t    p7_pix_r   [NUM_PIX];
+  // STAGE 7: HORIZONTAL PRODUCTS, HIGH PART
+  logic                     p7_valid_r;
+  beat_meta_t               p7_meta_r;
+  logic signed [LERP_W-1:0] p7_left_r  [NUM_PIX][2];
+  horz_part_t               p7_scaled_r[NUM_PIX][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,9 +308,32 @@ module kv_coord_lerp
 
   always_ff @(posedge i_clk) begin
     p7_meta_r <= p6_meta_r;
+    p7_left_r <= p6_left_r;
     for (int p = 0; p < NUM_PIX; p++) begin
-      p7_pix_r[p].x <= pixel_round(p6_left_r[p][0], p6_scaled_r[p][0]);
-      p7_pix_r[p].y <= pixel_round(p6_left_r[p][1], p6_scaled_r[p][1]);
+      for (int c = 0; c < 2; c++) begin
+        p7_scaled_r[p][c] <= horz_high(p6_scaled_r[p][c], p6_dhi_r[p][c], p6_wx_r[p][c]);
+      end
+    end
+  end
+
+  // STAGE 8: ROUNDED COORDINATES
+  logic       p8_valid_r;
+  beat_meta_t p8_meta_r;
+  vertex_t    p8_pix_r   [NUM_PIX];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p8_valid_r <= 1'b0;
+    end else begin
+      p8_valid_r <= p7_valid_r && !i_stream_drop[p7_meta_r.stream];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p8_meta_r <= p7_meta_r;
+    for (int p = 0; p < NUM_PIX; p++) begin
+      p8_pix_r[p].x <= horz_round(p7_left_r[p][0], p7_scaled_r[p][0]);
+      p8_pix_r[p].y <= horz_round(p7_left_r[p][1], p7_scaled_r[p][1]);
     end
   end
 
@@ -225,24 +356,24 @@ module kv_coord_lerp
   endfunction
 
   always_comb begin
-    push_beat.stream     = p7_meta_r.stream;
-    push_beat.seq        = p7_meta_r.seq;
-    push_beat.bx         = p7_meta_r.bx;
-    push_beat.by         = p7_meta_r.by;
-    push_beat.row        = p7_meta_r.row;
-    push_beat.quad       = p7_meta_r.quad;
-    push_beat.crow       = p7_meta_r.crow;
-    push_beat.ccol       = p7_meta_r.ccol;
-    push_beat.row_last   = p7_meta_r.row_last;
-    push_beat.crow_last  = p7_meta_r.crow_last;
-    push_beat.block_last = p7_meta_r.block_last;
+    push_beat.stream     = p8_meta_r.stream;
+    push_beat.seq        = p8_meta_r.seq;
+    push_beat.bx         = p8_meta_r.bx;
+    push_beat.by         = p8_meta_r.by;
+    push_beat.row        = p8_meta_r.row;
+    push_beat.quad       = p8_meta_r.quad;
+    push_beat.crow       = p8_meta_r.crow;
+    push_beat.ccol       = p8_meta_r.ccol;
+    push_beat.row_last   = p8_meta_r.row_last;
+    push_beat.crow_last  = p8_meta_r.crow_last;
+    push_beat.block_last = p8_meta_r.block_last;
     for (int k = 0; k < PIX_PER_CLK; k++) begin
-      push_beat.luma[k] = p7_pix_r[k];
+      push_beat.luma[k] = p8_pix_r[k];
     end
-    push_beat.chroma = to_chroma(p7_pix_r[CHROMA]);
+    push_beat.chroma = to_chroma(p8_pix_r[CHROMA]);
   end
 
-  assign push = p7_valid_r && !i_stream_drop[p7_meta_r.stream];
+  assign push = p8_valid_r && !i_stream_drop[p8_meta_r.stream];
   // head select as an and-or of the one-hot pointer
   always_comb begin
     head_beat = '0;
@@ -259,7 +390,7 @@ module kv_coord_lerp
   assign pop = (count_r != '0) && (!head_live || i_beat_ready);
 
   assign pipe_busy = 3'(p2_valid_r) + 3'(p3_valid_r) + 3'(p4_valid_r)
-                   + 3'(p5_valid_r) + 3'(p6_valid_r) + 3'(p7_valid_r);
+                   + 3'(p5_valid_r) + 3'(p6_valid_r) + 3'(p7_valid_r) + 3'(p8_valid_r);
   assign o_in_flight = (QCNT_W + 1)'(pipe_busy) + (QCNT_W + 1)'(count_r);
 
   always_ff @(posedge i_clk) begin
