@@ -69,41 +69,57 @@ module kv_wr_addr
     end
   end
 
-  logic                   a_valid_r;
-  bq_entry_t              a_r;
-  logic      [      28:0] a_row_off_r;
-  logic      [      33:0] a_buf_off_r;
-  logic                   b_valid_r;
-  bq_entry_t              b_r;
-  logic      [ADDR_W-1:0] b_addr_r;
-  logic                   b_inside_r;
-  logic                   aw_valid_r;
+  // The start of each stream's buffer and plane is formed from the registered settings, off the
+  // burst path.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      buf_off_r[n] <= 34'(i_dst_buf[n]) * 34'(cfg_r[n].dst_stride);
+      plane_base_r[n][0] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]);
+      plane_base_r[n][1] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]) + ADDR_W'(cfg_r[n].dst_chroma_offset);
+    end
+  end
+
+  logic [33:0] buf_off_r[NUM_STREAMS];  // start of each stream's output buffer
+  logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS][2];  // by plane
+  logic a_valid_r;
+  bq_entry_t a_r;
+  logic [28:0] a_row_off_r;
+  logic [ADDR_W-1:0] a_base_r;
+  logic s_valid_r;
+  bq_entry_t s_r;
+  logic [ADDR_W-1:0] s_addr_r;
+  logic s_free;
+  logic b_valid_r;
+  bq_entry_t b_r;
+  logic [ADDR_W-1:0] b_addr_r;
+  logic b_inside_r;
+  logic aw_valid_r;
   // verilator lint_off UNUSEDSIGNAL
   // the skip flag of a burst on AW is never read, AW cannot be withdrawn
-  bq_entry_t              aw_r;
+  bq_entry_t aw_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   aw_zero_r;
-  logic                   a_go;
-  logic                   b_go;
-  logic                   b_free;
-  logic                   aw_free;
-  logic                   aw_room;
-  logic                   rsp_room;
-  rsp_rec_t               rsp_in;
-  logic                   wq_room;
-  logic                   b_issue;
-  logic                   b_skip;
-  logic                   aw_fire;
+  logic aw_zero_r;
+  logic a_go;
+  logic b_go;
+  logic b_free;
+  logic aw_free;
+  logic aw_room;
+  logic rsp_room;
+  rsp_rec_t rsp_in;
+  logic wq_room;
+  logic b_issue;
+  logic b_skip;
+  logic aw_fire;
 
-  logic                   bq_head_valid;
-  bq_entry_t              bq_head;
+  logic bq_head_valid;
+  bq_entry_t bq_head;
 
   assign bq_head_valid = i_bq_valid;
   assign bq_head       = i_bq_head;
   assign wq_room       = i_wq_room;
 
   // stage A: row and buffer offsets
-  assign a_go          = bq_head_valid && (!a_valid_r || b_free);
+  assign a_go          = bq_head_valid && (!a_valid_r || s_free);
 
   assign o_bq_pop      = a_go;
 
@@ -112,7 +128,7 @@ module kv_wr_addr
       a_valid_r <= 1'b0;
     end else if (a_go) begin
       a_valid_r <= 1'b1;
-    end else if (b_free) begin
+    end else if (s_free) begin
       a_valid_r <= 1'b0;
     end
   end
@@ -128,7 +144,7 @@ module kv_wr_addr
     if (a_go) begin
       a_r         <= bq_head;
       a_row_off_r <= 29'(plane_row) * 29'(cfg.dst_pitch);
-      a_buf_off_r <= 34'(i_dst_buf[bq_head.burst.stream]) * 34'(cfg.dst_stride);
+      a_base_r    <= plane_base_r[bq_head.burst.stream][bq_head.burst.plane==PLANE_CHROMA];
       if (i_stream_drop[bq_head.burst.stream]) begin
         a_r.skip <= 1'b1;
       end
@@ -138,7 +154,35 @@ module kv_wr_addr
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // stage B: address and write window
+  // stage S: address
+  assign s_free = !s_valid_r || b_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
+    end else if (a_valid_r && s_free) begin
+      s_valid_r <= 1'b1;
+    end else if (b_free) begin
+      s_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [ADDR_W-1:0] addr;
+    addr = a_base_r + ADDR_W'(a_row_off_r) + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
+                                                                 : ADDR_W'({a_r.burst.bx, 7'h00}));
+    if (a_valid_r && s_free) begin
+      s_r      <= a_r;
+      s_addr_r <= addr;
+      if (i_stream_drop[a_r.burst.stream]) begin
+        s_r.skip <= 1'b1;
+      end
+    end else if (s_valid_r && i_stream_drop[s_r.burst.stream]) begin
+      s_r.skip <= 1'b1;
+    end
+  end
+
+  // stage B: write window
   assign b_free = !b_valid_r || b_go;
   // A skip waits for an empty AW stage so that its words are given back in ring order.
   assign b_go = b_valid_r && (b_skip ? (!aw_valid_r && wq_room) : (aw_free && aw_room && rsp_room));
@@ -146,7 +190,7 @@ module kv_wr_addr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
-    end else if (a_valid_r && b_free) begin
+    end else if (s_valid_r && b_free) begin
       b_valid_r <= 1'b1;
     end else if (b_go) begin
       b_valid_r <= 1'b0;
@@ -156,20 +200,16 @@ module kv_wr_addr
   // verilator lint_off UNUSEDSIGNAL
   // the window compare reads a few fields of the configuration record
   always_ff @(posedge i_clk) begin
-    stream_cfg_t              cfg;
-    logic        [ADDR_W-1:0] addr;
-    logic        [  ADDR_W:0] last;
-    cfg = cfg_r[a_r.burst.stream];
-    addr = cfg.dst_base + ADDR_W'(a_buf_off_r) + ADDR_W'(a_row_off_r)
-         + ((a_r.burst.plane == PLANE_CHROMA) ? ADDR_W'(cfg.dst_chroma_offset) : '0)
-         + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
-                                                              : ADDR_W'({a_r.burst.bx, 7'h00}));
-    last = {1'b0, addr} + (ADDR_W + 1)'({a_r.burst.beats, 5'h00}) + (ADDR_W + 1)'(BEAT_BYTES);
-    if (a_valid_r && b_free) begin
-      b_r        <= a_r;
-      b_addr_r   <= addr;
-      b_inside_r <= (addr >= cfg.wr_win_lo) && (last <= {1'b0, cfg.wr_win_hi});
-      if (i_stream_drop[a_r.burst.stream]) begin
+    stream_cfg_t            cfg;
+    logic        [ADDR_W:0] last;  // last start address that fits the window
+    cfg = cfg_r[s_r.burst.stream];
+    last = {1'b0, cfg.wr_win_hi} - (ADDR_W + 1)'({s_r.burst.beats, 5'h00})
+         - (ADDR_W + 1)'(BEAT_BYTES);
+    if (s_valid_r && b_free) begin
+      b_r        <= s_r;
+      b_addr_r   <= s_addr_r;
+      b_inside_r <= (s_addr_r >= cfg.wr_win_lo) && !last[ADDR_W] && ({1'b0, s_addr_r} <= last);
+      if (i_stream_drop[s_r.burst.stream]) begin
         b_r.skip <= 1'b1;
       end
     end else if (b_valid_r && i_stream_drop[b_r.burst.stream]) begin
