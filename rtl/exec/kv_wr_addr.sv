@@ -71,16 +71,18 @@ module kv_wr_addr
 
   // The start of each stream's buffer and plane is formed from the registered settings, off the
   // burst path.
+  logic [33:0] buf_off_r[NUM_STREAMS];  // start of each stream's output buffer
+  logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS][2];  // by plane
+
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       buf_off_r[n] <= 34'(i_dst_buf[n]) * 34'(cfg_r[n].dst_stride);
       plane_base_r[n][0] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]);
-      plane_base_r[n][1] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]) + ADDR_W'(cfg_r[n].dst_chroma_offset);
+      plane_base_r[n][1] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n])
+                          + ADDR_W'(cfg_r[n].dst_chroma_offset);
     end
   end
 
-  logic [33:0] buf_off_r[NUM_STREAMS];  // start of each stream's output buffer
-  logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS][2];  // by plane
   logic a_valid_r;
   bq_entry_t a_r;
   logic [28:0] a_row_off_r;
