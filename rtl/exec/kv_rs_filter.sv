@@ -38,6 +38,8 @@ module kv_rs_filter
   localparam int HSUM_W = PROD_W + 2;
   localparam int VPROD_W = HSUM_W + COEF_W;
   localparam int VSUM_W = VPROD_W + 2;
+  localparam int HLO_W = 12;  // low part of a horizontal sum, multiplied on its own
+  localparam int HHI_W = HSUM_W - HLO_W;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int LAT_W = $clog2(FILTER_LAT + 1);
 
@@ -377,29 +379,30 @@ module kv_rs_filter
   // channels: 0..3 luma pixels, 4 Cb, 5 Cr
   localparam int CHANNELS = PIX_PER_CLK + 2;
 
-  logic                      s3_valid_r;
-  meta_t                     s3_meta_r;
-  sample_t                   s3_tap_r   [CHANNELS] [TAPS] [TAPS];
-  coef_t                     s3_cx_r    [CHANNELS] [TAPS];
-  coef_t                     s3_cy_r    [CHANNELS] [TAPS];
+  logic s3_valid_r;
+  meta_t s3_meta_r;
+  sample_t s3_tap_r[CHANNELS][TAPS][TAPS];
+  coef_t s3_cx_r[CHANNELS][TAPS];
+  coef_t s3_cy_r[CHANNELS][TAPS];
 
-  logic                      s4_valid_r;
-  meta_t                     s4_meta_r;
-  logic signed [ PROD_W-1:0] s4_prod_r  [CHANNELS] [TAPS] [TAPS];
-  coef_t                     s4_cy_r    [CHANNELS] [TAPS];
+  logic s4_valid_r;
+  meta_t s4_meta_r;
+  logic signed [PROD_W-1:0] s4_prod_r[CHANNELS][TAPS][TAPS];
+  coef_t s4_cy_r[CHANNELS][TAPS];
 
-  logic                      s5_valid_r;
-  meta_t                     s5_meta_r;
-  logic signed [ HSUM_W-1:0] s5_h_r     [CHANNELS] [TAPS];
-  coef_t                     s5_cy_r    [CHANNELS] [TAPS];
+  logic s5_valid_r;
+  meta_t s5_meta_r;
+  logic signed [HSUM_W-1:0] s5_h_r[CHANNELS][TAPS];
+  coef_t s5_cy_r[CHANNELS][TAPS];
 
-  logic                      s6_valid_r;
-  meta_t                     s6_meta_r;
-  logic signed [VPROD_W-1:0] s6_prod_r  [CHANNELS] [TAPS];
+  logic s6_valid_r;
+  meta_t s6_meta_r;
+  logic signed [HLO_W+COEF_W:0] s6_lo_r[CHANNELS][TAPS];  // low part times coefficient
+  logic signed [HHI_W+COEF_W-1:0] s6_hi_r[CHANNELS][TAPS];  // high part times coefficient
 
-  logic                      s7_valid_r;
-  meta_t                     s7_meta_r;
-  logic signed [ VSUM_W-1:0] s7_sum_r   [CHANNELS];
+  logic s7_valid_r;
+  meta_t s7_meta_r;
+  logic signed [VSUM_W-1:0] s7_sum_r[CHANNELS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,7 +477,10 @@ module kv_rs_filter
       s6_meta_r <= s5_meta_r;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         for (int r = 0; r < TAPS; r++) begin
-          s6_prod_r[ch][r] <= VPROD_W'(s5_h_r[ch][r]) * VPROD_W'(s5_cy_r[ch][r]);
+          // Two narrow products in place of one wide one keep the carry chains short. The sum
+          // stage adds them back.
+          s6_lo_r[ch][r] <= $signed({1'b0, s5_h_r[ch][r][HLO_W-1:0]}) * s5_cy_r[ch][r];
+          s6_hi_r[ch][r] <= $signed(s5_h_r[ch][r][HSUM_W-1:HLO_W]) * s5_cy_r[ch][r];
         end
       end
     end
@@ -485,8 +491,10 @@ module kv_rs_filter
     if (s6_valid_r) begin
       s7_meta_r <= s6_meta_r;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        s7_sum_r[ch] <= VSUM_W'(s6_prod_r[ch][0]) + VSUM_W'(s6_prod_r[ch][1])
-                      + VSUM_W'(s6_prod_r[ch][2]) + VSUM_W'(s6_prod_r[ch][3]);
+        s7_sum_r[ch] <= (VSUM_W'(s6_hi_r[ch][0]) <<< HLO_W) + (VSUM_W'(s6_hi_r[ch][1]) <<< HLO_W)
+                      + (VSUM_W'(s6_hi_r[ch][2]) <<< HLO_W) + (VSUM_W'(s6_hi_r[ch][3]) <<< HLO_W)
+                      + VSUM_W'(s6_lo_r[ch][0]) + VSUM_W'(s6_lo_r[ch][1])
+                      + VSUM_W'(s6_lo_r[ch][2]) + VSUM_W'(s6_lo_r[ch][3]);
       end
     end
   end
