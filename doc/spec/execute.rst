@@ -130,7 +130,7 @@ answered, so the last answer for stream ``n`` comes at most ``EX_LAT`` cycles
 after the pulse, well inside the scheduler's drain of 64 cycles. From the cycle
 after the pulse no lookup of stream ``n`` is offered until beats accepted after
 the pulse reach the lanes. A beat accepted in cycle ``c`` offers its first
-lookup in cycle ``c + 5`` at the earliest.
+lookup in cycle ``c + 6`` at the earliest.
 
 Marked beats still pass through the filter, so ``o_read_done`` is reported for
 every block whose ``block_last`` beat was accepted, as above. They produce no

@@ -51,10 +51,10 @@ module kv_rs_loader
   } look_beat_t;
 
   // TAP STAGE
-  tap_beat_t               tap_beat;
-  logic                    tap_valid;
-  logic                    tap_take;  // the last pass of the tap beat leaves
-  logic      [EPOCH_W-1:0] epoch_r                                           [NUM_STREAMS];
+  tap_beat_t               tap_in;
+  logic                    tap_in_valid;
+  logic                    tap_in_take;
+  logic      [EPOCH_W-1:0] epoch_r      [NUM_STREAMS];
 
   kv_rs_taps u_taps (
       .i_clk        (i_clk),
@@ -65,13 +65,28 @@ module kv_rs_loader
       .i_beat_valid (i_beat_valid),
       .o_beat_ready (o_beat_ready),
       .i_beat       (i_beat),
-      .o_tap_valid  (tap_valid),
-      .i_tap_take   (tap_take),
-      .o_tap        (tap_beat),
+      .o_tap_valid  (tap_in_valid),
+      .i_tap_take   (tap_in_take),
+      .o_tap        (tap_in),
       .o_epoch      (epoch_r)
   );
 
   assign o_epoch = epoch_r;
+
+  // BOUNDS STAGE
+  // The bounds of the four pixels and the fit check are registered with the beat, so that the
+  // window stage starts from flops.
+  tap_beat_t                bnd_r;
+  logic                     bnd_valid_r;
+  logic       [TAP_X_W-1:0] bnd_x_min_r;
+  logic       [TAP_X_W-1:0] bnd_x_max_r;
+  logic       [TAP_Y_W-1:0] bnd_y_min_r;
+  logic       [TAP_Y_W-1:0] bnd_y_max_r;
+  logic                     bnd_fits_r;
+  logic                     bnd_load;
+  tap_beat_t                tap_beat;
+  logic                     tap_valid;
+  logic                     tap_take;  // the last pass of the beat leaves the bounds stage
 
   // WINDOWS AND PASSES
   logic       [TAP_X_W-1:0] full_x_min;
@@ -115,10 +130,10 @@ module kv_rs_loader
     logic [TAP_Y_W-1:0] y_lo[PIX_PER_CLK];
     logic [TAP_Y_W-1:0] y_hi[PIX_PER_CLK];
     for (int k = 0; k < PIX_PER_CLK; k++) begin
-      x_lo[k] = tap_beat.luma[k].x[0];
-      x_hi[k] = tap_beat.luma[k].x[TAPS-1];
-      y_lo[k] = tap_beat.luma[k].y[0];
-      y_hi[k] = tap_beat.luma[k].y[TAPS-1];
+      x_lo[k] = tap_in.luma[k].x[0];
+      x_hi[k] = tap_in.luma[k].x[TAPS-1];
+      y_lo[k] = tap_in.luma[k].y[0];
+      y_hi[k] = tap_in.luma[k].y[TAPS-1];
     end
     full_x_min = min_x(min_x(x_lo[0], x_lo[1]), min_x(x_lo[2], x_lo[3]));
     full_x_max = max_x(max_x(x_hi[0], x_hi[1]), max_x(x_hi[2], x_hi[3]));
@@ -129,7 +144,34 @@ module kv_rs_loader
              && ((full_x_max - full_x_min) < TAP_X_W'(WIN_SAMPLES));
   end
 
-  assign pass_final = full_fits || (pass_r == 2'd3);
+  assign bnd_load    = tap_in_valid && (!bnd_valid_r || tap_take);
+  assign tap_in_take = bnd_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bnd_valid_r <= 1'b0;
+    end else if (bnd_load) begin
+      bnd_valid_r <= 1'b1;
+    end else if (tap_take) begin
+      bnd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bnd_load) begin
+      bnd_r       <= tap_in;
+      bnd_x_min_r <= full_x_min;
+      bnd_x_max_r <= full_x_max;
+      bnd_y_min_r <= full_y_min;
+      bnd_y_max_r <= full_y_max;
+      bnd_fits_r  <= full_fits;
+    end
+  end
+
+  assign tap_beat   = bnd_r;
+  assign tap_valid  = bnd_valid_r;
+
+  assign pass_final = bnd_fits_r || (pass_r == 2'd3);
   assign tap_take   = look_load && pass_final;
 
   // COLUMN SLOT SKEW
@@ -147,8 +189,8 @@ module kv_rs_loader
     logic [3:0] chroma_shift;
     luma_shift   = (tap_beat.format == FMT_P010) ? 4'd5 : 4'd6;
     chroma_shift = (tap_beat.format == FMT_P010) ? 4'd4 : 4'd5;
-    first_col[0] = LINE_COL_W'(full_x_min >> luma_shift);
-    last_col[0]  = LINE_COL_W'(full_x_max >> luma_shift);
+    first_col[0] = LINE_COL_W'(bnd_x_min_r >> luma_shift);
+    last_col[0]  = LINE_COL_W'(bnd_x_max_r >> luma_shift);
     first_col[1] = LINE_COL_W'(tap_beat.chroma.x[0] >> chroma_shift);
     last_col[1]  = LINE_COL_W'(tap_beat.chroma.x[TAPS-1] >> chroma_shift);
     row_start[0] = (tap_beat.info.quad == '0);
@@ -184,11 +226,11 @@ module kv_rs_loader
     luma_shift   = (tap_beat.format == FMT_P010) ? 4'd5 : 4'd6;
     chroma_shift = (tap_beat.format == FMT_P010) ? 4'd4 : 4'd5;
 
-    if (full_fits) begin
-      win_x_min = full_x_min;
-      win_x_max = full_x_max;
-      win_y_min = full_y_min;
-      win_y_max = full_y_max;
+    if (bnd_fits_r) begin
+      win_x_min = bnd_x_min_r;
+      win_x_max = bnd_x_max_r;
+      win_y_min = bnd_y_min_r;
+      win_y_max = bnd_y_max_r;
     end else begin
       win_x_min = tap_beat.luma[pass_r].x[0];
       win_x_max = tap_beat.luma[pass_r].x[TAPS-1];
@@ -200,7 +242,7 @@ module kv_rs_loader
     look_nxt.rec.epoch = tap_beat.epoch;
     look_nxt.rec.format = tap_beat.format;
     look_nxt.rec.interp = tap_beat.interp;
-    look_nxt.rec.mask = full_fits ? 4'b1111 : (4'b0001 << pass_r);
+    look_nxt.rec.mask = bnd_fits_r ? 4'b1111 : (4'b0001 << pass_r);
     look_nxt.rec.final_pass = pass_final;
     look_nxt.frame_id = tap_beat.frame_id;
     look_nxt.source = tap_beat.source;
