@@ -85,7 +85,8 @@ module kv_wr_addr
 
   logic a_valid_r;
   bq_entry_t a_r;
-  logic [28:0] a_row_off_r;
+  logic [20:0] a_row_lo_r;  // row times the low byte of the pitch
+  logic [20:0] a_row_hi_r;  // row times the high byte of the pitch
   logic [ADDR_W-1:0] a_base_r;
   logic s_valid_r;
   bq_entry_t s_r;
@@ -144,9 +145,10 @@ module kv_wr_addr
     plane_row = (bq_head.burst.plane == PLANE_LUMA) ? {1'b0, bq_head.burst.by, bq_head.burst.row}
                                                     : {2'b00, bq_head.burst.by, bq_head.burst.row[2:0]};
     if (a_go) begin
-      a_r         <= bq_head;
-      a_row_off_r <= 29'(plane_row) * 29'(cfg.dst_pitch);
-      a_base_r    <= plane_base_r[bq_head.burst.stream][bq_head.burst.plane==PLANE_CHROMA];
+      a_r        <= bq_head;
+      a_row_lo_r <= 21'(plane_row) * 21'(cfg.dst_pitch[7:0]);
+      a_row_hi_r <= 21'(plane_row) * 21'(cfg.dst_pitch[15:8]);
+      a_base_r   <= plane_base_r[bq_head.burst.stream][bq_head.burst.plane==PLANE_CHROMA];
       if (i_stream_drop[bq_head.burst.stream]) begin
         a_r.skip <= 1'b1;
       end
@@ -171,8 +173,9 @@ module kv_wr_addr
 
   always_ff @(posedge i_clk) begin
     logic [ADDR_W-1:0] addr;
-    addr = a_base_r + ADDR_W'(a_row_off_r) + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
-                                                                 : ADDR_W'({a_r.burst.bx, 7'h00}));
+    addr = a_base_r + (ADDR_W'(a_row_hi_r) << 8) + ADDR_W'(a_row_lo_r)
+         + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
+                                     : ADDR_W'({a_r.burst.bx, 7'h00}));
     if (a_valid_r && s_free) begin
       s_r      <= a_r;
       s_addr_r <= addr;
