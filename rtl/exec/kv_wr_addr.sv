@@ -78,8 +78,7 @@ module kv_wr_addr
     for (int n = 0; n < NUM_STREAMS; n++) begin
       buf_off_r[n] <= 34'(i_dst_buf[n]) * 34'(cfg_r[n].dst_stride);
       plane_base_r[n][0] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]);
-      plane_base_r[n][1] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n])
-                          + ADDR_W'(cfg_r[n].dst_chroma_offset);
+      plane_base_r[n][1] <= plane_base_r[n][0] + ADDR_W'(cfg_r[n].dst_chroma_offset);
     end
   end
 
