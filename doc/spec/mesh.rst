@@ -13,6 +13,12 @@ three shared pipelined multipliers and one reciprocal unit, and keeps the
 values of each vertex in small per-column RAMs between steps. The query times
 and the row horizons have small multipliers of their own.
 
+The row scheduler and the horizons are in ``kv_mesh_sched`` and the ring in
+``kv_mesh_ring``. The engine (``kv_mesh_engine``) sequences the program and
+holds the column registers, and passes dot steps to the shared multipliers
+and the round stages (``kv_mesh_dot``) and query steps to the query time and
+queue (``kv_mesh_query``).
+
 Viewfinder lead
 ~~~~~~~~~~~~~~~
 
@@ -233,8 +239,9 @@ of the following hold:
 
 * the frame's ``fo`` has been accepted and rows ``0`` to ``j - 1`` are stored;
 * ``j < i_mesh_free[n] + 4``, so its ring slot ``j mod 4`` is free;
-* ``rs_en`` is clear, or ``i_newest_stamp[source] >= H(j)`` (unsigned), or the
-  row has been otherwise ready for ``giveup_limit`` cycles.
+* ``rs_en`` is clear, or ``i_newest_stamp[source] >= H(j)`` (unsigned) in the
+  cycle before (the test is registered), or the row has been otherwise ready
+  for ``giveup_limit`` cycles.
 
 The row's queries carry ``give_up = 1`` exactly when the third condition was met
 by the wait limit alone. The wait is counted per stream from the first cycle in
