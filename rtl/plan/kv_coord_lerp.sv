@@ -59,6 +59,16 @@ module kv_coord_lerp
     logic signed [HHI_W+WHI_W:0] hh;
   } horz_part_t;
 
+  // the low part of a horizontal difference is multiplied in two halves
+  localparam int HQ_W = HLO_W / 2;
+
+  typedef struct packed {
+    logic [HQ_W+WLO_W-1:0] ll0;
+    logic [HQ_W+WLO_W-1:0] ll1;
+    logic [HQ_W+WHI_W-1:0] lh0;
+    logic [HQ_W+WHI_W-1:0] lh1;
+  } horz_low_t;
+
   function automatic vert_part_t vert_parts(input logic signed [COORD_W:0] diff,
                                             input logic [WEIGHT_W-1:0] w);
     vert_part_t              parts;
@@ -86,23 +96,25 @@ module kv_coord_lerp
 
   // The horizontal products take two stages, the low part of the difference first, so that each
   // weight register drives half the partial product bits.
-  function automatic horz_part_t horz_low(input logic [HLO_W-1:0] d_lo,
-                                          input logic [WEIGHT_W-1:0] w);
-    horz_part_t parts;
-    parts    = '0;
-    parts.ll = d_lo * w[WLO_W-1:0];
-    parts.lh = d_lo * w[WEIGHT_W-1:WLO_W];
+  function automatic horz_low_t horz_low(input logic [HLO_W-1:0] d_lo,
+                                         input logic [WEIGHT_W-1:0] w);
+    horz_low_t parts;
+    parts.ll0 = d_lo[HQ_W-1:0] * w[WLO_W-1:0];
+    parts.ll1 = d_lo[HLO_W-1:HQ_W] * w[WLO_W-1:0];
+    parts.lh0 = d_lo[HQ_W-1:0] * w[WEIGHT_W-1:WLO_W];
+    parts.lh1 = d_lo[HLO_W-1:HQ_W] * w[WEIGHT_W-1:WLO_W];
     return parts;
   endfunction
 
   function automatic horz_part_t horz_high(
-      input horz_part_t low, input logic signed [HHI_W-1:0] d_hi, input logic [WEIGHT_W-1:0] w);
+      input horz_low_t low, input logic signed [HHI_W-1:0] d_hi, input logic [WEIGHT_W-1:0] w);
     horz_part_t            parts;
     logic signed [WLO_W:0] w_lo;
     logic signed [WHI_W:0] w_hi;
     w_lo     = {1'b0, w[WLO_W-1:0]};
     w_hi     = {1'b0, w[WEIGHT_W-1:WLO_W]};
-    parts    = low;
+    parts.ll = (HLO_W + WLO_W)'(low.ll0) + ((HLO_W + WLO_W)'(low.ll1) << HQ_W);
+    parts.lh = (HLO_W + WHI_W)'(low.lh0) + ((HLO_W + WHI_W)'(low.lh1) << HQ_W);
     parts.hl = d_hi * w_lo;
     parts.hh = d_hi * w_hi;
     return parts;
@@ -266,7 +278,7 @@ module kv_coord_lerp
   logic signed [  LERP_W-1:0] p6_left_r  [NUM_PIX][2];
   logic signed [   HHI_W-1:0] p6_dhi_r   [NUM_PIX][2];
   (* keep *)logic        [WEIGHT_W-1:0] p6_wx_r    [NUM_PIX][2];
-  horz_part_t                 p6_scaled_r[NUM_PIX][2];
+  horz_low_t                  p6_scaled_r[NUM_PIX][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
