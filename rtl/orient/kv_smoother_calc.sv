@@ -230,29 +230,44 @@ module kv_smoother_calc
   end
 
   // MARGIN USE ARITHMETIC
-  logic        [USE_W-1:0] u_x_r;
-  logic        [USE_W-1:0] u_y_r;
-  logic        [USE_W-1:0] use_x_r;
-  logic        [USE_W-1:0] use_y_r;
+  logic   [USE_W-1:0] u_x_r;
+  logic   [USE_W-1:0] u_y_r;
+  logic   [USE_W-1:0] use_x_r;
+  logic   [USE_W-1:0] use_y_r;
   // The margin use reads the vector part only.
   // verilator lint_off UNUSEDSIGNAL
-  lanes_t                  corr_abs;
+  lanes_t             corr_abs;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] span_u_x;
-  logic signed [SUM_W-1:0] span_u_y;
-  logic        [USE_W-1:0] u_x16;
-  logic        [USE_W-1:0] u_y16;
-  logic        [SUM_W-1:0] use_x_full;
-  logic        [SUM_W-1:0] use_y_full;
-  logic        [USE_W-1:0] use_x_nxt;
-  logic        [USE_W-1:0] use_y_nxt;
+  // The span terms are summed in two halves, the low one in the hold step.
+  localparam int SPAN_LO_W = SUM_W / 2;
+
+  logic        [          SUM_W-1:0] span_a     [2];
+  logic        [          SUM_W-1:0] span_b     [2];
+  logic        [        SPAN_LO_W:0] span_lo_r  [2];
+  logic        [SUM_W-SPAN_LO_W-1:0] span_hi_r  [2];
+  logic signed [          SUM_W-1:0] span_u_x;
+  logic signed [          SUM_W-1:0] span_u_y;
+  logic        [          USE_W-1:0] u_x16;
+  logic        [          USE_W-1:0] u_y16;
+  logic        [          SUM_W-1:0] use_x_full;
+  logic        [          SUM_W-1:0] use_y_full;
+  logic        [          USE_W-1:0] use_x_nxt;
+  logic        [          USE_W-1:0] use_y_nxt;
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
       corr_abs[c] = corr_r[c][QUAT_W-1] ? neg_sat(corr_r[c]) : corr_r[c];
     end
-    span_u_x = (SUM_W'(mac_acc[0]) <<< 1) + SUM_W'(mac_acc[1]);
-    span_u_y = (SUM_W'(mac_acc[2]) <<< 1) + SUM_W'(mac_acc[3]);
+    for (int k = 0; k < 2; k++) begin
+      span_a[k] = SUM_W'(mac_acc[2*k]) <<< 1;
+      span_b[k] = SUM_W'(mac_acc[2*k+1]);
+    end
+    span_u_x = {
+      span_hi_r[0] + (SUM_W - SPAN_LO_W)'(span_lo_r[0][SPAN_LO_W]), span_lo_r[0][SPAN_LO_W-1:0]
+    };
+    span_u_y = {
+      span_hi_r[1] + (SUM_W - SPAN_LO_W)'(span_lo_r[1][SPAN_LO_W]), span_lo_r[1][SPAN_LO_W-1:0]
+    };
     u_x16 = ((span_u_x >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_x >>> 30);
     u_y16 = ((span_u_y >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_y >>> 30);
     use_x_full = SUM_W'(mac_acc[0]) >> (22 + int'(margin_recip_r[0].exp));
@@ -429,7 +444,11 @@ module kv_smoother_calc
           norm_out_r  <= norm_out;
           use_x_r     <= use_x_nxt;
           use_y_r     <= use_y_nxt;
-          state_r     <= ret_r;
+          for (int k = 0; k < 2; k++) begin
+            span_lo_r[k] <= {1'b0, span_a[k][SPAN_LO_W-1:0]} + {1'b0, span_b[k][SPAN_LO_W-1:0]};
+            span_hi_r[k] <= span_a[k][SUM_W-1:SPAN_LO_W] + span_b[k][SUM_W-1:SPAN_LO_W];
+          end
+          state_r <= ret_r;
         end
 
         // correction before smoothing
