@@ -227,7 +227,6 @@ module kv_mesh_sched
   // verilator lint_off UNUSEDSIGNAL
   h_tag_t                      h1_tag;
   stream_cfg_t                 h1_cfg;
-  frame_t                      h3_frame;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [         34:0] yc_q17;
   logic signed [NOMINAL_W+3:0] row_floor;
@@ -279,22 +278,36 @@ module kv_mesh_sched
   );
 
   // H = sof + row time + exposure / 2 - lead, in two word-wide halves
-  h_tag_t                    h3_tag;
-  logic signed [       31:0] h3_lead;
-  logic        [STAMP_W-1:0] h3_offset;
-  logic        [STAMP_W-1:0] h3_lead_ext;
-  logic        [STAMP_W-1:0] h3_lead_inv;
-  logic                      h4_valid_r;
-  h_tag_t                    h4_tag_r;
-  logic        [       33:0] h4_low_r;
-  logic        [       31:0] h4_high_r;
-  logic                      h5_valid_r;
-  h_tag_t                    h5_tag_r;
-  logic        [STAMP_W-1:0] h5_horizon_r;
+  h_tag_t                     h3_tag;
+  logic signed [        31:0] h3_lead;
+  logic        [ STAMP_W-1:0] h3_offset;
+  logic        [ STAMP_W-1:0] h3_lead_ext;
+  logic        [ STAMP_W-1:0] h3_lead_inv;
+  logic                       h4_valid_r;
+  h_tag_t                     h4_tag_r;
+  logic        [        33:0] h4_low_r;
+  logic        [        31:0] h4_high_r;
+  logic                       h5_valid_r;
+  h_tag_t                     h5_tag_r;
+  logic        [ STAMP_W-1:0] h5_horizon_r;
+
+  // The record fields of the sum are selected a cycle ahead, by the tag one
+  // stage behind, so the sum starts from flops.
+  logic        [STREAM_W-1:0] h2_stream;
+  logic        [ STAMP_W-1:0] h3_sof_r;
+  logic        [        30:0] h3_exposure_half_r;
+  logic signed [        31:0] h3_lead_r;
+
+  assign h2_stream = h_tag_line_r[2*MUL_LAT-1].stream;
+
+  always_ff @(posedge i_clk) begin
+    h3_sof_r           <= i_frame[h2_stream].sof_stamp;
+    h3_exposure_half_r <= i_frame[h2_stream].src.exposure[31:1];
+    h3_lead_r          <= i_stream_cfg[h2_stream].lead;
+  end
 
   assign h3_tag      = h_tag_line_r[2*MUL_LAT];
-  assign h3_frame    = i_frame[h3_tag.stream];
-  assign h3_lead     = i_stream_cfg[h3_tag.stream].lead;
+  assign h3_lead     = h3_lead_r;
   assign h3_offset   = STAMP_W'(h3_p);
   assign h3_lead_ext = STAMP_W'(h3_lead);
   assign h3_lead_inv = ~h3_lead_ext;
@@ -311,9 +324,9 @@ module kv_mesh_sched
 
   always_ff @(posedge i_clk) begin
     h4_tag_r <= h3_tag;
-    h4_low_r  <= 34'(h3_frame.sof_stamp[31:0]) + 34'(h3_offset[31:0])
-               + 34'(h3_frame.src.exposure[31:1]) + 34'(h3_lead_inv[31:0]) + 34'd1;
-    h4_high_r <= h3_frame.sof_stamp[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
+    h4_low_r  <= 34'(h3_sof_r[31:0]) + 34'(h3_offset[31:0])
+               + 34'(h3_exposure_half_r) + 34'(h3_lead_inv[31:0]) + 34'd1;
+    h4_high_r <= h3_sof_r[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
     h5_tag_r <= h4_tag_r;
     h5_horizon_r <= {h4_high_r + 32'(h4_low_r[33:32]), h4_low_r[31:0]};
   end
