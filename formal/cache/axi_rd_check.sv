@@ -1,27 +1,32 @@
 // Environment of the read master for the proof that its ID lists lose and duplicate nothing.
-module axi_rd_check #(
+module axi_rd_check
+  import kv_pkg::*;
+#(
     parameter int NUM = 4,
     parameter bit LEMMAS = 1'b1
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic [            3:0] i_preview,
-    input logic                   i_rrq_valid,
-    input logic [$clog2(NUM)-1:0] i_rrq_mshr,
-    input logic [            1:0] i_rrq_stream,
-    input logic [            7:0] i_rrq_line,
-    input logic                   i_fill_ready,
-    input logic                   i_arready,
-    input logic                   i_rvalid,
-    input logic [            1:0] i_rid,
-    input logic [            1:0] i_rresp
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic [            3:0]                i_preview,
+    input logic                                  i_rrq_valid,
+    input logic [$clog2(NUM)-1:0]                i_rrq_mshr,
+    input logic [            1:0]                i_rrq_stream,
+    input logic [            7:0]                i_rrq_line,
+    input logic                                  i_fill_ready,
+    input logic                                  i_arready,
+    input logic                                  i_rvalid,
+    input logic [            1:0]                i_rid,
+    input logic [            1:0]                i_rresp,
+    input logic [NUM_SOURCES-1:0]                i_sof,
+    input logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
+    input logic [  BUF_IDX_W-1:0]                i_frame_buf  [NUM_STREAMS],
+    input logic                                  i_frame_start[NUM_STREAMS]
 );
-
-  import kv_pkg::*;
 
   localparam int IDX_W = $clog2(NUM);
 
   stream_cfg_t                  cfg         [NUM_STREAMS];
+  frame_t                       frame       [NUM_STREAMS];
   logic                         rrq_ready;
   rd_req_t                      rrq;
   logic                         fill_valid;
@@ -49,6 +54,8 @@ module axi_rd_check #(
       cfg[n].rd_win_hi  = ADDR_W'(n * 4096 + 3072);
       cfg[n].cls        = i_preview[n] ? CLASS_PREVIEW : CLASS_BULK;
       cfg[n].rd_timeout = '0;
+      frame[n]          = '0;
+      frame[n].src_buf  = i_frame_buf[n];
     end
     rrq.mshr   = MSHR_W'(i_rrq_mshr);
     rrq.stream = i_rrq_stream;
@@ -61,6 +68,10 @@ module axi_rd_check #(
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_stream_cfg  (cfg),
+      .i_sof         (i_sof),
+      .i_sof_buf     (i_sof_buf),
+      .i_frame       (frame),
+      .i_frame_start (i_frame_start),
       .i_rrq_valid   (i_rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),
@@ -146,8 +157,10 @@ module axi_rd_check #(
 
   // ENVIRONMENT
   // Reset covers the first cycle, settings hold still, the cache offers only
-  // free MSHRs and never two reads of one line at once, and read data comes
-  // only for IDs with a read issued.
+  // free MSHRs and never two reads of one line at once, read data comes only
+  // for IDs with a read issued, and a stream begins a frame only with no read
+  // listed. Start of frame pulses and buffer numbers are free, so a stream's
+  // buffer can be overwritten in any cycle.
   always_comb begin
     assume (i_rst_n == !first_r);
     if (!first_r) begin
@@ -164,6 +177,22 @@ module axi_rd_check #(
     if (i_rvalid) begin
       assume (ar_count_r[i_rid] != '0);
     end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (i_frame_start[n]) begin
+        assume ((u_axi_rd.queued_r[n] == '0) && (u_axi_rd.outst_r[n] == '0));
+      end
+    end
+  end
+
+  // An address shown and not taken stays on the channel unchanged.
+  logic                ar_held_r;
+  logic [AXI_ID_W-1:0] ar_id_r;
+  logic [  ADDR_W-1:0] ar_addr_held_r;
+
+  always_ff @(posedge i_clk) begin
+    ar_held_r      <= i_rst_n && arvalid && !i_arready;
+    ar_id_r        <= arid;
+    ar_addr_held_r <= araddr;
   end
 
   // PROPERTIES
@@ -178,32 +207,43 @@ module axi_rd_check #(
     if (i_rst_n && ar_take) begin
       assert (arlen == 8'd1 && arsize == 3'd5 && arburst == 2'b01);
     end
+    if (i_rst_n && ar_held_r) begin
+      assert (arvalid && (arid == ar_id_r) && (araddr == ar_addr_held_r));
+    end
   end
 
-  // A line fill, an error fill and every MSHR in flight on two IDs at once
-  // show that the environment leaves the properties something to check. With
-  // four MSHRs no grant finds a second read of its stream queued, because the
-  // address queue takes three reads before it holds the grant back.
+  // A line fill, an error fill, every MSHR in flight on two IDs at once, a
+  // discarded read completing and a shown address taken after its stream went
+  // stale show that the environment leaves the properties something to check.
+  // With four MSHRs no grant finds a second read of its stream queued, because
+  // the address queue takes three reads before it holds the grant back.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (fill_valid && i_fill_ready && !fill.error);
       cover (fill_valid && i_fill_ready && fill.error);
       cover ((busy_r == '1) && (ar_count_r[0] != '0) && (ar_count_r[1] != '0));
+      cover (u_axi_rd.local_pop);
+      cover (ar_take && u_axi_rd.stale_r[arid]);
     end
   end
 
   // LEMMAS
   // These make the properties provable by induction. Every MSHR in flight sits
-  // exactly once in a stream list, the firewall queue or the fill queue. The
-  // reads of a stream's list, from its head, are: the one whose last beat waits
-  // in the beat register, those open at the memory, those in the address queue
-  // and the one being loaded into it, in that order, and each carries the line
-  // that the cache asked for. Held beats and queued fills carry their line too.
+  // exactly once in a stream list, the firewall queue or the fill queue. Each
+  // stream's list holds its outstanding reads from the head, then its queued
+  // ones. The outstanding ones are, in order: the one whose last beat waits in
+  // the beat register, those open at the memory, then reads that are either in
+  // the address queue, being loaded into it, or discarded. While the stream is
+  // not stale none is discarded and the queue holds them in list order. A
+  // shown address is never discarded, so a stale stream still opens at most
+  // that one at the memory. Every read carries the line the cache asked for.
   if (LEMMAS) begin : g_lemmas
     localparam int LIST_W = $clog2(NUM + 1) + 1;
     localparam int AR_DEPTH = 4;
     localparam int FIFO_DEPTH = 4;
-    localparam int AR_ID_LSB = ADDR_W - 6 + 4;  // queue entries are {id, line, qos}
+    localparam int AR_ADDR_LSB = 4;  // queue entries are {id, index, line, qos}
+    localparam int AR_IDX_LSB = AR_ADDR_LSB + ADDR_W - 6;
+    localparam int AR_ID_LSB = AR_IDX_LSB + IDX_W;
     localparam int FILL_IDX_LSB = LINE_W + 1;  // fill entries are {stream, index, data, error}
 
     function automatic logic [IDX_W-1:0] element(input int stream, input int position);
@@ -217,44 +257,69 @@ module axi_rd_check #(
       return cur;
     endfunction
 
-    logic [LIST_W-1:0] pending  [NUM_STREAMS];
-    logic [LIST_W-1:0] queued_ar[NUM_STREAMS];
-    logic [LIST_W-1:0] loading  [NUM_STREAMS];
-    logic [       7:0] occurs   [        NUM];
+    function automatic logic [FILL_IDX_LSB+IDX_W+STREAM_W-1:0] fill_entry(input int k);
+      return u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r)+k)%FIFO_DEPTH];
+    endfunction
+
+    function automatic logic [IDX_W+STREAM_W-1:0] lerr_entry(input int k);
+      return u_axi_rd.u_lerr_fifo.mem_r[(int'(u_axi_rd.u_lerr_fifo.rd_ptr_r)+k)%4];
+    endfunction
+
+    function automatic logic [AR_ID_LSB+AXI_ID_W-1:0] ar_entry(input int k);
+      return u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r)+k)%AR_DEPTH];
+    endfunction
+
+    logic [  LIST_W-1:0] pending     [NUM_STREAMS];
+    logic [  LIST_W-1:0] front       [NUM_STREAMS];
+    logic [  LIST_W-1:0] queued_ar   [NUM_STREAMS];
+    logic [         7:0] occurs      [        NUM];
+    logic [         7:0] in_queue    [        NUM];
+    logic                in_load     [        NUM];
+    logic                later       [        NUM];
+    logic [STREAM_W-1:0] later_stream[        NUM];
 
     always_comb begin
       for (int i = 0; i < NUM; i++) begin
-        occurs[i] = '0;
+        occurs[i]   = '0;
+        in_queue[i] = '0;
+        in_load[i]  = u_axi_rd.ar_load_r && (u_axi_rd.ar_load_idx_r == IDX_W'(i));
+        later[i]    = 1'b0;
+        later_stream[i] = '0;
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         logic [LIST_W-1:0] total;
         total = LIST_W'(u_axi_rd.queued_r[n]) + LIST_W'(u_axi_rd.outst_r[n]);
+        pending[n] = LIST_W'(u_axi_rd.rb_valid_r && (u_axi_rd.rb_id_r == AXI_ID_W'(n)) &&
+                             u_axi_rd.beat_r[n]);
+        front[n] = pending[n] + LIST_W'(ar_count_r[n]);
+        queued_ar[n] = '0;
         for (int p = 0; p < NUM; p++) begin
           if (LIST_W'(p) < total) begin
             occurs[element(n, p)] = occurs[element(n, p)] + 1'b1;
           end
+          if ((LIST_W'(p) >= front[n]) && (LIST_W'(p) < LIST_W'(u_axi_rd.outst_r[n]))) begin
+            later[element(n, p)] = 1'b1;
+            later_stream[element(n, p)] = STREAM_W'(n);
+          end
         end
-        pending[n] = LIST_W'(u_axi_rd.rb_valid_r && (u_axi_rd.rb_id_r == AXI_ID_W'(n)) &&
-                             u_axi_rd.beat_r[n]);
-        loading[n] = LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n)));
-        queued_ar[n] = '0;
       end
       for (int k = 0; k < AR_DEPTH; k++) begin
         if (k < int'(u_axi_rd.u_ar_fifo.count_r)) begin
-          queued_ar[u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W]] =
-              queued_ar[u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W]] + 1'b1;
+          in_queue[ar_entry(k) [AR_IDX_LSB+:IDX_W]] = in_queue[ar_entry(k) [AR_IDX_LSB+:IDX_W]] +
+              1'b1;
+          queued_ar[ar_entry(k) [AR_ID_LSB+:AXI_ID_W]] =
+              queued_ar[ar_entry(k) [AR_ID_LSB+:AXI_ID_W]] + 1'b1;
         end
       end
       for (int k = 0; k < 4; k++) begin
         if (k < int'(u_axi_rd.u_lerr_fifo.count_r)) begin
-          occurs[u_axi_rd.u_lerr_fifo.mem_r[(int'(u_axi_rd.u_lerr_fifo.rd_ptr_r) + k) % 4][IDX_W-1:0]] =
-              occurs[u_axi_rd.u_lerr_fifo.mem_r[(int'(u_axi_rd.u_lerr_fifo.rd_ptr_r) + k) % 4][IDX_W-1:0]] + 1'b1;
+          occurs[lerr_entry(k) [IDX_W-1:0]] = occurs[lerr_entry(k) [IDX_W-1:0]] + 1'b1;
         end
       end
       for (int k = 0; k < FIFO_DEPTH; k++) begin
         if (k < int'(u_axi_rd.u_fill_fifo.count_r)) begin
-          occurs[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]] =
-              occurs[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]] + 1'b1;
+          occurs[fill_entry(k) [FILL_IDX_LSB+:IDX_W]] =
+              occurs[fill_entry(k) [FILL_IDX_LSB+:IDX_W]] + 1'b1;
         end
       end
     end
@@ -270,12 +335,15 @@ module axi_rd_check #(
         assert (u_axi_rd.u_fill_fifo.count_r <= 3'(FIFO_DEPTH));
         assert (u_axi_rd.u_fill_fifo.wr_ptr_r ==
                 2'(u_axi_rd.u_fill_fifo.rd_ptr_r + u_axi_rd.u_fill_fifo.count_r));
+        assert (!u_axi_rd.ar_shown_r || (u_axi_rd.u_ar_fifo.count_r != '0));
 
         // ownership
         for (int i = 0; i < NUM; i++) begin
           assert (occurs[i] == 8'(u_axi_rd.check_busy_r[i]));
           assert (busy_r[i] == (u_axi_rd.check_busy_r[i] ||
                                 (u_axi_rd.rq_valid_r && (IDX_W'(u_axi_rd.rq_r.mshr) == IDX_W'(i)))));
+          // a read past the memory's part of its list is in exactly one of three places
+          assert ((8'(u_axi_rd.discard_r[i]) + in_queue[i] + 8'(in_load[i])) == 8'(later[i]));
         end
         if (u_axi_rd.rq_valid_r) begin
           assert (!u_axi_rd.check_busy_r[IDX_W'(u_axi_rd.rq_r.mshr)]);
@@ -288,11 +356,15 @@ module axi_rd_check #(
           logic [LIST_W-1:0] total;
           total = LIST_W'(u_axi_rd.queued_r[n]) + LIST_W'(u_axi_rd.outst_r[n]);
           assert (total <= LIST_W'(NUM));
-          assert (pending[n] + LIST_W'(ar_count_r[n]) + queued_ar[n] + loading[n] ==
-                  LIST_W'(u_axi_rd.outst_r[n]));
+          assert (front[n] <= LIST_W'(u_axi_rd.outst_r[n]));
           assert (beat_r[n] == (u_axi_rd.beat_r[n] ^ (u_axi_rd.rb_valid_r &&
                                                      (u_axi_rd.rb_id_r == AXI_ID_W'(n)))));
           assert (!beat_r[n] || (ar_count_r[n] != '0));
+          if (!u_axi_rd.stale_r[n]) begin
+            assert (front[n] + queued_ar[n] +
+                    LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n))) ==
+                    LIST_W'(u_axi_rd.outst_r[n]));
+          end
           for (int p = 0; p < NUM; p++) begin
             if (LIST_W'(p) < total) begin
               assert (u_axi_rd.u_addr_ram.g_model.mem_r[element(n, p)] ==
@@ -311,39 +383,45 @@ module axi_rd_check #(
           assert (u_axi_rd.rb_data_r[7:0] == line_r[u_axi_rd.head_r[u_axi_rd.rb_id_r]]);
         end
         if (u_axi_rd.ar_load_r) begin
-          assert (u_axi_rd.ar_rdata[7:0] == line_r[element(
-              int'(u_axi_rd.ar_load_id_r), int'(u_axi_rd.outst_r[u_axi_rd.ar_load_id_r])-1
-          )]);
+          assert (u_axi_rd.ar_rdata[7:0] == line_r[u_axi_rd.ar_load_idx_r]);
           assert (u_axi_rd.ar_rdata[ADDR_W-7:8] == '0);
+          assert (later_stream[u_axi_rd.ar_load_idx_r] == STREAM_W'(u_axi_rd.ar_load_id_r));
+          if (!u_axi_rd.stale_r[u_axi_rd.ar_load_id_r]) begin
+            assert (u_axi_rd.ar_load_idx_r ==
+                    element(int'(u_axi_rd.ar_load_id_r),
+                            int'(u_axi_rd.outst_r[u_axi_rd.ar_load_id_r]) - 1));
+          end
         end
 
-        // address queue, in order within each ID
+        // address queue, in list order within each ID while its stream is not stale
         for (int k = 0; k < AR_DEPTH; k++) begin
           if (k < int'(u_axi_rd.u_ar_fifo.count_r)) begin
-            logic [1:0] id;
+            logic [AXI_ID_W-1:0] id;
             int rank;
-            id = u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W];
+            id   = ar_entry(k) [AR_ID_LSB+:AXI_ID_W];
             rank = 0;
             for (int j = 0; j < AR_DEPTH; j++) begin
-              if ((j < k) && (u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + j) % AR_DEPTH][AR_ID_LSB+:AXI_ID_W] == id)) begin
+              if ((j < k) && (ar_entry(j) [AR_ID_LSB+:AXI_ID_W] == id)) begin
                 rank = rank + 1;
               end
             end
-            assert (u_axi_rd.u_ar_fifo.mem_r[(int'(u_axi_rd.u_ar_fifo.rd_ptr_r) + k) % AR_DEPTH][4+:ADDR_W-6] ==
-                    (ADDR_W - 6)'(line_r[element(
-                int'(id), int'(pending[id])+int'(ar_count_r[id])+rank
-            )]));
+            assert (ar_entry(
+                k
+            ) [AR_ADDR_LSB+:ADDR_W-6] == (ADDR_W - 6)'(line_r[ar_entry(
+                k
+            ) [AR_IDX_LSB+:IDX_W]]));
+            assert (later_stream[ar_entry(k) [AR_IDX_LSB+:IDX_W]] == STREAM_W'(id));
+            if (!u_axi_rd.stale_r[id] || ((k == 0) && u_axi_rd.ar_shown_r)) begin
+              assert (ar_entry(k) [AR_IDX_LSB+:IDX_W] == element(int'(id), int'(front[id]) + rank));
+            end
           end
         end
 
         // fill queue
         for (int k = 0; k < FIFO_DEPTH; k++) begin
-          if ((k < int'(u_axi_rd.u_fill_fifo.count_r)) &&
-              !u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][0]) begin
-            assert (u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][1+:8] ==
-                    line_r[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]]);
-            assert (u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][257+:8] ==
-                    line_r[u_axi_rd.u_fill_fifo.mem_r[(int'(u_axi_rd.u_fill_fifo.rd_ptr_r) + k) % FIFO_DEPTH][FILL_IDX_LSB+:IDX_W]]);
+          if ((k < int'(u_axi_rd.u_fill_fifo.count_r)) && !fill_entry(k) [0]) begin
+            assert (fill_entry(k) [1+:8] == line_r[fill_entry(k) [FILL_IDX_LSB+:IDX_W]]);
+            assert (fill_entry(k) [257+:8] == line_r[fill_entry(k) [FILL_IDX_LSB+:IDX_W]]);
           end
         end
       end

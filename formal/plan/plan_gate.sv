@@ -102,7 +102,7 @@ module plan_gate #(
     end
     if (u_planner.fp_done_valid) begin
       assume (u_planner.slot_valid_r[u_planner.fp_done_blk.stream][u_planner.fp_done_blk.seq[SLOT_W-1:0]]);
-      assume (u_planner.fp_busy_r[u_planner.fp_done_blk.stream][u_planner.fp_done_blk.seq[SLOT_W-1:0]]);
+      assume (u_planner.u_jobs.fp_busy_r[u_planner.fp_done_blk.stream][u_planner.fp_done_blk.seq[SLOT_W-1:0]]);
     end
   end
 
@@ -146,25 +146,25 @@ module plan_gate #(
             u_planner.act_cur_r.plane, u_planner.act_cur_r.luma_row, u_planner.act_cur_r.chroma_row)
     );
     assign e1_need = need_of(
-        u_planner.e1_trk_r.cursor.plane,
+        u_planner.u_lookup.e1_trk_r.cursor.plane,
         row_of(
-            u_planner.e1_trk_r.cursor.plane,
-            u_planner.e1_trk_r.cursor.luma_row,
-            u_planner.e1_trk_r.cursor.chroma_row)
+            u_planner.u_lookup.e1_trk_r.cursor.plane,
+            u_planner.u_lookup.e1_trk_r.cursor.luma_row,
+            u_planner.u_lookup.e1_trk_r.cursor.chroma_row)
     );
     assign e2_need = need_of(
-        u_planner.e2_trk_r.cursor.plane,
+        u_planner.u_lookup.e2_trk_r.cursor.plane,
         row_of(
-            u_planner.e2_trk_r.cursor.plane,
-            u_planner.e2_trk_r.cursor.luma_row,
-            u_planner.e2_trk_r.cursor.chroma_row)
+            u_planner.u_lookup.e2_trk_r.cursor.plane,
+            u_planner.u_lookup.e2_trk_r.cursor.luma_row,
+            u_planner.u_lookup.e2_trk_r.cursor.chroma_row)
     );
     assign e3_need = need_of(
-        u_planner.e3_trk_r.cursor.plane,
+        u_planner.u_lookup.e3_trk_r.cursor.plane,
         row_of(
-            u_planner.e3_trk_r.cursor.plane,
-            u_planner.e3_trk_r.cursor.luma_row,
-            u_planner.e3_trk_r.cursor.chroma_row)
+            u_planner.u_lookup.e3_trk_r.cursor.plane,
+            u_planner.u_lookup.e3_trk_r.cursor.luma_row,
+            u_planner.u_lookup.e3_trk_r.cursor.chroma_row)
     );
 
     always_comb begin
@@ -172,7 +172,7 @@ module plan_gate #(
         for (int n = 0; n < NUM_STREAMS; n++) begin
           assert (u_planner.rows_avail_r[n] == rows_prev_r[n]);
           for (int s = 0; s < LOOKAHEAD; s++) begin
-            assert (!(u_planner.fp_ready_r[n][s] && u_planner.fp_busy_r[n][s]));
+            assert (!(u_planner.fp_ready_r[n][s] && u_planner.u_jobs.fp_busy_r[n][s]));
           end
         end
         assert (!(u_planner.act_valid_r && u_planner.load_valid_r));
@@ -180,12 +180,12 @@ module plan_gate #(
                 || (load_need <= NEED_W'(u_planner.rows_avail_r[u_planner.load_stream_r])));
         assert (!u_planner.act_valid_r
                 || (act_need <= NEED_W'(u_planner.rows_avail_r[u_planner.act_stream_r])));
-        assert (!u_planner.e1_valid_r
-                || (e1_need <= NEED_W'(u_planner.rows_avail_r[u_planner.e1_trk_r.stream])));
-        assert (!u_planner.e2_valid_r
-                || (e2_need <= NEED_W'(u_planner.rows_avail_r[u_planner.e2_trk_r.stream])));
-        assert (!u_planner.e3_valid_r
-                || (e3_need <= NEED_W'(u_planner.rows_avail_r[u_planner.e3_trk_r.stream])));
+        assert (!u_planner.u_lookup.e1_valid_r
+                || (e1_need <= NEED_W'(u_planner.rows_avail_r[u_planner.u_lookup.e1_trk_r.stream])));
+        assert (!u_planner.u_lookup.e2_valid_r
+                || (e2_need <= NEED_W'(u_planner.rows_avail_r[u_planner.u_lookup.e2_trk_r.stream])));
+        assert (!u_planner.u_lookup.e3_valid_r
+                || (e3_need <= NEED_W'(u_planner.rows_avail_r[u_planner.u_lookup.e3_trk_r.stream])));
       end
     end
   end
