@@ -283,6 +283,10 @@ def main():
                   if os.path.normpath(f) not in measured]
     if unmeasured:
         print("no line or branch points in these lists: " + " ".join(unmeasured))
+    # A package holds no statements, but any other file without points was never measured.
+    for file in unmeasured:
+        if not file.endswith("_pkg.sv"):
+            failures.append(f"{file} has no line or branch point in any list")
 
     # PER LIST
     # Each list alone, over the RTL files that its testbench builds.
