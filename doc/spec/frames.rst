@@ -32,7 +32,8 @@ source's next SOF.
 The engine knows frames only by their SOF. A lost SOF pulse is not detected.
 The frame being written keeps its record and its buffer index, and
 ``o_rows_avail[n]`` of a stream that reads it follows ``i_rows_released[s]``
-down and up again, so the planner waits for the rows to be released once more
+down and up again, one cycle late as always (so in the cycle in which the count
+falls it still shows the higher count), so the planner waits for the rows to be released once more
 and then reads them from the buffer of the record. If the count does not rise
 for ``prod_timeout`` cycles while the planner waits, the frame is dropped with
 ``ERR_PROD_TIMEOUT``. The next SOF that arrives starts a new frame as usual.

@@ -745,12 +745,21 @@ module kv_sched_frame
                    |-> queue_rec_r.cfg == i_pend_src)
   else $error("stream %0d: source record differs from the source bank committed with it", STREAM);
 
-  // The planner reads no row that this count does not cover, so it must never pass
-  // the producer's count of the frame while that frame is being written.
+  // The planner reads no row that this count does not cover, so it must be the
+  // producer's count of the cycle before while the frame is being written. A
+  // count that falls without an SOF (a lost pulse) is followed one cycle late.
+  logic [ROW_CNT_W-1:0] released_d_r;
+  logic                 live_d_r;
+
+  always_ff @(posedge i_clk) begin
+    released_d_r <= i_rows_released[frame_source_r];
+    live_d_r     <= running && frame_live;
+  end
+
   a_rows_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   running && frame_live |-> rows_avail_r <= i_rows_released[frame_source_r])
-  else $error("stream %0d: rows available above the rows released", STREAM);
+                   live_d_r |-> rows_avail_r == released_d_r)
+  else $error("stream %0d: rows available differ from the rows released", STREAM);
 
   a_begin_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_rd_busy && !i_mshr_busy)
