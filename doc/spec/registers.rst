@@ -886,10 +886,9 @@ periods. The mounting matrices keep their identity reset values.
 
 The give-up limit must be longer than the longest wait of any stream for its
 horizon, or that stream's vertex rows give up and take the newest orientation.
-Here the longest wait is the first vertex row of stream 2, whose nominal row
-lies about 258 source rows into the frame and whose lead is -360,000 ticks, so
-it waits about 258 x 2,304 + 360,000 = 954,432 cycles after its SOF stamp. The
-example sets 1,441,792 cycles (4.0 ms), which leaves room above that.
+Mesh (Viewfinder lead) gives these waits. In this example the frame query of
+stream 2 waits longest, up to 768,800 cycles, and the example sets 1,000,000
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -913,8 +912,8 @@ example sets 1,441,792 cycles (4.0 ms), which leaves room above that.
      - round(2^48 / 360e6)
    * - ``0x118``
      - ``IMU_GIVEUP_LIMIT``
-     - ``0x0016_0000``
-     - 1,441,792 cycles, 4.0 ms
+     - ``0x000F_4240``
+     - 1,000,000 cycles, 2.8 ms
 
 Source 0
 ^^^^^^^^
@@ -985,16 +984,15 @@ Streams 1 and 2
 ^^^^^^^^^^^^^^^
 
 Stream 1 is the viewfinder. It runs on the external 120 Hz trigger, so one
-frame in two re-reads a complete source frame. Its token bucket gives a block
-every 1,500 cycles, against the 1,953 cycles per block that 1,536 blocks in
-1/120 s need, and it owns six cache ways. Its lead follows the viewfinder rule
+frame in two re-reads a complete source frame. Its token bucket holds 16
+tokens, a whole band, and gives a block every 1,500 cycles, by the viewfinder
+bucket rule of Frames (Issue arbitration), and it owns six cache ways. Its lead follows the viewfinder rule
 of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of
 1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must
 be at least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
 programs 406 line times, 935,424 ticks. Stream 2 runs on the source SOF, owns
 the other two ways and waits 1 ms past each row for real gyro data (negative
-lead). Both
-read windows cover the three source buffers, from ``0x8000_0000`` to
+lead). Both read windows cover the three source buffers, from ``0x8000_0000`` to
 ``0x86C0_0000``. The output of stream 1 is placed at ``0xA000_0000`` in two
 buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
 ``0x180_0000`` bytes with a pitch of 7680. The smoothing table is the same for
@@ -1037,9 +1035,9 @@ both streams.
      - ``0x0081_00E6``
      - margin_y, margin_x
    * - ``STM_SCHED`` (+0x1C)
-     - ``0x05DC_0840``
+     - ``0x05DC_1040``
      - ``0x0000_0180``
-     - period 1500, depth 8, weight 64 (stream 1), depth 1, weight 128 (stream 2)
+     - period 1500, depth 16, weight 64 (stream 1), depth 1, weight 128 (stream 2)
    * - ``STM_CACHE`` (+0x20)
      - ``0x0030_603F``
      - ``0x0010_40C0``
