@@ -101,6 +101,10 @@ module kv_planner
   logic [SLOT_IDX_W-1:0] wb_slot_r;
   cursor_t wb_cur_r;
   logic wb_issued_r;
+  logic wb_seen_r;  // the slot took its cursor in the cycle before
+  logic [STREAM_W-1:0] wb_seen_stream_r;
+  logic [SLOT_IDX_W-1:0] wb_seen_slot_r;
+  logic ready_row_r[NUM_STREAMS][SLOTS];  // row under the cursor released, a cycle old
 
   // AGE ORDER
   function automatic logic [SLOT_IDX_W-1:0] age_of(input logic [SLOT_IDX_W-1:0] slot,
@@ -158,6 +162,7 @@ module kv_planner
   logic [SLOT_IDX_W-1:0] load_slot_r;
   logic                  walkable      [NUM_STREAMS][SLOTS];
   logic                  waiting       [NUM_STREAMS][SLOTS];
+  logic                  ready_row     [NUM_STREAMS][SLOTS];
   logic                  sel_valid_r;
   logic [  STREAM_W-1:0] sel_stream_r;
   logic [SLOT_IDX_W-1:0] sel_slot_r;
@@ -167,18 +172,33 @@ module kv_planner
     for (int n = 0; n < NUM_STREAMS; n++) begin
       for (int s = 0; s < SLOTS; s++) begin
         logic engaged;
-        logic ready_row;
         engaged   = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
                  || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
+                 || (wb_seen_r && (wb_seen_stream_r == STREAM_W'(n)) && (wb_seen_slot_r == SLOT_IDX_W'(s)))
                  || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
-        ready_row = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
-                           cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
+        ready_row[n][s] = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
+                                 cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
         walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
-                      && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row
+                      && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row_r[n][s]
                       && !rows_fell[n]
                       && !i_stream_drop[n];
         waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
-                      && !ready_row;
+                      && !ready_row[n][s];
+      end
+    end
+  end
+
+  // The walk choice takes the row check a cycle late, which only delays it: a
+  // slot stays engaged for a cycle after it took a cursor, and a walk checks its
+  // row again in every step.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!i_rst_n) begin
+          ready_row_r[n][s] <= 1'b0;
+        end else begin
+          ready_row_r[n][s] <= ready_row[n][s];
+        end
       end
     end
   end
@@ -364,9 +384,13 @@ module kv_planner
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_valid_r <= 1'b0;
+      wb_seen_r  <= 1'b0;
     end else begin
       wb_valid_r <= (step_ok && stop) || act_pause;
+      wb_seen_r  <= wb_valid_r;
     end
+    wb_seen_stream_r <= wb_stream_r;
+    wb_seen_slot_r   <= wb_slot_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -500,13 +524,23 @@ module kv_planner
     end
   end
 
+  // The slot is freed when it is found, and its block is read a cycle later;
+  // a block dispatched into the slot in that cycle is written only after the read.
+  logic                  done_found_r;
+  logic [  STREAM_W-1:0] done_stream_r;
+  logic [SLOT_IDX_W-1:0] done_slot_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      done_found_r      <= 1'b0;
       o_walk_done_valid <= 1'b0;
     end else begin
-      o_walk_done_valid <= done_found;
+      done_found_r      <= done_found;
+      o_walk_done_valid <= done_found_r && !i_stream_drop[done_stream_r];
     end
-    o_walk_done <= slot_blk_r[done_stream][done_slot];
+    done_stream_r <= done_stream;
+    done_slot_r   <= done_slot;
+    o_walk_done   <= slot_blk_r[done_stream_r][done_slot_r];
   end
 
   // SLOT UPDATES
