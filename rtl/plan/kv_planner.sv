@@ -72,8 +72,8 @@ module kv_planner
   end
 
   // A released count normally only grows, but a lost SOF makes it fall. A
-  // stream whose count fell in this cycle sends nothing, because the count of
-  // the cycle before is no longer a bound.
+  // walk of a stream whose count fell in this cycle sends nothing, because the
+  // count of the cycle before is no longer a bound.
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       rows_fell[n] = i_rows_avail[n] < rows_avail_r[n];
@@ -180,7 +180,6 @@ module kv_planner
                                  cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
         walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
                       && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row_r[n][s]
-                      && !rows_fell[n]
                       && !i_stream_drop[n];
         waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
                       && !ready_row[n][s];
@@ -306,7 +305,7 @@ module kv_planner
   assign load_ok      = load_valid_r && !load_refused && !i_stream_drop[load_stream_r]
                      && slot_valid_r[load_stream_r][load_slot_r] && !retry_r[load_stream_r][load_slot_r]
                      && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r]
-                     && !fp_err_r[load_stream_r] && !rows_fell[load_stream_r];
+                     && !fp_err_r[load_stream_r];
 
   // The row under the cursor is checked again in every step, so a walk pauses
   // at its current line when the released count has fallen below it.
