@@ -70,15 +70,33 @@ module kv_wr_addr
   end
 
   // The start of each stream's buffer and plane is formed from the registered settings, off the
-  // burst path.
+  // burst path. The settings hold from a frame start until long after, so the two 40-bit sums are
+  // taken in halves over two cycles, the carry of the low half being registered between them.
+  localparam int HALF_W = ADDR_W / 2;
+
   logic [33:0] buf_off_r[NUM_STREAMS];  // start of each stream's output buffer
+  logic [HALF_W:0] luma_low_r[NUM_STREAMS];  // low half of the luma start, with its carry
+  logic [HALF_W:0] chroma_low_r[NUM_STREAMS];
   logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS][2];  // by plane
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [ADDR_W-1:0] offset;
+      logic [ADDR_W-1:0] chroma;
+      offset = ADDR_W'(buf_off_r[n]);
+      chroma = ADDR_W'(cfg_r[n].dst_chroma_offset);
       buf_off_r[n] <= 34'(i_dst_buf[n]) * 34'(cfg_r[n].dst_stride);
-      plane_base_r[n][0] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]);
-      plane_base_r[n][1] <= plane_base_r[n][0] + ADDR_W'(cfg_r[n].dst_chroma_offset);
+      luma_low_r[n] <= {1'b0, cfg_r[n].dst_base[HALF_W-1:0]} + {1'b0, offset[HALF_W-1:0]};
+      plane_base_r[n][0] <= {
+        cfg_r[n].dst_base[ADDR_W-1:HALF_W] + offset[ADDR_W-1:HALF_W] + HALF_W'(luma_low_r[n][HALF_W]),
+        luma_low_r[n][HALF_W-1:0]
+      };
+      chroma_low_r[n] <= {1'b0, plane_base_r[n][0][HALF_W-1:0]} + {1'b0, chroma[HALF_W-1:0]};
+      plane_base_r[n][1] <= {
+        plane_base_r[n][0][ADDR_W-1:HALF_W] + chroma[ADDR_W-1:HALF_W]
+            + HALF_W'(chroma_low_r[n][HALF_W]),
+        chroma_low_r[n][HALF_W-1:0]
+      };
     end
   end
 
