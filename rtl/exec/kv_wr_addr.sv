@@ -114,6 +114,11 @@ module kv_wr_addr
   logic [ADDR_W-1:0] b_addr_r;
   logic b_inside_r;
   logic aw_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // the skip flag of a burst on AW is never read, AW cannot be withdrawn
+  bq_entry_t aw_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic aw_zero_r;
   logic a_go;
   logic b_go;
   logic b_free;
@@ -239,70 +244,39 @@ module kv_wr_addr
   assign b_issue = b_go && !b_skip;
 
   // stage C: AW channel
-  // Bursts wait for AW in a queue of two, whose room is a registered count, so that AWREADY
-  // reaches only the queue and the W queue. A burst enters only with a W queue entry kept for it,
-  // so the handshake always has somewhere to go.
-  localparam int AWQ_DEPTH = 2;
-
-  typedef struct packed {
-    burst_t            burst;
-    logic [ADDR_W-1:0] addr;
-    logic [3:0]        qos;
-    logic              zero;   // stream dropped, strobes cleared
-  } aw_entry_t;
-
-  aw_entry_t       awq_r       [AWQ_DEPTH];
-  logic            awq_head_r;
-  logic            awq_tail_r;
-  logic      [1:0] awq_count_r;
-  aw_entry_t       aw_head;
-
-  assign aw_head = awq_r[awq_head_r];
+  // A burst enters the AW stage only with a W queue entry kept for it, so the handshake always
+  // has somewhere to go. It enters only an empty AW stage, so that AWREADY, which arrives late,
+  // reaches only this stage and the W queue. This allows one AW every two cycles, which bursts of
+  // two or more beats do not notice.
   assign aw_fire = aw_valid_r && i_axi_awready;
-  assign aw_free = (awq_count_r != 2'(AWQ_DEPTH));
-  assign aw_room = (32'(i_wq_count) + 32'(awq_count_r)) < WQ_DEPTH;
+  assign aw_free = !aw_valid_r;
+  assign aw_room = (32'(i_wq_count) + 32'(aw_valid_r)) < WQ_DEPTH;
 
   always_ff @(posedge i_clk) begin
-    logic [1:0] count;
     if (!i_rst_n) begin
-      awq_head_r  <= 1'b0;
-      awq_tail_r  <= 1'b0;
-      awq_count_r <= '0;
-      aw_valid_r  <= 1'b0;
-    end else begin
-      count = awq_count_r + 2'(b_issue) - 2'(aw_fire);
-      if (b_issue) begin
-        awq_tail_r <= !awq_tail_r;
-      end
-      if (aw_fire) begin
-        awq_head_r <= !awq_head_r;
-      end
-      awq_count_r <= count;
-      aw_valid_r  <= (count != '0);
+      aw_valid_r <= 1'b0;
+    end else if (b_issue) begin
+      aw_valid_r <= 1'b1;
+    end else if (aw_fire) begin
+      aw_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < AWQ_DEPTH; e++) begin
-      // AW cannot be withdrawn, so a burst of a dropped stream goes out with its strobes cleared
-      if (i_stream_drop[awq_r[e].burst.stream]) begin
-        awq_r[e].zero <= 1'b1;
-      end
-    end
     if (b_issue) begin
-      awq_r[awq_tail_r].burst <= b_r.burst;
-      awq_r[awq_tail_r].addr <= b_addr_r;
-      awq_r[awq_tail_r].qos   <= (cfg_r[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW
-                                                                                 : QOS_BULK;
-      awq_r[awq_tail_r].zero <= 1'b0;
+      aw_r <= b_r;
+      o_axi_awaddr <= b_addr_r;
+      o_axi_awqos <= (cfg_r[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW : QOS_BULK;
+      aw_zero_r <= 1'b0;
+    end else if (aw_valid_r && i_stream_drop[aw_r.burst.stream]) begin
+      // AW cannot be withdrawn, so the burst goes out with its strobes cleared
+      aw_zero_r <= 1'b1;
     end
   end
 
   assign o_axi_awvalid = aw_valid_r;
-  assign o_axi_awid    = aw_head.burst.stream;
-  assign o_axi_awaddr  = aw_head.addr;
-  assign o_axi_awqos   = aw_head.qos;
-  assign o_axi_awlen   = 8'(aw_head.burst.beats);
+  assign o_axi_awid    = aw_r.burst.stream;
+  assign o_axi_awlen   = 8'(aw_r.burst.beats);
   assign o_axi_awsize  = 3'd5;
   assign o_axi_awburst = 2'b01;
   assign o_axi_awcache = 4'b0011;
@@ -358,8 +332,8 @@ module kv_wr_addr
   assign o_skip       = b_go && b_skip;
   assign o_skip_burst = b_r.burst;
   assign o_aw_fire    = aw_fire;
-  assign o_aw_burst   = aw_head.burst;
-  assign o_aw_zero    = aw_head.zero;
+  assign o_aw_burst   = aw_r.burst;
+  assign o_aw_zero    = aw_zero_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
