@@ -221,7 +221,8 @@ Responses and written rows
 Write responses return in order per ID, and the writer keeps the bursts of
 each stream in a queue of 32 in issue order. A stream with 32 bursts
 outstanding holds the AW channel until a response arrives. ``o_axi_bready`` is
-high whenever the writer is out of reset.
+high whenever the writer is out of reset. A response is registered before it is
+used, so the outputs below change two cycles after its handshake.
 
 * ``o_blk_written`` reports a block when the response of its last burst
   (chroma row ``R/2 - 1``) arrives. Because responses of a stream are in

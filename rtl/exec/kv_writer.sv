@@ -327,6 +327,25 @@ module kv_writer
   end
 
 
+  // WRITE RESPONSE REGISTER
+  // A response is registered before use, because the B channel arrives late in the cycle.
+  logic                b_taken_r;
+  logic [AXI_ID_W-1:0] b_id_r;
+  logic [         1:0] b_resp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_taken_r <= 1'b0;
+    end else begin
+      b_taken_r <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_id_r   <= i_axi_bid;
+    b_resp_r <= i_axi_bresp;
+  end
+
   // ADDRESS STAGES
   logic     [         BUF_IDX_W-1:0] dst_buf    [NUM_STREAMS];
   logic     [$clog2(WQ_DEPTH+1)-1:0] wq_count;
@@ -370,10 +389,10 @@ module kv_writer
       .o_axi_awqos   (o_axi_awqos),
       .o_axi_awvalid (o_axi_awvalid),
       .i_axi_awready (i_axi_awready),
-      .i_axi_bid     (i_axi_bid),
-      .i_axi_bresp   (i_axi_bresp),
-      .i_axi_bvalid  (i_axi_bvalid),
-      .i_axi_bready  (o_axi_bready),
+      .i_axi_bid     (b_id_r),
+      .i_axi_bresp   (b_resp_r),
+      .i_axi_bvalid  (b_taken_r),
+      .i_axi_bready  (1'b1),
       .o_wr_err_valid(o_wr_err_valid),
       .o_wr_err_code (o_wr_err_code)
   );
@@ -423,9 +442,9 @@ module kv_writer
       .i_row_bursts       (bq_push_n),
       .i_asm_open         (asm_open_r),
       .i_asm_stream       (asm_stream_r),
-      .i_axi_bid          (i_axi_bid),
-      .i_axi_bresp        (i_axi_bresp),
-      .i_axi_bvalid       (i_axi_bvalid),
+      .i_axi_bid          (b_id_r),
+      .i_axi_bresp        (b_resp_r),
+      .i_axi_bvalid       (b_taken_r),
       .o_axi_bready       (o_axi_bready),
       .o_blk_written_valid(o_blk_written_valid),
       .o_blk_written      (o_blk_written),
