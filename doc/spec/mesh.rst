@@ -239,9 +239,9 @@ of the following hold:
 
 * the frame's ``fo`` has been accepted and rows ``0`` to ``j - 1`` are stored;
 * ``j < i_mesh_free[n] + 4``, so its ring slot ``j mod 4`` is free;
-* ``rs_en`` is clear, or ``i_newest_stamp[source] >= H(j)`` (unsigned) in the
-  cycle before (the test is registered), or the row has been otherwise ready
-  for ``giveup_limit`` cycles.
+* ``rs_en`` is clear, or ``i_newest_stamp[source] >= H(j)`` (unsigned) two
+  cycles before (the stamp and the test are registered), or the row has been
+  otherwise ready for ``giveup_limit`` cycles.
 
 The row's queries carry ``give_up = 1`` exactly when the third condition was met
 by the wait limit alone. The wait is counted per stream from the first cycle in

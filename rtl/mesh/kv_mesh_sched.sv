@@ -59,6 +59,8 @@ module kv_mesh_sched
   logic                stamp_ok_r [NUM_STREAMS];
   logic                waited_out [NUM_STREAMS];
   logic                ready      [NUM_STREAMS];
+  logic                ready_r    [NUM_STREAMS];
+  logic                give_up_r  [NUM_STREAMS];
   logic                pick       [NUM_STREAMS];
   logic                h_issue    [NUM_STREAMS];
   logic                h_done     [NUM_STREAMS];
@@ -82,8 +84,22 @@ module kv_mesh_sched
                          && (ROW_W'(next_row_r[n]) < row_limit);
     assign stamp_ok[n] = stamp_ok_r[n];
     assign waited_out[n] = (wait_r[n] >= i_imu_cfg.giveup_limit);
-    assign ready[n]      = slot_free[n] && h_valid_r[n]
-                         && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
+
+    // Readiness is registered, so the job choice starts from flops. A pick, a
+    // drop or a new frame clears the horizon or the stream in the same cycle,
+    // which masks a registered ready row that is no longer ready.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ready_r[n]   <= 1'b0;
+        give_up_r[n] <= 1'b0;
+      end else begin
+        ready_r[n]   <= slot_free[n] && h_valid_r[n]
+                      && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
+        give_up_r[n] <= i_stream_cfg[n].rs_en && !stamp_ok[n];
+      end
+    end
+
+    assign ready[n] = ready_r[n] && h_valid_r[n] && active_r[n];
   end
 
   // JOB CHOICE
@@ -127,7 +143,7 @@ module kv_mesh_sched
       job_r.vrow     <= next_row_r[best];
       job_r.frame_id <= frame_id_r[best];
       job_r.horizon  <= horizon_r[best];
-      job_r.give_up  <= i_stream_cfg[best].rs_en && !stamp_ok[best];
+      job_r.give_up  <= give_up_r[best];
     end
   end
 
@@ -223,11 +239,12 @@ module kv_mesh_sched
   end
 
   // nominal row
-  // Each stage reads the fields it needs from the shared records.
-  // verilator lint_off UNUSEDSIGNAL
-  h_tag_t                      h1_tag;
-  stream_cfg_t                 h1_cfg;
-  // verilator lint_on UNUSEDSIGNAL
+  // The record fields of the stage are selected a cycle ahead, by the tag one
+  // stage behind, so the row sum starts from flops.
+  logic        [ STREAM_W-1:0] h0_stream;
+  logic signed [         23:0] h1_crop_y_r;
+  logic        [         15:0] h1_margin_y_r;
+  logic        [  SRC_Y_W-1:0] h1_height_r;
   logic signed [         34:0] yc_q17;
   logic signed [NOMINAL_W+3:0] row_floor;
   logic signed [NOMINAL_W+3:0] row_margin;
@@ -235,12 +252,18 @@ module kv_mesh_sched
   logic                        h2_valid_r;
   logic        [  SRC_Y_W-1:0] h2_nominal_r;
 
-  assign h1_tag     = h_tag_line_r[MUL_LAT-1];
-  assign h1_cfg     = i_stream_cfg[h1_tag.stream];
-  assign yc_q17     = 35'($signed({h1_cfg.crop_y, 9'd0})) + 35'(h1_p) - 35'(1 << 16);
+  assign h0_stream = h_tag_line_r[MUL_LAT-2].stream;
+
+  always_ff @(posedge i_clk) begin
+    h1_crop_y_r   <= i_stream_cfg[h0_stream].crop_y;
+    h1_margin_y_r <= i_stream_cfg[h0_stream].margin_y;
+    h1_height_r   <= i_frame[h0_stream].src.height;
+  end
+
+  assign yc_q17     = 35'($signed({h1_crop_y_r, 9'd0})) + 35'(h1_p) - 35'(1 << 16);
   assign row_floor  = (NOMINAL_W + 4)'(yc_q17 >>> 17);
-  assign row_margin = row_floor + (NOMINAL_W + 4)'(h1_cfg.margin_y);
-  assign row_last   = (NOMINAL_W + 4)'(i_frame[h1_tag.stream].src.height) - 1'b1;
+  assign row_margin = row_floor + (NOMINAL_W + 4)'(h1_margin_y_r);
+  assign row_last   = (NOMINAL_W + 4)'(h1_height_r) - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -404,17 +427,23 @@ module kv_mesh_sched
       end
     end
 
-    // The horizon test is registered and compares the newest stamp with the
-    // horizon that the row holds in the next cycle.
+    // The newest stamp of the stream's source is registered, and the horizon
+    // test compares it with the horizon that the row holds in the next cycle,
+    // so the test sees the stamp of two cycles before.
     logic [STAMP_W-1:0] horizon_nxt;
+    logic [STAMP_W-1:0] source_newest_r;
 
     assign horizon_nxt = take_result ? h5_horizon_r : horizon_r[n];
+
+    always_ff @(posedge i_clk) begin
+      source_newest_r <= i_newest_stamp[i_stream_cfg[n].source];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stamp_ok_r[n] <= 1'b0;
       end else begin
-        stamp_ok_r[n] <= (i_newest_stamp[i_stream_cfg[n].source] >= horizon_nxt);
+        stamp_ok_r[n] <= (source_newest_r >= horizon_nxt);
       end
     end
 
