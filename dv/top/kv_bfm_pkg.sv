@@ -471,6 +471,7 @@ package kv_bfm_pkg;
     int     ring_count = 3;
     int     exposure = 2000;  // ticks between row-0 exposure start and the SOF
     bit     enabled = 0;
+    bit     stop_at_end = 0;  // stop once the frame being written is complete
     longint stall_from = -1;
     longint stall_until = -1;
 
@@ -491,12 +492,14 @@ package kv_bfm_pkg;
     // First SOF after the given number of cycles.
     function void start(int delay);
       enabled = 1;
+      stop_at_end = 0;
       next_event = cycle + delay;
     endfunction
 
     // First SOF when the timebase reaches a value, so runs after a reset line up.
     function void start_at(longint at_timebase);
       enabled = 1;
+      stop_at_end = 0;
       next_event = cycle + (at_timebase - longint'(vif.timebase));
     endfunction
 
@@ -509,6 +512,7 @@ package kv_bfm_pkg;
       rows = 0;
       writing = 0;
       enabled = 0;
+      stop_at_end = 0;
       buffer = -1;
       stall_from = -1;
       stall_until = -1;
@@ -531,6 +535,10 @@ package kv_bfm_pkg;
           continue;
         end
         if (cycle < next_event) continue;
+        if (!writing && stop_at_end) begin
+          enabled = 0;
+          continue;
+        end
         if (!writing) begin
           kv_src_frame frame;
           buffer = (buffer + 1) % ring_count;
@@ -558,6 +566,7 @@ package kv_bfm_pkg;
           vif.rows_released[src] <= 13'(rows);
           if (rows == height) begin
             writing = 0;
+            if (stop_at_end) enabled = 0;
             frames[$].complete = 1;
             complete_buffer[buffer] = 1;
             next_event = cycle + vblank;
@@ -655,6 +664,8 @@ package kv_bfm_pkg;
     real    pan_z[$];
     int     gap_at[$];  // sample numbers at which samples go missing
     int     gap_len[$];
+    int     burst_at[$];  // samples held back and then sent back to back
+    int     burst_len[$];
     int     delay_max = 3;  // cycles a sample may wait before TVALID
     bit     enabled = 0;
     longint origin = 0;
@@ -705,6 +716,21 @@ package kv_bfm_pkg;
       return value;
     endfunction
 
+    function void add_burst(int at_sample, int length);
+      burst_at.push_back(at_sample);
+      burst_len.push_back(length);
+    endfunction
+
+    // A held sample becomes due with the first sample after its burst.
+    function longint due_at(int sample);
+      longint due;
+      due = origin + longint'(sample) * period + ((sample * 7919) % (delay_max + 1));
+      foreach (burst_at[k])
+        if (sample >= burst_at[k] && sample < burst_at[k] + burst_len[k])
+          due = origin + longint'(burst_at[k] + burst_len[k]) * period;
+      return due;
+    endfunction
+
     function bit missing(int sample);
       foreach (gap_at[k]) if (sample >= gap_at[k] && sample < gap_at[k] + gap_len[k]) return 1;
       return 0;
@@ -731,7 +757,7 @@ package kv_bfm_pkg;
         @(posedge vif.clk);
         if (!enabled) continue;
         // Jitter is a function of the sample number, so a run replays exactly after a reset.
-        due = origin + longint'(number) * period + ((number * 7919) % (delay_max + 1));
+        due = due_at(number);
         if (longint'(pvif.timebase) < due) continue;
         if (missing(number)) begin
           number++;
