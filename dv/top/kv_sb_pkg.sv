@@ -44,6 +44,14 @@ package kv_sb_pkg;
     int             bands_done;
     longint         band_cycle[$];
     int             output_crc;
+    kv_frame_set    images;  // source frames of the record, when a frame rule chose them
+  endclass
+
+  // Optional rule for the bank and source settings a frame runs with, for tests that commit
+  // under running streams. It sets cfg, src and images of the frame it is given.
+  virtual class kv_frame_rule;
+    pure virtual function void begin_frame(int n, frame_t record, longint cycle,
+                                           kv_frame_state frame);
   endclass
 
   class kv_scoreboard extends kv_axi_observer;
@@ -59,6 +67,7 @@ package kv_sb_pkg;
     kv_stream_config   pending_cfg[4];
     kv_stream_config   active_cfg[4];
     kv_imu_config      imu_cfg;
+    kv_frame_rule      frame_rule;
 
     // observation state
     int            imu_fed = 0;
@@ -338,7 +347,7 @@ package kv_sb_pkg;
       if (current[n] != null && !current[n].checked && !current[n].dropped)
         kv_report::error($sformatf("stream %0d began frame %0d before frame %0d was written",
                                    n, record.frame_id, current[n].record.frame_id));
-      if (pending_cfg[n] != null) begin
+      if (frame_rule == null && pending_cfg[n] != null) begin
         active_cfg[n] = pending_cfg[n];
         pending_cfg[n] = null;
       end
@@ -355,11 +364,12 @@ package kv_sb_pkg;
       frame.dropped = 0;
       frame.bands_done = 0;
       current[n] = frame;
+      if (frame_rule != null) frame_rule.begin_frame(n, record, cycle, frame);
       if (frame.cfg == null) begin
         kv_report::error($sformatf("stream %0d began a frame with no committed bank", n));
         return;
       end
-      frame.src = src_cfg[frame.cfg.source];
+      if (frame.src == null) frame.src = src_cfg[frame.cfg.source];
       kv_report::check(record.running == 1'b0 || record.running == 1'b1, "frame record known");
       kv_report::check(record.frame_id == 8'(frames_begun[n]),
                        $sformatf("stream %0d frame_id %0d, expected %0d", n, record.frame_id,
@@ -509,7 +519,7 @@ package kv_sb_pkg;
         kv_report::error($sformatf("read of stream %0d at 0x%010h with no configuration", id, addr));
         return;
       end
-      src = src_cfg[cfg.source];
+      src = (current[id] != null && current[id].src != null) ? current[id].src : src_cfg[cfg.source];
       kv_report::check(addr >= cfg.rd_win_lo && addr + 64 <= cfg.rd_win_hi,
                        $sformatf("stream %0d read 0x%010h outside its read window", id, addr));
       if (addr < src.base) begin
@@ -694,7 +704,8 @@ package kv_sb_pkg;
                                    frame.stream, frame.record.frame_id));
         return;
       end
-      src = frames[frame.cfg.source].planes[frame.record.src_buf];
+      src = (frame.images != null) ? frame.images.planes[frame.record.src_buf] :
+          frames[frame.cfg.source].planes[frame.record.src_buf];
       base = out_base(frame);
       bps = frame.src.p010 ? 2 : 1;
       max_value = frame.src.p010 ? 1023 : 255;
