@@ -6,5 +6,6 @@ dv/top/kv_tb_if.sv
 dv/top/kv_bfm_pkg.sv
 dv/top/kv_reg_pkg.sv
 dv/top/kv_sb_pkg.sv
+dv/top/kv_rand_pkg.sv
 +incdir+dv/top
 dv/top/tb_eis.sv
