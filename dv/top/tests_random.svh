@@ -1,6 +1,591 @@
+  // RANDOM REGRESSION STATE
+  localparam bit [39:0] SRC0_ALT_BASE = 40'h00_1800_0000;
+
+  kv_rand_pkg::kv_bank_model    rand_banks;
+  kv_rand_pkg::kv_port_check    rand_ports;
+  kv_rand_pkg::kv_cg_rand_event rand_events = new();
+  kv_rand_pkg::kv_rand_env      rand_env;
+  kv_stream_config              rand_cfg[4];
+  kv_frame_set                  rand_images[2];
+  int                           rand_source_of[4];
+  bit [7:0]                     rand_masks[4];
+  int                           rand_config_drops[4];
+  int                           rand_last_error[4];
+  int                           rand_overrun_drops[4];
+  int                           rand_events_base[4];
+  longint                       rand_period[2];
+  kv_frame_state                rand_may_overrun[$];
+  kv_frame_state                rand_drops_seen[$];
+  bit                           rand_illegal_stream[4];
+  kv_frame_set                  rand_nv12_set;
+  int                           rand_line_min[2] = '{176, 176};
+  int                           rand_line_max[2] = '{256, 256};
+  int                           rand_zero_margin[4] = '{-1, -1, -1, -1};
+
+  task automatic rand_attach();
+    rand_banks = new(sb);
+    sb.frame_rule = rand_banks;
+    rand_ports = new(axi, sb, mem);
+    foreach (rand_config_drops[n]) begin
+      rand_config_drops[n] = 0;
+      rand_last_error[n] = 0;
+      rand_overrun_drops[n] = 0;
+      rand_illegal_stream[n] = 0;
+    end
+    fork
+      rand_ports.run();
+      rand_watch_drops();
+    join_none
+  endtask
+
+  function automatic bit rand_listed(kv_frame_state list[$], kv_frame_state frame);
+    foreach (list[k]) if (list[k] == frame) return 1;
+    return 0;
+  endfunction
+
+  // An SOF into the buffer that a running frame reads allows that frame, and only that frame,
+  // to drop with ERR_OVERRUN.
+  task automatic rand_watch_drops();
+    int seen[2];
+    seen[0] = producer[0].frames.size();
+    seen[1] = producer[1].frames.size();
+    forever begin
+      @(posedge clk);
+      for (int s = 0; s < 2; s++) begin
+        if (producer[s].frames.size() < seen[s]) seen[s] = 0;
+        while (seen[s] < producer[s].frames.size()) begin
+          kv_src_frame started;
+          started = producer[s].frames[seen[s]];
+          seen[s]++;
+          for (int n = 0; n < 4; n++)
+            if (sb.current[n] != null && sb.current[n].cfg != null && sb.current[n].cfg.source == s &&
+                !sb.current[n].checked && !sb.current[n].dropped &&
+                int'(sb.current[n].record.src_buf) == started.buffer)
+              rand_may_overrun.push_back(sb.current[n]);
+        end
+      end
+      for (int n = 0; n < 4; n++)
+        if (sb.current[n] != null && sb.current[n].dropped && !rand_listed(rand_drops_seen, sb.current[n])) begin
+          rand_drops_seen.push_back(sb.current[n]);
+          kv_report::check(rand_listed(rand_may_overrun, sb.current[n]),
+                           $sformatf("stream %0d dropped frame %0d in cycle %0d with no overrun of its buffer and no fault injected",
+                                     n, sb.current[n].record.frame_id, cycle));
+          rand_overrun_drops[n]++;
+          rand_last_error[n] = int'(ERR_OVERRUN);
+          rand_events.sample(kv_rand_pkg::EV_OVERRUN_DROP);
+        end
+    end
+  endtask
+
+  // SET-UP
+  // Source frames, producer timing and the IMU. A source on an NV12 recipe can later switch to
+  // the P010 frames held at its alternative base.
+  task automatic rand_sources(string recipe[2], int line_time[2]);
+    for (int s = 0; s < 2; s++) begin
+      kv_frame_set set;
+      set = load_frames(recipe[s]);
+      rand_images[s] = set;
+      src_cfg[s] = source_from(set, s == 0 ? SRC0_BASE : SRC1_BASE);
+      src_cfg[s].line_time = line_time[s];
+      src_cfg[s].fx = 32'($urandom_range(350, 700)) << 16;
+      src_cfg[s].fy = src_cfg[s].fx;
+      sb.frames[s] = set;
+      sb.src_cfg[s] = src_cfg[s];
+      preload(set, src_cfg[s]);
+      producer[s].line_time = line_time[s];
+      producer[s].height = src_cfg[s].height;
+      producer[s].ring_count = src_cfg[s].ring_count;
+      producer[s].exposure = src_cfg[s].exposure;
+      producer[s].vblank = $urandom_range(1000, 4000);
+      rand_period[s] = longint'(src_cfg[s].height) * line_time[s] + producer[s].vblank;
+    end
+    imu_cfg = new();
+    imu_cfg.bias = '{$urandom_range(0, 600) - 300, $urandom_range(0, 600) - 300, $urandom_range(0, 600) - 300};
+    imu_gen.bias_raw = imu_cfg.bias;
+    sb.set_imu(imu_cfg);
+    wait_until_ready();
+    regs.program_imu(imu_cfg);
+    imu_gen.start(TIMEBASE_START + 200);
+  endtask
+
+  function automatic string rand_recipe(int format);
+    if (format == 1) return "src_p010_testsrc2";
+    return ($urandom_range(0, 1) == 0) ? "src_nv12_testsrc2" : "src_nv12_mandelbrot";
+  endfunction
+
+  // Two ways for each stream, drawn at random from the eight.
+  task automatic rand_ways();
+    int order[8];
+    foreach (order[k]) order[k] = k;
+    for (int k = 7; k > 0; k--) begin
+      int j, t;
+      j = $urandom_range(0, k);
+      t = order[k];
+      order[k] = order[j];
+      order[j] = t;
+    end
+    for (int n = 0; n < 4; n++) rand_masks[n] = 8'((1 << order[2 * n]) | (1 << order[2 * n + 1]));
+  endtask
+
+  // A legal random bank for stream n on source settings src.
+  function automatic kv_stream_config rand_bank(int n, kv_src_config src, int keep_preview,
+                                                int keep_ext, int keep_trig_rows);
+    kv_rand_pkg::kv_rand_stream draw;
+    kv_stream_config cfg;
+    string rule;
+    draw = new();
+    draw.src_width = src.width;
+    draw.src_height = src.height;
+    draw.p010 = src.p010;
+    draw.line_time = src.line_time;
+    draw.ways = kv_rand_pkg::popcount8(rand_masks[n]);
+    draw.src_lo = src.base;
+    draw.src_hi = src.base + 40'(src.buf_stride) * src.ring_count;
+    draw.out_region = OUT_BASE + OUT_SPAN * n;
+    draw.keep_preview = keep_preview;
+    draw.keep_ext = keep_ext;
+    draw.keep_trig_rows = keep_trig_rows;
+    draw.zero_margin = rand_zero_margin[n];
+    if (!draw.randomize()) begin
+      kv_report::error($sformatf("stream %0d settings could not be randomized", n));
+      return null;
+    end
+    cfg = draw.to_config(rand_source_of[n], rand_masks[n]);
+    rule = kv_rand_pkg::config_error(cfg, src);
+    kv_report::check(rule == "", $sformatf("random bank of stream %0d breaks the %s rule", n, rule));
+    kv_report::note($sformatf("stream %0d bank: source %0d %s %s %s %s eis %0d rs %0d lock %0d, %0dx%0d, scale %0d %0d, crop %0d %0d, margin %0d %0d, ways %02h, quota %0d reserve %0d, weight %0d bucket %0d/%0d, lead %0d, trig_rows %0d, dst_count %0d",
+                              n, cfg.source, src.p010 ? "P010" : "NV12", cfg.bicubic ? "bicubic" : "bilinear",
+                              cfg.preview ? "PREVIEW" : "BULK", cfg.ext_trigger ? "trigger" : "SOF",
+                              cfg.eis_en, cfg.rs_en, cfg.horizon_lock, cfg.out_w, cfg.out_h,
+                              cfg.scale_x, cfg.scale_y, cfg.crop_x, cfg.crop_y, cfg.margin_x,
+                              cfg.margin_y, cfg.way_mask, cfg.mshr_quota, cfg.mshr_reserve,
+                              cfg.weight, cfg.bucket_depth, cfg.bucket_period, cfg.lead,
+                              cfg.trig_rows, cfg.dst_count));
+    return cfg;
+  endfunction
+
+  // One COMMIT write of the given streams, recorded with the cycle of its access phase.
+  task automatic rand_commit(bit [3:0] streams);
+    regs.commit(streams);
+    rand_banks.commit(streams, rand_cfg, src_cfg, rand_images, longint'(cycle) + 1);
+  endtask
+
+  // Program and commit new banks of the given streams. The output pattern is only laid down
+  // before the streams first run, because a new bank's buffers can cover those of a frame
+  // still being written.
+  task automatic rand_program(bit [3:0] streams, bit fill = 0);
+    for (int s = 0; s < 2; s++) regs.program_source(s, src_cfg[s]);
+    for (int n = 0; n < 4; n++)
+      if (streams[n]) begin
+        stream_cfg[n] = rand_cfg[n];
+        if (fill)
+          mem.fill_pattern(rand_cfg[n].dst_base, longint'(rand_cfg[n].dst_stride) * rand_cfg[n].dst_count);
+        regs.program_stream(n, rand_cfg[n]);
+      end
+    rand_commit(streams);
+  endtask
+
+  // Sources, streams and environment of one random run; two streams on each source.
+  task automatic rand_bring_up(int formats[2], bit start_now);
+    string recipe[2];
+    int line_time[2];
+    int order[4];
+    rand_env = new();
+    if (!rand_env.randomize()) kv_report::error("environment could not be randomized");
+    kv_report::note({"environment: ", rand_env.describe()});
+    rand_env.apply(mem, imu_gen, producer);
+    for (int s = 0; s < 2; s++) begin
+      recipe[s] = rand_recipe(formats[s]);
+      line_time[s] = $urandom_range(rand_line_min[s], rand_line_max[s]);
+    end
+    rand_sources(recipe, line_time);
+    order = '{0, 0, 1, 1};
+    order.shuffle();
+    foreach (order[n]) rand_source_of[n] = order[n];
+    rand_ways();
+    begin
+      int first_preview, first_bulk;
+      first_preview = $urandom_range(0, 3);
+      first_bulk = (first_preview + $urandom_range(1, 3)) % 4;
+      for (int n = 0; n < 4; n++)
+        rand_cfg[n] = rand_bank(n, src_cfg[rand_source_of[n]],
+                                n == first_preview ? 1 : n == first_bulk ? 0 : -1, -1, -1);
+    end
+    rand_program(4'hF, 1);
+    if (start_now) rand_start();
+  endtask
+
+  task automatic rand_start();
+    for (int s = 0; s < 2; s++) producer[s].start($urandom_range(1000, 12000));
+    for (int n = 0; n < 4; n++) begin
+      rand_events_base[n] = triggers.pulses[n].size();
+      if (rand_cfg[n].ext_trigger)
+        triggers.start(n, int'(rand_period[rand_source_of[n]]), $urandom_range(500, int'(rand_period[rand_source_of[n]])));
+    end
+  endtask
+
+  // WAITS
+  function automatic bit rand_all_running();
+    for (int n = 0; n < 4; n++)
+      if (sb.current[n] == null || sb.current[n].checked || sb.current[n].dropped) return 0;
+    return 1;
+  endfunction
+
+  // All four streams in a frame at once, or failing that, each past its first frame.
+  task automatic rand_wait_running();
+    while (!rand_all_running()) begin
+      bit past_first;
+      past_first = 1;
+      for (int n = 0; n < 4; n++) if (sb.frames_begun[n] < 2) past_first = 0;
+      if (past_first) break;
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int rand_done_since(int n, longint since);
+    int count = 0;
+    for (int k = 0; k < sb.finished[n].size(); k++)
+      if (sb.finished[n][k].checked && sb.finished[n][k].start_cycle > since) count++;
+    return count;
+  endfunction
+
+  // Stop the producers at the end of their frames and the triggers, then wait until every
+  // stream is idle.
+  task automatic rand_wind_down();
+    int state[4];
+    bit idle;
+    triggers.stop_all();
+    producer[0].stop_at_end = 1;
+    producer[1].stop_at_end = 1;
+    while (producer[0].enabled || producer[1].enabled) @(posedge clk);
+    idle = 0;
+    while (!idle) begin
+      repeat (4000) @(posedge clk);
+      idle = 1;
+      for (int n = 0; n < 4; n++) begin
+        bit [31:0] value;
+        regs.apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_STATUS), value);
+        state[n] = value[1:0];
+        if (state[n] != int'(STATE_IDLE)) idle = 0;
+      end
+    end
+    kv_report::check(mem.outstanding_reads() == 0, "no read outstanding once every stream is idle");
+  endtask
+
+  // STATUS AGAINST THE MODEL
+  // Every frame begun is done or dropped with a cause the model allowed, and every event
+  // of a stream without a configuration error began a frame or was skipped.
+  task automatic rand_check_status(int min_frames);
+    for (int n = 0; n < 4; n++) begin
+      int state, error, done, drops, skipped, clamped;
+      int events, dropped_frames;
+      regs.status(n, state, error, done, drops, skipped, clamped);
+      dropped_frames = 0;
+      for (int k = 0; k < sb.finished[n].size(); k++) if (sb.finished[n][k].dropped && !sb.finished[n][k].checked) dropped_frames++;
+      if (sb.current[n] != null && sb.current[n].dropped && !sb.current[n].checked) dropped_frames++;
+      kv_report::check(dropped_frames == rand_overrun_drops[n],
+                       $sformatf("stream %0d: %0d frames dropped, %0d with a cause the model allowed", n,
+                                 dropped_frames, rand_overrun_drops[n]));
+      kv_report::check(done == sb.frames_checked[n],
+                       $sformatf("stream %0d frames done %0d, model %0d", n, done, sb.frames_checked[n]));
+      kv_report::check(sb.frames_begun[n] == sb.frames_checked[n] + dropped_frames,
+                       $sformatf("stream %0d began %0d frames, %0d checked and %0d dropped", n,
+                                 sb.frames_begun[n], sb.frames_checked[n], dropped_frames));
+      kv_report::check(drops == rand_config_drops[n] + rand_overrun_drops[n],
+                       $sformatf("stream %0d frames dropped %0d, model %0d", n, drops,
+                                 rand_config_drops[n] + rand_overrun_drops[n]));
+      kv_report::check(error == rand_last_error[n],
+                       $sformatf("stream %0d last error %0d, model %0d", n, error, rand_last_error[n]));
+      kv_report::check(done >= min_frames, $sformatf("stream %0d finished %0d frames, fewer than %0d",
+                                                     n, done, min_frames));
+      kv_report::check(clamped == sb.clamp_count[n],
+                       $sformatf("stream %0d clamp count %0d, clamped results seen %0d", n, clamped,
+                                 sb.clamp_count[n]));
+      if (rand_cfg[n].ext_trigger) events = triggers.pulses[n].size() - rand_events_base[n];
+      else events = producer[rand_source_of[n]].frames.size();
+      if (!rand_illegal_stream[n])
+        kv_report::check(events == sb.frames_begun[n] + skipped,
+                         $sformatf("stream %0d: %0d events, %0d frames begun and %0d skipped", n,
+                                   events, sb.frames_begun[n], skipped));
+      if (skipped > 0) rand_events.sample(kv_rand_pkg::EV_SKIPPED);
+      kv_report::note($sformatf("stream %0d: %0d events, %0d done, %0d dropped (last error %0d), %0d skipped, %0d clamped",
+                                n, events, done, drops, error, skipped, clamped));
+    end
+    for (int n = 0; n < 4; n++) if (rand_ports.at_quota[n] > 0) rand_events.sample(kv_rand_pkg::EV_AT_QUOTA);
+    kv_report::note({"AXI port: ", rand_ports.describe()});
+    kv_report::note($sformatf("status checked in cycle %0d", cycle));
+  endtask
+
+  // TESTS
+  // Four streams with one reconfiguration of some of them while the others run, and with
+  // illegal set an illegal bank before it.
+  task automatic rand_mix(bit illegal);
+    int formats[2];
+    bit [3:0] subset;
+    longint commit_cycle;
+    int members[$];
+    bit [7:0] pairs[$];
+    formats[0] = $urandom_range(0, 1);
+    formats[1] = ($urandom_range(0, 2) == 0) ? formats[0] : 1 - formats[0];
+    rand_bring_up(formats, 1);
+    rand_wait_running();
+    repeat ($urandom_range(0, 40000)) @(posedge clk);
+
+    if (illegal) begin
+      int victim, kind, state, error, done, drops, skipped, clamped;
+      kv_stream_config bad;
+      string rule;
+      victim = $urandom_range(0, 3);
+      kind = $urandom_range(0, 18);
+      bad = rand_bank(victim, src_cfg[rand_source_of[victim]], int'(rand_cfg[victim].preview),
+                      int'(rand_cfg[victim].ext_trigger), rand_cfg[victim].trig_rows);
+      rule = kv_rand_pkg::break_rule(bad, src_cfg[rand_source_of[victim]], kind);
+      kv_report::check(rule != "", $sformatf("illegal bank of kind %0d breaks no rule", kind));
+      kv_report::note($sformatf("stream %0d: illegal bank breaking the %s rule committed in cycle %0d",
+                                victim, rule, cycle));
+      rand_illegal_stream[victim] = 1;
+      regs.program_stream(victim, bad);
+      regs.commit(4'(1 << victim));
+      begin
+        kv_stream_config saved;
+        saved = rand_cfg[victim];
+        rand_cfg[victim] = bad;
+        rand_banks.commit(4'(1 << victim), rand_cfg, src_cfg, rand_images, longint'(cycle) + 1);
+        rand_cfg[victim] = saved;
+      end
+      drops = 0;
+      while (drops == 0) begin
+        repeat (3000) @(posedge clk);
+        regs.status(victim, state, error, done, drops, skipped, clamped);
+      end
+      kv_report::check(error == int'(ERR_CONFIG) && drops == 1,
+                       $sformatf("stream %0d after the illegal bank: %0d dropped, last error %0d",
+                                 victim, drops, error));
+      rand_config_drops[victim]++;
+      rand_last_error[victim] = int'(ERR_CONFIG);
+      rand_events.sample(kv_rand_pkg::EV_CONFIG_DROP);
+      repeat ($urandom_range(0, 20000)) @(posedge clk);
+      rand_cfg[victim] = rand_bank(victim, src_cfg[rand_source_of[victim]], -1,
+                                   int'(rand_cfg[victim].ext_trigger), rand_cfg[victim].trig_rows);
+      rand_program(4'(1 << victim));
+    end
+
+    // New banks for one to three streams; they trade their way pairs among themselves.
+    subset = 4'($urandom_range(1, 14));
+    for (int n = 0; n < 4; n++)
+      if (subset[n]) begin
+        members.push_back(n);
+        pairs.push_back(rand_masks[n]);
+      end
+    pairs.shuffle();
+    foreach (members[k]) rand_masks[members[k]] = pairs[k];
+    foreach (members[k])
+      rand_cfg[members[k]] = rand_bank(members[k], src_cfg[rand_source_of[members[k]]], -1,
+                                       int'(rand_cfg[members[k]].ext_trigger),
+                                       rand_cfg[members[k]].trig_rows);
+    if (rand_all_running()) rand_events.sample(kv_rand_pkg::EV_COMMIT_FOUR_RUNNING);
+    commit_cycle = longint'(cycle);
+    kv_report::note($sformatf("cycle %0d: new banks for streams %b", cycle, subset));
+    rand_program(subset);
+
+    // Two frames with the new bank on every stream that took one, and two more elsewhere.
+    begin
+      int earlier[4];
+      foreach (earlier[n]) earlier[n] = sb.frames_checked[n];
+      for (int n = 0; n < 4; n++)
+        if (subset[n]) while (rand_done_since(n, commit_cycle) < 2) @(posedge clk);
+        else while (sb.frames_checked[n] < earlier[n] + 1) @(posedge clk);
+    end
+    rand_wind_down();
+    rand_check_status(3);
+  endtask
+
+  // Source 0 changes format under both of its streams, once to P010 and once back to NV12,
+  // with each commit at a chosen phase of the source 0 frame.
+  task automatic rand_switch_commit(string phase, bit to_p010);
+    bit [3:0] streams;
+    kv_frame_set set;
+    kv_src_config next;
+    longint sof_cycle;
+    int index;
+    set = to_p010 ? load_frames("src_p010_testsrc2") : rand_nv12_set;
+    next = source_from(set, to_p010 ? SRC0_ALT_BASE : SRC0_BASE);
+    next.line_time = src_cfg[0].line_time;
+    next.fx = src_cfg[0].fx;
+    next.fy = src_cfg[0].fy;
+    if (to_p010) preload(set, next);
+    src_cfg[0] = next;
+    rand_images[0] = set;
+    streams = 0;
+    for (int n = 0; n < 4; n++)
+      if (rand_source_of[n] == 0) begin
+        streams[n] = 1;
+        rand_cfg[n] = rand_bank(n, next, -1, int'(rand_cfg[n].ext_trigger), rand_cfg[n].trig_rows);
+        stream_cfg[n] = rand_cfg[n];
+        regs.program_stream(n, rand_cfg[n]);
+      end
+    regs.program_source(0, next);
+
+    // Place the commit.
+    index = producer[0].frames.size();
+    if (phase == "sof" || phase == "sof_plus_1" || phase == "sof_plus_2") begin
+      bit [31:0] unused;
+      bit err;
+      int lag;
+      lag = (phase == "sof") ? 0 : (phase == "sof_plus_1") ? 1 : 2;
+      while (producer[0].writing) @(posedge clk);
+      sof_cycle = producer[0].next_event;
+      while (longint'(cycle) < sof_cycle - 2 + lag) @(posedge clk);
+      regs.apb.access(1'b1, REG_COMMIT, {28'h0, streams}, 4'hF, unused, err, 1'b1);
+      kv_report::check(err == 1'b0 && longint'(cycle) == sof_cycle + lag,
+                       $sformatf("commit access phase in cycle %0d, SOF seen in cycle %0d", cycle,
+                                 sof_cycle));
+      rand_banks.commit(streams, rand_cfg, src_cfg, rand_images, longint'(cycle) + 1);
+    end else begin
+      real fraction;
+      fraction = (phase == "early") ? 0.1 : (phase == "middle") ? 0.5 : 0.9;
+      while (producer[0].frames.size() == index) @(posedge clk);
+      if (phase == "vblank") while (producer[0].writing) @(posedge clk);
+      else repeat (int'(fraction * src_cfg[0].height * src_cfg[0].line_time)) @(posedge clk);
+      rand_commit(streams);
+    end
+    begin
+      int running;
+      running = 0;
+      for (int n = 0; n < 4; n++)
+        if (streams[n] && sb.current[n] != null && !sb.current[n].checked && !sb.current[n].dropped)
+          running++;
+      kv_report::note($sformatf("cycle %0d: source 0 to %s at phase %s with %0d of its streams running",
+                                cycle, to_p010 ? "P010" : "NV12", phase, running));
+      if (running == 2)
+        rand_events.sample(phase == "early" ? kv_rand_pkg::EV_SWITCH_EARLY :
+                           phase == "middle" ? kv_rand_pkg::EV_SWITCH_MIDDLE :
+                           phase == "late" ? kv_rand_pkg::EV_SWITCH_LATE :
+                           phase == "vblank" ? kv_rand_pkg::EV_SWITCH_VBLANK : kv_rand_pkg::EV_SWITCH_SOF);
+    end
+  endtask
+
+  task automatic rand_switch(string first_phase, string second_phase);
+    int formats[2];
+    longint since;
+    formats[0] = 0;
+    formats[1] = $urandom_range(0, 1);
+    // A short line time on source 0 keeps its two streams in a frame across its SOF.
+    rand_line_min[0] = 96;
+    rand_line_max[0] = 128;
+    rand_bring_up(formats, 0);
+    rand_nv12_set = rand_images[0];
+    // Stalls of source 0 would move its SOF under a commit placed on it.
+    producer[0].stall_from = -1;
+    producer[0].stall_until = -1;
+    rand_start();
+    for (int k = 0; k < 2; k++) begin
+      for (int n = 0; n < 4; n++)
+        if (rand_source_of[n] == 0) while (sb.frames_checked[n] < 1 + 2 * k) @(posedge clk);
+      since = longint'(cycle);
+      rand_switch_commit(k == 0 ? first_phase : second_phase, k == 0);
+      for (int n = 0; n < 4; n++)
+        if (rand_source_of[n] == 0) while (rand_done_since(n, since) < 2) @(posedge clk);
+    end
+    if (rand_banks.old_bank_frames > 0) rand_events.sample(kv_rand_pkg::EV_OLD_RECORD_KEEPS_BANK);
+    rand_wind_down();
+    rand_check_status(3);
+  endtask
+
+  // Reset with all four streams moving data, an APB access in the first cycle allowed, then
+  // a clean frame on every stream.
+  task automatic rand_reset_in_traffic();
+    int formats[2];
+    bit [31:0] value;
+    bit err;
+    longint setup_cycle;
+    formats[0] = $urandom_range(0, 1);
+    formats[1] = 1 - formats[0];
+    rand_bring_up(formats, 1);
+    rand_wait_running();
+    while (mem.outstanding_reads() < 8 || mem.awq.size() + mem.wq.size() == 0) @(posedge clk);
+    repeat ($urandom_range(0, 30)) @(posedge clk);
+    kv_report::note($sformatf("cycle %0d: reset with %0d reads outstanding and write data queued",
+                              cycle, mem.outstanding_reads()));
+    rand_events.sample(kv_rand_pkg::EV_RESET_IN_TRAFFIC);
+    rst_n <= 1'b0;
+    mem.reset(1);
+    repeat (5) @(posedge clk);
+    producer[0].reset();
+    producer[1].reset();
+    triggers.stop_all();
+    sb.reset();
+    imu_gen.reset();
+    sb.imu_fed = 0;
+    rand_banks.reset();
+    rand_may_overrun.delete();
+    rand_drops_seen.delete();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    mem.reset(0);
+    @(posedge clk);
+    setup_cycle = longint'(cycle);
+    regs.apb.access(1'b0, REG_ID, 0, 4'h0, value, err, 1'b1);
+    kv_report::check(longint'(cycle) == setup_cycle + 2,
+                     $sformatf("first access after reset took %0d cycles", cycle - setup_cycle));
+    kv_report::check(value == ID_VALUE && err == 1'b0,
+                     $sformatf("first access after reset read 0x%08h", value));
+    kv_report::check(!quiet_fault, "ports quiet in reset and until the units leave it");
+    for (int n = 0; n < 4; n++) begin
+      int state, error, done, drops, skipped, clamped;
+      regs.status(n, state, error, done, drops, skipped, clamped);
+      kv_report::check(state == 0 && error == 0 && done == 0 && drops == 0 && skipped == 0,
+                       $sformatf("stream %0d status after reset: state %0d error %0d done %0d dropped %0d skipped %0d",
+                                 n, state, error, done, drops, skipped));
+    end
+    regs.apb.read(REG_COMMIT, value);
+    kv_report::check(value == 0, $sformatf("COMMIT reads 0x%08h after reset", value));
+
+    // A clean frame on every stream.
+    sb.new_phase();
+    foreach (rand_overrun_drops[n]) begin
+      rand_overrun_drops[n] = 0;
+      rand_last_error[n] = 0;
+    end
+    foreach (sb.clamp_count[n]) sb.clamp_count[n] = 0;
+    regs.program_imu(imu_cfg);
+    rand_program(4'hF, 1);
+    rand_start();
+    for (int n = 0; n < 4; n++) while (sb.frames_checked[n] < 1) @(posedge clk);
+    rand_wind_down();
+    rand_check_status(1);
+  endtask
+
+  // Four streams from a random two-state start of the engine.
+  task automatic rand_random_init();
+    int formats[2];
+    formats[0] = $urandom_range(0, 1);
+    formats[1] = $urandom_range(0, 1);
+    rand_events.sample(kv_rand_pkg::EV_RANDOM_INIT_FOUR);
+    rand_bring_up(formats, 1);
+    for (int n = 0; n < 4; n++) while (sb.frames_checked[n] < 1) @(posedge clk);
+    rand_wind_down();
+    rand_check_status(1);
+  endtask
+
   task automatic random_tests(string name, output bit found);
     found = 1'b1;
+    if (name.substr(0, 4) == "rand_") rand_attach();
     case (name)
+      "rand_mix_0", "rand_mix_1", "rand_mix_2", "rand_mix_3", "rand_mix_4", "rand_mix_5":
+      rand_mix(0);
+      "rand_illegal_0", "rand_illegal_1": rand_mix(1);
+      "rand_zero_margin": begin
+        rand_zero_margin[0] = 0;
+        rand_zero_margin[3] = 1;
+        rand_mix(0);
+      end
+      "rand_switch_a": rand_switch("middle", "vblank");
+      "rand_switch_b": rand_switch("sof", "early");
+      "rand_switch_c": rand_switch("late", "sof_plus_1");
+      "rand_switch_d": rand_switch("sof_plus_2", "middle");
+      "rand_reset_traffic": rand_reset_in_traffic();
+      "rand_init_four": rand_random_init();
       default: found = 1'b0;
     endcase
   endtask
