@@ -210,7 +210,94 @@ fails when ``M > 0`` or ``N == 0``.
 Random regression
 -----------------
 
-The random tests run all four streams at once, two on each source.
+The random tests run all four streams at once, two on each source, with every
+run-time mode drawn at random. The settings come from ``kv_rand_pkg``:
+
+* ``kv_rand_stream`` draws a stream bank (format from its source, filter,
+  stabilization, rolling-shutter correction, horizon lock, class, trigger mode,
+  output size that is or is not a multiple of 128x16, scales from 0.25 to 2.0,
+  crop and margins, weight, token bucket, way count, MSHR quota and reserve,
+  ``trig_rows``, lead, destination layout, windows and timeouts). Its
+  constraints are the rules of the configuration check, so every bank it draws
+  is legal. Each bank is also passed through ``config_error``, a separate
+  coding of the same rules, and a bank that fails is reported.
+* ``break_rule`` takes a legal bank and breaks one named rule of the check.
+* ``kv_rand_env`` draws the environment: AXI read latency and its spread,
+  ready or valid probability on each of the five channels, write response
+  delay, IMU jitter, IMU gaps and bursts (samples held back and sent back to
+  back), and producer stalls.
+
+With four streams running together each stream gets two of the eight ways,
+drawn at random, so the constraints keep ``F = 1``. This limits the scales to
+``16 sy + 8 sx <= 26`` and, in P010, ``sx`` to about 1.1. Reserves stay at or
+below 24 so that no handover ever waits for a reserve. Output sizes are 256 to
+320 by 256 to 288 pixels to keep each test within a few minutes. Zero margins
+are drawn about one time in forty on each axis, because the solver would
+otherwise favour them.
+
+The scoreboard takes the bank and the source settings of every frame from a
+bank model (``kv_bank_model``), which applies the frame begin rules of the
+specification to the commits the test made: a source bank reaches a frame whose
+SOF is no earlier than the cycle before the commit, a stream bank is used if it
+was committed two or more cycles before ``o_frame_start`` and the frame's record
+is not older than it, and otherwise the active bank runs on. The model checks
+every bank it applies against the configuration check.
+
+On top of the observation points above, the random tests check:
+
+* per ARID, reads outstanding at the AXI port (address accepted, last beat not
+  yet accepted) never above the stream's ``mshr_quota``, and never more than
+  128 in all;
+* every read of an ARID inside the buffer of the source frame that its stream
+  runs, on top of the read window and released-row checks of the read observer;
+* at the end, once the producers have stopped at a frame end and every stream
+  is idle, ``STM_FRAMES_DONE`` equal to the frames the scoreboard checked,
+  ``STM_FRAMES_DROPPED`` and ``last_error`` equal to the model's count (one
+  ``ERR_CONFIG`` per illegal bank, and ``ERR_OVERRUN`` only for a frame whose
+  buffer its producer restarted while the frame was still running), every frame
+  begun either checked or dropped that way, ``STM_FRAMES_SKIPPED`` equal to the
+  start-of-frame events less the frames begun, ``STM_CLAMP_COUNT`` equal to the
+  clamped results seen, and no read outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it runs
+   * - ``rand_mix_0`` to ``_5``
+     - a random environment, random formats per source (one in three runs
+       both sources in one format), line times of 176 to 256 cycles, four
+       random banks with at least one PREVIEW and one BULK stream; once all
+       four run, new random banks for a random one to three streams, which
+       trade their way pairs, committed while the others run; the test ends
+       after two frames of each new bank and one more frame of the other
+       streams (at least three frames per stream, about 400,000 to 600,000
+       cycles)
+   * - ``rand_illegal_0``, ``_1``
+     - the same, with an illegal bank (one rule of the check broken at random)
+       committed to one stream before the reconfiguration; the stream must drop
+       one frame with ``ERR_CONFIG``, stay idle, and run again after a legal
+       commit while the other streams go on
+   * - ``rand_zero_margin``
+     - the same, with stabilization on and a zero horizontal margin on stream 0
+       and a zero vertical margin on stream 3 in every bank
+   * - ``rand_switch_a`` to ``_d``
+     - source 0 starts in NV12 with a line time of 96 to 128 cycles, so its two
+       streams are in a frame at most times; one commit of both source 0
+       streams switches it to P010 (frames at another base) and a later one
+       back to NV12, at the phases middle and vertical blank (``_a``), SOF
+       cycle and early (``_b``), late and the cycle after the SOF (``_c``), and
+       two cycles after the SOF, which must wait for the next frame, and
+       middle (``_d``); two frames of each source 0 stream follow each switch
+   * - ``rand_reset_traffic``
+     - four random streams; reset once all four run with eight or more reads
+       outstanding and write data queued, the ports quiet until E2, an APB
+       access whose setup phase follows E1, status and ``COMMIT`` cleared, then
+       one clean frame on every stream with new banks
+   * - ``rand_init_four``
+     - four random streams, one frame each, from a random two-state start of
+       ``kv_eis`` (``@random_init=kv_eis``)
 
 Product load
 ------------
@@ -237,6 +324,18 @@ Cover points
 * IMU gap, query before the oldest entry, query that gave up
 * clamp engaged, horizon lock reference captured
 * reset with reads and writes in flight
+* four streams, two per source, in every pairing of format, filter and class
+  (``kv_cg_rand_frame``: format, filter and class crossed, trigger mode,
+  stabilization, rolling-shutter correction, horizon lock, block-aligned and
+  unaligned output sizes, six scale bins on x and five on y, zero margin,
+  destination buffer count)
+* commit of new banks while all four streams run, a stream at its MSHR quota,
+  an overrun drop allowed by the model, a configuration drop, a skipped event,
+  a frame that keeps the old bank because its record predates a pending one
+  (``kv_cg_rand_event``)
+* source format switch with both of its streams in a frame, at the early,
+  middle, late and vertical-blank phases and in the SOF cycle
+* reset with four streams running, random initial state with four streams
 
 What is not covered
 -------------------
