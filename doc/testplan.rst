@@ -239,8 +239,8 @@ The scoreboard takes the bank and the source settings of every frame from a
 bank model (``kv_bank_model``), which applies the frame begin rules of the
 specification to the commits the test made: a source bank reaches a frame whose
 SOF is no earlier than the cycle before the commit, a stream bank is used if it
-was committed two or more cycles before ``o_frame_start`` and the frame's record
-is not older than it, and otherwise the active bank runs on. The model checks
+was committed three or more cycles before ``o_frame_start`` and the frame's
+record is not older than it, and otherwise the active bank runs on. The model checks
 every bank it applies against the configuration check.
 
 On top of the observation points above, the random tests check:

@@ -542,7 +542,8 @@ package kv_rand_pkg;
                                    n, s));
         return;
       end
-      if (pending[n] != null && pending_cycle[n] <= cycle - 2) begin
+      // A commit in the apply cycle, two cycles before the frame start, or later waits.
+      if (pending[n] != null && pending_cycle[n] <= cycle - 3) begin
         if (!older(source_bank.gen, pending_gen[n])) begin
           active[n] = pending[n];
           pending[n] = null;
