@@ -227,6 +227,12 @@ run-time mode drawn at random. The settings come from ``kv_rand_pkg``:
   delay, IMU jitter, IMU gaps and bursts (samples held back and sent back to
   back), and producer stalls.
 
+The line times keep the shared mesh generator, which takes about 29,000 cycles
+for a frame with rolling-shutter correction, ahead of four streams. With
+shorter ones an externally triggered stream that takes the last complete frame
+can be overrun in every frame, which the model allows but which leaves nothing
+to check.
+
 With four streams running together each stream gets two of the eight ways,
 drawn at random, so the constraints keep ``F = 1``. This limits the scales to
 ``16 sy + 8 sx <= 26`` and, in P010, ``sx`` to about 1.1. Reserves stay at or
@@ -267,7 +273,7 @@ On top of the observation points above, the random tests check:
      - what it runs
    * - ``rand_mix_0`` to ``_5``
      - a random environment, random formats per source (one in three runs
-       both sources in one format), line times of 176 to 256 cycles, four
+       both sources in one format), line times of 256 to 320 cycles, four
        random banks with at least one PREVIEW and one BULK stream; once all
        four run, new random banks for a random one to three streams, which
        trade their way pairs, committed while the others run; the test ends
@@ -282,9 +288,17 @@ On top of the observation points above, the random tests check:
    * - ``rand_zero_margin``
      - the same, with stabilization on and a zero horizontal margin on stream 0
        and a zero vertical margin on stream 3 in every bank
+   * - ``rand_zero_margin_tiny``
+     - the same, with a zero horizontal margin and stabilization on for every
+       stream, every coefficient of the low-pass table at ``0xFFFF`` and the
+       hand shake in yaw and roll cut a thousandfold, so the correction after
+       smoothing is nonzero but its yaw and roll parts lie below one LSB of
+       Q2.30
    * - ``rand_switch_a`` to ``_d``
-     - source 0 starts in NV12 with a line time of 96 to 128 cycles, so its two
-       streams are in a frame at most times; one commit of both source 0
+     - source 0 starts in NV12; its two streams start on its SOF, so they
+       follow the producer through the frame, and a vertical blank of 100 to
+       400 cycles keeps their last bands in execute across the next SOF; one
+       commit of both source 0
        streams switches it to P010 (frames at another base) and a later one
        back to NV12, at the phases middle and vertical blank (``_a``), SOF
        cycle and early (``_b``), late and the cycle after the SOF (``_c``), and

@@ -18,9 +18,13 @@
   kv_frame_state                rand_drops_seen[$];
   bit                           rand_illegal_stream[4];
   kv_frame_set                  rand_nv12_set;
-  int                           rand_line_min[2] = '{176, 176};
-  int                           rand_line_max[2] = '{256, 256};
+  int                           rand_line_min[2] = '{256, 256};
+  int                           rand_line_max[2] = '{320, 320};
+  int                           rand_vblank_min[2] = '{1000, 1000};
+  int                           rand_vblank_max[2] = '{4000, 4000};
+  bit                           rand_source0_sof = 0;
   int                           rand_zero_margin[4] = '{-1, -1, -1, -1};
+  bit                           rand_flat_table = 0;
 
   task automatic rand_attach();
     rand_banks = new(sb);
@@ -96,7 +100,7 @@
       producer[s].height = src_cfg[s].height;
       producer[s].ring_count = src_cfg[s].ring_count;
       producer[s].exposure = src_cfg[s].exposure;
-      producer[s].vblank = $urandom_range(1000, 4000);
+      producer[s].vblank = $urandom_range(rand_vblank_min[s], rand_vblank_max[s]);
       rand_period[s] = longint'(src_cfg[s].height) * line_time[s] + producer[s].vblank;
     end
     imu_cfg = new();
@@ -151,6 +155,7 @@
       return null;
     end
     cfg = draw.to_config(rand_source_of[n], rand_masks[n]);
+    if (rand_flat_table) foreach (cfg.smooth_coef[k]) cfg.smooth_coef[k] = 16'hFFFF;
     rule = kv_rand_pkg::config_error(cfg, src);
     kv_report::check(rule == "", $sformatf("random bank of stream %0d breaks the %s rule", n, rule));
     kv_report::note($sformatf("stream %0d bank: source %0d %s %s %s %s eis %0d rs %0d lock %0d, %0dx%0d, scale %0d %0d, crop %0d %0d, margin %0d %0d, ways %02h, quota %0d reserve %0d, weight %0d bucket %0d/%0d, lead %0d, trig_rows %0d, dst_count %0d",
@@ -209,7 +214,8 @@
       first_bulk = (first_preview + $urandom_range(1, 3)) % 4;
       for (int n = 0; n < 4; n++)
         rand_cfg[n] = rand_bank(n, src_cfg[rand_source_of[n]],
-                                n == first_preview ? 1 : n == first_bulk ? 0 : -1, -1, -1);
+                                n == first_preview ? 1 : n == first_bulk ? 0 : -1,
+                                (rand_source0_sof && rand_source_of[n] == 0) ? 0 : -1, -1);
     end
     rand_program(4'hF, 1);
     if (start_now) rand_start();
@@ -470,9 +476,11 @@
     longint since;
     formats[0] = 0;
     formats[1] = $urandom_range(0, 1);
-    // A short line time on source 0 keeps its two streams in a frame across its SOF.
-    rand_line_min[0] = 96;
-    rand_line_max[0] = 128;
+    // Source 0 streams follow the producer from its SOF, and a short vertical blank keeps
+    // their last bands in execute across the next SOF.
+    rand_source0_sof = 1;
+    rand_vblank_min[0] = 100;
+    rand_vblank_max[0] = 400;
     rand_bring_up(formats, 0);
     rand_nv12_set = rand_images[0];
     // Stalls of source 0 would move its SOF under a commit placed on it.
@@ -578,6 +586,15 @@
       "rand_zero_margin": begin
         rand_zero_margin[0] = 0;
         rand_zero_margin[3] = 1;
+        rand_mix(0);
+      end
+      // Hand shake mostly in pitch and a table of ones leave a correction whose yaw and roll
+      // parts lie below one LSB of Q2.30, against a zero horizontal margin.
+      "rand_zero_margin_tiny": begin
+        foreach (rand_zero_margin[n]) rand_zero_margin[n] = 0;
+        rand_flat_table = 1;
+        imu_gen.shake_amp[1] = imu_gen.shake_amp[1] * 0.001;
+        imu_gen.shake_amp[2] = imu_gen.shake_amp[2] * 0.001;
         rand_mix(0);
       end
       "rand_switch_a": rand_switch("middle", "vblank");
