@@ -9,3 +9,4 @@ dv/top/kv_sb_pkg.sv
 dv/top/kv_rand_pkg.sv
 +incdir+dv/top
 dv/top/tb_eis.sv
+dv/top/kv_props.sv
