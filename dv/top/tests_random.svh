@@ -318,6 +318,9 @@
                                 n, events, done, drops, error, skipped, clamped));
     end
     for (int n = 0; n < 4; n++) if (rand_ports.at_quota[n] > 0) rand_events.sample(kv_rand_pkg::EV_AT_QUOTA);
+    if (rand_banks.old_bank_frames > 0) rand_events.sample(kv_rand_pkg::EV_OLD_RECORD_KEEPS_BANK);
+    kv_report::note($sformatf("frames that kept the active bank under a newer pending one: %0d",
+                              rand_banks.old_bank_frames));
     kv_report::note({"AXI port: ", rand_ports.describe()});
     kv_report::note($sformatf("status checked in cycle %0d", cycle));
   endtask
@@ -495,7 +498,6 @@
       for (int n = 0; n < 4; n++)
         if (rand_source_of[n] == 0) while (rand_done_since(n, since) < 2) @(posedge clk);
     end
-    if (rand_banks.old_bank_frames > 0) rand_events.sample(kv_rand_pkg::EV_OLD_RECORD_KEEPS_BANK);
     rand_wind_down();
     rand_check_status(3);
   endtask
@@ -519,6 +521,9 @@
     rst_n <= 1'b0;
     mem.reset(1);
     repeat (5) @(posedge clk);
+    // The IMU registers hold their reset values until they are written again, so the gyro
+    // stays off until then, as firmware would keep it.
+    imu_gen.enabled = 0;
     producer[0].reset();
     producer[1].reset();
     triggers.stop_all();
@@ -557,6 +562,7 @@
     end
     foreach (sb.clamp_count[n]) sb.clamp_count[n] = 0;
     regs.program_imu(imu_cfg);
+    imu_gen.start(longint'(timebase) + 200);
     rand_program(4'hF, 1);
     rand_start();
     for (int n = 0; n < 4; n++) while (sb.frames_checked[n] < 1) @(posedge clk);
