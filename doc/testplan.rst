@@ -246,8 +246,8 @@ bank model (``kv_bank_model``), which applies the frame begin rules of the
 specification to the commits the test made: a source bank reaches a frame whose
 SOF is no earlier than the cycle before the commit, a stream bank is used if it
 was committed three or more cycles before ``o_frame_start`` and the frame's
-record is not older than it, and otherwise the active bank runs on. The model checks
-every bank it applies against the configuration check.
+record is not older than it, and otherwise the active bank runs on. The model
+checks every bank it applies against the configuration check.
 
 On top of the observation points above, the random tests check:
 
@@ -298,9 +298,8 @@ On top of the observation points above, the random tests check:
      - source 0 starts in NV12; its two streams start on its SOF, so they
        follow the producer through the frame, and a vertical blank of 100 to
        400 cycles keeps their last bands in execute across the next SOF; one
-       commit of both source 0
-       streams switches it to P010 (frames at another base) and a later one
-       back to NV12, at the phases middle and vertical blank (``_a``), SOF
+       commit of both source 0 streams switches it to P010 (frames at another
+       base) and a later one back to NV12, at the phases middle and vertical blank (``_a``), SOF
        cycle and early (``_b``), late and the cycle after the SOF (``_c``), and
        two cycles after the SOF, which must wait for the next frame, and
        middle (``_d``); two frames of each source 0 stream follow each switch
@@ -308,10 +307,23 @@ On top of the observation points above, the random tests check:
      - four random streams; reset once all four run with eight or more reads
        outstanding and write data queued, the ports quiet until E2, an APB
        access whose setup phase follows E1, status and ``COMMIT`` cleared, then
-       one clean frame on every stream with new banks
+       the same banks committed again and one clean frame on every stream; the
+       gyro stays off from the reset until its registers are written again,
+       because the model follows the programmed IMU settings
    * - ``rand_init_four``
      - four random streams, one frame each, from a random two-state start of
        ``kv_eis`` (``@random_init=kv_eis``)
+
+The random tests do not reach these cases:
+
+* scales that need more than two ways (``F > 1``), so P010 above a horizontal
+  scale of about 1.1, together with four streams;
+* outputs larger than 320x288, and sources other than the 512x384 frame sets;
+* a commit that moves a running stream to the other source or changes its
+  trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
+* a source switch at vertical blank with both streams still in a frame, which
+  the random phases did not produce in ``rand_switch_a``;
+* frame rates above the source rate on the external trigger.
 
 Product load
 ------------
