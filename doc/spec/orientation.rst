@@ -9,6 +9,12 @@ the orientation at any time inside the history. The smoother runs once per
 stream frame and produces the virtual camera orientation that the mesh
 generator warps to.
 
+The ingress is ``kv_imu_ingress``. In the integrator, ``kv_orient_integ``
+advances the quaternions, ``kv_orient`` keeps the history and the query port,
+``kv_orient_search`` finds the bracketing pair of a query and
+``kv_orient_nlerp`` interpolates it. The smoother is ``kv_smoother`` with its
+arithmetic in ``kv_smoother_calc``.
+
 All arithmetic of the ingress and the integrator is integer and is given below
 bit for bit. The reference model may compute it in real arithmetic instead and
 compare within the tolerances given in `Accuracy`_. In the formulas, ``>>>`` is
@@ -259,9 +265,9 @@ It then waits for the horizon as in `Queries`_ and queries port 0 with
 holding the stream number. The answer is the measured orientation ``q_m``.
 Streams waiting for their horizons wait independently, and among the streams
 that may query, the lowest stream number goes first. The horizon is ready in the
-third cycle after the pulse, the wait is counted from then, and the horizon test
+fourth cycle after the pulse, the wait is counted from then, and the horizon test
 is registered and reads ``i_newest_stamp`` of the cycle before, so a query is
-raised at the earliest in the fifth cycle after the pulse. One frame is
+raised at the earliest in the sixth cycle after the pulse. One frame is
 computed at a time. The other stream settings and the intrinsics of the frame
 record are read while the frame is computed, so they must hold for the whole
 frame, as the active bank and the frame record do.
@@ -365,3 +371,8 @@ Accuracy
 * The smoother output is within 2^-24 of its real-arithmetic steps, except where
   ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
   table index or the clamp decision may then go either way.
+* The unit holds ``ux`` and ``uy`` in pixels with 16 fraction bits, truncated.
+  With ``margin_x`` (or ``margin_y``) zero, a correction whose ``ux`` (or
+  ``uy``) is below 2^-16 may therefore count as zero or as nonzero, in ``m0``
+  and in ``m``. The table index, the clamp decision, ``clamped`` and ``q_v``
+  may then follow either value.

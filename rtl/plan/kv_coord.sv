@@ -466,7 +466,7 @@ module kv_coord
     p1_sel_r[CHROMA]  <= SEL_W'(3);
   end
 
-  // STAGES 2 TO 7 AND OUTPUT QUEUE
+  // STAGES 2 TO 8 AND OUTPUT QUEUE
   // The sequencer issues only while the queue has room for every beat in the pipeline, so the
   // pipeline never stalls and backpressure stops at issue.
   logic [QCNT_W:0] lerp_in_flight;
@@ -508,8 +508,10 @@ module kv_coord
   a_lane_cols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> lx_col_r + TCOL_W'(1) <= buf_geom_r[cur_r].col_last);
+  // The reset is synchronous, so the check starts after a reset edge rather than from the random
+  // start state.
   a_no_reset_ready :
-  assert property (@(posedge i_clk) !run_r |-> !o_blk_ready && !o_beat_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_blk_ready && !o_beat_valid);
 `endif
 
 endmodule

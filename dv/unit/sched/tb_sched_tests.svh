@@ -259,6 +259,30 @@
       "abort": begin expected_error[0] = ERR_ABORT; abort(0); end
       "prod_timeout": begin
         expected_error[0] = ERR_PROD_TIMEOUT;
+        // the drop pulses two cycles after the 50th cycle in a row in which the
+        // wait is high and o_rows_avail equals its value of the cycle before;
+        // the watcher starts a cycle early so that it has the value before
+        fork
+          begin
+            int run = 0;
+            int prev_rows = -1;
+            int edge_count = 0;
+            int expect_at = -1;
+            while (edge_count < 5000) begin
+              @(posedge clk);
+              edge_count++;
+              if (stream_drop[0]) begin
+                check(edge_count == expect_at, $sformatf("prod_timeout: drop %0d cycles after the wait began, expected %0d", edge_count, expect_at));
+                break;
+              end
+              run = (row_wait[0] && int'(rows_avail[0]) == prev_rows) ? run + 1 : 0;
+              prev_rows = int'(rows_avail[0]);
+              if (run == 50 && expect_at < 0) expect_at = edge_count + 2;
+            end
+            check(expect_at > 0, "prod_timeout: the wait never reached the limit");
+          end
+        join_none
+        @(posedge clk);
         row_wait[0] <= 1'b1;
         // the producer stops releasing rows until the timeout has struck
         prod_on[0] = 0;
@@ -654,11 +678,11 @@
   endtask
 
   // COMMIT IN THE ACTIVATION CYCLE
-  // The testbench watches the scheduler's own check and apply grant only to time
-  // the commits. The grant is made in the cycle before the activation pulse and
-  // the last check cycle two cycles before it.
+  // The testbench watches the scheduler's own apply grant only to time the
+  // commits. The grant is made two cycles before the activation pulse.
   task automatic commit_in_activation(input int n);
     do @(posedge clk); while (!u_dut.apply_grant[n]);
+    @(posedge clk);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
@@ -666,7 +690,7 @@
   endtask
 
   task automatic commit_before_activation(input int n);
-    do @(posedge clk); while (!(u_dut.g_stream[0].u_frame.check_done && n == 0));
+    do @(posedge clk); while (!u_dut.apply_grant[n]);
     commit_mask <= NS'(1) << n;
     @(posedge clk);
     commit_mask <= '0;
@@ -684,9 +708,10 @@
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
 
-    // a commit in the cycle before the activation restarts the begin; the record
-    // then predates the new generation, so the frame runs with the active bank
-    // and the next source frame takes the new one
+    // a commit in the cycle before the activation pulse: the pulse names the
+    // checked bank, which is no longer pending, so it copies nothing; the begin
+    // restarts, its record predates the new generation, so the frame runs with
+    // the active bank and the next source frame takes the new one
     cfg.out_h = 13'(288);
     start_stream(0, cfg);
     wait_sof_edge(0);
@@ -830,6 +855,7 @@
 
     // abort in the cycle of o_frame_start: the frame is dropped with ERR_ABORT
     do @(posedge clk); while (!u_dut.apply_grant[0]);
+    @(posedge clk);
     @(posedge clk);
     abort_mask[0] <= 1'b1;
     @(posedge clk);
