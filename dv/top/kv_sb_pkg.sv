@@ -43,8 +43,24 @@ package kv_sb_pkg;
     bit             dropped;
     int             bands_done;
     longint         band_cycle[$];
+    int             bands_checked;
+    longint         end_cycle = -1;  // last write response of the frame
+    longint         bytes_start;  // bytes written by every stream when the frame began
+    longint         bytes_end;  // and when its last band was reported written
     int             output_crc;
   endclass
+
+  // ONE TIMED PREVIEW BAND
+  typedef struct {
+    int     stream;
+    int     frame_id;
+    int     band;
+    int     row;
+    longint released;
+    longint written;
+    longint latency;
+    bit     from_release;
+  } band_time_t;
 
   class kv_scoreboard extends kv_axi_observer;
     kv_pixel_model     pixel;
@@ -70,7 +86,8 @@ package kv_sb_pkg;
     kv_frame_state finished[4][$];
     int            frames_begun[4];
     int            frames_checked[4];
-    int            wr_count[bit [39:0]];
+    bit [31:0]     wr_once[bit [34:0]];  // bytes written at least once, by 32-byte beat
+    bit [31:0]     wr_more[bit [34:0]];  // bytes written more than once
     int            last_written_rows[4];
     bit            check_outputs = 1;
     bit            check_reads = 1;
@@ -94,6 +111,35 @@ package kv_sb_pkg;
     longint        cycle = 0;
     bit            in_reset = 1;
 
+    // Product-size frames are checked band by band as their rows are written, up to band_limit
+    // bands of each stream (-1 for every band), and their latency is timed per band.
+    bit            band_checks = 0;
+    int            band_limit[4];
+    band_time_t    band_times[$];
+    longint        last_bresp[4];
+    int            completed[4];  // frames whose written rows reached their height since reset
+    int            bands_verified[4];
+
+    // Register block prediction from the events at its inputs
+    bit [9:0]      irq_status = '0;
+    bit [9:0]      irq_enable = '0;
+    bit            irq_expected = 0;
+    bit            irq_known = 0;
+    int            irq_mismatches = 0;
+    longint        irq_checks = 0;
+    int unsigned   done_count[4];
+    int unsigned   dropped_count[4];
+    int unsigned   skipped_count[4];
+    int unsigned   clamp_events[4];
+    int            last_error[4];
+    int unsigned   gap_count = 0;
+    int unsigned   early_count = 0;
+    int unsigned   giveup_count = 0;
+    bit [31:0]     read_snapshot;
+    bit            read_snapshot_valid = 0;
+    int            register_reads = 0;
+    int            race_seen[10];  // W1C of a bit in the cycle its event sets it
+
     function new();
       pixel = new();
       orient = new();
@@ -104,7 +150,13 @@ package kv_sb_pkg;
         frames_checked[n] = 0;
         last_written_rows[n] = 0;
         clamp_count[n] = 0;
+        band_limit[n] = -1;
+        last_bresp[n] = -1;
+        completed[n] = 0;
+        bands_verified[n] = 0;
       end
+      foreach (race_seen[b]) race_seen[b] = 0;
+      clear_registers();
     endfunction
 
     // Settings the orientation model takes from the IMU registers.
@@ -129,6 +181,7 @@ package kv_sb_pkg;
         current[n] = null;
         frames_begun[n] = 0;
         last_written_rows[n] = 0;
+        completed[n] = 0;
       end
       newest_stamp[0] = 0;
       newest_stamp[1] = 0;
@@ -144,7 +197,8 @@ package kv_sb_pkg;
         pending_cfg[n] = null;
         active_cfg[n] = null;
       end
-      wr_count.delete();
+      wr_once.delete();
+      wr_more.delete();
       worst_latency = 0;
       latency_bands = 0;
     endfunction
@@ -347,6 +401,7 @@ package kv_sb_pkg;
       frame.stream = n;
       frame.record = record;
       frame.start_cycle = cycle;
+      frame.bytes_start = written_total();
       frame.cfg = active_cfg[n];
       frame.grid = new();
       frame.grid.clear();
@@ -445,55 +500,104 @@ package kv_sb_pkg;
       if (frame.cfg == null) return;
       base = out_base(frame);
       bps = frame.src.p010 ? 2 : 1;
-      for (int v = 0; v < frame.cfg.out_h; v++)
-        for (int b = 0; b < frame.cfg.out_w * bps; b++) begin
-          if (wr_count.exists(base + v * frame.cfg.dst_pitch + b))
-            wr_count.delete(base + v * frame.cfg.dst_pitch + b);
-          if (v < frame.cfg.out_h / 2 &&
-              wr_count.exists(base + frame.cfg.dst_chroma_offset + v * frame.cfg.dst_pitch + b))
-            wr_count.delete(base + frame.cfg.dst_chroma_offset + v * frame.cfg.dst_pitch + b);
-        end
+      for (int v = 0; v < frame.cfg.out_h; v++) begin
+        forget_bytes(base + v * frame.cfg.dst_pitch, frame.cfg.out_w * bps);
+        if (v < frame.cfg.out_h / 2)
+          forget_bytes(base + frame.cfg.dst_chroma_offset + v * frame.cfg.dst_pitch,
+                       frame.cfg.out_w * bps);
+      end
     endfunction
 
-    // Every strobed byte must fall in the current frame of its stream.
+    // Byte mask of the part of beat that lies in [first, first + count).
+    static function bit [31:0] beat_mask(bit [34:0] beat, bit [39:0] first, int count);
+      bit [39:0] last;
+      bit [31:0] mask;
+      last = first + 40'(count) - 1;
+      mask = '1;
+      if (beat == first[39:5]) mask &= 32'hFFFF_FFFF << first[4:0];
+      if (beat == last[39:5]) mask &= 32'hFFFF_FFFF >> (31 - last[4:0]);
+      return mask;
+    endfunction
+
+    function void forget_bytes(bit [39:0] first, int count);
+      bit [39:0] last;
+      last = first + 40'(count) - 1;
+      for (bit [34:0] beat = first[39:5]; beat <= last[39:5]; beat++) begin
+        bit [31:0] mask;
+        mask = beat_mask(beat, first, count);
+        if (wr_once.exists(beat)) wr_once[beat] &= ~mask;
+        if (wr_more.exists(beat)) wr_more[beat] &= ~mask;
+      end
+    endfunction
+
+    // Bytes of [first, first + count) not written exactly once.
+    function int bytes_not_once(bit [39:0] first, int count);
+      bit [39:0] last;
+      int bad;
+      last = first + 40'(count) - 1;
+      bad = 0;
+      for (bit [34:0] beat = first[39:5]; beat <= last[39:5]; beat++) begin
+        bit [31:0] mask, once, more;
+        mask = beat_mask(beat, first, count);
+        once = wr_once.exists(beat) ? wr_once[beat] : '0;
+        more = wr_more.exists(beat) ? wr_more[beat] : '0;
+        bad += $countones(mask & ~once) + $countones(mask & more);
+      end
+      return bad;
+    endfunction
+
+    // Whether a byte lies in the current output frame of a stream.
+    function bit in_output_frame(kv_frame_state frame, bit [39:0] a, bit [39:0] base, int bps);
+      longint offset, row, column;
+      if (a < base) return 0;
+      offset = a - base;
+      if (offset >= frame.cfg.dst_chroma_offset) begin
+        offset -= frame.cfg.dst_chroma_offset;
+        row = offset / frame.cfg.dst_pitch;
+        column = offset % frame.cfg.dst_pitch;
+        return row < frame.cfg.out_h / 2 && column < frame.cfg.out_w * bps;
+      end
+      row = offset / frame.cfg.dst_pitch;
+      column = offset % frame.cfg.dst_pitch;
+      return row < frame.cfg.out_h && column < frame.cfg.out_w * bps;
+    endfunction
+
+    // Every strobed byte must fall in the current frame of its stream. A beat never spans two
+    // rows, because pitches and planes are 256-byte aligned, so its first and last strobed
+    // bytes decide for the whole beat.
     virtual function void on_write(bit [1:0] id, bit [39:0] addr, bit [31:0] strb, longint cycle);
       kv_frame_state frame;
-      bit [39:0] base;
-      int bps;
+      bit [39:0] base, first, last;
+      bit [34:0] beat;
+      int bps, low, high;
       frame = current[id];
       if (frame == null || frame.cfg == null) begin
         kv_report::error($sformatf("write of stream %0d at 0x%010h with no frame", id, addr));
         return;
       end
+      if (addr[4:0] != 5'd0) begin
+        kv_report::error($sformatf("stream %0d write beat at 0x%010h not beat aligned", id, addr));
+        return;
+      end
       base = out_base(frame);
       bps = frame.src.p010 ? 2 : 1;
-      for (int b = 0; b < 32; b++) begin
-        bit [39:0] a;
-        longint offset, row, column;
-        bit in_frame;
-        if (!strb[b]) continue;
-        a = addr + b;
-        in_frame = 0;
-        if (a >= base) begin
-          offset = a - base;
-          if (offset >= frame.cfg.dst_chroma_offset) begin
-            offset -= frame.cfg.dst_chroma_offset;
-            row = offset / frame.cfg.dst_pitch;
-            column = offset % frame.cfg.dst_pitch;
-            in_frame = row < frame.cfg.out_h / 2 && column < frame.cfg.out_w * bps;
-          end else begin
-            row = offset / frame.cfg.dst_pitch;
-            column = offset % frame.cfg.dst_pitch;
-            in_frame = row < frame.cfg.out_h && column < frame.cfg.out_w * bps;
-          end
-        end
-        if (!in_frame || a < frame.cfg.wr_win_lo || a >= frame.cfg.wr_win_hi) begin
-          kv_report::error($sformatf("stream %0d wrote byte 0x%010h outside its output frame", id, a));
-          return;
-        end
-        if (wr_count.exists(a)) wr_count[a]++;
-        else wr_count[a] = 1;
+      low = 0;
+      while (!strb[low]) low++;
+      high = 31;
+      while (!strb[high]) high--;
+      first = addr + 40'(low);
+      last = addr + 40'(high);
+      if (!in_output_frame(frame, first, base, bps) || !in_output_frame(frame, last, base, bps) ||
+          first < frame.cfg.wr_win_lo || last >= frame.cfg.wr_win_hi) begin
+        kv_report::error($sformatf("stream %0d wrote bytes 0x%010h to 0x%010h outside its output frame",
+                                   id, first, last));
+        return;
       end
+      beat = addr[39:5];
+      if (!wr_once.exists(beat)) wr_once[beat] = '0;
+      if (!wr_more.exists(beat)) wr_more[beat] = '0;
+      wr_more[beat] |= wr_once[beat] & strb;
+      wr_once[beat] |= strb;
     endfunction
 
     // Reads must stay in the window and name released rows only.
@@ -651,7 +755,115 @@ package kv_sb_pkg;
       if (frame == null || frame.cfg == null || rows == 0) return;
       // A jump over several bands completes each of them in this cycle.
       while (frame.band_cycle.size() < (rows + 15) / 16) frame.band_cycle.push_back(cycle);
-      if (rows == frame.cfg.out_h && !frame.checked) check_output(frame);
+      if (band_checks)
+        while (frame.bands_checked < frame.band_cycle.size() &&
+               (band_limit[n] < 0 || frame.bands_checked < band_limit[n])) begin
+          check_band(frame, frame.bands_checked);
+          frame.bands_checked++;
+        end
+      if (rows == frame.cfg.out_h && !frame.checked) begin
+        frame.end_cycle = last_bresp[n];
+        frame.bytes_end = written_total();
+        completed[n]++;
+        check_output(frame);
+      end
+    endfunction
+
+    // One band of a product-size frame: every sample against the model and every byte written
+    // once, as soon as the band's rows are reported written.
+    function void check_band(kv_frame_state frame, int band);
+      kv_frame_planes src;
+      bit [39:0] base;
+      int bps, max_value, bad, missing, cell_rows, v_end, j_first, j_last;
+      if (!check_outputs || frame.cfg == null || frame.dropped) return;
+      cell_rows = kv_pixel_model::cell_h(frame.cfg.out_h);
+      v_end = (band * 16 + 16 > frame.cfg.out_h) ? frame.cfg.out_h : band * 16 + 16;
+      j_first = band * 16 / cell_rows;
+      j_last = (v_end - 1) / cell_rows + 1;
+      if (j_last > 16) j_last = 16;
+      for (int j = j_first; j <= j_last; j++)
+        for (int i = 0; i <= 32; i++)
+          if (!frame.grid.seen[j][i]) begin
+            kv_report::error($sformatf("stream %0d frame %0d band %0d written before vertex (%0d, %0d)",
+                                       frame.stream, frame.record.frame_id, band, i, j));
+            return;
+          end
+      src = frames[frame.cfg.source].planes[frame.record.src_buf];
+      base = out_base(frame);
+      bps = frame.src.p010 ? 2 : 1;
+      max_value = frame.src.p010 ? 1023 : 255;
+      bad = 0;
+      missing = 0;
+      for (int v = band * 16; v < v_end; v++) begin
+        for (int u = 0; u < frame.cfg.out_w; u++) begin
+          longint xs, ys;
+          kv_pixel_model::luma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+          compare_sample(frame, "luma", u, v, base + v * frame.cfg.dst_pitch + u * bps,
+                         pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value), bad);
+        end
+        missing += bytes_not_once(base + v * frame.cfg.dst_pitch, frame.cfg.out_w * bps);
+      end
+      for (int n = band * 8; n < v_end / 2; n++) begin
+        bit [39:0] row_base;
+        row_base = base + frame.cfg.dst_chroma_offset + n * frame.cfg.dst_pitch;
+        for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
+          longint xs, ys;
+          kv_pixel_model::chroma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, m, n, xs, ys);
+          compare_sample(frame, "cb", m, n, row_base + 2 * m * bps,
+                         pixel.sample(src.cb, xs, ys, frame.cfg.bicubic, max_value), bad);
+          compare_sample(frame, "cr", m, n, row_base + 2 * m * bps + bps,
+                         pixel.sample(src.cr, xs, ys, frame.cfg.bicubic, max_value), bad);
+        end
+        missing += bytes_not_once(row_base, frame.cfg.out_w * bps);
+      end
+      kv_report::check(missing == 0,
+                       $sformatf("stream %0d frame %0d band %0d has %0d bytes not written exactly once",
+                                 frame.stream, frame.record.frame_id, band, missing));
+      bands_verified[frame.stream]++;
+      if (bad > 0 || verbose_latency)
+        kv_report::note($sformatf("stream %0d frame %0d band %0d checked in cycle %0d: %0d bad samples",
+                                  frame.stream, frame.record.frame_id, band, cycle, bad));
+      if (frame.cfg.preview) time_band(frame, band);
+    endfunction
+
+    // Band latency from the release of its last needed source row, or from the frame start when
+    // that row was released before the frame began.
+    function void time_band(kv_frame_state frame, int band);
+      kv_producer prod;
+      kv_src_frame source_frame;
+      band_time_t entry;
+      prod = producer[frame.cfg.source];
+      source_frame = null;
+      foreach (prod.frames[k])
+        if (prod.frames[k].buffer == frame.record.src_buf &&
+            64'(prod.frames[k].stamp) == frame.record.sof_stamp)
+          source_frame = prod.frames[k];
+      if (source_frame == null) begin
+        kv_report::error($sformatf("stream %0d frame %0d reads a source frame the producer never wrote",
+                                   frame.stream, frame.record.frame_id));
+        return;
+      end
+      entry.stream = frame.stream;
+      entry.frame_id = frame.record.frame_id;
+      entry.band = band;
+      entry.row = band_last_row(frame, band);
+      entry.released = source_frame.release_cycle[entry.row];
+      entry.written = frame.band_cycle[band];
+      entry.from_release = entry.released > frame.start_cycle && entry.released > 0;
+      if (entry.from_release) begin
+        entry.latency = entry.written - entry.released;
+        latency_bands++;
+        if (entry.latency > worst_latency) worst_latency = entry.latency;
+      end else begin
+        entry.latency = entry.written - frame.start_cycle;
+        if (entry.latency > worst_start_latency) worst_start_latency = entry.latency;
+      end
+      band_times.push_back(entry);
+      if (verbose_latency)
+        kv_report::note($sformatf("stream %0d frame %0d band %0d: row %0d released in cycle %0d, written in cycle %0d, %s %0d",
+                                  entry.stream, entry.frame_id, band, entry.row, entry.released,
+                                  entry.written, entry.from_release ? "latency" : "from frame start",
+                                  entry.latency));
     endfunction
 
     function int sample_at(bit [39:0] addr, bit p010, output bit low_bits_clear);
@@ -701,6 +913,8 @@ package kv_sb_pkg;
       bad = 0;
       missing = 0;
       frame.output_crc = 0;
+      // In band mode the samples were compared as each band was written.
+      if (!band_checks)
       for (int v = 0; v < frame.cfg.out_h; v++)
         for (int u = 0; u < frame.cfg.out_w; u++) begin
           longint xs, ys;
@@ -710,6 +924,7 @@ package kv_sb_pkg;
           compare_sample(frame, "luma", u, v, addr,
                          pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value), bad);
         end
+      if (!band_checks)
       for (int n = 0; n < frame.cfg.out_h / 2; n++)
         for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
           longint xs, ys;
@@ -727,17 +942,15 @@ package kv_sb_pkg;
         bit [39:0] row_base;
         row_base = (v < frame.cfg.out_h) ? base + v * frame.cfg.dst_pitch :
             base + frame.cfg.dst_chroma_offset + (v - frame.cfg.out_h) * frame.cfg.dst_pitch;
-        for (int b = 0; b < frame.cfg.out_w * bps; b++) begin
-          bit [39:0] a;
-          a = row_base + b;
-          if (!wr_count.exists(a) || wr_count[a] != 1) missing++;
-          frame.output_crc = (frame.output_crc * 31 + mem.read_byte(a)) & 32'h7FFF_FFFF;
-        end
+        missing += bytes_not_once(row_base, frame.cfg.out_w * bps);
+        if (!band_checks)
+          for (int b = 0; b < frame.cfg.out_w * bps; b++)
+            frame.output_crc = (frame.output_crc * 31 + mem.read_byte(row_base + b)) & 32'h7FFF_FFFF;
       end
       kv_report::check(missing == 0,
                        $sformatf("stream %0d frame %0d has %0d bytes not written exactly once",
                                  frame.stream, frame.record.frame_id, missing));
-      if (frame.cfg.preview) band_latency(frame, src);
+      if (frame.cfg.preview && !band_checks) band_latency(frame, src);
       kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) checked: %0d bad samples, digest %08h",
                                 frame.stream, frame.record.frame_id, frame.record.sof_stamp,
                                 frame.record.src_buf, frame.start_cycle, bad, frame.output_crc));
@@ -798,6 +1011,137 @@ package kv_sb_pkg;
       end
     endfunction
 
+    function longint written_total();
+      return mem.write_bytes[0] + mem.write_bytes[1] + mem.write_bytes[2] + mem.write_bytes[3];
+    endfunction
+
+    // REGISTER BLOCK
+    function void clear_registers();
+      irq_status = '0;
+      irq_enable = '0;
+      irq_expected = 0;
+      irq_known = 0;
+      foreach (done_count[n]) begin
+        done_count[n] = 0;
+        dropped_count[n] = 0;
+        skipped_count[n] = 0;
+        clamp_events[n] = 0;
+        last_error[n] = 0;
+      end
+      gap_count = 0;
+      early_count = 0;
+      giveup_count = 0;
+      read_snapshot_valid = 0;
+    endfunction
+
+    // The prediction of a register in the current cycle; known is clear for registers that are
+    // not predicted here, and mask leaves out fields that are not.
+    function bit [31:0] predicted_register(bit [11:0] addr, output bit known, output bit [31:0] mask);
+      int n, offset;
+      known = 1;
+      mask = '1;
+      if (addr == REG_IRQ_STATUS) return 32'(irq_status);
+      if (addr == REG_IRQ_ENABLE) return 32'(irq_enable);
+      if (addr == REG_GAP_COUNT) return gap_count;
+      if (addr == REG_EARLY_COUNT) return early_count;
+      if (addr == REG_GIVEUP_COUNT) return giveup_count;
+      if (addr >= STM_STATUS_BASE && addr < STM_STATUS_BASE + 4 * STATUS_SPAN) begin
+        n = (int'(addr) - int'(STM_STATUS_BASE)) / STATUS_SPAN;
+        offset = (int'(addr) - int'(STM_STATUS_BASE)) % STATUS_SPAN;
+        case (offset)
+          // The state field shows the scheduler's state, which is not predicted.
+          ST_STATUS: begin
+            mask = 32'hFFFF_FFFC;
+            return {20'h0, 4'(last_error[n]), 8'h0};
+          end
+          ST_DONE: return done_count[n];
+          ST_DROPPED: return dropped_count[n];
+          ST_SKIPPED: return skipped_count[n];
+          ST_CLAMPED: return clamp_events[n];
+          default: ;
+        endcase
+      end
+      known = 0;
+      return '0;
+    endfunction
+
+    // One clock edge seen by the register block: the APB phase of the ending cycle, its events
+    // and o_irq. Status bits and counters change at the edge that ends the event's cycle, a W1C
+    // write at the edge that ends its access phase, and o_irq follows one cycle later.
+    bit [11:0] snapshot_addr;
+    bit        snapshot_known;
+    bit [31:0] snapshot_mask;
+
+    function void on_register_cycle(bit psel, bit penable, bit pwrite, bit [11:0] paddr,
+                                    bit [31:0] pwdata, bit [3:0] pstrb, bit pready,
+                                    bit [31:0] prdata, logic irq,
+                                    stream_event_t events[NUM_STREAMS],
+                                    logic clamp[NUM_STREAMS], logic gap, logic early,
+                                    logic late);
+      bit [9:0] set, clear;
+      bit [31:0] lanes;
+      bit access_done;
+      if (irq_known) begin
+        irq_checks++;
+        if (irq !== irq_expected) begin
+          irq_mismatches++;
+          if (irq_mismatches <= 5)
+            kv_report::error($sformatf("cycle %0d o_irq %b, expected %b (IRQ_STATUS 0x%03h, IRQ_ENABLE 0x%03h a cycle before)",
+                                       cycle, irq, irq_expected, irq_status, irq_enable));
+          else kv_report::check(0, "");
+        end else kv_report::check(1, "");
+      end
+
+      // Read data is the contents of the setup cycle, or of the last cycle of a wait.
+      access_done = psel && penable && pready;
+      if (psel && !access_done) begin
+        snapshot_addr = paddr;
+        read_snapshot = predicted_register(paddr, snapshot_known, snapshot_mask);
+        read_snapshot_valid = 1;
+      end
+      if (access_done && !pwrite && read_snapshot_valid && snapshot_addr == paddr && snapshot_known) begin
+        register_reads++;
+        kv_report::check((prdata & snapshot_mask) == (read_snapshot & snapshot_mask),
+                         $sformatf("cycle %0d read of 0x%03h returned 0x%08h, expected 0x%08h (mask 0x%08h)",
+                                   cycle, paddr, prdata, read_snapshot, snapshot_mask));
+      end
+      if (access_done) read_snapshot_valid = 0;
+
+      irq_expected = |(irq_status & irq_enable);
+      irq_known = 1;
+
+      lanes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+      clear = '0;
+      if (access_done && pwrite && paddr == REG_IRQ_STATUS) clear = 10'(pwdata & lanes);
+      if (access_done && pwrite && paddr == REG_IRQ_ENABLE)
+        irq_enable = 10'((32'(irq_enable) & ~lanes) | (pwdata & lanes));
+      set = '0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (events[n].frame_done === 1'b1) begin
+          set[n] = 1'b1;
+          done_count[n]++;
+        end
+        if (events[n].frame_dropped === 1'b1) begin
+          set[4+n] = 1'b1;
+          dropped_count[n]++;
+          last_error[n] = int'(events[n].error);
+        end
+        if (events[n].frame_skipped === 1'b1) skipped_count[n]++;
+        if (clamp[n] === 1'b1) clamp_events[n]++;
+      end
+      if (gap === 1'b1) begin
+        set[8] = 1'b1;
+        gap_count++;
+      end
+      if (early === 1'b1) early_count++;
+      if (late === 1'b1) begin
+        set[9] = 1'b1;
+        giveup_count++;
+      end
+      for (int b = 0; b < 10; b++) if (set[b] && clear[b]) race_seen[b]++;
+      irq_status = (irq_status & ~clear) | set;
+    endfunction
+
     function void summary();
       kv_report::note($sformatf("orientation answers %0d, worst %.2e degree", answers, worst_orient));
       kv_report::note($sformatf("smoother outputs %0d, worst %.2e, clamped %0d %0d %0d %0d", fo_count,
@@ -810,6 +1154,11 @@ package kv_sb_pkg;
       kv_report::note($sformatf("output frames checked %0d %0d %0d %0d, samples off by one LSB %0d",
                                 frames_checked[0], frames_checked[1], frames_checked[2],
                                 frames_checked[3], sample_mismatch_1lsb));
+      if (band_checks)
+        kv_report::note($sformatf("bands checked %0d %0d %0d %0d", bands_verified[0], bands_verified[1],
+                                  bands_verified[2], bands_verified[3]));
+      kv_report::note($sformatf("o_irq compared in %0d cycles, %0d mismatches; %0d register reads predicted",
+                                irq_checks, irq_mismatches, register_reads));
     endfunction
   endclass
 

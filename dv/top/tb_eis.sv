@@ -178,6 +178,20 @@ module tb_eis;
     end
   end
 
+  // REGISTER BLOCK PREDICTION AND WRITE RESPONSES
+  always @(posedge clk) begin
+    if (sb != null) begin
+      if (!rst_n) sb.clear_registers();
+      else begin
+        sb.on_register_cycle(apb.psel === 1'b1, apb.penable === 1'b1, apb.pwrite === 1'b1,
+                             apb.paddr, apb.pwdata, apb.pstrb, apb.pready === 1'b1, apb.prdata,
+                             prod.irq, u_eis.stream_event, u_eis.clamp_event, u_eis.gap_event,
+                             u_eis.query_early, u_eis.query_late);
+        if (axi.bvalid === 1'b1 && axi.bready === 1'b1) sb.last_bresp[axi.bid] = longint'(cycle) + 1;
+      end
+    end
+  end
+
   // COVER POINTS
   covergroup cg_frame with function sample (bit p010, bit bicubic, bit eis, bit rs, bit lock,
                                             int scale_bin, bit ext);
@@ -894,11 +908,13 @@ module tb_eis;
     mem.b_valid_pct = 100;
   endfunction
 
-  // Two bicubic P010 streams at 3 degrees of roll ask for about 4 pixels per cycle together;
-  // the output is counted over 100,000 cycles once both run.
+  // Two bicubic P010 streams at 3 degrees of roll ask for about 4 pixels per cycle together, so
+  // both stay busy and their SOF events queue. The output is counted over whole frames, from
+  // the start of the second frame of each stream to the last write response of its fourth.
   task automatic test_throughput();
     int digests[$];
-    longint start_cycle, start_bytes, stop_cycle, stop_bytes;
+    longint start_cycle, end_cycle;
+    int frames;
     real rate;
     // Roll the camera by 3 degrees after the lock reference is taken.
     imu_gen.add_pan(0.012, 0.0295, 0.0, 0.0, 3.0);
@@ -910,19 +926,20 @@ module tb_eis;
     fork
       two_streams("none", 1000, digests);
       begin
-        while (sb.frames_begun[0] < 2 || sb.frames_begun[1] < 2) @(posedge clk);
-        start_cycle = longint'(cycle);
-        start_bytes = mem.write_bytes[0] + mem.write_bytes[1];
-        repeat (100000) @(posedge clk);
-        stop_cycle = longint'(cycle);
-        stop_bytes = mem.write_bytes[0] + mem.write_bytes[1];
+        while (sb.frames_checked[0] < 4 || sb.frames_checked[1] < 4) @(posedge clk);
       end
     join_any
-    rate = real'(stop_bytes - start_bytes) / 3.0 / real'(stop_cycle - start_cycle);
-    kv_report::note($sformatf("throughput %.3f output pixels per cycle from cycle %0d to %0d (target 3.4)",
-                              rate, start_cycle, stop_cycle));
+    rate = whole_frame_rate(1, start_cycle, end_cycle, frames);
+    for (int n = 0; n < 2; n++)
+      for (int k = 0; k < sb.finished[n].size(); k++)
+        if (sb.finished[n][k].checked && sb.finished[n][k].record.frame_id >= 1)
+          kv_report::note($sformatf("stream %0d frame %0d from cycle %0d to its last write response in cycle %0d",
+                                    n, sb.finished[n][k].record.frame_id,
+                                    sb.finished[n][k].start_cycle, sb.finished[n][k].end_cycle));
+    kv_report::note($sformatf("throughput %.3f output pixels per cycle over %0d whole frames from cycle %0d to %0d (target 3.4)",
+                              rate, frames, start_cycle, end_cycle));
+    kv_report::check(frames >= 4, $sformatf("%0d whole frames measured", frames));
     kv_report::check(rate >= 3.4, $sformatf("throughput %.3f below 3.4", rate));
-    kv_report::check(sb.frames_checked[0] + sb.frames_checked[1] > 0, "frames completed while measuring");
   endtask
 
   // With tall the preview has 512 rows at scale 0.675, so a mesh cell spans two bands (the
@@ -1040,6 +1057,7 @@ module tb_eis;
         if (!found) kv_report::error({"unknown test ", test_name});
       end
     endcase
+    check_status_registers();
     finish_test(0);
   end
 

@@ -1,6 +1,495 @@
+  // PRODUCT LOAD
+  localparam int PRODUCT_LINE = 2304;  // cycles per source row, the timebase counts the clock
+  localparam int PRODUCT_PERIOD = 6_000_000;  // cycles between SOFs at 60 Hz
+  localparam int PRODUCT_TRIGGER = 3_000_000;  // cycles between 120 Hz triggers
+  localparam int PRODUCT_GYRO_LEAD = 420_000;  // cycles of gyro before the first SOF
+  localparam int PRODUCT_SAMPLE = 45_000;  // ticks between 8 kHz gyro samples
+  localparam real PRODUCT_TICK = 1.0 / 360.0e6;
+  localparam real ROLL_3DEG = 3.0 * 3.14159265358979 / 180.0;
+
+  // Register words of the worked example, offsets 0x00 to 0x74 of the stream banks and 0x00 to
+  // 0x2C of the source bank, as the register specification lists them.
+  localparam bit [31:0] EXAMPLE_SOURCE[12] = '{
+      32'h8000_0000, 32'h0000_0000, 32'h0240_0000, 32'h0A20_1200, 32'h0103_2400, 32'h016C_8000,
+      32'h0000_0900, 32'h000A_FC80, 32'h0E10_0000, 32'h0E10_0000, 32'h08FF_8000, 32'h050F_8000};
+  localparam bit [31:0] EXAMPLE_PREVIEW[30] = '{
+      32'h0000_7301, 32'h0600_0800, 32'h0002_ECCC, 32'h0000_8199, 32'h0001_84CD, 32'h0001_84CD,
+      32'h0081_02EC, 32'h05DC_0840, 32'h0030_603F, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
+      32'h0000_0000, 32'hA000_0000, 32'h0000_0000, 32'hA120_0000, 32'h0000_0000, 32'hA000_0000,
+      32'h0000_0000, 32'h0090_0000, 32'h0002_1000, 32'h0060_0000, 32'h0000_0510, 32'h0000_5A00,
+      32'h000A_FC80, 32'h0000_1000, 32'h0666_0666, 32'h1999_0CCD, 32'h6666_3333, 32'hFFFF_B333};
+  localparam bit [31:0] EXAMPLE_BULK[30] = '{
+      32'h0000_1301, 32'h0870_0F00, 32'h0000_E665, 32'h0000_8199, 32'h0001_147B, 32'h0001_147B,
+      32'h0081_00E6, 32'h0000_0180, 32'h0010_40C0, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
+      32'h0000_0000, 32'h9000_0000, 32'h0000_0000, 32'h9480_0000, 32'h0000_0000, 32'h9000_0000,
+      32'h0000_0000, 32'h0180_0000, 32'h0003_1E00, 32'h00FD_2000, 32'h0000_0000, 32'hFFFA_81C0,
+      32'h000A_FC80, 32'h0000_1000, 32'h0666_0666, 32'h1999_0CCD, 32'h6666_3333, 32'hFFFF_B333};
+
+  longint product_sof;  // cycle of the first SOF of source 0
+
+  // Source 0 of the worked example, with its pitch and planes checked against the frames.
+  function automatic kv_src_config example_source(kv_frame_set set);
+    kv_src_config cfg;
+    cfg = new();
+    cfg.base = 40'h00_8000_0000;
+    cfg.buf_stride = 32'h0240_0000;
+    cfg.width = 4608;
+    cfg.height = 2592;
+    cfg.pitch = 9216;
+    cfg.ring_count = 3;
+    cfg.p010 = 1;
+    cfg.chroma_offset = 32'h016C_8000;
+    cfg.line_time = PRODUCT_LINE;
+    cfg.exposure = 720000;
+    cfg.fx = 32'h0E10_0000;
+    cfg.fy = 32'h0E10_0000;
+    cfg.cx = 32'h08FF_8000;
+    cfg.cy = 32'h050F_8000;
+    kv_report::check(set.width == cfg.width && set.height == cfg.height && set.p010 &&
+                     set.pitch == cfg.pitch && set.chroma_offset == cfg.chroma_offset &&
+                     set.buffers == cfg.ring_count,
+                     $sformatf("product frames are %0dx%0d pitch %0d chroma at %0d in %0d buffers",
+                               set.width, set.height, set.pitch, set.chroma_offset, set.buffers));
+    return cfg;
+  endfunction
+
+  // Streams 1 and 2 of the worked example, derived as firmware does from a 10% margin.
+  function automatic kv_stream_config example_stream(int n, kv_src_config src);
+    kv_stream_config cfg;
+    cfg = new();
+    cfg.source = 0;
+    cfg.eis_en = 1;
+    cfg.rs_en = 1;
+    cfg.bicubic = 1;
+    cfg.rd_win_lo = 40'h00_8000_0000;
+    cfg.rd_win_hi = 40'h00_86C0_0000;
+    cfg.prod_timeout = 720000;
+    cfg.rd_timeout = 4096;
+    if (n == 1) begin
+      cfg.out_w = 2048;
+      cfg.out_h = 1536;
+      cfg.preview = 1;
+      cfg.ext_trigger = 1;
+      cfg.weight = 64;
+      cfg.bucket_depth = 8;
+      cfg.bucket_period = 1500;
+      cfg.way_mask = 8'h3F;
+      cfg.mshr_quota = 96;
+      cfg.mshr_reserve = 48;
+      cfg.trig_rows = 1296;
+      cfg.lead = 10 * PRODUCT_LINE;
+      cfg.place_output(src, 40'h00_A000_0000, 2);
+      cfg.dst_stride = 32'h0090_0000;
+      cfg.wr_win_hi = 40'h00_A120_0000;
+    end else begin
+      cfg.out_w = 3840;
+      cfg.out_h = 2160;
+      cfg.weight = 128;
+      cfg.bucket_depth = 1;
+      cfg.bucket_period = 0;
+      cfg.way_mask = 8'hC0;
+      cfg.mshr_quota = 64;
+      cfg.mshr_reserve = 16;
+      cfg.lead = -360000;
+      cfg.place_output(src, 40'h00_9000_0000, 3);
+      cfg.dst_pitch = 7680;
+      cfg.dst_chroma_offset = 32'h00FD_2000;
+      cfg.dst_stride = 32'h0180_0000;
+      cfg.wr_win_hi = 40'h00_9480_0000;
+    end
+    cfg.set_margin(src, 10);
+    return cfg;
+  endfunction
+
+  // Every register word the register layer will write must equal the specification's table.
+  function automatic void check_example_words(kv_src_config src, kv_stream_config preview,
+                                              kv_stream_config bulk, bit lead_by_rule);
+    int bad;
+    bad = 0;
+    for (int k = 0; k < 12; k++)
+      if (src.word(4 * k) != EXAMPLE_SOURCE[k]) begin
+        bad++;
+        kv_report::note($sformatf("source word 0x%02h is 0x%08h, example 0x%08h", 4 * k,
+                                  src.word(4 * k), EXAMPLE_SOURCE[k]));
+      end
+    for (int k = 0; k < 30; k++) begin
+      if (preview.word(4 * k) != EXAMPLE_PREVIEW[k] && !(lead_by_rule && 4 * k == 'h5C)) begin
+        bad++;
+        kv_report::note($sformatf("stream 1 word 0x%02h is 0x%08h, example 0x%08h", 4 * k,
+                                  preview.word(4 * k), EXAMPLE_PREVIEW[k]));
+      end
+      if (bulk.word(4 * k) != EXAMPLE_BULK[k]) begin
+        bad++;
+        kv_report::note($sformatf("stream 2 word 0x%02h is 0x%08h, example 0x%08h", 4 * k,
+                                  bulk.word(4 * k), EXAMPLE_BULK[k]));
+      end
+    end
+    kv_report::check(bad == 0, $sformatf("%0d register words differ from the worked example", bad));
+  endfunction
+
+  // Common start of the product runs: IMU registers of the example, source 0 preloaded with
+  // its three buffers, gyro at 8 kHz with hand shake, and the producer at 2304 cycles a row.
+  task automatic product_bring_up(output kv_frame_set set);
+    set = load_frames("product_p010_4608");
+    src_cfg[0] = example_source(set);
+    src_cfg[1] = src_cfg[0];
+    sb.frames[0] = set;
+    sb.frames[1] = set;
+    sb.src_cfg[0] = src_cfg[0];
+    sb.src_cfg[1] = src_cfg[1];
+    sb.band_checks = 1;
+    preload(set, src_cfg[0]);
+    producer[0].line_time = PRODUCT_LINE;
+    producer[0].height = src_cfg[0].height;
+    producer[0].ring_count = src_cfg[0].ring_count;
+    producer[0].exposure = src_cfg[0].exposure;
+    producer[0].vblank = PRODUCT_PERIOD - PRODUCT_LINE * src_cfg[0].height;
+    imu_cfg = new();
+    imu_cfg.group_delay = 32'h0000_0E10;
+    imu_cfg.gap_limit = 32'h0001_07AC;
+    imu_cfg.tick_scale = 32'h000B_EE33;
+    imu_cfg.giveup_limit = 32'h0005_7E40;
+    imu_gen.tick_seconds = PRODUCT_TICK;
+    imu_gen.period = PRODUCT_SAMPLE;
+    imu_gen.bias_raw = imu_cfg.bias;
+    sb.set_imu(imu_cfg);
+    wait_until_ready();
+    regs.apb.write(REG_IMU_GROUP_DELAY, imu_cfg.group_delay);
+    regs.apb.write(REG_IMU_GAP_LIMIT, imu_cfg.gap_limit);
+    regs.apb.write(REG_IMU_TICK_SCALE, imu_cfg.tick_scale);
+    regs.apb.write(REG_IMU_GIVEUP_LIMIT, 32'(imu_cfg.giveup_limit));
+    imu_gen.start(TIMEBASE_START + 200);
+  endtask
+
+  // The calls of the firmware example: both streams and source 0 in one commit.
+  task automatic product_commit(kv_stream_config preview, kv_stream_config bulk);
+    bit [31:0] value;
+    stream_cfg[1] = preview;
+    stream_cfg[2] = bulk;
+    regs.program_source(0, src_cfg[0]);
+    regs.program_stream(1, preview);
+    regs.program_stream(2, bulk);
+    sb.pending_cfg[1] = preview;
+    sb.pending_cfg[2] = bulk;
+    regs.commit(4'b0110);
+    regs.apb.read(REG_COMMIT, value);
+    kv_report::check(value == 32'h0000_0106, $sformatf("COMMIT reads 0x%08h after the commit", value));
+    regs.apb.write(REG_IRQ_ENABLE, 32'h0000_0066);
+  endtask
+
+  // kv_status(2) as the example reads it.
+  task automatic product_status(int n, int done_min);
+    bit [31:0] done, dropped, status;
+    regs.apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_DONE), done);
+    regs.apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_DROPPED), dropped);
+    regs.apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_STATUS), status);
+    kv_report::note($sformatf("kv_status(%0d): frames_done %0d, frames_dropped %0d, last_error %0d",
+                              n, done, dropped, status[11:8]));
+    kv_report::check(done >= done_min && dropped == 0 && status[11:8] == 0,
+                     $sformatf("stream %0d status: done %0d dropped %0d last_error %0d", n, done,
+                               dropped, status[11:8]));
+  endtask
+
+  // Bytes the streams wrote so far; P010 output has three bytes per pixel.
+  function automatic longint written_bytes();
+    return mem.write_bytes[0] + mem.write_bytes[1] + mem.write_bytes[2] + mem.write_bytes[3];
+  endfunction
+
+  // Preview bands timed in this run: worst from a release, count, and the worst from frame start.
+  function automatic void report_bands(int stream, int bands);
+    longint worst;
+    int timed, counted, worst_band;
+    worst = 0;
+    timed = 0;
+    counted = 0;
+    worst_band = -1;
+    foreach (sb.band_times[k])
+      if (sb.band_times[k].stream == stream && (bands < 0 || counted < bands)) begin
+        counted++;
+        if (sb.band_times[k].from_release) begin
+          timed++;
+          if (sb.band_times[k].latency > worst) begin
+            worst = sb.band_times[k].latency;
+            worst_band = sb.band_times[k].band;
+          end
+        end
+      end
+    kv_report::note($sformatf("preview bands %0d, %0d timed from a row release, worst %0d cycles (band %0d, target 11000); worst from frame start %0d",
+                              counted, timed, worst, worst_band, sb.worst_start_latency));
+  endfunction
+
+  // Aggregate output over whole frames. The window runs from the start of the earliest counted
+  // frame to the last write response of the latest, and counts every byte written in it.
+  function automatic real whole_frame_rate(int first_frame, output longint start_cycle,
+                                           output longint end_cycle, output int frames);
+    longint bytes_start, bytes_end;
+    start_cycle = -1;
+    end_cycle = -1;
+    frames = 0;
+    bytes_start = 0;
+    bytes_end = 0;
+    for (int n = 0; n < NUM_STREAMS; n++)
+      for (int k = 0; k < sb.finished[n].size(); k++) begin
+        kv_frame_state frame;
+        frame = sb.finished[n][k];
+        if (!frame.checked || frame.dropped || frame.end_cycle < 0 ||
+            int'(frame.record.frame_id) < first_frame)
+          continue;
+        frames++;
+        if (start_cycle < 0 || frame.start_cycle < start_cycle) begin
+          start_cycle = frame.start_cycle;
+          bytes_start = frame.bytes_start;
+        end
+        if (frame.end_cycle > end_cycle) begin
+          end_cycle = frame.end_cycle;
+          bytes_end = frame.bytes_end;
+        end
+      end
+    if (frames == 0 || end_cycle <= start_cycle) return 0.0;
+    return real'(bytes_end - bytes_start) / 3.0 / real'(end_cycle - start_cycle);
+  endfunction
+
+  // Roll of about 3 degrees across a stretch of time, in seconds of the gyro stream.
+  function automatic void add_roll(longint from_cycle, longint to_cycle);
+    real start_s, stop_s;
+    start_s = real'(from_cycle) * PRODUCT_TICK;
+    stop_s = real'(to_cycle) * PRODUCT_TICK;
+    imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, ROLL_3DEG / (stop_s - start_s));
+  endfunction
+
+  // Firmware example of the requirements, register for register. Stream 2 follows the SOF of
+  // source 0 and stream 1 takes the frame being written at the first trigger after row 1296.
+  task automatic test_product_example();
+    kv_frame_set set;
+    kv_stream_config preview, bulk;
+    int bands;
+    longint trigger_at;
+    if (!$value$plusargs("product_bands=%d", bands)) bands = -1;
+    product_bring_up(set);
+    preview = example_stream(1, src_cfg[0]);
+    bulk = example_stream(2, src_cfg[0]);
+    check_example_words(src_cfg[0], preview, bulk, 0);
+    product_commit(preview, bulk);
+    product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
+    producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
+    // The gyro stream starts near cycle 0, so its seconds count from there.
+    add_roll(product_sof, product_sof + PRODUCT_PERIOD);
+    trigger_at = product_sof + 1300 * PRODUCT_LINE;
+    triggers.start(1, PRODUCT_TRIGGER, int'(trigger_at - triggers.cycle));
+    if (bands < 0) begin
+      while (sb.frames_checked[1] < 1 || sb.frames_checked[2] < 1) @(posedge clk);
+    end else begin
+      while (sb.bands_verified[1] < bands || sb.bands_verified[2] < bands) @(posedge clk);
+    end
+    kv_report::note($sformatf("bands checked bit for bit: stream 1 %0d of 96, stream 2 %0d of 135",
+                              sb.bands_verified[1], sb.bands_verified[2]));
+    report_bands(1, -1);
+    if (bands < 0) begin
+      longint start_cycle, end_cycle;
+      int frames;
+      real rate;
+      rate = whole_frame_rate(0, start_cycle, end_cycle, frames);
+      kv_report::note($sformatf("output over whole frames %.3f pixels per cycle from cycle %0d to %0d, %0d frames (product load needs 2.43)",
+                                rate, start_cycle, end_cycle, frames));
+    end
+    product_status(2, bands < 0 ? 1 : 0);
+    product_status(1, bands < 0 ? 1 : 0);
+  endtask
+
+  // Preview latency under product load. Source 0 writes one frame first with no stream
+  // running. Then the bulk stream reads that complete frame (external trigger with a row
+  // threshold above the height, so it always takes the last complete frame), which keeps it
+  // backlogged: every row is released and every horizon has passed. The preview follows the
+  // next frame from its top, so every band is timed from the release of its last row.
+  task automatic test_product_latency();
+    kv_frame_set set;
+    kv_stream_config preview, bulk;
+    int bands;
+    bit whole;
+    longint second_sof, busy_start, busy_end, busy_bytes;
+    real busy_rate;
+    if (!$value$plusargs("product_bands=%d", bands)) bands = 18;
+    whole = $test$plusargs("whole_frames");
+    product_bring_up(set);
+    preview = example_stream(1, src_cfg[0]);
+    bulk = example_stream(2, src_cfg[0]);
+    preview.trig_rows = 0;
+    preview.lead = preview_lead_rule(preview, src_cfg[0]);
+    bulk.ext_trigger = 1;
+    bulk.trig_rows = 8191;
+    product_commit(preview, bulk);
+    product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
+    second_sof = product_sof + PRODUCT_PERIOD;
+    producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
+    add_roll(product_sof, second_sof);
+    add_roll(second_sof, second_sof + 1_350_000);
+    kv_report::note($sformatf("preview lead %0d ticks (%.1f rows)", preview.lead,
+                              real'(preview.lead) / PRODUCT_LINE));
+    triggers.start(2, PRODUCT_PERIOD, int'(second_sof + 16 - triggers.cycle));
+    triggers.start(1, PRODUCT_TRIGGER, int'(second_sof + 2 * PRODUCT_LINE - triggers.cycle));
+    while (sb.frames_begun[1] < 1) @(posedge clk);
+    busy_start = longint'(cycle);
+    busy_bytes = written_bytes();
+    kv_report::check(sb.frames_begun[2] == 1 && sb.current[2] != null && !sb.current[2].checked,
+                     "bulk frame running when the preview frame begins");
+    while (sb.bands_verified[1] < bands) @(posedge clk);
+    busy_end = longint'(cycle);
+    busy_rate = real'(written_bytes() - busy_bytes) / 3.0 / real'(busy_end - busy_start);
+    kv_report::check(sb.frames_checked[2] == 0,
+                     $sformatf("bulk frame still running after %0d preview bands", bands));
+    kv_report::note($sformatf("aggregate output %.3f pixels per cycle from cycle %0d to %0d, both streams busy",
+                              busy_rate, busy_start, busy_end));
+    report_bands(1, bands);
+    check_band_bound(1, bands);
+    if (whole) begin
+      longint start_cycle, end_cycle;
+      int frames;
+      real rate;
+      while (sb.frames_checked[1] < 1 || sb.frames_checked[2] < 1) @(posedge clk);
+      rate = whole_frame_rate(0, start_cycle, end_cycle, frames);
+      kv_report::note($sformatf("output over whole frames %.3f pixels per cycle from cycle %0d to %0d, %0d frames (target 3.4)",
+                                rate, start_cycle, end_cycle, frames));
+      kv_report::check(rate >= 3.4, $sformatf("output over whole frames %.3f below 3.4", rate));
+      report_bands(1, -1);
+      check_band_bound(1, -1);
+    end
+    product_status(2, whole ? 1 : 0);
+    product_status(1, whole ? 1 : 0);
+  endtask
+
+  // Every timed band of the first count bands of a stream within 11,000 cycles of its release.
+  function automatic void check_band_bound(int stream, int count);
+    int counted, timed;
+    counted = 0;
+    timed = 0;
+    foreach (sb.band_times[k])
+      if (sb.band_times[k].stream == stream && (count < 0 || counted < count)) begin
+        counted++;
+        if (sb.band_times[k].from_release) begin
+          timed++;
+          kv_report::check(sb.band_times[k].latency <= 11000,
+                           $sformatf("preview band %0d written %0d cycles after row %0d was released",
+                                     sb.band_times[k].band, sb.band_times[k].latency,
+                                     sb.band_times[k].row));
+        end
+      end
+    kv_report::check(count < 0 || timed >= count,
+                     $sformatf("%0d of %0d preview bands timed from a row release", timed, count));
+  endfunction
+
+  // Lead of a viewfinder by the mesh rule: vertex row j + 1 must have passed its horizon when
+  // the first band of cell j has its last row released.
+  function automatic int preview_lead_rule(kv_stream_config cfg, kv_src_config src);
+    longint cell_rows, lead;
+    cell_rows = (longint'(kv_pixel_model::cell_h(cfg.out_h)) * cfg.scale_y + 65535) >>> 16;
+    lead = (longint'(cfg.margin_y) + cell_rows) * src.line_time - src.exposure / 2 +
+        PRODUCT_SAMPLE + longint'(imu_cfg.group_delay);
+    return int'(lead);
+  endfunction
+
+  // INTERRUPTS
+  // A W1C write of IRQ_STATUS.imu_gap whose access phase is the cycle in which a gap sets the
+  // bit. The latency from the acceptance of the sample after a gap to the gap event is taken
+  // from the first gap and used to aim the writes at the next ones.
+  task automatic test_irq_clear_race();
+    kv_stream_config cfg;
+    bit [31:0] value;
+    longint accept_cycle, latency;
+    int seen, aimed;
+    for (int k = 1; k <= 6; k++) imu_gen.add_gap(40 * k, 1);
+    bring_up("src_p010_testsrc2");
+    regs.apb.write(REG_IRQ_ENABLE, 32'h0000_0301);
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    start_stream(0, cfg);
+    producer[0].start(2000);
+    latency = -1;
+    seen = imu_gen.accepted.size();
+    aimed = 0;
+    while (aimed < 5) begin
+      bit gapped;
+      @(posedge clk);
+      if (latency < 0 && u_eis.gap_event === 1'b1) begin
+        latency = longint'(cycle) - accept_cycle;
+        kv_report::note($sformatf("gap event %0d cycles after the sample was accepted", latency));
+      end
+      if (imu_gen.accepted.size() == seen) continue;
+      seen = imu_gen.accepted.size();
+      gapped = seen > 1 &&
+          imu_gen.accepted[seen-1].count != ((imu_gen.accepted[seen-2].count + 1) & 16'hFFFF);
+      if (!gapped) continue;
+      accept_cycle = imu_gen.accepted[seen-1].cycle;
+      if (latency < 0) continue;
+      // The setup phase begins at the edge two before the one that ends the event cycle.
+      while (longint'(cycle) < accept_cycle + latency - 2) @(posedge clk);
+      begin
+        bit err;
+        int races;
+        races = sb.race_seen[8];
+        regs.apb.access(1'b1, REG_IRQ_STATUS, 32'h0000_0100, 4'hF, value, err, 1'b1);
+        repeat (2) @(posedge clk);
+        kv_report::note($sformatf("clear aimed at cycle %0d: %s", accept_cycle + latency,
+                                  (sb.race_seen[8] > races) ? "met the gap event" : "missed it"));
+        regs.apb.read(REG_IRQ_STATUS, value);
+        if (sb.race_seen[8] > races)
+          kv_report::check(value[8] == 1'b1 && prod.irq === 1'b1,
+                           $sformatf("IRQ_STATUS 0x%03h, o_irq %b after a clear in the set cycle",
+                                     value, prod.irq));
+      end
+      aimed++;
+      // A plain clear afterwards.
+      regs.apb.write(REG_IRQ_STATUS, 32'h0000_0100);
+      regs.apb.read(REG_IRQ_STATUS, value);
+      kv_report::check(value[8] == 1'b0, $sformatf("IRQ_STATUS 0x%03h after a plain clear", value));
+    end
+    kv_report::check(latency > 2, $sformatf("gap event latency %0d cycles", latency));
+    kv_report::check(sb.race_seen[8] >= 1,
+                     $sformatf("%0d of %0d clears met the gap event", sb.race_seen[8], aimed));
+    wait_frames(0, 1);
+    regs.apb.write(REG_IRQ_STATUS, 32'h0000_03FF);
+    regs.apb.read(REG_IRQ_STATUS, value);
+    repeat (3) @(posedge clk);
+    kv_report::check(sb.irq_checks > 0 && sb.irq_mismatches == 0,
+                     $sformatf("o_irq compared in %0d cycles with %0d mismatches", sb.irq_checks,
+                               sb.irq_mismatches));
+  endtask
+
+  // End of every run: all status registers read (the register monitor checks each against its
+  // prediction) and the frame_done events matched with the frames seen complete at the ports.
+  task automatic check_status_registers();
+    int state, error, done, drops, skipped, clamped;
+    bit [31:0] value;
+    int reads_before;
+    if (!rst_n) return;
+    reads_before = sb.register_reads;
+    for (int n = 0; n < NUM_STREAMS; n++) regs.status(n, state, error, done, drops, skipped, clamped);
+    regs.apb.read(REG_IRQ_STATUS, value);
+    regs.apb.read(REG_IRQ_ENABLE, value);
+    regs.apb.read(REG_GAP_COUNT, value);
+    regs.apb.read(REG_EARLY_COUNT, value);
+    regs.apb.read(REG_GIVEUP_COUNT, value);
+    // The monitor counts the last read at the edge that ends it.
+    repeat (2) @(posedge clk);
+    kv_report::check(sb.register_reads - reads_before == 4 * 5 + 5,
+                     $sformatf("%0d of 25 status reads predicted", sb.register_reads - reads_before));
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      int waited;
+      waited = 0;
+      while (int'(sb.done_count[n]) != sb.completed[n] && waited < 4096) begin
+        @(posedge clk);
+        waited++;
+      end
+      kv_report::check(int'(sb.done_count[n]) == sb.completed[n],
+                       $sformatf("stream %0d: %0d frame_done events, %0d frames written in full at the port",
+                                 n, sb.done_count[n], sb.completed[n]));
+    end
+  endtask
+
   task automatic product_tests(string name, output bit found);
     found = 1'b1;
     case (name)
+      "product_example": test_product_example();
+      "product_latency": test_product_latency();
+      "irq_clear_race": test_irq_clear_race();
       default: found = 1'b0;
     endcase
   endtask
