@@ -47,6 +47,15 @@ test: header-test frames
 	$(SCIPY_PYTHON) dv/scripts/check_resample.py build/pixel_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
 
+# PRODUCT LOAD
+# Product-size frames and runs of millions of cycles, too long for CI.
+PRODUCT_FRAMES := build/frames/product_p010_4608/meta.txt
+
+.PHONY: product
+
+product: $(PRODUCT_FRAMES)
+	$(PYTHON) tools/run_tests.py --build $(BUILD)/product --jobs 2 --timeout 14400 dv/top/product.list
+
 header-test:
 	mkdir -p $(BUILD)/sw
 	gcc -std=c11 -Wall -Wextra -Werror -Isw sw/test/test_regs_header.c -o $(BUILD)/sw/test_regs_header

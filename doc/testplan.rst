@@ -215,7 +215,93 @@ The random tests run all four streams at once, two on each source.
 Product load
 ------------
 
-These tests program the sizes and line time of the product.
+These tests program the sizes and line time of the product: source 0 at
+4608x2592 P010 with a line time of 2,304 cycles (one SOF every 6,000,000
+cycles), stream 1 as a 2048x1536 PREVIEW viewfinder on the 120 Hz trigger and
+stream 2 as 3840x2160 BULK recording, both bicubic with stabilization and
+rolling-shutter correction on. The timebase counts the clock, the gyro runs at
+8 kHz with hand shake, and the AXI memory answers reads in 200 +/- 50 cycles
+with random backpressure on every channel. The frames come from the recipe
+``product_p010_4608`` (three buffers of 36 MB), which ``make product``
+renders. Output buffers are not prefilled; every byte of a checked band must
+be written exactly once instead.
+
+At these sizes the scoreboard checks each output band as soon as
+``o_written_rows`` covers it: every luma and chroma sample against the pixel
+model fed with the design's vertices, and every byte written exactly once. A
+band of the preview is timed from the release of its last needed source row,
+or from the frame start when that row was released before the frame began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - test
+     - where
+     - what it runs
+   * - ``product_example``
+     - ``make product``
+     - The worked example of the register specification, written register by
+       register through the register layer and compared word for word with
+       the specification's tables, ``kv_commit(0b0110)``, ``IRQ_ENABLE``
+       ``0x66``, and ``kv_status`` of both streams at the end. Stream 2 takes
+       the first SOF and stream 1 the first trigger, placed after row 1,300 of
+       that frame so it takes the frame being written. Both frames are run
+       whole (about 6.1 million cycles) and checked band by band;
+       ``+product_bands=N`` stops after N bands of each. It reports the
+       preview band times and the output over the whole frames.
+   * - ``product_latency``
+     - ``make product``
+     - Source 0 first writes one frame with no stream running. Stream 2 then
+       reads that complete frame (external trigger with ``trig_rows`` above
+       the height, so it always takes the last complete frame), which keeps it
+       backlogged: all of its rows are released and all of its horizons have
+       passed. Stream 1 takes the next frame at its trigger two rows after the
+       SOF (``trig_rows`` 0), with the horizon lead of the mesh rule, so every
+       band is timed from a row release. The camera rolls 3 degrees over each
+       of the two frames. The test checks the first 18 preview bands (three
+       mesh cells) against 11,000 cycles and reports the aggregate output
+       from the preview frame start to its 18th band, while both streams run.
+       With ``+whole_frames`` it runs both frames to the end and checks the
+       output over whole frames against 3.4 pixels per cycle.
+   * - ``irq_clear_race``
+     - ``make test``
+     - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
+       latency from the acceptance of the sample after a gap to the gap
+       event. The W1C writes of ``imu_gap`` at the next five gaps are placed
+       so that their access phase is the cycle of the event, and the bit must
+       stay set with ``o_irq`` high. A plain clear follows each.
+
+A bulk stream on the SOF of the source it reads, as in the worked example,
+cannot be backlogged: its blocks wait for the producer, and with its negative
+lead its vertex rows wait for gyro data 1 ms past each row. Over a frame it
+asks for about 1.38 pixels per cycle. ``product_latency`` therefore lets the
+bulk stream read a complete frame, which is the heaviest load it can put on
+the execute path next to the preview.
+
+The ``throughput`` test of ``make test`` counts output over whole frames. The
+window runs from the start of frame 1 of the earlier stream to the last write
+response of the last counted frame (frames 1 to 3 of both streams), and every
+byte written by either stream inside it counts. Both streams stay busy, because
+together they ask for about 4 pixels per cycle and their next SOF event is
+always waiting.
+
+Register and interrupt checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every top-level test the scoreboard follows the register block's event
+inputs (``frame_done``, ``frame_dropped`` with its code, ``frame_skipped``,
+the clamp, gap, early and late query events), the W1C writes of
+``IRQ_STATUS`` and the writes of ``IRQ_ENABLE`` with their byte strobes. It
+predicts ``IRQ_STATUS`` and the counters cycle by cycle, with an event and a
+clear of the same bit in one cycle leaving the bit set, and compares ``o_irq``
+with the OR of the enabled status bits of the previous cycle in every cycle.
+Every read of ``IRQ_STATUS``, ``IRQ_ENABLE``, the global counters and the
+stream status registers is compared with the prediction for its setup-phase
+cycle (the ``state`` field is not predicted). Every test ends by reading the
+status of all four streams and the global registers, and by matching the
+``frame_done`` events of each stream with the frames whose written rows
+reached their height at the port.
 
 Isolation and frame control
 ---------------------------
@@ -237,6 +323,11 @@ Cover points
 * IMU gap, query before the oldest entry, query that gave up
 * clamp engaged, horizon lock reference captured
 * reset with reads and writes in flight
+* W1C of an interrupt status bit in the cycle its event sets it, ``o_irq``
+  with and without the matching enable
+* product-size frames: preview bands timed from a row release and from the
+  frame start, bulk stream reading a complete frame and the frame being
+  written
 
 What is not covered
 -------------------

@@ -159,6 +159,14 @@
     regs.apb.write(REG_IMU_TICK_SCALE, imu_cfg.tick_scale);
     regs.apb.write(REG_IMU_GIVEUP_LIMIT, 32'(imu_cfg.giveup_limit));
     imu_gen.start(TIMEBASE_START + 200);
+    fork
+      forever begin
+        repeat (250_000) @(posedge clk);
+        kv_report::note($sformatf("cycle %0d: bands checked %0d %0d, frames begun %0d %0d", cycle,
+                                  sb.bands_verified[1], sb.bands_verified[2], sb.frames_begun[1],
+                                  sb.frames_begun[2]));
+      end
+    join_none
   endtask
 
   // The calls of the firmware example: both streams and source 0 in one commit.
@@ -460,6 +468,7 @@
     bit [31:0] value;
     int reads_before;
     if (!rst_n) return;
+    repeat (2) @(posedge clk);
     reads_before = sb.register_reads;
     for (int n = 0; n < NUM_STREAMS; n++) regs.status(n, state, error, done, drops, skipped, clamped);
     regs.apb.read(REG_IRQ_STATUS, value);
@@ -483,6 +492,33 @@
                                  n, sb.done_count[n], sb.completed[n]));
     end
   endtask
+
+  // COVER POINTS OF THE REGISTER CHECKS
+  covergroup cg_irq with function sample (bit raised, bit masked, bit race);
+    coverpoint raised;  // o_irq expected high
+    coverpoint masked;  // a status bit set with its enable clear
+    coverpoint race;  // a W1C in the cycle its event sets the bit
+  endgroup
+
+  cg_irq    irq_cover = new();
+  bit [9:0] irq_status_seen = '0;
+  bit [9:0] irq_enable_seen = '0;
+  int       irq_races_seen = 0;
+
+  always @(posedge clk) begin
+    if (sb != null && rst_n) begin
+      int races;
+      races = 0;
+      foreach (sb.race_seen[b]) races += sb.race_seen[b];
+      if (sb.irq_status != irq_status_seen || sb.irq_enable != irq_enable_seen ||
+          races != irq_races_seen)
+        irq_cover.sample(|(sb.irq_status & sb.irq_enable), |(sb.irq_status & ~sb.irq_enable),
+                         races != irq_races_seen);
+      irq_status_seen = sb.irq_status;
+      irq_enable_seen = sb.irq_enable;
+      irq_races_seen = races;
+    end
+  end
 
   task automatic product_tests(string name, output bit found);
     found = 1'b1;
