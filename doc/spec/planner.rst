@@ -10,6 +10,13 @@ the producer releases the rows. Both evaluate coordinates with the
 interpolation rule of Coordinate interpolation above, so the planner's
 footprint is built from the same numbers that the resampler later sees.
 
+The planner is built from ``kv_planner`` (slots, walk choice and engine,
+responses), ``kv_plan_jobs`` (footprint job choice, cell constants and the
+footprint store), ``kv_plan_fp`` (the footprint of one block, with
+``kv_blk_geom`` and the corner interpolation ``kv_plan_corner``),
+``kv_plan_step`` (one step of a walk) and ``kv_plan_lookup`` (line addresses,
+the lookup port and the lookups in flight).
+
 Ports
 ~~~~~
 
@@ -68,6 +75,9 @@ arrays indexed by stream.
    * - ``i_pf_rsp_valid``, ``i_pf_rsp``
      - in
      - lookup responses (``pf_rsp_t``) in lookup order
+   * - ``o_fp_err_valid``, ``o_fp_err_stream``
+     - out
+     - one-cycle pulse with a stream whose block overflowed its ways
 
 Cell constants
 ~~~~~~~~~~~~~~
@@ -336,6 +346,20 @@ again until they have all arrived. A waiting stream or block is released when
 MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
 at the planner's ports. Other blocks and streams go on meanwhile.
 
+``PF_FOOTPRINT`` (the cache's footprint overflow, see Prefetch lookups in the
+tile cache) is handled like ``PF_RETRY_WAY`` for the block, and in addition the
+stream stops: the walk engine leaves a block of the stream at once and takes
+none until ``i_stream_drop[n]``. An answer counts when it would count as a
+refusal, that is when its stream has not been dropped since the lookup and no
+earlier refusal of the same block is still being answered. The first such
+answer of the stream raises ``o_fp_err_valid`` for one cycle with
+``o_fp_err_stream``, in the cycle after ``i_pf_rsp_valid``, unless the stream
+is dropped in the cycle of the answer. Later answers of the stream are not
+reported again until its drop. The scheduler is expected to drop the frame with
+``ERR_FOOTPRINT``. Up to three lookups of the stream that are already past the
+walk engine can still be offered after the report. The drop clears the stop,
+so the next frame is planned normally, and other streams never wait for it.
+
 ``o_walk_done_valid`` pulses for one cycle with the block once every line of
 its set has been answered with ``PF_DONE``. A refused line counts only when a
 later lookup of it is answered with ``PF_DONE``. At most one block completes
@@ -349,8 +373,8 @@ most 16 blocks of a stream between dispatch and retirement, so the slot is
 always free and ``o_plan_ready`` is high in every cycle after reset.
 Dispatching a block of one stream therefore never waits for another.
 
-``i_stream_drop[n]`` empties every slot of stream ``n`` and stops its footprint
-and walk. Lookups of the stream that have not reached ``o_pf`` are removed. A
+``i_stream_drop[n]`` empties every slot of stream ``n``, stops its footprint
+and walk, and clears a stop after a footprint overflow. Lookups of the stream that have not reached ``o_pf`` are removed. A
 lookup already offered on ``o_pf`` stays there until it is taken, because the
 cache cannot see the drop, and responses to the stream's earlier lookups are
 ignored.
@@ -360,7 +384,7 @@ Reset
 
 Reset empties both units and clears their cell constants. ``o_blk_ready``,
 ``o_beat_valid``, ``o_mrd_valid``, ``o_plan_ready``, ``o_pf_valid``,
-``o_walk_done_valid`` and ``o_row_wait`` are low from the first clock edge
-that samples the reset. ``o_plan_ready`` rises after the first edge that
+``o_walk_done_valid``, ``o_fp_err_valid`` and ``o_row_wait`` are low from the
+first clock edge that samples the reset. ``o_plan_ready`` rises after the first edge that
 samples it released. The coordinate unit takes its first block once the
 constants are computed again, about 200 cycles later.
