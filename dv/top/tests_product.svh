@@ -276,7 +276,11 @@
     product_bring_up(set);
     preview = example_stream(1, src_cfg[0]);
     bulk = example_stream(2, src_cfg[0]);
-    check_example_words(src_cfg[0], preview, bulk, 0);
+    // The example's own STM_LEAD (10 rows) predates the lead rule, which the viewfinder follows.
+    preview.lead = preview_lead_rule(preview, src_cfg[0]);
+    kv_report::check(preview.lead == 32'h000E_4600,
+                     $sformatf("preview lead by the rule %0d ticks, the mesh page gives 935424", preview.lead));
+    check_example_words(src_cfg[0], preview, bulk, 1);
     product_commit(preview, bulk);
     product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
     producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
@@ -385,14 +389,15 @@
                      $sformatf("%0d of %0d preview bands timed from a row release", timed, count));
   endfunction
 
-  // Lead of a viewfinder by the mesh rule: vertex row j + 1 must have passed its horizon when
-  // the first band of cell j has its last row released.
+  // Lead of a viewfinder by the rule of the mesh specification (Viewfinder lead), rounded up to
+  // whole line times as the worked example programs it.
   function automatic int preview_lead_rule(kv_stream_config cfg, kv_src_config src);
-    longint cell_rows, lead;
-    cell_rows = (longint'(kv_pixel_model::cell_h(cfg.out_h)) * cfg.scale_y + 65535) >>> 16;
-    lead = (longint'(cfg.margin_y) + cell_rows) * src.line_time - src.exposure / 2 +
-        PRODUCT_SAMPLE + longint'(imu_cfg.group_delay);
-    return int'(lead);
+    longint cell_rows, dv, rows, least;
+    cell_rows = kv_pixel_model::cell_h(cfg.out_h);
+    dv = (cell_rows % 16 == 0) ? cell_rows - 15 : cell_rows;
+    rows = ((dv * cfg.scale_y + 65535) >>> 16) + 2 * longint'(cfg.margin_y) + 1;
+    least = rows * src.line_time + longint'(imu_cfg.group_delay) + PRODUCT_SAMPLE + 3600;
+    return int'((least + src.line_time - 1) / src.line_time * src.line_time);
   endfunction
 
   // INTERRUPTS
