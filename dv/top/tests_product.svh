@@ -2,7 +2,7 @@
   localparam int PRODUCT_LINE = 2304;  // cycles per source row, the timebase counts the clock
   localparam int PRODUCT_PERIOD = 6_000_000;  // cycles between SOFs at 60 Hz
   localparam int PRODUCT_TRIGGER = 3_000_000;  // cycles between 120 Hz triggers
-  localparam int PRODUCT_GYRO_LEAD = 420_000;  // cycles of gyro before the first SOF
+  localparam int PRODUCT_GYRO_LEAD = 1_000_000;  // cycles of gyro before the first SOF
   localparam int PRODUCT_SAMPLE = 45_000;  // ticks between 8 kHz gyro samples
   localparam real PRODUCT_TICK = 1.0 / 360.0e6;
   localparam real ROLL_3DEG = 3.0 * 3.14159265358979 / 180.0;
@@ -203,17 +203,25 @@
     return mem.write_bytes[0] + mem.write_bytes[1] + mem.write_bytes[2] + mem.write_bytes[3];
   endfunction
 
-  // Preview bands timed in this run: worst from a release, count, and the worst from frame start.
-  function automatic void report_bands(int stream, int bands);
-    longint worst;
-    int timed, counted, worst_band;
+  // Preview bands of the first frame of a stream: worst from a release and the worst of each
+  // mesh cell, with the first count bands only when count is not negative.
+  function automatic void report_bands(int stream, int count);
+    longint worst, cell_worst[16];
+    int timed, counted, worst_band, cell_rows;
+    string cells;
     worst = 0;
     timed = 0;
     counted = 0;
     worst_band = -1;
+    foreach (cell_worst[c]) cell_worst[c] = -1;
+    cell_rows = kv_pixel_model::cell_h(stream_cfg[stream].out_h);
     foreach (sb.band_times[k])
-      if (sb.band_times[k].stream == stream && (bands < 0 || counted < bands)) begin
+      if (sb.band_times[k].stream == stream && sb.band_times[k].frame_id == 0 &&
+          (count < 0 || counted < count)) begin
+        int c;
         counted++;
+        c = sb.band_times[k].band * 16 / cell_rows;
+        if (sb.band_times[k].latency > cell_worst[c]) cell_worst[c] = sb.band_times[k].latency;
         if (sb.band_times[k].from_release) begin
           timed++;
           if (sb.band_times[k].latency > worst) begin
@@ -222,14 +230,17 @@
           end
         end
       end
-    kv_report::note($sformatf("preview bands %0d, %0d timed from a row release, worst %0d cycles (band %0d, target 11000); worst from frame start %0d",
-                              counted, timed, worst, worst_band, sb.worst_start_latency));
+    cells = "";
+    foreach (cell_worst[c]) if (cell_worst[c] >= 0) cells = {cells, $sformatf(" %0d", cell_worst[c])};
+    kv_report::note($sformatf("preview bands %0d, %0d timed from a row release, worst %0d cycles (band %0d, target 11000); worst band of each mesh cell:%s",
+                              counted, timed, worst, worst_band, cells));
   endfunction
 
   // Aggregate output over whole frames. The window runs from the start of the earliest counted
   // frame to the last write response of the latest, and counts every byte written in it.
   function automatic real whole_frame_rate(int first_frame, output longint start_cycle,
-                                           output longint end_cycle, output int frames);
+                                           output longint end_cycle, output int frames,
+                                           input int only_stream = -1);
     longint bytes_start, bytes_end;
     start_cycle = -1;
     end_cycle = -1;
@@ -241,7 +252,7 @@
         kv_frame_state frame;
         frame = sb.finished[n][k];
         if (!frame.checked || frame.dropped || frame.end_cycle < 0 ||
-            int'(frame.record.frame_id) < first_frame)
+            int'(frame.record.frame_id) < first_frame || (only_stream >= 0 && n != only_stream))
           continue;
         frames++;
         if (start_cycle < 0 || frame.start_cycle < start_cycle) begin
@@ -296,9 +307,11 @@
       longint start_cycle, end_cycle;
       int frames;
       real rate;
-      rate = whole_frame_rate(0, start_cycle, end_cycle, frames);
-      kv_report::note($sformatf("output over whole frames %.3f pixels per cycle from cycle %0d to %0d, %0d frames (product load needs 2.43)",
-                                rate, start_cycle, end_cycle, frames));
+      for (int n = 1; n <= 2; n++) begin
+        rate = whole_frame_rate(0, start_cycle, end_cycle, frames, n);
+        kv_report::note($sformatf("stream %0d frame 0 from cycle %0d to its last write response in cycle %0d; output of both streams %.3f pixels per cycle in that time",
+                                  n, start_cycle, end_cycle, rate));
+      end
     end
     product_status(2, bands < 0 ? 1 : 0);
     product_status(1, bands < 0 ? 1 : 0);
@@ -356,9 +369,11 @@
       int frames;
       real rate;
       while (sb.frames_checked[1] < 1 || sb.frames_checked[2] < 1) @(posedge clk);
-      rate = whole_frame_rate(0, start_cycle, end_cycle, frames);
-      kv_report::note($sformatf("output over whole frames %.3f pixels per cycle from cycle %0d to %0d, %0d frames (target 3.4)",
-                                rate, start_cycle, end_cycle, frames));
+      // The preview follows the producer, so the whole frame of the backlogged bulk stream sets
+      // the window, and the preview's output in it counts too.
+      rate = whole_frame_rate(0, start_cycle, end_cycle, frames, 2);
+      kv_report::note($sformatf("output over the whole bulk frame %.3f pixels per cycle from cycle %0d to %0d (target 3.4)",
+                                rate, start_cycle, end_cycle));
       kv_report::check(rate >= 3.4, $sformatf("output over whole frames %.3f below 3.4", rate));
       report_bands(1, -1);
       check_band_bound(1, -1);
