@@ -220,8 +220,9 @@ These tests program the sizes and line time of the product: source 0 at
 cycles), stream 1 as a 2048x1536 PREVIEW viewfinder on the 120 Hz trigger and
 stream 2 as 3840x2160 BULK recording, both bicubic with stabilization and
 rolling-shutter correction on. The timebase counts the clock, the gyro runs at
-8 kHz with hand shake, and the AXI memory answers reads in 200 +/- 50 cycles
-with random backpressure on every channel. The frames come from the recipe
+8 kHz with hand shake from a million cycles before the first SOF, and the AXI
+memory answers reads in 200 +/- 50 cycles with random backpressure on every
+channel. Stream 1 has the horizon lead of the mesh rule for a viewfinder. The frames come from the recipe
 ``product_p010_4608`` (three buffers of 36 MB), which ``make product``
 renders. Output buffers are not prefilled; every byte of a checked band must
 be written exactly once instead.
@@ -247,9 +248,10 @@ or from the frame start when that row was released before the frame began.
        ``0x66``, and ``kv_status`` of both streams at the end. Stream 2 takes
        the first SOF and stream 1 the first trigger, placed after row 1,300 of
        that frame so it takes the frame being written. Both frames are run
-       whole (about 6.1 million cycles) and checked band by band;
+       whole (about 7 million cycles) and checked band by band;
        ``+product_bands=N`` stops after N bands of each. It reports the
-       preview band times and the output over the whole frames.
+       preview band times of the first frame (worst of each mesh cell) and the
+       output of both streams during each frame, without a bound.
    * - ``product_latency``
      - ``make product``
      - Source 0 first writes one frame with no stream running. Stream 2 then
@@ -262,8 +264,11 @@ or from the frame start when that row was released before the frame began.
        of the two frames. The test checks the first 18 preview bands (three
        mesh cells) against 11,000 cycles and reports the aggregate output
        from the preview frame start to its 18th band, while both streams run.
-       With ``+whole_frames`` it runs both frames to the end and checks the
-       output over whole frames against 3.4 pixels per cycle.
+       With ``+whole_frames``, as ``make product`` runs it, both frames go
+       to the end, every band is checked against 11,000 cycles, and the
+       output of both streams over the whole bulk frame (its start to its
+       last write response) is checked against 3.4 pixels per cycle. The
+       preview follows the producer, so the bulk frame sets that window.
    * - ``irq_clear_race``
      - ``make test``
      - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
