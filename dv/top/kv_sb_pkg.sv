@@ -914,28 +914,28 @@ package kv_sb_pkg;
       missing = 0;
       frame.output_crc = 0;
       // In band mode the samples were compared as each band was written.
-      if (!band_checks)
-      for (int v = 0; v < frame.cfg.out_h; v++)
-        for (int u = 0; u < frame.cfg.out_w; u++) begin
-          longint xs, ys;
-          bit [39:0] addr;
-          kv_pixel_model::luma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
-          addr = base + v * frame.cfg.dst_pitch + u * bps;
-          compare_sample(frame, "luma", u, v, addr,
-                         pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value), bad);
-        end
-      if (!band_checks)
-      for (int n = 0; n < frame.cfg.out_h / 2; n++)
-        for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
-          longint xs, ys;
-          bit [39:0] addr;
-          kv_pixel_model::chroma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, m, n, xs, ys);
-          addr = base + frame.cfg.dst_chroma_offset + n * frame.cfg.dst_pitch + 2 * m * bps;
-          compare_sample(frame, "cb", m, n, addr,
-                         pixel.sample(src.cb, xs, ys, frame.cfg.bicubic, max_value), bad);
-          compare_sample(frame, "cr", m, n, addr + bps,
-                         pixel.sample(src.cr, xs, ys, frame.cfg.bicubic, max_value), bad);
-        end
+      if (!band_checks) begin
+        for (int v = 0; v < frame.cfg.out_h; v++)
+          for (int u = 0; u < frame.cfg.out_w; u++) begin
+            longint xs, ys;
+            bit [39:0] addr;
+            kv_pixel_model::luma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+            addr = base + v * frame.cfg.dst_pitch + u * bps;
+            compare_sample(frame, "luma", u, v, addr,
+                           pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value), bad);
+          end
+        for (int n = 0; n < frame.cfg.out_h / 2; n++)
+          for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
+            longint xs, ys;
+            bit [39:0] addr;
+            kv_pixel_model::chroma_coord(frame.grid, frame.cfg.out_w, frame.cfg.out_h, m, n, xs, ys);
+            addr = base + frame.cfg.dst_chroma_offset + n * frame.cfg.dst_pitch + 2 * m * bps;
+            compare_sample(frame, "cb", m, n, addr,
+                           pixel.sample(src.cb, xs, ys, frame.cfg.bicubic, max_value), bad);
+            compare_sample(frame, "cr", m, n, addr + bps,
+                           pixel.sample(src.cr, xs, ys, frame.cfg.bicubic, max_value), bad);
+          end
+      end
 
       // Every byte of the frame written exactly once, and a digest for isolation runs.
       for (int v = 0; v < frame.cfg.out_h * 3 / 2; v++) begin
@@ -951,9 +951,14 @@ package kv_sb_pkg;
                        $sformatf("stream %0d frame %0d has %0d bytes not written exactly once",
                                  frame.stream, frame.record.frame_id, missing));
       if (frame.cfg.preview && !band_checks) band_latency(frame, src);
-      kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) checked: %0d bad samples, digest %08h",
-                                frame.stream, frame.record.frame_id, frame.record.sof_stamp,
-                                frame.record.src_buf, frame.start_cycle, bad, frame.output_crc));
+      if (band_checks)
+        kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) written in full, bands checked as written",
+                                  frame.stream, frame.record.frame_id, frame.record.sof_stamp,
+                                  frame.record.src_buf, frame.start_cycle));
+      else
+        kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) checked: %0d bad samples, digest %08h",
+                                  frame.stream, frame.record.frame_id, frame.record.sof_stamp,
+                                  frame.record.src_buf, frame.start_cycle, bad, frame.output_crc));
       finished[frame.stream].push_back(frame);
     endfunction
 
