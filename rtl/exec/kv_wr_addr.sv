@@ -69,41 +69,54 @@ module kv_wr_addr
     end
   end
 
-  logic                   a_valid_r;
-  bq_entry_t              a_r;
-  logic      [      28:0] a_row_off_r;
-  logic      [      33:0] a_buf_off_r;
-  logic                   b_valid_r;
-  bq_entry_t              b_r;
-  logic      [ADDR_W-1:0] b_addr_r;
-  logic                   b_inside_r;
-  logic                   aw_valid_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // the skip flag of a burst on AW is never read, AW cannot be withdrawn
-  bq_entry_t              aw_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                   aw_zero_r;
-  logic                   a_go;
-  logic                   b_go;
-  logic                   b_free;
-  logic                   aw_free;
-  logic                   aw_room;
-  logic                   rsp_room;
-  rsp_rec_t               rsp_in;
-  logic                   wq_room;
-  logic                   b_issue;
-  logic                   b_skip;
-  logic                   aw_fire;
+  // The start of each stream's buffer and plane is formed from the registered settings, off the
+  // burst path.
+  logic [33:0] buf_off_r[NUM_STREAMS];  // start of each stream's output buffer
+  logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS][2];  // by plane
 
-  logic                   bq_head_valid;
-  bq_entry_t              bq_head;
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      buf_off_r[n] <= 34'(i_dst_buf[n]) * 34'(cfg_r[n].dst_stride);
+      plane_base_r[n][0] <= cfg_r[n].dst_base + ADDR_W'(buf_off_r[n]);
+      plane_base_r[n][1] <= plane_base_r[n][0] + ADDR_W'(cfg_r[n].dst_chroma_offset);
+    end
+  end
+
+  logic a_valid_r;
+  bq_entry_t a_r;
+  logic [20:0] a_row_lo_r;  // row times the low byte of the pitch
+  logic [20:0] a_row_hi_r;  // row times the high byte of the pitch
+  logic [ADDR_W-1:0] a_base_r;
+  logic s_valid_r;
+  bq_entry_t s_r;
+  logic [ADDR_W-1:0] s_addr_r;
+  logic s_free;
+  logic b_valid_r;
+  bq_entry_t b_r;
+  logic [ADDR_W-1:0] b_addr_r;
+  logic b_inside_r;
+  logic aw_valid_r;
+  logic a_go;
+  logic b_go;
+  logic b_free;
+  logic aw_free;
+  logic aw_room;
+  logic rsp_room;
+  rsp_rec_t rsp_in;
+  logic wq_room;
+  logic b_issue;
+  logic b_skip;
+  logic aw_fire;
+
+  logic bq_head_valid;
+  bq_entry_t bq_head;
 
   assign bq_head_valid = i_bq_valid;
   assign bq_head       = i_bq_head;
   assign wq_room       = i_wq_room;
 
   // stage A: row and buffer offsets
-  assign a_go          = bq_head_valid && (!a_valid_r || b_free);
+  assign a_go          = bq_head_valid && (!a_valid_r || s_free);
 
   assign o_bq_pop      = a_go;
 
@@ -112,7 +125,7 @@ module kv_wr_addr
       a_valid_r <= 1'b0;
     end else if (a_go) begin
       a_valid_r <= 1'b1;
-    end else if (b_free) begin
+    end else if (s_free) begin
       a_valid_r <= 1'b0;
     end
   end
@@ -126,9 +139,10 @@ module kv_wr_addr
     plane_row = (bq_head.burst.plane == PLANE_LUMA) ? {1'b0, bq_head.burst.by, bq_head.burst.row}
                                                     : {2'b00, bq_head.burst.by, bq_head.burst.row[2:0]};
     if (a_go) begin
-      a_r         <= bq_head;
-      a_row_off_r <= 29'(plane_row) * 29'(cfg.dst_pitch);
-      a_buf_off_r <= 34'(i_dst_buf[bq_head.burst.stream]) * 34'(cfg.dst_stride);
+      a_r        <= bq_head;
+      a_row_lo_r <= 21'(plane_row) * 21'(cfg.dst_pitch[7:0]);
+      a_row_hi_r <= 21'(plane_row) * 21'(cfg.dst_pitch[15:8]);
+      a_base_r   <= plane_base_r[bq_head.burst.stream][bq_head.burst.plane==PLANE_CHROMA];
       if (i_stream_drop[bq_head.burst.stream]) begin
         a_r.skip <= 1'b1;
       end
@@ -138,7 +152,36 @@ module kv_wr_addr
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // stage B: address and write window
+  // stage S: address
+  assign s_free = !s_valid_r || b_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
+    end else if (a_valid_r && s_free) begin
+      s_valid_r <= 1'b1;
+    end else if (b_free) begin
+      s_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [ADDR_W-1:0] addr;
+    addr = a_base_r + (ADDR_W'(a_row_hi_r) << 8) + ADDR_W'(a_row_lo_r)
+         + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
+                                     : ADDR_W'({a_r.burst.bx, 7'h00}));
+    if (a_valid_r && s_free) begin
+      s_r      <= a_r;
+      s_addr_r <= addr;
+      if (i_stream_drop[a_r.burst.stream]) begin
+        s_r.skip <= 1'b1;
+      end
+    end else if (s_valid_r && i_stream_drop[s_r.burst.stream]) begin
+      s_r.skip <= 1'b1;
+    end
+  end
+
+  // stage B: write window
   assign b_free = !b_valid_r || b_go;
   // A skip waits for an empty AW stage so that its words are given back in ring order.
   assign b_go = b_valid_r && (b_skip ? (!aw_valid_r && wq_room) : (aw_free && aw_room && rsp_room));
@@ -146,7 +189,7 @@ module kv_wr_addr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
-    end else if (a_valid_r && b_free) begin
+    end else if (s_valid_r && b_free) begin
       b_valid_r <= 1'b1;
     end else if (b_go) begin
       b_valid_r <= 1'b0;
@@ -156,20 +199,16 @@ module kv_wr_addr
   // verilator lint_off UNUSEDSIGNAL
   // the window compare reads a few fields of the configuration record
   always_ff @(posedge i_clk) begin
-    stream_cfg_t              cfg;
-    logic        [ADDR_W-1:0] addr;
-    logic        [  ADDR_W:0] last;
-    cfg = cfg_r[a_r.burst.stream];
-    addr = cfg.dst_base + ADDR_W'(a_buf_off_r) + ADDR_W'(a_row_off_r)
-         + ((a_r.burst.plane == PLANE_CHROMA) ? ADDR_W'(cfg.dst_chroma_offset) : '0)
-         + (p010_r[a_r.burst.stream] ? ADDR_W'({a_r.burst.bx, 8'h00})
-                                                              : ADDR_W'({a_r.burst.bx, 7'h00}));
-    last = {1'b0, addr} + (ADDR_W + 1)'({a_r.burst.beats, 5'h00}) + (ADDR_W + 1)'(BEAT_BYTES);
-    if (a_valid_r && b_free) begin
-      b_r        <= a_r;
-      b_addr_r   <= addr;
-      b_inside_r <= (addr >= cfg.wr_win_lo) && (last <= {1'b0, cfg.wr_win_hi});
-      if (i_stream_drop[a_r.burst.stream]) begin
+    stream_cfg_t            cfg;
+    logic        [ADDR_W:0] last;  // last start address that fits the window
+    cfg = cfg_r[s_r.burst.stream];
+    last = {1'b0, cfg.wr_win_hi} - (ADDR_W + 1)'({s_r.burst.beats, 5'h00})
+         - (ADDR_W + 1)'(BEAT_BYTES);
+    if (s_valid_r && b_free) begin
+      b_r        <= s_r;
+      b_addr_r   <= s_addr_r;
+      b_inside_r <= (s_addr_r >= cfg.wr_win_lo) && !last[ADDR_W] && ({1'b0, s_addr_r} <= last);
+      if (i_stream_drop[s_r.burst.stream]) begin
         b_r.skip <= 1'b1;
       end
     end else if (b_valid_r && i_stream_drop[b_r.burst.stream]) begin
@@ -182,37 +221,70 @@ module kv_wr_addr
   assign b_issue = b_go && !b_skip;
 
   // stage C: AW channel
-  // A burst enters the AW stage only with a W queue entry kept for it, so the handshake always
-  // has somewhere to go.
+  // Bursts wait for AW in a queue of two, whose room is a registered count, so that AWREADY
+  // reaches only the queue and the W queue. A burst enters only with a W queue entry kept for it,
+  // so the handshake always has somewhere to go.
+  localparam int AWQ_DEPTH = 2;
+
+  typedef struct packed {
+    burst_t            burst;
+    logic [ADDR_W-1:0] addr;
+    logic [3:0]        qos;
+    logic              zero;   // stream dropped, strobes cleared
+  } aw_entry_t;
+
+  aw_entry_t       awq_r       [AWQ_DEPTH];
+  logic            awq_head_r;
+  logic            awq_tail_r;
+  logic      [1:0] awq_count_r;
+  aw_entry_t       aw_head;
+
+  assign aw_head = awq_r[awq_head_r];
   assign aw_fire = aw_valid_r && i_axi_awready;
-  assign aw_free = !aw_valid_r || aw_fire;
-  assign aw_room = (32'(i_wq_count) + 32'(aw_valid_r)) < WQ_DEPTH;
+  assign aw_free = (awq_count_r != 2'(AWQ_DEPTH));
+  assign aw_room = (32'(i_wq_count) + 32'(awq_count_r)) < WQ_DEPTH;
 
   always_ff @(posedge i_clk) begin
+    logic [1:0] count;
     if (!i_rst_n) begin
-      aw_valid_r <= 1'b0;
-    end else if (b_issue) begin
-      aw_valid_r <= 1'b1;
-    end else if (aw_fire) begin
-      aw_valid_r <= 1'b0;
+      awq_head_r  <= 1'b0;
+      awq_tail_r  <= 1'b0;
+      awq_count_r <= '0;
+      aw_valid_r  <= 1'b0;
+    end else begin
+      count = awq_count_r + 2'(b_issue) - 2'(aw_fire);
+      if (b_issue) begin
+        awq_tail_r <= !awq_tail_r;
+      end
+      if (aw_fire) begin
+        awq_head_r <= !awq_head_r;
+      end
+      awq_count_r <= count;
+      aw_valid_r  <= (count != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int e = 0; e < AWQ_DEPTH; e++) begin
+      // AW cannot be withdrawn, so a burst of a dropped stream goes out with its strobes cleared
+      if (i_stream_drop[awq_r[e].burst.stream]) begin
+        awq_r[e].zero <= 1'b1;
+      end
+    end
     if (b_issue) begin
-      aw_r <= b_r;
-      o_axi_awaddr <= b_addr_r;
-      o_axi_awqos <= (cfg_r[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW : QOS_BULK;
-      aw_zero_r <= 1'b0;
-    end else if (aw_valid_r && i_stream_drop[aw_r.burst.stream]) begin
-      // AW cannot be withdrawn, so the burst goes out with its strobes cleared
-      aw_zero_r <= 1'b1;
+      awq_r[awq_tail_r].burst <= b_r.burst;
+      awq_r[awq_tail_r].addr <= b_addr_r;
+      awq_r[awq_tail_r].qos   <= (cfg_r[b_r.burst.stream].cls == CLASS_PREVIEW) ? QOS_PREVIEW
+                                                                                 : QOS_BULK;
+      awq_r[awq_tail_r].zero <= 1'b0;
     end
   end
 
   assign o_axi_awvalid = aw_valid_r;
-  assign o_axi_awid    = aw_r.burst.stream;
-  assign o_axi_awlen   = 8'(aw_r.burst.beats);
+  assign o_axi_awid    = aw_head.burst.stream;
+  assign o_axi_awaddr  = aw_head.addr;
+  assign o_axi_awqos   = aw_head.qos;
+  assign o_axi_awlen   = 8'(aw_head.burst.beats);
   assign o_axi_awsize  = 3'd5;
   assign o_axi_awburst = 2'b01;
   assign o_axi_awcache = 4'b0011;
@@ -268,8 +340,8 @@ module kv_wr_addr
   assign o_skip       = b_go && b_skip;
   assign o_skip_burst = b_r.burst;
   assign o_aw_fire    = aw_fire;
-  assign o_aw_burst   = aw_r.burst;
-  assign o_aw_zero    = aw_zero_r;
+  assign o_aw_burst   = aw_head.burst;
+  assign o_aw_zero    = aw_head.zero;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -56,6 +56,7 @@ module kv_mesh_sched
   logic                fo_take    [NUM_STREAMS];
   logic                slot_free  [NUM_STREAMS];
   logic                stamp_ok   [NUM_STREAMS];
+  logic                stamp_ok_r [NUM_STREAMS];
   logic                waited_out [NUM_STREAMS];
   logic                ready      [NUM_STREAMS];
   logic                pick       [NUM_STREAMS];
@@ -79,7 +80,7 @@ module kv_mesh_sched
     assign row_limit = ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING);
     assign slot_free[n]  = active_r[n] && (next_row_r[n] < VROW_W'(NUM_ROWS))
                          && (ROW_W'(next_row_r[n]) < row_limit);
-    assign stamp_ok[n] = (i_newest_stamp[i_stream_cfg[n].source] >= horizon_r[n]);
+    assign stamp_ok[n] = stamp_ok_r[n];
     assign waited_out[n] = (wait_r[n] >= i_imu_cfg.giveup_limit);
     assign ready[n]      = slot_free[n] && h_valid_r[n]
                          && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
@@ -226,7 +227,6 @@ module kv_mesh_sched
   // verilator lint_off UNUSEDSIGNAL
   h_tag_t                      h1_tag;
   stream_cfg_t                 h1_cfg;
-  frame_t                      h3_frame;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [         34:0] yc_q17;
   logic signed [NOMINAL_W+3:0] row_floor;
@@ -278,22 +278,36 @@ module kv_mesh_sched
   );
 
   // H = sof + row time + exposure / 2 - lead, in two word-wide halves
-  h_tag_t                    h3_tag;
-  logic signed [       31:0] h3_lead;
-  logic        [STAMP_W-1:0] h3_offset;
-  logic        [STAMP_W-1:0] h3_lead_ext;
-  logic        [STAMP_W-1:0] h3_lead_inv;
-  logic                      h4_valid_r;
-  h_tag_t                    h4_tag_r;
-  logic        [       33:0] h4_low_r;
-  logic        [       31:0] h4_high_r;
-  logic                      h5_valid_r;
-  h_tag_t                    h5_tag_r;
-  logic        [STAMP_W-1:0] h5_horizon_r;
+  h_tag_t                     h3_tag;
+  logic signed [        31:0] h3_lead;
+  logic        [ STAMP_W-1:0] h3_offset;
+  logic        [ STAMP_W-1:0] h3_lead_ext;
+  logic        [ STAMP_W-1:0] h3_lead_inv;
+  logic                       h4_valid_r;
+  h_tag_t                     h4_tag_r;
+  logic        [        33:0] h4_low_r;
+  logic        [        31:0] h4_high_r;
+  logic                       h5_valid_r;
+  h_tag_t                     h5_tag_r;
+  logic        [ STAMP_W-1:0] h5_horizon_r;
+
+  // The record fields of the sum are selected a cycle ahead, by the tag one
+  // stage behind, so the sum starts from flops.
+  logic        [STREAM_W-1:0] h2_stream;
+  logic        [ STAMP_W-1:0] h3_sof_r;
+  logic        [        30:0] h3_exposure_half_r;
+  logic signed [        31:0] h3_lead_r;
+
+  assign h2_stream = h_tag_line_r[2*MUL_LAT-1].stream;
+
+  always_ff @(posedge i_clk) begin
+    h3_sof_r           <= i_frame[h2_stream].sof_stamp;
+    h3_exposure_half_r <= i_frame[h2_stream].src.exposure[31:1];
+    h3_lead_r          <= i_stream_cfg[h2_stream].lead;
+  end
 
   assign h3_tag      = h_tag_line_r[2*MUL_LAT];
-  assign h3_frame    = i_frame[h3_tag.stream];
-  assign h3_lead     = i_stream_cfg[h3_tag.stream].lead;
+  assign h3_lead     = h3_lead_r;
   assign h3_offset   = STAMP_W'(h3_p);
   assign h3_lead_ext = STAMP_W'(h3_lead);
   assign h3_lead_inv = ~h3_lead_ext;
@@ -310,9 +324,9 @@ module kv_mesh_sched
 
   always_ff @(posedge i_clk) begin
     h4_tag_r <= h3_tag;
-    h4_low_r  <= 34'(h3_frame.sof_stamp[31:0]) + 34'(h3_offset[31:0])
-               + 34'(h3_frame.src.exposure[31:1]) + 34'(h3_lead_inv[31:0]) + 34'd1;
-    h4_high_r <= h3_frame.sof_stamp[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
+    h4_low_r  <= 34'(h3_sof_r[31:0]) + 34'(h3_offset[31:0])
+               + 34'(h3_exposure_half_r) + 34'(h3_lead_inv[31:0]) + 34'd1;
+    h4_high_r <= h3_sof_r[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
     h5_tag_r <= h4_tag_r;
     h5_horizon_r <= {h4_high_r + 32'(h4_low_r[33:32]), h4_low_r[31:0]};
   end
@@ -387,6 +401,20 @@ module kv_mesh_sched
           epoch_r[n]    <= epoch_r[n] + 1'b1;
           wait_r[n]     <= '0;
         end
+      end
+    end
+
+    // The horizon test is registered and compares the newest stamp with the
+    // horizon that the row holds in the next cycle.
+    logic [STAMP_W-1:0] horizon_nxt;
+
+    assign horizon_nxt = take_result ? h5_horizon_r : horizon_r[n];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stamp_ok_r[n] <= 1'b0;
+      end else begin
+        stamp_ok_r[n] <= (i_newest_stamp[i_stream_cfg[n].source] >= horizon_nxt);
       end
     end
 

@@ -19,24 +19,26 @@ module kv_regs
     output logic                             o_pready,
     output logic                             o_pslverr,
     output imu_cfg_t                         o_imu_cfg,
-    output stream_cfg_t                      o_stream_cfg     [NUM_STREAMS],
-    output logic                             o_stream_pending [NUM_STREAMS],
-    output stream_cfg_t                      o_stream_pend_cfg[NUM_STREAMS],
-    output src_cfg_t                         o_stream_pend_src[NUM_STREAMS],
-    output logic          [       GEN_W-1:0] o_stream_pend_gen[NUM_STREAMS],
-    input  logic                             i_stream_activate[NUM_STREAMS],
-    output logic                             o_src_pending    [NUM_SOURCES],
-    output src_cfg_t                         o_src_pend_cfg   [NUM_SOURCES],
-    input  logic                             i_src_switch     [NUM_SOURCES],
-    output src_cfg_t                         o_src_cfg        [NUM_SOURCES],
-    output logic          [       GEN_W-1:0] o_src_gen        [NUM_SOURCES],
-    output logic                             o_abort          [NUM_STREAMS],
-    input  stream_event_t                    i_stream_event   [NUM_STREAMS],
-    input  stream_state_e                    i_stream_state   [NUM_STREAMS],
+    output stream_cfg_t                      o_stream_cfg         [NUM_STREAMS],
+    output logic                             o_stream_pending     [NUM_STREAMS],
+    output stream_cfg_t                      o_stream_pend_cfg    [NUM_STREAMS],
+    output src_cfg_t                         o_stream_pend_src    [NUM_STREAMS],
+    output logic          [       GEN_W-1:0] o_stream_pend_gen    [NUM_STREAMS],
+    input  logic                             i_stream_activate    [NUM_STREAMS],
+    input  logic          [    SOURCE_W-1:0] i_stream_activate_src[NUM_STREAMS],
+    input  logic          [       GEN_W-1:0] i_stream_activate_gen[NUM_STREAMS],
+    output logic                             o_src_pending        [NUM_SOURCES],
+    output src_cfg_t                         o_src_pend_cfg       [NUM_SOURCES],
+    input  logic                             i_src_switch         [NUM_SOURCES],
+    output src_cfg_t                         o_src_cfg            [NUM_SOURCES],
+    output logic          [       GEN_W-1:0] o_src_gen            [NUM_SOURCES],
+    output logic                             o_abort              [NUM_STREAMS],
+    input  stream_event_t                    i_stream_event       [NUM_STREAMS],
+    input  stream_state_e                    i_stream_state       [NUM_STREAMS],
     input  logic                             i_gap_event,
     input  logic                             i_query_early,
     input  logic                             i_query_late,
-    input  logic                             i_clamp_event    [NUM_STREAMS],
+    input  logic                             i_clamp_event        [NUM_STREAMS],
     output logic                             o_irq
 );
 
@@ -45,35 +47,70 @@ module kv_regs
   localparam int STM_WORDS = 30;
 
   // APB PHASES
-  logic                          ready_r;
-  logic                          access;
-  logic                          write;
-  logic                          prepare;
-  logic        [     WORD_W-1:0] prdata_r;
-  logic        [     WORD_W-1:0] prdata_nxt;
-  logic                          slverr_r;
-  logic                          slverr_nxt;
+  logic                ready_r;
+  logic                access;
+  logic                write;
+  logic                prepare;
+  logic                slverr_r;
+  logic                slverr_nxt;
 
   // ADDRESS DECODE
+  logic [         4:0] rd_page;
+  logic                rd_sel_global;
+  logic                rd_sel_imu;
+  logic                rd_sel_src_shadow;
+  logic                sel_src_active;
+  logic                rd_sel_stm_shadow;
+  logic                sel_stm_active;
+  logic                sel_status;
+  logic [         4:0] rd_glb_index;
+  logic [         5:0] rd_imu_index;
+  logic [         3:0] rd_src_index;
+  logic [SOURCE_W-1:0] rd_src_sel;
+  logic [         4:0] rd_stm_index;
+  logic [STREAM_W-1:0] rd_stm_sel;
+  logic [         2:0] sts_index;
+  logic [STREAM_W-1:0] sts_sel;
+  logic                mapped;
+  logic                writable;
+
+  // READ BANKS
+  // A read takes the word of every bank at its low address bits in the setup
+  // phase, and the high bits pick one of these flops while the access runs.
+  localparam int RD_GLOBAL = 0;
+  localparam int RD_IMU = 1;
+  localparam int RD_SRC_SHADOW = 2;  // + source
+  localparam int RD_SRC_ACTIVE = RD_SRC_SHADOW + NUM_SOURCES;  // + source
+  localparam int RD_STM_SHADOW = RD_SRC_ACTIVE + NUM_SOURCES;  // + stream
+  localparam int RD_STM_ACTIVE = RD_STM_SHADOW + NUM_STREAMS;  // + stream
+  localparam int RD_STATUS = RD_STM_ACTIVE + NUM_STREAMS;  // + stream
+  localparam int RD_BANKS = RD_STATUS + NUM_STREAMS;
+
+  logic        [     WORD_W-1:0] bank_word        [   RD_BANKS];
+  logic        [     WORD_W-1:0] bank_word_r      [   RD_BANKS];
+  logic        [   RD_BANKS-1:0] bank_pick;
+  logic        [   RD_BANKS-1:0] bank_pick_r;
+  logic                          glb_mapped;
+  logic                          glb_writable;
+  logic        [     WORD_W-1:0] prdata;
+
+  // REQUEST OF THE ACCESS PHASE
+  logic                          req_valid_r;
+  logic        [ APB_ADDR_W-1:0] req_addr_r;
+  logic                          req_write_r;
+  logic        [     WORD_W-1:0] req_wdata_r;
+  logic        [     STRB_W-1:0] req_strb_r;
   logic        [            4:0] page;
   logic                          sel_global;
   logic                          sel_imu;
   logic                          sel_src_shadow;
-  logic                          sel_src_active;
   logic                          sel_stm_shadow;
-  logic                          sel_stm_active;
-  logic                          sel_status;
   logic        [            4:0] glb_index;
   logic        [            5:0] imu_index;
   logic        [            3:0] src_index;
   logic        [   SOURCE_W-1:0] src_sel;
   logic        [            4:0] stm_index;
   logic        [   STREAM_W-1:0] stm_sel;
-  logic        [            2:0] sts_index;
-  logic        [   STREAM_W-1:0] sts_sel;
-  logic                          mapped;
-  logic                          writable;
-  logic        [     WORD_W-1:0] read_word;
 
   // WRITE ACTIONS
   logic        [      IRQ_W-1:0] wdata_lanes;
@@ -115,6 +152,7 @@ module kv_regs
   stream_cfg_t                   stm_active_r     [NUM_STREAMS];
   stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] abort_r;
+  logic        [NUM_STREAMS-1:0] activate_ok;
 
   // STATUS AND COUNTERS
   logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
@@ -137,18 +175,40 @@ module kv_regs
   // error flag clears when the access completes, which keeps it low outside
   // access phases.
   assign access  = i_psel && i_penable && ready_r;
-  assign write   = access && i_pwrite;
   assign prepare = i_psel && !access;
+  assign write   = req_valid_r && ready_r && req_write_r;
+
+  // The request is registered in every cycle that prepares an access, so the
+  // write of the access phase decodes flops and not the late APB inputs. APB
+  // holds the address, direction, data and strobes from setup to completion,
+  // and a cycle that prepares an access is always followed by its access
+  // phase, which completes when the block is ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= prepare;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prepare) begin
+      req_addr_r  <= i_paddr;
+      req_write_r <= i_pwrite;
+      req_wdata_r <= i_pwdata;
+      req_strb_r  <= i_pstrb;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r  <= 1'b0;
-      prdata_r <= '0;
+      ready_r <= 1'b0;
+      bank_pick_r <= '0;
       slverr_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
       if (prepare) begin
-        prdata_r <= prdata_nxt;
+        bank_pick_r <= bank_pick;
         slverr_r <= slverr_nxt;
       end else if (access) begin
         slverr_r <= 1'b0;
@@ -156,122 +216,161 @@ module kv_regs
     end
   end
 
-  assign o_pready       = ready_r;
-  assign o_prdata       = prdata_r;
-  assign o_pslverr      = slverr_r;
-  assign prdata_nxt     = (mapped && !i_pwrite) ? read_word : '0;
-  assign slverr_nxt     = !mapped || (i_pwrite && !writable);
+  assign o_pready          = ready_r;
+  assign o_prdata          = prdata;
+  assign o_pslverr         = slverr_r;
+  assign slverr_nxt        = !mapped || (i_pwrite && !writable);
 
-  // ADDRESS DECODE
-  assign page           = i_paddr[11:7];
-  assign sel_global     = (page == PAGE_GLOBAL);
-  assign sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
-  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
-  assign sel_src_active = (page == PAGE_SRC_ACTIVE);
-  assign sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
-  assign sel_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
-  assign sel_status     = (page == PAGE_STATUS);
-  assign glb_index      = i_paddr[6:2];
-  assign imu_index      = i_paddr[7:2];
-  assign src_index      = i_paddr[5:2];
-  assign src_sel        = i_paddr[6];
-  assign stm_index      = i_paddr[6:2];
-  assign stm_sel        = i_paddr[8:7];
-  assign sts_index      = i_paddr[4:2];
-  assign sts_sel        = i_paddr[6:5];
+  // READ DECODE
+  assign rd_page           = i_paddr[11:7];
+  assign rd_sel_global     = (rd_page == PAGE_GLOBAL);
+  assign rd_sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
+  assign rd_sel_src_shadow = (rd_page == PAGE_SRC_SHADOW);
+  assign sel_src_active    = (rd_page == PAGE_SRC_ACTIVE);
+  assign rd_sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
+  assign sel_stm_active    = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
+  assign sel_status        = (rd_page == PAGE_STATUS);
+  assign rd_glb_index      = i_paddr[6:2];
+  assign rd_imu_index      = i_paddr[7:2];
+  assign rd_src_index      = i_paddr[5:2];
+  assign rd_src_sel        = i_paddr[6];
+  assign rd_stm_index      = i_paddr[6:2];
+  assign rd_stm_sel        = i_paddr[8:7];
+  assign sts_index         = i_paddr[4:2];
+  assign sts_sel           = i_paddr[6:5];
 
+  // Words of every bank at the low address bits.
   always_comb begin
-    mapped    = 1'b0;
-    writable  = 1'b0;
-    read_word = '0;
-    if (sel_global) begin
-      case (glb_index)
-        GLB_ID: begin
-          mapped    = 1'b1;
-          read_word = ID_VALUE;
+    glb_mapped = 1'b0;
+    glb_writable = 1'b0;
+    bank_word[RD_GLOBAL] = '0;
+    case (rd_glb_index)
+      GLB_ID: begin
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = ID_VALUE;
+      end
+      GLB_COMMIT: begin
+        glb_mapped   = 1'b1;
+        glb_writable = 1'b1;
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          bank_word[RD_GLOBAL][n] = stm_pending_r[n];
         end
-        GLB_COMMIT: begin
-          mapped   = 1'b1;
-          writable = 1'b1;
-          for (int n = 0; n < NUM_STREAMS; n++) begin
-            read_word[n] = stm_pending_r[n];
-          end
-          for (int s = 0; s < NUM_SOURCES; s++) begin
-            read_word[COMMIT_SRC_LSB+s] = src_pending_r[s];
-          end
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          bank_word[RD_GLOBAL][COMMIT_SRC_LSB+s] = src_pending_r[s];
         end
-        GLB_ABORT: begin
-          mapped   = 1'b1;
-          writable = 1'b1;
-        end
-        GLB_IRQ_STATUS: begin
-          mapped               = 1'b1;
-          writable             = 1'b1;
-          read_word[IRQ_W-1:0] = irq_status_r;
-        end
-        GLB_IRQ_ENABLE: begin
-          mapped               = 1'b1;
-          writable             = 1'b1;
-          read_word[IRQ_W-1:0] = irq_enable_r;
-        end
-        GLB_GAP_COUNT: begin
-          mapped    = 1'b1;
-          read_word = gap_count_r;
-        end
-        GLB_EARLY_COUNT: begin
-          mapped    = 1'b1;
-          read_word = early_count_r;
-        end
-        GLB_GIVEUP_COUNT: begin
-          mapped    = 1'b1;
-          read_word = giveup_count_r;
-        end
-        default: mapped = 1'b0;
-      endcase
+      end
+      GLB_ABORT: begin
+        glb_mapped   = 1'b1;
+        glb_writable = 1'b1;
+      end
+      GLB_IRQ_STATUS: begin
+        glb_mapped = 1'b1;
+        glb_writable = 1'b1;
+        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
+      end
+      GLB_IRQ_ENABLE: begin
+        glb_mapped = 1'b1;
+        glb_writable = 1'b1;
+        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
+      end
+      GLB_GAP_COUNT: begin
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = gap_count_r;
+      end
+      GLB_EARLY_COUNT: begin
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = early_count_r;
+      end
+      GLB_GIVEUP_COUNT: begin
+        glb_mapped = 1'b1;
+        bank_word[RD_GLOBAL] = giveup_count_r;
+      end
+      default: glb_mapped = 1'b0;
+    endcase
+
+    bank_word[RD_IMU] = imu_read(imu_r, rd_imu_index);
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_r[s], rd_src_index);
+      bank_word[RD_SRC_ACTIVE+s] = (rd_src_index == SRC_GEN) ? WORD_W'(src_gen_r[s]) :
+          src_read(src_active_r[s], rd_src_index);
     end
-    if (sel_imu) begin
-      mapped    = imu_mapped(imu_index);
-      writable  = mapped;
-      read_word = imu_read(imu_r, imu_index);
-    end
-    if (sel_src_shadow) begin
-      mapped    = (int'(src_index) < SRC_WORDS);
-      writable  = mapped;
-      read_word = src_read(src_shadow_r[src_sel], src_index);
-    end
-    if (sel_src_active) begin
-      mapped = (int'(src_index) <= SRC_WORDS);
-      read_word = (src_index == SRC_GEN) ? WORD_W'(src_gen_r[src_sel]) :
-          src_read(src_active_r[src_sel], src_index);
-    end
-    if (sel_stm_shadow) begin
-      mapped    = (int'(stm_index) < STM_WORDS);
-      writable  = mapped;
-      read_word = stream_read(stm_shadow_r[stm_sel], stm_index);
-    end
-    if (sel_stm_active) begin
-      mapped    = (int'(stm_index) < STM_WORDS);
-      read_word = stream_read(stm_active_r[stm_sel], stm_index);
-    end
-    if (sel_status) begin
-      mapped = (int'(sts_index) < STATUS_WORDS);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], rd_stm_index);
+      bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], rd_stm_index);
+      bank_word[RD_STATUS+n] = '0;
       case (sts_index)
         STS_STATUS: begin
-          read_word[1:0] = i_stream_state[sts_sel];
-          read_word[STATUS_ERROR_LSB+:4] = last_error_r[sts_sel];
+          bank_word[RD_STATUS+n][1:0] = i_stream_state[n];
+          bank_word[RD_STATUS+n][STATUS_ERROR_LSB+:4] = last_error_r[n];
         end
-        STS_FRAMES_DONE: read_word = frames_done_r[sts_sel];
-        STS_FRAMES_DROPPED: read_word = frames_dropped_r[sts_sel];
-        STS_FRAMES_SKIPPED: read_word = frames_skipped_r[sts_sel];
-        STS_CLAMP_COUNT: read_word = clamp_count_r[sts_sel];
-        default: read_word = '0;
+        STS_FRAMES_DONE: bank_word[RD_STATUS+n] = frames_done_r[n];
+        STS_FRAMES_DROPPED: bank_word[RD_STATUS+n] = frames_dropped_r[n];
+        STS_FRAMES_SKIPPED: bank_word[RD_STATUS+n] = frames_skipped_r[n];
+        STS_CLAMP_COUNT: bank_word[RD_STATUS+n] = clamp_count_r[n];
+        default: bank_word[RD_STATUS+n] = '0;
       endcase
     end
   end
 
+  // Map, rights and the bank a read picks, from the address alone.
+  always_comb begin
+    mapped = (rd_sel_global && glb_mapped) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
+        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
+        (sel_src_active && (int'(rd_src_index) <= SRC_WORDS)) ||
+        ((rd_sel_stm_shadow || sel_stm_active) && (int'(rd_stm_index) < STM_WORDS)) ||
+        (sel_status && (int'(sts_index) < STATUS_WORDS));
+    writable = (rd_sel_global && glb_writable) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
+        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
+        (rd_sel_stm_shadow && (int'(rd_stm_index) < STM_WORDS));
+    bank_pick = '0;
+    if (mapped && !i_pwrite) begin
+      bank_pick[RD_GLOBAL] = rd_sel_global;
+      bank_pick[RD_IMU] = rd_sel_imu;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        bank_pick[RD_SRC_SHADOW+s] = rd_sel_src_shadow && (int'(rd_src_sel) == s);
+        bank_pick[RD_SRC_ACTIVE+s] = sel_src_active && (int'(rd_src_sel) == s);
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        bank_pick[RD_STM_SHADOW+n] = rd_sel_stm_shadow && (int'(rd_stm_sel) == n);
+        bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(rd_stm_sel) == n);
+        bank_pick[RD_STATUS+n] = sel_status && (int'(sts_sel) == n);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prepare) begin
+      for (int k = 0; k < RD_BANKS; k++) begin
+        bank_word_r[k] <= bank_word[k];
+      end
+    end
+  end
+
+  // PRDATA is an OR of flops gated by the registered pick, at most one of which
+  // is set, so it depends on no input of its cycle.
+  always_comb begin
+    prdata = '0;
+    for (int k = 0; k < RD_BANKS; k++) begin
+      prdata = prdata | (bank_pick_r[k] ? bank_word_r[k] : '0);
+    end
+  end
+
+  // WRITE DECODE
+  assign page = req_addr_r[11:7];
+  assign sel_global = (page == PAGE_GLOBAL);
+  assign sel_imu = (req_addr_r[11:8] == BLOCK_IMU);
+  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
+  assign sel_stm_shadow = (req_addr_r[11:9] == BLOCK_STM_SHADOW);
+  assign glb_index = req_addr_r[6:2];
+  assign imu_index = req_addr_r[7:2];
+  assign src_index = req_addr_r[5:2];
+  assign src_sel = req_addr_r[6];
+  assign stm_index = req_addr_r[6:2];
+  assign stm_sel = req_addr_r[8:7];
+
   // WRITE ACTIONS
   // Action and W1C bits take only the lanes whose strobe is set.
-  assign wdata_lanes = IRQ_W'(i_pwdata & lane_mask(i_pstrb));
+  assign wdata_lanes = IRQ_W'(req_wdata_r & lane_mask(req_strb_r));
   assign commit           = (write && sel_global && glb_index == GLB_COMMIT) ?
       wdata_lanes[NUM_STREAMS-1:0] : '0;
   assign abort            = (write && sel_global && glb_index == GLB_ABORT) ?
@@ -279,16 +378,16 @@ module kv_regs
   assign irq_clear        = (write && sel_global && glb_index == GLB_IRQ_STATUS) ?
       wdata_lanes[IRQ_W-1:0] : '0;
   assign write_irq_enable = write && sel_global && (glb_index == GLB_IRQ_ENABLE);
-  assign write_imu = write && sel_imu && writable;
-  assign write_src = write && sel_src_shadow && writable;
-  assign write_stm = write && sel_stm_shadow && writable;
+  assign write_imu = write && sel_imu && imu_mapped(imu_index);
+  assign write_src = write && sel_src_shadow && (int'(src_index) < SRC_WORDS);
+  assign write_stm = write && sel_stm_shadow && (int'(stm_index) < STM_WORDS);
 
   // IMU BANK
   always_comb begin
     imu_nxt = imu_r;
     if (write_imu) begin
-      imu_nxt =
-          imu_write(imu_r, imu_index, merge_lanes(imu_read(imu_r, imu_index), i_pwdata, i_pstrb));
+      imu_nxt = imu_write(imu_r, imu_index,
+                          merge_lanes(imu_read(imu_r, imu_index), req_wdata_r, req_strb_r));
     end
   end
 
@@ -310,7 +409,7 @@ module kv_regs
           src_shadow_r[s],
           src_index,
           merge_lanes(
-            src_read(src_shadow_r[s], src_index), i_pwdata, i_pstrb)
+            src_read(src_shadow_r[s], src_index), req_wdata_r, req_strb_r)
         );
       end
 
@@ -339,7 +438,7 @@ module kv_regs
           stm_shadow_r[n],
           stm_index,
           merge_lanes(
-            stream_read(stm_shadow_r[n], stm_index), i_pwdata, i_pstrb)
+            stream_read(stm_shadow_r[n], stm_index), req_wdata_r, req_strb_r)
         );
       end
 
@@ -351,11 +450,15 @@ module kv_regs
         stm_pend_src_nxt[n] = src_shadow_r[stm_shadow_r[n].source];
         stm_pend_gen_nxt[n] = gen_commit[stm_shadow_r[n].source];
       end
-      // The activation takes the bank that the scheduler checked. A commit in
-      // the same cycle stays pending for the next frame.
-      stm_pending_nxt[n] = commit[n] || (stm_pending_r[n] && !i_stream_activate[n]);
-      stm_active_nxt[n]  = stm_active_r[n];
-      if (i_stream_activate[n] && stm_pending_r[n]) begin
+      // The activation takes the pending bank only if it is the bank that the
+      // scheduler checked, named by its source and generation. A commit in the
+      // same cycle stays pending.
+      activate_ok[n] = i_stream_activate[n] && stm_pending_r[n]
+          && (stm_pend_r[n].source == i_stream_activate_src[n])
+          && (stm_pend_gen_r[n] == i_stream_activate_gen[n]);
+      stm_pending_nxt[n] = commit[n] || (stm_pending_r[n] && !activate_ok[n]);
+      stm_active_nxt[n] = stm_active_r[n];
+      if (activate_ok[n]) begin
         stm_active_nxt[n] = stm_pend_r[n];
       end
 
@@ -471,7 +574,7 @@ module kv_regs
     end else begin
       irq_status_r <= irq_status_nxt;
       if (write_irq_enable) begin
-        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), i_pwdata, i_pstrb) [IRQ_W-1:0];
+        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), req_wdata_r, req_strb_r) [IRQ_W-1:0];
       end
       irq_r <= |(irq_status_r & irq_enable_r);
     end
@@ -512,6 +615,14 @@ module kv_regs
   ) && $stable(
       i_pwrite
   ));
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> req_valid_r && (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
+               && (!i_pwrite || ((i_pwdata == req_wdata_r) && (i_pstrb == req_strb_r))));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick_r));
+  a_request_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r && ready_r |-> access);
   a_slverr_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
   a_irq_level :
@@ -527,12 +638,15 @@ module kv_regs
       o_abort[n] |-> !o_stream_cfg[n].enable && !o_stream_pend_cfg[n].enable);
     a_activate_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_activate[n] && !commit[n] |=> !o_stream_pending[n]);
+      activate_ok[n] && !commit[n] |=> !o_stream_pending[n]);
     a_commit_pends :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) commit[n] |=> o_stream_pending[n]);
     a_activate_keeps_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_activate[n] && stm_pending_r[n] && !abort[n] |-> stm_active_nxt[n] == stm_pend_r[n]);
+      activate_ok[n] && !abort[n] |-> stm_active_nxt[n] == stm_pend_r[n]);
+    a_stale_activate_ignored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !activate_ok[n] && !abort[n] |-> stm_active_nxt[n] == stm_active_r[n]);
   end
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks
