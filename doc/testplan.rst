@@ -221,7 +221,94 @@ Isolation and frame control
 ---------------------------
 
 These tests drive one fault or frame-control corner each, next to a running
-stream whose output must not change.
+stream whose output must not change. They live in
+``dv/top/tests_isolation.svh``. Unless a row says otherwise, the preview is
+stream 0 on source 0 (256x256 at scale 1.35, ways ``0x0F``) and the bulk stream
+is stream 1 on source 1, which holds the same P010 frames (256x256, ways
+``0xF0``). Every preview frame is compared with the pixel model.
+
+Each test also forks a monitor that checks, in every cycle, that no AXI ID has
+more reads outstanding than the ``mshr_quota`` of the bank its stream's frame
+runs with, and fails when a stream the test expects to read never had a read
+outstanding. The read and write windows and the released-row rule are checked
+by the scoreboard as in every test. The row rule is exact to the cycle: an
+address first presented in cycle ``p`` must name a row released in cycle
+``p - 1`` in the newest frame of its buffer, so a read first presented in the
+cycle after an overwriting SOF fails. An address that was presented before the
+SOF and is still held by ``ARREADY`` after it cannot be withdrawn under AXI;
+the monitor counts those cycles and prints the figure, and does not fail on
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``overrun_backpressure``
+     - the bulk source has one buffer and a line time of 16, so every bulk
+       frame is overrun, while ``ARREADY`` is high in only 35% of cycles and
+       reads queue in the read master; at least five drops, all
+       ``ERR_OVERRUN``, the interrupt, three preview frames exact
+   * - ``reserve_handover``
+     - one commit swaps the MSHR reserves of the running preview (96) and
+       bulk (16) streams and a second swaps them back; source 1 leads for the
+       first swap and a producer stall makes it lag for the second, so each
+       stream is once the gainer whose event comes first. The gainer must begin
+       after the giver and within 200 cycles of it, with no drop
+   * - ``reserve_abort``
+     - the bulk stream holds a reserve of 112 next to the preview's 8 and is
+       aborted with reads in flight (``ERR_ABORT``, enable cleared); stream 2
+       then starts on source 1 with a reserve of 112. Stream 2 must complete two
+       frames and the preview two more, each within 150,000 cycles
+   * - ``reserve_never_fits``
+     - the preview runs with a reserve of 64 and the bulk stream is committed
+       with 96; the frame is dropped with ``ERR_CONFIG`` at the event with the
+       interrupt, the stream does not wait, ignores two more SOFs, and runs
+       once committed with a reserve of 32
+   * - ``bulk_long_frame``
+     - the memory holds every bulk read response back while source 1 (line
+       time 16) begins 16 more frames into its other two buffers; the producer
+       then stalls in the middle of each following frame for 1,600 cycles,
+       four times the bulk ``prod_timeout``. The long frame must complete
+       exactly with its own buffer and stamp, with no drop while it is open,
+       at least 15 skipped events, and ``EARLY_COUNT`` equal to the model's
+       count of answers before the oldest entry
+   * - ``footprint_roll6``
+     - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
+       ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
+       0.015 s to 0.075 s; every drop must be ``ERR_FOOTPRINT`` (at least one),
+       a frame begun after the roll is undone must complete, and the preview
+       (stabilization and rolling-shutter correction off, six ways) must be
+       bit-identical to a run without the bulk stream in at least three frames
+   * - ``commit_on_activate``
+     - two frames measure the delay from the SOF to ``o_frame_start`` with a
+       bank pending (it must repeat exactly); the next frame has a bank pending
+       and a second, legal commit whose access phase is the activation cycle,
+       two cycles before the measured frame start. That frame and the next must
+       run with the second bank
+   * - ``commit_on_activate_illegal``
+     - the same on the bulk stream next to the preview, with a second bank
+       that has an illegal width and a reserve of 120; no frame may begin,
+       ``ERR_CONFIG`` must be reported once with the interrupt, two more SOFs
+       must be ignored, the preview must complete three frames in 180,000
+       cycles, and a legal commit must run
+   * - ``missing_sof``
+     - source 1 stops 60 rows into a frame for 20,000 cycles, ten times the
+       bulk ``prod_timeout``; one drop with ``ERR_PROD_TIMEOUT``, idle until
+       the next SOF, two frames after it, the preview unchanged
+   * - ``early_query``
+     - one stream with a lead of -70,000 ticks against a history of about
+       64,000 ticks; every answer is the oldest entry with ``before_oldest``,
+       checked against the model, and ``EARLY_COUNT`` must equal the model's
+       count and be above zero
+
+The test group has its own cover group, ``cg_isolation``, with one bin for each
+corner above: overrun under AR backpressure, a reserve wait with the bulk or the
+preview as gainer, a reserve taken after an abort, a reserve sum that never
+fits, a frame longer than 16 source frames, a footprint drop, a legal and an
+illegal commit in the activation cycle, a producer gone in mid-frame and a query
+before the oldest entry. A bin is sampled only when its test reached the corner.
 
 Cover points
 ------------
