@@ -460,6 +460,7 @@ package kv_bfm_pkg;
     longint stamp;
     longint release_cycle[];  // cycle in which each row was released
     bit     complete;
+    bit     lost;  // its SOF pulse was left out
   endclass
 
   class kv_producer;
@@ -473,6 +474,7 @@ package kv_bfm_pkg;
     bit     enabled = 0;
     longint stall_from = -1;
     longint stall_until = -1;
+    int     lose_sof = 0;  // frame starts whose SOF pulse is left out
 
     longint cycle = 0;
     int     rows = 0;
@@ -542,12 +544,19 @@ package kv_bfm_pkg;
           frame.stamp = longint'(vif.timebase) + 1 - exposure;
           frame.release_cycle = new[height];
           frame.complete = 0;
+          frame.lost = lose_sof > 0;
           frames.push_back(frame);
           if (frames.size() <= 40)
             kv_report::note($sformatf("cycle %0d source %0d SOF into buffer %0d", cycle + 1, src, buffer));
-          vif.sof[src] <= 1'b1;
-          vif.sof_buf[src] <= 2'(buffer);
-          vif.sof_stamp[src] <= 64'(frame.stamp);
+          // A lost pulse leaves the buffer index and stamp of the frame before at the port.
+          if (lose_sof > 0) begin
+            lose_sof--;
+            kv_report::note($sformatf("cycle %0d source %0d SOF pulse lost", cycle + 1, src));
+          end else begin
+            vif.sof[src] <= 1'b1;
+            vif.sof_buf[src] <= 2'(buffer);
+            vif.sof_stamp[src] <= 64'(frame.stamp);
+          end
           vif.rows_released[src] <= '0;
           rows = 0;
           writing = 1;

@@ -412,7 +412,8 @@ package kv_sb_pkg;
         end
         trigger_cycle = triggers.pulses[n][trigger_index];
         writing = -1;
-        foreach (prod.frames[k]) if (prod.frames[k].sof_cycle <= trigger_cycle) writing = k;
+        foreach (prod.frames[k])
+          if (prod.frames[k].sof_cycle <= trigger_cycle && !prod.frames[k].lost) writing = k;
         released = 0;
         if (writing >= 0)
           for (int r = 0; r < prod.frames[writing].release_cycle.size(); r++)
@@ -427,7 +428,8 @@ package kv_sb_pkg;
       end else begin
         int newest;
         newest = -1;
-        foreach (prod.frames[k]) if (prod.frames[k].sof_cycle <= cycle - 3) newest = k;
+        // A frame whose SOF pulse was lost is no event.
+        foreach (prod.frames[k]) if (prod.frames[k].sof_cycle <= cycle - 3 && !prod.frames[k].lost) newest = k;
         kv_report::check(found == newest,
                          $sformatf("stream %0d on SOF took source frame %0d, newest started is %0d",
                                    n, found, newest));
