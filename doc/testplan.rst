@@ -239,6 +239,11 @@ SOF and is still held by ``ARREADY`` after it cannot be withdrawn under AXI;
 the monitor counts those cycles and prints the figure, and does not fail on
 it.
 
+Two tests hold back the read responses of one ID by pushing the due cycle of
+its queued reads in the AXI memory model, and ``missing_sof`` uses the producer
+model's ``lose_sof`` count, which leaves out the SOF pulse of a frame while the
+row count restarts and the frame goes to the next buffer as usual.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -252,14 +257,16 @@ it.
        ``ERR_OVERRUN``, the interrupt, three preview frames exact
    * - ``reserve_handover``
      - one commit swaps the MSHR reserves of the running preview (96) and
-       bulk (16) streams and a second swaps them back; source 1 leads for the
-       first swap and a producer stall makes it lag for the second, so each
-       stream is once the gainer whose event comes first. The gainer must begin
-       after the giver and within 200 cycles of it, with no drop
+       bulk (16) streams and a second swaps them back. Both sources run at a
+       line time of 96 with SOFs 20,000 cycles apart, and each swap is
+       committed just after the giver begins a frame, so the gainer's event
+       finds the giver running with the larger reserve. The gainer must begin
+       after the giver's ``frame_done`` and within 200 cycles of it, and no
+       frame may drop. Each stream is the gainer once
    * - ``reserve_abort``
-     - the bulk stream holds a reserve of 112 next to the preview's 8 and is
+     - the bulk stream holds a reserve of 80 next to the preview's 48 and is
        aborted with reads in flight (``ERR_ABORT``, enable cleared); stream 2
-       then starts on source 1 with a reserve of 112. Stream 2 must complete two
+       then starts on source 1 with a reserve of 80. Stream 2 must complete two
        frames and the preview two more, each within 150,000 cycles
    * - ``reserve_never_fits``
      - the preview runs with a reserve of 64 and the bulk stream is committed
@@ -277,26 +284,36 @@ it.
    * - ``footprint_roll6``
      - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
        ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
-       0.015 s to 0.075 s; every drop must be ``ERR_FOOTPRINT`` (at least one),
-       a frame begun after the roll is undone must complete, and the preview
-       (stabilization and rolling-shutter correction off, six ways) must be
-       bit-identical to a run without the bulk stream in at least three frames
+       0.015 s, by 20 degrees from 0.075 s and back to level from 0.135 s. At 6
+       degrees a frame may complete or drop; at 20 degrees a block needs three
+       lines of one set in a column and the frames must drop. Every drop must
+       be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
+       interrupt; a frame begun after the roll is undone must complete; the
+       preview (stabilization and rolling-shutter correction off, six ways)
+       must be bit-identical to a run without the bulk stream in at least three
+       frames. Two runs of about 215,000 cycles
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
-       bank pending (it must repeat exactly); the next frame has a bank pending
-       and a second, legal commit whose access phase is the activation cycle,
-       two cycles before the measured frame start. That frame and the next must
-       run with the second bank
+       bank pending (it must repeat exactly). The next frame has a bank pending
+       and a second, legal commit whose access phase is the apply cycle, two
+       cycles before the measured frame start. That frame must begin in the
+       measured cycle and run with the pending bank, and the next frame with
+       the second bank
    * - ``commit_on_activate_illegal``
-     - the same on the bulk stream next to the preview, with a second bank
-       that has an illegal width and a reserve of 120; no frame may begin,
-       ``ERR_CONFIG`` must be reported once with the interrupt, two more SOFs
-       must be ignored, the preview must complete three frames in 180,000
-       cycles, and a legal commit must run
+     - the same on the bulk stream, with a second bank that has an illegal
+       width and a reserve of 120, and a preview on source 0 that starts once
+       the frame of the pending bank has begun. That frame runs; the next begin reports ``ERR_CONFIG`` once with the
+       interrupt, the active view never shows the illegal width, two more SOFs
+       are ignored, the preview completes three frames in 180,000 cycles, and a
+       legal commit runs
    * - ``missing_sof``
-     - source 1 stops 60 rows into a frame for 20,000 cycles, ten times the
-       bulk ``prod_timeout``; one drop with ``ERR_PROD_TIMEOUT``, idle until
-       the next SOF, two frames after it, the preview unchanged
+     - the SOF pulse of a source 1 frame is lost (the row count restarts with
+       no pulse) while the bulk stream lags in the frame before, its read
+       responses held back from row 100; the producer then stalls 20 rows into
+       the lost frame for 8,000 cycles, four times the bulk ``prod_timeout``.
+       One drop with ``ERR_PROD_TIMEOUT`` and the interrupt, no frame begun
+       before the next real SOF, a frame after it completes, the preview
+       unchanged
    * - ``early_query``
      - one stream with a lead of -70,000 ticks against a history of about
        64,000 ticks; every answer is the oldest entry with ``before_oldest``,

@@ -7,6 +7,7 @@
   int     iso_outstanding_max[4] = '{0, 0, 0, 0};
   int     iso_drop_codes[4][$];
   longint iso_drop_cycles[4][$];
+  longint iso_done_cycles[4][$];
   int     iso_held_reads = 0;
   bit     iso_ar_waiting = 0;
 
@@ -57,11 +58,13 @@
           !iso_row_released(int'(axi.arid), axi.araddr, longint'(cycle)))
         iso_held_reads++;
       iso_ar_waiting = axi.arvalid === 1'b1 && axi.arready !== 1'b1;
-      for (int n = 0; n < NUM_STREAMS; n++)
+      for (int n = 0; n < NUM_STREAMS; n++) begin
         if (u_eis.stream_event[n].frame_dropped === 1'b1) begin
           iso_drop_codes[n].push_back(int'(u_eis.stream_event[n].error));
           iso_drop_cycles[n].push_back(longint'(cycle) + 1);
         end
+        if (u_eis.stream_event[n].frame_done === 1'b1) iso_done_cycles[n].push_back(longint'(cycle) + 1);
+      end
       // Read the memory's queues after the edge, once the memory has updated them.
       @(negedge clk);
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -88,6 +91,7 @@
       iso_outstanding_max[n] = 0;
       iso_drop_codes[n].delete();
       iso_drop_cycles[n].delete();
+      iso_done_cycles[n].delete();
     end
   endfunction
 
@@ -237,27 +241,28 @@
 
   // MSHR RESERVE HANDOVER
   // One commit swaps the reserves of the running preview (96) and bulk (16) streams, and a second
-  // one swaps them back. Source 1 runs ahead of source 0 for the first swap, so the bulk stream
-  // gains first and must wait; a producer stall puts it behind for the second, so the preview
-  // gains first and waits. The gainer may begin only after the giver has begun with its smaller
-  // reserve, and neither may wait longer than one frame of the other.
+  // one swaps them back. Source 1's SOF follows source 0's by 30,000 cycles and every frame ends
+  // before its source's next SOF. Each swap is committed just after the giver begins a frame, so
+  // the gainer's next event finds the giver running with the larger reserve: the gainer must wait
+  // for the giver's frame_done and begin within 200 cycles of it. The giver then begins its next
+  // frame with the smaller reserve at its own event.
   task automatic iso_swap_reserves(int gainer, int preview_reserve, int bulk_reserve, int round);
     kv_stream_config preview, bulk;
     int begun[2];
-    longint start_cycle[2];
     int giver;
+    longint commit_cycle, released, gained, ready;
     giver = 1 - gainer;
     preview = new stream_cfg[0];
     bulk = new stream_cfg[1];
     preview.mshr_reserve = preview_reserve;
-    preview.mshr_quota = preview_reserve + 16;
     bulk.mshr_reserve = bulk_reserve;
-    bulk.mshr_quota = bulk_reserve + 16;
-    // Both streams are in the middle of a frame when the commit lands.
-    while (sb.current[0] == null || sb.current[1] == null || sb.current[0].checked ||
-           sb.current[1].checked || longint'(cycle) - sb.current[0].start_cycle < 2000 ||
-           longint'(cycle) - sb.current[1].start_cycle < 2000)
-      @(posedge clk);
+    forever begin
+      int seen;
+      seen = sb.frames_begun[giver];
+      while (sb.frames_begun[giver] == seen) @(posedge clk);
+      repeat (2000) @(posedge clk);
+      if (!sb.current[giver].checked && sb.current[gainer] != null && !sb.current[gainer].checked) break;
+    end
     regs.program_stream(0, preview);
     regs.program_stream(1, bulk);
     stream_cfg[0] = preview;
@@ -266,46 +271,65 @@
     sb.pending_cfg[1] = bulk;
     begun[0] = sb.frames_begun[0];
     begun[1] = sb.frames_begun[1];
+    commit_cycle = longint'(cycle);
     regs.commit(4'b0011);
-    iso_wait_begun(0, begun[0] + 1, 120000, $sformatf("swap %0d", round));
-    iso_wait_begun(1, begun[1] + 1, 120000, $sformatf("swap %0d", round));
-    start_cycle[0] = sb.current[0].start_cycle;
-    start_cycle[1] = sb.current[1].start_cycle;
-    kv_report::note($sformatf("swap %0d: preview began in cycle %0d, bulk in cycle %0d", round,
-                              start_cycle[0], start_cycle[1]));
-    kv_report::check(start_cycle[gainer] > start_cycle[giver],
-                     $sformatf("swap %0d: stream %0d took the larger reserve in cycle %0d, before stream %0d released it in cycle %0d",
-                               round, gainer, start_cycle[gainer], giver, start_cycle[giver]));
-    kv_report::check(start_cycle[gainer] - start_cycle[giver] <= 200,
-                     $sformatf("swap %0d: stream %0d began %0d cycles after the giver released the reserve",
-                               round, gainer, start_cycle[gainer] - start_cycle[giver]));
-    if (start_cycle[gainer] > start_cycle[giver]) isolation_cover.sample(gainer == 1 ? 1 : 2);
+    iso_wait_begun(gainer, begun[gainer] + 1, 120000, $sformatf("swap %0d gainer", round));
+    iso_wait_begun(giver, begun[giver] + 1, 120000, $sformatf("swap %0d giver", round));
+    gained = sb.current[gainer].start_cycle;
+    released = -1;
+    for (int k = 0; k < iso_done_cycles[giver].size(); k++)
+      if (released < 0 && iso_done_cycles[giver][k] > commit_cycle) released = iso_done_cycles[giver][k];
+    // The gainer could begin no earlier than its event and the end of its own previous frame.
+    ready = 0;
+    for (int k = 0; k < iso_done_cycles[gainer].size(); k++)
+      if (iso_done_cycles[gainer][k] < gained && iso_done_cycles[gainer][k] > ready)
+        ready = iso_done_cycles[gainer][k];
+    for (int k = 0; k < producer[gainer].frames.size(); k++)
+      if (64'(producer[gainer].frames[k].stamp) == sb.current[gainer].record.sof_stamp &&
+          producer[gainer].frames[k].sof_cycle > ready)
+        ready = producer[gainer].frames[k].sof_cycle;
+    kv_report::note($sformatf("swap %0d: stream %0d released its reserve in cycle %0d, stream %0d was ready in cycle %0d and began in cycle %0d, stream %0d began in cycle %0d",
+                              round, giver, released, gainer, ready, gained, giver,
+                              sb.current[giver].start_cycle));
+    kv_report::check(released > 0 && gained > released,
+                     $sformatf("swap %0d: stream %0d took the larger reserve in cycle %0d while stream %0d held it (released in cycle %0d)",
+                               round, gainer, gained, giver, released));
+    kv_report::check(released > ready,
+                     $sformatf("swap %0d: stream %0d never waited for the reserve (ready in cycle %0d, released in %0d)",
+                               round, gainer, ready, released));
+    kv_report::check(released > 0 && gained - (released > ready ? released : ready) <= 200,
+                     $sformatf("swap %0d: stream %0d began %0d cycles after it could", round, gainer,
+                               gained - (released > ready ? released : ready)));
+    if (released > ready && gained > released) isolation_cover.sample(gainer == 1 ? 1 : 2);
   endtask
 
   task automatic test_reserve_handover();
     kv_stream_config preview, bulk;
-    iso_sources(128, 128, 3);
+    // With rolling-shutter correction off and a quota of 112 each, a frame takes about 36,000
+    // cycles against a source period of 60,864, and source 1 runs 30,000 cycles behind source 0.
+    // Each stream's event then falls inside the other stream's frame and after its own.
+    iso_sources(96, 96, 3);
+    producer[0].vblank = 24000;
+    producer[1].vblank = 24000;
     preview = iso_preview(8'h0F, 112, 96);
-    bulk = iso_bulk(1, 8'hF0, 32, 16);
+    preview.rs_en = 0;
+    bulk = iso_bulk(1, 8'hF0, 112, 16);
+    bulk.rs_en = 0;
     start_stream(0, preview);
     start_stream(1, bulk);
     fork
       iso_monitor();
     join_none
-    producer[1].start(2000);
-    producer[0].start(8000);
+    producer[0].start(2000);
+    producer[1].start(32000);
     iso_wait_checked(0, 1, 150000, "before the first swap");
     iso_wait_checked(1, 1, 150000, "before the first swap");
     iso_swap_reserves(1, 16, 96, 1);
-    iso_wait_checked(0, sb.frames_begun[0], 150000, "after the first swap");
-    iso_wait_checked(1, sb.frames_begun[1], 150000, "after the first swap");
-    // Hold source 1 back by 12,000 cycles so its SOF follows source 0's by about 6,000.
-    producer[1].stall(1000, 12000);
     iso_swap_reserves(0, 96, 16, 2);
-    iso_wait_checked(0, sb.frames_begun[0] + 1, 150000, "after the second swap");
+    iso_wait_checked(0, sb.frames_begun[0], 150000, "after the second swap");
     iso_wait_checked(1, sb.frames_begun[1], 150000, "after the second swap");
     expect_status(0, 4, 0, 0);
-    expect_status(1, 3, 0, 0);
+    expect_status(1, 4, 0, 0);
     iso_finish(4'b0011);
   endtask
 
@@ -481,14 +505,17 @@
 
   // FOOTPRINT OVERFLOW
   // The bulk stream has the smallest legal way mask for P010 at scale 1.08 (two ways, F = 1) and
-  // horizon lock, and the camera rolls by 6 degrees, past the 3.6 degrees the bound allows. Each
-  // frame whose blocks need more lines of one set than the bound must drop with ERR_FOOTPRINT,
-  // the next frame must begin normally, and once the roll is undone frames complete again. The
-  // preview on source 0 runs without stabilization, so its output does not depend on the roll,
-  // and must match a run without the bulk stream bit for bit.
-  task automatic iso_footprint_run(bit with_bulk, output int digests[$], output longint stamps[$]);
+  // horizon lock, and the camera rolls by 6 degrees from 0.015 s, by 20 degrees from 0.075 s
+  // and back to level from 0.135 s. At 6 degrees a block can need two lines of one set, so a
+  // frame may drop with ERR_FOOTPRINT or complete; at 20 degrees a block needs three lines of
+  // one set in a column, more than the two ways hold, so its frames must drop with
+  // ERR_FOOTPRINT. No other code is allowed, every frame must end, and a frame begun after the
+  // roll is undone must complete. The preview on source 0 runs without stabilization or
+  // rolling-shutter correction, so its output does not depend on the roll, and must match a run
+  // without the bulk stream bit for bit.
+  task automatic iso_footprint_run(bit with_bulk, output int digests[$], output longint stamps[$],
+                                   output longint run_start);
     kv_stream_config preview, bulk;
-    longint run_start;
     restart();
     iso_clear_monitor();
     run_start = longint'(cycle);
@@ -508,8 +535,7 @@
     fork
       iso_wait_checked(0, 4, 300000, "preview");
       if (with_bulk) begin
-        // Frames that begin after the roll is undone at 0.077 s.
-        while (sb.frames_begun[1] == 0 || sb.current[1].start_cycle - run_start < 90000) @(posedge clk);
+        while (sb.frames_begun[1] == 0 || sb.current[1].start_cycle - run_start < 140000) @(posedge clk);
         iso_wait_checked(1, sb.frames_checked[1] + 1, 100000, "bulk after the roll");
       end
     join
@@ -523,31 +549,37 @@
   task automatic test_footprint_roll6();
     int clean[$], faulty[$];
     longint clean_stamp[$], faulty_stamp[$];
+    longint clean_start, faulty_start;
     int state, error, done, drops, skipped, clamped;
-    int matched;
-    // 6 degrees in 2 ms from 0.015 s, held, and back from 0.075 s (one tick is 1 us).
+    int matched, at_twenty;
     imu_gen.add_pan(0.015, 0.017, 0.0, 0.0, 52.36);
-    imu_gen.add_pan(0.075, 0.077, 0.0, 0.0, -52.36);
+    imu_gen.add_pan(0.075, 0.077, 0.0, 0.0, 122.17);
+    imu_gen.add_pan(0.135, 0.137, 0.0, 0.0, -174.53);
     fork
       iso_monitor();
     join_none
-    iso_footprint_run(0, clean, clean_stamp);
+    iso_footprint_run(0, clean, clean_stamp, clean_start);
     iso_finish(4'b0001);
-    iso_footprint_run(1, faulty, faulty_stamp);
+    iso_footprint_run(1, faulty, faulty_stamp, faulty_start);
     regs.status(1, state, error, done, drops, skipped, clamped);
-    kv_report::note($sformatf("bulk: %0d done, %0d dropped, %0d skipped, last error %0d", done, drops,
-                              skipped, error));
+    at_twenty = 0;
+    for (int k = 0; k < iso_drop_cycles[1].size(); k++)
+      if (iso_drop_cycles[1][k] - faulty_start > 85000 && iso_drop_cycles[1][k] - faulty_start < 150000)
+        at_twenty++;
+    kv_report::note($sformatf("bulk: %0d done, %0d dropped (%0d while rolled by 20 degrees), %0d skipped, last error %0d",
+                              done, drops, at_twenty, skipped, error));
     iso_expect_drop_codes(1, int'(ERR_FOOTPRINT), 1);
-    kv_report::check(done >= 1, $sformatf("bulk completed %0d frames after the roll", done));
+    kv_report::check(at_twenty >= 1, "no footprint drop while rolled by 20 degrees");
     if (drops > 0) begin
       iso_expect_irq(1);
       isolation_cover.sample(6);
     end
     expect_status(0, 4, 0, 0);
+    // The two runs restart the timebase, so a source frame is matched by its stamp within a tick.
     matched = 0;
     for (int k = 0; k < faulty.size(); k++)
       for (int c = 0; c < clean.size(); c++)
-        if (faulty_stamp[k] == clean_stamp[c]) begin
+        if (faulty_stamp[k] - clean_stamp[c] <= 1 && clean_stamp[c] - faulty_stamp[k] <= 1) begin
           matched++;
           kv_report::check(clean[c] == faulty[k],
                            $sformatf("preview frame of source stamp %0d: digest %08h next to the overflow, %08h alone",
@@ -561,11 +593,12 @@
   // COMMIT IN THE ACTIVATION CYCLE
   // With a bank pending before the SOF, a frame begins a fixed number of cycles after the SOF
   // when the stream is idle and the source in vertical blanking. Two frames measure that delay
-  // D from o_frame_start, and the pending bank is used in cycle SOF + D - 2. The next frame gets
-  // a bank pending and a second commit in exactly that cycle, which the activation takes. The
-  // legal case runs stream 0 alone. In the illegal case stream 1 is committed, next to a preview
-  // on source 0, and its illegal bank also asks for a reserve of 120: it must never run, must be
-  // reported, and must leave the preview's MSHRs alone while it sits in the active bank.
+  // D from o_frame_start, and the apply cycle is SOF + D - 2. The next frame gets a bank pending
+  // and a second commit in exactly that cycle, which stays pending: the frame runs with the
+  // checked bank and the next one with the second bank. The legal case runs stream 0 alone. In
+  // the illegal case stream 1 is committed, and a preview on source 0 starts once the frame of
+  // the pending bank has begun. The illegal bank also asks for a reserve of 120: it must be
+  // reported at the next begin, never run or become active, and leave the preview's pace alone.
   task automatic iso_calibrate_activation(int n, output longint delay);
     kv_stream_config cfg;
     longint seen[2];
@@ -606,10 +639,6 @@
     fork
       iso_monitor();
     join_none
-    if (!legal) begin
-      start_stream(0, iso_preview(8'h0F, 96, 32));
-      producer[0].start(2000);
-    end
     first = legal ? stream_for(0, src_cfg[0], 0, 256, 256, 10) : iso_bulk(1, 8'hF0, 64, 8);
     start_stream(n, first);
     producer[s].start(3000);
@@ -640,64 +669,86 @@
     preview_done = sb.frames_checked[0];
     iso_commit_at(4'(1 << n), at);
     kv_report::note($sformatf("SOF in cycle %0d, second commit in cycle %0d", sof, at));
+    // A commit in the apply cycle stays pending: this frame runs with the bank that was checked.
+    iso_wait_begun(n, begun + 1, 60000, "frame of the pending bank");
+    kv_report::check(sb.current[n].start_cycle == at + 2,
+                     $sformatf("frame began in cycle %0d, the apply cycle was measured as %0d",
+                               sb.current[n].start_cycle, at));
+    // The preview starts only now, so that it cannot move the frame starts that were measured.
+    if (!legal) begin
+      start_stream(0, iso_preview(8'h0F, 96, 32));
+      producer[0].start(100);
+      preview_done = 0;
+    end
     if (legal) begin
-      // The activation takes the bank of the commit in its cycle.
+      // The next frame runs with the second bank; the output check compares both frames.
       sb.pending_cfg[n] = late;
-      iso_wait_begun(n, begun + 1, 60000, "frame after the commit in the activation cycle");
-      kv_report::check(sb.current[n].start_cycle >= at + 2,
-                       $sformatf("frame began in cycle %0d, before the commit of cycle %0d could reach it",
-                                 sb.current[n].start_cycle, at));
-      // The output check compares the frame with the bank of the second commit.
-      iso_wait_checked(n, begun + 1, 60000, "frame after the commit in the activation cycle");
-      iso_wait_checked(n, begun + 2, 60000, "frame after that");
+      iso_wait_checked(n, begun + 1, 60000, "frame of the pending bank");
+      iso_wait_checked(n, begun + 2, 70000, "frame of the bank committed in the apply cycle");
+      kv_report::check(sb.finished[n][$].cfg == late, "last frame ran with another bank");
       expect_status(n, begun + 2, 0, 0);
-      if (sb.frames_checked[n] >= begun + 1) isolation_cover.sample(7);
+      if (sb.frames_checked[n] >= begun + 2) isolation_cover.sample(7);
     end else begin
-      // Never run: no frame begins on either bank until a legal commit, and the error is reported.
-      repeat (400) @(posedge clk);
+      bit [31:0] value;
+      // Reported at the next begin and never run, never active, and the preview keeps its pace.
+      iso_wait_checked(n, begun + 1, 60000, "frame of the pending bank");
+      while (producer[s].frames.size() < 5) @(posedge clk);
+      while (iso_drop_codes[n].size() == 0 && producer[s].frames.size() < 6) @(posedge clk);
+      repeat (10) @(posedge clk);
       regs.status(n, state, error, done, drops, skipped, clamped);
       kv_report::check(drops == 1 && error == int'(ERR_CONFIG),
-                       $sformatf("illegal bank in the activation cycle: %0d dropped, last error %0d",
+                       $sformatf("illegal bank of the apply cycle at the next begin: %0d dropped, last error %0d",
                                  drops, error));
       if (drops == 1) iso_expect_irq(n);
-      // The preview keeps its pace: three frames in three source periods and a half.
+      regs.apb.read(12'(STM_ACTIVE + STM_SPAN * n + 'h04), value);
+      kv_report::check(value[12:0] != 13'd250, "illegal bank became the active bank");
       iso_wait_checked(0, preview_done + 3, 180000, "preview next to the illegal bank");
       while (producer[s].frames.size() < 7) @(posedge clk);
       repeat (2000) @(posedge clk);
       regs.status(n, state, error, done, drops, skipped, clamped);
-      kv_report::check(sb.frames_begun[n] == begun,
-                       $sformatf("%0d frames began after the illegal commit in the activation cycle",
-                                 sb.frames_begun[n] - begun));
+      kv_report::check(sb.frames_begun[n] == begun + 1,
+                       $sformatf("%0d frames began after the one of the pending bank",
+                                 sb.frames_begun[n] - begun - 1));
       kv_report::check(drops == 1 && error == int'(ERR_CONFIG),
                        $sformatf("after two more SOFs: %0d dropped, last error %0d", drops, error));
       iso_expect_drop_codes(n, int'(ERR_CONFIG), 1);
-      if (drops == 1 && sb.frames_begun[n] == begun) isolation_cover.sample(8);
+      if (drops == 1 && sb.frames_begun[n] == begun + 1) isolation_cover.sample(8);
       recovery = iso_bulk(1, 8'hF0, 64, 8);
       while (producer[s].writing) @(posedge clk);
       regs.program_stream(n, recovery);
       stream_cfg[n] = recovery;
       sb.pending_cfg[n] = recovery;
       regs.commit(4'(1 << n));
-      iso_wait_checked(n, begun + 1, 80000, "frame after a legal commit");
+      iso_wait_checked(n, begun + 2, 80000, "frame after a legal commit");
       expect_status(0, preview_done + 3, 0, 0);
     end
     iso_finish(legal ? 4'b0001 : 4'b0011);
   endtask
 
   // MISSING SOF
-  // Source 1 stops in the middle of a frame and its next SOF does not come for longer than the
-  // stream's producer timeout. The stream must drop with ERR_PROD_TIMEOUT, stay idle, and begin
-  // again at the next SOF. The preview on source 0 goes on.
+  // The SOF pulse of a source 1 frame is lost while the bulk stream lags in the frame before
+  // (its read responses are held back), so the row count falls to zero with no SOF and climbs
+  // again; the stream waits for the rows once more. The producer then stalls 20 rows into the
+  // frame for four producer timeouts. The stream must drop with ERR_PROD_TIMEOUT, read nothing
+  // but the buffer of its record, and begin again at the next SOF that arrives. The preview on
+  // source 0 goes on.
   task automatic test_missing_sof();
     kv_stream_config preview, bulk;
     int state, error, done, drops, skipped, clamped;
     int frames_before;
-    int begun_after_drop;
+    int begun_before;
     longint resume_sof;
+    bit holding;
+    // Without rolling-shutter correction the shared mesh engine lets both streams keep up with
+    // their sources, so the bulk stream begins every frame at its SOF.
     iso_sources(128, 64, 3);
+    producer[1].vblank = 16000;
     preview = iso_preview(8'h0F, 96, 32);
+    preview.rs_en = 0;
     bulk = iso_bulk(1, 8'hF0, 64, 16);
+    bulk.rs_en = 0;
     bulk.prod_timeout = 2000;
+    bulk.rd_timeout = 0;
     start_stream(0, preview);
     start_stream(1, bulk);
     fork
@@ -705,32 +756,52 @@
     join_none
     producer[0].start(2000);
     producer[1].start(2000);
-    iso_wait_checked(1, 1, 60000, "bulk before the producer stops");
-    frames_before = producer[1].frames.size();
-    while (producer[1].frames.size() == frames_before) @(posedge clk);
-    while (producer[1].rows < 60) @(posedge clk);
-    producer[1].stall(0, 20000);
+    iso_wait_checked(1, 1, 70000, "bulk before the lost SOF");
+    // A frame that the bulk stream begins at its own SOF.
+    do begin
+      frames_before = producer[1].frames.size();
+      while (producer[1].frames.size() == frames_before) @(posedge clk);
+      repeat (300) @(posedge clk);
+    end while (sb.current[1] == null ||
+               sb.current[1].record.sof_stamp != 64'(producer[1].frames[$].stamp));
+    frames_before = producer[1].frames.size() - 1;
+    // Hold the bulk read data from row 100 of this frame, and lose the next SOF.
+    while (producer[1].rows < 100) @(posedge clk);
+    holding = 1;
+    fork
+      while (holding) begin
+        @(negedge clk);
+        for (int k = 0; k < mem.rq[1].size(); k++)
+          if (!(k == 0 && mem.r_busy && mem.r_id == 1)) mem.rq[1][k].due = longint'(mem.cycle) + 300;
+      end
+    join_none
+    producer[1].lose_sof = 1;
+    while (producer[1].frames.size() == frames_before + 1 || producer[1].rows < 20) @(posedge clk);
+    kv_report::check(!sb.current[1].checked,
+                     "bulk frame before the lost SOF already written when the row count restarted");
+    producer[1].stall(0, 8000);
+    holding = 0;
     repeat (6000) @(posedge clk);
     regs.status(1, state, error, done, drops, skipped, clamped);
-    kv_report::check(drops == 1 && error == int'(ERR_PROD_TIMEOUT) && state == int'(STATE_IDLE),
-                     $sformatf("producer gone: state %0d, %0d dropped, last error %0d", state, drops,
-                               error));
-    iso_expect_irq(1);
-    begun_after_drop = sb.frames_begun[1];
-    // The rest of the frame comes late; the stream begins again only at the next SOF.
-    while (producer[1].frames.size() == frames_before + 1) @(posedge clk);
+    kv_report::check(drops == 1 && error == int'(ERR_PROD_TIMEOUT),
+                     $sformatf("lost SOF and producer stall: %0d dropped, last error %0d", drops, error));
+    if (drops == 1) iso_expect_irq(1);
+    begun_before = sb.frames_begun[1];
+    // The lost frame ends with no SOF; the stream begins again only at the next real one.
+    while (producer[1].frames.size() == frames_before + 2) @(posedge clk);
     resume_sof = producer[1].frames[$].sof_cycle;
-    iso_wait_begun(1, begun_after_drop + 1, 30000, "bulk after the producer returns");
-    kv_report::check(sb.frames_begun[1] == begun_after_drop + 1 || sb.current[1].start_cycle > resume_sof,
-                     "bulk began a frame before the producer's next SOF");
+    kv_report::check(sb.frames_begun[1] == begun_before,
+                     $sformatf("bulk began %0d frames between the drop and the next SOF",
+                               sb.frames_begun[1] - begun_before));
+    iso_wait_begun(1, begun_before + 1, 30000, "bulk after the next SOF");
     kv_report::check(sb.current[1].start_cycle > resume_sof,
                      $sformatf("bulk began in cycle %0d, before the SOF of cycle %0d", sb.current[1].start_cycle,
                                resume_sof));
-    iso_wait_checked(1, 3, 80000, "bulk after the producer returns");
+    iso_wait_checked(1, sb.frames_checked[1] + 1, 80000, "bulk after the next SOF");
     regs.status(1, state, error, done, drops, skipped, clamped);
     kv_report::check(drops == 1, $sformatf("bulk dropped %0d frames in all", drops));
     iso_expect_drop_codes(1, int'(ERR_PROD_TIMEOUT), 1);
-    if (drops == 1 && sb.frames_checked[1] >= 3) isolation_cover.sample(9);
+    if (drops == 1 && sb.current[1].checked) isolation_cover.sample(9);
     expect_status(0, 2, 0, 0);
     iso_finish(4'b0011);
   endtask
