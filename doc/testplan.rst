@@ -258,11 +258,14 @@ row count restarts and the frame goes to the next buffer as usual.
    * - ``reserve_handover``
      - one commit swaps the MSHR reserves of the running preview (96) and
        bulk (16) streams and a second swaps them back. Both sources run at a
-       line time of 96 with SOFs 20,000 cycles apart, and each swap is
-       committed just after the giver begins a frame, so the gainer's event
-       finds the giver running with the larger reserve. The gainer must begin
-       after the giver's ``frame_done`` and within 200 cycles of it, and no
-       frame may drop. Each stream is the gainer once
+       line time of 96 and a period of 60,864 cycles with SOFs 30,000 cycles
+       apart, both streams have a quota of 112 and rolling-shutter correction
+       off, so a frame takes about 36,000 cycles. Each swap is committed just
+       after the giver begins a frame, so the gainer's event finds the giver
+       running with the larger reserve. The gainer must have been ready before
+       the giver's ``frame_done`` (a real wait), begin after it and within 200
+       cycles of the later of the two, and no frame may drop. Each stream is
+       the gainer once
    * - ``reserve_abort``
      - the bulk stream holds a reserve of 80 next to the preview's 48 and is
        aborted with reads in flight (``ERR_ABORT``, enable cleared); stream 2
