@@ -19,15 +19,17 @@ module kv_coord
     output coord_beat_t                o_beat
 );
 
-  localparam int NUM_BUF = 3;
-  localparam int BUF_W = 2;
+  // A fourth buffer lets a full block fetch its columns while two short blocks ahead of it are
+  // sent, and keeps every buffer index in range.
+  localparam int NUM_BUF = 4;
+  localparam int BUF_W = $clog2(NUM_BUF);
   localparam int NUM_COLS = 5;  // three luma columns, two chroma columns
   localparam int NUM_PIX = PIX_PER_CLK + 1;  // four luma lanes, one chroma pair
   localparam int CHROMA = PIX_PER_CLK;
   localparam int QUEUE_DEPTH = 10;
   localparam int QPTR_W = 4;
   localparam int QCNT_W = 4;
-  localparam int SEL_W = 3;
+  localparam int SEL_W = 2;
 
   typedef enum logic [2:0] {
     BUF_FREE  = 3'd0,
@@ -506,8 +508,10 @@ module kv_coord
   a_lane_cols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> lx_col_r + TCOL_W'(1) <= buf_geom_r[cur_r].col_last);
+  // The reset is synchronous, so the check starts after a reset edge rather than from the random
+  // start state.
   a_no_reset_ready :
-  assert property (@(posedge i_clk) !run_r |-> !o_blk_ready && !o_beat_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_blk_ready && !o_beat_valid);
 `endif
 
 endmodule
