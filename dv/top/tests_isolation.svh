@@ -421,10 +421,10 @@
 
   // ONE SOURCE FRAME READ FOR MORE THAN 16 SOURCE FRAMES
   // The bulk stream begins on a frame of source 1, then the memory holds back every read
-  // response of its ID until 16 more source frames have begun while the producer goes on writing the other two
-  // buffers. When the responses flow again the frame is complete, so the stream must not wait
-  // for rows; the producer stalls in each following frame to expose such a wait as a producer
-  // timeout. The frame must complete exactly, and the stream take the newest frame after it.
+  // response of its ID while the producer begins 16 more frames in the other two buffers. When
+  // the responses flow again the frame is complete, so the stream must not wait for rows; the
+  // producer stalls in each following frame to expose such a wait as a producer timeout. The
+  // frame must complete exactly, and later drops, if any, can only be overruns.
   task automatic test_bulk_long_frame();
     kv_stream_config preview, bulk;
     int state, error, done, drops, skipped, clamped;
@@ -807,7 +807,7 @@
   endtask
 
   // QUERY BEFORE THE OLDEST HISTORY ENTRY
-  // A lead of -70,000 ticks makes every query wait deadline the history is 70,000 ticks past its
+  // A lead of -70,000 ticks makes every query wait until the history is 70,000 ticks past its
   // time, while the 512-entry history spans about 64,000 ticks at 8 kHz. Every answer must then
   // be the oldest entry with before_oldest set, which the scoreboard checks against the model's
   // history, and EARLY_COUNT must count them all.
