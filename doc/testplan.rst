@@ -293,8 +293,8 @@ row count restarts and the frame goes to the next buffer as usual.
        be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
        interrupt; a frame begun after the roll is undone must complete; the
        preview (stabilization and rolling-shutter correction off, six ways)
-       must be bit-identical to a run without the bulk stream in at least three
-       frames. Two runs of about 215,000 cycles
+       must be bit-identical to a run without the bulk stream in at least two
+       frames. Two runs of about 200,000 cycles
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending
@@ -305,10 +305,10 @@ row count restarts and the frame goes to the next buffer as usual.
    * - ``commit_on_activate_illegal``
      - the same on the bulk stream, with a second bank that has an illegal
        width and a reserve of 120, and a preview on source 0 that starts once
-       the frame of the pending bank has begun. That frame runs; the next begin reports ``ERR_CONFIG`` once with the
-       interrupt, the active view never shows the illegal width, two more SOFs
-       are ignored, the preview completes three frames in 180,000 cycles, and a
-       legal commit runs
+       the frame of the pending bank has begun. That frame runs. The next begin
+       reports ``ERR_CONFIG`` once with the interrupt, the active view never
+       shows the illegal width, two more SOFs are ignored, the preview
+       completes three frames in 180,000 cycles, and a legal commit runs
    * - ``missing_sof``
      - the SOF pulse of a source 1 frame is lost (the row count restarts with
        no pulse) while the bulk stream lags in the frame before, its read

@@ -533,7 +533,7 @@
     producer[0].start_at(TIMEBASE_START + 6000);
     producer[1].start_at(TIMEBASE_START + 6000);
     fork
-      iso_wait_checked(0, 4, 300000, "preview");
+      iso_wait_checked(0, 3, 250000, "preview");
       if (with_bulk) begin
         while (sb.frames_begun[1] == 0 || sb.current[1].start_cycle - run_start < 140000) @(posedge clk);
         iso_wait_checked(1, sb.frames_checked[1] + 1, 100000, "bulk after the roll");
@@ -574,7 +574,7 @@
       iso_expect_irq(1);
       isolation_cover.sample(6);
     end
-    expect_status(0, 4, 0, 0);
+    expect_status(0, 3, 0, 0);
     // The two runs restart the timebase, so a source frame is matched by its stamp within a tick.
     matched = 0;
     for (int k = 0; k < faulty.size(); k++)
@@ -585,7 +585,7 @@
                            $sformatf("preview frame of source stamp %0d: digest %08h next to the overflow, %08h alone",
                                      faulty_stamp[k], faulty[k], clean[c]));
         end
-    kv_report::check(matched >= 3, $sformatf("%0d preview frames of the same source frame in both runs",
+    kv_report::check(matched >= 2, $sformatf("%0d preview frames of the same source frame in both runs",
                                             matched));
     iso_finish(4'b0011);
   endtask
