@@ -425,7 +425,114 @@ Isolation and frame control
 ---------------------------
 
 These tests drive one fault or frame-control corner each, next to a running
-stream whose output must not change.
+stream whose output must not change. They live in
+``dv/top/tests_isolation.svh``. Unless a row says otherwise, the preview is
+stream 0 on source 0 (256x256 at scale 1.35, ways ``0x0F``) and the bulk stream
+is stream 1 on source 1, which holds the same P010 frames (256x256, ways
+``0xF0``). Every preview frame is compared with the pixel model.
+
+Each test also forks a monitor that checks, in every cycle, that no AXI ID has
+more reads outstanding than the ``mshr_quota`` of the bank its stream's frame
+runs with, and fails when a stream the test expects to read never had a read
+outstanding. The read and write windows and the released-row rule are checked
+by the scoreboard as in every test. The row rule is exact to the cycle: an
+address first presented in cycle ``p`` must name a row released in cycle
+``p - 1`` in the newest frame of its buffer, so a read first presented in the
+cycle after an overwriting SOF fails. An address that was presented before the
+SOF and is still held by ``ARREADY`` after it cannot be withdrawn under AXI;
+the monitor counts those cycles and prints the figure, and does not fail on
+it.
+
+Two tests hold back the read responses of one ID by pushing the due cycle of
+its queued reads in the AXI memory model, and ``missing_sof`` uses the producer
+model's ``lose_sof`` count, which leaves out the SOF pulse of a frame while the
+row count restarts and the frame goes to the next buffer as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``overrun_backpressure``
+     - the bulk source has one buffer and a line time of 16, so every bulk
+       frame is overrun, while ``ARREADY`` is high in only 35% of cycles and
+       reads queue in the read master; at least five drops, all
+       ``ERR_OVERRUN``, the interrupt, three preview frames exact
+   * - ``reserve_handover``
+     - one commit swaps the MSHR reserves of the running preview (96) and
+       bulk (16) streams and a second swaps them back. Both sources run at a
+       line time of 96 and a period of 60,864 cycles with SOFs 30,000 cycles
+       apart, both streams have a quota of 112 and rolling-shutter correction
+       off, so a frame takes about 36,000 cycles. Each swap is committed just
+       after the giver begins a frame, so the gainer's event finds the giver
+       running with the larger reserve. The gainer must have been ready before
+       the giver's ``frame_done`` (a real wait), begin after it and within 200
+       cycles of the later of the two, and no frame may drop. Each stream is
+       the gainer once
+   * - ``reserve_abort``
+     - the bulk stream holds a reserve of 80 next to the preview's 48 and is
+       aborted with reads in flight (``ERR_ABORT``, enable cleared); stream 2
+       then starts on source 1 with a reserve of 80. Stream 2 must complete two
+       frames and the preview two more, each within 150,000 cycles
+   * - ``reserve_never_fits``
+     - the preview runs with a reserve of 64 and the bulk stream is committed
+       with 96; the frame is dropped with ``ERR_CONFIG`` at the event with the
+       interrupt, the stream does not wait, ignores two more SOFs, and runs
+       once committed with a reserve of 32
+   * - ``bulk_long_frame``
+     - the memory holds every bulk read response back while source 1 (line
+       time 16) begins 16 more frames into its other two buffers; the producer
+       then stalls in the middle of each following frame for 1,600 cycles,
+       four times the bulk ``prod_timeout``. The long frame must complete
+       exactly with its own buffer and stamp, with no drop while it is open,
+       at least 15 skipped events, and ``EARLY_COUNT`` equal to the model's
+       count of answers before the oldest entry
+   * - ``footprint_roll6``
+     - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
+       ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
+       0.015 s, by 20 degrees from 0.075 s and back to level from 0.135 s. At 6
+       degrees a frame may complete or drop; at 20 degrees a block needs three
+       lines of one set in a column and the frames must drop. Every drop must
+       be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
+       interrupt; a frame begun after the roll is undone must complete; the
+       preview (stabilization and rolling-shutter correction off, six ways)
+       must be bit-identical to a run without the bulk stream in at least two
+       frames. Two runs of about 200,000 cycles
+   * - ``commit_on_activate``
+     - two frames measure the delay from the SOF to ``o_frame_start`` with a
+       bank pending (it must repeat exactly). The next frame has a bank pending
+       and a second, legal commit whose access phase is the apply cycle, two
+       cycles before the measured frame start. That frame must begin in the
+       measured cycle and run with the pending bank, and the next frame with
+       the second bank
+   * - ``commit_on_activate_illegal``
+     - the same on the bulk stream, with a second bank that has an illegal
+       width and a reserve of 120, and a preview on source 0 that starts once
+       the frame of the pending bank has begun. That frame runs. The next begin
+       reports ``ERR_CONFIG`` once with the interrupt, the active view never
+       shows the illegal width, two more SOFs are ignored, the preview
+       completes three frames in 180,000 cycles, and a legal commit runs
+   * - ``missing_sof``
+     - the SOF pulse of a source 1 frame is lost (the row count restarts with
+       no pulse) while the bulk stream lags in the frame before, its read
+       responses held back from row 100; the producer then stalls 20 rows into
+       the lost frame for 8,000 cycles, four times the bulk ``prod_timeout``.
+       One drop with ``ERR_PROD_TIMEOUT`` and the interrupt, no frame begun
+       before the next real SOF, a frame after it completes, the preview
+       unchanged
+   * - ``early_query``
+     - one stream with a lead of -70,000 ticks against a history of about
+       64,000 ticks; every answer is the oldest entry with ``before_oldest``,
+       checked against the model, and ``EARLY_COUNT`` must equal the model's
+       count and be above zero
+
+The test group has its own cover group, ``cg_isolation``, with one bin for each
+corner above: overrun under AR backpressure, a reserve wait with the bulk or the
+preview as gainer, a reserve taken after an abort, a reserve sum that never
+fits, a frame longer than 16 source frames, a footprint drop, a legal and an
+illegal commit in the activation cycle, a producer gone in mid-frame and a query
+before the oldest entry. A bin is sampled only when its test reached the corner.
 
 Cover points
 ------------
