@@ -283,11 +283,11 @@ def main():
                   if os.path.normpath(f) not in measured]
     if unmeasured:
         print("no line or branch points in these lists: " + " ".join(unmeasured))
-    # A package or a file of instances alone has no statement to count, but any other file
-    # without points was never measured.
+    # Verilator counts procedural blocks only, so a package or a file of instances and
+    # continuous assignments has no point, but any other file without points was never measured.
     for file in unmeasured:
         text = re.sub(r"//[^\n]*|/\*.*?\*/", "", open(file, errors="replace").read(), flags=re.S)
-        if not file.endswith("_pkg.sv") and re.search(r"\b(always\w*|assign|initial)\b", text):
+        if not file.endswith("_pkg.sv") and re.search(r"\b(always\w*|initial)\b", text):
             failures.append(f"{file} has no line or branch point in any list")
 
     # PER LIST
