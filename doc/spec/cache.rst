@@ -331,10 +331,10 @@ the buffer writes the data RAM in the first cycle in which its bank's data RAM
 is not read for an execute hit, and its state changes and MSHR free take place
 in that cycle. An error fill writes no data and never waits for the bank.
 
-A bank takes at most one lookup per cycle. A prefetch lookup is not taken by
-a bank in the two cycles after another prefetch lookup was taken by it, so a
-prefetch lookup classifies its set only after the update of the one before
-it in that bank, and sees that decision, including a tag written by it. A
+A bank takes at most one lookup per cycle. A prefetch lookup is not taken in
+the two cycles after another prefetch lookup of the same set was taken, so a
+prefetch lookup classifies its set only after the update of the one before it
+in that set, and sees that decision, including a tag written by it. A
 second lookup of a line just allocated therefore merges.
 
 Collisions
@@ -359,7 +359,7 @@ Collisions
    * - fill and execute hit on one bank's data RAM in one cycle
      - the hit reads and the fill waits in its buffer; an error fill never
        waits
-   * - two prefetch lookups of one bank within two cycles
+   * - two prefetch lookups of one set within two cycles
      - the second waits until two cycles have passed
    * - fill write of a line in the classification, decision or update cycle
        of a prefetch of that line

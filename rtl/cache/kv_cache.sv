@@ -113,6 +113,7 @@ module kv_cache
   logic                                              pf_s1_valid_r;
   pf_req_t                                           pf_s1_r;
   logic        [              BANK_W-1:0]            pf_s1_bank_r;
+  logic        [               SET_W-1:0]            pf_s1_set_r;
 
   // PREFETCH CLASSIFICATION
   logic        [            STREAM_W-1:0]            pf_stream;
@@ -240,12 +241,13 @@ module kv_cache
   assign pf_bank = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
   assign pf_set = line_set(pf_q.tag);
   assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(pf_d2_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
-  // A lookup changes its bank's line state only in the cycle after its
-  // decision, so a prefetch waits while one of its bank is being classified or
-  // decided.
+  // A lookup changes its set's line state only in the cycle after its
+  // decision, so a prefetch waits while one of the same set is being classified
+  // or decided. Lookups of a row alternate between two banks and never meet
+  // one set, so this costs a walk nothing.
   assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank]
-                 && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank))
-                 && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank));
+                 && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank) && (pf_s1_set_r == pf_set))
+                 && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank) && (pf_d2_set_r == pf_set));
 
   always_comb begin
     lane_block_nxt = '0;
@@ -555,6 +557,7 @@ module kv_cache
     if (pf_issue) begin
       pf_s1_r      <= pf_q;
       pf_s1_bank_r <= pf_bank;
+      pf_s1_set_r  <= pf_set;
     end
     if (alloc) begin
       tag_wr_set_r           <= pf_d2_set_r;
