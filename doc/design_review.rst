@@ -5,10 +5,12 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan (R1 to R9). A second reading of the plan against the
 requirements found six more cases (R10 to R15). Once the unit specifications
 were written, a reading of the interfaces between units found five more (R16
-to R20). Every case below was checked against the plan or the specification,
-and the plan, the specification or the design was changed. The last column
-names the test or run that covers the case. A test that is not written yet says
-so, and it is also in the known-issues list (``doc/known_issues.rst``).
+to R20). Work on isolation and frame control, and the first runs at the
+product sizes, found R21 to R28. Every case below was checked against the plan
+or the specification, and the plan, the specification or the design was
+changed. The last column names the test or run that covers the case. A test
+that is not written yet says so, and it is also in the known-issues list
+(``doc/known_issues.rst``).
 
 Severity: critical means wrong output, a hang or a missed target in normal
 product use; major means the same under a rarer sequence of events.
@@ -168,12 +170,13 @@ product use; major means the same under a rarer sequence of events.
        register block puts it straight into the active bank, and the scheduler
        checked it against an older source record, so a legal commit was refused.
      - major
-     - The scheduler detects a commit bypassed into the activation (its
-       generation changes while nothing is pending) and checks it again before
-       the frame starts. The register block holds the last commit's pending
-       outputs, bypassed or not. An unchecked bank while idle remains a known
-       weakness.
-     - ``sched_commit_activate`` (unit), ``regs_commit`` (unit)
+     - The activation pulse names the checked bank by its source and
+       generation, and the register block copies only that bank. A commit in
+       the cycle of the pulse stays pending and is checked at the next begin, so
+       no bank reaches the active bank unchecked.
+     - ``sched_commit_activate``, ``regs_commit`` (unit);
+       ``commit_on_activate``, ``commit_on_activate_illegal``,
+       ``commit_on_sof`` (top level)
    * - R17
      - Beats of a dropped stream, held behind the writer, made cache lookups
        hundreds of cycles after the drop, after the next frame had invalidated
@@ -189,9 +192,11 @@ product use; major means the same under a rarer sequence of events.
        scheduler counted only reserves held, so an abort of a stream with a
        large reserve, or a reserve swap, could starve the other stream.
      - major
-     - Not fixed: the cache still counts the reserve of every active bank (see
-       the known-issues list).
-     - reserve handover test not written yet
+     - The scheduler reports the reserve each stream holds, from its handover
+       grant until its frame is written or its drain ends, and the cache keeps
+       apart only those.
+     - ``cache_reserve_abort``, ``cache_reserve_handover``, ``sched_reserve``
+       (unit); ``reserve_handover``, ``reserve_abort`` (top level)
    * - R19
      - While a waiting stream's active mask overlapped a running stream's, the
        cache gave the way to the lower stream, so the running stream's pins were
@@ -209,3 +214,77 @@ product use; major means the same under a rarer sequence of events.
        registered enable in the reset synchronizer; the units reset one edge
        later.
      - ``reset_first_access`` (top level), ``random_start`` (top level)
+   * - R21
+     - A stream's source buffer is overwritten while reads of its frame still
+       wait in the read master. They were issued for up to 10 cycles after the
+       producer's SOF and read rows of the new frame.
+     - critical
+     - From the cycle after an SOF names a stream's buffer, the read master
+       shows no new read of that stream and completes the queued ones as error
+       fills without a bus read. A read already shown stays on AR until taken,
+       as AXI requires.
+     - ``axi_overrun`` (unit); ``drop_storm``, ``bulk_two_ways``,
+       ``overrun_backpressure`` (top level)
+   * - R22
+     - Two streams' MSHR reserves together exceed the MSHR count. The second
+       stream waited for a reserve that could never be handed over.
+     - major
+     - A reserve that cannot fit beside the claims of the other streams is a
+       configuration error: the frame is dropped with ``ERR_CONFIG``.
+     - ``sched_reserve`` (unit); ``reserve_never_fits`` (top level)
+   * - R23
+     - A bulk stream reads one source frame for more than 16 source frames. The
+       4-bit source frame count wrapped and the frame was taken as still being
+       written, so the row gate held released rows back.
+     - major
+     - A flag per stream records whether its source frame is still being
+       written; the source's next SOF clears it.
+     - ``sched_count_wrap`` (unit); ``bulk_long_frame`` (top level)
+   * - R24
+     - A block's footprint exceeds its stream's ways (roll past the 3.6 degrees
+       that F assumes). The oldest walk finds no victim and the stream hangs.
+     - critical
+     - The cache answers the oldest block's lookup with a footprint status when
+       every way of the set is filled and pinned by that block or younger ones.
+       The planner reports it and the scheduler drops the frame with
+       ``ERR_FOOTPRINT``; the next frame plans normally.
+     - ``cache_footprint``, ``planner_fp_err``, ``sched_drop_footprint``
+       (unit); ``footprint_roll6`` (top level)
+   * - R25
+     - The producer's SOF pulse is lost while it goes on to the next frame, so
+       the released-row count falls with no SOF.
+     - major
+     - The row gate follows the producer's count of the cycle before, down as
+       well as up. The stream waits and drops with ``ERR_PROD_TIMEOUT`` when
+       the count stalls, and recovers at the next SOF.
+     - ``planner_count_fall``, ``sched_drop_prod_timeout`` (unit);
+       ``missing_sof`` (top level)
+   * - R26
+     - A 120 Hz viewfinder takes the source frame being written with half its
+       rows released. It first catches up on the released bands, about 48
+       bands at 8,192 cycles each, so the bands released during the catch-up
+       cannot be written within 11,000 cycles by any engine of 4 pixels per
+       clock.
+     - major
+     - The bound covers the bands released after the frame began and after the
+       stream has written every earlier band (interface specification,
+       Preview latency). The others are reported from the frame start.
+     - ``product_example`` (``make product``)
+   * - R27
+     - The worked firmware example programmed the viewfinder with a lead of ten
+       line times and a token bucket of eight blocks. Vertex rows then waited
+       for gyro data from rows far below their band, and only half a band could
+       issue at strict priority.
+     - major
+     - The mesh specification gives the least lead of a viewfinder (Viewfinder
+       lead) and the give-up limit it needs; the frame control page gives the
+       bucket rule (depth at least the blocks per band). The example follows
+       both.
+     - ``mesh_product_pace`` (unit); ``product_latency`` (``make product``)
+   * - R28
+     - Two very short edge blocks of different streams ahead of a full block
+       left the coordinate unit without a free block buffer for up to 26
+       cycles.
+     - minor
+     - The coordinate unit has four block buffers.
+     - ``coord_edge_pairs``, ``coord_edge_corner`` (unit)
