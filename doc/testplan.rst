@@ -298,10 +298,11 @@ row count restarts and the frame goes to the next buffer as usual.
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending
-       and a second, legal commit whose access phase is the apply cycle, two
-       cycles before the measured frame start. That frame must begin in the
-       measured cycle and run with the pending bank, and the next frame with
-       the second bank
+       and a second, legal commit whose access phase is the cycle of the
+       activation pulse, two cycles before the measured frame start. The begin
+       must restart (the frame starts later than measured) and run with the
+       first bank, which the pulse copied, ``COMMIT`` must still show the
+       stream pending, and the next frame must run with the second bank
    * - ``commit_on_activate_illegal``
      - the same on the bulk stream, with a second bank that has an illegal
        width and a reserve of 120, and a preview on source 0 that starts once

@@ -593,9 +593,10 @@
   // COMMIT IN THE ACTIVATION CYCLE
   // With a bank pending before the SOF, a frame begins a fixed number of cycles after the SOF
   // when the stream is idle and the source in vertical blanking. Two frames measure that delay
-  // D from o_frame_start, and the apply cycle is SOF + D - 2. The next frame gets a bank pending
-  // and a second commit in exactly that cycle, which stays pending: the frame runs with the
-  // checked bank and the next one with the second bank. The legal case runs stream 0 alone. In
+  // D from o_frame_start, and o_stream_activate pulses in cycle SOF + D - 2. The next frame gets
+  // a bank pending and a second commit in exactly that cycle: the pulse copies the checked bank,
+  // the begin restarts and runs with it, the second bank stays pending, and the next frame runs
+  // with the second bank. The legal case runs stream 0 alone. In
   // the illegal case stream 1 is committed, and a preview on source 0 starts once the frame of
   // the pending bank has begun. The illegal bank also asks for a reserve of 120: it must be
   // reported at the next begin, never run or become active, and leave the preview's pace alone.
@@ -669,11 +670,19 @@
     preview_done = sb.frames_checked[0];
     iso_commit_at(4'(1 << n), at);
     kv_report::note($sformatf("SOF in cycle %0d, second commit in cycle %0d", sof, at));
-    // A commit in the apply cycle stays pending: this frame runs with the bank that was checked.
+    // A commit in the cycle of the activation pulse restarts the begin; the pulse has copied the
+    // checked bank, so the restarted begin runs with it and the new bank stays pending.
     iso_wait_begun(n, begun + 1, 60000, "frame of the pending bank");
-    kv_report::check(sb.current[n].start_cycle == at + 2,
-                     $sformatf("frame began in cycle %0d, the apply cycle was measured as %0d",
+    kv_report::check(sb.current[n].start_cycle > at + 2,
+                     $sformatf("frame began in cycle %0d, the activation pulse was measured in cycle %0d, so the begin did not restart",
                                sb.current[n].start_cycle, at));
+    begin
+      bit [31:0] value;
+      regs.apb.read(REG_COMMIT, value);
+      kv_report::check(value[n] == 1'b1,
+                       $sformatf("COMMIT reads 0x%08h after the frame began, the second bank is not pending",
+                                 value));
+    end
     // The preview starts only now, so that it cannot move the frame starts that were measured.
     if (!legal) begin
       start_stream(0, iso_preview(8'h0F, 96, 32));
