@@ -210,12 +210,216 @@ fails when ``M > 0`` or ``N == 0``.
 Random regression
 -----------------
 
-The random tests run all four streams at once, two on each source.
+The random tests run all four streams at once, two on each source, with every
+run-time mode drawn at random. The settings come from ``kv_rand_pkg``:
+
+* ``kv_rand_stream`` draws a stream bank (format from its source, filter,
+  stabilization, rolling-shutter correction, horizon lock, class, trigger mode,
+  output size that is or is not a multiple of 128x16, scales from 0.25 to 2.0,
+  crop and margins, weight, token bucket, way count, MSHR quota and reserve,
+  ``trig_rows``, lead, destination layout, windows and timeouts). Its
+  constraints are the rules of the configuration check, so every bank it draws
+  is legal. Each bank is also passed through ``config_error``, a separate
+  coding of the same rules, and a bank that fails is reported.
+* ``break_rule`` takes a legal bank and breaks one named rule of the check.
+* ``kv_rand_env`` draws the environment: AXI read latency and its spread,
+  ready or valid probability on each of the five channels, write response
+  delay, IMU jitter, IMU gaps and bursts (samples held back and sent back to
+  back), and producer stalls.
+
+The line times keep the shared mesh generator, which takes about 29,000 cycles
+for a frame with rolling-shutter correction, ahead of four streams. With
+shorter ones an externally triggered stream that takes the last complete frame
+can be overrun in every frame, which the model allows but which leaves nothing
+to check.
+
+With four streams running together each stream gets two of the eight ways,
+drawn at random, so the constraints keep ``F = 1``. This limits the scales to
+``16 sy + 8 sx <= 26`` and, in P010, ``sx`` to about 1.1. Reserves stay at or
+below 24 so that no handover ever waits for a reserve. Output sizes are 256 to
+320 by 256 to 288 pixels to keep each test within a few minutes. Zero margins
+are drawn about one time in forty on each axis, because the solver would
+otherwise favour them.
+
+The scoreboard takes the bank and the source settings of every frame from a
+bank model (``kv_bank_model``), which applies the frame begin rules of the
+specification to the commits the test made: a source bank reaches a frame whose
+SOF is no earlier than the cycle before the commit, a stream bank is used if it
+was committed three or more cycles before ``o_frame_start`` and the frame's
+record is not older than it, and otherwise the active bank runs on. The model
+checks every bank it applies against the configuration check.
+
+On top of the observation points above, the random tests check:
+
+* per ARID, reads outstanding at the AXI port (address accepted, last beat not
+  yet accepted) never above the stream's ``mshr_quota``, and never more than
+  128 in all;
+* every read of an ARID inside the buffer of the source frame that its stream
+  runs, on top of the read window and released-row checks of the read observer;
+* at the end, once the producers have stopped at a frame end and every stream
+  is idle, ``STM_FRAMES_DONE`` equal to the frames the scoreboard checked,
+  ``STM_FRAMES_DROPPED`` and ``last_error`` equal to the model's count (one
+  ``ERR_CONFIG`` per illegal bank, and ``ERR_OVERRUN`` only for a frame whose
+  buffer its producer restarted while the frame was still running), every frame
+  begun either checked or dropped that way, ``STM_FRAMES_SKIPPED`` equal to the
+  start-of-frame events less the frames begun, ``STM_CLAMP_COUNT`` equal to the
+  clamped results seen, and no read outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it runs
+   * - ``rand_mix_0`` to ``_5``
+     - a random environment, random formats per source (one in three runs
+       both sources in one format), line times of 256 to 320 cycles, four
+       random banks with at least one PREVIEW and one BULK stream; once all
+       four run, new random banks for a random one to three streams, which
+       trade their way pairs, committed while the others run; the test ends
+       after two frames of each new bank and one more frame of the other
+       streams (at least three frames per stream, about 400,000 to 600,000
+       cycles)
+   * - ``rand_illegal_0``, ``_1``
+     - the same, with an illegal bank (one rule of the check broken at random)
+       committed to one stream before the reconfiguration; the stream must drop
+       one frame with ``ERR_CONFIG``, stay idle, and run again after a legal
+       commit while the other streams go on
+   * - ``rand_zero_margin``
+     - the same, with stabilization on and a zero horizontal margin on stream 0
+       and a zero vertical margin on stream 3 in every bank
+   * - ``rand_zero_margin_tiny``
+     - the same, with a zero horizontal margin and stabilization on for every
+       stream, every coefficient of the low-pass table at ``0xFFFF`` and the
+       hand shake in yaw and roll cut a thousandfold, so the correction after
+       smoothing is nonzero but its yaw and roll parts lie below one LSB of
+       Q2.30
+   * - ``rand_switch_a`` to ``_d``
+     - source 0 starts in NV12; its two streams start on its SOF, so they
+       follow the producer through the frame, and a vertical blank of 100 to
+       400 cycles keeps their last bands in execute across the next SOF; one
+       commit of both source 0 streams switches it to P010 (frames at another
+       base) and a later one back to NV12, at the phases middle and vertical blank (``_a``), SOF
+       cycle and early (``_b``), late and the cycle after the SOF (``_c``), and
+       two cycles after the SOF, which must wait for the next frame, and
+       middle (``_d``); two frames of each source 0 stream follow each switch
+   * - ``rand_reset_traffic``
+     - four random streams; reset once all four run with eight or more reads
+       outstanding and write data queued, the ports quiet until E2, an APB
+       access whose setup phase follows E1, status and ``COMMIT`` cleared, then
+       the same banks committed again and one clean frame on every stream; the
+       gyro stays off from the reset until its registers are written again,
+       because the model follows the programmed IMU settings
+   * - ``rand_init_four``
+     - four random streams, one frame each, from a random two-state start of
+       ``kv_eis`` (``@random_init=kv_eis``)
+
+The random tests do not reach these cases:
+
+* scales that need more than two ways (``F > 1``), so P010 above a horizontal
+  scale of about 1.1, together with four streams;
+* outputs larger than 320x288, and sources other than the 512x384 frame sets;
+* a commit that moves a running stream to the other source or changes its
+  trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
+* a source switch at vertical blank with both streams still in a frame, which
+  the random phases did not produce in ``rand_switch_a``;
+* frame rates above the source rate on the external trigger.
 
 Product load
 ------------
 
-These tests program the sizes and line time of the product.
+These tests program the sizes and line time of the product: source 0 at
+4608x2592 P010 with a line time of 2,304 cycles (one SOF every 6,000,000
+cycles), stream 1 as a 2048x1536 PREVIEW viewfinder on the 120 Hz trigger and
+stream 2 as 3840x2160 BULK recording, both bicubic with stabilization and
+rolling-shutter correction on. The timebase counts the clock, the gyro runs at
+8 kHz with hand shake from a million cycles before the first SOF, and the AXI
+memory answers reads in 200 +/- 50 cycles with random backpressure on every
+channel. Stream 1 has the horizon lead of the mesh rule for a viewfinder. The frames come from the recipe
+``product_p010_4608`` (three buffers of 36 MB), which ``make product``
+renders. Output buffers are not prefilled; every byte of a checked band must
+be written exactly once instead.
+
+At these sizes the scoreboard checks each output band as soon as
+``o_written_rows`` covers it: every luma and chroma sample against the pixel
+model fed with the design's vertices, and every byte written exactly once. A
+band of the preview is timed from the release of its last needed source row,
+or from the frame start when that row was released before the frame began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - test
+     - where
+     - what it runs
+   * - ``product_example``
+     - ``make product``
+     - The worked example of the register specification, written register by
+       register through the register layer and compared word for word with
+       the specification's tables, ``kv_commit(0b0110)``, ``IRQ_ENABLE``
+       ``0x66``, and ``kv_status`` of both streams at the end. Stream 2 takes
+       the first SOF and stream 1 the first trigger, placed after row 1,300 of
+       that frame so it takes the frame being written. Both frames are run
+       whole (about 7 million cycles) and checked band by band;
+       ``+product_bands=N`` stops after N bands of each. It reports the
+       preview band times of the first frame (worst of each mesh cell) and the
+       output of both streams during each frame, without a bound.
+   * - ``product_latency``
+     - ``make product``
+     - Source 0 first writes one frame with no stream running. Stream 2 then
+       reads that complete frame (external trigger with ``trig_rows`` above
+       the height, so it always takes the last complete frame), which keeps it
+       backlogged: all of its rows are released and all of its horizons have
+       passed. Stream 1 takes the next frame at its trigger two rows after the
+       SOF (``trig_rows`` 0), with the horizon lead of the mesh rule, so every
+       band is timed from a row release. The camera rolls 3 degrees over each
+       of the two frames. The test checks the first 18 preview bands (three
+       mesh cells) against 11,000 cycles and reports the aggregate output
+       from the preview frame start to its 18th band, while both streams run.
+       With ``+whole_frames``, as ``make product`` runs it, both frames go
+       to the end, every band is checked against 11,000 cycles, and the
+       output of both streams over the whole bulk frame (its start to its
+       last write response) is checked against 3.4 pixels per cycle. The
+       preview follows the producer, so the bulk frame sets that window.
+   * - ``irq_clear_race``
+     - ``make test``
+     - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
+       latency from the acceptance of the sample after a gap to the gap
+       event. The W1C writes of ``imu_gap`` at the next five gaps are placed
+       so that their access phase is the cycle of the event, and the bit must
+       stay set with ``o_irq`` high. A plain clear follows each.
+
+A bulk stream on the SOF of the source it reads, as in the worked example,
+cannot be backlogged: its blocks wait for the producer, and with its negative
+lead its vertex rows wait for gyro data 1 ms past each row. Over a frame it
+asks for about 1.38 pixels per cycle. ``product_latency`` therefore lets the
+bulk stream read a complete frame, which is the heaviest load it can put on
+the execute path next to the preview.
+
+The ``throughput`` test of ``make test`` counts output over whole frames. The
+window runs from the start of frame 1 of the earlier stream to the last write
+response of the last counted frame (frames 1 to 3 of both streams), and every
+byte written by either stream inside it counts. Both streams stay busy, because
+together they ask for about 4 pixels per cycle and their next SOF event is
+always waiting.
+
+Register and interrupt checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every top-level test the scoreboard follows the register block's event
+inputs (``frame_done``, ``frame_dropped`` with its code, ``frame_skipped``,
+the clamp, gap, early and late query events), the W1C writes of
+``IRQ_STATUS`` and the writes of ``IRQ_ENABLE`` with their byte strobes. It
+predicts ``IRQ_STATUS`` and the counters cycle by cycle, with an event and a
+clear of the same bit in one cycle leaving the bit set, and compares ``o_irq``
+with the OR of the enabled status bits of the previous cycle in every cycle.
+Every read of ``IRQ_STATUS``, ``IRQ_ENABLE``, the global counters and the
+stream status registers is compared with the prediction for its setup-phase
+cycle (the ``state`` field is not predicted). Every test ends by reading the
+status of all four streams and the global registers, and by matching the
+``frame_done`` events of each stream with the frames whose written rows
+reached their height at the port.
 
 Isolation and frame control
 ---------------------------
@@ -345,6 +549,23 @@ Cover points
 * IMU gap, query before the oldest entry, query that gave up
 * clamp engaged, horizon lock reference captured
 * reset with reads and writes in flight
+* four streams, two per source, in every pairing of format, filter and class
+  (``kv_cg_rand_frame``: format, filter and class crossed, trigger mode,
+  stabilization, rolling-shutter correction, horizon lock, block-aligned and
+  unaligned output sizes, six scale bins on x and five on y, zero margin,
+  destination buffer count)
+* commit of new banks while all four streams run, a stream at its MSHR quota,
+  an overrun drop allowed by the model, a configuration drop, a skipped event,
+  a frame that keeps the old bank because its record predates a pending one
+  (``kv_cg_rand_event``)
+* source format switch with both of its streams in a frame, at the early,
+  middle, late and vertical-blank phases and in the SOF cycle
+* reset with four streams running, random initial state with four streams
+* W1C of an interrupt status bit in the cycle its event sets it, ``o_irq``
+  with and without the matching enable
+* product-size frames: preview bands timed from a row release and from the
+  frame start, bulk stream reading a complete frame and the frame being
+  written
 
 What is not covered
 -------------------
