@@ -574,12 +574,11 @@ What is not covered
 * The orientation accuracy over 64,000 samples is measured by the orientation
   unit's own testbench, not at the top level, because 64,000 samples take over
   8 million cycles.
-* No test reaches a query before the oldest history entry, so that cover point
-  stays empty at the top level.
-* Way ownership, MSHR quotas and pins are internal to the cache and are not
-  observed by this testbench. Its read observer covers what reaches the port.
-* There is no top-level test yet of a format change on a source shared by two
-  running streams, of a missing SOF, or of a reserve handover between streams.
-* The latency and throughput tests use 512x384 sources, so a mesh cell spans one
-  to two bands instead of the six of the product's preview. Their figures are
-  for these set-ups only.
+* Way ownership and pins are internal to the cache and are not observed by
+  this testbench. Its read observer covers what reaches the port, and MSHR
+  quotas are checked as outstanding reads per ARID.
+* ``preview_latency``, ``preview_latency_tall`` and ``throughput`` use 512x384
+  sources, so a mesh cell spans one to two bands instead of the six of the
+  product's preview. Their figures are for these set-ups only. The product
+  sizes run in ``make product``, outside CI, because one frame takes tens of
+  minutes.
