@@ -277,6 +277,10 @@ or from the frame start when that row was released before the frame began.
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
 
+``make product`` runs the two product tests one after the other, about an hour
+in all on a loaded machine. ``+preview_depth=N`` deepens the preview's token
+bucket in ``product_latency`` for diagnosis only.
+
 A bulk stream on the SOF of the source it reads, as in the worked example,
 cannot be backlogged: its blocks wait for the producer, and with its negative
 lead its vertex rows wait for gyro data 1 ms past each row. Over a frame it
