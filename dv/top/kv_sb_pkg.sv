@@ -826,8 +826,9 @@ package kv_sb_pkg;
       if (frame.cfg.preview) time_band(frame, band);
     endfunction
 
-    // Band latency from the release of its last needed source row, or from the frame start when
-    // that row was released before the frame began.
+    // Band latency from the release of its last needed source row. The bound covers a band whose
+    // row is released after its frame began and after every earlier band was written; any other
+    // band is timed from the frame start.
     function void time_band(kv_frame_state frame, int band);
       kv_producer prod;
       kv_src_frame source_frame;
@@ -849,7 +850,8 @@ package kv_sb_pkg;
       entry.row = band_last_row(frame, band);
       entry.released = source_frame.release_cycle[entry.row];
       entry.written = frame.band_cycle[band];
-      entry.from_release = entry.released > frame.start_cycle && entry.released > 0;
+      entry.from_release = entry.released > frame.start_cycle && entry.released > 0 &&
+          (band == 0 || entry.released > frame.band_cycle[band-1]);
       if (entry.from_release) begin
         entry.latency = entry.written - entry.released;
         latency_bands++;

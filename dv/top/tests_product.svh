@@ -138,6 +138,7 @@
     sb.src_cfg[0] = src_cfg[0];
     sb.src_cfg[1] = src_cfg[1];
     sb.band_checks = 1;
+    sb.verbose_latency = 1;
     preload(set, src_cfg[0]);
     producer[0].line_time = PRODUCT_LINE;
     producer[0].height = src_cfg[0].height;
