@@ -230,8 +230,12 @@ be written exactly once instead.
 At these sizes the scoreboard checks each output band as soon as
 ``o_written_rows`` covers it: every luma and chroma sample against the pixel
 model fed with the design's vertices, and every byte written exactly once. A
-band of the preview is timed from the release of its last needed source row,
-or from the frame start when that row was released before the frame began.
+band of the preview is timed as the interface specification defines the
+preview latency: from the release of its last needed source row when that row
+is released after the frame began and after every earlier band was written,
+and otherwise from the frame start, with no bound. The ``preview_latency``
+tests of ``make test`` keep their own rule, which bounds every band released
+after the frame began.
 
 .. list-table::
    :header-rows: 1
