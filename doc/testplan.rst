@@ -210,7 +210,120 @@ fails when ``M > 0`` or ``N == 0``.
 Random regression
 -----------------
 
-The random tests run all four streams at once, two on each source.
+The random tests run all four streams at once, two on each source, with every
+run-time mode drawn at random. The settings come from ``kv_rand_pkg``:
+
+* ``kv_rand_stream`` draws a stream bank (format from its source, filter,
+  stabilization, rolling-shutter correction, horizon lock, class, trigger mode,
+  output size that is or is not a multiple of 128x16, scales from 0.25 to 2.0,
+  crop and margins, weight, token bucket, way count, MSHR quota and reserve,
+  ``trig_rows``, lead, destination layout, windows and timeouts). Its
+  constraints are the rules of the configuration check, so every bank it draws
+  is legal. Each bank is also passed through ``config_error``, a separate
+  coding of the same rules, and a bank that fails is reported.
+* ``break_rule`` takes a legal bank and breaks one named rule of the check.
+* ``kv_rand_env`` draws the environment: AXI read latency and its spread,
+  ready or valid probability on each of the five channels, write response
+  delay, IMU jitter, IMU gaps and bursts (samples held back and sent back to
+  back), and producer stalls.
+
+The line times keep the shared mesh generator, which takes about 29,000 cycles
+for a frame with rolling-shutter correction, ahead of four streams. With
+shorter ones an externally triggered stream that takes the last complete frame
+can be overrun in every frame, which the model allows but which leaves nothing
+to check.
+
+With four streams running together each stream gets two of the eight ways,
+drawn at random, so the constraints keep ``F = 1``. This limits the scales to
+``16 sy + 8 sx <= 26`` and, in P010, ``sx`` to about 1.1. Reserves stay at or
+below 24 so that no handover ever waits for a reserve. Output sizes are 256 to
+320 by 256 to 288 pixels to keep each test within a few minutes. Zero margins
+are drawn about one time in forty on each axis, because the solver would
+otherwise favour them.
+
+The scoreboard takes the bank and the source settings of every frame from a
+bank model (``kv_bank_model``), which applies the frame begin rules of the
+specification to the commits the test made: a source bank reaches a frame whose
+SOF is no earlier than the cycle before the commit, a stream bank is used if it
+was committed three or more cycles before ``o_frame_start`` and the frame's
+record is not older than it, and otherwise the active bank runs on. The model
+checks every bank it applies against the configuration check.
+
+On top of the observation points above, the random tests check:
+
+* per ARID, reads outstanding at the AXI port (address accepted, last beat not
+  yet accepted) never above the stream's ``mshr_quota``, and never more than
+  128 in all;
+* every read of an ARID inside the buffer of the source frame that its stream
+  runs, on top of the read window and released-row checks of the read observer;
+* at the end, once the producers have stopped at a frame end and every stream
+  is idle, ``STM_FRAMES_DONE`` equal to the frames the scoreboard checked,
+  ``STM_FRAMES_DROPPED`` and ``last_error`` equal to the model's count (one
+  ``ERR_CONFIG`` per illegal bank, and ``ERR_OVERRUN`` only for a frame whose
+  buffer its producer restarted while the frame was still running), every frame
+  begun either checked or dropped that way, ``STM_FRAMES_SKIPPED`` equal to the
+  start-of-frame events less the frames begun, ``STM_CLAMP_COUNT`` equal to the
+  clamped results seen, and no read outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it runs
+   * - ``rand_mix_0`` to ``_5``
+     - a random environment, random formats per source (one in three runs
+       both sources in one format), line times of 256 to 320 cycles, four
+       random banks with at least one PREVIEW and one BULK stream; once all
+       four run, new random banks for a random one to three streams, which
+       trade their way pairs, committed while the others run; the test ends
+       after two frames of each new bank and one more frame of the other
+       streams (at least three frames per stream, about 400,000 to 600,000
+       cycles)
+   * - ``rand_illegal_0``, ``_1``
+     - the same, with an illegal bank (one rule of the check broken at random)
+       committed to one stream before the reconfiguration; the stream must drop
+       one frame with ``ERR_CONFIG``, stay idle, and run again after a legal
+       commit while the other streams go on
+   * - ``rand_zero_margin``
+     - the same, with stabilization on and a zero horizontal margin on stream 0
+       and a zero vertical margin on stream 3 in every bank
+   * - ``rand_zero_margin_tiny``
+     - the same, with a zero horizontal margin and stabilization on for every
+       stream, every coefficient of the low-pass table at ``0xFFFF`` and the
+       hand shake in yaw and roll cut a thousandfold, so the correction after
+       smoothing is nonzero but its yaw and roll parts lie below one LSB of
+       Q2.30
+   * - ``rand_switch_a`` to ``_d``
+     - source 0 starts in NV12; its two streams start on its SOF, so they
+       follow the producer through the frame, and a vertical blank of 100 to
+       400 cycles keeps their last bands in execute across the next SOF; one
+       commit of both source 0 streams switches it to P010 (frames at another
+       base) and a later one back to NV12, at the phases middle and vertical blank (``_a``), SOF
+       cycle and early (``_b``), late and the cycle after the SOF (``_c``), and
+       two cycles after the SOF, which must wait for the next frame, and
+       middle (``_d``); two frames of each source 0 stream follow each switch
+   * - ``rand_reset_traffic``
+     - four random streams; reset once all four run with eight or more reads
+       outstanding and write data queued, the ports quiet until E2, an APB
+       access whose setup phase follows E1, status and ``COMMIT`` cleared, then
+       the same banks committed again and one clean frame on every stream; the
+       gyro stays off from the reset until its registers are written again,
+       because the model follows the programmed IMU settings
+   * - ``rand_init_four``
+     - four random streams, one frame each, from a random two-state start of
+       ``kv_eis`` (``@random_init=kv_eis``)
+
+The random tests do not reach these cases:
+
+* scales that need more than two ways (``F > 1``), so P010 above a horizontal
+  scale of about 1.1, together with four streams;
+* outputs larger than 320x288, and sources other than the 512x384 frame sets;
+* a commit that moves a running stream to the other source or changes its
+  trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
+* a source switch at vertical blank with both streams still in a frame, which
+  the random phases did not produce in ``rand_switch_a``;
+* frame rates above the source rate on the external trigger.
 
 Product load
 ------------
@@ -320,7 +433,114 @@ Isolation and frame control
 ---------------------------
 
 These tests drive one fault or frame-control corner each, next to a running
-stream whose output must not change.
+stream whose output must not change. They live in
+``dv/top/tests_isolation.svh``. Unless a row says otherwise, the preview is
+stream 0 on source 0 (256x256 at scale 1.35, ways ``0x0F``) and the bulk stream
+is stream 1 on source 1, which holds the same P010 frames (256x256, ways
+``0xF0``). Every preview frame is compared with the pixel model.
+
+Each test also forks a monitor that checks, in every cycle, that no AXI ID has
+more reads outstanding than the ``mshr_quota`` of the bank its stream's frame
+runs with, and fails when a stream the test expects to read never had a read
+outstanding. The read and write windows and the released-row rule are checked
+by the scoreboard as in every test. The row rule is exact to the cycle: an
+address first presented in cycle ``p`` must name a row released in cycle
+``p - 1`` in the newest frame of its buffer, so a read first presented in the
+cycle after an overwriting SOF fails. An address that was presented before the
+SOF and is still held by ``ARREADY`` after it cannot be withdrawn under AXI;
+the monitor counts those cycles and prints the figure, and does not fail on
+it.
+
+Two tests hold back the read responses of one ID by pushing the due cycle of
+its queued reads in the AXI memory model, and ``missing_sof`` uses the producer
+model's ``lose_sof`` count, which leaves out the SOF pulse of a frame while the
+row count restarts and the frame goes to the next buffer as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``overrun_backpressure``
+     - the bulk source has one buffer and a line time of 16, so every bulk
+       frame is overrun, while ``ARREADY`` is high in only 35% of cycles and
+       reads queue in the read master; at least five drops, all
+       ``ERR_OVERRUN``, the interrupt, three preview frames exact
+   * - ``reserve_handover``
+     - one commit swaps the MSHR reserves of the running preview (96) and
+       bulk (16) streams and a second swaps them back. Both sources run at a
+       line time of 96 and a period of 60,864 cycles with SOFs 30,000 cycles
+       apart, both streams have a quota of 112 and rolling-shutter correction
+       off, so a frame takes about 36,000 cycles. Each swap is committed just
+       after the giver begins a frame, so the gainer's event finds the giver
+       running with the larger reserve. The gainer must have been ready before
+       the giver's ``frame_done`` (a real wait), begin after it and within 200
+       cycles of the later of the two, and no frame may drop. Each stream is
+       the gainer once
+   * - ``reserve_abort``
+     - the bulk stream holds a reserve of 80 next to the preview's 48 and is
+       aborted with reads in flight (``ERR_ABORT``, enable cleared); stream 2
+       then starts on source 1 with a reserve of 80. Stream 2 must complete two
+       frames and the preview two more, each within 150,000 cycles
+   * - ``reserve_never_fits``
+     - the preview runs with a reserve of 64 and the bulk stream is committed
+       with 96; the frame is dropped with ``ERR_CONFIG`` at the event with the
+       interrupt, the stream does not wait, ignores two more SOFs, and runs
+       once committed with a reserve of 32
+   * - ``bulk_long_frame``
+     - the memory holds every bulk read response back while source 1 (line
+       time 16) begins 16 more frames into its other two buffers; the producer
+       then stalls in the middle of each following frame for 1,600 cycles,
+       four times the bulk ``prod_timeout``. The long frame must complete
+       exactly with its own buffer and stamp, with no drop while it is open,
+       at least 15 skipped events, and ``EARLY_COUNT`` equal to the model's
+       count of answers before the oldest entry
+   * - ``footprint_roll6``
+     - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
+       ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
+       0.015 s, by 20 degrees from 0.075 s and back to level from 0.135 s. At 6
+       degrees a frame may complete or drop; at 20 degrees a block needs three
+       lines of one set in a column and the frames must drop. Every drop must
+       be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
+       interrupt; a frame begun after the roll is undone must complete; the
+       preview (stabilization and rolling-shutter correction off, six ways)
+       must be bit-identical to a run without the bulk stream in at least two
+       frames. Two runs of about 200,000 cycles
+   * - ``commit_on_activate``
+     - two frames measure the delay from the SOF to ``o_frame_start`` with a
+       bank pending (it must repeat exactly). The next frame has a bank pending
+       and a second, legal commit whose access phase is the apply cycle, two
+       cycles before the measured frame start. That frame must begin in the
+       measured cycle and run with the pending bank, and the next frame with
+       the second bank
+   * - ``commit_on_activate_illegal``
+     - the same on the bulk stream, with a second bank that has an illegal
+       width and a reserve of 120, and a preview on source 0 that starts once
+       the frame of the pending bank has begun. That frame runs. The next begin
+       reports ``ERR_CONFIG`` once with the interrupt, the active view never
+       shows the illegal width, two more SOFs are ignored, the preview
+       completes three frames in 180,000 cycles, and a legal commit runs
+   * - ``missing_sof``
+     - the SOF pulse of a source 1 frame is lost (the row count restarts with
+       no pulse) while the bulk stream lags in the frame before, its read
+       responses held back from row 100; the producer then stalls 20 rows into
+       the lost frame for 8,000 cycles, four times the bulk ``prod_timeout``.
+       One drop with ``ERR_PROD_TIMEOUT`` and the interrupt, no frame begun
+       before the next real SOF, a frame after it completes, the preview
+       unchanged
+   * - ``early_query``
+     - one stream with a lead of -70,000 ticks against a history of about
+       64,000 ticks; every answer is the oldest entry with ``before_oldest``,
+       checked against the model, and ``EARLY_COUNT`` must equal the model's
+       count and be above zero
+
+The test group has its own cover group, ``cg_isolation``, with one bin for each
+corner above: overrun under AR backpressure, a reserve wait with the bulk or the
+preview as gainer, a reserve taken after an abort, a reserve sum that never
+fits, a frame longer than 16 source frames, a footprint drop, a legal and an
+illegal commit in the activation cycle, a producer gone in mid-frame and a query
+before the oldest entry. A bin is sampled only when its test reached the corner.
 
 Cover points
 ------------
@@ -336,6 +556,18 @@ Cover points
 * IMU gap, query before the oldest entry, query that gave up
 * clamp engaged, horizon lock reference captured
 * reset with reads and writes in flight
+* four streams, two per source, in every pairing of format, filter and class
+  (``kv_cg_rand_frame``: format, filter and class crossed, trigger mode,
+  stabilization, rolling-shutter correction, horizon lock, block-aligned and
+  unaligned output sizes, six scale bins on x and five on y, zero margin,
+  destination buffer count)
+* commit of new banks while all four streams run, a stream at its MSHR quota,
+  an overrun drop allowed by the model, a configuration drop, a skipped event,
+  a frame that keeps the old bank because its record predates a pending one
+  (``kv_cg_rand_event``)
+* source format switch with both of its streams in a frame, at the early,
+  middle, late and vertical-blank phases and in the SOF cycle
+* reset with four streams running, random initial state with four streams
 * W1C of an interrupt status bit in the cycle its event sets it, ``o_irq``
   with and without the matching enable
 * product-size frames: preview bands timed from a row release and from the

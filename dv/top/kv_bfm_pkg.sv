@@ -460,6 +460,7 @@ package kv_bfm_pkg;
     longint stamp;
     longint release_cycle[];  // cycle in which each row was released
     bit     complete;
+    bit     lost;  // its SOF pulse was left out
   endclass
 
   class kv_producer;
@@ -471,8 +472,10 @@ package kv_bfm_pkg;
     int     ring_count = 3;
     int     exposure = 2000;  // ticks between row-0 exposure start and the SOF
     bit     enabled = 0;
+    bit     stop_at_end = 0;  // stop once the frame being written is complete
     longint stall_from = -1;
     longint stall_until = -1;
+    int     lose_sof = 0;  // frame starts whose SOF pulse is left out
 
     longint cycle = 0;
     int     rows = 0;
@@ -491,12 +494,14 @@ package kv_bfm_pkg;
     // First SOF after the given number of cycles.
     function void start(int delay);
       enabled = 1;
+      stop_at_end = 0;
       next_event = cycle + delay;
     endfunction
 
     // First SOF when the timebase reaches a value, so runs after a reset line up.
     function void start_at(longint at_timebase);
       enabled = 1;
+      stop_at_end = 0;
       next_event = cycle + (at_timebase - longint'(vif.timebase));
     endfunction
 
@@ -509,6 +514,7 @@ package kv_bfm_pkg;
       rows = 0;
       writing = 0;
       enabled = 0;
+      stop_at_end = 0;
       buffer = -1;
       stall_from = -1;
       stall_until = -1;
@@ -531,6 +537,10 @@ package kv_bfm_pkg;
           continue;
         end
         if (cycle < next_event) continue;
+        if (!writing && stop_at_end) begin
+          enabled = 0;
+          continue;
+        end
         if (!writing) begin
           kv_src_frame frame;
           buffer = (buffer + 1) % ring_count;
@@ -542,12 +552,19 @@ package kv_bfm_pkg;
           frame.stamp = longint'(vif.timebase) + 1 - exposure;
           frame.release_cycle = new[height];
           frame.complete = 0;
+          frame.lost = lose_sof > 0;
           frames.push_back(frame);
           if (frames.size() <= 40)
             kv_report::note($sformatf("cycle %0d source %0d SOF into buffer %0d", cycle + 1, src, buffer));
-          vif.sof[src] <= 1'b1;
-          vif.sof_buf[src] <= 2'(buffer);
-          vif.sof_stamp[src] <= 64'(frame.stamp);
+          // A lost pulse leaves the buffer index and stamp of the frame before at the port.
+          if (lose_sof > 0) begin
+            lose_sof--;
+            kv_report::note($sformatf("cycle %0d source %0d SOF pulse lost", cycle + 1, src));
+          end else begin
+            vif.sof[src] <= 1'b1;
+            vif.sof_buf[src] <= 2'(buffer);
+            vif.sof_stamp[src] <= 64'(frame.stamp);
+          end
           vif.rows_released[src] <= '0;
           rows = 0;
           writing = 1;
@@ -558,6 +575,7 @@ package kv_bfm_pkg;
           vif.rows_released[src] <= 13'(rows);
           if (rows == height) begin
             writing = 0;
+            if (stop_at_end) enabled = 0;
             frames[$].complete = 1;
             complete_buffer[buffer] = 1;
             next_event = cycle + vblank;
@@ -655,6 +673,8 @@ package kv_bfm_pkg;
     real    pan_z[$];
     int     gap_at[$];  // sample numbers at which samples go missing
     int     gap_len[$];
+    int     burst_at[$];  // samples held back and then sent back to back
+    int     burst_len[$];
     int     delay_max = 3;  // cycles a sample may wait before TVALID
     bit     enabled = 0;
     longint origin = 0;
@@ -705,6 +725,21 @@ package kv_bfm_pkg;
       return value;
     endfunction
 
+    function void add_burst(int at_sample, int length);
+      burst_at.push_back(at_sample);
+      burst_len.push_back(length);
+    endfunction
+
+    // A held sample becomes due with the first sample after its burst.
+    function longint due_at(int sample);
+      longint due;
+      due = origin + longint'(sample) * period + ((sample * 7919) % (delay_max + 1));
+      foreach (burst_at[k])
+        if (sample >= burst_at[k] && sample < burst_at[k] + burst_len[k])
+          due = origin + longint'(burst_at[k] + burst_len[k]) * period;
+      return due;
+    endfunction
+
     function bit missing(int sample);
       foreach (gap_at[k]) if (sample >= gap_at[k] && sample < gap_at[k] + gap_len[k]) return 1;
       return 0;
@@ -731,7 +766,7 @@ package kv_bfm_pkg;
         @(posedge vif.clk);
         if (!enabled) continue;
         // Jitter is a function of the sample number, so a run replays exactly after a reset.
-        due = origin + longint'(number) * period + ((number * 7919) % (delay_max + 1));
+        due = due_at(number);
         if (longint'(pvif.timebase) < due) continue;
         if (missing(number)) begin
           number++;
