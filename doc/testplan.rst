@@ -343,8 +343,12 @@ be written exactly once instead.
 At these sizes the scoreboard checks each output band as soon as
 ``o_written_rows`` covers it: every luma and chroma sample against the pixel
 model fed with the design's vertices, and every byte written exactly once. A
-band of the preview is timed from the release of its last needed source row,
-or from the frame start when that row was released before the frame began.
+band of the preview is timed as the interface specification defines the
+preview latency: from the release of its last needed source row when that row
+is released after the frame began and after every earlier band was written,
+and otherwise from the frame start, with no bound. The ``preview_latency``
+tests of ``make test`` keep their own rule, which bounds every band released
+after the frame began.
 
 .. list-table::
    :header-rows: 1
@@ -389,6 +393,10 @@ or from the frame start when that row was released before the frame began.
        event. The W1C writes of ``imu_gap`` at the next five gaps are placed
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
+
+``make product`` runs the two product tests one after the other, about an hour
+in all on a loaded machine. ``+preview_depth=N`` deepens the preview's token
+bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
 cannot be backlogged: its blocks wait for the producer, and with its negative
