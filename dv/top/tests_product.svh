@@ -149,7 +149,7 @@
     imu_cfg.group_delay = 32'h0000_0E10;
     imu_cfg.gap_limit = 32'h0001_07AC;
     imu_cfg.tick_scale = 32'h000B_EE33;
-    imu_cfg.giveup_limit = 32'h0016_0000;
+    imu_cfg.giveup_limit = 32'h000F_4240;
     imu_gen.tick_seconds = PRODUCT_TICK;
     imu_gen.period = PRODUCT_SAMPLE;
     imu_gen.bias_raw = imu_cfg.bias;
