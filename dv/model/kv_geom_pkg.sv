@@ -305,10 +305,25 @@ package kv_geom_pkg;
       return (value > 0.0) ? 1.0e30 : 0.0;
     endfunction
 
-    static function real margin_use(quat_r c, smooth_cfg_t cfg);
+    // The unit holds ux and uy with 16 fraction bits, truncated, so against a zero margin a
+    // term below 2^-16 pixel may count as zero or as nonzero.
+    static function bit small_term(real value, real margin);
+      return margin <= 0.0 && value > 0.0 && value < 1.0 / 65536.0;
+    endfunction
+
+    static function bit ambiguous_use(quat_r c, smooth_cfg_t cfg);
+      real ux, uy;
+      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
+      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
+      return small_term(ux, cfg.margin_x) || small_term(uy, cfg.margin_y);
+    endfunction
+
+    static function real margin_use(quat_r c, smooth_cfg_t cfg, bit zero_small = 0);
       real ux, uy, a, b;
       ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
       uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
+      if (zero_small && small_term(ux, cfg.margin_x)) ux = 0.0;
+      if (zero_small && small_term(uy, cfg.margin_y)) uy = 0.0;
       a = ratio(ux, cfg.margin_x);
       b = ratio(uy, cfg.margin_y);
       return (a > b) ? a : b;
@@ -323,6 +338,7 @@ package kv_geom_pkg;
       quat_r prev, c0, q_s, q_l, c;
       real m0, m, a;
       int k;
+      bit tiny0, tiny;
       clamped = 0;
       valid_choice = 1;
       near_index = 0;
@@ -340,16 +356,20 @@ package kv_geom_pkg;
         prev = negate(prev);
         c0 = negate(c0);
       end
-      m0 = margin_use(c0, cfg);
-      k = int'($floor(8.0 * m0));
+      // Near a zero margin the alternative index takes the small term as zero.
+      tiny0 = ambiguous_use(c0, cfg);
+      m0 = margin_use(c0, cfg, tiny0 && index_shift != 0);
+      if (m0 > 1.0e20) k = 8;
+      else k = int'($floor(8.0 * m0));
       if (m0 < 1.0e20) begin
         real frac;
         frac = 8.0 * m0 - $floor(8.0 * m0);
         near_index = k < 8 && ((frac < 8.0 / 4096.0 && k > 0) || (frac > 1.0 - 8.0 / 4096.0 && k < 7));
       end
+      if (tiny0) near_index = 1;
       if (index_shift != 0) begin
         if (!near_index) valid_choice = 0;
-        k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
+        if (!tiny0) k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
       end
       a = (k >= 7) ? cfg.coef[7] : (k < 0) ? cfg.coef[0] : cfg.coef[k];
       q_s = nlerp(prev, q_m, a);
@@ -374,10 +394,12 @@ package kv_geom_pkg;
         q_l = negate(q_l);
         c = negate(c);
       end
-      m = margin_use(c, cfg);
-      near_clamp = magnitude(m - 1.0) < 1.0 / 4096.0;
+      // Near a zero margin the alternative decision takes the small term as zero.
+      tiny = ambiguous_use(c, cfg);
+      m = margin_use(c, cfg, tiny && clamp_choice != 0);
+      near_clamp = magnitude(m - 1.0) < 1.0 / 4096.0 || tiny;
       if (clamp_choice != 0 && !near_clamp) valid_choice = 0;
-      if ((m > 1.0) != (clamp_choice != 0)) begin
+      if ((m > 1.0) != (clamp_choice != 0 && !tiny)) begin
         clamped = 1;
         return nlerp(q_m, q_l, 1.0 / m);
       end
