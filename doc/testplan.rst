@@ -291,9 +291,9 @@ On top of the observation points above, the random tests check:
    * - ``rand_zero_margin_tiny``
      - the same, with a zero horizontal margin and stabilization on for every
        stream, every coefficient of the low-pass table at ``0xFFFF`` and the
-       hand shake in yaw and roll cut a thousandfold, so the correction after
-       smoothing is nonzero but its yaw and roll parts lie below one LSB of
-       Q2.30
+       hand shake in yaw and roll cut a thousandfold, so the horizontal margin
+       use of the correction lies below 2^-16 pixel, where the specification
+       lets the clamp decision go either way and the model accepts both
    * - ``rand_switch_a`` to ``_d``
      - source 0 starts in NV12; its two streams start on its SOF, so they
        follow the producer through the frame, and a vertical blank of 100 to
