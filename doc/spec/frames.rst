@@ -32,7 +32,8 @@ source's next SOF.
 The engine knows frames only by their SOF. A lost SOF pulse is not detected.
 The frame being written keeps its record and its buffer index, and
 ``o_rows_avail[n]`` of a stream that reads it follows ``i_rows_released[s]``
-down and up again, so the planner waits for the rows to be released once more
+down and up again, one cycle late as always (so in the cycle in which the count
+falls it still shows the higher count), so the planner waits for the rows to be released once more
 and then reads them from the buffer of the record. If the count does not rise
 for ``prod_timeout`` cycles while the planner waits, the frame is dropped with
 ``ERR_PROD_TIMEOUT``. The next SOF that arrives starts a new frame as usual.
@@ -309,6 +310,20 @@ more than ``B = sum(weight) + sum(bucket_depth + r)`` blocks, where the first
 sum runs over the other streams and the second over the other PREVIEW streams,
 with ``r`` the tokens each gains while the stream waits. The formal proof of
 the scheduler shows this bound at reduced sizes.
+
+The band latency of a viewfinder depends on its bucket, which firmware must
+set as follows. A band can only issue at strict priority as a whole if
+``bucket_depth`` is at least the blocks of a band, ``ceil(out_w / 128)`` (at
+most 16). The bucket must also be full again when the next band's last row is
+released, so ``bucket_period x bucket_depth`` must be below the band interval,
+``16 x scale_y x line_time`` in cycles when the timebase counts the clock.
+Otherwise the last blocks of a band wait for tokens or for the deficit of the
+other streams, up to a whole quantum of a BULK stream. The engine does not
+check this rule. For stream 1 of the firmware example (Registers) a band has 16
+blocks and the band interval is 16 x 1.51875 x 2,304 = 55,987 cycles, so the
+depth is 16 and the period at most 3,499 cycles. The example's 1,500 cycles
+also keeps up with the 1,953 cycles per block that 1,536 blocks in 1/120 s
+need.
 
 Errors, drop and drain
 ~~~~~~~~~~~~~~~~~~~~~~
