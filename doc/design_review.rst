@@ -44,8 +44,9 @@ product use; major means the same under a rarer sequence of events.
      - A source bank switches only at that source's own SOF. Each source keeps
        records of the frame being written and the last complete frame, and each
        stream takes a private copy with the frame it takes.
-     - ``sched_srcgen`` (unit); a top-level format change on a shared source
-       is not written yet
+     - ``sched_srcgen`` (unit); ``rand_switch_a`` to ``rand_switch_d`` (top
+       level, source 0 switched between NV12 and P010 under both of its
+       streams, commits at seven phases)
    * - R3
      - Ways move from the preview (0xFF to 0x3F) to a starting bulk stream
        (0xC0). Depending on which frame starts first, a legal change is rejected
@@ -55,7 +56,8 @@ product use; major means the same under a rarer sequence of events.
        old bank, or stays idle, until the giver has switched and has no fill
        outstanding in those ways.
      - ``sched_handover`` (unit) with the assertion that no way is held by
-       two streams; ``way_handover`` (top level)
+       two streams; ``way_handover``, ``reserve_handover`` and ``rand_mix_0``
+       to ``rand_mix_5`` (top level)
    * - R4
      - A bulk stream with one way at scale 2.0 P010 needs about 486 lines per
        block against 384. The walk never completes, or lines are evicted before
@@ -73,15 +75,18 @@ product use; major means the same under a rarer sequence of events.
        old buffer under the new frame's rows and stamp.
      - major
      - The producer port carries a 2-bit buffer index sampled with SOF.
-     - ``sched_drop_overrun`` (unit); ``overrun``, ``reset_first_access``
-       (top level, reset in mid-traffic)
+     - ``sched_drop_overrun`` (unit); ``overrun``, ``reset_first_access``,
+       ``rand_reset_traffic`` (top level, reset in mid-traffic, four streams
+       and a ring of three); ``missing_sof`` (top level)
    * - R6
      - With responses in order per ID the read latency is close to 250 cycles,
        so 64 MSHRs give 16.4 B per cycle against the 20 B per cycle that 3.4
        pixels per clock need.
      - critical
      - 128 MSHRs, twice the count in the requirements.
-     - ``throughput`` (top level, prints output pixels per cycle)
+     - ``throughput`` (top level, output over whole frames);
+       ``product_latency`` (``make product``, misses at the product sizes, see
+       the known-issues list)
    * - R7
      - Level horizon, P010 preview at scale 1.52: all 16 blocks of a band wait
        for one row, one planner context stops there, and 150 to 240 KB remain to
@@ -91,7 +96,8 @@ product use; major means the same under a rarer sequence of events.
        walked; 16 blocks per stream; the preview fills its ways up to the
        reserve rule; 128 MSHRs.
      - ``planner_slow_producer``, ``planner_producer_gate`` (unit);
-       ``preview_latency`` (top level)
+       ``preview_latency`` (top level); ``product_latency`` (``make product``);
+       both miss the bound, see the known-issues list
    * - R8
      - A 120 Hz viewfinder on a 60 Hz source re-reads a complete frame every
        other trigger, so no bound timed from the release of the last row can
@@ -100,8 +106,9 @@ product use; major means the same under a rarer sequence of events.
      - The latency bound applies to bands whose last row is released after
        their frame starts. For re-read frames the time from frame start is
        reported with no bound.
-     - ``preview_latency`` (top level) reports the time from frame start for
-       re-read frames
+     - ``preview_latency`` (top level) and ``product_example``
+       (``make product``) report the time from frame start for re-read
+       frames
    * - R9
      - The rolling-shutter solve queries past the newest gyro entry, so the
        answer depends on when the shared mesh sequencer reached the row and the
