@@ -4,7 +4,8 @@ Known issues
 This is the one list of failing tests, missed targets, missing features and
 weaknesses found by probes or by reasoning. Tests named here run in
 ``make test`` and are listed in ``dv/known_failures.list``, so they do not stop
-the run; they stay in the suite until they pass.
+the run; they stay in the suite until they pass. The product-size tests run in
+``make product``, outside CI.
 
 Failing tests
 -------------
@@ -15,76 +16,77 @@ Failing tests
 
    * - test
      - what fails and why
-   * - ``drop_storm``, ``bulk_two_ways``
-     - After an overrun drop, the stream still presents reads of the
-       overwritten buffer for up to 10 cycles after the producer's SOF. The
-       reads were queued in the read master before the drop, and it has no
-       input that would let it discard them. The data is thrown away with the
-       dropped frame, but the invariant that no read names an unreleased row is
-       broken. ``drop_storm`` also fires the mesh's row-order assertion in that
-       storm of drops, which has not been looked into.
    * - ``preview_latency``, ``preview_latency_tall``
-     - The preview band latency target of 11,000 cycles is missed in these small
-       set-ups (35,153 and 22,705 cycles worst). Their mesh cells span one or two
-       output bands, so the shared mesh row engine, which runs one row job at a
-       time, paces the preview. The tests also give the preview a horizon lead
-       of ten line times, less than its vertical margin plus one cell, so each
-       vertex row waits for rows past the band that needs it; a larger lead, as
-       a viewfinder would program, was not tried.
-       The product sizes, with about six bands per cell, were not simulated.
+     - The preview band latency of 11,000 cycles is missed in these small
+       set-ups (about 34,000 and 22,000 cycles worst). Their sources are
+       512x384 with line times of 128 and 192 cycles, so rows arrive about
+       twenty times faster than at the product's line time, and their preview
+       lead is ten line times, far below the 71 that the viewfinder rule of the
+       mesh specification gives there. Their mesh cells span one or two bands
+       on both streams, so nearly every band needs a new vertex row, and the
+       single row engine, which serves the bulk stream's older horizons first,
+       is saturated. With a lead of 80 line times in a local copy of the test,
+       ``preview_latency_tall`` measured 8,247 to 11,322 cycles and
+       ``preview_latency`` about 27,800. These tests also bound every band
+       released after the frame start, which is stricter than the interface
+       specification's definition.
+   * - ``product_latency`` (``make product``)
+     - At the product sizes, with the bulk stream backlogged, every preview
+       band is written 12,900 to 22,500 cycles after its last needed row is
+       released (19,111 worst over the first 18 bands, 22,516 over the whole
+       frame), against 11,000. A token bucket of 16 instead of 8 gives the same
+       band times cycle for cycle, so issue tokens are not the limit. Output
+       over the whole bulk frame is 2.0 pixels per cycle against 3.4. What
+       paces a band has not been traced yet; the fill path (a band needs about
+       260 KB, more than the preview's six ways, and the bulk stream has a
+       quota of 64 MSHRs) is the likely limit.
 
 Missed or unmeasured targets
 ----------------------------
 
-- Preview latency within 11,000 cycles: missed in the set-ups above, not
-  measured at product sizes.
+- Preview latency within 11,000 cycles: missed at the product sizes
+  (``product_latency``, 19,111 cycles worst over the first three mesh cells)
+  and in the small set-ups above.
+- Sustained output of 3.4 pixels per cycle over a frame: met in the small
+  set-up (``throughput``, 3.61 over whole frames), missed at the product sizes
+  with the worked example's MSHR quotas (``product_latency``, 2.0 over the
+  bulk frame).
 - Layout (``make pnr``), the equivalence check of a routed netlist and the
-  gate-level simulation from unknown state were not run. Synthesis of the
-  whole engine meets 360 MHz only by the synthesis tool's layout estimate, with
-  tens of picoseconds to spare.
-- Top-level line and branch coverage was measured on an earlier build only;
-  the unit lists alone give 98.5% of lines and 97.4% of branches.
+  gate-level simulation from unknown state were not run.
+- Timing margin: paths with less than 10% of the period as slack remain at the
+  slow corner (see Weaknesses).
 
 Weaknesses
 ----------
 
-- The mesh generator runs one vertex-row job at a time. A frame cannot start
-  planning until the first two vertex rows exist (about 3,400 cycles with
-  rolling-shutter correction on), and small outputs with short cells are
-  paced by the row engine.
+- With the viewfinder lead rule, vertex rows past the horizon hold an
+  orientation up to the lead old (2.6 ms for the product viewfinder), about
+  6 pixels of rolling-shutter error in a pan of 1 rad/s.
+- The viewfinder's lead and token bucket rules are firmware rules that the
+  engine does not check.
+- Two reserves that cannot fit together: the stream that begins later is
+  refused with ``ERR_CONFIG``, so commits made in separate writes depend on
+  their order.
+- After a lost SOF pulse, up to three lookups that had already left the
+  planner's walk are still sent to the cache although their rows are above
+  the fallen count, and the read master, which discards reads on an SOF, does
+  not see one.
+- A read error fill that lands while a prefetch of the same line is being
+  classified leaves the emptied way pinned until the block retires. The stream
+  is dropped for the read error anyway.
+- The mesh generator runs one vertex-row job at a time. It is under 2% busy at
+  the product load (``mesh_product_pace``), but small outputs with cells of one
+  band saturate it.
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
-  only. The read-master proof is bounded (depth 12, two MSHRs) and the
-  scheduler's gate proof is bounded (depth 40).
-- The footprint bound F assumes roll up to 3.6 degrees; a larger real
-  footprint can leave the planner without a way to take. Only a simulation
-  assertion checks it.
-- A commit that lands in the activation cycle sits unchecked in the active
-  bank while the stream is idle. The cache keeps apart the MSHR reserve of
-  every active bank, while the scheduler counts only the reserves a stream
-  holds, so an aborted stream with a large reserve, or a reserve swap between
-  two streams, can starve the other stream. Reserve sums that can never fit
-  make a stream wait (``STATE_WAITING``) instead of reporting a configuration
-  error.
-- The resampler tests ``rs_reset_in_traffic`` and ``rs_drop_credit_wall`` pass
-  in the simulator but fail when the same testbench runs in Verilator, so
-  ``make coverage`` fails; the cause is not known.
-- The scheduler's 4-bit source frame count wraps after 16 source frames; a
-  stream that reads one frame that long sees it as still being written.
-- The coordinate unit can stall between two very narrow edge blocks and a full
-  block.
+  only. The scheduler's gate proof is bounded (depth 40).
+- Three blocks with fewer than about 28 beats in all, sent back to back ahead
+  of a full block, can leave the coordinate unit idle for up to about 22
+  cycles. This was reasoned, not measured.
 - At a cache latency of 8 cycles, which the product does not use, the
   resampler sustains 3.86 pixels per clock instead of 4.
-- ``kv_orient`` answers ``o_q_ready`` from the other port's valid in the same
-  cycle, and its 64-bit stamp subtract sits in one stage; one whole-engine
-  synthesis missed the clock by 265 ps on that subtract while two others met.
-- Files past about 600 lines of logic are not split: ``kv_rs_loader``,
-  ``kv_writer``, ``kv_mesh_engine``, ``kv_planner``, ``kv_plan_fp``,
-  ``kv_coord``, ``kv_sched_frame`` and ``kv_cache``.
-- Tests not written yet: a format change on a source shared by two running
-  streams, a missing SOF, and a reserve handover between two running streams.
-  The cover point of a query before the oldest history entry is never hit at
-  the top level.
+- The APB read path from the address port has less than 10% slack in unit
+  synthesis (-39 ps before buffering); closing it needs a read wait state.
 
 Later work
 ----------
