@@ -5,10 +5,12 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan (R1 to R9). A second reading of the plan against the
 requirements found six more cases (R10 to R15). Once the unit specifications
 were written, a reading of the interfaces between units found five more (R16
-to R20). Every case below was checked against the plan or the specification,
-and the plan, the specification or the design was changed. The last column
-names the test or run that covers the case. A test that is not written yet says
-so, and it is also in the known-issues list (``doc/known_issues.rst``).
+to R20). Work on isolation and frame control, and the first runs at the
+product sizes, found R21 to R28. Every case below was checked against the plan
+or the specification, and the plan, the specification or the design was
+changed. The last column names the test or run that covers the case. A test
+that is not written yet says so, and it is also in the known-issues list
+(``doc/known_issues.rst``).
 
 Severity: critical means wrong output, a hang or a missed target in normal
 product use; major means the same under a rarer sequence of events.
@@ -42,8 +44,9 @@ product use; major means the same under a rarer sequence of events.
      - A source bank switches only at that source's own SOF. Each source keeps
        records of the frame being written and the last complete frame, and each
        stream takes a private copy with the frame it takes.
-     - ``sched_srcgen`` (unit); a top-level format change on a shared source
-       is not written yet
+     - ``sched_srcgen`` (unit); ``rand_switch_a`` to ``rand_switch_d`` (top
+       level, source 0 switched between NV12 and P010 under both of its
+       streams, commits at seven phases)
    * - R3
      - Ways move from the preview (0xFF to 0x3F) to a starting bulk stream
        (0xC0). Depending on which frame starts first, a legal change is rejected
@@ -53,7 +56,8 @@ product use; major means the same under a rarer sequence of events.
        old bank, or stays idle, until the giver has switched and has no fill
        outstanding in those ways.
      - ``sched_handover`` (unit) with the assertion that no way is held by
-       two streams; ``way_handover`` (top level)
+       two streams; ``way_handover``, ``reserve_handover`` and ``rand_mix_0``
+       to ``rand_mix_5`` (top level)
    * - R4
      - A bulk stream with one way at scale 2.0 P010 needs about 486 lines per
        block against 384. The walk never completes, or lines are evicted before
@@ -71,15 +75,18 @@ product use; major means the same under a rarer sequence of events.
        old buffer under the new frame's rows and stamp.
      - major
      - The producer port carries a 2-bit buffer index sampled with SOF.
-     - ``sched_drop_overrun`` (unit); ``overrun``, ``reset_first_access``
-       (top level, reset in mid-traffic)
+     - ``sched_drop_overrun`` (unit); ``overrun``, ``reset_first_access``,
+       ``rand_reset_traffic`` (top level, reset in mid-traffic, four streams
+       and a ring of three); ``missing_sof`` (top level)
    * - R6
      - With responses in order per ID the read latency is close to 250 cycles,
        so 64 MSHRs give 16.4 B per cycle against the 20 B per cycle that 3.4
        pixels per clock need.
      - critical
      - 128 MSHRs, twice the count in the requirements.
-     - ``throughput`` (top level, prints output pixels per cycle)
+     - ``throughput`` (top level, output over whole frames);
+       ``product_latency`` (``make product``, misses at the product sizes, see
+       the known-issues list)
    * - R7
      - Level horizon, P010 preview at scale 1.52: all 16 blocks of a band wait
        for one row, one planner context stops there, and 150 to 240 KB remain to
@@ -89,7 +96,8 @@ product use; major means the same under a rarer sequence of events.
        walked; 16 blocks per stream; the preview fills its ways up to the
        reserve rule; 128 MSHRs.
      - ``planner_slow_producer``, ``planner_producer_gate`` (unit);
-       ``preview_latency`` (top level)
+       ``preview_latency`` (top level); ``product_latency`` (``make product``);
+       both miss the bound, see the known-issues list
    * - R8
      - A 120 Hz viewfinder on a 60 Hz source re-reads a complete frame every
        other trigger, so no bound timed from the release of the last row can
@@ -98,8 +106,9 @@ product use; major means the same under a rarer sequence of events.
      - The latency bound applies to bands whose last row is released after
        their frame starts. For re-read frames the time from frame start is
        reported with no bound.
-     - ``preview_latency`` (top level) reports the time from frame start for
-       re-read frames
+     - ``preview_latency`` (top level) and ``product_example``
+       (``make product``) report the time from frame start for re-read
+       frames
    * - R9
      - The rolling-shutter solve queries past the newest gyro entry, so the
        answer depends on when the shared mesh sequencer reached the row and the
@@ -168,12 +177,13 @@ product use; major means the same under a rarer sequence of events.
        register block puts it straight into the active bank, and the scheduler
        checked it against an older source record, so a legal commit was refused.
      - major
-     - The scheduler detects a commit bypassed into the activation (its
-       generation changes while nothing is pending) and checks it again before
-       the frame starts. The register block holds the last commit's pending
-       outputs, bypassed or not. An unchecked bank while idle remains a known
-       weakness.
-     - ``sched_commit_activate`` (unit), ``regs_commit`` (unit)
+     - The activation pulse names the checked bank by its source and
+       generation, and the register block copies only that bank. A commit in
+       the cycle of the pulse stays pending and is checked at the next begin, so
+       no bank reaches the active bank unchecked.
+     - ``sched_commit_activate``, ``regs_commit`` (unit);
+       ``commit_on_activate``, ``commit_on_activate_illegal``,
+       ``commit_on_sof`` (top level)
    * - R17
      - Beats of a dropped stream, held behind the writer, made cache lookups
        hundreds of cycles after the drop, after the next frame had invalidated
@@ -189,9 +199,11 @@ product use; major means the same under a rarer sequence of events.
        scheduler counted only reserves held, so an abort of a stream with a
        large reserve, or a reserve swap, could starve the other stream.
      - major
-     - Not fixed: the cache still counts the reserve of every active bank (see
-       the known-issues list).
-     - reserve handover test not written yet
+     - The scheduler reports the reserve each stream holds, from its handover
+       grant until its frame is written or its drain ends, and the cache keeps
+       apart only those.
+     - ``cache_reserve_abort``, ``cache_reserve_handover``, ``sched_reserve``
+       (unit); ``reserve_handover``, ``reserve_abort`` (top level)
    * - R19
      - While a waiting stream's active mask overlapped a running stream's, the
        cache gave the way to the lower stream, so the running stream's pins were
@@ -209,3 +221,77 @@ product use; major means the same under a rarer sequence of events.
        registered enable in the reset synchronizer; the units reset one edge
        later.
      - ``reset_first_access`` (top level), ``random_start`` (top level)
+   * - R21
+     - A stream's source buffer is overwritten while reads of its frame still
+       wait in the read master. They were issued for up to 10 cycles after the
+       producer's SOF and read rows of the new frame.
+     - critical
+     - From the cycle after an SOF names a stream's buffer, the read master
+       shows no new read of that stream and completes the queued ones as error
+       fills without a bus read. A read already shown stays on AR until taken,
+       as AXI requires.
+     - ``axi_overrun`` (unit); ``drop_storm``, ``bulk_two_ways``,
+       ``overrun_backpressure`` (top level)
+   * - R22
+     - Two streams' MSHR reserves together exceed the MSHR count. The second
+       stream waited for a reserve that could never be handed over.
+     - major
+     - A reserve that cannot fit beside the claims of the other streams is a
+       configuration error: the frame is dropped with ``ERR_CONFIG``.
+     - ``sched_reserve`` (unit); ``reserve_never_fits`` (top level)
+   * - R23
+     - A bulk stream reads one source frame for more than 16 source frames. The
+       4-bit source frame count wrapped and the frame was taken as still being
+       written, so the row gate held released rows back.
+     - major
+     - A flag per stream records whether its source frame is still being
+       written; the source's next SOF clears it.
+     - ``sched_count_wrap`` (unit); ``bulk_long_frame`` (top level)
+   * - R24
+     - A block's footprint exceeds its stream's ways (roll past the 3.6 degrees
+       that F assumes). The oldest walk finds no victim and the stream hangs.
+     - critical
+     - The cache answers the oldest block's lookup with a footprint status when
+       every way of the set is filled and pinned by that block or younger ones.
+       The planner reports it and the scheduler drops the frame with
+       ``ERR_FOOTPRINT``; the next frame plans normally.
+     - ``cache_footprint``, ``planner_fp_err``, ``sched_drop_footprint``
+       (unit); ``footprint_roll6`` (top level)
+   * - R25
+     - The producer's SOF pulse is lost while it goes on to the next frame, so
+       the released-row count falls with no SOF.
+     - major
+     - The row gate follows the producer's count of the cycle before, down as
+       well as up. The stream waits and drops with ``ERR_PROD_TIMEOUT`` when
+       the count stalls, and recovers at the next SOF.
+     - ``planner_count_fall``, ``sched_drop_prod_timeout`` (unit);
+       ``missing_sof`` (top level)
+   * - R26
+     - A 120 Hz viewfinder takes the source frame being written with half its
+       rows released. It first catches up on the released bands, about 48
+       bands at 8,192 cycles each, so the bands released during the catch-up
+       cannot be written within 11,000 cycles by any engine of 4 pixels per
+       clock.
+     - major
+     - The bound covers the bands released after the frame began and after the
+       stream has written every earlier band (interface specification,
+       Preview latency). The others are reported from the frame start.
+     - ``product_example`` (``make product``)
+   * - R27
+     - The worked firmware example programmed the viewfinder with a lead of ten
+       line times and a token bucket of eight blocks. Vertex rows then waited
+       for gyro data from rows far below their band, and only half a band could
+       issue at strict priority.
+     - major
+     - The mesh specification gives the least lead of a viewfinder (Viewfinder
+       lead) and the give-up limit it needs; the frame control page gives the
+       bucket rule (depth at least the blocks per band). The example follows
+       both.
+     - ``mesh_product_pace`` (unit); ``product_latency`` (``make product``)
+   * - R28
+     - Two very short edge blocks of different streams ahead of a full block
+       left the coordinate unit without a free block buffer for up to 26
+       cycles.
+     - minor
+     - The coordinate unit has four block buffers.
+     - ``coord_edge_pairs``, ``coord_edge_corner`` (unit)
