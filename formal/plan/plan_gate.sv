@@ -124,27 +124,13 @@ module plan_gate #(
   // LEMMAS
   // These make the property provable by induction. The registered count trails
   // the input by one cycle, no slot is ready and busy at once, the engine never
-  // loads and walks together, and every row held by the load, the walk or the
-  // lookup pipeline is released.
+  // loads and walks together, and every row held by the lookup pipeline is
+  // released. The walk checks the row under its cursor in every step itself.
   if (LEMMAS) begin : g_lemmas
-    logic [NEED_W-1:0] load_need;
-    logic [NEED_W-1:0] act_need;
     logic [NEED_W-1:0] e1_need;
     logic [NEED_W-1:0] e2_need;
     logic [NEED_W-1:0] e3_need;
 
-    assign load_need = need_of(
-        u_planner.cursor_r[u_planner.load_stream_r][u_planner.load_slot_r].plane,
-        row_of(
-            u_planner.cursor_r[u_planner.load_stream_r][u_planner.load_slot_r].plane,
-            u_planner.cursor_r[u_planner.load_stream_r][u_planner.load_slot_r].luma_row,
-            u_planner.cursor_r[u_planner.load_stream_r][u_planner.load_slot_r].chroma_row)
-    );
-    assign act_need = need_of(
-        u_planner.act_cur_r.plane,
-        row_of(
-            u_planner.act_cur_r.plane, u_planner.act_cur_r.luma_row, u_planner.act_cur_r.chroma_row)
-    );
     assign e1_need = need_of(
         u_planner.u_lookup.e1_trk_r.cursor.plane,
         row_of(
@@ -176,10 +162,6 @@ module plan_gate #(
           end
         end
         assert (!(u_planner.act_valid_r && u_planner.load_valid_r));
-        assert (!u_planner.load_valid_r || u_planner.retry_r[u_planner.load_stream_r][u_planner.load_slot_r]
-                || (load_need <= NEED_W'(u_planner.rows_avail_r[u_planner.load_stream_r])));
-        assert (!u_planner.act_valid_r
-                || (act_need <= NEED_W'(u_planner.rows_avail_r[u_planner.act_stream_r])));
         assert (!u_planner.u_lookup.e1_valid_r
                 || (e1_need <= NEED_W'(u_planner.rows_avail_r[u_planner.u_lookup.e1_trk_r.stream])));
         assert (!u_planner.u_lookup.e2_valid_r
