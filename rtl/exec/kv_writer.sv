@@ -72,6 +72,8 @@ module kv_writer
   logic   [  CHROMA_PTR_W:0] chroma_used_r;
   logic   [    LUMA_PTR_W:0] luma_used_nxt;
   logic   [  CHROMA_PTR_W:0] chroma_used_nxt;
+  logic   [  LUMA_PTR_W-1:0] luma_cut_words;
+  logic   [CHROMA_PTR_W-1:0] chroma_cut_words;
   logic   [    BQ_CNT_W-1:0] bq_count_nxt;
   logic                      pix_ready_r;
   logic   [    STREAM_W-1:0] asm_stream_r;
@@ -242,11 +244,16 @@ module kv_writer
     end
   end
 
+  // The words of a cut row are counted modulo the ring size first, because the row may have
+  // wrapped past the last word, and a wider difference would give back too many.
+  assign luma_cut_words = luma_wr_r - luma_row_start_r;
+  assign chroma_cut_words = chroma_wr_r - chroma_row_start_r;
+
   assign luma_used_nxt = luma_used_r + (LUMA_PTR_W + 1)'(luma_flush)
-                       - (asm_drop ? (LUMA_PTR_W + 1)'(luma_wr_r - luma_row_start_r) : '0)
+                       - (asm_drop ? {1'b0, luma_cut_words} : '0)
                        - (luma_release ? (LUMA_PTR_W + 1)'(luma_release_n) : '0);
   assign chroma_used_nxt = chroma_used_r + (CHROMA_PTR_W + 1)'(chroma_flush)
-                         - (asm_drop ? (CHROMA_PTR_W + 1)'(chroma_wr_r - chroma_row_start_r) : '0)
+                         - (asm_drop ? {1'b0, chroma_cut_words} : '0)
                          - (chroma_release ? (CHROMA_PTR_W + 1)'(chroma_release_n) : '0);
 
   // WORD RINGS
