@@ -604,6 +604,8 @@ module tb_writer;
       if ($test$plusargs("want_zero")) check(zero_beats > 0, "the drop cleared no strobes");
     end
     for (int n = 0; n < NUM_STREAMS; n++) check(!o_wr_busy[n], "busy after the drain");
+    // every word has left the rings, so samples must be taken again
+    check(o_pix_ready, "samples refused after the drain");
 
     $display("%s: %0d bursts, %0d beats in %0d cycles, %0d zero-strobe beats", test_name,
              aw_count, total, t1 - t0, zero_beats);
