@@ -291,9 +291,9 @@ On top of the observation points above, the random tests check:
    * - ``rand_zero_margin_tiny``
      - the same, with a zero horizontal margin and stabilization on for every
        stream, every coefficient of the low-pass table at ``0xFFFF`` and the
-       hand shake in yaw and roll cut a thousandfold, so the correction after
-       smoothing is nonzero but its yaw and roll parts lie below one LSB of
-       Q2.30
+       hand shake in yaw and roll cut a thousandfold, so the horizontal margin
+       use of the correction lies below 2^-16 pixel, where the specification
+       lets the clamp decision go either way and the model accepts both
    * - ``rand_switch_a`` to ``_d``
      - source 0 starts in NV12; its two streams start on its SOF, so they
        follow the producer through the frame, and a vertical blank of 100 to
@@ -343,8 +343,12 @@ be written exactly once instead.
 At these sizes the scoreboard checks each output band as soon as
 ``o_written_rows`` covers it: every luma and chroma sample against the pixel
 model fed with the design's vertices, and every byte written exactly once. A
-band of the preview is timed from the release of its last needed source row,
-or from the frame start when that row was released before the frame began.
+band of the preview is timed as the interface specification defines the
+preview latency: from the release of its last needed source row when that row
+is released after the frame began and after every earlier band was written,
+and otherwise from the frame start, with no bound. The ``preview_latency``
+tests of ``make test`` keep their own rule, which bounds every band released
+after the frame began.
 
 .. list-table::
    :header-rows: 1
@@ -389,6 +393,10 @@ or from the frame start when that row was released before the frame began.
        event. The W1C writes of ``imu_gap`` at the next five gaps are placed
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
+
+``make product`` runs the two product tests one after the other, about an hour
+in all on a loaded machine. ``+preview_depth=N`` deepens the preview's token
+bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
 cannot be backlogged: its blocks wait for the producer, and with its negative
@@ -502,10 +510,11 @@ row count restarts and the frame goes to the next buffer as usual.
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending
-       and a second, legal commit whose access phase is the apply cycle, two
-       cycles before the measured frame start. That frame must begin in the
-       measured cycle and run with the pending bank, and the next frame with
-       the second bank
+       and a second, legal commit whose access phase is the cycle of the
+       activation pulse, two cycles before the measured frame start. The begin
+       must restart (the frame starts later than measured) and run with the
+       first bank, which the pulse copied, ``COMMIT`` must still show the
+       stream pending, and the next frame must run with the second bank
    * - ``commit_on_activate_illegal``
      - the same on the bulk stream, with a second bank that has an illegal
        width and a reserve of 120, and a preview on source 0 that starts once
@@ -573,12 +582,11 @@ What is not covered
 * The orientation accuracy over 64,000 samples is measured by the orientation
   unit's own testbench, not at the top level, because 64,000 samples take over
   8 million cycles.
-* No test reaches a query before the oldest history entry, so that cover point
-  stays empty at the top level.
-* Way ownership, MSHR quotas and pins are internal to the cache and are not
-  observed by this testbench. Its read observer covers what reaches the port.
-* There is no top-level test yet of a format change on a source shared by two
-  running streams, of a missing SOF, or of a reserve handover between streams.
-* The latency and throughput tests use 512x384 sources, so a mesh cell spans one
-  to two bands instead of the six of the product's preview. Their figures are
-  for these set-ups only.
+* Way ownership and pins are internal to the cache and are not observed by
+  this testbench. Its read observer covers what reaches the port, and MSHR
+  quotas are checked as outstanding reads per ARID.
+* ``preview_latency``, ``preview_latency_tall`` and ``throughput`` use 512x384
+  sources, so a mesh cell spans one to two bands instead of the six of the
+  product's preview. Their figures are for these set-ups only. The product
+  sizes run in ``make product``, outside CI, because one frame takes tens of
+  minutes.
