@@ -6,7 +6,7 @@ requirements and the plan (R1 to R9). A second reading of the plan against the
 requirements found six more cases (R10 to R15). Once the unit specifications
 were written, a reading of the interfaces between units found five more (R16
 to R20). Work on isolation and frame control, and the first runs at the
-product sizes, found R21 to R28. Every case below was checked against the plan
+product sizes, found R21 to R29. Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
 that is not written yet says so, and it is also in the known-issues list
@@ -295,3 +295,14 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - The coordinate unit has four block buffers.
      - ``coord_edge_pairs``, ``coord_edge_corner`` (unit)
+   * - R29
+     - A stream is dropped while the writer holds a partial chroma row that
+       wrapped past the end of its word ring. The words given back were counted
+       one bit too wide, 16 too many, so the used count read as a full ring and
+       the writer refused every sample from then on: the execute path of every
+       stream stopped.
+     - critical
+     - The words of a dropped partial row are counted modulo the ring size.
+       Every writer test ends by checking that samples are taken again after
+       the drain.
+     - ``wr_drop_wrap`` (unit); ``bulk_two_ways`` (top level)

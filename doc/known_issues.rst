@@ -83,6 +83,10 @@ Weaknesses
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.
+- The writer's word-ring used counts are checked by assertion only against
+  the ring size, so a wrong count that lands exactly on a full ring is not
+  flagged; the unit tests' closing check that samples are taken after a drain
+  is what catches it.
 - At a cache latency of 8 cycles, which the product does not use, the
   resampler sustains 3.86 pixels per clock instead of 4.
 - The APB read path from the address port has less than 10% slack in unit
