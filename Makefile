@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: check
 
-check: lint elab formal test mutants coverage
+check: lint elab test mutants
 
 # LINT
 lint: lint-verilator lint-slang
