@@ -53,8 +53,29 @@ Missed or unmeasured targets
   bulk frame).
 - Layout (``make pnr``), the equivalence check of a routed netlist and the
   gate-level simulation from unknown state were not run.
-- Timing margin: paths with less than 10% of the period as slack remain at the
-  slow corner (see Weaknesses).
+- Timing margin: the synthesis path report (before buffering, wire loads by
+  fan-out) has 2,637 endpoints with less than 10% of the period as slack, worst
+  -399.5 ps, nine of the ten worst in the partial-product stage of ``kv_mul``
+  in the orientation, mesh and smoother units; the layout estimate meets the
+  clock by 12 ps. This was measured before the last cache and writer fixes.
+  Synthesis of ``kv_mul`` alone has 807 ps to spare, so the slow stages are
+  adders that the whole-engine run builds for area.
+- Coverage: ``make coverage`` fails. Under Verilator the tests
+  ``axi_overrun``, ``cache_reserve_abort``, ``cache_reserve_handover``,
+  ``coord_random_init``, ``planner_random_init`` and ``planner_fp_err`` fail,
+  and ``two_bulk_slverr``, ``two_bulk_stall`` and ``two_bulk_illegal`` fire
+  ``a_stream_hold`` of ``kv_imu_ingress`` (the held IMU sample changes), which
+  points at a race in the testbench's IMU driver or in the unit; not yet
+  root-caused. The cover points ``c_over_footprint`` and
+  ``c_footprint_answer`` of the cache and the configuration-error bin of
+  ``cg_drop`` are not hit. The figures in the README come from an earlier build
+  and 30 of today's 62 top-level tests, and the run takes over two hours, so
+  coverage runs outside CI.
+- Proofs: the scheduler's service-bound proof for stream 1 is undecided after
+  45 minutes, so ``make formal`` fails; it passed unbounded before the frame
+  control changes. The read-master proof at four MSHRs never finds a second
+  read of a stream queued at a grant, so the issue-pointer advance is checked
+  in simulation only. ``make formal`` runs outside CI.
 
 Weaknesses
 ----------

@@ -63,35 +63,44 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build and on the macro build |
 | `make test` | every unit and top-level test on its fixed seed, and the register header compile test |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
+| `make product` | the worked firmware example and the latency run at the product sizes, about an hour |
 | `make coverage` | line and branch coverage of the RTL in Verilator over the same tests |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
-| `make synth` | synthesis of the engine or of one unit (`DESIGN=kv_mesh`) |
+| `make synth` | synthesis of the engine or of one unit (`DESIGN=kv_mesh`), with a report of the worst paths and of area and flops per unit |
 | `make pnr` | place and route under OpenROAD-flow-scripts |
 
-The commercial tools and their commands are kept in `tools/`; `tools/README.rst`
-lists which tool runs each step.
+The top-level tests include a four-stream random regression (the `rand_*`
+tests): two streams per source with random banks, a commit under running
+streams, illegal banks, source format switches, a reset in traffic and a random
+initial state, checked bit for bit, with the status counters, the interrupt
+line and the reads of every ID against its quota and its source frame.
+
+The commands of the tools the team uses are kept in `tools/`;
+`tools/README.rst` lists the tool and version for each step.
 
 ## Measured results
 
-Each figure comes from the make target named beside it, run on the RTL as
-committed. Simulated frames are small (sources of 512x384, outputs of 256 to
-448 pixels), so the figures hold for those set-ups.
+Each figure comes from the make target named beside it. Most simulated frames
+are small (sources of 512x384, outputs of 256 to 448 pixels); the product
+sizes run only in `make product`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| sustained aggregate output, two bicubic P010 streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle | 3.62 pixels per cycle (test `throughput`) | `make test` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed: 35,153 and 22,705 cycles worst (tests `preview_latency`, `preview_latency_tall`) | `make test` |
-| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0023 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests | `make test` |
+| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.61 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's MSHR quotas: 2.0 over the bulk frame (test `product_latency`) | `make test`, `make product` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed: 19,111 cycles worst over the first three mesh cells at the product sizes, 22,516 over the whole frame (test `product_latency`); about 34,000 and 22,000 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
+| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`) | `make test` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
-| orientation after 64,000 gyro samples | within 0.01 degree | 0.000324 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
-| clock at the slow corner | 360 MHz | met by the synthesis layout estimate with 68 ps to spare; 1.21 M cells, 274 k registers, 301,099 um2; layout not run | `make synth` |
-| line and branch coverage | 90% | unit lists 98.5% of lines and 97.4% of branches; the top-level list was measured on an earlier build only | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught, 1 waived as equivalent (`dv/mutants_waived.list`); two rows whose lines changed left the table and two more were drawn | `make mutants` |
-| proofs | pass | all six jobs pass: MSHR file (unbounded, four MSHRs), read-master ID tracker (bounded at depth 12, two MSHRs), planner producer gate (unbounded, one frame per stream) and its cover, scheduler service bound (unbounded) and scheduler gate (bounded at depth 40) | `make formal` |
+| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
+| clock at the slow corner | 360 MHz with 10% slack | met by the synthesis layout estimate with 12 ps to spare; the path report before buffering has 2,637 endpoints under 278 ps, worst -399.5 ps in multiplier partial products; 1.26 M cells, 283 k registers, 308,376 um2; layout not run | `make synth` |
+| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.1% of branches over the unit lists and 30 top-level tests of an earlier build; 40 of 43 cover points; `make coverage` fails (see the known-issues list) | `make coverage` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| proofs | pass | MSHR file, read-master ID tracker (four MSHRs) and planner producer gate pass unbounded, the scheduler gate bounded at depth 40; the scheduler service bound is undecided for stream 1, so `make formal` fails | `make formal` |
 
-`make test`, `make mutants`, `make lint` and `make elab` run in CI. `make
-formal`, `make coverage` and `make synth` take longer and run outside it.
+`make lint`, `make test`, `make elab` and `make mutants` run in CI. `make
+coverage` (over two hours) and `make formal` do not pass yet and run outside
+it, as do `make product`, `make synth` and `make pnr`.
 
 ## Known issues
 
