@@ -32,14 +32,29 @@ Failing tests
        specification's definition.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, every preview
-       band is written 12,900 to 22,500 cycles after its last needed row is
+       band is written 12,400 to 22,500 cycles after its last needed row is
        released (19,111 worst over the first 18 bands, 22,516 over the whole
-       frame), against 11,000. A token bucket of 16 instead of 8 gives the same
-       band times cycle for cycle, so issue tokens are not the limit. Output
-       over the whole bulk frame is 2.0 pixels per cycle against 3.4. What
-       paces a band has not been traced yet; the fill path (a band needs about
-       260 KB, more than the preview's six ways, and the bulk stream has a
-       quota of 64 MSHRs) is the likely limit.
+       frame), against 11,000. Output over the whole bulk frame is 2.0 pixels
+       per cycle against 3.4. A trace of four bands found three causes, none
+       of them in execution (a preview block executes in 512 to 565 cycles)
+       or in the token bucket:
+
+       - In 16 of 18 bands the planner's box of block 0 ends one chroma row
+         past the band's last needed row, so its walk waits two more line
+         times (4,634 cycles).
+       - Almost nothing of a band is prefetched before its last row: the cache
+         refuses younger blocks a way once the set keeps only F free, and each
+         walk stops at its first refusal. After the release the 16 blocks are
+         walked one at a time, about 744 cycles apart instead of 512, with the
+         cache's prefetch port busy a third of the time because successive
+         lookups of a row walk fall in the same two banks.
+       - While the preview's next block waits for fills, a bulk block is
+         issued and the preview block then waits behind it in execute (1,300
+         to 1,900 cycles per band).
+
+       A higher MSHR quota for the preview (112 in place of 96) gained 60 to
+       1,400 cycles. The three changes above are estimated to bring a band to
+       about 9,600 cycles; none has been made.
 
 Missed or unmeasured targets
 ----------------------------
