@@ -18,7 +18,7 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (about 34,000 and 22,000 cycles worst). Their sources are
+       set-ups (35,843 and 21,661 cycles worst). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the

@@ -88,9 +88,9 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.61 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's MSHR quotas: 2.0 over the bulk frame (test `product_latency`) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed: 19,111 cycles worst over the first three mesh cells at the product sizes, 22,516 over the whole frame (test `product_latency`); about 34,000 and 22,000 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed: 19,111 cycles worst over the first three mesh cells at the product sizes, 22,516 over the whole frame (test `product_latency`); 35,843 and 21,661 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
-| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`) | `make test` |
+| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests | `make test` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
 | clock at the slow corner | 360 MHz with 10% slack | met by the synthesis layout estimate with 12 ps to spare; the path report before buffering has 2,637 endpoints under 278 ps, worst -399.5 ps in multiplier partial products; 1.26 M cells, 283 k registers, 308,376 um2; layout not run | `make synth` |
