@@ -95,7 +95,7 @@ sizes run only in `make product`.
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
 | clock at the slow corner | 360 MHz with 10% slack | met by the synthesis layout estimate with 12 ps to spare; the path report before buffering has 2,637 endpoints under 278 ps, worst -399.5 ps in multiplier partial products; 1.26 M cells, 283 k registers, 308,376 um2; layout not run | `make synth` |
 | line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.1% of branches over the unit lists and 30 top-level tests of an earlier build; 40 of 43 cover points; `make coverage` fails (see the known-issues list) | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | MSHR file, read-master ID tracker (four MSHRs) and planner producer gate pass unbounded, the scheduler gate bounded at depth 40; the scheduler service bound is undecided for stream 1, so `make formal` fails | `make formal` |
 
 `make lint`, `make test`, `make elab` and `make mutants` run in CI. `make
