@@ -543,6 +543,32 @@ fits, a frame longer than 16 source frames, a footprint drop, a legal and an
 illegal commit in the activation cycle, a producer gone in mid-frame and a query
 before the oldest entry. A bin is sampled only when its test reached the corner.
 
+Proved properties in simulation
+-------------------------------
+
+Each property that ``make formal`` proves also runs as concurrent assertions
+in every top-level test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - assertions
+   * - scheduler service bound
+     - ``kv_sched_arb`` ``a_service_bound`` of each stream
+   * - MSHRs and ID tracker lose and duplicate nothing
+     - ``kv_cache_mshr`` ``a_listed_once``, ``a_counts_match``,
+       ``a_alloc_from_free``, ``a_free_held``, ``a_count_conserved``;
+       ``kv_axi_rd`` ``a_lists_sound``, ``a_fill_in_flight``,
+       ``a_request_free``, ``a_r_expected``, ``a_data_not_discarded``; and in
+       the bind file ``dv/top/kv_props.sv`` ``a_mshr_alloc_free``,
+       ``a_mshr_request_once``, ``a_mshr_fill_requested``,
+       ``a_mshr_free_filled`` and ``a_id_reads_requested`` of each ID
+   * - producer sync gate
+     - ``kv_planner`` ``a_gate_luma`` and ``a_gate_chroma``, ``kv_plan_lookup``
+       ``a_pf_gate``, ``kv_sched_frame`` ``a_rows_gate``
+
 Cover points
 ------------
 
