@@ -66,6 +66,9 @@ Missed or unmeasured targets
   set-up (``throughput``, 3.61 over whole frames), missed at the product sizes
   with the worked example's MSHR quotas (``product_latency``, 2.0 over the
   bulk frame).
+- The ``make product`` figures come from runs with an IMU give-up limit of
+  ``0x0016_0000``, before the worked example settled on ``0x000F_4240``; the
+  tests now program the example's value and were not run again.
 - Layout (``make pnr``), the equivalence check of a routed netlist and the
   gate-level simulation from unknown state were not run.
 - Timing margin: the synthesis path report (before buffering, wire loads by
