@@ -1,36 +1,49 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL, and the testbench cover points, measured in Verilator.
 
-Each tests.list is rebuilt in Verilator with line and user coverage and run on its seeds. A test
-counts only when it exits 0 and prints 'NAME: N passed, 0 failed' with N > 0, as in the simulator
-runs. '@random_init=MODULE' becomes +verilator+rand+reset+2, which starts the whole model at random
-values. Only passing tests give coverage; a test named in --known is reported and does not
-fail the run, as in the test target. Points are merged over all tests and counted once per
-source location, so a line or branch of a module is covered when any instance in any testbench
-reaches it. Figures are given per RTL file, per list (over the files its testbench builds) and
-in total.
+Each tests.list is built once in Verilator with line and user coverage, and every test of the
+list runs on its seed from that one binary. A test counts only when it exits 0 and prints
+'NAME: N passed, 0 failed' with N > 0, as in the simulator runs. '@random_init=MODULE' becomes
++verilator+rand+reset+2, which starts the whole model at random values. Only passing tests give
+coverage; a test named in --known is reported and does not fail the run, as in the test target.
+Points are merged over all tests and counted once per source location, so a line or branch of a
+module is covered when any instance in any testbench reaches it. Figures are given per RTL file,
+per list (over the files its testbench builds) and in total.
 
 A source line counts when a line or branch point names it (its start line or its line set) and is
 hit when one of those points has a count over zero; with --annotate-min 1, verilator_coverage marks
 exactly the other lines with '%'. A branch is a point that Verilator types as a branch, as in
 its own summary (arms of if and ?:; arms nested in an else-if chain count as lines).
 Exclusions are coverage_off regions in the RTL, each with its reason in a comment beside it.
+
+Builds and runs share --jobs slots. The largest testbench builds with half of them and the
+other builds take one each. Jobs start longest first, and the CPU times of the last run, kept
+in the build folder, give the lengths of the next one.
 """
 
 import argparse
 import collections
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import subprocess
 import sys
+import threading
+import time
 
 TARGET = 90.0
 RTL = "rtl"
 EXCLUDE_OPEN = "verilator coverage_off"
 EXCLUDE_CLOSE = "verilator coverage_on"
 COVER_KINDS = ("user", "covergroup")
+
+# Most of a build is spent in the C++ compiler, so the generated code is split into many files,
+# compiled in parallel at a light optimization level.
+SPLIT = "4000"
+OPT = ("OPT_FAST = -O1", "OPT_SLOW = -O0", "OPT_GLOBAL = -O1")
+HEAVY = 2_000_000  # bytes of a generated file that is compiled at -O0
 
 
 def read_lists(paths):
@@ -49,42 +62,96 @@ def read_lists(paths):
     return tests
 
 
-def build(unit, folder, top, out):
+def source_size(folder):
+    """Bytes of every source that a testbench's file lists name, to order the builds."""
+    total = 0
+    pending = [os.path.join(folder, "tb.f")]
+    while pending:
+        listing = pending.pop()
+        if not os.path.exists(listing):
+            continue
+        for line in open(listing):
+            words = line.split()
+            if len(words) == 2 and words[0] == "-f":
+                pending.append(words[1])
+            elif len(words) == 1 and not words[0].startswith(("+", "-")) and os.path.exists(words[0]):
+                total += os.path.getsize(words[0])
+    return total
+
+
+def execute(cmd, log, timeout=None):
+    """Runs a command into a log file; returns exit code, wall seconds and CPU seconds.
+
+    The CPU time is that of the command and every process it waited for (the compilers under
+    make), read with wait4, so a run on a busy machine still tells what the work costs.
+    """
+    start = time.time()
+    expired = threading.Event()
+    with open(log, "ab") as handle:
+        process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, lambda: (expired.set(), process.kill())) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        with open(log, "a") as handle:
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+        return -1, time.time() - start, usage.ru_utime + usage.ru_stime
+    return process.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def build(unit, folder, top, out, jobs):
     obj = os.path.join(out, "obj", unit)
     os.makedirs(obj, exist_ok=True)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-           "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", os.path.join(folder, "tb.f"),
-           "--top-module", top, "-Mdir", obj, "-j", "2"]
-    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    with open(os.path.join(out, "logs", f"build_{unit}.log"), "w") as handle:
-        handle.write(result.stdout)
-    ok = result.returncode == 0 and os.path.exists(os.path.join(obj, "V" + top))
-    return unit, ok, os.path.join(obj, "V" + top), result.stdout[-2000:]
+    binary = os.path.join(obj, "V" + top)
+    log = os.path.join(out, "logs", f"build_{unit}.log")
+    for old in (binary, log):
+        if os.path.exists(old):
+            os.remove(old)
+    verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", os.path.join(folder, "tb.f"),
+                "--top-module", top, "-Mdir", obj, "--output-split", SPLIT]
+    code, seconds, cpu = execute(verilate, log)
+    if code == 0:
+        # A task called from an initial block is inlined into it, so the top-level testbench
+        # has one coroutine of tens of thousands of lines. It takes the compiler many minutes
+        # above -O0, while it only sequences the test, so such files are compiled as the
+        # initialization code is, at -O0 with its precompiled header.
+        heavy = [os.path.basename(path)[:-4] + ".o" for path in glob.glob(os.path.join(obj, f"V{top}*.cpp"))
+                 if "__Slow" not in path and os.path.getsize(path) > HEAVY]
+        with open(os.path.join(obj, "coverage.mk"), "w") as handle:
+            handle.write(f"include V{top}.mk\n" + "\n".join(OPT) + "\n")
+            for name in sorted(heavy):
+                handle.write(f"{name}: OPT_FAST = $(OPT_SLOW)\n{name}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                             f"{name}: $(VK_PCH_H).slow.gch\n")
+        code, more_seconds, more_cpu = execute(["make", "-C", obj, "-f", "coverage.mk", "-j", str(jobs)], log)
+        seconds += more_seconds
+        cpu += more_cpu
+    ok = code == 0 and os.path.exists(binary)
+    tail = open(log, errors="replace").read()[-2000:]
+    return {"unit": unit, "ok": ok, "binary": binary, "tail": tail, "seconds": seconds, "cpu": cpu}
 
 
 def run(test, binary, out, timeout):
     data = os.path.join(out, "data", test["unit"], test["name"] + ".dat")
-    if os.path.exists(data):
-        os.remove(data)
+    log = os.path.join(out, "logs", f"{test['unit']}_{test['name']}.log")
+    for old in (data, log):
+        if os.path.exists(old):
+            os.remove(old)
     cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
     for arg in test["args"]:
         if arg.startswith("@random_init="):
             cmd.append("+verilator+rand+reset+2")
         elif arg.startswith("@"):
-            return test, f"unknown test option {arg}", data, ""
+            return {"test": test, "reason": f"unknown test option {arg}", "data": data, "log": log,
+                    "seconds": 0.0, "cpu": 0.0}
         else:
             cmd.append(arg)
-    log = os.path.join(out, "logs", f"{test['unit']}_{test['name']}.log")
-    try:
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                errors="replace", timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = error.stdout if isinstance(error.stdout, str) else (error.stdout or b"").decode(errors="replace")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    with open(log, "w") as handle:
-        handle.write(output)
+    code, seconds, cpu = execute(cmd, log, timeout)
+    output = open(log, errors="replace").read()
     closing = re.findall(r"^\s*" + re.escape(test["name"]) + r": (\d+) passed, (\d+) failed", output, re.M)
     reason = ""
     if code != 0:
@@ -95,7 +162,42 @@ def run(test, binary, out, timeout):
         reason = f"{closing[-1][0]} passed, {closing[-1][1]} failed"
     elif not os.path.exists(data):
         reason = "no coverage data written"
-    return test, reason, data, log
+    return {"test": test, "reason": reason, "data": data, "log": log, "seconds": seconds, "cpu": cpu}
+
+
+def schedule(jobs, slots, after):
+    """Runs (priority, slots, function) jobs on a number of slots and returns their results.
+
+    after(result) is called as each job ends and returns jobs that may start now. A waiting job
+    starts when its slots are free, lowest priority value first, and a job asking for more
+    slots than there are takes them all.
+    """
+    pending = []
+    running = {}
+    free = slots
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots + 4) as pool:
+        pending.extend(jobs)
+        while pending or running:
+            pending.sort(key=lambda job: job[0])
+            started = True
+            while started:
+                started = False
+                for job in pending:
+                    width = min(job[1], slots)
+                    if width <= free:
+                        pending.remove(job)
+                        free -= width
+                        running[pool.submit(job[2])] = width
+                        started = True
+                        break
+            done, _ = concurrent.futures.wait(list(running), return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                free += running.pop(future)
+                result = future.result()
+                results.append(result)
+                pending.extend(after(result))
+    return results
 
 
 def line_set(text):
@@ -199,14 +301,29 @@ def merge_points(paths):
     return points
 
 
+def estimate(test, previous):
+    """Expected seconds of a test: its CPU time in the last run, or else its watchdog as a rough guide."""
+    key = f"{test['unit']}/{test['name']}"
+    if key in previous:
+        return previous[key]
+    for arg in test["args"]:
+        found = re.match(r"\+watchdog=(\d+)$", arg)
+        if found:
+            return int(found.group(1)) / 2000.0
+    return 10.0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test in seconds")
     parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
+    parser.add_argument("--select", default=None,
+                        help="regular expression; run only the tests whose name matches (figures then cover only those)")
     args = parser.parse_args()
+    wall_start = time.time()
 
     known = set()
     if args.known:
@@ -215,6 +332,8 @@ def main():
         with open(args.known) as handle:
             known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     tests = read_lists(args.lists)
+    if args.select:
+        tests = [test for test in tests if re.fullmatch(args.select, test["name"])]
     if not tests:
         sys.exit("no tests found")
     units = {}
@@ -223,38 +342,77 @@ def main():
             sys.exit(f"{test['folder']}: one testbench top per test list expected")
         os.makedirs(os.path.join(args.build, "data", test["unit"]), exist_ok=True)
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
+    times_path = os.path.join(args.build, "times.json")
+    previous = {}
+    if os.path.exists(times_path):
+        with open(times_path) as handle:
+            previous = json.load(handle)
     failures = []
 
-    # BUILD
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for unit, ok, binary, tail in pool.map(lambda u: build(u, *units[u], args.build), sorted(units)):
-            if ok:
-                binaries[unit] = binary
-            else:
-                print(f"build failed: {unit}\n{tail}")
-                failures.append(f"build {unit}")
+    # BUILD AND RUN
+    # The largest testbench builds with half of the slots and every other build with one. Jobs
+    # start longest first, where a build counts with the longest test that waits for it, so the
+    # top-level tests start as soon as their binary exists.
+    sizes = {unit: source_size(units[unit][0]) for unit in units}
+    largest = max(sizes, key=sizes.get)
+    jobs = []
+    for unit in units:
+        width = max(1, args.jobs // 2) if unit == largest else 1
+        length = previous.get(f"build/{unit}", 60.0) / width + \
+            max(estimate(t, previous) for t in tests if t["unit"] == unit)
+        jobs.append((-length, width, lambda u=unit, w=width: ("build", build(u, *units[u], args.build, w))))
 
-    # RUN
+    def after(result):
+        kind, value = result
+        if kind != "build":
+            return []
+        if not value["ok"]:
+            return []
+        return [(-estimate(t, previous), 1,
+                 lambda t=t: ("run", run(t, value["binary"], args.build, args.timeout)))
+                for t in tests if t["unit"] == value["unit"]]
+
+    results = schedule(jobs, max(1, args.jobs), after)
+    builds = {value["unit"]: value for kind, value in results if kind == "build"}
+    runs = sorted((value for kind, value in results if kind == "run"),
+                  key=lambda r: (r["test"]["unit"], r["test"]["name"]))
+
+    for unit in sorted(builds):
+        value = builds[unit]
+        if value["ok"]:
+            print(f"built {unit:12s} {value['seconds']:7.1f} s, {value['cpu']:7.1f} s of CPU")
+        else:
+            print(f"build failed: {unit} ({value['seconds']:.1f} s)\n{value['tail']}")
+            failures.append(f"build {unit}")
+    for test in tests:
+        if not builds[test["unit"]]["ok"]:
+            failures.append(f"test {test['unit']}/{test['name']} (not built)")
+
     # Only tests that pass give coverage. A known failure is reported and does not
     # fail the run, as in the simulator's test target.
-    for test in tests:
-        if test["unit"] not in binaries:
-            failures.append(f"test {test['unit']}/{test['name']} (not built)")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        runs = list(pool.map(lambda t: run(t, binaries[t["unit"]], args.build, args.timeout),
-                             [t for t in tests if t["unit"] in binaries]))
     datas = collections.defaultdict(list)
-    for test, reason, data, log in runs:
+    seconds = dict(previous)
+    for unit, value in builds.items():
+        if value["ok"]:
+            seconds[f"build/{unit}"] = round(value["cpu"], 1)
+    for value in runs:
+        test, reason, log = value["test"], value["reason"], value["log"]
+        seconds[f"{test['unit']}/{test['name']}"] = round(value["cpu"], 1)
         if not reason:
-            datas[test["unit"]].append(data)
+            datas[test["unit"]].append(value["data"])
             note = " (listed as a known failure, now passing)" if test["name"] in known else ""
-            print(f"PASS  {test['unit']}/{test['name']}{note}")
+            print(f"PASS  {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU{note}")
         elif test["name"] in known:
-            print(f"KNOWN {test['unit']}/{test['name']}  {reason}  {log}")
+            print(f"KNOWN {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU  {reason}  {log}")
         else:
-            print(f"FAIL  {test['unit']}/{test['name']}  {reason}  {log}")
+            print(f"FAIL  {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU  {reason}  {log}")
             failures.append(f"test {test['unit']}/{test['name']}: {reason}")
+    with open(times_path, "w") as handle:
+        json.dump(seconds, handle, indent=1, sort_keys=True)
+    build_cpu = sum(value["cpu"] for value in builds.values())
+    run_cpu = sum(value["cpu"] for value in runs)
+    print(f"builds and runs took {time.time() - wall_start:.0f} s of wall time with {args.jobs} jobs, "
+          f"{build_cpu:.0f} s of CPU in builds and {run_cpu:.0f} s in runs")
     every = [data for unit in sorted(datas) for data in datas[unit]]
     if not every:
         print("no coverage data")
@@ -335,6 +493,7 @@ def main():
     if benches and not cover:
         failures.append("covergroups declared but no cover points found: " + " ".join(sorted(benches)))
 
+    print(f"wall time {time.time() - wall_start:.0f} s")
     for failure in failures:
         print(f"failed: {failure}")
     print(f"{int(not failures)} passed, {int(bool(failures))} failed")
