@@ -1074,9 +1074,11 @@ module tb_cache;
       while (!fill_ready) begin
         @(posedge clk);
       end
-      fill_valid <= 1'b0;
       held_cnt[n]--;
     end
+    // Fills go back to back, so FILL_VALID drops only after the last. Lowering it after each
+    // would write it twice in one time step, where Verilator keeps the first write.
+    fill_valid <= 1'b0;
     held_reads = kept;
     repeat (6) @(posedge clk);
     check(held_cnt[n] == 0 && !mshr_busy[n], $sformatf("stream %0d released its MSHRs", n));
