@@ -851,7 +851,12 @@ module tb_planner;
         blocks_per_stream = blocks_across(n) * ((out_h[n] + 15) / 16);
       end
     end
-    repeat (5) @(posedge clk);
+    // State is undefined until the first edge in reset, so the design's assertions start at
+    // the second.
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
+    repeat (3) @(posedge clk);
     check(!plan_ready && !pf_valid && !walk_done_valid, "ports idle in reset");
     rst_n <= 1'b1;
     if (reset_at > 0) begin
