@@ -537,11 +537,17 @@ module tb_axi_rd;
   int late_starts = 0;
 
   task automatic restart_stale(input int limit, input bit late);
+    bit restarted;
+    restarted = 1'b0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       if (tb_stale[n]) begin
         int waited;
         int lag;
         logic [BUF_IDX_W-1:0] next_buf;
+        // A second restart waits for the next edge, because its SOF would otherwise be written
+        // twice in the time step that ends the first, and Verilator keeps the first write.
+        if (restarted) @(posedge clk);
+        restarted = 1'b1;
         hold_stream[n] = 1'b1;
         waited = 0;
         while ((busy_cnt[n] != 0 || (rrq_valid && int'(rrq.stream) == n)) && waited < limit) begin
@@ -564,6 +570,9 @@ module tb_axi_rd;
         @(posedge clk);
         frame_start[n] <= 1'b0;
         if (lag == 0) begin
+          // as in pulse_sof, so another stream that reads this buffer goes stale too
+          sof_pending[cfg[n].source] = 1'b1;
+          sof_pending_buf[cfg[n].source] = int'(next_buf);
           sof[cfg[n].source] <= 1'b0;
         end
         tb_stale[n] = (lag >= 0);
