@@ -350,6 +350,9 @@ module tb_eis;
     rst_n <= 1'b0;
     mem.reset(1);
     repeat (length) @(posedge clk);
+    // Stop the gyro only once the units are in reset, because a sample it offers must stay
+    // valid until TREADY or reset takes it.
+    imu_gen.enabled = 0;
     producer[0].reset();
     producer[1].reset();
     triggers.stop_all();
@@ -738,7 +741,6 @@ module tb_eis;
     timebase_load <= 1'b1;
     @(posedge clk);
     timebase_load <= 1'b0;
-    imu_gen.enabled = 0;
     apply_reset(10);
     sb.new_phase();
     mem.err_ranges.delete();
