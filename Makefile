@@ -66,10 +66,16 @@ elab:
 	$(ELAB_CMD) -f $(RTL_F)
 
 # COVERAGE, FORMAL, MUTANTS
+# COVERAGE_SELECT is a regular expression of test names for a partial run, whose figures then
+# cover only those tests.
+COVERAGE_TESTS  ?= $(TESTS)
+COVERAGE_SELECT ?=
+
 coverage: frames
 	mkdir -p build/trace
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
-	  --known dv/known_failures.list $(TESTS)
+	  --known dv/known_failures.list $(if $(COVERAGE_SELECT),--select '$(COVERAGE_SELECT)') \
+	  $(COVERAGE_TESTS)
 
 formal:
 	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) formal/*/*.sby
