@@ -62,9 +62,9 @@ def read_lists(paths):
     return tests
 
 
-def source_size(folder):
-    """Bytes of every source that a testbench's file lists name, to order the builds."""
-    total = 0
+def sources(folder):
+    """Every source file that a testbench's file lists name."""
+    found = []
     pending = [os.path.join(folder, "tb.f")]
     while pending:
         listing = pending.pop()
@@ -75,8 +75,13 @@ def source_size(folder):
             if len(words) == 2 and words[0] == "-f":
                 pending.append(words[1])
             elif len(words) == 1 and not words[0].startswith(("+", "-")) and os.path.exists(words[0]):
-                total += os.path.getsize(words[0])
-    return total
+                found.append(os.path.normpath(words[0]))
+    return found
+
+
+def source_size(folder):
+    """Bytes of the sources of a testbench, to order the builds."""
+    return sum(os.path.getsize(path) for path in sources(folder))
 
 
 def execute(cmd, log, timeout=None):
@@ -111,9 +116,17 @@ def build(unit, folder, top, out, jobs):
     for old in (binary, log):
         if os.path.exists(old):
             os.remove(old)
+    # Lines and branches are counted in the RTL only. The testbench keeps its covergroups and
+    # cover properties, and its code builds and runs without counters.
+    config = os.path.join(obj, "coverage.vlt")
+    with open(config, "w") as handle:
+        handle.write("`verilator_config\n")
+        for pattern in sorted({os.path.join(os.path.dirname(path), "*") for path in sources(folder)
+                               if not path.startswith(RTL + os.sep)}):
+            handle.write(f'coverage_off -file "{pattern}"\n')
     verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
-                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", os.path.join(folder, "tb.f"),
-                "--top-module", top, "-Mdir", obj, "--output-split", SPLIT]
+                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", config, "-f",
+                os.path.join(folder, "tb.f"), "--top-module", top, "-Mdir", obj, "--output-split", SPLIT]
     code, seconds, cpu = execute(verilate, log)
     if code == 0:
         # A task called from an initial block is inlined into it, so the top-level testbench
