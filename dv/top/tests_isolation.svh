@@ -8,6 +8,9 @@
   int     iso_drop_codes[4][$];
   longint iso_drop_cycles[4][$];
   longint iso_done_cycles[4][$];
+  // Static, because Verilator hands a forked process a copy of an automatic variable that the
+  // process only reads, so a loop would never see the parent clear it.
+  bit     iso_holding = 0;
   int     iso_held_reads = 0;
   bit     iso_ar_waiting = 0;
 
@@ -747,7 +750,6 @@
     int frames_before;
     int begun_before;
     longint resume_sof;
-    bit holding;
     // Without rolling-shutter correction the shared mesh engine lets both streams keep up with
     // their sources, so the bulk stream begins every frame at its SOF.
     iso_sources(128, 64, 3);
@@ -776,9 +778,9 @@
     frames_before = producer[1].frames.size() - 1;
     // Hold the bulk read data from row 100 of this frame, and lose the next SOF.
     while (producer[1].rows < 100) @(posedge clk);
-    holding = 1;
+    iso_holding = 1;
     fork
-      while (holding) begin
+      while (iso_holding) begin
         @(negedge clk);
         for (int k = 0; k < mem.rq[1].size(); k++)
           if (!(k == 0 && mem.r_busy && mem.r_id == 1)) mem.rq[1][k].due = longint'(mem.cycle) + 300;
@@ -789,7 +791,7 @@
     kv_report::check(!sb.current[1].checked,
                      "bulk frame before the lost SOF already written when the row count restarted");
     producer[1].stall(0, 8000);
-    holding = 0;
+    iso_holding = 0;
     repeat (6000) @(posedge clk);
     regs.status(1, state, error, done, drops, skipped, clamped);
     kv_report::check(drops == 1 && error == int'(ERR_PROD_TIMEOUT),
