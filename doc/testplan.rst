@@ -601,6 +601,101 @@ Cover points
   frame start, bulk stream reading a complete frame and the frame being
   written
 
+The points are covergroups of the testbench (``cg_frame``, ``cg_drop``,
+``cg_orient`` and ``cg_irq`` in ``tb_eis``, ``cg_isolation`` of the isolation
+tests, ``kv_cg_rand_frame`` and ``kv_cg_rand_event`` of the random regression)
+and two cover properties of the cache, each reached by a directed test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - directed tests that reach it
+   * - ``kv_cache`` ``c_over_footprint`` (a block past F allocates)
+     - ``cache_footprint`` (line B of block 0 past F) and ``footprint_roll6``
+   * - ``kv_cache`` ``c_footprint_answer`` (the oldest walk finds no way)
+     - ``cache_footprint`` (line C of block 0 answered ``PF_FOOTPRINT``) and
+       ``footprint_roll6``
+   * - ``cg_drop`` bin ``config_error``
+     - ``two_bulk_illegal``, ``commit_on_activate_illegal`` and
+       ``reserve_never_fits``
+
+The product-size points are sampled by ``make product`` only, which
+``make coverage`` does not run.
+
+Coverage
+--------
+
+``make coverage`` builds every test list in Verilator with line and user
+coverage and runs each test on its seed, so the unit lists, the model list and
+the top-level list are measured with the same tests and seeds as ``make
+test``. It passes when:
+
+* every testbench builds and every test passes, except those named in
+  ``dv/known_failures.list``, which give no coverage;
+* lines and branches of the RTL, merged over all lists, reach 90% each;
+* every RTL file with a procedural block has points in some list;
+* every cover point and covergroup bin is hit;
+* every excluded region carries its reason.
+
+A test that times out (30 minutes of wall time by default), an unreadable
+coverage file or a missing report section fails the run. Each testbench is
+built once, and all its tests run from that binary. Builds and runs share the
+``JOBS`` slots, longest first, so the top-level tests start as soon as their
+binary exists. The run leaves ``times.json`` in its build folder with the CPU
+time of every build and test, which orders the next run. ``COVERAGE_SELECT``
+(a regular expression of test names) and ``COVERAGE_TESTS`` (the lists) give a
+partial run, whose figures cover only the tests it ran.
+
+Lines and branches are counted in the RTL only. The testbench files are built
+without line counters, and their covergroups and the design's cover properties
+are counted as user coverage.
+
+The top-level testbench compiles to one coroutine of about 75,000 lines of
+C++, because every test task is inlined into its main initial block. At
+``-O1`` the compiler had not finished that file after 11 minutes, and at
+``-O0`` it took about two (both on a busy machine), so it is built at ``-O0``
+and the other generated files, split into about 300, at ``-O1``.
+
+Exclusions
+~~~~~~~~~~
+
+Code is excluded only where no test can reach it, with a
+``verilator coverage_off`` region and its reason beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - region
+     - reason
+   * - ``kv_recip`` ``build_seed_table``
+     - an elaboration-time function that fills a constant table, so it never
+       runs in simulation
+   * - ``kv_mesh_engine`` ``default`` arm of the state case
+     - ``state_r`` leaves reset in ``ST_IDLE`` and only takes named states
+
+Testbench rules for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 differs from the standard in three ways that the testbenches
+must allow for:
+
+* In a process that waits (a task or a loop with ``@`` or ``#``), two
+  nonblocking writes to one variable in the same time step keep the first
+  value, not the last. A driver that lowers a valid after a handshake and
+  raises it again for the next transfer in the same step must lower it only
+  after the last transfer.
+* A process started by ``fork`` gets its own copy of an automatic variable of
+  the parent that it only reads. A flag that stops a forked loop must be a
+  static variable.
+* ``+verilator+rand+reset+2`` gives random values to every four-state variable
+  of the model, the testbench included, where the simulator's random start
+  touches only the design. Testbench state must be set before it is read, and
+  a testbench started from random state holds off the design's assertions
+  until the first edge in reset has passed.
+
 What is not covered
 -------------------
 
