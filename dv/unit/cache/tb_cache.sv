@@ -1278,6 +1278,525 @@ module tb_cache;
     check(fill_busy[0] == '0 && fill_busy[1] == '0, "fills of the overflow case complete");
   endtask
 
+  // PREFETCH RATE UNDER EXECUTION
+  // The product preview load: P010 at scale 1.52, six ways (F = 3). The lanes
+  // follow the window loader, one beat of four pixels per cycle on one block,
+  // while the row walk of another block is offered back to back on the
+  // prefetch port. Each line is read once per output row, on the lane of its
+  // row, and a beat waits while a lane queue has no room for a full beat.
+  localparam real RATE_SCALE = 1.52;
+  localparam int RATE_LANE_DEPTH = 16;
+  localparam int RATE_LANE_CAND = 8;
+  localparam int RATE_BEATS = 512;
+
+  line_tag_t rate_lines[$];  // footprint gathered by rate_beat_lines
+
+  function automatic line_tag_t rate_tag(input plane_e plane, input int row, input int col);
+    line_tag_t t;
+    t = '0;
+    t.plane = plane;
+    t.row = SRC_Y_W'(row);
+    t.col = LINE_COL_W'(col);
+    return t;
+  endfunction
+
+  // Lines of beat t of the block whose source origin is (x0, y0): one luma quad
+  // of row t / 32 and one chroma pair of chroma row t / 64, 4x4 taps each.
+  // P010 holds 32 luma samples or 16 chroma pairs in a line.
+  function automatic void rate_beat_lines(input int t, input real x0, input real y0,
+                                          output line_tag_t lines[$]);
+    int row;
+    int quad;
+    int crow;
+    int ccol;
+    int y_lo;
+    int x_lo;
+    int x_hi;
+    lines.delete();
+    row  = t / 32;
+    quad = t % 32;
+    y_lo = $floor(y0 + row * RATE_SCALE) - 1;
+    x_lo = $floor(x0 + 4 * quad * RATE_SCALE) - 1;
+    x_hi = $floor(x0 + (4 * quad + 3) * RATE_SCALE) + 2;
+    for (int r = 0; r < 4; r++) begin
+      for (int c = x_lo / 32; c <= x_hi / 32; c++) begin
+        lines.push_back(rate_tag(PLANE_LUMA, y_lo + r, c));
+      end
+    end
+    crow = t / 64;
+    ccol = t % 64;
+    y_lo = $floor(y0 / 2 + crow * RATE_SCALE) - 1;
+    x_lo = $floor(x0 / 2 + ccol * RATE_SCALE) - 1;
+    x_hi = x_lo + 3;
+    for (int r = 0; r < 4; r++) begin
+      for (int c = x_lo / 16; c <= x_hi / 16; c++) begin
+        lines.push_back(rate_tag(PLANE_CHROMA, y_lo + r, c));
+      end
+    end
+  endfunction
+
+  // Footprint of a block in walk order: row by row, luma then chroma.
+  function automatic void rate_footprint(input real x0, input real y0, output line_tag_t walk[$]);
+    bit seen[int];
+    line_tag_t all[$];
+    line_tag_t lines[$];
+    int count[int];
+    for (int t = 0; t < RATE_BEATS; t++) begin
+      rate_beat_lines(t, x0, y0, lines);
+      foreach (lines[i]) begin
+        if (!seen.exists(line_key(lines[i]))) begin
+          seen[line_key(lines[i])] = 1'b1;
+          all.push_back(lines[i]);
+        end
+      end
+    end
+    all.sort() with ({item.plane, item.row, item.col});
+    walk = all;
+    foreach (walk[i]) begin
+      int k;
+      k = set_key(walk[i]);
+      count[k] = count.exists(k) ? count[k] + 1 : 1;
+      check(count[k] <= foot_f[1], $sformatf("rate block puts %0d lines in set %0d", count[k], k));
+    end
+  endfunction
+
+  // Lane traffic of one block.
+  int rate_exec_cycles;
+  int rate_exec_lookups;
+  int rate_lane_busy[EX_LANES];
+
+  task automatic rate_execute(input real x0, input real y0);
+    line_tag_t queue[EX_LANES][$];
+    ex_exp_t pending[EX_LANES][$];
+    bit asked[int];
+    int beat;
+    int span;
+    int lookups;
+    int last_row;
+    int last_crow;
+    beat = 0;
+    span = 0;
+    lookups = 0;
+    last_row = -1;
+    last_crow = -1;
+    for (int i = 0; i < EX_LANES; i++) begin
+      rate_lane_busy[i] = 0;
+    end
+    while ((beat < RATE_BEATS) || (queue[0].size() + queue[1].size() + queue[2].size()
+                                   + queue[3].size() + pending[0].size() + pending[1].size()
+                                   + pending[2].size() + pending[3].size() != 0)) begin
+      @(posedge clk);
+      for (int i = 0; i < EX_LANES; i++) begin
+        if (ex_rsp_valid[i]) begin
+          ex_exp_t x;
+          check(pending[i].size() != 0, $sformatf("lane %0d answer without a lookup", i));
+          if (pending[i].size() != 0) begin
+            x = pending[i].pop_front();
+            check(cycle == x.take_cycle + EX_LAT, $sformatf("lane %0d answer latency", i));
+            check(!ex_rsp[i].miss && (ex_rsp[i].data == mem_line(line_addr(x.tag))), $sformatf(
+                  "lane %0d line row %0d col %0d plane %0d", i, x.tag.row, x.tag.col, x.tag.plane));
+          end
+        end
+        if (ex_valid[i] && ex_ready[i]) begin
+          ex_exp_t x;
+          x.tag = queue[i][0];
+          x.id = ex_req[i].id;
+          x.take_cycle = cycle;
+          pending[i].push_back(x);
+          void'(queue[i].pop_front());
+          rate_lane_busy[i]++;
+        end
+      end
+      if (beat < RATE_BEATS) begin
+        bit room;
+        room = 1'b1;
+        for (int i = 0; i < EX_LANES; i++) begin
+          if (queue[i].size() > RATE_LANE_DEPTH - RATE_LANE_CAND) begin
+            room = 1'b0;
+          end
+        end
+        if (room) begin
+          line_tag_t lines[$];
+          // the window keeps a line for the rest of its output row
+          if ((beat / 32 != last_row) || (beat / 64 != last_crow)) begin
+            foreach (asked[k]) begin
+              line_tag_t t;
+              t = line_tag_t'(k);
+              if (((t.plane == PLANE_LUMA) && (beat / 32 != last_row)) ||
+                  ((t.plane == PLANE_CHROMA) && (beat / 64 != last_crow))) begin
+                asked.delete(k);
+              end
+            end
+            last_row  = beat / 32;
+            last_crow = beat / 64;
+          end
+          rate_beat_lines(beat, x0, y0, lines);
+          foreach (lines[i]) begin
+            if (!asked.exists(line_key(lines[i]))) begin
+              asked[line_key(lines[i])] = 1'b1;
+              queue[int'(lines[i].row)%EX_LANES].push_back(lines[i]);
+              lookups++;
+            end
+          end
+          beat++;
+        end
+      end
+      if (beat < RATE_BEATS) begin
+        span++;
+      end
+      for (int i = 0; i < EX_LANES; i++) begin
+        ex_valid[i] <= (queue[i].size() != 0);
+        if (queue[i].size() != 0) begin
+          ex_req[i].stream <= STREAM_W'(1);
+          ex_req[i].tag <= queue[i][0];
+          ex_req[i].id <= EX_TAG_W'(line_key(queue[i][0]));
+        end
+      end
+    end
+    @(posedge clk);
+    for (int i = 0; i < EX_LANES; i++) begin
+      ex_valid[i] <= 1'b0;
+    end
+    rate_exec_cycles  = span + 1;
+    rate_exec_lookups = lookups;
+  endtask
+
+  // Read model of the rate test: every request is taken, the line comes back
+  // 150 to 250 cycles later, and at most one fill every two cycles (two beats).
+  bit    rate_on = 1'b0;
+  read_t rate_reads        [$];
+  int    rate_fill_gap = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_on) begin
+      if (rrq_valid && rrq_ready) begin
+        read_t r;
+        r.mshr = rrq.mshr;
+        r.stream = int'(rrq.stream);
+        r.addr = rrq.addr;
+        r.due = cycle + $urandom_range(250, 150);
+        r.error = 1'b0;
+        rate_reads.push_back(r);
+      end
+      if (fill_valid && fill_ready) begin
+        fill_valid <= 1'b0;
+        rate_fill_gap = 1;
+      end else if (!fill_valid) begin
+        if (rate_fill_gap > 0) begin
+          rate_fill_gap--;
+        end else begin
+          int pick;
+          pick = -1;
+          foreach (rate_reads[i]) begin
+            if ((pick < 0) && (rate_reads[i].due <= cycle)) begin
+              pick = i;
+            end
+          end
+          if (pick >= 0) begin
+            fill_valid <= 1'b1;
+            fill.mshr  <= rate_reads[pick].mshr;
+            fill.error <= 1'b0;
+            fill.data  <= mem_line(rate_reads[pick].addr);
+            rate_reads.delete(pick);
+          end
+        end
+      end
+    end
+  end
+
+  // Offers a walk back to back; a line refused for want of an MSHR goes to the
+  // end of the walk. Returns the cycles from the first offer to the last
+  // answer, the lookups answered and those answered PF_DONE.
+  task automatic rate_walk(input line_tag_t walk[$], input int seq, input bit expect_hit,
+                           output int cycles, output int decided, output int done);
+    line_tag_t todo[$];
+    line_tag_t sent[$];
+    longint first;
+    todo = walk;
+    decided = 0;
+    done = 0;
+    first = cycle + 1;
+    while (todo.size() != 0 || sent.size() != 0 || pf_valid) begin
+      @(posedge clk);
+      if (pf_rsp_valid) begin
+        line_tag_t t;
+        check(sent.size() != 0, "prefetch answer without a lookup");
+        t = sent.pop_front();
+        check(pf_rsp.tag == t && pf_rsp.seq == SEQ_W'(seq), "prefetch answer out of order");
+        decided++;
+        if (pf_rsp.status == PF_DONE) begin
+          done++;
+        end else begin
+          check(!expect_hit && (pf_rsp.status == PF_RETRY_MSHR), $sformatf(
+                "walk of block %0d row %0d: status %s", seq, t.row, pf_rsp.status.name()));
+          todo.push_back(t);
+        end
+      end
+      if (pf_valid && pf_ready) begin
+        sent.push_back(todo.pop_front());
+      end
+      if (todo.size() != 0) begin
+        pf_valid <= 1'b1;
+        pf.stream <= STREAM_W'(1);
+        pf.seq <= SEQ_W'(seq);
+        pf.oldest <= 1'b1;
+        pf.tag <= todo[0];
+        pf.addr <= line_addr(todo[0]);
+      end else begin
+        pf_valid <= 1'b0;
+      end
+    end
+    cycles = int'(cycle - first);
+  endtask
+
+  task automatic rate_settle();
+    while (rate_reads.size() != 0 || fill_valid || mshr_busy[1]) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic void rate_report(input string what, input int cycles, input int decided,
+                                      input int done);
+    $display("%s: %s: %0d lookups answered (%0d PF_DONE) in %0d cycles, %0.3f per cycle",
+             test_name, what, decided, done, cycles, real'(decided) / real'(cycles));
+  endfunction
+
+  task automatic directed_rate();
+    line_tag_t walk_a[$];
+    line_tag_t walk_b[$];
+    line_tag_t walk_c[$];
+    real x_step;
+    int cycles;
+    int decided;
+    int done;
+    x_step = 128.0 * RATE_SCALE;
+    rate_footprint(16.0, 8.0, walk_a);
+    rate_footprint(16.0 + x_step, 8.0, walk_b);
+    rate_footprint(16.0 + 2.0 * x_step, 8.0, walk_c);
+    rrq_ready <= 1'b1;
+    rate_on = 1'b1;
+    @(posedge clk);
+
+    rate_walk(walk_a, 0, 1'b0, cycles, decided, done);
+    rate_settle();
+    rate_walk(walk_b, 1, 1'b0, cycles, decided, done);
+    rate_report("misses, lanes idle", cycles, decided, done);
+    rate_settle();
+    rate_walk(walk_b, 1, 1'b1, cycles, decided, done);
+    rate_report("hits, lanes idle", cycles, decided, done);
+
+    // block 0 executes while block 1 walks again, every line a hit
+    fork
+      rate_execute(16.0, 8.0);
+      begin
+        repeat (64) @(posedge clk);
+        rate_walk(walk_b, 1, 1'b1, cycles, decided, done);
+      end
+    join
+    rate_report("hits, lanes busy", cycles, decided, done);
+    // a prefetch waits at most two cycles for the lanes
+    check(3 * decided >= cycles, "prefetch lookups of a walk slower than one in three cycles");
+    check(rate_exec_cycles <= RATE_BEATS, $sformatf(
+          "lanes held back the window loader: %0d beats in %0d cycles", RATE_BEATS, rate_exec_cycles
+          ));
+    $display("%s: block 0: %0d beats in %0d cycles, %0d line reads, lane reads %0d %0d %0d %0d",
+             test_name, RATE_BEATS, rate_exec_cycles, rate_exec_lookups, rate_lane_busy[0],
+             rate_lane_busy[1], rate_lane_busy[2], rate_lane_busy[3]);
+
+    // block 0 retires, block 1 executes while block 2 walks
+    retired_seq[1] <= SEQ_W'(1);
+    repeat (4) @(posedge clk);
+    fork
+      rate_execute(16.0 + x_step, 8.0);
+      begin
+        repeat (64) @(posedge clk);
+        rate_walk(walk_c, 2, 1'b0, cycles, decided, done);
+      end
+    join
+    rate_report("misses, lanes busy", cycles, decided, done);
+    $display("%s: block 1: %0d beats in %0d cycles, %0d line reads", test_name, RATE_BEATS,
+             rate_exec_cycles, rate_exec_lookups);
+    check(rate_exec_cycles <= RATE_BEATS, $sformatf(
+          "lanes held back the window loader: %0d beats in %0d cycles", RATE_BEATS, rate_exec_cycles
+          ));
+    rate_settle();
+    rate_on = 1'b0;
+  endtask
+
+  // PREFETCH SHARE OF A PREVIEW BAND
+  // Sixteen blocks of one band at the product preview load, side by side,
+  // while the last luma row and the last chroma row of the band are not yet
+  // released. Block 0 is the oldest walk and stops at the first unreleased
+  // row. Each younger block then walks its released lines, stopping at its
+  // first refusal or, with skip set, going on past it. The lines placed by
+  // then are the share of the band present at the release. After the release
+  // each block in turn becomes the oldest walk with every block before it
+  // retired, and must be able to place all its remaining lines.
+  localparam int BAND_BLOCKS = 16;
+
+  function automatic int band_order(input line_tag_t t);
+    return (t.plane == PLANE_LUMA) ? 4 * int'(t.row) : 8 * int'(t.row) + 1;
+  endfunction
+
+  // Answer of the rules of Prefetch lookups before the release, when block 0
+  // is the oldest walk and every line placed so far is pinned.
+  function automatic pf_status_e band_expect(input set_pins_c pins[int], input line_tag_t t,
+                                             input int seq);
+    int key;
+    int unpinned;
+    int younger;
+    bit younger_room;
+    key = set_key(t);
+    unpinned = ways_k[1];
+    younger = 0;
+    if (pins.exists(key)) begin
+      unpinned -= pins[key].youngest.size();
+      foreach (pins[key].youngest[k]) begin
+        younger += (pins[key].youngest[k] > 0);
+      end
+    end
+    younger_room = (younger + 1 <= limit_l[1]);
+    if (pins.exists(key) && pins[key].youngest.exists(line_key(t))) begin
+      return ((seq == 0) || (pins[key].youngest[line_key(t)] > 0) || younger_room) ? PF_DONE :
+          PF_RETRY_WAY;
+    end
+    if (seq == 0) begin
+      return (unpinned >= 1) ? PF_DONE : PF_RETRY_WAY;
+    end
+    return ((unpinned - 1 >= foot_f[1]) && younger_room) ? PF_DONE : PF_RETRY_WAY;
+  endfunction
+
+  function automatic void band_pin(ref set_pins_c pins[int], input line_tag_t t, input int seq);
+    int key;
+    key = set_key(t);
+    if (!pins.exists(key)) begin
+      pins[key] = new();
+    end
+    if (!pins[key].youngest.exists(line_key(t)) || (pins[key].youngest[line_key(t)] < seq)) begin
+      pins[key].youngest[line_key(t)] = seq;
+    end
+  endfunction
+
+  task automatic band_lookup(input line_tag_t t, input int seq, input bit oldest,
+                             output pf_status_e status);
+    forever begin
+      send_lookup(1, t, seq, oldest, status);
+      if (status != PF_RETRY_MSHR) begin
+        break;
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  task automatic directed_band(input bit skip);
+    line_tag_t walk[BAND_BLOCKS][$];
+    bit done[BAND_BLOCKS][int];
+    int band_lines[int];
+    int younger_pins[int];
+    int luma_last;
+    int chroma_last;
+    set_pins_c pins[int];
+    int placed;
+    int total;
+    pf_status_e status;
+    luma_last   = 0;
+    chroma_last = 0;
+    for (int b = 0; b < BAND_BLOCKS; b++) begin
+      rate_footprint(16.0 + b * 128.0 * RATE_SCALE, 8.0, walk[b]);
+      walk[b].sort() with (band_order(item));
+      foreach (walk[b][i]) begin
+        band_lines[line_key(walk[b][i])] = 1;
+        if (walk[b][i].plane == PLANE_LUMA && int'(walk[b][i].row) > luma_last) begin
+          luma_last = int'(walk[b][i].row);
+        end
+        if (walk[b][i].plane == PLANE_CHROMA && int'(walk[b][i].row) > chroma_last) begin
+          chroma_last = int'(walk[b][i].row);
+        end
+      end
+    end
+    rrq_ready <= 1'b1;
+    rate_on = 1'b1;
+    @(posedge clk);
+
+    // walks before the release
+    for (int b = 0; b < BAND_BLOCKS; b++) begin
+      foreach (walk[b][i]) begin
+        line_tag_t t;
+        t = walk[b][i];
+        if ((t.plane == PLANE_LUMA) ? (int'(t.row) >= luma_last) : (int'(t.row) >= chroma_last)) begin
+          if (skip) begin
+            continue;
+          end
+          break;
+        end
+        band_lookup(t, b, b == 0, status);
+        check(status == band_expect(pins, t, b), $sformatf(
+              "block %0d row %0d before the release: status %s, expected %s",
+              b,
+              t.row,
+              status.name(),
+              band_expect(
+                  pins, t, b
+              ).name()
+              ));
+        if (status == PF_DONE) begin
+          done[b][line_key(t)] = 1'b1;
+          band_pin(pins, t, b);
+        end else if (!skip) begin
+          break;
+        end
+      end
+    end
+    placed = 0;
+    foreach (band_lines[k]) begin
+      for (int b = 0; b < BAND_BLOCKS; b++) begin
+        if (done[b].exists(k)) begin
+          placed++;
+          break;
+        end
+      end
+    end
+    // younger pins per set, by the youngest block that placed or hit each line
+    foreach (band_lines[k]) begin
+      for (int b = BAND_BLOCKS - 1; b >= 1; b--) begin
+        if (done[b].exists(k)) begin
+          int s;
+          s = set_key(line_tag_t'(k));
+          younger_pins[s] = younger_pins.exists(s) ? younger_pins[s] + 1 : 1;
+          break;
+        end
+      end
+    end
+    foreach (younger_pins[s]) begin
+      check(younger_pins[s] <= limit_l[1], $sformatf(
+            "set %0d holds %0d younger pins, limit %0d", s, younger_pins[s], limit_l[1]));
+    end
+    total = band_lines.size();
+    $display("%s: %0d of %0d band lines placed before the release (%0.1f%%)", test_name, placed,
+             total, 100.0 * real'(placed) / real'(total));
+
+    // after the release, oldest walk by oldest walk
+    for (int b = 0; b < BAND_BLOCKS; b++) begin
+      retired_seq[1] <= SEQ_W'(b);
+      repeat (4) @(posedge clk);
+      foreach (walk[b][i]) begin
+        if (!done[b].exists(line_key(walk[b][i]))) begin
+          band_lookup(walk[b][i], b, 1'b1, status);
+          check(status == PF_DONE, $sformatf(
+                "oldest block %0d row %0d after the release: status %s",
+                b,
+                walk[b][i].row,
+                status.name()
+                ));
+        end
+      end
+    end
+    rate_settle();
+    expect_hit(1, walk[BAND_BLOCKS-1][0]);
+    rate_on = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_kind)) begin
@@ -1303,6 +1822,10 @@ module tb_cache;
         set_stream(2, 8'b1100_0000, FMT_P010, SCALE_1_08, 12, 0, CLASS_BULK, 24, 5, 14);
         fill_lat_min = 60;
         fill_lat_max = 200;
+      end
+      "cache_band", "cache_band_skip", "cache_rate": begin
+        set_stream(1, 8'b0011_1111, FMT_P010, SCALE_1_52, 96, 48, CLASS_PREVIEW, 4, 1, 0);
+        set_stream(2, 8'b1100_0000, FMT_P010, SCALE_1_08, 64, 0, CLASS_BULK, 4, 1, 0);
       end
       "cache_review": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
@@ -1362,6 +1885,9 @@ module tb_cache;
 
     case (test_kind)
       "cache_review": directed_review();
+      "cache_rate": directed_rate();
+      "cache_band": directed_band(1'b0);
+      "cache_band_skip": directed_band(1'b1);
       "cache_reserve_abort": directed_reserve_abort();
       "cache_footprint": directed_footprint();
       "cache_reserve_handover": directed_reserve_handover();
