@@ -285,11 +285,12 @@ whose sequence number modulo 16 is ``k``, and ``o_mshr_busy[n]`` while stream
 an MSHR to an older block, shows by the cycle of its ``PF_DONE`` answer, and a
 fill clears its bit two cycles after it is written.
 
-The cache takes way masks, quotas, held reserves and ``i_retired_seq`` through a
-register, so a change reaches the pin rules one cycle later. The MSHR check of
-a decision is formed in the cycle before it, so a change of a quota or a held
-reserve reaches the MSHR rule two cycles later. A retirement seen a cycle late
-only keeps a pin live for that cycle.
+The cache takes way masks, quotas and ``i_retired_seq`` through a register, so
+a change reaches the pin rules one cycle later. The MSHR file registers each
+stream's unused reserve from ``i_reserve_held`` together with its count, and
+the MSHR check of a decision is formed in the cycle before it, so a change of a
+quota or a held reserve reaches the MSHR rule two cycles later. A retirement
+seen a cycle late only keeps a pin live for that cycle.
 
 Execute lookups
 ~~~~~~~~~~~~~~~

@@ -195,26 +195,35 @@ module kv_cache
 
   // STREAM SETTINGS AND WAYS
   kv_cache_ways u_ways (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_stream_cfg  (i_stream_cfg),
-      .i_frame       (i_frame),
-      .i_invalidate  (i_invalidate),
-      .i_retired_seq (i_retired_seq),
-      .i_reserve_held(i_reserve_held),
-      .o_mask        (stream_mask),
-      .o_retired     (stream_retired),
-      .o_footprint   (stream_footprint),
-      .o_limit       (stream_limit),
-      .o_quota       (stream_quota),
-      .o_reserve     (stream_reserve),
-      .o_inv_ways    (inv_ways),
-      .o_way_owned   (way_owned),
-      .o_way_claimed (way_claimed),
-      .o_way_owner   (way_owner),
-      .o_way_retired (way_retired),
-      .o_sweep_set   (sweep_set)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stream_cfg (i_stream_cfg),
+      .i_frame      (i_frame),
+      .i_invalidate (i_invalidate),
+      .i_retired_seq(i_retired_seq),
+      .o_mask       (stream_mask),
+      .o_retired    (stream_retired),
+      .o_footprint  (stream_footprint),
+      .o_limit      (stream_limit),
+      .o_quota      (stream_quota),
+      .o_inv_ways   (inv_ways),
+      .o_way_owned  (way_owned),
+      .o_way_claimed(way_claimed),
+      .o_way_owner  (way_owner),
+      .o_way_retired(way_retired),
+      .o_sweep_set  (sweep_set)
   );
+
+  // The MSHR reserve kept apart for a stream is the one the scheduler says it
+  // holds, not the one its active bank names, because an idle or waiting
+  // stream's bank can still name a reserve that was never granted or was
+  // already given up. The MSHR file registers the unused reserve itself, so
+  // it takes the held reserves straight from the port.
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stream_reserve[n] = i_reserve_held[n];
+    end
+  end
 
   // PREFETCH QUEUE
   kv_fifo #(
@@ -644,6 +653,18 @@ module kv_cache
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The scheduler grants reserves only while they fit in the MSHR file.
+  function automatic int reserve_sum();
+    int sum;
+    sum = 0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      sum += int'(i_reserve_held[n]);
+    end
+    return sum;
+  endfunction
+
+  a_reserve_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sum() <= NUM_MSHRS);
   a_rrq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_push_r |-> rrq_push_ready);
   a_fill_held :

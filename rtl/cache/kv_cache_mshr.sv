@@ -137,21 +137,43 @@ module kv_cache_mshr
   // The check for the decision of the next cycle is computed here for each
   // stream that the decision of this cycle may charge, because that decision
   // settles too late to feed the counts. Fills of this cycle are left out.
+  // The unused reserve of each stream is registered with its count, taking
+  // the reserve from the port, so the check starts from registers and sees a
+  // new reserve two cycles after the port does.
+  logic [SUM_W-1:0] unused_r [NUM_STREAMS];
+  logic [SUM_W-1:0] others   [NUM_STREAMS];
+  logic             room     [NUM_STREAMS];  // free count above the others' unused reserve
+  logic             room_one [NUM_STREAMS];  // the same with one MSHR fewer
+  logic             under    [NUM_STREAMS];  // under quota
+  logic             under_one[NUM_STREAMS];  // under quota after one more
+
+  function automatic logic [SUM_W-1:0] unused_of(input logic [MSHR_CNT_W-1:0] reserve,
+                                                 input logic [SUM_W-1:0] used);
+    return (SUM_W'(reserve) > used) ? SUM_W'(reserve) - used : '0;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        used_r[s] <= '0;
+        used_r[s]   <= '0;
+        unused_r[s] <= '0;
       end
       prev_alloc_r  <= 1'b0;
       prev_stream_r <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (i_alloc && (i_alloc_stream == STREAM_W'(s)) &&
-            !(i_free && (stream_r[i_free_idx] == STREAM_W'(s)))) begin
-          used_r[s] <= used_r[s] + 1'b1;
-        end else if (i_free && (stream_r[i_free_idx] == STREAM_W'(s)) &&
-                     !(i_alloc && (i_alloc_stream == STREAM_W'(s)))) begin
-          used_r[s] <= used_r[s] - 1'b1;
+        logic take;
+        logic give;
+        take = i_alloc && (i_alloc_stream == STREAM_W'(s));
+        give = i_free && (stream_r[i_free_idx] == STREAM_W'(s));
+        if (take && !give) begin
+          used_r[s]   <= used_r[s] + 1'b1;
+          unused_r[s] <= unused_of(i_reserve[s], used_r[s] + 1'b1);
+        end else if (give && !take) begin
+          used_r[s]   <= used_r[s] - 1'b1;
+          unused_r[s] <= unused_of(i_reserve[s], used_r[s] - 1'b1);
+        end else begin
+          unused_r[s] <= unused_of(i_reserve[s], used_r[s]);
         end
       end
       prev_alloc_r  <= i_alloc;
@@ -159,22 +181,31 @@ module kv_cache_mshr
     end
   end
 
+  // An allocation by stream a lowers a's unused reserve by one while it is
+  // not zero, so another stream's check either keeps the free count it had
+  // against the same sum or loses one MSHR of it.
   always_comb begin
-    logic [SUM_W-1:0] used  [NUM_STREAMS];
-    logic [SUM_W-1:0] unused[NUM_STREAMS];
-    logic [SUM_W-1:0] total;
-    logic [SUM_W-1:0] free;
-    for (int v = 0; v < VARIANTS; v++) begin
-      // variant 0: no allocation this cycle, variant 1 + s: one by stream s
-      total = '0;
-      free  = SUM_W'(free_cnt_r) - SUM_W'(v != 0);
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        used[s]   = used_r[s] + SUM_W'(v == s + 1);
-        unused[s] = (SUM_W'(i_reserve[s]) > used[s]) ? SUM_W'(i_reserve[s]) - used[s] : '0;
-        total     = total + unused[s];
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      others[s] = '0;
+      for (int m = 0; m < NUM_STREAMS; m++) begin
+        if (m != s) begin
+          others[s] = others[s] + unused_r[m];
+        end
       end
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        ok_nxt[v][s] = (used[s] < SUM_W'(i_quota[s])) && (free > (total - unused[s]));
+      room[s]      = SUM_W'(free_cnt_r) > others[s];
+      room_one[s]  = SUM_W'(free_cnt_r) > others[s] + 1'b1;
+      under[s]     = used_r[s] < SUM_W'(i_quota[s]);
+      under_one[s] = used_r[s] + 1'b1 < SUM_W'(i_quota[s]);
+    end
+
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      ok_nxt[0][s] = under[s] && room[s];
+      for (int a = 0; a < NUM_STREAMS; a++) begin
+        if (a == s) begin
+          ok_nxt[a+1][s] = under_one[s] && room_one[s];
+        end else begin
+          ok_nxt[a+1][s] = under[s] && ((unused_r[a] != '0) ? room[s] : room_one[s]);
+        end
       end
     end
   end
@@ -273,15 +304,17 @@ module kv_cache_mshr
   a_counts_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_match());
 
-  // The check of a decision is formed in the cycle before it, from the
-  // reserves of that cycle, so a reserve that changes meanwhile counts from the
-  // next decision on. The sums are signals, so the assertion samples them with
-  // the counts of the decision cycle.
+  // The check of a decision uses the reserves that the port had two cycles
+  // before it, so a reserve that changes meanwhile counts from a later
+  // decision on. The sums are signals, so the assertion samples them with the
+  // counts of the decision cycle.
+  logic [MSHR_CNT_W-1:0] reserve_seen_r[NUM_STREAMS];
   logic [MSHR_CNT_W-1:0] reserve_prev_r[NUM_STREAMS];
   logic [     SUM_W-1:0] others_unused [NUM_STREAMS];
 
   always_ff @(posedge i_clk) begin
-    reserve_prev_r <= i_reserve;
+    reserve_seen_r <= i_reserve;
+    reserve_prev_r <= reserve_seen_r;
   end
 
   always_comb begin

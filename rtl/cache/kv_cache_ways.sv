@@ -3,13 +3,12 @@ module kv_cache_ways
   import kv_pkg::*;
   import kv_cache_pkg::*;
 (
-    input logic                                          i_clk,
-    input logic                                          i_rst_n,
-    input stream_cfg_t                                   i_stream_cfg  [NUM_STREAMS],
-    input frame_t                                        i_frame       [NUM_STREAMS],
-    input logic                                          i_invalidate  [NUM_STREAMS],
-    input logic        [      SEQ_W-1:0]                 i_retired_seq [NUM_STREAMS],
-    input logic        [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] i_reserve_held,
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input stream_cfg_t             i_stream_cfg [NUM_STREAMS],
+    input frame_t                  i_frame      [NUM_STREAMS],
+    input logic                    i_invalidate [NUM_STREAMS],
+    input logic        [SEQ_W-1:0] i_retired_seq[NUM_STREAMS],
 
     // registered settings of each stream
     output logic [CACHE_WAYS-1:0] o_mask     [NUM_STREAMS],
@@ -17,7 +16,6 @@ module kv_cache_ways
     output logic [       F_W-1:0] o_footprint[NUM_STREAMS],
     output logic [ WAY_CNT_W-1:0] o_limit    [NUM_STREAMS],  // younger pins allowed per set
     output logic [MSHR_CNT_W-1:0] o_quota    [NUM_STREAMS],
-    output logic [MSHR_CNT_W-1:0] o_reserve  [NUM_STREAMS],
 
     // ways
     output logic [CACHE_WAYS-1:0]            o_inv_ways,                 // emptied in this cycle
@@ -37,7 +35,6 @@ module kv_cache_ways
   logic [       F_W-1:0] footprint_r [NUM_STREAMS];
   logic [ WAY_CNT_W-1:0] limit_r     [NUM_STREAMS];
   logic [MSHR_CNT_W-1:0] quota_r     [NUM_STREAMS];
-  logic [MSHR_CNT_W-1:0] reserve_r   [NUM_STREAMS];
   logic [CACHE_WAYS-1:0] way_taken_r;
   logic [  STREAM_W-1:0] way_taker_r [ CACHE_WAYS];
   logic [CACHE_WAYS-1:0] way_named_r;
@@ -47,10 +44,7 @@ module kv_cache_ways
 
   // STREAM SETTINGS
   // Settings and retirement are taken through a register; a retirement seen a
-  // cycle late only keeps a pin live for that cycle. The MSHR reserve kept
-  // apart for a stream is the one the scheduler says it holds, not the one its
-  // active bank names, because an idle or waiting stream's bank can still name
-  // a reserve that was never granted or was already given up.
+  // cycle late only keeps a pin live for that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -63,7 +57,6 @@ module kv_cache_ways
         footprint_r[n] <= F_W'(1);
         limit_r[n]     <= '0;
         quota_r[n]     <= '0;
-        reserve_r[n]   <= '0;
       end
       way_taken_r <= '0;
       way_named_r <= '0;
@@ -86,7 +79,6 @@ module kv_cache_ways
         footprint_r[n] <= footprint;
         limit_r[n]     <= (ways > WAY_CNT_W'(footprint)) ? ways - WAY_CNT_W'(footprint) : '0;
         quota_r[n]     <= i_stream_cfg[n].mshr_quota;
-        reserve_r[n]   <= i_reserve_held[n];
       end
       // A way changes holder only at a frame begin, so its owner is the stream
       // whose invalidation cleared it last. Active banks can name a way twice
@@ -142,7 +134,6 @@ module kv_cache_ways
   assign o_footprint = footprint_r;
   assign o_limit     = limit_r;
   assign o_quota     = quota_r;
-  assign o_reserve   = reserve_r;
   assign o_way_owner = way_owner;
   assign o_sweep_set = sweep_set_r;
 
@@ -176,20 +167,8 @@ module kv_cache_ways
     return 1'b1;
   endfunction
 
-  // The scheduler grants reserves only while they fit in the MSHR file.
-  function automatic int reserve_sum();
-    int sum;
-    sum = 0;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      sum += int'(i_reserve_held[n]);
-    end
-    return sum;
-  endfunction
-
   a_way_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_exclusive());
-  a_reserve_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sum() <= NUM_MSHRS);
 `endif
 
 endmodule
