@@ -79,6 +79,7 @@ module kv_cache
   logic        [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
   logic                                              pf_q_valid;
   pf_req_t                                           pf_q;
+  logic                                              pf_clear;
   logic                                              pf_issue;
   logic        [              BANK_W-1:0]            pf_bank;
   logic        [               SET_W-1:0]            pf_set;
@@ -254,9 +255,11 @@ module kv_cache
   // decision, so a prefetch waits while one of the same set is being classified
   // or decided. Lookups of a row alternate between two banks and never meet
   // one set, so this costs a walk nothing.
-  assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank]
+  // Only the lane term comes from the ports, so it is applied last.
+  assign pf_clear = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank]
                  && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank) && (pf_s1_set_r == pf_set))
                  && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank) && (pf_d2_set_r == pf_set));
+  assign pf_issue = pf_clear && !lane_bank[pf_bank];
 
   always_comb begin
     lane_block_nxt = '0;
@@ -283,7 +286,8 @@ module kv_cache
   // TAG READ
   always_comb begin
     for (int b = 0; b < CACHE_BANKS; b++) begin
-      lk_valid[b]  = lane_bank[b] || (pf_issue && (pf_bank == BANK_W'(b)));
+      // a lane that takes the bank reads it in any case
+      lk_valid[b]  = lane_bank[b] || (pf_clear && (pf_bank == BANK_W'(b)));
       lk_set[b]    = pf_set;
       lk_tag[b]    = pf_q.tag;
       lk_stream[b] = pf_q.stream;
@@ -302,7 +306,7 @@ module kv_cache
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         s1_stream_r[b] <= '0;
-      end else if (lk_valid[b]) begin
+      end else begin
         s1_stream_r[b] <= lk_stream[b];
       end
     end
@@ -563,7 +567,8 @@ module kv_cache
   end
 
   always_ff @(posedge i_clk) begin
-    if (pf_issue) begin
+    // Loaded whenever the head may issue; pf_s1_valid_r says whether it did.
+    if (pf_clear) begin
       pf_s1_r      <= pf_q;
       pf_s1_bank_r <= pf_bank;
       pf_s1_set_r  <= pf_set;

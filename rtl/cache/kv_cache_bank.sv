@@ -81,22 +81,20 @@ module kv_cache_bank
       .o_rdata(tag_rdata)
   );
 
+  // The set and tag are taken in every cycle, so the late lookup valid does
+  // not enable them; they are used only while s1_busy_r is set.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_set_r  <= '0;
       s1_busy_r <= 1'b0;
     end else begin
       s1_busy_r <= i_lk_valid;
-      if (i_lk_valid) begin
-        s1_set_r <= i_lk_set;
-      end
+      s1_set_r  <= i_lk_set;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_lk_valid) begin
-      s1_tag_r <= i_lk_tag;
-    end
+    s1_tag_r <= i_lk_tag;
   end
 
   // DECISION STAGE READ
@@ -209,9 +207,17 @@ module kv_cache_bank
   a_alloc_free_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd_valid && i_upd_alloc |-> !pending_r[i_upd_set][i_upd_way]);
+  function automatic logic pending_valid();
+    for (int s = 0; s < SETS_PER_BANK; s++) begin
+      if ((pending_r[s] & ~valid_r[s]) != '0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   a_pending_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pending_r[s1_set_r] & ~valid_r[s1_set_r]) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_valid());
 `endif
 
 endmodule
