@@ -121,12 +121,13 @@ module tb_cache;
   class block_c;
     int        stream;
     int        seq;
-    line_tag_t lines      [$];
-    int        todo       [$];
+    line_tag_t lines                                                [$];
+    int        todo                                                 [$];
     int        in_flight;
     int        done_cnt;
     bit        walk_done;
     int        hold_until;
+    longint    done_at[int];  // cycle of each line's PF_DONE answer
   endclass
 
   int     ways_k      [NUM_STREAMS];
@@ -152,6 +153,7 @@ module tb_cache;
 
   // lines whose last fill was an error, by stream: line key -> cycle of the fill
   longint    poisoned          [NUM_STREAMS] [int];
+  longint    error_at          [NUM_STREAMS] [int];  // last error fill of each line
   bit        had_error         [NUM_STREAMS];
   int        poison_misses = 0;
 
@@ -345,6 +347,7 @@ module tb_cache;
       PF_DONE: begin
         rsp_done++;
         e.blk.done_cnt++;
+        e.blk.done_at[lk] = cycle;
         if (poisoned[n].exists(lk) && (poisoned[n][lk] == decided)) begin
           // decided in the cycle of an error fill of the line, which empties it
         end else if (sp.youngest.exists(lk)) begin
@@ -445,6 +448,7 @@ module tb_cache;
     lk = line_key(r.tag);
     if (r.error) begin
       poisoned[r.stream][lk] = cycle;
+      error_at[r.stream][lk] = cycle;
       had_error[r.stream] = 1'b1;
       sp = pins_of(r.stream, set_key(r.tag));
       if (sp.youngest.exists(lk)) begin
@@ -601,6 +605,25 @@ module tb_cache;
     end
   endfunction
 
+  // A miss is excused for a line whose last fill was an error, and for a line
+  // that had an error fill after the executing block's own lookup: that fill
+  // emptied the line and dropped the block's pin, so a later good fill for
+  // another block does not keep the line for this one.
+  function automatic bit miss_excused(input line_tag_t t);
+    int n;
+    int lk;
+    n  = exec_blk.stream;
+    lk = line_key(t);
+    if (poisoned[n].exists(lk)) begin
+      return 1'b1;
+    end
+    return error_at[n].exists(
+        lk
+    ) && exec_blk.done_at.exists(
+        lk
+    ) && (error_at[n][lk] + 4 >= exec_blk.done_at[lk]);
+  endfunction
+
   // CYCLE LOOP
   bit traffic_on = 1'b0;
   bit done_flag = 1'b0;
@@ -724,7 +747,7 @@ module tb_cache;
             check(cycle == x.take_cycle + EX_LAT, $sformatf(
                   "lane %0d answer after %0d cycles", i, cycle - x.take_cycle));
             check(ex_rsp[i].id == x.id, $sformatf("lane %0d answer id", i));
-            if (poisoned[exec_blk.stream].exists(line_key(x.tag)) && ex_rsp[i].miss) begin
+            if (miss_excused(x.tag) && ex_rsp[i].miss) begin
               poison_misses++;
             end else begin
               check(!ex_rsp[i].miss, $sformatf("lane %0d missed line %h", i, line_addr(x.tag)));
@@ -794,6 +817,7 @@ module tb_cache;
     exec_left = 0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       poisoned[n].delete();
+      error_at[n].delete();
       had_error[n] = 1'b0;
       for (int k = 0; k < 16; k++) begin
         retired_hist[n][k] = 0;
@@ -1689,7 +1713,91 @@ module tb_cache;
     end
   endtask
 
-  task automatic directed_band(input bit skip);
+  // After the release_cycle, paced by execution: the blocks are walked in order,
+  // each as the oldest walk once the walk before it is done, and each block
+  // executes on the lanes once its walk is done, its fills are in and the
+  // block before it has retired. A refused line is offered again after the
+  // rest of the walk.
+  bit band_walked[BAND_BLOCKS];
+
+  task automatic band_paced(input line_tag_t walk[BAND_BLOCKS][$],
+                            input bit done[BAND_BLOCKS][int]);
+    longint release_cycle;
+    longint last_done;
+    longint last_retire;
+    int refused_way;
+    int refused_mshr;
+    release_cycle = cycle;
+    last_done = cycle;
+    refused_way = 0;
+    refused_mshr = 0;
+    foreach (band_walked[b]) begin
+      band_walked[b] = 1'b0;
+    end
+    fork
+      for (int b = 0; b < BAND_BLOCKS; b++) begin
+        line_tag_t todo[$];
+        line_tag_t sent[$];
+        for (int i = 0; i < walk[b].size(); i++) begin
+          if (!done[b].exists(line_key(walk[b][i]))) begin
+            todo.push_back(walk[b][i]);
+          end
+        end
+        while (todo.size() != 0 || sent.size() != 0 || pf_valid) begin
+          @(posedge clk);
+          if (pf_rsp_valid) begin
+            line_tag_t t;
+            t = sent.pop_front();
+            check(pf_rsp.tag == t && pf_rsp.seq == SEQ_W'(b), "prefetch answer out of order");
+            if (pf_rsp.status == PF_DONE) begin
+              last_done = cycle;
+            end else begin
+              check(pf_rsp.status != PF_FOOTPRINT, $sformatf(
+                    "oldest block %0d row %0d after the release_cycle: PF_FOOTPRINT", b, t.row));
+              if (pf_rsp.status == PF_RETRY_WAY) begin
+                refused_way++;
+              end else begin
+                refused_mshr++;
+              end
+              todo.push_back(t);
+            end
+          end
+          if (pf_valid && pf_ready) begin
+            sent.push_back(todo.pop_front());
+          end
+          if (todo.size() != 0 && !(pf_valid && !pf_ready && sent.size() > 8)) begin
+            pf_valid <= 1'b1;
+            pf.stream <= STREAM_W'(1);
+            pf.seq <= SEQ_W'(b);
+            pf.oldest <= 1'b1;
+            pf.tag <= todo[0];
+            pf.addr <= line_addr(todo[0]);
+          end else begin
+            pf_valid <= 1'b0;
+          end
+        end
+        band_walked[b] = 1'b1;
+      end
+      for (int b = 0; b < BAND_BLOCKS; b++) begin
+        wait (band_walked[b]);
+        repeat (2) @(posedge clk);
+        while (fill_busy[1][b%LOOKAHEAD]) begin
+          @(posedge clk);
+        end
+        rate_execute(16.0 + b * 128.0 * RATE_SCALE, 8.0);
+        check(rate_exec_cycles <= RATE_BEATS, $sformatf(
+              "block %0d: %0d beats in %0d cycles", b, RATE_BEATS, rate_exec_cycles));
+        retired_seq[1] <= SEQ_W'(b + 1);
+        last_retire = cycle;
+      end
+    join
+    $display(
+        "%s: after the release, last line placed at %0d cycles, last block retired at %0d cycles, %0d way and %0d MSHR refusals",
+        test_name, last_done - release_cycle, last_retire - release_cycle, refused_way,
+        refused_mshr);
+  endtask
+
+  task automatic directed_band(input bit skip, input bit paced);
     line_tag_t walk[BAND_BLOCKS][$];
     bit done[BAND_BLOCKS][int];
     int band_lines[int];
@@ -1705,7 +1813,7 @@ module tb_cache;
     for (int b = 0; b < BAND_BLOCKS; b++) begin
       rate_footprint(16.0 + b * 128.0 * RATE_SCALE, 8.0, walk[b]);
       walk[b].sort() with (band_order(item));
-      foreach (walk[b][i]) begin
+      for (int i = 0; i < walk[b].size(); i++) begin
         band_lines[line_key(walk[b][i])] = 1;
         if (walk[b][i].plane == PLANE_LUMA && int'(walk[b][i].row) > luma_last) begin
           luma_last = int'(walk[b][i].row);
@@ -1721,7 +1829,7 @@ module tb_cache;
 
     // walks before the release
     for (int b = 0; b < BAND_BLOCKS; b++) begin
-      foreach (walk[b][i]) begin
+      for (int i = 0; i < walk[b].size(); i++) begin
         line_tag_t t;
         t = walk[b][i];
         if ((t.plane == PLANE_LUMA) ? (int'(t.row) >= luma_last) : (int'(t.row) >= chroma_last)) begin
@@ -1776,19 +1884,23 @@ module tb_cache;
     $display("%s: %0d of %0d band lines placed before the release (%0.1f%%)", test_name, placed,
              total, 100.0 * real'(placed) / real'(total));
 
-    // after the release, oldest walk by oldest walk
-    for (int b = 0; b < BAND_BLOCKS; b++) begin
-      retired_seq[1] <= SEQ_W'(b);
-      repeat (4) @(posedge clk);
-      foreach (walk[b][i]) begin
-        if (!done[b].exists(line_key(walk[b][i]))) begin
-          band_lookup(walk[b][i], b, 1'b1, status);
-          check(status == PF_DONE, $sformatf(
-                "oldest block %0d row %0d after the release: status %s",
-                b,
-                walk[b][i].row,
-                status.name()
-                ));
+    if (paced) begin
+      band_paced(walk, done);
+    end else begin
+      // after the release, oldest walk by oldest walk
+      for (int b = 0; b < BAND_BLOCKS; b++) begin
+        retired_seq[1] <= SEQ_W'(b);
+        repeat (4) @(posedge clk);
+        for (int i = 0; i < walk[b].size(); i++) begin
+          if (!done[b].exists(line_key(walk[b][i]))) begin
+            band_lookup(walk[b][i], b, 1'b1, status);
+            check(status == PF_DONE, $sformatf(
+                  "oldest block %0d row %0d after the release: status %s",
+                  b,
+                  walk[b][i].row,
+                  status.name()
+                  ));
+          end
         end
       end
     end
@@ -1823,7 +1935,7 @@ module tb_cache;
         fill_lat_min = 60;
         fill_lat_max = 200;
       end
-      "cache_band", "cache_band_skip", "cache_rate": begin
+      "cache_band", "cache_band_skip", "cache_band_paced", "cache_rate": begin
         set_stream(1, 8'b0011_1111, FMT_P010, SCALE_1_52, 96, 48, CLASS_PREVIEW, 4, 1, 0);
         set_stream(2, 8'b1100_0000, FMT_P010, SCALE_1_08, 64, 0, CLASS_BULK, 4, 1, 0);
       end
@@ -1886,8 +1998,9 @@ module tb_cache;
     case (test_kind)
       "cache_review": directed_review();
       "cache_rate": directed_rate();
-      "cache_band": directed_band(1'b0);
-      "cache_band_skip": directed_band(1'b1);
+      "cache_band": directed_band(1'b0, 1'b0);
+      "cache_band_skip": directed_band(1'b1, 1'b0);
+      "cache_band_paced": directed_band(1'b0, 1'b1);
       "cache_reserve_abort": directed_reserve_abort();
       "cache_footprint": directed_footprint();
       "cache_reserve_handover": directed_reserve_handover();
