@@ -23,6 +23,8 @@ module tb_planner;
   int                          freeze;
   int                          fp_err_pm;
   int                          fall_at;
+  bit                          product;
+  int                          noise;
 
   // DUT PORTS
   logic                        clk;
@@ -174,12 +176,25 @@ module tb_planner;
       if (src_h[n] < 32) src_h[n] = 32;
       bps[n] = $urandom_range(1, 2);
       bicubic[n] = $urandom_range(1);
+
+      // the product viewfinder: 2048x1536 from a 4608x2592 P010 source with a
+      // 10% margin, which sets the scale by the source height
+      if (product) begin
+        out_w[n]   = 2048;
+        out_h[n]   = 1536;
+        src_w[n]   = 4608;
+        src_h[n]   = 2592;
+        scale_y    = 0.9 * 2592.0 / 1536.0;
+        scale_x    = scale_y;
+        bps[n]     = 2;
+        bicubic[n] = 1'b1;
+      end
       stream_cfg[n].enable = active[n];
       stream_cfg[n].source = SOURCE_W'(n % 2);
       stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
       stream_cfg[n].out_h = OUT_DIM_W'(out_h[n]);
       stream_cfg[n].interp = bicubic[n] ? INTERP_BICUBIC : INTERP_BILINEAR;
-      stream_cfg[n].cls = ($urandom_range(1) == 1) ? CLASS_PREVIEW : CLASS_BULK;
+      stream_cfg[n].cls = ($urandom_range(1) == 1 || product) ? CLASS_PREVIEW : CLASS_BULK;
       frame[n].running = 1'b1;
       frame[n].src.width = SRC_X_W'(src_w[n]);
       frame[n].src.height = SRC_Y_W'(src_h[n]);
@@ -196,6 +211,10 @@ module tb_planner;
       sin_a = $sin(angle);
       shift_x = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_w[n];
       shift_y = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_h[n];
+      if (product) begin
+        shift_x = (($urandom_range(1000) / 1000.0) - 0.5) * 100.0;
+        shift_y = (($urandom_range(1000) / 1000.0) - 0.5) * 100.0;
+      end
       for (int i = 0; i < MESH_VTX_X; i++) begin
         for (int j = 0; j < MESH_VTX_Y; j++) begin
           real px, py, sx, sy;
@@ -203,14 +222,19 @@ module tb_planner;
           py = (j * cell_h_of(n) - out_h[n] / 2.0) * scale_y;
           sx = cos_a * px - sin_a * py + src_w[n] / 2.0 + shift_x;
           sy = sin_a * px + cos_a * py + src_h[n] / 2.0 + shift_y;
-          vx[n][i][j] = int'(sx * 256.0) + $urandom_range(512) - 256;
-          vy[n][i][j] = int'(sy * 256.0) + $urandom_range(512) - 256;
+          vx[n][i][j] = int'(sx * 256.0);
+          vy[n][i][j] = int'(sy * 256.0);
+          if (noise > 0) begin
+            vx[n][i][j] += $urandom_range(2 * noise) - noise;
+            vy[n][i][j] += $urandom_range(2 * noise) - noise;
+          end
         end
       end
-      $display("%s: stream %0d %s out %0dx%0d src %0dx%0d %s %s %s", test_name, n,
-               active[n] ? "on" : "off", out_w[n], out_h[n], src_w[n], src_h[n],
+      $display("%s: stream %0d %s out %0dx%0d src %0dx%0d %s %s %s roll %.3f deg scale %.4f", test_name,
+               n, active[n] ? "on" : "off", out_w[n], out_h[n], src_w[n], src_h[n],
                (bps[n] == 2) ? "P010" : "NV12", bicubic[n] ? "bicubic" : "bilinear",
-               (stream_cfg[n].cls == CLASS_PREVIEW) ? "PREVIEW" : "BULK");
+               (stream_cfg[n].cls == CLASS_PREVIEW) ? "PREVIEW" : "BULK",
+               angle * 180.0 / 3.14159265, scale_y);
     end
   endtask
 
@@ -778,6 +802,7 @@ module tb_planner;
           check(missing == 0, $sformatf("block %0d of stream %0d covers its pixels", idx, n));
           needed_total += need.size();
           planned_total += done_lines[n][idx].size();
+          measure_reach(walk_done, need, done_lines[n][idx]);
         end
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -805,6 +830,86 @@ module tb_planner;
       end
     end
   end
+
+  // BOX REACH
+  // How far the rows looked up for a block reach past the highest row that a
+  // tap of the block reads, per plane and as released rows of the gate.
+  localparam int REACH_BINS = 8;
+  int reach_luma  [REACH_BINS];
+  int reach_chroma[REACH_BINS];
+  int reach_gate  [REACH_BINS];
+  int band_need   [NUM_STREAMS][int];  // released rows the taps of a band need
+  int band_gate   [NUM_STREAMS][int];  // released rows the looked-up rows of a band need
+  int band_blocks [NUM_STREAMS][int];
+  int reach_blocks;
+
+  function automatic int top_row(ref bit lines[int unsigned], input int plane);
+    int top = -1;
+    foreach (lines[key]) begin
+      if (int'(key >> 30) == plane && int'((key >> 8) & 16'h3fff) > top) begin
+        top = int'((key >> 8) & 16'h3fff);
+      end
+    end
+    return top;
+  endfunction
+
+  function automatic int bin_of(int over);
+    return (over < 0) ? 0 : (over >= REACH_BINS - 1) ? REACH_BINS - 1 : over;
+  endfunction
+
+  task automatic measure_reach(input block_t b, ref bit need[int unsigned],
+                               ref bit looked[int unsigned]);
+    int n = b.stream;
+    int need_luma = top_row(need, 0);
+    int need_chroma = top_row(need, 1);
+    int got_luma = top_row(looked, 0);
+    int got_chroma = top_row(looked, 1);
+    int need_gate = (need_luma + 1 > 2 * need_chroma + 2) ? need_luma + 1 : 2 * need_chroma + 2;
+    int got_gate = (got_luma + 1 > 2 * got_chroma + 2) ? got_luma + 1 : 2 * got_chroma + 2;
+    check(got_luma >= need_luma && got_chroma >= need_chroma && got_gate >= need_gate,
+          $sformatf("stream %0d block (%0d,%0d) box below its taps", n, b.bx, b.by));
+    reach_blocks++;
+    reach_luma[bin_of(got_luma - need_luma)]++;
+    reach_chroma[bin_of(got_chroma - need_chroma)]++;
+    reach_gate[bin_of(got_gate - need_gate)]++;
+    if (!band_need[n].exists(b.by)) begin
+      band_need[n][b.by]   = 0;
+      band_gate[n][b.by]   = 0;
+      band_blocks[n][b.by] = 0;
+    end
+    if (need_gate > band_need[n][b.by]) band_need[n][b.by] = need_gate;
+    if (got_gate > band_gate[n][b.by]) band_gate[n][b.by] = got_gate;
+    band_blocks[n][b.by]++;
+  endtask
+
+  function automatic string histogram(int counts[REACH_BINS]);
+    string text = "";
+    for (int k = 0; k < REACH_BINS; k++) begin
+      if (counts[k] > 0) begin
+        text = {text, $sformatf(" %0d%s:%0d", k, (k == REACH_BINS - 1) ? "+" : "", counts[k])};
+      end
+    end
+    return text;
+  endfunction
+
+  task automatic report_reach();
+    int bands = 0;
+    int bands_over = 0;
+    int worst = 0;
+    foreach (band_blocks[n, by]) begin
+      if (band_blocks[n][by] == blocks_across(n)) begin
+        bands++;
+        if (band_gate[n][by] > band_need[n][by]) bands_over++;
+        if (band_gate[n][by] - band_need[n][by] > worst) worst = band_gate[n][by] - band_need[n][by];
+      end
+    end
+    $display("%s: rows past the highest tap over %0d blocks, luma%s, chroma%s", test_name,
+             reach_blocks, histogram(reach_luma), histogram(reach_chroma));
+    $display("%s: gate past the taps' need in released rows, blocks%s", test_name,
+             histogram(reach_gate));
+    $display("%s: %0d of %0d whole bands gated later than their taps need, worst by %0d rows",
+             test_name, bands_over, bands, worst);
+  endtask
 
   // ROW WAIT
   int row_wait_cycles;
@@ -839,6 +944,8 @@ module tb_planner;
     if (!$value$plusargs("FREEZE=%d", freeze)) freeze = 0;
     if (!$value$plusargs("FP_ERR=%d", fp_err_pm)) fp_err_pm = 0;
     if (!$value$plusargs("FALL_AT=%d", fall_at)) fall_at = 0;
+    if (!$value$plusargs("NOISE=%d", noise)) noise = 256;
+    product = $test$plusargs("PRODUCT");
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -925,6 +1032,7 @@ module tb_planner;
         "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
         row_wait_cycles, fp_pulses, now);
+    report_reach();
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) begin
       $fatal(1, "%s failed", test_name);
