@@ -332,8 +332,8 @@ because its next row is not released.
 Footprints are computed by a separate engine, one block at a time, in order
 within a stream. It serves the stream whose oldest block without a footprint
 has its vertex rows stored, PREVIEW first. A block takes about 30 cycles of
-set-up and mesh reads, one cycle for every point and about 12 cycles to
-finish, so between 50 and 110 cycles. When the vertex rows of that block are
+set-up and mesh reads, one cycle for every point and about 14 cycles to
+finish, so between 50 and 115 cycles. When the vertex rows of that block are
 not stored yet, the stream is passed over until ``i_mesh_rows[n]`` reaches the
 count it needs.
 

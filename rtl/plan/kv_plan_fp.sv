@@ -333,7 +333,7 @@ module kv_plan_fp
     end
   end
 
-  // STAGES 2 TO 10
+  // STAGES 2 TO 12
   logic          pt_valid;
   logic          pt_first;
   logic          pt_last;
