@@ -209,29 +209,66 @@ or below, where the weight is zero. That value equals the limit of the cell on
 the other side, so one point serves both pieces.
 
 At each point ``(u, v)`` the planner evaluates two coordinates in the luma
-plane with ``i``, ``ax``, ``j`` and ``ay`` of that point. The luma coordinate
-uses ``wy`` as in Coordinate interpolation. The chroma coordinate uses the
-chroma ``wy`` of Chroma siting at ``v_s`` and ``v_e`` and ``wy = 0`` at a cell
-row boundary, and is then converted to the chroma plane. Chroma pairs sit on
-even ``u``, between ``u_s`` and ``u_e``, and on positions ``v + 0.5`` between
-the first and last row, so the same corners bound them.
+plane. The luma coordinate uses ``i``, ``ax``, ``j`` and ``ay`` of the point and
+``wy`` as in Coordinate interpolation, so every luma point is a pixel of the
+block.
+
+The chroma coordinate is evaluated at the chroma pairs in the corners of the
+pieces. Pairs sit on even ``u`` and even ``v``, at the sited position
+``v + 0.5``. Because ``out_w`` is a multiple of 4 and ``out_h`` is even, the
+last column ``u_e`` of a strip and the last row ``v_e`` of a block are odd, and
+the last pairs lie one pixel before them. The chroma coordinate therefore uses
+the ``i``, ``j`` and vertices of the point with the offsets and weights below,
+and is then converted to the chroma plane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - point
+     - chroma offset or weight
+   * - column ``u_e``
+     - ``ax - 1``, or ``ax`` when ``ax = 0``
+   * - any other column
+     - ``ax``
+   * - row ``v_s``
+     - chroma ``wy`` of Chroma siting for ``ay``
+   * - cell row boundary
+     - ``wy = 0``
+   * - row ``v_e``
+     - chroma ``wy`` for ``ay - 1``, or ``wy = 0`` when ``ay = 0``
+
+An offset of zero at ``u_e`` or ``v_e`` means that the point is the first pixel
+of a cell and the last pair lies in the cell before, which needs an odd cell
+size. The weight of zero then gives the boundary value, which bounds that
+cell.
 
 Box growth and clamping
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 For each strip and plane the planner takes the smallest and largest coordinate
 over the points, ``x_min`` to ``x_max`` and ``y_min`` to ``y_max`` (raw values
-with 8 fraction bits). A pixel coordinate is rounded once more than a corner
-coordinate, so it can lie up to one LSB outside the corners' range. The tap
-range on each axis is
+with 8 fraction bits). The tap range on each axis is
 
 .. code-block:: text
 
-   lo = ((c_min - 1 + 2) >>> 8) - A
-   hi = ((c_max + 1 + 2) >>> 8) + B
+   lo = ((c_min + 2) >>> 8) - A
+   hi = ((c_max + 2) >>> 8) + B
 
 with ``A = 1``, ``B = 2`` for bicubic and ``A = 0``, ``B = 1`` for bilinear, and
-``(c + 2) >>> 8`` being the tap origin ``i0`` of Resampling. Both ends are then
+``(c + 2) >>> 8`` being the tap origin ``i0`` of Resampling.
+
+The range needs no rounding allowance. Within a piece the weights of every
+pixel or pair lie between the weights of its corners, and the exact sum of
+Coordinate interpolation is bilinear in ``wx`` and ``wy``, so it takes its
+extremes at the corners. A pixel is rounded exactly like a corner, and the
+rounding, the conversion to the chroma plane and the tap origin never
+decrease, so every tap lies between ``lo`` and ``hi``. The box ends at the
+highest row and column that a tap reaches whenever its extreme corner is a
+pixel or a pair. That always holds for luma, and for chroma unless the extreme
+corner is a cell boundary that falls between pairs.
+
+Both ends are then
 clamped to the plane, ``0`` to ``N - 1``, separately. For luma ``N`` is the
 source width or height, and for chroma half of it. A box entirely outside the
 source collapses onto the edge row or column, which is where edge replication

@@ -16,6 +16,8 @@ module kv_plan_corner
     input vertex_t               i_vtx    [2][2],  // [column][row]
     input logic    [  OFS_W-1:0] i_ax,
     input logic    [  OFS_W-1:0] i_ay,
+    input logic    [  OFS_W-1:0] i_cax,            // chroma offsets
+    input logic    [  OFS_W-1:0] i_cay,
     input logic                  i_czero,
     input logic    [RECIP_W-1:0] i_recip_x,
     input logic    [RECIP_W-1:0] i_recip_y,
@@ -59,8 +61,8 @@ module kv_plan_corner
   logic        [         1:0] q2_strip_r;
   logic signed [ COORD_W-1:0] q2_base_r  [2]             [2];  // [column][coordinate]
   logic signed [   COORD_W:0] q2_diff_r  [2]             [2];
-  logic        [WEIGHT_W-1:0] q2_wx_r;
-  logic        [WEIGHT_W-1:0] q2_wy_r    [2];  // [plane]
+  logic        [WEIGHT_W-1:0] q2_wx_r    [2];  // [plane]
+  logic        [WEIGHT_W-1:0] q2_wy_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,9 +77,10 @@ module kv_plan_corner
     q2_last_r  <= i_last;
     q2_end_r   <= i_end;
     q2_strip_r <= i_strip;
-    q2_wx_r    <= weight(i_ax, i_recip_x);
+    q2_wx_r[0] <= weight(i_ax, i_recip_x);
+    q2_wx_r[1] <= weight(i_cax, i_recip_x);
     q2_wy_r[0] <= weight(i_ay, i_recip_y);
-    q2_wy_r[1] <= i_czero ? '0 : weight_half(i_ay, i_recip_y);
+    q2_wy_r[1] <= i_czero ? '0 : weight_half(i_cay, i_recip_y);
     for (int d = 0; d < 2; d++) begin
       q2_base_r[d][0] <= i_vtx[d][0].x;
       q2_base_r[d][1] <= i_vtx[d][0].y;
@@ -92,9 +95,9 @@ module kv_plan_corner
   logic                       q3_last_r;
   logic                       q3_end_r;
   logic        [         1:0] q3_strip_r;
-  logic signed [ COORD_W-1:0] q3_base_r  [2][2];
-  logic signed [VSLICE_W-1:0] q3_slice_r [2][2] [2][SLICES][2];  // [..][slice][weight half]
-  logic        [WEIGHT_W-1:0] q3_wx_r;
+  logic signed [ COORD_W-1:0] q3_base_r  [2] [2];
+  logic signed [VSLICE_W-1:0] q3_slice_r [2] [2] [2][SLICES][2];  // [..][slice][weight half]
+  logic        [WEIGHT_W-1:0] q3_wx_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,9 +144,9 @@ module kv_plan_corner
   logic                       q4_last_r;
   logic                       q4_end_r;
   logic        [         1:0] q4_strip_r;
-  logic signed [ COORD_W-1:0] q4_base_r  [2][2];
-  logic signed [ VPART_W-1:0] q4_part_r  [2][2] [2][PARTS];  // [plane][column][coordinate][part]
-  logic        [WEIGHT_W-1:0] q4_wx_r;
+  logic signed [ COORD_W-1:0] q4_base_r  [2] [2];
+  logic signed [ VPART_W-1:0] q4_part_r  [2] [2] [2][PARTS];  // [plane][column][coordinate][part]
+  logic        [WEIGHT_W-1:0] q4_wx_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,9 +189,9 @@ module kv_plan_corner
   logic                       q5_last_r;
   logic                       q5_end_r;
   logic        [         1:0] q5_strip_r;
-  logic signed [ COORD_W-1:0] q5_base_r  [2][2];
-  lerp_prod_t                 q5_scaled_r[2][2] [2];  // [plane][column][coordinate]
-  logic        [WEIGHT_W-1:0] q5_wx_r;
+  logic signed [ COORD_W-1:0] q5_base_r  [2] [2];
+  lerp_prod_t                 q5_scaled_r[2] [2] [2];  // [plane][column][coordinate]
+  logic        [WEIGHT_W-1:0] q5_wx_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -223,8 +226,8 @@ module kv_plan_corner
   logic                       q6_last_r;
   logic                       q6_end_r;
   logic        [         1:0] q6_strip_r;
-  logic signed [  LERP_W-1:0] q6_col_r   [2][2][2];
-  logic        [WEIGHT_W-1:0] q6_wx_r;
+  logic signed [  LERP_W-1:0] q6_col_r   [2] [2][2];
+  logic        [WEIGHT_W-1:0] q6_wx_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,10 +262,10 @@ module kv_plan_corner
   logic                              q7_last_r;
   logic                              q7_end_r;
   logic        [                1:0] q7_strip_r;
-  logic signed [         LERP_W-1:0] q7_left_r  [2][2];  // [plane][coordinate]
-  logic signed [LERP_W-DIFF_SPLIT:0] q7_upper_r [2][2];
-  logic signed [       DIFF_SPLIT:0] q7_lower_r [2][2];
-  logic        [       WEIGHT_W-1:0] q7_wx_r;
+  logic signed [         LERP_W-1:0] q7_left_r  [2] [2];  // [plane][coordinate]
+  logic signed [LERP_W-DIFF_SPLIT:0] q7_upper_r [2] [2];
+  logic signed [       DIFF_SPLIT:0] q7_lower_r [2] [2];
+  logic        [       WEIGHT_W-1:0] q7_wx_r    [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,8 +331,8 @@ module kv_plan_corner
         slice[2] = {1'b0, q7_upper_r[p][c][SLICE-1:0]};
         slice[1] = q7_lower_r[p][c][DIFF_SPLIT:SLICE];
         slice[0] = {1'b0, q7_lower_r[p][c][SLICE-1:0]};
-        w_hi     = {1'b0, q7_wx_r[WEIGHT_W-1:WEIGHT_SPLIT]};
-        w_lo     = {1'b0, q7_wx_r[WEIGHT_SPLIT-1:0]};
+        w_hi     = {1'b0, q7_wx_r[p][WEIGHT_W-1:WEIGHT_SPLIT]};
+        w_lo     = {1'b0, q7_wx_r[p][WEIGHT_SPLIT-1:0]};
         q8_slice_r[p][c][SLICES-1][WEIGHT_HI] <= SLICE_W'(top * w_hi);
         q8_slice_r[p][c][SLICES-1][WEIGHT_LO] <= SLICE_W'(top * w_lo);
         for (int k = 0; k < SLICES - 1; k++) begin

@@ -162,6 +162,8 @@ module kv_plan_fp
   logic [  OFS_W-1:0] point_ay;
   logic               point_jrel;
   logic               point_czero;
+  logic [  OFS_W-1:0] point_cax;
+  logic [  OFS_W-1:0] point_cay;
 
   assign num_strips = STRIP_W'((geom_r.quads + Q_W'(7)) >> 3);
   assign block_end = (U_W + 2)'({geom_r.quads, 2'b00}) - 1'b1;
@@ -175,17 +177,27 @@ module kv_plan_fp
   assign to_boundary = (OFS_W + 1)'(const_r.cell_w) - (OFS_W + 1)'(ax_r);
   assign boundary_u = (U_W + 2)'(u_r) + (U_W + 2)'(to_boundary);
 
+  // Chroma pairs sit on even columns and rows. The last column of a strip and
+  // the last row of a block are odd, so chroma is evaluated there one pixel
+  // back in the same cell, or at the boundary value when that pixel lies in
+  // the cell before.
+  assign point_cax = ((u_r == strip_end) && (ax_r != '0)) ? ax_r - 1'b1 : ax_r;
+
   always_comb begin
     point_ay    = geom_r.ay_first;
     point_jrel  = 1'b0;
     point_czero = 1'b0;
+    point_cay   = geom_r.ay_first;
     if (vp_r == 2'd1) begin
       point_ay    = '0;
       point_jrel  = 1'b1;
       point_czero = 1'b1;
+      point_cay   = '0;
     end else if (vp_r == 2'd2) begin
-      point_ay   = ay_last;
-      point_jrel = geom_r.row_cross;
+      point_ay    = ay_last;
+      point_jrel  = geom_r.row_cross;
+      point_czero = (ay_last == '0);
+      point_cay   = ay_last - 1'b1;
     end
   end
 
@@ -308,6 +320,8 @@ module kv_plan_fp
   vertex_t             q1_vtx_r   [2][2];  // [column][row]
   logic    [OFS_W-1:0] q1_ax_r;
   logic    [OFS_W-1:0] q1_ay_r;
+  logic    [OFS_W-1:0] q1_cax_r;
+  logic    [OFS_W-1:0] q1_cay_r;
   logic                q1_czero_r;
 
   always_ff @(posedge i_clk) begin
@@ -325,6 +339,8 @@ module kv_plan_fp
     q1_strip_r <= strip_r[1:0];
     q1_ax_r    <= ax_r;
     q1_ay_r    <= point_ay;
+    q1_cax_r   <= point_cax;
+    q1_cay_r   <= point_cay;
     q1_czero_r <= point_czero;
     for (int d = 0; d < 2; d++) begin
       for (int e = 0; e < 2; e++) begin
@@ -353,6 +369,8 @@ module kv_plan_fp
       .i_vtx    (q1_vtx_r),
       .i_ax     (q1_ax_r),
       .i_ay     (q1_ay_r),
+      .i_cax    (q1_cax_r),
+      .i_cay    (q1_cay_r),
       .i_czero  (q1_czero_r),
       .i_recip_x(const_r.recip_x),
       .i_recip_y(const_r.recip_y),
@@ -394,11 +412,11 @@ module kv_plan_fp
   end
 
   // TAP RANGE
-  // One LSB of growth covers the rounding of a pixel against its corners.
-  function automatic logic signed [TAP_W-1:0] tap_of(input logic signed [COORD_W-1:0] c,
-                                                     input logic signed [2:0] bias);
+  // The corners need no rounding allowance, because a pixel is rounded like a
+  // corner and every step from its weights to its tap origin is monotonic.
+  function automatic logic signed [TAP_W-1:0] tap_of(input logic signed [COORD_W-1:0] c);
     logic signed [TAP_W+7:0] sum;
-    sum = (TAP_W + 8)'(c) + (TAP_W + 8)'(bias);
+    sum = (TAP_W + 8)'(c) + (TAP_W + 8)'(2);
     return TAP_W'(sum >>> 8);
   endfunction
 
@@ -427,8 +445,8 @@ module kv_plan_fp
     fin_strip_r <= acc_strip_r;
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
-        fin_lo_r[p][c] <= tap_of(min_r[p][c], 3'sd1) - reach_lo;
-        fin_hi_r[p][c] <= tap_of(max_r[p][c], 3'sd3) + reach_hi;
+        fin_lo_r[p][c] <= tap_of(min_r[p][c]) - reach_lo;
+        fin_hi_r[p][c] <= tap_of(max_r[p][c]) + reach_hi;
       end
     end
   end
