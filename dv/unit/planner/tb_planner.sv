@@ -25,6 +25,7 @@ module tb_planner;
   int                          fall_at;
   bit                          product;
   int                          noise;
+  bit                          stairs;
 
   // DUT PORTS
   logic                        clk;
@@ -164,7 +165,7 @@ module tb_planner;
       out_h[n]      = 2 * $urandom_range(128, 2048);
       scale_x       = 0.25 + 1.75 * ($urandom_range(1000) / 1000.0);
       scale_y       = scale_x * (0.9 + 0.2 * ($urandom_range(100) / 100.0));
-      if ($urandom_range(3) == 0) begin
+      if ($urandom_range(3) == 0 || stairs) begin
         out_w[n] = 4 * $urandom_range(64, 200);
         out_h[n] = 2 * $urandom_range(128, 300);
       end
@@ -188,6 +189,9 @@ module tb_planner;
         scale_x    = scale_y;
         bps[n]     = 2;
         bicubic[n] = 1'b1;
+      end
+      if (stairs) begin
+        bicubic[n] = (n % 2 == 0);
       end
       stream_cfg[n].enable = active[n];
       stream_cfg[n].source = SOURCE_W'(n % 2);
@@ -230,6 +234,9 @@ module tb_planner;
           end
         end
       end
+      if (stairs) begin
+        stair_mesh(n);
+      end
       $display("%s: stream %0d %s out %0dx%0d src %0dx%0d %s %s %s roll %.3f deg scale %.4f", test_name,
                n, active[n] ? "on" : "off", out_w[n], out_h[n], src_w[n], src_h[n],
                (bps[n] == 2) ? "P010" : "NV12", bicubic[n] ? "bicubic" : "bilinear",
@@ -238,9 +245,46 @@ module tb_planner;
     end
   endtask
 
+  // A staircase mesh: vertex columns and rows come in equal pairs, so every
+  // other cell column is flat in x and every other cell row flat in y, and
+  // each flat value lies one LSB below, on or one LSB above a tap boundary
+  // (c + 2 a multiple of 256) of the luma or of the chroma plane.
+  function automatic int stair_value(int raw, int target, bit vertical);
+    int offset = (target % 3) - 1;
+    if (target < 3) begin
+      return (raw & ~255) + ((offset - 2) & 255);
+    end
+    // chroma plane: x >>> 1 and (y - 128) >>> 1
+    return 2 * (((raw >>> 1) & ~255) + ((offset - 2) & 255)) + (vertical ? 128 : 0)
+         + $urandom_range(1);
+  endfunction
+
+  task automatic stair_mesh(int n);
+    int x_step = ((src_w[n] - 128) * 256) / 17;
+    int y_step = ((src_h[n] - 96) * 256) / 9;
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      for (int j = 0; j < MESH_VTX_Y; j++) begin
+        vx[n][i][j] = stair_value(64 * 256 + (i / 2) * x_step, (i / 2 + n + 1) % 6, 1'b0);
+        vy[n][i][j] = stair_value(48 * 256 + (j / 2) * y_step, (j / 2 + n) % 6, 1'b1);
+      end
+    end
+  endtask
+
   // COORDINATE MODEL
   function automatic longint lerp(longint a, longint b, longint w);
     return a * (4096 - w) + b * w;
+  endfunction
+
+  // One coordinate of cell (i, j) at given weights, before any plane conversion.
+  function automatic void model_weights(input int n, input int i, input int j, input longint wx,
+                                        input longint wy, output int px, output int py);
+    longint c0, c1;
+    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
+    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
+    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
+    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
+    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
   endfunction
 
   function automatic void model_point(input int n, input int u, input int v, input bit chroma,
@@ -310,6 +354,93 @@ module tb_planner;
             for (int tx = ix - lo; tx <= ix + hi; tx++) begin
               need[line_key(plane, clamp(ty, 0, ph-1), clamp(tx, 0, pw-1)>>line_shift)] = 1'b1;
             end
+          end
+        end
+      end
+    end
+  endtask
+
+  // The line set of a block by the footprint rule: corner points of each strip
+  // piece, chroma at the last pairs, tap range with no allowance, clamping.
+  task automatic rule_lines(input block_t b, ref bit lines[int unsigned]);
+    int     n = b.stream;
+    int     cw = cell_w_of(n);
+    int     ch = cell_h_of(n);
+    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
+    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
+    int     u0 = b.bx * 128;
+    int     v0 = b.by * 16;
+    int     q = ((out_w[n] - u0) >= 128) ? 32 : (out_w[n] - u0) / 4;
+    int     r = ((out_h[n] - v0) >= 16) ? 16 : (out_h[n] - v0);
+    int     reach_lo = bicubic[n] ? 1 : 0;
+    int     reach_hi = bicubic[n] ? 2 : 1;
+    int     rows[$];
+    int     kinds[$];  // 0 first row, 1 cell row boundary, 2 last row
+    int     boundary = (v0 / ch + 1) * ch;
+    rows.push_back(v0);
+    kinds.push_back(0);
+    if (boundary <= v0 + r - 1) begin
+      rows.push_back(boundary);
+      kinds.push_back(1);
+    end
+    rows.push_back(v0 + r - 1);
+    kinds.push_back(2);
+    for (int k = 0; 32 * k < 4 * q; k++) begin
+      int u_s = u0 + 32 * k;
+      int u_e = u0 + ((32 * k + 31 < 4 * q - 1) ? 32 * k + 31 : 4 * q - 1);
+      int cols[$];
+      int lo[2][2];
+      int hi[2][2];
+      cols.push_back(u_s);
+      for (int u = u_s + 1; u <= u_e; u++) begin
+        if (u % cw == 0 || u == u_e) cols.push_back(u);
+      end
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          lo[p][c] = 32'h7fff_ffff;
+          hi[p][c] = -32'h7fff_ffff;
+        end
+      end
+      foreach (cols[a]) begin
+        foreach (rows[e]) begin
+          int     u = cols[a];
+          int     v = rows[e];
+          int     i = u / cw;
+          int     ax = u - i * cw;
+          int     j = v / ch;
+          int     ay = v - j * ch;
+          int     cax = (u == u_e && ax > 0) ? ax - 1 : ax;
+          longint wy_chroma;
+          int     pix[2][2];
+          model_weights(n, i, j, (longint'(ax) * rx + 128) >>> 8, (longint'(ay) * ry + 128) >>> 8,
+                        pix[0][0], pix[0][1]);
+          case (kinds[e])
+            0: wy_chroma = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
+            1: wy_chroma = 0;
+            default: wy_chroma = (ay > 0) ? ((2 * longint'(ay - 1) + 1) * ry + 256) >>> 9 : 0;
+          endcase
+          model_weights(n, i, j, (longint'(cax) * rx + 128) >>> 8, wy_chroma, pix[1][0], pix[1][1]);
+          pix[1][0] = pix[1][0] >>> 1;
+          pix[1][1] = (pix[1][1] - 128) >>> 1;
+          for (int p = 0; p < 2; p++) begin
+            for (int c = 0; c < 2; c++) begin
+              if (pix[p][c] < lo[p][c]) lo[p][c] = pix[p][c];
+              if (pix[p][c] > hi[p][c]) hi[p][c] = pix[p][c];
+            end
+          end
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        int pw = p ? src_w[n] / 2 : src_w[n];
+        int ph = p ? src_h[n] / 2 : src_h[n];
+        int line_shift = p ? ((bps[n] == 2) ? 4 : 5) : ((bps[n] == 2) ? 5 : 6);
+        int x_lo = clamp(((lo[p][0] + 2) >>> 8) - reach_lo, 0, pw - 1) >> line_shift;
+        int x_hi = clamp(((hi[p][0] + 2) >>> 8) + reach_hi, 0, pw - 1) >> line_shift;
+        int y_lo = clamp(((lo[p][1] + 2) >>> 8) - reach_lo, 0, ph - 1);
+        int y_hi = clamp(((hi[p][1] + 2) >>> 8) + reach_hi, 0, ph - 1);
+        for (int y = y_lo; y <= y_hi; y++) begin
+          for (int x = x_lo; x <= x_hi; x++) begin
+            lines[line_key(p, y, x)] = 1'b1;
           end
         end
       end
@@ -803,6 +934,7 @@ module tb_planner;
           needed_total += need.size();
           planned_total += done_lines[n][idx].size();
           measure_reach(walk_done, need, done_lines[n][idx]);
+          check_rule(walk_done, done_lines[n][idx]);
         end
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -830,6 +962,39 @@ module tb_planner;
       end
     end
   end
+
+  // EXACT LINE SET
+  int rule_blocks;
+
+  task automatic check_rule(input block_t b, ref bit looked[int unsigned]);
+    automatic bit rule[int unsigned];
+    automatic int extra = 0;
+    automatic int missing = 0;
+    rule_lines(b, rule);
+    foreach (rule[key]) begin
+      if (!looked.exists(key)) begin
+        missing++;
+        if (missing <= 3) begin
+          check(1'b0, $sformatf("stream %0d block (%0d,%0d) did not look up %s row %0d col %0d",
+                                b.stream, b.bx, b.by, key[30] ? "chroma" : "luma",
+                                (key >> 8) & 16'h3fff, key & 8'hff));
+        end
+      end
+    end
+    foreach (looked[key]) begin
+      if (!rule.exists(key)) begin
+        extra++;
+        if (extra <= 3) begin
+          check(1'b0, $sformatf("stream %0d block (%0d,%0d) looked up %s row %0d col %0d",
+                                b.stream, b.bx, b.by, key[30] ? "chroma" : "luma",
+                                (key >> 8) & 16'h3fff, key & 8'hff));
+        end
+      end
+    end
+    check(missing == 0 && extra == 0, $sformatf(
+          "stream %0d block (%0d,%0d) line set by the footprint rule", b.stream, b.bx, b.by));
+    rule_blocks++;
+  endtask
 
   // BOX REACH
   // How far the rows looked up for a block reach past the highest row that a
@@ -946,6 +1111,7 @@ module tb_planner;
     if (!$value$plusargs("FALL_AT=%d", fall_at)) fall_at = 0;
     if (!$value$plusargs("NOISE=%d", noise)) noise = 256;
     product = $test$plusargs("PRODUCT");
+    stairs = $test$plusargs("STAIRS");
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -1033,6 +1199,8 @@ module tb_planner;
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
         row_wait_cycles, fp_pulses, now);
     report_reach();
+    $display("%s: %0d line sets checked against the footprint rule", test_name, rule_blocks);
+    check(rule_blocks > 0 || drops > 0 || reset_at > 0, "line sets checked against the rule");
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) begin
       $fatal(1, "%s failed", test_name);
