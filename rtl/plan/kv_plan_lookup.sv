@@ -30,21 +30,32 @@ module kv_plan_lookup
 
   // Stage 1 names the line, stage 2 forms its offset in the plane and stage 3
   // holds the request on the port. A full port stalls all three.
-  // The buffer base is built over three cycles from the frame record, which
-  // stays constant while the frame's lookups run, so no add follows another.
-  logic [ADDR_W-1:0] buf_offset_r[NUM_STREAMS];
-  logic [ADDR_W-1:0] base_r      [NUM_STREAMS];
-  logic [ADDR_W-1:0] plane_base_r[NUM_STREAMS] [2];
+  // The buffer base is built over four cycles from the frame record, which
+  // stays constant while the frame's lookups run. The record is registered
+  // first so that no add hangs off the port, and no add follows another.
+  logic [   ADDR_W-1:0] frame_base_r  [NUM_STREAMS];
+  logic [         31:0] frame_stride_r[NUM_STREAMS];
+  logic [         31:0] frame_chroma_r[NUM_STREAMS];
+  logic [  PITCH_W-1:0] frame_pitch_r [NUM_STREAMS];
+  logic [BUF_IDX_W-1:0] frame_buf_r   [NUM_STREAMS];
+  logic [   ADDR_W-1:0] buf_offset_r  [NUM_STREAMS];
+  logic [   ADDR_W-1:0] base_r        [NUM_STREAMS];
+  logic [   ADDR_W-1:0] plane_base_r  [NUM_STREAMS] [2];
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       logic [ADDR_W-1:0] stride;
-      stride = ADDR_W'(i_frame[n].src.buf_stride);
-      buf_offset_r[n] <= (i_frame[n].src_buf[0] ? stride : '0)
-                       + (i_frame[n].src_buf[1] ? (stride << 1) : '0);
-      base_r[n] <= i_frame[n].src.base + buf_offset_r[n];
+      frame_base_r[n] <= i_frame[n].src.base;
+      frame_stride_r[n] <= i_frame[n].src.buf_stride;
+      frame_chroma_r[n] <= i_frame[n].src.chroma_offset;
+      frame_pitch_r[n] <= i_frame[n].src.pitch;
+      frame_buf_r[n] <= i_frame[n].src_buf;
+      stride = ADDR_W'(frame_stride_r[n]);
+      buf_offset_r[n] <= (frame_buf_r[n][0] ? stride : '0)
+                       + (frame_buf_r[n][1] ? (stride << 1) : '0);
+      base_r[n] <= frame_base_r[n] + buf_offset_r[n];
       plane_base_r[n][0] <= base_r[n];
-      plane_base_r[n][1] <= base_r[n] + ADDR_W'(i_frame[n].src.chroma_offset);
+      plane_base_r[n][1] <= base_r[n] + ADDR_W'(frame_chroma_r[n]);
     end
   end
 
@@ -105,7 +116,7 @@ module kv_plan_lookup
           track_row(
               e1_trk_r.cursor.plane, e1_trk_r.cursor.luma_row, e1_trk_r.cursor.chroma_row
           ),
-          i_frame[e1_trk_r.stream].src.pitch[PITCH_W-1:6]
+          frame_pitch_r[e1_trk_r.stream][PITCH_W-1:6]
       )) + (ADDR_W'(e1_trk_r.cursor.col) << 6);
       e3_trk_r <= e2_trk_r;
       e3_oldest_r <= e2_oldest_r;
