@@ -12,31 +12,37 @@ read-only window shows each active bank for debug.
 APB access
 ~~~~~~~~~~
 
-Every access completes in one access phase. ``o_pready`` is low while reset is
-asserted and in the first cycle in which ``i_rst_n`` of the register block is
-high, and high in every later cycle. At the top level, where the reset reaches
-the block two cycles late, ``o_pready`` first rises in the third cycle after
-the port ``i_rst_n`` rises, as Reset states. A setup phase in that first cycle
-therefore completes without a wait, and an access phase in it waits one
-cycle.
+A write takes no wait state and a read takes one. The access phase of a write
+completes in its first cycle. In the first cycle of the access phase of a read
+``o_pready`` is low, and the read completes in the second. ``o_pready`` is
+also low while reset is asserted and in the first cycle in which ``i_rst_n``
+of the register block is high. In every other cycle it is high. At the top
+level, where the reset reaches the block two cycles late, ``o_pready`` first
+rises in the third cycle after the port ``i_rst_n`` rises, as Reset states. A
+setup phase in that first cycle is therefore served as any other: a write
+completes without a wait and a read with one. An access phase that is already
+driven in that cycle, with no setup phase after reset, completes one cycle
+later than it would after its setup phase (in the second cycle for a write,
+the third for a read).
 
-Read data and the error response are prepared in the setup phase. A read
-returns the register contents of the setup-phase cycle, or of the last cycle
-before ``o_pready`` rises when the access waits, so an event that arrives in
-that cycle or later is not yet included. A write takes
-effect at the clock edge that ends its access phase and is visible from the
-next cycle, both to a read and at the ports of the block.
+A read returns the register contents of the cycle before ``o_pready`` rises,
+which is the first cycle of its access phase, so an event that arrives in
+that cycle or later is not yet included. A write takes effect at the clock
+edge that ends its access phase and is visible from the next cycle, both to a
+read and at the ports of the block.
 
-``o_pslverr`` is asserted in the access phase of an access to an address that
-no register occupies (read or write) and of a write to a read-only register,
-and is low in every other cycle. ``o_pready`` and ``o_pslverr`` come straight
-from a flop. In the setup phase the block registers the word at the access's
-low address bits in every register bank, and ``o_prdata`` is the one of these
-flops that a registered pick of the high bits selects, so no APB output depends
-on an input of its own cycle. The write of the access phase uses the address,
-data and strobes registered in its setup phase.
+``o_pslverr`` is asserted in the last cycle of the access phase of an access
+to an address that no register occupies (read or write) and of a write to a
+read-only register, and is low in every other cycle, also while a read waits.
 Such a write has no effect and such a read returns zero. A write to a
 write-only register is not an error, and a read of it returns zero.
+
+``o_pready``, ``o_pslverr`` and ``o_prdata`` come straight from flops. The
+block registers the address, direction, data and strobes in the setup phase,
+decodes the read word from these flops in the following cycle and registers
+it, so no APB output depends on an input of its own cycle and the read
+multiplexer starts at flops. The write of the access phase uses the request
+registered in its setup phase.
 
 A byte lane whose ``i_pstrb`` bit is low keeps its old value. For ``W1C`` and
 action registers a lane with its strobe low writes zeros, so it has no effect.
@@ -787,8 +793,10 @@ cycle of a commit or an abort is the access phase of its write.
        twice
    * - status event and a ``W1C`` write of the same bit
      - the bit stays set
-   * - counter event in the cycle of the setup phase of a read
+   * - counter event in the first cycle of the access phase of a read
      - the read returns the value before the event
+   * - counter event in the setup phase of a read
+     - the read returns the value after the event
 
 Status, counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

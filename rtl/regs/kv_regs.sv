@@ -47,36 +47,35 @@ module kv_regs
   localparam int STM_WORDS = 30;
 
   // APB PHASES
-  logic                ready_r;
-  logic                access;
-  logic                write;
-  logic                prepare;
-  logic                slverr_r;
-  logic                slverr_nxt;
+  logic       ready_r;
+  logic       ready_nxt;
+  logic       access;
+  logic       write;
+  logic       prepare;
+  logic       slverr_r;
+  logic       slverr_nxt;
+  logic       error_r;
 
-  // ADDRESS DECODE
-  logic [         4:0] rd_page;
-  logic                rd_sel_global;
-  logic                rd_sel_imu;
-  logic                rd_sel_src_shadow;
-  logic                sel_src_active;
-  logic                rd_sel_stm_shadow;
-  logic                sel_stm_active;
-  logic                sel_status;
-  logic [         4:0] rd_glb_index;
-  logic [         5:0] rd_imu_index;
-  logic [         3:0] rd_src_index;
-  logic [SOURCE_W-1:0] rd_src_sel;
-  logic [         4:0] rd_stm_index;
-  logic [STREAM_W-1:0] rd_stm_sel;
-  logic [         2:0] sts_index;
-  logic [STREAM_W-1:0] sts_sel;
-  logic                mapped;
-  logic                writable;
+  // MAP DECODE
+  logic [4:0] map_page;
+  logic       map_global;
+  logic       map_imu;
+  logic       map_src_shadow;
+  logic       map_src_active;
+  logic       map_stm_shadow;
+  logic       map_stm_active;
+  logic       map_status;
+  logic [4:0] map_glb_index;
+  logic [5:0] map_imu_index;
+  logic [3:0] map_src_index;
+  logic [4:0] map_stm_index;
+  logic [2:0] map_sts_index;
+  logic       glb_mapped;
+  logic       glb_writable;
+  logic       mapped;
+  logic       writable;
 
   // READ BANKS
-  // A read takes the word of every bank at its low address bits in the setup
-  // phase, and the high bits pick one of these flops while the access runs.
   localparam int RD_GLOBAL = 0;
   localparam int RD_IMU = 1;
   localparam int RD_SRC_SHADOW = 2;  // + source
@@ -87,12 +86,9 @@ module kv_regs
   localparam int RD_BANKS = RD_STATUS + NUM_STREAMS;
 
   logic        [     WORD_W-1:0] bank_word        [   RD_BANKS];
-  logic        [     WORD_W-1:0] bank_word_r      [   RD_BANKS];
   logic        [   RD_BANKS-1:0] bank_pick;
-  logic        [   RD_BANKS-1:0] bank_pick_r;
-  logic                          glb_mapped;
-  logic                          glb_writable;
-  logic        [     WORD_W-1:0] prdata;
+  logic        [     WORD_W-1:0] rdata_nxt;
+  logic        [     WORD_W-1:0] rdata_r;
 
   // REQUEST OF THE ACCESS PHASE
   logic                          req_valid_r;
@@ -104,13 +100,18 @@ module kv_regs
   logic                          sel_global;
   logic                          sel_imu;
   logic                          sel_src_shadow;
+  logic                          sel_src_active;
   logic                          sel_stm_shadow;
+  logic                          sel_stm_active;
+  logic                          sel_status;
   logic        [            4:0] glb_index;
   logic        [            5:0] imu_index;
   logic        [            3:0] src_index;
   logic        [   SOURCE_W-1:0] src_sel;
   logic        [            4:0] stm_index;
   logic        [   STREAM_W-1:0] stm_sel;
+  logic        [            2:0] sts_index;
+  logic        [   STREAM_W-1:0] sts_sel;
 
   // WRITE ACTIONS
   logic        [      IRQ_W-1:0] wdata_lanes;
@@ -170,10 +171,9 @@ module kv_regs
   logic                          irq_r;
 
   // APB PHASES
-  // Read data and the error response are loaded in the setup phase, and again in
-  // every cycle an access phase waits, so every APB output leaves a flop. The
-  // error flag clears when the access completes, which keeps it low outside
-  // access phases.
+  // A write completes in the cycle after its setup phase. A read waits one more
+  // cycle, so that its word is decoded from the registered address and leaves a
+  // flop, which keeps the APB inputs off the read multiplexer.
   assign access  = i_psel && i_penable && ready_r;
   assign prepare = i_psel && !access;
   assign write   = req_valid_r && ready_r && req_write_r;
@@ -200,58 +200,98 @@ module kv_regs
     end
   end
 
+  // A write is ready in the cycle after it is first prepared and a read in the
+  // cycle after that. The error response rises only with the ready, so it stays
+  // low while a read waits.
+  always_comb begin
+    if (!i_psel || access) begin
+      ready_nxt = 1'b1;
+    end else begin
+      ready_nxt = i_pwrite || req_valid_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= 1'b0;
-      bank_pick_r <= '0;
+      ready_r  <= 1'b0;
       slverr_r <= 1'b0;
+      error_r  <= 1'b0;
     end else begin
-      ready_r <= 1'b1;
+      ready_r  <= ready_nxt;
+      slverr_r <= prepare && ready_nxt && slverr_nxt;
       if (prepare) begin
-        bank_pick_r <= bank_pick;
-        slverr_r <= slverr_nxt;
-      end else if (access) begin
-        slverr_r <= 1'b0;
+        error_r <= slverr_nxt;
       end
     end
   end
 
-  assign o_pready          = ready_r;
-  assign o_prdata          = prdata;
-  assign o_pslverr         = slverr_r;
-  assign slverr_nxt        = !mapped || (i_pwrite && !writable);
+  assign o_pready       = ready_r;
+  assign o_prdata       = rdata_r;
+  assign o_pslverr      = slverr_r;
+  assign slverr_nxt     = !mapped || (i_pwrite && !writable);
 
-  // READ DECODE
-  assign rd_page           = i_paddr[11:7];
-  assign rd_sel_global     = (rd_page == PAGE_GLOBAL);
-  assign rd_sel_imu        = (i_paddr[11:8] == BLOCK_IMU);
-  assign rd_sel_src_shadow = (rd_page == PAGE_SRC_SHADOW);
-  assign sel_src_active    = (rd_page == PAGE_SRC_ACTIVE);
-  assign rd_sel_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
-  assign sel_stm_active    = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
-  assign sel_status        = (rd_page == PAGE_STATUS);
-  assign rd_glb_index      = i_paddr[6:2];
-  assign rd_imu_index      = i_paddr[7:2];
-  assign rd_src_index      = i_paddr[5:2];
-  assign rd_src_sel        = i_paddr[6];
-  assign rd_stm_index      = i_paddr[6:2];
-  assign rd_stm_sel        = i_paddr[8:7];
-  assign sts_index         = i_paddr[4:2];
-  assign sts_sel           = i_paddr[6:5];
+  // MAP DECODE
+  assign map_page       = i_paddr[11:7];
+  assign map_global     = (map_page == PAGE_GLOBAL);
+  assign map_imu        = (i_paddr[11:8] == BLOCK_IMU);
+  assign map_src_shadow = (map_page == PAGE_SRC_SHADOW);
+  assign map_src_active = (map_page == PAGE_SRC_ACTIVE);
+  assign map_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
+  assign map_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
+  assign map_status     = (map_page == PAGE_STATUS);
+  assign map_glb_index  = i_paddr[6:2];
+  assign map_imu_index  = i_paddr[7:2];
+  assign map_src_index  = i_paddr[5:2];
+  assign map_stm_index  = i_paddr[6:2];
+  assign map_sts_index  = i_paddr[4:2];
 
-  // Words of every bank at the low address bits.
   always_comb begin
-    glb_mapped = 1'b0;
+    glb_mapped   = 1'b0;
     glb_writable = 1'b0;
-    bank_word[RD_GLOBAL] = '0;
-    case (rd_glb_index)
-      GLB_ID: begin
+    case (map_glb_index)
+      GLB_ID, GLB_GAP_COUNT, GLB_EARLY_COUNT, GLB_GIVEUP_COUNT: begin
         glb_mapped = 1'b1;
-        bank_word[RD_GLOBAL] = ID_VALUE;
       end
-      GLB_COMMIT: begin
+      GLB_COMMIT, GLB_ABORT, GLB_IRQ_STATUS, GLB_IRQ_ENABLE: begin
         glb_mapped   = 1'b1;
         glb_writable = 1'b1;
+      end
+      default: glb_mapped = 1'b0;
+    endcase
+    mapped = (map_global && glb_mapped) || (map_imu && imu_mapped(map_imu_index)) ||
+        (map_src_shadow && (int'(map_src_index) < SRC_WORDS)) ||
+        (map_src_active && (int'(map_src_index) <= SRC_WORDS)) ||
+        ((map_stm_shadow || map_stm_active) && (int'(map_stm_index) < STM_WORDS)) ||
+        (map_status && (int'(map_sts_index) < STATUS_WORDS));
+    writable = (map_global && glb_writable) || (map_imu && imu_mapped(map_imu_index)) ||
+        (map_src_shadow && (int'(map_src_index) < SRC_WORDS)) ||
+        (map_stm_shadow && (int'(map_stm_index) < STM_WORDS));
+  end
+
+  // REQUEST DECODE
+  assign page = req_addr_r[11:7];
+  assign sel_global = (page == PAGE_GLOBAL);
+  assign sel_imu = (req_addr_r[11:8] == BLOCK_IMU);
+  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
+  assign sel_src_active = (page == PAGE_SRC_ACTIVE);
+  assign sel_stm_shadow = (req_addr_r[11:9] == BLOCK_STM_SHADOW);
+  assign sel_stm_active = (req_addr_r[11:9] == BLOCK_STM_ACTIVE);
+  assign sel_status = (page == PAGE_STATUS);
+  assign glb_index = req_addr_r[6:2];
+  assign imu_index = req_addr_r[7:2];
+  assign src_index = req_addr_r[5:2];
+  assign src_sel = req_addr_r[6];
+  assign stm_index = req_addr_r[6:2];
+  assign stm_sel = req_addr_r[8:7];
+  assign sts_index = req_addr_r[4:2];
+  assign sts_sel = req_addr_r[6:5];
+
+  // READ DATA
+  always_comb begin
+    bank_word[RD_GLOBAL] = '0;
+    case (glb_index)
+      GLB_ID: bank_word[RD_GLOBAL] = ID_VALUE;
+      GLB_COMMIT: begin
         for (int n = 0; n < NUM_STREAMS; n++) begin
           bank_word[RD_GLOBAL][n] = stm_pending_r[n];
         end
@@ -259,44 +299,23 @@ module kv_regs
           bank_word[RD_GLOBAL][COMMIT_SRC_LSB+s] = src_pending_r[s];
         end
       end
-      GLB_ABORT: begin
-        glb_mapped   = 1'b1;
-        glb_writable = 1'b1;
-      end
-      GLB_IRQ_STATUS: begin
-        glb_mapped = 1'b1;
-        glb_writable = 1'b1;
-        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
-      end
-      GLB_IRQ_ENABLE: begin
-        glb_mapped = 1'b1;
-        glb_writable = 1'b1;
-        bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
-      end
-      GLB_GAP_COUNT: begin
-        glb_mapped = 1'b1;
-        bank_word[RD_GLOBAL] = gap_count_r;
-      end
-      GLB_EARLY_COUNT: begin
-        glb_mapped = 1'b1;
-        bank_word[RD_GLOBAL] = early_count_r;
-      end
-      GLB_GIVEUP_COUNT: begin
-        glb_mapped = 1'b1;
-        bank_word[RD_GLOBAL] = giveup_count_r;
-      end
-      default: glb_mapped = 1'b0;
+      GLB_IRQ_STATUS: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
+      GLB_IRQ_ENABLE: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
+      GLB_GAP_COUNT: bank_word[RD_GLOBAL] = gap_count_r;
+      GLB_EARLY_COUNT: bank_word[RD_GLOBAL] = early_count_r;
+      GLB_GIVEUP_COUNT: bank_word[RD_GLOBAL] = giveup_count_r;
+      default: bank_word[RD_GLOBAL] = '0;
     endcase
 
-    bank_word[RD_IMU] = imu_read(imu_r, rd_imu_index);
+    bank_word[RD_IMU] = imu_read(imu_r, imu_index);
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_r[s], rd_src_index);
-      bank_word[RD_SRC_ACTIVE+s] = (rd_src_index == SRC_GEN) ? WORD_W'(src_gen_r[s]) :
-          src_read(src_active_r[s], rd_src_index);
+      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_r[s], src_index);
+      bank_word[RD_SRC_ACTIVE+s] = (src_index == SRC_GEN) ? WORD_W'(src_gen_r[s]) :
+          src_read(src_active_r[s], src_index);
     end
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], rd_stm_index);
-      bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], rd_stm_index);
+      bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], stm_index);
+      bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], stm_index);
       bank_word[RD_STATUS+n] = '0;
       case (sts_index)
         STS_STATUS: begin
@@ -310,63 +329,38 @@ module kv_regs
         default: bank_word[RD_STATUS+n] = '0;
       endcase
     end
-  end
 
-  // Map, rights and the bank a read picks, from the address alone.
-  always_comb begin
-    mapped = (rd_sel_global && glb_mapped) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
-        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
-        (sel_src_active && (int'(rd_src_index) <= SRC_WORDS)) ||
-        ((rd_sel_stm_shadow || sel_stm_active) && (int'(rd_stm_index) < STM_WORDS)) ||
-        (sel_status && (int'(sts_index) < STATUS_WORDS));
-    writable = (rd_sel_global && glb_writable) || (rd_sel_imu && imu_mapped(rd_imu_index)) ||
-        (rd_sel_src_shadow && (int'(rd_src_index) < SRC_WORDS)) ||
-        (rd_sel_stm_shadow && (int'(rd_stm_index) < STM_WORDS));
+    // An unmapped address and a write read zero.
     bank_pick = '0;
-    if (mapped && !i_pwrite) begin
-      bank_pick[RD_GLOBAL] = rd_sel_global;
-      bank_pick[RD_IMU] = rd_sel_imu;
+    if (!error_r && !req_write_r) begin
+      bank_pick[RD_GLOBAL] = sel_global;
+      bank_pick[RD_IMU] = sel_imu;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        bank_pick[RD_SRC_SHADOW+s] = rd_sel_src_shadow && (int'(rd_src_sel) == s);
-        bank_pick[RD_SRC_ACTIVE+s] = sel_src_active && (int'(rd_src_sel) == s);
+        bank_pick[RD_SRC_SHADOW+s] = sel_src_shadow && (int'(src_sel) == s);
+        bank_pick[RD_SRC_ACTIVE+s] = sel_src_active && (int'(src_sel) == s);
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        bank_pick[RD_STM_SHADOW+n] = rd_sel_stm_shadow && (int'(rd_stm_sel) == n);
-        bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(rd_stm_sel) == n);
+        bank_pick[RD_STM_SHADOW+n] = sel_stm_shadow && (int'(stm_sel) == n);
+        bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(stm_sel) == n);
         bank_pick[RD_STATUS+n] = sel_status && (int'(sts_sel) == n);
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (prepare) begin
-      for (int k = 0; k < RD_BANKS; k++) begin
-        bank_word_r[k] <= bank_word[k];
-      end
-    end
-  end
-
-  // PRDATA is an OR of flops gated by the registered pick, at most one of which
-  // is set, so it depends on no input of its cycle.
-  always_comb begin
-    prdata = '0;
+    rdata_nxt = '0;
     for (int k = 0; k < RD_BANKS; k++) begin
-      prdata = prdata | (bank_pick_r[k] ? bank_word_r[k] : '0);
+      rdata_nxt = rdata_nxt | (bank_pick[k] ? bank_word[k] : '0);
     end
   end
 
-  // WRITE DECODE
-  assign page = req_addr_r[11:7];
-  assign sel_global = (page == PAGE_GLOBAL);
-  assign sel_imu = (req_addr_r[11:8] == BLOCK_IMU);
-  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
-  assign sel_stm_shadow = (req_addr_r[11:9] == BLOCK_STM_SHADOW);
-  assign glb_index = req_addr_r[6:2];
-  assign imu_index = req_addr_r[7:2];
-  assign src_index = req_addr_r[5:2];
-  assign src_sel = req_addr_r[6];
-  assign stm_index = req_addr_r[6:2];
-  assign stm_sel = req_addr_r[8:7];
+  // The word is taken in every cycle of a prepared request. A read completes in
+  // the cycle after the first of these, so it returns the contents of that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+    end else if (req_valid_r) begin
+      rdata_r <= rdata_nxt;
+    end
+  end
 
   // WRITE ACTIONS
   // Action and W1C bits take only the lanes whose strobe is set.
@@ -620,7 +614,12 @@ module kv_regs
     access |-> req_valid_r && (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
                && (!i_pwrite || ((i_pwdata == req_wdata_r) && (i_pstrb == req_strb_r))));
   a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick));
+  a_read_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable && !i_pwrite |=> !o_pready);
+  a_slverr_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_request_completes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r && ready_r |-> access);
   a_slverr_in_access :

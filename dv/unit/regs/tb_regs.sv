@@ -775,9 +775,12 @@ module tb_regs;
         @(negedge clk);
         check(!pready, "pready during reset");
       end
-      // an access phase held through reset completes after it with reset values
+      // a read access phase held through reset completes after it with reset
+      // values, once its request is registered and its word read
       rst_n = 1'b1;
       check(!pready, "pready in the first cycle after reset");
+      @(negedge clk);
+      check(!pready, "held read ready without its wait state");
       @(negedge clk);
       check(pready && prdata == 0 && !pslverr, "access held through reset");
       @(negedge clk);

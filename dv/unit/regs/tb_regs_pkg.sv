@@ -290,6 +290,7 @@ package tb_regs_pkg;
     int irq_enable;
     bit irq;
     bit ready;
+    bit prepared;  // the cycle before prepared an access
     int prdata;
     bit slverr;
 
@@ -333,6 +334,7 @@ package tb_regs_pkg;
       irq_enable = 0;
       irq = 0;
       ready = 0;
+      prepared = 0;
       prdata = 0;
       slverr = 0;
     endfunction
@@ -559,7 +561,11 @@ package tb_regs_pkg;
       end
       irq_status = ((old_irq_status & ~clear) | set) & IRQ_MASK;
       irq = (old_irq_status & old_irq_enable) != 0;
-      ready = 1;
+
+      // A write is ready one cycle after it is first prepared and a read two.
+      if (!e.psel || access) ready = 1;
+      else ready = e.pwrite || prepared;
+      prepared = prepare;
     endfunction
   endclass
 
