@@ -290,14 +290,17 @@ winner is chosen in two steps.
 #. PREVIEW streams with a ready block and at least one token win. Among several
    the choice rotates, starting after the last stream that won this way. The
    winner spends one token.
-#. Otherwise deficit round robin over every stream with a ready block, with
-   ``weight`` as the quantum and one block as the cost. The current stream
-   keeps the grant while it is ready and its deficit is at least one, and each
-   issue lowers its deficit by one. Otherwise the next ready stream after it,
-   in stream order and wrapping round, becomes current with a deficit of
-   ``weight - 1``. After reset stream 0 is current and every deficit is zero.
+#. Otherwise, unless step 2 is closed (see below), deficit round robin over
+   every stream with a ready block, with ``weight`` as the quantum and one
+   block as the cost. The current stream keeps the grant while it is ready and
+   its deficit is at least one, and each issue lowers its deficit by one.
+   Otherwise the next ready stream after it, in stream order and wrapping
+   round, becomes current with a deficit of ``weight - 1``. After reset stream
+   0 is current and every deficit is zero.
 
-Grants of the first step leave the round-robin state unchanged. The arbiters
+Grants of the first step leave the round-robin state unchanged. A cycle in
+which step 2 is closed issues nothing and changes no deficit, token or
+round-robin state. The arbiters
 see the ``enable``, ``cls``, ``weight`` and bucket fields of the active bank one
 cycle late. Tokens are blocks. A stream that the arbiter sees as an enabled
 PREVIEW stream counts cycles from zero, starting in the first such cycle. In a cycle in which the count has
@@ -309,7 +312,58 @@ A stream that keeps a ready block is issued before the other streams receive
 more than ``B = sum(weight) + sum(bucket_depth + r)`` blocks, where the first
 sum runs over the other streams and the second over the other PREVIEW streams,
 with ``r`` the tokens each gains while the stream waits. The formal proof of
-the scheduler shows this bound at reduced sizes.
+the scheduler shows this bound at reduced sizes. Step 2 is closed only while
+execute has issued work that is not retired (see Closing step 2), so every
+cycle of the wait in which nothing is issued is a cycle in which execute works
+on a block that was issued before it. The wait in cycles is therefore at most
+the execution time of the blocks that were issued and not retired when it
+began, plus that of the ``B`` blocks issued during it, plus the cycles in
+which execute is stalled by output backpressure or waits for its first beat.
+
+Closing step 2
+~~~~~~~~~~~~~~
+
+The scheduler counts the execute work that it has issued and not yet retired.
+A block counts ``w / 4 x h`` beats, where ``w`` and ``h`` are its width
+and height in output pixels, so a full block counts 512. A block counts from
+the cycle after its issue offer is loaded, the cycle in which
+``o_exec_valid`` shows it first, until ``o_retired_seq[n]`` moves past it. A
+stream's work counts only while it is ``STATE_RUNNING`` and no longer from the
+cycle of its ``o_stream_drop[n]``, because execute discards the blocks of a
+dropped frame.
+
+Step 2 is closed in a cycle in which either of these holds:
+
+* Execute is full ahead: some stream that the arbiter sees as an enabled
+  PREVIEW stream is ``STATE_RUNNING``, and the work counts at least 1,024
+  beats, the block being sent and one more.
+* A PREVIEW stream holds. Stream ``n`` holds when the arbiter sees it as an
+  enabled PREVIEW stream with at least one token, its next block to issue is
+  walked and waits only for its fills (from the second cycle after its walk is
+  done, while ``i_fill_busy[n]`` of the previous cycle shows a fill for it or
+  for an earlier unretired block, and while no drop cause is being taken), the
+  work count is not zero, and its hold count is below 1,024.
+
+The hold count of a stream rises by one in each cycle in which the stream
+holds, so a block holds for at most 1,024 cycles. It restarts at zero after a
+cycle in which a block of the stream is issued, in which its next block is
+neither ready nor walked and waiting for fills (a drop, a drain, an abort, the
+end of a frame, a block not yet walked), or in which the arbiter does not see
+it as an enabled PREVIEW stream. A head that becomes ready keeps its count.
+
+Both rules keep BULK work from queueing in execute ahead of a viewfinder
+block. Execute cannot be pre-empted, and the coordinate unit takes up to four
+blocks ahead of the offer, so a BULK block issued while the viewfinder's next
+block waits for its fills, or a queue of BULK blocks built up before its last
+row is released, would run first. The cap leaves room for the block being
+sent and one more, which keeps execute busy between blocks. The hold covers
+the fill wait of a walked block, about one read latency, and is limited to
+1,024 cycles, which covers the read latency and the return of a full preview
+quota of reads. A hold that reaches the limit means that the reads are
+stalled, and the other streams then go on. Because a stream holds only while
+execute has issued work, a hold never leaves execute without a block that it
+could have had. A PREVIEW stream without a token is held by another stream's
+hold like a BULK stream, and it issues its next band with tokens.
 
 The band latency of a viewfinder depends on its bucket, which firmware must
 set as follows. A band can only issue at strict priority as a whole if
@@ -501,3 +555,13 @@ Requests that meet
      - the frame is done, the cause is ignored
    * - two streams able to apply a bank in one cycle
      - the lower-numbered stream applies first, the other one cycle later
+   * - hold and a drop cause of the holding stream in one cycle
+     - the stream does not hold in that cycle, and its count restarts
+   * - hold count reaching 1,024 in the cycle in which the head becomes ready
+     - the head issues at step 1 if it still has a token, and step 2 is open
+   * - holding stream that loses its last token
+     - it no longer holds, its count stays until it issues
+   * - holding stream disabled or changed to BULK
+     - it stops holding from the cycle in which the arbiter sees the new bank
+   * - PREVIEW block with a token ready while another stream holds
+     - it issues at step 1, which is never closed

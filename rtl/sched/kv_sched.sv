@@ -151,7 +151,9 @@ module kv_sched
   block_t                  plan_block    [NUM_STREAMS];
   logic                    plan_take     [NUM_STREAMS];
   logic                    head_ready    [NUM_STREAMS];
+  logic                    head_filling  [NUM_STREAMS];
   block_t                  head_block    [NUM_STREAMS];
+  logic   [   BEATS_W-1:0] exec_beats    [NUM_STREAMS];
   logic                    issue_take    [NUM_STREAMS];
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
@@ -207,7 +209,9 @@ module kv_sched
         .i_ex_miss        (i_ex_miss[n]),
         .i_fp_err         (i_fp_err_valid && (i_fp_err_stream == STREAM_W'(n))),
         .o_head_ready     (head_ready[n]),
+        .o_head_filling   (head_filling[n]),
         .o_head_block     (head_block[n]),
+        .o_exec_beats     (exec_beats[n]),
         .i_issue_take     (issue_take[n]),
         .i_read_done      (i_read_done_valid && (i_read_done.stream == STREAM_W'(n))),
         .i_read_done_seq  (i_read_done.seq),
@@ -329,6 +333,18 @@ module kv_sched
   assign o_plan_valid = plan_valid_r;
   assign o_plan       = plan_r;
 
+  // WORK IN EXECUTE
+  logic [EXEC_BEATS_W-1:0] exec_beats_all;
+  logic                    running        [NUM_STREAMS];
+
+  always_comb begin
+    exec_beats_all = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      exec_beats_all = exec_beats_all + EXEC_BEATS_W'(exec_beats[n]);
+      running[n]     = (o_stream_state[n] == STATE_RUNNING);
+    end
+  end
+
   // ISSUE TO EXECUTE
   logic                  exec_valid_r;
   block_t                exec_r;
@@ -349,6 +365,9 @@ module kv_sched
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ready         (head_ready),
+      .i_filling       (head_filling),
+      .i_running       (running),
+      .i_exec_beats    (exec_beats_all),
       .i_preview       (preview),
       .i_weight        (weight),
       .i_bucket_period (bucket_period),

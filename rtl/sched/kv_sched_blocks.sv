@@ -30,15 +30,17 @@ module kv_sched_blocks
     input  logic   [LOOKAHEAD-1:0] i_fill_busy,
 
     // execute and cache
-    output logic                o_head_ready,
-    output block_t              o_head_block,
-    input  logic                i_issue_take,
-    input  logic                i_read_done,
-    input  logic   [ SEQ_W-1:0] i_read_done_seq,
-    input  logic                i_blk_written,
-    input  logic   [ SEQ_W-1:0] i_blk_written_seq,
-    output logic   [ SEQ_W-1:0] o_retired_seq,
-    output logic   [VROW_W-1:0] o_mesh_free
+    output logic                 o_head_ready,
+    output logic                 o_head_filling,     // walked, waits only for fills
+    output block_t               o_head_block,
+    output logic   [BEATS_W-1:0] o_exec_beats,       // issued and not retired
+    input  logic                 i_issue_take,
+    input  logic                 i_read_done,
+    input  logic   [  SEQ_W-1:0] i_read_done_seq,
+    input  logic                 i_blk_written,
+    input  logic   [  SEQ_W-1:0] i_blk_written_seq,
+    output logic   [  SEQ_W-1:0] o_retired_seq,
+    output logic   [ VROW_W-1:0] o_mesh_free
 );
 
   // BLOCK POINTERS
@@ -61,18 +63,49 @@ module kv_sched_blocks
   logic    [     BX_W-1:0] bx_last;
   logic    [     BY_W-1:0] by_last;
   logic    [ CELL_H_W-1:0] cell_h;
+  logic    [   COLS_W-1:0] edge_cols;
+  logic    [   ROWS_W-1:0] edge_rows;
+  logic    [  BEATS_W-1:0] corner_beats;
+
+  logic    [   COLS_W-1:0] frame_cols;
+  logic    [   ROWS_W-1:0] frame_rows;
+
+  assign frame_cols = edge_quads(i_out_w[$clog2(BLOCK_W)-1:$clog2(PIX_PER_CLK)]);
+  assign frame_rows = edge_lines(i_out_h[$clog2(BLOCK_H)-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bx_last <= '0;
-      by_last <= '0;
-      cell_h  <= CELL_H_W'(BLOCK_H);
+      bx_last      <= '0;
+      by_last      <= '0;
+      cell_h       <= CELL_H_W'(BLOCK_H);
+      edge_cols    <= COLS_W'(QUADS_PER_ROW);
+      edge_rows    <= ROWS_W'(BLOCK_H);
+      corner_beats <= BEATS_W'(BLOCK_BEATS);
     end else if (i_confirm) begin
-      bx_last <= last_bx(i_out_w);
-      by_last <= last_by(i_out_h);
-      cell_h  <= CELL_H_W'((i_out_h + OUT_DIM_W'(15)) >> 4);
+      bx_last      <= last_bx(i_out_w);
+      by_last      <= last_by(i_out_h);
+      cell_h       <= CELL_H_W'((i_out_h + OUT_DIM_W'(15)) >> 4);
+      edge_cols    <= frame_cols;
+      edge_rows    <= frame_rows;
+      corner_beats <= BEATS_W'(frame_cols) * BEATS_W'(frame_rows);
     end
   end
+
+  // Beats of a block: a full block, or one in the last column or band.
+  function automatic logic [BEATS_W-1:0] block_beats(input raster_t pos);
+    logic last_col;
+    logic last_row;
+    last_col = (pos.bx == bx_last);
+    last_row = (pos.by == by_last);
+    if (last_col && last_row) begin
+      return corner_beats;
+    end else if (last_col) begin
+      return BEATS_W'(edge_cols) * BEATS_W'(BLOCK_H);
+    end else if (last_row) begin
+      return BEATS_W'(QUADS_PER_ROW) * BEATS_W'(edge_rows);
+    end
+    return BEATS_W'(BLOCK_BEATS);
+  endfunction
 
   // BLOCK FLOW
   logic [INFLIGHT_W-1:0] inflight;
@@ -181,6 +214,20 @@ module kv_sched_blocks
     end
   end
 
+  // EXECUTE BEATS
+  // Beats of the blocks issued and not yet retired, the offer included. A drop
+  // clears them at once, because execute discards the stream's blocks.
+  logic [BEATS_W-1:0] exec_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_running || i_drop) begin
+      exec_beats_r <= '0;
+    end else begin
+      exec_beats_r <= exec_beats_r + (i_issue_take ? block_beats(issue_pos_r) : '0) -
+          (retire_take ? block_beats(retire_pos_r) : '0);
+    end
+  end
+
   // WALK AND FILL INPUTS
   // Both are registered, so a block is ready from the second cycle after its walk
   // is done and is judged by the fill flags of the previous cycle.
@@ -215,6 +262,8 @@ module kv_sched_blocks
 
     o_head_ready = i_running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
         && ((fill_busy_r & fill_mask) == '0) && !i_hold;
+    o_head_filling = i_running && head_valid && walked_r[issue_seq_r[SLOT_W-1:0]]
+        && ((fill_busy_r & fill_mask) != '0) && !i_hold;
     o_head_block.stream = STREAM_W'(STREAM);
     o_head_block.seq = issue_seq_r;
     o_head_block.bx = issue_pos_r.bx;
@@ -225,6 +274,7 @@ module kv_sched_blocks
   assign o_all_retired = dispatch_done_r && (retire_seq_r == dispatch_seq_r);
   assign o_retired_seq = retire_seq_r;
   assign o_mesh_free   = retire_vrow_r;
+  assign o_exec_beats  = exec_beats_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -256,6 +306,18 @@ module kv_sched_blocks
   a_issue_only_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_head_ready)
   else $error("stream %0d: issue of a block that is not ready", STREAM);
+
+  a_ready_or_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_head_ready && o_head_filling))
+  else $error("stream %0d: head both ready and waiting for fills", STREAM);
+
+  a_beats_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   exec_beats_r <= BEATS_W'(issued_span) * BEATS_W'(BLOCK_BEATS))
+  else
+    $error(
+        "stream %0d: %0d execute beats for %0d issued blocks", STREAM, exec_beats_r, issued_span
+    );
 
   a_plan_only_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_take |-> o_plan_request)

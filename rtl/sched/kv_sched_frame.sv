@@ -69,13 +69,15 @@ module kv_sched_frame
     input logic                 i_fp_err,
 
     // execute
-    output logic               o_head_ready,
-    output block_t             o_head_block,
-    input  logic               i_issue_take,
-    input  logic               i_read_done,
-    input  logic   [SEQ_W-1:0] i_read_done_seq,
-    input  logic               i_blk_written,
-    input  logic   [SEQ_W-1:0] i_blk_written_seq,
+    output logic                 o_head_ready,
+    output logic                 o_head_filling,
+    output block_t               o_head_block,
+    output logic   [BEATS_W-1:0] o_exec_beats,
+    input  logic                 i_issue_take,
+    input  logic                 i_read_done,
+    input  logic   [  SEQ_W-1:0] i_read_done_seq,
+    input  logic                 i_blk_written,
+    input  logic   [  SEQ_W-1:0] i_blk_written_seq,
 
     // read and write paths
     input logic i_rd_err_valid,
@@ -314,7 +316,9 @@ module kv_sched_frame
       .i_walk_done_seq  (i_walk_done_seq),
       .i_fill_busy      (i_fill_busy),
       .o_head_ready     (o_head_ready),
+      .o_head_filling   (o_head_filling),
       .o_head_block     (o_head_block),
+      .o_exec_beats     (o_exec_beats),
       .i_issue_take     (i_issue_take),
       .i_read_done      (i_read_done),
       .i_read_done_seq  (i_read_done_seq),

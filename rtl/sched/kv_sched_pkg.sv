@@ -17,6 +17,20 @@ package kv_sched_pkg;
   localparam int WAIT_W = 24;  // prod_timeout width
   localparam int INFLIGHT_W = SLOT_W + 1;  // 0..LOOKAHEAD blocks between dispatch and retirement
 
+  // Execute beats of issued blocks. A full block is QUADS_PER_ROW x BLOCK_H beats.
+  localparam int BLOCK_BEATS = QUADS_PER_ROW * BLOCK_H;
+  localparam int BEATS_W = $clog2(LOOKAHEAD * BLOCK_BEATS + 1);  // one stream
+  localparam int EXEC_BEATS_W = BEATS_W + STREAM_W;  // all streams
+  localparam int COLS_W = $clog2(QUADS_PER_ROW + 1);
+  localparam int ROWS_W = $clog2(BLOCK_H + 1);
+
+  // Issue hold and cap. A PREVIEW hold lasts at most HOLD_CYCLES per block, about
+  // a read latency plus the return of a full preview quota. While a PREVIEW
+  // stream runs, step 2 issues only below EXEC_AHEAD beats of issued work, the
+  // block being sent and one more.
+  localparam int HOLD_CYCLES = 1024;
+  localparam int EXEC_AHEAD = 2 * BLOCK_BEATS;
+
   // Destination alignment, 256 bytes.
   localparam int DST_ALIGN_BITS = 8;
 
@@ -58,6 +72,16 @@ package kv_sched_pkg;
     logic [OUT_DIM_W-1:0] bands;
     bands = (out_h + OUT_DIM_W'(BLOCK_H - 1)) >> $clog2(BLOCK_H);
     return BY_W'(bands - 1'b1);
+  endfunction
+
+  // Beats per row of a block in the last column, from the width bits below a
+  // block (legal widths are whole beats), and rows of a block in the last band.
+  function automatic logic [COLS_W-1:0] edge_quads(input logic [COLS_W-2:0] width_quads);
+    return (width_quads == '0) ? COLS_W'(QUADS_PER_ROW) : COLS_W'(width_quads);
+  endfunction
+
+  function automatic logic [ROWS_W-1:0] edge_lines(input logic [ROWS_W-2:0] height_rows);
+    return (height_rows == '0) ? ROWS_W'(BLOCK_H) : ROWS_W'(height_rows);
   endfunction
 
   function automatic raster_t raster_next(input raster_t pos, input logic [BX_W-1:0] bx_last);
