@@ -317,6 +317,7 @@ module tb_sched;
   int  walk_max = 6;
   int  fill_max = 8;
   int  fill_timer[NS][LOOKAHEAD];
+  int  fill_extra[NS];  // added to every fill time of the stream
   bit  mshr_hold [NS];
   bit  rd_hold   [NS];
   bit  wr_hold   [NS];
@@ -367,7 +368,8 @@ module tb_sched;
         entry.blk   = plan_blk;
         entry.timer = $urandom_range(walk_max);
         walks.push_back(entry);
-        fill_timer[plan_blk.stream][plan_blk.seq[SLOT_W-1:0]] <= $urandom_range(fill_max);
+        fill_timer[plan_blk.stream][plan_blk.seq[SLOT_W-1:0]] <= $urandom_range(fill_max)
+            + fill_extra[plan_blk.stream];
       end
     end
   end
@@ -385,6 +387,7 @@ module tb_sched;
   timed_block_t write_q[$];
   int  exec_ready_pct = 100;
   int  exec_time_max = 4;
+  int  exec_time_min = 0;
   int  write_time_max = 6;
 
   always_ff @(posedge clk) begin
@@ -435,7 +438,7 @@ module tb_sched;
       if (exec_valid && exec_ready) begin
         automatic timed_block_t entry;
         entry.blk   = exec_blk;
-        entry.timer = $urandom_range(exec_time_max);
+        entry.timer = $urandom_range(exec_time_min, exec_time_max);
         exec_q.push_back(entry);
       end
     end
@@ -520,6 +523,8 @@ module tb_sched;
   int  frame_nbx  [NS];
   int  frame_nby  [NS];
   int  frame_cellh[NS];
+  int  frame_outw [NS];
+  int  frame_outh [NS];
   int  frame_src  [NS];
   int  frame_index[NS];
   longint walked_at[NS][256];
@@ -554,6 +559,31 @@ module tb_sched;
   bit  offer_valid_exp;
   block_t offer_exp;
   int  issue_order[$];
+
+  // step 2 closing reference and what the directed tests look for in it
+  localparam int REF_HOLD_CYCLES = 1024;
+  localparam int REF_AHEAD_BEATS = 1024;
+  int  ref_hold[NS];            // hold count
+  int  ref_held[NS];            // cycles the stream held
+  int  ref_hold_limit[NS];      // holds that reached the limit
+  int  ref_hold_blocked;        // free offer, ready block, closed by a hold
+  int  ref_cap_blocked;         // free offer, ready block, closed by the cap
+  int  ref_step1_in_hold;       // step 1 issues while another stream held
+  int  ref_hold_issue[NS];      // issues of a stream that held for that block
+  int  ref_tokenless_wait[NS];  // cycles a walked PREVIEW head waited for fills without a token
+  int  ref_beats_max;
+  int  ref_drr_empty;           // step 2 issues while a PREVIEW head waited with execute empty
+  int  ref_drr_after_limit;     // step 2 issues while a PREVIEW head waited past the limit
+  int  ref_drr_tokenless;       // step 2 issues while a PREVIEW head waited without a token
+
+  // Beats of block idx of the running frame of stream n, from its output size.
+  function automatic int ref_block_beats(input int n, input int idx);
+    int bx = idx % frame_nbx[n];
+    int by = idx / frame_nbx[n];
+    int w = (bx == frame_nbx[n] - 1) ? frame_outw[n] - 128 * (frame_nbx[n] - 1) : 128;
+    int h = (by == frame_nby[n] - 1) ? frame_outh[n] - 16 * (frame_nby[n] - 1) : 16;
+    return (w / 4) * h;
+  endfunction
 
   function automatic int frame_of_stamp(input int s, input logic [STAMP_W-1:0] stamp);
     for (int i = 0; i < src_frames[s].size(); i++) begin
@@ -635,6 +665,7 @@ module tb_sched;
         ref_deficit[n] = 0;
         ref_tokens[n] = 0;
         ref_count[n] = 0;
+        ref_hold[n] = 0;
         for (int k = 0; k < 256; k++) walked_at[n][k] = -1;
       end
       for (int s = 0; s < NSRC; s++) begin
@@ -709,6 +740,8 @@ module tb_sched;
           frame_nbx[n] = blocks_across(act_cfg[n]);
           frame_nby[n] = bands(act_cfg[n]);
           frame_cellh[n] = (int'(act_cfg[n].out_h) + 15) >> 4;
+          frame_outw[n] = int'(act_cfg[n].out_w);
+          frame_outh[n] = int'(act_cfg[n].out_h);
           ev_taken[n]++;
         end else begin
           check(!invalidate[n], $sformatf("stream %0d: invalidate without frame start", n));
@@ -838,32 +871,68 @@ module tb_sched;
       // issue decision of this cycle by the reference arbiter
       if (arb_check_on) begin
         automatic bit ready[NS];
+        automatic bit filling[NS];
         automatic bit prio[NS];
+        automatic bit hold[NS];
         automatic bit any_ready = 0;
         automatic bit any_prio = 0;
+        automatic bit any_hold = 0;
+        automatic bit preview_running = 0;
+        automatic bit ahead_full;
         automatic bit preview[NS];
         automatic bit exec_free = !exec_valid || exec_ready;
+        automatic int beats = 0;
+        automatic int w = -1;
         for (int n = 0; n < NS; n++) begin
           automatic int head = iss_seq[n];
           automatic bit fills_clear = 1;
+          automatic bit walked;
           for (int q = ret_hist2[n]; q <= head; q++) begin
             if (prev_fill[n][q % LOOKAHEAD]) fills_clear = 0;
           end
           preview[n] = arb_cfg[n].enable && arb_cfg[n].cls == CLASS_PREVIEW;
-          ready[n] = tb_run[n] && head < disp_seq[n] && walked_at[n][head % 256] >= 0
-              && walked_at[n][head % 256] < cyc - 1 && fills_clear;
+          walked = tb_run[n] && head < disp_seq[n] && walked_at[n][head % 256] >= 0
+              && walked_at[n][head % 256] < cyc - 1;
+          ready[n] = walked && fills_clear;
+          filling[n] = walked && !fills_clear;
           prio[n] = ready[n] && preview[n] && ref_tokens[n] > 0;
           any_ready |= ready[n];
           any_prio |= prio[n];
+          preview_running |= preview[n] && tb_run[n];
+          // issued work not yet retired, as the scheduler sees its retirement
+          if (tb_run[n]) begin
+            for (int q = ret_hist2[n]; q < iss_seq[n]; q++) begin
+              beats += ref_block_beats(n, iss_idx[n] - (iss_seq[n] - q));
+            end
+          end
+          if (filling[n] && preview[n] && ref_tokens[n] == 0) ref_tokenless_wait[n]++;
         end
+        if (beats > ref_beats_max) ref_beats_max = beats;
+        for (int n = 0; n < NS; n++) begin
+          hold[n] = preview[n] && ref_tokens[n] > 0 && filling[n] && beats > 0
+              && ref_hold[n] < REF_HOLD_CYCLES;
+          any_hold |= hold[n];
+        end
+        ahead_full = preview_running && beats >= REF_AHEAD_BEATS;
         if (exec_free) begin
-          automatic int w = -1;
           offer_expected = 1;
           if (any_prio) begin
             w = rr_first(prio, ref_prio_next);
+            if (any_hold) ref_step1_in_hold++;
+            if (ref_hold[w] > 0) ref_hold_issue[w]++;
             ref_tokens[w]--;
             ref_prio_next = (w + 1) % NS;
+          end else if (any_ready && any_hold) begin
+            ref_hold_blocked++;
+          end else if (any_ready && ahead_full) begin
+            ref_cap_blocked++;
           end else if (any_ready) begin
+            for (int n = 0; n < NS; n++) begin
+              if (filling[n] && preview[n] && ref_tokens[n] > 0 && beats == 0) ref_drr_empty++;
+              if (filling[n] && preview[n] && ref_tokens[n] > 0 && ref_hold[n] >= REF_HOLD_CYCLES)
+                ref_drr_after_limit++;
+              if (filling[n] && preview[n] && ref_tokens[n] == 0) ref_drr_tokenless++;
+            end
             if (ready[ref_current] && ref_deficit[ref_current] > 0) begin
               w = ref_current;
               ref_deficit[w]--;
@@ -877,6 +946,15 @@ module tb_sched;
           if (w >= 0) begin
             offer_exp.stream = STREAM_W'(w);
             offer_exp.seq = SEQ_W'(iss_seq[w]);
+          end
+        end
+        for (int n = 0; n < NS; n++) begin
+          if (hold[n]) ref_held[n]++;
+          if (!preview[n] || !(filling[n] || ready[n]) || (w == n)) begin
+            ref_hold[n] = 0;
+          end else if (hold[n]) begin
+            ref_hold[n]++;
+            if (ref_hold[n] == REF_HOLD_CYCLES) ref_hold_limit[n]++;
           end
         end
         for (int n = 0; n < NS; n++) begin
@@ -1033,6 +1111,7 @@ module tb_sched;
       mshr_hold[n] = 0;
       rd_hold[n] = 0;
       wr_hold[n] = 0;
+      fill_extra[n] = 0;
       expected_error[n] = -1;
     end
   endtask
@@ -1047,7 +1126,18 @@ module tb_sched;
       drops[n] = 0;
       exp_skips[n] = 0;
       issued_count[n] = 0;
+      ref_held[n] = 0;
+      ref_hold_limit[n] = 0;
+      ref_hold_issue[n] = 0;
+      ref_tokenless_wait[n] = 0;
     end
+    ref_hold_blocked = 0;
+    ref_cap_blocked = 0;
+    ref_step1_in_hold = 0;
+    ref_beats_max = 0;
+    ref_drr_empty = 0;
+    ref_drr_after_limit = 0;
+    ref_drr_tokenless = 0;
     issue_order.delete();
   endtask
 

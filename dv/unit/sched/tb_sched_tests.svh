@@ -1064,6 +1064,139 @@
     check(ev_dropped[1] == witness && ev_dropped[2] == dropped + 1, "reserve: a frame was dropped in the swap");
   endtask
 
+  // PREVIEW HOLD AND EXECUTE CAP
+  // Stream 0 is a PREVIEW stream whose fills take fill_extra[0] cycles more than
+  // the others, stream 1 a BULK stream. The exact reference arbiter checks every
+  // decision, and the counts it keeps show that each case happened.
+  task automatic test_hold(input string kind);
+    stream_cfg_t cfg;
+    run_producer(0, 1, 256, 4000, 3);
+    walk_max = 2;
+    fill_max = 2;
+    exec_time_min = 150;
+    exec_time_max = 200;
+    exec_ready_pct = 100;
+    arb_check_on = 1;
+    cfg = default_stream(0);
+    cfg.cls = CLASS_PREVIEW;
+    cfg.weight = 1;
+    cfg.bucket_depth = 4;
+    cfg.bucket_period = 20;
+    shadow_stream[0] = cfg;
+    cfg = default_stream(1);
+    cfg.weight = 4;
+    shadow_stream[1] = cfg;
+    fill_extra[0] = 300;
+
+    case (kind)
+      "taken": begin
+        commit(4'b0011);
+        for (int c = 0; c < 60000 && !(ref_hold_blocked > 0 && ref_hold_issue[0] > 0
+             && issued_count[1] > 4); c++) begin
+          @(posedge clk);
+        end
+        check(ref_held[0] > 0, "hold taken: the PREVIEW stream never held");
+        check(ref_hold_blocked > 0, "hold taken: no ready BULK block was held back");
+        check(ref_hold_issue[0] > 0, "hold taken: no held PREVIEW block was issued");
+        check(ref_hold_limit[0] == 0, "hold taken: a hold ran out although fills took 300 cycles");
+        check(issued_count[1] > 4, "hold taken: the BULK stream made no progress");
+      end
+
+      "timeout": begin
+        // one BULK block keeps execute busy for longer than the limit
+        fill_extra[0] = 1500;
+        exec_time_min = 1100;
+        exec_time_max = 1100;
+        commit(4'b0011);
+        for (int c = 0; c < 100000 && !(ref_drr_after_limit > 0 && ref_hold_issue[0] > 0); c++) begin
+          @(posedge clk);
+        end
+        check(ref_hold_limit[0] > 0, "hold timeout: no hold reached the limit");
+        check(ref_drr_after_limit > 0, "hold timeout: no BULK issue after the limit");
+        check(ref_hold_issue[0] > 0, "hold timeout: no held PREVIEW block was issued");
+      end
+
+      "drop": begin
+        int bulk_before;
+        fill_extra[0] = 3000;
+        exec_time_min = 1100;
+        exec_time_max = 1100;
+        commit(4'b0011);
+        do @(posedge clk); while (!(ref_hold[0] > 100));
+        // the reference does not model the cycles of a drop cause, so the exact
+        // check stops here and the drop is judged by what follows it
+        arb_check_on = 0;
+        expected_error[0] = ERR_RD_RESP;
+        bulk_before = issued_count[1];
+        pulse_rd_error(0, ERR_RD_RESP);
+        do @(posedge clk); while (!stream_drop[0]);
+        wait_cycles(1);
+        check(exec_valid && exec_blk.stream == STREAM_W'(1),
+              "hold drop: no BULK offer in the cycle after the drop");
+        wait_cycles(4);
+        check(issued_count[1] > bulk_before, "hold drop: BULK stream not issued after the drop");
+        wait_state(0, STATE_IDLE, 20000);
+        check(last_error[0] == ERR_RD_RESP, "hold drop: wrong error");
+      end
+
+      "no_token": begin
+        // one token, refilled far slower than the fills
+        cfg = shadow_stream[0];
+        cfg.bucket_depth = 1;
+        cfg.bucket_period = 16'd20000;
+        shadow_stream[0] = cfg;
+        commit(4'b0011);
+        wait_done(1, 1, 60000);
+        check(ref_tokenless_wait[0] > 0, "no token: the PREVIEW head never waited without a token");
+        check(ref_drr_tokenless > 0, "no token: no BULK issue while the PREVIEW head waited without a token");
+      end
+
+      "step1": begin
+        // stream 2 is a second PREVIEW stream with quick fills and tokens
+        cfg = default_stream(2);
+        cfg.cls = CLASS_PREVIEW;
+        cfg.weight = 1;
+        cfg.bucket_depth = 4;
+        cfg.bucket_period = 10;
+        shadow_stream[2] = cfg;
+        fill_extra[0] = 600;
+        commit(4'b0111);
+        wait_done(2, 1, 60000);
+        check(ref_held[0] > 0, "step 1: stream 0 never held");
+        check(ref_step1_in_hold > 0, "step 1: no step 1 issue while a stream held");
+      end
+
+      "idle": begin
+        // execute finishes every block at once, so a waiting PREVIEW head finds it empty
+        exec_time_min = 0;
+        exec_time_max = 0;
+        commit(4'b0011);
+        wait_done(0, 1, 60000);
+        check(ref_drr_empty > 0, "idle: no BULK issue with execute empty while a PREVIEW head waited");
+      end
+
+      "cap": begin
+        // BULK blocks with a narrow last column, and no fill wait for the preview
+        fill_extra[0] = 0;
+        exec_time_min = 250;
+        exec_time_max = 300;
+        cfg = shadow_stream[1];
+        cfg.out_w = 260;
+        shadow_stream[1] = cfg;
+        commit(4'b0011);
+        for (int c = 0; c < 60000 && !(ref_cap_blocked > 0 && issued_count[1] > 12); c++) begin
+          @(posedge clk);
+        end
+        check(issued_count[1] > 12, "cap: the BULK stream made no progress");
+        check(ref_cap_blocked > 0, "cap: step 2 was never closed by the cap");
+        check(ref_beats_max >= 512 + 16, "cap: execute never held more than one block");
+      end
+
+      default: check(0, $sformatf("unknown hold case %s", kind));
+    endcase
+    arb_check_on = 0;
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -1072,6 +1205,11 @@
       "sched_skip": test_skip();
       "sched_drr": test_drr();
       "sched_preview": test_preview();
+      "sched_hold": begin
+        if (!$value$plusargs("case=%s", cause)) cause = "taken";
+        test_name = {name, "_", cause};
+        test_hold(cause);
+      end
       "sched_drop": begin
         if (!$value$plusargs("cause=%s", cause)) cause = "rd_resp";
         test_name = {name, "_", cause};
