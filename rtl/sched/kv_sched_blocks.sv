@@ -216,15 +216,22 @@ module kv_sched_blocks
 
   // EXECUTE BEATS
   // Beats of the blocks issued and not yet retired, the offer included. A drop
-  // clears them at once, because execute discards the stream's blocks.
+  // clears them at once, because execute discards the stream's blocks. Both sums
+  // are formed from flops, so the late issue only selects between them.
   logic [BEATS_W-1:0] exec_beats_r;
+  logic [BEATS_W-1:0] beats_kept;
+  logic [BEATS_W-1:0] beats_issued;
+
+  always_comb begin
+    beats_kept   = exec_beats_r - (retire_take ? block_beats(retire_pos_r) : '0);
+    beats_issued = beats_kept + block_beats(issue_pos_r);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_running || i_drop) begin
       exec_beats_r <= '0;
     end else begin
-      exec_beats_r <= exec_beats_r + (i_issue_take ? block_beats(issue_pos_r) : '0) -
-          (retire_take ? block_beats(retire_pos_r) : '0);
+      exec_beats_r <= i_issue_take ? beats_issued : beats_kept;
     end
   end
 
