@@ -16,7 +16,8 @@ A write takes no wait state and a read takes one. The access phase of a write
 completes in its first cycle. In the first cycle of the access phase of a read
 ``o_pready`` is low, and the read completes in the second. ``o_pready`` is
 also low while reset is asserted and in the first cycle in which ``i_rst_n``
-of the register block is high. In every other cycle it is high. At the top
+of the register block is high. In every other cycle it is high, apart from the
+extra wait of an access phase held through reset, described below. At the top
 level, where the reset reaches the block two cycles late, ``o_pready`` first
 rises in the third cycle after the port ``i_rst_n`` rises, as Reset states. A
 setup phase in that first cycle is therefore served as any other: a write
