@@ -320,6 +320,20 @@ the execution time of the blocks that were issued and not retired when it
 began, plus that of the ``B`` blocks issued during it, plus the cycles in
 which execute is stalled by output backpressure or waits for its first beat.
 
+The band latency of a viewfinder depends on its bucket, which firmware must
+set as follows. A band can only issue at strict priority as a whole if
+``bucket_depth`` is at least the blocks of a band, ``ceil(out_w / 128)`` (at
+most 16). The bucket must also be full again when the next band's last row is
+released, so ``bucket_period x bucket_depth`` must be below the band interval,
+``16 x scale_y x line_time`` in cycles when the timebase counts the clock.
+Otherwise the last blocks of a band wait for tokens or for the deficit of the
+other streams, up to a whole quantum of a BULK stream. The engine does not
+check this rule. For stream 1 of the firmware example (Registers) a band has 16
+blocks and the band interval is 16 x 1.51875 x 2,304 = 55,987 cycles, so the
+depth is 16 and the period at most 3,499 cycles. The example's 1,500 cycles
+also keeps up with the 1,953 cycles per block that 1,536 blocks in 1/120 s
+need.
+
 Closing step 2
 ~~~~~~~~~~~~~~
 
@@ -364,20 +378,6 @@ stalled, and the other streams then go on. Because a stream holds only while
 execute has issued work, a hold never leaves execute without a block that it
 could have had. A PREVIEW stream without a token is held by another stream's
 hold like a BULK stream, and it issues its next band with tokens.
-
-The band latency of a viewfinder depends on its bucket, which firmware must
-set as follows. A band can only issue at strict priority as a whole if
-``bucket_depth`` is at least the blocks of a band, ``ceil(out_w / 128)`` (at
-most 16). The bucket must also be full again when the next band's last row is
-released, so ``bucket_period x bucket_depth`` must be below the band interval,
-``16 x scale_y x line_time`` in cycles when the timebase counts the clock.
-Otherwise the last blocks of a band wait for tokens or for the deficit of the
-other streams, up to a whole quantum of a BULK stream. The engine does not
-check this rule. For stream 1 of the firmware example (Registers) a band has 16
-blocks and the band interval is 16 x 1.51875 x 2,304 = 55,987 cycles, so the
-depth is 16 and the period at most 3,499 cycles. The example's 1,500 cycles
-also keeps up with the 1,953 cycles per block that 1,536 blocks in 1/120 s
-need.
 
 Errors, drop and drain
 ~~~~~~~~~~~~~~~~~~~~~~
