@@ -134,8 +134,9 @@ eight).
 Let E0 be the first rising edge that samples ``i_rst_n`` high. The units stay
 in reset at E0 and E1 and leave it at E2. The ready outputs and the AXI valids
 may first be high in the cycle that follows E2. An APB setup phase may be
-driven in that cycle (or earlier), and its access phase then completes at the
-next edge with no wait.
+driven in that cycle (or earlier). Its access phase then completes at the next
+edge for a write and one edge later for a read, which always takes one wait
+state (see Registers).
 
 Reset returns every unit to idle, empties every queue and history, clears
 status and counters, and sets every register to its reset value. A transaction

@@ -90,8 +90,8 @@ Observation points
        vertices, every byte written exactly once, nothing outside
    * - ports in reset
      - ready and valid outputs low from the first edge that samples reset low
-       until the units leave reset at E2, and an APB access whose setup phase
-       follows E1 completes without a wait state
+       until the units leave reset at E2, and an APB read whose setup phase
+       follows E1 completes after its one wait state
 
 The pixel model is checked on its own by the ``model_pixel`` test of
 ``dv/model``, which dumps coordinates and samples for

@@ -518,7 +518,8 @@ module tb_eis;
     sb.imu_fed = 0;
     rst_n <= 1'b1;
     // E0 and E1 sample reset high with the units still in reset; the setup phase follows E1 and
-    // the access phase follows E2, the first cycle in which o_pready may be high.
+    // the access phase follows E2, the first cycle in which o_pready may be high. A read takes
+    // one wait state.
     @(posedge clk);
     mem.reset(0);
     @(posedge clk);
@@ -526,7 +527,7 @@ module tb_eis;
       longint setup_cycle;
       setup_cycle = longint'(cycle);
       regs.apb.access(1'b0, REG_ID, 0, 4'h0, value, err, 1'b1);
-      kv_report::check(longint'(cycle) == setup_cycle + 2,
+      kv_report::check(longint'(cycle) == setup_cycle + 3,
                        $sformatf("first access after reset took %0d cycles", cycle - setup_cycle));
     end
     kv_report::check(value == ID_VALUE && err == 1'b0, $sformatf("first access after reset read 0x%08h", value));

@@ -539,7 +539,7 @@
     @(posedge clk);
     setup_cycle = longint'(cycle);
     regs.apb.access(1'b0, REG_ID, 0, 4'h0, value, err, 1'b1);
-    kv_report::check(longint'(cycle) == setup_cycle + 2,
+    kv_report::check(longint'(cycle) == setup_cycle + 3,
                      $sformatf("first access after reset took %0d cycles", cycle - setup_cycle));
     kv_report::check(value == ID_VALUE && err == 1'b0,
                      $sformatf("first access after reset read 0x%08h", value));
