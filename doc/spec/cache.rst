@@ -327,8 +327,9 @@ new tag word. A prefetch lookup is answered two cycles after
 its decision.
 
 Fills enter a two-entry buffer, so ``o_fill_ready`` depends on no input. The
-MSHR's set and way are looked up as the fill enters. The fill at the head of
-the buffer writes the data RAM in the first cycle in which its bank's data RAM
+MSHR's set and way are looked up for the fill at the head of the buffer, and a
+held MSHR never changes them. The fill at the head of the buffer writes the
+data RAM in the first cycle in which its bank's data RAM
 is not read for an execute hit, and its state changes and MSHR free take place
 in that cycle. An error fill writes no data and never waits for the bank.
 

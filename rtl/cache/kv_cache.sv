@@ -46,144 +46,133 @@ module kv_cache
   localparam int FILL_DEPTH = 2;
   localparam int PF_PATIENCE = 2;  // cycles a prefetch yields to lanes
 
-  typedef struct packed {
-    logic [MSHR_W-1:0]   mshr;
-    logic [STREAM_W-1:0] stream;
-    logic [BANK_W-1:0]   bank;
-    logic [SET_W-1:0]    set;
-    logic [WAY_W-1:0]    way;
-    logic                error;
-    logic [LINE_W-1:0]   data;
-  } fill_entry_t;
-
   // STREAM SETTINGS
-  logic                                              run_r;
-  logic        [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
-  logic        [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
-  logic        [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
-  logic                                              err_seen_r                    [NUM_STREAMS];
-  logic        [          CACHE_WAYS-1:0]            way_owned;
-  logic        [          CACHE_WAYS-1:0]            way_claimed;
-  logic        [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
-  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
-  logic        [          CACHE_WAYS-1:0]            inv_ways;
-  logic        [               SET_W-1:0]            sweep_set;
+  logic                                             run_r;
+  logic       [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
+  logic       [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
+  logic       [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
+  logic                                             err_seen_r                    [NUM_STREAMS];
+  logic       [          CACHE_WAYS-1:0]            way_owned;
+  logic       [          CACHE_WAYS-1:0]            way_claimed;
+  logic       [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
+  logic       [          CACHE_WAYS-1:0]            inv_ways;
+  logic       [               SET_W-1:0]            sweep_set;
 
   // PREFETCH QUEUE AND ISSUE
-  logic                                              pf_push_ready;
-  logic        [  $clog2(PF_DEPTH+1)-1:0]            pf_count;
-  logic        [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
-  logic                                              pf_q_valid;
-  pf_req_t                                           pf_q;
-  logic                                              pf_clear;
-  logic                                              pf_issue;
-  logic        [              BANK_W-1:0]            pf_bank;
-  logic        [               SET_W-1:0]            pf_set;
-  logic        [                     1:0]            pf_wait_r;
-  logic                                              rrq_room;
-  logic        [           RRQ_CNT_W-1:0]            rrq_count;
-  logic                                              rrq_push_ready;
+  logic                                             pf_push_ready;
+  logic       [  $clog2(PF_DEPTH+1)-1:0]            pf_count;
+  logic       [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
+  logic                                             pf_q_valid;
+  pf_req_t                                          pf_q;
+  logic                                             pf_clear;
+  logic                                             pf_issue;
+  logic       [              BANK_W-1:0]            pf_bank;
+  logic       [               SET_W-1:0]            pf_set;
+  logic       [                     1:0]            pf_wait_r;
+  logic                                             rrq_room;
+  logic       [           RRQ_CNT_W-1:0]            rrq_count;
+  logic                                             rrq_push_ready;
 
   // EXECUTE LANES
-  logic        [               SET_W-1:0]            ex_set                        [   EX_LANES];
-  logic        [         CACHE_BANKS-1:0]            lane_bank;
-  logic        [            EX_LANES-1:0]            lane_block_nxt;
+  logic       [               SET_W-1:0]            ex_set                        [   EX_LANES];
+  logic       [         CACHE_BANKS-1:0]            lane_bank;
+  logic       [            EX_LANES-1:0]            lane_block_nxt;
 
   // TAG READ
-  logic        [         CACHE_BANKS-1:0]            lk_valid;
-  logic        [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
-  line_tag_t                                         lk_tag                        [CACHE_BANKS];
-  logic        [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
+  logic       [         CACHE_BANKS-1:0]            lk_valid;
+  logic       [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
+  line_tag_t                                        lk_tag                        [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
 
   // DECISION STAGE
-  logic        [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
-  logic        [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
-  logic        [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
-  logic        [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
+  logic       [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
+  logic       [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
+  logic       [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
 
-  logic                                              pf_s1_valid_r;
-  pf_req_t                                           pf_s1_r;
-  logic        [              BANK_W-1:0]            pf_s1_bank_r;
-  logic        [               SET_W-1:0]            pf_s1_set_r;
+  logic                                             pf_s1_valid_r;
+  pf_req_t                                          pf_s1_r;
+  logic       [              BANK_W-1:0]            pf_s1_bank_r;
+  logic       [               SET_W-1:0]            pf_s1_set_r;
 
   // PREFETCH CLASSIFICATION
-  logic        [            STREAM_W-1:0]            pf_stream;
-  logic        [               SEQ_W-1:0]            pf_retired;
-  logic        [               SEQ_W-1:0]            pf_oldest_seq;
-  pf_class_t                                         pf_class;
-  logic        [          CACHE_WAYS-1:0]            pf_pending_match;
-  logic        [              MSHR_W-1:0]            pf_merge_idx;
+  logic       [            STREAM_W-1:0]            pf_stream;
+  logic       [               SEQ_W-1:0]            pf_retired;
+  logic       [               SEQ_W-1:0]            pf_oldest_seq;
+  pf_class_t                                        pf_class;
+  logic       [          CACHE_WAYS-1:0]            pf_pending_match;
+  logic       [              MSHR_W-1:0]            pf_merge_idx;
 
   // PREFETCH DECISION
-  logic                                              pf_d2_valid_r;
-  logic        [            STREAM_W-1:0]            pf_d2_stream_r;
-  logic        [               SEQ_W-1:0]            pf_d2_seq_r;
-  line_tag_t                                         pf_d2_tag_r;
-  logic        [              ADDR_W-7:0]            pf_d2_line_r;  // line address
-  logic        [              BANK_W-1:0]            pf_d2_bank_r;
-  logic        [               SET_W-1:0]            pf_d2_set_r;
-  logic        [          TAG_WORD_W-1:0]            pf_d2_word_r;
-  logic        [              PLRU_W-1:0]            pf_d2_plru_r;
-  pf_class_t                                         pf_d2_class_r;
-  logic                                              pf_d2_merge_r;
-  logic        [              MSHR_W-1:0]            pf_d2_merge_idx_r;
-  pf_status_e                                        pf_status;
-  logic                                              pf_hit;
-  logic                                              pf_alloc;
-  logic        [               WAY_W-1:0]            pf_way;
-  logic        [               SEQ_W-1:0]            pf_pin_seq;
-  logic        [              PLRU_W-1:0]            pf_plru;
-  logic                                              hit_done;
-  logic        [         CACHE_BANKS-1:0]            upd_valid_r;
-  logic        [               SET_W-1:0]            upd_set_r;
-  logic                                              upd_alloc_r;
-  logic        [               WAY_W-1:0]            upd_way_r;
-  logic        [               SEQ_W-1:0]            upd_seq_r;
-  logic        [              PLRU_W-1:0]            upd_plru_r;
-  logic                                              alloc;
-  logic                                              merge;
-  logic                                              merge_held;
-  logic        [          TAG_WORD_W-1:0]            pf_new_word;
-  logic        [              MSHR_W-1:0]            free_idx;
-  logic                                              alloc_ok                      [NUM_STREAMS];
+  logic                                             pf_d2_valid_r;
+  logic       [            STREAM_W-1:0]            pf_d2_stream_r;
+  logic       [               SEQ_W-1:0]            pf_d2_seq_r;
+  line_tag_t                                        pf_d2_tag_r;
+  logic       [              ADDR_W-7:0]            pf_d2_line_r;  // line address
+  logic       [              BANK_W-1:0]            pf_d2_bank_r;
+  logic       [               SET_W-1:0]            pf_d2_set_r;
+  logic       [          TAG_WORD_W-1:0]            pf_d2_word_r;
+  logic       [              PLRU_W-1:0]            pf_d2_plru_r;
+  pf_class_t                                        pf_d2_class_r;
+  logic                                             pf_d2_merge_r;
+  logic       [              MSHR_W-1:0]            pf_d2_merge_idx_r;
+  pf_status_e                                       pf_status;
+  logic                                             pf_hit;
+  logic                                             pf_alloc;
+  logic       [               WAY_W-1:0]            pf_way;
+  logic       [               SEQ_W-1:0]            pf_pin_seq;
+  logic       [              PLRU_W-1:0]            pf_plru;
+  logic                                             hit_done;
+  logic       [         CACHE_BANKS-1:0]            upd_valid_r;
+  logic       [               SET_W-1:0]            upd_set_r;
+  logic                                             upd_alloc_r;
+  logic       [               WAY_W-1:0]            upd_way_r;
+  logic       [               SEQ_W-1:0]            upd_seq_r;
+  logic       [              PLRU_W-1:0]            upd_plru_r;
+  logic                                             alloc;
+  logic                                             merge;
+  logic                                             merge_held;
+  logic       [          TAG_WORD_W-1:0]            pf_new_word;
+  logic       [              MSHR_W-1:0]            free_idx;
+  logic                                             alloc_ok                      [NUM_STREAMS];
 
   // TAG WRITE AND DATA READ STAGE
-  logic        [         CACHE_BANKS-1:0]            tag_wr_valid_r;
-  logic        [               SET_W-1:0]            tag_wr_set_r;
-  logic        [          TAG_WORD_W-1:0]            tag_wr_word_r;
-  logic        [         CACHE_BANKS-1:0]            data_rd_valid;
-  logic        [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
-  logic        [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
-  logic                                              rsp_s2_valid_r;
-  pf_rsp_t                                           rsp_s2_r;
-  logic                                              rsp_valid_r;
-  pf_rsp_t                                           rsp_r;
-  logic                                              rrq_push_r;
-  rd_req_t                                           rrq_push_data_r;
+  logic       [         CACHE_BANKS-1:0]            tag_wr_valid_r;
+  logic       [               SET_W-1:0]            tag_wr_set_r;
+  logic       [          TAG_WORD_W-1:0]            tag_wr_word_r;
+  logic       [         CACHE_BANKS-1:0]            data_rd_valid;
+  logic       [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
+  logic       [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
+  logic                                             rsp_s2_valid_r;
+  pf_rsp_t                                          rsp_s2_r;
+  logic                                             rsp_valid_r;
+  pf_rsp_t                                          rsp_r;
+  logic                                             rrq_push_r;
+  rd_req_t                                          rrq_push_data_r;
 
   // FILLS
-  // The MSHR's place is looked up as the fill enters the buffer; held MSHRs
-  // never change their place.
-  logic                                              fill_held;
-  logic        [            STREAM_W-1:0]            fill_stream;
-  logic        [              BANK_W-1:0]            fill_bank;
-  logic        [               SET_W-1:0]            fill_set;
-  logic        [               WAY_W-1:0]            fill_way;
-  fill_entry_t                                       fill_push_data;
-  logic                                              fill_q_valid;
-  fill_entry_t                                       fill_q;
-  logic                                              fill_write;
-  logic                                              fill_push_ready;
+  // The MSHR's place is looked up for the fill at the head of the buffer, so
+  // the port only feeds the buffer; held MSHRs never change their place.
+  logic                                             fill_held;
+  logic       [            STREAM_W-1:0]            fill_stream;
+  logic       [              BANK_W-1:0]            fill_bank;
+  logic       [               SET_W-1:0]            fill_set;
+  logic       [               WAY_W-1:0]            fill_way;
+  logic                                             fill_q_valid;
+  rd_fill_t                                         fill_q;
+  logic                                             fill_write;
+  logic                                             fill_push_ready;
 
   // PORT ENABLE
   always_ff @(posedge i_clk) begin
@@ -338,10 +327,10 @@ module kv_cache
         .i_data_rd_valid(data_rd_valid[b]),
         .i_data_rd_addr (data_rd_addr[b]),
         .o_data         (bank_data[b]),
-        .i_fill_valid   (fill_write && (fill_q.bank == BANK_W'(b))),
+        .i_fill_valid   (fill_write && (fill_bank == BANK_W'(b))),
         .i_fill_error   (fill_q.error),
-        .i_fill_set     (fill_q.set),
-        .i_fill_way     (fill_q.way),
+        .i_fill_set     (fill_set),
+        .i_fill_way     (fill_way),
         .i_fill_data    (fill_q.data),
         .i_inv_ways     (inv_ways),
         .i_sweep_set    (sweep_set),
@@ -532,7 +521,7 @@ module kv_cache
       .o_merge_held   (merge_held),
       .i_merge_seq    (pf_d2_seq_r),
       .i_merge_retired(stream_retired[pf_d2_stream_r]),
-      .i_fill_idx     (i_fill.mshr),
+      .i_fill_idx     (fill_q.mshr),
       .o_fill_held    (fill_held),
       .o_fill_stream  (fill_stream),
       .o_fill_bank    (fill_bank),
@@ -612,25 +601,15 @@ module kv_cache
   // FILLS
   // A good fill waits in the buffer for a cycle in which its bank's data RAM
   // is not read; an error fill writes no data and never waits.
-  always_comb begin
-    fill_push_data.mshr   = i_fill.mshr;
-    fill_push_data.stream = fill_stream;
-    fill_push_data.bank   = fill_bank;
-    fill_push_data.set    = fill_set;
-    fill_push_data.way    = fill_way;
-    fill_push_data.error  = i_fill.error;
-    fill_push_data.data   = i_fill.data;
-  end
-
   kv_fifo #(
-      .WIDTH($bits(fill_entry_t)),
+      .WIDTH($bits(rd_fill_t)),
       .DEPTH(FILL_DEPTH)
   ) u_fill_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_fill_valid && o_fill_ready),
       .o_push_ready(fill_push_ready),
-      .i_push_data (fill_push_data),
+      .i_push_data (i_fill),
       .o_pop_valid (fill_q_valid),
       .i_pop_ready (fill_write),
       .o_pop_data  (fill_q),
@@ -638,7 +617,7 @@ module kv_cache
   );
 
   assign o_fill_ready = run_r && fill_push_ready;
-  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid[fill_q.bank]);
+  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid[fill_bank]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -649,7 +628,7 @@ module kv_cache
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (i_invalidate[n]) begin
           err_seen_r[n] <= 1'b0;
-        end else if (fill_write && fill_q.error && (fill_q.stream == STREAM_W'(n))) begin
+        end else if (fill_write && fill_q.error && (fill_stream == STREAM_W'(n))) begin
           err_seen_r[n] <= 1'b1;
         end
       end
@@ -673,8 +652,7 @@ module kv_cache
   a_rrq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_push_r |-> rrq_push_ready);
   a_fill_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && o_fill_ready |-> fill_held);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_q_valid |-> fill_held);
   a_pf_rsp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_issue |=> ##2 rsp_s2_valid_r ##1 o_pf_rsp_valid);

@@ -647,12 +647,11 @@ module tb_cache;
                  u_dut.pf_d2_stream_r, u_dut.pf_d2_tag_r, u_dut.pf_d2_seq_r);
       end
       if (fill_valid) begin
-        $display("%0d offer mshr %0d ready %0d held %0d bank %0d set %0d way %0d", cycle, fill.mshr,
-                 fill_ready, u_dut.fill_held, u_dut.fill_bank, u_dut.fill_set, u_dut.fill_way);
+        $display("%0d offer mshr %0d ready %0d", cycle, fill.mshr, fill_ready);
       end
       if (u_dut.fill_write) begin
         $display("%0d fill mshr %0d bank %0d set %0d way %0d error %0d", cycle, u_dut.fill_q.mshr,
-                 u_dut.fill_q.bank, u_dut.fill_q.set, u_dut.fill_q.way, u_dut.fill_q.error);
+                 u_dut.fill_bank, u_dut.fill_set, u_dut.fill_way, u_dut.fill_q.error);
       end
     end
   end
