@@ -121,7 +121,11 @@ instance) can need more lines in one set than its stream has ways. The cache
 detects this and answers ``PF_FOOTPRINT`` (see Prefetch lookups), the planner
 reports it to the scheduler, and the scheduler drops the frame with
 ``ERR_FOOTPRINT``. A block that only exceeds ``F`` while ways are left is
-served normally.
+served normally. In a stream with ``L >= 2`` a younger block may take a way
+that a block past ``F`` would have needed (see Prefetch lookups), so such a
+block ends with ``PF_FOOTPRINT`` somewhat more often than the footprint alone
+implies. For the product preview stream (``F = 3``) this takes a block with
+four lines in one set.
 
 Line state
 ~~~~~~~~~~
@@ -181,9 +185,11 @@ we count:
 
 * ``U``, the unpinned ways: neither pending nor holding a live pin;
 * ``Y``, the ways whose live pin belongs to a block younger than ``o``, that is
-  with ``(pin - o) mod 256`` between 1 and 127.
+  with ``(pin - o) mod 256`` between 1 and 127;
+* ``P``, the ways whose live pin belongs to block ``o`` itself.
 
-The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
+The limit on younger pins is ``L = K - F`` (zero when ``F >= K``). ``P`` enters
+the rules only when ``L >= 2`` and is taken as zero otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -199,11 +205,20 @@ The limit on younger pins is ``L = K - F`` (zero when ``F >= K``).
    * - miss
      - ``PF_DONE`` if ``U >= 1`` and an MSHR may be taken; ``PF_RETRY_WAY`` if
        ``U = 0``
-     - ``PF_DONE`` if ``U - 1 >= F``, ``Y + 1 <= L`` and an MSHR may be taken;
-       ``PF_RETRY_WAY`` if either way condition fails
+     - ``PF_DONE`` if ``U + P - 1 >= F``, ``Y + 1 <= L`` and an MSHR may be
+       taken; ``PF_RETRY_WAY`` if either way condition fails
 
 When a miss passes the way conditions but no MSHR may be taken, the answer is
 ``PF_RETRY_MSHR``.
+
+A younger miss leaves at least ``F - P`` ways of the set unpinned. The oldest
+walk places at most ``F`` lines in a set and ``P`` of them are already pinned,
+so it still finds a way for each of its lines without waiting for a younger
+block, and the younger blocks may use the ways it will not need. A line of
+block ``o`` whose pin a younger hit has taken over counts in ``Y`` and no longer
+in ``P``, which only leaves more ways free. With ``L`` below 2 the plain count
+``U - 1 >= F`` is kept, so a two-way stream whose block needs one line more
+than ``F`` in a set still finds the way that the old count left free.
 
 A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its
 classification cycle:

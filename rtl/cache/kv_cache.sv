@@ -128,6 +128,7 @@ module kv_cache
   logic                                             pf_d2_merge_r;
   logic       [              MSHR_W-1:0]            pf_d2_merge_idx_r;
   pf_status_e                                       pf_status;
+  logic                                             pf_way_ok;
   logic                                             pf_hit;
   logic                                             pf_alloc;
   logic       [               WAY_W-1:0]            pf_way;
@@ -423,6 +424,18 @@ module kv_cache
   end
 
   // PREFETCH DECISION
+  // The way count of a younger miss is formed here from the ways classified
+  // in the cycle before.
+  always_comb begin
+    logic [WAY_CNT_W-1:0] kept;
+    kept = count_ways(pf_d2_class_r.keep);
+    if (pf_d2_class_r.oldest) begin
+      pf_way_ok = pf_d2_class_r.cand != '0;
+    end else begin
+      pf_way_ok = (kept >= pf_d2_class_r.need) && pf_d2_class_r.younger_room;
+    end
+  end
+
   // A miss takes the lowest empty candidate, or else the one the pseudo-LRU
   // reaches. The MSHR check is read here, in the cycle of the decision.
   always_comb begin
@@ -444,7 +457,7 @@ module kv_cache
       end
     end else if (pf_d2_class_r.stuck) begin
       pf_status = PF_FOOTPRINT;
-    end else if (!pf_d2_class_r.way_ok) begin
+    end else if (!pf_way_ok) begin
       pf_status = PF_RETRY_WAY;
     end else if (!alloc_ok[pf_d2_stream_r]) begin
       pf_status = PF_RETRY_MSHR;
@@ -669,6 +682,62 @@ module kv_cache
   a_footprint_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_d2_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
+  // A lookup without the oldest flag that is answered PF_DONE leaves at most
+  // L ways of its set with live pins younger than the oldest walk. The set is
+  // recounted from its classification-cycle state and the pin the decision
+  // writes.
+  logic [CACHE_WAYS-1:0]            check_mask_r;
+  logic [CACHE_WAYS-1:0]            check_pin_r;
+  logic [CACHE_WAYS-1:0][SEQ_W-1:0] check_seq_r;
+  logic [     SEQ_W-1:0]            check_oldest_seq_r;
+  logic [     SEQ_W-1:0]            check_retired_r;
+  logic [ WAY_CNT_W-1:0]            check_limit_r;
+  logic                             check_oldest_r;
+
+  always_ff @(posedge i_clk) begin
+    check_mask_r       <= s1_mask[pf_s1_bank_r];
+    check_pin_r        <= s1_pin[pf_s1_bank_r];
+    check_seq_r        <= s1_pin_seq[pf_s1_bank_r];
+    check_oldest_seq_r <= pf_oldest_seq;
+    check_retired_r    <= pf_retired;
+    check_limit_r      <= stream_limit[pf_stream];
+    check_oldest_r     <= pf_s1_r.oldest;
+  end
+
+  // The state is passed as arguments, so the assertion samples it.
+  function automatic int younger_after(
+      input logic [CACHE_WAYS-1:0] mask, input logic [CACHE_WAYS-1:0] pins,
+      input logic [CACHE_WAYS-1:0][SEQ_W-1:0] seqs, input logic [SEQ_W-1:0] oldest_seq,
+      input logic [SEQ_W-1:0] retired, input logic [WAY_W-1:0] way,
+      input logic [SEQ_W-1:0] way_seq);
+    int count;
+    count = 0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      logic             pin;
+      logic [SEQ_W-1:0] seq;
+      logic [SEQ_W-1:0] age;
+      pin = pins[w] || (WAY_W'(w) == way);
+      seq = (WAY_W'(w) == way) ? way_seq : seqs[w];
+      age = seq - oldest_seq;
+      if (mask[w] && pin && seq_live(seq, retired) && (age != '0) && !age[SEQ_W-1]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  a_younger_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_d2_valid_r && !check_oldest_r && (pf_status == PF_DONE) |->
+      younger_after(
+      check_mask_r,
+      check_pin_r,
+      check_seq_r,
+      check_oldest_seq_r,
+      check_retired_r,
+      pf_way,
+      pf_pin_seq
+  ) <= int'(check_limit_r));
   // No stream fills another stream's ways.
   a_alloc_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream_r));

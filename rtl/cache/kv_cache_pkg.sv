@@ -31,7 +31,10 @@ package kv_cache_pkg;
     logic [WAY_W-1:0]      hit_way;
     logic                  hit_ok;          // a hit or merge may pin the line
     logic [SEQ_W-1:0]      hit_pin_seq;     // the pin a hit leaves
-    logic                  way_ok;          // a miss may take a way
+    logic                  oldest;          // the lookup has the oldest flag
+    logic                  younger_room;    // one more younger pin fits the limit
+    logic [CACHE_WAYS-1:0] keep;            // ways a younger miss counts as free
+    logic [WAY_CNT_W-1:0]  need;            // F + 1
     logic                  stuck;           // footprint overflow
     logic [CACHE_WAYS-1:0] cand;            // neither pending nor live-pinned
     logic [CACHE_WAYS-1:0] empty;           // candidates not valid

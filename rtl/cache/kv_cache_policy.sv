@@ -21,8 +21,8 @@ module kv_cache_policy
   logic [CACHE_WAYS-1:0] live;
   logic [CACHE_WAYS-1:0] younger;
   logic [CACHE_WAYS-1:0] own;
+  logic [CACHE_WAYS-1:0] oldest_own;
   logic [CACHE_WAYS-1:0] cand;
-  logic [ WAY_CNT_W-1:0] unpinned_cnt;
   logic [ WAY_CNT_W-1:0] younger_cnt;
   logic                  younger_room;
   logic                  found;
@@ -36,11 +36,11 @@ module kv_cache_policy
       younger[w] = live[w] && (seq_age(i_pin_seq[w], i_oldest_seq) != '0) &&
           !seq_age(i_pin_seq[w], i_oldest_seq) [SEQ_W-1];
       own[w] = live[w] && (i_pin_seq[w] == i_seq);
+      oldest_own[w] = live[w] && (seq_age(i_pin_seq[w], i_oldest_seq) == '0);
     end
   end
 
   assign cand = i_mask & ~i_pending & ~live;
-  assign unpinned_cnt = count_ways(cand);
   assign younger_cnt = count_ways(younger);
   assign younger_room = (younger_cnt + 1'b1) <= i_limit;
 
@@ -61,8 +61,14 @@ module kv_cache_policy
       o_class.hit_pin_seq = old_pin;
     end
 
-    o_class.way_ok = i_oldest ? (cand != '0) :
-        ((unpinned_cnt >= WAY_CNT_W'(i_footprint) + 1'b1) && younger_room);
+    // A younger miss may count the ways that the oldest walk has pinned itself
+    // as free. Where only one younger pin is allowed (L below 2) the plain
+    // count is kept, so a block that needs more than F lines of a set still
+    // finds them.
+    o_class.oldest = i_oldest;
+    o_class.younger_room = younger_room;
+    o_class.keep = (i_limit >= WAY_CNT_W'(2)) ? (cand | oldest_own) : cand;
+    o_class.need = WAY_CNT_W'(i_footprint) + 1'b1;
 
     // FOOTPRINT OVERFLOW
     // The oldest unretired block finds every way of the set filled and pinned

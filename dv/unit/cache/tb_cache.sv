@@ -1669,15 +1669,21 @@ module tb_cache;
     int key;
     int unpinned;
     int younger;
+    int oldest_pins;
     bit younger_room;
     key = set_key(t);
     unpinned = ways_k[1];
     younger = 0;
+    oldest_pins = 0;
     if (pins.exists(key)) begin
       unpinned -= pins[key].youngest.size();
       foreach (pins[key].youngest[k]) begin
         younger += (pins[key].youngest[k] > 0);
+        oldest_pins += (pins[key].youngest[k] == 0);
       end
+    end
+    if (limit_l[1] < 2) begin
+      oldest_pins = 0;
     end
     younger_room = (younger + 1 <= limit_l[1]);
     if (pins.exists(key) && pins[key].youngest.exists(line_key(t))) begin
@@ -1687,7 +1693,7 @@ module tb_cache;
     if (seq == 0) begin
       return (unpinned >= 1) ? PF_DONE : PF_RETRY_WAY;
     end
-    return ((unpinned - 1 >= foot_f[1]) && younger_room) ? PF_DONE : PF_RETRY_WAY;
+    return ((unpinned + oldest_pins - 1 >= foot_f[1]) && younger_room) ? PF_DONE : PF_RETRY_WAY;
   endfunction
 
   function automatic void band_pin(ref set_pins_c pins[int], input line_tag_t t, input int seq);
