@@ -3,22 +3,16 @@ prove_s0 prove s0
 prove_s1 prove s1
 prove_s2 prove s2
 prove_s3 prove s3
-bmc_s0 bmc s0
-bmc_s1 bmc s1
-bmc_s2 bmc s2
-bmc_s3 bmc s3
 cover_s1 cover s1
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 60
+prove: depth 2
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -1,123 +1,175 @@
 // Service bound of a backlogged stream at the issue arbiter, for the proof.
-module sched_bound #(
-  parameter int TARGET = 0,
-  parameter int PERIOD = 3,
-  parameter logic [3:0] PREVIEW = 4'b0101,
-  parameter int W0 = 1,
-  parameter int W1 = 2,
-  parameter int W2 = 3,
-  parameter int W3 = 2,
-  parameter int D0 = 2,
-  parameter int D1 = 2,
-  parameter int D2 = 1,
-  parameter int D3 = 2
+module sched_bound
+  import kv_pkg::*;
+  import kv_sched_pkg::*;
+#(
+    parameter int TARGET = 0
 ) (
-  input logic       i_clk,
-  input logic       i_rst_n,
-  input logic [3:0] i_ready,
-  input logic       i_take
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic [NUM_STREAMS-1:0]       i_ready,
+    input logic                         i_take,
+    input logic [NUM_STREAMS-1:0]       i_preview,
+    input logic [NUM_STREAMS-1:0][ 7:0] i_weight,
+    input logic [NUM_STREAMS-1:0][15:0] i_period,
+    input logic [NUM_STREAMS-1:0][ 4:0] i_depth
 );
 
-  import kv_pkg::*;
+  localparam int CREDIT_W = 12;  // signed, holds 3 x 255 + 3 x 16
 
-  localparam int CNT_W = 6;
-  localparam int WEIGHTS[4] = '{W0, W1, W2, W3};
-  localparam int DEPTHS[4] = '{D0, D1, D2, D3};
+  // CONFIGURATION
+  // Any legal class, weight and bucket of each stream, held for the whole run.
+  logic                         first_r = 1'b1;
+  logic [NUM_STREAMS-1:0]       preview_r;
+  logic [NUM_STREAMS-1:0][ 7:0] weight_r;
+  logic [NUM_STREAMS-1:0][15:0] period_r;
+  logic [NUM_STREAMS-1:0][ 4:0] depth_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r   <= 1'b0;
+    preview_r <= i_preview;
+    weight_r  <= i_weight;
+    period_r  <= i_period;
+    depth_r   <= i_depth;
+  end
+
+  always_comb begin
+    assume (i_rst_n == !first_r);
+    if (!first_r) begin
+      assume (i_preview == preview_r);
+      assume (i_weight == weight_r);
+      assume (i_period == period_r);
+      assume (i_depth == depth_r);
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      assume (i_weight[n] != '0);
+      if (i_preview[n]) begin
+        assume ((i_depth[n] != '0) && (i_depth[n] <= 5'd16));
+        assume (i_period[n] != '0);
+      end
+    end
+  end
 
   // ARBITER
-  logic                ready   [NUM_STREAMS];
-  logic                preview [NUM_STREAMS];
-  logic [         7:0] weight  [NUM_STREAMS];
-  logic [        15:0] period  [NUM_STREAMS];
-  logic [         4:0] depth   [NUM_STREAMS];
+  logic                ready          [NUM_STREAMS];
+  logic                preview        [NUM_STREAMS];
+  logic [         7:0] weight         [NUM_STREAMS];
+  logic [        15:0] period         [NUM_STREAMS];
+  logic [         4:0] depth          [NUM_STREAMS];
   logic                grant_valid;
   logic [STREAM_W-1:0] grant;
   logic                grant_priority;
-  logic [         4:0] tokens  [NUM_STREAMS];
+  logic [ TOKEN_W-1:0] tokens         [NUM_STREAMS];
 
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       ready[n]   = i_ready[n];
-      preview[n] = PREVIEW[n];
-      weight[n]  = 8'(WEIGHTS[n]);
-      period[n]  = 16'(PERIOD);
-      depth[n]   = 5'(DEPTHS[n]);
+      preview[n] = i_preview[n];
+      weight[n]  = i_weight[n];
+      period[n]  = i_period[n];
+      depth[n]   = i_depth[n];
     end
   end
 
   kv_sched_arb u_arb (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_ready         (ready),
-    .i_preview       (preview),
-    .i_weight        (weight),
-    .i_bucket_period (period),
-    .i_bucket_depth  (depth),
-    .i_take          (i_take),
-    .o_grant_valid   (grant_valid),
-    .o_grant         (grant),
-    .o_grant_priority(grant_priority),
-    .o_tokens        (tokens)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ready         (ready),
+      .i_preview       (preview),
+      .i_weight        (weight),
+      .i_bucket_period (period),
+      .i_bucket_depth  (depth),
+      .i_take          (i_take),
+      .o_grant_valid   (grant_valid),
+      .o_grant         (grant),
+      .o_grant_priority(grant_priority),
+      .o_tokens        (tokens)
   );
 
   logic issue;
   logic served;
-  assign issue  = i_take && grant_valid;
-  assign served = issue && (grant == STREAM_W'(TARGET));
+  logic issue_other;
 
-  // WAIT ACCOUNTING
-  // The wait starts when the target has a ready block and ends when it is issued.
-  // A bucket gains at most one token per PERIOD cycles, so over the wait each
-  // other PREVIEW stream can win at most its depth plus the periods that elapsed
-  // plus one.
-  localparam int QUANTA = W0 + W1 + W2 + W3 - WEIGHTS[TARGET];
-  localparam int DEPTH_SUM = (PREVIEW[0] && TARGET != 0 ? D0 : 0) + (PREVIEW[1] && TARGET != 1 ? D1 : 0)
-      + (PREVIEW[2] && TARGET != 2 ? D2 : 0) + (PREVIEW[3] && TARGET != 3 ? D3 : 0);
-  localparam int BUCKETS = (PREVIEW[0] && TARGET != 0 ? 1 : 0) + (PREVIEW[1] && TARGET != 1 ? 1 : 0)
-      + (PREVIEW[2] && TARGET != 2 ? 1 : 0) + (PREVIEW[3] && TARGET != 3 ? 1 : 0);
+  assign issue       = i_take && grant_valid;
+  assign served      = issue && (grant == STREAM_W'(TARGET));
+  assign issue_other = issue && (grant != STREAM_W'(TARGET));
 
-  logic             first_r = 1'b1;
-  logic             waiting_r;
-  logic [CNT_W-1:0] others_r;
-  logic [CNT_W-1:0] periods_r;
-  logic [      1:0] phase_r;
-  logic [CNT_W+1:0] bound;
+  // BUCKET COUNTS
+  // The token gains are counted by a model of the bucket period as the
+  // specification gives it, not by the arbiter's own refill signal.
+  logic [15:0] count_r[NUM_STREAMS];
+  logic        gain   [NUM_STREAMS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      gain[n] = i_preview[n] && (count_r[n] == i_period[n] - 1'b1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (!i_rst_n || !i_preview[n] || gain[n]) begin
+        count_r[n] <= '0;
+      end else begin
+        count_r[n] <= count_r[n] + 1'b1;
+      end
+    end
+  end
+
+  // BOUND
+  // B is the sum of the other streams' weights plus, for each other PREVIEW
+  // stream, its depth and the tokens it gains during the wait.
+  logic [CREDIT_W-1:0] quanta;
+  logic [CREDIT_W-1:0] credit_max;
+  logic [CREDIT_W-1:0] gains;
+
+  always_comb begin
+    quanta     = '0;
+    credit_max = '0;
+    gains      = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (n != TARGET) begin
+        quanta = quanta + CREDIT_W'(i_weight[n]);
+        if (i_preview[n]) begin
+          credit_max = credit_max + CREDIT_W'(i_depth[n]);
+          gains      = gains + CREDIT_W'(gain[n]);
+        end
+      end
+    end
+    credit_max = credit_max + quanta;
+  end
+
+  // CREDIT
+  // The credit is B minus the blocks the other streams have received during the
+  // wait. It is clipped at its starting value to keep the state finite; clipping
+  // only lowers it, so a credit that never goes negative shows the bound.
+  logic                       waiting_r;
+  logic signed [CREDIT_W-1:0] credit_r;
+  logic signed [CREDIT_W-1:0] credit_base;
+  logic signed [CREDIT_W-1:0] credit_nxt;
+
+  always_comb begin
+    credit_base = waiting_r ? credit_r : $signed(credit_max);
+    credit_nxt  = credit_base + $signed(gains) - CREDIT_W'(issue_other);
+    if (credit_nxt > $signed(credit_max)) begin
+      credit_nxt = $signed(credit_max);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       waiting_r <= 1'b0;
-      others_r  <= '0;
-      periods_r <= '0;
-      phase_r   <= '0;
-    end else if (waiting_r || i_ready[TARGET]) begin
-      waiting_r <= !served;
-      if (served) begin
-        others_r  <= '0;
-        periods_r <= '0;
-        phase_r   <= '0;
-      end else begin
-        if (issue && (others_r != '1)) others_r <= others_r + 1'b1;
-        if (phase_r == 2'(PERIOD - 1)) begin
-          phase_r <= '0;
-          if (periods_r != '1) periods_r <= periods_r + 1'b1;
-        end else begin
-          phase_r <= phase_r + 1'b1;
-        end
-      end
+      credit_r  <= '0;
+    end else if ((waiting_r || i_ready[TARGET]) && !served) begin
+      waiting_r <= 1'b1;
+      credit_r  <= credit_nxt;
+    end else begin
+      waiting_r <= 1'b0;
+      credit_r  <= '0;
     end
   end
 
-  assign bound = (CNT_W + 2)'(QUANTA + DEPTH_SUM + BUCKETS)
-      + (CNT_W + 2)'(BUCKETS) * (CNT_W + 2)'(periods_r);
-
-  // ASSUMPTIONS
-  // Reset covers the first cycle and the target stays ready while it waits.
   always_comb begin
-    assume (i_rst_n == !first_r);
     if (waiting_r) begin
       assume (i_ready[TARGET]);
     end
@@ -125,16 +177,69 @@ module sched_bound #(
 
   // PROPERTY
   always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      assert (!waiting_r || (others_r <= bound));
+    if (i_rst_n && !first_r) begin
+      assert (!waiting_r || (credit_r >= 0));
     end
   end
 
-  // A wait in which the other streams use every quantum and every starting token
-  // shows that the proof is not vacuous.
+  // STRENGTHENING
+  // What the round robin still owes the other streams before it reaches the
+  // target, and the tokens they hold, never exceed the credit. Together with the
+  // arbiter invariants below this makes the property inductive in one step.
+  logic [ STREAM_W-1:0] current;
+  logic [DEFICIT_W-1:0] current_deficit;
+  logic [ CREDIT_W-1:0] owed;
+  logic [ CREDIT_W-1:0] held;
+  logic [ STREAM_W-1:0] next;
+  logic                 passed;
+
+  always_comb begin
+    current         = u_arb.current_r;
+    current_deficit = u_arb.deficit_r[current];
+    owed            = '0;
+    passed          = 1'b0;
+    for (int i = 1; i < NUM_STREAMS; i++) begin
+      next   = current + STREAM_W'(i);
+      passed = passed || (next == STREAM_W'(TARGET));
+      if (!passed) begin
+        owed = owed + CREDIT_W'(i_weight[next]);
+      end
+    end
+    if (current != STREAM_W'(TARGET)) begin
+      owed = owed + CREDIT_W'(current_deficit);
+    end else if (current_deficit != '0) begin
+      owed = '0;
+    end
+    held = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if ((n != TARGET) && i_preview[n]) begin
+        held = held + CREDIT_W'(tokens[n]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      cover (waiting_r && (others_r == CNT_W'(QUANTA + DEPTH_SUM)));
+    if (i_rst_n && !first_r) begin
+      assert (!waiting_r || (credit_r >= $signed(owed + held)));
+      assert (!waiting_r || (credit_r <= $signed(credit_max)));
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        assert (u_arb.deficit_r[n] < DEFICIT_W'(i_weight[n]));
+        assert (u_arb.period_count_r[n] == count_r[n]);
+        if (i_preview[n]) begin
+          assert (tokens[n] <= TOKEN_W'(i_depth[n]));
+          assert (count_r[n] < i_period[n]);
+        end else begin
+          assert (tokens[n] == '0);
+        end
+      end
+    end
+  end
+
+  // COVER
+  // A wait in which the others use the whole bound shows that it is tight.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      cover (waiting_r && (credit_r == 0) && (credit_max > quanta));
     end
   end
 
