@@ -1,15 +1,14 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 40
+prove: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]

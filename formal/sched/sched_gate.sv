@@ -22,13 +22,13 @@ module sched_gate (
   input logic                                          i_row_wait,
   input logic               [kv_pkg::LOOKAHEAD-1:0]    i_fill_busy,
   input logic                                          i_busy,
-  input logic                                          i_error
+  input logic                                          i_error,
+  input logic                                          i_watch
 );
 
   import kv_pkg::*;
   import kv_sched_pkg::*;
 
-  logic [      7:0] sof_count_r;
   logic [STAMP_W-1:0] stamp0;
 
   // BANKS
@@ -187,26 +187,30 @@ module sched_gate (
   );
 
   // PRODUCER MODEL
-  // The frame being written is named by its stamp, a count of SOFs, which no run
-  // of the proof's depth can wrap.
-  logic                 first_r = 1'b1;
+  // One source frame, chosen freely by i_watch at its SOF, carries stamp 1 and
+  // every other frame stamp 0. The stream uses stamps as data only, so proving
+  // the gate for the chosen frame proves it for every frame, and no count of
+  // frames can wrap.
+  localparam logic [STAMP_W-1:0] WATCH_STAMP = STAMP_W'(1);
 
-  assign stamp0 = STAMP_W'(sof_count_r) + 1'b1;
+  logic                 first_r = 1'b1;
   logic [ROW_CNT_W-1:0] rows_r;
-  logic [  STAMP_W-1:0] stamp_r;
-  logic                 writing_valid_r;
+  logic                 watch_sof;
+  logic                 watch_done_r;
+  logic                 watch_writing_r;
+
+  assign watch_sof = i_sof[0] && i_watch && !watch_done_r;
+  assign stamp0    = watch_sof ? WATCH_STAMP : '0;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
     rows_r  <= i_rows0;
     if (!i_rst_n) begin
-      writing_valid_r <= 1'b0;
-      stamp_r         <= '0;
-      sof_count_r     <= '0;
+      watch_done_r    <= 1'b0;
+      watch_writing_r <= 1'b0;
     end else if (i_sof[0]) begin
-      writing_valid_r <= 1'b1;
-      stamp_r         <= stamp0;
-      sof_count_r     <= sof_count_r + 1'b1;
+      watch_done_r    <= watch_done_r || i_watch;
+      watch_writing_r <= watch_sof;
     end
   end
 
@@ -221,12 +225,15 @@ module sched_gate (
   end
 
   // PROPERTY
-  // While the frame read is still being written, the stream never reports more rows
-  // than the producer has released.
+  // While the chosen frame is still being written and the stream reads it, the
+  // stream never reports more rows than the producer has released.
+  logic reading_watched;
+
+  assign reading_watched = frame.running && (frame.sof_stamp == WATCH_STAMP);
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (!(frame.running && writing_valid_r && !i_sof[0] && (frame.sof_stamp == stamp_r))
-              || (rows_avail <= i_rows0));
+      assert (!(reading_watched && watch_writing_r && !i_sof[0]) || (rows_avail <= i_rows0));
     end
   end
 
@@ -234,7 +241,7 @@ module sched_gate (
   // proof reaches the case it is about.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover (frame.running && writing_valid_r && (frame.sof_stamp == stamp_r) && (rows_avail != '0));
+      cover (reading_watched && watch_writing_r && (rows_avail != '0));
     end
   end
 
