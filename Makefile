@@ -72,7 +72,7 @@ coverage: frames
 	  --known dv/known_failures.list $(TESTS)
 
 formal:
-	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) formal/*/*.sby
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --timeout 360 formal/*/*.sby
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
