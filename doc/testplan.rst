@@ -543,6 +543,89 @@ fits, a frame longer than 16 source frames, a footprint drop, a legal and an
 illegal commit in the activation cycle, a producer gone in mid-frame and a query
 before the oldest entry. A bin is sampled only when its test reached the corner.
 
+Formal proofs
+-------------
+
+``make formal`` runs every task of the SymbiYosys jobs in ``formal/``, each as
+its own process, ``JOBS`` at a time, with a limit of 360 s of wall time per task.
+``scripts/formal.py`` passes a task only when the tool ends it in PASS and
+writes a PASS status. A time-out, an undecided or failed proof, an error, a
+missing log and a task in any mode other than prove or cover fail the target,
+so a bounded check is never counted as a proof. The script prints the wall time
+of every task and of the whole run. Every property below is proved unbounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - property
+     - job and tasks
+     - harness and method
+   * - scheduler service bound
+     - ``sched/sched_bound.sby``, ``prove_s0`` to ``prove_s3``, one per
+       target stream
+     - ``kv_sched_arb`` with four streams. Every stream has its own legal
+       class, weight (1 to 255), bucket depth (1 to 16) and bucket period (1 to
+       65,535), chosen freely and held for the run. Ready blocks and the free
+       execute offer are free inputs, except that the target stays ready while
+       it waits. Induction of one step with the strengthening below
+   * - producer gate at the scheduler
+     - ``sched/sched_gate.sby``, ``prove``
+     - ``kv_sched_frame`` with its source records, configuration check and
+       block sequencer, one stream on source 0 with one legal bank whose
+       trigger fields are free, source 1 silent. The producer is free except
+       that the row count is zero in the SOF cycle and never falls within a
+       frame. Property directed reachability (``abc pdr``)
+   * - MSHR file loses and duplicates nothing
+     - ``cache/mshr.sby``, ``prove``
+     - ``kv_cache_mshr`` with four MSHRs, property directed reachability
+   * - read-master ID tracker loses and duplicates nothing
+     - ``cache/axi_rd.sby``, ``prove``
+     - ``kv_axi_rd`` with four MSHRs, induction with the lemmas of the harness
+   * - producer gate at the planner
+     - ``plan/plan_gate.sby``, ``prove``
+     - ``kv_planner`` with the footprint engine, its store, the lookup tracker
+       and the engine's picks cut free, induction with the lemmas of the harness
+
+Service bound. The harness counts the bound of the frame control
+specification (Issue arbitration) as a credit. The credit starts at the sum of
+the other streams' weights and the other PREVIEW streams' depths, gains one
+for every token such a stream gains, and loses one for every block issued to
+another stream, until the target is issued. The token gains come from a model
+of the bucket period written from the specification, not from the arbiter.
+The credit is clipped at its starting value to keep the state finite. Clipping
+only lowers it, so a credit that never goes negative shows the bound. The
+induction holds with these invariants, which are proved with it:
+
+* the credit covers what the round robin still owes the other streams before
+  it reaches the target (the current stream's deficit and the weights of the
+  streams between it and the target), plus the tokens the other PREVIEW
+  streams hold;
+* the credit never exceeds its starting value;
+* every deficit is below its weight, every token count within its depth and
+  zero for a stream that is not PREVIEW;
+* the arbiter's period count equals the model's.
+
+A change of weight, class or bucket in the middle of a wait is outside the
+proof. The arbiter sees those fields one cycle late, and the specification
+gives the bound for a configuration that holds.
+
+Producer gate at the scheduler. Stamps are data to the scheduler, which never
+compares them. The harness therefore lets one source frame, chosen freely at
+its SOF, carry stamp 1 and gives every other frame stamp 0. The property is
+that while the stream runs the chosen frame and the producer is still writing
+it (no SOF since), the rows that the stream reports never exceed the rows
+released. Because the choice is free, this covers every frame, and no frame
+count can wrap. A frame whose source frame has completed is read as complete
+and is outside this property.
+
+Cover tasks show that each harness reaches the case it is about:
+``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
+exactly the bound, with another PREVIEW stream present, ``sched_gate``
+``cover`` a frame that reports released rows while its source frame is being
+written, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that their
+harnesses name.
+
 Proved properties in simulation
 -------------------------------
 
