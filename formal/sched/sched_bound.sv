@@ -5,14 +5,17 @@ module sched_bound
 #(
     parameter int TARGET = 0
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic [NUM_STREAMS-1:0]       i_ready,
-    input logic                         i_take,
-    input logic [NUM_STREAMS-1:0]       i_preview,
-    input logic [NUM_STREAMS-1:0][ 7:0] i_weight,
-    input logic [NUM_STREAMS-1:0][15:0] i_period,
-    input logic [NUM_STREAMS-1:0][ 4:0] i_depth
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic [ NUM_STREAMS-1:0]       i_ready,
+    input logic                          i_take,
+    input logic [ NUM_STREAMS-1:0]       i_filling,
+    input logic [ NUM_STREAMS-1:0]       i_running,
+    input logic [EXEC_BEATS_W-1:0]       i_exec_beats,
+    input logic [ NUM_STREAMS-1:0]       i_preview,
+    input logic [ NUM_STREAMS-1:0][ 7:0] i_weight,
+    input logic [ NUM_STREAMS-1:0][15:0] i_period,
+    input logic [ NUM_STREAMS-1:0][ 4:0] i_depth
 );
 
   localparam int CREDIT_W = 12;  // signed, holds 3 x 255 + 3 x 16
@@ -42,6 +45,7 @@ module sched_bound
       assume (i_depth == depth_r);
     end
     for (int n = 0; n < NUM_STREAMS; n++) begin
+      assume (!(i_filling[n] && i_ready[n]));
       assume (i_weight[n] != '0);
       if (i_preview[n]) begin
         assume ((i_depth[n] != '0) && (i_depth[n] <= 5'd16));
@@ -52,6 +56,8 @@ module sched_bound
 
   // ARBITER
   logic                ready          [NUM_STREAMS];
+  logic                filling        [NUM_STREAMS];
+  logic                running        [NUM_STREAMS];
   logic                preview        [NUM_STREAMS];
   logic [         7:0] weight         [NUM_STREAMS];
   logic [        15:0] period         [NUM_STREAMS];
@@ -64,6 +70,8 @@ module sched_bound
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       ready[n]   = i_ready[n];
+      filling[n] = i_filling[n];
+      running[n] = i_running[n];
       preview[n] = i_preview[n];
       weight[n]  = i_weight[n];
       period[n]  = i_period[n];
@@ -75,6 +83,9 @@ module sched_bound
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ready         (ready),
+      .i_filling       (filling),
+      .i_running       (running),
+      .i_exec_beats    (i_exec_beats),
       .i_preview       (preview),
       .i_weight        (weight),
       .i_bucket_period (period),
@@ -179,6 +190,58 @@ module sched_bound
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       assert (!waiting_r || (credit_r >= 0));
+    end
+  end
+
+  // CLOSING STEP 2
+  // A model of the closing rules of the specification, with its limits of 1,024
+  // beats ahead and 1,024 cycles of hold per block. Without a PREVIEW winner a
+  // block is offered exactly when some stream is ready and step 2 is open.
+  localparam int AHEAD_BEATS = 1024;
+  localparam int HOLD_CYCLES_MAX = 1024;
+  localparam int HOLD_COUNT_W = 11;
+
+  logic [ NUM_STREAMS-1:0] priority_ready;
+  logic [ NUM_STREAMS-1:0] holds;
+  logic [HOLD_COUNT_W-1:0] hold_count_r   [NUM_STREAMS];
+  logic                    ahead_full;
+  logic                    closed;
+
+  always_comb begin
+    ahead_full = 1'b0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      priority_ready[n] = i_ready[n] && i_preview[n] && (tokens[n] != '0);
+      holds[n] = i_filling[n] && i_preview[n] && (tokens[n] != '0) && (i_exec_beats != '0)
+          && (hold_count_r[n] < HOLD_COUNT_W'(HOLD_CYCLES_MAX));
+      ahead_full = ahead_full || (i_preview[n] && i_running[n]
+          && (i_exec_beats >= EXEC_BEATS_W'(AHEAD_BEATS)));
+    end
+    closed = ahead_full || (holds != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (!i_rst_n || !i_preview[n] || !(i_filling[n] || i_ready[n])
+          || (issue && (grant == STREAM_W'(n)))) begin
+        hold_count_r[n] <= '0;
+      end else if (holds[n]) begin
+        hold_count_r[n] <= hold_count_r[n] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      if (priority_ready != '0) begin
+        assert (grant_valid && grant_priority && priority_ready[grant]);
+      end else begin
+        assert (grant_valid == ((i_ready != '0) && !closed));
+      end
+      assert (!(i_take && (i_ready != '0) && !grant_valid) || (i_exec_beats != '0));
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        assert (u_arb.hold_count_r[n] == hold_count_r[n]);
+        assert (hold_count_r[n] <= HOLD_COUNT_W'(HOLD_CYCLES_MAX));
+      end
     end
   end
 
