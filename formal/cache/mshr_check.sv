@@ -60,6 +60,7 @@ module mshr_check #(
       .i_merge_idx    (i_merge_idx),
       .i_merge_seq    (i_merge_seq),
       .i_merge_retired(i_merge_retired),
+      .o_merge_held   (),
       .i_fill_idx     (i_fill_idx),
       .o_fill_held    (fill_held),
       .o_fill_stream  (fill_stream),

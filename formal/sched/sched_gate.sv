@@ -133,6 +133,8 @@ module sched_gate (
     .i_pend_src       (src_cfg),
     .i_pend_gen       (i_pend_gen),
     .o_activate       (activate),
+    .o_activate_src   (),
+    .o_activate_gen   (),
     .i_abort          (i_abort),
     .o_event          (stream_event),
     .o_state          (state),
@@ -173,6 +175,7 @@ module sched_gate (
     .i_fp_err         (i_error),
     .o_head_ready     (head_ready),
     .o_head_block     (head_block),
+    .o_head_filling   (),
     .i_issue_take     (1'b0),
     .i_read_done      (1'b0),
     .i_read_done_seq  (i_seq),
@@ -183,7 +186,8 @@ module sched_gate (
     .i_rd_busy        (i_busy),
     .i_wr_err_valid   (1'b0),
     .i_wr_err_code    (ERR_NONE),
-    .i_wr_busy        (1'b0)
+    .i_wr_busy        (1'b0),
+    .o_exec_beats     ()
   );
 
   // PRODUCER MODEL
