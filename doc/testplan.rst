@@ -566,9 +566,18 @@ of every task and of the whole run. Every property below is proved unbounded.
        target stream
      - ``kv_sched_arb`` with four streams. Every stream has its own legal
        class, weight (1 to 255), bucket depth (1 to 16) and bucket period (1 to
-       65,535), chosen freely and held for the run. Ready blocks and the free
-       execute offer are free inputs, except that the target stays ready while
-       it waits. Induction of one step with the strengthening below
+       65,535), chosen freely and held for the run. Ready and filling heads,
+       running streams, the execute work count and the free execute offer are
+       free inputs, except that no head is ready and filling at once and the
+       target stays ready while it waits. The hold and cap limits have their
+       full values. Induction of one step with the strengthening below
+   * - closing step 2
+     - the same tasks
+     - in the same harness, a model of the closing rules of the frame control
+       specification (Closing step 2): a PREVIEW stream with a ready block and
+       a token always wins, and otherwise a block is offered exactly when some
+       stream is ready and step 2 is open. A free offer with a ready block
+       therefore issues nothing only while execute has work
    * - producer gate at the scheduler
      - ``sched/sched_gate.sby``, ``prove``
      - ``kv_sched_frame`` with its source records, configuration check and
@@ -604,7 +613,13 @@ induction holds with these invariants, which are proved with it:
 * the credit never exceeds its starting value;
 * every deficit is below its weight, every token count within its depth and
   zero for a stream that is not PREVIEW;
-* the arbiter's period count equals the model's.
+* the arbiter's period count equals the model's, and its hold count equals
+  the hold model's and never exceeds 1,024.
+
+A closed step 2 issues nothing, so holds and the cap leave the bound in blocks
+unchanged and only lengthen the wait in cycles. A bound in cycles is not
+proved, because it depends on execute retiring its work, which the harness
+leaves free.
 
 A change of weight, class or bucket in the middle of a wait is outside the
 proof. The arbiter sees those fields one cycle late, and the specification
@@ -640,6 +655,11 @@ in every top-level test:
      - assertions
    * - scheduler service bound
      - ``kv_sched_arb`` ``a_service_bound`` of each stream
+   * - closing step 2
+     - ``kv_sched_arb`` ``a_work_conserving``, ``a_priority_never_held`` and
+       ``a_hold_limit``. They check that a hold never idles execute or stops a
+       PREVIEW winner and that a hold count stays within its limit, not the
+       exact closing rule, which is proved only
    * - MSHRs and ID tracker lose and duplicate nothing
      - ``kv_cache_mshr`` ``a_listed_once``, ``a_counts_match``,
        ``a_alloc_from_free``, ``a_free_held``, ``a_count_conserved``;
