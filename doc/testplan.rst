@@ -625,13 +625,12 @@ A change of weight, class or bucket in the middle of a wait is outside the
 proof. The arbiter sees those fields one cycle late, and the specification
 gives the bound for a configuration that holds.
 
-Producer gate at the scheduler. Stamps are data to the scheduler, which never
-compares them. The harness therefore lets one source frame, chosen freely at
-its SOF, carry stamp 1 and gives every other frame stamp 0. The property is
-that while the stream runs the chosen frame and the producer is still writing
-it (no SOF since), the rows that the stream reports never exceed the rows
-released. Because the choice is free, this covers every frame, and no frame
-count can wrap. A frame whose source frame has completed is read as complete
+Producer gate at the scheduler. The harness lets one source frame, chosen
+freely at its SOF, carry stamp 1 and gives every other frame any other stamp.
+The property is that while the stream runs the chosen frame and the producer
+is still writing it (no SOF since), the rows that the stream reports never
+exceed the rows released. Because the choice is free, this covers every frame,
+and no frame count can wrap. A frame whose source frame has completed is read as complete
 and is outside this property.
 
 Cover tasks show that each harness reaches the case it is about:

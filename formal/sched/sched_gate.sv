@@ -23,7 +23,8 @@ module sched_gate (
   input logic               [kv_pkg::LOOKAHEAD-1:0]    i_fill_busy,
   input logic                                          i_busy,
   input logic                                          i_error,
-  input logic                                          i_watch
+  input logic                                          i_watch,
+  input logic               [kv_pkg::STAMP_W-1:0]      i_stamp
 );
 
   import kv_pkg::*;
@@ -192,9 +193,8 @@ module sched_gate (
 
   // PRODUCER MODEL
   // One source frame, chosen freely by i_watch at its SOF, carries stamp 1 and
-  // every other frame stamp 0. The stream uses stamps as data only, so proving
-  // the gate for the chosen frame proves it for every frame, and no count of
-  // frames can wrap.
+  // every other frame any other stamp. The choice is free, so the gate is shown
+  // for every frame, and no count of frames can wrap.
   localparam logic [STAMP_W-1:0] WATCH_STAMP = STAMP_W'(1);
 
   logic                 first_r = 1'b1;
@@ -204,7 +204,7 @@ module sched_gate (
   logic                 watch_writing_r;
 
   assign watch_sof = i_sof[0] && i_watch && !watch_done_r;
-  assign stamp0    = watch_sof ? WATCH_STAMP : '0;
+  assign stamp0    = watch_sof ? WATCH_STAMP : i_stamp;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -221,6 +221,7 @@ module sched_gate (
   always_comb begin
     assume (i_rst_n == !first_r);
     assume (!i_sof[1]);
+    assume (watch_sof || (i_stamp != WATCH_STAMP));
     if (i_sof[0]) begin
       assume (i_rows0 == '0);
     end else if (!first_r) begin
