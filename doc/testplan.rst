@@ -581,10 +581,10 @@ of every task and of the whole run. Every property below is proved unbounded.
    * - producer gate at the scheduler
      - ``sched/sched_gate.sby``, ``prove``
      - ``kv_sched_frame`` with its source records, configuration check and
-       block sequencer, one stream on source 0 with one legal bank whose
-       trigger fields are free, source 1 silent. The producer is free except
-       that the row count is zero in the SOF cycle and never falls within a
-       frame. Property directed reachability (``abc pdr``)
+       block sequencer, one stream with one legal bank whose source is chosen
+       freely and whose trigger fields are free. Both producers run and are
+       free, except that each row count is zero in its SOF cycle and never
+       falls within a frame. Property directed reachability (``abc pdr``)
    * - MSHR file loses and duplicates nothing
      - ``cache/mshr.sby``, ``prove``
      - ``kv_cache_mshr`` with four MSHRs, property directed reachability
@@ -625,8 +625,9 @@ A change of weight, class or bucket in the middle of a wait is outside the
 proof. The arbiter sees those fields one cycle late, and the specification
 gives the bound for a configuration that holds.
 
-Producer gate at the scheduler. The harness lets one source frame, chosen
-freely at its SOF, carry stamp 1 and gives every other frame any other stamp.
+Producer gate at the scheduler. The harness lets one frame of the source read,
+chosen freely at its SOF, carry stamp 1 and gives every other frame of either
+source any other stamp.
 The property is that while the stream runs the chosen frame and the producer
 is still writing it (no SOF since), the rows that the stream reports never
 exceed the rows released. Because the choice is free, this covers every frame,

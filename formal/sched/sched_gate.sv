@@ -12,6 +12,8 @@ module sched_gate (
   input logic               [kv_pkg::NUM_SOURCES-1:0]  i_sof,
   input logic               [kv_pkg::BUF_IDX_W*2-1:0]  i_sof_buf,
   input logic               [kv_pkg::ROW_CNT_W-1:0]    i_rows0,
+  input logic               [kv_pkg::ROW_CNT_W-1:0]    i_rows1,
+  input logic               [kv_pkg::SOURCE_W-1:0]     i_source,
 
   input logic               [kv_pkg::GEN_W-1:0]        i_src_gen,
   input logic                                          i_trigger,
@@ -30,11 +32,12 @@ module sched_gate (
   import kv_pkg::*;
   import kv_sched_pkg::*;
 
-  logic [STAMP_W-1:0] stamp0;
+  logic [SOURCE_W-1:0] source_r;
+  logic [ STAMP_W-1:0] stamp         [NUM_SOURCES];
 
   // BANKS
-  // One legal bank, with the trigger fields left free, keeps the check's arithmetic
-  // constant. The frame selection depends on the trigger fields only.
+  // One legal bank, with the source and trigger fields left free, keeps the
+  // check's arithmetic constant. The frame selection depends on those fields only.
   stream_cfg_t active;
   stream_cfg_t pend_cfg;
   src_cfg_t    src_cfg;
@@ -59,6 +62,7 @@ module sched_gate (
     active.wr_win_hi   = '1;
     active.dst_count   = 3'd2;
     active.dst_pitch   = PITCH_W'(512);
+    active.source      = i_source;
     pend_cfg           = active;
     active.trigger     = i_active_trigger;
     active.trig_rows   = i_active_trig_rows;
@@ -67,7 +71,7 @@ module sched_gate (
   end
 
   // SOURCES
-  // Source 1 stays silent and the stream reads source 0.
+  // Both sources run, and the stream reads the one that i_source names.
   logic                  sof           [NUM_SOURCES];
   logic [ ROW_CNT_W-1:0] rows          [NUM_SOURCES];
   logic                  src_event     [NUM_SOURCES];
@@ -79,9 +83,9 @@ module sched_gate (
   logic                  src_switch    [NUM_SOURCES];
 
   assign sof[0]  = i_sof[0];
-  assign sof[1]  = 1'b0;
+  assign sof[1]  = i_sof[1];
   assign rows[0] = i_rows0;
-  assign rows[1] = '0;
+  assign rows[1] = i_rows1;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     kv_sched_source u_source (
@@ -89,7 +93,7 @@ module sched_gate (
       .i_rst_n        (i_rst_n),
       .i_sof          (sof[s]),
       .i_sof_buf      (i_sof_buf[BUF_IDX_W*s+:BUF_IDX_W]),
-      .i_sof_stamp    (stamp0),
+      .i_sof_stamp    (stamp[s]),
       .i_rows_released(rows[s]),
       .i_src_cfg      (src_cfg),
       .i_src_gen      (i_src_gen),
@@ -192,27 +196,36 @@ module sched_gate (
   );
 
   // PRODUCER MODEL
-  // One source frame, chosen freely by i_watch at its SOF, carries stamp 1 and
-  // every other frame any other stamp. The choice is free, so the gate is shown
-  // for every frame, and no count of frames can wrap.
+  // One frame of the source read, chosen freely by i_watch at its SOF, carries
+  // stamp 1 and every other frame of either source any other stamp. The choice
+  // is free, so the gate is shown for every frame, and no count of frames can
+  // wrap.
   localparam logic [STAMP_W-1:0] WATCH_STAMP = STAMP_W'(1);
 
   logic                 first_r = 1'b1;
-  logic [ROW_CNT_W-1:0] rows_r;
+  logic [ROW_CNT_W-1:0] rows_r          [NUM_SOURCES];
   logic                 watch_sof;
   logic                 watch_done_r;
   logic                 watch_writing_r;
 
-  assign watch_sof = i_sof[0] && i_watch && !watch_done_r;
-  assign stamp0    = watch_sof ? WATCH_STAMP : i_stamp;
+  assign watch_sof = sof[i_source] && i_watch && !watch_done_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      stamp[s] = (watch_sof && (s == int'(i_source))) ? WATCH_STAMP : i_stamp;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-    rows_r  <= i_rows0;
+    first_r  <= 1'b0;
+    source_r <= i_source;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      rows_r[s] <= rows[s];
+    end
     if (!i_rst_n) begin
       watch_done_r    <= 1'b0;
       watch_writing_r <= 1'b0;
-    end else if (i_sof[0]) begin
+    end else if (sof[i_source]) begin
       watch_done_r    <= watch_done_r || i_watch;
       watch_writing_r <= watch_sof;
     end
@@ -220,12 +233,16 @@ module sched_gate (
 
   always_comb begin
     assume (i_rst_n == !first_r);
-    assume (!i_sof[1]);
-    assume (watch_sof || (i_stamp != WATCH_STAMP));
-    if (i_sof[0]) begin
-      assume (i_rows0 == '0);
-    end else if (!first_r) begin
-      assume (i_rows0 >= rows_r);
+    assume (i_stamp != WATCH_STAMP);
+    if (!first_r) begin
+      assume (i_source == source_r);
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (sof[s]) begin
+        assume (rows[s] == '0);
+      end else if (!first_r) begin
+        assume (rows[s] >= rows_r[s]);
+      end
     end
   end
 
@@ -238,7 +255,8 @@ module sched_gate (
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (!(reading_watched && watch_writing_r && !i_sof[0]) || (rows_avail <= i_rows0));
+      assert (!(reading_watched && watch_writing_r && !sof[i_source])
+              || (rows_avail <= rows[i_source]));
     end
   end
 
@@ -246,7 +264,7 @@ module sched_gate (
   // proof reaches the case it is about.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover (reading_watched && watch_writing_r && (rows_avail != '0));
+      cover (reading_watched && watch_writing_r && (rows_avail != '0) && (i_source == 1'b1));
     end
   end
 
