@@ -1192,6 +1192,23 @@
         check(ref_beats_max >= 512 + 16, "cap: execute never held more than one block");
       end
 
+      "period1": begin
+        // a token every cycle and fills of about 900 cycles: the BULK stream
+        // still issues whenever execute runs out of issued work
+        cfg = shadow_stream[0];
+        cfg.bucket_depth = 1;
+        cfg.bucket_period = 16'd1;
+        shadow_stream[0] = cfg;
+        fill_extra[0] = 900;
+        commit(4'b0011);
+        for (int c = 0; c < 60000 && !(issued_count[1] >= 20 && ref_hold_blocked > 0); c++) begin
+          @(posedge clk);
+        end
+        check(ref_hold_blocked > 0, "period 1: no ready BULK block was held back");
+        check(ref_drr_empty > 0, "period 1: no BULK issue with execute empty while a PREVIEW head waited");
+        check(issued_count[1] >= 20, "period 1: the BULK stream starved");
+      end
+
       default: check(0, $sformatf("unknown hold case %s", kind));
     endcase
     arb_check_on = 0;
