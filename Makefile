@@ -78,7 +78,7 @@ coverage: frames
 	  $(COVERAGE_TESTS)
 
 formal:
-	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) formal/*/*.sby
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --timeout 360 formal/*/*.sby
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
