@@ -966,7 +966,7 @@ module tb_planner;
   // EXACT LINE SET
   int rule_blocks;
 
-  task automatic check_rule(input block_t b, ref bit looked[int unsigned]);
+  task automatic check_rule(input block_t b, input bit looked[int unsigned]);
     automatic bit rule[int unsigned];
     automatic int extra = 0;
     automatic int missing = 0;
@@ -1022,8 +1022,8 @@ module tb_planner;
     return (over < 0) ? 0 : (over >= REACH_BINS - 1) ? REACH_BINS - 1 : over;
   endfunction
 
-  task automatic measure_reach(input block_t b, ref bit need[int unsigned],
-                               ref bit looked[int unsigned]);
+  task automatic measure_reach(input block_t b, input bit need[int unsigned],
+                               input bit looked[int unsigned]);
     int n = b.stream;
     int need_luma = top_row(need, 0);
     int need_chroma = top_row(need, 1);
@@ -1061,11 +1061,15 @@ module tb_planner;
     int bands = 0;
     int bands_over = 0;
     int worst = 0;
-    foreach (band_blocks[n, by]) begin
-      if (band_blocks[n][by] == blocks_across(n)) begin
-        bands++;
-        if (band_gate[n][by] > band_need[n][by]) bands_over++;
-        if (band_gate[n][by] - band_need[n][by] > worst) worst = band_gate[n][by] - band_need[n][by];
+    // One loop per dimension, because Verilator does not build a two-index foreach over
+    // an array of associative arrays.
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      foreach (band_blocks[n][by]) begin
+        if (band_blocks[n][by] == blocks_across(n)) begin
+          bands++;
+          if (band_gate[n][by] > band_need[n][by]) bands_over++;
+          if (band_gate[n][by] - band_need[n][by] > worst) worst = band_gate[n][by] - band_need[n][by];
+        end
       end
     end
     $display("%s: rows past the highest tap over %0d blocks, luma%s, chroma%s", test_name,
