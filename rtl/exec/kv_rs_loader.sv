@@ -140,8 +140,24 @@ module kv_rs_loader
     full_y_min = min_y(min_y(y_lo[0], y_lo[1]), min_y(y_lo[2], y_lo[3]));
     full_y_max = max_y(max_y(y_hi[0], y_hi[1]), max_y(y_hi[2], y_hi[3]));
     // 16 samples never span more than two lines, so the column check covers the line count.
-    full_fits = ((full_y_max - full_y_min) < TAP_Y_W'(WIN_ROWS))
-             && ((full_x_max - full_x_min) < TAP_X_W'(WIN_SAMPLES));
+    // The span is checked for every pair of a high and a low tap, which gives the same answer
+    // as the span of the bounds without waiting for the min and max trees.
+    full_fits  = 1'b1;
+    for (int i = 0; i < PIX_PER_CLK; i++) begin
+      for (int j = 0; j < PIX_PER_CLK; j++) begin
+        logic signed [TAP_X_W:0] x_span;
+        logic signed [TAP_Y_W:0] y_span;
+        x_span = $signed({1'b0, x_hi[i]}) - $signed({1'b0, x_lo[j]});
+        y_span = $signed({1'b0, y_hi[i]}) - $signed({1'b0, y_lo[j]});
+        if ((x_span >= $signed(
+                (TAP_X_W + 1)'(WIN_SAMPLES)
+            )) || (y_span >= $signed(
+                (TAP_Y_W + 1)'(WIN_ROWS)
+            ))) begin
+          full_fits = 1'b0;
+        end
+      end
+    end
   end
 
   assign bnd_load    = tap_in_valid && (!bnd_valid_r || tap_take);
