@@ -49,6 +49,10 @@ read_sdc $sdc
 set_thread_count $threads
 
 # BUILD
+# gatesyn spends every picosecond of slack on area. It aims here at 90% of the period, so
+# that the netlist keeps the 10% margin that the requirements ask of every path. The reports
+# still time against the full period of the constraints.
+set_layout_estimate -figures {aim 0.9}
 synthesize -stages $out_dir/stages
 
 # REPORTS
