@@ -17,23 +17,34 @@ module kv_mul #(
   localparam int LAT = kv_pkg::MUL_LAT;
 
   // OPERAND REGISTERS
-  logic signed [OP_W-1:0] a_r;
-  logic signed [OP_W-1:0] b_r;
+  // Each partial product reads its own copy of its two limbs. A shared copy would drive two
+  // arrays, and where several multipliers take the same operand synthesis would join their
+  // registers too, so the copies are kept apart.
+  logic signed [OP_W-1:0] a_ext;
+  logic signed [OP_W-1:0] b_ext;
+
+  (* keep *) logic [LIMB_W-1:0] a_lo_r[2];  // for ll and lh
+  (* keep *) logic [LIMB_W-1:0] a_hi_r[2];  // for hl and hh
+  (* keep *) logic [LIMB_W-1:0] b_lo_r[2];  // for ll and hl
+  (* keep *) logic [LIMB_W-1:0] b_hi_r[2];  // for lh and hh
+
+  assign a_ext = OP_W'(i_a);
+  assign b_ext = OP_W'(i_b);
 
   always_ff @(posedge i_clk) begin
-    a_r <= OP_W'(i_a);
-    b_r <= OP_W'(i_b);
+    for (int c = 0; c < 2; c++) begin
+      a_lo_r[c] <= a_ext[LIMB_W-1:0];
+      a_hi_r[c] <= a_ext[OP_W-1:LIMB_W];
+      b_lo_r[c] <= b_ext[LIMB_W-1:0];
+      b_hi_r[c] <= b_ext[OP_W-1:LIMB_W];
+    end
   end
 
   // PARTIAL PRODUCTS
   // The low limbs are unsigned and the high limbs carry the sign, so the cross
   // products are formed as 17x16 signed multiplies with a zero-extended low limb.
-  logic        [  LIMB_W-1:0] a_lo;
-  logic        [  LIMB_W-1:0] b_lo;
   logic signed [    LIMB_W:0] a_lo_ext;
   logic signed [    LIMB_W:0] b_lo_ext;
-  logic signed [  LIMB_W-1:0] a_hi;
-  logic signed [  LIMB_W-1:0] b_hi;
   logic        [2*LIMB_W-1:0] pp_ll_nxt;
   logic signed [  2*LIMB_W:0] pp_lh_nxt;
   logic signed [  2*LIMB_W:0] pp_hl_nxt;
@@ -43,16 +54,12 @@ module kv_mul #(
   logic signed [  2*LIMB_W:0] pp_hl_r;
   logic signed [2*LIMB_W-1:0] pp_hh_r;
 
-  assign a_lo      = a_r[LIMB_W-1:0];
-  assign b_lo      = b_r[LIMB_W-1:0];
-  assign a_lo_ext  = {1'b0, a_lo};
-  assign b_lo_ext  = {1'b0, b_lo};
-  assign a_hi      = a_r[OP_W-1:LIMB_W];
-  assign b_hi      = b_r[OP_W-1:LIMB_W];
-  assign pp_ll_nxt = a_lo * b_lo;
-  assign pp_lh_nxt = a_lo_ext * b_hi;
-  assign pp_hl_nxt = a_hi * b_lo_ext;
-  assign pp_hh_nxt = a_hi * b_hi;
+  assign a_lo_ext  = {1'b0, a_lo_r[1]};
+  assign b_lo_ext  = {1'b0, b_lo_r[1]};
+  assign pp_ll_nxt = a_lo_r[0] * b_lo_r[0];
+  assign pp_lh_nxt = a_lo_ext * $signed(b_hi_r[0]);
+  assign pp_hl_nxt = $signed(a_hi_r[0]) * b_lo_ext;
+  assign pp_hh_nxt = $signed(a_hi_r[1]) * $signed(b_hi_r[1]);
 
   always_ff @(posedge i_clk) begin
     pp_ll_r <= pp_ll_nxt;
