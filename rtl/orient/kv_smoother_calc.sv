@@ -300,6 +300,9 @@ module kv_smoother_calc
   lane_t                        norm_newton;
   logic        [HALF_SUM_W-1:0] sq_lo                                         [4];
   logic        [HALF_SUM_W-1:0] sq_hi                                         [4];
+  logic signed [     SUM_W-1:0] norm_round_r;  // 2^(29 - k)
+  // The scale shift fans out over every bit of four lanes, so each lane has its own copy.
+  (* keep *)logic        [           5:0] norm_rshift_r                                 [4];  // 30 - k
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
@@ -323,8 +326,7 @@ module kv_smoother_calc
     norm_n_nxt  = norm_scaled[QUAT_W+29:30];
     norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round_r[0])) >>> 1);
     for (int c = 0; c < 4; c++) begin
-      norm_out[c] =
-          sat_lane((SUM_W'(mac_acc[c]) + (SUM_W'(1) <<< (29 - norm_k_r))) >>> (30 - norm_k_r));
+      norm_out[c] = sat_lane((SUM_W'(mac_acc[c]) + norm_round_r) >>> norm_rshift_r[c]);
     end
   end
 
@@ -615,7 +617,12 @@ module kv_smoother_calc
           state_r  <= ST_NZ_Y2;
         end
         // n y is formed before (n y) y, because y * y reaches 4 and leaves Q2.30
+        // The scale of the result is set here, well before the last hold step reads it.
         ST_NZ_Y2: begin
+          norm_round_r <= SUM_W'(1) <<< (29 - norm_k_r);
+          for (int c = 0; c < 4; c++) begin
+            norm_rshift_r[c] <= 6'(30 - norm_k_r);
+          end
           start_op(OP_ELEM, broadcast(norm_n_r), broadcast(norm_y_r), 1'b0, '0, ST_NZ_T);
         end
         ST_NZ_T: begin
