@@ -102,18 +102,42 @@ module kv_coord
   assign o_blk_ready = run_r && (buf_state_r[alloc_ptr_r] == BUF_FREE) && consts_ready_r;
   assign accept      = i_blk_valid && o_blk_ready;
 
+  // BLOCK REGISTER
+  // The block port drives flops only. Its constants are selected and its geometry starts in the
+  // next cycle, because the stream select fans out over every constant and size.
+  logic               in_valid_r;
+  logic   [BUF_W-1:0] in_tag_r;
+  block_t             in_blk_r;
+  logic               in_killed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_tag_r    <= alloc_ptr_r;
+      in_blk_r    <= i_blk;
+      in_killed_r <= i_stream_drop[i_blk.stream];
+    end
+  end
+
   kv_blk_geom #(
       .TAG_W(BUF_W)
   ) u_geom (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(accept),
-      .i_tag  (alloc_ptr_r),
-      .i_bx   (i_blk.bx),
-      .i_by   (i_blk.by),
-      .i_const(cell_const[i_blk.stream]),
-      .i_out_w(i_stream_cfg[i_blk.stream].out_w),
-      .i_out_h(i_stream_cfg[i_blk.stream].out_h),
+      .i_valid(in_valid_r),
+      .i_tag  (in_tag_r),
+      .i_bx   (in_blk_r.bx),
+      .i_by   (in_blk_r.by),
+      .i_const(cell_const[in_blk_r.stream]),
+      .i_out_w(i_stream_cfg[in_blk_r.stream].out_w),
+      .i_out_h(i_stream_cfg[in_blk_r.stream].out_h),
       .o_valid(geom_valid),
       .o_tag  (geom_tag),
       .o_geom (geom)
@@ -346,9 +370,12 @@ module kv_coord
         end
       end
       if (accept) begin
-        alloc_ptr_r               <= buf_next(alloc_ptr_r);
-        buf_state_r[alloc_ptr_r]  <= BUF_SETUP;
-        buf_killed_r[alloc_ptr_r] <= i_stream_drop[i_blk.stream];
+        alloc_ptr_r              <= buf_next(alloc_ptr_r);
+        buf_state_r[alloc_ptr_r] <= BUF_SETUP;
+      end
+      // The buffer's block is written only now, so the drop check above read a stale stream.
+      if (in_valid_r) begin
+        buf_killed_r[in_tag_r] <= in_killed_r || i_stream_drop[in_blk_r.stream];
       end
       if (geom_valid) begin
         buf_state_r[geom_tag] <= BUF_FETCH;
@@ -369,9 +396,9 @@ module kv_coord
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      buf_blk_r[alloc_ptr_r]   <= i_blk;
-      buf_const_r[alloc_ptr_r] <= cell_const[i_blk.stream];
+    if (in_valid_r) begin
+      buf_blk_r[in_tag_r]   <= in_blk_r;
+      buf_const_r[in_tag_r] <= cell_const[in_blk_r.stream];
     end
     if (geom_valid) begin
       buf_geom_r[geom_tag] <= geom;
