@@ -382,7 +382,9 @@ module kv_rs_filter
   logic s3_valid_r;
   meta_t s3_meta_r;
   sample_t s3_tap_r[CHANNELS][TAPS][TAPS];
-  coef_t s3_cx_r[CHANNELS][TAPS];
+  // A coefficient drives a whole column of products, so every tap row has its own copy and the
+  // Cb and Cr channels keep theirs apart.
+  (* keep *) coef_t s3_cx_r[CHANNELS][TAPS][TAPS];  // channel, tap row, tap column
   coef_t s3_cy_r[CHANNELS][TAPS];
 
   logic s4_valid_r;
@@ -393,7 +395,7 @@ module kv_rs_filter
   logic s5_valid_r;
   meta_t s5_meta_r;
   logic signed [HSUM_W-1:0] s5_h_r[CHANNELS][TAPS];
-  coef_t s5_cy_r[CHANNELS][TAPS];
+  (* keep *) coef_t s5_cy_r[CHANNELS][TAPS][2];  // one copy for each part of the sum
 
   logic s6_valid_r;
   meta_t s6_meta_r;
@@ -426,15 +428,19 @@ module kv_rs_filter
       s3_meta_r <= s2_meta_r;
       for (int k = 0; k < PIX_PER_CLK; k++) begin
         s3_tap_r[k] <= tap_luma[k];
-        s3_cx_r[k]  <= coef_x[k];
-        s3_cy_r[k]  <= coef_y[k];
+        for (int r = 0; r < TAPS; r++) begin
+          s3_cx_r[k][r] <= coef_x[k];
+        end
+        s3_cy_r[k] <= coef_y[k];
       end
       s3_tap_r[PIX_PER_CLK]   <= tap_cb;
       s3_tap_r[PIX_PER_CLK+1] <= tap_cr;
-      s3_cx_r[PIX_PER_CLK]    <= coef_x[PIX_PER_CLK];
-      s3_cx_r[PIX_PER_CLK+1]  <= coef_x[PIX_PER_CLK];
-      s3_cy_r[PIX_PER_CLK]    <= coef_y[PIX_PER_CLK];
-      s3_cy_r[PIX_PER_CLK+1]  <= coef_y[PIX_PER_CLK];
+      for (int r = 0; r < TAPS; r++) begin
+        s3_cx_r[PIX_PER_CLK][r]   <= coef_x[PIX_PER_CLK];
+        s3_cx_r[PIX_PER_CLK+1][r] <= coef_x[PIX_PER_CLK];
+      end
+      s3_cy_r[PIX_PER_CLK]   <= coef_y[PIX_PER_CLK];
+      s3_cy_r[PIX_PER_CLK+1] <= coef_y[PIX_PER_CLK];
     end
   end
 
@@ -450,7 +456,7 @@ module kv_rs_filter
       for (int ch = 0; ch < CHANNELS; ch++) begin
         for (int r = 0; r < TAPS; r++) begin
           for (int c = 0; c < TAPS; c++) begin
-            s4_prod_r[ch][r][c] <= widen_sample(s3_tap_r[ch][r][c]) * PROD_W'(s3_cx_r[ch][c]);
+            s4_prod_r[ch][r][c] <= widen_sample(s3_tap_r[ch][r][c]) * PROD_W'(s3_cx_r[ch][r][c]);
           end
         end
       end
@@ -461,7 +467,12 @@ module kv_rs_filter
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
       s5_meta_r <= s4_meta_r;
-      s5_cy_r   <= s4_cy_r;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        for (int r = 0; r < TAPS; r++) begin
+          s5_cy_r[ch][r][0] <= s4_cy_r[ch][r];
+          s5_cy_r[ch][r][1] <= s4_cy_r[ch][r];
+        end
+      end
       for (int ch = 0; ch < CHANNELS; ch++) begin
         for (int r = 0; r < TAPS; r++) begin
           s5_h_r[ch][r] <= HSUM_W'(s4_prod_r[ch][r][0]) + HSUM_W'(s4_prod_r[ch][r][1])
@@ -479,8 +490,8 @@ module kv_rs_filter
         for (int r = 0; r < TAPS; r++) begin
           // Two narrow products in place of one wide one keep the carry chains short. The sum
           // stage adds them back.
-          s6_lo_r[ch][r] <= $signed({1'b0, s5_h_r[ch][r][HLO_W-1:0]}) * s5_cy_r[ch][r];
-          s6_hi_r[ch][r] <= $signed(s5_h_r[ch][r][HSUM_W-1:HLO_W]) * s5_cy_r[ch][r];
+          s6_lo_r[ch][r] <= $signed({1'b0, s5_h_r[ch][r][HLO_W-1:0]}) * s5_cy_r[ch][r][0];
+          s6_hi_r[ch][r] <= $signed(s5_h_r[ch][r][HSUM_W-1:HLO_W]) * s5_cy_r[ch][r][1];
         end
       end
     end
