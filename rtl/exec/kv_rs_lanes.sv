@@ -74,11 +74,17 @@ module kv_rs_lanes
     end
   end
 
+  // The head select drives every bit of the lookup port, so it is kept in copies that each select
+  // one slice of the request.
+  localparam int SEL_COPIES = 3;
+  localparam int SLICE_W = ($bits(lane_req_t) + SEL_COPIES - 1) / SEL_COPIES;
+
   for (genvar lane = 0; lane < EX_LANES; lane++) begin : g_lane
     logic                       enq_write;
-    logic      [LANE_DEPTH-1:0] head_sel_r;  // read pointer, one-hot
     lane_req_t                  head;
     logic                       head_live;
+
+    (* keep *)logic      [LANE_DEPTH-1:0] head_sel_r[SEL_COPIES];  // read pointer, one-hot
 
     assign lane_head[lane] = head;
 
@@ -87,16 +93,20 @@ module kv_rs_lanes
       head      = '0;
       head_live = 1'b0;
       for (int entry = 0; entry < LANE_DEPTH; entry++) begin
-        head      = head | (lane_mem_r[lane][entry] & {$bits(lane_req_t) {head_sel_r[entry]}});
-        head_live = head_live | (lane_live_r[lane][entry] & head_sel_r[entry]);
+        for (int b = 0; b < $bits(lane_req_t); b++) begin
+          head[b] = head[b] | (lane_mem_r[lane][entry][b] & head_sel_r[b/SLICE_W][entry]);
+        end
+        head_live = head_live | (lane_live_r[lane][entry] & head_sel_r[0][entry]);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_sel_r <= LANE_DEPTH'(1);
-      end else if (lane_pop[lane]) begin
-        head_sel_r <= {head_sel_r[LANE_DEPTH-2:0], head_sel_r[LANE_DEPTH-1]};
+      for (int k = 0; k < SEL_COPIES; k++) begin
+        if (!i_rst_n) begin
+          head_sel_r[k] <= LANE_DEPTH'(1);
+        end else if (lane_pop[lane]) begin
+          head_sel_r[k] <= {head_sel_r[k][LANE_DEPTH-2:0], head_sel_r[k][LANE_DEPTH-1]};
+        end
       end
     end
 
@@ -193,9 +203,11 @@ module kv_rs_lanes
     a_lane_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_avail_r[lane] <= lane_cnt_r[lane]);
-    a_head_pointer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_lane[lane].head_sel_r == (LANE_DEPTH'(1) << lane_rd_r[lane]));
+    for (genvar k = 0; k < SEL_COPIES; k++) begin : g_copy
+      a_head_pointer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_lane[lane].head_sel_r[k] == (LANE_DEPTH'(1) << lane_rd_r[lane]));
+    end
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_held_r |-> o_ex_valid[lane] && (o_ex_req[lane] == req_prev_r));
