@@ -1,7 +1,8 @@
 // Flop-based synchronous FIFO with valid/ready on both sides.
 module kv_fifo #(
-    parameter  int WIDTH = 8,
-    parameter  int DEPTH = 4,
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4,
+    parameter int READ_COPIES = 1,  // read pointer copies, each selecting a slice of the head
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -26,7 +27,6 @@ module kv_fifo #(
 
   assign o_push_ready = (count_r != CNT_W'(DEPTH));
   assign o_pop_valid  = (count_r != '0);
-  assign o_pop_data   = mem_r[rd_ptr_r];
   assign o_count      = count_r;
   assign push         = i_push_valid && o_push_ready;
   assign pop          = o_pop_valid && i_pop_ready;
@@ -59,6 +59,33 @@ module kv_fifo #(
     end
   end
 
+  // HEAD SELECT
+  // A wide FIFO reads its head through several copies of the read pointer, so that no pointer
+  // flop drives the whole width of the output.
+  if (READ_COPIES == 1) begin : g_one_select
+    assign o_pop_data = mem_r[rd_ptr_r];
+  end else begin : g_copied_select
+    localparam int SLICE_W = (WIDTH + READ_COPIES - 1) / READ_COPIES;
+
+    (* keep *) logic [PTR_W-1:0] rd_sel_r[READ_COPIES];
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < READ_COPIES; k++) begin
+        if (!i_rst_n) begin
+          rd_sel_r[k] <= '0;
+        end else if (pop) begin
+          rd_sel_r[k] <= next_ptr(rd_sel_r[k]);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int b = 0; b < WIDTH; b++) begin
+        o_pop_data[b] = mem_r[rd_sel_r[b/SLICE_W]][b];
+      end
+    end
+  end
+
   // STORAGE
   always_ff @(posedge i_clk) begin
     if (push) begin
@@ -71,6 +98,13 @@ module kv_fifo #(
   if ((1 << CNT_W) > DEPTH + 1) begin : g_count_check
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  end
+  if (READ_COPIES > 1) begin : g_copy_check
+    for (genvar k = 0; k < READ_COPIES; k++) begin : g_copy
+      a_select_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_copied_select.rd_sel_r[k] == rd_ptr_r);
+    end
   end
   a_pop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -190,9 +190,11 @@ module kv_wr_data
     end
   end
 
+  // The head drives the W channel ports, so its select is split over nine pointer copies.
   kv_fifo #(
-      .WIDTH(AXI_DATA_W + AXI_STRB_W + 1),
-      .DEPTH(2)
+      .WIDTH      (AXI_DATA_W + AXI_STRB_W + 1),
+      .DEPTH      (2),
+      .READ_COPIES(9)
   ) u_wout (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
