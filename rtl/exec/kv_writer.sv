@@ -292,27 +292,42 @@ module kv_writer
 
   // BURST QUEUE
   bq_entry_t                bq_mem_r      [BURST_DEPTH];
-  logic      [BQ_PTR_W-1:0] bq_rd_r;
   logic      [BQ_PTR_W-1:0] bq_wr_r;
   logic                     bq_head_valid;
   bq_entry_t                bq_head;
   logic                     bq_pop;
 
+  // The read pointer is kept in two copies that each select one half of the head, because the
+  // head feeds the address stage's row products.
+  localparam int BQ_COPIES = 2;
+  localparam int BQ_SLICE_W = ($bits(bq_entry_t) + BQ_COPIES - 1) / BQ_COPIES;
+
+  (* keep *) logic [BQ_PTR_W-1:0] bq_sel_r[BQ_COPIES];
+
   assign bq_push_n = 2'(luma_flush && i_pix.row_last) + 2'(chroma_flush && i_pix.crow_last);
   assign bq_pop_n = 2'(bq_pop);
   assign bq_head_valid = (bq_count_r != '0);
-  assign bq_head = bq_mem_r[bq_rd_r];
+  always_comb begin
+    for (int b = 0; b < $bits(bq_entry_t); b++) begin
+      bq_head[b] = bq_mem_r[bq_sel_r[b/BQ_SLICE_W]][b];
+    end
+  end
+
   assign bq_count_nxt = bq_count_r + BQ_CNT_W'(bq_push_n) - BQ_CNT_W'(bq_pop_n);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bq_rd_r    <= '0;
       bq_wr_r    <= '0;
       bq_count_r <= '0;
+      for (int k = 0; k < BQ_COPIES; k++) begin
+        bq_sel_r[k] <= '0;
+      end
     end else begin
       bq_wr_r    <= bq_wr_r + BQ_PTR_W'(bq_push_n);
-      bq_rd_r    <= bq_rd_r + BQ_PTR_W'(bq_pop_n);
       bq_count_r <= bq_count_nxt;
+      for (int k = 0; k < BQ_COPIES; k++) begin
+        bq_sel_r[k] <= bq_sel_r[k] + BQ_PTR_W'(bq_pop_n);
+      end
     end
   end
 
@@ -463,6 +478,8 @@ module kv_writer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_bq_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bq_sel_r[1] == bq_sel_r[0]);
   a_bq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(bq_count_r) <= BURST_DEPTH);
   a_luma_room :
