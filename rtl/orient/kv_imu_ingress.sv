@@ -53,9 +53,11 @@ module kv_imu_ingress
 
   assign o_tready = ready_r && push_ready;
 
+  // The head feeds the stamp subtract directly, so its select is split over four pointer copies.
   kv_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(IMU_FIFO_DEPTH)
+      .WIDTH      (FIFO_W),
+      .DEPTH      (IMU_FIFO_DEPTH),
+      .READ_COPIES(4)
   ) u_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
