@@ -110,13 +110,26 @@ module kv_mesh_sched
   logic                any_ready;
   logic [STREAM_W-1:0] best;
 
+  // Every pair of horizons is compared at once, and a stream wins when it is below every ready
+  // stream before it and not above any ready stream after it. This is the same choice as a scan in
+  // stream order, without a chain of compares.
   always_comb begin
     any_ready = 1'b0;
     best      = '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (ready[n] && (!any_ready || (horizon_r[n] < horizon_r[best]))) begin
-        any_ready = 1'b1;
-        best      = STREAM_W'(n);
+      logic wins;
+      wins = ready[n];
+      for (int m = 0; m < NUM_STREAMS; m++) begin
+        if ((m < n) && ready[m] && !(horizon_r[n] < horizon_r[m])) begin
+          wins = 1'b0;
+        end
+        if ((m > n) && ready[m] && (horizon_r[m] < horizon_r[n])) begin
+          wins = 1'b0;
+        end
+      end
+      any_ready = any_ready || ready[n];
+      if (wins) begin
+        best = STREAM_W'(n);
       end
     end
   end
