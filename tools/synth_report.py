@@ -63,10 +63,13 @@ def summary(lines):
     return figures
 
 
-def cell_areas(lines):
-    """Area of one cell of each type, from the flat totals of the cell usage report."""
+def cell_areas(lines, top):
+    """Area of one cell of each type, from the flat totals of the cell usage report. A design
+    without kept modules has no hierarchy section, and its own section holds the totals."""
     areas = {}
     start = next((i for i, line in enumerate(lines) if line.startswith("=== design hierarchy")), None)
+    if start is None and not any(line.startswith("=== ") and line.split()[1] != top for line in lines):
+        start = next((i for i, line in enumerate(lines) if line.strip() == f"=== {top} ==="), None)
     if start is None:
         fail("cells.txt has no design hierarchy section")
     for line in lines[start + 1:]:
@@ -122,6 +125,11 @@ def paths(lines):
         cell = re.match(r"\s+([0-9.]+)\s+[0-9.]+ [v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ -> \S+ \((\S+)\)", line)
         if cell and found:
             found[-1]["cells"].append((cell.group(3), int(cell.group(2)), float(cell.group(1))))
+            continue
+        # an input port launches the path in place of a register
+        port = re.match(r"\s+([0-9.]+)\s+[0-9.]+ [v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ \(port\)", line)
+        if port and found:
+            found[-1]["cells"].append(("port", int(port.group(2)), float(port.group(1))))
     if not found:
         fail("worst_paths.txt holds no path")
     for path in found:
@@ -177,7 +185,7 @@ def main():
     args = parser.parse_args()
 
     figures = summary(read(args.folder, "summary.txt"))
-    areas = cell_areas(read(args.folder, "cells.txt"))
+    areas = cell_areas(read(args.folder, "cells.txt"), args.top)
     units = netlist_units(read(args.folder, args.top + ".v"), args.top, areas)
     worst = paths(read(args.folder, "worst_paths.txt"))
     ends = endpoints(read(args.folder, "endpoints.txt"))
