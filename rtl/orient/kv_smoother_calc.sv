@@ -83,6 +83,7 @@ module kv_smoother_calc
     ST_NZ_HALF,
     ST_NZ_SUM,
     ST_NZ_SUM2,
+    ST_NZ_SHIFT,
     ST_NZ_PREP,
     ST_NZ_Y2,
     ST_NZ_T,
@@ -301,6 +302,8 @@ module kv_smoother_calc
   logic        [HALF_SUM_W-1:0] sq_lo                                         [4];
   logic        [HALF_SUM_W-1:0] sq_hi                                         [4];
   logic signed [     SUM_W-1:0] norm_round_r;  // 2^(29 - k)
+  logic signed [           7:0] norm_shift_r;
+  logic signed [     SUM_W-1:0] norm_pre_r                                    [4];  // rounded lanes
   // The scale shift fans out over every bit of four lanes, so each lane has its own copy.
   (* keep *)logic        [           5:0] norm_rshift_r                                 [4];  // 30 - k
 
@@ -322,11 +325,12 @@ module kv_smoother_calc
     if (norm_shift > 30) begin
       norm_shift = 30;
     end
-    norm_scaled = (norm_shift >= 0) ? (norm_sum_r <<< norm_shift) : (norm_sum_r >>> (-norm_shift));
-    norm_n_nxt  = norm_scaled[QUAT_W+29:30];
+    norm_scaled = (norm_shift_r >= 0) ? (norm_sum_r <<< norm_shift_r)
+                                      : (norm_sum_r >>> (-norm_shift_r));
+    norm_n_nxt = norm_scaled[QUAT_W+29:30];
     norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round_r[0])) >>> 1);
     for (int c = 0; c < 4; c++) begin
-      norm_out[c] = sat_lane((SUM_W'(mac_acc[c]) + norm_round_r) >>> norm_rshift_r[c]);
+      norm_out[c] = sat_lane(norm_pre_r[c] >>> norm_rshift_r[c]);
     end
   end
 
@@ -443,9 +447,11 @@ module kv_smoother_calc
         // step that reads them starts from flops.
         ST_HOLD: begin
           acc_round_r <= acc_round;
-          norm_out_r  <= norm_out;
-          use_x_r     <= use_x_nxt;
-          use_y_r     <= use_y_nxt;
+          for (int c = 0; c < 4; c++) begin
+            norm_pre_r[c] <= SUM_W'(mac_acc[c]) + norm_round_r;
+          end
+          use_x_r <= use_x_nxt;
+          use_y_r <= use_y_nxt;
           for (int k = 0; k < 2; k++) begin
             span_lo_r[k] <= {1'b0, span_a[k][SPAN_LO_W-1:0]} + {1'b0, span_b[k][SPAN_LO_W-1:0]};
             span_hi_r[k] <= span_a[k][SUM_W-1:SPAN_LO_W] + span_b[k][SUM_W-1:SPAN_LO_W];
@@ -607,12 +613,17 @@ module kv_smoother_calc
         end
         ST_NZ_SUM2: begin
           norm_sum_r <= {sum_hi_r + HALF_SUM_W'(sum_lo_r[HALF_SUM_W]), sum_lo_r[HALF_SUM_W-1:0]};
-          state_r    <= ST_NZ_PREP;
+          state_r    <= ST_NZ_SHIFT;
+        end
+        // The leading-one search gets a step of its own, ahead of the shift and the seed table.
+        ST_NZ_SHIFT: begin
+          norm_shift_r <= norm_shift;
+          state_r      <= ST_NZ_PREP;
         end
         ST_NZ_PREP: begin
           norm_n_r <= norm_n_nxt;
           norm_y_r <= lane_t'(SEED[norm_n_nxt[29:26]]);
-          norm_k_r <= 6'(norm_shift >>> 1);
+          norm_k_r <= 6'(norm_shift_r >>> 1);
           iter_r   <= '0;
           state_r  <= ST_NZ_Y2;
         end
@@ -640,8 +651,11 @@ module kv_smoother_calc
             state_r  <= ST_NZ_Y2;
           end
         end
+        // The normalized lanes are shifted and saturated here, a step after the hold step rounded
+        // them. Only the return steps of a normalization read them.
         ST_NZ_DONE: begin
-          state_r <= norm_ret_r;
+          norm_out_r <= norm_out;
+          state_r    <= norm_ret_r;
         end
 
         ST_DONE: begin
