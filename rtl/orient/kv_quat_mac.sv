@@ -39,13 +39,23 @@ module kv_quat_mac
   logic [MUL_LAT-1:0] first_r;
   logic [MUL_LAT-1:0] last_r;
 
+  // The last stage of the first flag clears every accumulator bit of four lanes, so each lane
+  // has a copy for its low word and one for its high word.
+  (* keep *) logic first_word_r[4][2];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_r <= '0;
       last_r  <= '0;
+      for (int c = 0; c < 4; c++) begin
+        first_word_r[c] <= '{2{1'b0}};
+      end
     end else begin
       first_r <= {first_r[MUL_LAT-2:0], i_valid && i_first};
       last_r  <= {last_r[MUL_LAT-2:0], i_valid && i_last};
+      for (int c = 0; c < 4; c++) begin
+        first_word_r[c] <= '{2{first_r[MUL_LAT-2]}};
+      end
     end
   end
 
@@ -66,15 +76,18 @@ module kv_quat_mac
   for (genvar c = 0; c < 4; c++) begin : g_acc
     logic [LO_W:0] lo_sum;
     logic signed [HI_W-1:0] hi_base;
+    logic hi_carry;
 
-    assign lo_sum  = {1'b0, (first_r[MUL_LAT-1] ? LO_W'(0) : lo_r[c])} + {1'b0, prod[c][LO_W-1:0]};
-    assign hi_base = first_r[MUL_LAT-1] ? HI_W'(0) : (hi_r[c] + HI_W'(carry_r[c]));
+    // The carry of the last term enters the high word as a third operand.
+    assign lo_sum   = {1'b0, (first_word_r[c][0] ? LO_W'(0) : lo_r[c])} + {1'b0, prod[c][LO_W-1:0]};
+    assign hi_base  = first_word_r[c][1] ? HI_W'(0) : hi_r[c];
+    assign hi_carry = !first_word_r[c][1] && carry_r[c];
 
     always_ff @(posedge i_clk) begin
       if (prod_valid[c]) begin
         lo_r[c]    <= lo_sum[LO_W-1:0];
         carry_r[c] <= lo_sum[LO_W];
-        hi_r[c]    <= hi_base + HI_W'($signed(prod[c][PROD_W-1:LO_W]));
+        hi_r[c]    <= hi_base + HI_W'($signed(prod[c][PROD_W-1:LO_W])) + HI_W'(hi_carry);
       end
     end
 
@@ -104,6 +117,9 @@ module kv_quat_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_valid[0] == prod_valid[3]);
   a_last_has_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_r[MUL_LAT-1] |-> prod_valid[0]);
+  a_first_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_word_r[0][0] == first_r[MUL_LAT-1] && first_word_r[3][1] == first_r[MUL_LAT-1]);
   a_done_after_settle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> $past(settle_r));
 `endif
