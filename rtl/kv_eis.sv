@@ -84,10 +84,15 @@ module kv_eis
 );
 
   // RESET
-  logic rst_n;
-  logic run;
+  localparam int RUN_WRITTEN = 8;  // first port enable of the per-stream display outputs
+  localparam int RUN_COPIES = RUN_WRITTEN + NUM_STREAMS;
 
-  kv_reset_sync u_reset_sync (
+  logic                  rst_n;
+  logic [RUN_COPIES-1:0] run;
+
+  kv_reset_sync #(
+      .RUN_COPIES(RUN_COPIES)
+  ) u_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .o_rst_n(rst_n),
@@ -108,16 +113,19 @@ module kv_eis
   logic [NUM_STREAMS-1:0][ROW_CNT_W-1:0] written_rows;
   logic [NUM_STREAMS-1:0][BUF_IDX_W-1:0] written_buf;
 
-  assign o_pready       = pready && run;
-  assign o_imu_tready   = imu_tready && run;
-  assign o_axi_awvalid  = axi_awvalid && run;
-  assign o_axi_wvalid   = axi_wvalid && run;
-  assign o_axi_bready   = axi_bready && run;
-  assign o_axi_arvalid  = axi_arvalid && run;
-  assign o_axi_rready   = axi_rready && run;
-  assign o_irq          = irq && run;
-  assign o_written_rows = run ? written_rows : '0;
-  assign o_written_buf  = run ? written_buf : '0;
+  assign o_pready      = pready && run[0];
+  assign o_imu_tready  = imu_tready && run[1];
+  assign o_axi_awvalid = axi_awvalid && run[2];
+  assign o_axi_wvalid  = axi_wvalid && run[3];
+  assign o_axi_bready  = axi_bready && run[4];
+  assign o_axi_arvalid = axi_arvalid && run[5];
+  assign o_axi_rready  = axi_rready && run[6];
+  assign o_irq         = irq && run[7];
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_written
+    assign o_written_rows[n] = run[RUN_WRITTEN+n] ? written_rows[n] : '0;
+    assign o_written_buf[n]  = run[RUN_WRITTEN+n] ? written_buf[n] : '0;
+  end
 
   // CONFIGURATION
   imu_cfg_t                      imu_cfg;

@@ -1,13 +1,18 @@
 // Reset synchronizer with a port enable that drops at the first edge of reset.
-module kv_reset_sync (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    output logic o_rst_n,
-    output logic o_run
+module kv_reset_sync #(
+    parameter int RUN_COPIES = 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    output logic                  o_rst_n,
+    output logic [RUN_COPIES-1:0] o_run
 );
 
   logic [1:0] sync_r;
-  logic       run_r;
+
+  // One port enable flop per gated port group, so that no single flop drives
+  // every output gate. Equal flops are kept apart on purpose.
+  (* keep *) logic [RUN_COPIES-1:0] run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -20,7 +25,7 @@ module kv_reset_sync (
   // The units see reset one edge after the port enable drops, so the reset
   // net leaves a register and the port handshakes close at the first edge.
   always_ff @(posedge i_clk) begin
-    run_r <= i_rst_n && sync_r[1];
+    run_r <= {RUN_COPIES{i_rst_n && sync_r[1]}};
   end
 
   assign o_rst_n = sync_r[1];
@@ -29,9 +34,11 @@ module kv_reset_sync (
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_run_drops :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_run && !o_rst_n ##1 !o_run);
+  assert property (@(posedge i_clk) !i_rst_n |=> o_run == '0 && !o_rst_n ##1 o_run == '0);
   a_run_after_reset :
-  assert property (@(posedge i_clk) o_run |-> o_rst_n);
+  assert property (@(posedge i_clk) o_run != '0 |-> o_rst_n);
+  a_run_copies_equal :
+  assert property (@(posedge i_clk) o_run == '0 || o_run == '1);
 `endif
 
 endmodule
