@@ -6,7 +6,9 @@ requirements and the plan (R1 to R9). A second reading of the plan against the
 requirements found six more cases (R10 to R15). Once the unit specifications
 were written, a reading of the interfaces between units found five more (R16
 to R20). Work on isolation and frame control, and the first runs at the
-product sizes, found R21 to R29. Every case below was checked against the plan
+product sizes, found R21 to R29. Three changes made for the viewfinder latency
+were each reviewed before their RTL by a reviewer who had not worked on them
+(R30 to R32). Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
 that is not written yet says so, and it is also in the known-issues list
@@ -306,3 +308,45 @@ product use; major means the same under a rarer sequence of events.
        Every writer test ends by checking that samples are taken again after
        the drain.
      - ``wr_drop_wrap`` (unit); ``bulk_two_ways`` (top level)
+   * - R30
+     - The planner evaluated the chroma corner of a block's last row half an
+       output row below the last chroma pair and grew every box by one more
+       LSB for a rounding that does not occur. At the product viewfinder 898 of
+       1,152 chroma boxes ended one row past the highest tap, and 56 of 72
+       bands waited two line times longer than their taps need.
+     - critical
+     - Chroma corners at the last column and the last row take the offsets of
+       the last chroma pair, and the tap range has no rounding allowance. The
+       rule stays bilinear in the weights and every later step is monotonic, so
+       every tap stays inside the box.
+     - ``planner_product`` (exact line set from the model), ``planner_tap_edge``
+       (unit); ``plan_gate`` proof; ``product_latency`` (``make product``)
+   * - R31
+     - While a viewfinder block waited for its fills, the deficit round robin
+       issued BULK blocks, and the coordinate unit and the offer register held
+       up to five BULK blocks ahead of execute, so the first block of a band
+       waited 1,500 to 2,500 cycles behind BULK work. A hold on a timer alone
+       would idle execute and, with a short bucket period, starve the BULK
+       stream while the service bound in blocks still held.
+     - critical
+     - Step 2 of issue arbitration is closed while a running viewfinder has
+       1,024 beats or more issued and not retired ahead of it, and while a
+       walked viewfinder block with a token waits for its fills, for at most
+       1,024 cycles and only while execute has issued work (Frames, Closing
+       step 2). No closed cycle idles execute, so the bound in blocks bounds
+       the wait in cycles.
+     - ``sched_hold_*`` (unit); ``sched_bound`` proof with the closing rules
+       and ``a_work_conserving``; ``throughput``; ``product_latency``
+       (``make product``)
+   * - R32
+     - A younger block's miss was refused unless its set kept ``F`` unpinned
+       ways beyond those the oldest walk had already pinned, so only about a
+       fifth of a viewfinder band was placed before its last row was released.
+     - major
+     - Where ``L`` is at least 2 a younger miss counts the ways pinned by the
+       oldest walk toward ``F`` and still needs ``Y + 1 <= L``, so younger pins
+       never exceed ``K - F`` and the deadlock argument holds. Streams with
+       ``L`` below 2 keep the old count, so a two-way BULK stream drops no
+       earlier on a footprint overflow than before.
+     - ``cache_band``, ``cache_band_skip``, ``cache_band_paced``,
+       ``a_younger_limit`` (unit); ``product_latency`` (``make product``)
