@@ -995,7 +995,10 @@ Streams 1 and 2
 Stream 1 is the viewfinder. It runs on the external 120 Hz trigger, so one
 frame in two re-reads a complete source frame. Its token bucket holds 16
 tokens, a whole band, and gives a block every 1,500 cycles, by the viewfinder
-bucket rule of Frames (Issue arbitration), and it owns six cache ways. Its lead follows the viewfinder rule
+bucket rule of Frames (Issue arbitration), and it owns six cache ways. It may
+hold 112 of the 128 MSHRs, all but the reserve of stream 2, because once a
+band's last row is released its reads run at about the quota over the read
+latency. Its lead follows the viewfinder rule
 of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of
 1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must
 be at least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
@@ -1048,7 +1051,7 @@ both streams.
      - ``0x0000_0180``
      - period 1500, depth 16, weight 64 (stream 1), depth 1, weight 128 (stream 2)
    * - ``STM_CACHE`` (+0x20)
-     - ``0x0030_603F``
+     - ``0x0030_703F``
      - ``0x0010_40C0``
      - reserve, quota, way mask
    * - ``STM_RD_WIN_LO_L`` (+0x24)
