@@ -31,44 +31,46 @@ Failing tests
        released after the frame start, which is stricter than the interface
        specification's definition.
    * - ``product_latency`` (``make product``)
-     - At the product sizes, with the bulk stream backlogged, every preview
-       band is written 12,400 to 22,500 cycles after its last needed row is
-       released (19,111 worst over the first 18 bands, 22,516 over the whole
-       frame), against 11,000. Output over the whole bulk frame is 2.0 pixels
-       per cycle against 3.4. A trace of four bands found three causes, none
-       of them in execution (a preview block executes in 512 to 565 cycles)
-       or in the token bucket:
+     - At the product sizes, with the bulk stream backlogged, the worst
+       preview band of each mesh cell is written 11,754 to 13,473 cycles after
+       its last needed row is released (13,473 worst, over the first 18 bands
+       and over the whole frame), against 11,000. Output over the whole bulk frame is 2.23 pixels
+       per cycle against 3.4. The design was changed twice for this target
+       (review table R26, R27 and R30 to R32) and the miss stands at its best
+       figure. What paces a band now:
 
-       - In 16 of 18 bands the planner's box of block 0 ends one chroma row
-         past the band's last needed row, so its walk waits two more line
-         times (4,634 cycles).
-       - Almost nothing of a band is prefetched before its last row: the cache
-         refuses younger blocks a way once the set keeps only F free, and each
-         walk stops at its first refusal. After the release the 16 blocks are
-         walked one at a time, about 744 cycles apart instead of 512, with the
-         cache's prefetch port busy a third of the time because successive
-         lookups of a row walk fall in the same two banks.
-       - While the preview's next block waits for fills, a bulk block is
-         issued and the preview block then waits behind it in execute (1,300
-         to 1,900 cycles per band).
+       - After the release a walk of misses runs at the viewfinder's MSHR
+         quota over the read latency, 112 / 250, about 0.45 lines per cycle,
+         while a band reads about 4,500 lines. The prefetch port is not the
+         limit (``cache_rate``: 0.80 lookups per cycle with busy execute lanes,
+         0.98 idle).
+       - Only about a quarter of a band is placed before its last row is
+         released (``cache_band``), because blocks younger than the oldest walk
+         may together pin at most ``K - F`` ways of a set and each walk stops
+         at its first refusal; six ways could hold about 59%. Placing more
+         needs pins of younger blocks that the oldest walk can take over, a
+         change of the planner, the cache and the scheduler together.
+       - The hold and cap of Frames (Closing step 2) moved the worst band by
+         less than 1,000 cycles either way at this load.
 
-       A higher MSHR quota for the preview (112 in place of 96) gained 60 to
-       1,400 cycles. The three changes above are estimated to bring a band to
-       about 9,600 cycles; none has been made.
+       The figures by step, all from ``product_latency``: 20,158 (first 18
+       bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
+       with the planner's chroma corners (R30) and the step-2 rules (R31);
+       13,487 over the first 18 bands with the younger-miss rule (R32); 13,751
+       and 14,474 once the test programmed the bucket depth of 16 that the
+       worked example gives (it had programmed 8); 13,473 and 13,473 with the
+       viewfinder's MSHR quota raised from 96 to 112.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 19,111 cycles worst over the first three mesh cells)
-  and in the small set-ups above.
+  (``product_latency``, 13,473 cycles worst) and in the small set-ups above,
+  after two design changes; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
-  set-up (``throughput``, 3.61 over whole frames), missed at the product sizes
-  with the worked example's MSHR quotas (``product_latency``, 2.0 over the
-  bulk frame).
-- The ``make product`` figures come from runs with an IMU give-up limit of
-  ``0x0016_0000``, before the worked example settled on ``0x000F_4240``; the
-  tests now program the example's value and were not run again.
+  set-up (``throughput``), missed at the product sizes with the worked
+  example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
+  stream owns two ways, so its blocks are walked little ahead of execution.
 - Layout (``make pnr``), the equivalence check of a routed netlist and the
   gate-level simulation from unknown state were not run.
 - Timing margin: the synthesis path report (before buffering, wire loads by
