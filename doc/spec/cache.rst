@@ -60,7 +60,7 @@ ways.
 
 For a block of 128x16 output pixels at scales ``sx`` and ``sy`` we bound the
 footprint by a rotation of the block up to a slope of 1/16 (3.6 degrees) plus
-the reach of the 4-tap filter and the planner's growth:
+the reach of the 4-tap filter:
 
 .. code-block:: text
 

@@ -161,7 +161,7 @@ Flow
 ^^^^
 
 The unit accepts a block on ``i_blk_valid`` and ``o_blk_ready`` while it has a
-free block buffer (three buffers) and the cell constants are current. It reads
+free block buffer (four buffers) and the cell constants are current. It reads
 the block's vertex columns while earlier blocks are still being sent, so it
 sends one beat per clock across cell boundaries, row ends and block ends
 whenever ``i_beat_ready`` allows. The one
