@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: check
 
-check: lint elab test mutants
+check: lint elab test mutants formal
 
 # LINT
 lint: lint-verilator lint-slang
