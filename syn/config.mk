@@ -21,3 +21,6 @@ export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN = 10
+
+# Slack per corner and routed-net counts for scripts/pnr_report.py.
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/final_checks.tcl
