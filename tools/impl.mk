@@ -65,3 +65,69 @@ pnr: $(NETLIST)
 	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/wall_s.txt; \
 	  tail -20 $(PNR_DIR)/flow.log; exit $${status:-0}
 	python3 scripts/pnr_report.py $(PNR_DIR) --equivalence $(BUILD)/eq | tee $(PNR_DIR)/summary.tsv
+
+# EQUIVALENCE
+# The checker refuses inputs in its working folder, so they sit one folder below it. An x of
+# the reference (see in/findings.txt) may take any value only where the reference has one.
+EQ_DIR       = $(BUILD)/eq/$(DESIGN)
+EQ_THREADS  ?= 3
+EQ_WALL_S   ?= 3600
+comma       := ,
+space       := $(subst x,,x x)
+EQ_LIBS      = $(subst $(space),$(comma)$(space),$(foreach l,$(CELL_LIBS) $(MACRO_LIBS),'$(l)'))
+
+.PHONY: eqcheck
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "no routed netlist of $(DESIGN); run make pnr DESIGN=$(DESIGN) first"; exit 1; }
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	gatesyn ref --top $(DESIGN) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) -D KV_MACROS \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v $(addprefix -f ,$(RTL_LISTS)) \
+	  > $(EQ_DIR)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(SYN_DIR)/stages $(EQ_DIR)/in/stages
+	if grep -qE "^(x|undriven|full_case|parallel_case) " $(EQ_DIR)/in/findings.txt; \
+	  then golden_x=dont_care; else golden_x=free; fi; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(DESIGN)'"; \
+	  echo "verilog_design2_top: '$(DESIGN)'"; \
+	  echo "liberty_files: [$(EQ_LIBS)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && { eqcheck --config job.yaml > run.log 2>&1 || status=$$?; \
+	  echo "exit $${status:-0}" > result.txt; grep "Verdict" run.log || tail -5 run.log; \
+	  exit $${status:-0}; }
+
+# GATE-LEVEL TEST
+# The whole-engine netlist runs one top-level test from unknown state with the platform's cell
+# models and the macro models. Its top is renamed so that dv/gate can stand in for kv_eis.
+GATE_DIR     = $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/kv_eis/kv_eis.v
+CELL_MODELS  = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+RTL_PACKAGES = $(filter %_pkg.sv,$(shell sed -e 's://.*::' rtl/kv_eis.f))
+TB_SOURCES   = $(filter-out -f rtl/kv_eis.f dv/top/kv_props.sv,$(shell sed -e 's://.*::' dv/top/tb.f))
+GATE_TIMEOUT ?= 10800
+
+.PHONY: gate
+gate:
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST); run make synth or give GATE_NETLIST"; exit 1; }
+	rm -rf $(GATE_DIR)/gate $(GATE_DIR)/logs
+	mkdir -p $(GATE_DIR)/gate $(GATE_DIR)/logs
+	sed -e 's/^module kv_eis(/module kv_eis_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/kv_eis_netlist.v
+	grep -q "^module kv_eis_netlist(" $(GATE_DIR)/kv_eis_netlist.v
+	{ echo "-nospecify"; echo "$(GATE_DIR)/kv_eis_netlist.v"; \
+	  for f in $(CELL_MODELS) $(PLATFORM_DIR)/verilog/stdcell/empty.v; do echo "-v $$f"; done; \
+	  for f in $(filter syn/models/%,$(shell cat syn/macro_models.f)); do echo "$$f"; done; \
+	  for f in $(RTL_PACKAGES) $(TB_SOURCES) dv/gate/kv_gate_xcheck.sv dv/gate/kv_eis_gate.sv; do echo "$$f"; done; \
+	} > $(GATE_DIR)/gate/tb.f
+	cp dv/gate/tests.list $(GATE_DIR)/gate/tests.list
+	python3 tools/run_tests.py --build $(GATE_DIR) --jobs 1 --timeout $(GATE_TIMEOUT) $(GATE_DIR)/gate/tests.list
