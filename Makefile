@@ -78,11 +78,29 @@ mutants:
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
 
 # IMPLEMENTATION
-synth:
-	$(MAKE) -f tools/impl.mk synth BUILD=$(abspath $(BUILD))
+# Layout and equivalence run unit by unit, smallest first, because the engine is too large
+# for one layout. DESIGN=<unit> runs one of them.
+UNITS = kv_reset_sync kv_imu_ingress kv_axi_rd kv_sched kv_writer kv_regs kv_smoother \
+        kv_planner kv_orient kv_coord kv_mesh kv_cache kv_resampler
+IMPL  = $(MAKE) -f tools/impl.mk BUILD=$(abspath $(BUILD))
 
-pnr:
-	$(MAKE) -f tools/impl.mk pnr BUILD=$(abspath $(BUILD))
+.PHONY: eqcheck gate
+
+synth:
+	$(IMPL) synth
+
+pnr eqcheck:
+ifdef DESIGN
+	$(IMPL) $@
+else
+	status=0; for unit in $(UNITS); do $(IMPL) $@ DESIGN=$$unit || status=1; done; \
+	  $(PYTHON) scripts/pnr_report.py --equivalence $(abspath $(BUILD))/eq \
+	    $(addprefix $(abspath $(BUILD))/pnr/,$(UNITS)) > $(BUILD)/pnr/summary.tsv || status=1; \
+	  cat $(BUILD)/pnr/summary.tsv; exit $$status
+endif
+
+gate:
+	$(IMPL) gate
 
 clean:
 	rm -rf $(BUILD)
