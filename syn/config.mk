@@ -19,6 +19,12 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Units cut from the engine have up to 10,800 ports, more than every second track of one
+# layer pair holds around a die sized by its cells. Pins take every track of two pairs.
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN = 10
 
