@@ -45,16 +45,17 @@ $(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
 	  2>&1 | tee $(SYN_DIR)/synth.log
 
 # LAYOUT
-# Port delays are on a virtual clock, which laypnr aligns with the clock tree at every step
-# (PNR_ALIGN_VIRTUAL_CLOCKS). The flow takes the synthesized netlist as it is: it is copied to
-# the flow's synthesis results, and make is told with -o that both files are up to date, or it
-# would synthesize again.
+# Port delays are on a virtual clock, which laypnr aligns with the clock tree from the
+# floorplan on (pnr_align_clocks.tcl). The flow takes the synthesized netlist as it is: it is
+# copied to the flow's synthesis results, and make is told with -o that both files are up to
+# date, or it would synthesize again.
 PNR_DIR      = $(BUILD)/pnr/$(DESIGN)
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(DESIGN)/base
 PNR_CORES   ?= 3
 FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
                PROJECT_DIR=$(CURDIR) DESIGN_NAME=$(DESIGN) NETLIST=$(NETLIST) \
                OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
+               POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: $(NETLIST)
@@ -63,7 +64,7 @@ pnr: $(NETLIST)
 	cp $(NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	start=$$(date +%s); \
-	  (cd $(PNR_DIR) && PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) $(FLOW_ARGS) finish) > $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
+	  (cd $(PNR_DIR) && $(MAKE) $(FLOW_ARGS) finish) > $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/wall_s.txt; \
 	  tail -20 $(PNR_DIR)/flow.log; exit $${status:-0}
 	python3 scripts/pnr_report.py $(PNR_DIR) --equivalence $(BUILD)/eq | tee $(PNR_DIR)/summary.tsv
