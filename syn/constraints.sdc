@@ -1,14 +1,19 @@
 # One 360 MHz clock for the datapath, AXI, APB and IMU ports. Times in picoseconds.
 set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Jitter and skew before the tree take 50 ps of setup. Hold is checked on one edge, where
+# jitter cancels, and the tree's skew is timed after it, so hold keeps 10 ps.
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold 10 [get_clocks core_clk]
 
 # Port delays are taken against a virtual copy of the clock. Layout gives it the arrival of the
 # clock at the registers as latency, because the neighbouring units' registers sit on the same
 # tree. Against the ideal clock, every input of a unit laid out alone would need about 150 ps
 # of hold buffers at the fast corner.
 create_clock -name core_vclk -period $clock_period
-set_clock_uncertainty 50 [get_clocks core_vclk]
+set_clock_uncertainty -setup 50 [get_clocks core_vclk]
+set_clock_uncertainty -hold 10 [get_clocks core_vclk]
 
 # Ports are registered at the neighbouring blocks, which leave 40% of the period to us
 # at the slow corner and hold their data 20 ps past the edge at the fast one.
