@@ -45,6 +45,7 @@ $(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
 	  2>&1 | tee $(SYN_DIR)/synth.log
 
 # LAYOUT
+# A new layout removes the equivalence result of the last one.
 # Port delays are on a virtual clock, which laypnr aligns with the clock tree from the
 # floorplan on (pnr_align_clocks.tcl). The flow takes the synthesized netlist as it is: it is
 # copied to the flow's synthesis results, and make is told with -o that both files are up to
@@ -59,7 +60,7 @@ FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WO
                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: $(NETLIST)
-	rm -rf $(PNR_DIR)
+	rm -rf $(PNR_DIR) $(EQ_DIR)
 	mkdir -p $(PNR_RESULTS)
 	cp $(NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
