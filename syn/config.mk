@@ -28,5 +28,7 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN = 10
 
+export POST_CTS_TCL     = $(PROJECT_DIR)/syn/hold_repair.tcl
+
 # Slack per corner and routed-net counts for scripts/pnr_report.py.
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/final_checks.tcl
