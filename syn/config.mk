@@ -18,12 +18,6 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-
-# The mesh unit's multiplier arrays left 1,541 router DRC violations, mostly spacing on M4
-# in one quarter of the core, at the common density.
-ifeq ($(DESIGN_NAME),kv_mesh)
-export PLACE_DENSITY    = 0.45
-endif
 export MACRO_PLACE_HALO = 2 2
 
 # Units cut from the engine have up to 10,800 ports, more than every second track of one
