@@ -46,143 +46,134 @@ module kv_cache
   localparam int FILL_DEPTH = 2;
   localparam int PF_PATIENCE = 2;  // cycles a prefetch yields to lanes
 
-  typedef struct packed {
-    logic [MSHR_W-1:0]   mshr;
-    logic [STREAM_W-1:0] stream;
-    logic [BANK_W-1:0]   bank;
-    logic [SET_W-1:0]    set;
-    logic [WAY_W-1:0]    way;
-    logic                error;
-    logic [LINE_W-1:0]   data;
-  } fill_entry_t;
-
   // STREAM SETTINGS
-  logic                                              run_r;
-  logic        [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
-  logic        [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
-  logic        [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
-  logic        [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
-  logic        [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
-  logic                                              err_seen_r                    [NUM_STREAMS];
-  logic        [          CACHE_WAYS-1:0]            way_owned;
-  logic        [          CACHE_WAYS-1:0]            way_claimed;
-  logic        [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
-  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
-  logic        [          CACHE_WAYS-1:0]            inv_ways;
-  logic        [               SET_W-1:0]            sweep_set;
+  logic                                             run_r;
+  logic       [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
+  logic       [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
+  logic       [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
+  logic                                             err_seen_r                    [NUM_STREAMS];
+  logic       [          CACHE_WAYS-1:0]            way_owned;
+  logic       [          CACHE_WAYS-1:0]            way_claimed;
+  logic       [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
+  logic       [          CACHE_WAYS-1:0]            inv_ways;
+  logic       [               SET_W-1:0]            sweep_set;
 
   // PREFETCH QUEUE AND ISSUE
-  logic                                              pf_push_ready;
-  logic        [  $clog2(PF_DEPTH+1)-1:0]            pf_count;
-  logic        [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
-  logic                                              pf_q_valid;
-  pf_req_t                                           pf_q;
-  logic                                              pf_issue;
-  logic        [              BANK_W-1:0]            pf_bank;
-  logic        [               SET_W-1:0]            pf_set;
-  logic        [                     1:0]            pf_wait_r;
-  logic                                              rrq_room;
-  logic        [           RRQ_CNT_W-1:0]            rrq_count;
-  logic                                              rrq_push_ready;
+  logic                                             pf_push_ready;
+  logic       [  $clog2(PF_DEPTH+1)-1:0]            pf_count;
+  logic       [$clog2(FILL_DEPTH+1)-1:0]            fill_count;
+  logic                                             pf_q_valid;
+  pf_req_t                                          pf_q;
+  logic                                             pf_clear;
+  logic                                             pf_issue;
+  logic       [              BANK_W-1:0]            pf_bank;
+  logic       [               SET_W-1:0]            pf_set;
+  logic       [                     1:0]            pf_wait_r;
+  logic                                             rrq_room;
+  logic       [           RRQ_CNT_W-1:0]            rrq_count;
+  logic                                             rrq_push_ready;
 
   // EXECUTE LANES
-  logic        [               SET_W-1:0]            ex_set                        [   EX_LANES];
-  logic        [         CACHE_BANKS-1:0]            lane_bank;
-  logic        [            EX_LANES-1:0]            lane_block_nxt;
+  logic       [               SET_W-1:0]            ex_set                        [   EX_LANES];
+  logic       [         CACHE_BANKS-1:0]            lane_bank;
+  logic       [            EX_LANES-1:0]            lane_block_nxt;
 
   // TAG READ
-  logic        [         CACHE_BANKS-1:0]            lk_valid;
-  logic        [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
-  line_tag_t                                         lk_tag                        [CACHE_BANKS];
-  logic        [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
+  logic       [         CACHE_BANKS-1:0]            lk_valid;
+  logic       [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
+  line_tag_t                                        lk_tag                        [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
 
   // DECISION STAGE
-  logic        [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
-  logic        [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
-  logic        [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
-  logic        [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
-  logic        [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
+  logic       [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
+  logic       [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
+  logic       [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
 
-  logic                                              pf_s1_valid_r;
-  pf_req_t                                           pf_s1_r;
-  logic        [              BANK_W-1:0]            pf_s1_bank_r;
-  logic        [               SET_W-1:0]            pf_s1_set_r;
+  logic                                             pf_s1_valid_r;
+  pf_req_t                                          pf_s1_r;
+  logic       [              BANK_W-1:0]            pf_s1_bank_r;
+  logic       [               SET_W-1:0]            pf_s1_set_r;
 
   // PREFETCH CLASSIFICATION
-  logic        [            STREAM_W-1:0]            pf_stream;
-  logic        [               SEQ_W-1:0]            pf_retired;
-  logic        [               SEQ_W-1:0]            pf_oldest_seq;
-  pf_class_t                                         pf_class;
-  logic        [          CACHE_WAYS-1:0]            pf_pending_match;
-  logic        [              MSHR_W-1:0]            pf_merge_idx;
+  logic       [            STREAM_W-1:0]            pf_stream;
+  logic       [               SEQ_W-1:0]            pf_retired;
+  logic       [               SEQ_W-1:0]            pf_oldest_seq;
+  pf_class_t                                        pf_class;
+  logic       [          CACHE_WAYS-1:0]            pf_pending_match;
+  logic       [              MSHR_W-1:0]            pf_merge_idx;
 
   // PREFETCH DECISION
-  logic                                              pf_d2_valid_r;
-  logic        [            STREAM_W-1:0]            pf_d2_stream_r;
-  logic        [               SEQ_W-1:0]            pf_d2_seq_r;
-  line_tag_t                                         pf_d2_tag_r;
-  logic        [              ADDR_W-7:0]            pf_d2_line_r;  // line address
-  logic        [              BANK_W-1:0]            pf_d2_bank_r;
-  logic        [               SET_W-1:0]            pf_d2_set_r;
-  logic        [          TAG_WORD_W-1:0]            pf_d2_word_r;
-  logic        [              PLRU_W-1:0]            pf_d2_plru_r;
-  pf_class_t                                         pf_d2_class_r;
-  logic                                              pf_d2_merge_r;
-  logic        [              MSHR_W-1:0]            pf_d2_merge_idx_r;
-  pf_status_e                                        pf_status;
-  logic                                              pf_hit;
-  logic                                              pf_alloc;
-  logic        [               WAY_W-1:0]            pf_way;
-  logic        [               SEQ_W-1:0]            pf_pin_seq;
-  logic        [              PLRU_W-1:0]            pf_plru;
-  logic                                              hit_done;
-  logic        [         CACHE_BANKS-1:0]            upd_valid_r;
-  logic        [               SET_W-1:0]            upd_set_r;
-  logic                                              upd_alloc_r;
-  logic        [               WAY_W-1:0]            upd_way_r;
-  logic        [               SEQ_W-1:0]            upd_seq_r;
-  logic        [              PLRU_W-1:0]            upd_plru_r;
-  logic                                              alloc;
-  logic                                              merge;
-  logic                                              merge_held;
-  logic        [          TAG_WORD_W-1:0]            pf_new_word;
-  logic        [              MSHR_W-1:0]            free_idx;
-  logic                                              alloc_ok                      [NUM_STREAMS];
+  logic                                             pf_d2_valid_r;
+  logic       [            STREAM_W-1:0]            pf_d2_stream_r;
+  logic       [               SEQ_W-1:0]            pf_d2_seq_r;
+  line_tag_t                                        pf_d2_tag_r;
+  logic       [              ADDR_W-7:0]            pf_d2_line_r;  // line address
+  logic       [              BANK_W-1:0]            pf_d2_bank_r;
+  logic       [               SET_W-1:0]            pf_d2_set_r;
+  logic       [          TAG_WORD_W-1:0]            pf_d2_word_r;
+  logic       [              PLRU_W-1:0]            pf_d2_plru_r;
+  pf_class_t                                        pf_d2_class_r;
+  logic                                             pf_d2_merge_r;
+  logic       [              MSHR_W-1:0]            pf_d2_merge_idx_r;
+  pf_status_e                                       pf_status;
+  logic                                             pf_way_ok;
+  logic                                             pf_hit;
+  logic                                             pf_alloc;
+  logic       [               WAY_W-1:0]            pf_way;
+  logic       [               SEQ_W-1:0]            pf_pin_seq;
+  logic       [              PLRU_W-1:0]            pf_plru;
+  logic                                             hit_done;
+  logic       [         CACHE_BANKS-1:0]            upd_valid_r;
+  logic       [               SET_W-1:0]            upd_set_r;
+  logic                                             upd_alloc_r;
+  logic       [               WAY_W-1:0]            upd_way_r;
+  logic       [               SEQ_W-1:0]            upd_seq_r;
+  logic       [              PLRU_W-1:0]            upd_plru_r;
+  logic                                             alloc;
+  logic                                             merge;
+  logic                                             merge_held;
+  logic       [          TAG_WORD_W-1:0]            pf_new_word;
+  logic       [              MSHR_W-1:0]            free_idx;
+  logic                                             alloc_ok                      [NUM_STREAMS];
 
   // TAG WRITE AND DATA READ STAGE
-  logic        [         CACHE_BANKS-1:0]            tag_wr_valid_r;
-  logic        [               SET_W-1:0]            tag_wr_set_r;
-  logic        [          TAG_WORD_W-1:0]            tag_wr_word_r;
-  logic        [         CACHE_BANKS-1:0]            data_rd_valid;
-  logic        [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
-  logic        [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
-  logic                                              rsp_s2_valid_r;
-  pf_rsp_t                                           rsp_s2_r;
-  logic                                              rsp_valid_r;
-  pf_rsp_t                                           rsp_r;
-  logic                                              rrq_push_r;
-  rd_req_t                                           rrq_push_data_r;
+  logic       [         CACHE_BANKS-1:0]            tag_wr_valid_r;
+  logic       [               SET_W-1:0]            tag_wr_set_r;
+  logic       [          TAG_WORD_W-1:0]            tag_wr_word_r;
+  logic       [         CACHE_BANKS-1:0]            data_rd_valid;
+  logic       [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
+  logic       [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
+  logic                                             rsp_s2_valid_r;
+  pf_rsp_t                                          rsp_s2_r;
+  logic                                             rsp_valid_r;
+  pf_rsp_t                                          rsp_r;
+  logic                                             rrq_push_r;
+  rd_req_t                                          rrq_push_data_r;
 
   // FILLS
-  // The MSHR's place is looked up as the fill enters the buffer; held MSHRs
-  // never change their place.
-  logic                                              fill_held;
-  logic        [            STREAM_W-1:0]            fill_stream;
-  logic        [              BANK_W-1:0]            fill_bank;
-  logic        [               SET_W-1:0]            fill_set;
-  logic        [               WAY_W-1:0]            fill_way;
-  fill_entry_t                                       fill_push_data;
-  logic                                              fill_q_valid;
-  fill_entry_t                                       fill_q;
-  logic                                              fill_write;
-  logic                                              fill_push_ready;
+  // The MSHR's place is looked up for the fill at the head of the buffer, so
+  // the port only feeds the buffer; held MSHRs never change their place.
+  logic                                             fill_held;
+  logic       [            STREAM_W-1:0]            fill_stream;
+  logic       [              BANK_W-1:0]            fill_bank;
+  logic       [               SET_W-1:0]            fill_set;
+  logic       [               WAY_W-1:0]            fill_way;
+  logic                                             fill_q_valid;
+  rd_fill_t                                         fill_q;
+  logic                                             fill_write;
+  logic                                             fill_push_ready;
 
   // PORT ENABLE
   always_ff @(posedge i_clk) begin
@@ -195,26 +186,35 @@ module kv_cache
 
   // STREAM SETTINGS AND WAYS
   kv_cache_ways u_ways (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_stream_cfg  (i_stream_cfg),
-      .i_frame       (i_frame),
-      .i_invalidate  (i_invalidate),
-      .i_retired_seq (i_retired_seq),
-      .i_reserve_held(i_reserve_held),
-      .o_mask        (stream_mask),
-      .o_retired     (stream_retired),
-      .o_footprint   (stream_footprint),
-      .o_limit       (stream_limit),
-      .o_quota       (stream_quota),
-      .o_reserve     (stream_reserve),
-      .o_inv_ways    (inv_ways),
-      .o_way_owned   (way_owned),
-      .o_way_claimed (way_claimed),
-      .o_way_owner   (way_owner),
-      .o_way_retired (way_retired),
-      .o_sweep_set   (sweep_set)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stream_cfg (i_stream_cfg),
+      .i_frame      (i_frame),
+      .i_invalidate (i_invalidate),
+      .i_retired_seq(i_retired_seq),
+      .o_mask       (stream_mask),
+      .o_retired    (stream_retired),
+      .o_footprint  (stream_footprint),
+      .o_limit      (stream_limit),
+      .o_quota      (stream_quota),
+      .o_inv_ways   (inv_ways),
+      .o_way_owned  (way_owned),
+      .o_way_claimed(way_claimed),
+      .o_way_owner  (way_owner),
+      .o_way_retired(way_retired),
+      .o_sweep_set  (sweep_set)
   );
+
+  // The MSHR reserve kept apart for a stream is the one the scheduler says it
+  // holds, not the one its active bank names, because an idle or waiting
+  // stream's bank can still name a reserve that was never granted or was
+  // already given up. The MSHR file registers the unused reserve itself, so
+  // it takes the held reserves straight from the port.
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stream_reserve[n] = i_reserve_held[n];
+    end
+  end
 
   // PREFETCH QUEUE
   kv_fifo #(
@@ -245,9 +245,11 @@ module kv_cache
   // decision, so a prefetch waits while one of the same set is being classified
   // or decided. Lookups of a row alternate between two banks and never meet
   // one set, so this costs a walk nothing.
-  assign pf_issue = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank] && !lane_bank[pf_bank]
+  // Only the lane term comes from the ports, so it is applied last.
+  assign pf_clear = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank]
                  && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank) && (pf_s1_set_r == pf_set))
                  && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank) && (pf_d2_set_r == pf_set));
+  assign pf_issue = pf_clear && !lane_bank[pf_bank];
 
   always_comb begin
     lane_block_nxt = '0;
@@ -274,7 +276,8 @@ module kv_cache
   // TAG READ
   always_comb begin
     for (int b = 0; b < CACHE_BANKS; b++) begin
-      lk_valid[b]  = lane_bank[b] || (pf_issue && (pf_bank == BANK_W'(b)));
+      // a lane that takes the bank reads it in any case
+      lk_valid[b]  = lane_bank[b] || (pf_clear && (pf_bank == BANK_W'(b)));
       lk_set[b]    = pf_set;
       lk_tag[b]    = pf_q.tag;
       lk_stream[b] = pf_q.stream;
@@ -293,7 +296,7 @@ module kv_cache
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         s1_stream_r[b] <= '0;
-      end else if (lk_valid[b]) begin
+      end else begin
         s1_stream_r[b] <= lk_stream[b];
       end
     end
@@ -325,10 +328,10 @@ module kv_cache
         .i_data_rd_valid(data_rd_valid[b]),
         .i_data_rd_addr (data_rd_addr[b]),
         .o_data         (bank_data[b]),
-        .i_fill_valid   (fill_write && (fill_q.bank == BANK_W'(b))),
+        .i_fill_valid   (fill_write && (fill_bank == BANK_W'(b))),
         .i_fill_error   (fill_q.error),
-        .i_fill_set     (fill_q.set),
-        .i_fill_way     (fill_q.way),
+        .i_fill_set     (fill_set),
+        .i_fill_way     (fill_way),
         .i_fill_data    (fill_q.data),
         .i_inv_ways     (inv_ways),
         .i_sweep_set    (sweep_set),
@@ -421,6 +424,18 @@ module kv_cache
   end
 
   // PREFETCH DECISION
+  // The way count of a younger miss is formed here from the ways classified
+  // in the cycle before.
+  always_comb begin
+    logic [WAY_CNT_W-1:0] kept;
+    kept = count_ways(pf_d2_class_r.keep);
+    if (pf_d2_class_r.oldest) begin
+      pf_way_ok = pf_d2_class_r.cand != '0;
+    end else begin
+      pf_way_ok = (kept >= pf_d2_class_r.need) && pf_d2_class_r.younger_room;
+    end
+  end
+
   // A miss takes the lowest empty candidate, or else the one the pseudo-LRU
   // reaches. The MSHR check is read here, in the cycle of the decision.
   always_comb begin
@@ -442,7 +457,7 @@ module kv_cache
       end
     end else if (pf_d2_class_r.stuck) begin
       pf_status = PF_FOOTPRINT;
-    end else if (!pf_d2_class_r.way_ok) begin
+    end else if (!pf_way_ok) begin
       pf_status = PF_RETRY_WAY;
     end else if (!alloc_ok[pf_d2_stream_r]) begin
       pf_status = PF_RETRY_MSHR;
@@ -519,7 +534,7 @@ module kv_cache
       .o_merge_held   (merge_held),
       .i_merge_seq    (pf_d2_seq_r),
       .i_merge_retired(stream_retired[pf_d2_stream_r]),
-      .i_fill_idx     (i_fill.mshr),
+      .i_fill_idx     (fill_q.mshr),
       .o_fill_held    (fill_held),
       .o_fill_stream  (fill_stream),
       .o_fill_bank    (fill_bank),
@@ -554,7 +569,8 @@ module kv_cache
   end
 
   always_ff @(posedge i_clk) begin
-    if (pf_issue) begin
+    // Loaded whenever the head may issue; pf_s1_valid_r says whether it did.
+    if (pf_clear) begin
       pf_s1_r      <= pf_q;
       pf_s1_bank_r <= pf_bank;
       pf_s1_set_r  <= pf_set;
@@ -598,25 +614,15 @@ module kv_cache
   // FILLS
   // A good fill waits in the buffer for a cycle in which its bank's data RAM
   // is not read; an error fill writes no data and never waits.
-  always_comb begin
-    fill_push_data.mshr   = i_fill.mshr;
-    fill_push_data.stream = fill_stream;
-    fill_push_data.bank   = fill_bank;
-    fill_push_data.set    = fill_set;
-    fill_push_data.way    = fill_way;
-    fill_push_data.error  = i_fill.error;
-    fill_push_data.data   = i_fill.data;
-  end
-
   kv_fifo #(
-      .WIDTH($bits(fill_entry_t)),
+      .WIDTH($bits(rd_fill_t)),
       .DEPTH(FILL_DEPTH)
   ) u_fill_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_fill_valid && o_fill_ready),
       .o_push_ready(fill_push_ready),
-      .i_push_data (fill_push_data),
+      .i_push_data (i_fill),
       .o_pop_valid (fill_q_valid),
       .i_pop_ready (fill_write),
       .o_pop_data  (fill_q),
@@ -624,7 +630,7 @@ module kv_cache
   );
 
   assign o_fill_ready = run_r && fill_push_ready;
-  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid[fill_q.bank]);
+  assign fill_write   = fill_q_valid && (fill_q.error || !data_rd_valid[fill_bank]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -635,7 +641,7 @@ module kv_cache
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (i_invalidate[n]) begin
           err_seen_r[n] <= 1'b0;
-        end else if (fill_write && fill_q.error && (fill_q.stream == STREAM_W'(n))) begin
+        end else if (fill_write && fill_q.error && (fill_stream == STREAM_W'(n))) begin
           err_seen_r[n] <= 1'b1;
         end
       end
@@ -644,11 +650,22 @@ module kv_cache
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The scheduler grants reserves only while they fit in the MSHR file.
+  function automatic int reserve_sum();
+    int sum;
+    sum = 0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      sum += int'(i_reserve_held[n]);
+    end
+    return sum;
+  endfunction
+
+  a_reserve_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sum() <= NUM_MSHRS);
   a_rrq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rrq_push_r |-> rrq_push_ready);
   a_fill_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && o_fill_ready |-> fill_held);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_q_valid |-> fill_held);
   a_pf_rsp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_issue |=> ##2 rsp_s2_valid_r ##1 o_pf_rsp_valid);
@@ -665,6 +682,62 @@ module kv_cache
   a_footprint_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_d2_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
+  // A lookup without the oldest flag that is answered PF_DONE leaves at most
+  // L ways of its set with live pins younger than the oldest walk. The set is
+  // recounted from its classification-cycle state and the pin the decision
+  // writes.
+  logic [CACHE_WAYS-1:0]            check_mask_r;
+  logic [CACHE_WAYS-1:0]            check_pin_r;
+  logic [CACHE_WAYS-1:0][SEQ_W-1:0] check_seq_r;
+  logic [     SEQ_W-1:0]            check_oldest_seq_r;
+  logic [     SEQ_W-1:0]            check_retired_r;
+  logic [ WAY_CNT_W-1:0]            check_limit_r;
+  logic                             check_oldest_r;
+
+  always_ff @(posedge i_clk) begin
+    check_mask_r       <= s1_mask[pf_s1_bank_r];
+    check_pin_r        <= s1_pin[pf_s1_bank_r];
+    check_seq_r        <= s1_pin_seq[pf_s1_bank_r];
+    check_oldest_seq_r <= pf_oldest_seq;
+    check_retired_r    <= pf_retired;
+    check_limit_r      <= stream_limit[pf_stream];
+    check_oldest_r     <= pf_s1_r.oldest;
+  end
+
+  // The state is passed as arguments, so the assertion samples it.
+  function automatic int younger_after(
+      input logic [CACHE_WAYS-1:0] mask, input logic [CACHE_WAYS-1:0] pins,
+      input logic [CACHE_WAYS-1:0][SEQ_W-1:0] seqs, input logic [SEQ_W-1:0] oldest_seq,
+      input logic [SEQ_W-1:0] retired, input logic [WAY_W-1:0] way,
+      input logic [SEQ_W-1:0] way_seq);
+    int count;
+    count = 0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      logic             pin;
+      logic [SEQ_W-1:0] seq;
+      logic [SEQ_W-1:0] age;
+      pin = pins[w] || (WAY_W'(w) == way);
+      seq = (WAY_W'(w) == way) ? way_seq : seqs[w];
+      age = seq - oldest_seq;
+      if (mask[w] && pin && seq_live(seq, retired) && (age != '0) && !age[SEQ_W-1]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  a_younger_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_d2_valid_r && !check_oldest_r && (pf_status == PF_DONE) |->
+      younger_after(
+      check_mask_r,
+      check_pin_r,
+      check_seq_r,
+      check_oldest_seq_r,
+      check_retired_r,
+      pf_way,
+      pf_pin_seq
+  ) <= int'(check_limit_r));
   // No stream fills another stream's ways.
   a_alloc_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream_r));
