@@ -42,7 +42,8 @@ AXI, APB and IMU ports. The target library is ASAP7.
 - Separable 4-tap Catmull-Rom or bilinear filters with 6-bit phases for luma and
   chroma, edge replication, round to nearest and clamping.
 - PREVIEW streams at strict priority under a token bucket, deficit round robin
-  for the rest, producer-row waits with timeouts, and per-stream drop, drain and
+  for the rest, with the rest held back while a viewfinder block waits for
+  its fills or has work queued ahead of it, producer-row waits with timeouts, and per-stream drop, drain and
   abort on errors. Read and write address windows per stream.
 
 ## Using it
@@ -55,7 +56,7 @@ table `doc/design_review.rst`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 | target | what it does |
@@ -64,11 +65,13 @@ make lint test elab mutants
 | `make test` | every unit and top-level test on its fixed seed, and the register header compile test |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
-| `make product` | the worked firmware example and the latency run at the product sizes, about an hour |
-| `make coverage` | line and branch coverage of the RTL in Verilator over the same tests |
-| `make formal` | the SymbiYosys proofs in `formal/` |
+| `make product` | the worked firmware example and the latency run at the product sizes, about 20 minutes |
+| `make coverage` | line and branch coverage of the RTL in Verilator over the same tests, and the test plan's cover points |
+| `make formal` | the SymbiYosys proofs in `formal/`, each decided or failed within its time limit |
 | `make synth` | synthesis of the engine or of one unit (`DESIGN=kv_mesh`), with a report of the worst paths and of area and flops per unit |
-| `make pnr` | place and route under OpenROAD-flow-scripts |
+| `make pnr` | place and route under OpenROAD-flow-scripts, unit by unit (`DESIGN=` one unit), with a summary of slack, nets and DRC |
+| `make eqcheck` | equivalence of each routed unit with its RTL |
+| `make gate` | the top-level test `reg_access` on the synthesized engine netlist, started from unknown state |
 
 The top-level tests include a four-stream random regression (the `rand_*`
 tests): two streams per source with random banks, a commit under running
@@ -87,20 +90,24 @@ sizes run only in `make product`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.61 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's MSHR quotas: 2.0 over the bulk frame (test `product_latency`) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed: 19,111 cycles worst over the first three mesh cells at the product sizes, 22,516 over the whole frame (test `product_latency`); 35,843 and 21,661 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.59 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,473 cycles worst at the product sizes, over the first three mesh cells and over the whole frame (test `product_latency`); 34,638 and 17,693 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests | `make test` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
-| clock at the slow corner | 360 MHz with 10% slack | met by the synthesis layout estimate with 12 ps to spare; the path report before buffering has 2,637 endpoints under 278 ps, worst -399.5 ps in multiplier partial products; 1.26 M cells, 283 k registers, 308,376 um2; layout not run | `make synth` |
-| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.1% of branches over the unit lists and 30 top-level tests of an earlier build; 40 of 43 cover points; `make coverage` fails (see the known-issues list) | `make coverage` |
+| clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 248 ps to spare, short of the 278 ps margin; the path report before buffering has 366 endpoints under 278 ps, worst +96.6 ps; 1.32 M cells, 292 k registers, 316,462 um2. Layout, unit by unit: 11 of 13 units routed with no DRC violation and no negative setup or hold slack at the slow and fast corners, worst setup +9.0 ps (`kv_cache`), worst hold +8.4 ps; `kv_mesh` ends with about 1,500 router DRC violations and `kv_resampler` was not laid out; the units were laid out from the RTL before the last timing changes | `make synth`, `make pnr` |
+| equivalence of routed netlists | proved | the 11 routed units proved equal to their RTL | `make eqcheck` |
+| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | the engine netlist passes `reg_access` from an all-unknown start, every control output known after reset, about 2 minutes | `make gate` |
+| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.0% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 108 of 114 cover points, so `make coverage` fails (see the known-issues list); 46 minutes with four jobs; measured before the last RTL merge (planner list not included) | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
-| proofs | pass | MSHR file, read-master ID tracker (four MSHRs) and planner producer gate pass unbounded, the scheduler gate bounded at depth 40; the scheduler service bound is undecided for stream 1, so `make formal` fails | `make formal` |
+| proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
 
-`make lint`, `make test`, `make elab` and `make mutants` run in CI. `make
-coverage` (over two hours) and `make formal` do not pass yet and run outside
-it, as do `make product`, `make synth` and `make pnr`.
+`make lint`, `make test`, `make elab`, `make mutants` and `make formal` run in
+CI. `make coverage` does not pass yet and runs outside it, as do `make
+product`, `make synth`, `make pnr`, `make eqcheck` and `make gate`. Layout runs
+unit by unit because the engine is far past the size the flow takes in one
+run; `syn/README.rst` describes the set-up.
 
 ## Known issues
 
