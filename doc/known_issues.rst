@@ -18,7 +18,7 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,843 and 21,661 cycles worst). Their sources are
+       set-ups (34,638 and 17,693 cycles worst). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -71,31 +71,52 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
   stream owns two ways, so its blocks are walked little ahead of execution.
-- Layout (``make pnr``), the equivalence check of a routed netlist and the
-  gate-level simulation from unknown state were not run.
-- Timing margin: the synthesis path report (before buffering, wire loads by
-  fan-out) has 2,637 endpoints with less than 10% of the period as slack, worst
-  -399.5 ps, nine of the ten worst in the partial-product stage of ``kv_mul``
-  in the orientation, mesh and smoother units; the layout estimate meets the
-  clock by 12 ps. This was measured before the last cache and writer fixes.
-  Synthesis of ``kv_mul`` alone has 807 ps to spare, so the slow stages are
-  adders that the whole-engine run builds for area.
-- Coverage: ``make coverage`` fails. Under Verilator the tests
-  ``axi_overrun``, ``cache_reserve_abort``, ``cache_reserve_handover``,
-  ``coord_random_init``, ``planner_random_init`` and ``planner_fp_err`` fail,
-  and ``two_bulk_slverr``, ``two_bulk_stall`` and ``two_bulk_illegal`` fire
-  ``a_stream_hold`` of ``kv_imu_ingress`` (the held IMU sample changes), which
-  points at a race in the testbench's IMU driver or in the unit; not yet
-  root-caused. The cover points ``c_over_footprint`` and
-  ``c_footprint_answer`` of the cache and the configuration-error bin of
-  ``cg_drop`` are not hit. The figures in the README come from an earlier build
-  and 30 of today's 62 top-level tests, and the run takes over two hours, so
-  coverage runs outside CI.
-- Proofs: the scheduler's service-bound proof for stream 1 is undecided after
-  45 minutes, so ``make formal`` fails; it passed unbounded before the frame
-  control changes. The read-master proof at four MSHRs never finds a second
-  read of a stream queued at a grant, so the issue-pointer advance is checked
-  in simulation only. ``make formal`` runs outside CI.
+- Layout runs unit by unit. 11 of the 13 units route with no DRC violation
+  and no negative slack at either corner, but ``kv_mesh`` ends with about
+  1,500 router DRC violations (mostly metal 4 spacing and shorts in one
+  quarter of the core) and so has no sign-off timing, and ``kv_resampler``
+  (433,000 cells) was not laid out. The units were laid out from the RTL
+  before the last timing changes and were not run again. Paths between units
+  are timed only by whole-engine synthesis, against port budgets of 40% of
+  the period on each side.
+- The equivalence checks of the routed units do not pair registers, and in
+  nine units they treat unknown values of the RTL as don't-care.
+- The gate-level test holds the scoreboard's internal probes idle, because the
+  netlist has no names between units, so only ``reg_access``, which runs no
+  frame, runs on the netlist.
+- Timing margin: synthesis of the engine, aimed at 90% of the period, meets the
+  clock in its layout estimate with 248 ps to spare against the 278 ps margin.
+  The worst paths are the port gates of the top level. The path report before
+  buffering has 366 endpoints under 278 ps, worst +96.6 ps, mostly multiplier
+  product stages whose fan-out synthesis leaves to layout. Unit synthesis,
+  with a 60% input delay on every port, leaves these port paths under the
+  margin: ``kv_planner`` ``i_rows_avail`` to ``inflight_r`` (-244 ps, from the
+  same-cycle check of the released-row count) and ``i_stream_drop`` to
+  ``slot_valid_r`` (-128 ps); the status counters of ``kv_regs`` from their
+  event inputs (down to -240 ps); ``kv_sched`` ``held_ways_r`` from the
+  stream settings (-122 ps); the fill port of ``kv_resampler`` into its
+  window RAMs (+122 ps, and registering it costs throughput at scale 2.0).
+  In the layouts ``kv_cache`` keeps 9 ps and ``kv_coord`` 33 ps of setup slack
+  at the slow corner.
+- Coverage: ``make coverage`` fails because six bins of the random
+  regression's cover groups are not hit under Verilator (``kv_cg_rand_event``
+  ``overrun_drop`` and ``switch_vblank``, ``kv_cg_rand_frame`` scale bins
+  ``above_one_half``, ``one`` and ``two`` on x and ``above_one_half`` on y).
+  Verilator's randomization draws other settings than the simulator's from the
+  same seeds, and the random stream draws its scales uniformly, so exact
+  scales of 1.0 and 2.0 come only by chance. Every test passes under Verilator
+  but for the listed known failures; lines 99.3% and branches 98.0%. The run
+  took 46 minutes with four jobs on a loaded machine, about 15 minutes with
+  eight by its processor time, above what CI can take beside the other
+  checks, so it runs outside CI. The figures were measured before the last
+  RTL merge and without the planner list, whose testbench was made to build
+  under Verilator afterwards.
+- Proofs: the read-master proof runs at four MSHRs, where no grant finds a
+  second read of its stream queued, so the issue-pointer advance is checked in
+  simulation only; at six MSHRs that case is reachable but the harness lemmas
+  are not inductive. The service bound is proved in blocks for settings held
+  during the wait; its bound in cycles also needs execute to retire work,
+  which the proof does not model.
 
 Weaknesses
 ----------
@@ -120,7 +141,11 @@ Weaknesses
   band saturate it.
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
-  only. The scheduler's gate proof is bounded (depth 40).
+  only.
+- When two SOFs of one source arrive in consecutive cycles, the record of the
+  first frame is taken as live, so a stream that takes it reads with the next
+  frame's row count instead of treating the frame as complete. No row is read
+  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.
@@ -130,8 +155,10 @@ Weaknesses
   is what catches it.
 - At a cache latency of 8 cycles, which the product does not use, the
   resampler sustains 3.86 pixels per clock instead of 4.
-- The APB read path from the address port has less than 10% slack in unit
-  synthesis (-39 ps before buffering); closing it needs a read wait state.
+- Every APB read takes one wait state, so that the read word leaves a register.
+- The port timing of ``kv_regs`` layout needs about 55,000 hold buffers,
+  because its outputs leave registers directly and are held against the late
+  end of the tree.
 
 Later work
 ----------
