@@ -80,8 +80,8 @@ comma       := ,
 space       := $(subst x,,x x)
 EQ_LIBS      = $(subst $(space),$(comma)$(space),$(foreach l,$(CELL_LIBS) $(MACRO_LIBS),'$(l)'))
 
-.PHONY: eqcheck
-eqcheck:
+.PHONY: equiv
+equiv:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "no routed netlist of $(DESIGN); run make pnr DESIGN=$(DESIGN) first"; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
