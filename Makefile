@@ -90,12 +90,12 @@ UNITS = kv_reset_sync kv_imu_ingress kv_axi_rd kv_sched kv_writer kv_regs kv_smo
         kv_planner kv_orient kv_coord kv_mesh kv_cache kv_resampler
 IMPL  = $(MAKE) -f tools/impl.mk BUILD=$(abspath $(BUILD))
 
-.PHONY: eqcheck gate
+.PHONY: equiv gate
 
 synth:
 	$(IMPL) synth
 
-pnr eqcheck:
+pnr equiv:
 ifdef DESIGN
 	$(IMPL) $@
 else

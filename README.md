@@ -70,7 +70,7 @@ make lint test elab mutants formal
 | `make formal` | the SymbiYosys proofs in `formal/`, each decided or failed within its time limit |
 | `make synth` | synthesis of the engine or of one unit (`DESIGN=kv_mesh`), with a report of the worst paths and of area and flops per unit |
 | `make pnr` | place and route under OpenROAD-flow-scripts, unit by unit (`DESIGN=` one unit), with a summary of slack, nets and DRC |
-| `make eqcheck` | equivalence of each routed unit with its RTL |
+| `make equiv` | equivalence of each routed unit with its RTL |
 | `make gate` | the top-level test `reg_access` on the synthesized engine netlist, started from unknown state |
 
 The top-level tests include a four-stream random regression (the `rand_*`
@@ -97,7 +97,7 @@ sizes run only in `make product`.
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
 | clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 248 ps to spare, short of the 278 ps margin; the path report before buffering has 366 endpoints under 278 ps, worst +96.6 ps; 1.32 M cells, 292 k registers, 316,462 um2. Layout, unit by unit: 11 of 13 units routed with no DRC violation and no negative setup or hold slack at the slow and fast corners, worst setup +9.0 ps (`kv_cache`), worst hold +8.4 ps; `kv_mesh` ends with about 1,500 router DRC violations and `kv_resampler` was not laid out; the units were laid out from the RTL before the last timing changes | `make synth`, `make pnr` |
-| equivalence of routed netlists | proved | the 11 routed units proved equal to their RTL | `make eqcheck` |
+| equivalence of routed netlists | proved | the 11 routed units proved equal to their RTL | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | the engine netlist passes `reg_access` from an all-unknown start, every control output known after reset, about 2 minutes | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.0% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 108 of 114 cover points, so `make coverage` fails (see the known-issues list); 46 minutes with four jobs; measured before the last RTL merge (planner list not included) | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
@@ -105,7 +105,7 @@ sizes run only in `make product`.
 
 `make lint`, `make test`, `make elab`, `make mutants` and `make formal` run in
 CI. `make coverage` does not pass yet and runs outside it, as do `make
-product`, `make synth`, `make pnr`, `make eqcheck` and `make gate`. Layout runs
+product`, `make synth`, `make pnr`, `make equiv` and `make gate`. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
