@@ -35,9 +35,9 @@ Failing tests
        preview band of each mesh cell is written 11,810 to 13,939 cycles after
        its last needed row is released (13,939 worst, over the first 18 bands
        and over the whole frame), against 11,000. Output over the whole bulk
-       frame is 2.23 pixels per cycle against 3.4. The design was changed twice for this target
-       (review table R26, R27 and R30 to R32) and the miss stands at its best
-       figure. What paces a band now:
+       frame is 2.23 pixels per cycle against 3.4. The design was changed
+       twice for this target (review table R26, R27 and R30 to R32), and the
+       miss is kept here with its figures. What paces a band now:
 
        - After the release a walk of misses runs at the viewfinder's MSHR
          quota over the read latency, 112 / 250, about 0.45 lines per cycle,
