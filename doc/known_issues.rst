@@ -102,19 +102,16 @@ Missed or unmeasured targets
   window RAMs (+122 ps, and registering it costs throughput at scale 2.0).
   In the layouts ``kv_cache`` keeps 9 ps and ``kv_coord`` 33 ps of setup slack
   at the slow corner.
-- Coverage: ``make coverage`` fails because six bins of the random
+- Coverage: ``make coverage`` fails because five bins of the random
   regression's cover groups are not hit under Verilator (``kv_cg_rand_event``
   ``overrun_drop`` and ``switch_vblank``, ``kv_cg_rand_frame`` scale bins
-  ``above_one_half``, ``one`` and ``two`` on x and ``above_one_half`` on y).
-  Verilator's randomization draws other settings than the simulator's from the
-  same seeds, and the random stream draws its scales uniformly, so exact
-  scales of 1.0 and 2.0 come only by chance. Every test passes under Verilator
-  but for the listed known failures; lines 99.3% and branches 98.0%. The run
-  took 46 minutes with four jobs on a loaded machine, about 15 minutes with
-  eight by its processor time, above what CI can take beside the other
-  checks, so it runs outside CI. The figures were measured before the last
-  RTL merge and without the planner list, whose testbench was made to build
-  under Verilator afterwards.
+  ``one`` and ``two`` on x and ``above_one_half`` on y). Verilator's
+  randomization draws other settings than the simulator's from the same
+  seeds, and the random stream draws its scales uniformly, so exact scales of
+  1.0 and 2.0 come only by chance. Every test passes under Verilator but for
+  the listed known failures; lines 99.3% and branches 98.3%. The run takes
+  about 20 minutes with six jobs, and it runs outside CI until its cover
+  points are hit.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas

@@ -99,7 +99,7 @@ sizes run only in `make product`.
 | clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 248 ps to spare, short of the 278 ps margin; the path report before buffering has 366 endpoints under 278 ps, worst +96.6 ps; 1.32 M cells, 292 k registers, 316,462 um2. Layout, unit by unit: 11 of 13 units routed with no DRC violation and no negative setup or hold slack at the slow and fast corners, worst setup +9.0 ps (`kv_cache`), worst hold +8.4 ps; `kv_mesh` ends with about 1,500 router DRC violations and `kv_resampler` was not laid out; the units were laid out from the RTL before the last timing changes | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | the 11 routed units proved equal to their RTL | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | the engine netlist passes `reg_access` from an all-unknown start, every control output known after reset, about 2 minutes | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.0% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 108 of 114 cover points, so `make coverage` fails (see the known-issues list); 46 minutes with four jobs; measured before the last RTL merge (planner list not included) | `make coverage` |
+| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.3% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 109 of 114 cover points, so `make coverage` fails (see the known-issues list); about 20 minutes with six jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
 
