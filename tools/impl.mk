@@ -53,10 +53,18 @@ $(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
 PNR_DIR      = $(BUILD)/pnr/$(DESIGN)
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(DESIGN)/base
 PNR_CORES   ?= 3
+# laypnr's macro placer narrows the halo of config.mk where macros crowd, and placed a pin edge
+# 0.3 um from the next macro. -use_full_halo keeps the whole halo on every side, and
+# -keep_gaps stops the run rather than narrow it.
+CONFIG_VALUE = $(shell sed -n 's/^export $(1) *= *//p' syn/config.mk)
+MACRO_HALO   = $(call CONFIG_VALUE,MACRO_PLACE_HALO)
+MACRO_ARGS   = -halo_width $(word 1,$(MACRO_HALO)) -halo_height $(word 2,$(MACRO_HALO)) \
+               -use_full_halo -keep_gaps -target_util $(call CONFIG_VALUE,PLACE_DENSITY)
 FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
                PROJECT_DIR=$(CURDIR) DESIGN_NAME=$(DESIGN) NETLIST=$(NETLIST) \
                OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
                POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+               RTLMP_ARGS="$(MACRO_ARGS)" \
                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: $(NETLIST)
@@ -71,14 +79,41 @@ pnr: $(NETLIST)
 	python3 scripts/pnr_report.py $(PNR_DIR) --equivalence $(BUILD)/eq | tee $(PNR_DIR)/summary.tsv
 
 # EQUIVALENCE
-# The checker refuses inputs in its working folder, so they sit one folder below it. An x of
-# the reference (see in/findings.txt) may take any value only where the reference has one.
+# The checker refuses inputs in its working folder, so they sit one folder below it. Registers
+# are matched freely under mode replace by default. EQ_REGISTERS=paired asks for one-to-one
+# pairs, which did not finish in ten minutes on the synthesized kv_imu_ingress, where the free
+# match took under two.
+# The first run takes every x of the reference as a free value that the netlist must match.
+# Only where that fails and the reference has an x (in/findings.txt) does a second run let such
+# an x take any value. assumptions.txt records which run gave the result.
 EQ_DIR       = $(BUILD)/eq/$(DESIGN)
 EQ_THREADS  ?= 3
 EQ_WALL_S   ?= 3600
+EQ_REGISTERS ?= free
+EQ_CLAIM     = $(if $(filter paired,$(EQ_REGISTERS)),registers: paired,mode: replace)
+EQ_X_FOUND   = ^(x|undriven|full_case|parallel_case) 
 comma       := ,
 space       := $(subst x,,x x)
 EQ_LIBS      = $(subst $(space),$(comma)$(space),$(foreach l,$(CELL_LIBS) $(MACRO_LIBS),'$(l)'))
+
+# Job file for one treatment of the reference's x: free or dont_care.
+define EQ_JOB
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(DESIGN)'"; \
+  echo "verilog_design2_top: '$(DESIGN)'"; \
+  echo "liberty_files: [$(EQ_LIBS)]"; \
+  echo "$(EQ_CLAIM)"; \
+  echo "golden_x: $(1)"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['i_clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "threads: $(EQ_THREADS)"; \
+  echo "budget_wall_s: $(EQ_WALL_S)"; \
+  echo "report_json: 'report_$(1).json'"; \
+  echo "log_file: 'eqcheck_$(1).log'"; } > $(EQ_DIR)/job_$(1).yaml
+endef
 
 .PHONY: equiv
 equiv:
@@ -90,25 +125,16 @@ equiv:
 	  > $(EQ_DIR)/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(SYN_DIR)/stages $(EQ_DIR)/in/stages
-	if grep -qE "^(x|undriven|full_case|parallel_case) " $(EQ_DIR)/in/findings.txt; \
-	  then golden_x=dont_care; else golden_x=free; fi; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(DESIGN)'"; \
-	  echo "verilog_design2_top: '$(DESIGN)'"; \
-	  echo "liberty_files: [$(EQ_LIBS)]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['i_clk']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; } > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && { eqcheck --config job.yaml > run.log 2>&1 || status=$$?; \
-	  echo "exit $${status:-0}" > result.txt; grep "Verdict" run.log || tail -5 run.log; \
+	$(call EQ_JOB,free)
+	$(call EQ_JOB,dont_care)
+	cd $(EQ_DIR) && { eqcheck --config job_free.yaml > run_free.log 2>&1 || status=$$?; \
+	  assumed="registers $(EQ_REGISTERS) golden_x free"; \
+	  if [ "$${status:-0}" != 0 ] && [ "$(EQ_REGISTERS)" = free ] && grep -qE "$(EQ_X_FOUND)" in/findings.txt; then \
+	    assumed="registers free golden_x dont_care after free gave exit $$status"; status=0; \
+	    eqcheck --config job_dont_care.yaml > run_dont_care.log 2>&1 || status=$$?; \
+	  fi; \
+	  echo "exit $${status:-0}" > result.txt; echo "$$assumed" > assumptions.txt; \
+	  grep -h "Verdict" run_*.log || tail -5 run_*.log; cat assumptions.txt; \
 	  exit $${status:-0}; }
 
 # GATE-LEVEL TEST
