@@ -3,7 +3,8 @@
 
 Each argument is a layout folder (WORK_HOME of one flow run). The run fails on a
 missing report, a line it cannot parse, negative slack at any corner, an
-unrouted net or a router DRC violation.
+unrouted net, a router DRC violation or a failed equivalence check. The
+equivalence columns give the result and what the check assumed.
 """
 import argparse
 import json
@@ -70,11 +71,14 @@ def metric(metrics, path, key):
 def read_equivalence(folder):
     path = folder / "result.txt"
     if not path.is_file():
-        return "not run"
+        return "not run", "-"
     words = path.read_text().split()
     if len(words) != 2 or words[0] != "exit" or not words[1].isdigit():
         raise ReportError(f"{path}: cannot parse")
-    return "pass" if words[1] == "0" else f"fail ({words[1]})"
+    assumed = read_text(folder / "assumptions.txt").strip()
+    if not assumed.startswith("registers ") or "golden_x" not in assumed:
+        raise ReportError(f"{folder / 'assumptions.txt'}: cannot parse")
+    return ("pass" if words[1] == "0" else f"fail ({words[1]})"), assumed.replace(" ", "_")
 
 
 def summarize(folder, equivalence_root):
@@ -103,8 +107,11 @@ def summarize(folder, equivalence_root):
         "unrouted": signoff["unrouted"],
         "drc": drc,
         "wall_s": int(wall),
-        "equivalence": read_equivalence(equivalence_root / design) if equivalence_root else "not run",
     }
+    if equivalence_root:
+        row["equivalence"], row["eq_assumed"] = read_equivalence(equivalence_root / design)
+    else:
+        row["equivalence"], row["eq_assumed"] = "not run", "-"
     for check in ("setup", "hold"):
         for corner in CORNERS:
             row[f"{check}_{corner}_ps"] = signoff[f"{check}_{corner}"]
