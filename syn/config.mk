@@ -18,7 +18,10 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
+# Macro pins sit on one vertical edge, about 200 of them on a 34 um register file. With
+# 2 um the placer set the pin edge of one column 2.9 um from the back of the next, and the
+# router left 715 violations in that channel. The horizontal halo keeps 10 um for pin escape.
+export MACRO_PLACE_HALO = 10 2
 
 # Units cut from the engine have up to 10,800 ports, more than every second track of one
 # layer pair holds around a die sized by its cells. Pins take every track of two pairs.
@@ -28,6 +31,8 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN = 10
 
+# Macro pins go midway between the tracks above them, so that the router reaches them on M4.
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/macro_pins.tcl
 export POST_CTS_TCL     = $(PROJECT_DIR)/syn/hold_repair.tcl
 
 # Slack per corner and routed-net counts for scripts/pnr_report.py.
