@@ -64,6 +64,8 @@ FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WO
                PROJECT_DIR=$(CURDIR) DESIGN_NAME=$(DESIGN) NETLIST=$(NETLIST) \
                OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
                POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+               POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl \
+               ROUTED_HOLD_MARGIN=$(call CONFIG_VALUE,HOLD_SLACK_MARGIN) \
                RTLMP_ARGS="$(MACRO_ARGS)" \
                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
