@@ -87,11 +87,14 @@ pnr: $(NETLIST)
 # match took under two.
 # The first run takes every x of the reference as a free value that the netlist must match.
 # Only where that fails and the reference has an x (in/findings.txt) does a second run let such
-# an x take any value. assumptions.txt records which run gave the result.
+# an x take any value. EQ_X=dont_care skips the first run, for a unit where it is too slow
+# (kv_mesh had no answer after 12 minutes on three threads). assumptions.txt records which run
+# gave the result.
 EQ_DIR       = $(BUILD)/eq/$(DESIGN)
 EQ_THREADS  ?= 3
 EQ_WALL_S   ?= 3600
 EQ_REGISTERS ?= free
+EQ_X        ?= free
 EQ_CLAIM     = $(if $(filter paired,$(EQ_REGISTERS)),registers: paired,mode: replace)
 EQ_X_FOUND   = ^(x|undriven|full_case|parallel_case) 
 comma       := ,
@@ -129,10 +132,12 @@ equiv:
 	cp -r $(SYN_DIR)/stages $(EQ_DIR)/in/stages
 	$(call EQ_JOB,free)
 	$(call EQ_JOB,dont_care)
-	cd $(EQ_DIR) && { eqcheck --config job_free.yaml > run_free.log 2>&1 || status=$$?; \
+	cd $(EQ_DIR) && { if [ "$(EQ_X)" = dont_care ] && grep -qE "$(EQ_X_FOUND)" in/findings.txt; then status=1; else \
+	  eqcheck --config job_free.yaml > run_free.log 2>&1 || status=$$?; fi; \
 	  assumed="registers $(EQ_REGISTERS) golden_x free"; \
 	  if [ "$${status:-0}" != 0 ] && [ "$(EQ_REGISTERS)" = free ] && grep -qE "$(EQ_X_FOUND)" in/findings.txt; then \
-	    assumed="registers free golden_x dont_care after free gave exit $$status"; status=0; \
+	    assumed="registers free golden_x dont_care after free gave exit $$status"; \
+	    [ "$(EQ_X)" = dont_care ] && assumed="registers free golden_x dont_care, free not run"; status=0; \
 	    eqcheck --config job_dont_care.yaml > run_dont_care.log 2>&1 || status=$$?; \
 	  fi; \
 	  echo "exit $${status:-0}" > result.txt; echo "$$assumed" > assumptions.txt; \
