@@ -1,0 +1,341 @@
+  // RELEASE CHECKS
+  // Requirements that the other groups leave without a top-level test: the mounting rotation of
+  // each source, the QoS of each class, the orientation after 64,000 gyro samples, the weights of
+  // the round robin and the largest source and output sizes.
+
+  int rel_qos_checks[2] = '{0, 0};  // by class, BULK then PREVIEW
+  int rel_qos_faults = 0;
+  int rel_queries[2] = '{0, 0};  // orientation queries by source
+
+  // QoS of every accepted address against the class of the stream named by its ID, and the
+  // sources that the orientation queries name.
+  task automatic rel_monitor();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1) rel_check_qos("AR", axi.arid, axi.arqos);
+      if (axi.awvalid === 1'b1 && axi.awready === 1'b1) rel_check_qos("AW", axi.awid, axi.awqos);
+      for (int p = 0; p < NUM_QPORTS; p++)
+        if (u_eis.orient_q_valid[p] === 1'b1 && u_eis.orient_q_ready[p] === 1'b1)
+          rel_queries[u_eis.orient_q_req[p].source]++;
+    end
+  endtask
+
+  function automatic void rel_check_qos(string channel, bit [1:0] id, bit [3:0] qos);
+    kv_stream_config cfg;
+    bit [3:0] expected;
+    cfg = stream_cfg[id];
+    if (cfg == null) begin
+      kv_report::error($sformatf("%s with ID %0d, which no stream of the test uses", channel, id));
+      return;
+    end
+    expected = cfg.preview ? 4'hC : 4'h4;
+    rel_qos_checks[cfg.preview]++;
+    if (qos != expected) begin
+      rel_qos_faults++;
+      if (rel_qos_faults <= 8)
+        kv_report::error($sformatf("%s ID %0d QoS %h, expected %h for a %s stream", channel, id, qos,
+                                   expected, cfg.preview ? "PREVIEW" : "BULK"));
+    end
+  endfunction
+
+  // Common start with given IMU settings, which the scoreboard takes before the first sample.
+  task automatic rel_bring_up(kv_frame_set set, kv_imu_config imu);
+    src_cfg[0] = source_from(set, SRC0_BASE);
+    src_cfg[1] = source_from(set, SRC1_BASE);
+    for (int s = 0; s < 2; s++) begin
+      src_cfg[s].line_time = src_line_time;
+      sb.frames[s] = set;
+      sb.src_cfg[s] = src_cfg[s];
+      preload(set, src_cfg[s]);
+      producer[s].line_time = src_cfg[s].line_time;
+      producer[s].height = src_cfg[s].height;
+      producer[s].ring_count = src_cfg[s].ring_count;
+      producer[s].exposure = src_cfg[s].exposure;
+    end
+    imu_cfg = imu;
+    imu_gen.bias_raw = imu_cfg.bias;
+    sb.set_imu(imu_cfg);
+    wait_until_ready();
+    regs.program_imu(imu_cfg);
+    imu_gen.start(TIMEBASE_START + 400);
+    fork
+      rel_monitor();
+    join_none
+  endtask
+
+  function automatic kv_imu_config rel_default_imu();
+    kv_imu_config imu;
+    imu = new();
+    imu.bias = '{310, -120, 55};
+    return imu;
+  endfunction
+
+  // Rotation of angle degrees about one axis (0 x, 1 y, 2 z) as a Q2.16 mounting matrix.
+  function automatic void rel_mount_axis(kv_imu_config imu, int s, int axis, real degrees);
+    real c, n;
+    int a, b;
+    c = $cos(degrees * 3.14159265358979 / 180.0);
+    n = $sin(degrees * 3.14159265358979 / 180.0);
+    a = (axis + 1) % 3;
+    b = (axis + 2) % 3;
+    for (int k = 0; k < 9; k++) imu.mount[s][k] = 0;
+    imu.mount[s][3*axis+axis] = 65536;
+    imu.mount[s][3*a+a] = int'($floor(c * 65536.0 + 0.5));
+    imu.mount[s][3*b+b] = int'($floor(c * 65536.0 + 0.5));
+    imu.mount[s][3*a+b] = -int'($floor(n * 65536.0 + 0.5));
+    imu.mount[s][3*b+a] = int'($floor(n * 65536.0 + 0.5));
+  endfunction
+
+  // Each source with its own mounting rotation, a group delay and a bias, and a pan on every
+  // axis. A PREVIEW stream reads source 0 and a BULK stream source 1 (streams 2 and 3, so IDs 2
+  // and 3), and every address carries the QoS of its class.
+  task automatic test_rel_mount_qos();
+    kv_imu_config imu;
+    kv_stream_config preview, bulk;
+    real apart;
+    imu = rel_default_imu();
+    imu.group_delay = 777;
+    rel_mount_axis(imu, 0, 2, 30.0);
+    rel_mount_axis(imu, 1, 0, -90.0);
+    imu_gen.add_pan(0.004, 0.040, 0.6, -0.4, 0.9);
+    src_line_time = 128;
+    rel_bring_up(load_frames("src_p010_testsrc2"), imu);
+    preview = stream_for(2, src_cfg[0], 0, 256, 256, 10);
+    preview.preview = 1;
+    preview.way_mask = 8'h0F;
+    preview.mshr_quota = 96;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = 300;
+    bulk = stream_for(3, src_cfg[1], 1, 320, 256, 10);
+    bulk.way_mask = 8'hF0;
+    bulk.mshr_quota = 64;
+    bulk.mshr_reserve = 16;
+    bulk.lead = -2000;
+    start_stream(2, preview);
+    start_stream(3, bulk);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    producer[1].start_at(TIMEBASE_START + 6000);
+    wait_frames(2, 3);
+    wait_frames(3, 3);
+    expect_status(2, 3, 0, 0);
+    expect_status(3, 3, 0, 0);
+    apart = angle_deg(sb.orient.q[0], sb.orient.q[1]);
+    kv_report::note($sformatf("model orientations of the two sources %.3f degree apart; queries %0d on source 0, %0d on source 1",
+                              apart, rel_queries[0], rel_queries[1]));
+    kv_report::check(apart > 1.0, $sformatf("mounting rotations leave the sources %.4f degree apart", apart));
+    kv_report::check(rel_queries[0] > 0 && rel_queries[1] > 0,
+                     $sformatf("queries %0d on source 0, %0d on source 1", rel_queries[0], rel_queries[1]));
+    kv_report::note($sformatf("QoS checked on %0d BULK and %0d PREVIEW addresses, %0d wrong",
+                              rel_qos_checks[0], rel_qos_checks[1], rel_qos_faults));
+    kv_report::check(rel_qos_checks[0] > 0 && rel_qos_checks[1] > 0 && rel_qos_faults == 0,
+                     $sformatf("QoS: %0d BULK and %0d PREVIEW addresses, %0d wrong", rel_qos_checks[0],
+                               rel_qos_checks[1], rel_qos_faults));
+  endtask
+
+  // The gyro runs alone for 64,000 accepted samples (about 8.2 million cycles, the ingress takes
+  // one sample every 128 cycles) with hand shake and a pan on each axis. A stream then runs one
+  // frame on each source, and every orientation answer is compared with the double-precision
+  // model of the scoreboard.
+  task automatic test_rel_orient_64k();
+    kv_stream_config cfg0, cfg1;
+    int target;
+    if (!$value$plusargs("gyro_samples=%d", target)) target = 64000;
+    imu_gen.add_pan(0.5, 1.5, 0.30, 0.0, 0.0);
+    imu_gen.add_pan(2.0, 3.0, 0.0, -0.40, 0.20);
+    imu_gen.add_pan(4.0, 5.0, 0.0, 0.0, 0.50);
+    imu_gen.add_pan(6.0, 7.5, -0.20, 0.30, -0.10);
+    src_line_time = 128;
+    begin
+      kv_imu_config imu;
+      imu = rel_default_imu();
+      rel_mount_axis(imu, 1, 1, 20.0);
+      rel_bring_up(load_frames("src_p010_testsrc2"), imu);
+    end
+    while (imu_gen.accepted.size() < target) begin
+      repeat (1000) @(posedge clk);
+      if (cycle % 1_000_000 < 1000)
+        kv_report::note($sformatf("cycle %0d: %0d gyro samples accepted", cycle, imu_gen.accepted.size()));
+    end
+    kv_report::note($sformatf("cycle %0d: %0d gyro samples accepted, model history %0d entries",
+                              cycle, imu_gen.accepted.size(), sb.orient.size()));
+    cfg0 = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    cfg1 = stream_for(1, src_cfg[1], 1, 256, 256, 10);
+    cfg0.way_mask = 8'h0F;
+    cfg1.way_mask = 8'hF0;
+    cfg0.mshr_reserve = 16;
+    cfg1.mshr_reserve = 16;
+    cfg0.mshr_quota = 64;
+    cfg1.mshr_quota = 64;
+    start_stream(0, cfg0);
+    start_stream(1, cfg1);
+    producer[0].start(2000);
+    producer[1].start(2000);
+    wait_frames(0, 1);
+    wait_frames(1, 1);
+    expect_status(0, 1, 0, 0);
+    expect_status(1, 1, 0, 0);
+    kv_report::note($sformatf("orientation after %0d gyro samples: %0d answers, worst %.6f degree (limit 0.01)",
+                              sb.orient.size(), sb.answers, sb.worst_orient));
+    kv_report::check(sb.orient.size() >= target && sb.answers > 0,
+                     $sformatf("%0d answers checked after %0d samples", sb.answers, sb.orient.size()));
+    kv_report::check(rel_queries[0] > 0 && rel_queries[1] > 0,
+                     $sformatf("queries %0d on source 0, %0d on source 1", rel_queries[0], rel_queries[1]));
+  endtask
+
+  // Two BULK streams with weights 6 and 2 read complete source frames, so both stay
+  // backlogged, and execute is the bottleneck (about 50 lines a block at scale 0.5). While both
+  // are inside a frame the round robin must give stream 0 three blocks for each of stream 1,
+  // which the output bytes show because both write blocks of the same size.
+  task automatic test_rel_weights();
+    kv_stream_config heavy, light;
+    longint bytes0[2], bytes1[2], cycle0, cycle1;
+    real ratio;
+    src_line_time = 16;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    heavy = stream_for(0, src_cfg[0], 0, 1024, 512, 0);
+    light = stream_for(1, src_cfg[1], 1, 512, 512, 0);
+    heavy.set_scale(src_cfg[0], 32768);
+    light.set_scale(src_cfg[1], 32768);
+    heavy.weight = 6;
+    light.weight = 2;
+    heavy.way_mask = 8'h0F;
+    light.way_mask = 8'hF0;
+    heavy.mshr_quota = 64;
+    light.mshr_quota = 64;
+    heavy.mshr_reserve = 16;
+    light.mshr_reserve = 16;
+    for (int k = 0; k < 2; k++) begin
+      kv_stream_config cfg;
+      cfg = (k == 0) ? heavy : light;
+      cfg.eis_en = 0;
+      cfg.rs_en = 0;
+      cfg.ext_trigger = 1;
+      cfg.trig_rows = 8191;
+      cfg.lead = 0;
+    end
+    full_speed_memory();
+    start_stream(0, heavy);
+    start_stream(1, light);
+    // One whole frame into each source, then the SOF of the next, after which both producers
+    // stall. A frame is complete from the next SOF of its source, so the streams then always
+    // take the first frame, and no buffer is overwritten.
+    producer[0].start(2000);
+    producer[1].start(2000);
+    while (producer[0].frames.size() < 2 || producer[1].frames.size() < 2) @(posedge clk);
+    producer[0].stall(1, 50_000_000);
+    producer[1].stall(1, 50_000_000);
+    triggers.start(0, 30000, 100);
+    triggers.start(1, 30000, 100);
+    while (sb.frames_begun[0] < 1 || sb.frames_begun[1] < 1) @(posedge clk);
+    while (prod.written_rows[0] < 32 || prod.written_rows[1] < 32) @(posedge clk);
+    cycle0 = longint'(cycle);
+    bytes0[0] = mem.write_bytes[0];
+    bytes0[1] = mem.write_bytes[1];
+    while (prod.written_rows[0] < 480 && prod.written_rows[1] < 480) @(posedge clk);
+    cycle1 = longint'(cycle);
+    bytes1[0] = mem.write_bytes[0];
+    bytes1[1] = mem.write_bytes[1];
+    ratio = (bytes1[1] > bytes0[1]) ?
+        real'(bytes1[0] - bytes0[0]) / real'(bytes1[1] - bytes0[1]) : 0.0;
+    kv_report::note($sformatf("weights 6 and 2: from cycle %0d to %0d stream 0 wrote %0d bytes and stream 1 %0d bytes, ratio %.3f (expected 3)",
+                              cycle0, cycle1, bytes1[0] - bytes0[0], bytes1[1] - bytes0[1], ratio));
+    // A full block of P010 output is 128 x 16 x 3 bytes.
+    kv_report::check(bytes1[1] - bytes0[1] >= 40 * 6144,
+                     $sformatf("stream 1 wrote %0d blocks in the window", (bytes1[1] - bytes0[1]) / 6144));
+    kv_report::check(ratio >= 2.7 && ratio <= 3.3, $sformatf("output ratio %.3f for weights 6 and 2", ratio));
+    wait_frames(0, 1);
+    wait_frames(1, 1);
+    triggers.stop_all();
+    while (sb.current[0] != null && !sb.current[0].checked ||
+           sb.current[1] != null && !sb.current[1].checked)
+      @(posedge clk);
+    expect_status(0, 1, 0, 0);
+    expect_status(1, 1, 0, 0);
+  endtask
+
+  // Largest sizes of the interface specification: a source 8192 pixels wide with an output 4096
+  // wide (scale 2.0 across, 0.25 down), or a source and output 4096 rows tall. The frames are
+  // built by the testbench, because the rendered recipes stop at 512x384.
+  task automatic test_rel_limit(bit tall);
+    kv_synth_frame_set set;
+    kv_stream_config cfg;
+    set = new("synthetic");
+    if (!set.build(tall ? 512 : 8192, tall ? 4096 : 64, 1'b1, 1)) begin
+      kv_report::error("synthetic frame set not built");
+      return;
+    end
+    kv_report::note($sformatf("synthetic P010 source %0dx%0d, pitch %0d", set.width, set.height, set.pitch));
+    src_line_time = tall ? 40 : 256;
+    rel_bring_up(set, rel_default_imu());
+    src_cfg[0].fx = 32'(4000 << 16);
+    src_cfg[0].fy = 32'(4000 << 16);
+    cfg = stream_for(0, src_cfg[0], 0, tall ? 256 : 4096, tall ? 4096 : 256, 0);
+    cfg.crop_x = 0;
+    cfg.crop_y = 0;
+    cfg.scale_x = 131072;
+    cfg.scale_y = tall ? 65536 : 16384;
+    cfg.margin_x = 0;
+    cfg.margin_y = 0;
+    cfg.eis_en = 0;
+    cfg.rs_en = 1;
+    cfg.lead = 4 * src_cfg[0].line_time;
+    cfg.place_output(src_cfg[0], OUT_BASE, 1);
+    imu_gen.add_pan(0.0, 0.5, 0.05, 0.03, 0.08);
+    // One frame only: the ring has one buffer, and the next SOF would overrun it.
+    producer[0].vblank = 5_000_000;
+    start_stream(0, cfg);
+    producer[0].start(3000);
+    wait_frames(0, 1);
+    expect_status(0, 1, 0, 0);
+  endtask
+
+  // Smallest legal way mask at the largest scale. A P010 BULK stream at scale 2.0 across and
+  // 1.5 down has F = 3 by the footprint rule of the cache specification, so four ways are
+  // legal; it runs in ways 0xF0 next to a preview in 0x0F under hand shake, and no frame of
+  // either stream may drop.
+  task automatic test_rel_mask_max_scale();
+    kv_stream_config preview, bulk;
+    src_line_time = 128;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    preview = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    preview.preview = 1;
+    preview.way_mask = 8'h0F;
+    preview.mshr_quota = 96;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = 300;
+    bulk = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+    bulk.scale_x = 131072;
+    bulk.scale_y = 98304;
+    bulk.crop_x = 0;
+    bulk.crop_y = 0;
+    bulk.margin_x = 0;
+    bulk.margin_y = 0;
+    bulk.way_mask = 8'hF0;
+    bulk.mshr_quota = 64;
+    bulk.mshr_reserve = 16;
+    bulk.lead = -2000;
+    start_stream(0, preview);
+    start_stream(1, bulk);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    producer[1].start_at(TIMEBASE_START + 6000);
+    wait_frames(0, 4);
+    wait_frames(1, 3);
+    expect_status(0, 4, 0, 0);
+    expect_status(1, 3, 0, 0);
+  endtask
+
+  task automatic release_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "rel_mount_qos": test_rel_mount_qos();
+      "rel_orient_64k": test_rel_orient_64k();
+      "rel_weights": test_rel_weights();
+      "rel_limit_wide": test_rel_limit(1'b0);
+      "rel_limit_tall": test_rel_limit(1'b1);
+      "rel_mask_max_scale": test_rel_mask_max_scale();
+      default: found = 1'b0;
+    endcase
+  endtask
