@@ -327,6 +327,48 @@
     expect_status(1, 3, 0, 0);
   endtask
 
+  // The viewfinder case of the first review row: a PREVIEW stream on the external trigger at
+  // twice the source rate and a backlogged BULK stream on the SOF of the same source, with the
+  // trigger at a given phase. Preview frames must be exact with no drop and every trigger
+  // accounted for; the bulk stream may only skip events or drop with ERR_OVERRUN.
+  task automatic test_rel_trigger_backlog(int phase);
+    kv_stream_config preview, bulk;
+    int state, error, done, drops, skipped, clamped;
+    src_line_time = 128;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    preview = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    preview.preview = 1;
+    preview.ext_trigger = 1;
+    preview.trig_rows = 200;
+    preview.way_mask = 8'h0F;
+    preview.mshr_quota = 96;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = 300;
+    bulk = stream_for(1, src_cfg[0], 0, 448, 320, 10);
+    bulk.way_mask = 8'hF0;
+    bulk.mshr_quota = 64;
+    bulk.mshr_reserve = 16;
+    bulk.lead = -2000;
+    start_stream(0, preview);
+    start_stream(1, bulk);
+    producer[0].start(2000);
+    triggers.start(0, (src_cfg[0].height * src_cfg[0].line_time + producer[0].vblank) / 2, 2000 + phase);
+    wait_frames(0, 5);
+    regs.status(0, state, error, done, drops, skipped, clamped);
+    kv_report::note($sformatf("preview: %0d triggers, %0d frames done, %0d skipped, %0d dropped",
+                              triggers.pulses[0].size(), done, skipped, drops));
+    kv_report::check(drops == 0 && done + skipped + 1 >= triggers.pulses[0].size() - 1,
+                     $sformatf("preview: triggers %0d, done %0d, skipped %0d, dropped %0d",
+                               triggers.pulses[0].size(), done, skipped, drops));
+    regs.status(1, state, error, done, drops, skipped, clamped);
+    kv_report::note($sformatf("bulk: %0d done, %0d dropped (last error %0d), %0d skipped", done, drops,
+                              error, skipped));
+    kv_report::check(done > 0 && skipped > 0,
+                     $sformatf("bulk done %0d, skipped %0d", done, skipped));
+    kv_report::check(drops == 0 || error == int'(ERR_OVERRUN), $sformatf("bulk last error %0d", error));
+  endtask
+
   task automatic release_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -336,6 +378,9 @@
       "rel_limit_wide": test_rel_limit(1'b0);
       "rel_limit_tall": test_rel_limit(1'b1);
       "rel_mask_max_scale": test_rel_mask_max_scale();
+      "rel_trigger_backlog_a": test_rel_trigger_backlog(0);
+      "rel_trigger_backlog_b": test_rel_trigger_backlog(9001);
+      "rel_trigger_backlog_c": test_rel_trigger_backlog(21017);
       default: found = 1'b0;
     endcase
   endtask
