@@ -369,6 +369,166 @@
     kv_report::check(drops == 0 || error == int'(ERR_OVERRUN), $sformatf("bulk last error %0d", error));
   endtask
 
+  // Every rule of the configuration check in turn. A BULK stream on source 1 is committed with
+  // a bank that breaks one rule (the rules of kv_rand_pkg::break_rule); at its next start of
+  // frame it must drop with ERR_CONFIG and begin no frame. A preview on source 0 runs
+  // throughout and must not drop. A legal bank committed at the end must run.
+  task automatic test_rel_config_rules();
+    kv_stream_config preview, legal;
+    int begun;
+    src_line_time = 128;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    src_cfg[1].line_time = 32;
+    producer[1].line_time = 32;
+    preview = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    preview.preview = 1;
+    preview.way_mask = 8'h3F;
+    preview.mshr_quota = 96;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = 300;
+    start_stream(0, preview);
+    // Scale 1.0 in P010 has F = 1, so two ways are the smallest legal mask.
+    legal = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+    legal.set_scale(src_cfg[1], 65536);
+    legal.way_mask = 8'hC0;
+    legal.mshr_quota = 32;
+    legal.mshr_reserve = 16;
+    legal.lead = -2000;
+    kv_report::check(kv_rand_pkg::config_error(legal, src_cfg[1]) == "",
+                     {"legal bank breaks ", kv_rand_pkg::config_error(legal, src_cfg[1])});
+    stream_cfg[1] = legal;
+    regs.program_source(1, src_cfg[1]);
+    producer[0].start(2000);
+    producer[1].start(2000);
+    begun = sb.frames_begun[1];
+    for (int kind = 0; kind <= 18; kind++) begin
+      kv_stream_config bad;
+      string rule;
+      int drops;
+      longint waited;
+      bad = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+      bad.set_scale(src_cfg[1], 65536);
+      bad.way_mask = legal.way_mask;
+      bad.mshr_quota = legal.mshr_quota;
+      bad.mshr_reserve = legal.mshr_reserve;
+      bad.lead = legal.lead;
+      rule = kv_rand_pkg::break_rule(bad, src_cfg[1], kind);
+      kv_report::check(rule != "", $sformatf("rule %0d left the bank legal", kind));
+      drops = int'(sb.dropped_count[1]);
+      regs.program_stream(1, bad);
+      regs.commit(4'b0010);
+      waited = 0;
+      while (int'(sb.dropped_count[1]) == drops && waited < 60000) begin
+        @(posedge clk);
+        waited++;
+      end
+      kv_report::note($sformatf("rule %0d (%s): dropped after %0d cycles, code %0d", kind, rule, waited,
+                                sb.last_error[1]));
+      kv_report::check(int'(sb.dropped_count[1]) == drops + 1 && sb.last_error[1] == int'(ERR_CONFIG),
+                       $sformatf("rule %0d (%s): drops %0d to %0d, last error %0d", kind, rule, drops,
+                                 sb.dropped_count[1], sb.last_error[1]));
+      kv_report::check(sb.frames_begun[1] == begun,
+                       $sformatf("rule %0d (%s): %0d frames begun with an illegal bank", kind, rule,
+                                 sb.frames_begun[1] - begun));
+    end
+    sb.pending_cfg[1] = legal;
+    regs.program_stream(1, legal);
+    regs.commit(4'b0010);
+    wait_frames(1, 1);
+    expect_status(0, 2, 0, 0);
+    expect_status(1, 1, 19, int'(ERR_CONFIG));
+  endtask
+
+  // ABORT AT THE EDGES OF A FRAME BEGIN
+  // The access phase of an ABORT write lands in a given cycle; the register block pulses the
+  // abort in the cycle after it.
+  task automatic rel_abort_at(bit [3:0] streams, longint at);
+    bit [31:0] unused;
+    bit err;
+    @(negedge clk);
+    kv_report::check(longint'(cycle) <= at - 3,
+                     $sformatf("abort planned for cycle %0d, too late at cycle %0d", at, cycle));
+    while (longint'(cycle) < at - 3) @(negedge clk);
+    @(posedge clk);
+    regs.apb.access(1'b1, REG_ABORT, {28'h0, streams}, 4'hF, unused, err, 1'b1);
+    kv_report::check(err == 1'b0, "abort answered PSLVERR");
+  endtask
+
+  // A stream idle at each SOF gets two aborts placed by the frame control specification's
+  // table of requests that meet. The scheduler sees an SOF two cycles after the port, so an
+  // abort written with its access phase in the cycle after the SOF meets the event: no frame
+  // may begin and nothing is dropped. An abort whose pulse lands in the cycle of
+  // o_frame_start drops that frame with ERR_ABORT. The stream runs again after each.
+  task automatic test_rel_abort_phases();
+    kv_stream_config cfg;
+    longint delay, sof;
+    int begun, drops;
+    src_line_time = 64;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    producer[0].vblank = 20000;
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    start_stream(0, cfg);
+    producer[0].start(3000);
+    iso_wait_checked(0, 1, 70000, "first frame");
+    iso_calibrate_activation(0, delay);
+
+    // Abort and event in one cycle at the scheduler.
+    while (producer[0].writing) @(posedge clk);
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 14);
+    regs.program_stream(0, cfg);
+    sb.pending_cfg[0] = cfg;
+    regs.commit(4'b0001);
+    sof = producer[0].next_event + 1;
+    begun = sb.frames_begun[0];
+    drops = int'(sb.dropped_count[0]);
+    rel_abort_at(4'b0001, sof + 1);
+    while (longint'(cycle) < sof + delay + 40000) @(posedge clk);
+    kv_report::note($sformatf("abort with the event: SOF in cycle %0d, abort access phase in cycle %0d, frames begun %0d, drops %0d",
+                              sof, sof + 1, sb.frames_begun[0] - begun, int'(sb.dropped_count[0]) - drops));
+    kv_report::check(sb.frames_begun[0] == begun,
+                     $sformatf("%0d frames began after an abort that met the event", sb.frames_begun[0] - begun));
+    kv_report::check(int'(sb.dropped_count[0]) == drops,
+                     $sformatf("%0d frames dropped after an abort that met the event",
+                               int'(sb.dropped_count[0]) - drops));
+
+    // Enabled again, and a frame must run.
+    while (producer[0].writing) @(posedge clk);
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 12);
+    regs.program_stream(0, cfg);
+    sb.pending_cfg[0] = cfg;
+    regs.commit(4'b0001);
+    iso_wait_checked(0, sb.frames_checked[0] + 1, 70000, "frame after the first abort");
+
+    // Abort pulse in the cycle of o_frame_start.
+    while (producer[0].writing) @(posedge clk);
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 13);
+    regs.program_stream(0, cfg);
+    sb.pending_cfg[0] = cfg;
+    regs.commit(4'b0001);
+    sof = producer[0].next_event + 1;
+    begun = sb.frames_begun[0];
+    drops = int'(sb.dropped_count[0]);
+    rel_abort_at(4'b0001, sof + delay - 1);
+    while (int'(sb.dropped_count[0]) == drops && longint'(cycle) < sof + delay + 40000) @(posedge clk);
+    kv_report::note($sformatf("abort at the frame start: SOF in cycle %0d, frame start expected in cycle %0d, frames begun %0d, drops %0d, last error %0d",
+                              sof, sof + delay, sb.frames_begun[0] - begun,
+                              int'(sb.dropped_count[0]) - drops, sb.last_error[0]));
+    kv_report::check(sb.frames_begun[0] == begun + 1 && int'(sb.dropped_count[0]) == drops + 1 &&
+                     sb.last_error[0] == int'(ERR_ABORT),
+                     $sformatf("abort in the frame start cycle: %0d begun, %0d dropped, last error %0d",
+                               sb.frames_begun[0] - begun, int'(sb.dropped_count[0]) - drops,
+                               sb.last_error[0]));
+
+    while (producer[0].writing || sb.current[0] != null && !sb.current[0].checked && !sb.current[0].dropped)
+      @(posedge clk);
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    regs.program_stream(0, cfg);
+    sb.pending_cfg[0] = cfg;
+    regs.commit(4'b0001);
+    iso_wait_checked(0, sb.frames_checked[0] + 1, 70000, "frame after the second abort");
+  endtask
+
   task automatic release_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -379,6 +539,8 @@
       "rel_limit_tall": test_rel_limit(1'b1);
       "rel_mask_max_scale": test_rel_mask_max_scale();
       "rel_trigger_backlog_a": test_rel_trigger_backlog(0);
+      "rel_config_rules": test_rel_config_rules();
+      "rel_abort_phases": test_rel_abort_phases();
       "rel_trigger_backlog_b": test_rel_trigger_backlog(9001);
       "rel_trigger_backlog_c": test_rel_trigger_backlog(21017);
       default: found = 1'b0;
