@@ -392,7 +392,7 @@
     legal = stream_for(1, src_cfg[1], 1, 256, 256, 0);
     legal.set_scale(src_cfg[1], 65536);
     legal.way_mask = 8'hC0;
-    legal.mshr_quota = 32;
+    legal.mshr_quota = 64;
     legal.mshr_reserve = 16;
     legal.lead = -2000;
     kv_report::check(kv_rand_pkg::config_error(legal, src_cfg[1]) == "",
@@ -432,9 +432,25 @@
                        $sformatf("rule %0d (%s): %0d frames begun with an illegal bank", kind, rule,
                                  sb.frames_begun[1] - begun));
     end
+    // The stream ignores events until the legal commit is pending, so its first frame must take
+    // an SOF that comes after the commit.
     sb.pending_cfg[1] = legal;
     regs.program_stream(1, legal);
-    regs.commit(4'b0010);
+    begin
+      longint committed;
+      regs.commit(4'b0010);
+      committed = longint'(cycle);
+      while (sb.frames_begun[1] == begun) @(posedge clk);
+      kv_report::note($sformatf("legal bank committed in cycle %0d; frame began in cycle %0d on the SOF of cycle %0d (buffer %0d)",
+                                committed, sb.current[1].start_cycle,
+                                producer[1].frames[$].sof_cycle, sb.current[1].record.src_buf));
+      kv_report::check(producer[1].frames[$].sof_cycle > committed,
+                       $sformatf("first frame after the legal commit of cycle %0d began in cycle %0d with no SOF since the commit",
+                                 committed, sb.current[1].start_cycle));
+      while (!sb.current[1].checked && !sb.current[1].dropped) @(posedge clk);
+      kv_report::note($sformatf("first legal frame %s in cycle %0d", sb.current[1].checked ? "written" : "dropped",
+                                cycle));
+    end
     wait_frames(1, 1);
     expect_status(0, 2, 0, 0);
     expect_status(1, 1, 19, int'(ERR_CONFIG));
