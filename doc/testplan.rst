@@ -799,6 +799,305 @@ must allow for:
   a testbench started from random state holds off the design's assertions
   until the first edge in reset has passed.
 
+Release checklist
+-----------------
+
+A release needs every feature of the requirements built and exercised at the
+top level, and every target measured by a make target. The table maps each
+requirement to the units that build it, the top-level tests that exercise it
+and the make target that measures it. A figure without a mark was measured by
+the named test when the table was written. A figure marked "README" was not
+run again for the table and is copied from the README's measured results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 30 28
+
+   * - requirement
+     - built in
+     - top-level tests
+     - make target and figure
+   * - APB4 registers, shadow and active banks, commit at the start of frame
+     - ``kv_regs``, ``kv_sched_frame``
+     - ``reg_access``, ``commit_on_sof``, ``commit_on_activate``,
+       ``crop_scales``, ``rand_mix_0`` to ``_5``
+     - ``make test``
+   * - interrupts, per-stream status and error counters
+     - ``kv_regs``
+     - ``irq_clear_race``, ``imu_stop``; every test compares ``o_irq`` in
+       every cycle and reads every status register at its end
+     - ``make test``
+   * - IMU ingress: 128-bit stream up to 8 kHz, timebase stamp, group delay,
+       bias
+     - ``kv_imu_ingress``
+     - every test (bias on all three axes); ``rel_mount_qos`` with a group
+       delay of 777 ticks; ``rel_orient_64k`` with the port held back by the
+       ingress rate for 64,000 samples
+     - ``make test``
+   * - 3x3 mounting rotation per source
+     - ``kv_imu_ingress``
+     - ``rel_mount_qos`` (source 0 turned 30 degrees about z, source 1 -90
+       degrees about x); ``rel_orient_64k`` (source 1 turned 20 degrees
+       about y)
+     - ``make test``
+   * - IMU gap detection
+     - ``kv_imu_ingress``
+     - ``imu_gap``, ``imu_stop``, ``irq_clear_race``
+     - ``make test``
+   * - Q2.30 integration, 512-entry history, nlerp queries from several
+       streams in flight
+     - ``kv_orient`` and its parts
+     - every test checks every answer; ``early_query``, ``imu_stop``,
+       ``bulk_long_frame`` for the edges of the history
+     - ``make test``
+   * - path smoother, margin clamp, horizon lock
+     - ``kv_smoother``
+     - ``margin_pan``, ``one_horizon_lock``, ``drop_storm``
+     - ``make test``
+   * - mesh: homography, two-iteration rolling-shutter solve, Newton
+       reciprocal, two rows buffered
+     - ``kv_mesh`` and its parts, ``kv_recip``
+     - every test checks every vertex; ``one_eis_off`` with the correction
+       off
+     - ``make test``
+   * - coordinates at 4 pixels per clock, planner and producer sync gate
+     - ``kv_coord``, ``kv_planner``
+     - every test (read observer)
+     - ``make test``; ``make formal`` (both gates)
+   * - tile cache: ways by mask, MSHR quotas and reserve, hit-under-miss
+     - ``kv_cache`` and its parts
+     - ``way_handover``, ``bulk_two_ways``, ``reserve_handover``,
+       ``reserve_abort``, ``footprint_roll6``; ``rel_mask_max_scale`` (the
+       smallest legal mask at scale 2.0); quotas per ARID in the random and
+       isolation tests
+     - ``make test``; ``make formal`` (MSHR file)
+   * - resampler: bicubic and bilinear, luma and chroma, 6-bit phases,
+       rounding, clamping, edge replication
+     - ``kv_resampler``, ``kv_rs_*``
+     - ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
+       ``outside_sensor``; P010 with bilinear only in ``rand_*``
+     - ``make test``
+   * - output writer, write responses, written-row counters
+     - ``kv_writer``, ``kv_wr_*``
+     - every test; ``write_error``
+     - ``make test``
+   * - AXI read master, one ID per stream, out of order across IDs
+     - ``kv_axi_rd``
+     - every test; IDs 2 and 3 in ``rel_mount_qos`` and ``rand_*``
+     - ``make test``; ``make formal`` (ID tracker)
+   * - QoS by class on AR and AW
+     - ``kv_axi_rd``, ``kv_writer``
+     - ``rel_mount_qos``
+     - ``make test``
+   * - read and write address windows
+     - ``kv_axi_rd``, ``kv_writer``
+     - ``read_firewall``, ``write_firewall``; both windows checked on every
+       address in every test
+     - ``make test``
+   * - start of frame on the source SOF or an external trigger, one waiting
+       event per stream, skipped events counted
+     - ``kv_sched_frame``
+     - ``trigger_120hz_a`` to ``_c``, ``bulk_backlog``,
+       ``rel_trigger_backlog_a`` to ``_c`` (120 Hz viewfinder next to a
+       backlogged bulk stream on the same source)
+     - ``make test``
+   * - PREVIEW at strict priority under a token bucket
+     - ``kv_sched``
+     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``
+     - ``make test``, ``make product``; ``make formal`` (service bound)
+   * - deficit round robin by weight
+     - ``kv_sched``
+     - ``rel_weights``: weights 6 and 2 give an output ratio of 3.085
+       against 3
+     - ``make test``; ``make formal`` (service bound)
+   * - producer waits with timeouts, per-stream abort
+     - ``kv_sched``
+     - ``producer_timeout``, ``missing_sof``, ``abort_in_flight``,
+       ``reserve_abort``, ``rel_abort_phases``
+     - ``make test``
+   * - configuration check: an illegal bank is not applied and drops its
+       frame with ``ERR_CONFIG``
+     - ``kv_sched_frame``
+     - ``rel_config_rules`` (each of the 19 rules of ``break_rule``),
+       ``two_bulk_illegal``, ``reserve_never_fits``,
+       ``commit_on_activate_illegal``, ``rand_illegal_0`` and ``_1``
+     - ``make test``
+   * - errors drop only their own stream
+     - ``kv_sched``, ``kv_axi_rd``, ``kv_writer``
+     - ``two_bulk_slverr``, ``two_bulk_stall``, ``two_bulk_illegal``,
+       ``read_decerr``, ``read_timeout``, ``overrun``, ``write_error``,
+       ``overrun_backpressure``
+     - ``make test``
+   * - run-time modes: format, filter, stabilization, rolling-shutter
+       correction, horizon lock, sizes, class, weight
+     - every unit
+     - ``rand_mix_0`` to ``_5``, ``rand_switch_a`` to ``_d``,
+       ``crop_scales``
+     - ``make test``
+   * - largest sizes: sources up to 8192x4096, outputs up to 4096x4096
+     - every unit
+     - ``rel_limit_wide`` (8192x64 source, 4096x256 output),
+       ``rel_limit_tall`` (512x4096 source, 256x4096 output)
+     - ``make test``
+   * - reset alone, in mid-traffic, access in the first cycle after it
+     - ``kv_reset_sync``, every unit
+     - ``reset_first_access``, ``rand_reset_traffic``, ``random_start``,
+       ``rand_init_four``
+     - ``make test``; ``make gate`` (README: ``reg_access`` from unknown
+       state)
+   * - no fetch of a row the producer has not released
+     - ``kv_planner``, ``kv_sched_frame``
+     - every test (read observer, exact to the cycle in the isolation tests)
+     - ``make test``; ``make formal``
+   * - no traffic outside a window, no fill of another stream's ways, no
+       stream past its MSHR quota
+     - ``kv_axi_rd``, ``kv_writer``, ``kv_cache``
+     - windows and quotas in every test that names them; ways are not seen
+       at the top level
+     - ``make test``
+   * - preview bit-identical under bulk SLVERR, producer stalls and an
+       illegal bulk bank
+     - ``kv_sched`` and the cache partitions
+     - ``two_bulk_slverr``, ``two_bulk_stall``, ``two_bulk_illegal``; the
+       latency bound is not timed in these tests
+     - ``make test``
+   * - corner cases: margin exhaustion, IMU gap, commit on the SOF cycle,
+       coordinates outside the sensor, abort with reads in flight
+     - see above
+     - ``margin_pan``, ``imu_gap``, ``commit_on_sof``, ``outside_sensor``,
+       ``abort_in_flight``
+     - ``make test``
+   * - worked firmware example at the product sizes
+     - every unit
+     - ``product_example``
+     - ``make product`` (README: 0 samples off, ``kv_status(2)`` =
+       {1, 0, 0})
+   * - output of at least 3.4 pixels per cycle over a frame
+     - every unit
+     - ``throughput``, ``product_latency``
+     - ``make test``, ``make product`` (README: 3.59 in the small set-up,
+       2.23 at the product sizes, missed)
+   * - preview band within 11,000 cycles of its last row
+     - every unit
+     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``
+     - ``make test``, ``make product`` (README: 34,638, 17,693 and 13,939
+       cycles, missed)
+   * - mesh vertices within 1/16 pixel
+     - ``kv_mesh``
+     - every test
+     - ``make test`` (``mesh_accuracy``: 0.0021 pixel; 0.0078 pixel in
+       ``rel_orient_64k`` against the model's own orientation, 0.0039 in the
+       other release tests)
+   * - output samples within 1 LSB
+     - ``kv_resampler``
+     - every test
+     - ``make test`` (0 samples off in every release test)
+   * - orientation within 0.01 degree after 64,000 gyro samples
+     - ``kv_orient``
+     - ``rel_orient_64k``
+     - ``make test`` (``orient_accuracy``: 0.000346 degree;
+       ``rel_orient_64k``: 0.000563 degree worst over 2,313 answers)
+   * - 360 MHz at both corners, routed, equal to the RTL
+     - every unit
+     - none
+     - ``make synth``, ``make pnr``, ``make equiv``, ``make gate`` (README)
+   * - 90% line and branch coverage and the cover points
+     - every unit
+     - every test
+     - ``make coverage`` (README: fails on five cover points)
+   * - one-line RTL faults caught
+     - every unit
+     - unit tests
+     - ``make mutants`` (README)
+
+Release tests
+~~~~~~~~~~~~~
+
+The tests of ``dv/top/tests_release.svh`` close the gaps that the mapping
+showed. Each runs on a fixed seed and is checked by the scoreboard like every
+other test. The group also checks the QoS of every accepted AR and AW address
+against the class of the stream its ID names (4'hC for PREVIEW, 4'h4 for BULK,
+from the interface specification) and counts the orientation queries of each
+source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it runs and checks
+   * - ``rel_mount_qos``
+     - each source with its own mounting rotation, a group delay of 777 ticks,
+       bias on every axis and a pan on every axis; a PREVIEW stream 2 on
+       source 0 and a BULK stream 3 on source 1, three frames each, checked
+       bit for bit. The model's two source orientations must end more than
+       one degree apart, both sources must be queried, and every address
+       must carry the QoS of its class
+   * - ``rel_orient_64k``
+     - the gyro runs alone with hand shake and four pans until 64,000 samples
+       are accepted (about 8.2 million cycles, because the ingress takes one
+       sample every 128 cycles), then one stream runs a frame on each source,
+       and every answer is compared with the double-precision model. It took
+       eight minutes of wall time on a loaded machine
+   * - ``rel_weights``
+     - two BULK streams with weights 6 and 2 read the same complete source
+       frame again and again at scale 0.5, so execute is the bottleneck and
+       both stay backlogged. While both are inside their first frame (from
+       32 rows written on both to 480 rows on either) the output bytes of the
+       two streams must be in the ratio 3 within 10%
+   * - ``rel_mask_max_scale``
+     - a P010 BULK stream at scale 2.0 across and 1.5 down (``F`` = 3 by the
+       footprint rule of the cache specification) in four ways next to a
+       preview in the other four, under hand shake; four preview and three
+       bulk frames, exact, with no drop
+   * - ``rel_trigger_backlog_a`` to ``_c``
+     - the first row of the design review at three trigger phases: a PREVIEW
+       stream on the external trigger at twice the source rate and a BULK
+       stream of 448x320 on the SOF of the same source, which cannot keep up.
+       Five preview frames exact with no drop and every trigger accounted for
+       as done or skipped; the bulk stream must complete frames, skip events
+       and drop only with ``ERR_OVERRUN``
+   * - ``rel_config_rules``
+     - a BULK stream on source 1 is committed 19 times, each time with a bank
+       that breaks one rule of the configuration check (``break_rule`` of
+       ``kv_rand_pkg``, confirmed by its ``config_error``), next to a running
+       preview on source 0. Each must drop once with ``ERR_CONFIG`` at the
+       next start of frame and begin no frame. A legal bank committed at the
+       end must begin on the first SOF after the commit and be written, and
+       the preview must not drop. Source 1 runs at 32 cycles a row, so the
+       legal bank has an MSHR quota of 64: at 32 the frame was read bound and
+       its buffer came round again before it was written
+   * - ``rel_abort_phases``
+     - one stream idle at every SOF. After the delay from SOF to frame start
+       is measured, an abort whose pulse meets the SOF event at the scheduler
+       (access phase in the cycle after the SOF) must leave no frame begun and
+       nothing dropped, and an abort whose pulse lands in the cycle of
+       ``o_frame_start`` must drop that frame with ``ERR_ABORT``. The stream
+       must run a frame after each once it is committed again
+   * - ``rel_limit_wide``
+     - a P010 source 8192 pixels wide and 64 rows tall, output 4096x256 at
+       scale 2.0 across and 0.25 down, one frame checked bit for bit
+   * - ``rel_limit_tall``
+     - a P010 source 512x4096, output 256x4096 at scale 2.0 across and 1.0
+       down, one frame checked bit for bit
+
+The frames of the two limit tests are built by the testbench
+(``kv_synth_frame_set`` of ``dv/model/kv_frame_io.sv``), a ramp with hashed
+noise, because the rendered frame recipes are all 512x384.
+
+Gaps left
+~~~~~~~~~
+
+* Way ownership is not observed at the top level.
+* The preview latency bound is not timed under bulk faults, and it is missed
+  without them.
+* The largest sizes are run one axis at a time. A source of 8192x4096 would
+  need about 96 MB of memory image per buffer in the testbench.
+* The token bucket's limit on a PREVIEW stream is not measured at the top
+  level. The round robin is measured between two BULK streams only.
+* Read data beats of different IDs are never interleaved by the AXI memory
+  model, although the interface specification allows it.
+
 What is not covered
 -------------------
 
