@@ -903,7 +903,9 @@ run again for the table and is copied from the README's measured results.
      - ``make test``
    * - PREVIEW at strict priority under a token bucket
      - ``kv_sched``
-     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``
+     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``;
+       ``rel_bucket``: a bucket of one block per 1,024 cycles gives an output
+       ratio of 3.031 against 3
      - ``make test``, ``make product``; ``make formal`` (service bound)
    * - deficit round robin by weight
      - ``kv_sched``
@@ -1045,6 +1047,13 @@ source.
        both stay backlogged. While both are inside their first frame (from
        32 rows written on both to 480 rows on either) the output bytes of the
        two streams must be in the ratio 3 within 10%
+   * - ``rel_bucket``
+     - the same set-up with a PREVIEW stream (bucket depth 1, period 1,024
+       cycles, weight 4) and a BULK stream (weight 4), both 512x512. About
+       every other block is a token grant and the rest are shared equally,
+       so the preview's output must be three times the bulk stream's within
+       20%, and never above the ratio of 10 that the service bound of the
+       frame control specification allows
    * - ``rel_mask_max_scale``
      - a P010 BULK stream at scale 2.0 across and 1.5 down (``F`` = 3 by the
        footprint rule of the cache specification) in four ways next to a
@@ -1093,8 +1102,6 @@ Gaps left
   without them.
 * The largest sizes are run one axis at a time. A source of 8192x4096 would
   need about 96 MB of memory image per buffer in the testbench.
-* The token bucket's limit on a PREVIEW stream is not measured at the top
-  level. The round robin is measured between two BULK streams only.
 * Read data beats of different IDs are never interleaved by the AXI memory
   model, although the interface specification allows it.
 

@@ -545,12 +545,87 @@
     iso_wait_checked(0, sb.frames_checked[0] + 1, 70000, "frame after the second abort");
   endtask
 
+  // A backlogged PREVIEW stream with a token bucket of depth 1 and a period of 1,024 cycles next
+  // to a backlogged BULK stream, both with weight 4 and blocks of the same size. Execute takes
+  // a block about every 512 cycles, so about every other block is a token grant to the preview
+  // and the rest go by the round robin in equal shares: the preview should write three times
+  // the bulk stream's output. The service bound of the frame control specification must also
+  // hold: the bulk stream waits at most for weight 4 plus the depth and the tokens gained in the
+  // wait, so at most 10 of every 11 blocks go to the preview.
+  task automatic test_rel_bucket();
+    kv_stream_config preview, bulk;
+    longint bytes0[2], bytes1[2], cycle0, cycle1;
+    real ratio;
+    src_line_time = 16;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    preview = stream_for(0, src_cfg[0], 0, 512, 512, 0);
+    bulk = stream_for(1, src_cfg[1], 1, 512, 512, 0);
+    preview.set_scale(src_cfg[0], 32768);
+    bulk.set_scale(src_cfg[1], 32768);
+    preview.preview = 1;
+    preview.bucket_depth = 1;
+    preview.bucket_period = 1024;
+    preview.weight = 4;
+    bulk.weight = 4;
+    preview.way_mask = 8'h0F;
+    bulk.way_mask = 8'hF0;
+    preview.mshr_quota = 64;
+    bulk.mshr_quota = 64;
+    preview.mshr_reserve = 16;
+    bulk.mshr_reserve = 16;
+    for (int k = 0; k < 2; k++) begin
+      kv_stream_config cfg;
+      cfg = (k == 0) ? preview : bulk;
+      cfg.eis_en = 0;
+      cfg.rs_en = 0;
+      cfg.ext_trigger = 1;
+      cfg.trig_rows = 8191;
+      cfg.lead = 0;
+    end
+    full_speed_memory();
+    start_stream(0, preview);
+    start_stream(1, bulk);
+    producer[0].start(2000);
+    producer[1].start(2000);
+    while (producer[0].frames.size() < 2 || producer[1].frames.size() < 2) @(posedge clk);
+    producer[0].stall(1, 50_000_000);
+    producer[1].stall(1, 50_000_000);
+    triggers.start(0, 30000, 100);
+    triggers.start(1, 30000, 100);
+    while (sb.frames_begun[0] < 1 || sb.frames_begun[1] < 1) @(posedge clk);
+    while (prod.written_rows[0] < 32 || prod.written_rows[1] < 32) @(posedge clk);
+    cycle0 = longint'(cycle);
+    bytes0[0] = mem.write_bytes[0];
+    bytes0[1] = mem.write_bytes[1];
+    while (prod.written_rows[0] < 480 && prod.written_rows[1] < 480) @(posedge clk);
+    cycle1 = longint'(cycle);
+    bytes1[0] = mem.write_bytes[0];
+    bytes1[1] = mem.write_bytes[1];
+    ratio = (bytes1[1] > bytes0[1]) ?
+        real'(bytes1[0] - bytes0[0]) / real'(bytes1[1] - bytes0[1]) : 0.0;
+    kv_report::note($sformatf("bucket of depth 1 every 1024 cycles: from cycle %0d to %0d the preview wrote %0d bytes and the bulk stream %0d bytes, ratio %.3f (expected 3)",
+                              cycle0, cycle1, bytes1[0] - bytes0[0], bytes1[1] - bytes0[1], ratio));
+    kv_report::check(ratio <= 10.0 && bytes1[1] > bytes0[1],
+                     $sformatf("preview to bulk output %.3f, above the service bound of 10", ratio));
+    kv_report::check(ratio >= 2.4 && ratio <= 3.6,
+                     $sformatf("preview to bulk output %.3f for a bucket of one block per 1024 cycles", ratio));
+    wait_frames(0, 1);
+    wait_frames(1, 1);
+    triggers.stop_all();
+    while (sb.current[0] != null && !sb.current[0].checked ||
+           sb.current[1] != null && !sb.current[1].checked)
+      @(posedge clk);
+    expect_status(0, 1, 0, 0);
+    expect_status(1, 1, 0, 0);
+  endtask
+
   task automatic release_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "rel_mount_qos": test_rel_mount_qos();
       "rel_orient_64k": test_rel_orient_64k();
       "rel_weights": test_rel_weights();
+      "rel_bucket": test_rel_bucket();
       "rel_limit_wide": test_rel_limit(1'b0);
       "rel_limit_tall": test_rel_limit(1'b1);
       "rel_mask_max_scale": test_rel_mask_max_scale();
