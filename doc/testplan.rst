@@ -1040,7 +1040,7 @@ source.
        are accepted (about 8.2 million cycles, because the ingress takes one
        sample every 128 cycles), then one stream runs a frame on each source,
        and every answer is compared with the double-precision model. It took
-       eight minutes of wall time on a loaded machine
+       seven to eight minutes of wall time on a loaded machine
    * - ``rel_weights``
      - two BULK streams with weights 6 and 2 read the same complete source
        frame again and again at scale 0.5, so execute is the bottleneck and

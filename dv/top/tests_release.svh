@@ -1,7 +1,6 @@
   // RELEASE CHECKS
-  // Requirements that the other groups leave without a top-level test: the mounting rotation of
-  // each source, the QoS of each class, the orientation after 64,000 gyro samples, the weights of
-  // the round robin and the largest source and output sizes.
+  // Requirements that no other top-level test exercises. Every test of this group forks
+  // rel_monitor.
 
   int rel_qos_checks[2] = '{0, 0};  // by class, BULK then PREVIEW
   int rel_qos_faults = 0;
