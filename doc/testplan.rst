@@ -394,8 +394,8 @@ after the frame began.
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
 
-``make product`` runs the two product tests one after the other, about an hour
-in all on a loaded machine. ``+preview_depth=N`` deepens the preview's token
+``make product`` runs the two product tests and ``rel_orient_64k``, two at a
+time, in 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
 bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
@@ -987,9 +987,9 @@ run again for the table and is copied from the README's measured results.
    * - mesh vertices within 1/16 pixel
      - ``kv_mesh``
      - every test
-     - ``make test`` (``mesh_accuracy``: 0.0021 pixel; 0.0078 pixel in
-       ``rel_orient_64k`` against the model's own orientation, 0.0039 in the
-       other release tests)
+     - ``make test`` (``mesh_accuracy``: 0.0021 pixel; 0.0039 pixel in the
+       release tests), ``make product`` (0.0078 pixel in ``rel_orient_64k``,
+       against the model's own orientation)
    * - output samples within 1 LSB
      - ``kv_resampler``
      - every test
@@ -997,8 +997,8 @@ run again for the table and is copied from the README's measured results.
    * - orientation within 0.01 degree after 64,000 gyro samples
      - ``kv_orient``
      - ``rel_orient_64k``
-     - ``make test`` (``orient_accuracy``: 0.000346 degree;
-       ``rel_orient_64k``: 0.000563 degree worst over 2,313 answers)
+     - ``make test`` (``orient_accuracy``: 0.000346 degree), ``make product``
+       (``rel_orient_64k``: 0.000563 degree worst over 2,313 answers)
    * - 360 MHz at both corners, routed, equal to the RTL
      - every unit
      - none
@@ -1040,7 +1040,8 @@ source.
        are accepted (about 8.2 million cycles, because the ingress takes one
        sample every 128 cycles), then one stream runs a frame on each source,
        and every answer is compared with the double-precision model. It took
-       seven to eight minutes of wall time on a loaded machine
+       seven to eight minutes of wall time on a loaded machine, so it runs in
+       ``make product`` rather than in ``make test``
    * - ``rel_weights``
      - two BULK streams with weights 6 and 2 read the same complete source
        frame again and again at scale 0.5, so execute is the bottleneck and
