@@ -43,6 +43,13 @@ $(NETLIST): $(SYN_SOURCES) $(RTL_LISTS) $(SDC) tools/synth.tcl
 	gatesyn tools/synth.tcl $(DESIGN) $(SYN_DIR) $(SDC) \
 	  "$(CELL_LIBS) $(MACRO_LIBS)" "$(RTL_LISTS)" "KV_MACROS" "$(DONT_USE)" $(THREADS) \
 	  2>&1 | tee $(SYN_DIR)/synth.log
+	$(call WRITE_REF,$(SYN_DIR)/ref)
+
+# Reference of the equivalence check. It is written with the netlist, from the same sources,
+# so that a later change of the RTL cannot meet a netlist made before it.
+WRITE_REF    = mkdir -p $(1) && gatesyn ref --top $(DESIGN) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) \
+               -D KV_MACROS --findings $(1)/findings.txt -o $(1)/ref.v $(addprefix -f ,$(RTL_LISTS)) \
+               > $(1)/ref.log 2>&1
 
 # LAYOUT
 # A new layout removes the equivalence result of the last one.
@@ -126,9 +133,8 @@ equiv:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "no routed netlist of $(DESIGN); run make pnr DESIGN=$(DESIGN) first"; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
-	gatesyn ref --top $(DESIGN) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) -D KV_MACROS \
-	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v $(addprefix -f ,$(RTL_LISTS)) \
-	  > $(EQ_DIR)/ref.log 2>&1
+	test -f $(SYN_DIR)/ref/ref.v || { $(call WRITE_REF,$(SYN_DIR)/ref); }
+	cp $(SYN_DIR)/ref/ref.v $(SYN_DIR)/ref/ref.v.boxes $(SYN_DIR)/ref/findings.txt $(EQ_DIR)/in/
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(SYN_DIR)/stages $(EQ_DIR)/in/stages
 	$(call EQ_JOB,free)
