@@ -142,6 +142,12 @@ package kv_rand_pkg;
   endgroup
 
   // STREAM SETTINGS
+  localparam int SCALE_FREE = 0;
+  localparam int SCALE_X_ONE = 1;
+  localparam int SCALE_Y_ONE = 2;
+  localparam int SCALE_X_TWO = 3;
+  localparam int SCALE_Y_HIGH = 4;
+
   class kv_rand_stream;
     // Source and room of the stream, set before randomize()
     int        src_width = 512;
@@ -155,6 +161,10 @@ package kv_rand_pkg;
     int        keep_ext = -1;  // 0 or 1 forces the trigger mode
     int        keep_trig_rows = -1;
     int        zero_margin = -1;  // 0 or 1 forces a zero margin on x or y, with stabilization on
+    int        keep_scale_x = -1;  // a Q2.16 value forces the scale
+    int        keep_scale_y = -1;
+    int        keep_rd_timeout = -1;
+    int        quota_max = 128;
     bit [39:0] src_lo;
     bit [39:0] src_hi;
     bit [39:0] out_region;
@@ -172,6 +182,7 @@ package kv_rand_pkg;
     rand int scale_y;
     int      margin_x;
     int      margin_y;
+    int      scale_pick;
     rand int crop_x;
     rand int crop_y;
     rand bit wide_block;
@@ -200,6 +211,9 @@ package kv_rand_pkg;
       keep_ext == 0 -> !ext_trigger;
       keep_ext == 1 -> ext_trigger;
       keep_trig_rows >= 0 -> trig_rows == keep_trig_rows;
+      keep_scale_x >= 0 -> scale_x == keep_scale_x;
+      keep_scale_y >= 0 -> scale_y == keep_scale_y;
+      keep_rd_timeout >= 0 -> rd_timeout == keep_rd_timeout;
     }
 
     constraint c_size {
@@ -214,6 +228,10 @@ package kv_rand_pkg;
     constraint c_scale {
       scale_x inside {[16384 : 131072]};
       scale_y inside {[16384 : 131072]};
+      scale_pick == SCALE_X_ONE -> scale_x == 65536;
+      scale_pick == SCALE_Y_ONE -> scale_y == 65536;
+      scale_pick == SCALE_X_TWO -> scale_x == 131072;
+      scale_pick == SCALE_Y_HIGH -> scale_y == 98304;
     }
 
     constraint c_crop {
@@ -238,6 +256,7 @@ package kv_rand_pkg;
       preview -> bucket_period inside {[1 : 65535]};
       !preview -> bucket_period inside {[0 : 65535]};
       mshr_quota inside {[12 : 128]};
+      mshr_quota <= quota_max;
       mshr_reserve inside {[0 : 24]};
       mshr_reserve <= mshr_quota;
     }
@@ -256,9 +275,21 @@ package kv_rand_pkg;
     }
 
     // The solver favours bounds, so a zero margin is drawn here, about one time in forty.
+    // Exact scales are drawn here too, because a uniform draw almost never lands on one. A
+    // scale of 2.0 fills the source width, so it needs a zero horizontal margin, and with F = 1
+    // in NV12 only. A vertical scale of 1.5 fills the source height, so it needs a zero
+    // vertical margin, and with two ways the footprint bound then leaves only 0.25 across.
     function void pre_randomize();
+      int draw;
       margin_x = ($urandom_range(0, 39) == 0 || zero_margin == 0) ? 0 : $urandom_range(1, 64);
       margin_y = ($urandom_range(0, 39) == 0 || zero_margin == 1) ? 0 : $urandom_range(1, 48);
+      draw = $urandom_range(0, 7);
+      scale_pick = SCALE_FREE;
+      if (keep_scale_x >= 0 || keep_scale_y >= 0) return;
+      if (draw == 0) scale_pick = SCALE_X_ONE;
+      else if (draw == 1) scale_pick = SCALE_Y_ONE;
+      else if (draw <= 3 && margin_x == 0 && !p010 && src_width >= 512) scale_pick = SCALE_X_TWO;
+      else if (draw <= 5 && margin_y == 0 && src_height >= 384) scale_pick = SCALE_Y_HIGH;
     endfunction
 
     // Low-pass table rising from the base to one.

@@ -24,7 +24,13 @@
   int                           rand_vblank_max[2] = '{4000, 4000};
   bit                           rand_source0_sof = 0;
   int                           rand_zero_margin[4] = '{-1, -1, -1, -1};
+  int                           rand_scale_x[4] = '{-1, -1, -1, -1};
+  int                           rand_scale_y[4] = '{-1, -1, -1, -1};
+  int                           rand_rd_timeout[4] = '{-1, -1, -1, -1};
+  int                           rand_quota_max[4] = '{128, 128, 128, 128};
   bit                           rand_flat_table = 0;
+  bit [3:0]                     rand_hold_ids = 4'h0;
+  bit                           rand_hold_to_vblank = 0;
 
   task automatic rand_attach();
     rand_banks = new(sb);
@@ -78,6 +84,17 @@
           rand_last_error[n] = int'(ERR_OVERRUN);
           rand_events.sample(kv_rand_pkg::EV_OVERRUN_DROP);
         end
+    end
+  endtask
+
+  // Hold back the read data of the IDs in rand_hold_ids, all but a burst already on the bus.
+  task automatic rand_hold_reads();
+    forever begin
+      @(negedge clk);
+      for (int id = 0; id < 4; id++)
+        if (rand_hold_ids[id])
+          for (int k = 0; k < mem.rq[id].size(); k++)
+            if (!(k == 0 && mem.r_busy && mem.r_id == id)) mem.rq[id][k].due = longint'(mem.cycle) + 300;
     end
   endtask
 
@@ -150,6 +167,10 @@
     draw.keep_ext = keep_ext;
     draw.keep_trig_rows = keep_trig_rows;
     draw.zero_margin = rand_zero_margin[n];
+    draw.keep_scale_x = rand_scale_x[n];
+    draw.keep_scale_y = rand_scale_y[n];
+    draw.keep_rd_timeout = rand_rd_timeout[n];
+    draw.quota_max = rand_quota_max[n];
     if (!draw.randomize()) begin
       kv_report::error($sformatf("stream %0d settings could not be randomized", n));
       return null;
@@ -454,6 +475,9 @@
       real fraction;
       fraction = (phase == "early") ? 0.1 : (phase == "middle") ? 0.5 : 0.9;
       while (producer[0].frames.size() == index) @(posedge clk);
+      // With rand_hold_to_vblank the read data of both streams is held from the SOF, so both
+      // are still in a frame when the blank begins.
+      if (phase == "vblank" && rand_hold_to_vblank) rand_hold_ids = streams;
       if (phase == "vblank") while (producer[0].writing) @(posedge clk);
       else repeat (int'(fraction * src_cfg[0].height * src_cfg[0].line_time)) @(posedge clk);
       rand_commit(streams);
@@ -471,6 +495,11 @@
                            phase == "middle" ? kv_rand_pkg::EV_SWITCH_MIDDLE :
                            phase == "late" ? kv_rand_pkg::EV_SWITCH_LATE :
                            phase == "vblank" ? kv_rand_pkg::EV_SWITCH_VBLANK : kv_rand_pkg::EV_SWITCH_SOF);
+      if (phase == "vblank" && rand_hold_to_vblank) begin
+        kv_report::check(running == 2, $sformatf("%0d of the source 0 streams in a frame at the vertical blank",
+                                                 running));
+        rand_hold_ids = 4'h0;
+      end
     end
   endtask
 
