@@ -990,6 +990,7 @@ module tb_eis;
   `include "tests_random.svh"
   `include "tests_product.svh"
   `include "tests_isolation.svh"
+  `include "tests_cover.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1057,6 +1058,7 @@ module tb_eis;
         random_tests(test_name, found);
         if (!found) product_tests(test_name, found);
         if (!found) isolation_tests(test_name, found);
+        if (!found) cover_tests(test_name, found);
         if (!found) kv_report::error({"unknown test ", test_name});
       end
     endcase
