@@ -363,14 +363,15 @@ def main():
     failures = []
 
     # BUILD AND RUN
-    # The largest testbench builds with half of the slots and every other build with one. Jobs
-    # start longest first, where a build counts with the longest test that waits for it, so the
-    # top-level tests start as soon as their binary exists.
+    # The largest testbench builds with half of the slots, or with all of them when it is the
+    # only one, and every other build with one. Jobs start longest first, where a build counts
+    # with the longest test that waits for it, so the top-level tests start as soon as their
+    # binary exists.
     sizes = {unit: source_size(units[unit][0]) for unit in units}
     largest = max(sizes, key=sizes.get)
     jobs = []
     for unit in units:
-        width = max(1, args.jobs // 2) if unit == largest else 1
+        width = (args.jobs if len(units) == 1 else max(1, args.jobs // 2)) if unit == largest else 1
         length = previous.get(f"build/{unit}", 60.0) / width + \
             max(estimate(t, previous) for t in tests if t["unit"] == unit)
         jobs.append((-length, width, lambda u=unit, w=width: ("build", build(u, *units[u], args.build, w))))
