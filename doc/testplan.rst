@@ -727,6 +727,48 @@ and two cover properties of the cache, each reached by a directed test:
 The product-size points are sampled by ``make product`` only, which
 ``make coverage`` does not run.
 
+The simulator and Verilator draw different values from the same seed, so a bin
+that needs an exact value or a rare timing must not rest on the draw. The bank
+draw of ``kv_rand_stream`` therefore picks exact scales on purpose. One bank in
+eight gets a horizontal scale of exactly 1.0 and one in eight a vertical scale
+of exactly 1.0. A bank with a zero horizontal margin on an NV12 source gets 2.0
+across one time in four, and a bank with a zero vertical margin gets 1.5 down
+one time in four or more. Each of these two fills the source on its axis. With
+two ways, 2.0 across is legal in NV12 only, and 1.5 down leaves 0.25 across.
+
+The tests of ``dv/top/tests_cover.svh`` reach the rare bins of the random
+regression by construction, in both simulators. They run on the random set-up
+with every check of the random regression, including the status check against
+the model at the end, and each fails when it misses its corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - test
+     - bins
+     - what it runs
+   * - ``cover_scales``
+     - ``scale_x_bin`` ``one`` and ``two``, ``scale_y_bin`` ``one`` and
+       ``above_one_half``
+     - four streams on NV12 sources, drawn with 2.0 across and a zero
+       horizontal margin, 1.5 down and a zero vertical margin, 1.0 across, and
+       1.0 down; two frames of each
+   * - ``cover_overrun``
+     - ``overrun_drop``
+     - read timeouts off and MSHR quotas of 48 or less on every stream. The
+       read data of one source 0 stream is held from the start of a frame,
+       and during the next blank the producer is pointed at the buffer that
+       frame reads. The frame must still be open at that SOF and drop with
+       ``ERR_OVERRUN``, and every stream must write one more frame
+   * - ``cover_switch_vblank``
+     - ``switch_vblank``
+     - the source switch of ``rand_switch``, to P010 at the vertical blank and
+       back at the late phase, with read timeouts off and MSHR quotas of 48 or
+       less. The read data of both source 0 streams is held from the SOF
+       before the blank until the commit, which must find both streams in a
+       frame
+
 Coverage
 --------
 
