@@ -991,6 +991,7 @@ module tb_eis;
   `include "tests_product.svh"
   `include "tests_isolation.svh"
   `include "tests_release.svh"
+  `include "tests_cover.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1059,6 +1060,7 @@ module tb_eis;
         if (!found) product_tests(test_name, found);
         if (!found) isolation_tests(test_name, found);
         if (!found) release_tests(test_name, found);
+        if (!found) cover_tests(test_name, found);
         if (!found) kv_report::error({"unknown test ", test_name});
       end
     endcase
