@@ -170,6 +170,26 @@ module kv_regs
   logic        [      IRQ_W-1:0] irq_enable_r;
   logic                          irq_r;
 
+  // registered events
+  logic                          done_event_r     [NUM_STREAMS];
+  logic                          dropped_event_r  [NUM_STREAMS];
+  logic                          skipped_event_r  [NUM_STREAMS];
+  err_e                          error_event_r    [NUM_STREAMS];
+  logic                          clamp_event_r    [NUM_STREAMS];
+  logic                          gap_event_r;
+  logic                          early_event_r;
+  logic                          late_event_r;
+
+  // counts as read
+  logic        [    COUNT_W-1:0] frames_done_view [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_drop_view [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] frames_skip_view [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] clamp_count_view [NUM_STREAMS];
+  err_e                          last_error_view  [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] gap_count_view;
+  logic        [    COUNT_W-1:0] early_count_view;
+  logic        [    COUNT_W-1:0] giveup_view;
+
   // APB PHASES
   // A write completes in the cycle after its setup phase. A read waits one more
   // cycle, so that its word is decoded from the registered address and leaves a
@@ -301,9 +321,9 @@ module kv_regs
       end
       GLB_IRQ_STATUS: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
       GLB_IRQ_ENABLE: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
-      GLB_GAP_COUNT: bank_word[RD_GLOBAL] = gap_count_r;
-      GLB_EARLY_COUNT: bank_word[RD_GLOBAL] = early_count_r;
-      GLB_GIVEUP_COUNT: bank_word[RD_GLOBAL] = giveup_count_r;
+      GLB_GAP_COUNT: bank_word[RD_GLOBAL] = gap_count_view;
+      GLB_EARLY_COUNT: bank_word[RD_GLOBAL] = early_count_view;
+      GLB_GIVEUP_COUNT: bank_word[RD_GLOBAL] = giveup_view;
       default: bank_word[RD_GLOBAL] = '0;
     endcase
 
@@ -320,12 +340,12 @@ module kv_regs
       case (sts_index)
         STS_STATUS: begin
           bank_word[RD_STATUS+n][1:0] = i_stream_state[n];
-          bank_word[RD_STATUS+n][STATUS_ERROR_LSB+:4] = last_error_r[n];
+          bank_word[RD_STATUS+n][STATUS_ERROR_LSB+:4] = last_error_view[n];
         end
-        STS_FRAMES_DONE: bank_word[RD_STATUS+n] = frames_done_r[n];
-        STS_FRAMES_DROPPED: bank_word[RD_STATUS+n] = frames_dropped_r[n];
-        STS_FRAMES_SKIPPED: bank_word[RD_STATUS+n] = frames_skipped_r[n];
-        STS_CLAMP_COUNT: bank_word[RD_STATUS+n] = clamp_count_r[n];
+        STS_FRAMES_DONE: bank_word[RD_STATUS+n] = frames_done_view[n];
+        STS_FRAMES_DROPPED: bank_word[RD_STATUS+n] = frames_drop_view[n];
+        STS_FRAMES_SKIPPED: bank_word[RD_STATUS+n] = frames_skip_view[n];
+        STS_CLAMP_COUNT: bank_word[RD_STATUS+n] = clamp_count_view[n];
         default: bank_word[RD_STATUS+n] = '0;
       endcase
     end
@@ -508,6 +528,35 @@ module kv_regs
   end
 
   // STATUS AND COUNTERS
+  // Counter events are registered on arrival, to keep the ports off the
+  // incrementers, and are counted a cycle later. A read adds the registered
+  // event to its count, so it returns what a count taken at once would hold.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_event_r   <= 1'b0;
+      early_event_r <= 1'b0;
+      late_event_r  <= 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        done_event_r[n]    <= 1'b0;
+        dropped_event_r[n] <= 1'b0;
+        skipped_event_r[n] <= 1'b0;
+        error_event_r[n]   <= ERR_NONE;
+        clamp_event_r[n]   <= 1'b0;
+      end
+    end else begin
+      gap_event_r   <= i_gap_event;
+      early_event_r <= i_query_early;
+      late_event_r  <= i_query_late;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        done_event_r[n]    <= i_stream_event[n].frame_done;
+        dropped_event_r[n] <= i_stream_event[n].frame_dropped;
+        skipped_event_r[n] <= i_stream_event[n].frame_skipped;
+        error_event_r[n]   <= i_stream_event[n].error;
+        clamp_event_r[n]   <= i_clamp_event[n];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gap_count_r    <= '0;
@@ -521,30 +570,44 @@ module kv_regs
         last_error_r[n]     <= ERR_NONE;
       end
     end else begin
-      if (i_gap_event) begin
+      if (gap_event_r) begin
         gap_count_r <= gap_count_r + 1'b1;
       end
-      if (i_query_early) begin
+      if (early_event_r) begin
         early_count_r <= early_count_r + 1'b1;
       end
-      if (i_query_late) begin
+      if (late_event_r) begin
         giveup_count_r <= giveup_count_r + 1'b1;
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (i_stream_event[n].frame_done) begin
+        if (done_event_r[n]) begin
           frames_done_r[n] <= frames_done_r[n] + 1'b1;
         end
-        if (i_stream_event[n].frame_dropped) begin
+        if (dropped_event_r[n]) begin
           frames_dropped_r[n] <= frames_dropped_r[n] + 1'b1;
-          last_error_r[n]     <= i_stream_event[n].error;
+          last_error_r[n]     <= error_event_r[n];
         end
-        if (i_stream_event[n].frame_skipped) begin
+        if (skipped_event_r[n]) begin
           frames_skipped_r[n] <= frames_skipped_r[n] + 1'b1;
         end
-        if (i_clamp_event[n]) begin
+        if (clamp_event_r[n]) begin
           clamp_count_r[n] <= clamp_count_r[n] + 1'b1;
         end
       end
+    end
+  end
+
+  // counts as read
+  always_comb begin
+    gap_count_view   = gap_event_r ? gap_count_r + 1'b1 : gap_count_r;
+    early_count_view = early_event_r ? early_count_r + 1'b1 : early_count_r;
+    giveup_view      = late_event_r ? giveup_count_r + 1'b1 : giveup_count_r;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      frames_done_view[n] = done_event_r[n] ? frames_done_r[n] + 1'b1 : frames_done_r[n];
+      frames_drop_view[n] = dropped_event_r[n] ? frames_dropped_r[n] + 1'b1 : frames_dropped_r[n];
+      frames_skip_view[n] = skipped_event_r[n] ? frames_skipped_r[n] + 1'b1 : frames_skipped_r[n];
+      clamp_count_view[n] = clamp_event_r[n] ? clamp_count_r[n] + 1'b1 : clamp_count_r[n];
+      last_error_view[n]  = dropped_event_r[n] ? error_event_r[n] : last_error_r[n];
     end
   end
 
