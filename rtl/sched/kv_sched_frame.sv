@@ -227,21 +227,32 @@ module kv_sched_frame
   assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
 
   // HANDOVER
+  // The reserve of the bank applied is registered, which keeps the bank ports
+  // off the reserve sums. The check takes three cycles and a commit restarts
+  // it, so in a handover cycle without a restart the register holds the
+  // current bank.
   logic [CACHE_WAYS-1:0] new_ways;
-  logic [MSHR_CNT_W-1:0] new_reserve;
+  logic [MSHR_CNT_W-1:0] new_reserve_r;
   logic                  ways_free;
   logic                  reserve_never;
   logic                  restart;
   logic                  confirm;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_reserve_r <= '0;
+    end else begin
+      new_reserve_r <= use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
+    end
+  end
+
   always_comb begin
     new_ways = use_pending_r ? i_pend_cfg.way_mask : i_active.way_mask;
-    new_reserve = use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
-    ways_free   = ((new_ways & i_others_ways) == '0)
-        && ((RES_SUM_W'(new_reserve) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
+    ways_free = ((new_ways & i_others_ways) == '0)
+        && ((RES_SUM_W'(new_reserve_r) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
     // The other streams will hold at least their claims once each has moved to
     // its next bank, so a reserve beyond what the claims leave can never be met.
-    reserve_never = (RES_SUM_W'(new_reserve) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
+    reserve_never = (RES_SUM_W'(new_reserve_r) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
 
     // A newer event, an overwrite, an abort or a commit sends the begin back to
     // the launch. In the confirm cycle the pending bank is clear after a
@@ -640,7 +651,7 @@ module kv_sched_frame
     if (!i_rst_n) begin
       held_reserve_r <= '0;
     end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
-      held_reserve_r <= new_reserve;
+      held_reserve_r <= new_reserve_r;
     end else if (releasing) begin
       held_reserve_r <= '0;
     end
