@@ -106,6 +106,16 @@ module kv_planner
   logic [SLOT_IDX_W-1:0] wb_seen_slot_r;
   logic ready_row_r[NUM_STREAMS][SLOTS];  // row under the cursor released, a cycle old
 
+  // A refused line's cursor reaches its slot a cycle after the answer, which
+  // keeps the response port off the cursor store. The slot waits after a
+  // refusal, so only the row check sees the cursor in between, and it takes
+  // the line from here.
+  logic refuse_r;
+  logic [STREAM_W-1:0] refuse_stream_r;
+  logic [SLOT_IDX_W-1:0] refuse_slot_r;
+  cursor_t refuse_cur_r;
+  logic refuse_ready;  // row of the refused line released
+
   // AGE ORDER
   function automatic logic [SLOT_IDX_W-1:0] age_of(input logic [SLOT_IDX_W-1:0] slot,
                                                    input logic [SLOT_IDX_W-1:0] oldest);
@@ -176,8 +186,12 @@ module kv_planner
                  || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
                  || (wb_seen_r && (wb_seen_stream_r == STREAM_W'(n)) && (wb_seen_slot_r == SLOT_IDX_W'(s)))
                  || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
-        ready_row[n][s] = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
-                                 cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
+        if (refuse_r && (refuse_stream_r == STREAM_W'(n)) && (refuse_slot_r == SLOT_IDX_W'(s))) begin
+          ready_row[n][s] = refuse_ready;
+        end else begin
+          ready_row[n][s] = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
+                                   cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
+        end
         walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
                       && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row_r[n][s]
                       && !i_stream_drop[n];
@@ -276,6 +290,8 @@ module kv_planner
   logic                     stall;
   logic                     credit_ok;
   logic                     step_ok;
+  logic                     step_go;
+  logic                     row_held;
   logic                     act_drop;
   logic                     act_refused;
   logic                     load_refused;
@@ -308,12 +324,16 @@ module kv_planner
                      && !fp_err_r[load_stream_r];
 
   // The row under the cursor is checked again in every step, so a walk pauses
-  // at its current line when the released count has fallen below it.
-  assign cur_ready = !rows_fell[act_stream_r] && (key_of(
+  // at its current line when the released count has fallen below it. The
+  // cursor advances without the fall check, because a paused walk ends and its
+  // cursor is written back from the line it stopped at.
+  assign row_held = key_of(
       act_cur_r.plane, act_cur_r.luma_row, act_cur_r.chroma_row
-  ) <= KEY_W'(rows_avail_r[act_stream_r]));
+  ) <= KEY_W'(rows_avail_r[act_stream_r]);
+  assign cur_ready = row_held && !rows_fell[act_stream_r];
   assign act_pause = act_valid_r && !act_drop && !act_refused && !cur_ready;
   assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused && cur_ready;
+  assign step_go = act_valid_r && !stall && credit_ok && row_held;
 
   always_comb begin
     switch_wanted = 1'b0;
@@ -360,22 +380,28 @@ module kv_planner
       end else if (load_valid_r) begin
         load_valid_r <= 1'b0;
         if (load_ok) begin
-          act_valid_r  <= 1'b1;
-          act_stream_r <= load_stream_r;
-          act_slot_r   <= load_slot_r;
-          act_fp_r     <= fp_rd_data;
-          act_cur_r    <= cursor_r[load_stream_r][load_slot_r];
-          walk_rr_r    <= load_stream_r + 1'b1;
+          act_valid_r <= 1'b1;
+          walk_rr_r   <= load_stream_r + 1'b1;
         end
       end
       if (act_drop || act_refused || act_pause) begin
         act_valid_r <= 1'b0;
-      end else if (step_ok) begin
-        act_cur_r <= next_cur;
-        if (stop) begin
-          act_valid_r <= 1'b0;
-        end
+      end else if (step_ok && stop) begin
+        act_valid_r <= 1'b0;
       end
+    end
+  end
+
+  // The walk's block is loaded with every read of the store, taken or not,
+  // because it is used only while act_valid_r is set.
+  always_ff @(posedge i_clk) begin
+    if (load_valid_r) begin
+      act_stream_r <= load_stream_r;
+      act_slot_r   <= load_slot_r;
+      act_fp_r     <= fp_rd_data;
+      act_cur_r    <= cursor_r[load_stream_r][load_slot_r];
+    end else if (step_go) begin
+      act_cur_r <= next_cur;
     end
   end
 
@@ -405,6 +431,26 @@ module kv_planner
   logic   trk_pop_valid;
 
   assign issue = step_ok && emit;
+
+  // A lookup sent is counted in its slot a cycle later, which keeps the row
+  // check off the counters. Its response comes three cycles later at the earliest.
+  logic                  sent_valid_r;
+  logic [  STREAM_W-1:0] sent_stream_r;
+  logic [SLOT_IDX_W-1:0] sent_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_valid_r <= 1'b0;
+    end else begin
+      sent_valid_r <= issue;
+    end
+    sent_stream_r <= act_stream_r;
+    sent_slot_r   <= act_slot_r;
+  end
+
+  logic sent_here;  // a lookup of the answered slot not yet counted
+
+  assign sent_here = sent_valid_r && (sent_stream_r == trk_head.stream) && (sent_slot_r == trk_head.slot);
 
   always_comb begin
     issue_trk.stream = act_stream_r;
@@ -512,9 +558,10 @@ module kv_planner
         logic engaged;
         engaged = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
                || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
-               || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
+               || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)))
+               || (sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s)));
         if (!done_found && slot_valid_r[n][s] && issued_r[n][s] && (inflight_r[n][s] == '0)
-            && !rewound_r[n][s] && !retry_r[n][s] && !engaged && !i_stream_drop[n]) begin
+            && !rewound_r[n][s] && !retry_r[n][s] && !engaged) begin
           done_found  = 1'b1;
           done_stream = STREAM_W'(n);
           done_slot   = SLOT_IDX_W'(s);
@@ -525,6 +572,8 @@ module kv_planner
 
   // The slot is freed when it is found, and its block is read a cycle later;
   // a block dispatched into the slot in that cycle is written only after the read.
+  // The search ignores drops, to keep the drop inputs off its chain, so a block
+  // found in the cycle of its stream's drop is discarded here.
   logic                  done_found_r;
   logic [  STREAM_W-1:0] done_stream_r;
   logic [SLOT_IDX_W-1:0] done_slot_r;
@@ -534,7 +583,7 @@ module kv_planner
       done_found_r      <= 1'b0;
       o_walk_done_valid <= 1'b0;
     end else begin
-      done_found_r      <= done_found;
+      done_found_r      <= done_found && !i_stream_drop[done_stream];
       o_walk_done_valid <= done_found_r && !i_stream_drop[done_stream_r];
     end
     done_stream_r <= done_stream;
@@ -583,7 +632,7 @@ module kv_planner
         for (int s = 0; s < SLOTS; s++) begin
           logic sent;
           logic answered;
-          sent = issue && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s));
+          sent = sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s));
           answered = rsp_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s));
           if (sent && !answered) begin
             inflight_r[n][s] <= inflight_r[n][s] + 1'b1;
@@ -610,8 +659,8 @@ module kv_planner
       if (rsp_refuse) begin
         issued_r[trk_head.stream][trk_head.slot] <= 1'b0;
         retry_r[trk_head.stream][trk_head.slot] <= 1'b1;
-        rewound_r[trk_head.stream][trk_head.slot] <= inflight_r[trk_head.stream][trk_head.slot]
-                                                     != TRK_CNT_W'(1);
+        rewound_r[trk_head.stream][trk_head.slot] <= (inflight_r[trk_head.stream][trk_head.slot]
+                                                      != TRK_CNT_W'(1)) || sent_here;
         if (i_pf_rsp.status == PF_RETRY_MSHR) begin
           hold_r[trk_head.stream] <= 1'b1;
         end
@@ -661,10 +710,25 @@ module kv_planner
     if (wb_valid_r) begin
       cursor_r[wb_stream_r][wb_slot_r] <= wb_cur_r;
     end
-    if (rsp_refuse) begin
-      cursor_r[trk_head.stream][trk_head.slot] <= trk_head.cursor;
+    if (refuse_r && slot_valid_r[refuse_stream_r][refuse_slot_r]) begin
+      cursor_r[refuse_stream_r][refuse_slot_r] <= refuse_cur_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refuse_r <= 1'b0;
+    end else begin
+      refuse_r <= rsp_refuse;
+    end
+    refuse_stream_r <= trk_head.stream;
+    refuse_slot_r   <= trk_head.slot;
+    refuse_cur_r    <= trk_head.cursor;
+  end
+
+  assign refuse_ready = key_of(
+      refuse_cur_r.plane, refuse_cur_r.luma_row, refuse_cur_r.chroma_row
+  ) <= KEY_W'(rows_avail_r[refuse_stream_r]);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
