@@ -57,6 +57,7 @@ rtl/sched/kv_sched_pkg.sv
 rtl/sched/kv_sched_source.sv
 rtl/sched/kv_sched_check.sv
 rtl/sched/kv_sched_blocks.sv
+rtl/sched/kv_sched_bank.sv
 rtl/sched/kv_sched_frame.sv
 rtl/sched/kv_sched_arb.sv
 rtl/sched/kv_sched.sv

@@ -109,13 +109,7 @@ module kv_sched_frame
   logic          [   SOURCE_W-1:0] launch_source_r;
   logic          [      GEN_W-1:0] launch_gen_r;
   logic          [            1:0] check_count_r;
-  logic                            blocked_r;
-  logic                            blocked_pending_r;
-  logic          [   SOURCE_W-1:0] blocked_source_r;
-  logic          [      GEN_W-1:0] blocked_gen_r;
-  logic          [ CACHE_WAYS-1:0] held_ways_r;
-  logic          [ MSHR_CNT_W-1:0] held_reserve_r;
-  logic          [ MSHR_CNT_W-1:0] claim_r;
+  logic                            blocked;
 
   // running frame
   frame_t                          frame_r;
@@ -170,7 +164,7 @@ module kv_sched_frame
   always_comb begin
     event_bank = i_pending ? i_pend_cfg : i_active;
     event_source = event_source_r;
-    event_fire   = event_enable_r && !blocked_r && !i_abort
+    event_fire   = event_enable_r && !blocked && !i_abort
         && ((event_trigger_r == TRIG_SOF) ? i_src_event[event_source] : i_trigger_event);
     take_writing = (event_trigger_r == TRIG_SOF) || (i_src_writing[event_source].valid
         && (i_src_event_rows[event_source] >= event_trig_rows_r));
@@ -191,7 +185,6 @@ module kv_sched_frame
   logic launch_use_pending;
   logic launch_discard;
   logic disable_apply;
-  logic activate_r;
   logic pending_same;
 
   always_comb begin
@@ -200,7 +193,7 @@ module kv_sched_frame
     active_usable = i_active.enable && (i_active.source == queue_source_r);
     quiet = !i_rd_busy && !i_mshr_busy;
     disable_apply = (state_r == FS_IDLE) && i_pending && !i_pend_cfg.enable && !i_abort
-        && !activate_r;
+        && !o_activate;
     launch = (state_r == FS_IDLE) && !disable_apply && queue_valid_r && quiet && !i_abort
         && !queue_overwritten && !event_take;
     launch_use_pending = pending_usable;
@@ -227,33 +220,12 @@ module kv_sched_frame
   assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
 
   // HANDOVER
-  // The reserve of the bank applied is registered, which keeps the bank ports
-  // off the reserve sums. The check takes three cycles and a commit restarts
-  // it, so in a handover cycle without a restart the register holds the
-  // current bank.
-  logic [CACHE_WAYS-1:0] new_ways;
-  logic [MSHR_CNT_W-1:0] new_reserve_r;
-  logic                  ways_free;
-  logic                  reserve_never;
-  logic                  restart;
-  logic                  confirm;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      new_reserve_r <= '0;
-    end else begin
-      new_reserve_r <= use_pending_r ? i_pend_cfg.mshr_reserve : i_active.mshr_reserve;
-    end
-  end
+  logic restart;
+  logic confirm;
+  logic begin_lost;
+  logic reserve_never;
 
   always_comb begin
-    new_ways = use_pending_r ? i_pend_cfg.way_mask : i_active.way_mask;
-    ways_free = ((new_ways & i_others_ways) == '0)
-        && ((RES_SUM_W'(new_reserve_r) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
-    // The other streams will hold at least their claims once each has moved to
-    // its next bank, so a reserve beyond what the claims leave can never be met.
-    reserve_never = (RES_SUM_W'(new_reserve_r) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
-
     // A newer event, an overwrite, an abort or a commit sends the begin back to
     // the launch. In the confirm cycle the pending bank is clear after a
     // successful activation, so only a change of its generation shows a commit
@@ -266,33 +238,9 @@ module kv_sched_frame
     end
 
     confirm = (state_r == FS_CONFIRM) && !restart;
+    begin_lost = (((state_r == FS_APPLY) || (state_r == FS_CONFIRM)) && restart)
+        || ((state_r == FS_SETTLE) && (event_take || queue_overwritten || i_abort));
   end
-
-  assign o_apply_request = (state_r == FS_HANDOVER) && ways_free && !reserve_never && !restart;
-
-  // ACTIVATION
-  // The pulse leaves from a register with the source and generation of the bank
-  // it names, which equal those checked. The register block copies its pending
-  // bank only if that bank still has them, so a commit that lands before the
-  // pulse leaves the active bank alone.
-  logic [SOURCE_W-1:0] activate_src_r;
-  logic [   GEN_W-1:0] activate_gen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      activate_r     <= 1'b0;
-      activate_src_r <= '0;
-      activate_gen_r <= '0;
-    end else begin
-      activate_r     <= disable_apply || ((state_r == FS_APPLY) && use_pending_r && !restart);
-      activate_src_r <= i_pend_cfg.source;
-      activate_gen_r <= i_pend_gen;
-    end
-  end
-
-  assign o_activate     = activate_r;
-  assign o_activate_src = activate_src_r;
-  assign o_activate_gen = activate_gen_r;
 
   // BLOCKS
   logic running;
@@ -602,75 +550,44 @@ module kv_sched_frame
     end
   end
 
-  // CONFIGURATION ERROR BLOCK
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blocked_r         <= 1'b0;
-      blocked_pending_r <= 1'b0;
-      blocked_source_r  <= '0;
-      blocked_gen_r     <= '0;
-    end else if (config_error) begin
-      blocked_r         <= 1'b1;
-      blocked_pending_r <= use_pending_r;
-      blocked_source_r  <= launch_source_r;
-      blocked_gen_r     <= launch_gen_r;
-    end else if (blocked_r && i_pending && (!blocked_pending_r
-        || (i_pend_cfg.source != blocked_source_r) || (i_pend_gen != blocked_gen_r))) begin
-      blocked_r <= 1'b0;
-    end
-  end
-
-  // HELD WAYS AND RESERVE
-  // Ways stay held between frames until a new bank gives them up. The reserve
-  // is held from the grant until the frame is written or its drain ends.
-  logic idle_like;
-  logic releasing;
-  logic [MSHR_CNT_W-1:0] active_reserve;
-
-  always_comb begin
-    idle_like = (state_r == FS_IDLE) || (state_r == FS_CHECK) || (state_r == FS_HANDOVER);
-    releasing = idle_like || done_now || drain_end
-        || (((state_r == FS_APPLY) || (state_r == FS_CONFIRM)) && restart)
-        || ((state_r == FS_SETTLE) && (event_take || queue_overwritten || i_abort));
-    active_reserve = i_active.enable ? i_active.mshr_reserve : '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_ways_r <= '0;
-    end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
-      held_ways_r <= new_ways;
-    end else if (idle_like && !i_active.enable) begin
-      held_ways_r <= '0;
-    end else if ((state_r == FS_HANDOVER) && !ways_free) begin
-      held_ways_r <= held_ways_r & new_ways;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_reserve_r <= '0;
-    end else if ((state_r == FS_HANDOVER) && i_apply_grant && !restart) begin
-      held_reserve_r <= new_reserve_r;
-    end else if (releasing) begin
-      held_reserve_r <= '0;
-    end
-  end
-
-  // The claim is the least reserve the stream will hold in its next frame: none
-  // while a configuration error blocks it, and otherwise the smaller of its
-  // active and pending banks.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      claim_r <= '0;
-    end else if (blocked_r || (i_pending && !i_pend_cfg.enable)) begin
-      claim_r <= '0;
-    end else if (i_pending && (i_pend_cfg.mshr_reserve < active_reserve)) begin
-      claim_r <= i_pend_cfg.mshr_reserve;
-    end else begin
-      claim_r <= active_reserve;
-    end
-  end
+  // BANK ADMISSION
+  kv_sched_bank #(
+      .STREAM(STREAM)
+  ) u_bank (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_state         (state_r),
+      .i_use_pending   (use_pending_r),
+      .i_launch_source (launch_source_r),
+      .i_launch_gen    (launch_gen_r),
+      .i_restart       (restart),
+      .i_begin_lost    (begin_lost),
+      .i_frame_end     (done_now || drain_end),
+      .i_config_error  (config_error),
+      .i_disable_apply (disable_apply),
+      .o_blocked       (blocked),
+      .o_reserve_never (reserve_never),
+      .i_active_enable (i_active.enable),
+      .i_active_ways   (i_active.way_mask),
+      .i_active_reserve(i_active.mshr_reserve),
+      .i_pending       (i_pending),
+      .i_pend_enable   (i_pend_cfg.enable),
+      .i_pend_source   (i_pend_cfg.source),
+      .i_pend_gen      (i_pend_gen),
+      .i_pend_ways     (i_pend_cfg.way_mask),
+      .i_pend_reserve  (i_pend_cfg.mshr_reserve),
+      .o_activate      (o_activate),
+      .o_activate_src  (o_activate_src),
+      .o_activate_gen  (o_activate_gen),
+      .i_others_ways   (i_others_ways),
+      .i_others_reserve(i_others_reserve),
+      .i_others_claim  (i_others_claim),
+      .o_apply_request (o_apply_request),
+      .i_apply_grant   (i_apply_grant),
+      .o_held_ways     (o_held_ways),
+      .o_held_reserve  (o_held_reserve),
+      .o_claim         (o_claim)
+  );
 
   // FRAME RECORD
   always_ff @(posedge i_clk) begin
@@ -731,23 +648,20 @@ module kv_sched_frame
     endcase
   end
 
-  assign o_event        = event_r;
-  assign o_frame        = frame_r;
-  assign o_frame_start  = frame_start_r;
-  assign o_invalidate   = frame_start_r;
-  assign o_drop         = drop_r;
-  assign o_drop_now     = drop_now;
-  assign o_rows_avail   = rows_avail_r;
-  assign o_held_ways    = held_ways_r;
-  assign o_held_reserve = held_reserve_r;
-  assign o_claim        = claim_r;
+  assign o_event       = event_r;
+  assign o_frame       = frame_r;
+  assign o_frame_start = frame_start_r;
+  assign o_invalidate  = frame_start_r;
+  assign o_drop        = drop_r;
+  assign o_drop_now    = drop_now;
+  assign o_rows_avail  = rows_avail_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_running_holds_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   running |-> (held_ways_r == i_active.way_mask)
-                   && (held_reserve_r == i_active.mshr_reserve))
+                   running |-> (o_held_ways == i_active.way_mask)
+                   && (o_held_reserve == i_active.mshr_reserve))
   else $error("stream %0d: running with ways or reserve it does not hold", STREAM);
 
   a_check_aligned :

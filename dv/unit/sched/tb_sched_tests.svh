@@ -532,8 +532,8 @@
         handover_waits = 0;
         repeat (30000) begin
           @(posedge clk);
-          if ((u_dut.g_stream[1].u_frame.state_r == 3'd2 && !u_dut.g_stream[1].u_frame.ways_free)
-              || (u_dut.g_stream[2].u_frame.state_r == 3'd2 && !u_dut.g_stream[2].u_frame.ways_free))
+          if ((u_dut.g_stream[1].u_frame.state_r == 3'd2 && !u_dut.g_stream[1].u_frame.u_bank.ways_free)
+              || (u_dut.g_stream[2].u_frame.state_r == 3'd2 && !u_dut.g_stream[2].u_frame.u_bank.ways_free))
             handover_waits++;
         end
       end
