@@ -296,7 +296,6 @@ module kv_planner
   logic                     act_refused;
   logic                     load_refused;
   logic                     load_ok;
-  logic                     cur_ready;
   logic                     act_pause;
   logic                     rsp_refuse;
   track_t                   trk_head;
@@ -324,16 +323,42 @@ module kv_planner
                      && !fp_err_r[load_stream_r];
 
   // The row under the cursor is checked again in every step, so a walk pauses
-  // at its current line when the released count has fallen below it. The
-  // cursor advances without the fall check, because a paused walk ends and its
-  // cursor is written back from the line it stopped at.
+  // at its current line when the released count has fallen below it. A step
+  // in a cycle in which the count falls sends nothing, and in the next cycle
+  // the walk ends with its cursor set back to where that step began. This
+  // keeps the same-cycle check of the count off the walk state.
+  logic                     stepped_r;  // the walk took a step in the cycle before
+  logic                     fell_r                                                 [NUM_STREAMS];
+  cursor_t                  step_cur_r;  // cursor before that step
+  logic                     rewind;
+  logic    [  STREAM_W-1:0] sent_stream_r;
+  logic    [SLOT_IDX_W-1:0] sent_slot_r;
+
+  assign rewind = stepped_r && fell_r[sent_stream_r];
   assign row_held = key_of(
       act_cur_r.plane, act_cur_r.luma_row, act_cur_r.chroma_row
   ) <= KEY_W'(rows_avail_r[act_stream_r]);
-  assign cur_ready = row_held && !rows_fell[act_stream_r];
-  assign act_pause = act_valid_r && !act_drop && !act_refused && !cur_ready;
-  assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused && cur_ready;
+  assign act_pause = act_valid_r && !act_drop && !act_refused && !row_held;
+  assign step_ok = act_valid_r && !stall && credit_ok && !act_drop && !act_refused && row_held
+                && !rewind;
   assign step_go = act_valid_r && !stall && credit_ok && row_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stepped_r <= 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        fell_r[n] <= 1'b0;
+      end
+    end else begin
+      stepped_r <= step_ok;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        fell_r[n] <= rows_fell[n];
+      end
+    end
+    step_cur_r    <= act_cur_r;
+    sent_stream_r <= act_stream_r;
+    sent_slot_r   <= act_slot_r;
+  end
 
   always_comb begin
     switch_wanted = 1'b0;
@@ -384,7 +409,7 @@ module kv_planner
           walk_rr_r   <= load_stream_r + 1'b1;
         end
       end
-      if (act_drop || act_refused || act_pause) begin
+      if (act_drop || act_refused || act_pause || rewind) begin
         act_valid_r <= 1'b0;
       end else if (step_ok && stop) begin
         act_valid_r <= 1'b0;
@@ -411,7 +436,7 @@ module kv_planner
       wb_valid_r <= 1'b0;
       wb_seen_r  <= 1'b0;
     end else begin
-      wb_valid_r <= (step_ok && stop) || act_pause;
+      wb_valid_r <= rewind || (step_ok && stop) || act_pause;
       wb_seen_r  <= wb_valid_r;
     end
     wb_seen_stream_r <= wb_stream_r;
@@ -419,10 +444,16 @@ module kv_planner
   end
 
   always_ff @(posedge i_clk) begin
-    wb_stream_r <= act_stream_r;
-    wb_slot_r   <= act_slot_r;
-    wb_cur_r    <= act_pause ? act_cur_r : next_cur;
-    wb_issued_r <= !act_pause && walk_end;
+    if (rewind) begin
+      wb_stream_r <= sent_stream_r;
+      wb_slot_r   <= sent_slot_r;
+      wb_cur_r    <= step_cur_r;
+    end else begin
+      wb_stream_r <= act_stream_r;
+      wb_slot_r   <= act_slot_r;
+      wb_cur_r    <= act_pause ? act_cur_r : next_cur;
+    end
+    wb_issued_r <= !rewind && !act_pause && walk_end;
   end
 
   // LOOKUP PIPELINE
@@ -430,13 +461,11 @@ module kv_planner
   track_t issue_trk;
   logic   trk_pop_valid;
 
-  assign issue = step_ok && emit;
+  assign issue = step_ok && emit && !rows_fell[act_stream_r];
 
   // A lookup sent is counted in its slot a cycle later, which keeps the row
   // check off the counters. Its response comes three cycles later at the earliest.
-  logic                  sent_valid_r;
-  logic [  STREAM_W-1:0] sent_stream_r;
-  logic [SLOT_IDX_W-1:0] sent_slot_r;
+  logic sent_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,8 +473,6 @@ module kv_planner
     end else begin
       sent_valid_r <= issue;
     end
-    sent_stream_r <= act_stream_r;
-    sent_slot_r   <= act_slot_r;
   end
 
   logic sent_here;  // a lookup of the answered slot not yet counted
