@@ -30,15 +30,20 @@ module kv_plan_lookup
 
   // Stage 1 names the line, stage 2 forms its offset in the plane and stage 3
   // holds the request on the port. A full port stalls all three.
-  // The buffer base is built over four cycles from the frame record, which
+  // The buffer base is built over five cycles from the frame record, which
   // stays constant while the frame's lookups run. The record is registered
-  // first so that no add hangs off the port, and no add follows another.
+  // first so that no add hangs off the port, no add follows another, and the
+  // base of the buffer is summed in two halves with the carry registered.
+  localparam int HALF_W = ADDR_W / 2;
+
   logic [   ADDR_W-1:0] frame_base_r  [NUM_STREAMS];
   logic [         31:0] frame_stride_r[NUM_STREAMS];
   logic [         31:0] frame_chroma_r[NUM_STREAMS];
   logic [  PITCH_W-1:0] frame_pitch_r [NUM_STREAMS];
   logic [BUF_IDX_W-1:0] frame_buf_r   [NUM_STREAMS];
   logic [   ADDR_W-1:0] buf_offset_r  [NUM_STREAMS];
+  logic [     HALF_W:0] base_low_r    [NUM_STREAMS];
+  logic [   HALF_W-1:0] base_high_r   [NUM_STREAMS];
   logic [   ADDR_W-1:0] base_r        [NUM_STREAMS];
   logic [   ADDR_W-1:0] plane_base_r  [NUM_STREAMS] [2];
 
@@ -53,7 +58,10 @@ module kv_plan_lookup
       stride = ADDR_W'(frame_stride_r[n]);
       buf_offset_r[n] <= (frame_buf_r[n][0] ? stride : '0)
                        + (frame_buf_r[n][1] ? (stride << 1) : '0);
-      base_r[n] <= frame_base_r[n] + buf_offset_r[n];
+      base_low_r[n] <= (HALF_W + 1)'(frame_base_r[n][HALF_W-1:0])
+                     + (HALF_W + 1)'(buf_offset_r[n][HALF_W-1:0]);
+      base_high_r[n] <= frame_base_r[n][ADDR_W-1:HALF_W] + buf_offset_r[n][ADDR_W-1:HALF_W];
+      base_r[n] <= {base_high_r[n] + HALF_W'(base_low_r[n][HALF_W]), base_low_r[n][HALF_W-1:0]};
       plane_base_r[n][0] <= base_r[n];
       plane_base_r[n][1] <= base_r[n] + ADDR_W'(frame_chroma_r[n]);
     end
