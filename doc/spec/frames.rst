@@ -127,16 +127,18 @@ that was checked. The register block copies its pending bank only if that bank
 still has this source and generation, so no bank reaches the active bank
 without passing the check, apart from a bank with ``enable`` clear.
 
-A commit of the stream that lands in the cycle of the pulse or earlier, that is
-two or more cycles before ``o_frame_start[n]``, restarts the begin. If it
-landed before the pulse, the pulse copies nothing. If it landed with the pulse,
-the pulse copies the checked bank and the new bank stays pending. Either way the
-restarted begin chooses its bank again by the table above. Its record usually
-predates the new generation, so the frame then runs with the active bank and
-the new bank waits for a record of its generation. A commit in the cycle before
-``o_frame_start[n]`` or later stays pending for the next frame. An illegal bank
-is therefore reported with ``ERR_CONFIG`` at the begin that takes it and never
-becomes active.
+A commit of the stream that lands before the pulse, that is three or more
+cycles before ``o_frame_start[n]``, restarts the begin, and the pulse copies
+nothing. The restarted begin chooses its bank again by the table above. Its
+record usually predates the new generation, so the frame then runs with the
+active bank and the new bank waits for a record of its generation. A commit in
+the cycle of the pulse or later, that is two or fewer cycles before
+``o_frame_start[n]``, stays pending for the next frame. The pulse still copies
+the checked bank, and the frame begins with it. The same two rules hold for a
+begin on the active bank, which has no pulse. A bank with ``enable`` clear that
+is committed two or fewer cycles before ``o_frame_start[n]`` is therefore
+applied after the frame that begins. An illegal bank is reported with
+``ERR_CONFIG`` at the begin that takes it and never becomes active.
 
 Ways and MSHR reserves
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -525,10 +527,16 @@ Requests that meet
    * - commit of ``n`` in the cycle before ``o_stream_activate[n]``
      - the pulse copies nothing, the begin restarts and chooses its bank again
    * - commit of ``n`` in the cycle of ``o_stream_activate[n]``
-     - the pulse copies the checked bank, the new bank stays pending and the
-       begin restarts
-   * - commit of ``n`` in the cycle before ``o_frame_start[n]`` or later
+     - the pulse copies the checked bank, the frame begins with it, and the new
+       bank stays pending
+   * - commit of ``n`` in the cycle of ``o_stream_activate[n]`` or later, that
+       is two or fewer cycles before ``o_frame_start[n]``, also for a begin
+       without a pulse
      - stays pending for the next frame
+   * - commit of ``n`` with ``enable`` clear two or fewer cycles before
+       ``o_frame_start[n]``
+     - the frame begins with the checked bank, and the bank with ``enable``
+       clear is applied after that frame
    * - commit that copies source ``s`` in the SOF cycle of ``s`` or the cycle
        after
      - the source takes it at that SOF

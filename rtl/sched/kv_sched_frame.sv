@@ -224,15 +224,27 @@ module kv_sched_frame
   logic confirm;
   logic begin_lost;
   logic reserve_never;
+  logic bank_moved_r;
+
+  // The confirm cycle takes the bank comparison from a register, which keeps
+  // the bank ports off the frame record. Sampled in the cycle of the pulse,
+  // where the pending flag is still set, it shows a commit that landed before
+  // the pulse for a begin on either bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_moved_r <= 1'b0;
+    end else begin
+      bank_moved_r <= !pending_same;
+    end
+  end
 
   always_comb begin
     // A newer event, an overwrite, an abort or a commit sends the begin back to
-    // the launch. In the confirm cycle the pending bank is clear after a
-    // successful activation, so only a change of its generation shows a commit
-    // that landed with or before the pulse.
+    // the launch. A commit in the cycle of the pulse or later stays pending for
+    // the next frame.
     restart = event_take || queue_overwritten || i_abort;
-    if ((state_r == FS_CONFIRM) && use_pending_r) begin
-      restart = restart || (i_pend_cfg.source != launch_source_r) || (i_pend_gen != launch_gen_r);
+    if (state_r == FS_CONFIRM) begin
+      restart = restart || bank_moved_r;
     end else begin
       restart = restart || !pending_same;
     end

@@ -697,6 +697,32 @@
     check(!activate[n], "commit before activation: the pulse came with the commit");
   endtask
 
+  // Commits in the apply cycle of the next begin (offset 0) or in the cycle after
+  // it (offset 1). Returns the cycles from the commit cycle to o_frame_start, and
+  // whether a frame began while the grant was awaited.
+  task automatic commit_from_apply(input int n, input int offset, output int cycles,
+                                   output bit started_before);
+    started_before = 1'b0;
+    do begin
+      @(posedge clk);
+      if (frame_start[n]) started_before = 1'b1;
+    end while (!u_dut.apply_grant[n]);
+    if (offset == 1) @(posedge clk);
+    commit_mask <= NS'(1) << n;
+    @(posedge clk);
+    commit_mask <= '0;
+    cycles = 0;
+    count_to_start(n, cycles);
+  endtask
+
+  // Counts the cycles after the cycle just ended until o_frame_start.
+  task automatic count_to_start(input int n, inout int cycles);
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!frame_start[n] && (cycles < 20000));
+  endtask
+
   bit illegal_seen;
 
   task automatic test_commit_activate();
@@ -783,6 +809,129 @@
     start_stream(0, cfg);
     wait_done(0, 1, 20000);
     check(act_cfg[0].out_h == 256 && !illegal_seen, "commit at activation: stream did not recover");
+
+    test_commit_begin_cycles(cfg);
+  endtask
+
+  // Exact begin cycles around the pulse, with banks that differ in ways and
+  // reserve, so that a frame begun on a bank it did not hand over trips the
+  // scheduler's held-ways assertion. A commit in the cycle of the pulse, two
+  // cycles before o_frame_start, leaves the begin alone; one in the apply cycle
+  // restarts it. The same holds for a begin on the active bank.
+  task automatic test_commit_begin_cycles(input stream_cfg_t base);
+    stream_cfg_t checked;
+    stream_cfg_t late;
+    int cycles;
+    int taken;
+    int skipped;
+    bit started;
+
+    // pending begin, commit with the pulse
+    wait_done(0, 1, 20000);
+    checked = base;
+    checked.out_h = 13'(320);
+    checked.way_mask = 8'h0c;
+    checked.mshr_reserve = 8'd24;
+    start_stream(0, checked);
+    wait_sof_edge(0);
+    late = checked;
+    late.out_h = 13'(384);
+    late.way_mask = 8'h30;
+    late.mshr_reserve = 8'd20;
+    shadow_stream[0] = late;
+    commit_in_activation(0);
+    cycles = 0;
+    count_to_start(0, cycles);
+    check(cycles == 2, $sformatf("begin cycles: commit with the pulse gave the frame start %0d cycles later, not 2", cycles));
+    check(act_cfg[0].out_h == 320 && act_cfg[0].way_mask == 8'h0c && pend[0] && pend_cfg[0].out_h == 384,
+          $sformatf("begin cycles: commit with the pulse, frame began with out_h %0d ways %0h", act_cfg[0].out_h, act_cfg[0].way_mask));
+    wait_done(0, 1, 20000);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 384 && act_cfg[0].way_mask == 8'h30 && !pend[0],
+          $sformatf("begin cycles: commit with the pulse, next frame ran with out_h %0d", act_cfg[0].out_h));
+
+    // pending begin, commit in the apply cycle: the pulse copies nothing and the
+    // begin restarts; the restarted begin runs on the active bank, because the
+    // record predates the commit
+    checked = base;
+    checked.out_h = 13'(288);
+    checked.way_mask = 8'hc0;
+    checked.mshr_reserve = 8'd12;
+    start_stream(0, checked);
+    wait_sof_edge(0);
+    late = base;
+    late.out_h = 13'(352);
+    late.mshr_reserve = 8'd28;
+    shadow_stream[0] = late;
+    commit_before_activation(0);
+
+    // that active-bank begin, commit in the cycle after its apply cycle: no restart
+    late.out_h = 13'(336);
+    shadow_stream[0] = late;
+    commit_from_apply(0, 1, cycles, started);
+    check(!started, "begin cycles: commit in the apply cycle of a pending begin did not restart it");
+    check(cycles == 2, $sformatf("begin cycles: commit after the apply cycle of an active-bank begin gave the frame start %0d cycles later, not 2", cycles));
+    check(act_cfg[0].out_h == 384 && act_cfg[0].way_mask == 8'h30 && pend[0] && pend_cfg[0].out_h == 336,
+          $sformatf("begin cycles: active-bank begin began with out_h %0d ways %0h", act_cfg[0].out_h, act_cfg[0].way_mask));
+    wait_done(0, 1, 20000);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 336 && act_cfg[0].way_mask == 8'h03 && !pend[0],
+          $sformatf("begin cycles: next frame ran with out_h %0d", act_cfg[0].out_h));
+
+    // the same again, with a commit in the apply cycle of the active-bank begin:
+    // it restarts too
+    start_stream(0, checked);
+    wait_sof_edge(0);
+    late.out_h = 13'(352);
+    shadow_stream[0] = late;
+    commit_before_activation(0);
+    late.out_h = 13'(368);
+    late.way_mask = 8'h0c;
+    shadow_stream[0] = late;
+    commit_from_apply(0, 0, cycles, started);
+    check(!started, "begin cycles: commit in the apply cycle of a pending begin did not restart it");
+    check(cycles > 3, $sformatf("begin cycles: commit in the apply cycle of an active-bank begin gave the frame start %0d cycles later", cycles));
+    check(act_cfg[0].out_h == 336 && act_cfg[0].way_mask == 8'h03 && pend[0] && pend_cfg[0].out_h == 368,
+          $sformatf("begin cycles: restarted active-bank begin began with out_h %0d ways %0h", act_cfg[0].out_h, act_cfg[0].way_mask));
+    wait_done(0, 1, 20000);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].out_h == 368 && act_cfg[0].way_mask == 8'h0c && !pend[0],
+          $sformatf("begin cycles: next frame ran with out_h %0d", act_cfg[0].out_h));
+
+    // a bank with enable clear committed with the pulse is applied after the frame
+    checked = base;
+    checked.way_mask = 8'h30;
+    start_stream(0, checked);
+    wait_sof_edge(0);
+    late = checked;
+    late.enable = 1'b0;
+    shadow_stream[0] = late;
+    commit_in_activation(0);
+    cycles = 0;
+    count_to_start(0, cycles);
+    check(cycles == 2 && act_cfg[0].enable && act_cfg[0].way_mask == 8'h30 && pend[0] && !pend_cfg[0].enable,
+          $sformatf("begin cycles: disabling commit with the pulse, frame start after %0d cycles", cycles));
+    wait_done(0, 1, 20000);
+    taken = ev_taken[0];
+    wait_cycles(1500);
+    check(!act_cfg[0].enable && !pend[0] && ev_taken[0] == taken && stream_state[0] == STATE_IDLE,
+          "begin cycles: disabling commit with the pulse was not applied after the frame");
+
+    // a bank with enable clear committed in the apply cycle: the event is skipped
+    start_stream(0, checked);
+    wait_sof_edge(0);
+    shadow_stream[0] = late;
+    taken = ev_taken[0];
+    skipped = ev_skipped[0];
+    commit_before_activation(0);
+    wait_cycles(1500);
+    check(!act_cfg[0].enable && !pend[0] && ev_taken[0] == taken && ev_skipped[0] == skipped + 1,
+          $sformatf("begin cycles: disabling commit in the apply cycle, %0d frames taken, %0d skipped",
+                    ev_taken[0] - taken, ev_skipped[0] - skipped));
+
+    start_stream(0, base);
+    wait_done(0, 1, 20000);
+    check(act_cfg[0].enable && act_cfg[0].out_h == base.out_h, "begin cycles: stream did not recover");
   endtask
 
   // WAITING EVENT OVERWRITTEN
