@@ -249,11 +249,11 @@ module kv_sched_blocks
       written_in_seq_r <= '0;
     end else begin
       read_done_r      <= i_read_done;
-      read_seq_r       <= i_read_done_seq;
+      read_seq_r       <= i_read_done ? i_read_done_seq : read_seq_r;
       written_r        <= i_blk_written;
-      written_in_seq_r <= i_blk_written_seq;
+      written_in_seq_r <= i_blk_written ? i_blk_written_seq : written_in_seq_r;
       walk_done_r      <= i_walk_done;
-      walk_seq_r       <= i_walk_done_seq;
+      walk_seq_r       <= i_walk_done ? i_walk_done_seq : walk_seq_r;
       fill_busy_r      <= i_fill_busy;
     end
   end

@@ -123,9 +123,20 @@ module kv_sched_check
     end
   end
 
+  // The rule flags are reset and the result is formed only for a bank being
+  // checked, so no unknown value of an idle pipeline reaches the result.
   always_ff @(posedge i_clk) begin
-    fields_ok_2_r <= sizes_ok && scale_ok && ways_ok && mshr_ok && windows_ok && dst_ok && class_ok;
-    low_ok_2_r <= !low_x[SUM_W-1] && !low_y[SUM_W-1];
+    if (!i_rst_n) begin
+      fields_ok_2_r <= 1'b0;
+      low_ok_2_r    <= 1'b0;
+    end else begin
+      fields_ok_2_r <= valid_1_r && sizes_ok && scale_ok && ways_ok && mshr_ok && windows_ok
+          && dst_ok && class_ok;
+      low_ok_2_r <= valid_1_r && !low_x[SUM_W-1] && !low_y[SUM_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     span_x_lo_2_r <= PART_W'(bank_1_r.scale_x[HALF_W-1:0]) * PART_W'(bank_1_r.out_w);
     span_x_hi_2_r <= PART_W'(bank_1_r.scale_x[SCALE_W-1:HALF_W]) * PART_W'(bank_1_r.out_w);
     span_y_lo_2_r <= PART_W'(bank_1_r.scale_y[HALF_W-1:0]) * PART_W'(bank_1_r.out_h);
@@ -151,7 +162,8 @@ module kv_sched_check
       ok_3_r    <= 1'b0;
     end else begin
       valid_3_r <= valid_2_r;
-      ok_3_r <= fields_ok_2_r && low_ok_2_r && (high_x <= limit_x_2_r) && (high_y <= limit_y_2_r);
+      ok_3_r <= valid_2_r && fields_ok_2_r && low_ok_2_r && (high_x <= limit_x_2_r)
+          && (high_y <= limit_y_2_r);
     end
   end
 

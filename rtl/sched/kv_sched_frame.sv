@@ -549,16 +549,26 @@ module kv_sched_frame
   end
 
   always_ff @(posedge i_clk) begin
-    if (event_take) begin
-      queue_rec_r    <= event_rec;
-      queue_source_r <= event_source;
-    end
-    if (launch) begin
-      use_pending_r    <= launch_use_pending;
-      fallback_r       <= i_pending && !pending_usable;
-      launch_pending_r <= i_pending;
-      launch_source_r  <= i_pend_cfg.source;
-      launch_gen_r     <= i_pend_gen;
+    if (!i_rst_n) begin
+      queue_rec_r      <= '0;
+      queue_source_r   <= '0;
+      use_pending_r    <= 1'b0;
+      fallback_r       <= 1'b0;
+      launch_pending_r <= 1'b0;
+      launch_source_r  <= '0;
+      launch_gen_r     <= '0;
+    end else begin
+      if (event_take) begin
+        queue_rec_r    <= event_rec;
+        queue_source_r <= event_source;
+      end
+      if (launch) begin
+        use_pending_r    <= launch_use_pending;
+        fallback_r       <= i_pending && !pending_usable;
+        launch_pending_r <= i_pending;
+        launch_source_r  <= i_pend_cfg.source;
+        launch_gen_r     <= i_pend_gen;
+      end
     end
   end
 
