@@ -113,12 +113,28 @@ module kv_plan_lookup
     end
   end
 
+  // A stage takes data only with a lookup, so no unknown value reaches the
+  // port, and the port side is reset.
   always_ff @(posedge i_clk) begin
-    if (!stall) begin
+    if (!i_rst_n) begin
+      e1_oldest_r <= 1'b0;
+      e2_oldest_r <= 1'b0;
+    end else begin
+      if (!stall && i_issue) begin
+        e1_oldest_r <= i_oldest;
+      end
+      if (!stall && e1_valid_r) begin
+        e2_oldest_r <= e1_oldest_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!stall && i_issue) begin
       e1_trk_r <= i_trk;
-      e1_oldest_r <= i_oldest;
+    end
+    if (!stall && e1_valid_r) begin
       e2_trk_r <= e1_trk_r;
-      e2_oldest_r <= e1_oldest_r;
       e2_base_r <= plane_base_r[e1_trk_r.stream][e1_trk_r.cursor.plane];
       e2_offset_r <= ADDR_W'(row_offset(
           track_row(
@@ -126,9 +142,20 @@ module kv_plan_lookup
           ),
           frame_pitch_r[e1_trk_r.stream][PITCH_W-1:6]
       )) + (ADDR_W'(e1_trk_r.cursor.col) << 6);
-      e3_trk_r <= e2_trk_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e3_trk_r    <= '0;
+      e3_oldest_r <= 1'b0;
+      e3_addr_r   <= '0;
+      e3_source_r <= '0;
+      e3_buffer_r <= '0;
+    end else if (!stall && e2_valid_r) begin
+      e3_trk_r    <= e2_trk_r;
       e3_oldest_r <= e2_oldest_r;
-      e3_addr_r <= e2_base_r + e2_offset_r;
+      e3_addr_r   <= e2_base_r + e2_offset_r;
       e3_source_r <= i_stream_cfg[e2_trk_r.stream].source;
       e3_buffer_r <= i_frame[e2_trk_r.stream].src_buf;
     end

@@ -210,7 +210,7 @@ module kv_planner
         if (!i_rst_n) begin
           ready_row_r[n][s] <= 1'b0;
         end else begin
-          ready_row_r[n][s] <= ready_row[n][s];
+          ready_row_r[n][s] <= fp_ready_r[n][s] && ready_row[n][s];
         end
       end
     end
@@ -250,12 +250,14 @@ module kv_planner
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sel_valid_r <= 1'b0;
+      sel_valid_r  <= 1'b0;
+      sel_stream_r <= '0;
+      sel_slot_r   <= '0;
     end else begin
-      sel_valid_r <= sel_found;
+      sel_valid_r  <= sel_found;
+      sel_stream_r <= sel_stream;
+      sel_slot_r   <= sel_slot;
     end
-    sel_stream_r <= sel_stream;
-    sel_slot_r   <= sel_slot;
   end
 
   // OLDEST BLOCK AND ROW WAIT
@@ -345,19 +347,21 @@ module kv_planner
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stepped_r <= 1'b0;
+      stepped_r     <= 1'b0;
+      sent_stream_r <= '0;
+      sent_slot_r   <= '0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         fell_r[n] <= 1'b0;
       end
     end else begin
-      stepped_r <= step_ok;
+      stepped_r     <= step_ok;
+      sent_stream_r <= act_stream_r;
+      sent_slot_r   <= act_slot_r;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         fell_r[n] <= rows_fell[n];
       end
     end
-    step_cur_r    <= act_cur_r;
-    sent_stream_r <= act_stream_r;
-    sent_slot_r   <= act_slot_r;
+    step_cur_r <= act_cur_r;
   end
 
   always_comb begin
@@ -394,9 +398,11 @@ module kv_planner
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_valid_r  <= 1'b0;
-      load_valid_r <= 1'b0;
-      walk_rr_r    <= '0;
+      act_valid_r   <= 1'b0;
+      load_valid_r  <= 1'b0;
+      load_stream_r <= '0;
+      load_slot_r   <= '0;
+      walk_rr_r     <= '0;
     end else begin
       if (fp_rd_en) begin
         load_valid_r  <= 1'b1;
@@ -420,11 +426,19 @@ module kv_planner
   // The walk's block is loaded with every read of the store, taken or not,
   // because it is used only while act_valid_r is set.
   always_ff @(posedge i_clk) begin
-    if (load_valid_r) begin
+    if (!i_rst_n) begin
+      act_stream_r <= '0;
+      act_slot_r   <= '0;
+    end else if (load_valid_r) begin
       act_stream_r <= load_stream_r;
       act_slot_r   <= load_slot_r;
-      act_fp_r     <= fp_rd_data;
-      act_cur_r    <= cursor_r[load_stream_r][load_slot_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_valid_r) begin
+      act_fp_r  <= fp_rd_data;
+      act_cur_r <= cursor_r[load_stream_r][load_slot_r];
     end else if (step_go) begin
       act_cur_r <= next_cur;
     end
@@ -433,25 +447,27 @@ module kv_planner
   // WALK WRITE-BACK
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wb_valid_r <= 1'b0;
-      wb_seen_r  <= 1'b0;
+      wb_valid_r       <= 1'b0;
+      wb_seen_r        <= 1'b0;
+      wb_stream_r      <= '0;
+      wb_slot_r        <= '0;
+      wb_seen_stream_r <= '0;
+      wb_seen_slot_r   <= '0;
     end else begin
-      wb_valid_r <= rewind || (step_ok && stop) || act_pause;
-      wb_seen_r  <= wb_valid_r;
+      wb_valid_r       <= rewind || (step_ok && stop) || act_pause;
+      wb_seen_r        <= wb_valid_r;
+      wb_stream_r      <= rewind ? sent_stream_r : act_stream_r;
+      wb_slot_r        <= rewind ? sent_slot_r : act_slot_r;
+      wb_seen_stream_r <= wb_stream_r;
+      wb_seen_slot_r   <= wb_slot_r;
     end
-    wb_seen_stream_r <= wb_stream_r;
-    wb_seen_slot_r   <= wb_slot_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (rewind) begin
-      wb_stream_r <= sent_stream_r;
-      wb_slot_r   <= sent_slot_r;
-      wb_cur_r    <= step_cur_r;
+      wb_cur_r <= step_cur_r;
     end else begin
-      wb_stream_r <= act_stream_r;
-      wb_slot_r   <= act_slot_r;
-      wb_cur_r    <= act_pause ? act_cur_r : next_cur;
+      wb_cur_r <= act_pause ? act_cur_r : next_cur;
     end
     wb_issued_r <= !rewind && !act_pause && walk_end;
   end
@@ -539,7 +555,11 @@ module kv_planner
   end
 
   always_ff @(posedge i_clk) begin
-    o_fp_err_stream <= trk_head.stream;
+    if (!i_rst_n) begin
+      o_fp_err_stream <= '0;
+    end else if (rsp_footprint) begin
+      o_fp_err_stream <= trk_head.stream;
+    end
   end
 
   // RETRY WAKE
@@ -608,14 +628,19 @@ module kv_planner
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_found_r      <= 1'b0;
+      done_stream_r     <= '0;
+      done_slot_r       <= '0;
       o_walk_done_valid <= 1'b0;
+      o_walk_done       <= '0;
     end else begin
       done_found_r      <= done_found && !i_stream_drop[done_stream];
+      done_stream_r     <= done_stream;
+      done_slot_r       <= done_slot;
       o_walk_done_valid <= done_found_r && !i_stream_drop[done_stream_r];
+      if (done_found_r) begin
+        o_walk_done <= slot_blk_r[done_stream_r][done_slot_r];
+      end
     end
-    done_stream_r <= done_stream;
-    done_slot_r   <= done_slot;
-    o_walk_done   <= slot_blk_r[done_stream_r][done_slot_r];
   end
 
   // SLOT UPDATES
@@ -744,13 +769,19 @@ module kv_planner
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refuse_r <= 1'b0;
+      refuse_r        <= 1'b0;
+      refuse_stream_r <= '0;
+      refuse_slot_r   <= '0;
     end else begin
       refuse_r <= rsp_refuse;
+      if (rsp_refuse) begin
+        refuse_stream_r <= trk_head.stream;
+        refuse_slot_r   <= trk_head.slot;
+      end
     end
-    refuse_stream_r <= trk_head.stream;
-    refuse_slot_r   <= trk_head.slot;
-    refuse_cur_r    <= trk_head.cursor;
+    if (rsp_refuse) begin
+      refuse_cur_r <= trk_head.cursor;
+    end
   end
 
   assign refuse_ready = key_of(
