@@ -41,6 +41,7 @@ rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache.sv
+rtl/cache/kv_axi_rd_guard.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv

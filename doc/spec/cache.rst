@@ -452,6 +452,11 @@ with a waiting request, a PREVIEW stream before any BULK stream, and rotates
 among streams of the same class. The address enters a four-entry issue queue
 that drives the AR channel, so one read can issue per cycle.
 
+In the RTL, ``kv_axi_rd`` holds the queues, the issue arbitration, the
+per-stream lists and the read data path, and ``kv_axi_rd_guard`` holds the
+checks of each stream: the overwritten-frame flag, the firewall, the timeout
+and the error reports.
+
 Every stream's reads are kept, in issue order, in a list of MSHR indices, and
 the read data of ID ``n`` belongs to the oldest read of the list of stream
 ``n``. Read data of different IDs may arrive in any order and may interleave

@@ -12,8 +12,8 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
-cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
 prep -top axi_rd_check
 memory_map
 opt -fast
@@ -23,5 +23,6 @@ opt -fast
 ../../rtl/cache/kv_cache_pkg.sv
 ../../rtl/common/kv_fifo.sv
 ../../rtl/common/kv_ram_1r1w.sv
+../../rtl/cache/kv_axi_rd_guard.sv
 ../../rtl/cache/kv_axi_rd.sv
 axi_rd_check.sv

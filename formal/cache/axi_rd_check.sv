@@ -223,7 +223,7 @@ module axi_rd_check
       cover (fill_valid && i_fill_ready && fill.error);
       cover ((busy_r == '1) && (ar_count_r[0] != '0) && (ar_count_r[1] != '0));
       cover (u_axi_rd.local_pop);
-      cover (ar_take && u_axi_rd.stale_r[arid]);
+      cover (ar_take && u_axi_rd.stale[arid]);
     end
   end
 
@@ -360,7 +360,7 @@ module axi_rd_check
           assert (beat_r[n] == (u_axi_rd.beat_r[n] ^ (u_axi_rd.rb_valid_r &&
                                                      (u_axi_rd.rb_id_r == AXI_ID_W'(n)))));
           assert (!beat_r[n] || (ar_count_r[n] != '0));
-          if (!u_axi_rd.stale_r[n]) begin
+          if (!u_axi_rd.stale[n]) begin
             assert (front[n] + queued_ar[n] +
                     LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n))) ==
                     LIST_W'(u_axi_rd.outst_r[n]));
@@ -386,7 +386,7 @@ module axi_rd_check
           assert (u_axi_rd.ar_rdata[7:0] == line_r[u_axi_rd.ar_load_idx_r]);
           assert (u_axi_rd.ar_rdata[ADDR_W-7:8] == '0);
           assert (later_stream[u_axi_rd.ar_load_idx_r] == STREAM_W'(u_axi_rd.ar_load_id_r));
-          if (!u_axi_rd.stale_r[u_axi_rd.ar_load_id_r]) begin
+          if (!u_axi_rd.stale[u_axi_rd.ar_load_id_r]) begin
             assert (u_axi_rd.ar_load_idx_r ==
                     element(int'(u_axi_rd.ar_load_id_r),
                             int'(u_axi_rd.outst_r[u_axi_rd.ar_load_id_r]) - 1));
@@ -411,7 +411,7 @@ module axi_rd_check
                 k
             ) [AR_IDX_LSB+:IDX_W]]));
             assert (later_stream[ar_entry(k) [AR_IDX_LSB+:IDX_W]] == STREAM_W'(id));
-            if (!u_axi_rd.stale_r[id] || ((k == 0) && u_axi_rd.ar_shown_r)) begin
+            if (!u_axi_rd.stale[id] || ((k == 0) && u_axi_rd.ar_shown_r)) begin
               assert (ar_entry(k) [AR_IDX_LSB+:IDX_W] == element(int'(id), int'(front[id]) + rank));
             end
           end

@@ -1,4 +1,4 @@
-// AXI read master: line reads per MSHR, per-stream ID lists, firewall, timeout, overrun discard.
+// AXI read master: line reads per MSHR, per-stream ID lists and discard of overwritten frames.
 module kv_axi_rd
   import kv_pkg::*;
   import kv_cache_pkg::*;
@@ -14,10 +14,7 @@ module kv_axi_rd
     // producers and frames
     input logic   [NUM_SOURCES-1:0]                i_sof,
     input logic   [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
-    // Only the source buffer of a frame record names the reads of a stream.
-    // verilator lint_off UNUSEDSIGNAL
     input frame_t                                  i_frame      [NUM_STREAMS],
-    // verilator lint_on UNUSEDSIGNAL
     input logic                                    i_frame_start[NUM_STREAMS],
 
     // cache side
@@ -58,7 +55,6 @@ module kv_axi_rd
 );
 
   localparam int LADDR_W = ADDR_W - 6;  // line address
-  localparam int STAMP_BITS = 24;
   localparam int AR_DEPTH = 4;
   localparam int AR_CNT_W = $clog2(AR_DEPTH + 1);
   localparam int LERR_DEPTH = 4;
@@ -85,9 +81,6 @@ module kv_axi_rd
 
   // STREAM SETTINGS
   logic                                   preview_r       [NUM_STREAMS];
-  logic        [              ADDR_W-1:0] win_lo_r        [NUM_STREAMS];
-  logic        [              ADDR_W-1:0] win_hi_r        [NUM_STREAMS];
-  logic        [                    23:0] timeout_r       [NUM_STREAMS];
 
   // REQUEST INTAKE
   logic                                   rrq_take;
@@ -140,8 +133,7 @@ module kv_axi_rd
   logic                                   ar_shown_r;
 
   // OVERWRITTEN FRAMES
-  logic                                   stale_r         [NUM_STREAMS];
-  logic                                   stale_hit       [NUM_STREAMS];
+  logic                                   stale           [NUM_STREAMS];
   logic                                   grant_discard;
   logic                                   head_discard;
   logic        [                 NUM-1:0] discard_r;
@@ -163,19 +155,7 @@ module kv_axi_rd
   logic                                   fill_pop_valid;
   fill_entry_t                            fill_head;
   logic                                   fill_pop;
-
-  // TIMEOUT
-  logic        [          STAMP_BITS-1:0] now_r;
-  logic        [          STAMP_BITS-1:0] head_stamp_r    [NUM_STREAMS];
-  logic                                   reload_r;
-  logic        [            STREAM_W-1:0] reload_stream_r;
-  logic        [          STAMP_BITS-1:0] stamp_rdata;
-  logic                                   stamp_rd;
-  logic        [               IDX_W-1:0] stamp_rd_idx;
-  logic                                   timeout_armed_r [NUM_STREAMS];
-  logic                                   timeout_hit     [NUM_STREAMS];
-  logic                                   resp_err        [NUM_STREAMS];
-  logic                                   fw_err          [NUM_STREAMS];
+  logic                                   line_error;
 
   // STREAM SETTINGS
   // Settings reach the master through a register, one cycle after a change.
@@ -183,71 +163,10 @@ module kv_axi_rd
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         preview_r[n] <= 1'b0;
-        win_lo_r[n]  <= '0;
-        win_hi_r[n]  <= '0;
-        timeout_r[n] <= '0;
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         preview_r[n] <= i_stream_cfg[n].cls == CLASS_PREVIEW;
-        win_lo_r[n]  <= i_stream_cfg[n].rd_win_lo;
-        win_hi_r[n]  <= i_stream_cfg[n].rd_win_hi;
-        timeout_r[n] <= i_stream_cfg[n].rd_timeout;
-      end
-    end
-  end
-
-  // OVERWRITTEN FRAMES
-  // Once the producer starts writing the buffer of a stream's frame, every read
-  // of that stream still waiting here belongs to the overwritten frame. Such
-  // reads are never shown on AR. They complete locally as errors, in list
-  // order, until the stream begins its next frame, which it can only do once
-  // all of them have completed. The scheduler discards a waiting event whose
-  // buffer is overwritten up to three cycles before its frame start, so the
-  // SOFs of the last two cycles are also held against a new record.
-  logic [NUM_SOURCES-1:0]                sof_d1_r;
-  logic [NUM_SOURCES-1:0]                sof_d2_r;
-  logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf_d1_r;
-  logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf_d2_r;
-  logic                                  stale_late   [NUM_STREAMS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sof_d1_r <= '0;
-      sof_d2_r <= '0;
-    end else begin
-      sof_d1_r <= i_sof;
-      sof_d2_r <= sof_d1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sof_buf_d1_r <= i_sof_buf;
-    sof_buf_d2_r <= sof_buf_d1_r;
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      logic [SOURCE_W-1:0] source;
-      source = i_stream_cfg[n].source;
-      stale_hit[n] = i_sof[source] && (i_sof_buf[source] == i_frame[n].src_buf);
-      stale_late[n] = (sof_d1_r[source] && (sof_buf_d1_r[source] == i_frame[n].src_buf))
-          || (sof_d2_r[source] && (sof_buf_d2_r[source] == i_frame[n].src_buf));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        stale_r[n] <= 1'b0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (i_frame_start[n]) begin
-          stale_r[n] <= stale_hit[n] || stale_late[n];
-        end else begin
-          stale_r[n] <= stale_r[n] || stale_hit[n];
-        end
       end
     end
   end
@@ -276,9 +195,6 @@ module kv_axi_rd
   assign accept = rq_valid_r;
   assign acc_stream = rq_r.stream;
   assign acc_idx = IDX_W'(rq_r.mshr);
-  assign acc_in_window = (rq_r.addr >= win_lo_r[acc_stream]) &&
-                         (({1'b0, rq_r.addr} + (ADDR_W + 1)'(LINE_BYTES)) <=
-                          {1'b0, win_hi_r[acc_stream]});
   assign acc_list = accept && acc_in_window;
   assign acc_local = accept && !acc_in_window;
 
@@ -343,7 +259,7 @@ module kv_axi_rd
   end
 
   // A read of a stale stream is granted as usual but goes no further.
-  assign grant_discard = grant && stale_r[grant_stream];
+  assign grant_discard = grant && stale[grant_stream];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -389,7 +305,7 @@ module kv_axi_rd
 
   // A head already shown stays on AR until it is taken, as AXI requires. A head
   // of a stale stream that was never shown leaves the queue without a bus read.
-  assign head_discard  = ar_ready_en_r && ar_pop_valid && stale_r[ar_head.id] && !ar_shown_r;
+  assign head_discard  = ar_ready_en_r && ar_pop_valid && stale[ar_head.id] && !ar_shown_r;
   assign o_axi_arvalid = ar_ready_en_r && ar_pop_valid && !head_discard;
   assign ar_pop        = (o_axi_arvalid && i_axi_arready) || head_discard;
 
@@ -435,10 +351,11 @@ module kv_axi_rd
     end
   end
 
-  assign r_take   = rb_valid_r;
+  assign r_take = rb_valid_r;
   assign r_stream = STREAM_W'(rb_id_r);
-  assign r_error  = rb_error_r;
-  assign r_done   = r_take && beat_r[r_stream];
+  assign r_error = rb_error_r;
+  assign r_done = r_take && beat_r[r_stream];
+  assign line_error = r_error || half_err_r[r_stream];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -494,7 +411,7 @@ module kv_axi_rd
     fill_push_data.stream = r_stream;
     fill_push_data.idx    = head_r[r_stream];
     fill_push_data.data   = {rb_data_r, half_r[r_stream]};
-    fill_push_data.error  = r_error || half_err_r[r_stream];
+    fill_push_data.error  = line_error;
     fill_push             = r_done;
     lerr_pop              = 1'b0;
     local_pop             = 1'b0;
@@ -610,93 +527,34 @@ module kv_axi_rd
     end
   end
 
-  // TIMEOUT
-  // The stamp of a read is written when it is granted. When the head of a
-  // list completes, the stamp of the next outstanding read is read back and
-  // used directly in the following cycle.
-  kv_ram_1r1w #(
-      .WIDTH(STAMP_BITS),
-      .DEPTH(NUM)
-  ) u_stamp_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (grant),
-      .i_wr_addr(grant_idx),
-      .i_wr_data(now_r),
-      .i_rd_en  (stamp_rd),
-      .i_rd_addr(stamp_rd_idx),
-      .o_rd_data(stamp_rdata)
+  // STREAM CHECKS
+  kv_axi_rd_guard #(
+      .NUM(NUM)
+  ) u_guard (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stream_cfg   (i_stream_cfg),
+      .i_sof          (i_sof),
+      .i_sof_buf      (i_sof_buf),
+      .i_frame        (i_frame),
+      .i_frame_start  (i_frame_start),
+      .o_stale        (stale),
+      .i_accept       (accept),
+      .i_acc_stream   (acc_stream),
+      .i_acc_addr     (rq_r.addr),
+      .o_acc_in_window(acc_in_window),
+      .i_grant        (grant),
+      .i_grant_stream (grant_stream),
+      .i_grant_idx    (grant_idx),
+      .i_done         (r_done),
+      .i_done_stream  (r_stream),
+      .i_done_error   (line_error),
+      .i_done_next_idx(next_r[head_r[r_stream]]),
+      .i_queued       (queued_r),
+      .i_outst        (outst_r),
+      .o_rd_err_valid (o_rd_err_valid),
+      .o_rd_err_code  (o_rd_err_code)
   );
-
-  assign stamp_rd     = r_done && (outst_r[r_stream] > CNT_W'(1));
-  assign stamp_rd_idx = next_r[head_r[r_stream]];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r           <= '0;
-      reload_r        <= 1'b0;
-      reload_stream_r <= '0;
-    end else begin
-      now_r           <= now_r + 1'b1;
-      reload_r        <= stamp_rd;
-      reload_stream_r <= r_stream;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (reload_r && (reload_stream_r == STREAM_W'(n))) begin
-        head_stamp_r[n] <= stamp_rdata;
-      end
-      if (grant && (grant_stream == STREAM_W'(n)) &&
-          ((outst_r[n] == '0) || (r_done && (r_stream == STREAM_W'(n)) && (outst_r[n] == CNT_W'(1))))) begin
-        head_stamp_r[n] <= now_r;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      // The stamp read back for a new head is taken into the head register
-      // first and not compared in its read cycle, which keeps the RAM output off
-      // the compare; the head is not timed in that cycle. The head stamp is not
-      // reloaded after a local completion, and a stale stream is dropping
-      // anyway, so its reads are not timed.
-      timeout_hit[n] = timeout_armed_r[n] && (outst_r[n] != '0) && !stale_r[n] &&
-                       !(reload_r && (reload_stream_r == STREAM_W'(n))) &&
-                       (timeout_r[n] != '0) &&
-                       ((now_r - head_stamp_r[n]) > timeout_r[n]);
-      resp_err[n] = r_done && (r_stream == STREAM_W'(n)) && fill_push_data.error;
-      fw_err[n] = acc_local && (acc_stream == STREAM_W'(n));
-    end
-  end
-
-  // ERROR REPORTS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        o_rd_err_valid[n]  <= 1'b0;
-        o_rd_err_code[n]   <= ERR_NONE;
-        timeout_armed_r[n] <= 1'b1;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        o_rd_err_valid[n] <= resp_err[n] || fw_err[n] || timeout_hit[n];
-        if (resp_err[n]) begin
-          o_rd_err_code[n] <= ERR_RD_RESP;
-        end else if (fw_err[n]) begin
-          o_rd_err_code[n] <= ERR_RD_FIREWALL;
-        end else if (timeout_hit[n]) begin
-          o_rd_err_code[n] <= ERR_RD_TIMEOUT;
-        end
-
-        if (timeout_hit[n]) begin
-          timeout_armed_r[n] <= 1'b0;
-        end else if ((queued_r[n] == '0) && (outst_r[n] == '0)) begin
-          timeout_armed_r[n] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // CHECKS
   // The proof and the simulation assertions share these checks. Every request
@@ -813,7 +671,7 @@ module kv_axi_rd
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stale_checks
     a_stale_not_shown :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !ar_shown_r |-> !stale_r[o_axi_arid]);
+      o_axi_arvalid && !ar_shown_r |-> !stale[o_axi_arid]);
     a_data_not_discarded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_done && (r_stream == STREAM_W'(n)) |-> !discard_r[head_r[n]]);

@@ -3,5 +3,6 @@ rtl/common/kv_fifo.sv
 rtl/common/kv_ram_sp.sv
 rtl/common/kv_ram_1r1w.sv
 rtl/cache/kv_cache_pkg.sv
+rtl/cache/kv_axi_rd_guard.sv
 rtl/cache/kv_axi_rd.sv
 dv/unit/axi_rd/tb_axi_rd.sv
