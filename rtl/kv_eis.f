@@ -40,6 +40,7 @@ rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv
+rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd_guard.sv
 rtl/cache/kv_axi_rd.sv

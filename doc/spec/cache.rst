@@ -15,11 +15,12 @@ sends execute lookups on four lanes, which read lines that a prefetch has
 pinned. Misses are tracked in 128 MSHRs, and the read master (``kv_axi_rd``)
 turns each MSHR into one AXI read of the line and returns the data as a fill.
 
-The RTL splits the cache into ``kv_cache`` (queues, prefetch issue and
-decision, fills), ``kv_cache_ways`` (registered stream settings, way ownership
-and pin sweep), ``kv_cache_lanes`` (execute lanes), ``kv_cache_bank`` (one bank
-with its RAMs and line state), ``kv_cache_policy`` (the prefetch classification
-of one set) and ``kv_cache_mshr`` (the MSHR file).
+The RTL splits the cache into ``kv_cache`` (queues, prefetch issue, fills),
+``kv_cache_decide`` (the decision cycle of a prefetch lookup),
+``kv_cache_ways`` (registered stream settings, way ownership and pin sweep),
+``kv_cache_lanes`` (execute lanes), ``kv_cache_bank`` (one bank with its RAMs
+and line state), ``kv_cache_policy`` (the prefetch classification of one set)
+and ``kv_cache_mshr`` (the MSHR file).
 
 A stream's lookups match only lines in the ways set in its ``way_mask`` and
 take victims only from them, so streams that read the same source keep

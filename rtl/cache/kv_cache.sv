@@ -48,17 +48,16 @@ module kv_cache
 
   // STREAM SETTINGS
   logic                                             run_r;
-  logic       [          CACHE_WAYS-1:0]            stream_mask                   [NUM_STREAMS];
-  logic       [               SEQ_W-1:0]            stream_retired                [NUM_STREAMS];
-  logic       [                 F_W-1:0]            stream_footprint              [NUM_STREAMS];
-  logic       [           WAY_CNT_W-1:0]            stream_limit                  [NUM_STREAMS];
-  logic       [          MSHR_CNT_W-1:0]            stream_quota                  [NUM_STREAMS];
-  logic       [          MSHR_CNT_W-1:0]            stream_reserve                [NUM_STREAMS];
-  logic       [               SEQ_W-1:0]            oldest_seq_r                  [NUM_STREAMS];
-  logic                                             err_seen_r                    [NUM_STREAMS];
+  logic       [          CACHE_WAYS-1:0]            stream_mask                 [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            stream_retired              [NUM_STREAMS];
+  logic       [                 F_W-1:0]            stream_footprint            [NUM_STREAMS];
+  logic       [           WAY_CNT_W-1:0]            stream_limit                [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_quota                [NUM_STREAMS];
+  logic       [          MSHR_CNT_W-1:0]            stream_reserve              [NUM_STREAMS];
+  logic                                             err_seen_r                  [NUM_STREAMS];
   logic       [          CACHE_WAYS-1:0]            way_owned;
   logic       [          CACHE_WAYS-1:0]            way_claimed;
-  logic       [            STREAM_W-1:0]            way_owner                     [ CACHE_WAYS];
+  logic       [            STREAM_W-1:0]            way_owner                   [ CACHE_WAYS];
   logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired;
   logic       [          CACHE_WAYS-1:0]            inv_ways;
   logic       [               SET_W-1:0]            sweep_set;
@@ -79,58 +78,43 @@ module kv_cache
   logic                                             rrq_push_ready;
 
   // EXECUTE LANES
-  logic       [               SET_W-1:0]            ex_set                        [   EX_LANES];
+  logic       [               SET_W-1:0]            ex_set                      [   EX_LANES];
   logic       [         CACHE_BANKS-1:0]            lane_bank;
   logic       [            EX_LANES-1:0]            lane_block_nxt;
 
   // TAG READ
   logic       [         CACHE_BANKS-1:0]            lk_valid;
-  logic       [               SET_W-1:0]            lk_set                        [CACHE_BANKS];
-  line_tag_t                                        lk_tag                        [CACHE_BANKS];
-  logic       [            STREAM_W-1:0]            lk_stream                     [CACHE_BANKS];
+  logic       [               SET_W-1:0]            lk_set                      [CACHE_BANKS];
+  line_tag_t                                        lk_tag                      [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            lk_stream                   [CACHE_BANKS];
 
   // DECISION STAGE
-  logic       [            STREAM_W-1:0]            s1_stream_r                   [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0]            s1_mask                       [CACHE_BANKS];
-  logic       [               SET_W-1:0]            s1_set                        [CACHE_BANKS];
-  logic       [          TAG_WORD_W-1:0]            s1_word                       [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0]            s1_match                      [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0]            s1_valid                      [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0]            s1_pending                    [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0]            s1_pin                        [CACHE_BANKS];
-  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                    [CACHE_BANKS];
-  logic       [              PLRU_W-1:0]            s1_plru                       [CACHE_BANKS];
+  logic       [            STREAM_W-1:0]            s1_stream_r                 [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_mask                     [CACHE_BANKS];
+  logic       [               SET_W-1:0]            s1_set                      [CACHE_BANKS];
+  logic       [          TAG_WORD_W-1:0]            s1_word                     [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_match                    [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_valid                    [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pending                  [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0]            s1_pin                      [CACHE_BANKS];
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                  [CACHE_BANKS];
+  logic       [              PLRU_W-1:0]            s1_plru                     [CACHE_BANKS];
 
   logic                                             pf_s1_valid_r;
   pf_req_t                                          pf_s1_r;
   logic       [              BANK_W-1:0]            pf_s1_bank_r;
   logic       [               SET_W-1:0]            pf_s1_set_r;
 
-  // PREFETCH CLASSIFICATION
-  logic       [            STREAM_W-1:0]            pf_stream;
-  logic       [               SEQ_W-1:0]            pf_retired;
-  logic       [               SEQ_W-1:0]            pf_oldest_seq;
-  pf_class_t                                        pf_class;
-  logic       [          CACHE_WAYS-1:0]            pf_pending_match;
-  logic       [              MSHR_W-1:0]            pf_merge_idx;
-
   // PREFETCH DECISION
-  logic                                             pf_d2_valid_r;
-  logic       [            STREAM_W-1:0]            pf_d2_stream_r;
-  logic       [               SEQ_W-1:0]            pf_d2_seq_r;
-  line_tag_t                                        pf_d2_tag_r;
-  logic       [              ADDR_W-7:0]            pf_d2_line_r;  // line address
-  logic       [              BANK_W-1:0]            pf_d2_bank_r;
-  logic       [               SET_W-1:0]            pf_d2_set_r;
-  logic       [          TAG_WORD_W-1:0]            pf_d2_word_r;
-  logic       [              PLRU_W-1:0]            pf_d2_plru_r;
-  pf_class_t                                        pf_d2_class_r;
-  logic                                             pf_d2_merge_r;
-  logic       [              MSHR_W-1:0]            pf_d2_merge_idx_r;
+  logic                                             pf_d2_valid;
+  logic       [            STREAM_W-1:0]            pf_d2_stream;
+  logic       [               SEQ_W-1:0]            pf_d2_seq;
+  line_tag_t                                        pf_d2_tag;
+  logic       [              ADDR_W-7:0]            pf_d2_line;  // line address
+  logic       [              BANK_W-1:0]            pf_d2_bank;
+  logic       [               SET_W-1:0]            pf_d2_set;
+  logic       [              MSHR_W-1:0]            pf_d2_merge_idx;
   pf_status_e                                       pf_status;
-  logic                                             pf_way_ok;
-  logic                                             pf_hit;
-  logic                                             pf_alloc;
   logic       [               WAY_W-1:0]            pf_way;
   logic       [               SEQ_W-1:0]            pf_pin_seq;
   logic       [              PLRU_W-1:0]            pf_plru;
@@ -146,15 +130,15 @@ module kv_cache
   logic                                             merge_held;
   logic       [          TAG_WORD_W-1:0]            pf_new_word;
   logic       [              MSHR_W-1:0]            free_idx;
-  logic                                             alloc_ok                      [NUM_STREAMS];
+  logic                                             alloc_ok                    [NUM_STREAMS];
 
   // TAG WRITE AND DATA READ STAGE
   logic       [         CACHE_BANKS-1:0]            tag_wr_valid_r;
   logic       [               SET_W-1:0]            tag_wr_set_r;
   logic       [          TAG_WORD_W-1:0]            tag_wr_word_r;
   logic       [         CACHE_BANKS-1:0]            data_rd_valid;
-  logic       [         LINE_ADDR_W-1:0]            data_rd_addr                  [CACHE_BANKS];
-  logic       [              LINE_W-1:0]            bank_data                     [CACHE_BANKS];
+  logic       [         LINE_ADDR_W-1:0]            data_rd_addr                [CACHE_BANKS];
+  logic       [              LINE_W-1:0]            bank_data                   [CACHE_BANKS];
   logic                                             rsp_s2_valid_r;
   pf_rsp_t                                          rsp_s2_r;
   logic                                             rsp_valid_r;
@@ -240,7 +224,7 @@ module kv_cache
   // bank, which holds back the one lane that reaches it for a cycle.
   assign pf_bank = line_bank(pf_q.tag.row[2:0], pf_q.tag.col[0]);
   assign pf_set = line_set(pf_q.tag);
-  assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(pf_d2_valid_r) + 32'(rrq_push_r)) < RRQ_DEPTH;
+  assign rrq_room = (32'(rrq_count) + 32'(pf_s1_valid_r) + 32'(pf_d2_valid) + 32'(rrq_push_r)) < RRQ_DEPTH;
   // A lookup changes its set's line state only in the cycle after its
   // decision, so a prefetch waits while one of the same set is being classified
   // or decided. Lookups of a row alternate between two banks and never meet
@@ -248,13 +232,13 @@ module kv_cache
   // Only the lane term comes from the ports, so it is applied last.
   assign pf_clear = pf_q_valid && rrq_room && !tag_wr_valid_r[pf_bank]
                  && !(pf_s1_valid_r && (pf_s1_bank_r == pf_bank) && (pf_s1_set_r == pf_set))
-                 && !(pf_d2_valid_r && (pf_d2_bank_r == pf_bank) && (pf_d2_set_r == pf_set));
+                 && !(pf_d2_valid && (pf_d2_bank == pf_bank) && (pf_d2_set == pf_set));
   assign pf_issue = pf_clear && !lane_bank[pf_bank];
 
   always_comb begin
     lane_block_nxt = '0;
     if (alloc) begin
-      lane_block_nxt[pf_d2_bank_r[1:0]] = 1'b1;
+      lane_block_nxt[pf_d2_bank[1:0]] = 1'b1;
     end
     if (pf_q_valid && !pf_issue && (pf_wait_r == 2'(PF_PATIENCE))) begin
       lane_block_nxt[pf_bank[1:0]] = 1'b1;
@@ -363,112 +347,44 @@ module kv_cache
   );
 
   // PREFETCH DECISION
-  assign pf_stream  = pf_s1_r.stream;
-  assign pf_retired = stream_retired[pf_stream];
-
-  always_comb begin
-    pf_oldest_seq = oldest_seq_r[pf_stream];
-    if (pf_s1_r.oldest) begin
-      pf_oldest_seq = pf_s1_r.seq;
-    end else if (!seq_live(oldest_seq_r[pf_stream], pf_retired)) begin
-      pf_oldest_seq = pf_retired;
-    end
-  end
-
-  kv_cache_policy u_policy (
-      .i_mask      (s1_mask[pf_s1_bank_r]),
-      .i_match     (s1_match[pf_s1_bank_r]),
-      .i_valid     (s1_valid[pf_s1_bank_r]),
-      .i_pending   (s1_pending[pf_s1_bank_r]),
-      .i_pin       (s1_pin[pf_s1_bank_r]),
-      .i_pin_seq   (s1_pin_seq[pf_s1_bank_r]),
-      .i_retired   (pf_retired),
-      .i_oldest_seq(pf_oldest_seq),
-      .i_seq       (pf_s1_r.seq),
-      .i_oldest    (pf_s1_r.oldest),
-      .i_footprint (stream_footprint[pf_stream]),
-      .i_limit     (stream_limit[pf_stream]),
-      .o_class     (pf_class)
+  kv_cache_decide u_decide (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_retired      (stream_retired),
+      .i_footprint    (stream_footprint),
+      .i_limit        (stream_limit),
+      .i_s1_valid     (pf_s1_valid_r),
+      .i_s1           (pf_s1_r),
+      .i_s1_bank      (pf_s1_bank_r),
+      .i_s1_mask      (s1_mask),
+      .i_s1_set       (s1_set),
+      .i_s1_word      (s1_word),
+      .i_s1_match     (s1_match),
+      .i_s1_valid_ways(s1_valid),
+      .i_s1_pending   (s1_pending),
+      .i_s1_pin       (s1_pin),
+      .i_s1_pin_seq   (s1_pin_seq),
+      .i_s1_plru      (s1_plru),
+      .i_alloc_ok     (alloc_ok),
+      .i_free_idx     (free_idx),
+      .i_merge_held   (merge_held),
+      .o_d2_valid     (pf_d2_valid),
+      .o_d2_stream    (pf_d2_stream),
+      .o_d2_seq       (pf_d2_seq),
+      .o_d2_tag       (pf_d2_tag),
+      .o_d2_line      (pf_d2_line),
+      .o_d2_bank      (pf_d2_bank),
+      .o_d2_set       (pf_d2_set),
+      .o_d2_merge_idx (pf_d2_merge_idx),
+      .o_status       (pf_status),
+      .o_hit          (hit_done),
+      .o_alloc        (alloc),
+      .o_merge        (merge),
+      .o_way          (pf_way),
+      .o_pin_seq      (pf_pin_seq),
+      .o_plru         (pf_plru),
+      .o_new_word     (pf_new_word)
   );
-
-  always_comb begin
-    pf_pending_match = s1_match[pf_s1_bank_r] & s1_pending[pf_s1_bank_r];
-    pf_merge_idx     = '0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      if (pf_pending_match[w]) begin
-        pf_merge_idx = pf_merge_idx | s1_word[pf_s1_bank_r][w*ENTRY_W+:MSHR_W];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf_d2_valid_r <= 1'b0;
-    end else begin
-      pf_d2_valid_r <= pf_s1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pf_d2_stream_r    <= pf_s1_r.stream;
-    pf_d2_seq_r       <= pf_s1_r.seq;
-    pf_d2_tag_r       <= pf_s1_r.tag;
-    pf_d2_line_r      <= pf_s1_r.addr[ADDR_W-1:6];
-    pf_d2_bank_r      <= pf_s1_bank_r;
-    pf_d2_set_r       <= s1_set[pf_s1_bank_r];
-    pf_d2_word_r      <= s1_word[pf_s1_bank_r];
-    pf_d2_plru_r      <= s1_plru[pf_s1_bank_r];
-    pf_d2_class_r     <= pf_class;
-    pf_d2_merge_r     <= pf_pending_match != '0;
-    pf_d2_merge_idx_r <= pf_merge_idx;
-  end
-
-  // PREFETCH DECISION
-  // The way count of a younger miss is formed here from the ways classified
-  // in the cycle before.
-  always_comb begin
-    logic [WAY_CNT_W-1:0] kept;
-    kept = count_ways(pf_d2_class_r.keep);
-    if (pf_d2_class_r.oldest) begin
-      pf_way_ok = pf_d2_class_r.cand != '0;
-    end else begin
-      pf_way_ok = (kept >= pf_d2_class_r.need) && pf_d2_class_r.younger_room;
-    end
-  end
-
-  // A miss takes the lowest empty candidate, or else the one the pseudo-LRU
-  // reaches. The MSHR check is read here, in the cycle of the decision.
-  always_comb begin
-    logic [WAY_W-1:0] victim;
-    victim = (pf_d2_class_r.empty != '0) ? first_way(pf_d2_class_r.empty) :
-        plru_pick(pf_d2_plru_r, pf_d2_class_r.cand);
-    pf_hit = 1'b0;
-    pf_alloc = 1'b0;
-    pf_way = victim;
-    pf_pin_seq = pf_d2_seq_r;
-    if (pf_d2_class_r.found) begin
-      pf_way = pf_d2_class_r.hit_way;
-      if (pf_d2_class_r.hit_ok) begin
-        pf_status  = PF_DONE;
-        pf_hit     = 1'b1;
-        pf_pin_seq = pf_d2_class_r.hit_pin_seq;
-      end else begin
-        pf_status = PF_RETRY_WAY;
-      end
-    end else if (pf_d2_class_r.stuck) begin
-      pf_status = PF_FOOTPRINT;
-    end else if (!pf_way_ok) begin
-      pf_status = PF_RETRY_WAY;
-    end else if (!alloc_ok[pf_d2_stream_r]) begin
-      pf_status = PF_RETRY_MSHR;
-    end else begin
-      pf_status = PF_DONE;
-      pf_alloc  = 1'b1;
-    end
-  end
-
-  assign pf_plru  = plru_touch(pf_d2_plru_r, pf_way);
-  assign hit_done = pf_d2_valid_r && pf_hit;
 
   // LINE STATE UPDATE
   // The decision is registered and written into its bank in the next cycle.
@@ -478,41 +394,17 @@ module kv_cache
     end else begin
       upd_valid_r <= '0;
       if (hit_done || alloc) begin
-        upd_valid_r[pf_d2_bank_r] <= 1'b1;
+        upd_valid_r[pf_d2_bank] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    upd_set_r   <= pf_d2_set_r;
+    upd_set_r   <= pf_d2_set;
     upd_alloc_r <= alloc;
     upd_way_r   <= pf_way;
     upd_seq_r   <= pf_pin_seq;
     upd_plru_r  <= pf_plru;
-  end
-  assign alloc = pf_d2_valid_r && pf_alloc;
-  // A lookup that finds its line pending moves the MSHR to an older block even
-  // when it is refused, which only makes that block wait for the fill; this
-  // keeps the decision out of the MSHR update path. A fill that frees the MSHR
-  // after the classification leaves nothing to move.
-  assign merge = pf_d2_valid_r && pf_d2_merge_r && merge_held;
-
-  always_comb begin
-    way_entry_t entry;
-    entry.tag = pf_d2_tag_r;
-    entry.mshr = free_idx;
-    pf_new_word = pf_d2_word_r;
-    pf_new_word[pf_way*ENTRY_W+:ENTRY_W] = entry;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        oldest_seq_r[n] <= '0;
-      end
-    end else if (pf_s1_valid_r && pf_s1_r.oldest) begin
-      oldest_seq_r[pf_stream] <= pf_s1_r.seq;
-    end
   end
 
   // MSHR FILE
@@ -524,16 +416,16 @@ module kv_cache
       .o_free_idx     (free_idx),
       .o_alloc_ok     (alloc_ok),
       .i_alloc        (alloc),
-      .i_alloc_stream (pf_d2_stream_r),
-      .i_alloc_seq    (pf_d2_seq_r),
-      .i_alloc_bank   (pf_d2_bank_r),
-      .i_alloc_set    (pf_d2_set_r),
+      .i_alloc_stream (pf_d2_stream),
+      .i_alloc_seq    (pf_d2_seq),
+      .i_alloc_bank   (pf_d2_bank),
+      .i_alloc_set    (pf_d2_set),
       .i_alloc_way    (pf_way),
       .i_merge        (merge),
-      .i_merge_idx    (pf_d2_merge_idx_r),
+      .i_merge_idx    (pf_d2_merge_idx),
       .o_merge_held   (merge_held),
-      .i_merge_seq    (pf_d2_seq_r),
-      .i_merge_retired(stream_retired[pf_d2_stream_r]),
+      .i_merge_seq    (pf_d2_seq),
+      .i_merge_retired(stream_retired[pf_d2_stream]),
       .i_fill_idx     (fill_q.mshr),
       .o_fill_held    (fill_held),
       .o_fill_stream  (fill_stream),
@@ -559,9 +451,9 @@ module kv_cache
 
       tag_wr_valid_r <= '0;
       if (alloc) begin
-        tag_wr_valid_r[pf_d2_bank_r] <= 1'b1;
+        tag_wr_valid_r[pf_d2_bank] <= 1'b1;
       end
-      rsp_s2_valid_r <= pf_d2_valid_r;
+      rsp_s2_valid_r <= pf_d2_valid;
       rsp_valid_r    <= rsp_s2_valid_r;
       rrq_push_r     <= alloc;
 
@@ -576,15 +468,15 @@ module kv_cache
       pf_s1_set_r  <= pf_set;
     end
     if (alloc) begin
-      tag_wr_set_r           <= pf_d2_set_r;
+      tag_wr_set_r           <= pf_d2_set;
       tag_wr_word_r          <= pf_new_word;
       rrq_push_data_r.mshr   <= free_idx;
-      rrq_push_data_r.stream <= pf_d2_stream_r;
-      rrq_push_data_r.addr   <= {pf_d2_line_r, 6'd0};
+      rrq_push_data_r.stream <= pf_d2_stream;
+      rrq_push_data_r.addr   <= {pf_d2_line, 6'd0};
     end
-    rsp_s2_r.stream <= pf_d2_stream_r;
-    rsp_s2_r.seq    <= pf_d2_seq_r;
-    rsp_s2_r.tag    <= pf_d2_tag_r;
+    rsp_s2_r.stream <= pf_d2_stream;
+    rsp_s2_r.seq    <= pf_d2_seq;
+    rsp_s2_r.tag    <= pf_d2_tag;
     rsp_s2_r.status <= pf_status;
     rsp_r           <= rsp_s2_r;
 
@@ -672,75 +564,9 @@ module kv_cache
   a_queue_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(pf_count) <= PF_DEPTH && int'(fill_count) <= FILL_DEPTH);
-  // A block past F is legal input; it is seen here and, when it leaves the
-  // oldest walk without a way, answered with PF_FOOTPRINT.
-  c_over_footprint :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc && pf_d2_class_r.over_footprint);
-  c_footprint_answer :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_d2_valid_r && (pf_status == PF_FOOTPRINT));
-  a_footprint_no_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_d2_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
-  // A lookup without the oldest flag that is answered PF_DONE leaves at most
-  // L ways of its set with live pins younger than the oldest walk. The set is
-  // recounted from its classification-cycle state and the pin the decision
-  // writes.
-  logic [CACHE_WAYS-1:0]            check_mask_r;
-  logic [CACHE_WAYS-1:0]            check_pin_r;
-  logic [CACHE_WAYS-1:0][SEQ_W-1:0] check_seq_r;
-  logic [     SEQ_W-1:0]            check_oldest_seq_r;
-  logic [     SEQ_W-1:0]            check_retired_r;
-  logic [ WAY_CNT_W-1:0]            check_limit_r;
-  logic                             check_oldest_r;
-
-  always_ff @(posedge i_clk) begin
-    check_mask_r       <= s1_mask[pf_s1_bank_r];
-    check_pin_r        <= s1_pin[pf_s1_bank_r];
-    check_seq_r        <= s1_pin_seq[pf_s1_bank_r];
-    check_oldest_seq_r <= pf_oldest_seq;
-    check_retired_r    <= pf_retired;
-    check_limit_r      <= stream_limit[pf_stream];
-    check_oldest_r     <= pf_s1_r.oldest;
-  end
-
-  // The state is passed as arguments, so the assertion samples it.
-  function automatic int younger_after(
-      input logic [CACHE_WAYS-1:0] mask, input logic [CACHE_WAYS-1:0] pins,
-      input logic [CACHE_WAYS-1:0][SEQ_W-1:0] seqs, input logic [SEQ_W-1:0] oldest_seq,
-      input logic [SEQ_W-1:0] retired, input logic [WAY_W-1:0] way,
-      input logic [SEQ_W-1:0] way_seq);
-    int count;
-    count = 0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic             pin;
-      logic [SEQ_W-1:0] seq;
-      logic [SEQ_W-1:0] age;
-      pin = pins[w] || (WAY_W'(w) == way);
-      seq = (WAY_W'(w) == way) ? way_seq : seqs[w];
-      age = seq - oldest_seq;
-      if (mask[w] && pin && seq_live(seq, retired) && (age != '0) && !age[SEQ_W-1]) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
-  a_younger_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_d2_valid_r && !check_oldest_r && (pf_status == PF_DONE) |->
-      younger_after(
-      check_mask_r,
-      check_pin_r,
-      check_seq_r,
-      check_oldest_seq_r,
-      check_retired_r,
-      pf_way,
-      pf_pin_seq
-  ) <= int'(check_limit_r));
   // No stream fills another stream's ways.
   a_alloc_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream));
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_assert
     a_ex_no_miss :

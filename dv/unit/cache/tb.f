@@ -8,5 +8,6 @@ rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv
+rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
 dv/unit/cache/tb_cache.sv

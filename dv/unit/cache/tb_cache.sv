@@ -643,8 +643,8 @@ module tb_cache;
     if (trace && rst_n) begin
       if (u_dut.alloc) begin
         $display("%0d alloc mshr %0d bank %0d set %0d way %0d stream %0d tag %h seq %0d", cycle,
-                 u_dut.free_idx, u_dut.pf_d2_bank_r, u_dut.pf_d2_set_r, u_dut.pf_way,
-                 u_dut.pf_d2_stream_r, u_dut.pf_d2_tag_r, u_dut.pf_d2_seq_r);
+                 u_dut.free_idx, u_dut.pf_d2_bank, u_dut.pf_d2_set, u_dut.pf_way,
+                 u_dut.pf_d2_stream, u_dut.pf_d2_tag, u_dut.pf_d2_seq);
       end
       if (fill_valid) begin
         $display("%0d offer mshr %0d ready %0d", cycle, fill.mshr, fill_ready);
