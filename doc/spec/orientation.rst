@@ -13,7 +13,8 @@ The ingress is ``kv_imu_ingress``. In the integrator, ``kv_orient_integ``
 advances the quaternions, ``kv_orient`` keeps the history and the query port,
 ``kv_orient_search`` finds the bracketing pair of a query and
 ``kv_orient_nlerp`` interpolates it. The smoother is ``kv_smoother`` with its
-arithmetic in ``kv_smoother_calc``.
+arithmetic in ``kv_smoother_calc`` and the normalization datapath of that
+arithmetic in ``kv_smoother_norm``.
 
 All arithmetic of the ingress and the integrator is integer and is given below
 bit for bit. The reference model may compute it in real arithmetic instead and

@@ -35,26 +35,6 @@ module kv_smoother_calc
   localparam logic [USE_W-1:0] USE_MAX = 32'h7fff_ffff;
   localparam logic signed [SUM_W-1:0] TWIST_MIN = SUM_W'(64'sd1 << 48);  // 2^-12
 
-  // Seeds of 1 / sqrt(n) for n in [0.25, 1), indexed by the top four fraction bits.
-  localparam logic [31:0] SEED[16] = '{
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h78ad_f778,
-      32'h6d28_a4f0,
-      32'h6469_5585,
-      32'h5d7a_5d1b,
-      32'h57ce_a99d,
-      32'h530e_afa5,
-      32'h4f00_d944,
-      32'h4b7d_8317,
-      32'h4868_6148,
-      32'h45ac_a3d5,
-      32'h433a_98c6,
-      32'h4106_2920
-  };
-
   typedef enum logic [5:0] {
     ST_IDLE,
     ST_START,
@@ -151,49 +131,44 @@ module kv_smoother_calc
   );
 
   // SEQUENCER STATE
-  state_e                      state_r;
-  state_e                      ret_r;  // step after the lane operation
-  state_e                      use_ret_r;  // step after the margin use
-  state_e                      norm_ret_r;  // step after a normalization
-  op_e                         op_r;
-  lanes_t                      op_a_r;
-  lanes_t                      op_b_r;
-  logic                        op_conj_r;
-  lane_t                       op_t_r;  // lerp weight
-  logic        [          1:0] term_r;
-  logic        [          1:0] iter_r;
+  state_e                 state_r;
+  state_e                 ret_r;  // step after the lane operation
+  state_e                 use_ret_r;  // step after the margin use
+  state_e                 norm_ret_r;  // step after a normalization
+  op_e                    op_r;
+  lanes_t                 op_a_r;
+  lanes_t                 op_b_r;
+  logic                   op_conj_r;
+  lane_t                  op_t_r;  // lerp weight
+  logic   [          1:0] term_r;
+  logic   [          1:0] iter_r;
 
-  lanes_t                      q_meas_r;
-  lanes_t                      q_prev_r;
-  lanes_t                      q_ref_r;
-  lanes_t                      q_smooth_r;
-  lanes_t                      q_level_r;
-  lanes_t                      q_out_r;
-  lanes_t                      corr_r;
-  logic                        clamped_r;
-  logic                        done_r;
-  logic                        ref_valid_r;
+  lanes_t                 q_meas_r;
+  lanes_t                 q_prev_r;
+  lanes_t                 q_ref_r;
+  lanes_t                 q_smooth_r;
+  lanes_t                 q_level_r;
+  lanes_t                 q_out_r;
+  lanes_t                 corr_r;
+  logic                   clamped_r;
+  logic                   done_r;
+  logic                   ref_valid_r;
 
-  logic        [    USE_W-1:0] use_r;
-  logic        [    USE_W-1:0] m0_r;
+  logic   [    USE_W-1:0] use_r;
+  logic   [    USE_W-1:0] m0_r;
 
-  logic        [OUT_DIM_W-1:0] out_w_r;
-  logic        [OUT_DIM_W-1:0] out_h_r;
-  logic        [         17:0] scale_x_r;
-  logic        [         17:0] scale_y_r;
-  logic        [         31:0] span_x_r;  // out_w * scale_x, Q15.16
-  logic        [         31:0] span_y_r;
+  logic   [OUT_DIM_W-1:0] out_w_r;
+  logic   [OUT_DIM_W-1:0] out_h_r;
+  logic   [         17:0] scale_x_r;
+  logic   [         17:0] scale_y_r;
+  logic   [         31:0] span_x_r;  // out_w * scale_x, Q15.16
+  logic   [         31:0] span_y_r;
 
-  lanes_t                      norm_in_r;
-  lanes_t                      norm_out;
-  lanes_t                      acc_round_r;  // lane results, rounded in the hold step
-  lanes_t                      norm_out_r;
-  lane_t                       norm_n_r;  // scaled squared norm in [0.25, 1)
-  lane_t                       norm_y_r;
-  logic signed [          5:0] norm_k_r;  // 1 / |x| = y * 2^k
+  lanes_t                 norm_in_r;
+  lanes_t                 acc_round_r;  // lane results, rounded in the hold step
 
   // OPERATION ISSUE
-  logic        [          1:0] op_terms;
+  logic   [          1:0] op_terms;
 
   always_comb begin
     unique case (op_r)
@@ -283,56 +258,31 @@ module kv_smoother_calc
     end
   end
 
-  // NORMALIZATION ARITHMETIC
-  // The squared norm is summed in halves of HALF_SUM_W bits over three steps.
-  localparam int HALF_SUM_W = SUM_W / 2;
+  // NORMALIZATION
+  lane_t  norm_n;
+  lane_t  norm_y;
+  lane_t  norm_newton;
+  lanes_t norm_out;
 
-  logic        [  HALF_SUM_W:0] half_lo_r                                     [2];
-  logic        [HALF_SUM_W-1:0] half_hi_r                                     [2];
-  logic        [  HALF_SUM_W:0] sum_lo_r;
-  logic        [HALF_SUM_W-1:0] sum_hi_r;
-  logic signed [     SUM_W-1:0] norm_sum_r;  // squared norm, 60 fraction bits
-  logic signed [           7:0] norm_msb;
-  logic signed [           7:0] norm_shift;
-  // verilator lint_off UNUSEDSIGNAL
-  logic signed [     SUM_W-1:0] norm_scaled;  // only the Q2.30 window is kept
-  // verilator lint_on UNUSEDSIGNAL
-  lane_t                        norm_n_nxt;
-  lane_t                        norm_newton;
-  logic        [HALF_SUM_W-1:0] sq_lo                                         [4];
-  logic        [HALF_SUM_W-1:0] sq_hi                                         [4];
-  logic signed [     SUM_W-1:0] norm_round_r;  // 2^(29 - k)
-  logic signed [           7:0] norm_shift_r;
-  logic signed [     SUM_W-1:0] norm_pre_r                                    [4];  // rounded lanes
-  // The scale shift fans out over every bit of four lanes, so each lane has its own copy.
-  (* keep *)logic        [           5:0] norm_rshift_r                                 [4];  // 30 - k
-
-  always_comb begin
-    for (int c = 0; c < 4; c++) begin
-      {sq_hi[c], sq_lo[c]} = SUM_W'(mac_acc[c]);
-    end
-    norm_msb = 0;
-    for (int b = 0; b < 62; b++) begin
-      if (norm_sum_r[b]) begin
-        norm_msb = 8'(b);
-      end
-    end
-    // Shift by an even count so that the squared norm lands in [2^58, 2^60).
-    norm_shift = 58 - norm_msb;
-    if (norm_shift[0]) begin
-      norm_shift = norm_shift + 1;
-    end
-    if (norm_shift > 30) begin
-      norm_shift = 30;
-    end
-    norm_scaled = (norm_shift_r >= 0) ? (norm_sum_r <<< norm_shift_r)
-                                      : (norm_sum_r >>> (-norm_shift_r));
-    norm_n_nxt = norm_scaled[QUAT_W+29:30];
-    norm_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(acc_round_r[0])) >>> 1);
-    for (int c = 0; c < 4; c++) begin
-      norm_out[c] = sat_lane(norm_pre_r[c] >>> norm_rshift_r[c]);
-    end
-  end
+  kv_smoother_norm u_norm (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_mac_acc(mac_acc),
+      .i_acc0   (acc_round_r[0]),
+      .i_hold   (state_r == ST_HOLD),
+      .i_half   (state_r == ST_NZ_HALF),
+      .i_sum    (state_r == ST_NZ_SUM),
+      .i_carry  (state_r == ST_NZ_SUM2),
+      .i_shift  (state_r == ST_NZ_SHIFT),
+      .i_prep   (state_r == ST_NZ_PREP),
+      .i_scale  (state_r == ST_NZ_Y2),
+      .i_y_next ((state_r == ST_NZ_NEXT) && (iter_r != 2'(ITERATIONS - 1))),
+      .i_finish (state_r == ST_NZ_DONE),
+      .o_n      (norm_n),
+      .o_y      (norm_y),
+      .o_newton (norm_newton),
+      .o_out    (norm_out)
+  );
 
   // SEQUENCER
   logic        [USE_W-1:0] use_nxt;
@@ -447,9 +397,6 @@ module kv_smoother_calc
         // step that reads them starts from flops.
         ST_HOLD: begin
           acc_round_r <= acc_round;
-          for (int c = 0; c < 4; c++) begin
-            norm_pre_r[c] <= SUM_W'(mac_acc[c]) + norm_round_r;
-          end
           use_x_r <= use_x_nxt;
           use_y_r <= use_y_nxt;
           for (int k = 0; k < 2; k++) begin
@@ -514,17 +461,17 @@ module kv_smoother_calc
 
         // horizon lock
         ST_LOCK: begin
-          q_smooth_r <= norm_out_r;
-          q_level_r  <= norm_out_r;
+          q_smooth_r <= norm_out;
+          q_level_r  <= norm_out;
           if (!i_lock) begin
             ref_valid_r <= 1'b0;
             state_r     <= ST_C1;
           end else if (!ref_valid_r) begin
             ref_valid_r <= 1'b1;
-            q_ref_r     <= norm_out_r;
+            q_ref_r     <= norm_out;
             state_r     <= ST_C1;
           end else begin
-            start_op(OP_QMUL, q_ref_r, norm_out_r, 1'b1, '0, ST_TWIST);
+            start_op(OP_QMUL, q_ref_r, norm_out, 1'b1, '0, ST_TWIST);
           end
         end
         ST_TWIST: begin
@@ -547,7 +494,7 @@ module kv_smoother_calc
           start_norm(acc_round_r, ST_LOCK_DONE);
         end
         ST_LOCK_DONE: begin
-          q_level_r <= norm_out_r;
+          q_level_r <= norm_out;
           state_r   <= ST_C1;
         end
 
@@ -593,69 +540,49 @@ module kv_smoother_calc
           start_norm(acc_round_r, ST_CLAMP_DONE);
         end
         ST_CLAMP_DONE: begin
-          q_out_r <= norm_out_r;
+          q_out_r <= norm_out;
           state_r <= ST_DONE;
         end
 
         // normalization by Newton iterations on 1 / sqrt(n)
         ST_NZ_HALF: begin
-          for (int k = 0; k < 2; k++) begin
-            half_lo_r[k] <= {1'b0, sq_lo[2*k]} + {1'b0, sq_lo[2*k+1]};
-            half_hi_r[k] <= sq_hi[2*k] + sq_hi[2*k+1];
-          end
           state_r <= ST_NZ_SUM;
         end
         ST_NZ_SUM: begin
-          sum_lo_r <= {1'b0, half_lo_r[0][HALF_SUM_W-1:0]} + {1'b0, half_lo_r[1][HALF_SUM_W-1:0]};
-          sum_hi_r <= half_hi_r[0] + half_hi_r[1] + HALF_SUM_W'(half_lo_r[0][HALF_SUM_W])
-                    + HALF_SUM_W'(half_lo_r[1][HALF_SUM_W]);
           state_r <= ST_NZ_SUM2;
         end
         ST_NZ_SUM2: begin
-          norm_sum_r <= {sum_hi_r + HALF_SUM_W'(sum_lo_r[HALF_SUM_W]), sum_lo_r[HALF_SUM_W-1:0]};
-          state_r    <= ST_NZ_SHIFT;
+          state_r <= ST_NZ_SHIFT;
         end
-        // The leading-one search gets a step of its own, ahead of the shift and the seed table.
         ST_NZ_SHIFT: begin
-          norm_shift_r <= norm_shift;
-          state_r      <= ST_NZ_PREP;
+          state_r <= ST_NZ_PREP;
         end
         ST_NZ_PREP: begin
-          norm_n_r <= norm_n_nxt;
-          norm_y_r <= lane_t'(SEED[norm_n_nxt[29:26]]);
-          norm_k_r <= 6'(norm_shift_r >>> 1);
-          iter_r   <= '0;
-          state_r  <= ST_NZ_Y2;
+          iter_r  <= '0;
+          state_r <= ST_NZ_Y2;
         end
         // n y is formed before (n y) y, because y * y reaches 4 and leaves Q2.30
-        // The scale of the result is set here, well before the last hold step reads it.
         ST_NZ_Y2: begin
-          norm_round_r <= SUM_W'(1) <<< (29 - norm_k_r);
-          for (int c = 0; c < 4; c++) begin
-            norm_rshift_r[c] <= 6'(30 - norm_k_r);
-          end
-          start_op(OP_ELEM, broadcast(norm_n_r), broadcast(norm_y_r), 1'b0, '0, ST_NZ_T);
+          start_op(OP_ELEM, broadcast(norm_n), broadcast(norm_y), 1'b0, '0, ST_NZ_T);
         end
         ST_NZ_T: begin
-          start_op(OP_ELEM, broadcast(acc_round_r[0]), broadcast(norm_y_r), 1'b0, '0, ST_NZ_Y);
+          start_op(OP_ELEM, broadcast(acc_round_r[0]), broadcast(norm_y), 1'b0, '0, ST_NZ_Y);
         end
         ST_NZ_Y: begin
-          start_op(OP_ELEM, broadcast(norm_y_r), broadcast(norm_newton), 1'b0, '0, ST_NZ_NEXT);
+          start_op(OP_ELEM, broadcast(norm_y), broadcast(norm_newton), 1'b0, '0, ST_NZ_NEXT);
         end
         ST_NZ_NEXT: begin
           iter_r <= iter_r + 1'b1;
           if (iter_r == 2'(ITERATIONS - 1)) begin
             start_op(OP_ELEM, norm_in_r, broadcast(acc_round_r[0]), 1'b0, '0, ST_NZ_DONE);
           end else begin
-            norm_y_r <= acc_round_r[0];
-            state_r  <= ST_NZ_Y2;
+            state_r <= ST_NZ_Y2;
           end
         end
-        // The normalized lanes are shifted and saturated here, a step after the hold step rounded
-        // them. Only the return steps of a normalization read them.
+        // The normalized lanes are shifted and saturated in this step, a step after the hold step
+        // rounded them. Only the return steps of a normalization read them.
         ST_NZ_DONE: begin
-          norm_out_r <= norm_out;
-          state_r    <= norm_ret_r;
+          state_r <= norm_ret_r;
         end
 
         ST_DONE: begin
@@ -682,9 +609,6 @@ module kv_smoother_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
-  a_norm_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_NZ_Y2) |-> (norm_n_r >= 32'sh1000_0000) && (norm_n_r < Q_ONE));
 `endif
 
 endmodule
