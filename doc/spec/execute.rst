@@ -13,10 +13,12 @@ loss.
 
 In the resampler, the tap decode (``kv_rs_taps``) feeds the window loader
 (``kv_rs_loader``), which queues its line lookups per cache lane in
-``kv_rs_lanes``. The filters are in ``kv_rs_filter``. The writer assembles rows
-in ``kv_writer`` and passes each burst through the address stages
-(``kv_wr_addr``), the W channel (``kv_wr_data``) and the response queues
-(``kv_wr_resp``).
+``kv_rs_lanes``. The filters are in ``kv_rs_filter``, which registers every
+line answer before writing it into the window buffer and reads the buffer a
+cycle after a beat issues, so the answers of the cache drive only registers.
+The writer assembles rows in ``kv_writer`` and passes each burst through the
+address stages (``kv_wr_addr``), the W channel (``kv_wr_data``) and the
+response queues (``kv_wr_resp``).
 
 Resampler
 ~~~~~~~~~

@@ -24,8 +24,8 @@ package kv_exec_pkg;
   localparam int BEAT_DEPTH = 16;  // loaded beats waiting for the filter
   localparam int LANE_DEPTH = 16;  // queued lookups per lane
   localparam int LANE_CNT_W = $clog2(LANE_DEPTH + 1);
-  localparam int OUT_DEPTH = 12;  // filtered beats waiting for the writer
-  localparam int FILTER_LAT = 9;  // issue to output push
+  localparam int OUT_DEPTH = 13;  // filtered beats waiting for the writer
+  localparam int FILTER_LAT = 10;  // issue to output push
   localparam int EPOCH_W = 2;
 
   // BEATS

@@ -105,23 +105,60 @@ module kv_rs_filter
     end
   end
 
+  // LINE FILLS
+  // Fills are registered before they reach the window RAMs, which keeps the fill port off the
+  // write enables of the RAM flops. The RAMs are read a cycle after issue to match, so every
+  // read still sees the fills that the loader had taken when the beat issued.
+  logic                fill_valid_r[EX_LANES];
+  logic [EX_TAG_W-1:0] fill_id_r   [EX_LANES];
+  logic [  LINE_W-1:0] fill_data_r [EX_LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int lane = 0; lane < EX_LANES; lane++) begin
+        fill_valid_r[lane] <= 1'b0;
+      end
+    end else begin
+      for (int lane = 0; lane < EX_LANES; lane++) begin
+        fill_valid_r[lane] <= i_ex_rsp_valid[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < EX_LANES; lane++) begin
+      fill_id_r[lane]   <= i_ex_rsp[lane].id;
+      fill_data_r[lane] <= i_ex_rsp[lane].data;
+    end
+  end
+
+  // STAGE 0: WINDOW RAM READ
   // shift controls, registered at issue from the head flops
-  logic [5:0] luma_shift_r;
-  logic [5:0] chroma_shift_r;
-  logic       luma_odd_r;
-  logic       chroma_odd_r;
-  logic       s1_credit_r;
+  logic                 s0_valid_r;
+  logic [          5:0] s0_luma_shift_r;
+  logic [          5:0] s0_chroma_shift_r;
+  logic [WIN_COL_W-1:0] s0_luma_col_r;
+  logic [WIN_COL_W-1:0] s0_chroma_col_r;
+  logic                 s0_credit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r <= issue;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     logic p010;
     p010 = (i_rec.format == FMT_P010);
     if (issue) begin
-      luma_shift_r <= p010 ? {i_rec.luma_win.shift[4:0], 1'b0} : i_rec.luma_win.shift;
-      chroma_shift_r <= p010 ? {i_rec.chroma_win.shift[3:0], 2'b00}
-                             : {i_rec.chroma_win.shift[4:0], 1'b0};
-      luma_odd_r <= i_rec.luma_win.col_base[0];
-      chroma_odd_r <= i_rec.chroma_win.col_base[0];
-      s1_credit_r <= !head_dead;
+      s0_luma_shift_r <= p010 ? {i_rec.luma_win.shift[4:0], 1'b0} : i_rec.luma_win.shift;
+      s0_chroma_shift_r <= p010 ? {i_rec.chroma_win.shift[3:0], 2'b00}
+                                : {i_rec.chroma_win.shift[4:0], 1'b0};
+      s0_luma_col_r <= i_rec.luma_win.col_base;
+      s0_chroma_col_r <= i_rec.chroma_win.col_base;
+      s0_credit_r <= !head_dead;
     end
   end
 
@@ -132,20 +169,15 @@ module kv_rs_filter
     for (genvar s = 0; s < WIN_ROWS; s++) begin : g_row
       for (genvar par = 0; par < 2; par++) begin : g_parity
         localparam int LANE = s % EX_LANES;
-        logic                    wr_en;
-        logic    [    RAM_A-1:0] rd_addr;
-        // verilator lint_off UNUSEDSIGNAL
-        // the read address needs only the column slot
-        window_t                 win;
-        // verilator lint_on UNUSEDSIGNAL
-        logic    [WIN_COL_W-1:0] first;
+        logic                 wr_en;
+        logic [    RAM_A-1:0] rd_addr;
+        logic [WIN_COL_W-1:0] first;
 
-        assign win = (p == 0) ? i_rec.luma_win : i_rec.chroma_win;
-        assign first = win.col_base;
-        assign wr_en = i_ex_rsp_valid[LANE]
-                    && (i_ex_rsp[LANE].id[6] == 1'(p))
-                    && (i_ex_rsp[LANE].id[5:3] == WIN_ROW_W'(s))
-                    && (i_ex_rsp[LANE].id[0] == 1'(par));
+        assign first = (p == 0) ? s0_luma_col_r : s0_chroma_col_r;
+        assign wr_en = fill_valid_r[LANE]
+                    && (fill_id_r[LANE][6] == 1'(p))
+                    && (fill_id_r[LANE][5:3] == WIN_ROW_W'(s))
+                    && (fill_id_r[LANE][0] == 1'(par));
         assign rd_addr = (first[0] == 1'(par)) ? first[2:1] : RAM_A'((first + 1'b1) >> 1);
 
         kv_ram_1r1w #(
@@ -154,9 +186,9 @@ module kv_rs_filter
         ) u_ram (
             .i_clk    (i_clk),
             .i_wr_en  (wr_en),
-            .i_wr_addr(i_ex_rsp[LANE].id[2:1]),
-            .i_wr_data(i_ex_rsp[LANE].data),
-            .i_rd_en  (issue),
+            .i_wr_addr(fill_id_r[LANE][2:1]),
+            .i_wr_data(fill_data_r[LANE]),
+            .i_rd_en  (s0_valid_r),
             .i_rd_addr(rd_addr),
             .o_rd_data(ram_data[p][s][par])
         );
@@ -165,18 +197,32 @@ module kv_rs_filter
   end
 
   // STAGE 1: WINDOW ROWS
-  logic     s1_valid_r;
-  rs_beat_t s1_r;
+  logic           s1_valid_r;
+  rs_beat_t       s1_r;
+  logic     [5:0] luma_shift_r;
+  logic     [5:0] chroma_shift_r;
+  logic           luma_odd_r;
+  logic           chroma_odd_r;
+  logic           s1_credit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= issue;
+      s1_valid_r <= s0_valid_r;
     end
   end
 
-  assign s1_r = i_s1_rec;
+  always_ff @(posedge i_clk) begin
+    if (s0_valid_r) begin
+      s1_r           <= i_s1_rec;
+      luma_shift_r   <= s0_luma_shift_r;
+      chroma_shift_r <= s0_chroma_shift_r;
+      luma_odd_r     <= s0_luma_col_r[0];
+      chroma_odd_r   <= s0_chroma_col_r[0];
+      s1_credit_r    <= s0_credit_r;
+    end
+  end
 
   // read done once the last pass of a block's last beat has all its lines
   always_ff @(posedge i_clk) begin
