@@ -21,8 +21,8 @@ module kv_rs_lanes
     output ex_req_t o_ex_req  [EX_LANES],
 
     // lookups of dropped streams, retired without a request
-    output logic      o_dead[EX_LANES],
-    output lane_req_t o_head[EX_LANES]
+    output logic                         o_dead     [EX_LANES],
+    output logic [WIN_ROW_W+WIN_COL_W:0] o_dead_slot[EX_LANES]   // {plane, row slot, column slot}
 );
 
   localparam int CAND = LANE_CAND;
@@ -35,7 +35,6 @@ module kv_rs_lanes
   logic      [        LANE_CNT_W-1:0] lane_avail_r[EX_LANES];  // written entries
   logic                               lane_pop    [EX_LANES];
   logic      [        LANE_DEPTH-1:0] lane_live_r [EX_LANES];
-  lane_req_t                          lane_head   [EX_LANES];
   logic                               lane_dead   [EX_LANES];
   logic                               enq_valid_r;
   logic                               enq_live_r;
@@ -83,10 +82,12 @@ module kv_rs_lanes
     logic                       enq_write;
     lane_req_t                  head;
     logic                       head_live;
+    lane_req_t                  dead_head;
 
-    (* keep *)logic      [LANE_DEPTH-1:0] head_sel_r[SEL_COPIES];  // read pointer, one-hot
-
-    assign lane_head[lane] = head;
+    (* keep *)logic      [LANE_DEPTH-1:0] head_sel_r [SEL_COPIES];  // read pointer, one-hot
+    // The slot of a dead lookup fans out to the slot flags of the loader, so it is selected by a
+    // copy of its own and never loads the port.
+    (* keep *)logic      [LANE_DEPTH-1:0] dead_sel_r;
 
     // head select as an and-or of the one-hot pointer, which keeps the port path short
     always_comb begin
@@ -100,6 +101,17 @@ module kv_rs_lanes
       end
     end
 
+    always_comb begin
+      dead_head = '0;
+      for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+        if (dead_sel_r[entry]) begin
+          dead_head = dead_head | lane_mem_r[lane][entry];
+        end
+      end
+    end
+
+    assign o_dead_slot[lane] = {dead_head.plane, dead_head.slot_row, dead_head.slot_col};
+
     always_ff @(posedge i_clk) begin
       for (int k = 0; k < SEL_COPIES; k++) begin
         if (!i_rst_n) begin
@@ -107,6 +119,14 @@ module kv_rs_lanes
         end else if (lane_pop[lane]) begin
           head_sel_r[k] <= {head_sel_r[k][LANE_DEPTH-2:0], head_sel_r[k][LANE_DEPTH-1]};
         end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dead_sel_r <= LANE_DEPTH'(1);
+      end else if (lane_pop[lane]) begin
+        dead_sel_r <= {dead_sel_r[LANE_DEPTH-2:0], dead_sel_r[LANE_DEPTH-1]};
       end
     end
 
@@ -183,7 +203,6 @@ module kv_rs_lanes
   end
 
   assign o_dead = lane_dead;
-  assign o_head = lane_head;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -208,6 +227,9 @@ module kv_rs_lanes
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_lane[lane].head_sel_r[k] == (LANE_DEPTH'(1) << lane_rd_r[lane]));
     end
+    a_dead_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_lane[lane].dead_sel_r == (LANE_DEPTH'(1) << lane_rd_r[lane]));
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_held_r |-> o_ex_valid[lane] && (o_ex_req[lane] == req_prev_r));

@@ -392,13 +392,13 @@ module kv_rs_loader
 
 
   // LANE QUEUES
-  logic      [CAND-1:0] cand_miss [EX_LANES];
-  lane_req_t            cand_req  [EX_LANES] [CAND];
-  logic      [     3:0] cand_total[EX_LANES];
-  logic                 lane_full;
-  lane_req_t            lane_head [EX_LANES];
-  logic                 lane_dead [EX_LANES];
-  logic                 look_live;
+  logic      [             CAND-1:0] cand_miss [EX_LANES];
+  lane_req_t                         cand_req  [EX_LANES] [CAND];
+  logic      [                  3:0] cand_total[EX_LANES];
+  logic                              lane_full;
+  logic                              lane_dead [EX_LANES];
+  logic      [WIN_ROW_W+WIN_COL_W:0] dead_slot [EX_LANES];
+  logic                              look_live;
 
   // A lookup of a dropped stream never reaches the cache. It leaves its lane as if answered, so
   // its slot becomes valid with whatever the RAM holds and the beat waiting for it can retire.
@@ -460,7 +460,7 @@ module kv_rs_loader
       .i_ex_ready   (i_ex_ready),
       .o_ex_req     (o_ex_req),
       .o_dead       (lane_dead),
-      .o_head       (lane_head)
+      .o_dead_slot  (dead_slot)
   );
 
   // SLOT STATE
@@ -497,9 +497,7 @@ module kv_rs_loader
           valid_r[i_ex_rsp[lane].id[6]][i_ex_rsp[lane].id[5:0]] <= 1'b1;
         end
         if (lane_dead[lane]) begin
-          valid_r[lane_head[lane].plane][{
-            lane_head[lane].slot_row, lane_head[lane].slot_col
-          }] <= 1'b1;
+          valid_r[dead_slot[lane][6]][dead_slot[lane][5:0]] <= 1'b1;
         end
       end
 
