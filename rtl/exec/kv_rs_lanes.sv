@@ -59,14 +59,17 @@ module kv_rs_lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enq_valid_r <= 1'b0;
+      enq_live_r  <= 1'b0;
     end else begin
       enq_valid_r <= i_push;
+      if (i_push) begin
+        enq_live_r <= i_live;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      enq_live_r  <= i_live;
       enq_miss_r  <= i_miss;
       enq_req_r   <= i_req;
       enq_total_r <= i_total;

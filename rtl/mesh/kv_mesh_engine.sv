@@ -184,10 +184,17 @@ module kv_mesh_engine
 
   // JOB LATCH
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_en_r <= 1'b0;
+    end else if (i_start && (state_r == ST_IDLE)) begin
+      rs_en_r <= i_cfg.rs_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_start && (state_r == ST_IDLE)) begin
       job_r           <= i_job;
       ring_base_r     <= RING_ADDR_W'(i_job.stream) * RING_ADDR_W'(NUM_COLS);
-      rs_en_r         <= i_cfg.rs_en;
       source_r        <= i_cfg.source;
       scale_x_r       <= i_cfg.scale_x;
       scale_y_r       <= i_cfg.scale_y;

@@ -460,10 +460,16 @@ module kv_mesh_sched
       end
     end
 
+    // The horizon starts at its maximum, so no row passes it before the first result.
     always_ff @(posedge i_clk) begin
-      if (take_result) begin
+      if (!i_rst_n) begin
+        horizon_r[n] <= '1;
+      end else if (take_result) begin
         horizon_r[n] <= h5_horizon_r;
       end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (fo_take[n]) begin
         frame_id_r[n]  <= i_frame[n].frame_id;
         q_virtual_r[n] <= i_fo.q_virtual;

@@ -132,12 +132,18 @@ module kv_smoother
       if (arm2_r[n]) begin
         horizon_lo_r[n] <= {1'b0, time_r[n][31:0]} + {1'b0, ~lead_r[n]} + 33'd1;
       end
-      if (arm3_r[n]) begin
+      newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
+    end
+
+    // The horizon starts at its maximum, so no stream passes it before its first frame.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        horizon_r[n] <= '1;
+      end else if (arm3_r[n]) begin
         horizon_r[n] <= {
           time_r[n][63:32] + {32{~lead_r[n][31]}} + 32'(horizon_lo_r[n][32]), horizon_lo_r[n][31:0]
         };
       end
-      newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
     end
   end
 

@@ -354,8 +354,10 @@ module kv_smoother_calc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      done_r  <= 1'b0;
+      state_r     <= ST_IDLE;
+      done_r      <= 1'b0;
+      clamped_r   <= 1'b0;
+      ref_valid_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       unique case (state_r)
