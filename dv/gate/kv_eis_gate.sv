@@ -147,8 +147,9 @@ module kv_eis
   );
 
   // PROBES
-  // The netlist keeps no names for the signals between units, so the probes that the
-  // scoreboard reads are held idle. Only tests that run no frame can pass against it.
+  // The netlist keeps no names for the signals between units, so the probes are held idle.
+  // The gate-level build of the testbench (KV_GATE) observes the ports instead, and only the
+  // cover points still name these.
   logic                 frame_start   [NUM_STREAMS];
   logic                 stream_drop   [NUM_STREAMS];
   frame_t               frame         [NUM_STREAMS];

@@ -154,6 +154,7 @@ module tb_eis;
     end
   end
 
+`ifndef KV_GATE
   // OBSERVATION
   always @(posedge clk) begin
     if (sb != null && rst_n) begin
@@ -191,6 +192,9 @@ module tb_eis;
       end
     end
   end
+`else
+  `include "kv_gate_observe.svh"
+`endif
 
   // COVER POINTS
   covergroup cg_frame with function sample (bit p010, bit bicubic, bit eis, bit rs, bit lock,
@@ -1057,6 +1061,9 @@ module tb_eis;
         random_tests(test_name, found);
         if (!found) product_tests(test_name, found);
         if (!found) isolation_tests(test_name, found);
+`ifdef KV_GATE
+        if (!found) gate_tests(test_name, found);
+`endif
         if (!found) kv_report::error({"unknown test ", test_name});
       end
     endcase
