@@ -112,13 +112,15 @@ equiv:
 	  exit $${status:-0}; }
 
 # GATE-LEVEL TEST
-# The whole-engine netlist runs one top-level test from unknown state with the platform's cell
-# models and the macro models. Its top is renamed so that dv/gate can stand in for kv_eis.
+# The whole-engine netlist runs the tests of dv/gate from unknown state with the platform's cell
+# models and the macro models. Its top is renamed so that dv/gate can stand in for kv_eis. The
+# testbench is the gate-level build of dv/gate/tb.f, which observes the ports only.
 GATE_DIR     = $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/kv_eis/kv_eis.v
+GATE_THREADS ?= 2
 CELL_MODELS  = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 RTL_PACKAGES = $(filter %_pkg.sv,$(shell sed -e 's://.*::' rtl/kv_eis.f))
-TB_SOURCES   = $(filter-out -f rtl/kv_eis.f dv/top/kv_props.sv,$(shell sed -e 's://.*::' dv/top/tb.f))
+TB_SOURCES   = $(filter-out -f rtl/kv_eis.f dv/top/kv_props.sv,$(shell sed -e 's://.*::' dv/gate/tb.f))
 GATE_TIMEOUT ?= 10800
 
 .PHONY: gate
@@ -128,7 +130,7 @@ gate:
 	mkdir -p $(GATE_DIR)/gate $(GATE_DIR)/logs
 	sed -e 's/^module kv_eis(/module kv_eis_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/kv_eis_netlist.v
 	grep -q "^module kv_eis_netlist(" $(GATE_DIR)/kv_eis_netlist.v
-	{ echo "-nospecify"; echo "$(GATE_DIR)/kv_eis_netlist.v"; \
+	{ echo "-nospecify"; echo "--threads $(GATE_THREADS)"; echo "$(GATE_DIR)/kv_eis_netlist.v"; \
 	  for f in $(CELL_MODELS) $(PLATFORM_DIR)/verilog/stdcell/empty.v; do echo "-v $$f"; done; \
 	  for f in $(filter syn/models/%,$(shell cat syn/macro_models.f)); do echo "$$f"; done; \
 	  for f in $(RTL_PACKAGES) $(TB_SOURCES) dv/gate/kv_gate_xcheck.sv dv/gate/kv_eis_gate.sv; do echo "$$f"; done; \
