@@ -4,11 +4,15 @@
   kv_gate_pkg::kv_gate_monitor gate_monitor;
   real                         gate_wall_start;
   longint                      gate_cycle_start;
+  string                       progress_path = "";
 
   always @(posedge clk) begin
     stream_event_t       gate_events[NUM_STREAMS];
     logic                no_clamp   [NUM_STREAMS];
-    if (sb != null && gate_monitor == null) gate_monitor = new(sb, producer);
+    if (sb != null && gate_monitor == null) begin
+      gate_monitor = new(sb, producer);
+      void'($value$plusargs("progress=%s", progress_path));
+    end
     if (sb != null && !rst_n) begin
       sb.clear_registers();
       gate_monitor.reset();
@@ -31,7 +35,21 @@
       for (int n = 0; n < NUM_STREAMS; n++) sb.on_written_rows(n, int'(prod.written_rows[n]));
       gate_monitor.begin_waiting();
     end
+    if (progress_path != "" && cycle % 2000 == 0) write_progress();
   end
+
+  // A run on the netlist takes many minutes and the test runner shows its output only at the
+  // end, so +progress=FILE gets a line every 2,000 cycles. The file stays open for writing,
+  // because the simulator runs slower once a file is opened to append.
+  int progress_fd = 0;
+
+  function automatic void write_progress();
+    if (progress_fd == 0) progress_fd = $fopen(progress_path, "w");
+    if (progress_fd == 0) return;
+    $fdisplay(progress_fd, "%s cycle %0d wall %.1f reads %0d write bursts %0d rows %0d", test_name,
+              cycle, wall_seconds(), mem.reads, mem.writes, prod.written_rows[0]);
+    $fflush(progress_fd);
+  endfunction
 
   // Wall-clock seconds, read through a scratch file because the language has no clock of its own.
   function automatic real wall_seconds();
