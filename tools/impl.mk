@@ -130,7 +130,9 @@ gate:
 	mkdir -p $(GATE_DIR)/gate $(GATE_DIR)/logs
 	sed -e 's/^module kv_eis(/module kv_eis_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/kv_eis_netlist.v
 	grep -q "^module kv_eis_netlist(" $(GATE_DIR)/kv_eis_netlist.v
-	{ echo "-nospecify"; echo "--threads $(GATE_THREADS)"; echo "$(GATE_DIR)/kv_eis_netlist.v"; \
+	{ echo "-nospecify"; echo "--threads $(GATE_THREADS)"; \
+	  echo "+progress=$(GATE_DIR)/logs/progress.txt"; echo "+wall_file=$(GATE_DIR)/wall.txt"; \
+	  echo "$(GATE_DIR)/kv_eis_netlist.v"; \
 	  for f in $(CELL_MODELS) $(PLATFORM_DIR)/verilog/stdcell/empty.v; do echo "-v $$f"; done; \
 	  for f in $(filter syn/models/%,$(shell cat syn/macro_models.f)); do echo "$$f"; done; \
 	  for f in $(RTL_PACKAGES) $(TB_SOURCES) dv/gate/kv_gate_xcheck.sv dv/gate/kv_eis_gate.sv; do echo "$$f"; done; \
