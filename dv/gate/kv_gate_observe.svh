@@ -117,7 +117,7 @@
   task automatic gate_tests(string name, output bit found);
     found = 1;
     case (name)
-      "one_frame": test_one_frame();
+      "one_frame", "one_frame_random": test_one_frame();
       default: found = 0;
     endcase
   endtask
