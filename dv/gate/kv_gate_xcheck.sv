@@ -23,6 +23,7 @@ module kv_gate_xcheck
   int        high_edges_r;
   bit        seen_reset_r;
   longint    checked_edges_r;
+  longint    unknown_edges_r;
   bit        reported_r;
   logic [9:0] controls;
 
@@ -43,6 +44,7 @@ module kv_gate_xcheck
   always @(posedge i_clk) begin
     if (seen_reset_r && i_rst_n === 1'b1 && high_edges_r >= RELEASE_EDGES) begin
       checked_edges_r <= checked_edges_r + 1;
+      if ($isunknown(controls)) unknown_edges_r <= unknown_edges_r + 1;
       if ($isunknown(controls) && !reported_r) begin
         reported_r <= 1'b1;
         $error("control output unknown after reset: pready %b pslverr %b tready %b awvalid %b wvalid %b bready %b arvalid %b rready %b irq %b rows and buffers %b",
@@ -54,6 +56,7 @@ module kv_gate_xcheck
 
   initial begin
     checked_edges_r = 0;
+    unknown_edges_r = 0;
     reported_r = 1'b0;
     high_edges_r = 0;
     seen_reset_r = 1'b0;
@@ -63,7 +66,8 @@ module kv_gate_xcheck
     if (checked_edges_r == 0) begin
       $error("no edge after reset was checked for unknown control outputs");
     end else begin
-      $display("kv_gate_xcheck: control outputs known on %0d edges after reset", checked_edges_r);
+      $display("kv_gate_xcheck: control outputs checked on %0d edges after reset, unknown on %0d",
+               checked_edges_r, unknown_edges_r);
     end
   end
 
