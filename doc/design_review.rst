@@ -8,7 +8,8 @@ were written, a reading of the interfaces between units found five more (R16
 to R20). Work on isolation and frame control, and the first runs at the
 product sizes, found R21 to R29. Three changes made for the viewfinder latency
 were each reviewed before their RTL by a reviewer who had not worked on them
-(R30 to R32). Every case below was checked against the plan
+(R30 to R32), and so was a change of the frame begin made for timing (R33).
+Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
 that is not written yet says so, and it is also in the known-issues list
@@ -37,7 +38,9 @@ product use; major means the same under a rarer sequence of events.
        the waiting one and is counted as skipped. An externally triggered stream
        takes the frame in progress only past a programmed row count.
      - ``sched_skip``, ``sched_trigger`` (unit); ``trigger_120hz_a``,
-       ``trigger_120hz_b``, ``trigger_120hz_c`` (top level, three trigger phases)
+       ``trigger_120hz_b``, ``trigger_120hz_c`` (top level, three trigger phases);
+       ``rel_trigger_backlog_a`` to ``rel_trigger_backlog_c`` (the 120 Hz
+       viewfinder beside a backlogged bulk stream of the same source)
    * - R2
      - A source switches from NV12 to P010 while one stream is mid-frame; a
        trigger of the other stream copies the new source bank and both streams
@@ -70,7 +73,8 @@ product use; major means the same under a rarer sequence of events.
        commit check rejects masks smaller than F + 1. An execute miss is an
        internal error and an assertion.
      - ``cache_pressure``, ``cache_wide`` (unit, F = 3); ``sched_config``
-       (illegal mask); ``bulk_two_ways`` (top level, smallest legal mask)
+       (illegal mask); ``bulk_two_ways`` (top level, smallest legal mask);
+       ``rel_mask_max_scale`` (top level, smallest legal mask at scale 2.0)
    * - R5
      - The engine derived the buffer from its frame count. After a reset in
        mid-traffic, a lost SOF or a count wrap with a ring of three, it reads an
@@ -240,7 +244,8 @@ product use; major means the same under a rarer sequence of events.
      - major
      - A reserve that cannot fit beside the claims of the other streams is a
        configuration error: the frame is dropped with ``ERR_CONFIG``.
-     - ``sched_reserve`` (unit); ``reserve_never_fits`` (top level)
+     - ``sched_reserve`` (unit); ``reserve_never_fits``, ``rel_config_rules``
+       (top level)
    * - R23
      - A bulk stream reads one source frame for more than 16 source frames. The
        4-bit source frame count wrapped and the frame was taken as still being
@@ -350,3 +355,20 @@ product use; major means the same under a rarer sequence of events.
        earlier on a footprint overflow than before.
      - ``cache_band``, ``cache_band_skip``, ``cache_band_paced``,
        ``a_younger_limit`` (unit); ``product_latency`` (``make product``)
+   * - R33
+     - The confirm cycle of a frame begin compared the live pending generation
+       ahead of the frame-record enable, 38 ps against the 278 ps margin in
+       unit synthesis. A registered compare that sampled the bank before the
+       settle cycle would miss a commit in the apply cycle, so the frame would
+       begin on the old active bank while holding the checked bank's ways and
+       reserve.
+     - major
+     - The compare is registered in the settle cycle. A commit three or more
+       cycles before ``o_frame_start[n]`` restarts the begin, and a commit in
+       the cycle of the activation pulse or later stays pending while the
+       pulse still copies the checked bank (Frames, Begin).
+     - ``sched_commit_activate`` (unit: exact begin cycle for commits three
+       and two cycles before the frame start, pending and active-bank begins,
+       differing way masks, a disabling commit); ``commit_on_activate``,
+       ``commit_on_activate_illegal``, ``commit_on_apply``; ``sched_gate``
+       proof; unit synthesis of ``kv_sched``
