@@ -14,6 +14,7 @@ rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
 rtl/orient/kv_orient.sv
+rtl/orient/kv_smoother_norm.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv
@@ -40,7 +41,9 @@ rtl/cache/kv_cache_bank.sv
 rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv
+rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
+rtl/cache/kv_axi_rd_guard.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv
@@ -57,6 +60,7 @@ rtl/sched/kv_sched_pkg.sv
 rtl/sched/kv_sched_source.sv
 rtl/sched/kv_sched_check.sv
 rtl/sched/kv_sched_blocks.sv
+rtl/sched/kv_sched_bank.sv
 rtl/sched/kv_sched_frame.sv
 rtl/sched/kv_sched_arb.sv
 rtl/sched/kv_sched.sv

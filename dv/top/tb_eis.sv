@@ -154,6 +154,7 @@ module tb_eis;
     end
   end
 
+`ifndef KV_GATE
   // OBSERVATION
   always @(posedge clk) begin
     if (sb != null && rst_n) begin
@@ -191,6 +192,9 @@ module tb_eis;
       end
     end
   end
+`else
+  `include "kv_gate_observe.svh"
+`endif
 
   // COVER POINTS
   covergroup cg_frame with function sample (bit p010, bit bicubic, bit eis, bit rs, bit lock,
@@ -991,6 +995,7 @@ module tb_eis;
   `include "tests_product.svh"
   `include "tests_isolation.svh"
   `include "tests_release.svh"
+  `include "tests_cover.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1059,6 +1064,10 @@ module tb_eis;
         if (!found) product_tests(test_name, found);
         if (!found) isolation_tests(test_name, found);
         if (!found) release_tests(test_name, found);
+        if (!found) cover_tests(test_name, found);
+`ifdef KV_GATE
+        if (!found) gate_tests(test_name, found);
+`endif
         if (!found) kv_report::error({"unknown test ", test_name});
       end
     endcase

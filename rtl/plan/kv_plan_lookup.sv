@@ -30,15 +30,20 @@ module kv_plan_lookup
 
   // Stage 1 names the line, stage 2 forms its offset in the plane and stage 3
   // holds the request on the port. A full port stalls all three.
-  // The buffer base is built over four cycles from the frame record, which
+  // The buffer base is built over five cycles from the frame record, which
   // stays constant while the frame's lookups run. The record is registered
-  // first so that no add hangs off the port, and no add follows another.
+  // first so that no add hangs off the port, no add follows another, and the
+  // base of the buffer is summed in two halves with the carry registered.
+  localparam int HALF_W = ADDR_W / 2;
+
   logic [   ADDR_W-1:0] frame_base_r  [NUM_STREAMS];
   logic [         31:0] frame_stride_r[NUM_STREAMS];
   logic [         31:0] frame_chroma_r[NUM_STREAMS];
   logic [  PITCH_W-1:0] frame_pitch_r [NUM_STREAMS];
   logic [BUF_IDX_W-1:0] frame_buf_r   [NUM_STREAMS];
   logic [   ADDR_W-1:0] buf_offset_r  [NUM_STREAMS];
+  logic [     HALF_W:0] base_low_r    [NUM_STREAMS];
+  logic [   HALF_W-1:0] base_high_r   [NUM_STREAMS];
   logic [   ADDR_W-1:0] base_r        [NUM_STREAMS];
   logic [   ADDR_W-1:0] plane_base_r  [NUM_STREAMS] [2];
 
@@ -53,7 +58,10 @@ module kv_plan_lookup
       stride = ADDR_W'(frame_stride_r[n]);
       buf_offset_r[n] <= (frame_buf_r[n][0] ? stride : '0)
                        + (frame_buf_r[n][1] ? (stride << 1) : '0);
-      base_r[n] <= frame_base_r[n] + buf_offset_r[n];
+      base_low_r[n] <= (HALF_W + 1)'(frame_base_r[n][HALF_W-1:0])
+                     + (HALF_W + 1)'(buf_offset_r[n][HALF_W-1:0]);
+      base_high_r[n] <= frame_base_r[n][ADDR_W-1:HALF_W] + buf_offset_r[n][ADDR_W-1:HALF_W];
+      base_r[n] <= {base_high_r[n] + HALF_W'(base_low_r[n][HALF_W]), base_low_r[n][HALF_W-1:0]};
       plane_base_r[n][0] <= base_r[n];
       plane_base_r[n][1] <= base_r[n] + ADDR_W'(frame_chroma_r[n]);
     end
@@ -105,12 +113,28 @@ module kv_plan_lookup
     end
   end
 
+  // A stage takes data only with a lookup, so no unknown value reaches the
+  // port, and the port side is reset.
   always_ff @(posedge i_clk) begin
-    if (!stall) begin
+    if (!i_rst_n) begin
+      e1_oldest_r <= 1'b0;
+      e2_oldest_r <= 1'b0;
+    end else begin
+      if (!stall && i_issue) begin
+        e1_oldest_r <= i_oldest;
+      end
+      if (!stall && e1_valid_r) begin
+        e2_oldest_r <= e1_oldest_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!stall && i_issue) begin
       e1_trk_r <= i_trk;
-      e1_oldest_r <= i_oldest;
+    end
+    if (!stall && e1_valid_r) begin
       e2_trk_r <= e1_trk_r;
-      e2_oldest_r <= e1_oldest_r;
       e2_base_r <= plane_base_r[e1_trk_r.stream][e1_trk_r.cursor.plane];
       e2_offset_r <= ADDR_W'(row_offset(
           track_row(
@@ -118,9 +142,20 @@ module kv_plan_lookup
           ),
           frame_pitch_r[e1_trk_r.stream][PITCH_W-1:6]
       )) + (ADDR_W'(e1_trk_r.cursor.col) << 6);
-      e3_trk_r <= e2_trk_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e3_trk_r    <= '0;
+      e3_oldest_r <= 1'b0;
+      e3_addr_r   <= '0;
+      e3_source_r <= '0;
+      e3_buffer_r <= '0;
+    end else if (!stall && e2_valid_r) begin
+      e3_trk_r    <= e2_trk_r;
       e3_oldest_r <= e2_oldest_r;
-      e3_addr_r <= e2_base_r + e2_offset_r;
+      e3_addr_r   <= e2_base_r + e2_offset_r;
       e3_source_r <= i_stream_cfg[e2_trk_r.stream].source;
       e3_buffer_r <= i_frame[e2_trk_r.stream].src_buf;
     end
