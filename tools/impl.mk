@@ -94,12 +94,14 @@ pnr: $(NETLIST)
 # match took under two.
 # The first run takes every x of the reference as a free value that the netlist must match.
 # Only where that fails and the reference has an x (in/findings.txt) does a second run let such
-# an x take any value. EQ_X=dont_care skips the first run, for a unit where it is too slow
-# (kv_mesh had no answer after 12 minutes on three threads). assumptions.txt records which run
-# gave the result.
+# an x take any value. The first run has EQ_FREE_WALL_S, because it can take far longer than
+# the second (kv_orient had no answer after 17 minutes on one thread), and EQ_X=dont_care skips
+# it (kv_mesh had no answer after 12 minutes on three threads). assumptions.txt records which
+# run gave the result.
 EQ_DIR       = $(BUILD)/eq/$(DESIGN)
 EQ_THREADS  ?= 3
 EQ_WALL_S   ?= 3600
+EQ_FREE_WALL_S ?= 300
 EQ_REGISTERS ?= free
 EQ_DONT_CARE_UNITS = kv_mesh
 EQ_X        ?= $(if $(filter $(DESIGN),$(EQ_DONT_CARE_UNITS)),dont_care,free)
@@ -123,7 +125,7 @@ define EQ_JOB
   echo "clock: ['i_clk']"; \
   echo "hints: ['in/stages']"; \
   echo "threads: $(EQ_THREADS)"; \
-  echo "budget_wall_s: $(EQ_WALL_S)"; \
+  echo "budget_wall_s: $(if $(filter free,$(1)),$(EQ_FREE_WALL_S),$(EQ_WALL_S))"; \
   echo "report_json: 'report_$(1).json'"; \
   echo "log_file: 'eqcheck_$(1).log'"; } > $(EQ_DIR)/job_$(1).yaml
 endef
