@@ -512,16 +512,29 @@ row count restarts and the frame goes to the next buffer as usual.
        bank pending (it must repeat exactly). The next frame has a bank pending
        and a second, legal commit whose access phase is the cycle of the
        activation pulse, two cycles before the measured frame start. The begin
-       must restart (the frame starts later than measured) and run with the
-       first bank, which the pulse copied, ``COMMIT`` must still show the
-       stream pending, and the next frame must run with the second bank
+       must not restart. The frame must start exactly two cycles after the
+       commit, at the measured delay, and run with the first bank, which the
+       pulse copied and the active view must show. ``COMMIT`` must still show
+       the stream pending, and the next frame must run with the second bank,
+       which the active view then shows
    * - ``commit_on_activate_illegal``
      - the same on the bulk stream, with a second bank that has an illegal
        width and a reserve of 120, and a preview on source 0 that starts once
-       the frame of the pending bank has begun. That frame runs. The next begin
-       reports ``ERR_CONFIG`` once with the interrupt, the active view never
-       shows the illegal width, two more SOFs are ignored, the preview
-       completes three frames in 180,000 cycles, and a legal commit runs
+       the frame of the pending bank has begun. That frame starts exactly two
+       cycles after the commit with the first bank and runs, and ``COMMIT``
+       still shows the stream pending. The next begin reports ``ERR_CONFIG``
+       once with the interrupt, the active view never shows the illegal width,
+       two more SOFs are ignored, the preview completes three frames in 180,000
+       cycles, and a legal commit runs
+   * - ``commit_on_apply``
+     - the delay is measured as in ``commit_on_activate``. The next frame has
+       a bank pending and a second, legal commit whose access phase is the
+       apply cycle, three cycles before the measured frame start. Both banks
+       differ from the active bank in way mask and reserve. The begin must
+       restart, so the frame starts more than three cycles after the commit.
+       It runs with the active bank, which the active view must still show,
+       ``COMMIT`` must show the stream pending, and the next frame must run
+       with the second bank and clear it
    * - ``missing_sof``
      - the SOF pulse of a source 1 frame is lost (the row count restarts with
        no pulse) while the bulk stream lags in the frame before, its read

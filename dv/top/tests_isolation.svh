@@ -27,6 +27,7 @@
       bins commit_on_activation_illegal = {8};
       bins producer_gone_mid_frame = {9};
       bins query_before_oldest = {10};
+      bins commit_on_apply_restart = {11};
     }
   endgroup
 
@@ -194,6 +195,17 @@
                      $sformatf("%s: stream %0d began %0d frames, expected %0d within %0d cycles",
                                what, n, sb.frames_begun[n], count, limit));
     if (sb.frames_begun[n] < count) iso_note_status(n, what);
+  endtask
+
+  // Compares the active view of a stream with a bank, word by word from out_w to the reserve.
+  task automatic iso_expect_active(int n, kv_stream_config cfg, string what);
+    bit [31:0] value;
+    for (int offset = 'h04; offset <= 'h20; offset += 4) begin
+      regs.apb.read(12'(STM_ACTIVE + STM_SPAN * n + offset), value);
+      kv_report::check(value == cfg.word(offset),
+                       $sformatf("%s: active view of stream %0d at 0x%02h reads 0x%08h, bank 0x%08h",
+                                 what, n, offset, value, cfg.word(offset)));
+    end
   endtask
 
   // A commit whose access phase is the given cycle. Cycle c ends at the c-th edge; the setup
@@ -597,12 +609,12 @@
   // With a bank pending before the SOF, a frame begins a fixed number of cycles after the SOF
   // when the stream is idle and the source in vertical blanking. Two frames measure that delay
   // D from o_frame_start, and o_stream_activate pulses in cycle SOF + D - 2. The next frame gets
-  // a bank pending and a second commit in exactly that cycle: the pulse copies the checked bank,
-  // the begin restarts and runs with it, the second bank stays pending, and the next frame runs
-  // with the second bank. The legal case runs stream 0 alone. In
-  // the illegal case stream 1 is committed, and a preview on source 0 starts once the frame of
-  // the pending bank has begun. The illegal bank also asks for a reserve of 120: it must be
-  // reported at the next begin, never run or become active, and leave the preview's pace alone.
+  // a bank pending and a second commit in exactly that cycle. The begin must not restart: the
+  // frame starts in cycle SOF + D with the checked bank, which the pulse copied, and the second
+  // bank stays pending for the next frame. The legal case runs stream 0 alone. In the illegal
+  // case stream 1 is committed, and a preview on source 0 starts once the frame of the pending
+  // bank has begun. The illegal bank also asks for a reserve of 120: it must be reported at the
+  // next begin, never run or become active, and leave the preview's pace alone.
   task automatic iso_calibrate_activation(int n, output longint delay);
     kv_stream_config cfg;
     longint seen[2];
@@ -673,12 +685,15 @@
     preview_done = sb.frames_checked[0];
     iso_commit_at(4'(1 << n), at);
     kv_report::note($sformatf("SOF in cycle %0d, second commit in cycle %0d", sof, at));
-    // A commit in the cycle of the activation pulse restarts the begin; the pulse has copied the
-    // checked bank, so the restarted begin runs with it and the new bank stays pending.
+    // A commit in the cycle of the pulse is too late for this begin. The frame starts at the
+    // measured delay with the checked bank, and the new bank waits for the next frame.
     iso_wait_begun(n, begun + 1, 60000, "frame of the pending bank");
-    kv_report::check(sb.current[n].start_cycle > at + 2,
-                     $sformatf("frame began in cycle %0d, the activation pulse was measured in cycle %0d, so the begin did not restart",
-                               sb.current[n].start_cycle, at));
+    kv_report::note($sformatf("frame began in cycle %0d, %0d cycles after the commit",
+                              sb.current[n].start_cycle, sb.current[n].start_cycle - at));
+    kv_report::check(sb.current[n].start_cycle == at + 2,
+                     $sformatf("frame began in cycle %0d after a commit in the activation cycle %0d, expected cycle %0d",
+                               sb.current[n].start_cycle, at, at + 2));
+    iso_expect_active(n, waiting, "frame of the pending bank");
     begin
       bit [31:0] value;
       regs.apb.read(REG_COMMIT, value);
@@ -698,6 +713,7 @@
       iso_wait_checked(n, begun + 1, 60000, "frame of the pending bank");
       iso_wait_checked(n, begun + 2, 70000, "frame of the bank committed in the apply cycle");
       kv_report::check(sb.finished[n][$].cfg == late, "last frame ran with another bank");
+      iso_expect_active(n, late, "frame of the bank committed in the activation cycle");
       expect_status(n, begun + 2, 0, 0);
       if (sb.frames_checked[n] >= begun + 2) isolation_cover.sample(7);
     end else begin
@@ -735,6 +751,85 @@
       expect_status(0, preview_done + 3, 0, 0);
     end
     iso_finish(legal ? 4'b0001 : 4'b0011);
+  endtask
+
+  // COMMIT IN THE APPLY CYCLE
+  // The same begin with the second commit one cycle earlier, in the apply cycle SOF + D - 3.
+  // The begin must restart and choose its bank again. Its record predates the new generation,
+  // so the frame runs with the active bank and starts later than SOF + D, and the new bank stays
+  // pending and runs in the next frame. The checked and the new bank both take other ways and
+  // another reserve than the active bank, so a begin that missed the commit would run holding
+  // the ways of a bank that never became active.
+  task automatic test_commit_on_apply();
+    kv_stream_config active, checked, late;
+    bit [31:0] value;
+    longint delay, sof, at;
+    int begun;
+    iso_sources(64, 64, 3);
+    producer[0].vblank = 20000;
+    fork
+      iso_monitor();
+    join_none
+    start_stream(0, stream_for(0, src_cfg[0], 0, 256, 256, 10));
+    producer[0].start(3000);
+    iso_wait_checked(0, 1, 70000, "first frame");
+    iso_calibrate_activation(0, delay);
+    active = sb.active_cfg[0];
+
+    // Banks on other ways
+    checked = stream_for(0, src_cfg[0], 0, 256, 256, 15);
+    checked.way_mask = 8'h3F;
+    checked.mshr_reserve = 24;
+    late = stream_for(0, src_cfg[0], 0, 256, 256, 20);
+    late.way_mask = 8'hFC;
+    late.mshr_reserve = 8;
+    kv_report::check(checked.way_mask != active.way_mask && late.way_mask != active.way_mask &&
+                     checked.mshr_reserve != active.mshr_reserve &&
+                     late.mshr_reserve != active.mshr_reserve,
+                     "test banks share the ways or reserve of the active bank");
+    kv_report::check(kv_rand_pkg::config_error(checked, src_cfg[0]) == "" &&
+                     kv_rand_pkg::config_error(late, src_cfg[0]) == "",
+                     $sformatf("test banks illegal: checked '%s', late '%s'",
+                               kv_rand_pkg::config_error(checked, src_cfg[0]),
+                               kv_rand_pkg::config_error(late, src_cfg[0])));
+
+    while (producer[0].writing) @(posedge clk);
+    regs.program_stream(0, checked);
+    regs.commit(4'b0001);
+    regs.program_stream(0, late);
+    sof = producer[0].next_event + 1;
+    at = sof + delay - 3;
+    begun = sb.frames_begun[0];
+    // The restarted begin keeps the active bank, so the scoreboard expects no change.
+    sb.pending_cfg[0] = null;
+    iso_commit_at(4'b0001, at);
+    kv_report::note($sformatf("SOF in cycle %0d, second commit in cycle %0d", sof, at));
+
+    iso_wait_begun(0, begun + 1, 60000, "frame after the restarted begin");
+    kv_report::note($sformatf("frame began in cycle %0d, %0d cycles after the commit",
+                              sb.current[0].start_cycle, sb.current[0].start_cycle - at));
+    kv_report::check(sb.current[0].start_cycle > at + 3,
+                     $sformatf("frame began in cycle %0d after a commit in the apply cycle %0d, so the begin did not restart",
+                               sb.current[0].start_cycle, at));
+    iso_expect_active(0, active, "frame after the restarted begin");
+    regs.apb.read(REG_COMMIT, value);
+    kv_report::check(value[0] == 1'b1,
+                     $sformatf("COMMIT reads 0x%08h after the frame began, the new bank is not pending",
+                               value));
+
+    // The next frame runs with the new bank.
+    sb.pending_cfg[0] = late;
+    iso_wait_checked(0, begun + 1, 60000, "frame of the active bank");
+    iso_wait_checked(0, begun + 2, 70000, "frame of the bank committed in the apply cycle");
+    kv_report::check(sb.finished[0][$].cfg == late, "last frame ran with another bank");
+    iso_expect_active(0, late, "frame of the bank committed in the apply cycle");
+    regs.apb.read(REG_COMMIT, value);
+    kv_report::check(value[0] == 1'b0,
+                     $sformatf("COMMIT reads 0x%08h after the new bank ran", value));
+    expect_status(0, begun + 2, 0, 0);
+    if (sb.frames_checked[0] >= begun + 2 && sb.finished[0][$].cfg == late)
+      isolation_cover.sample(11);
+    iso_finish(4'b0001);
   endtask
 
   // MISSING SOF
@@ -857,6 +952,7 @@
       "footprint_roll6": test_footprint_roll6();
       "commit_on_activate": test_commit_on_activate(1);
       "commit_on_activate_illegal": test_commit_on_activate(0);
+      "commit_on_apply": test_commit_on_apply();
       "missing_sof": test_missing_sof();
       "early_query": test_early_query();
       default: found = 1'b0;
