@@ -388,23 +388,27 @@ module kv_cache
 
   // LINE STATE UPDATE
   // The decision is registered and written into its bank in the next cycle.
+  // The update fields are reset and taken only from a decision that writes, so a netlist started
+  // from unknown values never offers the banks an unknown way, set or PLRU.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= '0;
+      upd_set_r   <= '0;
+      upd_alloc_r <= 1'b0;
+      upd_way_r   <= '0;
+      upd_seq_r   <= '0;
+      upd_plru_r  <= '0;
     end else begin
       upd_valid_r <= '0;
       if (hit_done || alloc) begin
         upd_valid_r[pf_d2_bank] <= 1'b1;
+        upd_set_r               <= pf_d2_set;
+        upd_alloc_r             <= alloc;
+        upd_way_r               <= pf_way;
+        upd_seq_r               <= pf_pin_seq;
+        upd_plru_r              <= pf_plru;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    upd_set_r   <= pf_d2_set;
-    upd_alloc_r <= alloc;
-    upd_way_r   <= pf_way;
-    upd_seq_r   <= pf_pin_seq;
-    upd_plru_r  <= pf_plru;
   end
 
   // MSHR FILE
