@@ -161,8 +161,10 @@ package kv_rand_pkg;
     int        keep_ext = -1;  // 0 or 1 forces the trigger mode
     int        keep_trig_rows = -1;
     int        zero_margin = -1;  // 0 or 1 forces a zero margin on x or y, with stabilization on
-    int        keep_scale_x = -1;  // a Q2.16 value forces the scale
-    int        keep_scale_y = -1;
+    int        scale_x_min = 16384;  // Q2.16 range of the scales
+    int        scale_x_max = 131072;
+    int        scale_y_min = 16384;
+    int        scale_y_max = 131072;
     int        keep_rd_timeout = -1;
     int        quota_max = 128;
     bit [39:0] src_lo;
@@ -211,8 +213,8 @@ package kv_rand_pkg;
       keep_ext == 0 -> !ext_trigger;
       keep_ext == 1 -> ext_trigger;
       keep_trig_rows >= 0 -> trig_rows == keep_trig_rows;
-      keep_scale_x >= 0 -> scale_x == keep_scale_x;
-      keep_scale_y >= 0 -> scale_y == keep_scale_y;
+      scale_x inside {[scale_x_min : scale_x_max]};
+      scale_y inside {[scale_y_min : scale_y_max]};
       keep_rd_timeout >= 0 -> rd_timeout == keep_rd_timeout;
     }
 
@@ -285,7 +287,8 @@ package kv_rand_pkg;
       margin_y = ($urandom_range(0, 39) == 0 || zero_margin == 1) ? 0 : $urandom_range(1, 48);
       draw = $urandom_range(0, 7);
       scale_pick = SCALE_FREE;
-      if (keep_scale_x >= 0 || keep_scale_y >= 0) return;
+      if (scale_x_min != 16384 || scale_x_max != 131072 || scale_y_min != 16384 || scale_y_max != 131072)
+        return;
       if (draw == 0) scale_pick = SCALE_X_ONE;
       else if (draw == 1) scale_pick = SCALE_Y_ONE;
       else if (draw <= 3 && margin_x == 0 && !p010 && src_width >= 512) scale_pick = SCALE_X_TWO;

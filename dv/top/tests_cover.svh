@@ -2,22 +2,56 @@
   // Each test reaches one or more bins of the random regression's cover groups on purpose,
   // on the random set-up and with the random regression's checks.
 
-  // Four streams on NV12 sources with the scales that a uniform draw almost never gives:
-  // 2.0 across, 1.5 down, and 1.0 on each axis.
+  // Scale ranges of the four streams, Q2.16.
+  function automatic void cover_scale_ranges(int ranges[4][4]);
+    for (int n = 0; n < 4; n++) begin
+      rand_scale_x_min[n] = ranges[n][0];
+      rand_scale_x_max[n] = ranges[n][1];
+      rand_scale_y_min[n] = ranges[n][2];
+      rand_scale_y_max[n] = ranges[n][3];
+    end
+  endfunction
+
+  // Every scale bin of the random regression, each by one stream's range, in two sets of
+  // banks on NV12 sources. Scales of 2.0 across and 1.5 down fill the source, so those banks
+  // have a zero margin on that axis. A vertical scale just above 1.0 stays at or below 1.125,
+  // which fits 256 rows with the largest vertical margin.
   task automatic cover_scales();
     int formats[2];
+    int first[4][4];
+    int second[4][4];
+    longint commit_cycle;
     formats[0] = 0;
     formats[1] = 0;
-    rand_scale_x[0] = 131072;
+    first = '{'{131072, 131072, 16384, 131072},
+              '{16384, 131072, 98304, 98304},
+              '{65536, 65536, 16384, 32767},
+              '{16384, 131072, 65536, 65536}};
+    second = '{'{98304, 131071, 16384, 131072},
+               '{65537, 98303, 16384, 131072},
+               '{16384, 131072, 65537, 73728},
+               '{32768, 65535, 32768, 65535}};
+    cover_scale_ranges(first);
     rand_zero_margin[0] = 0;
-    rand_scale_y[1] = 98304;
     rand_zero_margin[1] = 1;
-    rand_scale_x[2] = 65536;
-    rand_scale_y[3] = 65536;
     rand_bring_up(formats, 1);
     for (int n = 0; n < 4; n++) while (sb.frames_checked[n] < 2) @(posedge clk);
+
+    // Second set of banks on all four streams.
+    cover_scale_ranges(second);
+    rand_zero_margin[0] = -1;
+    rand_zero_margin[1] = -1;
+    for (int n = 0; n < 4; n++)
+      rand_cfg[n] = rand_bank(n, src_cfg[rand_source_of[n]], -1, int'(rand_cfg[n].ext_trigger),
+                              rand_cfg[n].trig_rows);
+    commit_cycle = longint'(cycle);
+    rand_program(4'hF);
+    for (int n = 0; n < 4; n++) while (rand_done_since(n, commit_cycle) < 2) @(posedge clk);
+    for (int n = 0; n < 4; n++)
+      kv_report::check(rand_banks.active[n] == rand_cfg[n],
+                       $sformatf("stream %0d ran its second bank", n));
     rand_wind_down();
-    rand_check_status(2);
+    rand_check_status(4);
   endtask
 
   // A source 0 stream has its read data held from the start of a frame, and the producer

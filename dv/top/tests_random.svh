@@ -24,8 +24,10 @@
   int                           rand_vblank_max[2] = '{4000, 4000};
   bit                           rand_source0_sof = 0;
   int                           rand_zero_margin[4] = '{-1, -1, -1, -1};
-  int                           rand_scale_x[4] = '{-1, -1, -1, -1};
-  int                           rand_scale_y[4] = '{-1, -1, -1, -1};
+  int                           rand_scale_x_min[4] = '{16384, 16384, 16384, 16384};
+  int                           rand_scale_x_max[4] = '{131072, 131072, 131072, 131072};
+  int                           rand_scale_y_min[4] = '{16384, 16384, 16384, 16384};
+  int                           rand_scale_y_max[4] = '{131072, 131072, 131072, 131072};
   int                           rand_rd_timeout[4] = '{-1, -1, -1, -1};
   int                           rand_quota_max[4] = '{128, 128, 128, 128};
   bit                           rand_flat_table = 0;
@@ -167,8 +169,10 @@
     draw.keep_ext = keep_ext;
     draw.keep_trig_rows = keep_trig_rows;
     draw.zero_margin = rand_zero_margin[n];
-    draw.keep_scale_x = rand_scale_x[n];
-    draw.keep_scale_y = rand_scale_y[n];
+    draw.scale_x_min = rand_scale_x_min[n];
+    draw.scale_x_max = rand_scale_x_max[n];
+    draw.scale_y_min = rand_scale_y_min[n];
+    draw.scale_y_max = rand_scale_y_max[n];
     draw.keep_rd_timeout = rand_rd_timeout[n];
     draw.quota_max = rand_quota_max[n];
     if (!draw.randomize()) begin
