@@ -749,11 +749,15 @@ the model at the end, and each fails when it misses its corner.
      - bins
      - what it runs
    * - ``cover_scales``
-     - ``scale_x_bin`` ``one`` and ``two``, ``scale_y_bin`` ``one`` and
-       ``above_one_half``
-     - four streams on NV12 sources, drawn with 2.0 across and a zero
-       horizontal margin, 1.5 down and a zero vertical margin, 1.0 across, and
-       1.0 down; two frames of each
+     - every bin of ``scale_x_bin`` and ``scale_y_bin``
+     - four streams on NV12 sources with two sets of banks, each stream drawn
+       in a scale range that gives its bins. First 2.0 across with a zero
+       horizontal margin, 1.5 down with a zero vertical margin, 1.0 across
+       with less than 0.5 down, and 1.0 down. Then at least 1.5 and under 2.0
+       across, over 1.0 and under 1.5 across, over 1.0 and at most 1.125 down
+       (which fits 256 rows with the largest vertical margin), and at least
+       0.5 and under 1.0 on both axes. Two frames of each bank, and every
+       stream must end on its second bank
    * - ``cover_overrun``
      - ``overrun_drop``
      - read timeouts off and MSHR quotas of 48 or less on every stream. The
