@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: check
 
-check: lint elab test mutants formal
+check: lint elab test mutants formal coverage
 
 # LINT
 lint: lint-verilator lint-slang

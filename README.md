@@ -56,7 +56,7 @@ table `doc/design_review.rst`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal coverage
 ```
 
 | target | what it does |
