@@ -18,7 +18,7 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (34,638 and 17,693 cycles worst). Their sources are
+       set-ups (35,947 and 17,691 cycles worst). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -75,43 +75,47 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
   stream owns two ways, so its blocks are walked little ahead of execution.
-- Layout runs unit by unit. 11 of the 13 units route with no DRC violation
-  and no negative slack at either corner, but ``kv_mesh`` ends with about
-  1,500 router DRC violations (mostly metal 4 spacing and shorts in one
-  quarter of the core) and so has no sign-off timing, and ``kv_resampler``
-  (433,000 cells) was not laid out. The units were laid out from the RTL
-  before the last timing changes and were not run again. Paths between units
-  are timed only by whole-engine synthesis, against port budgets of 40% of
-  the period on each side.
-- The equivalence checks of the routed units do not pair registers, and in
-  nine units they treat unknown values of the RTL as don't-care.
-- The gate-level test holds the scoreboard's internal probes idle, because the
-  netlist has no names between units, so only ``reg_access``, which runs no
-  frame, runs on the netlist.
-- Timing margin: synthesis of the engine, aimed at 90% of the period, meets the
-  clock in its layout estimate with 248 ps to spare against the 278 ps margin.
-  The worst paths are the port gates of the top level. The path report before
-  buffering has 366 endpoints under 278 ps, worst +96.6 ps, mostly multiplier
-  product stages whose fan-out synthesis leaves to layout. Unit synthesis,
-  with a 60% input delay on every port, leaves these port paths under the
-  margin: ``kv_planner`` ``i_rows_avail`` to ``inflight_r`` (-244 ps, from the
-  same-cycle check of the released-row count) and ``i_stream_drop`` to
-  ``slot_valid_r`` (-128 ps); the status counters of ``kv_regs`` from their
-  event inputs (down to -240 ps); ``kv_sched`` ``held_ways_r`` from the
-  stream settings (-122 ps); the fill port of ``kv_resampler`` into its
-  window RAMs (+122 ps, and registering it costs throughput at scale 2.0).
-  In the layouts ``kv_cache`` keeps 9 ps and ``kv_coord`` 33 ps of setup slack
-  at the slow corner.
-- Coverage: ``make coverage`` fails because five bins of the random
-  regression's cover groups are not hit under Verilator (``kv_cg_rand_event``
-  ``overrun_drop`` and ``switch_vblank``, ``kv_cg_rand_frame`` scale bins
-  ``one`` and ``two`` on x and ``above_one_half`` on y). Verilator's
-  randomization draws other settings than the simulator's from the same
-  seeds, and the random stream draws its scales uniformly, so exact scales of
-  1.0 and 2.0 come only by chance. Every test passes under Verilator but for
-  the listed known failures; lines 99.3% and branches 98.3%. The run takes
-  about 20 minutes with six jobs, and it runs outside CI until its cover
-  points are hit.
+- Layout runs unit by unit (``make pnr``). Every unit routes with no router
+  DRC violation and every net routed. Twelve of the 13 meet setup and hold at
+  the slow and fast corners on the current RTL. ``kv_mesh`` misses hold at the
+  fast corner by 27.2 ps on ``i_frame_start[0]`` to ``o_mesh_wr_valid``, a path
+  through the unit that has only 10 ps of setup slack at the slow corner, so
+  the router's hold repair cannot pad it. Its best figure, on the RTL before
+  the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
+  +10.6 ps). This was the second attempt at this layout: the first ended with
+  about 1,500 DRC violations at the register-file macros, which pin placement
+  and a full 10 um halo removed. The fix left is in the RTL, a frame-start
+  withdraw taken from a register. ``kv_resampler`` was laid out whole before
+  the macro halo and pin placement changed. Paths between units are timed
+  only by whole-engine synthesis, against port budgets of 40% of the period
+  on each side.
+- The equivalence checks of the routed units (``make equiv``) match registers
+  freely, not one to one, which did not finish on the routed units. Six units
+  (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
+  and ``kv_resampler``) pass only with unknown values of the RTL taken as
+  don't-care, because the run with free unknowns gave no answer in its time,
+  and ``kv_mesh`` skips that run.
+- The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
+  only. Its vertices come from the mesh model, which is exact only with
+  stabilization and rolling-shutter correction off, so the gyro path, the
+  smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
+  errors and resets in traffic do not run at gate level.
+- Timing margin: synthesis of the engine (``make synth``), aimed at 90% of
+  the period, meets the clock in its layout estimate with 282 ps to spare,
+  inside the 278 ps margin. The path report before buffering has 519
+  endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
+  normalization sums), then multiplier partial products whose fan-out
+  synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
+  port, leaves ``kv_planner`` with 142 endpoints under the margin (worst
+  +137 ps, its walk-done search) and ``kv_sched`` with 59 (worst +160 ps; the
+  pending generation still reaches ``held_ways_r`` through the handover
+  restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
+  rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
+  keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
+- Coverage: the figures of ``make coverage`` in the README are from the CI
+  run of this tree. The run takes about 20 minutes with eight jobs, so CI
+  takes about 40 minutes, above the half hour it aims at; the top-level tests
+  run once in each simulator, and no cut was found that keeps both.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas
@@ -157,9 +161,21 @@ Weaknesses
 - At a cache latency of 8 cycles, which the product does not use, the
   resampler sustains 3.86 pixels per clock instead of 4.
 - Every APB read takes one wait state, so that the read word leaves a register.
-- The port timing of ``kv_regs`` layout needs about 55,000 hold buffers,
-  because its outputs leave registers directly and are held against the late
-  end of the tree.
+- Port paths are laid out against a virtual clock with one latency for both
+  corners, which adds about 130 ps of hold pessimism at the fast corner and
+  costs hold buffers on port paths.
+- The 1 LSB sample tolerance lets a rounding bias of a quarter LSB in the
+  filter pass: a copy of the RTL with it passed ``one_frame`` with 24,254
+  samples off by one, against none for the design.
+- The random regression's bank model keeps one pending bank per stream, so
+  for a commit in the last two cycles before a frame begin it would predict
+  the old active bank, where the design runs the checked bank. The random
+  tests do not commit there; ``commit_on_activate`` and ``commit_on_apply``
+  check those cycles.
+- With read timeouts of 0, while the memory withheld every read of one
+  PREVIEW stream, the other streams wrote nothing for about 36,000 cycles
+  (``cover_overrun`` with a probe, seed 118). The test passes, because the
+  drops that follow are allowed.
 
 Later work
 ----------

@@ -65,19 +65,24 @@ make lint test elab mutants formal coverage
 | `make test` | every unit and top-level test on its fixed seed, and the register header compile test |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
-| `make product` | the worked firmware example and the latency run at the product sizes, about 20 minutes |
+| `make product` | the worked firmware example and the latency run at the product sizes, and the top-level orientation run over 64,000 gyro samples, 20 to 40 minutes |
 | `make coverage` | line and branch coverage of the RTL in Verilator over the same tests, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs in `formal/`, each decided or failed within its time limit |
 | `make synth` | synthesis of the engine or of one unit (`DESIGN=kv_mesh`), with a report of the worst paths and of area and flops per unit |
 | `make pnr` | place and route under OpenROAD-flow-scripts, unit by unit (`DESIGN=` one unit), with a summary of slack, nets and DRC |
 | `make equiv` | equivalence of each routed unit with its RTL |
-| `make gate` | the top-level test `reg_access` on the synthesized engine netlist, started from unknown state |
+| `make gate` | the tests of `dv/gate/tests.list` on the synthesized engine netlist from unknown state: `reg_access`, and one frame checked at the engine's ports (`one_frame`, and `one_frame_random` with the flops started at random values) |
 
 The top-level tests include a four-stream random regression (the `rand_*`
 tests): two streams per source with random banks, a commit under running
 streams, illegal banks, source format switches, a reset in traffic and a random
 initial state, checked bit for bit, with the status counters, the interrupt
-line and the reads of every ID against its quota and its source frame.
+line and the reads of every ID against its quota and its source frame. The
+`rel_*` tests add mounting rotations and QoS, the round-robin and token-bucket
+shares, every configuration rule, aborts at a frame begin, the smallest way
+mask at scale 2.0, the 120 Hz viewfinder beside a backlogged recording stream,
+and the largest source and output sizes. The `cover_*` tests reach exact
+scales, an overrun drop and a source switch in vertical blanking on purpose.
 
 The commands of the tools the team uses are kept in `tools/`;
 `tools/README.rst` lists the tool and version for each step.
@@ -90,22 +95,22 @@ sizes run only in `make product`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.59 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,939 cycles worst at the product sizes, over the first three mesh cells and over the whole frame (test `product_latency`; 13,473 at best, before the last timing changes); 34,638 and 17,693 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,939 cycles worst at the product sizes, over the first three mesh cells and over the whole frame (test `product_latency`; 13,473 at best, before the last timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
-| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests | `make test` |
+| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
-| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace) | `make test` |
-| clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 248 ps to spare, short of the 278 ps margin; the path report before buffering has 366 endpoints under 278 ps, worst +96.6 ps; 1.32 M cells, 292 k registers, 316,462 um2. Layout, unit by unit: 11 of 13 units routed with no DRC violation and no negative setup or hold slack at the slow and fast corners, worst setup +9.0 ps (`kv_cache`), worst hold +8.4 ps; `kv_mesh` ends with about 1,500 router DRC violations and `kv_resampler` was not laid out; the units were laid out from the RTL before the last timing changes | `make synth`, `make pnr` |
-| equivalence of routed netlists | proved | the 11 routed units proved equal to their RTL | `make equiv` |
-| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | the engine netlist passes `reg_access` from an all-unknown start, every control output known after reset, about 2 minutes | `make gate` |
+| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`) | `make test`, `make product` |
+| clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit: every unit routed with no DRC violation; 12 of 13 with no negative setup or hold slack at the slow and fast corners; `kv_mesh` misses fast-corner hold by 27.2 ps on a path through the unit (see the known-issues list); `kv_resampler` laid out whole (535,843 cells), setup +61.7 ps, hold +16.2 ps | `make synth`, `make pnr` |
+| equivalence of routed netlists | proved | all 13 routed units proved equal to their RTL, registers matched freely; six units only with unknown values of the RTL as don't-care, and `kv_mesh` without the free run (see the known-issues list) | `make equiv` |
+| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.3% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 109 of 114 cover points, so `make coverage` fails (see the known-issues list); about 20 minutes with six jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
 
-`make lint`, `make test`, `make elab`, `make mutants` and `make formal` run in
-CI. `make coverage` does not pass yet and runs outside it, as do `make
-product`, `make synth`, `make pnr`, `make equiv` and `make gate`. Layout runs
+`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make
+coverage` run in CI. `make product`, `make synth`, `make pnr`, `make equiv` and
+`make gate` run outside it. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
