@@ -1004,8 +1004,8 @@ run again for the table and is copied from the README's measured results.
      - ``kv_reset_sync``, every unit
      - ``reset_first_access``, ``rand_reset_traffic``, ``random_start``,
        ``rand_init_four``
-     - ``make test``; ``make gate`` (README: ``reg_access`` from unknown
-       state)
+     - ``make test``; ``make gate`` (README: ``reg_access``, ``one_frame``
+       and ``one_frame_random`` on the netlist from unknown state)
    * - no fetch of a row the producer has not released
      - ``kv_planner``, ``kv_sched_frame``
      - every test (read observer, exact to the cycle in the isolation tests)
@@ -1169,9 +1169,10 @@ What is not covered
 -------------------
 
 * Beat interleaving across IDs on the read data channel is not generated.
-* The orientation accuracy over 64,000 samples is measured by the orientation
-  unit's own testbench, not at the top level, because 64,000 samples take over
-  8 million cycles.
+* The orientation accuracy over 64,000 samples is measured at the top level
+  only in ``make product`` (``rel_orient_64k``), because 64,000 samples take
+  over 8 million cycles; ``make test`` measures it in the orientation unit's
+  own testbench.
 * Way ownership and pins are internal to the cache and are not observed by
   this testbench. Its read observer covers what reaches the port, and MSHR
   quotas are checked as outstanding reads per ARID.
@@ -1180,3 +1181,31 @@ What is not covered
   product's preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
+
+Gate-level tests
+----------------
+
+``make gate`` builds the top-level testbench with ``KV_GATE`` around the
+synthesized netlist of the engine, started with every flop and RAM unknown.
+The internal probes of the scoreboard have no names in the netlist, so this
+build replaces them with a monitor of the engine's ports. A frame begins from
+the producer's SOF under the one-entry queue rule, its vertices come from the
+mesh model (exact with stabilization and rolling-shutter correction off), and
+the written frame is compared with the pixel model. ``kv_gate_xcheck`` checks
+that every control output is known on every edge after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it runs and checks
+   * - ``reg_access``
+     - register access after reset, with no frame
+   * - ``one_frame``
+     - one 256x256 P010 frame from a 512x384 source, bicubic, every sample
+       against the pixel model, every byte written once inside the window,
+       every read inside the window and on released rows, ``o_irq`` in every
+       cycle and the closing status registers
+   * - ``one_frame_random``
+     - the same frame with every netlist flop started at a random value
