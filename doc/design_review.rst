@@ -9,6 +9,7 @@ to R20). Work on isolation and frame control, and the first runs at the
 product sizes, found R21 to R29. Three changes made for the viewfinder latency
 were each reviewed before their RTL by a reviewer who had not worked on them
 (R30 to R32), and so was a change of the frame begin made for timing (R33).
+The gate-level run from unknown state found R34.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -372,3 +373,15 @@ product use; major means the same under a rarer sequence of events.
        differing way masks, a disabling commit); ``commit_on_activate``,
        ``commit_on_activate_illegal``, ``commit_on_apply``; ``sched_gate``
        proof; unit synthesis of ``kv_sched``
+   * - R34
+     - Started from unknown state, the engine netlist left control registers
+       of the scheduler, planner, smoother, mesh engine, resampler lanes and
+       cache unset by reset. In the first frame an unknown prefetch valid
+       reached the cache through the planner's walk, the AXI read valid became
+       unknown and no read was issued. RTL simulation hid it, because its
+       conditions take an unknown as false.
+     - major
+     - Every control register named is reset, and data registers load only
+       with their valid, so no unknown reaches a port.
+     - ``one_frame`` and ``one_frame_random`` (``make gate``, the netlist
+       from an all-unknown start); ``reg_access`` with ``kv_gate_xcheck``
