@@ -172,10 +172,6 @@ Weaknesses
   the old active bank, where the design runs the checked bank. The random
   tests do not commit there; ``commit_on_activate`` and ``commit_on_apply``
   check those cycles.
-- With read timeouts of 0, while the memory withheld every read of one
-  PREVIEW stream, the other streams wrote nothing for about 36,000 cycles
-  (``cover_overrun`` with a probe, seed 118). The test passes, because the
-  drops that follow are allowed.
 
 Later work
 ----------
