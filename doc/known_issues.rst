@@ -170,8 +170,8 @@ Weaknesses
 - The random regression's bank model keeps one pending bank per stream, so
   for a commit in the last two cycles before a frame begin it would predict
   the old active bank, where the design runs the checked bank. The random
-  tests do not commit there; ``commit_on_activate`` and ``commit_on_apply``
-  check those cycles.
+  tests pass on their seeds, so none met the case; ``commit_on_activate`` and
+  ``commit_on_apply`` check those cycles.
 
 Later work
 ----------
