@@ -32,9 +32,9 @@ Failing tests
        specification's definition.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
-       preview band of each mesh cell is written 11,810 to 13,939 cycles after
-       its last needed row is released (13,939 worst, over the first 18 bands
-       and over the whole frame), against 11,000. Output over the whole bulk
+       preview band of each mesh cell is written 11,840 to 13,942 cycles after
+       its last needed row is released (13,832 worst over the first 18 bands
+       and 13,942 over the whole frame), against 11,000. Output over the whole bulk
        frame is 2.23 pixels per cycle against 3.4. The design was changed
        twice for this target (review table R26, R27 and R30 to R32), and the
        miss is kept here with its figures. What paces a band now:
@@ -60,16 +60,17 @@ Failing tests
        and 14,474 once the test programmed the bucket depth of 16 that the
        worked example gives (it had programmed 8); 13,473 and 13,473 with the
        viewfinder's MSHR quota raised from 96 to 112, the best figure seen; and
-       13,939 and 13,939 on the final tree, after the timing changes that
-       register a block in the coordinate unit one cycle earlier and give the
-       smoother's normalization a step of its own.
+       13,939 and 13,939 after the timing changes that register a block in
+       the coordinate unit one cycle earlier and give the smoother's
+       normalization a step of its own; and 13,832 and 13,942 on the current
+       tree, whose line fills take one more filter cycle.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 13,939 cycles worst, 13,473 at best before the last
-  timing changes) and in the small set-ups above,
+  (``product_latency``, 13,832 cycles worst over the first 18 bands and
+  13,942 over the whole frame, 13,473 at best before the timing changes) and in the small set-ups above,
   after two design changes; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked

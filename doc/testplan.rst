@@ -1041,7 +1041,7 @@ run again for the table and is copied from the README's measured results.
    * - preview band within 11,000 cycles of its last row
      - every unit
      - ``preview_latency``, ``preview_latency_tall``, ``product_latency``
-     - ``make test``, ``make product`` (README: 34,638, 17,693 and 13,939
+     - ``make test``, ``make product`` (README: 35,947, 17,691 and 13,942
        cycles, missed)
    * - mesh vertices within 1/16 pixel
      - ``kv_mesh``

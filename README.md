@@ -96,7 +96,7 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,939 cycles worst at the product sizes, over the first three mesh cells and over the whole frame (test `product_latency`; 13,473 at best, before the last timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,832 cycles worst at the product sizes over the first three mesh cells and 13,942 over the whole frame (test `product_latency`; 13,473 at best, before the timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
