@@ -113,10 +113,9 @@ Missed or unmeasured targets
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
   keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
-- Coverage: the figures of ``make coverage`` in the README are from the CI
-  run of this tree. The run takes about 20 minutes with eight jobs, so CI
-  takes about 40 minutes, above the half hour it aims at; the top-level tests
-  run once in each simulator, and no cut was found that keeps both.
+- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
+  it aims at. The top-level tests run once in the simulator and once under
+  Verilator for coverage, and no cut was found that keeps both.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas

@@ -1065,7 +1065,8 @@ run again for the table and is copied from the README's measured results.
    * - 90% line and branch coverage and the cover points
      - every unit
      - every test
-     - ``make coverage`` (README: fails on five cover points)
+     - ``make coverage`` (README: 99.3% of lines, 98.1% of branches, 115 of
+       115 cover points)
    * - one-line RTL faults caught
      - every unit
      - unit tests

@@ -87,6 +87,18 @@ scales, an overrun drop and a source switch in vertical blanking on purpose.
 The commands of the tools the team uses are kept in `tools/`;
 `tools/README.rst` lists the tool and version for each step.
 
+## Release 1.0
+
+This tree is release 1.0, and the results below were measured on it. Every
+feature of the requirements is built and runs in the top-level tests, and no
+data corruption or hang is known. The release misses three targets, each
+listed with its figures and cause in `doc/known_issues.rst`: the preview band
+latency at the product sizes (13,942 cycles worst against 11,000), sustained
+output at the product sizes with the worked example's settings (2.23 pixels
+per cycle against 3.4), and the fast-corner hold of the `kv_mesh` layout (27.2
+ps short on one path through the unit). The later work that the requirements
+name is not part of it.
+
 ## Measured results
 
 Each figure comes from the make target named beside it. Most simulated frames
@@ -104,7 +116,7 @@ sizes run only in `make product`.
 | clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit: every unit routed with no DRC violation; 12 of 13 with no negative setup or hold slack at the slow and fast corners; `kv_mesh` misses fast-corner hold by 27.2 ps on a path through the unit (see the known-issues list); `kv_resampler` laid out whole (535,843 cells), setup +61.7 ps, hold +16.2 ps | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | all 13 routed units proved equal to their RTL, registers matched freely; six units only with unknown values of the RTL as don't-care, and `kv_mesh` without the free run (see the known-issues list) | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines and 98.3% of branches over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 109 of 114 cover points, so `make coverage` fails (see the known-issues list); about 20 minutes with six jobs | `make coverage` |
+| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines (6,094 of 6,134) and 98.1% of branches (1,629 of 1,660) over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 115 of 115 cover points; two exclusions, each with its reason; about 24 minutes with eight jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
 
