@@ -91,12 +91,14 @@ The commands of the tools the team uses are kept in `tools/`;
 
 This tree is release 1.0, and the results below were measured on it. Every
 feature of the requirements is built and runs in the top-level tests, and no
-data corruption or hang is known. The release misses three targets, each
+data corruption or hang is known. The release misses these targets, each
 listed with its figures and cause in `doc/known_issues.rst`: the preview band
 latency at the product sizes (13,942 cycles worst against 11,000), sustained
 output at the product sizes with the worked example's settings (2.23 pixels
-per cycle against 3.4), and the fast-corner hold of the `kv_mesh` layout (27.2
-ps short on one path through the unit). The later work that the requirements
+per cycle against 3.4), the fast-corner hold of the `kv_mesh` layout (27.2 ps
+short on one path through the unit), and 10% of slack on every path in unit
+synthesis, where port paths of `kv_planner` and `kv_sched` keep 137 ps and 160
+ps at worst. The later work that the requirements
 name is not part of it.
 
 ## Measured results
