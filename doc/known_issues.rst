@@ -70,8 +70,8 @@ Missed or unmeasured targets
 
 - Preview latency within 11,000 cycles: missed at the product sizes
   (``product_latency``, 13,832 cycles worst over the first 18 bands and
-  13,942 over the whole frame, 13,473 at best before the timing changes) and in the small set-ups above,
-  after two design changes; see the entry above.
+  13,942 over the whole frame, 13,473 at best before the timing changes) and
+  in the small set-ups above, after two design changes; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
@@ -91,7 +91,7 @@ Missed or unmeasured targets
   only by whole-engine synthesis, against port budgets of 40% of the period
   on each side.
 - The equivalence checks of the routed units (``make equiv``) match registers
-  freely, not one to one, which did not finish on the routed units. Six units
+  freely, because pairing them one to one did not finish. Six units
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
