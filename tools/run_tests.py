@@ -4,6 +4,8 @@
 A tests.list line is: NAME TOP SEED [ARG ...]. The file list tb.f sits beside it. An argument
 '@random_init=MODULE' starts MODULE's state at random values; other arguments are plusargs.
 A test passes only when the simulator exits 0 and the test printed 'NAME: N passed, 0 failed' with N > 0.
+Each simulation runs on one thread: with one job per core, more threads only add load. The CPU
+time of each test, read with wait4, is printed beside its wall time.
 """
 
 import argparse
@@ -12,6 +14,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -40,7 +43,7 @@ def read_lists(paths):
 
 def command(test, build):
     cmd = ["poppy", "sim", "-f", test["filelist"], "--top", test["top"], "--seed", test["seed"],
-           "--cache", os.path.join(build, "cache", test["unit"])]
+           "--cache", os.path.join(build, "cache", test["unit"]), "--threads", "1", "--build-threads", "1"]
     for arg in test["args"]:
         if arg.startswith("@random_init="):
             cmd += ["--two-state=random:" + test["seed"], "--two-state-module", arg.split("=", 1)[1]]
@@ -52,16 +55,20 @@ def command(test, build):
 def run(test, build, timeout):
     log_path = os.path.join(build, "logs", test["name"] + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(command(test, build), stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
+    expired = threading.Event()
     with open(log_path, "w") as handle:
-        handle.write(output)
+        process = subprocess.Popen(command(test, build), stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, lambda: (expired.set(), process.kill()))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    code = -1 if expired.is_set() else os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if code == -1:
+        with open(log_path, "a") as handle:
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
     closing = re.findall(r"^\s*" + re.escape(test["name"]) + r": (\d+) passed, (\d+) failed", output, re.M)
     verdict = "pass"
     reason = ""
@@ -73,7 +80,7 @@ def run(test, build, timeout):
         passed, failed = (int(v) for v in closing[-1])
         if failed or not passed:
             verdict, reason = "fail", f"{passed} passed, {failed} failed"
-    return test, verdict, reason, time.time() - start, log_path
+    return test, verdict, reason, time.time() - start, cpu, log_path
 
 
 def main():
@@ -113,18 +120,19 @@ def main():
             results.append(future.result())
 
     passed = failed = known_failed = 0
-    for test, verdict, reason, seconds, log in sorted(results, key=lambda r: r[0]["name"]):
+    for test, verdict, reason, seconds, cpu, log in sorted(results, key=lambda r: r[0]["name"]):
         if verdict == "pass":
             passed += 1
             note = " (listed as a known failure, now passing)" if test["name"] in known else ""
-            print(f"PASS  {test['name']:40s} {seconds:7.1f} s{note}")
+            print(f"PASS  {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} cpu{note}")
         elif test["name"] in known:
             known_failed += 1
-            print(f"KNOWN {test['name']:40s} {seconds:7.1f} s  {reason}  {log}")
+            print(f"KNOWN {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} cpu  {reason}  {log}")
         else:
             failed += 1
-            print(f"FAIL  {test['name']:40s} {seconds:7.1f} s  {reason}  {log}")
+            print(f"FAIL  {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} cpu  {reason}  {log}")
     print(f"known failures: {known_failed}")
+    print(f"CPU time {sum(r[4] for r in results) / 60:.1f} min")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
