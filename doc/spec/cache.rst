@@ -71,6 +71,22 @@ the reach of the 4-tap filter:
    F = n        if B <= 320     (both planes within 6 line columns)
    F = n + 1    otherwise       (at most 12 line columns, one chroma line)
 
+With the lens table of the source enabled, the table stretches and shears the
+footprint. With ``kxx``, ``kxy``, ``kyx`` and ``kyy`` the table's stretch
+values (Registers, Lens tables) turned into pixels of offset per source pixel,
+``kxx' = kxx * lens_scale_x / 2^29`` and likewise ``kyx'`` with
+``lens_scale_x`` and ``kxy'``, ``kyy'`` with ``lens_scale_y``, the rows and
+bytes become
+
+.. code-block:: text
+
+   R = 16 sy (1 + kyy') + 128 sx (kyx' + 1/16) (1 + kxx') + 6
+   B = (128 sx (1 + kxx') + 16 sy (kxy' + 1/8) (1 + kyy') + 16) * bps
+
+and ``F`` follows from them as above. Both are rounded up, so ``F`` never
+falls below the real bound. With the stretch values zero they are the
+formulas above.
+
 The chroma footprint has at most ``R / 2 + 3`` rows, fewer than 32, so it adds
 at most one line per set, and none when the block stays within 6 line columns.
 At scale 2.0 a P010 block spans at most 10 line columns, so the limit of 12

@@ -25,6 +25,15 @@ generation of the cycle after the switch. A commit that copies source ``s``
 and lands in the SOF cycle or in the cycle after it therefore takes effect at
 that frame, and a later commit waits for the next SOF.
 
+The source settings of a record include the lens settings and the number of
+the table bank that was active at its SOF (see Mesh, Lens distortion
+correction). ``o_lens_held[s]`` has one bit per table bank of source ``s`` and
+sets the bit of every bank that a record of the source, a waiting event that
+copied such a record, or a running stream frame of the source names while its
+``lens_en`` is set. A stream frame names its bank from its frame begin until
+it has been written in full or dropped and drained. The bits are registered,
+so a bank is released one cycle after its last holder.
+
 In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
 rows released. Its released-row count is ``i_rows_released[s]`` until its
 source's next SOF.
@@ -223,7 +232,11 @@ Q14.8 and scales Q2.16 as the register map gives them.
      - the same with ``crop_y``, ``scale_y``, ``out_h``, ``margin_y`` and ``H``
    * - ``way_mask``
      - at least ``F + 1`` ways, with ``F`` the footprint bound of the Cache
-       section for the record's format and the two scales
+       section for the record's format and the two scales, and the table's
+       stretch when the record's ``lens_en`` is set
+   * - lens table, when the record's ``lens_en`` is set
+     - ``lens_complete`` set, and each of the eight points of the crop at rest
+       moved by the table lies inside the source (below)
    * - ``mshr_quota``, ``mshr_reserve``
      - ``reserve <= quota <= 128`` and ``quota >= 1``, and ``reserve`` plus the
        claims of the other streams at most 128 (see Ways and MSHR reserves)
@@ -240,6 +253,17 @@ Q14.8 and scales Q2.16 as the register map gives them.
 
 The crop rule is exact and uses the crop edges, so the scaled crop with its
 margins lies inside the source on both axes.
+
+The points of the crop at rest are the output pixels ``(u, v)`` with ``u`` in
+``{0, out_w / 2, out_w - 1}`` and ``v`` in ``{0, out_h / 2, out_h - 1}``, but
+the center, mapped with no correction, so that ``(xu, yu) = (xc, yc)`` of
+Mesh, Vertex geometry, rounded to the nearest 1/256 pixel. Each point is moved
+by the offset interpolated at it as the mesh generator does, and the moved
+point must lie in ``0 <= x <= W - 1`` and ``0 <= y <= H - 1``. The same check
+gives the extents ``ex`` and ``ey`` of the frame: the largest distance in
+pixels by which the table moves a left or right point outward (``-dx`` at
+``u = 0``, ``dx`` at ``u = out_w - 1``) and a top or bottom point outward,
+and zero when no point moves outward. The smoother uses them.
 
 Blocks
 ~~~~~~

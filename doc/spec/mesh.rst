@@ -299,6 +299,117 @@ starts no rows. ``i_frame_start[n]`` also
 cancels any row job of the previous frame still running. Reset clears every
 count and stops all generation, and the ring contents are not reset.
 
+Lens distortion correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each source can carry a mesh offset table that maps the undistorted image of
+the vertex geometry onto the distorted sensor image. With ``lens_en`` set in
+the frame record's source settings, the mesh generator maps every vertex as
+in `Vertex geometry`_, and then adds to it the offset interpolated from the
+table at that position. With ``lens_en`` clear, or a table of zeros, every
+vertex and horizon is exactly what it is without the table.
+
+The table is a grid of 33x17 points ``P(a, b)``, ``a`` = 0 to 32 across and
+``b`` = 0 to 16 down, each an offset ``(dx, dy)`` in signed Q10.5 pixels
+(range -1024 to 1023.97, step 1/32 pixel). Point ``(a, b)`` is word
+``33 b + a`` of the table. The grid spans the source through two scales of the
+source bank, ``lens_scale_x`` and ``lens_scale_y``, in grid cells per source
+pixel (unsigned Q0.24). Grid point ``(a, b)`` lies at source position
+``(a / kx - 0.5, b / ky - 0.5)`` with ``kx = lens_scale_x / 2^24`` and
+``ky = lens_scale_y / 2^24``. Firmware sets ``lens_scale_x =
+floor(2^24 * 32 / width)`` and ``lens_scale_y = floor(2^24 * 16 / height)``,
+so the grid reaches at least to the far edges of the source.
+
+Interpolation
+^^^^^^^^^^^^^
+
+For an undistorted position with raw Q16.8 coordinates ``xu`` and ``yu`` the
+offset is exact integer arithmetic:
+
+.. code-block:: text
+
+   tx = clamp((xu + 128) * lens_scale_x, 0, 32 * 2^32)     Q.32 grid cells
+   ty = clamp((yu + 128) * lens_scale_y, 0, 16 * 2^32)
+   a  = min(tx >> 32, 31)            b = min(ty >> 32, 15)
+   u  = (tx - a * 2^32) >> 16        v = (ty - b * 2^32) >> 16    0 to 65536
+   h0 = (P(a, b).c * 2^16 + u * (P(a+1, b).c - P(a, b).c)) >>> 5
+   h1 = (P(a, b+1).c * 2^16 + u * (P(a+1, b+1).c - P(a, b+1).c)) >>> 5
+   o  = h0 * 2^16 + v * (h1 - h0)
+   off.c = (o + 2^23) >>> 24         Q16.8
+
+for each component ``c`` of ``dx`` and ``dy``. ``h0`` and ``h1`` are Q.16
+pixels and ``o`` is Q.32 pixels. A position outside the grid takes the
+offset at the nearest point of the grid's edge, because ``tx`` and ``ty`` are
+clamped. At a grid point the offset is the table entry exactly.
+
+The distorted position is ``(sat(xu + off.dx), sat(yu + off.dy))``, where
+``sat`` saturates to the 24-bit vertex range. An undistorted vertex at
+(-32768, -32768), the marker of a direction behind the source (see `Number
+formats and saturation`_), stays the marker.
+
+With ``rs_en`` clear, the stored vertex is the distorted position of the
+vertex computed with ``q_m = fo.q_frame``. With ``rs_en`` set, every estimate
+of the solve is distorted: estimate 0 and each iteration compute ``(xu, yu)``
+with their ``q_m`` and then add the offset at ``(xu, yu)``, and iterations 1
+and 2 take the row ``row_q8`` from the previous estimate's distorted ``ys``.
+The stored vertex is the distorted estimate 2.
+
+Horizons with the table
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The table moves source rows, so with ``lens_en`` set the nominal row of a
+vertex row adds the source bank's ``lens_row_pad``:
+
+.. code-block:: text
+
+   nominal(j) = clamp((yc_q17 >>> 17) + margin_y + lens_row_pad, 0, height - 1)
+
+Firmware sets ``lens_row_pad`` to at least the largest downward offset of the
+table, ``ceil(max(dy) / 32)`` rows. A smaller value never reads an unreleased
+row, because the producer gate works on the planned footprint, but the queries
+of rows that the table moves further down are then clamped to an earlier
+horizon. The viewfinder lead rule of `Viewfinder lead`_ adds ``lens_row_pad``
+to ``D``.
+
+Table banks
+^^^^^^^^^^^
+
+Each source has three table banks in the mesh generator. Firmware writes a
+table over APB into the source's shadow table bank (see Lens tables in
+Registers). A commit that copies the source makes that bank the source's
+pending table if it was written since it became the shadow bank, and the
+pending table becomes active at the source's next SOF, with the rest of the
+source bank. Every source frame record therefore names the table that was
+active at its SOF (``lens_bank`` of the source settings), and every stream
+frame reads the table of the source frame it takes. A preview that re-reads a
+complete frame, or a bulk frame that runs behind, keeps using the older table.
+
+A table bank is held while it is the shadow bank, the pending table or the
+active table of its source, or while a source frame record, a waiting
+start-of-frame event or a running stream frame names it. The scheduler reports
+the banks that records, events and frames name on ``o_lens_held[s]``, one bit
+per bank, and only a bank that is held by nothing becomes the next shadow
+bank. A bank that a frame still reads is therefore never rewritten, and a new
+table waits until a bank is free. With the three banks, firmware can write a
+new table in every source frame as long as no stream runs more than one frame
+behind its source.
+
+While the source bank has ``lens_en`` set, the table's stretch and its effect
+on the crop are part of the configuration check (see Frames, Configuration
+check), of the footprint bound (Cache, Footprint bound) and of the smoother's
+margin use (Orientation, Path smoother).
+
+Accuracy with the table
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The reference model interpolates the table bilinearly in double precision at
+its own undistorted position, with the grid given by the two scales, and adds
+the offset in double precision. Every vertex is within 1/16 pixel of that
+solve on each axis. The integer interpolation adds less than 2^-15 of the
+largest difference between neighbouring grid points to the error of
+`Accuracy`_, which is under 1/32 pixel for neighbours that differ by up to
+1,024 pixels.
+
 Number formats and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

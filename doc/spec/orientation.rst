@@ -324,6 +324,22 @@ moves in the source, relative to the margin the stream allows:
    uy  = 2 fy |c.x| + out_w scale_x |c.z|
    use = max(ux / margin_x, uy / margin_y)
 
+With the lens table of the frame's source enabled, the table stretches the
+shift and uses part of the margin at rest, so the terms become
+
+.. code-block:: text
+
+   ux  = (2 fx |c.y| + out_h scale_y |c.z|) (1 + kxx' + kxy')
+   uy  = (2 fy |c.x| + out_w scale_x |c.z|) (1 + kyy' + kyx')
+   use = max(ux / (margin_x - ex), uy / (margin_y - ey))
+
+with the stretch values ``k'`` of Cache, Footprint bound, and the extents
+``ex`` and ``ey`` that the configuration check found for the frame (Frames,
+Configuration check). The clamp then keeps the crop's corners and edge
+midpoints, moved by the table, inside the source to the same small-angle
+bound. A margin that the table uses up whole (``margin_x <= ex``) counts as a
+margin of zero.
+
 ``fx`` and ``fy`` come from the frame record, the rest from ``stream_cfg``. The
 first term of each is the shift of the crop center by yaw or pitch, the second
 the extra shift of a crop corner by roll (half the crop size times the roll

@@ -68,6 +68,8 @@ signed ones, and firmware writes the low bits of the two's-complement value.
        the status given with the field
    * - WO
      - a write of one starts the action, reads return zero
+   * - W
+     - write only, reads return zero
 
 Address map
 ~~~~~~~~~~~
@@ -91,6 +93,9 @@ Address map
    * - ``0x280 + 0x40 s``
      - source ``s`` active
      - read-only view of the active source bank and its generation
+   * - ``0x300 + 0x20 s``
+     - lens table ``s``
+     - table access and status of source ``s`` (not banked)
    * - ``0x400 + 0x80 n``
      - stream ``n`` shadow
      - stream bank, ``n`` = 0 to 3
@@ -396,6 +401,178 @@ register is RO and one more register follows the bank.
      - RO
      - active view only, generation of the active bank (see Banks and
        commit)
+   * - ``0x34``
+     - ``SRC_LENS_X``
+     - 23:0
+     - ``lens_scale_x``
+     - RW
+     - lens grid cells per source pixel, unsigned Q0.24
+   * -
+     -
+     - 31
+     - ``lens_en``
+     - RW
+     - apply the lens table (Mesh, Lens distortion correction)
+   * - ``0x38``
+     - ``SRC_LENS_Y``
+     - 23:0
+     - ``lens_scale_y``
+     - RW
+     - lens grid cells per source row, unsigned Q0.24
+   * - ``0x3C``
+     - ``SRC_LENS_PAD``
+     - 10:0
+     - ``lens_row_pad``
+     - RW
+     - source rows added to the nominal row of every vertex row
+   * -
+     -
+     - 17:16
+     - ``lens_bank``
+     - RO
+     - table bank of the bank: the shadow table bank in the shadow view, the
+       active table in the active view
+
+Lens tables
+~~~~~~~~~~~
+
+The lens table of source ``s`` is written through a window at
+``0x300 + 0x20 s``. The table itself is not banked like the registers, but it
+sits in one of three table banks per source, and the source bank carries the
+number of its table bank with it (see Mesh, Lens distortion correction). The
+window writes the source's shadow table bank. Every field resets to zero, and
+the table words are not reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 17 9 17 8 39
+
+   * - offset
+     - register
+     - bits
+     - field
+     - access
+     - description
+   * - ``0x00``
+     - ``LENS_INDEX``
+     - 9:0
+     - ``index``
+     - RW
+     - word of the next ``LENS_DATA`` write, 0 to 560; a write of 0 starts a
+       sweep
+   * - ``0x04``
+     - ``LENS_DATA``
+     - 15:0
+     - ``dx``
+     - W
+     - offset of grid point ``index``, signed Q10.5 pixels; reads return zero
+   * -
+     -
+     - 31:16
+     - ``dy``
+     - W
+     -
+   * - ``0x08``
+     - ``LENS_STATUS``
+     - 0
+     - ``ready``
+     - RO
+     - a shadow table bank is taken and can be written
+   * -
+     -
+     - 1
+     - ``written``
+     - RO
+     - the shadow table bank was written since it was taken
+   * -
+     -
+     - 2
+     - ``complete``
+     - RO
+     - the shadow table bank holds a complete sweep
+   * -
+     -
+     - 5:4
+     - ``shadow``
+     - RO
+     - shadow table bank
+   * -
+     -
+     - 9:8
+     - ``pending``
+     - RO
+     - pending table bank, valid when bit 10 is set
+   * -
+     -
+     - 10
+     - ``pending_valid``
+     - RO
+     -
+   * -
+     -
+     - 13:12
+     - ``active``
+     - RO
+     - active table bank
+   * -
+     -
+     - 18:16
+     - ``held``
+     - RO
+     - banks named by a record, event or frame (``o_lens_held[s]``)
+   * - ``0x0C``
+     - ``LENS_STRETCH_X``
+     - 15:0
+     - ``kxx``
+     - RO
+     - largest ``|dx(a+1, b) - dx(a, b)|`` of the sweep, Q10.5
+   * -
+     -
+     - 31:16
+     - ``kxy``
+     - RO
+     - largest ``|dx(a, b+1) - dx(a, b)|`` of the sweep, Q10.5
+   * - ``0x10``
+     - ``LENS_STRETCH_Y``
+     - 15:0
+     - ``kyx``
+     - RO
+     - largest ``|dy(a+1, b) - dy(a, b)|`` of the sweep, Q10.5
+   * -
+     -
+     - 31:16
+     - ``kyy``
+     - RO
+     - largest ``|dy(a, b+1) - dy(a, b)|`` of the sweep, Q10.5
+
+A write to ``LENS_DATA`` stores the word at
+``index`` in the shadow table bank and increments ``index``. It completes
+within 16 wait states. A write while ``ready`` is clear or ``index`` is past
+560 is ignored and sets ``o_pslverr``.
+
+A sweep is the 561 words written in order, from a write of 0 to
+``LENS_INDEX`` through word 560, with no other write to ``LENS_INDEX`` between.
+It sets ``complete``, and its four stretch values are the largest absolute
+differences between neighbouring grid points, saturated at ``0xFFFF``. A write
+of ``LENS_INDEX`` clears ``complete`` and the stretch values, and any order of
+words other than a sweep leaves ``complete`` clear.
+
+After reset, bank 0 is the active table of each source, bank 1 its shadow
+table bank with ``ready`` set, and no table is pending. The table banks move
+as follows:
+
+- A commit that copies source ``s`` (see Banks and commit) with ``written``
+  set makes the shadow table bank the source's pending table, replacing an
+  older pending table, and the source's pending bank takes its number, its
+  ``complete`` bit and its stretch values. ``ready`` and ``written`` clear,
+  ``index`` returns to 0, and the next shadow table bank is taken in the first
+  cycle in which a bank is held by nothing.
+- A commit with ``written`` clear gives the source's pending bank the table of
+  the pending table if there is one, and otherwise that of the active table.
+- The switch at the source's SOF (``i_src_switch[s]``) makes the pending table
+  the active table, with the rest of the source bank.
+- A bank is held while it is the shadow, pending or active table of its
+  source, or while ``o_lens_held[s]`` names it.
 
 Stream registers
 ~~~~~~~~~~~~~~~~
