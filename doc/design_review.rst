@@ -9,7 +9,9 @@ to R20). Work on isolation and frame control, and the first runs at the
 product sizes, found R21 to R29. Three changes made for the viewfinder latency
 were each reviewed before their RTL by a reviewer who had not worked on them
 (R30 to R32), and so was a change of the frame begin made for timing (R33).
-The gate-level run from unknown state found R34.
+The gate-level run from unknown state found R34. A review of the plan for
+the lens offset table found R35 to R37, and a reviewer who had not worked on
+its specification found R38 to R45 in the specification before its RTL.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -385,3 +387,100 @@ product use; major means the same under a rarer sequence of events.
        with their valid, so no unknown reaches a port.
      - ``one_frame`` and ``one_frame_random`` (``make gate``, the netlist
        from an all-unknown start); ``reg_access`` with ``kv_gate_xcheck``
+   * - R35
+     - A pincushion table with 5 to 27 pixels at the corners takes a bulk block
+       past 32 rows or 320 bytes, so it needs two or three lines of one set
+       against its two ways. The boxes bound which lines a block reads, not how
+       many fall in one set, so the commit check passes and the corner blocks
+       overflow and drop.
+     - major
+     - The footprint bound at commit includes the table's stretch and shear
+       with scale and roll (Cache, Footprint bound).
+     - ``lens_corner_masks``, ``lens_illegal`` (top level, not passing until
+       the table checks are built; see the known-issues list)
+   * - R36
+     - A table switched at SOF k+1 is used by a 120 Hz preview re-reading
+       frame k and by a bulk frame running behind, which then mix tables.
+     - major
+     - The table belongs to the source frame record, each stream frame uses
+       its source frame's table, and a bank still named by a record, event or
+       frame is not rewritten (Mesh, Table banks).
+     - ``lens_switch_every_frame`` (top level, not passing until the held
+       banks are built)
+   * - R37
+     - A pincushion table of 256 pixels at the corners with a 90% crop: the
+       clamp, ignoring the table, allows corrections that take the output
+       corners outside the sensor.
+     - major
+     - The margin use takes the table's stretch and the extents it uses at
+       rest, and the commit rejects a table that alone moves the crop outside
+       the source.
+     - ``lens_fast_pan``, ``lens_illegal`` (top level, not passing until the
+       smoother and the table checks are built)
+   * - R38
+     - The cache took the footprint bound from the scales alone, so with a
+       lensed ``F`` of 3 and a mask of four ways it still let younger blocks
+       pin three ways, and the oldest corner block overflowed.
+     - major
+     - The check computes ``F`` once per frame and the frame carries it to the
+       cache.
+     - ``lens_corner_masks`` (not passing until built)
+   * - R39
+     - The first bound with the table scaled the roll rise by the horizontal
+       stretch and left out two shear terms, so a vertical stretch of 10% gave
+       ``F = 1`` for a block that spans 32.4 rows. Past 12 line columns, or
+       with chroma over 32 rows, more lines share a set than it counted.
+     - major
+     - The bound of Cache, Footprint bound, and a check that rejects
+       ``B > 704`` and neighbour differences over 1,024 pixels.
+     - ``lens_illegal`` (not passing until built); a unit test of the bound
+       against a count of lines per set is not written yet
+   * - R40
+     - The margin use multiplied each axis by its own stretch only, so a pure
+       pitch at the clamp, with a radial table of 256 pixels at the corners,
+       moved a corner 12.9 pixels outside the sensor.
+     - major
+     - Each axis takes the shear of the other's shift (Orientation, Path
+       smoother).
+     - ``lens_fast_pan`` (not passing until built)
+   * - R41
+     - Testing the crop at eight points missed an outward peak of the table
+       between them, 28 rows outside the source for a table whose points
+       passed.
+     - minor
+     - The check tests every crop edge at its ends and at every grid line it
+       crosses, where the bilinear offset along the edge has its extremes.
+     - ``lens_illegal`` (not passing until built)
+   * - R42
+     - The table rules needed 32 table words and about 14 multiplies a point
+       inside the three cycles of the field check, from a bank that sits in
+       the mesh generator, with no port to read it and no path for the
+       extents to the smoother.
+     - major
+     - A table check of fixed latency (256 cycles) with its own read port
+       follows the field rules, and the frame carries ``ex``, ``ey`` and
+       ``F``.
+     - ``lens_illegal`` (not passing until built)
+   * - R43
+     - Taking a new shadow bank cleared neither ``complete`` nor the stretch
+       values, so 561 words written without a new index write kept the old
+       bank's stretch and completeness, or a partial table passed.
+     - major
+     - Taking a shadow bank starts a sweep (Registers, Lens tables).
+     - a register unit test of both sequences (with the register RTL)
+   * - R44
+     - With the table enabled and all zero, a crop at scale 0.5 with zero
+       margin was rejected, because its outer pixel centers lie a quarter
+       pixel outside ``[0, W - 1]``.
+     - minor
+     - The moved points are tested against the crop rule's edges,
+       ``-0.5`` to ``W - 0.5``.
+     - ``lens_illegal`` (not passing until built)
+   * - R45
+     - A stream whose source table failed a rule stayed blocked until it was
+       committed again, though the next table of the source was good, so a
+       bad table committed through the bulk stream stopped the preview.
+     - minor
+     - A frame that fails a lens rule alone is dropped without blocking the
+       stream.
+     - ``lens_illegal`` (not passing until built)

@@ -75,17 +75,22 @@ With the lens table of the source enabled, the table stretches and shears the
 footprint. With ``kxx``, ``kxy``, ``kyx`` and ``kyy`` the table's stretch
 values (Registers, Lens tables) turned into pixels of offset per source pixel,
 ``kxx' = kxx * lens_scale_x / 2^29`` and likewise ``kyx'`` with
-``lens_scale_x`` and ``kxy'``, ``kyy'`` with ``lens_scale_y``, the rows and
-bytes become
+``lens_scale_x`` and ``kxy'``, ``kyy'`` with ``lens_scale_y``, the bound is
 
 .. code-block:: text
 
-   R = 16 sy (1 + kyy') + 128 sx (kyx' + 1/16) (1 + kxx') + 6
-   B = (128 sx (1 + kxx') + 16 sy (kxy' + 1/8) (1 + kyy') + 16) * bps
+   R = (16 sy + 8 sx) (1 + kyy') + (128 sx + sy) kyx' + 6
+   B = ((128 sx + 2 sy) (1 + kxx') + (16 sy + 8 sx) kxy' + 16) * bps
+   F = ceil(R / 32) + (B > 320 ? ceil((R / 2 + 3) / 32) : 0)
 
-and ``F`` follows from them as above. Both are rounded up, so ``F`` never
-falls below the real bound. With the stretch values zero they are the
-formulas above.
+The vertical terms of the rolled block stretch with ``kyy'`` and the
+horizontal ones with ``kxx'``, and each axis shears into the other. ``R`` and
+``B`` are evaluated with the ``k'`` values rounded up to 16 fraction bits, so
+``F`` never falls below the real bound. The configuration check rejects a
+table with ``B > 704``, past which a luma line pair more than 12 columns apart
+can share a set. With the stretch values zero the bound is the one above. The
+check computes ``F`` once per frame and the frame carries it, so the cache's
+rules use the ``F`` of the frame and not that of the scales alone.
 
 The chroma footprint has at most ``R / 2 + 3`` rows, fewer than 32, so it adds
 at most one line per set, and none when the block stays within 6 line columns.

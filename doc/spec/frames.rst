@@ -30,9 +30,11 @@ the table bank that was active at its SOF (see Mesh, Lens distortion
 correction). ``o_lens_held[s]`` has one bit per table bank of source ``s`` and
 sets the bit of every bank that a record of the source, a waiting event that
 copied such a record, or a running stream frame of the source names while its
-``lens_en`` is set. A stream frame names its bank from its frame begin until
-it has been written in full or dropped and drained. The bits are registered,
-so a bank is released one cycle after its last holder.
+``lens_en`` is set. A waiting event names its bank until it begins a frame or
+is replaced or discarded, also when its frame is then dropped at the check. A
+stream frame names its bank from its frame begin until it has been written in
+full or dropped and drained. The bits are registered, so a bank is released
+one cycle after its last holder.
 
 In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
 rows released. Its released-row count is ``i_rows_released[s]`` until its
@@ -235,8 +237,10 @@ Q14.8 and scales Q2.16 as the register map gives them.
        section for the record's format and the two scales, and the table's
        stretch when the record's ``lens_en`` is set
    * - lens table, when the record's ``lens_en`` is set
-     - ``lens_complete`` set, and each of the eight points of the crop at rest
-       moved by the table lies inside the source (below)
+     - ``lens_complete`` set, every stretch value at most 1,024 pixels
+       (``0x8000``), ``B <= 704`` in the footprint bound with the table, and
+       every point of the crop edges at rest moved by the table inside the
+       source (below)
    * - ``mshr_quota``, ``mshr_reserve``
      - ``reserve <= quota <= 128`` and ``quota >= 1``, and ``reserve`` plus the
        claims of the other streams at most 128 (see Ways and MSHR reserves)
@@ -254,16 +258,32 @@ Q14.8 and scales Q2.16 as the register map gives them.
 The crop rule is exact and uses the crop edges, so the scaled crop with its
 margins lies inside the source on both axes.
 
-The points of the crop at rest are the output pixels ``(u, v)`` with ``u`` in
-``{0, out_w / 2, out_w - 1}`` and ``v`` in ``{0, out_h / 2, out_h - 1}``, but
-the center, mapped with no correction, so that ``(xu, yu) = (xc, yc)`` of
-Mesh, Vertex geometry, rounded to the nearest 1/256 pixel. Each point is moved
-by the offset interpolated at it as the mesh generator does, and the moved
-point must lie in ``0 <= x <= W - 1`` and ``0 <= y <= H - 1``. The same check
-gives the extents ``ex`` and ``ey`` of the frame: the largest distance in
-pixels by which the table moves a left or right point outward (``-dx`` at
-``u = 0``, ``dx`` at ``u = out_w - 1``) and a top or bottom point outward,
-and zero when no point moves outward. The smoother uses them.
+The crop edges at rest are the four edges of the crop with no correction,
+through the centers of the output's outer pixels: ``x = xc(0)`` and
+``x = xc(out_w - 1)`` for ``yc(0) <= y <= yc(out_h - 1)``, and ``y = yc(0)``
+and ``y = yc(out_h - 1)`` across, with ``xc`` and ``yc`` of Mesh, Vertex
+geometry rounded to the nearest 1/256 pixel. Along such an edge the
+interpolated offset is linear within each grid cell, so the check tests each
+edge at its two ends and at every grid line that it crosses, at most 35 points
+an edge. Each point is moved by the offset interpolated at it as the mesh
+generator does, and the moved point must lie in ``-0.5 <= x <= W - 0.5`` and
+``-0.5 <= y <= H - 0.5``, the edges that the crop rule uses. The same points
+give the extents ``ex`` and ``ey`` of the frame, in Q16.8 pixels: the largest
+distance by which the table moves a point of the left or right edge outward
+(``-dx`` on the left edge, ``dx`` on the right), and likewise for the top and
+bottom edges, or zero when no point moves outward.
+
+The table check follows the field rules and reads the table through its own
+port. It takes ``LENS_CHECK_CYCLES`` = 256 cycles, whatever the sizes, so a
+frame whose record has ``lens_en`` set begins 256 cycles later than it would
+without, and a failed lens rule reports ``frame_dropped`` in cycle
+``t + 7 + 256``. The frame carries ``ex``, ``ey`` and its footprint bound
+``F`` from the check to the smoother, the planner and the cache.
+
+A frame that fails a rule of the lens table alone is dropped with
+``ERR_CONFIG`` as any other, but the stream is not blocked: the table belongs
+to the source, and the next table may be good, so the stream takes its next
+event as usual.
 
 Blocks
 ~~~~~~

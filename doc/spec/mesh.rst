@@ -365,7 +365,10 @@ vertex row adds the source bank's ``lens_row_pad``:
    nominal(j) = clamp((yc_q17 >>> 17) + margin_y + lens_row_pad, 0, height - 1)
 
 Firmware sets ``lens_row_pad`` to at least the largest downward offset of the
-table, ``ceil(max(dy) / 32)`` rows. A smaller value never reads an unreleased
+table, ``ceil(max(dy) / 32)`` rows. With ``lens_en`` set a row job takes up to
+1,000 cycles more than without, for the table reads and the interpolation of
+three estimates per vertex, so ``A`` of the viewfinder lead rule becomes 5,600
+cycles. A smaller value never reads an unreleased
 row, because the producer gate works on the planned footprint, but the queries
 of rows that the table moves further down are then clamped to an earlier
 horizon. The viewfinder lead rule of `Viewfinder lead`_ adds ``lens_row_pad``
@@ -397,7 +400,8 @@ behind its source.
 While the source bank has ``lens_en`` set, the table's stretch and its effect
 on the crop are part of the configuration check (see Frames, Configuration
 check), of the footprint bound (Cache, Footprint bound) and of the smoother's
-margin use (Orientation, Path smoother).
+margin use (Orientation, Path smoother). The configuration check reads the
+table through a read port of its own, so it never waits for a row job.
 
 Accuracy with the table
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -408,7 +412,7 @@ the offset in double precision. Every vertex is within 1/16 pixel of that
 solve on each axis. The integer interpolation adds less than 2^-15 of the
 largest difference between neighbouring grid points to the error of
 `Accuracy`_, which is under 1/32 pixel for neighbours that differ by up to
-1,024 pixels.
+1,024 pixels, the most that the configuration check allows.
 
 Number formats and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -329,13 +329,17 @@ shift and uses part of the margin at rest, so the terms become
 
 .. code-block:: text
 
-   ux  = (2 fx |c.y| + out_h scale_y |c.z|) (1 + kxx' + kxy')
-   uy  = (2 fy |c.x| + out_w scale_x |c.z|) (1 + kyy' + kyx')
+   sx0 = 2 fx |c.y| + out_h scale_y |c.z|
+   sy0 = 2 fy |c.x| + out_w scale_x |c.z|
+   ux  = sx0 (1 + kxx') + sy0 kxy'
+   uy  = sy0 (1 + kyy') + sx0 kyx'
    use = max(ux / (margin_x - ex), uy / (margin_y - ey))
 
-with the stretch values ``k'`` of Cache, Footprint bound, and the extents
-``ex`` and ``ey`` that the configuration check found for the frame (Frames,
-Configuration check). The clamp then keeps the crop's corners and edge
+with the stretch values ``k'`` of Cache, Footprint bound, rounded up to 16
+fraction bits, and the extents ``ex`` and ``ey`` that the configuration check
+found for the frame (Frames, Configuration check). A shift of the crop along
+one axis moves the table's offsets along the other, so each axis takes the
+shear of the other's shift. The clamp then keeps the crop's corners and edge
 midpoints, moved by the table, inside the source to the same small-angle
 bound. A margin that the table uses up whole (``margin_x <= ex``) counts as a
 margin of zero.

@@ -12,7 +12,8 @@ read-only window shows each active bank for debug.
 APB access
 ~~~~~~~~~~
 
-A write takes no wait state and a read takes one. The access phase of a write
+A write takes no wait state and a read takes one, except a write to
+``LENS_DATA`` (see Lens tables). The access phase of a write
 completes in its first cycle. In the first cycle of the access phase of a read
 ``o_pready`` is low, and the read completes in the second. ``o_pready`` is
 also low while reset is asserted and in the first cycle in which ``i_rst_n``
@@ -546,16 +547,21 @@ the table words are not reset.
      - largest ``|dy(a, b+1) - dy(a, b)|`` of the sweep, Q10.5
 
 A write to ``LENS_DATA`` stores the word at
-``index`` in the shadow table bank and increments ``index``. It completes
-within 16 wait states. A write while ``ready`` is clear or ``index`` is past
-560 is ignored and sets ``o_pslverr``.
+``index`` in the shadow table bank and increments ``index``. Its access phase
+can hold ``o_pready`` low for up to 64 cycles while the mesh generator reads
+the tables. It is the only write with wait states. A write while ``ready`` is
+clear, with ``index`` past 560, or with any bit of ``i_pstrb`` low is ignored
+and sets ``o_pslverr``.
 
-A sweep is the 561 words written in order, from a write of 0 to
-``LENS_INDEX`` through word 560, with no other write to ``LENS_INDEX`` between.
-It sets ``complete``, and its four stretch values are the largest absolute
-differences between neighbouring grid points, saturated at ``0xFFFF``. A write
-of ``LENS_INDEX`` clears ``complete`` and the stretch values, and any order of
-words other than a sweep leaves ``complete`` clear.
+A sweep is the 561 words written in order from word 0 through word 560. A
+sweep starts with a write of 0 to ``LENS_INDEX`` and when a new shadow table
+bank is taken, and a write of ``LENS_INDEX`` ends it. Word 560 of a sweep sets
+``complete``. The four stretch values are the largest absolute differences
+between neighbouring grid points of the sweep so far, saturated at ``0xFFFF``.
+The start of a sweep and every other write of ``LENS_INDEX`` clear
+``complete`` and the stretch values, and any order of words other than a sweep
+leaves ``complete`` clear. After reset ``complete`` and the stretch values are
+zero, for every bank.
 
 After reset, bank 0 is the active table of each source, bank 1 its shadow
 table bank with ``ready`` set, and no table is pending. The table banks move
@@ -566,11 +572,13 @@ as follows:
   older pending table, and the source's pending bank takes its number, its
   ``complete`` bit and its stretch values. ``ready`` and ``written`` clear,
   ``index`` returns to 0, and the next shadow table bank is taken in the first
-  cycle in which a bank is held by nothing.
+  cycle in which a bank is held by nothing. Taking it starts a sweep.
 - A commit with ``written`` clear gives the source's pending bank the table of
   the pending table if there is one, and otherwise that of the active table.
 - The switch at the source's SOF (``i_src_switch[s]``) makes the pending table
-  the active table, with the rest of the source bank.
+  the active table, with the rest of the source bank. A commit in the cycle of
+  the switch goes straight to the active table, as the source bank does (see
+  Banks and commit), and nothing stays pending.
 - A bank is held while it is the shadow, pending or active table of its
   source, or while ``o_lens_held[s]`` names it.
 
