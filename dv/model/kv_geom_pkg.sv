@@ -415,6 +415,174 @@ package kv_geom_pkg;
     endfunction
   endclass
 
+  // LENS TABLE
+  localparam int LENS_COLS = 33;
+  localparam int LENS_ROWS = 17;
+  localparam int LENS_WORDS = LENS_COLS * LENS_ROWS;
+  localparam int LENS_OFFSET_MAX = 32767;  // Q10.5 limits
+  localparam int LENS_OFFSET_MIN = -32768;
+
+  // Grid of 33x17 offsets in Q10.5 pixels, point (a, b) at word 33 b + a.
+  class kv_lens_table;
+    int dx[LENS_WORDS];
+    int dy[LENS_WORDS];
+
+    // Tables are kept by number, so that mesh_cfg_t stays plain data.
+    static kv_lens_table entered[$];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (dx[k]) begin
+        dx[k] = 0;
+        dy[k] = 0;
+      end
+    endfunction
+
+    function int enter();
+      entered.push_back(this);
+      return entered.size();
+    endfunction
+
+    static function kv_lens_table lookup(int number);
+      if (number < 1 || number > entered.size()) return null;
+      return entered[number-1];
+    endfunction
+
+    // LENS_DATA word of grid point index
+    function bit [31:0] word(int index);
+      return {16'(dy[index]), 16'(dx[index])};
+    endfunction
+
+    static function int saturate(real value);
+      real scaled_value;
+      scaled_value = $floor(value * 32.0 + 0.5);
+      if (scaled_value > real'(LENS_OFFSET_MAX)) return LENS_OFFSET_MAX;
+      if (scaled_value < real'(LENS_OFFSET_MIN)) return LENS_OFFSET_MIN;
+      return int'(scaled_value);
+    endfunction
+
+    // Largest difference between neighbours: 0 kxx, 1 kxy, 2 kyx, 3 kyy, Q10.5, saturated.
+    function int stretch(int which);
+      int best;
+      best = 0;
+      for (int b = 0; b < LENS_ROWS; b++)
+        for (int a = 0; a < LENS_COLS; a++) begin
+          int here, next, diff;
+          bit across;
+          across = (which % 2) == 0;
+          if (across && a == LENS_COLS - 1) continue;
+          if (!across && b == LENS_ROWS - 1) continue;
+          here = LENS_COLS * b + a;
+          next = across ? here + 1 : here + LENS_COLS;
+          diff = (which < 2) ? dx[next] - dx[here] : dy[next] - dy[here];
+          if (diff < 0) diff = -diff;
+          if (diff > best) best = diff;
+        end
+      return (best > 16'hFFFF) ? 16'hFFFF : best;
+    endfunction
+
+    // Largest downward offset in whole rows, the least lens_row_pad firmware should set.
+    function int row_pad();
+      int most;
+      most = 0;
+      foreach (dy[k]) if (dy[k] > most) most = dy[k];
+      return (most + 31) / 32;
+    endfunction
+
+    // Grid scales that firmware sets for a source, Q0.24.
+    static function longint scale_for(int cells, int pixels);
+      return (longint'(cells) << 24) / pixels;
+    endfunction
+
+    // Offsets of a radial lens (Brown-Conrady, k1 and k2) about the principal point, with
+    // coordinates normalized by the focal length. Every grid point takes the distortion at its
+    // own undistorted position, so the table maps the undistorted image onto the sensor.
+    function void radial(int width, int height, real f, real cx, real cy, real k1, real k2);
+      real kx, ky;
+      kx = real'(scale_for(32, width)) / 16777216.0;
+      ky = real'(scale_for(16, height)) / 16777216.0;
+      for (int b = 0; b < LENS_ROWS; b++)
+        for (int a = 0; a < LENS_COLS; a++) begin
+          real x, y, r2, gain;
+          x = (real'(a) / kx - 0.5 - cx) / f;
+          y = (real'(b) / ky - 0.5 - cy) / f;
+          r2 = x * x + y * y;
+          gain = k1 * r2 + k2 * r2 * r2;
+          dx[LENS_COLS*b+a] = saturate(f * x * gain);
+          dy[LENS_COLS*b+a] = saturate(f * y * gain);
+        end
+    endfunction
+
+    // The same lens model in double precision at any source position.
+    static function void radial_offset(real f, real cx, real cy, real k1, real k2, real xu,
+                                       real yu, output real ox, output real oy);
+      real x, y, r2, gain;
+      x = (xu - cx) / f;
+      y = (yu - cy) / f;
+      r2 = x * x + y * y;
+      gain = k1 * r2 + k2 * r2 * r2;
+      ox = f * x * gain;
+      oy = f * y * gain;
+    endfunction
+
+    // Double-precision bilinear interpolation at a source position, clamped to the grid.
+    function void offset_real(real kx, real ky, real xu, real yu, output real ox, output real oy);
+      real tx, ty, u, v;
+      int a, b, p;
+      tx = (xu + 0.5) * kx;
+      ty = (yu + 0.5) * ky;
+      if (tx < 0.0) tx = 0.0;
+      if (tx > real'(LENS_COLS - 1)) tx = real'(LENS_COLS - 1);
+      if (ty < 0.0) ty = 0.0;
+      if (ty > real'(LENS_ROWS - 1)) ty = real'(LENS_ROWS - 1);
+      a = int'($floor(tx));
+      b = int'($floor(ty));
+      if (a > LENS_COLS - 2) a = LENS_COLS - 2;
+      if (b > LENS_ROWS - 2) b = LENS_ROWS - 2;
+      u = tx - real'(a);
+      v = ty - real'(b);
+      p = LENS_COLS * b + a;
+      ox = ((1.0 - v) * ((1.0 - u) * dx[p] + u * dx[p+1]) +
+            v * ((1.0 - u) * dx[p+LENS_COLS] + u * dx[p+LENS_COLS+1])) / 32.0;
+      oy = ((1.0 - v) * ((1.0 - u) * dy[p] + u * dy[p+1]) +
+            v * ((1.0 - u) * dy[p+LENS_COLS] + u * dy[p+LENS_COLS+1])) / 32.0;
+    endfunction
+
+    // The integer interpolation of the specification, for raw Q16.8 positions; result Q16.8.
+    static function longint lerp_raw(longint p00, longint p10, longint p01, longint p11,
+                                     longint u, longint v);
+      longint h0, h1, o;
+      h0 = (p00 * 65536 + u * (p10 - p00)) >>> 5;
+      h1 = (p01 * 65536 + u * (p11 - p01)) >>> 5;
+      o = h0 * 65536 + v * (h1 - h0);
+      return (o + (64'sd1 <<< 23)) >>> 24;
+    endfunction
+
+    function void offset_raw(longint scale_x, longint scale_y, longint xu, longint yu,
+                             output longint ox, output longint oy);
+      longint tx, ty, a, b, u, v;
+      int p;
+      tx = (xu + 128) * scale_x;
+      ty = (yu + 128) * scale_y;
+      if (tx < 0) tx = 0;
+      if (tx > (64'sd32 <<< 32)) tx = 64'sd32 <<< 32;
+      if (ty < 0) ty = 0;
+      if (ty > (64'sd16 <<< 32)) ty = 64'sd16 <<< 32;
+      a = tx >>> 32;
+      b = ty >>> 32;
+      if (a > 31) a = 31;
+      if (b > 15) b = 15;
+      u = (tx - (a <<< 32)) >>> 16;
+      v = (ty - (b <<< 32)) >>> 16;
+      p = int'(LENS_COLS * b + a);
+      ox = lerp_raw(dx[p], dx[p+1], dx[p+LENS_COLS], dx[p+LENS_COLS+1], u, v);
+      oy = lerp_raw(dy[p], dy[p+1], dy[p+LENS_COLS], dy[p+LENS_COLS+1], u, v);
+    endfunction
+  endclass
+
   // MESH SOLVE
   typedef struct {
     real    fx;
@@ -433,6 +601,11 @@ package kv_geom_pkg;
     longint out_w;
     longint out_h;
     longint lead;
+    bit     lens_en;
+    int     lens_table;  // handle from kv_lens_table::enter, 0 for none
+    longint lens_scale_x;  // Q0.24
+    longint lens_scale_y;
+    longint lens_row_pad;
   } mesh_cfg_t;
 
   class kv_mesh_model;
@@ -451,6 +624,7 @@ package kv_geom_pkg;
       longint yc_q17, row;
       yc_q17 = cfg.crop_y * 512 + cfg.scale_y * (2 * j * cell_h(cfg) + 1) - 65536;
       row = (yc_q17 >>> 17) + cfg.margin_y;
+      if (cfg.lens_en) row += cfg.lens_row_pad;
       if (row < 0) row = 0;
       if (row > cfg.height - 1) row = cfg.height - 1;
       return row;
@@ -476,10 +650,15 @@ package kv_geom_pkg;
       return longint'(scaled_value);
     endfunction
 
-    // Source point of vertex (i, j) for one measured orientation, raw 8 fraction bits.
-    static function void project(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
-                                 output longint xs, output longint ys, output real xr,
-                                 output real yr);
+    static function kv_lens_table lens_of(mesh_cfg_t cfg);
+      if (!cfg.lens_en) return null;
+      return kv_lens_table::lookup(cfg.lens_table);
+    endfunction
+
+    // Undistorted source point of vertex (i, j) for one measured orientation, in pixels; behind
+    // is set for a direction behind the source.
+    static function void undistorted(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
+                                     output real xu, output real yu, output bit behind);
       real u, v, xc, yc;
       vec_r d, w, s;
       u = real'(i * cell_w(cfg));
@@ -491,17 +670,58 @@ package kv_geom_pkg;
       d.z = 1.0;
       w = rotate(normalize(q_v), d);
       s = rotate_back(normalize(q_m), w);
-      if (s.z < 1.0 / 16.0) begin
+      behind = s.z < 1.0 / 16.0;
+      xu = behind ? -32768.0 : cfg.fx * s.x / s.z + cfg.cx;
+      yu = behind ? -32768.0 : cfg.fy * s.y / s.z + cfg.cy;
+    endfunction
+
+    // Offset that the lens table of the configuration adds at an undistorted point, in pixels.
+    static function void lens_offset(mesh_cfg_t cfg, real xu, real yu, output real ox,
+                                     output real oy);
+      kv_lens_table lens;
+      lens = lens_of(cfg);
+      ox = 0.0;
+      oy = 0.0;
+      if (lens == null) return;
+      lens.offset_real(real'(cfg.lens_scale_x) / 16777216.0,
+                        real'(cfg.lens_scale_y) / 16777216.0, xu, yu, ox, oy);
+    endfunction
+
+    // Source point of vertex (i, j) for one measured orientation, raw 8 fraction bits. With the
+    // lens table enabled the point is the distorted one, so a caller that takes the row of the
+    // next rolling-shutter iteration from ys takes the distorted row.
+    static function void project(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
+                                 output longint xs, output longint ys, output real xr,
+                                 output real yr);
+      bit behind;
+      real ox, oy;
+      undistorted(cfg, q_v, q_m, i, j, xr, yr, behind);
+      if (behind) begin
         xs = COORD_MIN;
         ys = COORD_MIN;
-        xr = -32768.0;
-        yr = -32768.0;
         return;
       end
-      xr = cfg.fx * s.x / s.z + cfg.cx;
-      yr = cfg.fy * s.y / s.z + cfg.cy;
+      lens_offset(cfg, xr, yr, ox, oy);
+      xr += ox;
+      yr += oy;
       xs = to_raw(xr);
       ys = to_raw(yr);
+    endfunction
+
+    // Whole solve of one vertex against an orientation history: estimate 0 at q_frame and, with
+    // rs_en, two iterations whose query rows come from the previous distorted estimate.
+    static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
+                               int newest, quat_r q_v, quat_r q_frame, int i, int j,
+                               output longint xs, output longint ys);
+      real xr, yr;
+      project(cfg, q_v, q_frame, i, j, xs, ys, xr, yr);
+      if (!rs_en) return;
+      for (int k = 1; k <= 2; k++) begin
+        bit early, late;
+        quat_r q_m;
+        q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
+        project(cfg, q_v, q_m, i, j, xs, ys, xr, yr);
+      end
     endfunction
   endclass
 

@@ -246,11 +246,178 @@ module tb_model;
     $fclose(dump);
   endtask
 
+  // LENS TEST
+  // Radial tables of the two sensors: the double-precision interpolation against the table at
+  // its grid points, against the integer rule of the specification and against a zero table,
+  // with positions and offsets dumped for SciPy.
+  task automatic run_lens();
+    string dump_name;
+    int dump;
+    int points;
+    // name, width, height, focal length, k1, k2
+    string names[4] = '{"main_barrel", "main_pincushion", "wide_barrel", "wide_pincushion"};
+    int widths[4] = '{4608, 4608, 4000, 4000};
+    int heights[4] = '{2592, 2592, 3000, 3000};
+    real focal[4] = '{3500.0, 3500.0, 2000.0, 2000.0};
+    real k1[4] = '{-0.08, 0.05, -0.12, 0.04};
+    real k2[4] = '{0.01, 0.005, 0.02, 0.0};
+    if (!$value$plusargs("dump=%s", dump_name)) dump_name = "build/lens_dump.txt";
+    if (!$value$plusargs("points=%d", points)) points = 3000;
+    dump = $fopen(dump_name, "w");
+    check(dump != 0, {"dump file ", dump_name, " opens"});
+    if (dump == 0) finish();
+
+    for (int t = 0; t < 4; t++) begin
+      kv_lens_table lens;
+      longint scale_x, scale_y;
+      real kx, ky, cx, cy, worst_integer, limit;
+      int largest_step;
+      lens = new();
+      cx = (widths[t] - 1) / 2.0;
+      cy = (heights[t] - 1) / 2.0;
+      lens.radial(widths[t], heights[t], focal[t], cx, cy, k1[t], k2[t]);
+      scale_x = kv_lens_table::scale_for(32, widths[t]);
+      scale_y = kv_lens_table::scale_for(16, heights[t]);
+      kx = real'(scale_x) / 16777216.0;
+      ky = real'(scale_y) / 16777216.0;
+      $fdisplay(dump, "table %s %0d %0d %0d %0d %.17g %.17g %.17g %.17g %.17g", names[t],
+                widths[t], heights[t], scale_x, scale_y, focal[t], cx, cy, k1[t], k2[t]);
+      for (int k = 0; k < LENS_WORDS; k++) $fdisplay(dump, "T %0d %0d %0d", k, lens.dx[k], lens.dy[k]);
+      check(lens.row_pad() > 0 || k1[t] < 0.0, $sformatf("%s moves no row down", names[t]));
+
+      // At a grid point the offset is the entry.
+      for (int b = 0; b < LENS_ROWS; b += 4)
+        for (int a = 0; a < LENS_COLS; a += 8) begin
+          real ox, oy;
+          lens.offset_real(kx, ky, real'(a) / kx - 0.5, real'(b) / ky - 0.5, ox, oy);
+          check(magnitude(ox - lens.dx[LENS_COLS*b+a] / 32.0) < 1.0e-9 &&
+                magnitude(oy - lens.dy[LENS_COLS*b+a] / 32.0) < 1.0e-9,
+                $sformatf("%s grid point (%0d, %0d) interpolates to (%.6f, %.6f)", names[t], a, b,
+                          ox, oy));
+        end
+
+      // The integer rule stays within half an LSB of Q16.8 plus 2^-15 of the largest step.
+      largest_step = 0;
+      for (int w = 0; w < 4; w++) if (lens.stretch(w) > largest_step) largest_step = lens.stretch(w);
+      limit = 1.0 / 512.0 + 2.0 * (largest_step / 32.0) / 65536.0 + 1.0 / 65536.0;
+      worst_integer = 0.0;
+      for (int n = 0; n < points; n++) begin
+        longint xu, yu, ix, iy;
+        real x, y, ox, oy, error;
+        // Positions reach a tenth of the source past each edge, where the grid edge applies.
+        xu = longint'($urandom_range(0, 12 * widths[t] * 256 / 10)) - widths[t] * 256 / 10;
+        yu = longint'($urandom_range(0, 12 * heights[t] * 256 / 10)) - heights[t] * 256 / 10;
+        x = real'(xu) / 256.0;
+        y = real'(yu) / 256.0;
+        lens.offset_real(kx, ky, x, y, ox, oy);
+        lens.offset_raw(scale_x, scale_y, xu, yu, ix, iy);
+        error = magnitude(ix / 256.0 - ox);
+        if (magnitude(iy / 256.0 - oy) > error) error = magnitude(iy / 256.0 - oy);
+        if (error > worst_integer) worst_integer = error;
+        check(error <= limit, $sformatf("%s at (%0d, %0d): integer (%0d, %0d), double (%.5f, %.5f)",
+                                        names[t], xu, yu, ix, iy, ox, oy));
+        $fdisplay(dump, "P %.17g %.17g %.17g %.17g", x, y, ox, oy);
+      end
+      $display("%s: %s integer rule worst %.6f pixel, limit %.6f", test_name, names[t],
+               worst_integer, limit);
+    end
+    $fclose(dump);
+
+    // With the table disabled or all zero, every vertex is the vertex without it.
+    begin
+      mesh_cfg_t plain, zero, off;
+      kv_lens_table empty, pincushion;
+      int differ;
+      plain.fx = 500.0;
+      plain.fy = 500.0;
+      plain.cx = 255.5;
+      plain.cy = 191.5;
+      plain.height = 384;
+      plain.line_time = 64;
+      plain.exposure = 2000;
+      plain.sof_stamp = 1000000;
+      plain.crop_x = 20 * 256;
+      plain.crop_y = 16 * 256;
+      plain.scale_x = 60000;
+      plain.scale_y = 60000;
+      plain.margin_y = 16;
+      plain.out_w = 256;
+      plain.out_h = 256;
+      plain.lead = 640;
+      empty = new();
+      pincushion = new();
+      pincushion.radial(512, 384, 389.0, 255.5, 191.5, 0.05, 0.005);
+      zero = plain;
+      zero.lens_en = 1;
+      zero.lens_table = empty.enter();
+      zero.lens_scale_x = kv_lens_table::scale_for(32, 512);
+      zero.lens_scale_y = kv_lens_table::scale_for(16, 384);
+      zero.lens_row_pad = 0;
+      off = zero;
+      off.lens_en = 0;
+      off.lens_table = pincushion.enter();
+      off.lens_row_pad = 7;
+      differ = 0;
+      for (int n = 0; n < 200; n++) begin
+        quat_r q_v, q_m;
+        longint xs[3], ys[3];
+        real xr, yr;
+        int i, j;
+        q_v = normalize(quat(1.0, 0.01 * ($urandom_range(0, 200) - 100) / 100.0,
+                             0.01 * ($urandom_range(0, 200) - 100) / 100.0,
+                             0.02 * ($urandom_range(0, 200) - 100) / 100.0));
+        q_m = normalize(quat(1.0, 0.01 * ($urandom_range(0, 200) - 100) / 100.0, 0.0, 0.0));
+        i = $urandom_range(0, 32);
+        j = $urandom_range(0, 16);
+        kv_mesh_model::project(plain, q_v, q_m, i, j, xs[0], ys[0], xr, yr);
+        kv_mesh_model::project(zero, q_v, q_m, i, j, xs[1], ys[1], xr, yr);
+        kv_mesh_model::project(off, q_v, q_m, i, j, xs[2], ys[2], xr, yr);
+        check(xs[0] == xs[1] && ys[0] == ys[1] && xs[0] == xs[2] && ys[0] == ys[2],
+              $sformatf("vertex (%0d, %0d): plain (%0d, %0d), zero table (%0d, %0d), disabled (%0d, %0d)",
+                        i, j, xs[0], ys[0], xs[1], ys[1], xs[2], ys[2]));
+        check(kv_mesh_model::horizon(plain, j) == kv_mesh_model::horizon(off, j) &&
+              kv_mesh_model::horizon(plain, j) == kv_mesh_model::horizon(zero, j),
+              $sformatf("vertex row %0d horizon changes with the table off or zero", j));
+      end
+
+      // Enabled, the pad moves every horizon by whole rows, and the vertex moves by the offset.
+      off.lens_en = 1;
+      for (int j = 0; j <= 16; j++) begin
+        longint row_plain, row_lens;
+        row_plain = kv_mesh_model::nominal_row(plain, j);
+        row_lens = kv_mesh_model::nominal_row(off, j);
+        check(row_lens == ((row_plain + 7 > 383) ? 383 : row_plain + 7),
+              $sformatf("vertex row %0d nominal row %0d with a pad of 7, %0d without", j, row_lens,
+                        row_plain));
+      end
+      for (int n = 0; n < 200; n++) begin
+        longint xs[2], ys[2];
+        real xr, yr, ox, oy, xu, yu;
+        bit behind;
+        int i, j;
+        i = $urandom_range(0, 32);
+        j = $urandom_range(0, 16);
+        kv_mesh_model::undistorted(plain, identity(), identity(), i, j, xu, yu, behind);
+        kv_mesh_model::project(plain, identity(), identity(), i, j, xs[0], ys[0], xr, yr);
+        kv_mesh_model::project(off, identity(), identity(), i, j, xs[1], ys[1], xr, yr);
+        pincushion.offset_real(real'(off.lens_scale_x) / 16777216.0, real'(off.lens_scale_y) / 16777216.0,
+                           xu, yu, ox, oy);
+        if (xs[0] != xs[1] || ys[0] != ys[1]) differ++;
+        check(!behind && magnitude(real'(xs[1]) / 256.0 - (xu + ox)) <= 1.0 / 512.0 &&
+              magnitude(real'(ys[1]) / 256.0 - (yu + oy)) <= 1.0 / 512.0,
+              $sformatf("vertex (%0d, %0d) with the table is (%0d, %0d), expected (%.4f, %.4f)", i, j,
+                        xs[1], ys[1], xu + ox, yu + oy));
+      end
+      check(differ > 100, $sformatf("the table moved only %0d of 200 vertices", differ));
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     case (test_name)
       "model_pixel": run_pixel();
       "model_orient": run_orient();
+      "model_lens": run_lens();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
