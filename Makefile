@@ -46,6 +46,7 @@ test: header-test frames
 	$(SCIPY_PYTHON) dv/unit/orient/check_orientation.py build/trace/orient_accuracy.txt
 	$(SCIPY_PYTHON) dv/scripts/check_resample.py build/pixel_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
+	$(SCIPY_PYTHON) dv/scripts/check_lens.py build/lens_dump.txt
 
 # PRODUCT LOAD
 # Product-size frames and runs of millions of cycles, too long for CI.
