@@ -422,6 +422,42 @@ package kv_geom_pkg;
   localparam int LENS_OFFSET_MAX = 32767;  // Q10.5 limits
   localparam int LENS_OFFSET_MIN = -32768;
 
+  // Radial lenses of the tests, focal length in pixels of the sensor they belong to
+  typedef struct {
+    string name;
+    int    width;
+    int    height;
+    real   focal;
+    real   k1;
+    real   k2;
+  } lens_model_t;
+
+  localparam int LENS_MAIN_BARREL = 0;
+  localparam int LENS_MAIN_PINCUSHION = 1;
+  localparam int LENS_WIDE_BARREL = 2;
+  localparam int LENS_WIDE_PINCUSHION = 3;
+
+  // The main sensor is 4608x2592 at a focal length of 3500 pixels (67 degrees across). The
+  // companion is taken as a 4000x3000 sensor at 2000 pixels (90 degrees across), because the
+  // requirements give it no size.
+  //   main barrel       k1 -0.08, k2 0.01: a standard zoom at its wide end, 4% (112 pixels)
+  //                     inward at the corner; k2 keeps the corner from folding back.
+  //   main pincushion   k1 0.05, k2 0.005: the long end, 3% (80 pixels) outward at the corner,
+  //                     which keeps a centered crop with a 10% margin inside the source at rest.
+  //   wide barrel       k1 -0.12, k2 0.02: a wide-angle lens, 347 pixels inward at the corner,
+  //                     a third of the Q10.5 range, with neighbouring points under 64 pixels
+  //                     apart.
+  //   wide pincushion   k1 0.04, k2 0: 156 pixels outward at the corner, the strongest stretch
+  //                     of the four for the footprint bound and the crop check.
+  function automatic lens_model_t lens_preset(int kind);
+    case (kind)
+      LENS_MAIN_BARREL: return '{"main_barrel", 4608, 2592, 3500.0, -0.08, 0.01};
+      LENS_MAIN_PINCUSHION: return '{"main_pincushion", 4608, 2592, 3500.0, 0.05, 0.005};
+      LENS_WIDE_BARREL: return '{"wide_barrel", 4000, 3000, 2000.0, -0.12, 0.02};
+      default: return '{"wide_pincushion", 4000, 3000, 2000.0, 0.04, 0.0};
+    endcase
+  endfunction
+
   // Grid of 33x17 offsets in Q10.5 pixels, point (a, b) at word 33 b + a.
   class kv_lens_table;
     int dx[LENS_WORDS];
@@ -500,6 +536,15 @@ package kv_geom_pkg;
     // Offsets of a radial lens (Brown-Conrady, k1 and k2) about the principal point, with
     // coordinates normalized by the focal length. Every grid point takes the distortion at its
     // own undistorted position, so the table maps the undistorted image onto the sensor.
+    // A lens of the presets on a source of another size keeps its field of view, so the focal
+    // length scales with the width.
+    function void radial_preset(int kind, int width, int height);
+      lens_model_t lens;
+      lens = lens_preset(kind);
+      radial(width, height, lens.focal * width / lens.width, (width - 1) / 2.0, (height - 1) / 2.0,
+             lens.k1, lens.k2);
+    endfunction
+
     function void radial(int width, int height, real f, real cx, real cy, real k1, real k2);
       real kx, ky;
       kx = real'(scale_for(32, width)) / 16777216.0;

@@ -254,13 +254,6 @@ module tb_model;
     string dump_name;
     int dump;
     int points;
-    // name, width, height, focal length, k1, k2
-    string names[4] = '{"main_barrel", "main_pincushion", "wide_barrel", "wide_pincushion"};
-    int widths[4] = '{4608, 4608, 4000, 4000};
-    int heights[4] = '{2592, 2592, 3000, 3000};
-    real focal[4] = '{3500.0, 3500.0, 2000.0, 2000.0};
-    real k1[4] = '{-0.08, 0.05, -0.12, 0.04};
-    real k2[4] = '{0.01, 0.005, 0.02, 0.0};
     if (!$value$plusargs("dump=%s", dump_name)) dump_name = "build/lens_dump.txt";
     if (!$value$plusargs("points=%d", points)) points = 3000;
     dump = $fopen(dump_name, "w");
@@ -269,21 +262,23 @@ module tb_model;
 
     for (int t = 0; t < 4; t++) begin
       kv_lens_table lens;
+      lens_model_t model;
       longint scale_x, scale_y;
       real kx, ky, cx, cy, worst_integer, limit;
       int largest_step;
       lens = new();
-      cx = (widths[t] - 1) / 2.0;
-      cy = (heights[t] - 1) / 2.0;
-      lens.radial(widths[t], heights[t], focal[t], cx, cy, k1[t], k2[t]);
-      scale_x = kv_lens_table::scale_for(32, widths[t]);
-      scale_y = kv_lens_table::scale_for(16, heights[t]);
+      model = lens_preset(t);
+      cx = (model.width - 1) / 2.0;
+      cy = (model.height - 1) / 2.0;
+      lens.radial_preset(t, model.width, model.height);
+      scale_x = kv_lens_table::scale_for(32, model.width);
+      scale_y = kv_lens_table::scale_for(16, model.height);
       kx = real'(scale_x) / 16777216.0;
       ky = real'(scale_y) / 16777216.0;
-      $fdisplay(dump, "table %s %0d %0d %0d %0d %.17g %.17g %.17g %.17g %.17g", names[t],
-                widths[t], heights[t], scale_x, scale_y, focal[t], cx, cy, k1[t], k2[t]);
+      $fdisplay(dump, "table %s %0d %0d %0d %0d %.17g %.17g %.17g %.17g %.17g", model.name,
+                model.width, model.height, scale_x, scale_y, model.focal, cx, cy, model.k1, model.k2);
       for (int k = 0; k < LENS_WORDS; k++) $fdisplay(dump, "T %0d %0d %0d", k, lens.dx[k], lens.dy[k]);
-      check(lens.row_pad() > 0 || k1[t] < 0.0, $sformatf("%s moves no row down", names[t]));
+      check(lens.row_pad() > 0 || model.k1 < 0.0, $sformatf("%s moves no row down", model.name));
 
       // At a grid point the offset is the entry.
       for (int b = 0; b < LENS_ROWS; b += 4)
@@ -292,7 +287,7 @@ module tb_model;
           lens.offset_real(kx, ky, real'(a) / kx - 0.5, real'(b) / ky - 0.5, ox, oy);
           check(magnitude(ox - lens.dx[LENS_COLS*b+a] / 32.0) < 1.0e-9 &&
                 magnitude(oy - lens.dy[LENS_COLS*b+a] / 32.0) < 1.0e-9,
-                $sformatf("%s grid point (%0d, %0d) interpolates to (%.6f, %.6f)", names[t], a, b,
+                $sformatf("%s grid point (%0d, %0d) interpolates to (%.6f, %.6f)", model.name, a, b,
                           ox, oy));
         end
 
@@ -305,8 +300,8 @@ module tb_model;
         longint xu, yu, ix, iy;
         real x, y, ox, oy, error;
         // Positions reach a tenth of the source past each edge, where the grid edge applies.
-        xu = longint'($urandom_range(0, 12 * widths[t] * 256 / 10)) - widths[t] * 256 / 10;
-        yu = longint'($urandom_range(0, 12 * heights[t] * 256 / 10)) - heights[t] * 256 / 10;
+        xu = longint'($urandom_range(0, 12 * model.width * 256 / 10)) - model.width * 256 / 10;
+        yu = longint'($urandom_range(0, 12 * model.height * 256 / 10)) - model.height * 256 / 10;
         x = real'(xu) / 256.0;
         y = real'(yu) / 256.0;
         lens.offset_real(kx, ky, x, y, ox, oy);
@@ -315,10 +310,10 @@ module tb_model;
         if (magnitude(iy / 256.0 - oy) > error) error = magnitude(iy / 256.0 - oy);
         if (error > worst_integer) worst_integer = error;
         check(error <= limit, $sformatf("%s at (%0d, %0d): integer (%0d, %0d), double (%.5f, %.5f)",
-                                        names[t], xu, yu, ix, iy, ox, oy));
+                                        model.name, xu, yu, ix, iy, ox, oy));
         $fdisplay(dump, "P %.17g %.17g %.17g %.17g", x, y, ox, oy);
       end
-      $display("%s: %s integer rule worst %.6f pixel, limit %.6f", test_name, names[t],
+      $display("%s: %s integer rule worst %.6f pixel, limit %.6f", test_name, model.name,
                worst_integer, limit);
     end
     $fclose(dump);
@@ -346,7 +341,7 @@ module tb_model;
       plain.lead = 640;
       empty = new();
       pincushion = new();
-      pincushion.radial(512, 384, 389.0, 255.5, 191.5, 0.05, 0.005);
+      pincushion.radial_preset(LENS_MAIN_PINCUSHION, 512, 384);
       zero = plain;
       zero.lens_en = 1;
       zero.lens_table = empty.enter();
