@@ -279,6 +279,10 @@ package kv_geom_pkg;
     bit  eis_en;
     bit  horizon_lock;
     real coef[8];
+    real lens_gain_x;  // kxx' + kxy' of the frame's lens table, zero without one
+    real lens_gain_y;  // kyy' + kyx'
+    real lens_extent_x;  // ex and ey of the configuration check
+    real lens_extent_y;
   } smooth_cfg_t;
 
   class kv_smoother_model;
@@ -311,21 +315,32 @@ package kv_geom_pkg;
       return margin <= 0.0 && value > 0.0 && value < 1.0 / 65536.0;
     endfunction
 
+    // Margin terms, stretched by the lens table, and the margins that the table leaves at rest.
+    static function void use_terms(quat_r c, smooth_cfg_t cfg, output real ux, output real uy,
+                                   output real room_x, output real room_y);
+      ux = (2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z)) *
+           (1.0 + cfg.lens_gain_x);
+      uy = (2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z)) *
+           (1.0 + cfg.lens_gain_y);
+      room_x = cfg.margin_x - cfg.lens_extent_x;
+      room_y = cfg.margin_y - cfg.lens_extent_y;
+      if (room_x < 0.0) room_x = 0.0;
+      if (room_y < 0.0) room_y = 0.0;
+    endfunction
+
     static function bit ambiguous_use(quat_r c, smooth_cfg_t cfg);
-      real ux, uy;
-      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
-      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
-      return small_term(ux, cfg.margin_x) || small_term(uy, cfg.margin_y);
+      real ux, uy, room_x, room_y;
+      use_terms(c, cfg, ux, uy, room_x, room_y);
+      return small_term(ux, room_x) || small_term(uy, room_y);
     endfunction
 
     static function real margin_use(quat_r c, smooth_cfg_t cfg, bit zero_small = 0);
-      real ux, uy, a, b;
-      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
-      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
-      if (zero_small && small_term(ux, cfg.margin_x)) ux = 0.0;
-      if (zero_small && small_term(uy, cfg.margin_y)) uy = 0.0;
-      a = ratio(ux, cfg.margin_x);
-      b = ratio(uy, cfg.margin_y);
+      real ux, uy, room_x, room_y, a, b;
+      use_terms(c, cfg, ux, uy, room_x, room_y);
+      if (zero_small && small_term(ux, room_x)) ux = 0.0;
+      if (zero_small && small_term(uy, room_y)) uy = 0.0;
+      a = ratio(ux, room_x);
+      b = ratio(uy, room_y);
       return (a > b) ? a : b;
     endfunction
 

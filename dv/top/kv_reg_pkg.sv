@@ -2,6 +2,7 @@
 package kv_reg_pkg;
 
   import kv_bfm_pkg::*;
+  import kv_geom_pkg::*;
 
   // GLOBAL MAP
   localparam bit [11:0] REG_ID = 12'h000;
@@ -32,6 +33,18 @@ package kv_reg_pkg;
   localparam bit [11:0] STM_STATUS_BASE = 12'h800;
   localparam int STATUS_SPAN = 'h20;
 
+  // LENS TABLES
+  localparam bit [11:0] LENS_BASE = 12'h300;
+  localparam int LENS_SPAN = 'h20;
+  localparam int LENS_INDEX = 'h00;
+  localparam int LENS_DATA = 'h04;
+  localparam int LENS_STATUS = 'h08;
+  localparam int LENS_STRETCH_X = 'h0C;
+  localparam int LENS_STRETCH_Y = 'h10;
+  localparam int SRC_LENS_X = 'h34;
+  localparam int SRC_LENS_Y = 'h38;
+  localparam int SRC_LENS_PAD = 'h3C;
+
   // stream status offsets
   localparam int ST_STATUS = 'h00;
   localparam int ST_DONE = 'h04;
@@ -45,6 +58,9 @@ package kv_reg_pkg;
       'h04: return 32'h0000_00FF;
       'h0C: return 32'h1FFF_3FFF;
       'h10: return 32'h0107_FFFF;
+      SRC_LENS_X: return 32'h80FF_FFFF;
+      SRC_LENS_Y: return 32'h00FF_FFFF;
+      SRC_LENS_PAD: return 32'h0000_07FF;
       default: return (offset <= 'h2C) ? 32'hFFFF_FFFF : 32'h0;
     endcase
   endfunction
@@ -79,6 +95,51 @@ package kv_reg_pkg;
     bit [31:0] fy = 32'd500 << 16;
     bit [31:0] cx = 32'h00FF_8000;  // 255.5
     bit [31:0] cy = 32'h00BF_8000;  // 191.5
+    bit        lens_en = 0;
+    int        lens_scale_x = 0;  // Q0.24
+    int        lens_scale_y = 0;
+    int        lens_row_pad = 0;
+    kv_lens_table lens;  // table this bank's frames read
+    int        lens_number = 0;  // the table's number in kv_lens_table
+
+    function kv_src_config copy();
+      kv_src_config other;
+      other = new this;
+      return other;
+    endfunction
+
+    // The table with the scales and pad that firmware derives from it.
+    function void set_lens(kv_lens_table table_words, bit enable = 1);
+      lens = table_words;
+      lens_number = table_words.enter();
+      lens_en = enable;
+      lens_scale_x = int'(kv_lens_table::scale_for(32, width));
+      lens_scale_y = int'(kv_lens_table::scale_for(16, height));
+      lens_row_pad = table_words.row_pad();
+    endfunction
+
+    // Lens settings of a mesh configuration; with lens_en clear they are those of no table.
+    function mesh_cfg_t with_lens(mesh_cfg_t cfg);
+      cfg.lens_en = lens_en && lens != null;
+      cfg.lens_table = lens_number;
+      cfg.lens_scale_x = lens_scale_x;
+      cfg.lens_scale_y = lens_scale_y;
+      cfg.lens_row_pad = lens_row_pad;
+      return cfg;
+    endfunction
+
+    // Stretch values in pixels of offset per source pixel: kxx', kxy', kyx', kyy'.
+    function void stretch(output real kxx, output real kxy, output real kyx, output real kyy);
+      kxx = 0.0;
+      kxy = 0.0;
+      kyx = 0.0;
+      kyy = 0.0;
+      if (!lens_en || lens == null) return;
+      kxx = real'(lens.stretch(0)) * lens_scale_x / 536870912.0;
+      kxy = real'(lens.stretch(1)) * lens_scale_y / 536870912.0;
+      kyx = real'(lens.stretch(2)) * lens_scale_x / 536870912.0;
+      kyy = real'(lens.stretch(3)) * lens_scale_y / 536870912.0;
+    endfunction
 
     function void center_principal_point();
       cx = 32'((width - 1) * 32768);
@@ -119,6 +180,9 @@ package kv_reg_pkg;
         'h24: return fy;
         'h28: return cx;
         'h2C: return cy;
+        SRC_LENS_X: return {lens_en, 7'b0, 24'(lens_scale_x)};
+        SRC_LENS_Y: return {8'b0, 24'(lens_scale_y)};
+        SRC_LENS_PAD: return {21'b0, 11'(lens_row_pad)};
         default: return 32'h0;
       endcase
     endfunction
@@ -244,6 +308,62 @@ package kv_reg_pkg;
       endcase
     endfunction
 
+    // Lens rules of the configuration check: the eight points of the crop at rest, moved by the
+    // table with the integer rule of the mesh generator, must lie in the source; ex and ey are
+    // the largest outward moves of the edge points, in pixels.
+    function bit lens_crop_inside(kv_src_config src, output real ex, output real ey);
+      bit all_in;
+      ex = 0.0;
+      ey = 0.0;
+      all_in = 1;
+      if (!src.lens_en || src.lens == null) return 1;
+      for (int row = 0; row < 3; row++)
+        for (int column = 0; column < 3; column++) begin
+          longint u, v, xu, yu, ox, oy;
+          real xc, yc;
+          if (row == 1 && column == 1) continue;
+          u = (column == 0) ? 0 : (column == 1) ? out_w / 2 : out_w - 1;
+          v = (row == 0) ? 0 : (row == 1) ? out_h / 2 : out_h - 1;
+          xc = crop_x_real() + scale_x_real() * (real'(u) + 0.5) - 0.5;
+          yc = crop_y_real() + scale_y_real() * (real'(v) + 0.5) - 0.5;
+          xu = longint'($floor(xc * 256.0 + 0.5));
+          yu = longint'($floor(yc * 256.0 + 0.5));
+          src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, xu, yu, ox, oy);
+          if (xu + ox < 0 || xu + ox > longint'(src.width - 1) * 256 || yu + oy < 0 ||
+              yu + oy > longint'(src.height - 1) * 256)
+            all_in = 0;
+          if (column == 0 && -ox / 256.0 > ex) ex = -ox / 256.0;
+          if (column == 2 && ox / 256.0 > ex) ex = ox / 256.0;
+          if (row == 0 && -oy / 256.0 > ey) ey = -oy / 256.0;
+          if (row == 2 && oy / 256.0 > ey) ey = oy / 256.0;
+        end
+      return all_in;
+    endfunction
+
+    // Footprint bound F of the Cache section, with the table's stretch when it is enabled.
+    function int footprint_bound(kv_src_config src);
+      real kxx, kxy, kyx, kyy, sx, sy, rows, bytes;
+      int n;
+      src.stretch(kxx, kxy, kyx, kyy);
+      sx = scale_x_real();
+      sy = scale_y_real();
+      rows = 16.0 * sy * (1.0 + kyy) + 128.0 * sx * (kyx + 1.0 / 16.0) * (1.0 + kxx) + 6.0;
+      bytes = (128.0 * sx * (1.0 + kxx) + 16.0 * sy * (kxy + 1.0 / 8.0) * (1.0 + kyy) + 16.0) *
+              bytes_per_sample(src);
+      n = int'($ceil($ceil(rows) / 32.0));
+      return ($ceil(bytes) <= 320.0) ? n : n + 1;
+    endfunction
+
+    // Smoother settings of a frame that the lens table changes.
+    function void lens_margin(kv_src_config src, output real gain_x, output real gain_y,
+                              output real extent_x, output real extent_y);
+      real kxx, kxy, kyx, kyy;
+      void'(lens_crop_inside(src, extent_x, extent_y));
+      src.stretch(kxx, kxy, kyx, kyy);
+      gain_x = kxx + kxy;
+      gain_y = kyy + kyx;
+    endfunction
+
     function real crop_x_real();
       return real'(crop_x) / 256.0;
     endfunction
@@ -302,6 +422,34 @@ package kv_reg_pkg;
     task program_source(int s, kv_src_config cfg);
       for (int offset = 0; offset <= 'h2C; offset += 4)
         apb.write(12'(SRC_SHADOW + SRC_SPAN * s + offset), cfg.word(offset));
+    endtask
+
+    // Lens fields of a source shadow bank.
+    task program_lens_fields(int s, kv_src_config cfg);
+      for (int offset = SRC_LENS_X; offset <= SRC_LENS_PAD; offset += 4)
+        apb.write(12'(SRC_SHADOW + SRC_SPAN * s + offset), cfg.word(offset));
+    endtask
+
+    task lens_status(int s, output bit [31:0] value);
+      apb.read(12'(LENS_BASE + LENS_SPAN * s + LENS_STATUS), value);
+    endtask
+
+    // Wait for a shadow table bank, up to a number of status reads.
+    task wait_lens_ready(int s, int tries, output bit ready);
+      bit [31:0] value;
+      ready = 0;
+      for (int k = 0; k < tries && !ready; k++) begin
+        lens_status(s, value);
+        ready = value[0];
+      end
+    endtask
+
+    // One sweep of a table into the shadow table bank of source s: words first to count of them
+    // (561 for a whole sweep).
+    task write_lens_table(int s, kv_lens_table table_words, int count = LENS_WORDS);
+      apb.write(12'(LENS_BASE + LENS_SPAN * s + LENS_INDEX), 32'h0);
+      for (int k = 0; k < count; k++)
+        apb.write(12'(LENS_BASE + LENS_SPAN * s + LENS_DATA), table_words.word(k));
     endtask
 
     task program_stream(int n, kv_stream_config cfg);
