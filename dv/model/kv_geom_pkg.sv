@@ -279,8 +279,10 @@ package kv_geom_pkg;
     bit  eis_en;
     bit  horizon_lock;
     real coef[8];
-    real lens_gain_x;  // kxx' + kxy' of the frame's lens table, zero without one
-    real lens_gain_y;  // kyy' + kyx'
+    real lens_kxx;  // stretch values k' of the frame's lens table, zero without one
+    real lens_kxy;
+    real lens_kyx;
+    real lens_kyy;
     real lens_extent_x;  // ex and ey of the configuration check
     real lens_extent_y;
   } smooth_cfg_t;
@@ -315,13 +317,15 @@ package kv_geom_pkg;
       return margin <= 0.0 && value > 0.0 && value < 1.0 / 65536.0;
     endfunction
 
-    // Margin terms, stretched by the lens table, and the margins that the table leaves at rest.
+    // Margin terms, stretched and sheared by the lens table, and the margins that the table
+    // leaves at rest.
     static function void use_terms(quat_r c, smooth_cfg_t cfg, output real ux, output real uy,
                                    output real room_x, output real room_y);
-      ux = (2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z)) *
-           (1.0 + cfg.lens_gain_x);
-      uy = (2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z)) *
-           (1.0 + cfg.lens_gain_y);
+      real shift_x, shift_y;
+      shift_x = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
+      shift_y = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
+      ux = shift_x * (1.0 + cfg.lens_kxx) + shift_y * cfg.lens_kxy;
+      uy = shift_y * (1.0 + cfg.lens_kyy) + shift_x * cfg.lens_kyx;
       room_x = cfg.margin_x - cfg.lens_extent_x;
       room_y = cfg.margin_y - cfg.lens_extent_y;
       if (room_x < 0.0) room_x = 0.0;

@@ -128,17 +128,24 @@ package kv_reg_pkg;
       return cfg;
     endfunction
 
-    // Stretch values in pixels of offset per source pixel: kxx', kxy', kyx', kyy'.
+    // Stretch values in pixels of offset per source pixel, kxx', kxy', kyx' and kyy', rounded up
+    // to 16 fraction bits.
     function void stretch(output real kxx, output real kxy, output real kyx, output real kyy);
       kxx = 0.0;
       kxy = 0.0;
       kyx = 0.0;
       kyy = 0.0;
       if (!lens_en || lens == null) return;
-      kxx = real'(lens.stretch(0)) * lens_scale_x / 536870912.0;
-      kxy = real'(lens.stretch(1)) * lens_scale_y / 536870912.0;
-      kyx = real'(lens.stretch(2)) * lens_scale_x / 536870912.0;
-      kyy = real'(lens.stretch(3)) * lens_scale_y / 536870912.0;
+      kxx = stretch_up(lens.stretch(0), lens_scale_x);
+      kxy = stretch_up(lens.stretch(1), lens_scale_y);
+      kyx = stretch_up(lens.stretch(2), lens_scale_x);
+      kyy = stretch_up(lens.stretch(3), lens_scale_y);
+    endfunction
+
+    static function real stretch_up(int value, int scale);
+      longint product;
+      product = longint'(value) * scale;  // 2^-29 pixels per pixel
+      return real'((product + (64'sd1 <<< 13) - 1) >>> 13) / 65536.0;
     endfunction
 
     function void center_principal_point();
@@ -308,60 +315,101 @@ package kv_reg_pkg;
       endcase
     endfunction
 
-    // Lens rules of the configuration check: the eight points of the crop at rest, moved by the
-    // table with the integer rule of the mesh generator, must lie in the source; ex and ey are
-    // the largest outward moves of the edge points, in pixels.
+    // Lens rules of the configuration check. Each crop edge at rest is tested at its two ends and
+    // at every grid line it crosses, moved by the table with the integer rule of the mesh
+    // generator, against -0.5 to W - 0.5; ex and ey are the largest outward moves of those
+    // points in pixels.
     function bit lens_crop_inside(kv_src_config src, output real ex, output real ey);
+      longint left, right, top, bottom;
       bit all_in;
       ex = 0.0;
       ey = 0.0;
       all_in = 1;
       if (!src.lens_en || src.lens == null) return 1;
-      for (int row = 0; row < 3; row++)
-        for (int column = 0; column < 3; column++) begin
-          longint u, v, xu, yu, ox, oy;
-          real xc, yc;
-          if (row == 1 && column == 1) continue;
-          u = (column == 0) ? 0 : (column == 1) ? out_w / 2 : out_w - 1;
-          v = (row == 0) ? 0 : (row == 1) ? out_h / 2 : out_h - 1;
-          xc = crop_x_real() + scale_x_real() * (real'(u) + 0.5) - 0.5;
-          yc = crop_y_real() + scale_y_real() * (real'(v) + 0.5) - 0.5;
-          xu = longint'($floor(xc * 256.0 + 0.5));
-          yu = longint'($floor(yc * 256.0 + 0.5));
-          src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, xu, yu, ox, oy);
-          if (xu + ox < 0 || xu + ox > longint'(src.width - 1) * 256 || yu + oy < 0 ||
-              yu + oy > longint'(src.height - 1) * 256)
+      left = raw_q8(crop_x_real() + scale_x_real() * 0.5 - 0.5);
+      right = raw_q8(crop_x_real() + scale_x_real() * (real'(out_w - 1) + 0.5) - 0.5);
+      top = raw_q8(crop_y_real() + scale_y_real() * 0.5 - 0.5);
+      bottom = raw_q8(crop_y_real() + scale_y_real() * (real'(out_h - 1) + 0.5) - 0.5);
+      for (int side = 0; side < 4; side++) begin
+        longint points[$];
+        bit vertical;
+        vertical = side < 2;  // left and right edges run down
+        edge_points(src, vertical ? top : left, vertical ? bottom : right, vertical, points);
+        foreach (points[k]) begin
+          longint x, y, ox, oy, outward;
+          x = vertical ? ((side == 0) ? left : right) : points[k];
+          y = vertical ? points[k] : ((side == 2) ? top : bottom);
+          src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, x, y, ox, oy);
+          if (x + ox < -128 || x + ox > longint'(src.width) * 256 - 128 || y + oy < -128 ||
+              y + oy > longint'(src.height) * 256 - 128)
             all_in = 0;
-          if (column == 0 && -ox / 256.0 > ex) ex = -ox / 256.0;
-          if (column == 2 && ox / 256.0 > ex) ex = ox / 256.0;
-          if (row == 0 && -oy / 256.0 > ey) ey = -oy / 256.0;
-          if (row == 2 && oy / 256.0 > ey) ey = oy / 256.0;
+          case (side)
+            0: outward = -ox;
+            1: outward = ox;
+            2: outward = -oy;
+            default: outward = oy;
+          endcase
+          if (vertical && outward / 256.0 > ex) ex = outward / 256.0;
+          if (!vertical && outward / 256.0 > ey) ey = outward / 256.0;
         end
+      end
       return all_in;
+    endfunction
+
+    static function longint raw_q8(real value);
+      return longint'($floor(value * 256.0 + 0.5));
+    endfunction
+
+    // Ends of an edge from first to last (raw Q16.8) and the grid lines between them: a source
+    // position p lies on grid line g where (p + 128) * scale = g * 2^32.
+    static function void edge_points(kv_src_config src, longint first, longint last, bit vertical,
+                                     ref longint points[$]);
+      longint scale;
+      int lines;
+      scale = vertical ? src.lens_scale_y : src.lens_scale_x;
+      lines = vertical ? LENS_ROWS : LENS_COLS;
+      points.push_back(first);
+      for (int g = 0; g < lines; g++) begin
+        longint p;
+        // first raw position at or past the grid line, and the one before it
+        p = (((longint'(g) <<< 32) + scale - 1) / scale) - 128;
+        if (p > first && p < last) begin
+          points.push_back(p - 1);
+          points.push_back(p);
+        end
+      end
+      points.push_back(last);
     endfunction
 
     // Footprint bound F of the Cache section, with the table's stretch when it is enabled.
     function int footprint_bound(kv_src_config src);
       real kxx, kxy, kyx, kyy, sx, sy, rows, bytes;
-      int n;
+      int extra;
       src.stretch(kxx, kxy, kyx, kyy);
       sx = scale_x_real();
       sy = scale_y_real();
-      rows = 16.0 * sy * (1.0 + kyy) + 128.0 * sx * (kyx + 1.0 / 16.0) * (1.0 + kxx) + 6.0;
-      bytes = (128.0 * sx * (1.0 + kxx) + 16.0 * sy * (kxy + 1.0 / 8.0) * (1.0 + kyy) + 16.0) *
+      rows = (16.0 * sy + 8.0 * sx) * (1.0 + kyy) + (128.0 * sx + sy) * kyx + 6.0;
+      bytes = ((128.0 * sx + 2.0 * sy) * (1.0 + kxx) + (16.0 * sy + 8.0 * sx) * kxy + 16.0) *
               bytes_per_sample(src);
-      n = int'($ceil($ceil(rows) / 32.0));
-      return ($ceil(bytes) <= 320.0) ? n : n + 1;
+      extra = (bytes > 320.0) ? int'($ceil((rows / 2.0 + 3.0) / 32.0)) : 0;
+      return int'($ceil(rows / 32.0)) + extra;
+    endfunction
+
+    // Bytes term B of the bound with the table, which the configuration check limits to 704.
+    function real footprint_bytes(kv_src_config src);
+      real kxx, kxy, kyx, kyy, sx, sy;
+      src.stretch(kxx, kxy, kyx, kyy);
+      sx = scale_x_real();
+      sy = scale_y_real();
+      return ((128.0 * sx + 2.0 * sy) * (1.0 + kxx) + (16.0 * sy + 8.0 * sx) * kxy + 16.0) *
+             bytes_per_sample(src);
     endfunction
 
     // Smoother settings of a frame that the lens table changes.
-    function void lens_margin(kv_src_config src, output real gain_x, output real gain_y,
-                              output real extent_x, output real extent_y);
-      real kxx, kxy, kyx, kyy;
-      void'(lens_crop_inside(src, extent_x, extent_y));
-      src.stretch(kxx, kxy, kyx, kyy);
-      gain_x = kxx + kxy;
-      gain_y = kyy + kyx;
+    function smooth_cfg_t with_lens_margin(kv_src_config src, smooth_cfg_t cfg);
+      void'(lens_crop_inside(src, cfg.lens_extent_x, cfg.lens_extent_y));
+      src.stretch(cfg.lens_kxx, cfg.lens_kxy, cfg.lens_kyx, cfg.lens_kyy);
+      return cfg;
     endfunction
 
     function real crop_x_real();
@@ -434,12 +482,18 @@ package kv_reg_pkg;
       apb.read(12'(LENS_BASE + LENS_SPAN * s + LENS_STATUS), value);
     endtask
 
-    // Wait for a shadow table bank, up to a number of status reads.
+    // Wait for a shadow table bank, up to a number of status reads; a read answered with
+    // PSLVERR fails and ends the wait.
     task wait_lens_ready(int s, int tries, output bit ready);
       bit [31:0] value;
+      bit err;
       ready = 0;
       for (int k = 0; k < tries && !ready; k++) begin
-        lens_status(s, value);
+        apb.access(1'b0, 12'(LENS_BASE + LENS_SPAN * s + LENS_STATUS), 32'h0, 4'h0, value, err);
+        if (err) begin
+          kv_report::error($sformatf("LENS_STATUS of source %0d answered PSLVERR", s));
+          return;
+        end
         ready = value[0];
       end
     endtask
