@@ -64,6 +64,21 @@ Failing tests
        the coordinate unit one cycle earlier and give the smoother's
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
+   * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
+       ``lens_shadow_write``, ``lens_outside``, ``lens_illegal``,
+       ``lens_corner_masks``, ``lens_fast_pan``
+     - Lens distortion correction is specified (Mesh, Lens distortion
+       correction) but its RTL is not in this tree. The lens window at
+       ``0x300`` and the fields ``SRC_LENS_X`` to ``SRC_LENS_PAD`` answer
+       ``PSLVERR``, no table reaches the mesh generator, and the configuration
+       check has no lens rule. The scoreboard also needs a hook that gives the
+       mesh and smoother models the frame's lens settings, one line in
+       ``mesh_config`` (``cfg = frame.src.with_lens(cfg);``) and one in
+       ``on_fo`` (``cfg = frame.cfg.with_lens_margin(frame.src, cfg);``).
+       Without it each test fails a check that says so, and with it the
+       scoreboard's vertex and smoother checks use the table. With
+       ``+lens_dry``, which leaves every table off, the eight set-ups run on
+       this tree, and those runs are no pass of the tests.
 
 Missed or unmeasured targets
 ----------------------------
