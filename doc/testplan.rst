@@ -556,6 +556,149 @@ fits, a frame longer than 16 source frames, a footprint drop, a legal and an
 illegal commit in the activation cycle, a producer gone in mid-frame and a query
 before the oldest entry. A bin is sampled only when its test reached the corner.
 
+Lens distortion correction
+--------------------------
+
+The model applies a source's lens table in double precision: it interpolates
+the 33x17 grid bilinearly at its own undistorted position (grid point
+``(a, b)`` at ``(a / kx - 0.5, b / ky - 0.5)``, clamped to the grid), adds the
+offset, and rounds the distorted point to 1/256 pixel. The rolling-shutter
+iterations take their query rows from that distorted point, and each vertex
+row's nominal row adds ``lens_row_pad``. The scoreboard's vertex limit of 1/16
+pixel is unchanged. With ``lens_en`` clear, or a zero table, the model is the
+model without the table.
+
+Tables come from a radial lens model (Brown-Conrady ``k1`` and ``k2`` about the
+principal point, normalized by the focal length), evaluated at every grid
+point's undistorted position. The four lenses are named with their reasons in
+``dv/model/kv_geom_pkg.sv`` (``lens_preset``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 14 14 28
+
+   * - lens
+     - sensor, focal length
+     - ``k1``
+     - ``k2``
+     - offset at the corner
+   * - ``main_barrel``
+     - 4608x2592, 3500 px
+     - -0.08
+     - 0.01
+     - 112 px inward
+   * - ``main_pincushion``
+     - 4608x2592, 3500 px
+     - 0.05
+     - 0.005
+     - 80 px outward
+   * - ``wide_barrel``
+     - 4000x3000, 2000 px
+     - -0.12
+     - 0.02
+     - 347 px inward
+   * - ``wide_pincushion``
+     - 4000x3000, 2000 px
+     - 0.04
+     - 0
+     - 156 px outward
+
+The requirements give the companion sensor no size, so 4000x3000 is our
+assumption. On the 512x384 test frames the same lenses keep their field of
+view, with the focal length scaled by the width.
+
+``model_lens`` (``dv/model/tests.list``) checks the model on the four tables:
+at grid points the offset is the entry, the integer rule of the specification
+is within ``2^-9 + 2^-15 * step + 2^-16`` pixel of the double-precision
+interpolation (``step`` the largest difference between neighbouring points),
+and a disabled or zero table changes no vertex and no horizon. It writes the
+tables, 3,000 positions per table and the model's offsets there to
+``build/lens_dump.txt``. ``dv/scripts/check_lens.py``, which ``make test`` runs
+after the other SciPy checks, compares those offsets with
+``scipy.interpolate.RegularGridInterpolator`` (linear) within ``1e-9`` pixel
+per pixel of the largest entry, a bound on the double-precision rounding of
+the two grid coordinates. It also prints, with no target, how far each table's
+interpolation departs from the radial model it was built from, as the worst
+and RMS distance over every second pixel of the source.
+
+The top-level tests live in ``dv/top/tests_lens.svh``. They use the P010
+512x384 frames with a line time of 128 cycles. A frame rule gives every stream
+frame the source bank, table included, that was committed last before the SOF
+of the source frame it reads, and the tests commit only between 20% and 80%
+of a source frame, so no commit falls near an SOF. Each test checks that the
+scoreboard passes the frame's lens settings to the mesh model. Tests with
+rolling-shutter correction off also solve every vertex of every written frame
+again with the table of its source frame, outside the scoreboard. Writing a
+table checks ``LENS_STATUS`` (``written``, ``complete``) and the two stretch
+registers against the table. The register layer computes the lens rules of the
+configuration check as the specification gives them (every crop edge at rest
+tested at its ends and at each grid line it crosses, the footprint bound and
+its ``B`` with the table), and the tests use them to choose legal and illegal
+banks and masks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``lens_barrel``
+     - the main barrel table on source 0 (preview, 256x256 at scale 1.35,
+       ways ``0x0F``) and the wide barrel table on source 1 (bulk, 256x256 at
+       scale 1.0, ways ``0xF0``), stabilization and rolling-shutter correction
+       on; two frames of each stream checked sample for sample, vertices
+       against the model, no drop, no execute miss
+   * - ``lens_pincushion``
+     - the same with the two pincushion tables
+   * - ``lens_switch_every_frame``
+     - a new table in each of four source frames (barrel and pincushion of
+       the main sensor in turn, ``k1`` scaled up by 5% each time), a 120 Hz
+       preview on the external trigger and a bulk stream of 320x256 at weight
+       4 on the same source; every frame solved again with its own source
+       frame's table, at least three switches that found a free bank, no
+       preview drop
+   * - ``lens_shadow_write``
+     - table B is written into the shadow bank during a frame that runs with
+       table A, with no commit; no table is pending, and the frames up to the
+       commit use A. The commit in a later frame makes B pending, and the
+       frame after the next SOF uses it, with ``LENS_STATUS`` showing the
+       bank pending and then active
+   * - ``lens_outside``
+     - the wide pincushion table, a crop at scale 1.0 inset by the fewest
+       pixels that leave the table legal, stabilization off and
+       rolling-shutter correction on under a pan; vertices of the written
+       frames fall outside the source (at least 8 are required), and the
+       output is checked sample for sample, which checks edge replication
+   * - ``lens_illegal``
+     - five commits of the bulk stream that the configuration check must
+       refuse: a table one word short of a sweep, a table 120 pixels to the
+       right that moves the crop at rest outside the source, a table whose
+       stretch takes the footprint bound from 3 to 5 against four ways, a
+       table of columns 16 pixels left and right in turn inside the crop, which
+       takes ``B`` past 704 with the bound unchanged, and rows 512.5 pixels left
+       and right in turn at the left edge of the grid, falling to zero by
+       column 24, a stretch over 1,024 pixels beside a crop at scale 0.25 whose
+       ``B`` and ``F`` stay legal. Each
+       commit must drop at least one frame with ``ERR_CONFIG`` and begin none.
+       A frame that fails a lens rule alone does not block its stream, so
+       later events may drop as well. A legal table then runs, and the preview
+       is never dropped
+   * - ``lens_corner_masks``
+     - the wide pincushion table on both sources, a preview of 256x256 and a
+       bulk stream of 448x320 (where the table raises the bound from 1 to 3),
+       each on the smallest legal mask, ``F + 1`` ways; no drop, no execute
+       miss (``o_ex_miss`` of the cache), every frame checked
+   * - ``lens_fast_pan``
+     - the pans of ``margin_pan`` with a focal length of 2000 pixels and a
+       pincushion of 24 pixels at the source corners, margins programmed two
+       pixels short of the crop's room; the clamp count must match the
+       clamped results, and the crop's corners and edge midpoints of every
+       frame must sample inside the source
+
+A set-up can be tried on a design without the lens registers with the plusarg
+``+lens_dry``, which writes no lens register and runs every bank with its table
+off. A dry run checks the test's traffic and the testbench, not the feature.
+
 Formal proofs
 -------------
 
@@ -1182,6 +1325,18 @@ What is not covered
   product's preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
+* The lens tests commit tables only between 20% and 80% of a source frame. A
+  table committed in the SOF cycle, which goes straight to the active table,
+  is not run.
+* The ``held`` field of ``LENS_STATUS`` is not compared with a model, and
+  ``o_lens_held`` is not observed.
+* The rolling-shutter solve with the table is checked only by the scoreboard's
+  vertex check (``lens_barrel``, ``lens_pincushion``). The tests' own second
+  solve covers frames with rolling-shutter correction off.
+* ``lens_fast_pan`` runs with rolling-shutter correction off and checks the
+  corners and edge midpoints of the output.
+* The sweep started when a new shadow bank is taken is left to a register
+  unit test.
 
 Gate-level tests
 ----------------
