@@ -519,6 +519,7 @@
     mem.fill_pattern(bulk.dst_base, longint'(bulk.dst_stride) * bulk.dst_count);
     producer[0].start(2000);
     producer[1].start(2000);
+    lens_expect_hook(0);
     begun = sb.frames_begun[1];
     for (int kind = 0; kind < 5; kind++) begin
       int dropped_before;
