@@ -624,8 +624,9 @@ and RMS distance over every second pixel of the source.
 The top-level tests live in ``dv/top/tests_lens.svh``. They use the P010
 512x384 frames with a line time of 128 cycles. A frame rule gives every stream
 frame the source bank, table included, that was committed last before the SOF
-of the source frame it reads, and the tests commit only between 20% and 80%
-of a source frame, so no commit falls near an SOF. Each test checks that the
+of the source frame it reads. The tests commit before the first SOF or once a
+quarter to two fifths of a source frame's rows are released, so no commit
+falls near an SOF. Each test checks that the
 scoreboard passes the frame's lens settings to the mesh model. Tests with
 rolling-shutter correction off also solve every vertex of every written frame
 again with the table of its source frame, outside the scoreboard. Writing a
@@ -1325,9 +1326,9 @@ What is not covered
   product's preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
-* The lens tests commit tables only between 20% and 80% of a source frame. A
-  table committed in the SOF cycle, which goes straight to the active table,
-  is not run.
+* The lens tests commit tables only before the first SOF or in the middle of
+  a source frame. A table committed in the SOF cycle, which goes straight to
+  the active table, is not run.
 * The ``held`` field of ``LENS_STATUS`` is not compared with a model, and
   ``o_lens_held`` is not observed.
 * The rolling-shutter solve with the table is checked only by the scoreboard's
