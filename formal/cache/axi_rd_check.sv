@@ -167,6 +167,7 @@ module axi_rd_check
       assume (i_preview == preview_r);
     end
     if (i_rrq_valid) begin
+      assume (int'(i_rrq_mshr) < NUM);
       assume (!busy_r[i_rrq_mshr]);
       for (int i = 0; i < NUM; i++) begin
         if (busy_r[i]) begin
@@ -215,8 +216,6 @@ module axi_rd_check
   // A line fill, an error fill, every MSHR in flight on two IDs at once, a
   // discarded read completing and a shown address taken after its stream went
   // stale show that the environment leaves the properties something to check.
-  // With four MSHRs no grant finds a second read of its stream queued, because
-  // the address queue takes three reads before it holds the grant back.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (fill_valid && i_fill_ready && !fill.error);
@@ -224,6 +223,17 @@ module axi_rd_check
       cover ((busy_r == '1) && (ar_count_r[0] != '0) && (ar_count_r[1] != '0));
       cover (u_axi_rd.local_pop);
       cover (ar_take && u_axi_rd.stale[arid]);
+    end
+  end
+
+  // With four MSHRs no grant finds a second read of its stream queued, because
+  // the address queue takes three reads before it holds the grant back. From
+  // six MSHRs on, a grant that moves the issue pointer along the list is shown.
+  if (NUM > 4) begin : g_second_queued
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        cover (u_axi_rd.grant && (u_axi_rd.queued_r[u_axi_rd.grant_stream] > 2'd1));
+      end
     end
   end
 
@@ -237,6 +247,8 @@ module axi_rd_check
   // not stale none is discarded and the queue holds them in list order. A
   // shown address is never discarded, so a stale stream still opens at most
   // that one at the memory. Every read carries the line the cache asked for.
+  // Every index held names an MSHR that exists, which binds only when NUM is
+  // not a power of two.
   if (LEMMAS) begin : g_lemmas
     localparam int LIST_W = $clog2(NUM + 1) + 1;
     localparam int AR_DEPTH = 4;
@@ -367,6 +379,7 @@ module axi_rd_check
           end
           for (int p = 0; p < NUM; p++) begin
             if (LIST_W'(p) < total) begin
+              assert (int'(element(n, p)) < NUM);
               assert (u_axi_rd.u_addr_ram.g_model.mem_r[element(n, p)] ==
                       (ADDR_W - 6)'(line_r[element(n, p)]));
             end
@@ -383,6 +396,7 @@ module axi_rd_check
           assert (u_axi_rd.rb_data_r[7:0] == line_r[u_axi_rd.head_r[u_axi_rd.rb_id_r]]);
         end
         if (u_axi_rd.ar_load_r) begin
+          assert (int'(u_axi_rd.ar_load_idx_r) < NUM);
           assert (u_axi_rd.ar_rdata[7:0] == line_r[u_axi_rd.ar_load_idx_r]);
           assert (u_axi_rd.ar_rdata[ADDR_W-7:8] == '0);
           assert (later_stream[u_axi_rd.ar_load_idx_r] == STREAM_W'(u_axi_rd.ar_load_id_r));
@@ -405,6 +419,7 @@ module axi_rd_check
                 rank = rank + 1;
               end
             end
+            assert (int'(ar_entry(k) [AR_IDX_LSB+:IDX_W]) < NUM);
             assert (ar_entry(
                 k
             ) [AR_ADDR_LSB+:ADDR_W-6] == (ADDR_W - 6)'(line_r[ar_entry(
@@ -417,7 +432,15 @@ module axi_rd_check
           end
         end
 
-        // fill queue
+        // fill and firewall queues
+        for (int k = 0; k < 4; k++) begin
+          if (k < int'(u_axi_rd.u_lerr_fifo.count_r)) begin
+            assert (int'(lerr_entry(k) [IDX_W-1:0]) < NUM);
+          end
+          if (k < int'(u_axi_rd.u_fill_fifo.count_r)) begin
+            assert (int'(fill_entry(k) [FILL_IDX_LSB+:IDX_W]) < NUM);
+          end
+        end
         for (int k = 0; k < FIFO_DEPTH; k++) begin
           if ((k < int'(u_axi_rd.u_fill_fifo.count_r)) && !fill_entry(k) [0]) begin
             assert (fill_entry(k) [1+:8] == line_r[fill_entry(k) [FILL_IDX_LSB+:IDX_W]]);
