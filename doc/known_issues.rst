@@ -117,11 +117,18 @@ Missed or unmeasured targets
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
-  second read of its stream queued, so the issue-pointer advance is checked in
-  simulation only; at six MSHRs that case is reachable but the harness lemmas
-  are not inductive. The service bound is proved in blocks for settings held
-  during the wait; its bound in cycles also needs execute to retire work,
-  which the proof does not model.
+  second read of its stream queued, so the issue pointer is never proved to
+  step along a list and that step is checked in simulation only. The
+  ``cover_six`` task reaches such a grant at six MSHRs. There the induction
+  first failed on queue entries naming MSHRs 6 and 7, which do not exist, so
+  the harness now bounds every listed index. With the bounds, induction of
+  depth 2 gave no answer within 3 minutes of solver CPU time, nor within 6.8
+  minutes once the ownership lemmas were rewritten as distinct slots instead
+  of counts. ``abc pdr`` had proved 2 of its outputs and timed out on 84 when
+  it was stopped after a minute, and at eight MSHRs induction gave no answer
+  within 5 minutes of wall time. The service bound is proved in blocks for
+  settings held during the wait. Its bound in cycles also needs execute to
+  retire work, which the proof does not model.
 
 Weaknesses
 ----------

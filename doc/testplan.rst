@@ -603,7 +603,11 @@ of every task and of the whole run. Every property below is proved unbounded.
      - ``kv_cache_mshr`` with four MSHRs, property directed reachability
    * - read-master ID tracker loses and duplicates nothing
      - ``cache/axi_rd.sby``, ``prove``
-     - ``kv_axi_rd`` with four MSHRs, induction with the lemmas of the harness
+     - ``kv_axi_rd`` with four MSHRs, induction of depth 2 with the lemmas of
+       the harness. With four MSHRs no grant finds a second read of its stream
+       queued, so the issue pointer is only ever loaded from a new request. The
+       ``cover_six`` task runs the harness with six MSHRs, where that case is
+       reachable. The proof at six is listed in the known issues
    * - producer gate at the planner
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker
@@ -651,8 +655,9 @@ Cover tasks show that each harness reaches the case it is about:
 ``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
 exactly the bound, with another PREVIEW stream present, ``sched_gate``
 ``cover`` a frame that reports released rows while its source frame is being
-written, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that their
-harnesses name.
+written, ``axi_rd`` ``cover_six`` a grant that finds a second read of its
+stream queued, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that
+their harnesses name.
 
 Proved properties in simulation
 -------------------------------

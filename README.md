@@ -120,7 +120,7 @@ sizes run only in `make product`.
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.3% of lines (6,094 of 6,134) and 98.1% of branches (1,629 of 1,660) over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 115 of 115 cover points; two exclusions, each with its reason; about 24 minutes with eight jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
-| proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
+| proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make
 coverage` run in CI. `make product`, `make synth`, `make pnr`, `make equiv` and
