@@ -227,8 +227,9 @@ module axi_rd_check
   end
 
   // With four MSHRs no grant finds a second read of its stream queued, because
-  // the address queue takes three reads before it holds the grant back. From
-  // six MSHRs on, a grant that moves the issue pointer along the list is shown.
+  // the address queue takes three reads before it holds the grant back. With
+  // more MSHRs this cover shows a grant that steps the issue pointer along the
+  // list.
   if (NUM > 4) begin : g_second_queued
     always_ff @(posedge i_clk) begin
       if (i_rst_n) begin
