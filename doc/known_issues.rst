@@ -121,14 +121,15 @@ Missed or unmeasured targets
   step along a list and that step is checked in simulation only. The
   ``cover_six`` task reaches such a grant at six MSHRs. There the induction
   first failed on queue entries naming MSHRs 6 and 7, which do not exist, so
-  the harness now bounds every listed index. With the bounds, induction of
-  depth 2 gave no answer within 3 minutes of solver CPU time, nor within 6.8
-  minutes once the ownership lemmas were rewritten as distinct slots instead
-  of counts. ``abc pdr`` had proved 2 of its outputs and timed out on 84 when
-  it was stopped after a minute, and at eight MSHRs induction gave no answer
-  within 5 minutes of wall time. The service bound is proved in blocks for
-  settings held during the wait. Its bound in cycles also needs execute to
-  retire work, which the proof does not model.
+  the harness now bounds every listed index. With the bounds, the induction of
+  depth 2 was left undecided by bitwuzla after 3 minutes of CPU time, and
+  after 6.8 minutes once the ownership lemmas were rewritten as distinct slots
+  instead of counts. Boolector and yices left it undecided after 14 minutes
+  of wall time. ``abc pdr`` had proved 2 of its outputs and timed out on 84
+  when it was stopped after a minute, and at eight MSHRs induction gave no
+  answer within 5 minutes of wall time. The service bound is proved in blocks
+  for settings held during the wait. Its bound in cycles also needs execute
+  to retire work, which the proof does not model.
 
 Weaknesses
 ----------
