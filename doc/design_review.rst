@@ -9,7 +9,8 @@ to R20). Work on isolation and frame control, and the first runs at the
 product sizes, found R21 to R29. Three changes made for the viewfinder latency
 were each reviewed before their RTL by a reviewer who had not worked on them
 (R30 to R32), and so was a change of the frame begin made for timing (R33).
-The gate-level run from unknown state found R34.
+The gate-level run from unknown state found R34. R35 to R37 close weaknesses
+that release 1.0 listed as known issues.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -385,3 +386,14 @@ product use; major means the same under a rarer sequence of events.
        with their valid, so no unknown reaches a port.
      - ``one_frame`` and ``one_frame_random`` (``make gate``, the netlist
        from an all-unknown start); ``reg_access`` with ``kv_gate_xcheck``
+   * - R35
+     - Two SOFs of one source arrive in consecutive cycles. The record of the
+       first frame took its frame number from the source count two cycles
+       later, which had also counted the second SOF, so the frame was taken
+       as still being written. A stream that took it read with the second
+       frame's released-row count and waited for rows it did not need.
+     - major
+     - The frame number travels with its SOF through the two-cycle record
+       pipeline. The first frame of such a pair is complete from the second
+       SOF (Frames, Source frames).
+     - ``sched_sof_pair`` (unit)

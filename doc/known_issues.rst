@@ -147,10 +147,6 @@ Weaknesses
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
   only.
-- When two SOFs of one source arrive in consecutive cycles, the record of the
-  first frame is taken as live, so a stream that takes it reads with the next
-  frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.

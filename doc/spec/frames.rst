@@ -29,6 +29,14 @@ In the cycle of ``i_sof[s]`` the new frame is the frame being written, with no
 rows released. Its released-row count is ``i_rows_released[s]`` until its
 source's next SOF.
 
+Two SOFs of one source can arrive in consecutive cycles. The first frame of
+such a pair is complete from the second SOF, like any other frame, although
+its records and its event reach the scheduler only after that SOF. A stream
+that takes it reads it with ``o_rows_avail[n]`` at its height and waits for
+no row. A trigger in the cycle of the first SOF with ``trig_rows`` zero takes
+that frame, and a trigger in the cycle of the second SOF takes the second
+frame, which is being written.
+
 The engine knows frames only by their SOF. A lost SOF pulse is not detected.
 The frame being written keeps its record and its buffer index, and
 ``o_rows_avail[n]`` of a stream that reads it follows ``i_rows_released[s]``
@@ -556,6 +564,10 @@ Requests that meet
      - the second replaces the first, one skipped frame
    * - trigger and SOF of its source in one cycle
      - the trigger sees the new frame with no rows released
+   * - two SOFs of one source in consecutive cycles
+     - the first frame is complete from the second SOF; a ``TRIG_SOF``
+       stream queues the first event and the second replaces it, one skipped
+       frame
    * - SOF overwriting the buffer of a waiting event
      - the event is discarded, one skipped frame; a newer event of the same
        cycle still enters the queue

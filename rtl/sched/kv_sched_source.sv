@@ -37,6 +37,8 @@ module kv_sched_source
   logic     [   STAMP_W-1:0] stamp_d2_r;
   logic     [ ROW_CNT_W-1:0] rows_d1_r;
   logic     [ ROW_CNT_W-1:0] rows_d2_r;
+  logic     [FRAME_NO_W-1:0] frame_no_d1_r;
+  logic     [FRAME_NO_W-1:0] frame_no_d2_r;
   logic     [FRAME_NO_W-1:0] count_r;
   src_rec_t                  writing_r;
   src_rec_t                  complete_r;
@@ -65,6 +67,14 @@ module kv_sched_source
     rows_d2_r  <= rows_d1_r;
   end
 
+  // The frame number travels with its SOF. Taken from the count two cycles
+  // later it would also count an SOF of the next cycle, and the first frame of
+  // such a pair would look live.
+  always_ff @(posedge i_clk) begin
+    frame_no_d1_r <= count_r + 1'b1;
+    frame_no_d2_r <= frame_no_d1_r;
+  end
+
   // RECORDS
   always_comb begin
     started          = '0;
@@ -73,7 +83,7 @@ module kv_sched_source
     started.gen      = i_src_gen;
     started.buf_idx  = buf_d2_r;
     started.stamp    = stamp_d2_r;
-    started.frame_no = count_r;
+    started.frame_no = frame_no_d2_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -100,6 +110,11 @@ module kv_sched_source
   a_rows_zero_at_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof |-> i_rows_released == '0)
   else $error("rows released not zero in the SOF cycle");
+
+  a_frame_no :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sof_d2_r && !sof_d1_r |-> frame_no_d2_r == count_r)
+  else $error("frame number of a lone SOF differs from the source count");
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r.valid |-> writing_r.valid)

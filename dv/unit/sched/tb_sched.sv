@@ -592,6 +592,16 @@ module tb_sched;
     return -1;
   endfunction
 
+  // Source frame whose SOF was at the port in cycle e. SOFs can come in
+  // consecutive cycles, so the newest frame is not always the one meant.
+  function automatic int frame_of_cycle(input int s, input longint e);
+    for (int i = src_frames[s].size() - 1; i >= 0; i--) begin
+      if (src_frames[s][i].sof_cycle == e) return i;
+    end
+    $fatal(1, "source %0d: no SOF recorded in cycle %0d", s, e);
+    return -1;
+  endfunction
+
   // Frame a stream event at cycle e takes, from the specification.
   function automatic int frame_for_event(input int s, input longint e, input bit external,
                                          input int trig_rows, input int rows_at_event);
@@ -694,9 +704,9 @@ module tb_sched;
           src_frames[s].push_back(f);
         end
         if (sof_d2[s]) begin
-          automatic int last = src_frames[s].size() - 1;
-          src_frames[s][last].cfg = src_act[s];
-          src_frames[s][last].gen = src_gen_act[s];
+          automatic int index = frame_of_cycle(s, cyc - 2);
+          src_frames[s][index].cfg = src_act[s];
+          src_frames[s][index].gen = src_gen_act[s];
         end
       end
 
@@ -1016,7 +1026,7 @@ module tb_sched;
       // stream events, two cycles after the port as the specification times them
       for (int s = 0; s < NSRC; s++) begin
         if (sof_d2[s]) begin
-          automatic int last = src_frames[s].size() - 1;
+          automatic int last = frame_of_cycle(s, cyc - 2);
           for (int n = 0; n < NS; n++) begin
             if (tb_queue[n].valid && queue_check_on) begin
               automatic int qs = tb_queue[n].source;

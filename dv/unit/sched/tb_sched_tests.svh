@@ -965,6 +965,62 @@
     check_skips(0);
   endtask
 
+  // TWO SOFS IN CONSECUTIVE CYCLES
+  // No producer runs, so the released-row count stays at zero. A frame read
+  // with the full height finishes, and one read as live waits forever.
+  task automatic test_sof_pair();
+    stream_cfg_t cfg;
+    int taken;
+    exec_time_max = 4;
+    cfg = default_stream(0);
+    cfg.trigger = TRIG_EXT;
+    cfg.trig_rows = 0;
+    start_stream(0, cfg);
+    wait_cycles(10);
+
+    // trigger with the first SOF of the pair: that frame is already complete
+    // (the producer model raises its SOF one cycle after the request)
+    pulse_sof(0, 0);
+    fork
+      pulse_sof(0, 1);
+      pulse_trigger(0);
+    join
+    do @(posedge clk); while (!tb_run[0]);
+    check(int'(frame[0].src_buf) == 0, "sof pair: the first frame of the pair was not taken");
+    wait_cycles(4);
+    check(int'(rows_avail[0]) == int'(frame[0].src.height),
+          $sformatf("sof pair: rows_avail %0d for a complete frame of %0d rows", rows_avail[0], frame[0].src.height));
+    wait_done(0, 1, 20000);
+
+    // trigger with the second SOF: that frame is live until the next SOF
+    wait_cycles(20);
+    taken = ev_taken[0];
+    pulse_sof(0, 2);
+    pulse_sof(0, 0);
+    pulse_trigger(0);
+    do @(posedge clk); while (!tb_run[0] || ev_taken[0] == taken);
+    check(int'(frame[0].src_buf) == 0, "sof pair: the second frame of the pair was not taken");
+    wait_cycles(30);
+    check(tb_run[0] && rows_avail[0] == '0, $sformatf("sof pair: rows_avail %0d for a live frame with no row released", rows_avail[0]));
+    pulse_sof(0, 1);
+    wait_done(0, 1, 20000);
+
+    // TRIG_SOF: the second event of the pair replaces the first
+    cfg.trigger = TRIG_SOF;
+    start_stream(0, cfg);
+    wait_cycles(20);
+    taken = ev_taken[0];
+    pulse_sof(0, 2);
+    pulse_sof(0, 0);
+    do @(posedge clk); while (!tb_run[0] || ev_taken[0] == taken);
+    check(int'(frame[0].src_buf) == 0, "sof pair: a TRIG_SOF stream did not take the later frame");
+    pulse_sof(0, 1);
+    wait_done(0, 1, 20000);
+    wait_cycles(50);
+    check_skips(0);
+    check(ev_dropped[0] == 0, $sformatf("sof pair: no drop expected, last error %0d", last_error[0]));
+  endtask
+
   // DISABLE BY COMMIT
   task automatic test_disable();
     stream_cfg_t cfg;
@@ -1392,6 +1448,7 @@
       "sched_collide": test_collide();
       "sched_overwrite": test_overwrite();
       "sched_disable": test_disable();
+      "sched_sof_pair": test_sof_pair();
       "sched_count_wrap": test_count_wrap();
       "sched_reserve": test_reserve();
       "sched_random": test_random();
