@@ -397,3 +397,16 @@ product use; major means the same under a rarer sequence of events.
        pipeline. The first frame of such a pair is complete from the second
        SOF (Frames, Source frames).
      - ``sched_sof_pair`` (unit)
+   * - R36
+     - A lost SOF lowers the producer's released-row count. Up to three
+       lookups that had left the planner's walk, and every read already
+       queued in the read master, still issued on AR for rows above the
+       fallen count.
+     - major
+     - Each read request carries the rows its line needs. The read master
+       passes over a running stream while the highest need of its queued reads
+       exceeds the stream's rows available, and completes those reads without
+       a bus read if the frame stops meanwhile (Tile cache, Read master,
+       Released rows). A read granted before the fall reaches the read master
+       is still shown (known issues).
+     - ``axi_rows`` (unit); ``missing_sof`` (top level)

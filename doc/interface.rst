@@ -299,6 +299,27 @@ where ``row`` counts rows of that plane. ``base``, ``buf_stride``,
 4 KB boundary and its first beat holds bytes 0 to 31. A chroma row ``l`` holds chroma of luma
 rows ``2l`` and ``2l + 1`` and counts as released once luma row ``2l + 1`` is.
 
+Reads and released rows
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of luma row ``r`` needs ``r + 1`` released rows, and a line of chroma
+row ``l`` needs ``2l + 2``. While the source frame that stream ``n`` reads is
+being written (Frames, Source frames), a read of the stream is granted for the
+AR channel only in a cycle ``g`` in which ``i_rows_released[s]`` of cycle
+``g - 1`` is at least the need of its line. It is first presented on AR
+(``ARID`` ``n``) in cycle ``g + 2`` if ARREADY was high in the cycles before,
+so with ARREADY held high every read first presented in cycle ``p`` needs at
+most ``i_rows_released[s]`` of cycle ``p - 3``. Under AR backpressure up to
+three granted reads wait in front of AR and are presented in grant order later.
+
+The count of a frame being written normally only grows, so this holds without
+any wait. After a lost SOF the count falls (Frames, Source frames), and reads
+of lines above the fallen count, taken before the planner saw the fall, wait
+until the count covers them again. They are then read normally, so nothing is
+lost or read twice. A frame that is complete has every row released. When a
+stream's frame is dropped while such reads wait, they complete without a bus
+read.
+
 Preview latency
 ~~~~~~~~~~~~~~~
 

@@ -134,10 +134,13 @@ Weaknesses
 - Two reserves that cannot fit together: the stream that begins later is
   refused with ``ERR_CONFIG``, so commits made in separate writes depend on
   their order.
-- After a lost SOF pulse, up to three lookups that had already left the
-  planner's walk are still sent to the cache although their rows are above
-  the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+- After a lost SOF pulse, reads that the read master granted before the fall
+  of the released-row count reached it are still presented on AR. With ARREADY
+  high that is a read granted in the cycle of the fall, presented up to three
+  cycles after it. Under AR backpressure up to three such reads can wait in
+  front of AR and be presented later. Cancelling them at the head of the issue
+  queue would lose lines whose lookups were already answered, and the frame
+  would then be dropped with ``ERR_EXEC_MISS``.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.

@@ -603,7 +603,10 @@ of every task and of the whole run. Every property below is proved unbounded.
      - ``kv_cache_mshr`` with four MSHRs, property directed reachability
    * - read-master ID tracker loses and duplicates nothing
      - ``cache/axi_rd.sby``, ``prove``
-     - ``kv_axi_rd`` with four MSHRs, induction with the lemmas of the harness
+     - ``kv_axi_rd`` with four MSHRs, induction with the lemmas of the harness.
+       Released-row counts and the need of each request are free, and a frame
+       runs from its start until it stops in any cycle, so reads held for
+       their rows and reads completed after a stop are covered
    * - producer gate at the planner
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker

@@ -484,6 +484,7 @@ module kv_eis
       .i_sof_buf     (i_sof_buf),
       .i_frame       (frame),
       .i_frame_start (frame_start),
+      .i_rows_avail  (rows_avail),
       .i_rrq_valid   (rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),

@@ -313,9 +313,10 @@ package kv_pkg;
   } ex_rsp_t;
 
   typedef struct packed {
-    logic [MSHR_W-1:0]   mshr;
-    logic [STREAM_W-1:0] stream;
-    logic [ADDR_W-1:0]   addr;    // 64-byte aligned
+    logic [MSHR_W-1:0]    mshr;
+    logic [STREAM_W-1:0]  stream;
+    logic [ADDR_W-1:0]    addr;    // 64-byte aligned
+    logic [ROW_CNT_W-1:0] need;    // released rows that the line needs
   } rd_req_t;
 
   typedef struct packed {

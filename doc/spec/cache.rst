@@ -477,6 +477,30 @@ read master takes it. The line must satisfy ``rd_win_lo <= addr`` and
 ``addr + 64 <= rd_win_hi``. A line outside the window is never issued, is
 returned to the cache as an error fill and reports ``ERR_RD_FIREWALL``.
 
+Released rows
+^^^^^^^^^^^^^
+
+Each read request carries the released-row count that its line needs
+(``need``: ``r + 1`` for luma row ``r``, ``2 l + 2`` for chroma row ``l``),
+which the cache forms from the tag it allocates. The read master keeps, per
+stream, the highest need of the requests it has listed since the stream last
+had no read waiting for issue. While the stream's ``i_frame[n].running`` is set
+and that highest need exceeds ``i_rows_avail[n]``, the stream is passed over
+in the issue arbitration, and its reads wait in order. The walk sends a line
+only once its rows are released and the count does not fall within a frame
+except after a lost SOF, so this never holds a read in normal operation. After
+a lost SOF it holds the reads of up to three lookups that left the walk before
+the fall, and every read still queued, until the count rises past the highest
+need again. The wait can be longer than the rows of a single read call for,
+which costs nothing because the planner waits for the same rows.
+
+A stream whose frame stops running while it is held (its last running cycle
+had the highest need above the count) has every read that it is granted from
+then on, until its next ``i_frame_start[n]``, completed like the reads of an
+overwritten frame: without a bus read, as an error fill in list order, with no
+error report. Reads granted before the fall reached the read master are shown
+on AR as usual.
+
 Timeout
 ^^^^^^^
 

@@ -333,7 +333,9 @@ longer released then pauses at its current line, and the block waits for the
 row like any other. No lookup leaves the walk engine naming a luma row ``r``
 with ``r >= i_rows_avail[n]`` or a chroma row ``l`` with
 ``2 l + 2 > i_rows_avail[n]`` in that cycle. Up to three lookups that had left
-the walk engine before the count fell can still be offered.
+the walk engine before the count fell can still be offered. The cache answers
+them as usual, and the read master holds the reads of their misses until the
+count covers them again (Read master, Released rows, in the tile cache).
 
 Within a row the strips are visited from left to right, and each strip whose
 row range holds the row sends its line columns ``c_lo`` to ``c_hi`` in

@@ -20,7 +20,10 @@ module axi_rd_check
     input logic [NUM_SOURCES-1:0]                i_sof,
     input logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
     input logic [  BUF_IDX_W-1:0]                i_frame_buf  [NUM_STREAMS],
-    input logic                                  i_frame_start[NUM_STREAMS]
+    input logic                                  i_frame_start[NUM_STREAMS],
+    input logic                                  i_running    [NUM_STREAMS],
+    input logic [  ROW_CNT_W-1:0]                i_rows_avail [NUM_STREAMS],
+    input logic [  ROW_CNT_W-1:0]                i_rrq_need
 );
 
   localparam int IDX_W = $clog2(NUM);
@@ -56,10 +59,12 @@ module axi_rd_check
       cfg[n].rd_timeout = '0;
       frame[n]          = '0;
       frame[n].src_buf  = i_frame_buf[n];
+      frame[n].running  = i_running[n];
     end
     rrq.mshr   = MSHR_W'(i_rrq_mshr);
     rrq.stream = i_rrq_stream;
     rrq.addr   = ADDR_W'({i_rrq_line, 6'd0});
+    rrq.need   = i_rrq_need;
   end
 
   kv_axi_rd #(
@@ -72,6 +77,7 @@ module axi_rd_check
       .i_sof_buf     (i_sof_buf),
       .i_frame       (frame),
       .i_frame_start (i_frame_start),
+      .i_rows_avail  (i_rows_avail),
       .i_rrq_valid   (i_rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),
@@ -109,6 +115,7 @@ module axi_rd_check
   logic [NUM-1:0] busy_r;
   logic           first_r = 1'b1;
   logic [    3:0] preview_r;
+  logic           running_r      [NUM_STREAMS];
   logic           ar_take;
   logic           r_take;
 
@@ -120,6 +127,7 @@ module axi_rd_check
   always_ff @(posedge i_clk) begin
     first_r   <= 1'b0;
     preview_r <= i_preview;
+    running_r <= i_running;
     if (!i_rst_n) begin
       busy_r <= '0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -160,7 +168,8 @@ module axi_rd_check
   // free MSHRs and never two reads of one line at once, read data comes only
   // for IDs with a read issued, and a stream begins a frame only with no read
   // listed. Start of frame pulses and buffer numbers are free, so a stream's
-  // buffer can be overwritten in any cycle.
+  // buffer can be overwritten in any cycle. Released-row counts and needs are
+  // free too, and a frame runs from its start until it stops at any cycle.
   always_comb begin
     assume (i_rst_n == !first_r);
     if (!first_r) begin
@@ -180,6 +189,10 @@ module axi_rd_check
     for (int n = 0; n < NUM_STREAMS; n++) begin
       if (i_frame_start[n]) begin
         assume ((u_axi_rd.queued_r[n] == '0) && (u_axi_rd.outst_r[n] == '0));
+        assume (i_running[n]);
+      end
+      if (!first_r && i_running[n] && !running_r[n]) begin
+        assume (i_frame_start[n]);
       end
     end
   end
@@ -360,7 +373,7 @@ module axi_rd_check
           assert (beat_r[n] == (u_axi_rd.beat_r[n] ^ (u_axi_rd.rb_valid_r &&
                                                      (u_axi_rd.rb_id_r == AXI_ID_W'(n)))));
           assert (!beat_r[n] || (ar_count_r[n] != '0));
-          if (!u_axi_rd.stale[n]) begin
+          if (!u_axi_rd.stale[n] && !(u_axi_rd.short_r[n] && !i_running[n])) begin
             assert (front[n] + queued_ar[n] +
                     LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n))) ==
                     LIST_W'(u_axi_rd.outst_r[n]));

@@ -16,6 +16,7 @@ module kv_axi_rd
     input logic   [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
     input frame_t                                  i_frame      [NUM_STREAMS],
     input logic                                    i_frame_start[NUM_STREAMS],
+    input logic   [  ROW_CNT_W-1:0]                i_rows_avail [NUM_STREAMS],
 
     // cache side
     input  logic     i_rrq_valid,
@@ -132,6 +133,11 @@ module kv_axi_rd
   logic        [               IDX_W-1:0] ar_load_idx_r;
   logic                                   ar_shown_r;
 
+  // ROWS NOT RELEASED
+  logic        [           ROW_CNT_W-1:0] need_max_r      [NUM_STREAMS];
+  logic                                   held            [NUM_STREAMS];
+  logic                                   short_r         [NUM_STREAMS];
+
   // OVERWRITTEN FRAMES
   logic                                   stale           [NUM_STREAMS];
   logic                                   grant_discard;
@@ -211,6 +217,39 @@ module kv_axi_rd
       .o_rd_data(ar_rdata)
   );
 
+  // ROWS NOT RELEASED
+  // A stream is held while the highest need of the reads listed since its queue
+  // was last empty exceeds its rows available. That can hold a read longer than
+  // its own row calls for, but nothing is held in normal operation, because the
+  // walk sends a line only once its rows are released and the count falls within
+  // a frame only after a lost SOF. Reads of a stream that stops running while
+  // held complete without a bus read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        need_max_r[n] <= '0;
+        short_r[n]    <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (acc_list && (acc_stream == STREAM_W'(n))) begin
+          if ((queued_r[n] == '0) || (rq_r.need > need_max_r[n])) begin
+            need_max_r[n] <= rq_r.need;
+          end
+        end
+        if (i_frame[n].running) begin
+          short_r[n] <= held[n];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      held[n] = i_frame[n].running && (queued_r[n] != '0) && (need_max_r[n] > i_rows_avail[n]);
+    end
+  end
+
   kv_fifo #(
       .WIDTH($bits(lerr_entry_t)),
       .DEPTH(LERR_DEPTH)
@@ -240,7 +279,7 @@ module kv_axi_rd
     for (int k = 1; k <= NUM_STREAMS; k++) begin
       logic [STREAM_W-1:0] n;
       n = rr_r + STREAM_W'(k);
-      if (queued_r[n] != '0) begin
+      if ((queued_r[n] != '0) && !held[n]) begin
         if (preview_r[n]) begin
           if (!found_preview) begin
             found_preview = 1'b1;
@@ -258,8 +297,10 @@ module kv_axi_rd
     grant_idx = issue_r[grant_stream];
   end
 
-  // A read of a stale stream is granted as usual but goes no further.
-  assign grant_discard = grant && stale[grant_stream];
+  // A read of a stale stream, or of a stream that stopped while held, is
+  // granted as usual but goes no further.
+  assign grant_discard = grant && (stale[grant_stream]
+      || (!i_frame[grant_stream].running && short_r[grant_stream]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -672,6 +713,9 @@ module kv_axi_rd
     a_stale_not_shown :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid && !ar_shown_r |-> !stale[o_axi_arid]);
+    a_held_not_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && (grant_stream == STREAM_W'(n)) |-> !held[n]);
     a_data_not_discarded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_done && (r_stream == STREAM_W'(n)) |-> !discard_r[head_r[n]]);

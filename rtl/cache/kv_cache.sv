@@ -442,6 +442,12 @@ module kv_cache
       .o_mshr_busy    (o_mshr_busy)
   );
 
+  // Chroma row l counts as released once luma row 2l + 1 is.
+  logic [ROW_CNT_W-1:0] line_need;
+
+  assign line_need = (pf_d2_tag.plane == PLANE_CHROMA) ? ROW_CNT_W'({pf_d2_tag.row, 1'b0}) + ROW_CNT_W'(2)
+                                                       : ROW_CNT_W'(pf_d2_tag.row) + 1'b1;
+
   // PIPELINE REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -477,6 +483,7 @@ module kv_cache
       rrq_push_data_r.mshr   <= free_idx;
       rrq_push_data_r.stream <= pf_d2_stream;
       rrq_push_data_r.addr   <= {pf_d2_line, 6'd0};
+      rrq_push_data_r.need   <= line_need;
     end
     rsp_s2_r.stream <= pf_d2_stream;
     rsp_s2_r.seq    <= pf_d2_seq;

@@ -42,6 +42,7 @@ module tb_axi_rd;
   logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] sof_buf;
   frame_t                       frame       [NUM_STREAMS];
   logic                         frame_start [NUM_STREAMS];
+  logic        [ ROW_CNT_W-1:0] rows_avail  [NUM_STREAMS];
 
   kv_axi_rd u_dut (
       .i_clk         (clk),
@@ -51,6 +52,7 @@ module tb_axi_rd;
       .i_sof_buf     (sof_buf),
       .i_frame       (frame),
       .i_frame_start (frame_start),
+      .i_rows_avail  (rows_avail),
       .i_rrq_valid   (rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),
@@ -118,6 +120,8 @@ module tb_axi_rd;
     longint            accept_cycle;
     bit                shown;         // its address has been on AR
     bit                doomed;        // its frame was overwritten before it was shown
+    int                need;          // released rows the line needs
+    bit                above;         // taken while its rows were not released
   } req_t;
 
   req_t reqs[int];  // by MSHR index, from acceptance to fill
@@ -149,6 +153,18 @@ module tb_axi_rd;
   bit ar_wait_prev = 1'b0;
   int doomed_total = 0;
   int doomed_seen = 0;
+
+  // released-row model: the count of each running stream rises, and falls at a
+  // lost SOF; the three requests after a fall still name rows of the old count
+  bit rows_on = 1'b0;
+  int row_count[NUM_STREAMS];
+  int row_height = 1200;
+  int fall_left[NUM_STREAMS];
+  int fall_need[NUM_STREAMS];
+  int avail_hist[NUM_STREAMS][8];
+  int above_count = 0;  // requests accepted while their rows were not released
+  int above_shown = 0;
+  bit stopped_short[NUM_STREAMS];
 
   // expected error reports, per stream, for the next cycle
   err_e exp_err[NUM_STREAMS];
@@ -219,6 +235,9 @@ module tb_axi_rd;
       check(!arvalid && !rready && !rrq_ready, "AXI valid or ready in reset");
     end else if (traffic_on) begin
       // first presentation of an address on AR; a stale stream shows nothing new
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        avail_hist[n][cycle%8] = int'(rows_avail[n]);
+      end
       if (arvalid && !ar_wait_prev) begin
         int idx;
         idx = find_idx(int'(arid), araddr);
@@ -226,6 +245,15 @@ module tb_axi_rd;
               "stream %0d showed a read of an overwritten frame on AR (%h)", arid, araddr));
         if (idx >= 0) begin
           reqs[idx].shown = 1'b1;
+          // with AR always ready a read is shown two cycles after its grant
+          if (rows_on && frame[int'(arid)].running) begin
+            check(reqs[idx].need <= avail_hist[int'(arid)][(cycle-2)%8], $sformatf(
+                  "stream %0d showed a read of %0d rows with %0d released", arid, reqs[idx].need,
+                  avail_hist[int'(arid)][(cycle-2)%8]));
+            if (reqs[idx].above) begin
+              above_shown++;
+            end
+          end
         end
       end
       ar_wait_prev = arvalid && !arready;
@@ -289,7 +317,12 @@ module tb_axi_rd;
         r.error = !r.in_window;
         r.accept_cycle = cycle;
         r.shown = 1'b0;
-        r.doomed = tb_stale[r.stream] && r.in_window;
+        r.need = int'(rrq.need);
+        r.above = rows_on && frame[r.stream].running && (r.need > int'(rows_avail[r.stream]));
+        if (r.above) begin
+          above_count++;
+        end
+        r.doomed = (tb_stale[r.stream] || stopped_short[r.stream]) && r.in_window;
         if (r.doomed) begin
           r.error = 1'b1;
           doomed_total++;
@@ -336,8 +369,16 @@ module tb_axi_rd;
           rrq.mshr   <= MSHR_W'(idx);
           rrq.stream <= STREAM_W'(n);
           rrq.addr   <= a;
+          if (rows_on) begin
+            if (fall_left[n] > 0) begin
+              rrq.need <= ROW_CNT_W'(fall_need[n] - fall_left[n]);
+              fall_left[n]--;
+            end else begin
+              rrq.need <= ROW_CNT_W'($urandom_range(row_count[n], (row_count[n] > 0) ? 1 : 0));
+            end
+          end
           offered[idx] = '{stream: n, addr: a, in_window: 1'b0, error: 1'b0, accept_cycle: -1,
-                           shown: 1'b0, doomed: 1'b0};
+                           shown: 1'b0, doomed: 1'b0, need: 0, above: 1'b0};
         end
       end
 
@@ -478,6 +519,8 @@ module tb_axi_rd;
       hold_stream[n] = 1'b0;
       tb_stale[n] = 1'b0;
       frame_start[n] = 1'b0;
+      stopped_short[n] = 1'b0;
+      fall_left[n] = 0;
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       sof_pending[s] = 1'b0;
@@ -623,6 +666,83 @@ module tb_axi_rd;
     check(doomed_seen == doomed_total, "a discarded read did not complete as an error fill");
   endtask
 
+  // LOST SOF
+  always @(posedge clk) begin
+    if (rows_on) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (frame[n].running && (cycle % 2 == 0) && (row_count[n] < row_height)) begin
+          row_count[n]++;
+        end
+        rows_avail[n] <= ROW_CNT_W'(frame[n].running ? row_count[n] : 0);
+      end
+    end
+  end
+
+  task automatic run_rows();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      frame[n].running = 1'b1;
+      row_count[n] = 100;
+    end
+    rows_on = 1'b1;
+
+    // counts that fall with reads queued and in flight, and rise again
+    for (int k = 0; k < 40; k++) begin
+      int n;
+      repeat ($urandom_range(60, 250)) @(posedge clk);
+      n = $urandom_range(NUM_STREAMS - 1);
+      fall_need[n] = row_count[n] + 1;
+      row_count[n] = (k % 3 == 0) ? 0 : $urandom_range(row_count[n] / 2);
+      fall_left[n] = 3;
+      if (row_count[n] + 400 > row_height) begin
+        row_count[n] = 0;
+      end
+    end
+
+    // a stream that stops while held: its reads that were never shown complete
+    // without a bus read, as error fills (held reads of the other streams first
+    // give back their MSHRs)
+    repeat (2 * row_height) @(posedge clk);
+    fall_need[0] = row_height;
+    fall_left[0] = 3;
+    row_count[0] = 0;
+    repeat (40) @(posedge clk);
+    hold_stream[0] = 1'b1;
+    frame[0].running <= 1'b0;
+    @(posedge clk);
+    stopped_short[0] = 1'b1;
+    foreach (reqs[i]) begin
+      if (reqs[i].stream == 0 && !reqs[i].shown && reqs[i].in_window && !reqs[i].doomed) begin
+        reqs[i].doomed = 1'b1;
+        reqs[i].error  = 1'b1;
+        doomed_total++;
+      end
+    end
+    begin
+      int waited;
+      waited = 0;
+      while ((busy_cnt[0] != 0 || (rrq_valid && int'(rrq.stream) == 0)) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(busy_cnt[0] == 0, "stream 0: reads of the stopped stream never completed");
+    end
+    frame_start[0] <= 1'b1;
+    frame[0].running <= 1'b1;
+    row_count[0] = 300;
+    @(posedge clk);
+    frame_start[0] <= 1'b0;
+    stopped_short[0] = 1'b0;
+    hold_stream[0] = 1'b0;
+
+    drain(100000);
+    $display("%s: %0d reads taken above the count, %0d shown once released, %0d discarded",
+             test_name, above_count, above_shown, doomed_total);
+    check(above_count > 20, $sformatf("only %0d reads were taken above the count", above_count));
+    check(above_shown > 10, $sformatf("only %0d held reads were shown later", above_shown));
+    check(doomed_total > 0, "no read of the stopped stream was discarded");
+    check(doomed_seen == doomed_total, "a discarded read did not complete as an error fill");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_kind)) begin
@@ -643,6 +763,7 @@ module tb_axi_rd;
       timeout_reports[n] = 0;
       err_seen[n] = 0;
       frame[n] = '0;
+      rows_avail[n] = '0;
       // streams 0 and 2 share source 0 and its buffer 0; 1 and 3 read buffers 1 and 2
       frame[n].src_buf = BUF_IDX_W'((n < 2) ? 0 : n - 1);
       if (n == 2) begin
@@ -661,6 +782,13 @@ module tb_axi_rd;
         fill_ready_pct = 30;
         arready_pct = 30;
         rvalid_pct = 50;
+      end
+      "axi_rows": begin
+        outside_pct = 2;
+        err_pct = 1;
+        arready_pct = 100;
+        rrq_pct = 80;
+        requests_total = 8000;
       end
       "axi_overrun": begin
         outside_pct = 2;
@@ -742,6 +870,7 @@ module tb_axi_rd;
         drain(20000);
       end
       "axi_overrun": run_overrun();
+      "axi_rows": run_rows();
       default: drain(100000);
     endcase
 
