@@ -410,3 +410,21 @@ product use; major means the same under a rarer sequence of events.
        Released rows). A read granted before the fall reaches the read master
        is still shown (known issues).
      - ``axi_rows`` (unit); ``missing_sof`` (top level)
+   * - R37
+     - Synthesis warned of twelve reads that could pass the end of an array:
+       the FIFO at depths 13 and 40, the 48-set line state of a cache bank,
+       the RAM models at 33, 48, 132 and 384 words, the planner's vertex
+       buffer, the filter's output FIFO and the resampler's beat RAM tile.
+       Simulation gave unknowns there and the netlist any value, which kept
+       the equivalence checks from treating unknowns as free values.
+     - major
+     - The FIFO, the RAM models and the macro row select read through a
+       guard below a power of two, and a single row of macros is read
+       without a select. The cache bank guards its set reads, whose hash
+       never names a set past the last. The vertex read drops the top bit of
+       a column offset that is at most 15. ``make elab`` fails on such a
+       read in the plain build and ``make synth`` in the macro build.
+     - ``common_fifo13``, ``common_fifo40``, ``common_ram384``,
+       ``common_macros_one_tile``, ``common_macros_three_rows`` (unit);
+       ``make elab``; unit synthesis of ``kv_cache``, ``kv_planner``,
+       ``kv_resampler``

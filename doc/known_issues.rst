@@ -95,7 +95,11 @@ Missed or unmeasured targets
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run.
+  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
+  twelve reads that could pass the end of an array, which give unknowns. The
+  RTL no longer has such reads (review table R37), but neither the layouts nor
+  ``make equiv`` have been run on it since, so whether the free run now
+  finishes is not known.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the

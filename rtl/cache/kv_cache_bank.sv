@@ -105,16 +105,18 @@ module kv_cache_bank
 
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      o_s1_match[w] = i_s1_mask[w] && valid_r[s1_set_r][w] &&
+      o_s1_match[w] = i_s1_mask[w] && o_s1_valid[w] &&
           (o_s1_word[w*ENTRY_W+MSHR_W+:$bits(line_tag_t)] == s1_tag_r);
     end
   end
 
-  assign o_s1_valid   = valid_r[s1_set_r];
-  assign o_s1_pending = pending_r[s1_set_r];
-  assign o_s1_pin     = pin_r[s1_set_r];
-  assign o_s1_pin_seq = pin_seq_r[s1_set_r];
-  assign o_s1_plru    = plru_r[s1_set_r];
+  // The set index can name more sets than a bank has. The set hash never names
+  // one past them, and such a set reads as empty rather than as an undefined word.
+  assign o_s1_valid   = (s1_set_r < SET_W'(SETS_PER_BANK)) ? valid_r[s1_set_r] : '0;
+  assign o_s1_pending = (s1_set_r < SET_W'(SETS_PER_BANK)) ? pending_r[s1_set_r] : '0;
+  assign o_s1_pin     = (s1_set_r < SET_W'(SETS_PER_BANK)) ? pin_r[s1_set_r] : '0;
+  assign o_s1_pin_seq = (s1_set_r < SET_W'(SETS_PER_BANK)) ? pin_seq_r[s1_set_r] : '0;
+  assign o_s1_plru    = (s1_set_r < SET_W'(SETS_PER_BANK)) ? plru_r[s1_set_r] : '0;
 
   // DATA RAM
   assign data_write   = i_fill_valid && !i_fill_error;
@@ -132,10 +134,18 @@ module kv_cache_bank
   );
 
   // PIN SWEEP
+  // The sweep counter wraps at the last set, and the guard only defines the
+  // values it never takes.
+  logic [CACHE_WAYS-1:0]            sweep_pin;
+  logic [CACHE_WAYS-1:0][SEQ_W-1:0] sweep_pin_seq;
+
+  assign sweep_pin     = (i_sweep_set < SET_W'(SETS_PER_BANK)) ? pin_r[i_sweep_set] : '0;
+  assign sweep_pin_seq = (i_sweep_set < SET_W'(SETS_PER_BANK)) ? pin_seq_r[i_sweep_set] : '0;
+
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      sweep_dead[w] = pin_r[i_sweep_set][w] &&
-          (!i_way_owned[w] || !seq_live(pin_seq_r[i_sweep_set][w], i_way_retired[w]));
+      sweep_dead[w] = sweep_pin[w] &&
+          (!i_way_owned[w] || !seq_live(sweep_pin_seq[w], i_way_retired[w]));
     end
   end
 
@@ -199,6 +209,10 @@ module kv_cache_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lk_valid && i_tag_wr_valid));
   a_data_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_data_rd_valid && data_write));
+  a_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_busy_r |-> s1_set_r < SET_W'(SETS_PER_BANK));
+  a_sweep_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_set < SET_W'(SETS_PER_BANK));
   a_match_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_busy_r |-> $onehot0(o_s1_match));
   a_fill_pending :

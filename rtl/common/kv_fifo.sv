@@ -17,6 +17,7 @@ module kv_fifo #(
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam bit FULL_RANGE = (1 << PTR_W) == DEPTH;  // every pointer value names an entry
 
   logic [WIDTH-1:0] mem_r    [DEPTH];
   logic [PTR_W-1:0] rd_ptr_r;
@@ -61,9 +62,14 @@ module kv_fifo #(
 
   // HEAD SELECT
   // A wide FIFO reads its head through several copies of the read pointer, so that no pointer
-  // flop drives the whole width of the output.
+  // flop drives the whole width of the output. Below a power of two the read is guarded, so
+  // that pointer values past the last entry read zero and not an undefined word.
   if (READ_COPIES == 1) begin : g_one_select
-    assign o_pop_data = mem_r[rd_ptr_r];
+    if (FULL_RANGE) begin : g_full
+      assign o_pop_data = mem_r[rd_ptr_r];
+    end else begin : g_guarded
+      assign o_pop_data = (rd_ptr_r < PTR_W'(DEPTH)) ? mem_r[rd_ptr_r] : '0;
+    end
   end else begin : g_copied_select
     localparam int SLICE_W = (WIDTH + READ_COPIES - 1) / READ_COPIES;
 
@@ -81,7 +87,11 @@ module kv_fifo #(
 
     always_comb begin
       for (int b = 0; b < WIDTH; b++) begin
-        o_pop_data[b] = mem_r[rd_sel_r[b/SLICE_W]][b];
+        if (FULL_RANGE || (rd_sel_r[b/SLICE_W] < PTR_W'(DEPTH))) begin
+          o_pop_data[b] = mem_r[rd_sel_r[b/SLICE_W]][b];
+        end else begin
+          o_pop_data[b] = 1'b0;
+        end
       end
     end
   end

@@ -32,7 +32,6 @@ module kv_ram_1r1w #(
     logic [COLS*MACRO_W-1:0]                   wdata_wide;
     logic [       ROW_W-1:0]                   wr_row;
     logic [       ROW_W-1:0]                   rd_row;
-    logic [       ROW_W-1:0]                   rd_row_r;
 
     assign wdata_wide = (COLS * MACRO_W)'(i_wr_data);
     if (ROWS > 1) begin : g_rows
@@ -41,12 +40,6 @@ module kv_ram_1r1w #(
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        rd_row_r <= rd_row;
-      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -66,11 +59,30 @@ module kv_ram_1r1w #(
       end
     end
 
-    assign o_rd_data = WIDTH'(tile_rdata[rd_row_r]);
+    // ROW SELECT
+    // Rows of tiles below a power of two are read through a guard.
+    if (ROWS == 1) begin : g_one_tile
+      assign o_rd_data = WIDTH'(tile_rdata[0]);
+    end else begin : g_tile_select
+      logic [ROW_W-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) begin
+          rd_row_r <= rd_row;
+        end
+      end
+
+      if (ROWS == (1 << ROW_W)) begin : g_full
+        assign o_rd_data = WIDTH'(tile_rdata[rd_row_r]);
+      end else begin : g_guarded
+        assign o_rd_data = (rd_row_r < ROW_W'(ROWS)) ? WIDTH'(tile_rdata[rd_row_r]) : '0;
+      end
+    end
 
   end else begin : g_model
     // BEHAVIOURAL MODEL
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rd_word;
 
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
@@ -78,10 +90,17 @@ module kv_ram_1r1w #(
       end
     end
 
+    // Below a power of two, addresses past the last word read zero, not an undefined word.
+    if (DEPTH == (1 << ADDR_W)) begin : g_full
+      assign rd_word = mem_r[i_rd_addr];
+    end else begin : g_guarded
+      assign rd_word = (i_rd_addr < ADDR_W'(DEPTH)) ? mem_r[i_rd_addr] : '0;
+    end
+
     // A read of the address being written returns the old word.
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        o_rd_data <= mem_r[i_rd_addr];
+        o_rd_data <= rd_word;
       end
     end
   end

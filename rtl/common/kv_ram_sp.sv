@@ -32,19 +32,12 @@ module kv_ram_sp #(
     logic [        ROWS-1:0][COLS*MACRO_W-1:0] tile_rdata;
     logic [COLS*MACRO_W-1:0]                   wdata_wide;
     logic [       ROW_W-1:0]                   row_sel;
-    logic [       ROW_W-1:0]                   row_sel_r;
 
     assign wdata_wide = (COLS * MACRO_W)'(i_wdata);
     if (ROWS > 1) begin : g_rows
       assign row_sel = ROW_W'(i_addr >> MACRO_A);
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        row_sel_r <= row_sel;
-      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -63,18 +56,44 @@ module kv_ram_sp #(
       end
     end
 
-    assign o_rdata = WIDTH'(tile_rdata[row_sel_r]);
+    // ROW SELECT
+    // Rows of tiles below a power of two are read through a guard.
+    if (ROWS == 1) begin : g_one_tile
+      assign o_rdata = WIDTH'(tile_rdata[0]);
+    end else begin : g_tile_select
+      logic [ROW_W-1:0] row_sel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          row_sel_r <= row_sel;
+        end
+      end
+
+      if (ROWS == (1 << ROW_W)) begin : g_full
+        assign o_rdata = WIDTH'(tile_rdata[row_sel_r]);
+      end else begin : g_guarded
+        assign o_rdata = (row_sel_r < ROW_W'(ROWS)) ? WIDTH'(tile_rdata[row_sel_r]) : '0;
+      end
+    end
 
   end else begin : g_model
     // BEHAVIOURAL MODEL
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rd_word;
+
+    // Below a power of two, addresses past the last word read zero, not an undefined word.
+    if (DEPTH == (1 << ADDR_W)) begin : g_full
+      assign rd_word = mem_r[i_addr];
+    end else begin : g_guarded
+      assign rd_word = (i_addr < ADDR_W'(DEPTH)) ? mem_r[i_addr] : '0;
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) begin
           mem_r[i_addr] <= i_wdata;
         end else begin
-          o_rdata <= mem_r[i_addr];
+          o_rdata <= rd_word;
         end
       end
     end

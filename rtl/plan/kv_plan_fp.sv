@@ -342,9 +342,11 @@ module kv_plan_fp
     q1_cax_r   <= point_cax;
     q1_cay_r   <= point_cay;
     q1_czero_r <= point_czero;
+    // A fetched point has a column offset of at most 15, because col_last is at most 16, so
+    // the top bit is dropped and the read stays inside the 17 columns.
     for (int d = 0; d < 2; d++) begin
       for (int e = 0; e < 2; e++) begin
-        q1_vtx_r[d][e] <= vtx_r[tcol_r+TCOL_W'(d)][2'(point_jrel)+2'(e)];
+        q1_vtx_r[d][e] <= vtx_r[TCOL_W'(tcol_r[TCOL_W-2:0])+TCOL_W'(d)][2'(point_jrel)+2'(e)];
       end
     end
   end
@@ -549,6 +551,9 @@ module kv_plan_fp
   a_point_cols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     point_go |-> tcol_r + 1'b1 <= geom_r.col_last);
+  a_point_col_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    point_go |-> !tcol_r[TCOL_W-1] && (geom_r.col_last <= TCOL_W'(BLK_COLS - 1)));
   a_box_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fin_valid_r |-> (fin_lo_r[0][0] <= fin_hi_r[0][0]) && (fin_lo_r[0][1] <= fin_hi_r[0][1]));

@@ -63,7 +63,7 @@ make lint test elab mutants formal coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build and on the macro build |
 | `make test` | every unit and top-level test on its fixed seed, and the register header compile test |
-| `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array |
 | `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
 | `make product` | the worked firmware example and the latency run at the product sizes, and the top-level orientation run over 64,000 gyro samples, 20 to 40 minutes |
 | `make coverage` | line and branch coverage of the RTL in Verilator over the same tests, and the test plan's cover points |
