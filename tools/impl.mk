@@ -30,10 +30,13 @@ SYN_SOURCES  = $(shell cat $(RTL_LISTS) | sed -e 's://.*::' -e 's:#.*::')
 .PHONY: synth pnr
 
 # The run fails where the clock is out of reach (FLOW-042) or missed, after the reports are written.
+# It also fails on a read that can pass the end of an array (SV-276), which synthesis only warns
+# of: such a read gives x in simulation and any value in the netlist.
 synth: $(NETLIST)
 	python3 tools/synth_report.py $(SYN_DIR) --top $(DESIGN) > /dev/null
 	grep -E "FLOW-04[0-6]" $(SYN_DIR)/synth.log | tee $(SYN_DIR)/timing.txt
 	! grep -qE "FLOW-042|clock of [0-9]+ ps is missed" $(SYN_DIR)/timing.txt
+	! grep -F "[SV-276]" $(SYN_DIR)/synth.log
 
 # The netlist is kept where the estimate misses the clock, so that layout can still be run
 # and timed after repair.
