@@ -313,10 +313,11 @@ most ``i_rows_released[s]`` of cycle ``p - 3``. Under AR backpressure up to
 three granted reads wait in front of AR and are presented in grant order later.
 
 The count of a frame being written normally only grows, so this holds without
-any wait. After a lost SOF the count falls (Frames, Source frames), and reads
-of lines above the fallen count, taken before the planner saw the fall, wait
-until the count covers them again. They are then read normally, so nothing is
-lost or read twice. A frame that is complete has every row released. When a
+any wait. After a lost SOF the count falls (Frames, Source frames). Reads of
+lines above the fallen count, from lookups made before the planner saw the
+fall, are not granted until the count covers them again, and other reads of
+the stream queued behind them wait as well. They are then read normally, so
+nothing is lost or read twice. A frame that is complete has every row released. When a
 stream's frame is dropped while such reads wait, they complete without a bus
 read.
 

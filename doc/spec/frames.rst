@@ -565,9 +565,9 @@ Requests that meet
    * - trigger and SOF of its source in one cycle
      - the trigger sees the new frame with no rows released
    * - two SOFs of one source in consecutive cycles
-     - the first frame is complete from the second SOF; a ``TRIG_SOF``
-       stream queues the first event and the second replaces it, one skipped
-       frame
+     - the first frame is complete from the second SOF. A ``TRIG_SOF``
+       stream queues the first event, and the second replaces it as one
+       skipped frame
    * - SOF overwriting the buffer of a waiting event
      - the event is discarded, one skipped frame; a newer event of the same
        cycle still enters the queue
