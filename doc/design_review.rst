@@ -409,8 +409,9 @@ product use; major means the same under a rarer sequence of events.
        a bus read if the frame stops meanwhile (Tile cache, Read master,
        Released rows). A read granted before the fall reaches the read master
        is still shown (known issues).
-     - ``axi_rows`` (unit). ``missing_sof`` (top level) passes, but whether
-       it holds a read was not measured
+     - ``axi_rows`` (unit). ``missing_sof`` (top level) passes, but a count
+       in a local copy of its run found no cycle with a read held, so no
+       top-level test reaches the case yet
    * - R37
      - Synthesis warned of twelve reads that could pass the end of an array:
        the FIFO at depths 13 and 40, the 48-set line state of a cache bank,
