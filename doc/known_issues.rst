@@ -145,6 +145,10 @@ Weaknesses
   front of AR and be presented later. Cancelling them at the head of the issue
   queue would lose lines whose lookups were already answered, and the frame
   would then be dropped with ``ERR_EXEC_MISS``.
+- No top-level test loses an SOF while reads wait for their rows. A count of
+  held cycles bound into a run of ``missing_sof`` found none, so the read
+  master's hold is checked only by the unit test ``axi_rows`` and the
+  read-master proof.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
