@@ -110,7 +110,11 @@ Missed or unmeasured targets
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run.
+  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
+  twelve reads that could pass the end of an array, which give unknowns. The
+  RTL no longer has such reads (review table R48), but neither the layouts nor
+  ``make equiv`` have been run on it since, so whether the free run now
+  finishes is not known.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -157,10 +161,17 @@ Weaknesses
 - Two reserves that cannot fit together: the stream that begins later is
   refused with ``ERR_CONFIG``, so commits made in separate writes depend on
   their order.
-- After a lost SOF pulse, up to three lookups that had already left the
-  planner's walk are still sent to the cache although their rows are above
-  the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+- After a lost SOF pulse, reads that the read master granted before the fall
+  of the released-row count reached it are still presented on AR. With ARREADY
+  high that is a read granted in the cycle of the fall, presented up to three
+  cycles after it. Under AR backpressure up to three such reads can wait in
+  front of AR and be presented later. Cancelling them at the head of the issue
+  queue would lose lines whose lookups were already answered, and the frame
+  would then be dropped with ``ERR_EXEC_MISS``.
+- No top-level test loses an SOF while reads wait for their rows. A count of
+  held cycles bound into a run of ``missing_sof`` found none, so the read
+  master's hold is checked only by the unit test ``axi_rows`` and the
+  read-master proof.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
@@ -170,10 +181,6 @@ Weaknesses
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
   only.
-- When two SOFs of one source arrive in consecutive cycles, the record of the
-  first frame is taken as live, so a stream that takes it reads with the next
-  frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.

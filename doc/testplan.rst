@@ -748,10 +748,13 @@ of every task and of the whole run. Every property below is proved unbounded.
    * - read-master ID tracker loses and duplicates nothing
      - ``cache/axi_rd.sby``, ``prove``
      - ``kv_axi_rd`` with four MSHRs, induction of depth 2 with the lemmas of
-       the harness. With four MSHRs no grant finds a second read of its stream
-       queued, so the issue pointer is only ever loaded from a new request. The
-       ``cover_six`` task runs the harness with six MSHRs, where that case is
-       reachable. The proof at six is listed in the known issues
+       the harness. Released-row counts and the need of each request are
+       free, and a frame runs from its start until it stops in any cycle, so
+       reads held for their rows and reads completed after a stop are
+       covered. With four MSHRs no grant finds a second read of its stream
+       queued, so the issue pointer is only ever loaded from a new request.
+       The ``cover_six`` task runs the harness with six MSHRs, where that
+       case is reachable. The proof at six is listed in the known issues
    * - producer gate at the planner
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker
