@@ -12,6 +12,7 @@ were each reviewed before their RTL by a reviewer who had not worked on them
 The gate-level run from unknown state found R34. A review of the plan for
 the lens offset table found R35 to R37, and a reviewer who had not worked on
 its specification found R38 to R45 in the specification before its RTL.
+R46 to R48 close weaknesses that release 1.0 listed as known issues.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -484,3 +485,47 @@ product use; major means the same under a rarer sequence of events.
      - A frame that fails a lens rule alone is dropped without blocking the
        stream.
      - ``lens_illegal`` (not passing until built)
+   * - R46
+     - Two SOFs of one source arrive in consecutive cycles. The record of the
+       first frame took its frame number from the source count two cycles
+       later, which had also counted the second SOF, so the frame was taken
+       as still being written. A stream that took it read with the second
+       frame's released-row count and waited for rows it did not need.
+     - major
+     - The frame number travels with its SOF through the two-cycle record
+       pipeline. The first frame of such a pair is complete from the second
+       SOF (Frames, Source frames).
+     - ``sched_sof_pair`` (unit)
+   * - R47
+     - A lost SOF lowers the producer's released-row count. Up to three
+       lookups that had left the planner's walk, and every read already
+       queued in the read master, still issued on AR for rows above the
+       fallen count.
+     - major
+     - Each read request carries the rows its line needs. The read master
+       passes over a running stream while the highest need of its queued reads
+       exceeds the stream's rows available, and completes those reads without
+       a bus read if the frame stops meanwhile (Tile cache, Read master,
+       Released rows). A read granted before the fall reaches the read master
+       is still shown (known issues).
+     - ``axi_rows`` (unit). ``missing_sof`` (top level) passes, but a count
+       in a local copy of its run found no cycle with a read held, so no
+       top-level test reaches the case yet
+   * - R48
+     - Synthesis warned of twelve reads that could pass the end of an array:
+       the FIFO at depths 13 and 40, the 48-set line state of a cache bank,
+       the RAM models at 33, 48, 132 and 384 words, the planner's vertex
+       buffer, the filter's output FIFO and the resampler's beat RAM tile.
+       Simulation gave unknowns there and the netlist any value, which kept
+       the equivalence checks from treating unknowns as free values.
+     - major
+     - The FIFO, the RAM models and the macro row select read through a
+       guard below a power of two, and a single row of macros is read
+       without a select. The cache bank guards its set reads, whose hash
+       never names a set past the last. The vertex read drops the top bit of
+       a column offset that is at most 15. ``make elab`` fails on such a
+       read in the plain build and ``make synth`` in the macro build.
+     - ``common_fifo13``, ``common_fifo40``, ``common_ram384``,
+       ``common_macros_one_tile``, ``common_macros_three_rows`` (unit);
+       ``make elab``; unit synthesis of ``kv_cache``, ``kv_planner``,
+       ``kv_resampler``

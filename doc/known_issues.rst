@@ -64,6 +64,21 @@ Failing tests
        the coordinate unit one cycle earlier and give the smoother's
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
+   * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
+       ``lens_shadow_write``, ``lens_outside``, ``lens_illegal``,
+       ``lens_corner_masks``, ``lens_fast_pan``
+     - Lens distortion correction is specified (Mesh, Lens distortion
+       correction) but its RTL is not in this tree. The lens window at
+       ``0x300`` and the fields ``SRC_LENS_X`` to ``SRC_LENS_PAD`` answer
+       ``PSLVERR``, no table reaches the mesh generator, and the configuration
+       check has no lens rule. The scoreboard also needs a hook that gives the
+       mesh and smoother models the frame's lens settings, one line in
+       ``mesh_config`` (``cfg = frame.src.with_lens(cfg);``) and one in
+       ``on_fo`` (``cfg = frame.cfg.with_lens_margin(frame.src, cfg);``).
+       Without it each test fails a check that says so, and with it the
+       scoreboard's vertex and smoother checks use the table. With
+       ``+lens_dry``, which leaves every table off, the eight set-ups run on
+       this tree, and those runs are no pass of the tests.
 
 Missed or unmeasured targets
 ----------------------------
@@ -95,7 +110,11 @@ Missed or unmeasured targets
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run.
+  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
+  twelve reads that could pass the end of an array, which give unknowns. The
+  RTL no longer has such reads (review table R48), but neither the layouts nor
+  ``make equiv`` have been run on it since, so whether the free run now
+  finishes is not known.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -117,11 +136,19 @@ Missed or unmeasured targets
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
-  second read of its stream queued, so the issue-pointer advance is checked in
-  simulation only; at six MSHRs that case is reachable but the harness lemmas
-  are not inductive. The service bound is proved in blocks for settings held
-  during the wait; its bound in cycles also needs execute to retire work,
-  which the proof does not model.
+  second read of its stream queued, so the issue pointer is never proved to
+  step along a list and that step is checked in simulation only. The
+  ``cover_six`` task reaches such a grant at six MSHRs. There the induction
+  first failed on queue entries naming MSHRs 6 and 7, which do not exist, so
+  the harness now bounds every listed index. With the bounds, the induction of
+  depth 2 was left undecided by bitwuzla after 3 minutes of CPU time, and
+  after 6.8 minutes once the ownership lemmas were rewritten as distinct slots
+  instead of counts. Boolector and yices left it undecided after 14 minutes
+  of wall time. ``abc pdr`` had proved 2 of its outputs and timed out on 84
+  when it was stopped after a minute, and at eight MSHRs induction gave no
+  answer within 5 minutes of wall time. The service bound is proved in blocks
+  for settings held during the wait. Its bound in cycles also needs execute
+  to retire work, which the proof does not model.
 
 Weaknesses
 ----------
@@ -134,10 +161,17 @@ Weaknesses
 - Two reserves that cannot fit together: the stream that begins later is
   refused with ``ERR_CONFIG``, so commits made in separate writes depend on
   their order.
-- After a lost SOF pulse, up to three lookups that had already left the
-  planner's walk are still sent to the cache although their rows are above
-  the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+- After a lost SOF pulse, reads that the read master granted before the fall
+  of the released-row count reached it are still presented on AR. With ARREADY
+  high that is a read granted in the cycle of the fall, presented up to three
+  cycles after it. Under AR backpressure up to three such reads can wait in
+  front of AR and be presented later. Cancelling them at the head of the issue
+  queue would lose lines whose lookups were already answered, and the frame
+  would then be dropped with ``ERR_EXEC_MISS``.
+- No top-level test loses an SOF while reads wait for their rows. A count of
+  held cycles bound into a run of ``missing_sof`` found none, so the read
+  master's hold is checked only by the unit test ``axi_rows`` and the
+  read-master proof.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
@@ -147,10 +181,6 @@ Weaknesses
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
   only.
-- When two SOFs of one source arrive in consecutive cycles, the record of the
-  first frame is taken as live, so a stream that takes it reads with the next
-  frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.

@@ -279,6 +279,12 @@ package kv_geom_pkg;
     bit  eis_en;
     bit  horizon_lock;
     real coef[8];
+    real lens_kxx;  // stretch values k' of the frame's lens table, zero without one
+    real lens_kxy;
+    real lens_kyx;
+    real lens_kyy;
+    real lens_extent_x;  // ex and ey of the configuration check
+    real lens_extent_y;
   } smooth_cfg_t;
 
   class kv_smoother_model;
@@ -311,21 +317,34 @@ package kv_geom_pkg;
       return margin <= 0.0 && value > 0.0 && value < 1.0 / 65536.0;
     endfunction
 
+    // Margin terms, stretched and sheared by the lens table, and the margins that the table
+    // leaves at rest.
+    static function void use_terms(quat_r c, smooth_cfg_t cfg, output real ux, output real uy,
+                                   output real room_x, output real room_y);
+      real shift_x, shift_y;
+      shift_x = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
+      shift_y = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
+      ux = shift_x * (1.0 + cfg.lens_kxx) + shift_y * cfg.lens_kxy;
+      uy = shift_y * (1.0 + cfg.lens_kyy) + shift_x * cfg.lens_kyx;
+      room_x = cfg.margin_x - cfg.lens_extent_x;
+      room_y = cfg.margin_y - cfg.lens_extent_y;
+      if (room_x < 0.0) room_x = 0.0;
+      if (room_y < 0.0) room_y = 0.0;
+    endfunction
+
     static function bit ambiguous_use(quat_r c, smooth_cfg_t cfg);
-      real ux, uy;
-      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
-      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
-      return small_term(ux, cfg.margin_x) || small_term(uy, cfg.margin_y);
+      real ux, uy, room_x, room_y;
+      use_terms(c, cfg, ux, uy, room_x, room_y);
+      return small_term(ux, room_x) || small_term(uy, room_y);
     endfunction
 
     static function real margin_use(quat_r c, smooth_cfg_t cfg, bit zero_small = 0);
-      real ux, uy, a, b;
-      ux = 2.0 * cfg.fx * magnitude(c.y) + cfg.out_h * cfg.scale_y * magnitude(c.z);
-      uy = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
-      if (zero_small && small_term(ux, cfg.margin_x)) ux = 0.0;
-      if (zero_small && small_term(uy, cfg.margin_y)) uy = 0.0;
-      a = ratio(ux, cfg.margin_x);
-      b = ratio(uy, cfg.margin_y);
+      real ux, uy, room_x, room_y, a, b;
+      use_terms(c, cfg, ux, uy, room_x, room_y);
+      if (zero_small && small_term(ux, room_x)) ux = 0.0;
+      if (zero_small && small_term(uy, room_y)) uy = 0.0;
+      a = ratio(ux, room_x);
+      b = ratio(uy, room_y);
       return (a > b) ? a : b;
     endfunction
 
@@ -415,6 +434,219 @@ package kv_geom_pkg;
     endfunction
   endclass
 
+  // LENS TABLE
+  localparam int LENS_COLS = 33;
+  localparam int LENS_ROWS = 17;
+  localparam int LENS_WORDS = LENS_COLS * LENS_ROWS;
+  localparam int LENS_OFFSET_MAX = 32767;  // Q10.5 limits
+  localparam int LENS_OFFSET_MIN = -32768;
+
+  // Radial lenses of the tests, focal length in pixels of the sensor they belong to
+  typedef struct {
+    string name;
+    int    width;
+    int    height;
+    real   focal;
+    real   k1;
+    real   k2;
+  } lens_model_t;
+
+  localparam int LENS_MAIN_BARREL = 0;
+  localparam int LENS_MAIN_PINCUSHION = 1;
+  localparam int LENS_WIDE_BARREL = 2;
+  localparam int LENS_WIDE_PINCUSHION = 3;
+
+  // The main sensor is 4608x2592 at a focal length of 3500 pixels (67 degrees across). The
+  // companion is taken as a 4000x3000 sensor at 2000 pixels (90 degrees across), because the
+  // requirements give it no size.
+  //   main barrel       k1 -0.08, k2 0.01: a standard zoom at its wide end, 4% (112 pixels)
+  //                     inward at the corner; k2 keeps the corner from folding back.
+  //   main pincushion   k1 0.05, k2 0.005: the long end, 3% (80 pixels) outward at the corner,
+  //                     which keeps a centered crop with a 10% margin inside the source at rest.
+  //   wide barrel       k1 -0.12, k2 0.02: a wide-angle lens, 347 pixels inward at the corner,
+  //                     a third of the Q10.5 range, with neighbouring points under 64 pixels
+  //                     apart.
+  //   wide pincushion   k1 0.04, k2 0: 156 pixels outward at the corner, the strongest stretch
+  //                     of the four for the footprint bound and the crop check.
+  function automatic lens_model_t lens_preset(int kind);
+    case (kind)
+      LENS_MAIN_BARREL: return '{"main_barrel", 4608, 2592, 3500.0, -0.08, 0.01};
+      LENS_MAIN_PINCUSHION: return '{"main_pincushion", 4608, 2592, 3500.0, 0.05, 0.005};
+      LENS_WIDE_BARREL: return '{"wide_barrel", 4000, 3000, 2000.0, -0.12, 0.02};
+      default: return '{"wide_pincushion", 4000, 3000, 2000.0, 0.04, 0.0};
+    endcase
+  endfunction
+
+  // Grid of 33x17 offsets in Q10.5 pixels, point (a, b) at word 33 b + a.
+  class kv_lens_table;
+    int dx[LENS_WORDS];
+    int dy[LENS_WORDS];
+
+    // Tables are kept by number, so that mesh_cfg_t stays plain data.
+    static kv_lens_table entered[$];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (dx[k]) begin
+        dx[k] = 0;
+        dy[k] = 0;
+      end
+    endfunction
+
+    function int enter();
+      entered.push_back(this);
+      return entered.size();
+    endfunction
+
+    static function kv_lens_table lookup(int number);
+      if (number < 1 || number > entered.size()) return null;
+      return entered[number-1];
+    endfunction
+
+    // LENS_DATA word of grid point index
+    function bit [31:0] word(int index);
+      return {16'(dy[index]), 16'(dx[index])};
+    endfunction
+
+    static function int saturate(real value);
+      real scaled_value;
+      scaled_value = $floor(value * 32.0 + 0.5);
+      if (scaled_value > real'(LENS_OFFSET_MAX)) return LENS_OFFSET_MAX;
+      if (scaled_value < real'(LENS_OFFSET_MIN)) return LENS_OFFSET_MIN;
+      return int'(scaled_value);
+    endfunction
+
+    // Largest difference between neighbours: 0 kxx, 1 kxy, 2 kyx, 3 kyy, Q10.5, saturated.
+    function int stretch(int which);
+      int best;
+      best = 0;
+      for (int b = 0; b < LENS_ROWS; b++)
+        for (int a = 0; a < LENS_COLS; a++) begin
+          int here, next, diff;
+          bit across;
+          across = (which % 2) == 0;
+          if (across && a == LENS_COLS - 1) continue;
+          if (!across && b == LENS_ROWS - 1) continue;
+          here = LENS_COLS * b + a;
+          next = across ? here + 1 : here + LENS_COLS;
+          diff = (which < 2) ? dx[next] - dx[here] : dy[next] - dy[here];
+          if (diff < 0) diff = -diff;
+          if (diff > best) best = diff;
+        end
+      return (best > 16'hFFFF) ? 16'hFFFF : best;
+    endfunction
+
+    // Largest downward offset in whole rows, the least lens_row_pad firmware should set.
+    function int row_pad();
+      int most;
+      most = 0;
+      foreach (dy[k]) if (dy[k] > most) most = dy[k];
+      return (most + 31) / 32;
+    endfunction
+
+    // Grid scales that firmware sets for a source, Q0.24.
+    static function longint scale_for(int cells, int pixels);
+      return (longint'(cells) << 24) / pixels;
+    endfunction
+
+    // Offsets of a radial lens (Brown-Conrady, k1 and k2) about the principal point, with
+    // coordinates normalized by the focal length. Every grid point takes the distortion at its
+    // own undistorted position, so the table maps the undistorted image onto the sensor.
+    // A lens of the presets on a source of another size keeps its field of view, so the focal
+    // length scales with the width.
+    function void radial_preset(int kind, int width, int height);
+      lens_model_t lens;
+      lens = lens_preset(kind);
+      radial(width, height, lens.focal * width / lens.width, (width - 1) / 2.0, (height - 1) / 2.0,
+             lens.k1, lens.k2);
+    endfunction
+
+    function void radial(int width, int height, real f, real cx, real cy, real k1, real k2);
+      real kx, ky;
+      kx = real'(scale_for(32, width)) / 16777216.0;
+      ky = real'(scale_for(16, height)) / 16777216.0;
+      for (int b = 0; b < LENS_ROWS; b++)
+        for (int a = 0; a < LENS_COLS; a++) begin
+          real x, y, r2, gain;
+          x = (real'(a) / kx - 0.5 - cx) / f;
+          y = (real'(b) / ky - 0.5 - cy) / f;
+          r2 = x * x + y * y;
+          gain = k1 * r2 + k2 * r2 * r2;
+          dx[LENS_COLS*b+a] = saturate(f * x * gain);
+          dy[LENS_COLS*b+a] = saturate(f * y * gain);
+        end
+    endfunction
+
+    // The same lens model in double precision at any source position.
+    static function void radial_offset(real f, real cx, real cy, real k1, real k2, real xu,
+                                       real yu, output real ox, output real oy);
+      real x, y, r2, gain;
+      x = (xu - cx) / f;
+      y = (yu - cy) / f;
+      r2 = x * x + y * y;
+      gain = k1 * r2 + k2 * r2 * r2;
+      ox = f * x * gain;
+      oy = f * y * gain;
+    endfunction
+
+    // Double-precision bilinear interpolation at a source position, clamped to the grid.
+    function void offset_real(real kx, real ky, real xu, real yu, output real ox, output real oy);
+      real tx, ty, u, v;
+      int a, b, p;
+      tx = (xu + 0.5) * kx;
+      ty = (yu + 0.5) * ky;
+      if (tx < 0.0) tx = 0.0;
+      if (tx > real'(LENS_COLS - 1)) tx = real'(LENS_COLS - 1);
+      if (ty < 0.0) ty = 0.0;
+      if (ty > real'(LENS_ROWS - 1)) ty = real'(LENS_ROWS - 1);
+      a = int'($floor(tx));
+      b = int'($floor(ty));
+      if (a > LENS_COLS - 2) a = LENS_COLS - 2;
+      if (b > LENS_ROWS - 2) b = LENS_ROWS - 2;
+      u = tx - real'(a);
+      v = ty - real'(b);
+      p = LENS_COLS * b + a;
+      ox = ((1.0 - v) * ((1.0 - u) * dx[p] + u * dx[p+1]) +
+            v * ((1.0 - u) * dx[p+LENS_COLS] + u * dx[p+LENS_COLS+1])) / 32.0;
+      oy = ((1.0 - v) * ((1.0 - u) * dy[p] + u * dy[p+1]) +
+            v * ((1.0 - u) * dy[p+LENS_COLS] + u * dy[p+LENS_COLS+1])) / 32.0;
+    endfunction
+
+    // The integer interpolation of the specification, for raw Q16.8 positions; result Q16.8.
+    static function longint lerp_raw(longint p00, longint p10, longint p01, longint p11,
+                                     longint u, longint v);
+      longint h0, h1, o;
+      h0 = (p00 * 65536 + u * (p10 - p00)) >>> 5;
+      h1 = (p01 * 65536 + u * (p11 - p01)) >>> 5;
+      o = h0 * 65536 + v * (h1 - h0);
+      return (o + (64'sd1 <<< 23)) >>> 24;
+    endfunction
+
+    function void offset_raw(longint scale_x, longint scale_y, longint xu, longint yu,
+                             output longint ox, output longint oy);
+      longint tx, ty, a, b, u, v;
+      int p;
+      tx = (xu + 128) * scale_x;
+      ty = (yu + 128) * scale_y;
+      if (tx < 0) tx = 0;
+      if (tx > (64'sd32 <<< 32)) tx = 64'sd32 <<< 32;
+      if (ty < 0) ty = 0;
+      if (ty > (64'sd16 <<< 32)) ty = 64'sd16 <<< 32;
+      a = tx >>> 32;
+      b = ty >>> 32;
+      if (a > 31) a = 31;
+      if (b > 15) b = 15;
+      u = (tx - (a <<< 32)) >>> 16;
+      v = (ty - (b <<< 32)) >>> 16;
+      p = int'(LENS_COLS * b + a);
+      ox = lerp_raw(dx[p], dx[p+1], dx[p+LENS_COLS], dx[p+LENS_COLS+1], u, v);
+      oy = lerp_raw(dy[p], dy[p+1], dy[p+LENS_COLS], dy[p+LENS_COLS+1], u, v);
+    endfunction
+  endclass
+
   // MESH SOLVE
   typedef struct {
     real    fx;
@@ -433,6 +665,11 @@ package kv_geom_pkg;
     longint out_w;
     longint out_h;
     longint lead;
+    bit     lens_en;
+    int     lens_table;  // handle from kv_lens_table::enter, 0 for none
+    longint lens_scale_x;  // Q0.24
+    longint lens_scale_y;
+    longint lens_row_pad;
   } mesh_cfg_t;
 
   class kv_mesh_model;
@@ -451,6 +688,7 @@ package kv_geom_pkg;
       longint yc_q17, row;
       yc_q17 = cfg.crop_y * 512 + cfg.scale_y * (2 * j * cell_h(cfg) + 1) - 65536;
       row = (yc_q17 >>> 17) + cfg.margin_y;
+      if (cfg.lens_en) row += cfg.lens_row_pad;
       if (row < 0) row = 0;
       if (row > cfg.height - 1) row = cfg.height - 1;
       return row;
@@ -476,10 +714,15 @@ package kv_geom_pkg;
       return longint'(scaled_value);
     endfunction
 
-    // Source point of vertex (i, j) for one measured orientation, raw 8 fraction bits.
-    static function void project(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
-                                 output longint xs, output longint ys, output real xr,
-                                 output real yr);
+    static function kv_lens_table lens_of(mesh_cfg_t cfg);
+      if (!cfg.lens_en) return null;
+      return kv_lens_table::lookup(cfg.lens_table);
+    endfunction
+
+    // Undistorted source point of vertex (i, j) for one measured orientation, in pixels; behind
+    // is set for a direction behind the source.
+    static function void undistorted(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
+                                     output real xu, output real yu, output bit behind);
       real u, v, xc, yc;
       vec_r d, w, s;
       u = real'(i * cell_w(cfg));
@@ -491,17 +734,58 @@ package kv_geom_pkg;
       d.z = 1.0;
       w = rotate(normalize(q_v), d);
       s = rotate_back(normalize(q_m), w);
-      if (s.z < 1.0 / 16.0) begin
+      behind = s.z < 1.0 / 16.0;
+      xu = behind ? -32768.0 : cfg.fx * s.x / s.z + cfg.cx;
+      yu = behind ? -32768.0 : cfg.fy * s.y / s.z + cfg.cy;
+    endfunction
+
+    // Offset that the lens table of the configuration adds at an undistorted point, in pixels.
+    static function void lens_offset(mesh_cfg_t cfg, real xu, real yu, output real ox,
+                                     output real oy);
+      kv_lens_table lens;
+      lens = lens_of(cfg);
+      ox = 0.0;
+      oy = 0.0;
+      if (lens == null) return;
+      lens.offset_real(real'(cfg.lens_scale_x) / 16777216.0,
+                        real'(cfg.lens_scale_y) / 16777216.0, xu, yu, ox, oy);
+    endfunction
+
+    // Source point of vertex (i, j) for one measured orientation, raw 8 fraction bits. With the
+    // lens table enabled the point is the distorted one, so a caller that takes the row of the
+    // next rolling-shutter iteration from ys takes the distorted row.
+    static function void project(mesh_cfg_t cfg, quat_r q_v, quat_r q_m, int i, int j,
+                                 output longint xs, output longint ys, output real xr,
+                                 output real yr);
+      bit behind;
+      real ox, oy;
+      undistorted(cfg, q_v, q_m, i, j, xr, yr, behind);
+      if (behind) begin
         xs = COORD_MIN;
         ys = COORD_MIN;
-        xr = -32768.0;
-        yr = -32768.0;
         return;
       end
-      xr = cfg.fx * s.x / s.z + cfg.cx;
-      yr = cfg.fy * s.y / s.z + cfg.cy;
+      lens_offset(cfg, xr, yr, ox, oy);
+      xr += ox;
+      yr += oy;
       xs = to_raw(xr);
       ys = to_raw(yr);
+    endfunction
+
+    // Whole solve of one vertex against an orientation history: estimate 0 at q_frame and, with
+    // rs_en, two iterations whose query rows come from the previous distorted estimate.
+    static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
+                               int newest, quat_r q_v, quat_r q_frame, int i, int j,
+                               output longint xs, output longint ys);
+      real xr, yr;
+      project(cfg, q_v, q_frame, i, j, xs, ys, xr, yr);
+      if (!rs_en) return;
+      for (int k = 1; k <= 2; k++) begin
+        bit early, late;
+        quat_r q_m;
+        q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
+        project(cfg, q_v, q_m, i, j, xs, ys, xr, yr);
+      end
     endfunction
   endclass
 
