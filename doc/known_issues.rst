@@ -85,8 +85,10 @@ Missed or unmeasured targets
   the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
   +10.6 ps). This was the second attempt at this layout: the first ended with
   about 1,500 DRC violations at the register-file macros, which pin placement
-  and a full 10 um halo removed. The fix left is in the RTL, a frame-start
-  withdraw taken from a register. ``kv_resampler`` was laid out whole before
+  and a full 10 um halo removed. The RTL now takes the frame-start and drop
+  withdraw from a register (Mesh, Write interface and ring), so that path no
+  longer exists, and the figures above are those of the layout before that
+  change. ``kv_resampler`` was laid out whole before
   the macro halo and pin placement changed. Paths between units are timed
   only by whole-engine synthesis, against port budgets of 40% of the period
   on each side.

@@ -289,15 +289,21 @@ A slot that holds no stored row of the current frame returns an older value,
 and the output in a cycle without a request is not specified. A read in the
 same cycle as the write of that vertex returns the old value.
 
-``i_stream_drop[n]`` stops stream ``n``: a row job of that stream in progress
-writes nothing from that cycle on, no further rows are started, and
-``o_mesh_rows[n]`` keeps its value until the next ``i_frame_start[n]``. A drop
-that lands while a row is being written therefore cuts the row after the
-columns already written, and that row is never counted. A frame orientation of
-stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is discarded and
-starts no rows. ``i_frame_start[n]`` also
-cancels any row job of the previous frame still running. Reset clears every
-count and stops all generation, and the ring contents are not reset.
+``i_stream_drop[n]`` stops stream ``n``. A row job of that stream in progress
+writes nothing from the cycle after the drop on, no further rows are started,
+and ``o_mesh_rows[n]`` keeps its value until the next ``i_frame_start[n]``. A
+drop that lands while a row is being written therefore cuts the row after the
+columns written up to and including the drop cycle, and that row is never
+counted, even when its last column is written in the drop cycle. A frame
+orientation of stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is
+discarded and starts no rows. ``i_frame_start[n]`` also cancels any row job of
+the previous frame still running, from the next cycle on. The withdraw is taken
+from a register so that no path runs from ``i_frame_start`` or
+``i_stream_drop`` to ``o_mesh_wr_valid``. The scheduler begins a frame only
+once the previous frame of the stream is complete, or 64 cycles or more after
+its drop, so no vertex of an earlier frame is written in the cycle of
+``i_frame_start[n]``. Reset clears every count and stops all generation, and
+the ring contents are not reset.
 
 Number formats and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -116,13 +116,13 @@ module kv_mesh
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A drop or frame start of the row's stream may cut the row short.
+  // A drop or frame start of the row's stream may cut the row short from the next cycle.
   a_store_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    store_valid && (store.vcol != VCOL_W'(NUM_COLS - 1)) |=> cancel || (store_valid
+    store_valid && !cancel && (store.vcol != VCOL_W'(NUM_COLS - 1)) |=> store_valid
     && (store.vcol == $past(
       store.vcol
-  ) + 1'b1)));
+  ) + 1'b1));
   a_cut_row_stays_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !store_valid);
   a_store_row :

@@ -501,7 +501,9 @@ module kv_mesh_engine
   );
 
   // VERTEX STORE
-  assign o_store_valid    = wb_store_r && !cancel_r && !i_cancel;
+  // The withdraw is taken from cancel_r alone, so that no path runs from a frame start or drop
+  // to the write port. A vertex in the cycle of the cancel is still written.
+  assign o_store_valid    = wb_store_r && !cancel_r;
   assign o_store.stream   = job_r.stream;
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;

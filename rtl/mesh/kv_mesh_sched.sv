@@ -378,7 +378,7 @@ module kv_mesh_sched
 
     assign take_result = h_done[n] && (h5_tag_r.epoch == epoch_r[n])
                        && (h5_tag_r.row == next_row_r[n]);
-    assign row_stored = i_row_done && (i_row_stream == STREAM_W'(n));
+    assign row_stored = i_row_done && (i_row_stream == STREAM_W'(n)) && !i_stream_drop[n];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -616,19 +616,35 @@ module tb_mesh;
 
   // Drops stream 0 in the middle of a frame while stream 1 runs, restarts it,
   // then resets the block in the middle of a stream 2 frame and runs again.
+  // The drop lands in the cycle that writes the last column of a row, which
+  // is still written but never counted.
   task automatic test_drop_reset();
+    int rows_before;
     int rows_at_drop;
+    int waited;
     fork
       run_stream(1, 2, 1);
       begin
         start_frame_only(0, random_setup(0, 1, 1));
         while (int'(mesh_rows[0]) < 3) @(negedge clk);
         repeat ($urandom_range(0, 600)) @(negedge clk);
+        waited = 0;
+        while (!(wr_valid && wr.stream == 0 && int'(wr.vcol) == MESH_VTX_X - 1) && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(waited < 20000, "no last column of stream 0 to drop on");
+        rows_before = int'(mesh_rows[0]);
         stream_drop[0] = 1'b1;
-        dropped[0] = 1'b1;
         @(negedge clk);
         stream_drop[0] = 1'b0;
+        dropped[0] = 1'b1;
+        check(expect_col[0] == 0, $sformatf("last column not written in the drop cycle, next %0d",
+                                            expect_col[0]));
         rows_at_drop = int'(mesh_rows[0]);
+        check(rows_at_drop == rows_before,
+              $sformatf("row cut by the drop counted: rows %0d, before the drop %0d", rows_at_drop,
+                        rows_before));
         repeat (5000) @(negedge clk);
         check(int'(mesh_rows[0]) == rows_at_drop,
               $sformatf("rows moved from %0d to %0d after the drop", rows_at_drop, mesh_rows[0]));
