@@ -164,9 +164,13 @@ Weaknesses
 - Port paths are laid out against a virtual clock with one latency for both
   corners, which adds about 130 ps of hold pessimism at the fast corner and
   costs hold buffers on port paths.
-- The 1 LSB sample tolerance lets a rounding bias of a quarter LSB in the
-  filter pass: a copy of the RTL with it passed ``one_frame`` with 24,254
-  samples off by one, against none for the design.
+- The 1 LSB sample tolerance alone let a rounding bias of a quarter LSB in
+  the filter pass ``one_frame`` at gate level with 24,254 samples off by one.
+  The scoreboard's rounding-bias check now fails such a bias at top level
+  (deliberate test bug M33 failed ``one_nv12_bilinear``, see the test plan),
+  but the gate-level run with the bias has not been repeated with the check
+  in place. ``make mutants`` skips M33 until the mutant runner takes
+  top-level tests.
 - The random regression's bank model keeps one pending bank per stream, so
   for a commit in the last two cycles before a frame begin it would predict
   the old active bank, where the design runs the checked bank. The random

@@ -100,6 +100,52 @@ The pixel model is checked on its own by the ``model_pixel`` test of
 positions, and bicubic samples with a Catmull-Rom filter written in Python from
 the specification, and exits non-zero beyond 1 LSB.
 
+Rounding bias check
+~~~~~~~~~~~~~~~~~~~
+
+The 1 LSB tolerance alone lets a filter with a rounding bias pass: a copy of
+the RTL with a quarter-LSB bias passed the gate-level ``one_frame`` with 24,254
+samples off by one. The scoreboard therefore also checks every output frame
+plane by plane (luma, Cb and Cr) against the exact filter sum ``s`` of the
+pixel model. The model evaluates the specification's integer filter, so ``s``
+is exact to its 16 fraction bits (2^-16 LSB), and the model knows how far each
+sample lies from a rounding boundary. The specification rounds to nearest with
+``(s + 2^15) >>> 16``, so a design that follows it matches the model in every
+sample. Any other round-to-nearest rule can differ from it only at an exact
+tie, where the fraction of ``s`` is one half.
+
+We call a sample near a boundary when the fraction of ``s`` lies within 2^-8
+LSB (256 units of ``s``) of one half. The margin holds every tie, and also a
+design that drops up to eight of the sixteen fraction bits before rounding. The
+limits per frame and plane are:
+
+* no sample off by one whose sum is not near a boundary;
+* the magnitude of the signed sum of (design - model) over the plane no larger
+  than the count of samples near a boundary, since only those may differ, and
+  each by one.
+
+With every sample within 1 LSB the second limit can only fail where the first
+does. It is kept because the worst plane mean, printed at the end of every
+test, gives the size and sign of a bias. A bias of ``b`` LSB rounds the wrong
+way every sample whose fraction lies in ``[0.5 - b, 0.5)``, about a fraction
+``b`` of all samples, and all but those within 2^-8 LSB of one half break the
+first limit. The gate-level tests use the same scoreboard, so both limits apply
+there too.
+
+Row M33 of ``dv/mutants.tsv`` is a deliberate test bug for this check: it adds
+a quarter LSB to the rounding of ``kv_rs_filter``. Its test column names the
+top-level test ``one_nv12_bilinear`` (``top:one_nv12_bilinear``), and its unit
+column is ``top``, which ``dv/mutants_ci.list`` does not list, so ``make
+mutants`` skips the row until the mutant runner takes top-level tests. Applied
+by hand to a copy of the RTL and run in the simulator, it failed
+``one_nv12_bilinear``: 73,463 samples off by one in three frames, 72,441 of
+them away from a rounding boundary, and plane means of 0.242 to 0.256 LSB,
+while the 1 LSB check passed every sample. The design itself gave no sample
+off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
+``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
+(``make test``), where 12,833 to 19,509 samples of a random test lie near a
+boundary.
+
 Running
 -------
 

@@ -59,6 +59,7 @@ package kv_pixel_pkg;
   // PIXEL MODEL
   class kv_pixel_model;
     int coef[64][4];  // Catmull-Rom, each phase sums to 256
+    longint last_sum;  // exact s of the last sample, 16 fraction bits
 
     function new();
       build_table();
@@ -193,6 +194,7 @@ package kv_pixel_pkg;
         for (int k = 0; k < 4; k++) h += longint'(wx[k]) * plane.at(x0 - 1 + k, y0 - 1 + r);
         s += longint'(wy[r]) * h;
       end
+      last_sum = s;
       result = int'((s + (64'sd1 <<< 15)) >>> 16);
       if (result < 0) result = 0;
       if (result > max_value) result = max_value;

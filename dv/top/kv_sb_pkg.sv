@@ -13,6 +13,14 @@ package kv_sb_pkg;
   localparam real SMOOTH_LIMIT = 1.0 / 16777216.0;  // 2^-24
   localparam longint VERTEX_LIMIT = 16;  // 1/16 pixel in 1/256 units
 
+  // Rounding bias check. The filter sum has 16 fraction bits and is exact, so a sample can
+  // legitimately differ from the model only where that sum lies within NEAR_BOUNDARY units
+  // (2^-8 LSB) of a half-LSB rounding boundary.
+  localparam int ROUND_HALF = 32768;
+  localparam int NEAR_BOUNDARY = 256;
+  localparam int NUM_PLANES = 3;
+  localparam string PLANE_NAME[NUM_PLANES] = '{"luma", "cb", "cr"};
+
   // PENDING QUERY
   class kv_query;
     orient_req_t req;
@@ -49,6 +57,12 @@ package kv_sb_pkg;
     longint         bytes_end;  // and when its last band was reported written
     int             output_crc;
     kv_frame_set    images;  // source frames of the record, when a frame rule chose them
+
+    // rounding statistics by plane
+    int             compared[NUM_PLANES];
+    longint         signed_sum[NUM_PLANES];  // sum of seen - model
+    int             near_boundary[NUM_PLANES];
+    int             off_far[NUM_PLANES];  // off by one away from a rounding boundary
   endclass
 
   // Optional rule for the bank and source settings a frame runs with, for tests that commit
@@ -106,6 +120,9 @@ package kv_sb_pkg;
     real           worst_orient = 0.0;
     real           worst_smooth = 0.0;
     int            sample_mismatch_1lsb = 0;
+    int            off_far_total = 0;
+    int            near_total = 0;
+    real           worst_mean_diff = 0.0;
     int            vertices = 0;
     int            answers = 0;
     int            fo_count = 0;
@@ -889,12 +906,27 @@ package kv_sb_pkg;
       return value >> 6;
     endfunction
 
+    // The model's exact sum of the expected sample is read from pixel.last_sum, so the model must
+    // have computed exactly that sample last.
     function void compare_sample(kv_frame_state frame, string plane, int u, int v,
                                  bit [39:0] addr, int expected, inout int bad);
       int seen;
       bit clean;
       int diff;
+      int index;
+      longint fraction, distance;
       seen = sample_at(addr, frame.src.p010, clean);
+
+      // rounding statistics
+      index = (plane == "luma") ? 0 : (plane == "cb") ? 1 : 2;
+      fraction = pixel.last_sum & 64'hFFFF;
+      distance = fraction - ROUND_HALF;
+      if (distance < 0) distance = -distance;
+      frame.compared[index]++;
+      frame.signed_sum[index] += seen - expected;
+      if (distance <= NEAR_BOUNDARY) frame.near_boundary[index]++;
+      else if (seen - expected == 1 || seen - expected == -1) frame.off_far[index]++;
+
       diff = seen - expected;
       if (diff < 0) diff = -diff;
       if (diff == 1) sample_mismatch_1lsb++;
@@ -906,6 +938,29 @@ package kv_sb_pkg;
                                      expected));
         else kv_report::check(0, "");
       end else kv_report::check(1, "");
+    endfunction
+
+    // Per plane, no sample off by one away from a rounding boundary, and a signed sum of
+    // differences no larger than the count of samples near one.
+    function void check_rounding(kv_frame_state frame);
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        longint magnitude;
+        real mean;
+        if (frame.compared[p] == 0) continue;
+        magnitude = (frame.signed_sum[p] < 0) ? -frame.signed_sum[p] : frame.signed_sum[p];
+        mean = real'(frame.signed_sum[p]) / real'(frame.compared[p]);
+        if ((mean < 0.0 ? -mean : mean) > worst_mean_diff) worst_mean_diff = (mean < 0.0 ? -mean : mean);
+        off_far_total += frame.off_far[p];
+        near_total += frame.near_boundary[p];
+        kv_report::check(frame.off_far[p] == 0,
+                         $sformatf("stream %0d frame %0d %s has %0d of %0d samples off by one more than 2^-8 LSB from a rounding boundary",
+                                   frame.stream, frame.record.frame_id, PLANE_NAME[p],
+                                   frame.off_far[p], frame.compared[p]));
+        kv_report::check(magnitude <= longint'(frame.near_boundary[p]),
+                         $sformatf("stream %0d frame %0d %s mean difference from the model %.5f LSB (sum %0d over %0d samples, %0d near a rounding boundary)",
+                                   frame.stream, frame.record.frame_id, PLANE_NAME[p], mean,
+                                   frame.signed_sum[p], frame.compared[p], frame.near_boundary[p]));
+      end
     endfunction
 
     function void check_output(kv_frame_state frame);
@@ -965,6 +1020,7 @@ package kv_sb_pkg;
       kv_report::check(missing == 0,
                        $sformatf("stream %0d frame %0d has %0d bytes not written exactly once",
                                  frame.stream, frame.record.frame_id, missing));
+      check_rounding(frame);
       if (frame.cfg.preview && !band_checks) band_latency(frame, src);
       if (band_checks)
         kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) written in full, bands checked as written",
@@ -1174,6 +1230,8 @@ package kv_sb_pkg;
       kv_report::note($sformatf("output frames checked %0d %0d %0d %0d, samples off by one LSB %0d",
                                 frames_checked[0], frames_checked[1], frames_checked[2],
                                 frames_checked[3], sample_mismatch_1lsb));
+      kv_report::note($sformatf("samples off by one away from a rounding boundary %0d, samples near one %0d, worst plane mean difference %.5f LSB",
+                                off_far_total, near_total, worst_mean_diff));
       if (band_checks)
         kv_report::note($sformatf("bands checked %0d %0d %0d %0d", bands_verified[0], bands_verified[1],
                                   bands_verified[2], bands_verified[3]));
