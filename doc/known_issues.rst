@@ -116,6 +116,9 @@ Missed or unmeasured targets
 - CI takes about 42 minutes with ``make coverage`` in it, above the half hour
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
+  ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+  for one test, because each of its three rounds needs two source frames at
+  the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas
@@ -171,11 +174,12 @@ Weaknesses
   but the gate-level run with the bias has not been repeated with the check
   in place. ``make mutants`` skips M33 until the mutant runner takes
   top-level tests.
-- The random regression's bank model keeps one pending bank per stream, so
-  for a commit in the last two cycles before a frame begin it would predict
-  the old active bank, where the design runs the checked bank. The random
-  tests pass on their seeds, so none met the case; ``commit_on_activate`` and
-  ``commit_on_apply`` check those cycles.
+- The random regression's bank model follows the commits of each stream in
+  order and takes the checked bank as the specification gives it, and
+  ``rand_commit_edge`` places commits one, two and three cycles before a frame
+  begin. The model does not cover banks with ``enable`` clear, which the
+  random tests never commit, and the directed tests other than the random
+  ones still set the scoreboard's expected bank by hand.
 
 Later work
 ----------

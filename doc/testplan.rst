@@ -289,11 +289,20 @@ otherwise favour them.
 
 The scoreboard takes the bank and the source settings of every frame from a
 bank model (``kv_bank_model``), which applies the frame begin rules of the
-specification to the commits the test made: a source bank reaches a frame whose
-SOF is no earlier than the cycle before the commit, a stream bank is used if it
-was committed three or more cycles before ``o_frame_start`` and the frame's
-record is not older than it, and otherwise the active bank runs on. The model
-checks every bank it applies against the configuration check.
+specification to the commits the test made. A source bank reaches a frame
+whose SOF is no earlier than the cycle before the commit. Each stream keeps its
+commits in order, each with its cycle and source generation, as the shadow,
+pending and active banks of the register block would hold them. At a frame
+begin the model takes as the checked bank the newest commit made three or more
+cycles before ``o_frame_start``, because a commit in that window restarts the
+begin, and drops the older ones, which it replaced. The checked bank runs if
+the frame's record is not older than its generation, and it then becomes the
+active bank. Otherwise the active bank runs on and the checked bank stays
+pending. A commit two or fewer cycles before ``o_frame_start`` stays pending
+for the next frame, while the checked bank still runs. The model checks every
+bank it applies against the configuration check. Banks with ``enable`` clear
+are not committed by the random tests, so the model does not cover their early
+apply.
 
 On top of the observation points above, the random tests check:
 
@@ -359,6 +368,20 @@ On top of the observation points above, the random tests check:
    * - ``rand_init_four``
      - four random streams, one frame each, from a random two-state start of
        ``kv_eis`` (``@random_init=kv_eis``)
+   * - ``rand_commit_edge``
+     - four random streams, the two on source 0 on its SOF, with a vertical
+       blank of 20,000 to 24,000 cycles on source 0, so that its streams are
+       idle at every SOF and a begin there takes a fixed delay ``D``, which
+       the test measures twice and requires to repeat. Three rounds on one
+       source 0 stream, with ``k`` of 1, 2 and 3 in random order: a random
+       bank X committed in the blank, then a random bank Y whose access phase
+       is ``SOF + D - k``. With ``k`` of 1 or 2 the frame must start at
+       ``SOF + D`` and runs with X while Y waits. With ``k`` of 3 the begin
+       must restart (start after ``SOF + D``), and the frame runs with the
+       bank before X. The frame after runs with Y in every round. The banks
+       keep the stream's ways and class and are otherwise random, and every
+       frame is checked bit for bit against the bank model's choice (about
+       1.1 million cycles, 4.2 CPU-minutes in the simulator)
 
 The random tests do not reach these cases:
 

@@ -481,17 +481,23 @@ package kv_rand_pkg;
     kv_frame_set  images;
   endclass
 
+  // A commit of a stream bank, waiting for a frame begin.
+  class kv_stream_commit;
+    longint          cycle;
+    int              gen;
+    kv_stream_config cfg;
+  endclass
+
   // Predicts from the commits the test made which bank and which source settings each frame
   // runs with, following the frame begin rules, and checks the bank against the record.
   class kv_bank_model extends kv_frame_rule;
     kv_scoreboard    sb;
     kv_src_commit    commits[2][$];
     int              gen[2];
-    kv_stream_config pending[4];
-    int              pending_gen[4];
-    longint          pending_cycle[4];
+    kv_stream_commit pending[4][$];  // in commit order; the last is the register block's pending bank
     kv_stream_config active[4];
     int              old_bank_frames = 0;
+    int              late_commit_frames = 0;  // begins with a commit two or fewer cycles before
     kv_cg_rand_frame frame_cover;
 
     function new(kv_scoreboard sb);
@@ -506,7 +512,7 @@ package kv_rand_pkg;
         gen[s] = 0;
       end
       foreach (pending[n]) begin
-        pending[n] = null;
+        pending[n].delete();
         active[n] = null;
       end
     endfunction
@@ -531,9 +537,12 @@ package kv_rand_pkg;
         end
       for (int n = 0; n < 4; n++)
         if (streams[n]) begin
-          pending[n] = cfg[n];
-          pending_gen[n] = gen[cfg[n].source];
-          pending_cycle[n] = cycle;
+          kv_stream_commit entry;
+          entry = new();
+          entry.cfg = cfg[n];
+          entry.gen = gen[cfg[n].source];
+          entry.cycle = cycle;
+          pending[n].push_back(entry);
         end
     endfunction
 
@@ -553,13 +562,24 @@ package kv_rand_pkg;
       return diff >= 1 && diff <= 127;
     endfunction
 
+    // The bank a begin checks is the one pending three or more cycles before o_frame_start: a
+    // commit in that window restarts the begin, and a later one waits for the next frame while
+    // the pulse still copies the checked bank.
     virtual function void begin_frame(int n, frame_t record, longint cycle, kv_frame_state frame);
       int s;
+      int checked;
       longint sof_cycle;
       kv_producer prod;
       kv_src_commit source_bank;
+      kv_stream_commit candidate;
       string rule;
-      s = (pending[n] != null) ? pending[n].source : (active[n] != null) ? active[n].source : 0;
+      checked = -1;
+      for (int k = 0; k < pending[n].size(); k++) if (pending[n][k].cycle <= cycle - 3) checked = k;
+      // replaced before this begin
+      for (int k = 0; k < checked; k++) void'(pending[n].pop_front());
+      candidate = (checked >= 0) ? pending[n][0] : null;
+      if (pending[n].size() > ((checked >= 0) ? 1 : 0)) late_commit_frames++;
+      s = (candidate != null) ? candidate.cfg.source : (active[n] != null) ? active[n].source : 0;
       prod = sb.producer[s];
       sof_cycle = -1;
       foreach (prod.frames[k])
@@ -576,11 +596,10 @@ package kv_rand_pkg;
                                    n, s));
         return;
       end
-      // A commit in the apply cycle, two cycles before the frame start, or later waits.
-      if (pending[n] != null && pending_cycle[n] <= cycle - 3) begin
-        if (!older(source_bank.gen, pending_gen[n])) begin
-          active[n] = pending[n];
-          pending[n] = null;
+      if (candidate != null) begin
+        if (!older(source_bank.gen, candidate.gen)) begin
+          active[n] = candidate.cfg;
+          void'(pending[n].pop_front());
         end else old_bank_frames++;
       end
       frame.cfg = active[n];

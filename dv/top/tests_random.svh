@@ -615,6 +615,94 @@
     rand_check_status(1);
   endtask
 
+  // COMMITS AT THE FRAME BEGIN
+  // Cycles from the SOF of a stream's record to its o_frame_start.
+  function automatic longint rand_begin_delay(int n);
+    kv_producer prod;
+    prod = producer[rand_source_of[n]];
+    foreach (prod.frames[k])
+      if (prod.frames[k].buffer == sb.current[n].record.src_buf &&
+          64'(prod.frames[k].stamp) == sb.current[n].record.sof_stamp)
+        return sb.current[n].start_cycle - prod.frames[k].sof_cycle;
+    return -1;
+  endfunction
+
+  // A long vertical blank leaves the source 0 streams idle at every SOF, so a begin there takes
+  // a fixed D cycles. Each round commits a bank X in the blank, then a bank Y whose access phase
+  // lies k = 1, 2 or 3 cycles before the expected o_frame_start. With k of 1 or 2 the begin must
+  // not restart and runs with X while Y waits. With k of 3 it restarts, its record predates Y's
+  // generation, and the frame runs with the bank before X. The frame after that runs with Y.
+  task automatic rand_commit_edge();
+    int formats[2];
+    int offsets[$];
+    int n, begun;
+    longint delay[2], sof, at;
+    formats[0] = $urandom_range(0, 1);
+    formats[1] = $urandom_range(0, 1);
+    rand_source0_sof = 1;
+    rand_vblank_min[0] = 20000;
+    rand_vblank_max[0] = 24000;
+    rand_bring_up(formats, 0);
+    producer[0].stall_from = -1;
+    producer[0].stall_until = -1;
+    rand_start();
+    n = -1;
+    for (int m = 0; m < 4; m++) if (rand_source_of[m] == 0 && (n < 0 || $urandom_range(0, 1) == 1)) n = m;
+
+    // begin delay, twice
+    for (int k = 0; k < 2; k++) begin
+      while (sb.frames_begun[n] < 2 + k) @(posedge clk);
+      delay[k] = rand_begin_delay(n);
+    end
+    kv_report::note($sformatf("stream %0d begins %0d and %0d cycles after the SOF", n, delay[0], delay[1]));
+    kv_report::check(delay[0] == delay[1] && delay[0] > 3,
+                     $sformatf("stream %0d begin delay not repeatable: %0d and %0d cycles", n,
+                               delay[0], delay[1]));
+
+    offsets = '{1, 2, 3};
+    offsets.shuffle();
+    foreach (offsets[r]) begin
+      kv_stream_config checked, late;
+      int k;
+      k = offsets[r];
+      while (producer[0].writing) @(posedge clk);
+      rand_cfg[n] = rand_bank(n, src_cfg[0], int'(rand_cfg[n].preview), 0, -1);
+      checked = rand_cfg[n];
+      stream_cfg[n] = checked;
+      regs.program_stream(n, checked);
+      rand_commit(4'(1 << n));
+      rand_cfg[n] = rand_bank(n, src_cfg[0], int'(rand_cfg[n].preview), 0, -1);
+      late = rand_cfg[n];
+      stream_cfg[n] = late;
+      regs.program_stream(n, late);
+      kv_report::check(!producer[0].writing, "second bank programmed before the SOF");
+      sof = producer[0].next_event + 1;
+      at = sof + delay[1] - k;
+      begun = sb.frames_begun[n];
+      iso_commit_at(4'(1 << n), at);
+      rand_banks.commit(4'(1 << n), rand_cfg, src_cfg, rand_images, at);
+      while (sb.frames_begun[n] == begun) @(posedge clk);
+      kv_report::note($sformatf("stream %0d: SOF in cycle %0d, second commit in cycle %0d, frame start in cycle %0d (%0d cycles later)",
+                                n, sof, at, sb.current[n].start_cycle, sb.current[n].start_cycle - at));
+      if (k <= 2)
+        kv_report::check(sb.current[n].start_cycle == sof + delay[1],
+                         $sformatf("stream %0d began in cycle %0d after a commit %0d cycles before the expected start %0d",
+                                   n, sb.current[n].start_cycle, k, sof + delay[1]));
+      else
+        kv_report::check(sb.current[n].start_cycle > at + 3,
+                         $sformatf("stream %0d began in cycle %0d, not restarted by the commit of cycle %0d",
+                                   n, sb.current[n].start_cycle, at));
+      while (sb.frames_begun[n] == begun + 1) @(posedge clk);
+      kv_report::check(sb.current[n].cfg == late,
+                       $sformatf("stream %0d: the frame after the late commit does not run its bank", n));
+    end
+    kv_report::check(rand_banks.late_commit_frames >= 2,
+                     $sformatf("%0d begins with a commit two or fewer cycles before them",
+                               rand_banks.late_commit_frames));
+    rand_wind_down();
+    rand_check_status(3);
+  endtask
+
   task automatic random_tests(string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 4) == "rand_") rand_attach();
@@ -642,6 +730,7 @@
       "rand_switch_d": rand_switch("sof_plus_2", "middle");
       "rand_reset_traffic": rand_reset_in_traffic();
       "rand_init_four": rand_random_init();
+      "rand_commit_edge": rand_commit_edge();
       default: found = 1'b0;
     endcase
   endtask
