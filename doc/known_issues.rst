@@ -30,6 +30,19 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``lost_sof_random``
+     - Reads of the frame being written are sent after a lost SOF pulse has
+       dropped its released count. Case: round 3 of the list's seed, source 1
+       (line time 64) and the bulk stream reading it on its SOF, read data
+       held from row 356 of the stream's frame in buffer 0 and ``ARREADY``
+       high in 11% of cycles, the SOF pulse of source 1 lost in cycle 408,711,
+       and both let go 8 rows into the frame whose pulse was lost. Expected:
+       no read of buffer 0 above the 8 released rows. Seen: 25 such reads,
+       first presented from cycle 409,278 on (buffer 0, chroma row 100 among
+       them), while every frame was still written bit for bit and no frame
+       dropped. The three rounds without such reads had ``ARREADY`` at 70% or
+       at 5% with the data let go 4 rows in. This is the weakness listed
+       below, whose fix belongs in the planner and the read master.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
@@ -140,7 +153,7 @@ Weaknesses
 - After a lost SOF pulse, up to three lookups that had already left the
   planner's walk are still sent to the cache although their rows are above
   the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+  not see one. ``lost_sof_random`` fails on it (see above).
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.

@@ -146,6 +146,21 @@ off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
 (``make test``), where 12,833 to 19,509 samples of a random test lie near a
 boundary.
 
+Reads of the frame being written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On top of the producer's released-row rule, the scoreboard checks every read
+address against the frame records that the start-of-frame rules give the
+engine. The frame being written is the one of the newest SOF pulse that
+arrived, and its released count is the port's count until the next SOF, so
+after a lost pulse it is the count of the frame whose pulse was lost. A read of
+that frame's buffer first presented in cycle ``p`` must name a row below the
+count of cycle ``p - 1`` (for chroma row ``l``, luma row ``2l + 1``). The
+address is split by the layout of the interface specification: source base,
+buffer index times ``buf_stride``, the chroma offset and the pitch. Reads of
+any other buffer are left to the producer rule. The end of every test prints
+the number of reads that broke it.
+
 Running
 -------
 
@@ -624,6 +639,42 @@ preview as gainer, a reserve taken after an abort, a reserve sum that never
 fits, a frame longer than 16 source frames, a footprint drop, a legal and an
 illegal commit in the activation cycle, a producer gone in mid-frame and a query
 before the oldest entry. A bin is sampled only when its test reached the corner.
+
+Lost and back-to-back SOF pulses
+--------------------------------
+
+These tests live in ``dv/top/tests_closure.svh`` and use the sources of the
+isolation tests above (three buffers each) and their quota monitor. Their
+streams run without rolling-shutter correction, so the shared mesh engine keeps
+up with both sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``lost_sof_random``
+     - the preview reads source 0 (line time 128) and the bulk stream
+       source 1 (line time 64, vertical blank 16,000 cycles, as in
+       ``missing_sof``), both on the SOF and with no read or producer
+       timeout. Four rounds alternate between the sources, each with its own
+       random draw. A round waits for a frame that the stream begins within
+       100 rows of its SOF, holds back the stream's
+       read data from a random row (100 to 380) of that frame, loses the next
+       SOF pulse of the source and lets the data go 0 to 4 or 5 to 60 rows
+       (even odds) into the frame whose pulse was lost, so lookups and reads
+       are in flight while the row count falls to zero and climbs again. In
+       half the rounds ``ARREADY`` is high in only 3% to 15% of cycles over the
+       same span, so read addresses also wait in the read master. By the
+       specification the frame then waits for its rows once more and completes
+       from the buffer of its record. Every frame is checked bit for bit, no read may name a
+       row above the released count of the frame being written, and at the
+       end, with the producers stopped, each stream must have lost two pulses,
+       begun and completed exactly one frame per pulse that arrived, and have
+       no drop, no skipped event and no error code (about 530,000 cycles,
+       2.9 CPU-minutes in the simulator). It fails on the current RTL, see the
+       known-issues list
 
 Formal proofs
 -------------
@@ -1262,7 +1313,10 @@ build replaces them with a monitor of the engine's ports. A frame begins from
 the producer's SOF under the one-entry queue rule, its vertices come from the
 mesh model (exact with stabilization and rolling-shutter correction off), and
 the written frame is compared with the pixel model. ``kv_gate_xcheck`` checks
-that every control output is known on every edge after reset.
+that every control output is known on every edge after reset. The
+rounding-bias check and the read check of the frame being written belong to the
+scoreboard, so these tests carry them too, but ``make gate`` has not been run
+since they were added.
 
 .. list-table::
    :header-rows: 1

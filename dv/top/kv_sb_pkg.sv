@@ -122,6 +122,7 @@ package kv_sb_pkg;
     int            sample_mismatch_1lsb = 0;
     int            off_far_total = 0;
     int            near_total = 0;
+    int            record_row_faults = 0;  // reads above the released count of their record
     real           worst_mean_diff = 0.0;
     int            vertices = 0;
     int            answers = 0;
@@ -663,6 +664,41 @@ package kv_sb_pkg;
       kv_report::check(producer[cfg.source].released_at(buffer, chroma, int'(row), presented - 1),
                        $sformatf("stream %0d read buffer %0d %s row %0d (address presented in cycle %0d) before the producer released it",
                                  id, buffer, chroma ? "chroma" : "luma", row, presented));
+      begin
+        int count;
+        if (!record_released(cfg.source, buffer, chroma, int'(row), presented - 1, count)) begin
+          record_row_faults++;
+          kv_report::check(0, (record_row_faults > 5) ? "" :
+                           $sformatf("stream %0d read buffer %0d %s row %0d (address presented in cycle %0d), the frame being written of that buffer has %0d rows released",
+                                     id, buffer, chroma ? "chroma" : "luma", row, presented, count));
+        end
+      end
+    endfunction
+
+    // A read of the buffer of the frame being written must name a row below its released count.
+    // That frame is the one of the newest SOF pulse that arrived, and its count is the port's
+    // count until the next SOF, so after a lost pulse it is the count of the frame whose pulse
+    // was lost. Reads of any other buffer are left to the producer check above.
+    function bit record_released(int s, int buffer, bit chroma, int row, longint when,
+                                 output int count);
+      kv_producer prod;
+      int writing, latest, needed;
+      prod = producer[s];
+      count = 0;
+      writing = -1;
+      latest = -1;
+      foreach (prod.frames[k])
+        if (prod.frames[k].sof_cycle <= when) begin
+          latest = k;
+          if (!prod.frames[k].lost) writing = k;
+        end
+      if (writing < 0 || prod.frames[writing].buffer != buffer) return 1;
+      while (count < prod.frames[latest].release_cycle.size() &&
+             prod.frames[latest].release_cycle[count] != 0 &&
+             prod.frames[latest].release_cycle[count] <= when)
+        count++;
+      needed = chroma ? 2 * row + 1 : row;
+      return needed < count;
     endfunction
 
     // MESH VERTICES
@@ -1235,6 +1271,8 @@ package kv_sb_pkg;
       if (band_checks)
         kv_report::note($sformatf("bands checked %0d %0d %0d %0d", bands_verified[0], bands_verified[1],
                                   bands_verified[2], bands_verified[3]));
+      kv_report::note($sformatf("reads above the released count of the frame being written %0d",
+                                record_row_faults));
       kv_report::note($sformatf("o_irq compared in %0d cycles, %0d mismatches; %0d register reads predicted",
                                 irq_checks, irq_mismatches, register_reads));
     endfunction

@@ -996,6 +996,7 @@ module tb_eis;
   `include "tests_isolation.svh"
   `include "tests_release.svh"
   `include "tests_cover.svh"
+  `include "tests_closure.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1065,6 +1066,7 @@ module tb_eis;
         if (!found) isolation_tests(test_name, found);
         if (!found) release_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
+        if (!found) closure_tests(test_name, found);
 `ifdef KV_GATE
         if (!found) gate_tests(test_name, found);
 `endif
