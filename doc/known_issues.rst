@@ -43,6 +43,17 @@ Failing tests
        dropped. The three rounds without such reads had ``ARREADY`` at 70% or
        at 5% with the data let go 4 rows in. This is the weakness listed
        below, whose fix belongs in the planner and the read master.
+   * - ``sof_back_to_back``
+     - The first frame of two SOF pulses in consecutive cycles is not treated
+       as complete. Case: source 0 pulses in cycles 53,375 (buffer 2) and
+       53,376 (buffer 0) and then releases no row for 60,000 cycles. The
+       trigger of stream 0 (``trig_rows`` 32, ``prod_timeout`` 8,000) takes
+       the first frame of the pair, as the specification requires, and the
+       frame begins in cycle 53,392. Expected: the frame is written in full
+       with no drop, because its rows count as released from the second
+       pulse. Seen: the stream waits on the second frame's row count and drops
+       the frame with ``ERR_PROD_TIMEOUT`` in cycle 63,309. This is the case
+       of the weakness listed below, whose fix belongs in the frames unit.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
@@ -166,7 +177,9 @@ Weaknesses
 - When two SOFs of one source arrive in consecutive cycles, the record of the
   first frame is taken as live, so a stream that takes it reads with the next
   frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
+  before its release, but the rows are waited for needlessly, and a producer
+  that pauses after the pair for longer than ``prod_timeout`` makes the stream
+  drop the frame (``sof_back_to_back`` above).
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.

@@ -675,6 +675,25 @@ up with both sources.
        no drop, no skipped event and no error code (about 530,000 cycles,
        2.9 CPU-minutes in the simulator). It fails on the current RTL, see the
        known-issues list
+   * - ``sof_back_to_back``
+     - source 0 has a line time of 64 cycles, and stream 0 takes its frames
+       by external trigger with a ``trig_rows`` of 32 and a ``prod_timeout``
+       of 8,000 cycles. After one frame taken while it
+       is written, source 0 sends the SOF pulses of two frames in consecutive
+       cycles in its vertical blank, and then releases no row of the second
+       for 60,000 cycles. A trigger five cycles after the pair finds the frame
+       being written with no rows, so it must take the first frame of the
+       pair, which is complete once the second pulse has arrived. That frame
+       must be written in full, bit for bit, before the producer resumes, with
+       no drop. Its rows count as released from the cycle of the second pulse.
+       A last trigger takes the second frame of the pair once 64 of its rows
+       are out, and the status must show every frame done and none dropped
+       (about 200,000 cycles, 1.2 CPU-minutes in the simulator). It fails on
+       the current RTL, see the known-issues list
+
+The producer model cannot send two pulses in consecutive cycles, so
+``sof_back_to_back`` drives them itself from falling edges, records both
+frames in the producer model, and hands the producer back the second frame.
 
 Formal proofs
 -------------
