@@ -100,6 +100,67 @@ The pixel model is checked on its own by the ``model_pixel`` test of
 positions, and bicubic samples with a Catmull-Rom filter written in Python from
 the specification, and exits non-zero beyond 1 LSB.
 
+Rounding bias check
+~~~~~~~~~~~~~~~~~~~
+
+The 1 LSB tolerance alone lets a filter with a rounding bias pass: a copy of
+the RTL with a quarter-LSB bias passed the gate-level ``one_frame`` with 24,254
+samples off by one. The scoreboard therefore also checks every output frame
+plane by plane (luma, Cb and Cr) against the exact filter sum ``s`` of the
+pixel model. The model evaluates the specification's integer filter, so ``s``
+is exact to its 16 fraction bits (2^-16 LSB), and the model knows how far each
+sample lies from a rounding boundary. The specification rounds to nearest with
+``(s + 2^15) >>> 16``, so a design that follows it matches the model in every
+sample. Any other round-to-nearest rule can differ from it only at an exact
+tie, where the fraction of ``s`` is one half.
+
+We call a sample near a boundary when the fraction of ``s`` lies within 2^-8
+LSB (256 units of ``s``) of one half. The margin holds every tie, and also a
+design that drops up to eight of the sixteen fraction bits before rounding. The
+limits per frame and plane are:
+
+* no sample off by one whose sum is not near a boundary;
+* the magnitude of the signed sum of (design - model) over the plane no larger
+  than the count of samples near a boundary, since only those may differ, and
+  each by one.
+
+With every sample within 1 LSB the second limit can only fail where the first
+does. It is kept because the worst plane mean, printed at the end of every
+test, gives the size and sign of a bias. A bias of ``b`` LSB rounds the wrong
+way every sample whose fraction lies in ``[0.5 - b, 0.5)``, about a fraction
+``b`` of all samples, and all but those within 2^-8 LSB of one half break the
+first limit. The gate-level tests use the same scoreboard, so both limits apply
+there too.
+
+Row M33 of ``dv/mutants.tsv`` is a deliberate test bug for this check: it adds
+a quarter LSB to the rounding of ``kv_rs_filter``. Its test column names the
+top-level test ``one_nv12_bilinear`` (``top:one_nv12_bilinear``), and its unit
+column is ``top``, which ``dv/mutants_ci.list`` does not list, so ``make
+mutants`` skips the row until the mutant runner takes top-level tests. Applied
+by hand to a copy of the RTL and run in the simulator, it failed
+``one_nv12_bilinear``: 73,463 samples off by one in three frames, 72,441 of
+them away from a rounding boundary, and plane means of 0.242 to 0.256 LSB,
+while the 1 LSB check passed every sample. The design itself gave no sample
+off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
+``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
+(``make test``), where 12,833 to 19,509 samples of a random test lie near a
+boundary.
+
+Reads of the frame being written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On top of the producer's released-row rule, the scoreboard checks every read
+address against the frame records that the start-of-frame rules give the
+engine. The frame being written is the one of the newest SOF pulse that
+arrived, and its released count is the port's count until the next SOF, so
+after a lost pulse it is the count of the frame whose pulse was lost. A read of
+that frame's buffer first presented in cycle ``p`` must name a row below the
+count of cycle ``p - 1`` (for chroma row ``l``, luma row ``2l + 1``). The
+address is split by the layout of the interface specification: source base,
+buffer index times ``buf_stride``, the chroma offset and the pitch. Reads of
+any other buffer are left to the producer rule. The end of every test prints
+the number of reads that broke it.
+
 Running
 -------
 
@@ -243,11 +304,20 @@ otherwise favour them.
 
 The scoreboard takes the bank and the source settings of every frame from a
 bank model (``kv_bank_model``), which applies the frame begin rules of the
-specification to the commits the test made: a source bank reaches a frame whose
-SOF is no earlier than the cycle before the commit, a stream bank is used if it
-was committed three or more cycles before ``o_frame_start`` and the frame's
-record is not older than it, and otherwise the active bank runs on. The model
-checks every bank it applies against the configuration check.
+specification to the commits the test made. A source bank reaches a frame
+whose SOF is no earlier than the cycle before the commit. Each stream keeps its
+commits in order, each with its cycle and source generation, as the shadow,
+pending and active banks of the register block would hold them. At a frame
+begin the model takes as the checked bank the newest commit made three or more
+cycles before ``o_frame_start``, because a commit in that window restarts the
+begin, and drops the older ones, which it replaced. The checked bank runs if
+the frame's record is not older than its generation, and it then becomes the
+active bank. Otherwise the active bank runs on and the checked bank stays
+pending. A commit two or fewer cycles before ``o_frame_start`` stays pending
+for the next frame, while the checked bank still runs. The model checks every
+bank it applies against the configuration check. Banks with ``enable`` clear
+are not committed by the random tests, so the model does not cover their early
+apply.
 
 On top of the observation points above, the random tests check:
 
@@ -313,6 +383,20 @@ On top of the observation points above, the random tests check:
    * - ``rand_init_four``
      - four random streams, one frame each, from a random two-state start of
        ``kv_eis`` (``@random_init=kv_eis``)
+   * - ``rand_commit_edge``
+     - four random streams, the two on source 0 on its SOF, with a vertical
+       blank of 20,000 to 24,000 cycles on source 0, so that its streams are
+       idle at every SOF and a begin there takes a fixed delay ``D``, which
+       the test measures twice and requires to repeat. Three rounds on one
+       source 0 stream, with ``k`` of 1, 2 and 3 in random order: a random
+       bank X committed in the blank, then a random bank Y whose access phase
+       is ``SOF + D - k``. With ``k`` of 1 or 2 the frame must start at
+       ``SOF + D`` and runs with X while Y waits. With ``k`` of 3 the begin
+       must restart (start after ``SOF + D``), and the frame runs with the
+       bank before X. The frame after runs with Y in every round. The banks
+       keep the stream's ways and class and are otherwise random, and every
+       frame is checked bit for bit against the bank model's choice (about
+       1.1 million cycles, 4.2 CPU-minutes in the simulator)
 
 The random tests do not reach these cases:
 
@@ -699,6 +783,61 @@ banks and masks.
 A set-up can be tried on a design without the lens registers with the plusarg
 ``+lens_dry``, which writes no lens register and runs every bank with its table
 off. A dry run checks the test's traffic and the testbench, not the feature.
+
+Lost and back-to-back SOF pulses
+--------------------------------
+
+These tests live in ``dv/top/tests_closure.svh`` and use the sources of the
+isolation tests above (three buffers each) and their quota monitor. Their
+streams run without rolling-shutter correction, so the shared mesh engine keeps
+up with both sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``lost_sof_random``
+     - the preview reads source 0 (line time 128) and the bulk stream
+       source 1 (line time 64, vertical blank 16,000 cycles, as in
+       ``missing_sof``), both on the SOF and with no read or producer
+       timeout. Four rounds alternate between the sources, each with its own
+       random draw. A round waits for a frame that the stream begins within
+       100 rows of its SOF, holds back the stream's
+       read data from a random row (100 to 380) of that frame, loses the next
+       SOF pulse of the source and lets the data go 0 to 4 or 5 to 60 rows
+       (even odds) into the frame whose pulse was lost, so lookups and reads
+       are in flight while the row count falls to zero and climbs again. In
+       half the rounds ``ARREADY`` is high in only 3% to 15% of cycles over the
+       same span, so read addresses also wait in the read master. By the
+       specification the frame then waits for its rows once more and completes
+       from the buffer of its record. Every frame is checked bit for bit, no read may name a
+       row above the released count of the frame being written, and at the
+       end, with the producers stopped, each stream must have lost two pulses,
+       begun and completed exactly one frame per pulse that arrived, and have
+       no drop, no skipped event and no error code (about 530,000 cycles,
+       2.9 CPU-minutes in the simulator). It fails on the current RTL, see the
+       known-issues list
+   * - ``sof_back_to_back``
+     - source 0 has a line time of 64 cycles, and stream 0 takes its frames
+       by external trigger with a ``trig_rows`` of 32 and a ``prod_timeout``
+       of 8,000 cycles. After one frame taken while it
+       is written, source 0 sends the SOF pulses of two frames in consecutive
+       cycles in its vertical blank, and then releases no row of the second
+       for 60,000 cycles. A trigger five cycles after the pair finds the frame
+       being written with no rows, so it must take the first frame of the
+       pair, which is complete once the second pulse has arrived. That frame
+       must be written in full, bit for bit, before the producer resumes, with
+       no drop. Its rows count as released from the cycle of the second pulse.
+       A last trigger takes the second frame of the pair once 64 of its rows
+       are out, and the status must show every frame done and none dropped
+       (about 200,000 cycles, 1.2 CPU-minutes in the simulator). It fails on
+       the current RTL, see the known-issues list
+
+The producer model cannot send two pulses in consecutive cycles, so
+``sof_back_to_back`` drives them itself from falling edges, records both
+frames in the producer model, and hands the producer back the second frame.
 
 Formal proofs
 -------------
@@ -1357,7 +1496,10 @@ build replaces them with a monitor of the engine's ports. A frame begins from
 the producer's SOF under the one-entry queue rule, its vertices come from the
 mesh model (exact with stabilization and rolling-shutter correction off), and
 the written frame is compared with the pixel model. ``kv_gate_xcheck`` checks
-that every control output is known on every edge after reset.
+that every control output is known on every edge after reset. The
+rounding-bias check and the read check of the frame being written belong to the
+scoreboard, so these tests carry them too, but ``make gate`` has not been run
+since they were added.
 
 .. list-table::
    :header-rows: 1

@@ -997,6 +997,7 @@ module tb_eis;
   `include "tests_release.svh"
   `include "tests_cover.svh"
   `include "tests_lens.svh"
+  `include "tests_closure.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1067,6 +1068,7 @@ module tb_eis;
         if (!found) release_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
         if (!found) lens_tests(test_name, found);
+        if (!found) closure_tests(test_name, found);
 `ifdef KV_GATE
         if (!found) gate_tests(test_name, found);
 `endif
