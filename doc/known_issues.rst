@@ -30,6 +30,30 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``lost_sof_random``
+     - Reads of the frame being written are sent after a lost SOF pulse has
+       dropped its released count. Case: round 3 of the list's seed, source 1
+       (line time 64) and the bulk stream reading it on its SOF, read data
+       held from row 356 of the stream's frame in buffer 0 and ``ARREADY``
+       high in 11% of cycles, the SOF pulse of source 1 lost in cycle 408,711,
+       and both let go 8 rows into the frame whose pulse was lost. Expected:
+       no read of buffer 0 above the 8 released rows. Seen: 25 such reads,
+       first presented from cycle 409,278 on (buffer 0, chroma row 100 among
+       them), while every frame was still written bit for bit and no frame
+       dropped. The three rounds without such reads had ``ARREADY`` at 70% or
+       at 5% with the data let go 4 rows in. This is the weakness listed
+       below, whose fix belongs in the planner and the read master.
+   * - ``sof_back_to_back``
+     - The first frame of two SOF pulses in consecutive cycles is not treated
+       as complete. Case: source 0 pulses in cycles 53,375 (buffer 2) and
+       53,376 (buffer 0) and then releases no row for 60,000 cycles. The
+       trigger of stream 0 (``trig_rows`` 32, ``prod_timeout`` 8,000) takes
+       the first frame of the pair, as the specification requires, and the
+       frame begins in cycle 53,392. Expected: the frame is written in full
+       with no drop, because its rows count as released from the second
+       pulse. Seen: the stream waits on the second frame's row count and drops
+       the frame with ``ERR_PROD_TIMEOUT`` in cycle 63,309. This is the case
+       of the weakness listed below, whose fix belongs in the frames unit.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
@@ -100,8 +124,10 @@ Missed or unmeasured targets
   the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
   +10.6 ps). This was the second attempt at this layout: the first ended with
   about 1,500 DRC violations at the register-file macros, which pin placement
-  and a full 10 um halo removed. The fix left is in the RTL, a frame-start
-  withdraw taken from a register. ``kv_resampler`` was laid out whole before
+  and a full 10 um halo removed. The RTL now takes the frame-start and drop
+  withdraw from a register (Mesh, Write interface and ring), so that path no
+  longer exists, and the figures above are those of the layout before that
+  change. ``kv_resampler`` was laid out whole before
   the macro halo and pin placement changed. Paths between units are timed
   only by whole-engine synthesis, against port budgets of 40% of the period
   on each side.
@@ -135,6 +161,9 @@ Missed or unmeasured targets
 - CI takes about 42 minutes with ``make coverage`` in it, above the half hour
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
+  ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+  for one test, because each of its three rounds needs two source frames at
+  the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue pointer is never proved to
   step along a list and that step is checked in simulation only. The
@@ -194,14 +223,19 @@ Weaknesses
 - Port paths are laid out against a virtual clock with one latency for both
   corners, which adds about 130 ps of hold pessimism at the fast corner and
   costs hold buffers on port paths.
-- The 1 LSB sample tolerance lets a rounding bias of a quarter LSB in the
-  filter pass: a copy of the RTL with it passed ``one_frame`` with 24,254
-  samples off by one, against none for the design.
-- The random regression's bank model keeps one pending bank per stream, so
-  for a commit in the last two cycles before a frame begin it would predict
-  the old active bank, where the design runs the checked bank. The random
-  tests pass on their seeds, so none met the case; ``commit_on_activate`` and
-  ``commit_on_apply`` check those cycles.
+- The 1 LSB sample tolerance alone let a rounding bias of a quarter LSB in
+  the filter pass ``one_frame`` at gate level with 24,254 samples off by one.
+  The scoreboard's rounding-bias check now fails such a bias at top level
+  (deliberate test bug M33 failed ``one_nv12_bilinear``, see the test plan),
+  but the gate-level run with the bias has not been repeated with the check
+  in place. ``make mutants`` skips M33 until the mutant runner takes
+  top-level tests.
+- The random regression's bank model follows the commits of each stream in
+  order and takes the checked bank as the specification gives it, and
+  ``rand_commit_edge`` places commits one, two and three cycles before a frame
+  begin. The model does not cover banks with ``enable`` clear, which the
+  random tests never commit, and the directed tests other than the random
+  ones still set the scoreboard's expected bank by hand.
 
 Later work
 ----------
