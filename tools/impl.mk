@@ -95,26 +95,19 @@ pnr: $(NETLIST)
 # are matched freely under mode replace by default. EQ_REGISTERS=paired asks for one-to-one
 # pairs, which did not finish in ten minutes on the synthesized kv_imu_ingress, where the free
 # match took under two.
-# The first run takes every x of the reference as a free value that the netlist must match.
-# Only where that fails and the reference has an x (in/findings.txt) does a second run let such
-# an x take any value. The first run has EQ_FREE_WALL_S, because it can take far longer than
-# the second (kv_orient had no answer after 17 minutes on one thread), and EQ_X=dont_care skips
-# it (kv_mesh had no answer after 12 minutes on three threads). assumptions.txt records which
-# run gave the result.
+# Every x of the reference is a free value that the netlist must match, whatever it holds.
+# The budget is wall time, which grows with the load of the machine (kv_smoother took 446 s of
+# wall time for 119 s of CPU time beside other jobs), so EQ_WALL_S allows an hour.
+# assumptions.txt records how registers and the x of the reference were treated.
 EQ_DIR       = $(BUILD)/eq/$(DESIGN)
 EQ_THREADS  ?= 3
 EQ_WALL_S   ?= 3600
-EQ_FREE_WALL_S ?= 300
 EQ_REGISTERS ?= free
-EQ_DONT_CARE_UNITS = kv_mesh
-EQ_X        ?= $(if $(filter $(DESIGN),$(EQ_DONT_CARE_UNITS)),dont_care,free)
 EQ_CLAIM     = $(if $(filter paired,$(EQ_REGISTERS)),registers: paired,mode: replace)
-EQ_X_FOUND   = ^(x|undriven|full_case|parallel_case) 
 comma       := ,
 space       := $(subst x,,x x)
 EQ_LIBS      = $(subst $(space),$(comma)$(space),$(foreach l,$(CELL_LIBS) $(MACRO_LIBS),'$(l)'))
 
-# Job file for one treatment of the reference's x: free or dont_care.
 define EQ_JOB
 { echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -123,14 +116,14 @@ define EQ_JOB
   echo "verilog_design2_top: '$(DESIGN)'"; \
   echo "liberty_files: [$(EQ_LIBS)]"; \
   echo "$(EQ_CLAIM)"; \
-  echo "golden_x: $(1)"; \
+  echo "golden_x: free"; \
   echo "coarse_cells: true"; \
   echo "clock: ['i_clk']"; \
   echo "hints: ['in/stages']"; \
   echo "threads: $(EQ_THREADS)"; \
-  echo "budget_wall_s: $(if $(filter free,$(1)),$(EQ_FREE_WALL_S),$(EQ_WALL_S))"; \
-  echo "report_json: 'report_$(1).json'"; \
-  echo "log_file: 'eqcheck_$(1).log'"; } > $(EQ_DIR)/job_$(1).yaml
+  echo "budget_wall_s: $(EQ_WALL_S)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'eqcheck.log'"; } > $(EQ_DIR)/job.yaml
 endef
 
 .PHONY: equiv
@@ -142,18 +135,11 @@ equiv:
 	cp $(SYN_DIR)/ref/ref.v $(SYN_DIR)/ref/ref.v.boxes $(SYN_DIR)/ref/findings.txt $(EQ_DIR)/in/
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(SYN_DIR)/stages $(EQ_DIR)/in/stages
-	$(call EQ_JOB,free)
-	$(call EQ_JOB,dont_care)
-	cd $(EQ_DIR) && { if [ "$(EQ_X)" = dont_care ] && grep -qE "$(EQ_X_FOUND)" in/findings.txt; then status=1; else \
-	  eqcheck --config job_free.yaml > run_free.log 2>&1 || status=$$?; fi; \
-	  assumed="registers $(EQ_REGISTERS) golden_x free"; \
-	  if [ "$${status:-0}" != 0 ] && [ "$(EQ_REGISTERS)" = free ] && grep -qE "$(EQ_X_FOUND)" in/findings.txt; then \
-	    assumed="registers free golden_x dont_care after free gave exit $$status"; \
-	    [ "$(EQ_X)" = dont_care ] && assumed="registers free golden_x dont_care, free not run"; status=0; \
-	    eqcheck --config job_dont_care.yaml > run_dont_care.log 2>&1 || status=$$?; \
-	  fi; \
-	  echo "exit $${status:-0}" > result.txt; echo "$$assumed" > assumptions.txt; \
-	  grep -h "Verdict" run_*.log || tail -5 run_*.log; cat assumptions.txt; \
+	$(call EQ_JOB)
+	cd $(EQ_DIR) && { eqcheck --config job.yaml > run.log 2>&1 || status=$$?; \
+	  echo "exit $${status:-0}" > result.txt; \
+	  echo "registers $(EQ_REGISTERS) golden_x free" > assumptions.txt; \
+	  grep -h "Verdict" run.log || tail -5 run.log; cat assumptions.txt; \
 	  exit $${status:-0}; }
 
 # GATE-LEVEL TEST
