@@ -115,32 +115,26 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
   stream owns two ways, so its blocks are walked little ahead of execution.
-- Layout runs unit by unit (``make pnr``). Every unit routes with no router
-  DRC violation and every net routed. Twelve of the 13 meet setup and hold at
-  the slow and fast corners on the current RTL. ``kv_mesh`` misses hold at the
-  fast corner by 27.2 ps on ``i_frame_start[0]`` to ``o_mesh_wr_valid``, a path
-  through the unit that has only 10 ps of setup slack at the slow corner, so
-  the router's hold repair cannot pad it. Its best figure, on the RTL before
-  the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
-  +10.6 ps). This was the second attempt at this layout: the first ended with
-  about 1,500 DRC violations at the register-file macros, which pin placement
-  and a full 10 um halo removed. The RTL now takes the frame-start and drop
-  withdraw from a register (Mesh, Write interface and ring), so that path no
-  longer exists, and the figures above are those of the layout before that
-  change. ``kv_resampler`` was laid out whole before
-  the macro halo and pin placement changed. Paths between units are timed
-  only by whole-engine synthesis, against port budgets of 40% of the period
-  on each side.
-- The equivalence checks of the routed units (``make equiv``) match registers
-  freely, because pairing them one to one did not finish. Six units
-  (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
-  and ``kv_resampler``) pass only with unknown values of the RTL taken as
-  don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
-  twelve reads that could pass the end of an array, which give unknowns. The
-  RTL no longer has such reads (review table R48), but neither the layouts nor
-  ``make equiv`` have been run on it since, so whether the free run now
-  finishes is not known.
+- Layout runs unit by unit (``make pnr``), and every unit was laid out on the
+  RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
+  unit routes with every net and no router DRC violation, meets setup and
+  hold at the slow and fast corners, and is proved equal to its RTL with
+  unknown values of the RTL free (``make equiv``). ``kv_mesh``, which missed
+  fast-corner hold by 27.2 ps on ``i_frame_start[0]`` to
+  ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
+  keeps +13.8 ps. Paths between units are timed only by whole-engine
+  synthesis, against port budgets of 40% of the period on each side.
+- Main has since taken the lens offset table (``1295662``). At that commit
+  synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
+  ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
+  ``kv_cache`` and ``kv_resampler``, so the layout results above do not hold
+  for it. Two of those units were laid out there, and neither finished.
+  ``kv_regs`` stopped in the hold repair after the clock tree when it reached
+  its buffer limit, with 7,803 endpoints short of hold before the repair
+  (worst -86.5 ps, on ``o_stream_pend_src``) and -80.9 ps left after 57,272
+  buffers. ``kv_mesh`` ended detailed routing with 9 DRC violations, and a
+  short between two nets stopped the extraction of the final report. The
+  other units were not laid out at that commit.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -156,8 +150,12 @@ Missed or unmeasured targets
   +137 ps, its walk-done search) and ``kv_sched`` with 59 (worst +160 ps; the
   pending generation still reaches ``held_ways_r`` through the handover
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
-  rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
-  keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
+  rounds of RTL changes were made for this margin. In the layouts of
+  ``87125c4`` nine of the 13 units keep less than 278 ps of setup slack at
+  the slow corner: ``kv_coord`` +7.2 ps, ``kv_resampler`` +15.9 ps,
+  ``kv_smoother`` +44.0 ps, ``kv_cache`` +71.7 ps, ``kv_mesh`` +111.1 ps,
+  ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
+  and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
 - CI takes about 42 minutes with ``make coverage`` in it, above the half hour
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
