@@ -41,15 +41,26 @@ def read_lists(paths):
     return tests
 
 
-def command(test, build):
-    cmd = ["poppy", "sim", "-f", test["filelist"], "--top", test["top"], "--seed", test["seed"],
-           "--cache", os.path.join(build, "cache", test["unit"]), "--threads", "1", "--build-threads", "1"]
+def command(test, build, filelist=None):
+    # Poppy keeps nothing, and says nothing, when the parent of its cache folder is missing.
+    cache = os.path.join(build, "cache", test["unit"])
+    os.makedirs(cache, exist_ok=True)
+    cmd = ["poppy", "sim", "-f", filelist or test["filelist"], "--top", test["top"], "--seed", test["seed"],
+           "--cache", cache, "--threads", "1", "--build-threads", "1"]
     for arg in test["args"]:
         if arg.startswith("@random_init="):
             cmd += ["--two-state=random:" + test["seed"], "--two-state-module", arg.split("=", 1)[1]]
         else:
             cmd.append(arg)
     return cmd
+
+
+def watchdog(test):
+    for arg in test["args"]:
+        found = re.match(r"\+watchdog=(\d+)$", arg)
+        if found:
+            return int(found.group(1))
+    return 0
 
 
 def run(test, build, timeout):
@@ -87,7 +98,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--build", default="build/test")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--select", default=None, help="regular expression; run only the tests whose name matches")
@@ -104,10 +115,14 @@ def main():
     if not tests:
         sys.exit("no tests found")
 
-    # Tests of one file list share a compile cache, so the first of each runs alone.
+    # Tests of one file list share a compile cache, so the shortest of each runs alone and
+    # fills it. The rest start longest first, by their watchdogs, so that none starts last.
+    tests.sort(key=lambda test: -watchdog(test))
     by_unit = {}
     for test in tests:
         by_unit.setdefault(test["unit"], []).append(test)
+    for group in by_unit.values():
+        group.insert(0, group.pop())
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         firsts = [pool.submit(run, group[0], args.build, args.timeout) for group in by_unit.values()]
