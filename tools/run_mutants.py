@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
-"""Applies each row of the mutant table to a copy of the RTL and runs its unit's tests in the simulator (Poppy).
+"""Applies each row of the mutant table to a copy of the RTL and runs its tests in the simulator (Poppy).
 
-A mutant is killed when a test of its unit reports a failure at run time: a failed check, an
-assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. Rows whose
-unit is not listed in the CI list are skipped unless --all is given, and the report says so.
+The test column lists, comma-separated, unit test lists (a folder of dv/unit, every test of its
+tests.list) and top-level tests (top:NAME, the test NAME of dv/top/tests.list with its seed and
+arguments). They run in that order, and the row stops at its first kill.
+A mutant is killed when a test reports a failure at run time: a failed check, an assertion or the
+cycle watchdog. A build error or a wall-clock time-out is not a kill. Rows whose unit is not
+listed in the CI list are skipped unless --all is given, and the report says so.
+Each testbench of a mutant is compiled once, into a cache in the mutant's own folder.
 """
 
 import argparse
@@ -14,7 +18,9 @@ import shutil
 import subprocess
 import sys
 
-from run_tests import read_lists
+from run_tests import command, read_lists
+
+TOP_LIST = os.path.join("dv", "top", "tests.list")
 
 
 def read_table(path):
@@ -43,22 +49,29 @@ def run_row(row, build, timeout):
         handle.writelines(lines)
 
     built = False
-    for unit in row["test"].split(","):
-        folder = os.path.join("dv", "unit", unit)
-        with open(os.path.join(folder, "tb.f")) as handle:
-            filelist = [re.sub(r"^rtl/", os.path.join(work, "rtl") + "/", l) for l in handle]
-        mutant_list = os.path.join(work, unit + ".f")
-        with open(mutant_list, "w") as handle:
-            handle.writelines(filelist)
-        for test in read_lists([os.path.join(folder, "tests.list")]):
+    for entry in row["test"].split(","):
+        if entry.startswith("top:"):
+            tests = [t for t in read_lists([TOP_LIST]) if t["name"] == entry[4:]]
+            if not tests:
+                return row, "no such test", entry
+            # Top-level tests run exactly as in the test target, their start state included.
+            filelist = mutant_filelist(tests[0]["filelist"], work)
+            runs = [(tests[0], command(tests[0], work, filelist))]
+        else:
+            tests = read_lists([os.path.join("dv", "unit", entry, "tests.list")])
+            filelist = mutant_filelist(tests[0]["filelist"], work)
+            # Unit rows have always run without their random start state; they keep that.
+            runs = [(t, command(dict(t, args=[a for a in t["args"] if not a.startswith("@")]), work, filelist))
+                    for t in tests]
+        for test, cmd in runs:
             name = test["name"]
-            cmd = ["poppy", "sim", "-f", mutant_list, "--top", test["top"], "--seed", test["seed"]] + \
-                  [a for a in test["args"] if not a.startswith("@")]
             try:
                 out = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                      timeout=timeout).stdout
             except subprocess.TimeoutExpired:
                 continue
+            with open(os.path.join(work, name + ".log"), "w") as handle:
+                handle.write(out)
             if re.search(r"^\S+:\d+: error:", out, re.M):
                 continue
             built = True
@@ -66,6 +79,23 @@ def run_row(row, build, timeout):
             if re.search(r"^(ERROR|FATAL):", out, re.M) or (closing and int(closing[-1][1]) > 0):
                 return row, "killed", name
     return row, ("survived" if built else "build error"), ""
+
+
+def mutant_filelist(path, work):
+    """A copy of a file list, and of the RTL lists it includes, that names the mutant's RTL."""
+    mutant_rtl = os.path.join(work, "rtl") + "/"
+    lines = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2 and words[0] == "-f" and words[1].startswith("rtl/"):
+                lines.append(f"-f {mutant_filelist(words[1], work)}\n")
+            else:
+                lines.append(re.sub(r"^rtl/", mutant_rtl, line))
+    name = os.path.join(work, path.replace("/", "_"))
+    with open(name, "w") as handle:
+        handle.writelines(lines)
+    return name
 
 
 def main():
@@ -95,13 +125,14 @@ def main():
     skipped = len(rows) - len(chosen)
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
           f"{counts.get('build error', 0)} build errors, {counts.get('line gone', 0)} lines gone, "
+          f"{counts.get('no such test', 0)} naming no test, "
           f"{skipped} not in this run (unit not yet in CI)")
     waived = set()
     if os.path.exists("dv/mutants_waived.list"):
         with open("dv/mutants_waived.list") as handle:
             waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
     # A row that does not build or whose line is gone leaves the table; it is no failure here.
-    bad = [r["id"] for r, v, _ in results if v == "survived" and r["id"] not in waived]
+    bad = [r["id"] for r, v, _ in results if v in ("survived", "no such test") and r["id"] not in waived]
     print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
     sys.exit(1 if bad else 0)
 
