@@ -2,7 +2,8 @@
 
 SHELL    := /bin/bash
 BUILD    ?= build
-JOBS     ?= $(shell nproc)
+# One job per core this process may run on, fewer where a cgroup quota allows less.
+JOBS     ?= $(shell $(PYTHON) scripts/cores.py)
 TOP      := kv_eis
 RTL_F    := rtl/kv_eis.f
 PYTHON   ?= python3
@@ -80,7 +81,8 @@ coverage: frames
 formal:
 	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --timeout 360 formal/*/*.sby
 
-mutants:
+# A row may name a top-level test, which reads the generated frames.
+mutants: frames
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
 
 # IMPLEMENTATION
