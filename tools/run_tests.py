@@ -94,6 +94,12 @@ def run(test, build, timeout):
     return test, verdict, reason, time.time() - start, cpu, log_path
 
 
+def progress(result, done, total):
+    """One line on stderr as each test ends, so that a long run shows how far it is."""
+    test, verdict, _, seconds, cpu, _ = result
+    print(f"[{done}/{total}] {verdict} {test['name']} {seconds:.1f} s {cpu:.1f} cpu", file=sys.stderr, flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
@@ -129,10 +135,12 @@ def main():
         rest = []
         for future in concurrent.futures.as_completed(firsts):
             results.append(future.result())
+            progress(results[-1], len(results), len(tests))
             unit = results[-1][0]["unit"]
             rest += [pool.submit(run, test, args.build, args.timeout) for test in by_unit[unit][1:]]
         for future in concurrent.futures.as_completed(rest):
             results.append(future.result())
+            progress(results[-1], len(results), len(tests))
 
     passed = failed = known_failed = 0
     for test, verdict, reason, seconds, cpu, log in sorted(results, key=lambda r: r[0]["name"]):
