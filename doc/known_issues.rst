@@ -113,9 +113,18 @@ Missed or unmeasured targets
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
   keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
-- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
-  it aims at. The top-level tests run once in the simulator and once under
-  Verilator for coverage, and no cut was found that keeps both.
+- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
+  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
+  cores. ``make coverage`` left CI for the release checklist, because it runs
+  every test again under Verilator: its top-level build alone took 12.3
+  CPU-minutes at two jobs, and a top-level test under it took 0.6 to 0.8 of
+  the simulator's CPU time in the two tests compared. Of the targets that stay, at two jobs on a shared machine,
+  ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make mutants``
+  2.4 (88 s), ``make lint`` 0.4 and ``make elab`` under 0.1. ``make test`` was
+  not run whole at two jobs. From its simulated cycles and the CPU time of
+  four top-level tests it needs 140 to 170 CPU-minutes, so ``.ci/run`` would
+  take about 75 to 90 minutes on two cores. That estimate is not a
+  measurement, and it leaves no headroom at its upper end.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas

@@ -792,7 +792,7 @@ Coverage
 ``make coverage`` builds every test list in Verilator with line and user
 coverage and runs each test on its seed, so the unit lists, the model list and
 the top-level list are measured with the same tests and seeds as ``make
-test``. It passes when:
+test``. It runs outside CI, in the release checklist. It passes when:
 
 * every testbench builds and every test passes, except those named in
   ``dv/known_failures.list``, which give no coverage;
@@ -862,7 +862,11 @@ Release checklist
 -----------------
 
 A release needs every feature of the requirements built and exercised at the
-top level, and every target measured by a make target. The table maps each
+top level, and every target measured by a make target. CI runs ``make lint
+elab test mutants formal`` through ``.ci/run``. A release also runs ``make
+coverage``, which left CI because it repeats every test under Verilator and
+does not fit the CI time on two cores, and ``make product``, ``make synth``,
+``make pnr``, ``make equiv`` and ``make gate``, each of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
 and the make target that measures it. A figure without a mark was measured by
 the named test when the table was written. A figure marked "README" was not

@@ -53,11 +53,16 @@ sees the block through `sw/kv_eis_regs.h`. The specification is
 `doc/interface.rst`; the test plan is `doc/testplan.rst` and the design review
 table `doc/design_review.rst`.
 
-The test command, which CI runs through `.ci/run`, is:
+CI runs `.ci/run`, which installs what the checks need and runs:
 
 ```
-make lint test elab mutants formal coverage
+make lint elab test mutants formal
 ```
+
+`JOBS` defaults to the number of cores the run may use, so a two-core machine
+runs two jobs. `make coverage` repeats every test under Verilator and does not
+fit the CI time on two cores, so it runs outside CI, as a step of the release
+checklist in `doc/testplan.rst`.
 
 | target | what it does |
 |---|---|
@@ -122,9 +127,11 @@ sizes run only in `make product`.
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 12 of 12 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs); about 5 minutes | `make formal` |
 
-`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make
-coverage` run in CI. `make product`, `make synth`, `make pnr`, `make equiv` and
-`make gate` run outside it. Layout runs
+`make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
+CI. `make coverage`, `make product`, `make synth`, `make pnr`, `make equiv` and
+`make gate` run outside it, in the release checklist. `.ci/run` on two cores
+has not been timed end to end on this tree; `doc/known_issues.rst` gives the
+CPU time of each of its targets. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
