@@ -192,7 +192,8 @@ fails when ``M > 0`` or ``N == 0``.
        each other, overwritten buffers are never read, preview frames exact
    * - ``bulk_two_ways``
      - the same with the smallest legal way mask for the bulk stream (two ways
-       at scale 1.08 in P010) over 16 preview frames
+       at scale 1.08 in P010) over four preview frames, in which the bulk
+       stream drops two frames as overruns and skips five events
    * - ``way_handover``
      - one commit swaps the way masks of the running preview and bulk streams;
        both must go on and finish two more frames each without a drop
