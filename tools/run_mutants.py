@@ -3,7 +3,8 @@
 
 The test column lists, comma-separated, unit test lists (a folder of dv/unit, every test of its
 tests.list) and top-level tests (top:NAME, the test NAME of dv/top/tests.list with its seed and
-arguments). They run in that order, and the row stops at its first kill.
+arguments; never one of dv/known_failures.list). They run in that order, and the row stops at
+its first kill.
 A mutant is killed when a test reports a failure at run time: a failed check, an assertion or the
 cycle watchdog. A build error or a wall-clock time-out is not a kill. Rows whose unit is not
 listed in the CI list are skipped unless --all is given, and the report says so.
@@ -53,7 +54,10 @@ def run_row(row, build, timeout):
         if entry.startswith("top:"):
             tests = [t for t in read_lists([TOP_LIST]) if t["name"] == entry[4:]]
             if not tests:
-                return row, "no such test", entry
+                return row, "bad test entry", entry
+            # A test that fails on the design itself cannot tell a kill.
+            if entry[4:] in known_failures():
+                return row, "bad test entry", entry + " (known failure)"
             # Top-level tests run exactly as in the test target, their start state included.
             filelist = mutant_filelist(tests[0]["filelist"], work)
             runs = [(tests[0], command(tests[0], work, filelist))]
@@ -79,6 +83,13 @@ def run_row(row, build, timeout):
             if re.search(r"^(ERROR|FATAL):", out, re.M) or (closing and int(closing[-1][1]) > 0):
                 return row, "killed", name
     return row, ("survived" if built else "build error"), ""
+
+
+def known_failures(path=os.path.join("dv", "known_failures.list")):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#", 1)[0].strip() for line in handle} - {""}
 
 
 def mutant_filelist(path, work):
@@ -125,14 +136,14 @@ def main():
     skipped = len(rows) - len(chosen)
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
           f"{counts.get('build error', 0)} build errors, {counts.get('line gone', 0)} lines gone, "
-          f"{counts.get('no such test', 0)} naming no test, "
+          f"{counts.get('bad test entry', 0)} with a bad test entry, "
           f"{skipped} not in this run (unit not yet in CI)")
     waived = set()
     if os.path.exists("dv/mutants_waived.list"):
         with open("dv/mutants_waived.list") as handle:
             waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
     # A row that does not build or whose line is gone leaves the table; it is no failure here.
-    bad = [r["id"] for r, v, _ in results if v in ("survived", "no such test") and r["id"] not in waived]
+    bad = [r["id"] for r, v, _ in results if v in ("survived", "bad test entry") and r["id"] not in waived]
     print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
     sys.exit(1 if bad else 0)
 
