@@ -116,15 +116,17 @@ Missed or unmeasured targets
 - CI must finish within 90 minutes on two cores with two jobs, and aims at 75
   to leave room for new tests. ``.ci/run`` has not been timed end to end on two
   cores. ``make coverage`` left CI for the release checklist, because it runs
-  every test again under Verilator: its top-level build alone took 12.3
-  CPU-minutes at two jobs, and a top-level test under it took 0.6 to 0.8 of
-  the simulator's CPU time in the two tests compared. Of the targets that stay, at two jobs on a shared machine,
-  ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make mutants``
-  2.4 (88 s), ``make lint`` 0.4 and ``make elab`` under 0.1. ``make test`` was
-  not run whole at two jobs. From its simulated cycles and the CPU time of
-  four top-level tests it needs 140 to 170 CPU-minutes, so ``.ci/run`` would
-  take about 75 to 90 minutes on two cores. That estimate is not a
-  measurement, and it leaves no headroom at its upper end.
+  every test again under Verilator: at two jobs the unit and model lists took
+  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
+  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
+  in the two tests compared. Of the targets that stay, at two jobs on a shared
+  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
+  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
+  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
+  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
+  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
+  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
+  both cores kept busy. That figure is an estimate, not a measurement.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
   second read of its stream queued, so the issue-pointer advance is checked in
   simulation only; at six MSHRs that case is reachable but the harness lemmas

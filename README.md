@@ -130,8 +130,9 @@ sizes run only in `make product`.
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
 CI. `make coverage`, `make product`, `make synth`, `make pnr`, `make equiv` and
 `make gate` run outside it, in the release checklist. `.ci/run` on two cores
-has not been timed end to end on this tree; `doc/known_issues.rst` gives the
-CPU time of each of its targets. Layout runs
+has not been timed end to end on this tree; from the CPU time of its targets
+at two jobs we estimate 60 to 70 minutes, and `doc/known_issues.rst` gives
+those figures. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
