@@ -158,10 +158,21 @@ Missed or unmeasured targets
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
   keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
-- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
-  it aims at. The top-level tests run once in the simulator and once under
-  Verilator for coverage, and no cut was found that keeps both.
-  ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
+  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
+  cores. ``make coverage`` left CI for the release checklist, because it runs
+  every test again under Verilator: at two jobs the unit and model lists took
+  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
+  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
+  in the two tests compared. Of the targets that stay, at two jobs on a shared
+  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
+  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
+  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
+  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
+  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
+  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
+  both cores kept busy. That figure is an estimate, not a measurement.
+- ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a

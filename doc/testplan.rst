@@ -253,7 +253,8 @@ fails when ``M > 0`` or ``N == 0``.
        each other, overwritten buffers are never read, preview frames exact
    * - ``bulk_two_ways``
      - the same with the smallest legal way mask for the bulk stream (two ways
-       at scale 1.08 in P010) over 16 preview frames
+       at scale 1.08 in P010) over four preview frames, in which the bulk
+       stream drops two frames as overruns and skips five events
    * - ``way_handover``
      - one commit swaps the way masks of the running preview and bulk streams;
        both must go on and finish two more frames each without a drop
@@ -1083,7 +1084,7 @@ Coverage
 ``make coverage`` builds every test list in Verilator with line and user
 coverage and runs each test on its seed, so the unit lists, the model list and
 the top-level list are measured with the same tests and seeds as ``make
-test``. It passes when:
+test``. It runs outside CI, in the release checklist. It passes when:
 
 * every testbench builds and every test passes, except those named in
   ``dv/known_failures.list``, which give no coverage;
@@ -1153,7 +1154,11 @@ Release checklist
 -----------------
 
 A release needs every feature of the requirements built and exercised at the
-top level, and every target measured by a make target. The table maps each
+top level, and every target measured by a make target. CI runs ``make lint
+elab test mutants formal`` through ``.ci/run``. A release also runs ``make
+coverage``, which left CI because it repeats every test under Verilator and
+does not fit the CI time on two cores, and ``make product``, ``make synth``,
+``make pnr``, ``make equiv`` and ``make gate``, each of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
 and the make target that measures it. A figure without a mark was measured by
 the named test when the table was written. A figure marked "README" was not
