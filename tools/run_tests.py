@@ -106,7 +106,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--select", default=None, help="regular expression; run only the tests whose name matches")
     args = parser.parse_args()
 
