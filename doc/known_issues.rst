@@ -30,30 +30,6 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``lost_sof_random``
-     - Reads of the frame being written are sent after a lost SOF pulse has
-       dropped its released count. Case: round 3 of the list's seed, source 1
-       (line time 64) and the bulk stream reading it on its SOF, read data
-       held from row 356 of the stream's frame in buffer 0 and ``ARREADY``
-       high in 11% of cycles, the SOF pulse of source 1 lost in cycle 408,711,
-       and both let go 8 rows into the frame whose pulse was lost. Expected:
-       no read of buffer 0 above the 8 released rows. Seen: 25 such reads,
-       first presented from cycle 409,278 on (buffer 0, chroma row 100 among
-       them), while every frame was still written bit for bit and no frame
-       dropped. The three rounds without such reads had ``ARREADY`` at 70% or
-       at 5% with the data let go 4 rows in. This is the weakness listed
-       below, whose fix belongs in the planner and the read master.
-   * - ``sof_back_to_back``
-     - The first frame of two SOF pulses in consecutive cycles is not treated
-       as complete. Case: source 0 pulses in cycles 53,375 (buffer 2) and
-       53,376 (buffer 0) and then releases no row for 60,000 cycles. The
-       trigger of stream 0 (``trig_rows`` 32, ``prod_timeout`` 8,000) takes
-       the first frame of the pair, as the specification requires, and the
-       frame begins in cycle 53,392. Expected: the frame is written in full
-       with no drop, because its rows count as released from the second
-       pulse. Seen: the stream waits on the second frame's row count and drops
-       the frame with ``ERR_PROD_TIMEOUT`` in cycle 63,309. This is the case
-       of the weakness listed below, whose fix belongs in the frames unit.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
