@@ -818,8 +818,7 @@ up with both sources.
        end, with the producers stopped, each stream must have lost two pulses,
        begun and completed exactly one frame per pulse that arrived, and have
        no drop, no skipped event and no error code (about 530,000 cycles,
-       2.9 CPU-minutes in the simulator). It fails on the current RTL, see the
-       known-issues list
+       2.9 CPU-minutes in the simulator).
    * - ``sof_back_to_back``
      - source 0 has a line time of 64 cycles, and stream 0 takes its frames
        by external trigger with a ``trig_rows`` of 32 and a ``prod_timeout``
@@ -833,8 +832,7 @@ up with both sources.
        no drop. Its rows count as released from the cycle of the second pulse.
        A last trigger takes the second frame of the pair once 64 of its rows
        are out, and the status must show every frame done and none dropped
-       (about 200,000 cycles, 1.2 CPU-minutes in the simulator). It fails on
-       the current RTL, see the known-issues list
+       (about 200,000 cycles, 1.2 CPU-minutes in the simulator).
 
 The producer model cannot send two pulses in consecutive cycles, so
 ``sof_back_to_back`` drives them itself from falling edges, records both
