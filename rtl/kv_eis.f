@@ -23,6 +23,8 @@ rtl/mesh/kv_mesh_query.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv
+rtl/mesh/kv_mesh_lens.sv
+rtl/mesh/kv_mesh_lens_table.sv
 rtl/mesh/kv_mesh.sv
 rtl/plan/kv_plan_pkg.sv
 rtl/plan/kv_cell_const.sv

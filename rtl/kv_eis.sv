@@ -142,6 +142,15 @@ module kv_eis
   logic                          src_switch        [NUM_SOURCES];
   src_cfg_t                      src_cfg           [NUM_SOURCES];
   logic          [    GEN_W-1:0] src_gen           [NUM_SOURCES];
+  logic                          lens_wr_valid;
+  lens_wr_t                      lens_wr;
+  logic          [LENS_BANKS-1:0] lens_held        [NUM_SOURCES];
+  logic                          lens_chk_valid;
+  lens_rd_t                      lens_chk;
+  // The table check of the scheduler does not read the table yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lens_word_t                    lens_chk_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          abort             [NUM_STREAMS];
   stream_event_t                 stream_event      [NUM_STREAMS];
   stream_state_e                 stream_state      [NUM_STREAMS];
@@ -262,6 +271,9 @@ module kv_eis
       .i_src_switch         (src_switch),
       .o_src_cfg            (src_cfg),
       .o_src_gen            (src_gen),
+      .o_lens_wr_valid      (lens_wr_valid),
+      .o_lens_wr            (lens_wr),
+      .i_lens_held          (lens_held),
       .o_abort              (abort),
       .i_stream_event       (stream_event),
       .i_stream_state       (stream_state),
@@ -351,8 +363,23 @@ module kv_eis
       .i_rdb_valid    (plan_mrd_valid),
       .i_rdb_stream   (plan_mrd_stream),
       .i_rdb_col      (plan_mrd_col),
-      .o_rdb_data     (plan_mrd_data)
+      .o_rdb_data     (plan_mrd_data),
+      .i_lens_wr_valid (lens_wr_valid),
+      .i_lens_wr       (lens_wr),
+      .i_lens_chk_valid(lens_chk_valid),
+      .i_lens_chk      (lens_chk),
+      .o_lens_chk_data (lens_chk_data)
   );
+
+  // The scheduler does not report the table banks that records, events and
+  // frames name yet, so only the register block's own banks are held.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      lens_held[s] = '0;
+    end
+    lens_chk_valid = 1'b0;
+    lens_chk       = '0;
+  end
 
   // SCHEDULER
   logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;

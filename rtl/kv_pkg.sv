@@ -53,6 +53,20 @@ package kv_pkg;
   localparam int WEIGHT_ONE = 4096;
   localparam int CELL_RECIP_W = 21;  // round(2^20 / cell size)
 
+  // lens offset table
+  localparam int LENS_GRID_X = 33;
+  localparam int LENS_GRID_Y = 17;
+  localparam int LENS_WORDS = LENS_GRID_X * LENS_GRID_Y;
+  localparam int LENS_INDEX_W = 10;
+  localparam int LENS_BANKS = 3;  // table banks per source
+  localparam int LENS_BANK_W = 2;
+  localparam int LENS_OFF_W = 16;  // signed Q10.5 pixels
+  localparam int LENS_OFF_FRAC = 5;
+  localparam int LENS_SCALE_W = 24;  // unsigned Q0.24 grid cells per source pixel
+  localparam int LENS_PAD_W = 11;
+  localparam int LENS_STRETCH_W = 16;
+  localparam int LENS_RD_LAT = 2;  // check port, request to word
+
   // orientation
   localparam int QUAT_W = 32;  // Q2.30
   localparam int QUAT_FRAC = 30;
@@ -132,22 +146,56 @@ package kv_pkg;
     STATE_DRAINING = 2'd3
   } stream_state_e;
 
+  // LENS TABLE
+  // largest differences between neighbouring grid points, Q10.5 pixels
+  typedef struct packed {
+    logic [LENS_STRETCH_W-1:0] xx;  // dx across
+    logic [LENS_STRETCH_W-1:0] xy;  // dx down
+    logic [LENS_STRETCH_W-1:0] yx;  // dy across
+    logic [LENS_STRETCH_W-1:0] yy;  // dy down
+  } lens_stretch_t;
+
+  typedef struct packed {
+    logic signed [LENS_OFF_W-1:0] dy;
+    logic signed [LENS_OFF_W-1:0] dx;
+  } lens_word_t;
+
+  typedef struct packed {
+    logic [SOURCE_W-1:0]     source;
+    logic [LENS_BANK_W-1:0]  bank;
+    logic [LENS_INDEX_W-1:0] index;
+    lens_word_t              data;
+  } lens_wr_t;
+
+  typedef struct packed {
+    logic [SOURCE_W-1:0]     source;
+    logic [LENS_BANK_W-1:0]  bank;
+    logic [LENS_INDEX_W-1:0] index;
+  } lens_rd_t;
+
   // CONFIGURATION BANKS
   typedef struct packed {
-    logic [ADDR_W-1:0]  base;           // luma plane of buffer 0
-    logic [31:0]        buf_stride;     // bytes between ring buffers
-    logic [2:0]         ring_count;     // buffers in the ring, 1..4
-    logic [SRC_X_W-1:0] width;
-    logic [SRC_Y_W-1:0] height;
-    logic [PITCH_W-1:0] pitch;          // bytes, multiple of 64
-    logic [31:0]        chroma_offset;  // bytes from luma plane to chroma plane
-    logic [31:0]        line_time;      // timebase ticks per row
-    logic [31:0]        exposure;       // timebase ticks
-    fmt_e               format;
-    logic [31:0]        fx;             // Q16.16 source pixels
-    logic [31:0]        fy;
-    logic signed [31:0] cx;             // Q16.16 source pixels
-    logic signed [31:0] cy;
+    logic [ADDR_W-1:0]       base;           // luma plane of buffer 0
+    logic [31:0]             buf_stride;     // bytes between ring buffers
+    logic [2:0]              ring_count;     // buffers in the ring, 1..4
+    logic [SRC_X_W-1:0]      width;
+    logic [SRC_Y_W-1:0]      height;
+    logic [PITCH_W-1:0]      pitch;          // bytes, multiple of 64
+    logic [31:0]             chroma_offset;  // bytes from luma plane to chroma plane
+    logic [31:0]             line_time;      // timebase ticks per row
+    logic [31:0]             exposure;       // timebase ticks
+    fmt_e                    format;
+    logic [31:0]             fx;             // Q16.16 source pixels
+    logic [31:0]             fy;
+    logic signed [31:0]      cx;             // Q16.16 source pixels
+    logic signed [31:0]      cy;
+    logic                    lens_en;
+    logic [LENS_SCALE_W-1:0] lens_scale_x;
+    logic [LENS_SCALE_W-1:0] lens_scale_y;
+    logic [LENS_PAD_W-1:0]   lens_row_pad;   // source rows added to every nominal row
+    logic [LENS_BANK_W-1:0]  lens_bank;      // table bank of this bank of settings
+    logic                    lens_complete;  // the table was written by a whole sweep
+    lens_stretch_t           lens_stretch;
   } src_cfg_t;
 
   typedef struct packed {

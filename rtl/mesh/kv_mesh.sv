@@ -6,11 +6,11 @@ module kv_mesh
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  imu_cfg_t                     i_imu_cfg,
-    input  stream_cfg_t                  i_stream_cfg   [NUM_STREAMS],
-    input  frame_t                       i_frame        [NUM_STREAMS],
-    input  logic                         i_frame_start  [NUM_STREAMS],
-    input  logic                         i_stream_drop  [NUM_STREAMS],
-    input  logic          [ STAMP_W-1:0] i_newest_stamp [NUM_SOURCES],
+    input  stream_cfg_t                  i_stream_cfg    [NUM_STREAMS],
+    input  frame_t                       i_frame         [NUM_STREAMS],
+    input  logic                         i_frame_start   [NUM_STREAMS],
+    input  logic                         i_stream_drop   [NUM_STREAMS],
+    input  logic          [ STAMP_W-1:0] i_newest_stamp  [NUM_SOURCES],
     input  logic                         i_fo_valid,
     output logic                         o_fo_ready,
     input  frame_orient_t                i_fo,
@@ -21,29 +21,43 @@ module kv_mesh
     input  orient_rsp_t                  i_r_rsp,
     output logic                         o_mesh_wr_valid,
     output mesh_wr_t                     o_mesh_wr,
-    output logic          [  VROW_W-1:0] o_mesh_rows    [NUM_STREAMS],
-    input  logic          [  VROW_W-1:0] i_mesh_free    [NUM_STREAMS],
+    output logic          [  VROW_W-1:0] o_mesh_rows     [NUM_STREAMS],
+    input  logic          [  VROW_W-1:0] i_mesh_free     [NUM_STREAMS],
     input  logic                         i_rda_valid,
     input  logic          [STREAM_W-1:0] i_rda_stream,
     input  logic          [  VCOL_W-1:0] i_rda_col,
-    output vertex_t                      o_rda_data     [  MESH_RING],
+    output vertex_t                      o_rda_data      [  MESH_RING],
     input  logic                         i_rdb_valid,
     input  logic          [STREAM_W-1:0] i_rdb_stream,
     input  logic          [  VCOL_W-1:0] i_rdb_col,
-    output vertex_t                      o_rdb_data     [  MESH_RING]
+    output vertex_t                      o_rdb_data      [  MESH_RING],
+    input  logic                         i_lens_wr_valid,
+    input  lens_wr_t                     i_lens_wr,
+    input  logic                         i_lens_chk_valid,
+    input  lens_rd_t                     i_lens_chk,
+    output lens_word_t                   o_lens_chk_data
 );
 
-  logic                       engine_busy;
-  logic                       row_done;
-  logic     [   STREAM_W-1:0] row_stream;
-  logic                       start;
-  job_t                       job;
-  logic                       cancel;
-  quat_t                      q_virtual   [NUM_STREAMS];
-  quat_t                      q_frame     [NUM_STREAMS];
-  logic                       store_valid;
-  mesh_wr_t                   store;
-  logic     [RING_ADDR_W-1:0] store_addr;
+  logic                         engine_busy;
+  logic                         row_done;
+  logic       [   STREAM_W-1:0] row_stream;
+  logic                         start;
+  job_t                         job;
+  logic                         cancel;
+  quat_t                        q_virtual        [NUM_STREAMS];
+  quat_t                        q_frame          [NUM_STREAMS];
+  logic                         store_valid;
+  mesh_wr_t                     store;
+  logic       [RING_ADDR_W-1:0] store_addr;
+  logic                         lens_cell_valid;
+  logic       [   SOURCE_W-1:0] lens_cell_source;
+  logic       [LENS_BANK_W-1:0] lens_cell_bank;
+  logic       [            4:0] lens_cell_a;
+  logic       [            3:0] lens_cell_b;
+  lens_word_t                   lens_p00;
+  lens_word_t                   lens_p10;
+  lens_word_t                   lens_p01;
+  lens_word_t                   lens_p11;
 
   // ROW SCHEDULING
   kv_mesh_sched u_sched (
@@ -72,26 +86,55 @@ module kv_mesh
 
   // VECTOR ENGINE
   kv_mesh_engine u_engine (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (start),
+      .i_job             (job),
+      .i_cfg             (i_stream_cfg[job.stream]),
+      .i_frame           (i_frame[job.stream]),
+      .i_q_virtual       (q_virtual[job.stream]),
+      .i_q_frame         (q_frame[job.stream]),
+      .i_cancel          (cancel),
+      .o_busy            (engine_busy),
+      .o_q_valid         (o_q_valid),
+      .i_q_ready         (i_q_ready),
+      .o_q_req           (o_q_req),
+      .i_r_valid         (i_r_valid),
+      .i_r_rsp           (i_r_rsp),
+      .o_store_valid     (store_valid),
+      .o_store           (store),
+      .o_store_addr      (store_addr),
+      .o_row_done        (row_done),
+      .o_row_stream      (row_stream),
+      .o_lens_cell_valid (lens_cell_valid),
+      .o_lens_cell_source(lens_cell_source),
+      .o_lens_cell_bank  (lens_cell_bank),
+      .o_lens_cell_a     (lens_cell_a),
+      .o_lens_cell_b     (lens_cell_b),
+      .i_lens_p00        (lens_p00),
+      .i_lens_p10        (lens_p10),
+      .i_lens_p01        (lens_p01),
+      .i_lens_p11        (lens_p11)
+  );
+
+  // LENS TABLE
+  kv_mesh_lens_table u_lens_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_start      (start),
-      .i_job        (job),
-      .i_cfg        (i_stream_cfg[job.stream]),
-      .i_frame      (i_frame[job.stream]),
-      .i_q_virtual  (q_virtual[job.stream]),
-      .i_q_frame    (q_frame[job.stream]),
-      .i_cancel     (cancel),
-      .o_busy       (engine_busy),
-      .o_q_valid    (o_q_valid),
-      .i_q_ready    (i_q_ready),
-      .o_q_req      (o_q_req),
-      .i_r_valid    (i_r_valid),
-      .i_r_rsp      (i_r_rsp),
-      .o_store_valid(store_valid),
-      .o_store      (store),
-      .o_store_addr (store_addr),
-      .o_row_done   (row_done),
-      .o_row_stream (row_stream)
+      .i_wr_valid   (i_lens_wr_valid),
+      .i_wr         (i_lens_wr),
+      .i_cell_valid (lens_cell_valid),
+      .i_cell_source(lens_cell_source),
+      .i_cell_bank  (lens_cell_bank),
+      .i_cell_a     (lens_cell_a),
+      .i_cell_b     (lens_cell_b),
+      .o_cell_p00   (lens_p00),
+      .o_cell_p10   (lens_p10),
+      .o_cell_p01   (lens_p01),
+      .o_cell_p11   (lens_p11),
+      .i_chk_valid  (i_lens_chk_valid),
+      .i_chk        (i_lens_chk),
+      .o_chk_data   (o_lens_chk_data)
   );
 
   assign o_mesh_wr_valid = store_valid;

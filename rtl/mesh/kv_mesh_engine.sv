@@ -28,7 +28,16 @@ module kv_mesh_engine
     output mesh_wr_t                      o_store,
     output logic        [RING_ADDR_W-1:0] o_store_addr,
     output logic                          o_row_done,
-    output logic        [   STREAM_W-1:0] o_row_stream
+    output logic        [   STREAM_W-1:0] o_row_stream,
+    output logic                          o_lens_cell_valid,
+    output logic        [   SOURCE_W-1:0] o_lens_cell_source,
+    output logic        [LENS_BANK_W-1:0] o_lens_cell_bank,
+    output logic        [            4:0] o_lens_cell_a,
+    output logic        [            3:0] o_lens_cell_b,
+    input  lens_word_t                    i_lens_p00,
+    input  lens_word_t                    i_lens_p10,
+    input  lens_word_t                    i_lens_p01,
+    input  lens_word_t                    i_lens_p11
 );
 
   localparam int RECIP_WB_LAT = 3 + RECIP_LAT;  // issue to write
@@ -45,45 +54,49 @@ module kv_mesh_engine
   } state_e;
 
   // JOB CONSTANTS
-  job_t                          job_r;
-  logic        [RING_ADDR_W-1:0] ring_base_r;  // first ring word of the job's stream
-  logic                          cancel_r;
-  logic                          rs_en_r;
-  logic        [   SOURCE_W-1:0] source_r;
-  logic        [           17:0] scale_x_r;
-  logic        [           17:0] scale_y_r;
-  logic        [  OUT_DIM_W-1:0] cell_w_r;
-  logic        [  OUT_DIM_W-1:0] cell_h_r;
-  logic signed [           23:0] crop_x_r;
-  logic signed [           23:0] crop_y_r;
-  logic signed [     WORD_W-1:0] kx_r;
-  logic signed [     WORD_W-1:0] ky_r;
-  logic signed [     WORD_W-1:0] v2p1_r;
-  logic signed [     WORD_W-1:0] fx_r;
-  logic signed [     WORD_W-1:0] fy_r;
-  logic signed [     WORD_W-1:0] cx_r;
-  logic signed [     WORD_W-1:0] cy_r;
-  logic        [    SRC_Y_W-1:0] height_r;
-  logic        [           31:0] line_time_r;
-  logic        [           30:0] exposure_half_r;
-  logic        [    STAMP_W-1:0] sof_r;
-  logic        [    STAMP_W-1:0] time_base_r;
-  logic        [           32:0] time_base_low_r;
-  quat_t                         q_virtual_r;
-  quat_t                         q_frame_r;
+  job_t                           job_r;
+  logic        [ RING_ADDR_W-1:0] ring_base_r;  // first ring word of the job's stream
+  logic                           cancel_r;
+  logic                           rs_en_r;
+  logic        [    SOURCE_W-1:0] source_r;
+  logic        [            17:0] scale_x_r;
+  logic        [            17:0] scale_y_r;
+  logic        [   OUT_DIM_W-1:0] cell_w_r;
+  logic        [   OUT_DIM_W-1:0] cell_h_r;
+  logic signed [            23:0] crop_x_r;
+  logic signed [            23:0] crop_y_r;
+  logic signed [      WORD_W-1:0] kx_r;
+  logic signed [      WORD_W-1:0] ky_r;
+  logic signed [      WORD_W-1:0] v2p1_r;
+  logic signed [      WORD_W-1:0] fx_r;
+  logic signed [      WORD_W-1:0] fy_r;
+  logic signed [      WORD_W-1:0] cx_r;
+  logic signed [      WORD_W-1:0] cy_r;
+  logic        [     SRC_Y_W-1:0] height_r;
+  logic        [            31:0] line_time_r;
+  logic        [            30:0] exposure_half_r;
+  logic        [     STAMP_W-1:0] sof_r;
+  logic        [     STAMP_W-1:0] time_base_r;
+  logic        [            32:0] time_base_low_r;
+  quat_t                          q_virtual_r;
+  quat_t                          q_frame_r;
+  logic                           lens_en_r;
+  logic        [ LENS_BANK_W-1:0] lens_bank_r;
+  logic        [LENS_SCALE_W-1:0] lens_scale_x_r;
+  logic        [LENS_SCALE_W-1:0] lens_scale_y_r;
 
   // CONTROL
-  state_e                        state_r;
-  logic        [       PC_W-1:0] pc_r;
-  logic        [      COL_W-1:0] col_r;
-  logic        [            1:0] iter_r;
-  logic        [     WORD_W-1:0] u2p1_r;
-  logic        [      CNT_W-1:0] resp_count_r;
-  logic        [      CNT_W-1:0] drain_r;
-  instr_t                        instr;
-  logic                          issue;
-  logic                          last_col;
-  logic                          query_first;
+  state_e                         state_r;
+  logic        [        PC_W-1:0] pc_r;
+  logic        [       COL_W-1:0] col_r;
+  logic        [             1:0] iter_r;
+  logic        [      WORD_W-1:0] u2p1_r;
+  logic        [       CNT_W-1:0] resp_count_r;
+  logic        [       CNT_W-1:0] drain_r;
+  instr_t                         instr;
+  logic                           issue;
+  logic                           last_col;
+  logic                           query_first;
 
   assign instr    = program_step(pc_r);
   assign issue    = (state_r == ST_RUN);
@@ -139,7 +152,9 @@ module kv_mesh_engine
           if (last_col) begin
             if (instr.op == OP_QUERY) begin
               state_r <= ST_WAIT_Q;
-            end else if (pc_r == PC_W'(PC_LAST)) begin
+            end else if ((pc_r == PC_W'(PC_LAST)) && lens_en_r) begin
+              pc_r <= PC_W'(PC_LENS);
+            end else if ((pc_r == PC_W'(PC_LAST)) || (pc_r == PC_W'(PC_LENS))) begin
               if (!rs_en_r || (iter_r == 2'(ITERATIONS))) begin
                 state_r <= ST_DRAIN;
                 drain_r <= '0;
@@ -185,9 +200,11 @@ module kv_mesh_engine
   // JOB LATCH
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rs_en_r <= 1'b0;
+      rs_en_r   <= 1'b0;
+      lens_en_r <= 1'b0;
     end else if (i_start && (state_r == ST_IDLE)) begin
-      rs_en_r <= i_cfg.rs_en;
+      rs_en_r   <= i_cfg.rs_en;
+      lens_en_r <= i_frame.src.lens_en;
     end
   end
 
@@ -212,6 +229,9 @@ module kv_mesh_engine
       sof_r           <= i_frame.sof_stamp;
       q_virtual_r     <= i_q_virtual;
       q_frame_r       <= i_q_frame;
+      lens_bank_r     <= i_frame.src.lens_bank;
+      lens_scale_x_r  <= i_frame.src.lens_scale_x;
+      lens_scale_y_r  <= i_frame.src.lens_scale_y;
     end
   end
 
@@ -239,6 +259,11 @@ module kv_mesh_engine
   logic [     WORD_W-1:0] wb_data_r;
   logic [    COORD_W-1:0] wb_x_r;
   logic [RING_ADDR_W-1:0] wb_addr_r;
+  logic                   lens_valid;
+  logic                   lens_store;
+  logic [      COL_W-1:0] lens_col;
+  logic [    COORD_W-1:0] lens_x;
+  logic [    COORD_W-1:0] lens_y;
   logic                   rc_valid_r;
   logic [      COL_W-1:0] rc_col_r;
   logic [     WORD_W-1:0] rc_mant_r;
@@ -263,6 +288,15 @@ module kv_mesh_engine
       assign wr_data = (r == int'(REG_QW)) ? i_r_rsp.q.w :
                        (r == int'(REG_QX)) ? i_r_rsp.q.x :
                        (r == int'(REG_QY)) ? i_r_rsp.q.y : i_r_rsp.q.z;
+    end else if ((r == int'(REG_XS)) || (r == int'(REG_YS))) begin : g_vertex
+      // The lens step writes both coordinates of its vertex at once.
+      assign wr_en = (wb_valid_r && (wb_dst_r == reg_e'(r))) || lens_valid;
+      assign wr_addr = lens_valid ? lens_col : wb_col_r;
+      assign wr_data = !lens_valid ? wb_data_r : (r == int'(REG_XS)) ? WORD_W'($signed(
+          lens_x
+      )) : WORD_W'($signed(
+          lens_y
+      ));
     end else begin : g_dot
       assign wr_en   = wb_valid_r && (wb_dst_r == reg_e'(r));
       assign wr_addr = wb_col_r;
@@ -290,6 +324,7 @@ module kv_mesh_engine
   logic   [WORD_W-1:0] s1_u2p1_r;
   logic                s1_queried_r;
   logic                s1_store_r;
+  logic                last_step;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -304,8 +339,10 @@ module kv_mesh_engine
     s1_col_r     <= col_r;
     s1_u2p1_r    <= u2p1_r;
     s1_queried_r <= (iter_r != '0);
-    s1_store_r   <= (pc_r == PC_W'(PC_LAST)) && (!rs_en_r || (iter_r == 2'(ITERATIONS)));
+    s1_store_r   <= last_step && (!rs_en_r || (iter_r == 2'(ITERATIONS)));
   end
+
+  assign last_step = lens_en_r ? (pc_r == PC_W'(PC_LENS)) : (pc_r == PC_W'(PC_LAST));
 
   function automatic logic [WORD_W-1:0] operand(input src_e sel);
     logic [WORD_W-1:0] value;
@@ -360,6 +397,7 @@ module kv_mesh_engine
   logic        [   WORD_W-1:0] s2_aux_r;
   logic                        s2_store_r;
   logic        [ ROW_Q8_W-1:0] s2_row_q8_r;
+  logic        [  COORD_W-1:0] s2_ys_r;
 
   // Row estimate of a query, clamped to the source.
   logic signed [   WORD_W-1:0] ys_estimate;
@@ -391,6 +429,7 @@ module kv_mesh_engine
     s2_aux_r     <= reg_rdata[REG_XS];
     s2_store_r   <= s1_store_r;
     s2_row_q8_r  <= row_q8_nxt;
+    s2_ys_r      <= reg_rdata[REG_YS][COORD_W-1:0];
     for (int k = 0; k < NUM_SLOTS; k++) begin
       s2_a_r[k] <= operand(s1_instr_r.a[k]);
       s2_b_r[k] <= operand(s1_instr_r.b[k]);
@@ -500,26 +539,65 @@ module kv_mesh_engine
       .o_q_req    (o_q_req)
   );
 
+  // LENS OFFSET
+  logic lens_issue;
+
+  assign lens_issue = s2_valid_r && (s2_op_r == OP_LENS);
+
+  kv_mesh_lens u_lens (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (lens_issue),
+      .i_col       (s2_col_r),
+      .i_store     (s2_store_r),
+      .i_xu        (s2_aux_r[COORD_W-1:0]),
+      .i_yu        (s2_ys_r),
+      .i_scale_x   (lens_scale_x_r),
+      .i_scale_y   (lens_scale_y_r),
+      .o_cell_valid(o_lens_cell_valid),
+      .o_cell_a    (o_lens_cell_a),
+      .o_cell_b    (o_lens_cell_b),
+      .i_p00       (i_lens_p00),
+      .i_p10       (i_lens_p10),
+      .i_p01       (i_lens_p01),
+      .i_p11       (i_lens_p11),
+      .o_valid     (lens_valid),
+      .o_store     (lens_store),
+      .o_col       (lens_col),
+      .o_x         (lens_x),
+      .o_y         (lens_y)
+  );
+
+  assign o_lens_cell_source = source_r;
+  assign o_lens_cell_bank   = lens_bank_r;
+
   // VERTEX STORE
-  // The withdraw is taken from cancel_r alone, so that no path runs from a frame start or drop
-  // to the write port. A vertex in the cycle of the cancel is still written.
-  assign o_store_valid    = wb_store_r && !cancel_r;
+  // The store comes from the lens step when the frame has a table and from
+  // the last dot step otherwise. The withdraw is taken from cancel_r alone, so
+  // that no path runs from a frame start or drop to the write port, and a
+  // vertex in the cycle of the cancel is still written.
+  logic [COL_W-1:0] store_col;
+
+  assign store_col        = lens_store ? lens_col : wb_col_r;
+  assign o_store_valid    = (wb_store_r || lens_store) && !cancel_r;
   assign o_store.stream   = job_r.stream;
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;
-  assign o_store.vcol     = wb_col_r;
-  assign o_store_addr     = wb_addr_r;
-  assign o_store.vtx.x    = wb_x_r;
-  assign o_store.vtx.y    = COORD_W'(wb_data_r);
+  assign o_store.vcol     = store_col;
+  assign o_store_addr     = lens_store ? ring_base_r + RING_ADDR_W'(lens_col) : wb_addr_r;
+  assign o_store.vtx.x    = lens_store ? lens_x : wb_x_r;
+  assign o_store.vtx.y    = lens_store ? lens_y : COORD_W'(wb_data_r);
   assign o_store.horizon  = job_r.horizon;
-  assign o_row_done       = o_store_valid && (wb_col_r == COL_W'(NUM_COLS - 1));
+  assign o_row_done       = o_store_valid && (store_col == COL_W'(NUM_COLS - 1));
   assign o_row_stream     = job_r.stream;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (DOT_LAT < NUM_COLS && RECIP_WB_LAT < NUM_COLS)
+    assert (DOT_LAT < NUM_COLS && RECIP_WB_LAT < NUM_COLS && LENS_LAT + 2 < NUM_COLS)
     else $fatal(1, "a step must write back before the next step reads its column");
+    assert (LENS_LAT + 2 < DRAIN_LAT && DOT_LAT < LENS_LAT)
+    else $fatal(1, "the lens step must write after the dot step before it and before the drain");
   end
 
   a_response_order :
@@ -530,6 +608,13 @@ module kv_mesh_engine
     i_r_valid |-> (state_r == ST_RUN) || (state_r == ST_WAIT_Q));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+  a_one_vertex_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lens_valid |-> !(wb_valid_r && ((wb_dst_r == REG_XS) || (wb_dst_r == REG_YS))));
+  a_one_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lens_store && wb_store_r));
+  a_lens_only_with_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_issue |-> lens_en_r);
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ package kv_mesh_pkg;
   localparam int SZ_MIN = 1 << 24;  // 1/16 in Q4.28
   localparam int DOT_LAT = 10;  // dot step, issue to write
   localparam int ROW_Q8_W = kv_pkg::SRC_Y_W + kv_pkg::COORD_FRAC;
+  localparam int LENS_LAT = 21;  // lens step, issue to write
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {
@@ -78,11 +79,12 @@ package kv_mesh_pkg;
     SRC_CY      = 5'd31
   } src_e;
 
-  typedef enum logic [1:0] {
-    OP_DOT   = 2'd0,  // sum of products, saturated to 32 bits
-    OP_OUT   = 2'd1,  // sum of products rounded to a vertex coordinate
-    OP_RECIP = 2'd2,
-    OP_QUERY = 2'd3
+  typedef enum logic [2:0] {
+    OP_DOT   = 3'd0,  // sum of products, saturated to 32 bits
+    OP_OUT   = 3'd1,  // sum of products rounded to a vertex coordinate
+    OP_RECIP = 3'd2,
+    OP_QUERY = 3'd3,
+    OP_LENS  = 3'd4   // lens offset added to the vertex
   } op_e;
 
   typedef struct packed {
@@ -100,6 +102,7 @@ package kv_mesh_pkg;
   localparam int PC_W = 5;
   localparam int PC_QUERY = 12;
   localparam int PC_LAST = 23;
+  localparam int PC_LENS = 24;  // after PC_LAST when the frame has a lens table
 
   function automatic instr_t dot3(input reg_e dst, input src_e c, input logic [SHIFT_W-1:0] shift,
                                   input src_e a0, input src_e b0, input logic n0, input src_e a1,
@@ -269,6 +272,8 @@ package kv_mesh_pkg;
         instr    = dot1(REG_YS, SRC_CY, 6'd28, 1'b0, SRC_FY, SRC_SY);
         instr.op = OP_OUT;
       end
+      // lens offset
+      5'd24: instr = special(OP_LENS, REG_XS, SRC_ZERO);
       default: instr = special(OP_DOT, REG_DX, SRC_ZERO);
     endcase
     return instr;

@@ -256,7 +256,7 @@ module kv_mesh_sched
   // stage behind, so the row sum starts from flops.
   logic        [ STREAM_W-1:0] h0_stream;
   logic signed [         23:0] h1_crop_y_r;
-  logic        [         15:0] h1_margin_y_r;
+  logic        [         16:0] h1_margin_y_r;
   logic        [  SRC_Y_W-1:0] h1_height_r;
   logic signed [         34:0] yc_q17;
   logic signed [NOMINAL_W+3:0] row_floor;
@@ -268,9 +268,11 @@ module kv_mesh_sched
   assign h0_stream = h_tag_line_r[MUL_LAT-2].stream;
 
   always_ff @(posedge i_clk) begin
-    h1_crop_y_r   <= i_stream_cfg[h0_stream].crop_y;
-    h1_margin_y_r <= i_stream_cfg[h0_stream].margin_y;
-    h1_height_r   <= i_frame[h0_stream].src.height;
+    h1_crop_y_r <= i_stream_cfg[h0_stream].crop_y;
+    // The lens row pad is part of the margin, so the row sum keeps its width.
+    h1_margin_y_r <= 17'(i_stream_cfg[h0_stream].margin_y)
+                     + (i_frame[h0_stream].src.lens_en ? 17'(i_frame[h0_stream].src.lens_row_pad) : '0);
+    h1_height_r <= i_frame[h0_stream].src.height;
   end
 
   assign yc_q17     = 35'($signed({h1_crop_y_r, 9'd0})) + 35'(h1_p) - 35'(1 << 16);

@@ -32,6 +32,9 @@ module kv_regs
     input  logic                             i_src_switch         [NUM_SOURCES],
     output src_cfg_t                         o_src_cfg            [NUM_SOURCES],
     output logic          [       GEN_W-1:0] o_src_gen            [NUM_SOURCES],
+    output logic                             o_lens_wr_valid,
+    output lens_wr_t                         o_lens_wr,
+    input  logic          [  LENS_BANKS-1:0] i_lens_held          [NUM_SOURCES],
     output logic                             o_abort              [NUM_STREAMS],
     input  stream_event_t                    i_stream_event       [NUM_STREAMS],
     input  stream_state_e                    i_stream_state       [NUM_STREAMS],
@@ -43,8 +46,9 @@ module kv_regs
 );
 
   localparam int STATUS_WORDS = 5;
-  localparam int SRC_WORDS = 12;
   localparam int STM_WORDS = 30;
+  localparam int LENS_LAST = LENS_WORDS - 1;
+  localparam int LENS_LINE = LENS_GRID_X;
 
   // APB PHASES
   logic       ready_r;
@@ -65,11 +69,15 @@ module kv_regs
   logic       map_stm_shadow;
   logic       map_stm_active;
   logic       map_status;
+  logic       map_lens;
   logic [4:0] map_glb_index;
   logic [5:0] map_imu_index;
   logic [3:0] map_src_index;
   logic [4:0] map_stm_index;
   logic [2:0] map_sts_index;
+  logic [2:0] map_lens_index;
+  logic       map_lens_sel;
+  logic       lens_data_error;
   logic       glb_mapped;
   logic       glb_writable;
   logic       mapped;
@@ -83,112 +91,137 @@ module kv_regs
   localparam int RD_STM_SHADOW = RD_SRC_ACTIVE + NUM_SOURCES;  // + stream
   localparam int RD_STM_ACTIVE = RD_STM_SHADOW + NUM_STREAMS;  // + stream
   localparam int RD_STATUS = RD_STM_ACTIVE + NUM_STREAMS;  // + stream
-  localparam int RD_BANKS = RD_STATUS + NUM_STREAMS;
+  localparam int RD_LENS = RD_STATUS + NUM_STREAMS;  // + source
+  localparam int RD_BANKS = RD_LENS + NUM_SOURCES;
 
-  logic        [     WORD_W-1:0] bank_word        [   RD_BANKS];
-  logic        [   RD_BANKS-1:0] bank_pick;
-  logic        [     WORD_W-1:0] rdata_nxt;
-  logic        [     WORD_W-1:0] rdata_r;
+  logic          [      WORD_W-1:0] bank_word        [   RD_BANKS];
+  logic          [    RD_BANKS-1:0] bank_pick;
+  logic          [      WORD_W-1:0] rdata_nxt;
+  logic          [      WORD_W-1:0] rdata_r;
 
   // REQUEST OF THE ACCESS PHASE
-  logic                          req_valid_r;
-  logic        [ APB_ADDR_W-1:0] req_addr_r;
-  logic                          req_write_r;
-  logic        [     WORD_W-1:0] req_wdata_r;
-  logic        [     STRB_W-1:0] req_strb_r;
-  logic        [            4:0] page;
-  logic                          sel_global;
-  logic                          sel_imu;
-  logic                          sel_src_shadow;
-  logic                          sel_src_active;
-  logic                          sel_stm_shadow;
-  logic                          sel_stm_active;
-  logic                          sel_status;
-  logic        [            4:0] glb_index;
-  logic        [            5:0] imu_index;
-  logic        [            3:0] src_index;
-  logic        [   SOURCE_W-1:0] src_sel;
-  logic        [            4:0] stm_index;
-  logic        [   STREAM_W-1:0] stm_sel;
-  logic        [            2:0] sts_index;
-  logic        [   STREAM_W-1:0] sts_sel;
+  logic                             req_valid_r;
+  logic          [  APB_ADDR_W-1:0] req_addr_r;
+  logic                             req_write_r;
+  logic          [      WORD_W-1:0] req_wdata_r;
+  logic          [      STRB_W-1:0] req_strb_r;
+  logic          [             4:0] page;
+  logic                             sel_global;
+  logic                             sel_imu;
+  logic                             sel_src_shadow;
+  logic                             sel_src_active;
+  logic                             sel_stm_shadow;
+  logic                             sel_stm_active;
+  logic                             sel_status;
+  logic          [             4:0] glb_index;
+  logic          [             5:0] imu_index;
+  logic          [             3:0] src_index;
+  logic          [    SOURCE_W-1:0] src_sel;
+  logic          [             4:0] stm_index;
+  logic          [    STREAM_W-1:0] stm_sel;
+  logic          [             2:0] sts_index;
+  logic          [    STREAM_W-1:0] sts_sel;
+  logic                             sel_lens;
+  logic          [             2:0] lens_index;
+  logic          [    SOURCE_W-1:0] lens_sel;
 
   // WRITE ACTIONS
-  logic        [      IRQ_W-1:0] wdata_lanes;
-  logic        [NUM_STREAMS-1:0] commit;
-  logic        [NUM_STREAMS-1:0] abort;
-  logic        [      IRQ_W-1:0] irq_clear;
-  logic                          write_imu;
-  logic                          write_src;
-  logic                          write_stm;
-  logic                          write_irq_enable;
+  logic          [       IRQ_W-1:0] wdata_lanes;
+  logic          [ NUM_STREAMS-1:0] commit;
+  logic          [ NUM_STREAMS-1:0] abort;
+  logic          [       IRQ_W-1:0] irq_clear;
+  logic                             write_imu;
+  logic                             write_src;
+  logic                             write_stm;
+  logic                             write_irq_enable;
+  logic                             write_lens_index [NUM_SOURCES];
+  logic                             write_lens_data  [NUM_SOURCES];
 
   // BANKS
-  imu_cfg_t                      imu_r;
-  imu_cfg_t                      imu_nxt;
-  src_cfg_t                      src_shadow_r     [NUM_SOURCES];
-  src_cfg_t                      src_shadow_nxt   [NUM_SOURCES];
-  src_cfg_t                      src_pend_r       [NUM_SOURCES];
-  src_cfg_t                      src_pend_nxt     [NUM_SOURCES];
-  logic                          src_pending_r    [NUM_SOURCES];
-  logic                          src_pending_nxt  [NUM_SOURCES];
-  src_cfg_t                      src_active_r     [NUM_SOURCES];
-  src_cfg_t                      src_active_nxt   [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_r        [NUM_SOURCES];
-  logic        [      GEN_W-1:0] src_gen_nxt      [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_r      [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_count_nxt    [NUM_SOURCES];
-  logic        [      GEN_W-1:0] gen_commit       [NUM_SOURCES];
-  logic                          src_commit       [NUM_SOURCES];
-  stream_cfg_t                   stm_shadow_r     [NUM_STREAMS];
-  stream_cfg_t                   stm_shadow_nxt   [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_r       [NUM_STREAMS];
-  stream_cfg_t                   stm_pend_nxt     [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_r   [NUM_STREAMS];
-  src_cfg_t                      stm_pend_src_nxt [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_r   [NUM_STREAMS];
-  logic        [      GEN_W-1:0] stm_pend_gen_nxt [NUM_STREAMS];
-  logic                          stm_pending_r    [NUM_STREAMS];
-  logic                          stm_pending_nxt  [NUM_STREAMS];
-  stream_cfg_t                   stm_active_r     [NUM_STREAMS];
-  stream_cfg_t                   stm_active_nxt   [NUM_STREAMS];
-  logic        [NUM_STREAMS-1:0] abort_r;
-  logic        [NUM_STREAMS-1:0] activate_ok;
+  imu_cfg_t                         imu_r;
+  imu_cfg_t                         imu_nxt;
+  src_cfg_t                         src_shadow_r     [NUM_SOURCES];
+  src_cfg_t                         src_shadow_nxt   [NUM_SOURCES];
+  src_cfg_t                         src_pend_r       [NUM_SOURCES];
+  src_cfg_t                         src_pend_nxt     [NUM_SOURCES];
+  logic                             src_pending_r    [NUM_SOURCES];
+  logic                             src_pending_nxt  [NUM_SOURCES];
+  src_cfg_t                         src_active_r     [NUM_SOURCES];
+  src_cfg_t                         src_active_nxt   [NUM_SOURCES];
+  logic          [       GEN_W-1:0] src_gen_r        [NUM_SOURCES];
+  logic          [       GEN_W-1:0] src_gen_nxt      [NUM_SOURCES];
+  logic          [       GEN_W-1:0] gen_count_r      [NUM_SOURCES];
+  logic          [       GEN_W-1:0] gen_count_nxt    [NUM_SOURCES];
+  logic          [       GEN_W-1:0] gen_commit       [NUM_SOURCES];
+  logic                             src_commit       [NUM_SOURCES];
+  src_cfg_t                         src_commit_cfg   [NUM_SOURCES];
+  src_cfg_t                         src_shadow_view  [NUM_SOURCES];
+  stream_cfg_t                      stm_shadow_r     [NUM_STREAMS];
+  stream_cfg_t                      stm_shadow_nxt   [NUM_STREAMS];
+  stream_cfg_t                      stm_pend_r       [NUM_STREAMS];
+  stream_cfg_t                      stm_pend_nxt     [NUM_STREAMS];
+  src_cfg_t                         stm_pend_src_r   [NUM_STREAMS];
+  src_cfg_t                         stm_pend_src_nxt [NUM_STREAMS];
+  logic          [       GEN_W-1:0] stm_pend_gen_r   [NUM_STREAMS];
+  logic          [       GEN_W-1:0] stm_pend_gen_nxt [NUM_STREAMS];
+  logic                             stm_pending_r    [NUM_STREAMS];
+  logic                             stm_pending_nxt  [NUM_STREAMS];
+  stream_cfg_t                      stm_active_r     [NUM_STREAMS];
+  stream_cfg_t                      stm_active_nxt   [NUM_STREAMS];
+  logic          [ NUM_STREAMS-1:0] abort_r;
+  logic          [ NUM_STREAMS-1:0] activate_ok;
+
+  // LENS TABLE BANKS
+  logic          [LENS_INDEX_W-1:0] lens_index_r     [NUM_SOURCES];
+  logic                             lens_ready_r     [NUM_SOURCES];
+  logic                             lens_written_r   [NUM_SOURCES];
+  logic                             lens_complete_r  [NUM_SOURCES];
+  logic                             lens_sweep_r     [NUM_SOURCES];
+  logic          [             5:0] lens_col_r       [NUM_SOURCES];
+  lens_stretch_t                    lens_stretch_r   [NUM_SOURCES];
+  logic          [ LENS_BANK_W-1:0] lens_shadow_r    [NUM_SOURCES];
+  lens_word_t                       lens_line_r      [NUM_SOURCES] [LENS_LINE];  // last 33 words
+  logic          [  LENS_BANKS-1:0] lens_held        [NUM_SOURCES];
+  logic                             lens_free_any    [NUM_SOURCES];
+  logic          [ LENS_BANK_W-1:0] lens_free        [NUM_SOURCES];
+  lens_stretch_t                    lens_stretch_nxt [NUM_SOURCES];
+  logic                             lens_wr_valid_r;
+  lens_wr_t                         lens_wr_r;
 
   // STATUS AND COUNTERS
-  logic        [    COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
-  err_e                          last_error_r     [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] gap_count_r;
-  logic        [    COUNT_W-1:0] early_count_r;
-  logic        [    COUNT_W-1:0] giveup_count_r;
-  logic        [      IRQ_W-1:0] irq_status_r;
-  logic        [      IRQ_W-1:0] irq_status_nxt;
-  logic        [      IRQ_W-1:0] irq_set;
-  logic        [      IRQ_W-1:0] irq_enable_r;
-  logic                          irq_r;
+  logic          [     COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
+  err_e                             last_error_r     [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] gap_count_r;
+  logic          [     COUNT_W-1:0] early_count_r;
+  logic          [     COUNT_W-1:0] giveup_count_r;
+  logic          [       IRQ_W-1:0] irq_status_r;
+  logic          [       IRQ_W-1:0] irq_status_nxt;
+  logic          [       IRQ_W-1:0] irq_set;
+  logic          [       IRQ_W-1:0] irq_enable_r;
+  logic                             irq_r;
 
   // registered events
-  logic                          done_event_r     [NUM_STREAMS];
-  logic                          dropped_event_r  [NUM_STREAMS];
-  logic                          skipped_event_r  [NUM_STREAMS];
-  err_e                          error_event_r    [NUM_STREAMS];
-  logic                          clamp_event_r    [NUM_STREAMS];
-  logic                          gap_event_r;
-  logic                          early_event_r;
-  logic                          late_event_r;
+  logic                             done_event_r     [NUM_STREAMS];
+  logic                             dropped_event_r  [NUM_STREAMS];
+  logic                             skipped_event_r  [NUM_STREAMS];
+  err_e                             error_event_r    [NUM_STREAMS];
+  logic                             clamp_event_r    [NUM_STREAMS];
+  logic                             gap_event_r;
+  logic                             early_event_r;
+  logic                             late_event_r;
 
   // counts as read
-  logic        [    COUNT_W-1:0] frames_done_view [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_drop_view [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] frames_skip_view [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] clamp_count_view [NUM_STREAMS];
-  err_e                          last_error_view  [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] gap_count_view;
-  logic        [    COUNT_W-1:0] early_count_view;
-  logic        [    COUNT_W-1:0] giveup_view;
+  logic          [     COUNT_W-1:0] frames_done_view [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] frames_drop_view [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] frames_skip_view [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] clamp_count_view [NUM_STREAMS];
+  err_e                             last_error_view  [NUM_STREAMS];
+  logic          [     COUNT_W-1:0] gap_count_view;
+  logic          [     COUNT_W-1:0] early_count_view;
+  logic          [     COUNT_W-1:0] giveup_view;
 
   // APB PHASES
   // A write completes in the cycle after its setup phase. A read waits one more
@@ -245,25 +278,34 @@ module kv_regs
     end
   end
 
-  assign o_pready       = ready_r;
-  assign o_prdata       = rdata_r;
-  assign o_pslverr      = slverr_r;
-  assign slverr_nxt     = !mapped || (i_pwrite && !writable);
+  assign o_pready = ready_r;
+  assign o_prdata = rdata_r;
+  assign o_pslverr = slverr_r;
+  assign slverr_nxt = !mapped || (i_pwrite && !writable) || lens_data_error;
 
   // MAP DECODE
-  assign map_page       = i_paddr[11:7];
-  assign map_global     = (map_page == PAGE_GLOBAL);
-  assign map_imu        = (i_paddr[11:8] == BLOCK_IMU);
+  assign map_page = i_paddr[11:7];
+  assign map_global = (map_page == PAGE_GLOBAL);
+  assign map_imu = (i_paddr[11:8] == BLOCK_IMU);
   assign map_src_shadow = (map_page == PAGE_SRC_SHADOW);
   assign map_src_active = (map_page == PAGE_SRC_ACTIVE);
   assign map_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
   assign map_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
-  assign map_status     = (map_page == PAGE_STATUS);
-  assign map_glb_index  = i_paddr[6:2];
-  assign map_imu_index  = i_paddr[7:2];
-  assign map_src_index  = i_paddr[5:2];
-  assign map_stm_index  = i_paddr[6:2];
-  assign map_sts_index  = i_paddr[4:2];
+  assign map_status = (map_page == PAGE_STATUS);
+  assign map_glb_index = i_paddr[6:2];
+  assign map_imu_index = i_paddr[7:2];
+  assign map_src_index = i_paddr[5:2];
+  assign map_stm_index = i_paddr[6:2];
+  assign map_sts_index = i_paddr[4:2];
+  assign map_lens = (map_page == PAGE_LENS) && !i_paddr[6];
+  assign map_lens_index = i_paddr[4:2];
+  assign map_lens_sel = i_paddr[5];
+
+  // A table word is refused unless the shadow table bank is ready, the index is
+  // inside the table and the whole word is written.
+  assign lens_data_error = map_lens && i_pwrite && (map_lens_index == LENS_DATA)
+      && (!lens_ready_r[map_lens_sel] || (int'(lens_index_r[map_lens_sel]) > LENS_LAST)
+          || (i_pstrb != '1));
 
   always_comb begin
     glb_mapped   = 1'b0;
@@ -279,13 +321,14 @@ module kv_regs
       default: glb_mapped = 1'b0;
     endcase
     mapped = (map_global && glb_mapped) || (map_imu && imu_mapped(map_imu_index)) ||
-        (map_src_shadow && (int'(map_src_index) < SRC_WORDS)) ||
-        (map_src_active && (int'(map_src_index) <= SRC_WORDS)) ||
+        (map_src_shadow && (map_src_index != SRC_GEN)) || map_src_active ||
         ((map_stm_shadow || map_stm_active) && (int'(map_stm_index) < STM_WORDS)) ||
-        (map_status && (int'(map_sts_index) < STATUS_WORDS));
+        (map_status && (int'(map_sts_index) < STATUS_WORDS)) ||
+        (map_lens && (map_lens_index <= LENS_STRETCH_Y));
     writable = (map_global && glb_writable) || (map_imu && imu_mapped(map_imu_index)) ||
-        (map_src_shadow && (int'(map_src_index) < SRC_WORDS)) ||
-        (map_stm_shadow && (int'(map_stm_index) < STM_WORDS));
+        (map_src_shadow && (map_src_index != SRC_GEN)) ||
+        (map_stm_shadow && (int'(map_stm_index) < STM_WORDS)) ||
+        (map_lens && ((map_lens_index == LENS_INDEX) || (map_lens_index == LENS_DATA)));
   end
 
   // REQUEST DECODE
@@ -305,6 +348,9 @@ module kv_regs
   assign stm_sel = req_addr_r[8:7];
   assign sts_index = req_addr_r[4:2];
   assign sts_sel = req_addr_r[6:5];
+  assign sel_lens = (page == PAGE_LENS) && !req_addr_r[6];
+  assign lens_index = req_addr_r[4:2];
+  assign lens_sel = req_addr_r[5];
 
   // READ DATA
   always_comb begin
@@ -329,7 +375,7 @@ module kv_regs
 
     bank_word[RD_IMU] = imu_read(imu_r, imu_index);
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_r[s], src_index);
+      bank_word[RD_SRC_SHADOW+s] = src_read(src_shadow_view[s], src_index);
       bank_word[RD_SRC_ACTIVE+s] = (src_index == SRC_GEN) ? WORD_W'(src_gen_r[s]) :
           src_read(src_active_r[s], src_index);
     end
@@ -349,6 +395,25 @@ module kv_regs
         default: bank_word[RD_STATUS+n] = '0;
       endcase
     end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      bank_word[RD_LENS+s] = '0;
+      case (lens_index)
+        LENS_INDEX: bank_word[RD_LENS+s][LENS_INDEX_W-1:0] = lens_index_r[s];
+        LENS_STATUS: begin
+          bank_word[RD_LENS+s][LENS_ST_READY] = lens_ready_r[s];
+          bank_word[RD_LENS+s][LENS_ST_WRITTEN] = lens_written_r[s];
+          bank_word[RD_LENS+s][LENS_ST_COMPLETE] = lens_complete_r[s];
+          bank_word[RD_LENS+s][LENS_ST_SHADOW_LSB+:LENS_BANK_W] = lens_shadow_r[s];
+          bank_word[RD_LENS+s][LENS_ST_PENDING_LSB+:LENS_BANK_W] = src_pend_r[s].lens_bank;
+          bank_word[RD_LENS+s][LENS_ST_PENDING_VALID] = src_pending_r[s];
+          bank_word[RD_LENS+s][LENS_ST_ACTIVE_LSB+:LENS_BANK_W] = src_active_r[s].lens_bank;
+          bank_word[RD_LENS+s][LENS_ST_HELD_LSB+:LENS_BANKS] = i_lens_held[s];
+        end
+        LENS_STRETCH_X: bank_word[RD_LENS+s] = {lens_stretch_r[s].xy, lens_stretch_r[s].xx};
+        LENS_STRETCH_Y: bank_word[RD_LENS+s] = {lens_stretch_r[s].yy, lens_stretch_r[s].yx};
+        default: bank_word[RD_LENS+s] = '0;
+      endcase
+    end
 
     // An unmapped address and a write read zero.
     bank_pick = '0;
@@ -363,6 +428,9 @@ module kv_regs
         bank_pick[RD_STM_SHADOW+n] = sel_stm_shadow && (int'(stm_sel) == n);
         bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(stm_sel) == n);
         bank_pick[RD_STATUS+n] = sel_status && (int'(sts_sel) == n);
+      end
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        bank_pick[RD_LENS+s] = sel_lens && (int'(lens_sel) == s);
       end
     end
 
@@ -393,7 +461,14 @@ module kv_regs
       wdata_lanes[IRQ_W-1:0] : '0;
   assign write_irq_enable = write && sel_global && (glb_index == GLB_IRQ_ENABLE);
   assign write_imu = write && sel_imu && imu_mapped(imu_index);
-  assign write_src = write && sel_src_shadow && (int'(src_index) < SRC_WORDS);
+  assign write_src = write && sel_src_shadow && (src_index != SRC_GEN);
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_lens_write
+    assign write_lens_index[s] = write && sel_lens && (int'(lens_sel) == s)
+        && (lens_index == LENS_INDEX);
+    assign write_lens_data[s] = write && sel_lens && (int'(lens_sel) == s)
+        && (lens_index == LENS_DATA) && !error_r;
+  end
   assign write_stm = write && sel_stm_shadow && (int'(stm_index) < STM_WORDS);
 
   // IMU BANK
@@ -427,14 +502,34 @@ module kv_regs
         );
       end
 
-      src_pend_nxt[s]    = src_commit[s] ? src_shadow_r[s] : src_pend_r[s];
-      src_pending_nxt[s] = (src_commit[s] || src_pending_r[s]) && !i_src_switch[s];
+      // The committed settings take the shadow table if it was written, and
+      // otherwise keep the table that the source would use next.
+      src_commit_cfg[s] = src_shadow_r[s];
+      if (lens_written_r[s]) begin
+        src_commit_cfg[s].lens_bank     = lens_shadow_r[s];
+        src_commit_cfg[s].lens_complete = lens_complete_r[s];
+        src_commit_cfg[s].lens_stretch  = lens_stretch_r[s];
+      end else if (src_pending_r[s]) begin
+        src_commit_cfg[s].lens_bank     = src_pend_r[s].lens_bank;
+        src_commit_cfg[s].lens_complete = src_pend_r[s].lens_complete;
+        src_commit_cfg[s].lens_stretch  = src_pend_r[s].lens_stretch;
+      end else begin
+        src_commit_cfg[s].lens_bank     = src_active_r[s].lens_bank;
+        src_commit_cfg[s].lens_complete = src_active_r[s].lens_complete;
+        src_commit_cfg[s].lens_stretch  = src_active_r[s].lens_stretch;
+      end
+
+      src_shadow_view[s]           = src_shadow_r[s];
+      src_shadow_view[s].lens_bank = lens_shadow_r[s];
+
+      src_pend_nxt[s]              = src_commit[s] ? src_commit_cfg[s] : src_pend_r[s];
+      src_pending_nxt[s]           = (src_commit[s] || src_pending_r[s]) && !i_src_switch[s];
 
       // A commit on the switch cycle goes straight to the active bank.
-      src_active_nxt[s]  = src_active_r[s];
-      src_gen_nxt[s]     = src_gen_r[s];
+      src_active_nxt[s]            = src_active_r[s];
+      src_gen_nxt[s]               = src_gen_r[s];
       if (i_src_switch[s] && src_commit[s]) begin
-        src_active_nxt[s] = src_shadow_r[s];
+        src_active_nxt[s] = src_commit_cfg[s];
         src_gen_nxt[s]    = gen_commit[s];
       end else if (i_src_switch[s] && src_pending_r[s]) begin
         src_active_nxt[s] = src_pend_r[s];
@@ -461,7 +556,7 @@ module kv_regs
       stm_pend_gen_nxt[n] = stm_pend_gen_r[n];
       if (commit[n]) begin
         stm_pend_nxt[n]     = stm_shadow_r[n];
-        stm_pend_src_nxt[n] = src_shadow_r[stm_shadow_r[n].source];
+        stm_pend_src_nxt[n] = src_commit_cfg[stm_shadow_r[n].source];
         stm_pend_gen_nxt[n] = gen_commit[stm_shadow_r[n].source];
       end
       // The activation takes the pending bank only if it is the bank that the
@@ -525,6 +620,159 @@ module kv_regs
         stm_active_r[n]   <= stm_active_nxt[n];
       end
     end
+  end
+
+  // LENS TABLE BANKS
+  // A bank is held while it is the shadow, pending or active table of its
+  // source, or while a record, event or frame names it. The next shadow table
+  // bank is the lowest bank that nothing holds.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      lens_held[s] = i_lens_held[s];
+      lens_held[s][src_active_r[s].lens_bank] = 1'b1;
+      if (src_pending_r[s]) begin
+        lens_held[s][src_pend_r[s].lens_bank] = 1'b1;
+      end
+      if (lens_ready_r[s]) begin
+        lens_held[s][lens_shadow_r[s]] = 1'b1;
+      end
+      lens_free_any[s] = 1'b0;
+      lens_free[s]     = '0;
+      for (int b = LENS_BANKS - 1; b >= 0; b--) begin
+        if (!lens_held[s][b]) begin
+          lens_free_any[s] = 1'b1;
+          lens_free[s]     = LENS_BANK_W'(b);
+        end
+      end
+    end
+  end
+
+  // stretch of the sweep so far
+  // The difference of two Q10.5 words is at most 0xFFFF in size, so the
+  // 16-bit field never saturates.
+  function automatic logic [LENS_STRETCH_W-1:0] stretch_max(
+      input logic [LENS_STRETCH_W-1:0] old_max, input logic signed [LENS_OFF_W-1:0] a,
+      input logic signed [LENS_OFF_W-1:0] b);
+    logic signed [      LENS_OFF_W:0] diff;
+    logic        [LENS_STRETCH_W-1:0] size;
+    diff = (LENS_OFF_W + 1)'(a) - (LENS_OFF_W + 1)'(b);
+    size = LENS_STRETCH_W'((diff < 0) ? -diff : diff);
+    return (size > old_max) ? size : old_max;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      lens_word_t word;
+      lens_word_t left;
+      lens_word_t above;
+      word = lens_word_t'(req_wdata_r);
+      left = lens_line_r[s][0];
+      above = lens_line_r[s][LENS_LINE-1];
+      lens_stretch_nxt[s] = lens_stretch_r[s];
+      if (lens_col_r[s] != '0) begin
+        lens_stretch_nxt[s].xx = stretch_max(lens_stretch_r[s].xx, word.dx, left.dx);
+        lens_stretch_nxt[s].yx = stretch_max(lens_stretch_r[s].yx, word.dy, left.dy);
+      end
+      if (int'(lens_index_r[s]) >= LENS_GRID_X) begin
+        lens_stretch_nxt[s].xy = stretch_max(lens_stretch_r[s].xy, word.dx, above.dx);
+        lens_stretch_nxt[s].yy = stretch_max(lens_stretch_r[s].yy, word.dy, above.dy);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        lens_index_r[s]    <= '0;
+        lens_ready_r[s]    <= 1'b1;
+        lens_written_r[s]  <= 1'b0;
+        lens_complete_r[s] <= 1'b0;
+        lens_sweep_r[s]    <= 1'b1;
+        lens_col_r[s]      <= '0;
+        lens_stretch_r[s]  <= '0;
+        lens_shadow_r[s]   <= LENS_BANK_W'(1);
+      end
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (write_lens_index[s]) begin
+          lens_index_r[s] <= LENS_INDEX_W'(merge_lanes(
+              WORD_W'(lens_index_r[s]), req_wdata_r, req_strb_r
+          ));
+          lens_sweep_r[s] <= (merge_lanes(
+              WORD_W'(lens_index_r[s]), req_wdata_r, req_strb_r
+          ) [LENS_INDEX_W-1:0] == '0);
+          lens_col_r[s] <= '0;
+          lens_complete_r[s] <= 1'b0;
+          lens_stretch_r[s] <= '0;
+        end
+
+        if (write_lens_data[s]) begin
+          lens_index_r[s]   <= lens_index_r[s] + 1'b1;
+          lens_written_r[s] <= 1'b1;
+          lens_col_r[s]     <= (int'(lens_col_r[s]) == LENS_GRID_X - 1) ? '0 : lens_col_r[s] + 1'b1;
+          if (lens_sweep_r[s]) begin
+            lens_stretch_r[s] <= lens_stretch_nxt[s];
+            if (int'(lens_index_r[s]) == LENS_LAST) begin
+              lens_complete_r[s] <= 1'b1;
+            end
+          end
+        end
+
+        // A commit of a written table hands the bank over.
+        if (src_commit[s] && lens_written_r[s]) begin
+          lens_ready_r[s]    <= 1'b0;
+          lens_written_r[s]  <= 1'b0;
+          lens_index_r[s]    <= '0;
+          lens_complete_r[s] <= 1'b0;
+          lens_stretch_r[s]  <= '0;
+          lens_sweep_r[s]    <= 1'b0;
+        end
+
+        // Taking a new shadow table bank starts a sweep.
+        if (!lens_ready_r[s] && lens_free_any[s]) begin
+          lens_shadow_r[s]   <= lens_free[s];
+          lens_ready_r[s]    <= 1'b1;
+          lens_index_r[s]    <= '0;
+          lens_sweep_r[s]    <= 1'b1;
+          lens_col_r[s]      <= '0;
+          lens_complete_r[s] <= 1'b0;
+          lens_stretch_r[s]  <= '0;
+        end
+      end
+    end
+  end
+
+  // The line of the last 33 words gives the neighbours above and to the left.
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (write_lens_data[s]) begin
+        lens_line_r[s][0] <= lens_word_t'(req_wdata_r);
+        for (int k = 1; k < LENS_LINE; k++) begin
+          lens_line_r[s][k] <= lens_line_r[s][k-1];
+        end
+      end
+    end
+  end
+
+  // table write port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lens_wr_valid_r <= 1'b0;
+    end else begin
+      lens_wr_valid_r <= 1'b0;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (write_lens_data[s]) begin
+          lens_wr_valid_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lens_wr_r.source <= lens_sel;
+    lens_wr_r.bank   <= lens_shadow_r[lens_sel];
+    lens_wr_r.index  <= lens_index_r[lens_sel];
+    lens_wr_r.data   <= lens_word_t'(req_wdata_r);
   end
 
   // STATUS AND COUNTERS
@@ -638,8 +886,10 @@ module kv_regs
   end
 
   // OUTPUTS
-  assign o_imu_cfg = imu_r;
-  assign o_irq     = irq_r;
+  assign o_imu_cfg       = imu_r;
+  assign o_irq           = irq_r;
+  assign o_lens_wr_valid = lens_wr_valid_r;
+  assign o_lens_wr       = lens_wr_r;
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -714,6 +964,16 @@ module kv_regs
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks
     a_switch_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_src_switch[s] |=> !o_src_pending[s]);
+    a_lens_write_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_lens_data[s] |-> lens_ready_r[s] && (int'(lens_index_r[s]) <= LENS_LAST));
+    a_lens_shadow_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lens_ready_r[s] |-> (lens_shadow_r[s] != src_active_r[s].lens_bank)
+                          && (!src_pending_r[s] || (lens_shadow_r[s] != src_pend_r[s].lens_bank)));
+    a_lens_bank_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(lens_shadow_r[s]) < LENS_BANKS) && (int'(src_active_r[s].lens_bank) < LENS_BANKS));
   end
 `endif
 

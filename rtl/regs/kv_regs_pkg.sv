@@ -11,6 +11,7 @@ package kv_regs_pkg;
   localparam logic [3:0] BLOCK_IMU = 4'h1;  // 0x100..0x1FF, address bits 11:8
   localparam logic [4:0] PAGE_SRC_SHADOW = 5'h04;  // 0x200..0x27F
   localparam logic [4:0] PAGE_SRC_ACTIVE = 5'h05;  // 0x280..0x2FF
+  localparam logic [4:0] PAGE_LENS = 5'h06;  // 0x300..0x37F
   localparam logic [2:0] BLOCK_STM_SHADOW = 3'h2;  // 0x400..0x5FF, address bits 11:9
   localparam logic [2:0] BLOCK_STM_ACTIVE = 3'h3;  // 0x600..0x7FF
   localparam logic [4:0] PAGE_STATUS = 5'h10;  // 0x800..0x87F
@@ -62,10 +63,31 @@ package kv_regs_pkg;
   localparam logic [3:0] SRC_CX = 4'hA;
   localparam logic [3:0] SRC_CY = 4'hB;
   localparam logic [3:0] SRC_GEN = 4'hC;  // active view only
+  localparam logic [3:0] SRC_LENS_X = 4'hD;
+  localparam logic [3:0] SRC_LENS_Y = 4'hE;
+  localparam logic [3:0] SRC_LENS_PAD = 4'hF;
 
   localparam int SIZE_HEIGHT_LSB = 16;
   localparam int LAYOUT_RING_LSB = 16;
   localparam int LAYOUT_FORMAT = 24;
+  localparam int LENS_EN_BIT = 31;
+  localparam int LENS_BANK_LSB = 16;
+
+  // LENS WINDOW WORDS (byte address bits 4:2, source in bit 5)
+  localparam logic [2:0] LENS_INDEX = 3'h0;
+  localparam logic [2:0] LENS_DATA = 3'h1;
+  localparam logic [2:0] LENS_STATUS = 3'h2;
+  localparam logic [2:0] LENS_STRETCH_X = 3'h3;
+  localparam logic [2:0] LENS_STRETCH_Y = 3'h4;
+
+  localparam int LENS_ST_READY = 0;
+  localparam int LENS_ST_WRITTEN = 1;
+  localparam int LENS_ST_COMPLETE = 2;
+  localparam int LENS_ST_SHADOW_LSB = 4;
+  localparam int LENS_ST_PENDING_LSB = 8;
+  localparam int LENS_ST_PENDING_VALID = 10;
+  localparam int LENS_ST_ACTIVE_LSB = 12;
+  localparam int LENS_ST_HELD_LSB = 16;
 
   // STREAM WORDS (byte address bits 6:2)
   localparam logic [4:0] STM_CTRL = 5'h00;
@@ -217,6 +239,8 @@ package kv_regs_pkg;
   endfunction
 
   // SOURCE BANK
+  // The table's completion and stretch travel with the bank but have no register.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [WORD_W-1:0] src_read(input src_cfg_t cfg, input logic [3:0] index);
     logic [WORD_W-1:0] word;
     word = '0;
@@ -240,10 +264,20 @@ package kv_regs_pkg;
       SRC_FY: word = cfg.fy;
       SRC_CX: word = cfg.cx;
       SRC_CY: word = cfg.cy;
+      SRC_LENS_X: begin
+        word[LENS_SCALE_W-1:0] = cfg.lens_scale_x;
+        word[LENS_EN_BIT] = cfg.lens_en;
+      end
+      SRC_LENS_Y: word[LENS_SCALE_W-1:0] = cfg.lens_scale_y;
+      SRC_LENS_PAD: begin
+        word[LENS_PAD_W-1:0] = cfg.lens_row_pad;
+        word[LENS_BANK_LSB+:LENS_BANK_W] = cfg.lens_bank;
+      end
       default: word = '0;
     endcase
     return word;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic src_cfg_t src_write(input src_cfg_t cfg, input logic [3:0] index,
                                          input logic [WORD_W-1:0] word);
@@ -269,6 +303,12 @@ package kv_regs_pkg;
       SRC_FY:        next.fy = word;
       SRC_CX:        next.cx = word;
       SRC_CY:        next.cy = word;
+      SRC_LENS_X: begin
+        next.lens_scale_x = word[LENS_SCALE_W-1:0];
+        next.lens_en      = word[LENS_EN_BIT];
+      end
+      SRC_LENS_Y:    next.lens_scale_y = word[LENS_SCALE_W-1:0];
+      SRC_LENS_PAD:  next.lens_row_pad = word[LENS_PAD_W-1:0];
       default:       next = cfg;
     endcase
     return next;

@@ -56,6 +56,11 @@ module tb_mesh;
   logic [STREAM_W-1:0] rdb_stream;
   logic [VCOL_W-1:0]   rdb_col;
   vertex_t             rdb_data     [MESH_RING];
+  logic                lens_wr_valid;
+  lens_wr_t            lens_wr;
+  logic                lens_chk_valid;
+  lens_rd_t            lens_chk;
+  lens_word_t          lens_chk_data;
 
   kv_mesh u_dut (
     .i_clk          (clk),
@@ -85,7 +90,12 @@ module tb_mesh;
     .i_rdb_valid    (rdb_valid),
     .i_rdb_stream   (rdb_stream),
     .i_rdb_col      (rdb_col),
-    .o_rdb_data     (rdb_data)
+    .o_rdb_data     (rdb_data),
+    .i_lens_wr_valid (lens_wr_valid),
+    .i_lens_wr       (lens_wr),
+    .i_lens_chk_valid(lens_chk_valid),
+    .i_lens_chk      (lens_chk),
+    .o_lens_chk_data (lens_chk_data)
   );
 
   // QUATERNION MATH
@@ -213,7 +223,92 @@ module tb_mesh;
     int     source;
     quat4_t q_v, q_f;
     int     frame_id;
+    bit     lens_en;
+    int     lens_scale_x, lens_scale_y;  // Q0.24
+    int     lens_pad, lens_bank;
   } setup_t;
+
+  // LENS TABLES
+  // Offsets in Q10.5 pixels, by source, bank and word 33 b + a.
+  int lens_dx [NUM_SOURCES][LENS_BANKS][LENS_WORDS];
+  int lens_dy [NUM_SOURCES][LENS_BANKS][LENS_WORDS];
+
+  task automatic write_table(int source, int bank);
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      @(negedge clk);
+      lens_wr_valid = 1'b1;
+      lens_wr.source = SOURCE_W'(source);
+      lens_wr.bank = LENS_BANK_W'(bank);
+      lens_wr.index = LENS_INDEX_W'(i);
+      lens_wr.data.dx = 16'(lens_dx[source][bank][i]);
+      lens_wr.data.dy = 16'(lens_dy[source][bank][i]);
+    end
+    @(negedge clk);
+    lens_wr_valid = 1'b0;
+  endtask
+
+  // Offset in pixels interpolated in double precision at a source position.
+  function automatic void lens_offset_real(setup_t s, real x, real y, output real ox,
+                                           output real oy);
+    real gx, gy, u, v;
+    int  a, b;
+    int  w00, w10, w01, w11;
+    gx = (x + 0.5) * real'(s.lens_scale_x) / 2.0 ** 24;
+    gy = (y + 0.5) * real'(s.lens_scale_y) / 2.0 ** 24;
+    if (gx < 0.0) gx = 0.0;
+    if (gx > 32.0) gx = 32.0;
+    if (gy < 0.0) gy = 0.0;
+    if (gy > 16.0) gy = 16.0;
+    a = $rtoi($floor(gx));
+    b = $rtoi($floor(gy));
+    if (a > 31) a = 31;
+    if (b > 15) b = 15;
+    u = gx - a;
+    v = gy - b;
+    w00 = 33 * b + a;
+    w10 = w00 + 1;
+    w01 = w00 + 33;
+    w11 = w01 + 1;
+    ox = ((1.0 - v) * ((1.0 - u) * lens_dx[s.source][s.lens_bank][w00] + u * lens_dx[s.source][s.lens_bank][w10])
+          + v * ((1.0 - u) * lens_dx[s.source][s.lens_bank][w01] + u * lens_dx[s.source][s.lens_bank][w11])) / 32.0;
+    oy = ((1.0 - v) * ((1.0 - u) * lens_dy[s.source][s.lens_bank][w00] + u * lens_dy[s.source][s.lens_bank][w10])
+          + v * ((1.0 - u) * lens_dy[s.source][s.lens_bank][w01] + u * lens_dy[s.source][s.lens_bank][w11])) / 32.0;
+  endfunction
+
+  // Offset in Q16.8 of the integer interpolation that the mesh specification gives.
+  function automatic void lens_offset_exact(setup_t s, longint xu, longint yu, output longint ox,
+                                            output longint oy, output int kind);
+    longint tx, ty, a, b, u, v;
+    longint p00, p10, p01, p11, h0, h1, o;
+    tx = (xu + 128) * longint'(s.lens_scale_x);
+    ty = (yu + 128) * longint'(s.lens_scale_y);
+    kind = 0;
+    if (tx < 0 || tx > (64'sd32 <<< 32) || ty < 0 || ty > (64'sd16 <<< 32)) kind = 3;
+    if (tx < 0) tx = 0;
+    if (tx > (64'sd32 <<< 32)) tx = 64'sd32 <<< 32;
+    if (ty < 0) ty = 0;
+    if (ty > (64'sd16 <<< 32)) ty = 64'sd16 <<< 32;
+    a = tx >>> 32;
+    b = ty >>> 32;
+    if (a > 31) a = 31;
+    if (b > 15) b = 15;
+    u = (tx - (a <<< 32)) >>> 16;
+    v = (ty - (b <<< 32)) >>> 16;
+    if (kind == 0) kind = (u == 0 && v == 0) ? 1 : (u == 0 || v == 0 || u == 65536 || v == 65536) ? 2 : 0;
+    for (int c = 0; c < 2; c++) begin
+      int w;
+      w = 33 * int'(b) + int'(a);
+      p00 = c ? lens_dy[s.source][s.lens_bank][w] : lens_dx[s.source][s.lens_bank][w];
+      p10 = c ? lens_dy[s.source][s.lens_bank][w+1] : lens_dx[s.source][s.lens_bank][w+1];
+      p01 = c ? lens_dy[s.source][s.lens_bank][w+33] : lens_dx[s.source][s.lens_bank][w+33];
+      p11 = c ? lens_dy[s.source][s.lens_bank][w+34] : lens_dx[s.source][s.lens_bank][w+34];
+      h0 = (p00 * 65536 + u * (p10 - p00)) >>> 5;
+      h1 = (p01 * 65536 + u * (p11 - p01)) >>> 5;
+      o = h0 * 65536 + v * (h1 - h0);
+      if (c == 0) ox = (o + (64'sd1 <<< 23)) >>> 24;
+      else oy = (o + (64'sd1 <<< 23)) >>> 24;
+    end
+  endfunction
 
   setup_t setup [NUM_STREAMS];
 
@@ -305,6 +400,11 @@ module tb_mesh;
     f.src.fy = 32'($rtoi(s.fy * 65536.0));
     f.src.cx = 32'($rtoi(s.cx * 65536.0));
     f.src.cy = 32'($rtoi(s.cy * 65536.0));
+    f.src.lens_en = s.lens_en;
+    f.src.lens_scale_x = LENS_SCALE_W'(s.lens_scale_x);
+    f.src.lens_scale_y = LENS_SCALE_W'(s.lens_scale_y);
+    f.src.lens_row_pad = LENS_PAD_W'(s.lens_pad);
+    f.src.lens_bank = LENS_BANK_W'(s.lens_bank);
     f.sof_stamp = s.sof;
     stream_cfg[n] = c;
     frame[n] = f;
@@ -315,7 +415,7 @@ module tb_mesh;
     longint yc_q17, nominal, cell_h;
     cell_h = (s.out_h + 15) >> 4;
     yc_q17 = longint'($rtoi(s.crop_y * 256.0)) * 512 + longint'($rtoi(s.scale_y * 65536.0)) * (2 * j * cell_h + 1) - 65536;
-    nominal = (yc_q17 >>> 17) + s.margin_y;
+    nominal = (yc_q17 >>> 17) + s.margin_y + (s.lens_en ? s.lens_pad : 0);
     if (nominal < 0) nominal = 0;
     if (nominal > s.height - 1) nominal = s.height - 1;
     return s.sof + longint'(nominal) * s.line_time + (s.exposure >> 1) - s.lead;
@@ -337,6 +437,19 @@ module tb_mesh;
     if (ys > 32768.0 - 1.0 / 256) ys = 32768.0 - 1.0 / 256;
   endfunction
 
+  // Undistorted position to distorted, with the marker of a direction behind the source kept.
+  function automatic void distort(setup_t s, inout real xs, inout real ys);
+    real ox, oy;
+    if (!s.lens_en || (xs == -32768.0 && ys == -32768.0)) return;
+    lens_offset_real(s, xs, ys, ox, oy);
+    xs += ox;
+    ys += oy;
+    if (xs < -32768.0) xs = -32768.0;
+    if (xs > 32768.0 - 1.0 / 256) xs = 32768.0 - 1.0 / 256;
+    if (ys < -32768.0) ys = -32768.0;
+    if (ys > 32768.0 - 1.0 / 256) ys = 32768.0 - 1.0 / 256;
+  endfunction
+
   function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
     longint      cell_w, cell_h;
     real         xc, yc;
@@ -350,6 +463,7 @@ module tb_mesh;
     d = '{(xc - s.cx) / s.fx, (yc - s.cy) / s.fy, 1.0};
     w = rotate(s.q_v, d);
     project(s, w, s.q_f, xs, ys);
+    distort(s, xs, ys);
     if (!s.rs_en) return;
     horizon = horizon_of(s, j);
     for (int k = 0; k < 2; k++) begin
@@ -359,6 +473,7 @@ module tb_mesh;
       t = s.sof + longint'($floor(row * real'(s.line_time))) + (s.exposure >> 1);
       if (t > horizon) t = horizon;
       project(s, w, orientation_at(s.source, t), xs, ys);
+      distort(s, xs, ys);
     end
   endfunction
 
@@ -557,6 +672,242 @@ module tb_mesh;
     fo_lock.put(1);
     setup[n].q_v = from_fixed(to_fixed(s.q_v));
     setup[n].q_f = from_fixed(to_fixed(s.q_f));
+  endtask
+
+  // LENS TESTS
+  // Fills a table with random offsets of up to range_q5 in Q10.5.
+  function automatic void random_table(int source, int bank, int range_q5);
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      lens_dx[source][bank][i] = $urandom_range(0, 2 * range_q5) - range_q5;
+      lens_dy[source][bank][i] = $urandom_range(0, 2 * range_q5) - range_q5;
+    end
+  endfunction
+
+  // Fills a table from a radial lens model over the grid, scale_px pixels at r = 1.
+  function automatic void radial_table(int source, int bank, real k1, real k2, real scale_px);
+    for (int b = 0; b < LENS_GRID_Y; b++) begin
+      for (int a = 0; a < LENS_GRID_X; a++) begin
+        real xn, yn, r2, factor;
+        xn = (a - 16.0) / 16.0;
+        yn = (b - 8.0) / 16.0;
+        r2 = xn * xn + yn * yn;
+        factor = (k1 * r2 + k2 * r2 * r2) * scale_px * 32.0;
+        lens_dx[source][bank][LENS_GRID_X*b+a] = $rtoi($floor(xn * factor + 0.5));
+        lens_dy[source][bank][LENS_GRID_X*b+a] = $rtoi($floor(yn * factor + 0.5));
+      end
+    end
+  endfunction
+
+  function automatic int table_pad(int source, int bank);
+    int most = 0;
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      if (lens_dy[source][bank][i] > most) most = lens_dy[source][bank][i];
+    end
+    return (most + 31) / 32;
+  endfunction
+
+  // Reads random words through the check port and compares them with the tables.
+  typedef struct {
+    int due;
+    int dx;
+    int dy;
+  } check_read_t;
+
+  check_read_t check_reads[$];
+  int          check_reads_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (check_reads.size() > 0 && check_reads[0].due == cycle) begin
+        check_read_t r;
+        r = check_reads.pop_front();
+        check(int'(lens_chk_data.dx) == r.dx && int'(lens_chk_data.dy) == r.dy,
+              $sformatf("check port read (%0d, %0d), expected (%0d, %0d)", lens_chk_data.dx,
+                        lens_chk_data.dy, r.dx, r.dy));
+        check_reads_done++;
+      end
+      if (lens_chk_valid) begin
+        check_reads.push_back('{cycle + LENS_RD_LAT, lens_dx[lens_chk.source][lens_chk.bank][lens_chk.index],
+                                lens_dy[lens_chk.source][lens_chk.bank][lens_chk.index]});
+      end
+    end
+  end
+
+  task automatic check_port_reads(int reads);
+    int issued = 0;
+    while (issued < reads) begin
+      @(negedge clk);
+      lens_chk_valid = ($urandom_range(0, 3) != 0);
+      lens_chk.source = SOURCE_W'($urandom_range(0, NUM_SOURCES - 1));
+      lens_chk.bank = LENS_BANK_W'($urandom_range(0, LENS_BANKS - 1));
+      lens_chk.index = LENS_INDEX_W'($urandom_range(0, LENS_WORDS - 1));
+      if (lens_chk_valid) issued++;
+    end
+    @(negedge clk);
+    lens_chk_valid = 1'b0;
+    repeat (LENS_RD_LAT + 2) @(negedge clk);
+    check(check_reads.size() == 0 && check_reads_done == reads,
+          $sformatf("%0d check port reads answered of %0d", check_reads_done, reads));
+  endtask
+
+  // A frame with no correction, so the undistorted vertex is the crop point,
+  // unit scales and cells of 32 pixels. The lens grid spacing is spacing pixels.
+  function automatic setup_t lens_setup(int frame_id, real crop_x, real crop_y, int spacing,
+                                        int bank);
+    setup_t s;
+    s = random_setup(0, frame_id, 0);
+    s.fx = 16000.0;
+    s.fy = 16000.0;
+    s.q_v = s.q_f;
+    s.scale_x = 1.0;
+    s.scale_y = 1.0;
+    s.out_w = 1024;
+    s.out_h = 512;
+    s.crop_x = crop_x;
+    s.crop_y = crop_y;
+    s.lens_scale_x = (1 << 24) / spacing;
+    s.lens_scale_y = (1 << 24) / spacing;
+    s.lens_pad = 0;
+    s.lens_bank = bank;
+    return s;
+  endfunction
+
+  // Runs the frame without and then with the table, and checks every vertex
+  // moved by exactly the offset of the integer interpolation at its own
+  // undistorted position. Counts the vertices at grid points, on cell edges
+  // and outside the grid.
+  int lens_kinds[4];
+
+  task automatic lens_exact_case(setup_t s);
+    vertex_t base[MESH_VTX_Y][MESH_VTX_X];
+    setup_t  with_table;
+    s.lens_en = 1'b0;
+    run_frame(0, s);
+    base = stored[0];
+    with_table = s;
+    with_table.lens_en = 1'b1;
+    with_table.frame_id = s.frame_id + 1;
+    run_frame(0, with_table);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        longint xu, yu, ox, oy, ex, ey;
+        int     kind;
+        xu = longint'(base[j][i].x);
+        yu = longint'(base[j][i].y);
+        lens_offset_exact(with_table, xu, yu, ox, oy, kind);
+        lens_kinds[kind]++;
+        ex = xu + ox;
+        ey = yu + oy;
+        if (ex > 64'sd8388607) ex = 64'sd8388607;
+        if (ex < -64'sd8388608) ex = -64'sd8388608;
+        if (ey > 64'sd8388607) ey = 64'sd8388607;
+        if (ey < -64'sd8388608) ey = -64'sd8388608;
+        check(longint'(stored[0][j][i].x) == ex && longint'(stored[0][j][i].y) == ey,
+              $sformatf("lens vertex (%0d, %0d): (%0d, %0d) from (%0d, %0d), expected (%0d, %0d)",
+                        i, j, stored[0][j][i].x, stored[0][j][i].y, xu, yu, ex, ey));
+      end
+    end
+  endtask
+
+  task automatic test_lens_exact();
+    int     saturated_before;
+    setup_t wide;
+    for (int b = 0; b < LENS_BANKS; b++) begin
+      random_table(0, b, 1023 * 32);
+      random_table(1, b, 1023 * 32);
+      write_table(0, b);
+      write_table(1, b);
+    end
+    check_port_reads(400);
+    // grid points
+    lens_exact_case(lens_setup(1, -0.5, -0.5, 32, 0));
+    check(lens_kinds[1] >= 500, $sformatf("only %0d vertices on grid points", lens_kinds[1]));
+    // cell edges and insides
+    lens_exact_case(lens_setup(3, 7.5, -0.5, 32, 1));
+    lens_exact_case(lens_setup(5, -0.5, 11.25, 32, 2));
+    lens_exact_case(lens_setup(7, 7.25, 5.5, 32, 0));
+    check(lens_kinds[2] >= 500, $sformatf("only %0d vertices on cell edges", lens_kinds[2]));
+    check(lens_kinds[0] >= 300, $sformatf("only %0d vertices inside cells", lens_kinds[0]));
+    // the far grid edge at vertex 16 across and 8 down, and outside beyond it
+    lens_exact_case(lens_setup(9, -0.5, -0.5, 16, 1));
+    // outside above and to the left
+    lens_exact_case(lens_setup(11, -300.5, -200.25, 32, 2));
+    check(lens_kinds[3] >= 400, $sformatf("only %0d vertices outside the grid", lens_kinds[3]));
+    // turned far off the axis, where vertices and offsets reach the coordinate range
+    saturated_before = vertices_saturated;
+    wide = lens_setup(13, -0.5, -0.5, 32, 0);
+    wide.fx = 25000.0;
+    wide.fy = 25000.0;
+    wide.q_v = qmul(wide.q_f, qmul(axis_angle(0, 1, 0, 52.0 * PI / 180.0),
+                                   axis_angle(1, 0, 0, 52.0 * PI / 180.0)));
+    lens_exact_case(wide);
+    check(vertices_saturated > saturated_before, "no saturated vertex near the range limit");
+    $display("%s: %0d vertices at grid points, %0d on cell edges, %0d inside, %0d outside",
+             test_name, lens_kinds[1], lens_kinds[2], lens_kinds[0], lens_kinds[3]);
+  endtask
+
+  // A table of zeros with the enable set gives exactly the vertices of no table.
+  task automatic test_lens_zero();
+    for (int src = 0; src < NUM_SOURCES; src++) begin
+      for (int i = 0; i < LENS_WORDS; i++) begin
+        lens_dx[src][2][i] = 0;
+        lens_dy[src][2][i] = 0;
+      end
+      write_table(src, 2);
+    end
+    fork
+      lens_zero_stream(0);
+      lens_zero_stream(1);
+      lens_zero_stream(2);
+      lens_zero_stream(3);
+    join
+  endtask
+
+  task automatic lens_zero_stream(int n);
+    for (int f = 0; f < 2; f++) begin
+      setup_t  s;
+      vertex_t base[MESH_VTX_Y][MESH_VTX_X];
+      s = random_setup(n, 2 * f + 1, 2);
+      run_frame(n, s);
+      base = stored[n];
+      s.lens_en = 1'b1;
+      s.lens_bank = 2;
+      s.lens_scale_x = $urandom_range(1 << 16, 1 << 20);
+      s.lens_scale_y = $urandom_range(1 << 16, 1 << 20);
+      s.frame_id++;
+      run_frame(n, s);
+      check(stored[n] == base, $sformatf("stream %0d: a zero table moved a vertex", n));
+    end
+  endtask
+
+  // Radial tables on every bank, random frames with rolling-shutter correction
+  // on four streams, each vertex against the double-precision solve.
+  task automatic test_lens_accuracy();
+    for (int src = 0; src < NUM_SOURCES; src++) begin
+      radial_table(src, 0, -0.08, 0.01, 600.0);
+      radial_table(src, 1, 0.06, 0.02, 600.0);
+      random_table(src, 2, 200 * 32);
+      for (int b = 0; b < LENS_BANKS; b++) write_table(src, b);
+    end
+    fork
+      lens_stream(0);
+      lens_stream(1);
+      lens_stream(2);
+      lens_stream(3);
+    join
+  endtask
+
+  task automatic lens_stream(int n);
+    for (int f = 0; f < frames_per_stream; f++) begin
+      setup_t s;
+      s = random_setup(n, f + 1, 2);
+      s.lens_en = 1'b1;
+      s.lens_bank = (n + f) % LENS_BANKS;
+      s.lens_scale_x = int'((64'd1 << 24) * 32 / s.width);
+      s.lens_scale_y = int'((64'd1 << 24) * 16 / s.height);
+      s.lens_pad = table_pad(s.source, s.lens_bank);
+      run_frame(n, s);
+    end
   endtask
 
   // TESTS
@@ -896,6 +1247,10 @@ module tb_mesh;
     end
     fo_valid = 1'b0;
     fo = '0;
+    lens_wr_valid = 1'b0;
+    lens_wr = '0;
+    lens_chk_valid = 1'b0;
+    lens_chk = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -906,6 +1261,9 @@ module tb_mesh;
       "mesh_drop_reset": test_drop_reset();
       "mesh_extreme": test_extreme();
       "mesh_product_pace": test_product_pace();
+      "mesh_lens_exact": test_lens_exact();
+      "mesh_lens_zero": test_lens_zero();
+      "mesh_lens_accuracy": test_lens_accuracy();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);

@@ -47,6 +47,9 @@ module tb_regs;
   logic                 query_late;
   logic                 clamp_event       [NUM_STREAMS];
   logic                 irq;
+  logic                 lens_wr_valid;
+  lens_wr_t             lens_wr;
+  logic [LENS_BANKS-1:0] lens_held        [NUM_SOURCES];
 
   kv_regs u_dut (
     .i_clk            (clk),
@@ -75,6 +78,9 @@ module tb_regs;
     .i_src_switch     (src_switch),
     .o_src_cfg        (src_cfg),
     .o_src_gen        (src_gen),
+    .o_lens_wr_valid  (lens_wr_valid),
+    .o_lens_wr        (lens_wr),
+    .i_lens_held      (lens_held),
     .o_abort          (abort),
     .i_stream_event   (stream_event),
     .i_stream_state   (stream_state),
@@ -132,6 +138,7 @@ module tb_regs;
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       e.src_switch[s] = src_switch[s];
+      e.lens_held[s]  = int'(lens_held[s]);
     end
     if (!rst_n) model_live = 1'b1;
     if (model_live) model.step(e);
@@ -165,7 +172,7 @@ module tb_regs;
                       model.stm_pending[n]));
       check(stream_pend_cfg[n] == stream_struct(model.stm_pend[n]),
             $sformatf("o_stream_pend_cfg[%0d] differs from the committed bank", n));
-      check(stream_pend_src[n] == src_struct(model.stm_pend_src[n]),
+      check(stream_pend_src[n] == src_struct(model.stm_pend_src[n], model.stm_pend_src_lens[n]),
             $sformatf("o_stream_pend_src[%0d] differs from the committed source bank", n));
       check(int'(stream_pend_gen[n]) == model.stm_pend_gen[n],
             $sformatf("o_stream_pend_gen[%0d] %0d, expected %0d", n, stream_pend_gen[n],
@@ -174,15 +181,25 @@ module tb_regs;
             $sformatf("o_abort[%0d] %0b, expected %0b", n, abort[n], model.abort_pulse[n]));
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      check(src_cfg[s] == src_struct(model.src_active[s]),
+      check(src_cfg[s] == src_struct(model.src_active[s], model.src_active_lens[s]),
             $sformatf("o_src_cfg[%0d] differs from the active bank", s));
       check(int'(src_gen[s]) == model.src_gen[s],
             $sformatf("o_src_gen[%0d] %0d, expected %0d", s, src_gen[s], model.src_gen[s]));
       check(src_pending[s] == model.src_pending[s],
             $sformatf("o_src_pending[%0d] %0b, expected %0b", s, src_pending[s],
                       model.src_pending[s]));
-      check(src_pend_cfg[s] == src_struct(model.src_pend[s]),
+      check(src_pend_cfg[s] == src_struct(model.src_pend[s], model.src_pend_lens[s]),
             $sformatf("o_src_pend_cfg[%0d] differs from the committed bank", s));
+    end
+    check(lens_wr_valid == model.lens_wr_valid,
+          $sformatf("o_lens_wr_valid %0b, expected %0b", lens_wr_valid, model.lens_wr_valid));
+    if (model.lens_wr_valid) begin
+      check(int'(lens_wr.source) == model.lens_wr_source && int'(lens_wr.bank) == model.lens_wr_bank
+            && int'(lens_wr.index) == model.lens_wr_index && int'(lens_wr.data) == model.lens_wr_data,
+            $sformatf("o_lens_wr source %0d bank %0d index %0d data 0x%08h, expected %0d %0d %0d 0x%08h",
+                      lens_wr.source, lens_wr.bank, lens_wr.index, lens_wr.data,
+                      model.lens_wr_source, model.lens_wr_bank, model.lens_wr_index,
+                      model.lens_wr_data));
     end
   endfunction
 
@@ -262,6 +279,7 @@ module tb_regs;
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       src_switch[s] = 1'b0;
+      lens_held[s]  = '0;
     end
   endtask
 
@@ -348,10 +366,13 @@ module tb_regs;
       value = $urandom();
       case (regs[i].access)
         ACC_RW: begin
+          // read-only bits beside the fields keep their reset value here
           write_reg(regs[i].addr, value);
-          expect_reg(regs[i].addr, value & regs[i].mask, regs[i].name);
+          expect_reg(regs[i].addr, (value & regs[i].mask) | (regs[i].reset & ~regs[i].mask),
+                     regs[i].name);
           write_reg(regs[i].addr | 2, ~value);
-          expect_reg(regs[i].addr | 1, ~value & regs[i].mask, {regs[i].name, " low address bits"});
+          expect_reg(regs[i].addr | 1, (~value & regs[i].mask) | (regs[i].reset & ~regs[i].mask),
+                     {regs[i].name, " low address bits"});
         end
         ACC_RO: begin
           read_reg(regs[i].addr, previous);
@@ -359,6 +380,8 @@ module tb_regs;
           expect_reg(regs[i].addr, previous, {regs[i].name, " after a refused write"});
         end
         ACC_WO: begin
+          // a table word is taken only at an index inside the table
+          if (regs[i].addr >= A_LENS && regs[i].addr < A_STM) write_reg(regs[i].addr - 4, 0);
           write_reg(regs[i].addr, 0);
           expect_reg(regs[i].addr, 0, regs[i].name);
         end
@@ -399,7 +422,8 @@ module tb_regs;
         strb  = 4'($urandom());
         write_reg(regs[i].addr, value, strb);
         expect_reg(regs[i].addr,
-                   ((old_value & ~lanes(strb)) | (value & lanes(strb))) & regs[i].mask,
+                   (((old_value & ~lanes(strb)) | (value & lanes(strb))) & regs[i].mask)
+                   | (old_value & ~regs[i].mask),
                    $sformatf("%s strobe %04b", regs[i].name, strb));
       end
     end
@@ -691,7 +715,7 @@ module tb_regs;
   endtask
 
   // Random traffic with events, activations and switches; the model checks every cycle.
-  task automatic random_traffic(input int accesses);
+  task automatic random_traffic(input int accesses, input int lens_percent = 0);
     int data;
     bit err;
     int pick;
@@ -701,7 +725,14 @@ module tb_regs;
       begin
         repeat (accesses) begin
           pick = $urandom_range(99);
-          if (pick < 35) begin
+          if ($urandom_range(99) < lens_percent) begin
+            // table words with whole strobes, and now and then a new index or a commit
+            pick = $urandom_range(99);
+            addr = A_LENS + LENS_SPAN * $urandom_range(NUM_SOURCES - 1);
+            if (pick < 85) apb(1'b1, addr + 4, $urandom(), 4'hF, data, err, 1'($urandom()));
+            else if (pick < 92) apb(1'b1, addr, $urandom_range(3) * 200, 4'hF, data, err);
+            else apb(1'b1, A_COMMIT, $urandom_range(15), 4'hF, data, err, 1'($urandom()));
+          end else if (pick < 35) begin
             addr = regs[$urandom_range(regs.size() - 1)].addr;
             apb(1'b0, addr, 0, 4'h0, data, err, 1'($urandom()));
           end else if (pick < 70) begin
@@ -730,10 +761,14 @@ module tb_regs;
           end
           for (int s = 0; s < NUM_SOURCES; s++) begin
             src_switch[s] = ($urandom_range(99) < 10);
+            if ($urandom_range(99) < 5) lens_held[s] = LENS_BANKS'($urandom());
           end
         end
         for (int n = 0; n < NUM_STREAMS; n++) stream_activate[n] = 1'b0;
-        for (int s = 0; s < NUM_SOURCES; s++) src_switch[s] = 1'b0;
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          src_switch[s] = 1'b0;
+          lens_held[s]  = '0;
+        end
       end
       random_events(accesses * 4, 5);
     join
@@ -817,6 +852,188 @@ module tb_regs;
     check(data == ID_VALUE && !err, "ID after reset");
   endtask
 
+  // LENS TABLE BANKS
+  int lens_table[LENS_WORDS];
+
+  function automatic int lens_word(int a, int b);
+    return lens_table[33 * b + a];
+  endfunction
+
+  // Largest differences of neighbouring grid points, computed from the whole table.
+  function automatic void table_stretch(output int stretch[4]);
+    foreach (stretch[k]) stretch[k] = 0;
+    for (int b = 0; b < 17; b++) begin
+      for (int a = 0; a < 33; a++) begin
+        int here_x, here_y, diff;
+        here_x = int'($signed(16'(lens_word(a, b))));
+        here_y = lens_word(a, b) >>> 16;
+        if (a < 32) begin
+          diff = int'($signed(16'(lens_word(a + 1, b)))) - here_x;
+          stretch[0] = (diff < 0 ? -diff : diff) > stretch[0] ? (diff < 0 ? -diff : diff) : stretch[0];
+          diff = (lens_word(a + 1, b) >>> 16) - here_y;
+          stretch[2] = (diff < 0 ? -diff : diff) > stretch[2] ? (diff < 0 ? -diff : diff) : stretch[2];
+        end
+        if (b < 16) begin
+          diff = int'($signed(16'(lens_word(a, b + 1)))) - here_x;
+          stretch[1] = (diff < 0 ? -diff : diff) > stretch[1] ? (diff < 0 ? -diff : diff) : stretch[1];
+          diff = (lens_word(a, b + 1) >>> 16) - here_y;
+          stretch[3] = (diff < 0 ? -diff : diff) > stretch[3] ? (diff < 0 ? -diff : diff) : stretch[3];
+        end
+      end
+    end
+  endfunction
+
+  // Table writes seen on the port to the mesh generator.
+  int seen_wr_index[$];
+  int seen_wr_data[$];
+  int seen_wr_bank[$];
+  int seen_wr_source[$];
+
+  always @(posedge clk) begin
+    if (rst_n && lens_wr_valid) begin
+      seen_wr_index.push_back(int'(lens_wr.index));
+      seen_wr_data.push_back(int'(lens_wr.data));
+      seen_wr_bank.push_back(int'(lens_wr.bank));
+      seen_wr_source.push_back(int'(lens_wr.source));
+    end
+  end
+
+  task automatic write_sweep(input int s, input int range_q5);
+    seen_wr_index.delete();
+    seen_wr_data.delete();
+    seen_wr_bank.delete();
+    seen_wr_source.delete();
+    foreach (lens_table[i]) begin
+      int dx, dy;
+      dx = $urandom_range(2 * range_q5) - range_q5;
+      dy = $urandom_range(2 * range_q5) - range_q5;
+      lens_table[i] = (dy << 16) | (dx & 'hFFFF);
+    end
+    write_reg(A_LENS + LENS_SPAN * s, 0);
+    foreach (lens_table[i]) write_reg(A_LENS + LENS_SPAN * s + 4, lens_table[i]);
+    idle(2);
+  endtask
+
+  function automatic int lens_addr(int s, int word);
+    return A_LENS + LENS_SPAN * s + 4 * word;
+  endfunction
+
+  task automatic test_lens();
+    int data;
+    int stretch[4];
+    int shadow;
+
+    // after reset bank 0 is active and bank 1 the ready shadow bank
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      expect_reg(lens_addr(s, 2), 'h11, "LENS_STATUS after reset");
+      expect_reg(src_addr(s, 15), 'h1_0000, "shadow LENS_PAD shows the shadow table bank");
+      expect_reg(src_addr(s, 15, 1'b1), 'h0, "active LENS_PAD shows the active table");
+    end
+
+    // a whole sweep into source 0, seen word for word on the table port
+    write_sweep(0, 1024 * 32 - 1);
+    check(seen_wr_index.size() == LENS_WORDS, $sformatf("%0d table writes seen, expected %0d",
+                                                       seen_wr_index.size(), LENS_WORDS));
+    foreach (seen_wr_index[k]) begin
+      check(seen_wr_index[k] == k && seen_wr_data[k] == lens_table[k] && seen_wr_bank[k] == 1
+            && seen_wr_source[k] == 0, $sformatf("table write %0d: index %0d bank %0d data 0x%08h",
+                                                 k, seen_wr_index[k], seen_wr_bank[k],
+                                                 seen_wr_data[k]));
+    end
+    expect_reg(lens_addr(0, 2), 'h17, "ready, written and complete after a sweep");
+    table_stretch(stretch);
+    expect_reg(lens_addr(0, 3), stretch[0] | (stretch[1] << 16), "LENS_STRETCH_X of the sweep");
+    expect_reg(lens_addr(0, 4), stretch[2] | (stretch[3] << 16), "LENS_STRETCH_Y of the sweep");
+    expect_reg(lens_addr(0, 0), 561, "index after the sweep");
+
+    // refused words: past the table, and without every strobe
+    write_reg(lens_addr(0, 1), 'h1234, 4'hF, 1'b1);
+    write_reg(lens_addr(0, 0), 7);
+    write_reg(lens_addr(0, 1), 'h1234, 4'b0111, 1'b1);
+    expect_reg(lens_addr(0, 0), 7, "index after a refused word");
+    expect_reg(lens_addr(0, 2), 'h13, "a write of LENS_INDEX clears complete");
+    expect_reg(lens_addr(0, 3), 0, "a write of LENS_INDEX clears the stretch");
+
+    // sweep again, then commit: the written bank becomes pending and bank 2 the shadow
+    write_sweep(0, 200);
+    table_stretch(stretch);
+    write_reg(src_addr(0, 13), 'h8000_0000 | 'h1C71C7);
+    write_reg(src_addr(0, 14), 'h18_4BDA);
+    write_reg(src_addr(0, 15), 7);
+    program_stream(0, 0, 1);
+    write_reg(A_COMMIT, 1);
+    idle(2);
+    check(src_pending[0] && src_pend_cfg[0].lens_bank == 1 && src_pend_cfg[0].lens_complete
+          && src_pend_cfg[0].lens_en && src_pend_cfg[0].lens_row_pad == 7,
+          "pending source bank after the commit of a written table");
+    check(int'(src_pend_cfg[0].lens_stretch.xx) == stretch[0]
+          && int'(src_pend_cfg[0].lens_stretch.xy) == stretch[1]
+          && int'(src_pend_cfg[0].lens_stretch.yx) == stretch[2]
+          && int'(src_pend_cfg[0].lens_stretch.yy) == stretch[3], "stretch of the pending bank");
+    check(stream_pend_src[0].lens_bank == 1, "stream pending source settings name the table");
+    expect_reg(lens_addr(0, 2), 'h0000_0521, "shadow 2, pending 1, active 0");
+    pulse_switch(0, 0);
+    idle(1);
+    check(src_cfg[0].lens_bank == 1 && src_cfg[0].lens_complete && !src_pending[0],
+          "table active after the switch");
+    expect_reg(src_addr(0, 15, 1'b1), 'h1_0007, "active LENS_PAD after the switch");
+
+    // a bank named by a frame is not taken; a part table is not complete
+    lens_held[0] = 3'b001;
+    write_reg(lens_addr(0, 0), 5);
+    write_reg(lens_addr(0, 1), 'h0040_0020);
+    write_reg(lens_addr(0, 1), 'h0040_0020);
+    // the pending field is stale while no table is pending
+    read_reg(lens_addr(0, 2), data);
+    check((data & ~'h300) == 'h0001_1023, $sformatf("written part table, bank 0 held: 0x%08h",
+                                                     data));
+    write_reg(A_COMMIT, 1);
+    idle(3);
+    expect_reg(lens_addr(0, 2), 'h0001_1620, "no shadow bank while every bank is held");
+    write_reg(lens_addr(0, 1), 'h1, 4'hF, 1'b1);
+    check(!src_pend_cfg[0].lens_complete && src_pend_cfg[0].lens_bank == 2,
+          "a part table is pending but not complete");
+    lens_held[0] = 3'b000;
+    idle(2);
+    expect_reg(lens_addr(0, 2), 'h0000_1601, "bank 0 taken once released");
+
+    // a commit with nothing written keeps the pending table
+    write_reg(A_COMMIT, 1);
+    idle(1);
+    check(src_pend_cfg[0].lens_bank == 2, "commit without a written table keeps the pending one");
+    pulse_switch(0, 0);
+    idle(1);
+    check(src_cfg[0].lens_bank == 2 && !src_cfg[0].lens_complete, "pending table after switch");
+    write_reg(A_COMMIT, 1);
+    idle(1);
+    check(src_pend_cfg[0].lens_bank == 2, "commit without a pending table takes the active one");
+    pulse_switch(0, 0);
+
+    // a commit in the switch cycle goes straight to the active table
+    read_reg(lens_addr(0, 2), data);
+    shadow = (data >> 4) & 3;
+    write_reg(lens_addr(0, 1), 'h5);
+    fork
+      write_reg(A_COMMIT, 1);
+      pulse_switch(0, 2);
+    join
+    idle(2);
+    check(int'(src_cfg[0].lens_bank) == shadow && !src_pending[0],
+          "commit in the switch cycle makes the table active");
+
+    // words in any other order than a sweep never complete a table
+    write_reg(lens_addr(0, 0), 1);
+    for (int i = 1; i < LENS_WORDS; i++) write_reg(lens_addr(0, 1), i);
+    write_reg(lens_addr(0, 0), 0);
+    write_reg(lens_addr(0, 1), 0);
+    write_reg(lens_addr(0, 0), 1);
+    read_reg(lens_addr(0, 2), data);
+    check(!data[2], "words out of sweep order completed the table");
+
+    // source 1 is untouched by all of this
+    expect_reg(lens_addr(1, 2), 'h11, "source 1 status");
+  endtask
+
   // MAIN
   initial begin
     clear_inputs();
@@ -847,6 +1064,8 @@ module tb_regs;
       "regs_irq": test_irq();
       "regs_random": random_traffic(6000);
       "regs_reset_traffic": test_reset_traffic();
+      "regs_lens": test_lens();
+      "regs_lens_random": random_traffic(4000, 40);
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
     idle(4);

@@ -36,7 +36,13 @@ package tb_regs_pkg;
   localparam int SRC_SPAN = 'h40;
   localparam int STM_SPAN = 'h80;
   localparam int STATUS_SPAN = 'h20;
-  localparam int SRC_REGS = 12;
+  localparam int A_LENS = 'h300;
+  localparam int LENS_SPAN = 'h20;
+  localparam int SRC_REGS = 16;  // word 12 is the generation, in the active view only
+  localparam int SRC_GEN_WORD = 12;
+  localparam int SRC_PAD_WORD = 15;
+  localparam int LENS_LAST_WORD = 560;
+  localparam int LENS_STATUS_RESET = 'h11;  // ready, shadow bank 1
   localparam int STM_REGS = 30;
   localparam int ID_VALUE = 'h4B56_0100;
   localparam int IRQ_MASK = 'h3FF;
@@ -54,8 +60,19 @@ package tb_regs_pkg;
       'hFFFF_FFFF,
       'hFFFF_FFFF,
       'hFFFF_FFFF,
-      'hFFFF_FFFF
+      'hFFFF_FFFF,
+      'h0000_0000,
+      'h80FF_FFFF,  // LENS_X
+      'h00FF_FFFF,  // LENS_Y
+      'h0000_07FF   // LENS_PAD, the bank number is read-only
   };
+
+  // table bank that a bank of source settings carries
+  typedef struct {
+    int bank;
+    bit complete;
+    int stretch[4];  // xx, xy, yx, yy
+  } lens_info_t;
 
   // field masks of the stream bank, by word
   localparam int STM_MASK[STM_REGS] = '{
@@ -127,13 +144,24 @@ package tb_regs_pkg;
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       for (int k = 0; k < SRC_REGS; k++) begin
+        if (k == SRC_GEN_WORD) continue;
+        // the shadow view of LENS_PAD shows the shadow table bank, 1 after reset
         regs.push_back('{$sformatf("SRC%0d_%0d", s, k), ACC_RW, A_SRC + SRC_SPAN * s + 4 * k,
-                         SRC_MASK[k], 0});
+                         SRC_MASK[k], (k == SRC_PAD_WORD) ? 'h1_0000 : 0});
         regs.push_back('{$sformatf("SRC%0d_ACTIVE_%0d", s, k), ACC_RO,
                          A_SRC_ACTIVE + SRC_SPAN * s + 4 * k, SRC_MASK[k], 0});
       end
       regs.push_back('{$sformatf("SRC%0d_GEN", s), ACC_RO, A_SRC_ACTIVE + SRC_SPAN * s + 'h30,
                        'hFF, 0});
+      regs.push_back('{$sformatf("LENS%0d_INDEX", s), ACC_RW, A_LENS + LENS_SPAN * s, 'h3FF, 0});
+      regs.push_back('{$sformatf("LENS%0d_DATA", s), ACC_WO, A_LENS + LENS_SPAN * s + 4,
+                       'hFFFF_FFFF, 0});
+      regs.push_back('{$sformatf("LENS%0d_STATUS", s), ACC_RO, A_LENS + LENS_SPAN * s + 8,
+                       'h0007_373F, LENS_STATUS_RESET});
+      regs.push_back('{$sformatf("LENS%0d_STRETCH_X", s), ACC_RO, A_LENS + LENS_SPAN * s + 'hC,
+                       'hFFFF_FFFF, 0});
+      regs.push_back('{$sformatf("LENS%0d_STRETCH_Y", s), ACC_RO, A_LENS + LENS_SPAN * s + 'h10,
+                       'hFFFF_FFFF, 0});
     end
     for (int n = 0; n < NUM_STREAMS; n++) begin
       for (int k = 0; k < STM_REGS; k++) begin
@@ -204,7 +232,7 @@ package tb_regs_pkg;
     return c;
   endfunction
 
-  function automatic src_cfg_t src_struct(int w[SRC_REGS]);
+  function automatic src_cfg_t src_struct(int w[SRC_REGS], lens_info_t lens);
     src_cfg_t c;
     c.base = {w[1][7:0], w[0]};
     c.buf_stride = w[2];
@@ -220,6 +248,16 @@ package tb_regs_pkg;
     c.fy = w[9];
     c.cx = w[10];
     c.cy = w[11];
+    c.lens_en = w[13][31];
+    c.lens_scale_x = w[13][23:0];
+    c.lens_scale_y = w[14][23:0];
+    c.lens_row_pad = w[15][10:0];
+    c.lens_bank = LENS_BANK_W'(lens.bank);
+    c.lens_complete = lens.complete;
+    c.lens_stretch.xx = 16'(lens.stretch[0]);
+    c.lens_stretch.xy = 16'(lens.stretch[1]);
+    c.lens_stretch.yx = 16'(lens.stretch[2]);
+    c.lens_stretch.yy = 16'(lens.stretch[3]);
     return c;
   endfunction
 
@@ -238,6 +276,13 @@ package tb_regs_pkg;
       end
     end
     return c;
+  endfunction
+
+  function automatic int max_diff(int old_max, int a, logic [15:0] b);
+    int diff;
+    diff = a - int'($signed(b));
+    if (diff < 0) diff = -diff;
+    return (diff > old_max) ? diff : old_max;
   endfunction
 
   // CYCLE MODEL
@@ -260,6 +305,7 @@ package tb_regs_pkg;
     logic          gap;
     logic          early;
     logic          late;
+    int            lens_held[NUM_SOURCES];
   } edge_t;
 
   class regs_model;
@@ -293,6 +339,25 @@ package tb_regs_pkg;
     bit prepared;  // the cycle before prepared an access
     int prdata;
     bit slverr;
+    // lens table banks
+    int lens_index[NUM_SOURCES];
+    bit lens_ready[NUM_SOURCES];
+    bit lens_written[NUM_SOURCES];
+    bit lens_complete[NUM_SOURCES];
+    bit lens_sweep[NUM_SOURCES];
+    int lens_col[NUM_SOURCES];
+    int lens_stretch[NUM_SOURCES][4];
+    int lens_shadow[NUM_SOURCES];
+    int lens_line[NUM_SOURCES][$];  // last words written, newest first
+    int lens_held_in[NUM_SOURCES];
+    lens_info_t src_pend_lens[NUM_SOURCES];
+    lens_info_t src_active_lens[NUM_SOURCES];
+    lens_info_t stm_pend_src_lens[NUM_STREAMS];
+    bit lens_wr_valid;
+    int lens_wr_source;
+    int lens_wr_bank;
+    int lens_wr_index;
+    int lens_wr_data;
 
     function new();
       reset();
@@ -337,6 +402,43 @@ package tb_regs_pkg;
       prepared = 0;
       prdata = 0;
       slverr = 0;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        lens_index[s] = 0;
+        lens_ready[s] = 1;
+        lens_written[s] = 0;
+        lens_complete[s] = 0;
+        lens_sweep[s] = 1;
+        lens_col[s] = 0;
+        for (int k = 0; k < 4; k++) lens_stretch[s][k] = 0;
+        lens_shadow[s] = 1;
+        lens_line[s].delete();
+        lens_held_in[s] = 0;
+        src_pend_lens[s] = '{0, 0, '{0, 0, 0, 0}};
+        src_active_lens[s] = '{0, 0, '{0, 0, 0, 0}};
+      end
+      foreach (stm_pend_src_lens[n]) stm_pend_src_lens[n] = '{0, 0, '{0, 0, 0, 0}};
+      lens_wr_valid = 0;
+    endfunction
+
+    function int lens_status(int s);
+      return int'(lens_ready[s]) | (int'(lens_written[s]) << 1) | (int'(lens_complete[s]) << 2)
+          | (lens_shadow[s] << 4) | (src_pend_lens[s].bank << 8) | (int'(src_pending[s]) << 10)
+          | (src_active_lens[s].bank << 12) | (lens_held_in[s] << 16);
+    endfunction
+
+    // The table that a commit of source s gives its pending bank.
+    function lens_info_t lens_commit_view(int s);
+      lens_info_t info;
+      if (lens_written[s]) begin
+        info.bank = lens_shadow[s];
+        info.complete = lens_complete[s];
+        info.stretch = lens_stretch[s];
+      end else if (src_pending[s]) begin
+        info = src_pend_lens[s];
+      end else begin
+        info = src_active_lens[s];
+      end
+      return info;
     endfunction
 
     // Returns whether addr is mapped, whether it may be written, and its read value.
@@ -387,21 +489,39 @@ package tb_regs_pkg;
           value = mount[(addr-A_MOUNT)/'h40][word];
         end
       end else if (addr >= A_SRC && addr < A_SRC + 2 * SRC_SPAN) begin
+        int s;
+        s = (addr - A_SRC) / SRC_SPAN;
         word = (addr - A_SRC) % SRC_SPAN / 4;
-        if (word < SRC_REGS) begin
+        if (word != SRC_GEN_WORD) begin
           mapped = 1;
           writable = 1;
-          value = src_shadow[(addr-A_SRC)/SRC_SPAN][word];
+          value = src_shadow[s][word];
+          if (word == SRC_PAD_WORD) value |= lens_shadow[s] << 16;
         end
       end else if (addr >= A_SRC_ACTIVE && addr < A_SRC_ACTIVE + 2 * SRC_SPAN) begin
+        int s;
+        s = (addr - A_SRC_ACTIVE) / SRC_SPAN;
         word = (addr - A_SRC_ACTIVE) % SRC_SPAN / 4;
-        if (word < SRC_REGS) begin
-          mapped = 1;
-          value  = src_active[(addr-A_SRC_ACTIVE)/SRC_SPAN][word];
-        end else if (word == SRC_REGS) begin
-          mapped = 1;
-          value  = src_gen[(addr-A_SRC_ACTIVE)/SRC_SPAN];
+        mapped = 1;
+        if (word == SRC_GEN_WORD) begin
+          value = src_gen[s];
+        end else begin
+          value = src_active[s][word];
+          if (word == SRC_PAD_WORD) value |= src_active_lens[s].bank << 16;
         end
+      end else if (addr >= A_LENS && addr < A_LENS + NUM_SOURCES * LENS_SPAN) begin
+        int s;
+        s = (addr - A_LENS) / LENS_SPAN;
+        word = (addr - A_LENS) % LENS_SPAN / 4;
+        mapped = (word <= 4);
+        writable = (word <= 1);
+        case (word)
+          0: value = lens_index[s];
+          2: value = lens_status(s);
+          3: value = lens_stretch[s][0] | (lens_stretch[s][1] << 16);
+          4: value = lens_stretch[s][2] | (lens_stretch[s][3] << 16);
+          default: value = 0;
+        endcase
       end else if (addr >= A_STM && addr < A_STM + 4 * STM_SPAN) begin
         word = (addr - A_STM) % STM_SPAN / 4;
         if (word < STM_REGS) begin
@@ -441,6 +561,10 @@ package tb_regs_pkg;
       int old_stm_shadow[NUM_STREAMS][STM_REGS];
       int old_src_shadow[NUM_SOURCES][SRC_REGS];
       int old_irq_status, old_irq_enable;
+      lens_info_t commit_view[NUM_SOURCES];
+      bit take[NUM_SOURCES];
+      int free_bank[NUM_SOURCES];
+      bit lens_error;
 
       if (!e.rst_n) begin
         reset();
@@ -459,11 +583,41 @@ package tb_regs_pkg;
       abort_mask = 0;
       clear = 0;
 
+      foreach (lens_held_in[s]) lens_held_in[s] = e.lens_held[s];
       lookup(addr, e.states, mapped, writable, value);
+
+      // Table state before this edge: commit view, held banks and the next shadow bank.
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        int held;
+        commit_view[s] = lens_commit_view(s);
+        held = e.lens_held[s] | (1 << src_active_lens[s].bank);
+        if (src_pending[s]) held |= 1 << src_pend_lens[s].bank;
+        if (lens_ready[s]) held |= 1 << lens_shadow[s];
+        take[s] = 0;
+        free_bank[s] = 0;
+        if (!lens_ready[s]) begin
+          for (int b = 2; b >= 0; b--) begin
+            if (!held[b]) begin
+              take[s] = 1;
+              free_bank[s] = b;
+            end
+          end
+        end
+      end
+
+      lens_error = 0;
+      if (e.pwrite && addr >= A_LENS && addr < A_LENS + NUM_SOURCES * LENS_SPAN
+          && (addr % LENS_SPAN) == 4) begin
+        int s;
+        s = (addr - A_LENS) / LENS_SPAN;
+        lens_error = !lens_ready[s] || lens_index[s] > LENS_LAST_WORD || e.pstrb != 4'hF;
+      end
       if (prepare) begin
         prdata = (mapped && !e.pwrite) ? value : 0;
-        slverr = !mapped || (e.pwrite && !writable);
+        slverr = !mapped || (e.pwrite && !writable) || lens_error;
       end
+
+      lens_wr_valid = 0;
 
       // register writes
       if (access && e.pwrite && mapped && writable) begin
@@ -475,7 +629,42 @@ package tb_regs_pkg;
         else if (addr < A_MOUNT) imu[(addr-A_IMU)/4] = merged & IMU_MASK[(addr-A_IMU)/4];
         else if (addr < A_SRC)
           mount[(addr-A_MOUNT)/'h40][(addr-A_MOUNT)%'h40/4] = merged & 'h3FFFF;
-        else if (addr < A_STM)
+        else if (addr >= A_LENS && addr < A_STM) begin
+          int s;
+          s = (addr - A_LENS) / LENS_SPAN;
+          if (addr % LENS_SPAN == 0) begin
+            lens_index[s] = merged & 'h3FF;
+            lens_sweep[s] = (lens_index[s] == 0);
+            lens_col[s] = 0;
+            lens_complete[s] = 0;
+            for (int k = 0; k < 4; k++) lens_stretch[s][k] = 0;
+          end else if (!slverr) begin
+            int dx, dy;
+            dx = int'($signed(data[15:0]));
+            dy = int'($signed(data[31:16]));
+            lens_wr_valid  = 1;
+            lens_wr_source = s;
+            lens_wr_bank   = lens_shadow[s];
+            lens_wr_index  = lens_index[s];
+            lens_wr_data   = data;
+            if (lens_sweep[s]) begin
+              if (lens_col[s] != 0) begin
+                lens_stretch[s][0] = max_diff(lens_stretch[s][0], dx, lens_line[s][0][15:0]);
+                lens_stretch[s][2] = max_diff(lens_stretch[s][2], dy, lens_line[s][0][31:16]);
+              end
+              if (lens_index[s] >= 33) begin
+                lens_stretch[s][1] = max_diff(lens_stretch[s][1], dx, lens_line[s][32][15:0]);
+                lens_stretch[s][3] = max_diff(lens_stretch[s][3], dy, lens_line[s][32][31:16]);
+              end
+              if (lens_index[s] == LENS_LAST_WORD) lens_complete[s] = 1;
+            end
+            lens_line[s].push_front(data);
+            if (lens_line[s].size() > 33) void'(lens_line[s].pop_back());
+            lens_index[s]++;
+            lens_written[s] = 1;
+            lens_col[s] = (lens_col[s] + 1) % 33;
+          end
+        end else if (addr < A_STM)
           src_shadow[(addr-A_SRC)/SRC_SPAN][(addr-A_SRC)%SRC_SPAN/4] =
               merged & SRC_MASK[(addr-A_SRC)%SRC_SPAN/4];
         else
@@ -490,14 +679,19 @@ package tb_regs_pkg;
           if (commit[n] && int'(old_stm_shadow[n][0][4]) == s) src_commit[s] = 1;
         end
         new_gen[s] = (gen_count[s] + 1) % 256;
-        if (src_commit[s]) src_pend[s] = old_src_shadow[s];
+        if (src_commit[s]) begin
+          src_pend[s] = old_src_shadow[s];
+          src_pend_lens[s] = commit_view[s];
+        end
         if (e.src_switch[s] && src_commit[s]) begin
           src_active[s] = old_src_shadow[s];
+          src_active_lens[s] = commit_view[s];
           src_gen[s] = new_gen[s];
           src_pending[s] = 0;
         end else if (e.src_switch[s]) begin
           if (src_pending[s]) begin
             src_active[s] = src_pend[s];
+            src_active_lens[s] = src_pend_lens[s];
             src_gen[s] = gen_count[s];
           end
           src_pending[s] = 0;
@@ -505,6 +699,25 @@ package tb_regs_pkg;
           src_pending[s] = 1;
         end
         if (src_commit[s]) gen_count[s] = new_gen[s];
+
+        // table banks
+        if (src_commit[s] && lens_written[s]) begin
+          lens_ready[s] = 0;
+          lens_written[s] = 0;
+          lens_index[s] = 0;
+          lens_complete[s] = 0;
+          for (int k = 0; k < 4; k++) lens_stretch[s][k] = 0;
+          lens_sweep[s] = 0;
+        end
+        if (take[s]) begin
+          lens_shadow[s] = free_bank[s];
+          lens_ready[s] = 1;
+          lens_index[s] = 0;
+          lens_sweep[s] = 1;
+          lens_col[s] = 0;
+          lens_complete[s] = 0;
+          for (int k = 0; k < 4; k++) lens_stretch[s][k] = 0;
+        end
       end
 
       // streams
@@ -525,6 +738,7 @@ package tb_regs_pkg;
         if (commit[n]) begin
           stm_pend[n] = old_stm_shadow[n];
           stm_pend_src[n] = old_src_shadow[s];
+          stm_pend_src_lens[n] = commit_view[s];
           stm_pend_gen[n] = new_gen[s];
         end
         abort_pulse[n] = abort_mask[n];
