@@ -125,6 +125,20 @@ Missed or unmeasured targets
   during the wait; its bound in cycles also needs execute to retire work,
   which the proof does not model.
 
+- Lens distortion correction is built in the register block and the mesh
+  generator only. The scheduler does not yet name table banks on
+  ``o_lens_held``, so the top level ties those bits to zero, and it does not
+  run the table check, so the check port of the mesh generator is tied off.
+  Until it does, a table bank that a running frame reads can become the
+  shadow bank and be rewritten under that frame, which is the fault of review
+  item DR-13. The smoother's margin clamp does not map the crop through the
+  table, and the footprint bound at commit does not include the table's
+  stretch. No top-level test runs a table yet.
+- The new lens logic of ``kv_mesh`` and ``kv_regs`` has not been synthesized
+  or laid out, and its coverage and mutants have not been run. Under
+  ``KV_MACROS`` the table banks take 30 RAM macros in ``kv_mesh`` (24 of
+  256x32 for the parity RAMs and 6 of 2048x39 for the check copies).
+
 Weaknesses
 ----------
 
@@ -178,7 +192,8 @@ Weaknesses
 Later work
 ----------
 
-The requirements list later work that is not built: lens distortion correction
-through a per-source mesh offset table, late-latch reprojection with gyro
-extrapolation, look-ahead smoothing for bulk streams, fusion of
-optical-stabilization lens position and a third source.
+The requirements list later work that is not built: late-latch reprojection
+with gyro extrapolation, look-ahead smoothing for bulk streams, fusion of
+optical-stabilization lens position and a third source. Lens distortion
+correction through a per-source mesh offset table is partly built, as listed
+above.

@@ -919,6 +919,22 @@ run again for the table and is copied from the README's measured results.
      - every test checks every vertex; ``one_eis_off`` with the correction
        off
      - ``make test``
+   * - lens offset table in the mesh generator: interpolation at grid points,
+       on cell edges, at the far grid edge and outside the grid, saturation,
+       the check port, a table of zeros, radial tables with rolling-shutter
+       correction against the double-precision solve, and the row engine's
+       busy fraction at the product load with a barrel table
+     - ``kv_mesh_lens``, ``kv_mesh_lens_table``, ``kv_mesh_engine``
+     - ``mesh_lens_exact`` (every vertex moved by exactly the offset of the
+       specification's integer interpolation), ``mesh_lens_zero``,
+       ``mesh_lens_accuracy``, ``mesh_lens_product_pace``
+     - ``make test``
+   * - lens table window, sweeps and stretch, table banks through commits,
+       switches and held banks, refused words
+     - ``kv_regs``
+     - ``regs_lens``, ``regs_lens_random``; the cycle model checks the table
+       write port in every register test
+     - ``make test``
    * - coordinates at 4 pixels per clock, planner and producer sync gate
      - ``kv_coord``, ``kv_planner``
      - every test (read observer)

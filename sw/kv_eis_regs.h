@@ -81,6 +81,50 @@
 #define KV_SRC_LAYOUT_FORMAT_SHIFT 24
 #define KV_SRC_LAYOUT_FORMAT_MASK 0x01000000u
 #define KV_SRC_GEN_MASK          0x000000FFu
+#define KV_SRC_LENS_X            0x34u
+#define KV_SRC_LENS_Y            0x38u
+#define KV_SRC_LENS_PAD          0x3Cu
+#define KV_SRC_LENS_SCALE_SHIFT  0
+#define KV_SRC_LENS_SCALE_MASK   0x00FFFFFFu
+#define KV_SRC_LENS_EN_SHIFT     31
+#define KV_SRC_LENS_EN_MASK      0x80000000u
+#define KV_SRC_LENS_PAD_ROWS_SHIFT 0
+#define KV_SRC_LENS_PAD_ROWS_MASK 0x000007FFu
+#define KV_SRC_LENS_BANK_SHIFT   16
+#define KV_SRC_LENS_BANK_MASK    0x00030000u
+
+/* LENS TABLES, not banked, register address is window plus register offset */
+#define KV_LENS(s)               (0x300u + 0x20u * (s))
+
+#define KV_LENS_INDEX            0x00u
+#define KV_LENS_DATA             0x04u
+#define KV_LENS_STATUS           0x08u
+#define KV_LENS_STRETCH_X        0x0Cu
+#define KV_LENS_STRETCH_Y        0x10u
+
+#define KV_LENS_WORDS            561u /* 33 x 17 grid points, word 33 b + a */
+#define KV_LENS_INDEX_SHIFT      0
+#define KV_LENS_INDEX_MASK       0x000003FFu
+#define KV_LENS_DATA_DX_SHIFT    0
+#define KV_LENS_DATA_DX_MASK     0x0000FFFFu
+#define KV_LENS_DATA_DY_SHIFT    16
+#define KV_LENS_DATA_DY_MASK     0xFFFF0000u
+#define KV_LENS_STATUS_READY     (1u << 0)
+#define KV_LENS_STATUS_WRITTEN   (1u << 1)
+#define KV_LENS_STATUS_COMPLETE  (1u << 2)
+#define KV_LENS_STATUS_SHADOW_SHIFT 4
+#define KV_LENS_STATUS_SHADOW_MASK 0x00000030u
+#define KV_LENS_STATUS_PENDING_SHIFT 8
+#define KV_LENS_STATUS_PENDING_MASK 0x00000300u
+#define KV_LENS_STATUS_PENDING_VALID (1u << 10)
+#define KV_LENS_STATUS_ACTIVE_SHIFT 12
+#define KV_LENS_STATUS_ACTIVE_MASK 0x00003000u
+#define KV_LENS_STATUS_HELD_SHIFT 16
+#define KV_LENS_STATUS_HELD_MASK 0x00070000u
+#define KV_LENS_STRETCH_LOW_SHIFT 0   /* kxx in STRETCH_X, kyx in STRETCH_Y */
+#define KV_LENS_STRETCH_LOW_MASK 0x0000FFFFu
+#define KV_LENS_STRETCH_HIGH_SHIFT 16 /* kxy in STRETCH_X, kyy in STRETCH_Y */
+#define KV_LENS_STRETCH_HIGH_MASK 0xFFFF0000u
 
 #define KV_FMT_NV12              0u
 #define KV_FMT_P010              1u

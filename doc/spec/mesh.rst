@@ -409,6 +409,44 @@ check), of the footprint bound (Cache, Footprint bound) and of the smoother's
 margin use (Orientation, Path smoother). The configuration check reads the
 table through a read port of its own, so it never waits for a row job.
 
+Table storage and the lens step
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the six table banks is a set of RAMs of its own. Four single-port
+RAMs hold the grid points by the parity of their column and row (153, 152,
+136 and 135 words), so the four corners of any cell are read in one cycle,
+and a fifth holds the whole table for the check port. The bank that firmware
+writes is the shadow bank, which no frame reads, so a table word never waits
+for a row job and ``LENS_DATA`` takes no wait state in this design. A write
+into a bank that a frame reads would take the RAM in that cycle and corrupt
+the read. The held bits of the scheduler exclude it, and an assertion in the
+table flags it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - port
+     - use
+   * - ``i_lens_wr_valid``, ``i_lens_wr``
+     - table word from the register block: source, bank, index and word, one
+       cycle after the access phase that wrote it
+   * - ``i_lens_chk_valid``, ``i_lens_chk``
+     - read of the check: source, bank and index, one request per cycle
+   * - ``o_lens_chk_data``
+     - the word, ``LENS_RD_LAT`` = 2 cycles after its request
+
+With ``lens_en`` set in the frame record, every estimate of a row job ends
+with a lens step. The step reads the estimate's rounded vertex from the
+column registers, interpolates the offset in a pipeline of its own (two
+multipliers for the grid position, four for the two rows and two for the
+column, 21 cycles from issue to write) and writes the distorted vertex back
+over the undistorted one. The next iteration's query therefore takes the
+distorted row, and the last lens step stores the vertex in the ring instead
+of the last dot step. Each lens step adds 33 cycles to a row job, three per
+job with ``rs_en`` set. ``mesh_lens_product_pace`` prints the engine's busy
+fraction at the product load with a barrel table.
+
 Accuracy with the table
 ^^^^^^^^^^^^^^^^^^^^^^^
 

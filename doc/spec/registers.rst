@@ -549,7 +549,9 @@ the table words are not reset.
 A write to ``LENS_DATA`` stores the word at
 ``index`` in the shadow table bank and increments ``index``. Its access phase
 can hold ``o_pready`` low for up to 64 cycles while the mesh generator reads
-the tables. It is the only write with wait states. A write while ``ready`` is
+the tables. It is the only write that may have wait states, and in this
+design it has none, because the mesh generator keeps each bank in RAMs of its
+own (see Mesh, Table storage and the lens step). A write while ``ready`` is
 clear, with ``index`` past 560, or with any bit of ``i_pstrb`` low is ignored
 and sets ``o_pslverr``.
 
@@ -564,7 +566,9 @@ leaves ``complete`` clear. After reset ``complete`` and the stretch values are
 zero, for every bank.
 
 After reset, bank 0 is the active table of each source, bank 1 its shadow
-table bank with ``ready`` set, and no table is pending. The table banks move
+table bank with ``ready`` set, and no table is pending. Reset counts as
+taking bank 1, so a sweep can start without a write of ``LENS_INDEX``. While
+``pending_valid`` is clear, ``pending`` keeps the last pending bank. The table banks move
 as follows:
 
 - A commit that copies source ``s`` (see Banks and commit) with ``written``

@@ -18,6 +18,8 @@ static_assert(KV_IMU_MOUNT(0, 0) == 0x120, "IMU_MOUNT0_0");
 static_assert(KV_IMU_MOUNT(1, 8) == 0x180, "IMU_MOUNT1_8");
 static_assert(KV_SRC(1) + KV_SRC_CY == 0x26C, "source 1 SRC_CY");
 static_assert(KV_SRC_ACTIVE(0) + KV_SRC_GEN == 0x2B0, "source 0 SRC_GEN");
+static_assert(KV_SRC(1) + KV_SRC_LENS_PAD == 0x27C, "source 1 SRC_LENS_PAD");
+static_assert(KV_LENS(1) + KV_LENS_STRETCH_Y == 0x330, "source 1 LENS_STRETCH_Y");
 static_assert(KV_STM(3) + KV_STM_SMOOTH(3) == 0x5F4, "stream 3 STM_SMOOTH3");
 static_assert(KV_STM_ACTIVE(1) + KV_STM_LEAD == 0x6DC, "stream 1 active STM_LEAD");
 static_assert(KV_STM_STATUS_BLOCK(2) + KV_STM_FRAMES_DROPPED == 0x848, "stream 2 dropped");
@@ -41,6 +43,13 @@ static const struct reg_entry offsets[] = {
     ENTRY(KV_SRC_LINE_TIME, 0x18),     ENTRY(KV_SRC_EXPOSURE, 0x1C),
     ENTRY(KV_SRC_FX, 0x20),            ENTRY(KV_SRC_FY, 0x24),
     ENTRY(KV_SRC_CX, 0x28),            ENTRY(KV_SRC_CY, 0x2C),
+    ENTRY(KV_SRC_LENS_X, 0x34),        ENTRY(KV_SRC_LENS_Y, 0x38),
+    ENTRY(KV_SRC_LENS_PAD, 0x3C),      ENTRY(KV_LENS(0), 0x300),
+    ENTRY(KV_LENS_INDEX, 0x00),        ENTRY(KV_LENS_DATA, 0x04),
+    ENTRY(KV_LENS_STATUS, 0x08),       ENTRY(KV_LENS_STRETCH_X, 0x0C),
+    ENTRY(KV_LENS_STRETCH_Y, 0x10),    ENTRY(KV_LENS_STATUS_PENDING_VALID, 0x400),
+    ENTRY(KV_SRC_LENS_EN_MASK, 0x80000000u), ENTRY(KV_SRC_LENS_BANK_MASK, 0x00030000u),
+    ENTRY(KV_LENS_STATUS_HELD_MASK, 0x00070000u),
     ENTRY(KV_STM_CTRL, 0x00),          ENTRY(KV_STM_OUT_SIZE, 0x04),
     ENTRY(KV_STM_CROP_X, 0x08),        ENTRY(KV_STM_CROP_Y, 0x0C),
     ENTRY(KV_STM_SCALE_X, 0x10),       ENTRY(KV_STM_SCALE_Y, 0x14),

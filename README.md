@@ -37,6 +37,11 @@ AXI, APB and IMU ports. The target library is ASAP7.
   horizon lock.
 - A 33x17 vertex mesh per frame with a two-iteration rolling-shutter solve and
   a Newton reciprocal for the projective divide.
+- A lens offset table per source (a 33x17 grid of offsets in three banks),
+  written over APB and interpolated into every estimate of every vertex. The
+  scheduler's part of it (held banks and the table check), the smoother's
+  clamp through the table and the footprint bound with its stretch are not
+  built yet (see `doc/known_issues.rst`).
 - A 192 KB tile cache in eight banks with 2D-hashed sets, per-stream way masks,
   128 MSHRs with quotas and reserves, line pins and hit-under-miss.
 - Separable 4-tap Catmull-Rom or bilinear filters with 6-bit phases for luma and
