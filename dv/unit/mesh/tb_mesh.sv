@@ -1160,15 +1160,43 @@ module tb_mesh;
     run_frame(n, s);
   endtask
 
-  task automatic test_product_pace();
+  // engine occupancy from the source SOF on
+  int busy_cycles = 0;
+  int busy_from = -1;
+
+  always @(posedge clk) begin
+    if (busy_from >= 0 && cycle >= busy_from && u_dut.engine_busy) busy_cycles++;
+  end
+
+  task automatic test_product_pace(bit lens);
     setup_t preview, bulk;
-    int cell_h, bands, j, worst_slack, midpoint;
+    int cell_h, bands, j, worst_slack, midpoint, pad;
     real pitch;
     pace_sof = 64'd42_000_000;
     pace_sof_cycle = cycle + 1000;
     pitch = pace_pitch();
     preview = product_setup(1'b1, pitch);
     bulk = product_setup(1'b0, pitch);
+    if (lens) begin
+      // A barrel table on the product sensor. The lead grows by the row pad
+      // and the 2,000 cycles that the lens steps add to the rule's A.
+      radial_table(0, 0, -0.06, 0.01, 1200.0);
+      write_table(0, 0);
+      pad = table_pad(0, 0);
+      preview.lens_en = 1'b1;
+      preview.lens_scale_x = int'((64'd1 << 24) * 32 / 4608);
+      preview.lens_scale_y = int'((64'd1 << 24) * 16 / 2592);
+      preview.lens_pad = pad;
+      preview.lead = preview.lead + pad * PACE_LINE + 2000;
+      bulk.lens_en = 1'b1;
+      bulk.lens_scale_x = preview.lens_scale_x;
+      bulk.lens_scale_y = preview.lens_scale_y;
+      bulk.lens_pad = pad;
+      $display("%s: barrel table with a row pad of %0d rows", test_name, pad);
+    end
+    pace_band_rows(1, preview);
+    pace_band_rows(2, bulk);
+    busy_from = pace_sof_cycle;
     pace_band_rows(1, preview);
     pace_band_rows(2, bulk);
     paced[1] = 1'b1;
@@ -1218,6 +1246,9 @@ module tb_mesh;
         "%s: preview band 0 needs row %0d, rows 0 and 1 stored %0d and %0d cycles after the source SOF",
         test_name, band_row[1][0], row_stored_cycle[1][0] - pace_sof_cycle,
         row_stored_cycle[1][1] - pace_sof_cycle);
+    $display("%s: row engine busy %0d of %0d cycles (%.2f%%) from the source SOF to the last row",
+             test_name, busy_cycles, cycle - pace_sof_cycle,
+             100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
   endtask
 
   initial begin
@@ -1260,7 +1291,8 @@ module tb_mesh;
       "mesh_give_up": test_give_up();
       "mesh_drop_reset": test_drop_reset();
       "mesh_extreme": test_extreme();
-      "mesh_product_pace": test_product_pace();
+      "mesh_product_pace": test_product_pace(1'b0);
+      "mesh_lens_product_pace": test_product_pace(1'b1);
       "mesh_lens_exact": test_lens_exact();
       "mesh_lens_zero": test_lens_zero();
       "mesh_lens_accuracy": test_lens_accuracy();
