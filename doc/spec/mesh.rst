@@ -444,8 +444,9 @@ column, 21 cycles from issue to write) and writes the distorted vertex back
 over the undistorted one. The next iteration's query therefore takes the
 distorted row, and the last lens step stores the vertex in the ring instead
 of the last dot step. Each lens step adds 33 cycles to a row job, three per
-job with ``rs_en`` set. ``mesh_lens_product_pace`` prints the engine's busy
-fraction at the product load with a barrel table.
+job with ``rs_en`` set. At the product load of the pacing test the engine is
+busy 0.90% of the frame with a barrel table and 0.85% without
+(``mesh_lens_product_pace`` and ``mesh_product_pace`` in ``make test``).
 
 Accuracy with the table
 ^^^^^^^^^^^^^^^^^^^^^^^
