@@ -111,16 +111,6 @@ module kv_mesh_lens
   // cell and weight
   // The clamped position is split into the cell and its weight. Only the far
   // edge itself lands in the last cell with the full weight.
-  function automatic logic [T_W-1:0] clamp_position(input logic signed [T_W-1:0] t,
-                                                    input logic signed [T_W-1:0] limit);
-    if (t < 0) begin
-      return '0;
-    end else if (t > limit) begin
-      return limit;
-    end
-    return t;
-  endfunction
-
   logic [   T_W-1:0] tx_clamped;
   logic [   T_W-1:0] ty_clamped;
   logic [       4:0] cell_a_r;
@@ -129,8 +119,22 @@ module kv_mesh_lens
   logic [FRAC_W-1:0] weight_v_r;
   logic              cell_valid_r;
 
-  assign tx_clamped = clamp_position(tx, T_LIMIT_X);
-  assign ty_clamped = clamp_position(ty, T_LIMIT_Y);
+  always_comb begin
+    if (tx < 0) begin
+      tx_clamped = '0;
+    end else if (tx > T_LIMIT_X) begin
+      tx_clamped = T_LIMIT_X;
+    end else begin
+      tx_clamped = tx;
+    end
+    if (ty < 0) begin
+      ty_clamped = '0;
+    end else if (ty > T_LIMIT_Y) begin
+      ty_clamped = T_LIMIT_Y;
+    end else begin
+      ty_clamped = ty;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,20 +336,30 @@ module kv_mesh_lens
   logic        [  COL_W-1:0] out_col_r;
   logic signed [COORD_W-1:0] out_x_r;
   logic signed [COORD_W-1:0] out_y_r;
-
-  function automatic logic signed [COORD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value > SUM_W'(COORD_MAX)) begin
-      return COORD_MAX;
-    end else if (value < SUM_W'(COORD_MIN)) begin
-      return COORD_MIN;
-    end
-    return COORD_W'(value);
-  endfunction
+  logic signed [COORD_W-1:0] x_out;
+  logic signed [COORD_W-1:0] y_out;
 
   assign side_out = side_line_r[SIDE_LAT-1];
   assign marker   = (side_out.xu == COORD_MIN) && (side_out.yu == COORD_MIN);
   assign x_sum    = SUM_W'(side_out.xu) + SUM_W'(offset_r[0]);
   assign y_sum    = SUM_W'(side_out.yu) + SUM_W'(offset_r[1]);
+
+  always_comb begin
+    if (marker || (x_sum < SUM_W'(COORD_MIN))) begin
+      x_out = COORD_MIN;
+    end else if (x_sum > SUM_W'(COORD_MAX)) begin
+      x_out = COORD_MAX;
+    end else begin
+      x_out = COORD_W'(x_sum);
+    end
+    if (marker || (y_sum < SUM_W'(COORD_MIN))) begin
+      y_out = COORD_MIN;
+    end else if (y_sum > SUM_W'(COORD_MAX)) begin
+      y_out = COORD_MAX;
+    end else begin
+      y_out = COORD_W'(y_sum);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,8 +373,8 @@ module kv_mesh_lens
 
   always_ff @(posedge i_clk) begin
     out_col_r <= side_out.col;
-    out_x_r   <= marker ? COORD_MIN : saturate(x_sum);
-    out_y_r   <= marker ? COORD_MIN : saturate(y_sum);
+    out_x_r   <= x_out;
+    out_y_r   <= y_out;
   end
 
   assign o_valid = out_valid_r;

@@ -841,6 +841,14 @@ module tb_mesh;
     wide.q_v = qmul(wide.q_f, qmul(axis_angle(0, 1, 0, 52.0 * PI / 180.0),
                                    axis_angle(1, 0, 0, 52.0 * PI / 180.0)));
     lens_exact_case(wide);
+    wide.frame_id = 15;
+    wide.q_v = qmul(wide.q_f, qmul(axis_angle(0, 1, 0, -52.0 * PI / 180.0),
+                                   axis_angle(1, 0, 0, -52.0 * PI / 180.0)));
+    lens_exact_case(wide);
+    wide.frame_id = 17;
+    wide.q_v = qmul(wide.q_f, qmul(axis_angle(0, 1, 0, 52.0 * PI / 180.0),
+                                   axis_angle(1, 0, 0, -52.0 * PI / 180.0)));
+    lens_exact_case(wide);
     check(vertices_saturated > saturated_before, "no saturated vertex near the range limit");
     $display("%s: %0d vertices at grid points, %0d on cell edges, %0d inside, %0d outside",
              test_name, lens_kinds[1], lens_kinds[2], lens_kinds[0], lens_kinds[3]);
