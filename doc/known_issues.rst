@@ -135,9 +135,15 @@ Missed or unmeasured targets
   table, and the footprint bound at commit does not include the table's
   stretch. No top-level test runs a table yet.
 - The new lens logic of ``kv_mesh`` and ``kv_regs`` has not been synthesized
-  or laid out, and its coverage and mutants have not been run. Under
-  ``KV_MACROS`` the table banks take 30 RAM macros in ``kv_mesh`` (24 of
-  256x32 for the parity RAMs and 6 of 2048x39 for the check copies).
+  or laid out. Under ``KV_MACROS`` the table banks take 30 RAM macros in
+  ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the
+  check copies). Its coverage was measured on the mesh and register unit
+  lists alone, without the two product pacing tests (``make coverage`` with
+  those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
+  the positive saturation of the distorted x being the line not reached, and
+  every branch, and ``kv_mesh_lens_table`` and ``kv_regs`` have every line and
+  branch. The mutants of the new logic (M33 to M39) are killed by the new
+  tests (``make mutants``).
 
 Weaknesses
 ----------
