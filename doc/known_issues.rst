@@ -142,7 +142,7 @@ Missed or unmeasured targets
   those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
   the positive saturation of the distorted x being the line not reached, and
   every branch, and ``kv_mesh_lens_table`` and ``kv_regs`` have every line and
-  branch. The mutants of the new logic (M33 to M39) are killed by the new
+  branch. The mutants of the new logic (M34 to M40) are killed by the new
   tests (``make mutants``).
 
 Weaknesses
