@@ -2,7 +2,8 @@
 
 SHELL    := /bin/bash
 BUILD    ?= build
-JOBS     ?= $(shell nproc)
+# One job per core this process may run on, fewer where a cgroup quota allows less.
+JOBS     ?= $(shell $(PYTHON) scripts/cores.py)
 TOP      := kv_eis
 RTL_F    := rtl/kv_eis.f
 PYTHON   ?= python3
@@ -46,6 +47,7 @@ test: header-test frames
 	$(SCIPY_PYTHON) dv/unit/orient/check_orientation.py build/trace/orient_accuracy.txt
 	$(SCIPY_PYTHON) dv/scripts/check_resample.py build/pixel_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
+	$(SCIPY_PYTHON) dv/scripts/check_lens.py build/lens_dump.txt
 
 # PRODUCT LOAD
 # Product-size frames and runs of millions of cycles, too long for CI.
@@ -80,7 +82,8 @@ coverage: frames
 formal:
 	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) --timeout 360 formal/*/*.sby
 
-mutants:
+# A row may name a top-level test, which reads the generated frames.
+mutants: frames
 	$(PYTHON) tools/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --table dv/mutants.tsv
 
 # IMPLEMENTATION

@@ -30,6 +30,30 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``lost_sof_random``
+     - Reads of the frame being written are sent after a lost SOF pulse has
+       dropped its released count. Case: round 3 of the list's seed, source 1
+       (line time 64) and the bulk stream reading it on its SOF, read data
+       held from row 356 of the stream's frame in buffer 0 and ``ARREADY``
+       high in 11% of cycles, the SOF pulse of source 1 lost in cycle 408,711,
+       and both let go 8 rows into the frame whose pulse was lost. Expected:
+       no read of buffer 0 above the 8 released rows. Seen: 25 such reads,
+       first presented from cycle 409,278 on (buffer 0, chroma row 100 among
+       them), while every frame was still written bit for bit and no frame
+       dropped. The three rounds without such reads had ``ARREADY`` at 70% or
+       at 5% with the data let go 4 rows in. This is the weakness listed
+       below, whose fix belongs in the planner and the read master.
+   * - ``sof_back_to_back``
+     - The first frame of two SOF pulses in consecutive cycles is not treated
+       as complete. Case: source 0 pulses in cycles 53,375 (buffer 2) and
+       53,376 (buffer 0) and then releases no row for 60,000 cycles. The
+       trigger of stream 0 (``trig_rows`` 32, ``prod_timeout`` 8,000) takes
+       the first frame of the pair, as the specification requires, and the
+       frame begins in cycle 53,392. Expected: the frame is written in full
+       with no drop, because its rows count as released from the second
+       pulse. Seen: the stream waits on the second frame's row count and drops
+       the frame with ``ERR_PROD_TIMEOUT`` in cycle 63,309. This is the case
+       of the weakness listed below, whose fix belongs in the frames unit.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
@@ -64,6 +88,21 @@ Failing tests
        the coordinate unit one cycle earlier and give the smoother's
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
+   * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
+       ``lens_shadow_write``, ``lens_outside``, ``lens_illegal``,
+       ``lens_corner_masks``, ``lens_fast_pan``
+     - Lens distortion correction is specified (Mesh, Lens distortion
+       correction) but its RTL is not in this tree. The lens window at
+       ``0x300`` and the fields ``SRC_LENS_X`` to ``SRC_LENS_PAD`` answer
+       ``PSLVERR``, no table reaches the mesh generator, and the configuration
+       check has no lens rule. The scoreboard also needs a hook that gives the
+       mesh and smoother models the frame's lens settings, one line in
+       ``mesh_config`` (``cfg = frame.src.with_lens(cfg);``) and one in
+       ``on_fo`` (``cfg = frame.cfg.with_lens_margin(frame.src, cfg);``).
+       Without it each test fails a check that says so, and with it the
+       scoreboard's vertex and smoother checks use the table. With
+       ``+lens_dry``, which leaves every table off, the eight set-ups run on
+       this tree, and those runs are no pass of the tests.
 
 Missed or unmeasured targets
 ----------------------------
@@ -97,7 +136,11 @@ Missed or unmeasured targets
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run.
+  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
+  twelve reads that could pass the end of an array, which give unknowns. The
+  RTL no longer has such reads (review table R48), but neither the layouts nor
+  ``make equiv`` have been run on it since, so whether the free run now
+  finishes is not known.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -115,15 +158,37 @@ Missed or unmeasured targets
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
   keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
-- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
-  it aims at. The top-level tests run once in the simulator and once under
-  Verilator for coverage, and no cut was found that keeps both.
+- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
+  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
+  cores. ``make coverage`` left CI for the release checklist, because it runs
+  every test again under Verilator: at two jobs the unit and model lists took
+  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
+  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
+  in the two tests compared. Of the targets that stay, at two jobs on a shared
+  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
+  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
+  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
+  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
+  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
+  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
+  both cores kept busy. That figure is an estimate, not a measurement.
+- ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+  for one test, because each of its three rounds needs two source frames at
+  the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
-  second read of its stream queued, so the issue-pointer advance is checked in
-  simulation only; at six MSHRs that case is reachable but the harness lemmas
-  are not inductive. The service bound is proved in blocks for settings held
-  during the wait; its bound in cycles also needs execute to retire work,
-  which the proof does not model.
+  second read of its stream queued, so the issue pointer is never proved to
+  step along a list and that step is checked in simulation only. The
+  ``cover_six`` task reaches such a grant at six MSHRs. There the induction
+  first failed on queue entries naming MSHRs 6 and 7, which do not exist, so
+  the harness now bounds every listed index. With the bounds, the induction of
+  depth 2 was left undecided by bitwuzla after 3 minutes of CPU time, and
+  after 6.8 minutes once the ownership lemmas were rewritten as distinct slots
+  instead of counts. Boolector and yices left it undecided after 14 minutes
+  of wall time. ``abc pdr`` had proved 2 of its outputs and timed out on 84
+  when it was stopped after a minute, and at eight MSHRs induction gave no
+  answer within 5 minutes of wall time. The service bound is proved in blocks
+  for settings held during the wait. Its bound in cycles also needs execute
+  to retire work, which the proof does not model.
 
 - Lens distortion correction is built in the register block and the mesh
   generator only. The scheduler does not yet name table banks on
@@ -156,10 +221,17 @@ Weaknesses
 - Two reserves that cannot fit together: the stream that begins later is
   refused with ``ERR_CONFIG``, so commits made in separate writes depend on
   their order.
-- After a lost SOF pulse, up to three lookups that had already left the
-  planner's walk are still sent to the cache although their rows are above
-  the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+- After a lost SOF pulse, reads that the read master granted before the fall
+  of the released-row count reached it are still presented on AR. With ARREADY
+  high that is a read granted in the cycle of the fall, presented up to three
+  cycles after it. Under AR backpressure up to three such reads can wait in
+  front of AR and be presented later. Cancelling them at the head of the issue
+  queue would lose lines whose lookups were already answered, and the frame
+  would then be dropped with ``ERR_EXEC_MISS``.
+- No top-level test loses an SOF while reads wait for their rows. A count of
+  held cycles bound into a run of ``missing_sof`` found none, so the read
+  master's hold is checked only by the unit test ``axi_rows`` and the
+  read-master proof.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
@@ -169,10 +241,6 @@ Weaknesses
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
   only.
-- When two SOFs of one source arrive in consecutive cycles, the record of the
-  first frame is taken as live, so a stream that takes it reads with the next
-  frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.
@@ -186,14 +254,19 @@ Weaknesses
 - Port paths are laid out against a virtual clock with one latency for both
   corners, which adds about 130 ps of hold pessimism at the fast corner and
   costs hold buffers on port paths.
-- The 1 LSB sample tolerance lets a rounding bias of a quarter LSB in the
-  filter pass: a copy of the RTL with it passed ``one_frame`` with 24,254
-  samples off by one, against none for the design.
-- The random regression's bank model keeps one pending bank per stream, so
-  for a commit in the last two cycles before a frame begin it would predict
-  the old active bank, where the design runs the checked bank. The random
-  tests pass on their seeds, so none met the case; ``commit_on_activate`` and
-  ``commit_on_apply`` check those cycles.
+- The 1 LSB sample tolerance alone let a rounding bias of a quarter LSB in
+  the filter pass ``one_frame`` at gate level with 24,254 samples off by one.
+  The scoreboard's rounding-bias check now fails such a bias at top level
+  (deliberate test bug M33 failed ``one_nv12_bilinear``, see the test plan),
+  but the gate-level run with the bias has not been repeated with the check
+  in place. ``make mutants`` skips M33 until the mutant runner takes
+  top-level tests.
+- The random regression's bank model follows the commits of each stream in
+  order and takes the checked bank as the specification gives it, and
+  ``rand_commit_edge`` places commits one, two and three cycles before a frame
+  begin. The model does not cover banks with ``enable`` clear, which the
+  random tests never commit, and the directed tests other than the random
+  ones still set the scoreboard's expected bank by hand.
 
 Later work
 ----------

@@ -2,6 +2,7 @@
 package kv_reg_pkg;
 
   import kv_bfm_pkg::*;
+  import kv_geom_pkg::*;
 
   // GLOBAL MAP
   localparam bit [11:0] REG_ID = 12'h000;
@@ -32,6 +33,18 @@ package kv_reg_pkg;
   localparam bit [11:0] STM_STATUS_BASE = 12'h800;
   localparam int STATUS_SPAN = 'h20;
 
+  // LENS TABLES
+  localparam bit [11:0] LENS_BASE = 12'h300;
+  localparam int LENS_SPAN = 'h20;
+  localparam int LENS_INDEX = 'h00;
+  localparam int LENS_DATA = 'h04;
+  localparam int LENS_STATUS = 'h08;
+  localparam int LENS_STRETCH_X = 'h0C;
+  localparam int LENS_STRETCH_Y = 'h10;
+  localparam int SRC_LENS_X = 'h34;
+  localparam int SRC_LENS_Y = 'h38;
+  localparam int SRC_LENS_PAD = 'h3C;
+
   // stream status offsets
   localparam int ST_STATUS = 'h00;
   localparam int ST_DONE = 'h04;
@@ -45,6 +58,9 @@ package kv_reg_pkg;
       'h04: return 32'h0000_00FF;
       'h0C: return 32'h1FFF_3FFF;
       'h10: return 32'h0107_FFFF;
+      SRC_LENS_X: return 32'h80FF_FFFF;
+      SRC_LENS_Y: return 32'h00FF_FFFF;
+      SRC_LENS_PAD: return 32'h0000_07FF;
       default: return (offset <= 'h2C) ? 32'hFFFF_FFFF : 32'h0;
     endcase
   endfunction
@@ -79,6 +95,58 @@ package kv_reg_pkg;
     bit [31:0] fy = 32'd500 << 16;
     bit [31:0] cx = 32'h00FF_8000;  // 255.5
     bit [31:0] cy = 32'h00BF_8000;  // 191.5
+    bit        lens_en = 0;
+    int        lens_scale_x = 0;  // Q0.24
+    int        lens_scale_y = 0;
+    int        lens_row_pad = 0;
+    kv_lens_table lens;  // table this bank's frames read
+    int        lens_number = 0;  // the table's number in kv_lens_table
+
+    function kv_src_config copy();
+      kv_src_config other;
+      other = new this;
+      return other;
+    endfunction
+
+    // The table with the scales and pad that firmware derives from it.
+    function void set_lens(kv_lens_table table_words, bit enable = 1);
+      lens = table_words;
+      lens_number = table_words.enter();
+      lens_en = enable;
+      lens_scale_x = int'(kv_lens_table::scale_for(32, width));
+      lens_scale_y = int'(kv_lens_table::scale_for(16, height));
+      lens_row_pad = table_words.row_pad();
+    endfunction
+
+    // Lens settings of a mesh configuration; with lens_en clear they are those of no table.
+    function mesh_cfg_t with_lens(mesh_cfg_t cfg);
+      cfg.lens_en = lens_en && lens != null;
+      cfg.lens_table = lens_number;
+      cfg.lens_scale_x = lens_scale_x;
+      cfg.lens_scale_y = lens_scale_y;
+      cfg.lens_row_pad = lens_row_pad;
+      return cfg;
+    endfunction
+
+    // Stretch values in pixels of offset per source pixel, kxx', kxy', kyx' and kyy', rounded up
+    // to 16 fraction bits.
+    function void stretch(output real kxx, output real kxy, output real kyx, output real kyy);
+      kxx = 0.0;
+      kxy = 0.0;
+      kyx = 0.0;
+      kyy = 0.0;
+      if (!lens_en || lens == null) return;
+      kxx = stretch_up(lens.stretch(0), lens_scale_x);
+      kxy = stretch_up(lens.stretch(1), lens_scale_y);
+      kyx = stretch_up(lens.stretch(2), lens_scale_x);
+      kyy = stretch_up(lens.stretch(3), lens_scale_y);
+    endfunction
+
+    static function real stretch_up(int value, int scale);
+      longint product;
+      product = longint'(value) * scale;  // 2^-29 pixels per pixel
+      return real'((product + (64'sd1 <<< 13) - 1) >>> 13) / 65536.0;
+    endfunction
 
     function void center_principal_point();
       cx = 32'((width - 1) * 32768);
@@ -119,6 +187,9 @@ package kv_reg_pkg;
         'h24: return fy;
         'h28: return cx;
         'h2C: return cy;
+        SRC_LENS_X: return {lens_en, 7'b0, 24'(lens_scale_x)};
+        SRC_LENS_Y: return {8'b0, 24'(lens_scale_y)};
+        SRC_LENS_PAD: return {21'b0, 11'(lens_row_pad)};
         default: return 32'h0;
       endcase
     endfunction
@@ -244,6 +315,103 @@ package kv_reg_pkg;
       endcase
     endfunction
 
+    // Lens rules of the configuration check. Each crop edge at rest is tested at its two ends and
+    // at every grid line it crosses, moved by the table with the integer rule of the mesh
+    // generator, against -0.5 to W - 0.5; ex and ey are the largest outward moves of those
+    // points in pixels.
+    function bit lens_crop_inside(kv_src_config src, output real ex, output real ey);
+      longint left, right, top, bottom;
+      bit all_in;
+      ex = 0.0;
+      ey = 0.0;
+      all_in = 1;
+      if (!src.lens_en || src.lens == null) return 1;
+      left = raw_q8(crop_x_real() + scale_x_real() * 0.5 - 0.5);
+      right = raw_q8(crop_x_real() + scale_x_real() * (real'(out_w - 1) + 0.5) - 0.5);
+      top = raw_q8(crop_y_real() + scale_y_real() * 0.5 - 0.5);
+      bottom = raw_q8(crop_y_real() + scale_y_real() * (real'(out_h - 1) + 0.5) - 0.5);
+      for (int side = 0; side < 4; side++) begin
+        longint points[$];
+        bit vertical;
+        vertical = side < 2;  // left and right edges run down
+        edge_points(src, vertical ? top : left, vertical ? bottom : right, vertical, points);
+        foreach (points[k]) begin
+          longint x, y, ox, oy, outward;
+          x = vertical ? ((side == 0) ? left : right) : points[k];
+          y = vertical ? points[k] : ((side == 2) ? top : bottom);
+          src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, x, y, ox, oy);
+          if (x + ox < -128 || x + ox > longint'(src.width) * 256 - 128 || y + oy < -128 ||
+              y + oy > longint'(src.height) * 256 - 128)
+            all_in = 0;
+          case (side)
+            0: outward = -ox;
+            1: outward = ox;
+            2: outward = -oy;
+            default: outward = oy;
+          endcase
+          if (vertical && outward / 256.0 > ex) ex = outward / 256.0;
+          if (!vertical && outward / 256.0 > ey) ey = outward / 256.0;
+        end
+      end
+      return all_in;
+    endfunction
+
+    static function longint raw_q8(real value);
+      return longint'($floor(value * 256.0 + 0.5));
+    endfunction
+
+    // Ends of an edge from first to last (raw Q16.8) and the grid lines between them: a source
+    // position p lies on grid line g where (p + 128) * scale = g * 2^32.
+    static function void edge_points(kv_src_config src, longint first, longint last, bit vertical,
+                                     ref longint points[$]);
+      longint scale;
+      int lines;
+      scale = vertical ? src.lens_scale_y : src.lens_scale_x;
+      lines = vertical ? LENS_ROWS : LENS_COLS;
+      points.push_back(first);
+      for (int g = 0; g < lines; g++) begin
+        longint p;
+        // first raw position at or past the grid line, and the one before it
+        p = (((longint'(g) <<< 32) + scale - 1) / scale) - 128;
+        if (p > first && p < last) begin
+          points.push_back(p - 1);
+          points.push_back(p);
+        end
+      end
+      points.push_back(last);
+    endfunction
+
+    // Footprint bound F of the Cache section, with the table's stretch when it is enabled.
+    function int footprint_bound(kv_src_config src);
+      real kxx, kxy, kyx, kyy, sx, sy, rows, bytes;
+      int extra;
+      src.stretch(kxx, kxy, kyx, kyy);
+      sx = scale_x_real();
+      sy = scale_y_real();
+      rows = (16.0 * sy + 8.0 * sx) * (1.0 + kyy) + (128.0 * sx + sy) * kyx + 6.0;
+      bytes = ((128.0 * sx + 2.0 * sy) * (1.0 + kxx) + (16.0 * sy + 8.0 * sx) * kxy + 16.0) *
+              bytes_per_sample(src);
+      extra = (bytes > 320.0) ? int'($ceil((rows / 2.0 + 3.0) / 32.0)) : 0;
+      return int'($ceil(rows / 32.0)) + extra;
+    endfunction
+
+    // Bytes term B of the bound with the table, which the configuration check limits to 704.
+    function real footprint_bytes(kv_src_config src);
+      real kxx, kxy, kyx, kyy, sx, sy;
+      src.stretch(kxx, kxy, kyx, kyy);
+      sx = scale_x_real();
+      sy = scale_y_real();
+      return ((128.0 * sx + 2.0 * sy) * (1.0 + kxx) + (16.0 * sy + 8.0 * sx) * kxy + 16.0) *
+             bytes_per_sample(src);
+    endfunction
+
+    // Smoother settings of a frame that the lens table changes.
+    function smooth_cfg_t with_lens_margin(kv_src_config src, smooth_cfg_t cfg);
+      void'(lens_crop_inside(src, cfg.lens_extent_x, cfg.lens_extent_y));
+      src.stretch(cfg.lens_kxx, cfg.lens_kxy, cfg.lens_kyx, cfg.lens_kyy);
+      return cfg;
+    endfunction
+
     function real crop_x_real();
       return real'(crop_x) / 256.0;
     endfunction
@@ -302,6 +470,40 @@ package kv_reg_pkg;
     task program_source(int s, kv_src_config cfg);
       for (int offset = 0; offset <= 'h2C; offset += 4)
         apb.write(12'(SRC_SHADOW + SRC_SPAN * s + offset), cfg.word(offset));
+    endtask
+
+    // Lens fields of a source shadow bank.
+    task program_lens_fields(int s, kv_src_config cfg);
+      for (int offset = SRC_LENS_X; offset <= SRC_LENS_PAD; offset += 4)
+        apb.write(12'(SRC_SHADOW + SRC_SPAN * s + offset), cfg.word(offset));
+    endtask
+
+    task lens_status(int s, output bit [31:0] value);
+      apb.read(12'(LENS_BASE + LENS_SPAN * s + LENS_STATUS), value);
+    endtask
+
+    // Wait for a shadow table bank, up to a number of status reads; a read answered with
+    // PSLVERR fails and ends the wait.
+    task wait_lens_ready(int s, int tries, output bit ready);
+      bit [31:0] value;
+      bit err;
+      ready = 0;
+      for (int k = 0; k < tries && !ready; k++) begin
+        apb.access(1'b0, 12'(LENS_BASE + LENS_SPAN * s + LENS_STATUS), 32'h0, 4'h0, value, err);
+        if (err) begin
+          kv_report::error($sformatf("LENS_STATUS of source %0d answered PSLVERR", s));
+          return;
+        end
+        ready = value[0];
+      end
+    endtask
+
+    // One sweep of a table into the shadow table bank of source s: words first to count of them
+    // (561 for a whole sweep).
+    task write_lens_table(int s, kv_lens_table table_words, int count = LENS_WORDS);
+      apb.write(12'(LENS_BASE + LENS_SPAN * s + LENS_INDEX), 32'h0);
+      for (int k = 0; k < count; k++)
+        apb.write(12'(LENS_BASE + LENS_SPAN * s + LENS_DATA), table_words.word(k));
     endtask
 
     task program_stream(int n, kv_stream_config cfg);
