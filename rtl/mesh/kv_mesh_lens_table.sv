@@ -135,8 +135,17 @@ module kv_mesh_lens_table
   end
 
   // BANKS
-  lens_word_t class_rdata[NUM_SLOTS] [4];
-  lens_word_t chk_rdata  [NUM_SLOTS];
+  // The read muxes span every slot number, so no read passes their end. Slots
+  // past the last bank hold no RAM and read as zero.
+  localparam int SLOT_SPAN = 2 ** TABLE_SLOT_W;
+
+  lens_word_t class_rdata[SLOT_SPAN] [4];
+  lens_word_t chk_rdata  [SLOT_SPAN];
+
+  for (genvar t = NUM_SLOTS; t < SLOT_SPAN; t++) begin : g_no_slot
+    assign class_rdata[t] = '{default: '0};
+    assign chk_rdata[t]   = '0;
+  end
 
   for (genvar t = 0; t < NUM_SLOTS; t++) begin : g_slot
     logic wr_here;
