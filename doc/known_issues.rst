@@ -89,20 +89,20 @@ Failing tests
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_shadow_write``, ``lens_outside``, ``lens_illegal``,
        ``lens_corner_masks``, ``lens_fast_pan``
-     - Lens distortion correction is specified (Mesh, Lens distortion
-       correction) but its RTL is not in this tree. The lens window at
-       ``0x300`` and the fields ``SRC_LENS_X`` to ``SRC_LENS_PAD`` answer
-       ``PSLVERR``, no table reaches the mesh generator, and the configuration
-       check has no lens rule. The scoreboard also needs a hook that gives the
-       mesh and smoother models the frame's lens settings, one line in
-       ``mesh_config`` (``cfg = frame.src.with_lens(cfg);``) and one in
-       ``on_fo`` (``cfg = frame.cfg.with_lens_margin(frame.src, cfg);``).
-       Without it each test fails a check that says so, and with it the
-       scoreboard's vertex and smoother checks use the table. With
-       ``+lens_dry``, which leaves every table off, the eight set-ups run on
-       this tree, and those runs are no pass of the tests.
+     - The lens table is built in the register block and the mesh generator,
+       and these tests show it: their vertices are within 0.0039 pixel of the
+       model and their output frames match it bit for bit. They fail on the
+       smoother's check, because the smoother's margin use does not take the
+       table yet (Orientation, Path smoother), so ``q_virtual`` differs from
+       the model by 9e-5 to 4e-3. In ``lens_fast_pan`` the clamp without the
+       table also lets three output pixels of a frame sample outside the
+       source.
+   * - ``lens_illegal``
+     - The configuration check has no lens rule yet, so an incomplete table,
+       a crop at rest moved outside the source, a mask below the lensed
+       ``F + 1`` and ``B`` over 704 are all applied instead of dropped with
+       ``ERR_CONFIG``.
 
 Missed or unmeasured targets
 ----------------------------
@@ -195,10 +195,9 @@ Missed or unmeasured targets
   ``o_lens_held``, so the top level ties those bits to zero, and it does not
   run the table check, so the check port of the mesh generator is tied off.
   Until it does, a table bank that a running frame reads can become the
-  shadow bank and be rewritten under that frame, which is the fault of review
-  item DR-13. The smoother's margin clamp does not map the crop through the
-  table, and the footprint bound at commit does not include the table's
-  stretch. No top-level test runs a table yet.
+  shadow bank and be rewritten under that frame (review table R36). The
+  smoother's margin use does not take the table, and the footprint bound at
+  commit and in the cache does not include the table's stretch.
 - The new lens logic of ``kv_mesh`` and ``kv_regs`` has not been synthesized
   or laid out. Under ``KV_MACROS`` the table banks take 30 RAM macros in
   ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the

@@ -366,6 +366,7 @@ package kv_sb_pkg;
       cfg.eis_en = frame.cfg.eis_en;
       cfg.horizon_lock = frame.cfg.horizon_lock;
       for (int k = 0; k < 8; k++) cfg.coef[k] = real'(frame.cfg.smooth_coef[k]) / 65536.0;
+      cfg = frame.cfg.with_lens_margin(frame.src, cfg);
       best_error = 1.0e9;
       best_clamped = 0;
       best = q_m;
@@ -720,6 +721,7 @@ package kv_sb_pkg;
       cfg.out_w = frame.cfg.out_w;
       cfg.out_h = frame.cfg.out_h;
       cfg.lead = frame.cfg.lead;
+      cfg = frame.src.with_lens(cfg);
       return cfg;
     endfunction
 

@@ -105,7 +105,7 @@
   endfunction
 
   // Write a table into the shadow table bank of source s, once a bank is ready.
-  task automatic lens_write(int s, kv_lens_table lens, int count = LENS_WORDS);
+  task automatic lens_write(int s, kv_lens_table lens, int count = kv_geom_pkg::LENS_WORDS);
     bit ready;
     bit [31:0] value;
     if (lens_dry) return;
@@ -114,9 +114,9 @@
     if (!ready) return;
     regs.write_lens_table(s, lens, count);
     regs.lens_status(s, value);
-    kv_report::check(value[1] == 1'b1 && value[2] == (count == LENS_WORDS),
+    kv_report::check(value[1] == 1'b1 && value[2] == (count == kv_geom_pkg::LENS_WORDS),
                      $sformatf("source %0d LENS_STATUS 0x%08h after %0d words", s, value, count));
-    if (count == LENS_WORDS) begin
+    if (count == kv_geom_pkg::LENS_WORDS) begin
       bit [31:0] stretch_x, stretch_y;
       regs.apb.read(12'(LENS_BASE + LENS_SPAN * s + LENS_STRETCH_X), stretch_x);
       regs.apb.read(12'(LENS_BASE + LENS_SPAN * s + LENS_STRETCH_Y), stretch_y);
@@ -528,7 +528,7 @@
       lens_mid_frame(1, 30);
       if (kind == 4) regs.program_stream(1, quarter);
       dropped_before = int'(sb.dropped_count[1]);
-      lens_write(1, banks[kind].lens, (kind == 0) ? LENS_WORDS - 1 : LENS_WORDS);
+      lens_write(1, banks[kind].lens, (kind == 0) ? kv_geom_pkg::LENS_WORDS - 1 : kv_geom_pkg::LENS_WORDS);
       lens_commit(1, banks[kind], 4'b0010);
       waited = 0;
       while (int'(sb.dropped_count[1]) == dropped_before && waited < 60000) begin
