@@ -30,30 +30,18 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``lost_sof_random``
-     - Reads of the frame being written are sent after a lost SOF pulse has
-       dropped its released count. Case: round 3 of the list's seed, source 1
-       (line time 64) and the bulk stream reading it on its SOF, read data
-       held from row 356 of the stream's frame in buffer 0 and ``ARREADY``
-       high in 11% of cycles, the SOF pulse of source 1 lost in cycle 408,711,
-       and both let go 8 rows into the frame whose pulse was lost. Expected:
-       no read of buffer 0 above the 8 released rows. Seen: 25 such reads,
-       first presented from cycle 409,278 on (buffer 0, chroma row 100 among
-       them), while every frame was still written bit for bit and no frame
-       dropped. The three rounds without such reads had ``ARREADY`` at 70% or
-       at 5% with the data let go 4 rows in. This is the weakness listed
-       below, whose fix belongs in the planner and the read master.
-   * - ``sof_back_to_back``
-     - The first frame of two SOF pulses in consecutive cycles is not treated
-       as complete. Case: source 0 pulses in cycles 53,375 (buffer 2) and
-       53,376 (buffer 0) and then releases no row for 60,000 cycles. The
-       trigger of stream 0 (``trig_rows`` 32, ``prod_timeout`` 8,000) takes
-       the first frame of the pair, as the specification requires, and the
-       frame begins in cycle 53,392. Expected: the frame is written in full
-       with no drop, because its rows count as released from the second
-       pulse. Seen: the stream waits on the second frame's row count and drops
-       the frame with ``ERR_PROD_TIMEOUT`` in cycle 63,309. This is the case
-       of the weakness listed below, whose fix belongs in the frames unit.
+   * - ``rand_commit_edge``
+     - The test assumes that a stream of source 0 is idle at every SOF of its
+       long vertical blank, so that each frame begins a fixed number of cycles
+       after its SOF, and it measures that delay on two frames before aiming
+       its commits. On the integrated tree the first measured frame (stream 1,
+       list seed) begins 2,519 cycles after its SOF and the next 11 cycles
+       after, so the test stops at its calibration check. It passed on the
+       tree it was written on, and the RTL it runs on now also holds the
+       changes for SOF pairs and lost SOF pulses, whose timing the random
+       draws follow. Whether the 2,519 cycles are a stream still finishing
+       its previous frame, which the test does not allow for, or a begin held
+       for another reason has not been found.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after
@@ -89,20 +77,20 @@ Failing tests
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_shadow_write``, ``lens_outside``, ``lens_illegal``,
        ``lens_corner_masks``, ``lens_fast_pan``
-     - Lens distortion correction is specified (Mesh, Lens distortion
-       correction) but its RTL is not in this tree. The lens window at
-       ``0x300`` and the fields ``SRC_LENS_X`` to ``SRC_LENS_PAD`` answer
-       ``PSLVERR``, no table reaches the mesh generator, and the configuration
-       check has no lens rule. The scoreboard also needs a hook that gives the
-       mesh and smoother models the frame's lens settings, one line in
-       ``mesh_config`` (``cfg = frame.src.with_lens(cfg);``) and one in
-       ``on_fo`` (``cfg = frame.cfg.with_lens_margin(frame.src, cfg);``).
-       Without it each test fails a check that says so, and with it the
-       scoreboard's vertex and smoother checks use the table. With
-       ``+lens_dry``, which leaves every table off, the eight set-ups run on
-       this tree, and those runs are no pass of the tests.
+     - The lens table is built in the register block and the mesh generator,
+       and these tests show it: their vertices are within 0.0039 pixel of the
+       model and their output frames match it bit for bit. They fail on the
+       smoother's check, because the smoother's margin use does not take the
+       table yet (Orientation, Path smoother), so ``q_virtual`` differs from
+       the model by 9e-5 to 4e-3. In ``lens_fast_pan`` the clamp without the
+       table also lets three output pixels of a frame sample outside the
+       source.
+   * - ``lens_illegal``
+     - The configuration check has no lens rule yet, so an incomplete table,
+       a crop at rest moved outside the source, a mask below the lensed
+       ``F + 1`` and ``B`` over 704 are all applied instead of dropped with
+       ``ERR_CONFIG``.
 
 Missed or unmeasured targets
 ----------------------------
@@ -156,10 +144,21 @@ Missed or unmeasured targets
   ``kv_smoother`` +44.0 ps, ``kv_cache`` +71.7 ps, ``kv_mesh`` +111.1 ps,
   ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
   and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
-- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
-  it aims at. The top-level tests run once in the simulator and once under
-  Verilator for coverage, and no cut was found that keeps both.
-  ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
+  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
+  cores. ``make coverage`` left CI for the release checklist, because it runs
+  every test again under Verilator: at two jobs the unit and model lists took
+  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
+  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
+  in the two tests compared. Of the targets that stay, at two jobs on a shared
+  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
+  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
+  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
+  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
+  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
+  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
+  both cores kept busy. That figure is an estimate, not a measurement.
+- ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
@@ -176,6 +175,26 @@ Missed or unmeasured targets
   answer within 5 minutes of wall time. The service bound is proved in blocks
   for settings held during the wait. Its bound in cycles also needs execute
   to retire work, which the proof does not model.
+
+- Lens distortion correction is built in the register block and the mesh
+  generator only. The scheduler does not yet name table banks on
+  ``o_lens_held``, so the top level ties those bits to zero, and it does not
+  run the table check, so the check port of the mesh generator is tied off.
+  Until it does, a table bank that a running frame reads can become the
+  shadow bank and be rewritten under that frame (review table R36). The
+  smoother's margin use does not take the table, and the footprint bound at
+  commit and in the cache does not include the table's stretch.
+- The new lens logic of ``kv_mesh`` and ``kv_regs`` has been laid out only in
+  the two attempts of the layout entry above, neither of which finished. Under
+  ``KV_MACROS`` the table banks take 30 RAM macros in
+  ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the
+  check copies). Its coverage was measured on the mesh and register unit
+  lists alone, without the two product pacing tests (``make coverage`` with
+  those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
+  the positive saturation of the distorted x being the line not reached, and
+  every branch, and ``kv_mesh_lens_table`` and ``kv_regs`` have every line and
+  branch. The mutants of the new logic (M34 to M40) are killed by the new
+  tests (``make mutants``).
 
 Weaknesses
 ----------
@@ -238,7 +257,8 @@ Weaknesses
 Later work
 ----------
 
-The requirements list later work that is not built: lens distortion correction
-through a per-source mesh offset table, late-latch reprojection with gyro
-extrapolation, look-ahead smoothing for bulk streams, fusion of
-optical-stabilization lens position and a third source.
+The requirements list later work that is not built: late-latch reprojection
+with gyro extrapolation, look-ahead smoothing for bulk streams, fusion of
+optical-stabilization lens position and a third source. Lens distortion
+correction through a per-source mesh offset table is partly built, as listed
+above.

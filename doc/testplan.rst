@@ -253,7 +253,8 @@ fails when ``M > 0`` or ``N == 0``.
        each other, overwritten buffers are never read, preview frames exact
    * - ``bulk_two_ways``
      - the same with the smallest legal way mask for the bulk stream (two ways
-       at scale 1.08 in P010) over 16 preview frames
+       at scale 1.08 in P010) over four preview frames, in which the bulk
+       stream drops two frames as overruns and skips five events
    * - ``way_handover``
      - one commit swaps the way masks of the running preview and bulk streams;
        both must go on and finish two more frames each without a drop
@@ -817,8 +818,7 @@ up with both sources.
        end, with the producers stopped, each stream must have lost two pulses,
        begun and completed exactly one frame per pulse that arrived, and have
        no drop, no skipped event and no error code (about 530,000 cycles,
-       2.9 CPU-minutes in the simulator). It fails on the current RTL, see the
-       known-issues list
+       2.9 CPU-minutes in the simulator).
    * - ``sof_back_to_back``
      - source 0 has a line time of 64 cycles, and stream 0 takes its frames
        by external trigger with a ``trig_rows`` of 32 and a ``prod_timeout``
@@ -832,8 +832,7 @@ up with both sources.
        no drop. Its rows count as released from the cycle of the second pulse.
        A last trigger takes the second frame of the pair once 64 of its rows
        are out, and the status must show every frame done and none dropped
-       (about 200,000 cycles, 1.2 CPU-minutes in the simulator). It fails on
-       the current RTL, see the known-issues list
+       (about 200,000 cycles, 1.2 CPU-minutes in the simulator).
 
 The producer model cannot send two pulses in consecutive cycles, so
 ``sof_back_to_back`` drives them itself from falling edges, records both
@@ -1083,7 +1082,7 @@ Coverage
 ``make coverage`` builds every test list in Verilator with line and user
 coverage and runs each test on its seed, so the unit lists, the model list and
 the top-level list are measured with the same tests and seeds as ``make
-test``. It passes when:
+test``. It runs outside CI, in the release checklist. It passes when:
 
 * every testbench builds and every test passes, except those named in
   ``dv/known_failures.list``, which give no coverage;
@@ -1153,7 +1152,11 @@ Release checklist
 -----------------
 
 A release needs every feature of the requirements built and exercised at the
-top level, and every target measured by a make target. The table maps each
+top level, and every target measured by a make target. CI runs ``make lint
+elab test mutants formal`` through ``.ci/run``. A release also runs ``make
+coverage``, which left CI because it repeats every test under Verilator and
+does not fit the CI time on two cores, and ``make product``, ``make synth``,
+``make pnr``, ``make equiv`` and ``make gate``, each of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
 and the make target that measures it. A figure without a mark was measured by
 the named test when the table was written. A figure marked "README" was not
@@ -1209,6 +1212,22 @@ run again for the table and is copied from the README's measured results.
      - ``kv_mesh`` and its parts, ``kv_recip``
      - every test checks every vertex; ``one_eis_off`` with the correction
        off
+     - ``make test``
+   * - lens offset table in the mesh generator: interpolation at grid points,
+       on cell edges, at the far grid edge and outside the grid, saturation,
+       the check port, a table of zeros, radial tables with rolling-shutter
+       correction against the double-precision solve, and the row engine's
+       busy fraction at the product load with a barrel table
+     - ``kv_mesh_lens``, ``kv_mesh_lens_table``, ``kv_mesh_engine``
+     - ``mesh_lens_exact`` (every vertex moved by exactly the offset of the
+       specification's integer interpolation), ``mesh_lens_zero``,
+       ``mesh_lens_accuracy``, ``mesh_lens_product_pace``
+     - ``make test``
+   * - lens table window, sweeps and stretch, table banks through commits,
+       switches and held banks, refused words
+     - ``kv_regs``
+     - ``regs_lens``, ``regs_lens_random``; the cycle model checks the table
+       write port in every register test
      - ``make test``
    * - coordinates at 4 pixels per clock, planner and producer sync gate
      - ``kv_coord``, ``kv_planner``

@@ -37,6 +37,11 @@ AXI, APB and IMU ports. The target library is ASAP7.
   horizon lock.
 - A 33x17 vertex mesh per frame with a two-iteration rolling-shutter solve and
   a Newton reciprocal for the projective divide.
+- A lens offset table per source (a 33x17 grid of offsets in three banks),
+  written over APB and interpolated into every estimate of every vertex. The
+  scheduler's part of it (held banks and the table check), the smoother's
+  clamp through the table and the footprint bound with its stretch are not
+  built yet (see `doc/known_issues.rst`).
 - A 192 KB tile cache in eight banks with 2D-hashed sets, per-stream way masks,
   128 MSHRs with quotas and reserves, line pins and hit-under-miss.
 - Separable 4-tap Catmull-Rom or bilinear filters with 6-bit phases for luma and
@@ -53,11 +58,16 @@ sees the block through `sw/kv_eis_regs.h`. The specification is
 `doc/interface.rst`; the test plan is `doc/testplan.rst` and the design review
 table `doc/design_review.rst`.
 
-The test command, which CI runs through `.ci/run`, is:
+CI runs `.ci/run`, which installs what the checks need and runs:
 
 ```
-make lint test elab mutants formal coverage
+make lint elab test mutants formal
 ```
+
+`JOBS` defaults to the number of cores the run may use, so a two-core machine
+runs two jobs. `make coverage` repeats every test under Verilator and does not
+fit the CI time on two cores, so it runs outside CI, as a step of the release
+checklist in `doc/testplan.rst`.
 
 | target | what it does |
 |---|---|
@@ -111,7 +121,7 @@ sizes run only in `make product`.
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
 | preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,832 cycles worst at the product sizes over the first three mesh cells and 13,942 over the whole frame (test `product_latency`; 13,473 at best, before the timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
-| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation | `make test`, `make product` |
+| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`) | `make test`, `make product` |
 | clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit, on the RTL of `87125c4`: all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; nine units keep less than the 278 ps margin at the slow corner, the least +7.2 ps (`kv_coord`) and +15.9 ps (`kv_resampler`, laid out whole, 540,254 cells); least hold slack +10.5 ps at the fast corner; `kv_mesh` meets fast-corner hold with +13.8 ps | `make synth`, `make pnr` |
@@ -121,9 +131,12 @@ sizes run only in `make product`.
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
-`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make
-coverage` run in CI. `make product`, `make synth`, `make pnr`, `make equiv` and
-`make gate` run outside it. Layout runs
+`make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
+CI. `make coverage`, `make product`, `make synth`, `make pnr`, `make equiv` and
+`make gate` run outside it, in the release checklist. `.ci/run` on two cores
+has not been timed end to end on this tree; from the CPU time of its targets
+at two jobs we estimate 60 to 70 minutes, and `doc/known_issues.rst` gives
+those figures. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
