@@ -528,4 +528,5 @@ product use; major means the same under a rarer sequence of events.
      - ``common_fifo13``, ``common_fifo40``, ``common_ram384``,
        ``common_macros_one_tile``, ``common_macros_three_rows`` (unit);
        ``make elab``; unit synthesis of ``kv_cache``, ``kv_planner``,
-       ``kv_resampler``
+       ``kv_resampler``; ``make equiv`` of every unit with the unknowns of
+       the RTL free (syn/README.rst)
