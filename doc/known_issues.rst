@@ -65,6 +65,21 @@ Failing tests
        - The hold and cap of Frames (Closing step 2) moved the worst band by
          less than 1,000 cycles either way at this load.
 
+       The test now prints, over the whole bulk frame, the cycles in which
+       execute writes no beat, by cause, and the walk engine's cycles by
+       stream. On the release 1.0 RTL with these probes it measured 12,962
+       and 14,464 cycles for the worst band (first 18 bands, whole frame) and
+       2.232 pixels per cycle. Execute was idle waiting for the fills of
+       walked blocks in 18.8% of the cycles, for a bulk head block not yet
+       walked in 18.7%, behind issued work in 4.7% and on the MSHR quota in
+       1.7%; the write channel, the scheduler, footprint and row waits were
+       each under 0.2%. The walk engine was busy with the preview for 56.6% of
+       the cycles and with the bulk stream for 28.0%, and the preview's
+       lookups were refused a way 223,377 times. A design in which the oldest
+       walk takes over ways that younger blocks pin was built, but it did not
+       yet pass every top-level test or unit synthesis, so it is not in this
+       tree.
+
        The figures by step, all from ``product_latency``: 20,158 (first 18
        bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
        with the planner's chroma corners (R30) and the step-2 rules (R31);
