@@ -30,18 +30,6 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``rand_commit_edge``
-     - The test assumes that a stream of source 0 is idle at every SOF of its
-       long vertical blank, so that each frame begins a fixed number of cycles
-       after its SOF, and it measures that delay on two frames before aiming
-       its commits. On the integrated tree the first measured frame (stream 1,
-       list seed) begins 2,519 cycles after its SOF and the next 11 cycles
-       after, so the test stops at its calibration check. It passed on the
-       tree it was written on, and the RTL it runs on now also holds the
-       changes for SOF pairs and lost SOF pulses, whose timing the random
-       draws follow. Whether the 2,519 cycles are a stream still finishing
-       its previous frame, which the test does not allow for, or a begin held
-       for another reason has not been found.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 11,840 to 13,942 cycles after

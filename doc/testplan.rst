@@ -386,9 +386,12 @@ On top of the observation points above, the random tests check:
        ``kv_eis`` (``@random_init=kv_eis``)
    * - ``rand_commit_edge``
      - four random streams, the two on source 0 on its SOF, with a vertical
-       blank of 20,000 to 24,000 cycles on source 0, so that its streams are
-       idle at every SOF and a begin there takes a fixed delay ``D``, which
-       the test measures twice and requires to repeat. Three rounds on one
+       blank of 20,000 to 24,000 cycles on source 0. A stream can still be
+       finishing its frame at an SOF, so the test measures and aims only at
+       SOFs before which the chosen stream has been idle for 100 cycles with
+       at least 5,000 cycles of the blank left. A begin there takes a fixed
+       delay ``D``, which the test measures twice, on frames of the awaited
+       SOFs, and requires to repeat. Three rounds on one
        source 0 stream, with ``k`` of 1, 2 and 3 in random order: a random
        bank X committed in the blank, then a random bank Y whose access phase
        is ``SOF + D - k``. With ``k`` of 1 or 2 the frame must start at

@@ -627,15 +627,36 @@
     return -1;
   endfunction
 
-  // A long vertical blank leaves the source 0 streams idle at every SOF, so a begin there takes
-  // a fixed D cycles. Each round commits a bank X in the blank, then a bank Y whose access phase
-  // lies k = 1, 2 or 3 cycles before the expected o_frame_start. With k of 1 or 2 the begin must
+  // Wait in a vertical blank of source 0 until stream n has been idle for 100 cycles with at
+  // least 5,000 cycles left before the next SOF. The stream can still be finishing its frame
+  // when the next SOF arrives, and a begin then waits for that frame. Returns the SOFs passed.
+  task automatic rand_idle_before_sof(int n, output int passed);
+    longint idle_from;
+    passed = 0;
+    forever begin
+      while (producer[0].writing) @(posedge clk);
+      idle_from = -1;
+      while (!producer[0].writing && longint'(cycle) + 5000 < producer[0].next_event) begin
+        if (sb.current[n] != null && !sb.current[n].checked && !sb.current[n].dropped) idle_from = -1;
+        else if (idle_from < 0) idle_from = longint'(cycle);
+        if (idle_from >= 0 && longint'(cycle) - idle_from >= 100) return;
+        @(posedge clk);
+      end
+      passed++;
+      while (!producer[0].writing) @(posedge clk);
+    end
+  endtask
+
+  // A long vertical blank leaves a source 0 stream idle at most SOFs, and a begin at an SOF that
+  // finds it idle takes a fixed D cycles. Only such SOFs are measured and aimed at. Each round
+  // commits a bank X in the blank, then a bank Y whose access phase lies k = 1, 2 or 3 cycles
+  // before the expected o_frame_start. With k of 1 or 2 the begin must
   // not restart and runs with X while Y waits. With k of 3 it restarts, its record predates Y's
   // generation, and the frame runs with the bank before X. The frame after that runs with Y.
   task automatic rand_commit_edge();
     int formats[2];
     int offsets[$];
-    int n, begun;
+    int n, begun, passed;
     longint delay[2], sof, at;
     formats[0] = $urandom_range(0, 1);
     formats[1] = $urandom_range(0, 1);
@@ -649,10 +670,19 @@
     n = -1;
     for (int m = 0; m < 4; m++) if (rand_source_of[m] == 0 && (n < 0 || $urandom_range(0, 1) == 1)) n = m;
 
-    // begin delay, twice
+    // begin delay, twice, each at an SOF that finds the stream idle
+    while (sb.frames_begun[n] < 1) @(posedge clk);
     for (int k = 0; k < 2; k++) begin
-      while (sb.frames_begun[n] < 2 + k) @(posedge clk);
+      rand_idle_before_sof(n, passed);
+      begun = sb.frames_begun[n];
+      sof = producer[0].next_event + 1;
+      while (sb.frames_begun[n] == begun) @(posedge clk);
       delay[k] = rand_begin_delay(n);
+      kv_report::check(sb.current[n].start_cycle - delay[k] == sof,
+                       $sformatf("stream %0d began a frame of another SOF than that of cycle %0d", n, sof));
+      if (passed > 0)
+        kv_report::note($sformatf("stream %0d still in a frame at %0d SOFs before the one of cycle %0d",
+                                  n, passed, sof));
     end
     kv_report::note($sformatf("stream %0d begins %0d and %0d cycles after the SOF", n, delay[0], delay[1]));
     kv_report::check(delay[0] == delay[1] && delay[0] > 3,
@@ -665,7 +695,7 @@
       kv_stream_config checked, late;
       int k;
       k = offsets[r];
-      while (producer[0].writing) @(posedge clk);
+      rand_idle_before_sof(n, passed);
       rand_cfg[n] = rand_bank(n, src_cfg[0], int'(rand_cfg[n].preview), 0, -1);
       checked = rand_cfg[n];
       stream_cfg[n] = checked;
