@@ -97,18 +97,34 @@ scales, an overrun drop and a source switch in vertical blanking on purpose.
 The commands of the tools the team uses are kept in `tools/`;
 `tools/README.rst` lists the tool and version for each step.
 
-## Release 1.0
+## Release 1.0 and this tree
 
-This tree is release 1.0, and the results below were measured on it. Every
-feature of the requirements is built and runs in the top-level tests, and no
-data corruption or hang is known. The release misses these targets, each
-listed with its figures and cause in `doc/known_issues.rst`: the preview band
-latency at the product sizes (13,942 cycles worst against 11,000), sustained
-output at the product sizes with the worked example's settings (2.23 pixels
-per cycle against 3.4), and 10% of slack on every path in unit
-synthesis, where port paths of `kv_planner` and `kv_sched` keep 137 ps and 160
-ps at worst. The later work that the requirements
-name is not part of it.
+Release 1.0 had every feature of the requirements built and running in the
+top-level tests, with no data corruption or hang known. It missed these
+targets, each listed with its figures and cause in `doc/known_issues.rst`: the
+preview band latency at the product sizes (13,942 cycles worst against
+11,000), sustained output at the product sizes with the worked example's
+settings (2.23 pixels per cycle against 3.4), and 10% of slack on every path
+in unit synthesis, where port paths of `kv_planner` and `kv_sched` keep 137 ps
+and 160 ps at worst.
+
+This tree adds to it:
+
+- No read in the RTL can pass the end of an array, and `make elab` fails on
+  one. Every unit is laid out and proved equal to its RTL with unknowns free,
+  and `kv_mesh` meets hold at the fast corner.
+- After a lost SOF pulse the read master holds reads of rows above the
+  released count until they are released again, and the first of two SOFs in
+  consecutive cycles is a complete frame.
+- The scoreboard checks every output plane for a rounding bias, and the
+  random regression models the bank pipeline to the cycle.
+- The first item of later work, lens distortion correction, is built in the
+  register block and the mesh generator only. The scheduler's part (held
+  table banks and the table check), the smoother's margin use with the table
+  and the footprint bound with its stretch are not built, and the new
+  `kv_mesh` and `kv_regs` have not yet passed layout. Until the scheduler
+  reports held banks, firmware can rewrite a table that a running frame reads,
+  so `lens_en` must stay clear in a product.
 
 ## Measured results
 
@@ -122,12 +138,12 @@ sizes run only in `make product`.
 | preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,832 cycles worst at the product sizes over the first three mesh cells and 13,942 over the whole frame (test `product_latency`; 13,473 at best, before the timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
-| output samples against the model | within 1 LSB | 0 samples off in every checked frame | `make test` |
+| output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`) | `make test`, `make product` |
 | clock at the slow corner | 360 MHz with 10% slack | whole engine: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit, on the RTL of `87125c4`: all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; nine units keep less than the 278 ps margin at the slow corner, the least +7.2 ps (`kv_coord`) and +15.9 ps (`kv_resampler`, laid out whole, 540,254 cells); least hold slack +10.5 ps at the fast corner; `kv_mesh` meets fast-corner hold with +13.8 ps | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | all 13 routed units at `87125c4` proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input; 1 s to 307 s of wall time per unit on two or three threads | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | 99.3% of lines (6,094 of 6,134) and 98.1% of branches (1,629 of 1,660) over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 115 of 115 cover points; two exclusions, each with its reason; about 24 minutes with eight jobs | `make coverage` |
+| line and branch coverage | 90% and the test plan's cover points | on release 1.0, not run again on this tree: 99.3% of lines (6,094 of 6,134) and 98.1% of branches (1,629 of 1,660) over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 115 of 115 cover points; two exclusions, each with its reason; about 24 minutes with eight jobs. The new lens modules over the mesh and register unit lists: `kv_mesh_lens` 119 of 120 lines and every branch, `kv_mesh_lens_table` and `kv_regs` every line and branch | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
