@@ -135,16 +135,17 @@ there too.
 Row M33 of ``dv/mutants.tsv`` is a deliberate test bug for this check: it adds
 a quarter LSB to the rounding of ``kv_rs_filter``. Its test column names the
 top-level test ``one_nv12_bilinear`` (``top:one_nv12_bilinear``), and its unit
-column is ``top``, which ``dv/mutants_ci.list`` does not list, so ``make
-mutants`` skips the row until the mutant runner takes top-level tests. Applied
-by hand to a copy of the RTL and run in the simulator, it failed
+column is ``top``, which ``dv/mutants_ci.list`` lists, so ``make mutants``
+runs it and must see it killed. Applied by hand to a copy of the RTL and run
+in the simulator, it failed
 ``one_nv12_bilinear``: 73,463 samples off by one in three frames, 72,441 of
 them away from a rounding boundary, and plane means of 0.242 to 0.256 LSB,
 while the 1 LSB check passed every sample. The design itself gave no sample
 off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
 ``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
 (``make test``), where 12,833 to 19,509 samples of a random test lie near a
-boundary.
+boundary. ``make mutants`` kills it with ``one_nv12_bilinear``. The
+gate-level run of the check (``make gate``) was not made on this tree.
 
 Reads of the frame being written
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
