@@ -80,13 +80,15 @@ Failing tests
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_corner_masks``, ``lens_fast_pan``
+       ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``
      - The lens table is built in the register block and the mesh generator,
        and these tests show it: their vertices are within 0.0039 pixel of the
        model and their output frames match it bit for bit. They fail on the
        smoother's check, because the smoother's margin use does not take the
        table yet (Orientation, Path smoother), so ``q_virtual`` differs from
-       the model by 9e-5 to 4e-3. In ``lens_fast_pan`` the clamp without the
+       the model by 9e-5 to 4e-3. ``lens_shadow_write`` passes in the
+       simulator on its seed and fails the same check under Verilator in
+       ``make coverage``, whose random draws differ. In ``lens_fast_pan`` the clamp without the
        table also lets three output pixels of a frame sample outside the
        source.
    * - ``lens_illegal``

@@ -143,7 +143,7 @@ sizes run only in `make product`.
 | clock at the slow corner | 360 MHz with 10% slack | whole engine, on release 1.0 and not run again on this tree: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit, on the RTL of `87125c4`: all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; nine units keep less than the 278 ps margin at the slow corner, the least +7.2 ps (`kv_coord`) and +15.9 ps (`kv_resampler`, laid out whole, 540,254 cells); least hold slack +10.5 ps at the fast corner; `kv_mesh` meets fast-corner hold with +13.8 ps | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | all 13 routed units at `87125c4` proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input; 1 s to 307 s of wall time per unit on two or three threads | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on release 1.0, not run again on this tree: on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | on release 1.0, not run again on this tree: 99.3% of lines (6,094 of 6,134) and 98.1% of branches (1,629 of 1,660) over every unit list and every top-level test, all passing under Verilator but for the two listed known failures; 115 of 115 cover points; two exclusions, each with its reason; about 24 minutes with eight jobs. The new lens modules over the mesh and register unit lists: `kv_mesh_lens` 119 of 120 lines and every branch, `kv_mesh_lens_table` and `kv_regs` every line and branch | `make coverage` |
+| line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (6,452 of 6,494) and 98.2% of branches (1,729 of 1,760) over every unit list and every top-level test, all passing under Verilator but for the listed known failures; 115 of 115 cover points; two exclusions, each with its reason; 29 minutes with six jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
