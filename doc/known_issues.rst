@@ -150,19 +150,15 @@ Missed or unmeasured targets
   ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
   and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
 - CI must finish within 90 minutes on two cores with two jobs, and aims at 75
-  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
-  cores. ``make coverage`` left CI for the release checklist, because it runs
-  every test again under Verilator: at two jobs the unit and model lists took
-  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
-  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
-  in the two tests compared. Of the targets that stay, at two jobs on a shared
-  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
-  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
-  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
-  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
-  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
-  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
-  both cores kept busy. That figure is an estimate, not a measurement.
+  to leave room for new tests. ``.ci/run`` on a clean clone of ``30e1ab0``
+  with an empty HOME, under ``taskset -c 0,1`` with the machine's other work
+  kept off those two cores, took 73 minutes (4,378 s), of which ``make test``
+  used 130 CPU-minutes and ``make formal`` 249 s of wall time. That run failed
+  only on ``lens_shadow_write``, which is listed above since. The later
+  commits change no more than that list, one test (``rand_commit_edge``, 4
+  CPU-minutes before and after) and one mutant row. ``make coverage`` left CI
+  for the release checklist, because it runs every test again under
+  Verilator (29 minutes with six jobs on this tree).
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.

@@ -144,15 +144,15 @@ sizes run only in `make product`.
 | equivalence of routed netlists | proved | all 13 routed units at `87125c4` proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input; 1 s to 307 s of wall time per unit on two or three threads | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on release 1.0, not run again on this tree: on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (6,452 of 6,494) and 98.2% of branches (1,729 of 1,760) over every unit list and every top-level test, all passing under Verilator but for the listed known failures; 115 of 115 cover points; two exclusions, each with its reason; 29 minutes with six jobs | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 29 of 30 caught after the rows of moved lines were renumbered, 1 waived as equivalent (`dv/mutants_waived.list`) | `make mutants` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 38 rows: of the 30 drawn faults 29 caught and 1 waived as equivalent (`dv/mutants_waived.list`); the 7 faults of the lens logic caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
 CI. `make coverage`, `make product`, `make synth`, `make pnr`, `make equiv` and
-`make gate` run outside it, in the release checklist. `.ci/run` on two cores
-has not been timed end to end on this tree; from the CPU time of its targets
-at two jobs we estimate 60 to 70 minutes, and `doc/known_issues.rst` gives
-those figures. Layout runs
+`make gate` run outside it, in the release checklist. `.ci/run` on two cores,
+measured under `taskset -c 0,1` on a clean clone with an empty HOME, took
+73 minutes (4,378 s); `doc/known_issues.rst` gives the details. `make
+product`, `make synth` and `make gate` were not run on this tree. Layout runs
 unit by unit because the engine is far past the size the flow takes in one
 run; `syn/README.rst` describes the set-up.
 
