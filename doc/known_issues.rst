@@ -156,7 +156,8 @@ Missed or unmeasured targets
   used 130 CPU-minutes and ``make formal`` 249 s of wall time. That run failed
   only on ``lens_shadow_write``, which is listed above since. The later
   commits change no more than that list, one test (``rand_commit_edge``, 4
-  CPU-minutes before and after) and one mutant row. ``make coverage`` left CI
+  CPU-minutes before and after) and one mutant row. The eight-core time of
+  ``.ci/run`` was not measured on this tree. ``make coverage`` left CI
   for the release checklist, because it runs every test again under
   Verilator (29 minutes with six jobs on this tree).
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
