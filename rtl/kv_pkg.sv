@@ -66,6 +66,8 @@ package kv_pkg;
   localparam int LENS_PAD_W = 11;
   localparam int LENS_STRETCH_W = 16;
   localparam int LENS_RD_LAT = 2;  // check port, request to word
+  localparam int LENS_EXT_W = 24;  // unsigned Q16.8 pixels
+  localparam int FP_W = 4;  // footprint bound F, lines of one block in one set
 
   // orientation
   localparam int QUAT_W = 32;  // Q2.30
@@ -254,6 +256,9 @@ package kv_pkg;
     logic [BUF_IDX_W-1:0] src_buf;
     logic [STAMP_W-1:0]   sof_stamp;
     logic [BUF_IDX_W-1:0] dst_buf;
+    logic [LENS_EXT_W-1:0] lens_ex;  // outward shift of the crop edges by the table
+    logic [LENS_EXT_W-1:0] lens_ey;
+    logic [FP_W-1:0]      footprint;  // F of the frame, with the table's stretch
   } frame_t;
 
   // ORIENTATION

@@ -631,6 +631,11 @@ module kv_sched_frame
         frame_r.src_buf   <= queue_rec_r.buf_idx;
         frame_r.sof_stamp <= queue_rec_r.stamp;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
+        frame_r.lens_ex   <= '0;
+        frame_r.lens_ey   <= '0;
+        frame_r.footprint <= FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
+                                                                i_active.scale_x,
+                                                                i_active.scale_y));
         frame_source_r    <= queue_source_r;
         begun_r           <= begun_r + 1'b1;
         begun_mod_r       <= (begun_mod_r == DST_MOD_W'(DST_MOD - 1)) ? '0 : begun_mod_r + 1'b1;
