@@ -11,10 +11,13 @@ MACRO_NAMES = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 f
 export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# Each corner is timed in a mode of its own (corner_modes.tcl), so that the virtual port clock
+# takes the latency of that corner's tree. The flow itself reads the first corner's libraries.
 export CORNER           = WC
-export CORNERS          = WC BC
+export CORNER_MODES     = WC slow BC fast
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(PROJECT_DIR)/syn/corner_modes.tcl
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55

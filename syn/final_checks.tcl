@@ -3,7 +3,7 @@ set path $::env(REPORTS_DIR)/6_signoff.txt
 set out [open $path w]
 
 # SLACK PER CORNER
-foreach corner $::env(CORNERS) {
+foreach {corner mode} $::env(CORNER_MODES) {
   puts $out [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $out [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
