@@ -1,5 +1,11 @@
-# Flow hook after macro placement: each macro moves by less than half a track so that its
-# signal pins sit midway between two tracks of the layer above their own.
+# Flow hook after macro placement. A macro whose pin edge faces the core edge is mirrored so that
+# its pins face inward, and each macro then moves by less than half a track so that its signal
+# pins sit midway between two tracks of the layer above their own.
+#
+# Between a pin edge and the core edge the halo leaves a channel that is closed at the die side,
+# so every wire to those pins comes round the macro. kv_mesh had one macro of the ring placed
+# that way, 10 um from the left core edge, and the router left shorts to the macro's straps at
+# two of its pins. Facing another macro or the cells, a pin edge has at least two halos.
 #
 # The platform's memory macros have 24 nm square pins on M4, with M4 supply straps 24 nm
 # inside the pin edge. A via dropped into such a pin from an M5 track comes within 18 nm of a
@@ -8,16 +14,14 @@
 # pins they are reached on M4 from outside the macro.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
+set core [$block getCoreArea]
+set edge_reach [expr {round(2 * [lindex $::env(MACRO_PLACE_HALO) 0] * [$block getDefUnits])}]
+set mirror_of [dict create R0 MY MY R0 MX R180 R180 MX]
 set moved 0
+set mirrored 0
 
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isBlock]} {
-    continue
-  }
-
-  # PIN COLUMN
-  # x centres of the signal pins, and the layer they are on
+# x centres of the signal pins of a placed macro, and the layer they are on
+proc pin_column {inst} {
   set centres {}
   set pin_layer ""
   foreach iterm [$inst getITerms] {
@@ -37,10 +41,42 @@ foreach inst [$block getInsts] {
     set bbox [$iterm getBBox]
     lappend centres [expr {([$bbox xMin] + [$bbox xMax]) / 2}]
   }
-  set columns [lsort -integer -unique $centres]
+  return [list [lsort -integer -unique $centres] $pin_layer]
+}
+
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock]} {
+    continue
+  }
+
+  # PIN COLUMN
+  lassign [pin_column $inst] columns pin_layer
   if {[llength $columns] != 1 || [$pin_layer getDirection] ne "HORIZONTAL"} {
     puts "macro_pins: [$inst getName] keeps its place, its pins are not in one column on a horizontal layer"
     continue
+  }
+
+  # PIN SIDE
+  # The macro is mirrored about its vertical axis in its own footprint. A new orientation keeps
+  # the origin, and the location is the lower left corner of the footprint.
+  lassign [$inst getLocation] x y
+  set bbox [$inst getBBox]
+  if {[lindex $columns 0] < ([$bbox xMin] + [$bbox xMax]) / 2} {
+    set channel [expr {[$bbox xMin] - [$core xMin]}]
+  } else {
+    set channel [expr {[$core xMax] - [$bbox xMax]}]
+  }
+  set orient [$inst getOrient]
+  if {$channel < $edge_reach && [dict exists $mirror_of $orient]} {
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    $inst setOrient [dict get $mirror_of $orient]
+    $inst setLocation $x $y
+    $inst setPlacementStatus $status
+    puts "macro_pins: [$inst getName] mirrored from $orient, its pins faced the core edge across [expr {$channel / double([$block getDefUnits])}] um"
+    incr mirrored
+    lassign [pin_column $inst] columns pin_layer
   }
 
   # TRACKS ABOVE
@@ -65,4 +101,5 @@ foreach inst [$block getInsts] {
     incr moved
   }
 }
+puts "macro_pins: $mirrored macros mirrored to turn their pins from the core edge"
 puts "macro_pins: $moved macros moved to put their pins between tracks"
