@@ -117,17 +117,29 @@ Missed or unmeasured targets
   ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
   keeps +13.8 ps. Paths between units are timed only by whole-engine
   synthesis, against port budgets of 40% of the period on each side.
-- Main has since taken the lens offset table (``1295662``). At that commit
-  synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
-  ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
-  ``kv_cache`` and ``kv_resampler``, so the layout results above do not hold
-  for it. Two of those units were laid out there, and neither finished.
-  ``kv_regs`` stopped in the hold repair after the clock tree when it reached
-  its buffer limit, with 7,803 endpoints short of hold before the repair
-  (worst -86.5 ps, on ``o_stream_pend_src``) and -80.9 ps left after 57,272
-  buffers. ``kv_mesh`` ended detailed routing with 9 DRC violations, and a
-  short between two nets stopped the extraction of the final report. The
-  other units were not laid out at that commit.
+- Main has since taken the lens offset table (``1295662``), which gives
+  ``kv_mesh``, ``kv_regs``, ``kv_sched``, ``kv_smoother``, ``kv_planner``,
+  ``kv_axi_rd``, ``kv_writer``, ``kv_cache`` and ``kv_resampler`` different
+  netlists, so the layout results above do not hold for it. ``kv_regs`` and
+  ``kv_mesh`` were laid out again at ``51cc02e``, each routing every net with
+  no router DRC violation, meeting setup and hold at both corners and proved
+  equal to its RTL with unknowns free (``make pnr`` and ``make equiv`` with
+  ``DESIGN`` set). At the fast corner ``kv_regs`` keeps +16.7 ps of hold and
+  ``kv_mesh`` +13.8 ps. At the slow corner ``kv_mesh`` keeps +191.7 ps of
+  setup, less than the 278 ps margin, and ``kv_regs`` +521.7 ps. Two layout
+  settings changed for them. Each corner
+  is now timed in a mode of its own, because with one mode the virtual port
+  clock spanned both clock trees and every output of ``kv_regs`` started about
+  90 ps short of hold at the fast corner, which stopped the first attempt at
+  its buffer limit. A macro whose pin edge faces the core edge is now mirrored
+  to face inward, because one such ring macro of ``kv_mesh`` left shorts to
+  its supply straps after routing. The other seven units were not laid out
+  on this RTL, and the layouts of ``87125c4`` above were made with the
+  settings before these changes.
+- Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimates that the clock is
+  missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit, so
+  the synthesis check fails for that unit (``make synth DESIGN=kv_mesh``),
+  while its layout meets the clock with the slack above.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -186,11 +198,10 @@ Missed or unmeasured targets
   shadow bank and be rewritten under that frame (review table R36). The
   smoother's margin use does not take the table, and the footprint bound at
   commit and in the cache does not include the table's stretch.
-- The new lens logic of ``kv_mesh`` and ``kv_regs`` has been laid out only in
-  the two attempts of the layout entry above, neither of which finished. Under
-  ``KV_MACROS`` the table banks take 30 RAM macros in
-  ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the
-  check copies). Its coverage was measured on the mesh and register unit
+- The new lens logic of ``kv_mesh`` and ``kv_regs`` is laid out at
+  ``51cc02e`` (see the layout entry above). Under ``KV_MACROS`` the table
+  banks take 30 RAM macros in ``kv_mesh`` (24 of 256x32 for the parity RAMs
+  and 6 of 2048x39 for the check copies). Its coverage was measured on the mesh and register unit
   lists alone, without the two product pacing tests (``make coverage`` with
   those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
   the positive saturation of the distorted x being the line not reached, and
