@@ -120,22 +120,23 @@ Missed or unmeasured targets
 - Main has since taken the lens offset table (``1295662``), which gives
   ``kv_mesh``, ``kv_regs``, ``kv_sched``, ``kv_smoother``, ``kv_planner``,
   ``kv_axi_rd``, ``kv_writer``, ``kv_cache`` and ``kv_resampler`` different
-  netlists, so the layout results above do not hold for it. ``kv_regs`` and
-  ``kv_mesh`` were laid out again at ``51cc02e``, each routing every net with
-  no router DRC violation, meeting setup and hold at both corners and proved
-  equal to its RTL with unknowns free (``make pnr`` and ``make equiv`` with
-  ``DESIGN`` set). At the fast corner ``kv_regs`` keeps +16.7 ps of hold and
-  ``kv_mesh`` +13.8 ps. At the slow corner ``kv_mesh`` keeps +191.7 ps of
-  setup, less than the 278 ps margin, and ``kv_regs`` +521.7 ps. Two layout
-  settings changed for them. Each corner
-  is now timed in a mode of its own, because with one mode the virtual port
-  clock spanned both clock trees and every output of ``kv_regs`` started about
-  90 ps short of hold at the fast corner, which stopped the first attempt at
-  its buffer limit. A macro whose pin edge faces the core edge is now mirrored
-  to face inward, because one such ring macro of ``kv_mesh`` left shorts to
-  its supply straps after routing. The other seven units were not laid out
-  on this RTL, and the layouts of ``87125c4`` above were made with the
-  settings before these changes.
+  netlists, so the layout results above do not hold for it. ``kv_regs``,
+  ``kv_mesh``, ``kv_writer`` and ``kv_axi_rd`` were laid out again at
+  ``51cc02e``. Each routes every net with no router DRC violation, meets
+  setup and hold at both corners and is proved equal to its RTL with unknowns
+  free (``make pnr`` and ``make equiv`` with ``DESIGN`` set). Their fast-corner
+  hold slack is +12.1 ps to +16.7 ps. At the slow corner ``kv_axi_rd`` keeps
+  +184.7 ps of setup and ``kv_mesh`` +191.7 ps, both less than the 278 ps
+  margin. Two layout settings changed for them. Each corner is now timed in a
+  mode of its own, because with one mode the virtual port clock spanned both
+  clock trees and every output of ``kv_regs`` started about 90 ps short of
+  hold at the fast corner, which stopped the first attempt at its buffer
+  limit. A macro whose pin edge faces the core edge is now mirrored to face
+  inward, because one such ring macro of ``kv_mesh`` left shorts to its
+  supply straps after routing. ``kv_sched``, ``kv_smoother``, ``kv_planner``,
+  ``kv_cache`` and ``kv_resampler`` were not laid out on this RTL, and the
+  layouts of ``87125c4`` above were made with the settings before these
+  changes.
 - Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimates that the clock is
   missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit, so
   the synthesis check fails for that unit (``make synth DESIGN=kv_mesh``),
