@@ -147,10 +147,7 @@ module kv_eis
   logic          [LENS_BANKS-1:0] lens_held        [NUM_SOURCES];
   logic                          lens_chk_valid;
   lens_rd_t                      lens_chk;
-  // The table check of the scheduler does not read the table yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   lens_word_t                    lens_chk_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                          abort             [NUM_STREAMS];
   stream_event_t                 stream_event      [NUM_STREAMS];
   stream_state_e                 stream_state      [NUM_STREAMS];
@@ -371,16 +368,6 @@ module kv_eis
       .o_lens_chk_data (lens_chk_data)
   );
 
-  // The scheduler does not report the table banks that records, events and
-  // frames name yet, so only the register block's own banks are held.
-  always_comb begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      lens_held[s] = '0;
-    end
-    lens_chk_valid = 1'b0;
-    lens_chk       = '0;
-  end
-
   // SCHEDULER
   logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] reserve_held;
   logic                                   fp_err_valid;
@@ -402,9 +389,13 @@ module kv_eis
       .o_src_switch         (src_switch),
       .i_src_cfg            (src_cfg),
       .i_src_gen            (src_gen),
+      .o_lens_held          (lens_held),
       .i_abort              (abort),
       .o_stream_event       (stream_event),
       .o_stream_state       (stream_state),
+      .o_lens_chk_valid     (lens_chk_valid),
+      .o_lens_chk           (lens_chk),
+      .i_lens_chk_data      (lens_chk_data),
       .i_sof                (i_sof),
       .i_sof_buf            (i_sof_buf),
       .i_sof_stamp          (i_sof_stamp),

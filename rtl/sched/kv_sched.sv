@@ -24,9 +24,15 @@ module kv_sched
     output logic                         o_src_switch         [NUM_SOURCES],
     input  src_cfg_t                     i_src_cfg            [NUM_SOURCES],
     input  logic          [   GEN_W-1:0] i_src_gen            [NUM_SOURCES],
+    output logic          [LENS_BANKS-1:0] o_lens_held        [NUM_SOURCES],
     input  logic                         i_abort              [NUM_STREAMS],
     output stream_event_t                o_stream_event       [NUM_STREAMS],
     output stream_state_e                o_stream_state       [NUM_STREAMS],
+
+    // table check port of the mesh generator
+    output logic       o_lens_chk_valid,
+    output lens_rd_t   o_lens_chk,
+    input  lens_word_t i_lens_chk_data,
 
     // producers and triggers
     input logic [NUM_SOURCES-1:0]                i_sof,
@@ -155,6 +161,10 @@ module kv_sched
   block_t                  head_block    [NUM_STREAMS];
   logic   [   BEATS_W-1:0] exec_beats    [NUM_STREAMS];
   logic                    issue_take    [NUM_STREAMS];
+  logic                    lens_rd_valid [NUM_STREAMS];
+  lens_rd_t                lens_rd       [NUM_STREAMS];
+  logic   [LENS_BANKS-1:0] lens_hold     [NUM_STREAMS][NUM_SOURCES];
+  logic   [LENS_SLOT_W-1:0] lens_slot_r;
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
     kv_sched_frame #(
@@ -180,6 +190,11 @@ module kv_sched
         .i_src_complete   (src_complete),
         .i_src_count      (src_count),
         .i_trigger_event  (trigger_d2_r[n]),
+        .i_lens_slot      (lens_slot_r == LENS_SLOT_W'(n)),
+        .o_lens_rd_valid  (lens_rd_valid[n]),
+        .o_lens_rd        (lens_rd[n]),
+        .i_lens_rd_data   (i_lens_chk_data),
+        .o_lens_hold      (lens_hold[n]),
         .i_sof            (sof),
         .i_rows_released  (rows_released),
         .i_others_ways    (others_ways[n]),
@@ -225,6 +240,59 @@ module kv_sched
         .i_wr_busy        (i_wr_busy[n])
     );
   end
+
+  // TABLE CHECK PORT
+  // The streams take the port in turn, one cycle in four each, so the time of
+  // a table check does not depend on the other streams.
+  logic     lens_chk_valid_r;
+  lens_rd_t lens_chk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lens_slot_r      <= '0;
+      lens_chk_valid_r <= 1'b0;
+      lens_chk_r       <= '0;
+    end else begin
+      lens_slot_r      <= lens_slot_r + 1'b1;
+      lens_chk_valid_r <= lens_rd_valid[lens_slot_r];
+      if (lens_rd_valid[lens_slot_r]) begin
+        lens_chk_r <= lens_rd[lens_slot_r];
+      end
+    end
+  end
+
+  assign o_lens_chk_valid = lens_chk_valid_r;
+  assign o_lens_chk       = lens_chk_r;
+
+  // HELD TABLE BANKS
+  // Records of the source with lens_en set hold their bank, and so do the
+  // waiting events and the frames of every stream.
+  logic [LENS_BANKS-1:0] lens_held_r[NUM_SOURCES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        lens_held_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        logic [LENS_BANKS-1:0] held;
+        held = '0;
+        if (src_writing[s].valid && src_writing[s].cfg.lens_en) begin
+          held[src_writing[s].cfg.lens_bank] = 1'b1;
+        end
+        if (src_complete[s].valid && src_complete[s].cfg.lens_en) begin
+          held[src_complete[s].cfg.lens_bank] = 1'b1;
+        end
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          held = held | lens_hold[n][s];
+        end
+        lens_held_r[s] <= held;
+      end
+    end
+  end
+
+  assign o_lens_held = lens_held_r;
 
   // HANDOVER
   // One stream applies a bank per cycle, the lowest-numbered, so two streams never
@@ -427,6 +495,33 @@ module kv_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_plan_valid |-> !o_stream_drop[o_plan.stream])
   else $error("dispatch offer of a stream in its drop cycle");
+
+  a_lens_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $onehot0({lens_rd_valid[3], lens_rd_valid[2], lens_rd_valid[1], lens_rd_valid[0]}))
+  else $error("two table reads in one cycle");
+
+  logic [NUM_STREAMS-1:0][NUM_SOURCES-1:0][LENS_BANKS-1:0] lens_hold_d_r;
+  logic                                                    lens_hold_d_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    lens_hold_d_valid_r <= i_rst_n;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        lens_hold_d_r[n][s] <= lens_hold[n][s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_assert_src
+    for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
+      a_named_bank_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       lens_hold_d_valid_r |-> (o_lens_held[s] & lens_hold_d_r[n][s])
+                       == lens_hold_d_r[n][s])
+      else $error("table bank named by stream %0d not held on source %0d", n, s);
+    end
+  end
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_assert
     for (genvar m = n + 1; m < NUM_STREAMS; m++) begin : g_pair

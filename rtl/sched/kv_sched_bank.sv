@@ -144,7 +144,7 @@ module kv_sched_bank
   logic [MSHR_CNT_W-1:0] claim_r;
 
   always_comb begin
-    idle_like = (i_state == FS_IDLE) || (i_state == FS_CHECK) || handover;
+    idle_like = (i_state == FS_IDLE) || (i_state == FS_CHECK) || (i_state == FS_LENS) || handover;
     releasing = idle_like || i_frame_end || i_begin_lost;
     active_reserve = i_active_enable ? i_active_reserve : '0;
   end

@@ -7,6 +7,9 @@ module kv_sched_check
     input  logic        i_rst_n,
     input  logic        i_valid,
     input  stream_cfg_t i_bank,
+    // The second pass of a frame with the lens table takes F from the table check.
+    input  logic        i_lens_pass,
+    input  logic [FP_W-1:0] i_footprint,
     // Only the source size and format take part in the check.
     // verilator lint_off UNUSEDSIGNAL
     input  src_cfg_t    i_src,
@@ -33,6 +36,8 @@ module kv_sched_check
   logic        [SRC_X_W-1:0] width_1_r;
   logic        [SRC_Y_W-1:0] height_1_r;
   fmt_e                      format_1_r;
+  logic                      lens_pass_1_r;
+  logic        [   FP_W-1:0] lens_fp_1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -47,6 +52,8 @@ module kv_sched_check
     width_1_r  <= i_src.width;
     height_1_r <= i_src.height;
     format_1_r <= i_src.format;
+    lens_pass_1_r <= i_lens_pass;
+    lens_fp_1_r <= i_footprint;
   end
 
   // STAGE 2: PRODUCTS AND FIELD RULES
@@ -58,6 +65,7 @@ module kv_sched_check
   logic                      dst_ok;
   logic        [OUT_DIM_W:0] row_bytes;
   logic                      class_ok;
+  logic        [   FP_W-1:0] footprint;
   logic signed [  SUM_W-1:0] low_x;
   logic signed [  SUM_W-1:0] low_y;
   logic signed [  SUM_W-1:0] base_x;
@@ -71,8 +79,9 @@ module kv_sched_check
     scale_ok = (bank_1_r.scale_x >= SCALE_MIN) && (bank_1_r.scale_x <= SCALE_MAX)
         && (bank_1_r.scale_y >= SCALE_MIN) && (bank_1_r.scale_y <= SCALE_MAX);
 
-    ways_ok = popcount8(bank_1_r.way_mask) >
-        4'(kv_cache_pkg::footprint_ways(format_1_r, bank_1_r.scale_x, bank_1_r.scale_y));
+    footprint = lens_pass_1_r ? lens_fp_1_r
+        : FP_W'(kv_cache_pkg::footprint_ways(format_1_r, bank_1_r.scale_x, bank_1_r.scale_y));
+    ways_ok = popcount8(bank_1_r.way_mask) > 4'(footprint);
 
     mshr_ok = (bank_1_r.mshr_quota != '0) && (bank_1_r.mshr_quota <= MSHR_CNT_W'(NUM_MSHRS))
         && (bank_1_r.mshr_reserve <= bank_1_r.mshr_quota);

@@ -30,6 +30,13 @@ module kv_sched_frame
     input logic     [FRAME_NO_W-1:0] i_src_count     [NUM_SOURCES],
     input logic                      i_trigger_event,
 
+    // lens table check and held table banks
+    input  logic                  i_lens_slot,
+    output logic                  o_lens_rd_valid,
+    output lens_rd_t              o_lens_rd,
+    input  lens_word_t            i_lens_rd_data,
+    output logic [LENS_BANKS-1:0] o_lens_hold[NUM_SOURCES],
+
     // producer, direct
     input logic                 i_sof          [NUM_SOURCES],
     input logic [ROW_CNT_W-1:0] i_rows_released[NUM_SOURCES],
@@ -203,24 +210,91 @@ module kv_sched_frame
   end
 
   // CONFIGURATION CHECK
-  logic check_ok;
-  logic check_valid;
-  logic check_done;
+  // A record with lens_en set passes the check twice: the field rules first,
+  // then, LENS_CHECK_CYCLES later, the same rules with F of the table check
+  // and the table rules.
+  logic                  restart;
+  logic                  check_ok;
+  logic                  check_valid;
+  logic                  check_done;
+  logic                  lens_pass_r;
+  logic [LENS_CNT_W-1:0] lens_count_r;
+  logic                  lens_relaunch;
+  logic                  lens_run;
+  logic                  lens_done;
+  logic                  lens_ok;
+  logic [LENS_EXT_W-1:0] lens_ex;
+  logic [LENS_EXT_W-1:0] lens_ey;
+  logic [      FP_W-1:0] lens_fp;
+  logic                  lens_ok_r;
+  logic [LENS_EXT_W-1:0] lens_ex_r;
+  logic [LENS_EXT_W-1:0] lens_ey_r;
+  logic [      FP_W-1:0] lens_fp_r;
+  stream_cfg_t           check_bank;
+
+  assign lens_run = (state_r == FS_LENS);
+  assign lens_relaunch = lens_run && !restart
+      && (lens_count_r == LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1));
+  assign check_bank = lens_relaunch ? (use_pending_r ? i_pend_cfg : i_active)
+      : (launch_use_pending ? i_pend_cfg : i_active);
 
   kv_sched_check u_check (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(launch),
-      .i_bank (launch_use_pending ? i_pend_cfg : i_active),
-      .i_src  (queue_rec_r.cfg),
-      .o_valid(check_valid),
-      .o_ok   (check_ok)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (launch || lens_relaunch),
+      .i_bank     (check_bank),
+      .i_lens_pass(lens_relaunch),
+      .i_footprint(lens_fp),
+      .i_src      (queue_rec_r.cfg),
+      .o_valid    (check_valid),
+      .o_ok       (check_ok)
   );
 
   assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
 
+  kv_sched_lens u_lens (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_run      (lens_run),
+      .i_bank     (use_pending_r ? i_pend_cfg : i_active),
+      .i_src      (queue_rec_r.cfg),
+      .i_source   (queue_source_r),
+      .i_slot     (i_lens_slot),
+      .o_rd_valid (o_lens_rd_valid),
+      .o_rd       (o_lens_rd),
+      .i_rd_data  (i_lens_rd_data),
+      .o_done     (lens_done),
+      .o_ok       (lens_ok),
+      .o_ex       (lens_ex),
+      .o_ey       (lens_ey),
+      .o_footprint(lens_fp)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lens_pass_r  <= 1'b0;
+      lens_count_r <= '0;
+      lens_ok_r    <= 1'b0;
+    end else begin
+      lens_count_r <= lens_run ? lens_count_r + 1'b1 : '0;
+      if (launch) begin
+        lens_pass_r <= 1'b0;
+      end else if (lens_relaunch) begin
+        lens_pass_r <= 1'b1;
+        lens_ok_r   <= lens_ok;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lens_relaunch) begin
+      lens_ex_r <= lens_ex;
+      lens_ey_r <= lens_ey;
+      lens_fp_r <= lens_fp;
+    end
+  end
+
   // HANDOVER
-  logic restart;
   logic confirm;
   logic begin_lost;
   logic reserve_never;
@@ -389,6 +463,7 @@ module kv_sched_frame
 
   // FRAME CONTROL
   logic config_error;
+  logic lens_error;
   logic skip;
 
   always_comb begin
@@ -396,6 +471,7 @@ module kv_sched_frame
     queue_valid_nxt = queue_valid_r;
     event_nxt       = '0;
     config_error    = 1'b0;
+    lens_error      = 1'b0;
     skip            = 1'b0;
     drain_end       = 1'b0;
 
@@ -416,14 +492,26 @@ module kv_sched_frame
         if (restart) begin
           state_nxt = FS_IDLE;
         end else if (check_done) begin
-          if (check_ok) begin
+          if (check_ok && queue_rec_r.cfg.lens_en && !lens_pass_r) begin
+            state_nxt = FS_LENS;
+          end else if (check_ok && (!lens_pass_r || lens_ok_r)) begin
             state_nxt = FS_HANDOVER;
           end else begin
+            // The second pass fails only by the table, so the stream stays unblocked.
             state_nxt = FS_IDLE;
             queue_valid_nxt = 1'b0;
             skip = fallback_r;
-            config_error = !fallback_r;
+            config_error = !fallback_r && !lens_pass_r;
+            lens_error = !fallback_r && lens_pass_r;
           end
+        end
+      end
+
+      FS_LENS: begin
+        if (restart) begin
+          state_nxt = FS_IDLE;
+        end else if (lens_relaunch) begin
+          state_nxt = FS_CHECK;
         end
       end
 
@@ -498,7 +586,7 @@ module kv_sched_frame
 
     event_nxt.sof_taken = confirm;
     event_nxt.frame_skipped = skip;
-    if (config_error) begin
+    if (config_error || lens_error) begin
       event_nxt.frame_dropped = 1'b1;
       event_nxt.error = ERR_CONFIG;
     end else if (drain_end) begin
@@ -631,11 +719,17 @@ module kv_sched_frame
         frame_r.src_buf   <= queue_rec_r.buf_idx;
         frame_r.sof_stamp <= queue_rec_r.stamp;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
-        frame_r.lens_ex   <= '0;
-        frame_r.lens_ey   <= '0;
-        frame_r.footprint <= FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
-                                                                i_active.scale_x,
-                                                                i_active.scale_y));
+        if (queue_rec_r.cfg.lens_en) begin
+          frame_r.lens_ex   <= lens_ex_r;
+          frame_r.lens_ey   <= lens_ey_r;
+          frame_r.footprint <= lens_fp_r;
+        end else begin
+          frame_r.lens_ex   <= '0;
+          frame_r.lens_ey   <= '0;
+          frame_r.footprint <= FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
+                                                                  i_active.scale_x,
+                                                                  i_active.scale_y));
+        end
         frame_source_r    <= queue_source_r;
         begun_r           <= begun_r + 1'b1;
         begun_mod_r       <= (begun_mod_r == DST_MOD_W'(DST_MOD - 1)) ? '0 : begun_mod_r + 1'b1;
@@ -662,6 +756,21 @@ module kv_sched_frame
       // The limit is compared a cycle ahead to keep the compare off the issue path.
       timeout_hit_r <= wait_step && (i_active.prod_timeout != '0)
           && ((wait_count_r + 1'b1) == i_active.prod_timeout);
+    end
+  end
+
+  // HELD TABLE BANKS
+  // The waiting event and the frame from its begin until it is written or
+  // drained name the table bank of their record.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      o_lens_hold[s] = '0;
+    end
+    if (queue_valid_r && queue_rec_r.cfg.lens_en) begin
+      o_lens_hold[queue_source_r][queue_rec_r.cfg.lens_bank] = 1'b1;
+    end
+    if (((state_r == FS_RUN) || (state_r == FS_DRAIN)) && frame_r.src.lens_en) begin
+      o_lens_hold[frame_source_r][frame_r.src.lens_bank] = 1'b1;
     end
   end
 
@@ -716,6 +825,15 @@ module kv_sched_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    live_d_r |-> rows_avail_r == released_d_r)
   else $error("stream %0d: rows available differ from the rows released", STREAM);
+
+  a_lens_done_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_relaunch |-> lens_done)
+  else $error("stream %0d: table check not done within its cycles", STREAM);
+
+  a_lens_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   confirm && queue_rec_r.cfg.lens_en |-> lens_pass_r && lens_ok_r)
+  else $error("stream %0d: frame with the table begins without its table check", STREAM);
 
   a_begin_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_rd_busy && !i_mshr_busy)

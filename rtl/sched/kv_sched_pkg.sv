@@ -6,6 +6,9 @@ package kv_sched_pkg;
   // SIZES
   localparam int FRAME_NO_W = 4;  // source frame count, compared only near its SOF
   localparam int CHECK_LAT = 3;  // configuration check pipeline depth
+  localparam int LENS_CHECK_CYCLES = 1024;  // table check, first result to second
+  localparam int LENS_CNT_W = $clog2(LENS_CHECK_CYCLES);
+  localparam int LENS_SLOT_W = STREAM_W;  // the check port serves the streams in turn
   localparam int DRAIN_MIN = 64;  // cycles before a drain may end
   localparam int DRAIN_CNT_W = $clog2(DRAIN_MIN + 1);
   localparam int TOKEN_W = 5;
@@ -35,15 +38,16 @@ package kv_sched_pkg;
   localparam int DST_ALIGN_BITS = 8;
 
   // FRAME CONTROL STATES
-  typedef enum logic [2:0] {
-    FS_IDLE     = 3'd0,
-    FS_CHECK    = 3'd1,
-    FS_HANDOVER = 3'd2,
-    FS_APPLY    = 3'd3,
-    FS_CONFIRM  = 3'd4,
-    FS_RUN      = 3'd5,
-    FS_DRAIN    = 3'd6,
-    FS_SETTLE   = 3'd7
+  typedef enum logic [3:0] {
+    FS_IDLE     = 4'd0,
+    FS_CHECK    = 4'd1,
+    FS_HANDOVER = 4'd2,
+    FS_APPLY    = 4'd3,
+    FS_CONFIRM  = 4'd4,
+    FS_RUN      = 4'd5,
+    FS_DRAIN    = 4'd6,
+    FS_SETTLE   = 4'd7,
+    FS_LENS     = 4'd8
   } frame_state_e;
 
   // SOURCE FRAME RECORD

@@ -81,6 +81,10 @@ module tb_sched;
   logic                   wr_err_valid  [NS];
   err_e                   wr_err_code   [NS];
   logic                   wr_busy       [NS];
+  logic [LENS_BANKS-1:0]  lens_held     [NSRC];
+  logic                   lens_chk_valid;
+  lens_rd_t               lens_chk;
+  lens_word_t             lens_chk_data;
 
   kv_sched u_dut (
     .i_clk              (clk),
@@ -98,9 +102,13 @@ module tb_sched;
     .o_src_switch       (src_switch),
     .i_src_cfg          (src_act),
     .i_src_gen          (src_gen_act),
+    .o_lens_held        (lens_held),
     .i_abort            (abort_pulse),
     .o_stream_event     (stream_event),
     .o_stream_state     (stream_state),
+    .o_lens_chk_valid   (lens_chk_valid),
+    .o_lens_chk         (lens_chk),
+    .i_lens_chk_data    (lens_chk_data),
     .i_sof              (sof),
     .i_sof_buf          (sof_buf),
     .i_sof_stamp        (sof_stamp),
@@ -139,6 +147,30 @@ module tb_sched;
     .i_wr_err_code      (wr_err_code),
     .i_wr_busy          (wr_busy)
   );
+
+  // LENS TABLE MODEL
+  // The table banks of the mesh generator behind the check port, read in
+  // LENS_RD_LAT cycles. A read outside the stored table returns unknowns.
+  lens_word_t lens_table[NSRC][LENS_BANKS][LENS_WORDS];
+  lens_word_t lens_rd_d1;
+  int         lens_reads = 0;
+
+  initial begin
+    for (int s = 0; s < NSRC; s++) begin
+      for (int b = 0; b < LENS_BANKS; b++) begin
+        for (int i = 0; i < LENS_WORDS; i++) lens_table[s][b][i] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lens_rd_d1    <= 'x;
+    if (lens_chk_valid) begin
+      lens_rd_d1 <= lens_table[lens_chk.source][lens_chk.bank][lens_chk.index];
+      lens_reads <= lens_reads + 1;
+    end
+    lens_chk_data <= lens_rd_d1;
+  end
 
   // REGISTER BLOCK MODEL
   // Shadow banks, commit, activation, source switch and abort as the
@@ -536,6 +568,17 @@ module tb_sched;
   bit  check_rows_on = 1'b1;
   bit  check_mesh_on = 1'b1;
 
+  // lens table checks
+  int     lens_begun[NS];
+  longint frame_lens_start[NS];
+  longint drop_event_cycle[NS];
+  bit     lens_end_check_on = 1'b1;
+  bit     lens_held_check_on = 1'b1;
+  bit     lens_exact_on = 1'b0;
+  int     lens_held_checks = 0;
+  int     lens_exact_checks = 0;
+  int     lens_frame_only[NS];  // cycles a frame holds a bank that no record names
+
   // expected source frame of the next frame begin
   typedef struct {
     bit     valid;
@@ -545,6 +588,9 @@ module tb_sched;
   } queued_t;
 
   queued_t tb_queue[NS];
+  logic [LENS_BANKS-1:0] lens_need_prev[NSRC];
+  bit  lens_need_valid = 0;
+  bit  lens_quiet_prev = 0;
   bit  queue_check_on = 1'b1;
   int  exp_skips[NS];
 
@@ -654,6 +700,7 @@ module tb_sched;
       $fatal(1, "watchdog: %s ran past %0d cycles", test_name, watchdog);
     end
     if (!rst_n) begin
+      lens_need_valid = 0;
       for (int n = 0; n < NS; n++) begin
         tb_run[n] = 0;
         tb_drain[n] = 0;
@@ -730,6 +777,30 @@ module tb_sched;
             check(int'(frame[n].src_buf) == f.buf_idx, $sformatf("stream %0d: src_buf mismatch", n));
             check(frame[n].src == f.cfg, $sformatf("stream %0d: source settings of the frame differ from its record", n));
           end
+          if (frame[n].src.lens_en) begin
+            automatic lens_result_t r;
+            r = lens_check(act_cfg[n], frame[n].src, lens_table[frame_src[n]][frame[n].src.lens_bank]);
+            check(r.ok, $sformatf("stream %0d: frame begins with a table that fails the check", n));
+            check(int'(frame[n].footprint) == r.footprint,
+                  $sformatf("stream %0d: footprint %0d, model %0d", n, frame[n].footprint, r.footprint));
+            check(longint'(frame[n].lens_ex) == r.ex && longint'(frame[n].lens_ey) == r.ey,
+                  $sformatf("stream %0d: extents %0d %0d, model %0d %0d", n, frame[n].lens_ex,
+                            frame[n].lens_ey, r.ex, r.ey));
+            if (queue_check_on) begin
+              check(cyc - tb_queue[n].event_cycle >= 3 + LENS_CHECK_CYCLES,
+                    $sformatf("stream %0d: frame with the table began within %0d cycles of its event", n,
+                              3 + LENS_CHECK_CYCLES));
+            end
+            lens_begun[n]++;
+          end else begin
+            check(int'(frame[n].footprint)
+                  == int'(kv_cache_pkg::footprint_ways(frame[n].src.format, act_cfg[n].scale_x,
+                                                       act_cfg[n].scale_y)),
+                  $sformatf("stream %0d: footprint %0d without the table", n, frame[n].footprint));
+            check(frame[n].lens_ex == '0 && frame[n].lens_ey == '0,
+                  $sformatf("stream %0d: extents without the table", n));
+          end
+          frame_lens_start[n] = cyc;
           if (queue_check_on) begin
             check(tb_queue[n].valid, $sformatf("stream %0d: frame begins with no event waiting", n));
             check(frame[n].sof_stamp == tb_queue[n].stamp,
@@ -766,6 +837,14 @@ module tb_sched;
           for (int k = 0; k < 256; k++) walked_at[n][k] = -1;
           iss_seq[n] = disp_seq[n];
         end
+        if (stream_event[n].frame_done && frame[n].src.lens_en && lens_end_check_on) begin
+          // the table of the frame is the one it was checked with
+          automatic lens_result_t r;
+          r = lens_check(act_cfg[n], frame[n].src, lens_table[frame_src[n]][frame[n].src.lens_bank]);
+          check(longint'(frame[n].lens_ex) == r.ex && longint'(frame[n].lens_ey) == r.ey,
+                $sformatf("stream %0d: table bank %0d changed while its frame ran", n,
+                          frame[n].src.lens_bank));
+        end
         if (stream_event[n].frame_done) begin
           check(frame_open[n] && !tb_drain[n], $sformatf("stream %0d: frame_done with no frame", n));
           check(wr_idx[n] == frame_nbx[n] * frame_nby[n], $sformatf("stream %0d: frame_done after %0d of %0d blocks", n, wr_idx[n], frame_nbx[n] * frame_nby[n]));
@@ -775,6 +854,7 @@ module tb_sched;
         end
         if (stream_event[n].frame_dropped) begin
           ev_dropped[n]++;
+          drop_event_cycle[n] = cyc;
           last_error[n] = stream_event[n].error;
           if (stream_event[n].error != ERR_CONFIG) begin
             check(tb_drain[n], $sformatf("stream %0d: frame_dropped without a drain", n));
@@ -1010,6 +1090,54 @@ module tb_sched;
           wr_seq[n]++;
           wr_idx[n]++;
         end
+      end
+
+      // HELD TABLE BANKS
+      // Every bank that a record, a waiting event or a frame named in the cycle
+      // before must be held now; with no event or frame anywhere, exactly the
+      // banks of the records.
+      begin
+        automatic logic [LENS_BANKS-1:0] need[NSRC];
+        automatic bit quiet = 1;
+        for (int s = 0; s < NSRC; s++) begin
+          automatic int found = 0;
+          need[s] = '0;
+          for (int i = src_frames[s].size() - 1; i >= 0 && found < 2; i--) begin
+            if (src_frames[s][i].sof_cycle <= cyc - 2) begin
+              found++;
+              if (src_frames[s][i].cfg.lens_en) need[s][src_frames[s][i].cfg.lens_bank] = 1'b1;
+            end
+          end
+        end
+        for (int n = 0; n < NS; n++) begin
+          if ((tb_run[n] || tb_drain[n]) && frame[n].src.lens_en) begin
+            if (!need[frame_src[n]][frame[n].src.lens_bank]) lens_frame_only[n]++;
+          end
+        end
+        for (int n = 0; n < NS; n++) begin
+          if ((tb_run[n] || tb_drain[n]) && frame[n].src.lens_en) begin
+            need[frame_src[n]][frame[n].src.lens_bank] = 1'b1;
+          end
+          if (tb_run[n] || tb_drain[n] || tb_queue[n].valid || stream_state[n] != STATE_IDLE) begin
+            quiet = 0;
+          end
+        end
+        if (lens_held_check_on && lens_need_valid) begin
+          for (int s = 0; s < NSRC; s++) begin
+            lens_held_checks++;
+            check((lens_held[s] & lens_need_prev[s]) == lens_need_prev[s],
+                  $sformatf("source %0d: banks %b named, held %b", s, lens_need_prev[s], lens_held[s]));
+            if (lens_exact_on && lens_quiet_prev && quiet) begin
+              lens_exact_checks++;
+              check(lens_held[s] == lens_need_prev[s],
+                    $sformatf("source %0d: banks %b held with only records naming %b", s, lens_held[s],
+                              lens_need_prev[s]));
+            end
+          end
+        end
+        for (int s = 0; s < NSRC; s++) lens_need_prev[s] = need[s];
+        lens_need_valid = 1;
+        lens_quiet_prev = quiet;
       end
 
       // expected released rows of the next cycle

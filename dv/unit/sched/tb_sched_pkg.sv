@@ -105,6 +105,180 @@ package tb_sched_pkg;
     return ok;
   endfunction
 
+  // LENS TABLE CHECK
+  // Written from Frames, Configuration check and Mesh, Lens distortion
+  // correction. Offsets use the specified integer interpolation, the crop edge
+  // positions and grid lines are formed in double precision, and the bound is
+  // evaluated on exact 64-bit integers.
+  localparam int LENS_CHECK_CYCLES = 1024;
+
+  typedef lens_word_t lens_table_t[LENS_WORDS];
+
+  typedef struct {
+    bit     ok;
+    bit     table_ok;  // lens rules other than the mask
+    int     footprint;
+    longint ex;
+    longint ey;
+  } lens_result_t;
+
+  function automatic longint clamp64(input longint v, input longint lo, input longint hi);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  // Offset of Mesh, Interpolation at grid positions tx, ty (Q.32 cells, clamped).
+  function automatic void lens_offset(input lens_table_t t, input longint tx, input longint ty,
+                                      output longint dx, output longint dy);
+    longint a, b, u, v, h0, h1, o;
+    longint p00, p10, p01, p11;
+    a = tx >>> 32;
+    if (a > 31) a = 31;
+    b = ty >>> 32;
+    if (b > 15) b = 15;
+    u = (tx - (a <<< 32)) >>> 16;
+    v = (ty - (b <<< 32)) >>> 16;
+    for (int c = 0; c < 2; c++) begin
+      p00 = (c == 0) ? longint'(t[33 * b + a].dx) : longint'(t[33 * b + a].dy);
+      p10 = (c == 0) ? longint'(t[33 * b + a + 1].dx) : longint'(t[33 * b + a + 1].dy);
+      p01 = (c == 0) ? longint'(t[33 * (b + 1) + a].dx) : longint'(t[33 * (b + 1) + a].dy);
+      p11 = (c == 0) ? longint'(t[33 * (b + 1) + a + 1].dx) : longint'(t[33 * (b + 1) + a + 1].dy);
+      h0 = (p00 * 65536 + u * (p10 - p00)) >>> 5;
+      h1 = (p01 * 65536 + u * (p11 - p01)) >>> 5;
+      o  = h0 * 65536 + v * (h1 - h0);
+      if (c == 0) dx = (o + (longint'(1) <<< 23)) >>> 24;
+      else dy = (o + (longint'(1) <<< 23)) >>> 24;
+    end
+  endfunction
+
+  function automatic longint round_q8(input real x);
+    return longint'($floor(x * 256.0 + 0.5));
+  endfunction
+
+  function automatic lens_result_t lens_check(input stream_cfg_t b, input src_cfg_t src,
+                                              input lens_table_t t);
+    lens_result_t r;
+    real    sx, sy, kx, ky, w, h;
+    longint xl, xr, yt, yb;  // crop edges at rest, Q16.8
+    longint txl, txr, tyt, tyb;
+    longint gx_end, gy_end;
+    longint dx, dy;
+    longint kxx, kxy, kyx, kyy, sv, sh, shb, rows, bytes, luma, chroma;
+    real    line;
+    r.ok = 1;
+    r.table_ok = 1;
+    r.ex = 0;
+    r.ey = 0;
+    sx = real'(b.scale_x) / 65536.0;
+    sy = real'(b.scale_y) / 65536.0;
+    kx = real'(src.lens_scale_x) / 16777216.0;
+    ky = real'(src.lens_scale_y) / 16777216.0;
+    w  = real'(src.width);
+    h  = real'(src.height);
+    xl = round_q8(real'(b.crop_x) / 256.0 + sx * 0.5 - 0.5);
+    xr = round_q8(real'(b.crop_x) / 256.0 + sx * (real'(b.out_w) - 0.5) - 0.5);
+    yt = round_q8(real'(b.crop_y) / 256.0 + sy * 0.5 - 0.5);
+    yb = round_q8(real'(b.crop_y) / 256.0 + sy * (real'(b.out_h) - 0.5) - 0.5);
+    gx_end = longint'(32) <<< 32;
+    gy_end = longint'(16) <<< 32;
+    txl = clamp64((xl + 128) * longint'(src.lens_scale_x), 0, gx_end);
+    txr = clamp64((xr + 128) * longint'(src.lens_scale_x), 0, gx_end);
+    tyt = clamp64((yt + 128) * longint'(src.lens_scale_y), 0, gy_end);
+    tyb = clamp64((yb + 128) * longint'(src.lens_scale_y), 0, gy_end);
+    // corners
+    for (int i = 0; i < 4; i++) begin
+      longint px, py;
+      px = (i % 2 == 0) ? xl : xr;
+      py = (i < 2) ? yt : yb;
+      lens_offset(t, (i % 2 == 0) ? txl : txr, (i < 2) ? tyt : tyb, dx, dy);
+      if (px + dx < -128 || px + dx > 256 * longint'(src.width) - 128) r.table_ok = 0;
+      if (py + dy < -128 || py + dy > 256 * longint'(src.height) - 128) r.table_ok = 0;
+      if (i % 2 == 0 && -dx > r.ex) r.ex = -dx;
+      if (i % 2 == 1 && dx > r.ex) r.ex = dx;
+      if (i < 2 && -dy > r.ey) r.ey = -dy;
+      if (i >= 2 && dy > r.ey) r.ey = dy;
+    end
+    // row lines crossed by the left and right edges
+    for (int k = 0; k <= 16; k++) begin
+      longint pos = longint'(k) <<< 32;
+      if (pos > tyt && pos < tyb) begin
+        line = real'(k) / ky - 0.5;
+        for (int e = 0; e < 2; e++) begin
+          longint px = (e == 0) ? xl : xr;
+          lens_offset(t, (e == 0) ? txl : txr, pos, dx, dy);
+          if (px + dx < -128 || px + dx > 256 * longint'(src.width) - 128) r.table_ok = 0;
+          if (line + real'(dy) / 256.0 < -0.5 || line + real'(dy) / 256.0 > h - 0.5) r.table_ok = 0;
+          if (e == 0 && -dx > r.ex) r.ex = -dx;
+          if (e == 1 && dx > r.ex) r.ex = dx;
+        end
+      end
+    end
+    // column lines crossed by the top and bottom edges
+    for (int k = 0; k <= 32; k++) begin
+      longint pos = longint'(k) <<< 32;
+      if (pos > txl && pos < txr) begin
+        line = real'(k) / kx - 0.5;
+        for (int e = 0; e < 2; e++) begin
+          longint py = (e == 0) ? yt : yb;
+          lens_offset(t, pos, (e == 0) ? tyt : tyb, dx, dy);
+          if (py + dy < -128 || py + dy > 256 * longint'(src.height) - 128) r.table_ok = 0;
+          if (line + real'(dx) / 256.0 < -0.5 || line + real'(dx) / 256.0 > w - 0.5) r.table_ok = 0;
+          if (e == 0 && -dy > r.ey) r.ey = -dy;
+          if (e == 1 && dy > r.ey) r.ey = dy;
+        end
+      end
+    end
+    // footprint bound with the stretch, k' rounded up to 16 fraction bits
+    kxx = (longint'(src.lens_stretch.xx) * longint'(src.lens_scale_x) + 8191) / 8192;
+    kxy = (longint'(src.lens_stretch.xy) * longint'(src.lens_scale_y) + 8191) / 8192;
+    kyx = (longint'(src.lens_stretch.yx) * longint'(src.lens_scale_x) + 8191) / 8192;
+    kyy = (longint'(src.lens_stretch.yy) * longint'(src.lens_scale_y) + 8191) / 8192;
+    sv  = 16 * longint'(b.scale_y) + 8 * longint'(b.scale_x);
+    sh  = 128 * longint'(b.scale_x) + longint'(b.scale_y);
+    shb = 128 * longint'(b.scale_x) + 2 * longint'(b.scale_y);
+    rows  = sv * (65536 + kyy) + sh * kyx + (longint'(6) <<< 32);
+    bytes = (shb * (65536 + kxx) + sv * kxy + (longint'(16) <<< 32))
+        * ((src.format == FMT_P010) ? 2 : 1);
+    luma   = (rows + (longint'(1) <<< 37) - 1) >>> 37;
+    chroma = (rows + (longint'(6) <<< 32) + (longint'(1) <<< 38) - 1) >>> 38;
+    r.footprint = int'(luma + ((bytes > (longint'(320) <<< 32)) ? chroma : 0));
+    if (r.footprint > 15) r.footprint = 15;
+    if (!src.lens_complete) r.table_ok = 0;
+    if (src.lens_stretch.xx > 16'h8000 || src.lens_stretch.xy > 16'h8000
+        || src.lens_stretch.yx > 16'h8000 || src.lens_stretch.yy > 16'h8000)
+      r.table_ok = 0;
+    if (bytes > (longint'(704) <<< 32)) r.table_ok = 0;
+    r.ok = r.table_ok && (popcount(b.way_mask) > r.footprint);
+    return r;
+  endfunction
+
+  // Stretch values of a table as the register block forms them in a sweep.
+  function automatic lens_stretch_t lens_stretch_of(input lens_table_t t);
+    lens_stretch_t st;
+    int d;
+    st = '0;
+    for (int bb = 0; bb < 17; bb++) begin
+      for (int a = 0; a < 33; a++) begin
+        if (a > 0) begin
+          d = int'(t[33 * bb + a].dx) - int'(t[33 * bb + a - 1].dx);
+          if (d < 0) d = -d;
+          if (d > int'(st.xx)) st.xx = 16'(d);
+          d = int'(t[33 * bb + a].dy) - int'(t[33 * bb + a - 1].dy);
+          if (d < 0) d = -d;
+          if (d > int'(st.yx)) st.yx = 16'(d);
+        end
+        if (bb > 0) begin
+          d = int'(t[33 * bb + a].dx) - int'(t[33 * (bb - 1) + a].dx);
+          if (d < 0) d = -d;
+          if (d > int'(st.xy)) st.xy = 16'(d);
+          d = int'(t[33 * bb + a].dy) - int'(t[33 * (bb - 1) + a].dy);
+          if (d < 0) d = -d;
+          if (d > int'(st.yy)) st.yy = 16'(d);
+        end
+      end
+    end
+    return st;
+  endfunction
+
   function automatic int blocks_across(input stream_cfg_t b);
     return (int'(b.out_w) + 127) / 128;
   endfunction

@@ -1419,10 +1419,312 @@
     arb_check_on = 0;
   endtask
 
+  // LENS TABLE CHECK
+  // 1024x512 source with the grid that firmware sets for it: 32 pixels a cell.
+  localparam int LENS_SCALE = 1 << 19;
+
+  function automatic src_cfg_t lens_src(input int s, input int bank, input lens_table_t t);
+    src_cfg_t src;
+    src = default_src(s);
+    src.lens_en = 1'b1;
+    src.lens_scale_x = LENS_SCALE_W'(LENS_SCALE);
+    src.lens_scale_y = LENS_SCALE_W'(LENS_SCALE);
+    src.lens_bank = LENS_BANK_W'(bank);
+    src.lens_complete = 1'b1;
+    src.lens_stretch = lens_stretch_of(t);
+    return src;
+  endfunction
+
+  function automatic lens_table_t lens_uniform(input int dx, input int dy);
+    lens_table_t t;
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      t[i].dx = LENS_OFF_W'(dx);
+      t[i].dy = LENS_OFF_W'(dy);
+    end
+    return t;
+  endfunction
+
+  // Radial table of Brown-Conrady k1 and k2 about the source center, in Q10.5.
+  function automatic lens_table_t lens_radial(input real k1, input real k2, input real noise);
+    lens_table_t t;
+    real cx = 511.5;
+    real cy = 255.5;
+    real norm = 571.0;
+    for (int b = 0; b < LENS_GRID_Y; b++) begin
+      for (int a = 0; a < LENS_GRID_X; a++) begin
+        real x, y, r2, f, n;
+        x = (a * 32.0 - 0.5 - cx) / norm;
+        y = (b * 32.0 - 0.5 - cy) / norm;
+        r2 = x * x + y * y;
+        f = k1 * r2 + k2 * r2 * r2;
+        n = noise * (real'($urandom_range(2000)) / 1000.0 - 1.0);
+        t[33 * b + a].dx = LENS_OFF_W'(int'($floor((x * norm * f + n) * 32.0 + 0.5)));
+        n = noise * (real'($urandom_range(2000)) / 1000.0 - 1.0);
+        t[33 * b + a].dy = LENS_OFF_W'(int'($floor((y * norm * f + n) * 32.0 + 0.5)));
+      end
+    end
+    return t;
+  endfunction
+
+  // Commits a table with a stream bank and waits for the frame to begin or be
+  // dropped. Returns 1 when it began. The lens rule failures must come 7 plus
+  // LENS_CHECK_CYCLES cycles after the SOF at the port and leave the stream free.
+  task automatic lens_case(input string name, input int n, input stream_cfg_t cfg,
+                           input src_cfg_t src, input lens_table_t t, output bit began);
+    lens_result_t r;
+    bit fields;
+    int taken;
+    int dropped;
+    int waited;
+    longint sof_at;
+    lens_table[int'(cfg.source)][src.lens_bank] = t;
+    shadow_src[int'(cfg.source)] = src;
+    r = lens_check(cfg, src, t);
+    fields = bank_legal(cfg, src);
+    taken = ev_taken[n];
+    dropped = ev_dropped[n];
+    start_stream(n, cfg);
+    waited = 0;
+    while (ev_taken[n] == taken && ev_dropped[n] == dropped && waited < 12000) begin
+      @(posedge clk);
+      waited++;
+    end
+    began = ev_taken[n] == taken + 1;
+    sof_at = src_frames[int'(cfg.source)][$].sof_cycle;
+    if (fields && (!src.lens_en || r.ok)) begin
+      check(began && ev_dropped[n] == dropped, $sformatf("%s: legal bank and table refused", name));
+    end else begin
+      check(!began && ev_dropped[n] == dropped + 1 && last_error[n] == ERR_CONFIG,
+            $sformatf("%s: illegal bank or table not refused", name));
+      if (fields) begin
+        int d;
+        check(drop_event_cycle[n] - sof_at == 7 + LENS_CHECK_CYCLES,
+              $sformatf("%s: table refused %0d cycles after the SOF, expected %0d", name,
+                        drop_event_cycle[n] - sof_at, 7 + LENS_CHECK_CYCLES));
+        // not blocked: the next SOF is checked again without a commit
+        d = ev_dropped[n];
+        waited = 0;
+        while (ev_dropped[n] == d && ev_taken[n] == taken && waited < 12000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(ev_dropped[n] == d + 1, $sformatf("%s: stream blocked after a table failure", name));
+      end else if (src.lens_en) begin
+        check(drop_event_cycle[n] - sof_at == 7,
+              $sformatf("%s: field rule refused %0d cycles after the SOF", name,
+                        drop_event_cycle[n] - sof_at));
+      end
+    end
+    if (began) begin
+      expected_error[n] = ERR_ABORT;
+      abort(n);
+      wait_state(n, STATE_IDLE, 40000);
+      expected_error[n] = -1;
+    end
+  endtask
+
+  task automatic test_lens_rules();
+    stream_cfg_t cfg;
+    src_cfg_t src;
+    lens_table_t t;
+    bit began;
+    longint plain_delay;
+    int random_ok = 0;
+    int random_bad = 0;
+    run_producer(0, 2, 512, 2000, 3);
+    exec_time_max = 0;
+    shadow_src[0] = default_src(0);
+    cfg = default_stream(0);
+
+    // begin delay without the table
+    t = lens_uniform(0, 0);
+    src = default_src(0);
+    lens_case("plain", 0, cfg, src, t, began);
+    plain_delay = frame_lens_start[0] - src_frames[0][$].sof_cycle;
+
+    // zero table: begins LENS_CHECK_CYCLES later, F of the scales, no extents
+    src = lens_src(0, 1, t);
+    lens_case("zero table", 0, cfg, src, t, began);
+    check(frame_lens_start[0] - src_frames[0][$].sof_cycle == plain_delay + LENS_CHECK_CYCLES,
+          $sformatf("zero table: frame began %0d cycles after its SOF, %0d without the table",
+                    frame_lens_start[0] - src_frames[0][$].sof_cycle, plain_delay));
+
+    // incomplete sweep
+    src = lens_src(0, 2, t);
+    src.lens_complete = 1'b0;
+    lens_case("incomplete", 0, cfg, src, t, began);
+
+    // stretch past 1,024 pixels, each value
+    for (int k = 0; k < 4; k++) begin
+      src = lens_src(0, k % 3, t);
+      src.lens_stretch[16*k+:16] = 16'h8001;
+      lens_case($sformatf("stretch %0d", k), 0, cfg, src, t, began);
+      src.lens_stretch[16*k+:16] = 16'h8000;
+      cfg.way_mask = 8'hff;
+      lens_case($sformatf("stretch %0d at the limit", k), 0, cfg, src, t, began);
+      cfg.way_mask = default_stream(0).way_mask;
+    end
+
+    // B past 704 with a wide mask, and the mask against the lensed F
+    src = lens_src(0, 0, t);
+    src.lens_stretch.xx = 16'd4608;
+    cfg.way_mask = 8'hff;
+    lens_case("bytes past 704", 0, cfg, src, t, began);
+    src.lens_stretch.xx = 16'd4000;
+    lens_case("bytes below 704", 0, cfg, src, t, began);
+    cfg.way_mask = default_stream(0).way_mask;
+    src = lens_src(0, 1, t);
+    src.lens_stretch.yy = 16'd103;
+    lens_case("mask below the lensed F", 0, cfg, src, t, began);
+    cfg.way_mask = 8'b111;
+    lens_case("mask at the lensed F plus one", 0, cfg, src, t, began);
+    cfg.way_mask = 8'b1;
+    lens_case("mask below F of the scales", 0, cfg, src, t, began);
+    cfg.way_mask = default_stream(0).way_mask;
+
+    // crop edges moved outside: left by a column, bottom and right by one grid
+    // point inside an edge, top along its own axis
+    t = lens_uniform(0, 0);
+    for (int b = 0; b < LENS_GRID_Y; b++) t[33 * b + 1].dx = LENS_OFF_W'(-40 * 32);
+    src = lens_src(0, 2, t);
+    lens_case("left edge out", 0, cfg, src, t, began);
+    t = lens_uniform(0, 0);
+    t[33 * 9 + 5].dy = LENS_OFF_W'(300 * 32);
+    src = lens_src(0, 0, t);
+    lens_case("bottom edge out between its ends", 0, cfg, src, t, began);
+    t = lens_uniform(0, 0);
+    t[33 * 5 + 9].dx = LENS_OFF_W'(800 * 32);
+    src = lens_src(0, 1, t);
+    lens_case("right edge out between its ends", 0, cfg, src, t, began);
+    t = lens_uniform(0, 0);
+    t[33 * 1 + 8].dx = LENS_OFF_W'(900 * 32);
+    t[33 * 2 + 8].dx = LENS_OFF_W'(900 * 32);
+    src = lens_src(0, 2, t);
+    lens_case("top edge out along its axis", 0, cfg, src, t, began);
+    t = lens_uniform(0, 0);
+    t[33 * 1 + 8].dy = LENS_OFF_W'(-100 * 32);
+    t[33 * 2 + 8].dy = LENS_OFF_W'(-100 * 32);
+    src = lens_src(0, 0, t);
+    lens_case("top edge out across", 0, cfg, src, t, began);
+
+    // extents of a legal table
+    t = lens_uniform(-5 * 32, -3 * 32);
+    src = lens_src(0, 1, t);
+    lens_case("uniform shift", 0, cfg, src, t, began);
+    t = lens_radial(0.05, 0.01, 0.0);
+    src = lens_src(0, 2, t);
+    lens_case("barrel", 0, cfg, src, t, began);
+    t = lens_radial(-0.05, -0.01, 0.0);
+    src = lens_src(0, 0, t);
+    lens_case("pincushion", 0, cfg, src, t, began);
+
+    // random tables and crops against the model
+    for (int k = 0; k < 40; k++) begin
+      lens_result_t r;
+      real k1;
+      k1 = (real'($urandom_range(400)) - 200.0) / 1000.0;
+      t = lens_radial(k1, k1 / 4.0, real'($urandom_range(8)));
+      cfg = default_stream(0);
+      cfg.scale_x = 18'($urandom_range(18'h0c000, 18'h14000));
+      cfg.scale_y = 18'($urandom_range(18'h0c000, 18'h14000));
+      cfg.margin_x = 16'($urandom_range(0, 8));
+      cfg.margin_y = 16'($urandom_range(0, 8));
+      cfg.crop_x = 24'($urandom_range(int'(cfg.margin_x) * 256, 200 * 256));
+      cfg.crop_y = 24'($urandom_range(int'(cfg.margin_y) * 256, 80 * 256));
+      cfg.way_mask = 8'($urandom_range(0, 1) ? 8'b11 : 8'b111);
+      src = lens_src(0, k % 3, t);
+      r = lens_check(cfg, src, t);
+      if (r.ok && bank_legal(cfg, src)) random_ok++;
+      else random_bad++;
+      lens_case($sformatf("random %0d", k), 0, cfg, src, t, began);
+    end
+    check(random_ok >= 5 && random_bad >= 5,
+          $sformatf("lens rules: %0d legal and %0d illegal random tables", random_ok, random_bad));
+    check(lens_begun[0] >= 12, $sformatf("lens rules: %0d frames with the table began", lens_begun[0]));
+  endtask
+
+  // Held banks: a source whose table changes at every frame, a bulk stream
+  // running behind and a preview re-reading the last complete frame twice a
+  // frame. Firmware takes only banks that are not held, and every frame must
+  // end with the table it was checked with.
+  task automatic test_lens_held();
+    stream_cfg_t bulk;
+    stream_cfg_t preview;
+    int writes = 0;
+    int refused = 0;
+    int frames;
+    queue_check_on = 1;
+    lens_exact_on = 1;
+    run_producer(0, 3, 512, 1400, 3);
+    exec_time_min = 40;
+    exec_time_max = 60;
+    shadow_src[0] = lens_src(0, 0, lens_uniform(-2 * 32, -2 * 32));
+    lens_table[0][0] = lens_uniform(-2 * 32, -2 * 32);
+    bulk = default_stream(0);
+    bulk.out_w = 512;
+    bulk.out_h = 448;
+    preview = default_stream(1);
+    preview.cls = CLASS_PREVIEW;
+    preview.trigger = TRIG_EXT;
+    preview.trig_rows = 13'd4095;
+    shadow_stream[0] = bulk;
+    shadow_stream[1] = preview;
+    commit(4'b0011);
+    frames = 0;
+    while (frames < 24) begin
+      logic [LENS_BANKS-1:0] busy;
+      int pick;
+      wait_sof_edge(0);
+      frames++;
+      // preview triggers at twice the source rate
+      fork
+        begin
+          wait_cycles(300);
+          pulse_trigger(1);
+          wait_cycles(900);
+          pulse_trigger(1);
+        end
+      join_none
+      // firmware writes the next table late in the frame, so that its commit
+      // does not restart a frame begin of the bulk stream
+      wait_cycles(2000);
+      // firmware: the next shadow bank is one that nothing holds
+      busy = lens_held[0];
+      busy[src_act[0].lens_bank] = 1'b1;
+      if (src_pend_v[0]) busy[src_pend[0].lens_bank] = 1'b1;
+      pick = -1;
+      for (int b = LENS_BANKS - 1; b >= 0; b--) if (!busy[b]) pick = b;
+      if (pick < 0) begin
+        refused++;
+      end else begin
+        lens_table_t t;
+        writes++;
+        t = lens_uniform(-(1 + writes % 20) * 32, -(1 + (writes * 7) % 20) * 32);
+        lens_table[0][pick] = t;
+        shadow_src[0] = lens_src(0, pick, t);
+        commit(4'b0001);
+      end
+    end
+    // let everything finish, then only the records hold banks
+    prod_on[0] = 0;
+    wait_cycles(30000);
+    $display("held banks: taken %0d %0d dropped %0d %0d skipped %0d %0d error %0d", ev_taken[0], ev_taken[1],
+             ev_dropped[0], ev_dropped[1], ev_skipped[0], ev_skipped[1], last_error[0]);
+    check(writes >= 12, $sformatf("held banks: %0d tables written, %0d frames without a free bank", writes, refused));
+    check(lens_begun[0] >= 8 && lens_begun[1] >= 8,
+          $sformatf("held banks: %0d bulk and %0d preview frames with the table", lens_begun[0], lens_begun[1]));
+    check(lens_frame_only[0] > 1000,
+          $sformatf("held banks: the bulk frame held a bank no record named for %0d cycles", lens_frame_only[0]));
+    check(lens_exact_checks > 1000, $sformatf("held banks: %0d exact checks", lens_exact_checks));
+    check(lens_held_checks > 10000, $sformatf("held banks: %0d checks", lens_held_checks));
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
       "sched_basic": test_basic();
+      "sched_lens_rules": test_lens_rules();
+      "sched_lens_held": test_lens_held();
       "sched_trigger": test_trigger();
       "sched_skip": test_skip();
       "sched_drr": test_drr();
