@@ -270,28 +270,54 @@ The crop edges at rest are the four edges of the crop with no correction,
 through the centers of the output's outer pixels: ``x = xc(0)`` and
 ``x = xc(out_w - 1)`` for ``yc(0) <= y <= yc(out_h - 1)``, and ``y = yc(0)``
 and ``y = yc(out_h - 1)`` across, with ``xc`` and ``yc`` of Mesh, Vertex
-geometry rounded to the nearest 1/256 pixel. Along such an edge the
-interpolated offset is linear within each grid cell, so the check tests each
-edge at its two ends and at every grid line that it crosses, at most 35 points
-an edge. Each point is moved by the offset interpolated at it as the mesh
-generator does, and the moved point must lie in ``-0.5 <= x <= W - 0.5`` and
-``-0.5 <= y <= H - 0.5``, the edges that the crop rule uses. The same points
-give the extents ``ex`` and ``ey`` of the frame, in Q16.8 pixels: the largest
-distance by which the table moves a point of the left or right edge outward
-(``-dx`` on the left edge, ``dx`` on the right), and likewise for the top and
-bottom edges, or zero when no point moves outward.
+geometry rounded to the nearest 1/256 pixel (ties toward plus infinity).
+Along such an edge the interpolated offset is linear within each grid cell,
+so the check tests each edge at its two ends and at every grid line that it
+crosses, at most 35 points an edge. A grid line is crossed when its grid
+position lies strictly between the clamped grid positions (``tx`` or ``ty`` of
+Mesh, Interpolation) of the edge's two ends.
+
+Each end is moved by the offset interpolated at it as the mesh generator
+does. A point on a grid line takes the offset of the interpolation with the
+weight across that line zero (``v = 0`` on row line ``b``, ``u = 0`` on column
+line ``a``), which is the value that the mesh generator's offset approaches
+there. Across the edge the moved coordinate is the edge's Q16.8 position plus
+the offset. Along the edge the line lies at ``b / ky - 0.5`` (or
+``a / kx - 0.5``), which is not a multiple of 1/256, so that test is made in
+grid units without a divide: the point on row line ``b`` with offset ``dy`` in
+Q16.8 is inside when ``0 <= b * 2^32 + dy * lens_scale_y <= 2^8 * H *
+lens_scale_y``, and likewise with ``a``, ``dx``, ``lens_scale_x`` and ``W``.
+Every moved point must lie in ``-0.5 <= x <= W - 0.5`` and
+``-0.5 <= y <= H - 0.5``, the edges that the crop rule uses.
+
+The same points give the extents ``ex`` and ``ey`` of the frame, in Q16.8
+pixels: the largest distance by which the table moves a point of the left or
+right edge outward (``-dx`` on the left edge, ``dx`` on the right), and
+likewise for the top and bottom edges, or zero when no point moves outward.
+``F`` with the table is the bound of Cache, Footprint bound, held at 15 when it
+is larger.
 
 The table check follows the field rules and reads the table through its own
-port. It takes ``LENS_CHECK_CYCLES`` = 256 cycles, whatever the sizes, so a
-frame whose record has ``lens_en`` set begins 256 cycles later than it would
-without, and a failed lens rule reports ``frame_dropped`` in cycle
-``t + 7 + 256``. The frame carries ``ex``, ``ey`` and its footprint bound
-``F`` from the check to the smoother, the planner and the cache.
+port. The four streams share that port in turn, stream ``n`` in every fourth
+cycle, and a check reads up to 192 words (the column pair of each vertical
+edge on every row it spans and the row pair of each horizontal edge on every
+column line inside it), so a check takes the same time whatever the sizes and
+whatever the other streams do: ``LENS_CHECK_CYCLES`` = 1,024 cycles. A frame
+whose record has ``lens_en`` set passes the check of the field rules a second
+time, ``LENS_CHECK_CYCLES`` after the first, with the way-mask rule taking
+``F`` of the table check, and with the table rules. It therefore begins 1,024
+cycles later than it would without, a failed field rule still reports
+``frame_dropped`` in cycle ``t + 7``, and a failed lens rule, or a way mask
+that meets ``F`` of the scales but not ``F`` of the table, reports it in cycle
+``t + 7 + 1024``. A newer event, an overwrite, an abort or a commit during the
+table check restarts the begin as it does during the field check. The frame
+carries ``ex``, ``ey`` and its footprint bound ``F`` from the check to the
+smoother, the planner and the cache.
 
-A frame that fails a rule of the lens table alone is dropped with
-``ERR_CONFIG`` as any other, but the stream is not blocked: the table belongs
-to the source, and the next table may be good, so the stream takes its next
-event as usual.
+A frame that fails a rule of the lens table alone (the table rules, or the
+way mask against ``F`` of the table) is dropped with ``ERR_CONFIG`` as any
+other, but the stream is not blocked: the table belongs to the source, and the
+next table may be good, so the stream takes its next event as usual.
 
 Blocks
 ~~~~~~

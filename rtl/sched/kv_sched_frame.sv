@@ -233,10 +233,12 @@ module kv_sched_frame
   stream_cfg_t           check_bank;
 
   assign lens_run = (state_r == FS_LENS);
-  assign lens_relaunch = lens_run && !restart
+  // The relaunch is timed from registers alone, so the bank select keeps the
+  // ports off its path. A restart in the same cycle leaves for idle, and the
+  // pass it started is never read.
+  assign lens_relaunch = lens_run
       && (lens_count_r == LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1));
-  assign check_bank = lens_relaunch ? (use_pending_r ? i_pend_cfg : i_active)
-      : (launch_use_pending ? i_pend_cfg : i_active);
+  assign check_bank = (lens_relaunch ? use_pending_r : launch_use_pending) ? i_pend_cfg : i_active;
 
   kv_sched_check u_check (
       .i_clk      (i_clk),

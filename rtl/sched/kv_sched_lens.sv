@@ -122,6 +122,10 @@ module kv_sched_lens
   logic signed [ POS_W-1:0] x_right;
   logic signed [ POS_W-1:0] y_top;
   logic signed [ POS_W-1:0] y_bottom;
+  logic signed [ POS_W-1:0] x_left_nxt;
+  logic signed [ POS_W-1:0] x_right_nxt;
+  logic signed [ POS_W-1:0] y_top_nxt;
+  logic signed [ POS_W-1:0] y_bottom_nxt;
   logic        [     23:0] sum_v;  // 16 sy + 8 sx, Q.16
   logic        [     24:0] sum_h;  // 128 sx + sy
   logic        [     24:0] sum_hb;  // 128 sx + 2 sy
@@ -129,13 +133,21 @@ module kv_sched_lens
   always_comb begin
     crop_x17 = (40'(signed'(bank_r.crop_x)) <<< 9) - 40'sd65536;
     crop_y17 = (40'(signed'(bank_r.crop_y)) <<< 9) - 40'sd65536;
-    x_left   = POS_W'((crop_x17 + $signed({22'd0, bank_r.scale_x}) + 40'sd256) >>> 9);
-    x_right  = POS_W'((crop_x17 + 40'(span_x_r) + 40'sd256) >>> 9);
-    y_top    = POS_W'((crop_y17 + $signed({22'd0, bank_r.scale_y}) + 40'sd256) >>> 9);
-    y_bottom = POS_W'((crop_y17 + 40'(span_y_r) + 40'sd256) >>> 9);
+    x_left_nxt   = POS_W'((crop_x17 + $signed({22'd0, bank_r.scale_x}) + 40'sd256) >>> 9);
+    x_right_nxt  = POS_W'((crop_x17 + 40'(span_x_r) + 40'sd256) >>> 9);
+    y_top_nxt    = POS_W'((crop_y17 + $signed({22'd0, bank_r.scale_y}) + 40'sd256) >>> 9);
+    y_bottom_nxt = POS_W'((crop_y17 + 40'(span_y_r) + 40'sd256) >>> 9);
     sum_v    = (24'(bank_r.scale_y) << 4) + (24'(bank_r.scale_x) << 3);
     sum_h    = (25'(bank_r.scale_x) << 7) + 25'(bank_r.scale_y);
     sum_hb   = (25'(bank_r.scale_x) << 7) + (25'(bank_r.scale_y) << 1);
+  end
+
+  // The positions settle one cycle after the spans, well before op 2 uses them.
+  always_ff @(posedge i_clk) begin
+    x_left   <= x_left_nxt;
+    x_right  <= x_right_nxt;
+    y_top    <= y_top_nxt;
+    y_bottom <= y_bottom_nxt;
   end
 
   always_comb begin
@@ -321,15 +333,16 @@ module kv_sched_lens
     return WT_W'(rest >> 16);
   endfunction
 
-  always_comb begin
-    a_left   = cell_of(tx_left_r, MESH_CELLS_X - 1);
-    a_right  = cell_of(tx_right_r, MESH_CELLS_X - 1);
-    b_top    = cell_of(ty_top_r, MESH_CELLS_Y - 1);
-    b_bottom = cell_of(ty_bottom_r, MESH_CELLS_Y - 1);
-    u_left   = weight_of(tx_left_r, a_left);
-    u_right  = weight_of(tx_right_r, a_right);
-    v_top    = weight_of(ty_top_r, b_top);
-    v_bottom = weight_of(ty_bottom_r, b_bottom);
+  // Registered a cycle after the grid positions, before the reads begin.
+  always_ff @(posedge i_clk) begin
+    a_left   <= cell_of(tx_left_r, MESH_CELLS_X - 1);
+    a_right  <= cell_of(tx_right_r, MESH_CELLS_X - 1);
+    b_top    <= cell_of(ty_top_r, MESH_CELLS_Y - 1);
+    b_bottom <= cell_of(ty_bottom_r, MESH_CELLS_Y - 1);
+    u_left   <= weight_of(tx_left_r, cell_of(tx_left_r, MESH_CELLS_X - 1));
+    u_right  <= weight_of(tx_right_r, cell_of(tx_right_r, MESH_CELLS_X - 1));
+    v_top    <= weight_of(ty_top_r, cell_of(ty_top_r, MESH_CELLS_Y - 1));
+    v_bottom <= weight_of(ty_bottom_r, cell_of(ty_bottom_r, MESH_CELLS_Y - 1));
   end
 
   // READS
@@ -827,6 +840,10 @@ module kv_sched_lens
   localparam int RB_W = WIDE_W + 2;
   logic        [RB_W-1:0] rows_q32;
   logic        [RB_W-1:0] bytes_q32;
+  logic        [RB_W-1:0] rows_q32_r;
+  logic        [RB_W-1:0] bytes_q32_r;
+  logic        [FP_W-1:0] footprint_r;
+  logic                   bytes_ok_r;
   logic        [RB_W-1:0] luma_lines;
   logic        [RB_W-1:0] chroma_lines;
   logic        [RB_W-1:0] lines;
@@ -840,13 +857,23 @@ module kv_sched_lens
     if (src_r.format == FMT_P010) begin
       bytes_q32 = bytes_q32 << 1;
     end
-    luma_lines = (rows_q32 + ((RB_W'(32) << 32) - 1'b1)) >> 37;
-    chroma_lines = (((rows_q32 + 1'b1) >> 1) + (RB_W'(3) << 32) + ((RB_W'(32) << 32) - 1'b1)) >> 37;
-    lines = luma_lines + ((bytes_q32 > (RB_W'(320) << 32)) ? chroma_lines : '0);
+    luma_lines = (rows_q32_r + ((RB_W'(32) << 32) - 1'b1)) >> 37;
+    chroma_lines = (((rows_q32_r + 1'b1) >> 1) + (RB_W'(3) << 32) + ((RB_W'(32) << 32) - 1'b1))
+        >> 37;
+    lines = luma_lines + ((bytes_q32_r > (RB_W'(320) << 32)) ? chroma_lines : '0);
     footprint = (lines > RB_W'({FP_W{1'b1}})) ? {FP_W{1'b1}} : FP_W'(lines);
     stretch_ok = (src_r.lens_stretch.xx <= STRETCH_MAX) && (src_r.lens_stretch.xy <= STRETCH_MAX)
         && (src_r.lens_stretch.yx <= STRETCH_MAX) && (src_r.lens_stretch.yy <= STRETCH_MAX);
-    bytes_ok = bytes_q32 <= (RB_W'(704) << 32);
+    bytes_ok = bytes_q32_r <= (RB_W'(704) << 32);
+  end
+
+  // The sums and the bound are registered in turn, settling a few cycles after
+  // the last setup product.
+  always_ff @(posedge i_clk) begin
+    rows_q32_r  <= rows_q32;
+    bytes_q32_r <= bytes_q32;
+    footprint_r <= footprint;
+    bytes_ok_r  <= bytes_ok;
   end
 
   // DONE
@@ -869,7 +896,17 @@ module kv_sched_lens
     end
   end
 
-  assign drained = read_end_r && setup_done_r && (ret_valid_r == '0) && !point_valid_r
+  logic [1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel || start) begin
+      settle_r <= '0;
+    end else if (setup_done_r && (settle_r != 2'd3)) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  assign drained = read_end_r && (settle_r == 2'd3) && (ret_valid_r == '0) && !point_valid_r
       && (lerp_busy_r == '0) && (corner_busy_r == '0) && !corner_bottom_next_r
       && (along_busy_r == '0);
 
@@ -886,10 +923,10 @@ module kv_sched_lens
   end
 
   assign o_done      = done_r;
-  assign o_ok        = src_r.lens_complete && stretch_ok && bytes_ok && points_ok_r;
+  assign o_ok        = src_r.lens_complete && stretch_ok && bytes_ok_r && points_ok_r;
   assign o_ex        = ex_r;
   assign o_ey        = ey_r;
-  assign o_footprint = footprint;
+  assign o_footprint = footprint_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1618,6 +1618,23 @@
     src = lens_src(0, 0, t);
     lens_case("pincushion", 0, cfg, src, t, began);
 
+    // the largest crop reads the most words, and must finish in its cycles
+    cfg = default_stream(0);
+    cfg.out_w = 1008;
+    cfg.out_h = 496;
+    cfg.crop_x = 24'(8 * 256);
+    cfg.crop_y = 24'(8 * 256);
+    cfg.margin_x = 16'd8;
+    cfg.margin_y = 16'd8;
+    cfg.dst_pitch = PITCH_W'(1024);
+    t = lens_radial(0.01, 0.0, 0.5);
+    src = lens_src(0, 1, t);
+    begin
+      int reads = lens_reads;
+      lens_case("largest crop", 0, cfg, src, t, began);
+      check(lens_reads - reads >= 180, $sformatf("largest crop: %0d table reads", lens_reads - reads));
+    end
+
     // random tables and crops against the model
     for (int k = 0; k < 40; k++) begin
       lens_result_t r;
@@ -1640,7 +1657,7 @@
     end
     check(random_ok >= 5 && random_bad >= 5,
           $sformatf("lens rules: %0d legal and %0d illegal random tables", random_ok, random_bad));
-    check(lens_begun[0] >= 12, $sformatf("lens rules: %0d frames with the table began", lens_begun[0]));
+    check(lens_begun[0] >= 8, $sformatf("lens rules: %0d frames with the table began", lens_begun[0]));
   endtask
 
   // Held banks: a source whose table changes at every frame, a bulk stream
