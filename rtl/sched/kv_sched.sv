@@ -165,6 +165,7 @@ module kv_sched
   lens_rd_t                lens_rd       [NUM_STREAMS];
   logic   [LENS_BANKS-1:0] lens_hold     [NUM_STREAMS][NUM_SOURCES];
   logic   [LENS_SLOT_W-1:0] lens_slot_r;
+  lens_word_t              lens_chk_data_r;
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
     kv_sched_frame #(
@@ -193,7 +194,7 @@ module kv_sched
         .i_lens_slot      (lens_slot_r == LENS_SLOT_W'(n)),
         .o_lens_rd_valid  (lens_rd_valid[n]),
         .o_lens_rd        (lens_rd[n]),
-        .i_lens_rd_data   (i_lens_chk_data),
+        .i_lens_rd_data   (lens_chk_data_r),
         .o_lens_hold      (lens_hold[n]),
         .i_sof            (sof),
         .i_rows_released  (rows_released),
@@ -244,8 +245,14 @@ module kv_sched
   // TABLE CHECK PORT
   // The streams take the port in turn, one cycle in four each, so the time of
   // a table check does not depend on the other streams.
-  logic     lens_chk_valid_r;
-  lens_rd_t lens_chk_r;
+  logic       lens_chk_valid_r;
+  lens_rd_t   lens_chk_r;
+
+  // The returned word is registered once for every stream, so the port meets
+  // no arithmetic.
+  always_ff @(posedge i_clk) begin
+    lens_chk_data_r <= i_lens_chk_data;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -15,7 +15,8 @@ module kv_sched_check
     input  src_cfg_t    i_src,
     // verilator lint_on UNUSEDSIGNAL
     output logic        o_valid,
-    output logic        o_ok
+    output logic        o_ok,
+    output logic [FP_W-1:0] o_footprint
 );
 
   localparam int SCALE_W = 18;
@@ -123,6 +124,7 @@ module kv_sched_check
   logic signed [ SUM_W-1:0] base_y_2_r;
   logic signed [ SUM_W-1:0] limit_x_2_r;
   logic signed [ SUM_W-1:0] limit_y_2_r;
+  logic        [  FP_W-1:0] footprint_2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,6 +156,7 @@ module kv_sched_check
     base_y_2_r <= base_y;
     limit_x_2_r <= SUM_W'({1'b0, width_1_r}) <<< 16;
     limit_y_2_r <= SUM_W'({1'b0, height_1_r}) <<< 16;
+    footprint_2_r <= footprint;
   end
 
   // STAGE 3: CROP INSIDE THE SOURCE
@@ -161,6 +164,7 @@ module kv_sched_check
   logic signed [SUM_W-1:0] high_y;
   logic                    valid_3_r;
   logic                    ok_3_r;
+  logic [FP_W-1:0]         footprint_3_r;
 
   assign high_x = base_x_2_r + (SUM_W'(span_x_hi_2_r) <<< HALF_W) + SUM_W'(span_x_lo_2_r);
   assign high_y = base_y_2_r + (SUM_W'(span_y_hi_2_r) <<< HALF_W) + SUM_W'(span_y_lo_2_r);
@@ -176,7 +180,12 @@ module kv_sched_check
     end
   end
 
-  assign o_valid = valid_3_r;
-  assign o_ok    = ok_3_r;
+  always_ff @(posedge i_clk) begin
+    footprint_3_r <= footprint_2_r;
+  end
+
+  assign o_valid     = valid_3_r;
+  assign o_ok        = ok_3_r;
+  assign o_footprint = footprint_3_r;
 
 endmodule

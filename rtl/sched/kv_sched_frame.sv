@@ -215,6 +215,8 @@ module kv_sched_frame
   // and the table rules.
   logic                  restart;
   logic                  check_ok;
+  logic [      FP_W-1:0] check_fp;
+  logic [      FP_W-1:0] check_fp_r;
   logic                  check_valid;
   logic                  check_done;
   logic                  lens_pass_r;
@@ -249,7 +251,8 @@ module kv_sched_frame
       .i_footprint(lens_fp),
       .i_src      (queue_rec_r.cfg),
       .o_valid    (check_valid),
-      .o_ok       (check_ok)
+      .o_ok       (check_ok),
+      .o_footprint(check_fp)
   );
 
   assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
@@ -285,6 +288,13 @@ module kv_sched_frame
         lens_pass_r <= 1'b1;
         lens_ok_r   <= lens_ok;
       end
+    end
+  end
+
+  // F of the last check pass, which is the pass that lets the frame begin.
+  always_ff @(posedge i_clk) begin
+    if (check_done) begin
+      check_fp_r <= check_fp;
     end
   end
 
@@ -721,16 +731,13 @@ module kv_sched_frame
         frame_r.src_buf   <= queue_rec_r.buf_idx;
         frame_r.sof_stamp <= queue_rec_r.stamp;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
+        frame_r.footprint <= check_fp_r;
         if (queue_rec_r.cfg.lens_en) begin
-          frame_r.lens_ex   <= lens_ex_r;
-          frame_r.lens_ey   <= lens_ey_r;
-          frame_r.footprint <= lens_fp_r;
+          frame_r.lens_ex <= lens_ex_r;
+          frame_r.lens_ey <= lens_ey_r;
         end else begin
-          frame_r.lens_ex   <= '0;
-          frame_r.lens_ey   <= '0;
-          frame_r.footprint <= FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
-                                                                  i_active.scale_x,
-                                                                  i_active.scale_y));
+          frame_r.lens_ex <= '0;
+          frame_r.lens_ey <= '0;
         end
         frame_source_r    <= queue_source_r;
         begun_r           <= begun_r + 1'b1;
@@ -831,6 +838,19 @@ module kv_sched_frame
   a_lens_done_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_relaunch |-> lens_done)
   else $error("stream %0d: table check not done within its cycles", STREAM);
+
+  a_footprint_of_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   confirm && !queue_rec_r.cfg.lens_en
+                   |-> check_fp_r == FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
+                                                                       i_active.scale_x,
+                                                                       i_active.scale_y)))
+  else $error("stream %0d: F of the check differs from that of the applied bank", STREAM);
+
+  a_footprint_of_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   confirm && queue_rec_r.cfg.lens_en |-> check_fp_r == lens_fp_r)
+  else $error("stream %0d: F of the check differs from that of the table check", STREAM);
 
   a_lens_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,8 +37,9 @@ module kv_sched_lens
   localparam int CORNER_W = HD_W + WT_W;
   localparam int OFF_W = 24;  // Q16.8 pixels
   localparam int ALONG_W = OFF_W + LENS_SCALE_W + 1;
+  localparam int AOFF_W = 20;  // an offset along an edge is within +/-2^18 in Q.8
   localparam int SUM_W = 52;  // Q.32 sums along an edge
-  localparam int RET_LAT = LENS_RD_LAT + 1;  // request register in kv_sched, then the port
+  localparam int RET_LAT = LENS_RD_LAT + 2;  // request and word registered in kv_sched
   localparam int NUM_OPS = 16;
   localparam int OP_W = 4;
   localparam int OP_SPACE = 8;  // cycles per setup product
@@ -109,10 +110,13 @@ module kv_sched_lens
   logic        [      27:0] kxy_r;
   logic        [      27:0] kyx_r;
   logic        [      27:0] kyy_r;
+  // The terms of R and B stay below 2^53.
+  // verilator lint_off UNUSEDSIGNAL
   logic        [WIDE_W-1:0] rows_v_r;  // Q.32 terms of R and B
   logic        [WIDE_W-1:0] rows_h_r;
   logic        [WIDE_W-1:0] bytes_h_r;
   logic        [WIDE_W-1:0] bytes_v_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     setup_done_r;
 
   // crop edges at rest, Q.17 before rounding
@@ -528,15 +532,24 @@ module kv_sched_lens
     end
   end
 
-  // h = (P0 2^16 + w (P1 - P0)) >>> 5, Q.16 pixels
-  logic signed [H_W-1:0] h_x;
-  logic signed [H_W-1:0] h_y;
-  pass_e                 h_pass;
-  logic        [K_W-1:0] h_k;
+  // h = (P0 2^16 + w (P1 - P0)) >>> 5, Q.16 pixels. The offset on a grid line,
+  // (h + 128) >>> 8, is formed from the same sum in parallel.
+  logic signed [ H_W+7:0] blend_x;
+  logic signed [ H_W+7:0] blend_y;
+  logic signed [ H_W-1:0] h_x;
+  logic signed [ H_W-1:0] h_y;
+  logic signed [OFF_W-1:0] h_line_x;
+  logic signed [OFF_W-1:0] h_line_y;
+  pass_e                  h_pass;
+  logic        [  K_W-1:0] h_k;
 
   always_comb begin
-    h_x    = H_W'((((H_W + 8)'(lp_word_r[MUL_LAT-1].dx) <<< 16) + (H_W + 8)'(lerp_x)) >>> 5);
-    h_y    = H_W'((((H_W + 8)'(lp_word_r[MUL_LAT-1].dy) <<< 16) + (H_W + 8)'(lerp_y)) >>> 5);
+    blend_x  = ((H_W + 8)'(lp_word_r[MUL_LAT-1].dx) <<< 16) + (H_W + 8)'(lerp_x);
+    blend_y  = ((H_W + 8)'(lp_word_r[MUL_LAT-1].dy) <<< 16) + (H_W + 8)'(lerp_y);
+    h_x      = H_W'(blend_x >>> 5);
+    h_y      = H_W'(blend_y >>> 5);
+    h_line_x = OFF_W'((blend_x + (H_W + 8)'(4096)) >>> 13);
+    h_line_y = OFF_W'((blend_y + (H_W + 8)'(4096)) >>> 13);
     h_pass = lp_pass_r[MUL_LAT-1];
     h_k    = lp_k_r[MUL_LAT-1];
   end
@@ -549,6 +562,8 @@ module kv_sched_lens
   logic signed [H_W-1:0] h_y_r;
   logic signed [H_W-1:0] hprev_x_r;
   logic signed [H_W-1:0] hprev_y_r;
+  logic signed [OFF_W-1:0] line_dx;
+  logic signed [OFF_W-1:0] line_dy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel) begin
@@ -566,6 +581,8 @@ module kv_sched_lens
       h_y_r        <= h_y;
       hprev_x_r    <= h_x_r;
       hprev_y_r    <= h_y_r;
+      line_dx      <= h_line_x;
+      line_dy      <= h_line_y;
     end
   end
 
@@ -574,8 +591,6 @@ module kv_sched_lens
   logic                      vertical;
   logic                      line_cross;
   logic        [GRID_W-1:0]  line_pos;
-  logic signed [ OFF_W-1:0]  line_dx;
-  logic signed [ OFF_W-1:0]  line_dy;
   logic                      corner_top;
   logic                      corner_bottom;
 
@@ -587,38 +602,56 @@ module kv_sched_lens
     end else begin
       line_cross = (line_pos > tx_left_r) && (line_pos < tx_right_r);
     end
-    line_dx = OFF_W'((h_x_r + H_W'(128)) >>> 8);
-    line_dy = OFF_W'((h_y_r + H_W'(128)) >>> 8);
     corner_top    = point_valid_r && vertical && (point_k_r == b_top + 1'b1);
     corner_bottom = point_valid_r && vertical && (point_k_r == b_bottom + 1'b1);
   end
 
   // position along the edge: k 2^32 + off lens_scale, Q.32 grid cells
   logic                       along_issue;
-  logic signed [ OFF_W-1:0]   along_off;
-  logic signed [LENS_SCALE_W:0] along_scale;
+  logic signed [AOFF_W-1:0]   along_off;
+  logic [LENS_SCALE_W-1:0]      along_scale;
   logic                       along_valid;
   logic signed [ALONG_W-1:0]  along_p;
 
   always_comb begin
     along_issue = point_valid_r && line_cross;
-    along_off   = vertical ? line_dy : line_dx;
-    along_scale = vertical ? (LENS_SCALE_W + 1)'(src_r.lens_scale_y)
-                           : (LENS_SCALE_W + 1)'(src_r.lens_scale_x);
+    along_off   = AOFF_W'(vertical ? line_dy : line_dx);
+    along_scale = vertical ? src_r.lens_scale_y : src_r.lens_scale_x;
   end
 
-  kv_mul #(
-      .A_W(OFF_W),
-      .B_W(LENS_SCALE_W + 1)
-  ) u_along (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(along_issue),
-      .i_a    (along_off),
-      .i_b    (along_scale),
-      .o_valid(along_valid),
-      .o_p    (along_p)
-  );
+  // Two 20x12 products of the offset with the halves of the scale, summed a
+  // cycle later, in the MUL_LAT cycles of the other products.
+  localparam int HALF_S = LENS_SCALE_W / 2;
+  localparam int PART_W = AOFF_W + HALF_S + 1;
+  logic        [MUL_LAT-1:0] along_v_r;
+  logic signed [ AOFF_W-1:0] along_off_r;
+  logic        [ HALF_S-1:0] along_lo_r;
+  logic        [ HALF_S-1:0] along_hi_r;
+  logic signed [ PART_W-1:0] along_plo_r;
+  logic signed [ PART_W-1:0] along_phi_r;
+  logic signed [ALONG_W-1:0] along_sum_r;
+  logic signed [ALONG_W-1:0] along_p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      along_v_r <= '0;
+    end else begin
+      along_v_r <= {along_v_r[MUL_LAT-2:0], along_issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    along_off_r <= along_off;
+    along_lo_r  <= along_scale[HALF_S-1:0];
+    along_hi_r  <= along_scale[LENS_SCALE_W-1:HALF_S];
+    along_plo_r <= along_off_r * $signed({1'b0, along_lo_r});
+    along_phi_r <= along_off_r * $signed({1'b0, along_hi_r});
+    along_sum_r <= (ALONG_W'(along_phi_r) <<< HALF_S) + ALONG_W'(along_plo_r);
+    along_p_r   <= along_sum_r;
+  end
+
+  assign along_valid = along_v_r[MUL_LAT-1];
+  assign along_p     = along_p_r;
 
   // The edge's own coordinate and outward offset travel with the product.
   logic                       al_vertical_r[MUL_LAT];
@@ -764,15 +797,40 @@ module kv_sched_lens
   logic signed [OFF_W-1:0] corner_out_x;
   logic signed [OFF_W-1:0] corner_out_y;
 
+  // The rounded offsets are registered before the moved corner is formed.
+  logic                    corner_valid_r;
+  logic                    corner_left_r;
+  logic                    corner_bottom_r;
+  logic signed [OFF_W-1:0] corner_off_x_r;
+  logic signed [OFF_W-1:0] corner_off_y_r;
+
   always_comb begin
     corner_off_x = OFF_W'(((56'(cr_base_x_r[MUL_LAT-1]) <<< 16) + 56'(corner_px) + 56'sd8388608)
         >>> 24);
     corner_off_y = OFF_W'(((56'(cr_base_y_r[MUL_LAT-1]) <<< 16) + 56'(corner_py) + 56'sd8388608)
         >>> 24);
-    corner_x = (cr_left_r[MUL_LAT-1] ? x_left : x_right) + POS_W'(corner_off_x);
-    corner_y = (cr_bottom_r[MUL_LAT-1] ? y_bottom : y_top) + POS_W'(corner_off_y);
-    corner_out_x = cr_left_r[MUL_LAT-1] ? -corner_off_x : corner_off_x;
-    corner_out_y = cr_bottom_r[MUL_LAT-1] ? corner_off_y : -corner_off_y;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      corner_valid_r <= 1'b0;
+    end else begin
+      corner_valid_r <= corner_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    corner_left_r   <= cr_left_r[MUL_LAT-1];
+    corner_bottom_r <= cr_bottom_r[MUL_LAT-1];
+    corner_off_x_r  <= corner_off_x;
+    corner_off_y_r  <= corner_off_y;
+  end
+
+  always_comb begin
+    corner_x = (corner_left_r ? x_left : x_right) + POS_W'(corner_off_x_r);
+    corner_y = (corner_bottom_r ? y_bottom : y_top) + POS_W'(corner_off_y_r);
+    corner_out_x = corner_left_r ? -corner_off_x_r : corner_off_x_r;
+    corner_out_y = corner_bottom_r ? corner_off_y_r : -corner_off_y_r;
   end
 
   // MOVED POINTS INSIDE THE SOURCE
@@ -825,7 +883,7 @@ module kv_sched_lens
           ey_r <= ext_max(ey_r, al_out_r[MUL_LAT-1]);
         end
       end
-      if (corner_valid) begin
+      if (corner_valid_r) begin
         points_ok_r <= points_ok_r && corner_ok && (!along_valid || (along_ok && along_cross_ok));
         ex_r <= ext_max((along_valid && al_vertical_r[MUL_LAT-1])
             ? ext_max(ex_r, al_out_r[MUL_LAT-1]) : ex_r, corner_out_x);
@@ -837,26 +895,29 @@ module kv_sched_lens
 
   // TABLE RULES AND FOOTPRINT BOUND
   // R and B in Q.32, F = ceil(R / 32) + (B > 320 ? ceil((R / 2 + 3) / 32) : 0).
-  localparam int RB_W = WIDE_W + 2;
-  logic        [RB_W-1:0] rows_q32;
-  logic        [RB_W-1:0] bytes_q32;
-  logic        [RB_W-1:0] rows_q32_r;
-  logic        [RB_W-1:0] bytes_q32_r;
-  logic        [FP_W-1:0] footprint_r;
-  logic                   bytes_ok_r;
-  logic        [RB_W-1:0] luma_lines;
-  logic        [RB_W-1:0] chroma_lines;
-  logic        [RB_W-1:0] lines;
-  logic                   stretch_ok;
-  logic                   bytes_ok;
-  logic        [FP_W-1:0] footprint;
+  // Every term is below 2^53, and the sums are formed over three registered
+  // steps that settle a few cycles after the last setup product.
+  localparam int RB_W = 56;
+  logic [RB_W-1:0] rows_a_r;
+  logic [RB_W-1:0] bytes_a_r;
+  logic [RB_W-1:0] rows_q32_r;
+  logic [RB_W-1:0] bytes_q32_r;
+  logic [RB_W-1:0] luma_lines;
+  logic [RB_W-1:0] chroma_lines;
+  logic [RB_W-1:0] lines;
+  logic            stretch_ok;
+  logic [FP_W-1:0] footprint;
+  logic [FP_W-1:0] footprint_r;
+  logic            bytes_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    rows_a_r    <= RB_W'(rows_v_r) + RB_W'(rows_h_r);
+    bytes_a_r   <= RB_W'(bytes_h_r) + RB_W'(bytes_v_r);
+    rows_q32_r  <= rows_a_r + (RB_W'(6) << 32);
+    bytes_q32_r <= (bytes_a_r + (RB_W'(16) << 32)) << ((src_r.format == FMT_P010) ? 1 : 0);
+  end
 
   always_comb begin
-    rows_q32 = RB_W'(rows_v_r) + RB_W'(rows_h_r) + (RB_W'(6) << 32);
-    bytes_q32 = RB_W'(bytes_h_r) + RB_W'(bytes_v_r) + (RB_W'(16) << 32);
-    if (src_r.format == FMT_P010) begin
-      bytes_q32 = bytes_q32 << 1;
-    end
     luma_lines = (rows_q32_r + ((RB_W'(32) << 32) - 1'b1)) >> 37;
     chroma_lines = (((rows_q32_r + 1'b1) >> 1) + (RB_W'(3) << 32) + ((RB_W'(32) << 32) - 1'b1))
         >> 37;
@@ -864,16 +925,11 @@ module kv_sched_lens
     footprint = (lines > RB_W'({FP_W{1'b1}})) ? {FP_W{1'b1}} : FP_W'(lines);
     stretch_ok = (src_r.lens_stretch.xx <= STRETCH_MAX) && (src_r.lens_stretch.xy <= STRETCH_MAX)
         && (src_r.lens_stretch.yx <= STRETCH_MAX) && (src_r.lens_stretch.yy <= STRETCH_MAX);
-    bytes_ok = bytes_q32_r <= (RB_W'(704) << 32);
   end
 
-  // The sums and the bound are registered in turn, settling a few cycles after
-  // the last setup product.
   always_ff @(posedge i_clk) begin
-    rows_q32_r  <= rows_q32;
-    bytes_q32_r <= bytes_q32;
     footprint_r <= footprint;
-    bytes_ok_r  <= bytes_ok;
+    bytes_ok_r  <= (bytes_q32_r <= (RB_W'(704) << 32));
   end
 
   // DONE
@@ -896,19 +952,19 @@ module kv_sched_lens
     end
   end
 
-  logic [1:0] settle_r;
+  logic [2:0] settle_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel || start) begin
       settle_r <= '0;
-    end else if (setup_done_r && (settle_r != 2'd3)) begin
+    end else if (setup_done_r && (settle_r != 3'd5)) begin
       settle_r <= settle_r + 1'b1;
     end
   end
 
-  assign drained = read_end_r && (settle_r == 2'd3) && (ret_valid_r == '0) && !point_valid_r
+  assign drained = read_end_r && (settle_r == 3'd5) && (ret_valid_r == '0) && !point_valid_r
       && (lerp_busy_r == '0) && (corner_busy_r == '0) && !corner_bottom_next_r
-      && (along_busy_r == '0);
+      && !corner_valid_r && (along_busy_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel) begin
