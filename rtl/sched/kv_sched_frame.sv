@@ -235,12 +235,12 @@ module kv_sched_frame
   stream_cfg_t           check_bank;
 
   assign lens_run = (state_r == FS_LENS);
-  // The relaunch is timed from registers alone, so the bank select keeps the
-  // ports off its path. A restart in the same cycle leaves for idle, and the
-  // pass it started is never read.
+  // The second pass picks its bank as the launch did. The choice can differ
+  // from the launch's only after a commit, and a commit restarts the begin, so
+  // the pass is then never read.
   assign lens_relaunch = lens_run
       && (lens_count_r == LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1));
-  assign check_bank = (lens_relaunch ? use_pending_r : launch_use_pending) ? i_pend_cfg : i_active;
+  assign check_bank = launch_use_pending ? i_pend_cfg : i_active;
 
   kv_sched_check u_check (
       .i_clk      (i_clk),
@@ -846,6 +846,11 @@ module kv_sched_frame
                                                                        i_active.scale_x,
                                                                        i_active.scale_y)))
   else $error("stream %0d: F of the check differs from that of the applied bank", STREAM);
+
+  a_relaunch_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lens_relaunch && !restart |-> launch_use_pending == use_pending_r)
+  else $error("stream %0d: second check pass on another bank", STREAM);
 
   a_footprint_of_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,7 +27,7 @@ module kv_sched_lens
 );
 
   localparam int WIDE_W = 64;  // setup products
-  localparam int POS_W = 32;  // Q16.8 crop edge positions
+  localparam int POS_W = 26;  // Q16.8 crop edge positions, within +/-2^25
   localparam int GRID_W = 38;  // Q.32 grid positions up to 32 cells
   localparam int WT_W = 18;  // signed weight, 0 to 65536
   localparam int DIFF_W = LENS_OFF_W + 1;
@@ -167,19 +167,19 @@ module kv_sched_lens
         op_b = (32'(bank_r.out_h) << 1) - 32'd1;
       end
       4'd2: begin
-        op_a = x_left + 32'sd128;
+        op_a = 32'(x_left) + 32'sd128;
         op_b = 32'(src_r.lens_scale_x);
       end
       4'd3: begin
-        op_a = x_right + 32'sd128;
+        op_a = 32'(x_right) + 32'sd128;
         op_b = 32'(src_r.lens_scale_x);
       end
       4'd4: begin
-        op_a = y_top + 32'sd128;
+        op_a = 32'(y_top) + 32'sd128;
         op_b = 32'(src_r.lens_scale_y);
       end
       4'd5: begin
-        op_a = y_bottom + 32'sd128;
+        op_a = 32'(y_bottom) + 32'sd128;
         op_b = 32'(src_r.lens_scale_y);
       end
       4'd6: begin
@@ -564,6 +564,9 @@ module kv_sched_lens
   logic signed [H_W-1:0] hprev_y_r;
   logic signed [OFF_W-1:0] line_dx;
   logic signed [OFF_W-1:0] line_dy;
+  logic                    point_vertical_r;
+  logic                    point_inward_r;  // left and top edges move outward by -d
+  logic signed [POS_W-1:0] point_edge_r;  // the edge's own coordinate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel) begin
@@ -583,6 +586,14 @@ module kv_sched_lens
       hprev_y_r    <= h_y_r;
       line_dx      <= h_line_x;
       line_dy      <= h_line_y;
+      point_vertical_r <= (h_pass == PASS_LEFT) || (h_pass == PASS_RIGHT);
+      point_inward_r   <= (h_pass == PASS_LEFT) || (h_pass == PASS_TOP);
+      case (h_pass)
+        PASS_LEFT:   point_edge_r <= x_left;
+        PASS_RIGHT:  point_edge_r <= x_right;
+        PASS_TOP:    point_edge_r <= y_top;
+        default:     point_edge_r <= y_bottom;
+      endcase
     end
   end
 
@@ -595,7 +606,7 @@ module kv_sched_lens
   logic                      corner_bottom;
 
   always_comb begin
-    vertical = (point_pass_r == PASS_LEFT) || (point_pass_r == PASS_RIGHT);
+    vertical = point_vertical_r;
     line_pos = GRID_W'(point_k_r) << 32;
     if (vertical) begin
       line_cross = (line_pos > ty_top_r) && (line_pos < ty_bottom_r);
@@ -607,11 +618,13 @@ module kv_sched_lens
   end
 
   // position along the edge: k 2^32 + off lens_scale, Q.32 grid cells
+  logic        [   K_W-1:0]   al_k_r       [MUL_LAT];
   logic                       along_issue;
   logic signed [AOFF_W-1:0]   along_off;
   logic [LENS_SCALE_W-1:0]      along_scale;
   logic                       along_valid;
-  logic signed [ALONG_W-1:0]  along_p;
+  logic signed [  SUM_W-1:0]  along_p;
+  logic signed [  SUM_W-1:0]  along_p_r;
 
   always_comb begin
     along_issue = point_valid_r && line_cross;
@@ -619,18 +632,15 @@ module kv_sched_lens
     along_scale = vertical ? src_r.lens_scale_y : src_r.lens_scale_x;
   end
 
-  // Two 20x12 products of the offset with the halves of the scale, summed a
+  // Three 20x8 products of the offset with the bytes of the scale, summed a
   // cycle later, in the MUL_LAT cycles of the other products.
-  localparam int HALF_S = LENS_SCALE_W / 2;
-  localparam int PART_W = AOFF_W + HALF_S + 1;
+  localparam int SLICE_W = LENS_SCALE_W / 3;
+  localparam int PART_W = AOFF_W + SLICE_W + 1;
   logic        [MUL_LAT-1:0] along_v_r;
   logic signed [ AOFF_W-1:0] along_off_r;
-  logic        [ HALF_S-1:0] along_lo_r;
-  logic        [ HALF_S-1:0] along_hi_r;
-  logic signed [ PART_W-1:0] along_plo_r;
-  logic signed [ PART_W-1:0] along_phi_r;
+  logic        [SLICE_W-1:0] along_s_r [3];
+  logic signed [ PART_W-1:0] along_part_r[3];
   logic signed [ALONG_W-1:0] along_sum_r;
-  logic signed [ALONG_W-1:0] along_p_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel) begin
@@ -642,12 +652,13 @@ module kv_sched_lens
 
   always_ff @(posedge i_clk) begin
     along_off_r <= along_off;
-    along_lo_r  <= along_scale[HALF_S-1:0];
-    along_hi_r  <= along_scale[LENS_SCALE_W-1:HALF_S];
-    along_plo_r <= along_off_r * $signed({1'b0, along_lo_r});
-    along_phi_r <= along_off_r * $signed({1'b0, along_hi_r});
-    along_sum_r <= (ALONG_W'(along_phi_r) <<< HALF_S) + ALONG_W'(along_plo_r);
-    along_p_r   <= along_sum_r;
+    for (int i = 0; i < 3; i++) begin
+      along_s_r[i]    <= along_scale[SLICE_W*i+:SLICE_W];
+      along_part_r[i] <= along_off_r * $signed({1'b0, along_s_r[i]});
+    end
+    along_sum_r <= (ALONG_W'(along_part_r[2]) <<< (2 * SLICE_W))
+        + (ALONG_W'(along_part_r[1]) <<< SLICE_W) + ALONG_W'(along_part_r[0]);
+    along_p_r   <= (SUM_W'(al_k_r[MUL_LAT-2]) <<< 32) + SUM_W'(along_sum_r);
   end
 
   assign along_valid = along_v_r[MUL_LAT-1];
@@ -655,31 +666,17 @@ module kv_sched_lens
 
   // The edge's own coordinate and outward offset travel with the product.
   logic                       al_vertical_r[MUL_LAT];
-  logic        [   K_W-1:0]   al_k_r       [MUL_LAT];
   logic signed [ POS_W-1:0]   al_cross_r   [MUL_LAT];  // moved coordinate across the edge
   logic signed [ OFF_W-1:0]   al_out_r     [MUL_LAT];  // outward offset
   logic signed [ POS_W-1:0]   cross_pos;
   logic signed [ OFF_W-1:0]   out_off;
 
+  logic signed [ OFF_W-1:0]   cross_off;
+
   always_comb begin
-    case (point_pass_r)
-      PASS_LEFT: begin
-        cross_pos = x_left + POS_W'(line_dx);
-        out_off   = -line_dx;
-      end
-      PASS_RIGHT: begin
-        cross_pos = x_right + POS_W'(line_dx);
-        out_off   = line_dx;
-      end
-      PASS_TOP: begin
-        cross_pos = y_top + POS_W'(line_dy);
-        out_off   = -line_dy;
-      end
-      default: begin
-        cross_pos = y_bottom + POS_W'(line_dy);
-        out_off   = line_dy;
-      end
-    endcase
+    cross_off = vertical ? line_dx : line_dy;
+    cross_pos = point_edge_r + POS_W'(cross_off);
+    out_off   = point_inward_r ? -cross_off : cross_off;
   end
 
   always_ff @(posedge i_clk) begin
@@ -837,17 +834,98 @@ module kv_sched_lens
   // Across an edge the moved coordinate is compared in Q.8 with -0.5 and
   // W - 0.5. Along it the grid line sits at k / kx - 0.5, so the test is made
   // in Q.32 grid cells, k 2^32 + off scale between 0 and W scale 2^8, which
-  // needs no divide.
-  logic signed [ POS_W-1:0] top_x;
-  logic signed [ POS_W-1:0] top_y;
-  logic signed [SUM_W-1:0]  along_sum;
-  logic signed [SUM_W-1:0]  along_lim;
-  logic                     along_ok;
-  logic                     along_cross_ok;
-  logic                     corner_ok;
-  logic                     points_ok_r;
-  logic        [LENS_EXT_W-1:0] ex_r;
-  logic        [LENS_EXT_W-1:0] ey_r;
+  // needs no divide. Each test is split over registered steps so that no step
+  // carries across more than half a sum.
+  localparam int CMP_W = SUM_W / 2;
+  logic signed [POS_W-1:0] top_x_r;
+  logic signed [POS_W-1:0] top_y_r;
+  logic        [SUM_W-1:0] lim_x_q_r;
+  logic        [SUM_W-1:0] lim_y_q_r;
+
+  always_ff @(posedge i_clk) begin
+    top_x_r   <= (POS_W'(src_r.width) <<< 8) - POS_W'(128);
+    top_y_r   <= (POS_W'(src_r.height) <<< 8) - POS_W'(128);
+    lim_x_q_r <= SUM_W'(lim_x_r << 8);
+    lim_y_q_r <= SUM_W'(lim_y_r << 8);
+  end
+
+  // along-edge results, one step after the product
+  logic                    ar_valid_r;
+  logic                    ar_vertical_r;
+  logic signed [OFF_W-1:0] ar_out_r;
+  logic                    ar_sign_r;
+  logic                    ar_hi_lt_r;
+  logic                    ar_hi_eq_r;
+  logic                    ar_lo_le_r;
+  logic                    ar_cross_ok_r;
+  logic        [SUM_W-1:0] along_lim;
+  logic                    along_ok;
+
+  always_comb begin
+    along_lim = al_vertical_r[MUL_LAT-1] ? lim_y_q_r : lim_x_q_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      ar_valid_r <= 1'b0;
+    end else begin
+      ar_valid_r <= along_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ar_vertical_r <= al_vertical_r[MUL_LAT-1];
+    ar_out_r      <= al_out_r[MUL_LAT-1];
+    ar_sign_r     <= along_p[SUM_W-1];
+    ar_hi_lt_r    <= along_p[SUM_W-1:CMP_W] < along_lim[SUM_W-1:CMP_W];
+    ar_hi_eq_r    <= along_p[SUM_W-1:CMP_W] == along_lim[SUM_W-1:CMP_W];
+    ar_lo_le_r    <= along_p[CMP_W-1:0] <= along_lim[CMP_W-1:0];
+    ar_cross_ok_r <= (al_cross_r[MUL_LAT-1] >= -POS_W'(128))
+        && (al_cross_r[MUL_LAT-1] <= (al_vertical_r[MUL_LAT-1] ? top_x_r : top_y_r));
+  end
+
+  assign along_ok = !ar_sign_r && (ar_hi_lt_r || (ar_hi_eq_r && ar_lo_le_r)) && ar_cross_ok_r;
+
+  // corner results: the moved corner, then its tests
+  logic                    cm_valid_r;
+  logic signed [POS_W-1:0] cm_x_r;
+  logic signed [POS_W-1:0] cm_y_r;
+  logic signed [OFF_W-1:0] cm_out_x_r;
+  logic signed [OFF_W-1:0] cm_out_y_r;
+  logic                    ct_valid_r;
+  logic                    ct_ok_r;
+  logic signed [OFF_W-1:0] ct_out_x_r;
+  logic signed [OFF_W-1:0] ct_out_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      cm_valid_r <= 1'b0;
+      ct_valid_r <= 1'b0;
+    end else begin
+      cm_valid_r <= corner_valid_r;
+      ct_valid_r <= cm_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cm_x_r     <= corner_x;
+    cm_y_r     <= corner_y;
+    cm_out_x_r <= corner_out_x;
+    cm_out_y_r <= corner_out_y;
+    ct_ok_r    <= (cm_x_r >= -POS_W'(128)) && (cm_x_r <= top_x_r) && (cm_y_r >= -POS_W'(128))
+        && (cm_y_r <= top_y_r);
+    ct_out_x_r <= cm_out_x_r;
+    ct_out_y_r <= cm_out_y_r;
+  end
+
+  // Along-edge and corner results keep their own extents, joined at the end.
+  logic                  points_ok_r;
+  logic [LENS_EXT_W-1:0] ex_along_r;
+  logic [LENS_EXT_W-1:0] ey_along_r;
+  logic [LENS_EXT_W-1:0] ex_corner_r;
+  logic [LENS_EXT_W-1:0] ey_corner_r;
+  logic [LENS_EXT_W-1:0] ex_r;
+  logic [LENS_EXT_W-1:0] ey_r;
 
   function automatic logic [LENS_EXT_W-1:0] ext_max(input logic [LENS_EXT_W-1:0] old,
                                                     input logic signed [OFF_W-1:0] value);
@@ -857,79 +935,97 @@ module kv_sched_lens
     return old;
   endfunction
 
-  always_comb begin
-    top_x = (POS_W'(src_r.width) <<< 8) - POS_W'(128);
-    top_y = (POS_W'(src_r.height) <<< 8) - POS_W'(128);
-    along_sum = (SUM_W'(al_k_r[MUL_LAT-1]) <<< 32) + SUM_W'(along_p);
-    along_lim = al_vertical_r[MUL_LAT-1] ? SUM_W'(lim_y_r << 8) : SUM_W'(lim_x_r << 8);
-    along_ok = (along_sum >= 0) && (along_sum <= along_lim);
-    along_cross_ok = (al_cross_r[MUL_LAT-1] >= -POS_W'(128))
-        && (al_cross_r[MUL_LAT-1] <= (al_vertical_r[MUL_LAT-1] ? top_x : top_y));
-    corner_ok = (corner_x >= -POS_W'(128)) && (corner_x <= top_x)
-        && (corner_y >= -POS_W'(128)) && (corner_y <= top_y);
-  end
-
   always_ff @(posedge i_clk) begin
     if (start) begin
       points_ok_r <= 1'b1;
-      ex_r        <= '0;
-      ey_r        <= '0;
+      ex_along_r  <= '0;
+      ey_along_r  <= '0;
+      ex_corner_r <= '0;
+      ey_corner_r <= '0;
     end else begin
-      if (along_valid) begin
-        points_ok_r <= points_ok_r && along_ok && along_cross_ok;
-        if (al_vertical_r[MUL_LAT-1]) begin
-          ex_r <= ext_max(ex_r, al_out_r[MUL_LAT-1]);
-        end else begin
-          ey_r <= ext_max(ey_r, al_out_r[MUL_LAT-1]);
-        end
+      points_ok_r <= points_ok_r && (!ar_valid_r || along_ok) && (!ct_valid_r || ct_ok_r);
+      if (ar_valid_r && ar_vertical_r) begin
+        ex_along_r <= ext_max(ex_along_r, ar_out_r);
       end
-      if (corner_valid_r) begin
-        points_ok_r <= points_ok_r && corner_ok && (!along_valid || (along_ok && along_cross_ok));
-        ex_r <= ext_max((along_valid && al_vertical_r[MUL_LAT-1])
-            ? ext_max(ex_r, al_out_r[MUL_LAT-1]) : ex_r, corner_out_x);
-        ey_r <= ext_max((along_valid && !al_vertical_r[MUL_LAT-1])
-            ? ext_max(ey_r, al_out_r[MUL_LAT-1]) : ey_r, corner_out_y);
+      if (ar_valid_r && !ar_vertical_r) begin
+        ey_along_r <= ext_max(ey_along_r, ar_out_r);
+      end
+      if (ct_valid_r) begin
+        ex_corner_r <= ext_max(ex_corner_r, ct_out_x_r);
+        ey_corner_r <= ext_max(ey_corner_r, ct_out_y_r);
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    ex_r <= (ex_along_r > ex_corner_r) ? ex_along_r : ex_corner_r;
+    ey_r <= (ey_along_r > ey_corner_r) ? ey_along_r : ey_corner_r;
+  end
+
   // TABLE RULES AND FOOTPRINT BOUND
   // R and B in Q.32, F = ceil(R / 32) + (B > 320 ? ceil((R / 2 + 3) / 32) : 0).
-  // Every term is below 2^53, and the sums are formed over three registered
-  // steps that settle a few cycles after the last setup product.
-  localparam int RB_W = 56;
-  logic [RB_W-1:0] rows_a_r;
-  logic [RB_W-1:0] bytes_a_r;
-  logic [RB_W-1:0] rows_q32_r;
-  logic [RB_W-1:0] bytes_q32_r;
-  logic [RB_W-1:0] luma_lines;
-  logic [RB_W-1:0] chroma_lines;
-  logic [RB_W-1:0] lines;
-  logic            stretch_ok;
-  logic [FP_W-1:0] footprint;
-  logic [FP_W-1:0] footprint_r;
-  logic            bytes_ok_r;
+  // Every term is below 2^53. Each sum is split at bit 32: the low words are
+  // added first, and the whole pixels take their carry a step later. Only
+  // whether the low word is zero is kept, which is all the ceilings need.
+  localparam int FRAC_W = 32;
+  localparam int WHOLE_W = 25;
+  logic [ FRAC_W:0]  rows_lo_r;
+  logic [ FRAC_W:0]  bytes_lo_r;
+  logic [WHOLE_W-1:0] rows_hv_r;
+  logic [WHOLE_W-1:0] rows_hh_r;
+  logic [WHOLE_W-1:0] bytes_hh_r;
+  logic [WHOLE_W-1:0] bytes_hv_r;
+  logic [WHOLE_W-1:0] rows_px_r;  // whole pixels of R
+  logic               rows_frac_r;  // R has a fraction
+  logic [WHOLE_W-1:0] bytes_px_r;
+  logic               bytes_frac_r;
+  logic [WHOLE_W-1:0] luma_lines;
+  logic [WHOLE_W-1:0] chroma_lines;
+  logic [WHOLE_W-1:0] lines;
+  logic               bytes_over_320;
+  logic               bytes_over_704;
+  logic               stretch_ok;
+  logic [   FP_W-1:0] footprint;
+  logic [   FP_W-1:0] footprint_r;
+  logic               bytes_ok_r;
 
   always_ff @(posedge i_clk) begin
-    rows_a_r    <= RB_W'(rows_v_r) + RB_W'(rows_h_r);
-    bytes_a_r   <= RB_W'(bytes_h_r) + RB_W'(bytes_v_r);
-    rows_q32_r  <= rows_a_r + (RB_W'(6) << 32);
-    bytes_q32_r <= (bytes_a_r + (RB_W'(16) << 32)) << ((src_r.format == FMT_P010) ? 1 : 0);
+    rows_lo_r  <= (FRAC_W + 1)'(rows_v_r[FRAC_W-1:0]) + (FRAC_W + 1)'(rows_h_r[FRAC_W-1:0]);
+    bytes_lo_r <= (FRAC_W + 1)'(bytes_h_r[FRAC_W-1:0]) + (FRAC_W + 1)'(bytes_v_r[FRAC_W-1:0]);
+    rows_hv_r  <= rows_v_r[FRAC_W+WHOLE_W-1:FRAC_W];
+    rows_hh_r  <= rows_h_r[FRAC_W+WHOLE_W-1:FRAC_W];
+    bytes_hh_r <= bytes_h_r[FRAC_W+WHOLE_W-1:FRAC_W];
+    bytes_hv_r <= bytes_v_r[FRAC_W+WHOLE_W-1:FRAC_W];
+  end
+
+  // P010 doubles B, which moves the top bit of the fraction into the pixels.
+  always_ff @(posedge i_clk) begin
+    rows_px_r   <= rows_hv_r + rows_hh_r + WHOLE_W'(rows_lo_r[FRAC_W]) + WHOLE_W'(6);
+    rows_frac_r <= rows_lo_r[FRAC_W-1:0] != '0;
+    if (src_r.format == FMT_P010) begin
+      bytes_px_r   <= ((bytes_hh_r + bytes_hv_r + WHOLE_W'(bytes_lo_r[FRAC_W]) + WHOLE_W'(16)) << 1)
+          + WHOLE_W'(bytes_lo_r[FRAC_W-1]);
+      bytes_frac_r <= bytes_lo_r[FRAC_W-2:0] != '0;
+    end else begin
+      bytes_px_r   <= bytes_hh_r + bytes_hv_r + WHOLE_W'(bytes_lo_r[FRAC_W]) + WHOLE_W'(16);
+      bytes_frac_r <= bytes_lo_r[FRAC_W-1:0] != '0;
+    end
   end
 
   always_comb begin
-    luma_lines = (rows_q32_r + ((RB_W'(32) << 32) - 1'b1)) >> 37;
-    chroma_lines = (((rows_q32_r + 1'b1) >> 1) + (RB_W'(3) << 32) + ((RB_W'(32) << 32) - 1'b1))
-        >> 37;
-    lines = luma_lines + ((bytes_q32_r > (RB_W'(320) << 32)) ? chroma_lines : '0);
-    footprint = (lines > RB_W'({FP_W{1'b1}})) ? {FP_W{1'b1}} : FP_W'(lines);
+    luma_lines = (rows_px_r + WHOLE_W'(31) + WHOLE_W'(rows_frac_r)) >> 5;
+    chroma_lines = (rows_px_r + WHOLE_W'(69) + WHOLE_W'(rows_frac_r)) >> 6;
+    bytes_over_320 = (bytes_px_r > WHOLE_W'(320)) || ((bytes_px_r == WHOLE_W'(320)) && bytes_frac_r);
+    bytes_over_704 = (bytes_px_r > WHOLE_W'(704)) || ((bytes_px_r == WHOLE_W'(704)) && bytes_frac_r);
+    lines = luma_lines + (bytes_over_320 ? chroma_lines : '0);
+    footprint = (lines > WHOLE_W'({FP_W{1'b1}})) ? {FP_W{1'b1}} : FP_W'(lines);
     stretch_ok = (src_r.lens_stretch.xx <= STRETCH_MAX) && (src_r.lens_stretch.xy <= STRETCH_MAX)
         && (src_r.lens_stretch.yx <= STRETCH_MAX) && (src_r.lens_stretch.yy <= STRETCH_MAX);
   end
 
   always_ff @(posedge i_clk) begin
     footprint_r <= footprint;
-    bytes_ok_r  <= (bytes_q32_r <= (RB_W'(704) << 32));
+    bytes_ok_r  <= !bytes_over_704;
   end
 
   // DONE
@@ -964,7 +1060,7 @@ module kv_sched_lens
 
   assign drained = read_end_r && (settle_r == 3'd5) && (ret_valid_r == '0) && !point_valid_r
       && (lerp_busy_r == '0) && (corner_busy_r == '0) && !corner_bottom_next_r
-      && !corner_valid_r && (along_busy_r == '0);
+      && !corner_valid_r && !cm_valid_r && !ct_valid_r && !ar_valid_r && (along_busy_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cancel) begin
