@@ -1607,6 +1607,28 @@
     src = lens_src(0, 0, t);
     lens_case("top edge out across", 0, cfg, src, t, began);
 
+    // A smooth bump between the ends of the bottom edge, with a stretch small
+    // enough that only the edge rule refuses it.
+    cfg = default_stream(0);
+    cfg.crop_y = 24'(244 * 256);
+    cfg.margin_y = 16'd8;
+    cfg.way_mask = 8'hff;
+    t = lens_uniform(0, 0);
+    for (int b = 14; b < LENS_GRID_Y; b++) begin
+      t[33 * b + 5].dy = LENS_OFF_W'((b == 14) ? 120 : 240);
+      t[33 * b + 6].dy = LENS_OFF_W'((b == 14) ? 240 : 480);
+      t[33 * b + 7].dy = LENS_OFF_W'((b == 14) ? 120 : 240);
+    end
+    src = lens_src(0, 1, t);
+    begin
+      lens_result_t r;
+      r = lens_check(cfg, src, t);
+      check(!r.table_ok && r.footprint < 8 && bank_legal(cfg, src),
+            "bump: the case does not isolate the edge rule");
+    end
+    lens_case("bottom edge out by a bump", 0, cfg, src, t, began);
+    cfg = default_stream(0);
+
     // extents of a legal table
     t = lens_uniform(-5 * 32, -3 * 32);
     src = lens_src(0, 1, t);
