@@ -71,6 +71,11 @@ package tb_sched_pkg;
     return count;
   endfunction
 
+  // The way-mask rule of the check table, the one place the testbench states it.
+  function automatic bit ways_fit(input logic [7:0] mask, input int footprint);
+    return popcount(mask) > footprint;
+  endfunction
+
   // Configuration rules, written from the check table of the specification with
   // integer arithmetic wide enough to be exact.
   function automatic bit bank_legal(input stream_cfg_t b, input src_cfg_t src);
@@ -89,7 +94,7 @@ package tb_sched_pkg;
     high_y = 256 * crop_y + longint'(b.scale_y) * longint'(b.out_h) + 65536 * longint'(b.margin_y);
     if (low_x < 0 || low_y < 0) ok = 0;
     if (high_x > 65536 * longint'(src.width) || high_y > 65536 * longint'(src.height)) ok = 0;
-    if (popcount(b.way_mask) < int'(kv_cache_pkg::footprint_ways(src.format, b.scale_x, b.scale_y)) + 1)
+    if (!ways_fit(b.way_mask, int'(kv_cache_pkg::footprint_ways(src.format, b.scale_x, b.scale_y))))
       ok = 0;
     if (b.mshr_quota == 0 || b.mshr_quota > 128 || b.mshr_reserve > b.mshr_quota) ok = 0;
     if (!(b.rd_win_lo < b.rd_win_hi) || !(b.wr_win_lo < b.wr_win_hi)) ok = 0;
@@ -247,7 +252,7 @@ package tb_sched_pkg;
         || src.lens_stretch.yx > 16'h8000 || src.lens_stretch.yy > 16'h8000)
       r.table_ok = 0;
     if (bytes > (longint'(704) <<< 32)) r.table_ok = 0;
-    r.ok = r.table_ok && (popcount(b.way_mask) > r.footprint);
+    r.ok = r.table_ok && ways_fit(b.way_mask, r.footprint);
     return r;
   endfunction
 
