@@ -237,32 +237,59 @@ module kv_smoother
   assign o_q_valid = (state_r == ST_REQ);
   assign o_q_req   = req_r;
 
+  // MARGIN SETTINGS
+  // The margins and the table's extents reach the calculation from registers. The stream is
+  // picked at least two cycles before the calculation starts, and its settings hold from then
+  // on, so the copies are current when it reads them.
+  logic [          15:0] margin_x_r;
+  logic [          15:0] margin_y_r;
+  logic                  lens_en_r;
+  logic [LENS_EXT_W-1:0] lens_ex_r;
+  logic [LENS_EXT_W-1:0] lens_ey_r;
+
+  always_ff @(posedge i_clk) begin
+    margin_x_r <= cur_cfg.margin_x;
+    margin_y_r <= cur_cfg.margin_y;
+    lens_en_r  <= cur_frame.src.lens_en;
+    lens_ex_r  <= cur_frame.lens_ex;
+    lens_ey_r  <= cur_frame.lens_ey;
+  end
+
   // CALCULATION
   kv_smoother_calc u_calc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (calc_start),
-      .i_q_meas    (q_meas_r),
-      .i_q_prev    (q_virtual_r[cur_r]),
-      .i_prev_valid(virtual_ok_r[cur_r]),
-      .i_q_ref     (q_ref_r[cur_r]),
-      .i_ref_valid (ref_ok_r[cur_r]),
-      .i_eis_en    (cur_cfg.eis_en),
-      .i_lock      (cur_cfg.horizon_lock),
-      .i_fx        (cur_frame.src.fx),
-      .i_fy        (cur_frame.src.fy),
-      .i_out_w     (cur_cfg.out_w),
-      .i_out_h     (cur_cfg.out_h),
-      .i_scale_x   (cur_cfg.scale_x),
-      .i_scale_y   (cur_cfg.scale_y),
-      .i_margin_x  (cur_cfg.margin_x),
-      .i_margin_y  (cur_cfg.margin_y),
-      .i_coef      (cur_cfg.smooth_coef),
-      .o_done      (calc_done),
-      .o_q_virtual (calc_q_virtual),
-      .o_clamped   (calc_clamped),
-      .o_q_ref     (calc_q_ref),
-      .o_ref_valid (calc_ref_valid)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (calc_start),
+      .i_q_meas      (q_meas_r),
+      .i_q_prev      (q_virtual_r[cur_r]),
+      .i_prev_valid  (virtual_ok_r[cur_r]),
+      .i_q_ref       (q_ref_r[cur_r]),
+      .i_ref_valid   (ref_ok_r[cur_r]),
+      .i_eis_en      (cur_cfg.eis_en),
+      .i_lock        (cur_cfg.horizon_lock),
+      .i_fx          (cur_frame.src.fx),
+      .i_fy          (cur_frame.src.fy),
+      .i_out_w       (cur_cfg.out_w),
+      .i_out_h       (cur_cfg.out_h),
+      .i_scale_x     (cur_cfg.scale_x),
+      .i_scale_y     (cur_cfg.scale_y),
+      .i_margin_x    (margin_x_r),
+      .i_margin_y    (margin_y_r),
+      .i_coef        (cur_cfg.smooth_coef),
+      .i_lens_en     (lens_en_r),
+      .i_lens_scale_x(cur_frame.src.lens_scale_x),
+      .i_lens_scale_y(cur_frame.src.lens_scale_y),
+      .i_lens_kxx    (cur_frame.src.lens_stretch.xx),
+      .i_lens_kxy    (cur_frame.src.lens_stretch.xy),
+      .i_lens_kyx    (cur_frame.src.lens_stretch.yx),
+      .i_lens_kyy    (cur_frame.src.lens_stretch.yy),
+      .i_lens_ex     (lens_ex_r),
+      .i_lens_ey     (lens_ey_r),
+      .o_done        (calc_done),
+      .o_q_virtual   (calc_q_virtual),
+      .o_clamped     (calc_clamped),
+      .o_q_ref       (calc_q_ref),
+      .o_ref_valid   (calc_ref_valid)
   );
 
   // STATE UPDATE
@@ -331,6 +358,45 @@ module kv_smoother
                   && !i_frame_start[o_fo.stream];
   end
 
+  // The lens fields of the frame record hold while the frame is computed.
+  typedef struct packed {
+    logic                    en;
+    logic [LENS_SCALE_W-1:0] scale_x;
+    logic [LENS_SCALE_W-1:0] scale_y;
+    lens_stretch_t           stretch;
+    logic [LENS_EXT_W-1:0]   ex;
+    logic [LENS_EXT_W-1:0]   ey;
+  } lens_view_t;
+
+  lens_view_t lens_now;
+  lens_view_t lens_last_r;
+  logic       calc_held_r;
+
+  assign lens_now = '{
+          en: cur_frame.src.lens_en,
+          scale_x: cur_frame.src.lens_scale_x,
+          scale_y: cur_frame.src.lens_scale_y,
+          stretch: cur_frame.src.lens_stretch,
+          ex: cur_frame.lens_ex,
+          ey: cur_frame.lens_ey
+      };
+
+  always_ff @(posedge i_clk) begin
+    lens_last_r <= lens_now;
+    calc_held_r <= i_rst_n && (state_r == ST_CALC) && !cancel_r && !i_stream_drop[cur_r]
+                   && !i_frame_start[cur_r];
+  end
+
+  a_lens_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    calc_held_r && (state_r == ST_CALC) && !i_stream_drop[cur_r] && !i_frame_start[cur_r]
+    |-> (lens_now == lens_last_r));
+  a_margin_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    calc_start && !cancel_r && !i_stream_drop[cur_r] && !i_frame_start[cur_r]
+    |-> (margin_x_r == cur_cfg.margin_x) && (margin_y_r == cur_cfg.margin_y)
+        && (lens_en_r == cur_frame.src.lens_en) && (lens_ex_r == cur_frame.lens_ex)
+        && (lens_ey_r == cur_frame.lens_ey));
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_wait_r |-> o_q_valid && (o_q_req == req_last_r));

@@ -6,22 +6,31 @@ module kv_smoother_calc
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_start,
-    input  quat_t                       i_q_meas,      // measured at the row-0 exposure midpoint
-    input  quat_t                       i_q_prev,      // virtual orientation of the last frame
+    input  quat_t                       i_q_meas,        // measured at the row-0 exposure midpoint
+    input  quat_t                       i_q_prev,        // virtual orientation of the last frame
     input  logic                        i_prev_valid,
-    input  quat_t                       i_q_ref,       // horizon-lock reference
+    input  quat_t                       i_q_ref,         // horizon-lock reference
     input  logic                        i_ref_valid,
     input  logic                        i_eis_en,
     input  logic                        i_lock,
-    input  logic  [         31:0]       i_fx,          // Q16.16
+    input  logic  [         31:0]       i_fx,            // Q16.16
     input  logic  [         31:0]       i_fy,
     input  logic  [OUT_DIM_W-1:0]       i_out_w,
     input  logic  [OUT_DIM_W-1:0]       i_out_h,
-    input  logic  [         17:0]       i_scale_x,     // Q2.16
+    input  logic  [         17:0]       i_scale_x,       // Q2.16
     input  logic  [         17:0]       i_scale_y,
     input  logic  [         15:0]       i_margin_x,
     input  logic  [         15:0]       i_margin_y,
-    input  logic  [          7:0][15:0] i_coef,        // Q0.16 by correction eighths
+    input  logic  [          7:0][15:0] i_coef,          // Q0.16 by correction eighths
+    input  logic                        i_lens_en,
+    input  logic  [         23:0]       i_lens_scale_x,  // Q0.24 grid cells per pixel
+    input  logic  [         23:0]       i_lens_scale_y,
+    input  logic  [         15:0]       i_lens_kxx,      // Q10.5 stretch values of the table
+    input  logic  [         15:0]       i_lens_kxy,
+    input  logic  [         15:0]       i_lens_kyx,
+    input  logic  [         15:0]       i_lens_kyy,
+    input  logic  [         23:0]       i_lens_ex,       // Q16.8, margin the table uses at rest
+    input  logic  [         23:0]       i_lens_ey,
     output logic                        o_done,
     output quat_t                       o_q_virtual,
     output logic                        o_clamped,
@@ -70,13 +79,22 @@ module kv_smoother_calc
     ST_NZ_Y,
     ST_NZ_NEXT,
     ST_NZ_DONE,
-    ST_DONE
+    ST_DONE,
+    // The lens steps come last, so the codes of the other steps are those without them.
+    ST_LENS_K,
+    ST_LENS_UP,
+    ST_USE_S,
+    ST_USE_T,
+    ST_USE_V,
+    ST_USE_U,
+    ST_USE_R
   } state_e;
 
   typedef enum logic [1:0] {
     OP_ELEM,
     OP_QMUL,
-    OP_LERP
+    OP_LERP,
+    OP_STRETCH
   } op_e;
 
   // LANES
@@ -167,14 +185,59 @@ module kv_smoother_calc
   lanes_t                 norm_in_r;
   lanes_t                 acc_round_r;  // lane results, rounded in the hold step
 
+  // LENS TABLE
+  // The margin left at rest is formed while idle, a stage ahead of the reciprocal.
+  localparam int ROOM_W = LENS_EXT_W + 1;  // signed Q16.8
+  localparam int STRETCH_W = 60;  // stretched shift, 32 fraction bits
+  localparam int K_SUM_W = 41;
+  localparam int K_SHIFT = 13;  // kxx * lens_scale_x / 2^29 to 16 fraction bits
+  localparam logic [K_SUM_W-1:0] K_UP = K_SUM_W'((1 << K_SHIFT) - 1);
+  localparam logic [K_SUM_W-1:0] K_ONE_UP = K_SUM_W'((64'd1 << (K_SHIFT + 16)) + K_UP);
+
+  logic lens_en_r;
+  logic signed [ROOM_W-1:0] room_x_r;
+  logic signed [ROOM_W-1:0] room_y_r;
+  logic [31:0] room_x;  // zero where the table uses the margin up
+  logic [31:0] room_y;
+  lane_t stretch_k_r[4];  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
+  // The lane sums are copied before they are added, so these adds keep apart from those that
+  // read the lanes directly.
+  logic [STRETCH_W-1:0] lens_cap_r[4];
+  logic lens_carry_r[2];
+  logic [USE_W-1:0] stretch_u[2];
+
+  always_comb begin
+    room_x = room_x_r[ROOM_W-1] ? 32'd0 : 32'(room_x_r);
+    room_y = room_y_r[ROOM_W-1] ? 32'd0 : 32'(room_y_r);
+    for (int k = 0; k < 2; k++) begin
+      stretch_u[k] = (lens_cap_r[k][STRETCH_W-1:47] != '0) ? USE_MAX : {1'b0, lens_cap_r[k][46:16]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lens_en_r <= 1'b0;
+    end else if (state_r == ST_IDLE) begin
+      lens_en_r <= i_lens_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE) begin
+      room_x_r <= $signed({1'b0, i_margin_x, 8'd0}) - $signed({1'b0, i_lens_en ? i_lens_ex : '0});
+      room_y_r <= $signed({1'b0, i_margin_y, 8'd0}) - $signed({1'b0, i_lens_en ? i_lens_ey : '0});
+    end
+  end
+
   // OPERATION ISSUE
-  logic   [          1:0] op_terms;
+  logic [1:0] op_terms;
 
   always_comb begin
     unique case (op_r)
-      OP_QMUL: op_terms = 2'd3;
-      OP_LERP: op_terms = 2'd1;
-      default: op_terms = 2'd0;
+      OP_QMUL:    op_terms = 2'd3;
+      OP_LERP:    op_terms = 2'd1;
+      OP_STRETCH: op_terms = 2'd1;
+      default:    op_terms = 2'd0;
     endcase
   end
 
@@ -200,6 +263,13 @@ module kv_smoother_calc
           mac_b = broadcast(op_t_r);
         end
       end
+      OP_STRETCH: begin
+        // Term 0 carries each axis shift at 1 + k, term 1 adds the other axis at the shear k.
+        if (term_r != 2'd0) begin
+          mac_a = {op_a_r[2], op_a_r[3], op_a_r[0], op_a_r[1]};
+          mac_b = {stretch_k_r[2], stretch_k_r[1], stretch_k_r[2], stretch_k_r[1]};
+        end
+      end
       default: begin
       end
     endcase
@@ -217,14 +287,18 @@ module kv_smoother_calc
   // The span terms are summed in two halves, the low one in the hold step.
   localparam int SPAN_LO_W = SUM_W / 2;
 
-  logic        [          SUM_W-1:0] span_a     [2];
-  logic        [          SUM_W-1:0] span_b     [2];
-  logic        [        SPAN_LO_W:0] span_lo_r  [2];
-  logic        [SUM_W-SPAN_LO_W-1:0] span_hi_r  [2];
+  logic        [          SUM_W-1:0] span_a                                              [2];
+  logic        [          SUM_W-1:0] span_b                                              [2];
+  logic        [        SPAN_LO_W:0] span_lo_r                                           [2];
+  logic        [SUM_W-SPAN_LO_W-1:0] span_hi_r                                           [2];
   logic signed [          SUM_W-1:0] span_u_x;
   logic signed [          SUM_W-1:0] span_u_y;
   logic        [          USE_W-1:0] u_x16;
   logic        [          USE_W-1:0] u_y16;
+  logic                              u_x_sat;
+  logic                              u_y_sat;
+  logic        [               15:0] u_x_low;  // fraction bits 17 to 32, for the stretch
+  logic        [               15:0] u_y_low;
   logic        [          SUM_W-1:0] use_x_full;
   logic        [          SUM_W-1:0] use_y_full;
   logic        [          USE_W-1:0] use_x_nxt;
@@ -244,10 +318,15 @@ module kv_smoother_calc
     span_u_y = {
       span_hi_r[1] + (SUM_W - SPAN_LO_W)'(span_lo_r[1][SPAN_LO_W]), span_lo_r[1][SPAN_LO_W-1:0]
     };
-    u_x16 = ((span_u_x >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_x >>> 30);
-    u_y16 = ((span_u_y >>> 30) > SUM_W'(USE_MAX)) ? USE_MAX : USE_W'(span_u_y >>> 30);
-    use_x_full = SUM_W'(mac_acc[0]) >> (22 + int'(margin_recip_r[0].exp));
-    use_y_full = SUM_W'(mac_acc[1]) >> (22 + int'(margin_recip_r[1].exp));
+    u_x_sat = (span_u_x >>> 30) > SUM_W'(USE_MAX);
+    u_y_sat = (span_u_y >>> 30) > SUM_W'(USE_MAX);
+    u_x16 = u_x_sat ? USE_MAX : USE_W'(span_u_x >>> 30);
+    u_y16 = u_y_sat ? USE_MAX : USE_W'(span_u_y >>> 30);
+    u_x_low = u_x_sat ? '0 : span_u_x[29:14];
+    u_y_low = u_y_sat ? '0 : span_u_y[29:14];
+    // The margins are held in Q16.8, so the reciprocal carries eight more bits of scale.
+    use_x_full = SUM_W'(mac_acc[0]) >> (14 + int'(margin_recip_r[0].exp));
+    use_y_full = SUM_W'(mac_acc[1]) >> (14 + int'(margin_recip_r[1].exp));
     use_x_nxt = (use_x_full > SUM_W'(USE_MAX)) ? USE_MAX : use_x_full[USE_W-1:0];
     use_y_nxt = (use_y_full > SUM_W'(USE_MAX)) ? USE_MAX : use_y_full[USE_W-1:0];
     if (margin_zero_r[0]) begin
@@ -302,8 +381,7 @@ module kv_smoother_calc
 
   assign recip_start = (state_r == ST_START) || (state_r == ST_C0)
                      || ((state_r == ST_CLAMP) && (use_r > USE_ONE) && (use_r != USE_MAX));
-  assign recip_x = (state_r == ST_START) ? 32'(i_margin_x)
-                 : (state_r == ST_C0) ? 32'(i_margin_y) : use_r;
+  assign recip_x = (state_r == ST_START) ? room_x : (state_r == ST_C0) ? room_y : use_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,6 +409,46 @@ module kv_smoother_calc
         end
       endcase
     end
+  end
+
+  // Lens steps: copies of the lane sums, the stretch values rounded up, and the stretched
+  // shifts. They sit outside the sequencer's reset branch, which would add the reset to
+  // every enable.
+  always_ff @(posedge i_clk) begin
+    unique case (state_r)
+      ST_LENS_K: begin
+        for (int c = 0; c < 4; c++) begin
+          lens_cap_r[c] <= mac_acc[c][STRETCH_W-1:0];
+        end
+      end
+      ST_LENS_UP: begin
+        stretch_k_r[0] <= lane_t'((K_SUM_W'(lens_cap_r[0]) + K_ONE_UP) >> K_SHIFT);
+        stretch_k_r[1] <= lane_t'((K_SUM_W'(lens_cap_r[1]) + K_UP) >> K_SHIFT);
+        stretch_k_r[2] <= lane_t'((K_SUM_W'(lens_cap_r[2]) + K_UP) >> K_SHIFT);
+        stretch_k_r[3] <= lane_t'((K_SUM_W'(lens_cap_r[3]) + K_ONE_UP) >> K_SHIFT);
+      end
+      ST_USE_S: begin
+        for (int k = 0; k < 2; k++) begin
+          lens_cap_r[k]   <= mac_acc[k][STRETCH_W-1:0];
+          lens_cap_r[k+2] <= STRETCH_W'(mac_acc[k+2][47:16]);
+        end
+      end
+      // The sum is formed in halves: the low word with its carry, then the high word.
+      ST_USE_T: begin
+        for (int k = 0; k < 2; k++) begin
+          {lens_carry_r[k], lens_cap_r[k][31:0]} <= {1'b0, lens_cap_r[k][31:0]}
+                                                  + {1'b0, lens_cap_r[k+2][31:0]};
+        end
+      end
+      ST_USE_V: begin
+        for (int k = 0; k < 2; k++) begin
+          lens_cap_r[k][STRETCH_W-1:32] <= lens_cap_r[k][STRETCH_W-1:32]
+                                         + (STRETCH_W - 32)'(lens_carry_r[k]);
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
   // Set up one lane operation and the step that reads its result.
@@ -380,9 +498,28 @@ module kv_smoother_calc
           if (!i_eis_en || !i_prev_valid) begin
             ref_valid_r <= 1'b0;
             state_r     <= ST_DONE;
+          end else if (lens_en_r) begin
+            start_op(OP_ELEM, {
+                     lane_t'(i_lens_kyy),
+                     lane_t'(i_lens_kyx),
+                     lane_t'(i_lens_kxy),
+                     lane_t'(i_lens_kxx)
+                     }, {
+                     lane_t'(i_lens_scale_y),
+                     lane_t'(i_lens_scale_x),
+                     lane_t'(i_lens_scale_y),
+                     lane_t'(i_lens_scale_x)
+                     }, 1'b0, '0, ST_LENS_K);
           end else begin
             state_r <= ST_C0;
           end
+        end
+        // stretch values, rounded up
+        ST_LENS_K: begin
+          state_r <= ST_LENS_UP;
+        end
+        ST_LENS_UP: begin
+          state_r <= ST_C0;
         end
         ST_ISSUE: begin
           term_r <= term_r + 1'b1;
@@ -436,8 +573,38 @@ module kv_smoother_calc
         ST_USE_B: begin
           u_x_r <= u_x16;
           u_y_r <= u_y16;
-          if (recip_seen_r >= 2'd2) begin
+          if (lens_en_r) begin
+            // high lanes take the shifts to 16 fraction bits, low lanes the next 16 bits
+            start_op(OP_STRETCH, {lane_t'(u_y_low), lane_t'(u_x_low), lane_t'(u_y16), lane_t'(u_x16)
+                     }, {stretch_k_r[3], stretch_k_r[0], stretch_k_r[3], stretch_k_r[0]}, 1'b0, '0,
+                     ST_USE_S);
+          end else if (recip_seen_r >= 2'd2) begin
             start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y16), lane_t'(u_x16)}, {
+                     lane_t'(0),
+                     lane_t'(0),
+                     lane_t'({1'b0, margin_recip_r[1].mant[31:1]}),
+                     lane_t'({1'b0, margin_recip_r[0].mant[31:1]})
+                     }, 1'b0, '0, ST_USE_C);
+          end
+        end
+        // stretched shifts, summed and then truncated
+        ST_USE_S: begin
+          state_r <= ST_USE_T;
+        end
+        ST_USE_T: begin
+          state_r <= ST_USE_V;
+        end
+        ST_USE_V: begin
+          state_r <= ST_USE_U;
+        end
+        ST_USE_U: begin
+          u_x_r   <= stretch_u[0];
+          u_y_r   <= stretch_u[1];
+          state_r <= ST_USE_R;
+        end
+        ST_USE_R: begin
+          if (recip_seen_r >= 2'd2) begin
+            start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y_r), lane_t'(u_x_r)}, {
                      lane_t'(0),
                      lane_t'(0),
                      lane_t'({1'b0, margin_recip_r[1].mant[31:1]}),
@@ -611,6 +778,28 @@ module kv_smoother_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_lens_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_LENS_K, ST_LENS_UP, ST_USE_S, ST_USE_T, ST_USE_V, ST_USE_U, ST_USE_R})
+    |-> lens_en_r);
+  // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
+  a_stretch_k_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_LENS_K) |-> (mac_acc[0] >= 0) && (mac_acc[0] < (acc_t'(1) <<< 40))
+                            && (mac_acc[1] >= 0) && (mac_acc[1] < (acc_t'(1) <<< 40))
+                            && (mac_acc[2] >= 0) && (mac_acc[2] < (acc_t'(1) <<< 40))
+                            && (mac_acc[3] >= 0) && (mac_acc[3] < (acc_t'(1) <<< 40)));
+  // The stretched shifts fit the 60 bits of the copies.
+  a_stretch_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_USE_S) |-> (mac_acc[0] >= 0) && (mac_acc[0] < (acc_t'(1) <<< STRETCH_W))
+                           && (mac_acc[1] >= 0) && (mac_acc[1] < (acc_t'(1) <<< STRETCH_W))
+                           && (mac_acc[2] >= 0) && (mac_acc[2] < (acc_t'(1) <<< 48))
+                           && (mac_acc[3] >= 0) && (mac_acc[3] < (acc_t'(1) <<< 48)));
+  a_room_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_START) && !lens_en_r |-> (room_x_r == ROOM_W'({i_margin_x, 8'd0}))
+                                         && (room_y_r == ROOM_W'({i_margin_y, 8'd0})));
 `endif
 
 endmodule
