@@ -5,6 +5,7 @@ package smoother_tb_pkg;
   import orient_tb_pkg::*;
 
   localparam real TICKS_PER_SECOND = 360.0e6;
+  localparam real SHIFT_MAX = 2147483647.0 / 65536.0;  // ux and uy saturate just below 2^15
 
   // Settings of one stream that the smoother reads.
   class stream_settings;
@@ -22,6 +23,17 @@ package smoother_tb_pkg;
     longint fx;  // Q16.16
     longint fy;
     longint exposure;
+    // lens table of the frame's source
+    bit     lens_en;
+    int     lens_scale_x;  // Q0.24 grid cells per source pixel
+    int     lens_scale_y;
+    int     kxx;  // largest neighbour differences, Q10.5
+    int     kxy;
+    int     kyx;
+    int     kyy;
+    int     lens_ex;  // Q16.8
+    int     lens_ey;
+    bit     saturated;  // the last use_of saturated a shift
 
     function new();
       eis_en = 1;
@@ -38,6 +50,15 @@ package smoother_tb_pkg;
       fx = 64'd1600 << 16;
       fy = 64'd1600 << 16;
       exposure = 3600000;
+      lens_en = 0;
+      lens_scale_x = 0;
+      lens_scale_y = 0;
+      kxx = 0;
+      kxy = 0;
+      kyx = 0;
+      kyy = 0;
+      lens_ex = 0;
+      lens_ey = 0;
     endfunction
 
     function void pack(ref stream_cfg_t cfg, ref frame_t frame);
@@ -55,6 +76,22 @@ package smoother_tb_pkg;
       frame.src.fx = 32'(fx);
       frame.src.fy = 32'(fy);
       frame.src.exposure = 32'(exposure);
+      frame.src.lens_en = lens_en;
+      frame.src.lens_scale_x = LENS_SCALE_W'(lens_scale_x);
+      frame.src.lens_scale_y = LENS_SCALE_W'(lens_scale_y);
+      frame.src.lens_stretch.xx = LENS_STRETCH_W'(kxx);
+      frame.src.lens_stretch.xy = LENS_STRETCH_W'(kxy);
+      frame.src.lens_stretch.yx = LENS_STRETCH_W'(kyx);
+      frame.src.lens_stretch.yy = LENS_STRETCH_W'(kyy);
+      frame.lens_ex = LENS_EXT_W'(lens_ex);
+      frame.lens_ey = LENS_EXT_W'(lens_ey);
+    endfunction
+
+    // Stretch value k' in pixels per pixel, k * scale / 2^29 rounded up to 16 fraction bits.
+    static function real stretch_up(int k, int scale);
+      longint product;
+      product = longint'(k) * longint'(scale);
+      return real'((product + 64'd8191) >> 13) / 65536.0;
     endfunction
 
     function real use_of(real c[4]);
@@ -65,13 +102,34 @@ package smoother_tb_pkg;
       real az;
       real mx;
       real my;
+      real sx0;
+      real sy0;
+      real room_x;
+      real room_y;
       ax = (c[1] < 0.0) ? -c[1] : c[1];
       ay = (c[2] < 0.0) ? -c[2] : c[2];
       az = (c[3] < 0.0) ? -c[3] : c[3];
-      ux = 2.0 * real'(fx) / 65536.0 * ay + real'(out_h) * real'(scale_y) / 65536.0 * az;
-      uy = 2.0 * real'(fy) / 65536.0 * ax + real'(out_w) * real'(scale_x) / 65536.0 * az;
-      mx = (margin_x == 0) ? ((ux > 0.0) ? 1.0e9 : 0.0) : ux / real'(margin_x);
-      my = (margin_y == 0) ? ((uy > 0.0) ? 1.0e9 : 0.0) : uy / real'(margin_y);
+      sx0 = 2.0 * real'(fx) / 65536.0 * ay + real'(out_h) * real'(scale_y) / 65536.0 * az;
+      sy0 = 2.0 * real'(fy) / 65536.0 * ax + real'(out_w) * real'(scale_x) / 65536.0 * az;
+      saturated = (sx0 > SHIFT_MAX) || (sy0 > SHIFT_MAX);
+      if (sx0 > SHIFT_MAX) sx0 = SHIFT_MAX;
+      if (sy0 > SHIFT_MAX) sy0 = SHIFT_MAX;
+      ux = sx0;
+      uy = sy0;
+      room_x = real'(margin_x);
+      room_y = real'(margin_y);
+      if (lens_en) begin
+        ux = sx0 * (1.0 + stretch_up(kxx, lens_scale_x)) + sy0 * stretch_up(kxy, lens_scale_y);
+        uy = sy0 * (1.0 + stretch_up(kyy, lens_scale_y)) + sx0 * stretch_up(kyx, lens_scale_x);
+        room_x = room_x - real'(lens_ex) / 256.0;
+        room_y = room_y - real'(lens_ey) / 256.0;
+        if (ux > SHIFT_MAX || uy > SHIFT_MAX) saturated = 1;
+        if (ux > SHIFT_MAX) ux = SHIFT_MAX;
+        if (uy > SHIFT_MAX) uy = SHIFT_MAX;
+      end
+      // a margin that the table uses up whole counts as zero
+      mx = (room_x <= 0.0) ? ((ux > 0.0) ? 1.0e9 : 0.0) : ux / room_x;
+      my = (room_y <= 0.0) ? ((uy > 0.0) ? 1.0e9 : 0.0) : uy / room_y;
       return (mx > my) ? mx : my;
     endfunction
   endclass
@@ -90,6 +148,7 @@ package smoother_tb_pkg;
     bit  ref_valid;
     real m0;
     real m;
+    bit  saturated;  // the correction's shift saturated, so the clamp falls short of the margin
   } smooth_result_t;
 
   // Alpha index override: -1 follows the rule, else forces the table entry used.
@@ -115,6 +174,7 @@ package smoother_tb_pkg;
     res.ref_valid = 0;
     res.m0 = 0.0;
     res.m = 0.0;
+    res.saturated = 0;
     if (!st.eis_en || !v_valid) begin
       res.q_virtual = q_m;
       return res;
@@ -157,6 +217,7 @@ package smoother_tb_pkg;
       end
     end
     res.m = st.use_of(c);
+    res.saturated = st.saturated;
     clamp = (res.m > 1.0);
     if (force_clamp >= 0) clamp = force_clamp[0];
     if (clamp && res.m >= 2147483647.0 / 16777216.0) begin

@@ -98,6 +98,9 @@ module tb_smoother;
   int             drops;
   real            worst_lsb;
   real            worst_use;
+  quat_t          fo_q_last                                          [NUM_STREAMS];
+  bit             fo_clamped_last                                    [NUM_STREAMS];
+  int             lens_frames;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -237,6 +240,9 @@ module tb_smoother;
       n = int'(fo.stream);
       check(outstanding[n] && answered[n], $sformatf("result for stream %0d without a frame", n));
       check(fo.q_frame == last_qm[n], $sformatf("stream %0d q_frame is not the answer", n));
+      fo_q_last[n] = fo.q_virtual;
+      fo_clamped_last[n] = fo.clamped;
+      if (settings[n].lens_en && settings[n].eis_en) lens_frames++;
       check_result(n);
       outstanding[n] = 1'b0;
       answered[n] = 1'b0;
@@ -289,8 +295,11 @@ module tb_smoother;
           "stream %0d clamped %0b, expected %0b (m %.5f)", n, fo.clamped, best.clamped, best.m));
     if (best.clamped) clamps_model++;
     if (fo.clamped) clamps_seen++;
-    // the clamped correction must sit on the margin
-    if (settings[n].eis_en && model_v_ok[n]) begin
+    // The clamped correction must sit on the margin. With the table, a removed correction is
+    // exactly zero, which the real product of q_m* and q_m can miss by a few units of 2^-60,
+    // and a saturated shift leaves the clamp short of the margin.
+    if (settings[n].eis_en && model_v_ok[n]
+        && !(settings[n].lens_en && (fo.q_virtual == last_qm[n] || best.saturated))) begin
       real cm[4];
       real c [4];
       real u;
@@ -563,6 +572,241 @@ module tb_smoother;
     end
   endtask
 
+  // LENS TABLE CASES
+  // A frame at p without stabilization, so q_v is p exactly, then a frame at q with it.
+  task automatic lens_pair(real p[4], real q[4]);
+    settings[0].eis_en = 1'b0;
+    directed_frame(0, p, 1'b0);
+    settings[0].eis_en = 1'b1;
+    directed_frame(0, q, 1'b0);
+  endtask
+
+  // The frame at q with the table set, against the same frame without it: the design must
+  // follow the table model, and differ from the plain result exactly where the table should
+  // change the margin use.
+  task automatic lens_term(string what, real p[4], real q[4], bit expect_change);
+    real q_m[4];
+    real p_lanes[4];
+    real got[4];
+    real d_models;
+    real d_plain;
+    smooth_result_t with_table;
+    smooth_result_t plain;
+    settings[0].eis_en = 1'b0;
+    directed_frame(0, p, 1'b0);
+    settings[0].eis_en = 1'b1;
+    quat_to_real(to_q230(q), q_m);
+    p_lanes = model_q_v[0];
+    with_table = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1, -1);
+    settings[0].lens_en = 1'b0;
+    plain = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1, -1);
+    settings[0].lens_en = 1'b1;
+    directed_frame(0, q, 1'b0);
+    quat_to_real(fo_q_last[0], got);
+    d_models = align_lsb(with_table.q_virtual, plain.q_virtual);
+    d_plain = align_lsb(got, plain.q_virtual);
+    check((d_models > 4.0 * Q_TOL_LSB) == expect_change, $sformatf(
+          "%s: the table moves the model result by %.1f LSB (m %.4f, without %.4f)", what,
+          d_models, with_table.m, plain.m));
+    if (expect_change) begin
+      check(d_plain > 4.0 * Q_TOL_LSB, $sformatf("%s: result only %.1f LSB from the one without the table",
+                                        what, d_plain));
+    end else begin
+      check(d_plain <= Q_TOL_LSB, $sformatf("%s: result %.1f LSB from the one without the table",
+                                            what, d_plain));
+    end
+  endtask
+
+  // A margin that the table uses up: any correction on that axis clamps to q_m exactly.
+  task automatic lens_used_up(string what, real p[4], real q[4], bit expect_zero);
+    lens_pair(p, q);
+    if (expect_zero) begin
+      check(fo_clamped_last[0] && (fo_q_last[0] == last_qm[0]), $sformatf(
+            "%s: clamped %0b, q_virtual %h, q_m %h", what, fo_clamped_last[0], fo_q_last[0],
+            last_qm[0]));
+    end else begin
+      check(fo_q_last[0] != last_qm[0], $sformatf("%s: correction removed", what));
+    end
+  endtask
+
+  task automatic set_table(int kxx, int kxy, int kyx, int kyy, int ex, int ey);
+    settings[0].lens_en = 1'b1;
+    settings[0].kxx = kxx;
+    settings[0].kxy = kxy;
+    settings[0].kyx = kyx;
+    settings[0].kyy = kyy;
+    settings[0].lens_ex = ex;
+    settings[0].lens_ey = ey;
+  endtask
+
+  task automatic lens_cases();
+    real p[4];
+    real q[4];
+    quat_t plain_q[$];
+    bit plain_clamped[$];
+    string axis_name[4] = '{"", "pitch", "yaw", "roll"};
+    settings[0].margin_x = 16;
+    settings[0].margin_y = 12;
+    // just under 0.25 and 0.125 cells per pixel, so the rounding up shows
+    settings[0].lens_scale_x = 4194301;
+    settings[0].lens_scale_y = 2097147;
+    chain_quat(1, 0.3, 2, -0.2, 3, 0.1, p);
+
+    // A zero table equals no table, bit for bit, and without the enable the stretch values
+    // and extents are not read.
+    for (int pass = 0; pass < 3; pass++) begin
+      if (pass == 0) begin
+        settings[0].lens_en = 1'b0;
+      end else if (pass == 1) begin
+        set_table(0, 0, 0, 0, 0, 0);
+        settings[0].lens_scale_x = 116508;
+      end else begin
+        set_table(900, 700, 500, 300, 3000, 2500);
+        settings[0].lens_en = 1'b0;
+      end
+      for (int k = 0; k < 6; k++) begin
+        chain_quat(1, 0.3 + 0.4 * real'(k), 2, -0.2 - 0.7 * real'(k), 3, 0.1 + 0.5 * real'(k), q);
+        lens_pair(p, q);
+        if (pass == 0) begin
+          plain_q.push_back(fo_q_last[0]);
+          plain_clamped.push_back(fo_clamped_last[0]);
+        end else begin
+          check(fo_q_last[0] == plain_q[k] && fo_clamped_last[0] == plain_clamped[k], $sformatf(
+                "zero table pass %0d frame %0d: %h clamped %0b, without the table %h %0b", pass,
+                k, fo_q_last[0], fo_clamped_last[0], plain_q[k], plain_clamped[k]));
+        end
+      end
+    end
+    settings[0].lens_scale_x = 4194301;
+
+    // Each stretch value alone, against a correction about each axis of each sign. Yaw moves
+    // the crop across (kxx, kyx), pitch down (kyy, kxy), roll both.
+    p = '{1.0, 0.0, 0.0, 0.0};
+    for (int term = 0; term < 4; term++) begin
+      int value;
+      value = 70 + 13 * term;
+      unique case (term)
+        0: set_table(value, 0, 0, 0, 0, 0);
+        1: set_table(0, value, 0, 0, 0, 0);
+        2: set_table(0, 0, value, 0, 0, 0);
+        default: set_table(0, 0, 0, value, 0, 0);
+      endcase
+      // The rooms make the axis that the term stretches the one that sets the use, under roll
+      // too, and every frame is clamped, so the result follows the use.
+      settings[0].margin_x = (term == 0) ? 6 : (term == 1) ? 3 : 16;
+      settings[0].margin_y = (term == 2) ? 5 : 12;
+      for (int axis = 1; axis < 4; axis++) begin
+        for (int sign = -1; sign <= 1; sign += 2) begin
+          bit moves;
+          moves = (axis == 3)
+                || (axis == 2 && (term == 0 || term == 2))
+                || (axis == 1 && (term == 1 || term == 3));
+          axis_quat(axis, real'(sign) * ((axis == 3) ? 3.0 : 4.0), q);
+          lens_term($sformatf("k term %0d alone, %s %0d", term, axis_name[axis], sign), p, q,
+                    moves);
+        end
+      end
+    end
+
+    // All four terms with mixed signs of the three axes.
+    settings[0].margin_x = 16;
+    settings[0].margin_y = 12;
+    set_table(90, 35, 28, 75, 0, 0);
+    for (int k = 0; k < 8; k++) begin
+      chain_quat(1, (k[0] ? 1.7 : -1.7), 2, (k[1] ? -2.3 : 2.3), 3, (k[2] ? 0.9 : -0.9), q);
+      lens_term($sformatf("all terms, signs %0d", k), p, q, 1'b1);
+    end
+
+    // Extents: half the margin, then the margin used up to 1/256 pixel, exactly, and past it.
+    set_table(40, 10, 10, 40, 8 * 256 + 77, 0);
+    axis_quat(2, 1.5, q);
+    lens_term("ex half the margin", p, q, 1'b1);
+    set_table(40, 10, 10, 40, 0, 5 * 256 + 33);
+    axis_quat(1, -1.5, q);
+    lens_term("ey half the margin", p, q, 1'b1);
+    for (int k = 0; k < 3; k++) begin
+      int over;
+      over = (k == 0) ? -1 : (k == 1) ? 0 : 700;
+      set_table(40, 0, 0, 40, 16 * 256 + over, 0);
+      axis_quat(2, -0.6, q);
+      lens_used_up($sformatf("ex margin and %0d/256, yaw", over), p, q, 1'b1);
+      // no shear, so the pitch-free frame leaves ux at zero and the x room does not matter
+      axis_quat(1, 0.6, q);
+      lens_used_up($sformatf("ex margin and %0d/256, pitch", over), p, q, 1'b0);
+      set_table(40, 0, 0, 40, 0, 12 * 256 + over);
+      axis_quat(1, 0.6, q);
+      lens_used_up($sformatf("ey margin and %0d/256, pitch", over), p, q, 1'b1);
+      axis_quat(3, -0.4, q);
+      lens_used_up($sformatf("ey margin and %0d/256, roll", over), p, q, 1'b1);
+    end
+    // a room of half a pixel and a correction that fits in it, but takes another coefficient
+    set_table(40, 0, 0, 40, 16 * 256 - 128, 0);
+    axis_quat(2, 0.003, q);
+    lens_term("half-pixel room", p, q, 1'b1);
+    // A shift below 2^-16 pixel that the stretch takes past it, against a room of zero: the
+    // stretched shift is formed before it is truncated, so the frame is clamped.
+    settings[0].lens_scale_x = 16777215;
+    settings[0].coef = '{32768, 32768, 32768, 32768, 32768, 32768, 32768, 32768};
+    set_table(96, 0, 0, 0, 16 * 256, 0);
+    q = '{1.0, 0.0, 6.0 / 1073741824.0, 0.0};
+    lens_used_up("sub-LSB shift stretched", p, q, 1'b1);
+    // Stretched shifts past 2^15 pixels saturate there, so rooms far wider than any legal
+    // margin still see a use that clamps by the saturated shift.
+    settings[0].lens_scale_x = 16777215;
+    settings[0].lens_scale_y = 16777215;
+    set_table(65535, 65535, 65535, 65535, 0, 0);
+    settings[0].margin_x = 8000;
+    settings[0].margin_y = 8000;
+    axis_quat(3, 3.0, q);
+    lens_term("saturated stretched shift", p, q, 1'b1);
+    settings[0].margin_x = 16;
+    settings[0].margin_y = 12;
+    // A stretch of about 2,000 with rooms of 2,000 pixels, so the low bits of the shifts carry
+    // into whole pixels of the stretched shift, over frames that clamp and frames that do not.
+    settings[0].lens_scale_x = 16777215;
+    settings[0].lens_scale_y = 16777215;
+    set_table(65535, 0, 0, 65535, 0, 0);
+    settings[0].margin_x = 2000;
+    settings[0].margin_y = 2000;
+    settings[0].coef = '{3000, 7000, 12000, 18000, 25000, 33000, 42000, 52000};
+    for (int k = 0; k < 300; k++) begin
+      chain_quat(2, 0.1 + 0.004 * real'($urandom_range(100)), 1,
+                 0.1 + 0.004 * real'($urandom_range(100)), 3, 0.001 * real'($urandom_range(20)), q);
+      lens_pair(p, q);
+    end
+    settings[0].margin_x = 16;
+    settings[0].margin_y = 12;
+    // the largest stretch values, which saturate the use
+    settings[0].lens_scale_x = 16777215;
+    settings[0].lens_scale_y = 16777215;
+    set_table(65535, 65535, 65535, 65535, 0, 0);
+    axis_quat(3, 0.2, q);
+    lens_used_up("largest stretch", p, q, 1'b1);
+  endtask
+
+  task automatic random_lens(int n);
+    settings[n].lens_en = ($urandom_range(3) != 0);
+    settings[n].lens_scale_x = 30000 + $urandom_range(4000000);
+    settings[n].lens_scale_y = 30000 + $urandom_range(4000000);
+    settings[n].kxx = $urandom_range(200);
+    settings[n].kxy = $urandom_range(100);
+    settings[n].kyx = $urandom_range(100);
+    settings[n].kyy = $urandom_range(200);
+    // now and then an extent at or past the margin
+    settings[n].lens_ex = ($urandom_range(7) == 0) ? settings[n].margin_x * 256 + $urandom_range(512) - 256
+                        : $urandom_range(settings[n].margin_x * 200);
+    settings[n].lens_ey = ($urandom_range(7) == 0) ? settings[n].margin_y * 256 + $urandom_range(512) - 256
+                        : $urandom_range(settings[n].margin_y * 200);
+    if (settings[n].lens_ex < 0) settings[n].lens_ex = 0;
+    if (settings[n].lens_ey < 0) settings[n].lens_ey = 0;
+    if ($urandom_range(9) == 0) begin
+      settings[n].kxx = 0;
+      settings[n].kxy = 0;
+      settings[n].kyx = 0;
+      settings[n].kyy = 0;
+    end
+  endtask
+
   task automatic random_settings(int n);
     settings[n] = new();
     settings[n].source = $urandom_range(1);
@@ -621,6 +865,17 @@ module tb_smoother;
         settings[n].margin_x = ($urandom_range(9) == 0) ? 0 : 40 + $urandom_range(200);
         settings[n].margin_y = ($urandom_range(9) == 0) ? 0 : 30 + $urandom_range(150);
       end
+      if (test_mode == "lens") begin
+        repeat (4000) begin
+          if (!outstanding[n]) break;
+          @(posedge clk);
+        end
+        settings[n].eis_en = ($urandom_range(7) != 0);
+        settings[n].lock = ($urandom_range(2) == 0);
+        settings[n].margin_x = 10 + $urandom_range(150);
+        settings[n].margin_y = 8 + $urandom_range(100);
+        random_lens(n);
+      end
       start_frame(n);
       if (test_mode == "drop" && $urandom_range(3) == 0) begin
         repeat ($urandom_range(period / 2)) @(posedge clk);
@@ -647,6 +902,7 @@ module tb_smoother;
     drops = 0;
     worst_lsb = 0.0;
     worst_use = 0.0;
+    lens_frames = 0;
     stall_from = -1;
     stall_until = -1;
     ready_percent = 70;
@@ -725,7 +981,14 @@ module tb_smoother;
       end
       "toggle", "drop", "reset": begin
       end
-      "lock_case", "drop_offered": begin
+      "lens": begin
+        // a pan on one source, so corrections reach the margins
+        path[0].pan_rate  = 1.0 + real'($urandom_range(1000)) / 1000.0;
+        path[0].pan_start = 1.13;
+        path[0].pan_len   = 0.12;
+        path[0].roll_rate = 0.2;
+      end
+      "lock_case", "drop_offered", "lens_case": begin
         active_streams = 1;
         flip_percent = 0;
         settings[0] = new();
@@ -742,6 +1005,8 @@ module tb_smoother;
       lock_cases();
     end else if (test_mode == "drop_offered") begin
       drop_cases();
+    end else if (test_mode == "lens_case") begin
+      lens_cases();
     end else begin
       fork
         stream_frames(0, 3600);
@@ -762,6 +1027,8 @@ module tb_smoother;
     if (test_mode == "pan") check(clamps_seen > 0, "no frame was clamped in the fast pan");
     if (test_mode == "gap") check(giveups > 0, "no query gave up during the gap");
     if (test_mode == "drop") check(drops > 0, "no drop was exercised");
+    if (test_mode == "lens" || test_mode == "lens_case")
+      check(lens_frames > 20, $sformatf("only %0d frames with the table", lens_frames));
     $display(
         "%s: %0d/%0d/%0d/%0d results, %0d clamped (model %0d), %0d gave up, %0d drops, worst %.1f LSB, worst margin use %.4f",
         test_name, frames_done[0], frames_done[1], frames_done[2], frames_done[3], clamps_seen,
