@@ -342,7 +342,8 @@ one axis moves the table's offsets along the other, so each axis takes the
 shear of the other's shift. The clamp then keeps the crop's corners and edge
 midpoints, moved by the table, inside the source to the same small-angle
 bound. A margin that the table uses up whole (``margin_x <= ex``) counts as a
-margin of zero.
+margin of zero. With the table disabled, the stretch values and the extents
+of the frame record are not read, and the use is the one above.
 
 ``fx`` and ``fy`` come from the frame record, the rest from ``stream_cfg``. The
 first term of each is the shift of the crop center by yaw or pitch, the second
@@ -393,7 +394,17 @@ Accuracy
   ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
   table index or the clamp decision may then go either way.
 * The unit holds ``ux`` and ``uy`` in pixels with 16 fraction bits, truncated.
-  With ``margin_x`` (or ``margin_y``) zero, a correction whose ``ux`` (or
-  ``uy``) is below 2^-16 may therefore count as zero or as nonzero, in ``m0``
-  and in ``m``. The table index, the clamp decision, ``clamped`` and ``q_v``
-  may then follow either value.
+  With the lens table, they are formed from ``sx0`` and ``sy0`` truncated to 32
+  fraction bits, so where the real value lies less than 2^-20 above a multiple
+  of 2^-16 they may fall one unit below the truncated real value. With
+  ``margin_x - ex`` (or ``margin_y - ey``) zero or less, a correction whose
+  ``ux`` (or ``uy``) is below 2^-16 (or, with the table, below
+  2^-16 + 2^-20) may therefore count as zero or as nonzero, in ``m0`` and in
+  ``m``. The table index, the clamp decision, ``clamped`` and ``q_v`` may then
+  follow either value.
+* ``sx0``, ``sy0``, ``ux`` and ``uy`` saturate just below 2^15 pixels. With a
+  margin of at most 4,096 pixels, which the configuration check allows, a
+  saturated term gives a use of 8 or more, so the frame is clamped, but with
+  ``1 / m`` larger than the real value, and the clamped correction can then
+  exceed the margin. A shift that large needs a correction of many degrees,
+  or a table stretch far beyond a lens's.
