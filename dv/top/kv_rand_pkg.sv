@@ -708,4 +708,111 @@ package kv_rand_pkg;
     endfunction
   endclass
 
+  // LENS TABLES
+  // The lens rules of the configuration check (Frames) that a stream bank breaks against a
+  // source bank with its table, one name each: incomplete table, a stretch value over 0x8000,
+  // B over 704, a crop edge at rest moved outside the source, a way mask below the lensed F + 1.
+  function automatic string lens_error(kv_stream_config cfg, kv_src_config src, bit complete);
+    string broken;
+    real ex, ey;
+    broken = "";
+    if (!src.lens_en || src.lens == null) return broken;
+    if (!complete) broken = {broken, " incomplete"};
+    for (int k = 0; k < 4; k++)
+      if (src.lens.stretch(k) > 16'h8000) begin
+        broken = {broken, " stretch"};
+        break;
+      end
+    if (cfg.footprint_bytes(src) > 704.0) broken = {broken, " B"};
+    if (!cfg.lens_crop_inside(src, ex, ey)) broken = {broken, " crop"};
+    if (popcount8(cfg.way_mask) < cfg.footprint_bound(src) + 1) broken = {broken, " mask"};
+    return broken;
+  endfunction
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * real'($urandom_range(0, 1_000_000)) / 1_000_000.0;
+  endfunction
+
+  // A random table for a source: zero, a radial lens (barrel or pincushion) about a principal
+  // point near the center, a constant shift, or two smooth waves.
+  function automatic kv_geom_pkg::kv_lens_table draw_lens_table(int width, int height,
+                                                                output string shape);
+    kv_geom_pkg::kv_lens_table lens;
+    int pick;
+    lens = new();
+    pick = $urandom_range(0, 9);
+    if (pick == 0) shape = "zero";
+    else if (pick <= 5) begin
+      real f, k1, k2, cx, cy;
+      f = real'(width) * uniform(0.55, 1.2);
+      k1 = uniform(-0.12, 0.08);
+      k2 = uniform(0.0, 0.02);
+      cx = (width - 1) / 2.0 + uniform(-8.0, 8.0);
+      cy = (height - 1) / 2.0 + uniform(-8.0, 8.0);
+      lens.radial(width, height, f, cx, cy, k1, k2);
+      shape = $sformatf("radial f %.0f k1 %.3f k2 %.3f", f, k1, k2);
+    end else if (pick <= 7) begin
+      int dx, dy;
+      dx = $urandom_range(0, 12 * 32) - 6 * 32;
+      dy = $urandom_range(0, 8 * 32) - 4 * 32;
+      foreach (lens.dx[k]) begin
+        lens.dx[k] = dx;
+        lens.dy[k] = dy;
+      end
+      shape = $sformatf("shift %.2f %.2f", dx / 32.0, dy / 32.0);
+    end else begin
+      real amplitude_x, amplitude_y, fa, fb, phase;
+      amplitude_x = uniform(0.0, 8.0);
+      amplitude_y = uniform(0.0, 8.0);
+      fa = uniform(0.0, 2.0);
+      fb = uniform(0.0, 2.0);
+      phase = uniform(0.0, 6.2832);
+      for (int b = 0; b < kv_geom_pkg::LENS_ROWS; b++)
+        for (int a = 0; a < kv_geom_pkg::LENS_COLS; a++) begin
+          real angle;
+          angle = 6.2832 * (fa * a / 32.0 + fb * b / 16.0) + phase;
+          lens.dx[kv_geom_pkg::LENS_COLS*b+a] = kv_geom_pkg::kv_lens_table::saturate(amplitude_x * $sin(angle));
+          lens.dy[kv_geom_pkg::LENS_COLS*b+a] = kv_geom_pkg::kv_lens_table::saturate(amplitude_y * $cos(angle));
+        end
+      shape = $sformatf("waves %.2f %.2f", amplitude_x, amplitude_y);
+    end
+    return lens;
+  endfunction
+
+  // The table with every offset scaled, to the nearest step.
+  function automatic kv_geom_pkg::kv_lens_table scaled_lens(kv_geom_pkg::kv_lens_table lens,
+                                                            real factor);
+    kv_geom_pkg::kv_lens_table scaled;
+    scaled = new();
+    foreach (lens.dx[k]) begin
+      scaled.dx[k] = int'($floor(lens.dx[k] * factor + 0.5));
+      scaled.dy[k] = int'($floor(lens.dy[k] * factor + 0.5));
+    end
+    return scaled;
+  endfunction
+
+  // A source bank with a drawn table that every given stream bank accepts: the table is halved
+  // until the lens rules pass for all of them, and a zero table is taken after six halvings.
+  function automatic kv_src_config fit_lens(kv_src_config src, kv_geom_pkg::kv_lens_table lens,
+                                            bit enable, kv_stream_config streams[$],
+                                            output real factor);
+    kv_src_config bank;
+    factor = 1.0;
+    for (int halving = 0; halving <= 7; halving++) begin
+      bit legal;
+      bank = src.copy();
+      if (halving == 7) begin
+        factor = 0.0;
+        bank.set_lens(scaled_lens(lens, 0.0), enable);
+        return bank;
+      end
+      bank.set_lens(scaled_lens(lens, factor), enable);
+      legal = 1;
+      foreach (streams[k]) if (lens_error(streams[k], bank, 1) != "") legal = 0;
+      if (legal) return bank;
+      factor = factor / 2.0;
+    end
+    return bank;
+  endfunction
+
 endpackage

@@ -427,22 +427,103 @@
     kv_report::check(outside >= 8, $sformatf("only %0d vertices left the source", outside));
   endtask
 
-  // Commits the configuration check must refuse: an incomplete table, a table that alone moves
-  // the crop at rest outside the source, a table whose stretch makes the way mask too small, one
-  // whose stretch takes B past 704 and one with a stretch value over 1,024 pixels.
-  // A frame that fails a lens rule alone does not block its stream, so every event of the stream
-  // may drop until the next commit; each commit must drop at least one frame and begin none.
+  // DROPS OF THE CONFIGURATION CHECK
+  // Frames, Configuration check: an event in cycle t is dropped in cycle t + 7 on a field rule
+  // and in cycle t + 7 + 256 on a lens rule.
+  localparam longint LENS_FIELD_DELAY = 7;
+  localparam longint LENS_TABLE_DELAY = 7 + 256;
+  localparam longint LENS_CHECK_WINDOW = 2000;
+
+  // Cycle and error code of every dropped frame, in the cycle numbers of the producers.
+  longint lens_drop_cycle[4][$];
+  int     lens_drop_code[4][$];
+`ifndef KV_GATE
+  always @(posedge clk)
+    if (rst_n && lens_rule != null)
+      for (int n = 0; n < NUM_STREAMS; n++)
+        if (u_eis.stream_event[n].frame_dropped === 1'b1) begin
+          lens_drop_cycle[n].push_back(longint'(cycle) + 1);
+          lens_drop_code[n].push_back(int'(u_eis.stream_event[n].error));
+        end
+`endif
+
+  // Wait until source s has released a given share of the rows of the frame it writes, or of
+  // its next frame once that share has passed.
+  task automatic lens_mid_current(int s, int percent);
+    if (producer[s].writing && producer[s].rows < producer[s].height * percent / 100)
+      while (producer[s].rows < producer[s].height * percent / 100) @(posedge clk);
+    else lens_mid_frame(s, percent);
+  endtask
+
+  // Drops of stream n after a cycle, for the log.
+  function automatic string lens_drop_list(int n, longint from);
+    string text;
+    text = "";
+    for (int k = 0; k < lens_drop_cycle[n].size(); k++)
+      if (lens_drop_cycle[n][k] > from) text = {text, $sformatf(" %0d", lens_drop_cycle[n][k])};
+    return text;
+  endfunction
+
+  // Wait for the first SOF of source s after a number of frames, and return its cycle.
+  task automatic lens_sof_after(int s, int frames_before, output longint sof);
+    while (producer[s].frames.size() <= frames_before) @(posedge clk);
+    sof = producer[s].frames[frames_before].sof_cycle;
+  endtask
+
+  // Drops of stream n from cycle first to cycle last, waiting until last has passed.
+  task automatic lens_drops_in(int n, longint first, longint last, output longint drops[$],
+                               output int codes[$]);
+    drops.delete();
+    codes.delete();
+    while (longint'(cycle) < last + 2) @(posedge clk);
+    for (int k = 0; k < lens_drop_cycle[n].size(); k++)
+      if (lens_drop_cycle[n][k] >= first && lens_drop_cycle[n][k] <= last) begin
+        drops.push_back(lens_drop_cycle[n][k]);
+        codes.push_back(lens_drop_code[n][k]);
+      end
+  endtask
+
+  // The event of stream n at the SOF of cycle t must be dropped with ERR_CONFIG in cycle
+  // t + delay and begin no frame; the window runs to the next SOF's earliest begin.
+  task automatic lens_expect_drop(int n, string what, longint t, longint delay);
+    longint drops[$];
+    int codes[$];
+    int begun;
+    begun = sb.frames_begun[n];
+    lens_drops_in(n, t + 1, t + LENS_CHECK_WINDOW, drops, codes);
+    kv_report::check(drops.size() == 1 && drops[0] == t + delay && codes[0] == int'(ERR_CONFIG),
+                     $sformatf("%s: SOF in cycle %0d, %0d drops (first in cycle %0d, code %0d), expected one with ERR_CONFIG in cycle %0d",
+                               what, t, drops.size(), drops.size() ? drops[0] : -1,
+                               codes.size() ? codes[0] : -1, t + delay));
+    kv_report::check(sb.frames_begun[n] == begun,
+                     $sformatf("%s: %0d frames begun after the SOF of cycle %0d", what,
+                               sb.frames_begun[n] - begun, t));
+  endtask
+
+  // Commits that the configuration check must refuse, each breaking one rule and no other (as
+  // the register layer computes the rules): a table one word short of a sweep, a table that
+  // alone moves the crop at rest outside the source, a stretch that makes the way mask too
+  // small, a stretch that takes B past 704, and a stretch value over 1,024 pixels. A failed
+  // lens rule drops the frame of the next SOF (cycle t) in cycle t + 7 + 256 and does not block
+  // the stream, so the SOF after it is taken and dropped the same way. A field rule broken
+  // with the table enabled comes first: it drops in cycle t + 7 and blocks the stream, which
+  // then ignores the next SOF.
   task automatic test_lens_illegal();
-    kv_stream_config preview, bulk;
-    kv_stream_config quarter;
-    kv_lens_table incomplete, shifted, stretched, wide, steep, legal;
-    kv_src_config banks[5];
-    string what[5] = '{"incomplete table", "crop at rest outside the source", "way mask below F + 1",
+    kv_stream_config preview, bulk, quarter, narrow;
+    kv_stream_config stream_of[6];
+    kv_lens_table shifted, stretched, wide, steep, legal;
+    kv_src_config banks[6];
+    string what[6] = '{"field rule out_w with the table on", "incomplete table",
+                       "crop at rest outside the source", "way mask below the lensed F + 1",
                        "B over 704", "stretch over 1,024 pixels"};
+    string rule[6] = '{"", " incomplete", " crop", " mask", " B", " stretch"};
     int begun, state, error, done, drops, skipped, clamped;
     real ex, ey;
     src_line_time = 128;
     lens_bring_up(lens_imu());
+    // Short source frames on source 1 keep the twelve source frames of the cases short.
+    src_cfg[1].line_time = 32;
+    producer[1].line_time = 32;
     preview = stream_for(0, src_cfg[0], 0, 256, 256, 10);
     preview.preview = 1;
     preview.way_mask = 8'h0F;
@@ -455,8 +536,9 @@
     bulk.mshr_quota = 64;
     bulk.mshr_reserve = 16;
     bulk.lead = -2000;
+    // The smallest mask without a table, which the stretched table must make too small.
+    bulk.way_mask = 8'hFF << (7 - bulk.footprint_bound(src_cfg[1]));
     legal = lens_preset_table(LENS_MAIN_BARREL);
-    incomplete = lens_preset_table(LENS_WIDE_BARREL);
     // 120 pixels to the right everywhere.
     shifted = new();
     foreach (shifted.dx[k]) shifted.dx[k] = 120 * 32;
@@ -469,10 +551,6 @@
     wide = new();
     for (int b = 2; b <= 14; b++)
       for (int a = 7; a <= 25; a++) wide.dx[LENS_COLS*b+a] = (a % 2 == 0) ? 16 * 32 : -16 * 32;
-    banks[0] = lens_bank(1, incomplete);
-    banks[1] = lens_bank(1, shifted);
-    banks[2] = lens_bank(1, stretched);
-    banks[3] = lens_bank(1, wide);
     // Rows 512.5 pixels left and right in turn at the left edge, falling to zero by column 24, and
     // a crop of 64x64 source pixels at scale 0.25 right of it: kxy is 1,025 pixels while kxx' is
     // 1.33, which keeps B near 696 and F at 2.
@@ -480,24 +558,6 @@
     for (int b = 0; b < LENS_ROWS; b++)
       for (int a = 0; a < 24; a++)
         steep.dx[LENS_COLS*b+a] = ((b % 2 == 0) ? 1 : -1) * int'(16400.0 * (1.0 - a / 24.0));
-    banks[4] = lens_bank(1, steep);
-    // The smallest mask without a table, which the stretched table must make too small.
-    bulk.way_mask = 8'hFF << (7 - bulk.footprint_bound(src_cfg[1]));
-    kv_report::check(bulk.footprint_bound(lens_bank(1, legal)) == bulk.footprint_bound(src_cfg[1]) &&
-                     bulk.lens_crop_inside(lens_bank(1, legal), ex, ey),
-                     "the legal table does not fit the bulk mask");
-    if (!lens_dry) begin
-      kv_report::check(!bulk.lens_crop_inside(banks[1], ex, ey), "the shifted table keeps the crop inside");
-      kv_report::check(bulk.lens_crop_inside(banks[2], ex, ey) && bulk.footprint_bytes(banks[2]) <= 704.0 &&
-                       bulk.footprint_bound(banks[2]) > bulk.footprint_bound(src_cfg[1]),
-                       $sformatf("the stretched table gives F %0d (B %.1f), %0d without it",
-                                 bulk.footprint_bound(banks[2]), bulk.footprint_bytes(banks[2]),
-                                 bulk.footprint_bound(src_cfg[1])));
-      kv_report::check(bulk.lens_crop_inside(banks[3], ex, ey) && bulk.footprint_bytes(banks[3]) > 704.0 &&
-                       bulk.footprint_bound(banks[3]) == bulk.footprint_bound(src_cfg[1]),
-                       $sformatf("the wide table gives F %0d and B %.1f", bulk.footprint_bound(banks[3]),
-                                 bulk.footprint_bytes(banks[3])));
-    end
     quarter = stream_for(1, src_cfg[1], 1, 256, 256, 10);
     quarter.set_scale(src_cfg[1], 16384);
     quarter.crop_x = 420 * 256;
@@ -507,41 +567,76 @@
     quarter.lead = bulk.lead;
     quarter.way_mask = bulk.way_mask;
     quarter.place_output(src_cfg[1], bulk.dst_base, bulk.dst_count);
+    narrow = stream_for(1, src_cfg[1], 1, 252, 256, 10);
+    narrow.scale_x = bulk.scale_x;
+    narrow.scale_y = bulk.scale_y;
+    narrow.crop_x = bulk.crop_x;
+    narrow.crop_y = bulk.crop_y;
+    narrow.margin_x = bulk.margin_x;
+    narrow.margin_y = bulk.margin_y;
+    narrow.mshr_quota = bulk.mshr_quota;
+    narrow.mshr_reserve = bulk.mshr_reserve;
+    narrow.lead = bulk.lead;
+    narrow.way_mask = bulk.way_mask;
+    banks[0] = lens_bank(1, legal);
+    banks[1] = lens_bank(1, legal);
+    banks[2] = lens_bank(1, shifted);
+    banks[3] = lens_bank(1, stretched);
+    banks[4] = lens_bank(1, wide);
+    banks[5] = lens_bank(1, steep);
+    stream_of = '{narrow, bulk, bulk, bulk, bulk, quarter};
+    // Each case breaks its own rule and no other, and no field rule without the table.
     if (!lens_dry)
-      kv_report::check(steep.stretch(1) > 16'h8000 && quarter.lens_crop_inside(banks[4], ex, ey) &&
-                       quarter.footprint_bytes(banks[4]) <= 704.0 &&
-                       quarter.footprint_bound(banks[4]) + 1 <= $countones(quarter.way_mask),
-                       $sformatf("the steep table: kxy 0x%04h, B %.1f, F %0d", steep.stretch(1),
-                                 quarter.footprint_bytes(banks[4]), quarter.footprint_bound(banks[4])));
+      for (int kind = 0; kind < 6; kind++) begin
+        string broken, field;
+        broken = kv_rand_pkg::lens_error(stream_of[kind], banks[kind], kind != 1);
+        field = kv_rand_pkg::config_error(stream_of[kind], src_cfg[1]);
+        kv_report::note($sformatf("%s: lens rules broken:%s; F %0d (%0d without the table), B %.1f, %0d ways, stretch 0x%04h 0x%04h 0x%04h 0x%04h",
+                                  what[kind], broken, stream_of[kind].footprint_bound(banks[kind]),
+                                  stream_of[kind].footprint_bound(src_cfg[1]),
+                                  stream_of[kind].footprint_bytes(banks[kind]),
+                                  $countones(stream_of[kind].way_mask), banks[kind].lens.stretch(0),
+                                  banks[kind].lens.stretch(1), banks[kind].lens.stretch(2),
+                                  banks[kind].lens.stretch(3)));
+        kv_report::check(broken == rule[kind] && field == ((kind == 0) ? "out_w" : ""),
+                         $sformatf("%s breaks the lens rules '%s' and the field rule '%s'", what[kind],
+                                   broken, field));
+      end
     stream_cfg[1] = bulk;
     lens_rule.stream_bank[1] = bulk;
-    regs.program_stream(1, bulk);
     mem.fill_pattern(bulk.dst_base, longint'(bulk.dst_stride) * bulk.dst_count);
     producer[0].start(2000);
     producer[1].start(2000);
     lens_expect_hook(0);
     begun = sb.frames_begun[1];
-    for (int kind = 0; kind < 5; kind++) begin
-      int dropped_before;
-      longint waited;
-      // Commit in the middle of a source frame, then give the next SOF time to be refused.
-      lens_mid_frame(1, 30);
-      if (kind == 4) regs.program_stream(1, quarter);
-      dropped_before = int'(sb.dropped_count[1]);
-      lens_write(1, banks[kind].lens, (kind == 0) ? kv_geom_pkg::LENS_WORDS - 1 : kv_geom_pkg::LENS_WORDS);
+    for (int kind = 0; kind < 6; kind++) begin
+      int frames_before;
+      longint first_sof, second_sof;
+      // Commit in the middle of a source frame.
+      lens_mid_current(1, 30);
+      regs.program_stream(1, stream_of[kind]);
+      lens_write(1, banks[kind].lens, (kind == 1) ? kv_geom_pkg::LENS_WORDS - 1 : kv_geom_pkg::LENS_WORDS);
+      frames_before = producer[1].frames.size();
       lens_commit(1, banks[kind], 4'b0010);
-      waited = 0;
-      while (int'(sb.dropped_count[1]) == dropped_before && waited < 60000) begin
-        @(posedge clk);
-        waited++;
-      end
-      kv_report::note($sformatf("%s: dropped after %0d cycles, code %0d", what[kind], waited, sb.last_error[1]));
-      kv_report::check(int'(sb.dropped_count[1]) > dropped_before && sb.last_error[1] == int'(ERR_CONFIG),
-                       $sformatf("%s: drops %0d to %0d, last error %0d", what[kind], dropped_before,
-                                 sb.dropped_count[1], sb.last_error[1]));
-      kv_report::check(sb.frames_begun[1] == begun,
-                       $sformatf("%s: %0d frames begun with an illegal bank", what[kind],
-                                 sb.frames_begun[1] - begun));
+      kv_report::check(producer[1].frames.size() == frames_before && producer[1].writing,
+                       $sformatf("%s: committed outside the source frame", what[kind]));
+      lens_sof_after(1, frames_before, first_sof);
+      lens_expect_drop(1, what[kind], first_sof, (kind == 0) ? LENS_FIELD_DELAY : LENS_TABLE_DELAY);
+      lens_sof_after(1, frames_before + 1, second_sof);
+      if (kind == 0) begin
+        // Blocked: the next SOF is ignored, with no drop and no frame.
+        longint later[$];
+        int codes[$];
+        int begun_before;
+        begun_before = sb.frames_begun[1];
+        lens_drops_in(1, second_sof + 1, second_sof + LENS_CHECK_WINDOW, later, codes);
+        kv_report::check(later.size() == 0 && sb.frames_begun[1] == begun_before,
+                         $sformatf("%s: the blocked stream took the SOF of cycle %0d (%0d drops, %0d frames begun)",
+                                   what[kind], second_sof, later.size(), sb.frames_begun[1] - begun_before));
+      end else
+        lens_expect_drop(1, {what[kind], ", next SOF"}, second_sof, LENS_TABLE_DELAY);
+      kv_report::note($sformatf("%s: SOFs in cycles %0d and %0d, drops in cycles %s", what[kind],
+                                first_sof, second_sof, lens_drop_list(1, first_sof)));
     end
     // A legal table afterwards runs.
     lens_mid_frame(1, 30);
@@ -551,9 +646,12 @@
     wait_frames(1, 1);
     expect_status(0, 2, 0, 0);
     regs.status(1, state, error, done, drops, skipped, clamped);
-    kv_report::check(done >= 1 && drops >= 5 && error == int'(ERR_CONFIG),
-                     $sformatf("bulk done %0d, dropped %0d, last error %0d", done, drops, error));
+    kv_report::check(done >= 1 && drops == 11 && error == int'(ERR_CONFIG) &&
+                     drops == lens_drop_cycle[1].size(),
+                     $sformatf("bulk done %0d, dropped %0d (%0d seen), last error %0d; expected 11 drops",
+                               done, drops, lens_drop_cycle[1].size(), error));
   endtask
+
 
   // A pincushion table that reaches the corners, on the smallest legal masks of two streams.
   task automatic test_lens_corner_masks();
@@ -664,6 +762,223 @@
     kv_report::check(frames >= 3, $sformatf("%0d frames checked", frames));
   endtask
 
+  // PRODUCT SIZES
+  // Viewfinder lead of Mesh, Viewfinder lead, with the table: D takes lens_row_pad and A is
+  // 5,600 cycles. The timebase counts the clock at the product sizes.
+  function automatic int lens_preview_lead(kv_stream_config cfg, kv_src_config src);
+    longint cell_rows, dv, rows, least;
+    cell_rows = kv_pixel_model::cell_h(cfg.out_h);
+    dv = (cell_rows % 16 == 0) ? cell_rows - 15 : cell_rows;
+    rows = ((dv * cfg.scale_y + 65535) >>> 16) + 2 * longint'(cfg.margin_y) + 1 + src.lens_row_pad;
+    least = rows * src.line_time + longint'(imu_cfg.group_delay) + PRODUCT_SAMPLE + 5600;
+    return int'((least + src.line_time - 1) / src.line_time * src.line_time);
+  endfunction
+
+  // The worked firmware example at the product sizes with the main sensor's barrel table:
+  // the example's registers, with the table written into the shadow table bank of source 0,
+  // the lens fields set from it, and the way masks and the preview lead that firmware derives
+  // with the table (the lensed F + 1 ways, and the lead rule with lens_row_pad and A of 5,600
+  // cycles). Both streams are checked band for band as product_example checks them, over one
+  // whole frame each, or over the first product_bands bands of each.
+  task automatic test_product_lens_example();
+    kv_frame_set set;
+    kv_stream_config preview, bulk;
+    kv_src_config bank;
+    kv_lens_table lens;
+    int bands, ways_preview, ways_bulk;
+    longint trigger_at;
+    real ex, ey;
+    if (!$value$plusargs("product_bands=%d", bands)) bands = -1;
+    product_bring_up(set);
+    // The frame rule stays the scoreboard's own, with one commit; this one only turns on the
+    // miss count.
+    lens_rule = new();
+    lens_rule.producer = producer;
+    preview = example_stream(1, src_cfg[0]);
+    bulk = example_stream(2, src_cfg[0]);
+    check_example_words(src_cfg[0], preview, bulk);
+    lens = new();
+    lens.radial_preset(LENS_MAIN_BARREL, src_cfg[0].width, src_cfg[0].height);
+    bank = src_cfg[0].copy();
+    bank.set_lens(lens);
+    src_cfg[0] = bank;
+    src_cfg[1] = bank;
+    sb.src_cfg[0] = bank;
+    sb.src_cfg[1] = bank;
+    ways_preview = preview.footprint_bound(bank) + 1;
+    ways_bulk = bulk.footprint_bound(bank) + 1;
+    kv_report::note($sformatf("barrel table: stretch 0x%04h 0x%04h 0x%04h 0x%04h, row pad %0d; F + 1 is %0d ways for the preview (%0d without the table) and %0d for the bulk (%0d without)",
+                              lens.stretch(0), lens.stretch(1), lens.stretch(2), lens.stretch(3),
+                              bank.lens_row_pad, ways_preview,
+                              kv_rand_pkg::footprint_ways(1, preview.scale_x, preview.scale_y) + 1,
+                              ways_bulk, kv_rand_pkg::footprint_ways(1, bulk.scale_x, bulk.scale_y) + 1));
+    kv_report::check(ways_preview + ways_bulk <= 8, "the two masks fit in eight ways");
+    // The bulk takes the high ways it needs and the preview keeps the rest of the low ones, as
+    // in the example.
+    if ($countones(bulk.way_mask) < ways_bulk) begin
+      bulk.way_mask = 8'(((1 << ways_bulk) - 1) << (8 - ways_bulk));
+      preview.way_mask = 8'((1 << (8 - ways_bulk)) - 1);
+    end
+    kv_report::check($countones(preview.way_mask) >= ways_preview,
+                     $sformatf("preview mask 0x%02h below %0d ways", preview.way_mask, ways_preview));
+    kv_report::check((preview.way_mask & bulk.way_mask) == 8'h00,
+                     $sformatf("way masks 0x%02h and 0x%02h overlap", preview.way_mask, bulk.way_mask));
+    preview.lead = lens_preview_lead(preview, bank);
+    kv_report::check(preview.lens_crop_inside(bank, ex, ey) && bulk.lens_crop_inside(bank, ex, ey) &&
+                     preview.footprint_bytes(bank) <= 704.0 && bulk.footprint_bytes(bank) <= 704.0 &&
+                     kv_rand_pkg::lens_error(preview, bank, 1) == "" && kv_rand_pkg::lens_error(bulk, bank, 1) == "",
+                     "the barrel table breaks a lens rule of the example's streams");
+    kv_report::note($sformatf("masks 0x%02h and 0x%02h, preview lead %0d ticks (%.1f rows), bulk extents %.2f %.2f pixels",
+                              preview.way_mask, bulk.way_mask, preview.lead,
+                              real'(preview.lead) / PRODUCT_LINE, ex, ey));
+    lens_write(0, lens);
+    regs.program_lens_fields(0, bank);
+    product_commit(preview, bulk);
+    product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
+    producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
+    add_roll(product_sof, product_sof + PRODUCT_PERIOD);
+    trigger_at = product_sof + 1300 * PRODUCT_LINE;
+    triggers.start(1, PRODUCT_TRIGGER, int'(trigger_at - triggers.cycle));
+    lens_expect_hook(2);
+    lens_expect_hook(1);
+    if (bands < 0) begin
+      while (sb.frames_checked[1] < 1 || sb.frames_checked[2] < 1) @(posedge clk);
+    end else begin
+      while (sb.bands_verified[1] < bands || sb.bands_verified[2] < bands) @(posedge clk);
+    end
+    kv_report::note($sformatf("bands checked bit for bit: stream 1 %0d of 96, stream 2 %0d of 135",
+                              sb.bands_verified[1], sb.bands_verified[2]));
+    kv_report::check(bands >= 0 || (sb.bands_verified[1] >= 96 && sb.bands_verified[2] >= 135),
+                     "every band of both frames checked");
+    report_bands(1, -1);
+    product_status(2, bands < 0 ? 1 : 0);
+    product_status(1, bands < 0 ? 1 : 0);
+    kv_report::note($sformatf("%0d execute misses", lens_misses));
+  endtask
+
+  // RANDOM REGRESSION WITH TABLES
+  // Four random streams, two on each source, as in the rand_* tests, with scales of at most
+  // 0.9, so the two ways of each stream leave room for a table's stretch. Each source starts
+  // with a drawn table (zero, radial, a shift or smooth waves, enabled three times in four) and
+  // takes new tables, or the same with its enable changed, at random times while the streams
+  // run. Every table is halved until all streams of its source accept it. The bank model gives
+  // each frame the source bank, table included, of its source frame.
+  int rand_lens_switches = 0;
+  int rand_lens_busy = 0;
+
+  // Draw, fit and write a table for source s into its shadow table bank and set its lens
+  // fields; the source bank with the table becomes src_cfg[s]. No bank ready leaves src_cfg[s].
+  task automatic rand_lens_source(int s, output bit written);
+    kv_lens_table lens;
+    kv_stream_config streams[$];
+    kv_src_config bank;
+    string shape;
+    real factor;
+    bit enable, ready;
+    written = 0;
+    for (int n = 0; n < 4; n++) if (rand_source_of[n] == s) streams.push_back(rand_cfg[n]);
+    lens = kv_rand_pkg::draw_lens_table(src_cfg[s].width, src_cfg[s].height, shape);
+    enable = $urandom_range(0, 3) != 0;
+    bank = kv_rand_pkg::fit_lens(src_cfg[s], lens, enable, streams, factor);
+    regs.wait_lens_ready(s, 40, ready);
+    if (!ready) begin
+      rand_lens_busy++;
+      kv_report::note($sformatf("cycle %0d: source %0d has no shadow table bank ready", cycle, s));
+      return;
+    end
+    lens_write(s, bank.lens);
+    regs.program_lens_fields(s, bank);
+    src_cfg[s] = bank;
+    written = 1;
+    kv_report::note($sformatf("cycle %0d: source %0d table %s at %.4f, enable %0d, stretch 0x%04h 0x%04h 0x%04h 0x%04h, row pad %0d",
+                              cycle, s, shape, factor, enable, bank.lens.stretch(0),
+                              bank.lens.stretch(1), bank.lens.stretch(2), bank.lens.stretch(3),
+                              bank.lens_row_pad));
+  endtask
+
+  task automatic test_rand_lens();
+    int formats[2];
+    string recipe[2];
+    int line_time[2];
+    int order[4];
+    int switches, lensed, frames;
+    longint last_switch;
+    // random_tests attaches the bank model and the port checks to every test named rand_*.
+    if (rand_banks == null) rand_attach();
+    for (int n = 0; n < 4; n++) begin
+      rand_scale_x_max[n] = 58982;
+      rand_scale_y_max[n] = 58982;
+    end
+    formats[0] = $urandom_range(0, 1);
+    formats[1] = ($urandom_range(0, 2) == 0) ? formats[0] : 1 - formats[0];
+
+    // Bring-up of rand_bring_up, with the tables written before the first commit.
+    rand_env = new();
+    if (!rand_env.randomize()) kv_report::error("environment could not be randomized");
+    kv_report::note({"environment: ", rand_env.describe()});
+    rand_env.apply(mem, imu_gen, producer);
+    for (int s = 0; s < 2; s++) begin
+      recipe[s] = rand_recipe(formats[s]);
+      line_time[s] = $urandom_range(rand_line_min[s], rand_line_max[s]);
+    end
+    rand_sources(recipe, line_time);
+    order = '{0, 0, 1, 1};
+    order.shuffle();
+    foreach (order[n]) rand_source_of[n] = order[n];
+    rand_ways();
+    begin
+      int first_preview, first_bulk;
+      first_preview = $urandom_range(0, 3);
+      first_bulk = (first_preview + $urandom_range(1, 3)) % 4;
+      for (int n = 0; n < 4; n++)
+        rand_cfg[n] = rand_bank(n, src_cfg[rand_source_of[n]],
+                                n == first_preview ? 1 : n == first_bulk ? 0 : -1, -1, -1);
+    end
+    for (int s = 0; s < 2; s++) begin
+      bit written;
+      rand_lens_source(s, written);
+      kv_report::check(written, $sformatf("source %0d took no table before its first frame", s));
+    end
+    rand_program(4'hF, 1);
+    rand_start();
+    rand_wait_running();
+
+    // Table switches under running streams, each committed through the streams of its source
+    // with their banks unchanged.
+    switches = $urandom_range(3, 5);
+    last_switch = longint'(cycle);
+    for (int k = 0; k < switches; k++) begin
+      int s;
+      bit written;
+      bit [3:0] streams;
+      repeat ($urandom_range(2000, 40000)) @(posedge clk);
+      s = $urandom_range(0, 1);
+      rand_lens_source(s, written);
+      if (!written) continue;
+      streams = '0;
+      for (int n = 0; n < 4; n++) if (rand_source_of[n] == s) streams[n] = 1'b1;
+      rand_commit(streams);
+      rand_lens_switches++;
+      last_switch = longint'(cycle);
+    end
+
+    // Two frames of every stream after the last switch.
+    for (int n = 0; n < 4; n++) while (rand_done_since(n, last_switch) < 2) @(posedge clk);
+    rand_wind_down();
+    rand_check_status(3);
+    lensed = 0;
+    frames = 0;
+    for (int n = 0; n < 4; n++)
+      for (int k = 0; k < sb.finished[n].size(); k++)
+        if (sb.finished[n][k].checked && sb.finished[n][k].src != null) begin
+          frames++;
+          if (sb.finished[n][k].src.lens_en) lensed++;
+        end
+    kv_report::note($sformatf("%0d of %0d table switches committed (%0d found no bank ready); %0d of %0d checked frames with a table enabled",
+                              rand_lens_switches, switches, rand_lens_busy, lensed, frames));
+    kv_report::check(rand_lens_switches >= 2, $sformatf("only %0d table switches committed", rand_lens_switches));
+  endtask
+
   task automatic lens_tests(string name, output bit found);
     found = 1;
     case (name)
@@ -675,6 +990,8 @@
       "lens_illegal": test_lens_illegal();
       "lens_corner_masks": test_lens_corner_masks();
       "lens_fast_pan": test_lens_fast_pan();
+      "product_lens_example": test_product_lens_example();
+      "rand_lens_0", "rand_lens_1": test_rand_lens();
       default: found = 0;
     endcase
   endtask
