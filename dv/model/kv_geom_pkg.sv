@@ -645,6 +645,32 @@ package kv_geom_pkg;
       ox = lerp_raw(dx[p], dx[p+1], dx[p+LENS_COLS], dx[p+LENS_COLS+1], u, v);
       oy = lerp_raw(dy[p], dy[p+1], dy[p+LENS_COLS], dy[p+LENS_COLS+1], u, v);
     endfunction
+
+    // Offset at a point on a grid line, as the configuration check takes it: the interpolation
+    // with the weight across the line zero. A column line a takes u = 0 and the row position of
+    // yu, a row line b takes v = 0 and the column position of xu.
+    function void offset_on_line(longint scale_x, longint scale_y, longint xu, longint yu,
+                                 bit column_line, int line, output longint ox, output longint oy);
+      longint t, grid_cell, weight;
+      int p;
+      t = column_line ? (yu + 128) * scale_y : (xu + 128) * scale_x;
+      if (t < 0) t = 0;
+      if (column_line && t > (64'sd16 <<< 32)) t = 64'sd16 <<< 32;
+      if (!column_line && t > (64'sd32 <<< 32)) t = 64'sd32 <<< 32;
+      grid_cell = t >>> 32;
+      if (column_line && grid_cell > 15) grid_cell = 15;
+      if (!column_line && grid_cell > 31) grid_cell = 31;
+      weight = (t - (grid_cell <<< 32)) >>> 16;
+      if (column_line) begin
+        p = int'(LENS_COLS * grid_cell + line);
+        ox = lerp_raw(dx[p], dx[p], dx[p+LENS_COLS], dx[p+LENS_COLS], 0, weight);
+        oy = lerp_raw(dy[p], dy[p], dy[p+LENS_COLS], dy[p+LENS_COLS], 0, weight);
+      end else begin
+        p = int'(LENS_COLS * line + grid_cell);
+        ox = lerp_raw(dx[p], dx[p+1], dx[p], dx[p+1], weight, 0);
+        oy = lerp_raw(dy[p], dy[p+1], dy[p], dy[p+1], weight, 0);
+      end
+    endfunction
   endclass
 
   // MESH SOLVE

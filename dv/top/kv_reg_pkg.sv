@@ -315,9 +315,11 @@ package kv_reg_pkg;
       endcase
     endfunction
 
-    // Lens rules of the configuration check. Each crop edge at rest is tested at its two ends and
-    // at every grid line it crosses, moved by the table with the integer rule of the mesh
-    // generator, against -0.5 to W - 0.5; ex and ey are the largest outward moves of those
+    // Lens rules of the configuration check (Frames, Configuration check). Each crop edge at rest
+    // is tested at its two ends, moved by the table with the integer rule of the mesh generator,
+    // and at every grid line strictly between the clamped grid positions of its ends, with the
+    // weight across that line zero. Across the edge the moved point is tested in Q16.8, along it
+    // in grid units, against -0.5 to W - 0.5; ex and ey are the largest outward moves of those
     // points in pixels.
     function bit lens_crop_inside(kv_src_config src, output real ex, output real ey);
       longint left, right, top, bottom;
@@ -331,26 +333,43 @@ package kv_reg_pkg;
       top = raw_q8(crop_y_real() + scale_y_real() * 0.5 - 0.5);
       bottom = raw_q8(crop_y_real() + scale_y_real() * (real'(out_h - 1) + 0.5) - 0.5);
       for (int side = 0; side < 4; side++) begin
-        longint points[$];
         bit vertical;
+        longint across, first, last, scale, first_t, last_t, limit;
+        int lines;
         vertical = side < 2;  // left and right edges run down
-        edge_points(src, vertical ? top : left, vertical ? bottom : right, vertical, points);
-        foreach (points[k]) begin
-          longint x, y, ox, oy, outward;
-          x = vertical ? ((side == 0) ? left : right) : points[k];
-          y = vertical ? points[k] : ((side == 2) ? top : bottom);
+        across = (side == 0) ? left : (side == 1) ? right : (side == 2) ? top : bottom;
+        first = vertical ? top : left;
+        last = vertical ? bottom : right;
+        scale = vertical ? src.lens_scale_y : src.lens_scale_x;
+        lines = vertical ? LENS_ROWS : LENS_COLS;
+        limit = 64'(lines - 1) <<< 32;
+        first_t = grid_position(first, scale, limit);
+        last_t = grid_position(last, scale, limit);
+        // ends
+        for (int end_point = 0; end_point < 2; end_point++) begin
+          longint x, y, ox, oy;
+          x = vertical ? across : (end_point == 0 ? first : last);
+          y = vertical ? (end_point == 0 ? first : last) : across;
           src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, x, y, ox, oy);
-          if (x + ox < -128 || x + ox > longint'(src.width) * 256 - 128 || y + oy < -128 ||
-              y + oy > longint'(src.height) * 256 - 128)
+          if (!inside_q8(x + ox, src.width) || !inside_q8(y + oy, src.height)) all_in = 0;
+          extent(side, ox, oy, ex, ey);
+        end
+        // grid lines crossed
+        for (int g = 1; g < lines - 1; g++) begin
+          longint line_t, x, y, ox, oy, along_offset, along_scale, along_size;
+          line_t = 64'(g) <<< 32;
+          if (!(line_t > first_t && line_t < last_t)) continue;
+          x = vertical ? across : 0;
+          y = vertical ? 0 : across;
+          src.lens.offset_on_line(src.lens_scale_x, src.lens_scale_y, x, y, !vertical, g, ox, oy);
+          if (!inside_q8(across + (vertical ? ox : oy), vertical ? src.width : src.height)) all_in = 0;
+          along_offset = vertical ? oy : ox;
+          along_scale = vertical ? src.lens_scale_y : src.lens_scale_x;
+          along_size = vertical ? src.height : src.width;
+          if (line_t + along_offset * along_scale < 0 ||
+              line_t + along_offset * along_scale > (along_size * along_scale) <<< 8)
             all_in = 0;
-          case (side)
-            0: outward = -ox;
-            1: outward = ox;
-            2: outward = -oy;
-            default: outward = oy;
-          endcase
-          if (vertical && outward / 256.0 > ex) ex = outward / 256.0;
-          if (!vertical && outward / 256.0 > ey) ey = outward / 256.0;
+          extent(side, ox, oy, ex, ey);
         end
       end
       return all_in;
@@ -360,25 +379,31 @@ package kv_reg_pkg;
       return longint'($floor(value * 256.0 + 0.5));
     endfunction
 
-    // Ends of an edge from first to last (raw Q16.8) and the grid lines between them: a source
-    // position p lies on grid line g where (p + 128) * scale = g * 2^32.
-    static function void edge_points(kv_src_config src, longint first, longint last, bit vertical,
-                                     ref longint points[$]);
-      longint scale;
-      int lines;
-      scale = vertical ? src.lens_scale_y : src.lens_scale_x;
-      lines = vertical ? LENS_ROWS : LENS_COLS;
-      points.push_back(first);
-      for (int g = 0; g < lines; g++) begin
-        longint p;
-        // first raw position at or past the grid line, and the one before it
-        p = (((longint'(g) <<< 32) + scale - 1) / scale) - 128;
-        if (p > first && p < last) begin
-          points.push_back(p - 1);
-          points.push_back(p);
-        end
-      end
-      points.push_back(last);
+    // Clamped grid position (tx or ty of Mesh, Interpolation) of a raw Q16.8 coordinate.
+    static function longint grid_position(longint raw, longint scale, longint limit);
+      longint t;
+      t = (raw + 128) * scale;
+      if (t < 0) t = 0;
+      if (t > limit) t = limit;
+      return t;
+    endfunction
+
+    static function bit inside_q8(longint raw, int size);
+      return raw >= -128 && raw <= longint'(size) * 256 - 128;
+    endfunction
+
+    // Outward move of a point of an edge: -dx on the left, dx on the right, -dy on the top and
+    // dy on the bottom edge.
+    static function void extent(int side, longint ox, longint oy, inout real ex, inout real ey);
+      longint outward;
+      case (side)
+        0: outward = -ox;
+        1: outward = ox;
+        2: outward = -oy;
+        default: outward = oy;
+      endcase
+      if (side < 2 && outward / 256.0 > ex) ex = outward / 256.0;
+      if (side >= 2 && outward / 256.0 > ey) ey = outward / 256.0;
     endfunction
 
     // Footprint bound F of the Cache section, with the table's stretch when it is enabled.
@@ -392,6 +417,8 @@ package kv_reg_pkg;
       bytes = ((128.0 * sx + 2.0 * sy) * (1.0 + kxx) + (16.0 * sy + 8.0 * sx) * kxy + 16.0) *
               bytes_per_sample(src);
       extra = (bytes > 320.0) ? int'($ceil((rows / 2.0 + 3.0) / 32.0)) : 0;
+      // Frames, Configuration check: F with the table is held at 15.
+      if (int'($ceil(rows / 32.0)) + extra > 15) return 15;
       return int'($ceil(rows / 32.0)) + extra;
     endfunction
 

@@ -429,9 +429,11 @@
 
   // DROPS OF THE CONFIGURATION CHECK
   // Frames, Configuration check: an event in cycle t is dropped in cycle t + 7 on a field rule
-  // and in cycle t + 7 + 256 on a lens rule.
+  // and in cycle t + 7 + LENS_CHECK_CYCLES on a lens rule, or on a way mask below the lensed
+  // F + 1 that holds F of the scales.
+  localparam longint LENS_CHECK_CYCLES = 1024;
   localparam longint LENS_FIELD_DELAY = 7;
-  localparam longint LENS_TABLE_DELAY = 7 + 256;
+  localparam longint LENS_TABLE_DELAY = 7 + LENS_CHECK_CYCLES;
   localparam longint LENS_CHECK_WINDOW = 2000;
 
   // Cycle and error code of every dropped frame, in the cycle numbers of the producers.
@@ -462,6 +464,30 @@
     for (int k = 0; k < lens_drop_cycle[n].size(); k++)
       if (lens_drop_cycle[n][k] > from) text = {text, $sformatf(" %0d", lens_drop_cycle[n][k])};
     return text;
+  endfunction
+
+  // Whether the table moves a corner or an edge midpoint of the crop at rest outside the
+  // source, the test that misses a peak between them.
+  function automatic bit lens_crop_corners_out(kv_stream_config cfg, kv_src_config src);
+    real xs[3], ys[3];
+    xs[0] = cfg.crop_x_real() + cfg.scale_x_real() * 0.5 - 0.5;
+    xs[2] = cfg.crop_x_real() + cfg.scale_x_real() * (real'(cfg.out_w - 1) + 0.5) - 0.5;
+    xs[1] = (xs[0] + xs[2]) / 2.0;
+    ys[0] = cfg.crop_y_real() + cfg.scale_y_real() * 0.5 - 0.5;
+    ys[2] = cfg.crop_y_real() + cfg.scale_y_real() * (real'(cfg.out_h - 1) + 0.5) - 0.5;
+    ys[1] = (ys[0] + ys[2]) / 2.0;
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++) begin
+        longint ox, oy, x, y;
+        if (i == 1 && j == 1) continue;
+        x = longint'($floor(xs[i] * 256.0 + 0.5));
+        y = longint'($floor(ys[j] * 256.0 + 0.5));
+        src.lens.offset_raw(src.lens_scale_x, src.lens_scale_y, x, y, ox, oy);
+        if (x + ox < -128 || x + ox > longint'(src.width) * 256 - 128 || y + oy < -128 ||
+            y + oy > longint'(src.height) * 256 - 128)
+          return 1;
+      end
+    return 0;
   endfunction
 
   // Wait for the first SOF of source s after a number of frames, and return its cycle.
@@ -503,20 +529,25 @@
   // Commits that the configuration check must refuse, each breaking one rule and no other (as
   // the register layer computes the rules): a table one word short of a sweep, a table that
   // alone moves the crop at rest outside the source, a stretch that makes the way mask too
-  // small, a stretch that takes B past 704, and a stretch value over 1,024 pixels. A failed
-  // lens rule drops the frame of the next SOF (cycle t) in cycle t + 7 + 256 and does not block
+  // small, a stretch that takes B past 704, a stretch value over 1,024 pixels, and a peak that
+  // moves the crop's left edge outside the source between its corners and midpoint. A failed
+  // lens rule drops the frame of the next SOF (cycle t) in cycle t + 7 + 1,024 and does not block
   // the stream, so the SOF after it is taken and dropped the same way. A field rule broken
   // with the table enabled comes first: it drops in cycle t + 7 and blocks the stream, which
-  // then ignores the next SOF.
+  // then ignores the next SOF. An enabled zero table with a crop at scale 0.5 and zero margin
+  // in the corner of the source is legal and runs, and so does a legal table at the end.
   task automatic test_lens_illegal();
     kv_stream_config preview, bulk, quarter, narrow;
-    kv_stream_config stream_of[6];
+    kv_stream_config stream_of[7];
+    kv_stream_config edge_crop, half;
+    kv_lens_table peak;
     kv_lens_table shifted, stretched, wide, steep, legal;
-    kv_src_config banks[6];
-    string what[6] = '{"field rule out_w with the table on", "incomplete table",
+    kv_src_config banks[7];
+    string what[7] = '{"field rule out_w with the table on", "incomplete table",
                        "crop at rest outside the source", "way mask below the lensed F + 1",
-                       "B over 704", "stretch over 1,024 pixels"};
-    string rule[6] = '{"", " incomplete", " crop", " mask", " B", " stretch"};
+                       "B over 704", "stretch over 1,024 pixels",
+                       "outward peak between the crop corners and midpoints"};
+    string rule[7] = '{"", " incomplete", " crop", " mask", " B", " stretch", " crop"};
     int begun, state, error, done, drops, skipped, clamped;
     real ex, ey;
     src_line_time = 128;
@@ -584,10 +615,30 @@
     banks[3] = lens_bank(1, stretched);
     banks[4] = lens_bank(1, wide);
     banks[5] = lens_bank(1, steep);
-    stream_of = '{narrow, bulk, bulk, bulk, bulk, quarter};
+    // A crop 4 pixels from the left edge of the source, and a peak 10 pixels to the left on
+    // grid row 4 at the two columns around that edge. The crop's corners and left midpoint lie
+    // in cells of rows 0 to 1 and 7 to 8, where the table is zero, so only the test at the grid
+    // line of row 4 finds the edge moved outside the source.
+    edge_crop = stream_for(1, src_cfg[1], 1, 256, 256, 10);
+    edge_crop.scale_x = bulk.scale_x;
+    edge_crop.scale_y = bulk.scale_y;
+    edge_crop.crop_y = bulk.crop_y;
+    edge_crop.margin_y = bulk.margin_y;
+    edge_crop.crop_x = 4 * 256;
+    edge_crop.margin_x = 4;
+    edge_crop.mshr_quota = bulk.mshr_quota;
+    edge_crop.mshr_reserve = bulk.mshr_reserve;
+    edge_crop.lead = bulk.lead;
+    edge_crop.way_mask = bulk.way_mask;
+    edge_crop.place_output(src_cfg[1], bulk.dst_base, bulk.dst_count);
+    peak = new();
+    peak.dx[LENS_COLS*4+0] = -10 * 32;
+    peak.dx[LENS_COLS*4+1] = -10 * 32;
+    banks[6] = lens_bank(1, peak);
+    stream_of = '{narrow, bulk, bulk, bulk, bulk, quarter, edge_crop};
     // Each case breaks its own rule and no other, and no field rule without the table.
     if (!lens_dry)
-      for (int kind = 0; kind < 6; kind++) begin
+      for (int kind = 0; kind < 7; kind++) begin
         string broken, field;
         broken = kv_rand_pkg::lens_error(stream_of[kind], banks[kind], kind != 1);
         field = kv_rand_pkg::config_error(stream_of[kind], src_cfg[1]);
@@ -609,7 +660,11 @@
     producer[1].start(2000);
     lens_expect_hook(0);
     begun = sb.frames_begun[1];
-    for (int kind = 0; kind < 6; kind++) begin
+    if (!lens_dry) begin
+      kv_report::check(!lens_crop_corners_out(edge_crop, banks[6]),
+                       "the peak table moves a corner or midpoint of the crop outside the source");
+    end
+    for (int kind = 0; kind < 7; kind++) begin
       int frames_before;
       longint first_sof, second_sof;
       // Commit in the middle of a source frame.
@@ -638,17 +693,51 @@
       kv_report::note($sformatf("%s: SOFs in cycles %0d and %0d, drops in cycles %s", what[kind],
                                 first_sof, second_sof, lens_drop_list(1, first_sof)));
     end
+    // An enabled zero table with a crop at scale 0.5 and zero margin at the top left corner of
+    // the source, whose outer pixel centers lie a quarter pixel outside [0, W - 1], is legal.
+    half = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+    half.set_scale(src_cfg[1], 32768);
+    half.crop_x = 0;
+    half.crop_y = 0;
+    half.margin_x = 0;
+    half.margin_y = 0;
+    half.eis_en = 0;
+    half.mshr_quota = bulk.mshr_quota;
+    half.mshr_reserve = bulk.mshr_reserve;
+    half.lead = bulk.lead;
+    half.way_mask = bulk.way_mask;
+    half.place_output(src_cfg[1], bulk.dst_base, bulk.dst_count);
+    begin
+      kv_src_config zero_bank;
+      kv_lens_table zero_table;
+      int done_before;
+      zero_table = new();
+      zero_bank = lens_bank(1, zero_table);
+      kv_report::check(kv_rand_pkg::config_error(half, src_cfg[1]) == "" &&
+                       kv_rand_pkg::lens_error(half, zero_bank, 1) == "",
+                       "the zero table at scale 0.5 with zero margin breaks a rule");
+      lens_mid_current(1, 30);
+      stream_cfg[1] = half;
+      lens_rule.stream_bank[1] = half;
+      regs.program_stream(1, half);
+      lens_write(1, zero_table);
+      done_before = sb.frames_checked[1];
+      lens_commit(1, zero_bank, 4'b0010);
+      wait_frames(1, done_before + 1);
+    end
     // A legal table afterwards runs.
     lens_mid_frame(1, 30);
+    stream_cfg[1] = bulk;
+    lens_rule.stream_bank[1] = bulk;
     regs.program_stream(1, bulk);
     lens_write(1, legal);
     lens_commit(1, lens_bank(1, legal), 4'b0010);
     wait_frames(1, 1);
     expect_status(0, 2, 0, 0);
     regs.status(1, state, error, done, drops, skipped, clamped);
-    kv_report::check(done >= 1 && drops == 11 && error == int'(ERR_CONFIG) &&
+    kv_report::check(done >= 2 && drops == 13 && error == int'(ERR_CONFIG) &&
                      drops == lens_drop_cycle[1].size(),
-                     $sformatf("bulk done %0d, dropped %0d (%0d seen), last error %0d; expected 11 drops",
+                     $sformatf("bulk done %0d, dropped %0d (%0d seen), last error %0d; expected 13 drops",
                                done, drops, lens_drop_cycle[1].size(), error));
   endtask
 
