@@ -731,8 +731,12 @@
     lens_rule.stream_bank[1] = bulk;
     regs.program_stream(1, bulk);
     lens_write(1, legal);
-    lens_commit(1, lens_bank(1, legal), 4'b0010);
-    wait_frames(1, 1);
+    begin
+      int done_before;
+      done_before = sb.frames_checked[1];
+      lens_commit(1, lens_bank(1, legal), 4'b0010);
+      wait_frames(1, done_before + 1);
+    end
     expect_status(0, 2, 0, 0);
     regs.status(1, state, error, done, drops, skipped, clamped);
     kv_report::check(done >= 2 && drops == 13 && error == int'(ERR_CONFIG) &&
