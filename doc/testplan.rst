@@ -722,9 +722,10 @@ again with the table of its source frame, outside the scoreboard. Writing a
 table checks ``LENS_STATUS`` (``written``, ``complete``) and the two stretch
 registers against the table. The register layer computes the lens rules of the
 configuration check as the specification gives them (every crop edge at rest
-tested at its ends and at each grid line it crosses, the footprint bound and
-its ``B`` with the table), and the tests use them to choose legal and illegal
-banks and masks.
+tested at its ends and at each grid line strictly between them, with the
+weight across that line zero, the footprint bound and its ``B`` with the
+table, ``F`` held at 15), and the tests use them to choose legal and illegal
+banks and masks (``kv_rand_pkg::lens_error``).
 
 .. list-table::
    :header-rows: 1
@@ -760,19 +761,26 @@ banks and masks.
        frames fall outside the source (at least 8 are required), and the
        output is checked sample for sample, which checks edge replication
    * - ``lens_illegal``
-     - five commits of the bulk stream that the configuration check must
-       refuse: a table one word short of a sweep, a table 120 pixels to the
-       right that moves the crop at rest outside the source, a table whose
-       stretch takes the footprint bound from 3 to 5 against four ways, a
-       table of columns 16 pixels left and right in turn inside the crop, which
-       takes ``B`` past 704 with the bound unchanged, and rows 512.5 pixels left
-       and right in turn at the left edge of the grid, falling to zero by
-       column 24, a stretch over 1,024 pixels beside a crop at scale 0.25 whose
-       ``B`` and ``F`` stay legal. Each
-       commit must drop at least one frame with ``ERR_CONFIG`` and begin none.
-       A frame that fails a lens rule alone does not block its stream, so
-       later events may drop as well. A legal table then runs, and the preview
-       is never dropped
+     - seven commits of the bulk stream on source 1 (32 cycles a line), each
+       breaking one rule and no other by the register layer's rules: a field
+       rule (``out_w`` of 252) with a legal table, a table one word short of
+       a sweep, a table 120 pixels to the right that moves the crop at rest
+       outside the source, a table whose stretch takes the footprint bound
+       from 3 to 5 against four ways, a table of columns 16 pixels left and
+       right in turn inside the crop, which takes ``B`` past 704 with the
+       bound unchanged, rows 512.5 pixels left and right in turn at the left
+       edge of the grid beside a crop at scale 0.25 (a stretch over 1,024
+       pixels with ``B`` and ``F`` legal), and a peak 10 pixels outward on
+       grid row 4 beside a crop 4 pixels from the left edge, which the
+       crop's corners and midpoints miss (R41). The field rule must drop the
+       event of the next SOF (cycle ``t``) in cycle ``t + 7`` and block the
+       stream, which ignores the SOF after it. Every lens rule must drop in
+       cycle ``t + 7 + 1024`` with ``ERR_CONFIG`` and begin no frame, and
+       the SOF after it must be taken and dropped the same way, because a
+       lens rule does not block the stream. An enabled zero table with a crop
+       at scale 0.5 and zero margin in the corner of the source must then run
+       (R44), and so must a legal table; 13 drops in all, and the preview on
+       source 0 is never dropped
    * - ``lens_corner_masks``
      - the wide pincushion table on both sources, a preview of 256x256 and a
        bulk stream of 448x320 (where the table raises the bound from 1 to 3),
@@ -784,6 +792,27 @@ banks and masks.
        pixels short of the crop's room; the clamp count must match the
        clamped results, and the crop's corners and edge midpoints of every
        frame must sample inside the source
+   * - ``rand_lens_0``
+     - the random regression's four streams, two on each source, with the
+       scales drawn up to 0.9 so that two ways leave room for a stretch. Each
+       source starts with a drawn table (zero, a radial lens with random focal
+       length, ``k1``, ``k2`` and principal point, a constant shift, or two
+       smooth waves), enabled three times in four, and three to five new
+       tables, or enables, are committed through the streams of a random
+       source at random times while all streams run. A table is halved until
+       every stream of its source accepts it. The bank model gives every frame
+       the source bank and table of its source frame; frames are checked
+       sample for sample and the status counters against the model
+   * - ``product_lens_example``
+     - ``make product``: the worked firmware example at the product sizes
+       with the main sensor's barrel table written into the shadow table bank
+       of source 0 and the lens fields set from it. Firmware's own
+       derivations with the table replace two of the example's values: the
+       way masks (the bulk stream needs 4 ways for the lensed ``F`` of 3
+       against 2 without the table, so the preview keeps ways 0 to 3) and the
+       preview lead (the rule with ``lens_row_pad`` and ``A`` of 5,600
+       cycles). Both frames run whole and are checked band by band, as in
+       ``product_example``; ``+product_bands=N`` stops after N bands of each
 
 A set-up can be tried on a design without the lens registers with the plusarg
 ``+lens_dry``, which writes no lens register and runs every bank with its table
@@ -1496,9 +1525,10 @@ What is not covered
   product's preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
-* The lens tests commit tables only before the first SOF or in the middle of
-  a source frame. A table committed in the SOF cycle, which goes straight to
-  the active table, is not run.
+* The directed lens tests commit tables only before the first SOF or in the
+  middle of a source frame. ``rand_lens_0`` commits at random times, so a
+  commit may land near an SOF, but none is aimed at the SOF cycle, where a
+  table goes straight to the active table.
 * The ``held`` field of ``LENS_STATUS`` is not compared with a model, and
   ``o_lens_held`` is not observed.
 * The rolling-shutter solve with the table is checked only by the scoreboard's

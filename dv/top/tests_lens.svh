@@ -462,7 +462,8 @@
     string text;
     text = "";
     for (int k = 0; k < lens_drop_cycle[n].size(); k++)
-      if (lens_drop_cycle[n][k] > from) text = {text, $sformatf(" %0d", lens_drop_cycle[n][k])};
+      if (lens_drop_cycle[n][k] > from)
+        text = {text, $sformatf(" %0d:%0d", lens_drop_cycle[n][k], lens_drop_code[n][k])};
     return text;
   endfunction
 
@@ -690,7 +691,7 @@
                                    what[kind], second_sof, later.size(), sb.frames_begun[1] - begun_before));
       end else
         lens_expect_drop(1, {what[kind], ", next SOF"}, second_sof, LENS_TABLE_DELAY);
-      kv_report::note($sformatf("%s: SOFs in cycles %0d and %0d, drops in cycles %s", what[kind],
+      kv_report::note($sformatf("%s: SOFs in cycles %0d and %0d, drops (cycle:code) %s", what[kind],
                                 first_sof, second_sof, lens_drop_list(1, first_sof)));
     end
     // An enabled zero table with a crop at scale 0.5 and zero margin at the top left corner of
@@ -725,8 +726,11 @@
       lens_commit(1, zero_bank, 4'b0010);
       wait_frames(1, done_before + 1);
     end
-    // A legal table afterwards runs.
+    // A legal table afterwards runs, at the line time of source 0: at 32 cycles a line the
+    // source would overwrite the buffer before a bulk frame at this scale is written.
     lens_mid_frame(1, 30);
+    src_cfg[1].line_time = 128;
+    producer[1].line_time = 128;
     stream_cfg[1] = bulk;
     lens_rule.stream_bank[1] = bulk;
     regs.program_stream(1, bulk);
