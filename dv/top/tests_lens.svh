@@ -1048,7 +1048,7 @@
       int s;
       bit written;
       bit [3:0] streams;
-      repeat ($urandom_range(2000, 40000)) @(posedge clk);
+      repeat ($urandom_range(2000, 30000)) @(posedge clk);
       s = $urandom_range(0, 1);
       rand_lens_source(s, written);
       if (!written) continue;
@@ -1068,8 +1068,14 @@
     for (int n = 0; n < 4; n++)
       for (int k = 0; k < sb.finished[n].size(); k++)
         if (sb.finished[n][k].checked && sb.finished[n][k].src != null) begin
+          string broken;
           frames++;
           if (sb.finished[n][k].src.lens_en) lensed++;
+          // The bank model checks the field rules with F of the scales; the lens rules here.
+          broken = kv_rand_pkg::lens_error(sb.finished[n][k].cfg, sb.finished[n][k].src, 1);
+          kv_report::check(broken == "",
+                           $sformatf("stream %0d frame %0d ran with a table that breaks the lens rules:%s", n,
+                                     sb.finished[n][k].record.frame_id, broken));
         end
     kv_report::note($sformatf("%0d of %0d table switches committed (%0d found no bank ready); %0d of %0d checked frames with a table enabled",
                               rand_lens_switches, switches, rand_lens_busy, lensed, frames));
