@@ -80,22 +80,27 @@ Failing tests
        normalization a step of its own; and 13,832 and 13,942 on the current
        tree, whose line fills take one more filter cycle.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``
+       ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``,
+       ``rand_lens_0``
      - The lens table is built in the register block and the mesh generator,
        and these tests show it: their vertices are within 0.0039 pixel of the
        model and their output frames match it bit for bit. They fail on the
        smoother's check, because the smoother's margin use does not take the
        table yet (Orientation, Path smoother), so ``q_virtual`` differs from
-       the model by 9e-5 to 4e-3. ``lens_shadow_write`` passes in the
+       the model by 9e-5 to 4e-3 (7.8e-5 in ``rand_lens_0``, on one frame of
+       16). ``lens_shadow_write`` passes in the
        simulator on its seed and fails the same check under Verilator in
        ``make coverage``, whose random draws differ. In ``lens_fast_pan`` the clamp without the
        table also lets three output pixels of a frame sample outside the
        source.
    * - ``lens_illegal``
      - The configuration check has no lens rule yet, so an incomplete table,
-       a crop at rest moved outside the source, a mask below the lensed
-       ``F + 1`` and ``B`` over 704 are all applied instead of dropped with
-       ``ERR_CONFIG``.
+       a crop at rest moved outside the source (also by a peak between the
+       crop's corners), a mask below the lensed ``F + 1``, ``B`` over 704 and
+       a stretch over 1,024 pixels are applied instead of dropped with
+       ``ERR_CONFIG`` in cycle ``t + 7 + LENS_CHECK_CYCLES``. The field rule
+       broken with the table on is dropped in cycle ``t + 7`` and blocks the
+       stream, as the test expects.
 
 Missed or unmeasured targets
 ----------------------------

@@ -775,7 +775,8 @@ banks and masks (``kv_rand_pkg::lens_error``).
        crop's corners and midpoints miss (R41). The field rule must drop the
        event of the next SOF (cycle ``t``) in cycle ``t + 7`` and block the
        stream, which ignores the SOF after it. Every lens rule must drop in
-       cycle ``t + 7 + 1024`` with ``ERR_CONFIG`` and begin no frame, and
+       cycle ``t + 7 + LENS_CHECK_CYCLES`` with ``ERR_CONFIG`` and begin no
+       frame (the constant of the same name in the test), and
        the SOF after it must be taken and dropped the same way, because a
        lens rule does not block the stream. An enabled zero table with a crop
        at scale 0.5 and zero margin in the corner of the source must then run
@@ -813,6 +814,14 @@ banks and masks (``kv_rand_pkg::lens_error``).
        preview lead (the rule with ``lens_row_pad`` and ``A`` of 5,600
        cycles). Both frames run whole and are checked band by band, as in
        ``product_example``; ``+product_bands=N`` stops after N bands of each
+
+``product_lens_example`` passed on this tree in ``make product`` (21.6
+minutes of wall time, 12.5 CPU minutes): both whole frames written, every band
+of both streams checked with no sample off, vertices within 0.0039 pixel of
+the model, no drop, and ``kv_status`` of both streams {1, 0, 0}. Its worst
+preview band was written 16,197 cycles after its last needed row was
+released; the test reports that figure without a bound, because the latency
+target is measured by ``product_latency``.
 
 A set-up can be tried on a design without the lens registers with the plusarg
 ``+lens_dry``, which writes no lens register and runs every bank with its table
