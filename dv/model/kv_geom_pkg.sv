@@ -285,6 +285,7 @@ package kv_geom_pkg;
     real lens_kyy;
     real lens_extent_x;  // ex and ey of the configuration check
     real lens_extent_y;
+    bit  lens_en;  // the frame's table is enabled
   } smooth_cfg_t;
 
   class kv_smoother_model;
@@ -312,9 +313,12 @@ package kv_geom_pkg;
     endfunction
 
     // The unit holds ux and uy with 16 fraction bits, truncated, so against a zero margin a
-    // term below 2^-16 pixel may count as zero or as nonzero.
-    static function bit small_term(real value, real margin);
-      return margin <= 0.0 && value > 0.0 && value < 1.0 / 65536.0;
+    // term below 2^-16 pixel may count as zero or as nonzero. With the table the terms are formed
+    // from shifts truncated to 32 fraction bits, which widens that band by 2^-20.
+    static function bit small_term(real value, real margin, bit lens_en);
+      real band;
+      band = lens_en ? 1.0 / 65536.0 + 1.0 / 1048576.0 : 1.0 / 65536.0;
+      return margin <= 0.0 && value > 0.0 && value < band;
     endfunction
 
     // Margin terms, stretched and sheared by the lens table, and the margins that the table
@@ -335,14 +339,14 @@ package kv_geom_pkg;
     static function bit ambiguous_use(quat_r c, smooth_cfg_t cfg);
       real ux, uy, room_x, room_y;
       use_terms(c, cfg, ux, uy, room_x, room_y);
-      return small_term(ux, room_x) || small_term(uy, room_y);
+      return small_term(ux, room_x, cfg.lens_en) || small_term(uy, room_y, cfg.lens_en);
     endfunction
 
     static function real margin_use(quat_r c, smooth_cfg_t cfg, bit zero_small = 0);
       real ux, uy, room_x, room_y, a, b;
       use_terms(c, cfg, ux, uy, room_x, room_y);
-      if (zero_small && small_term(ux, room_x)) ux = 0.0;
-      if (zero_small && small_term(uy, room_y)) uy = 0.0;
+      if (zero_small && small_term(ux, room_x, cfg.lens_en)) ux = 0.0;
+      if (zero_small && small_term(uy, room_y, cfg.lens_en)) uy = 0.0;
       a = ratio(ux, room_x);
       b = ratio(uy, room_y);
       return (a > b) ? a : b;

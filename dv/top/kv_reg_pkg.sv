@@ -434,6 +434,7 @@ package kv_reg_pkg;
 
     // Smoother settings of a frame that the lens table changes.
     function smooth_cfg_t with_lens_margin(kv_src_config src, smooth_cfg_t cfg);
+      cfg.lens_en = src.lens_en && src.lens != null;
       void'(lens_crop_inside(src, cfg.lens_extent_x, cfg.lens_extent_y));
       src.stretch(cfg.lens_kxx, cfg.lens_kxy, cfg.lens_kyx, cfg.lens_kyy);
       return cfg;
