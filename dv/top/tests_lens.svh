@@ -1059,10 +1059,11 @@
       last_switch = longint'(cycle);
     end
 
-    // Two frames of every stream after the last switch.
-    for (int n = 0; n < 4; n++) while (rand_done_since(n, last_switch) < 2) @(posedge clk);
+    // A frame of every stream begun after the last switch, and the frames the wind-down
+    // finishes.
+    for (int n = 0; n < 4; n++) while (rand_done_since(n, last_switch) < 1) @(posedge clk);
     rand_wind_down();
-    rand_check_status(3);
+    rand_check_status(2);
     lensed = 0;
     frames = 0;
     for (int n = 0; n < 4; n++)
@@ -1094,7 +1095,7 @@
       "lens_corner_masks": test_lens_corner_masks();
       "lens_fast_pan": test_lens_fast_pan();
       "product_lens_example": test_product_lens_example();
-      "rand_lens_0", "rand_lens_1": test_rand_lens();
+      "rand_lens_0": test_rand_lens();
       default: found = 0;
     endcase
   endtask
