@@ -943,7 +943,7 @@
     end else begin
       while (sb.bands_verified[1] < bands || sb.bands_verified[2] < bands) @(posedge clk);
     end
-    kv_report::note($sformatf("bands checked bit for bit: stream 1 %0d of 96, stream 2 %0d of 135",
+    kv_report::note($sformatf("bands checked bit for bit: stream 1 %0d (96 a frame), stream 2 %0d (135 a frame)",
                               sb.bands_verified[1], sb.bands_verified[2]));
     kv_report::check(bands >= 0 || (sb.bands_verified[1] >= 96 && sb.bands_verified[2] >= 135),
                      "every band of both frames checked");
