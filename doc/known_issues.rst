@@ -228,6 +228,13 @@ Weaknesses
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
+- ``rand_lens_0`` draws scales of at most 0.9 and halves each table until the
+  two ways of every stream of its source accept it, so strong tables are drawn
+  only beside small scales. It commits tables at random times and aims none at
+  an SOF cycle.
+- ``lens_illegal`` checks the drop cycles of one stream's table check at a
+  time, with the stream idle. Checks of several streams at once, and a commit
+  or a newer event during a check, are not run at the top level.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.
