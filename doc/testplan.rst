@@ -721,7 +721,8 @@ rolling-shutter correction off also solve every vertex of every written frame
 again with the table of its source frame, outside the scoreboard. Writing a
 table checks ``LENS_STATUS`` (``written``, ``complete``) and the two stretch
 registers against the table. The register layer computes the lens rules of the
-configuration check as the specification gives them (every crop edge at rest
+configuration check as the specification gives them (the ways a mask needs
+for ``F`` in one function, ``kv_rand_pkg::lens_ways_needed``, every crop edge at rest
 tested at its ends and at each grid line strictly between them, with the
 weight across that line zero, the footprint bound and its ``B`` with the
 table, ``F`` held at 15), and the tests use them to choose legal and illegal
@@ -766,7 +767,7 @@ banks and masks (``kv_rand_pkg::lens_error``).
        rule (``out_w`` of 252) with a legal table, a table one word short of
        a sweep, a table 120 pixels to the right that moves the crop at rest
        outside the source, a table whose stretch takes the footprint bound
-       from 3 to 5 against four ways, a table of columns 16 pixels left and
+       from 3 to 5 against the smallest mask without the table, a table of columns 16 pixels left and
        right in turn inside the crop, which takes ``B`` past 704 with the
        bound unchanged, rows 512.5 pixels left and right in turn at the left
        edge of the grid beside a crop at scale 0.25 (a stretch over 1,024
@@ -785,7 +786,7 @@ banks and masks (``kv_rand_pkg::lens_error``).
    * - ``lens_corner_masks``
      - the wide pincushion table on both sources, a preview of 256x256 and a
        bulk stream of 448x320 (where the table raises the bound from 1 to 3),
-       each on the smallest legal mask, ``F + 1`` ways; no drop, no execute
+       each on the smallest legal mask for the lensed ``F``; no drop, no execute
        miss (``o_ex_miss`` of the cache), every frame checked
    * - ``lens_fast_pan``
      - the pans of ``margin_pan`` with a focal length of 2000 pixels and a
@@ -809,8 +810,8 @@ banks and masks (``kv_rand_pkg::lens_error``).
        with the main sensor's barrel table written into the shadow table bank
        of source 0 and the lens fields set from it. Firmware's own
        derivations with the table replace two of the example's values: the
-       way masks (the bulk stream needs 4 ways for the lensed ``F`` of 3
-       against 2 without the table, so the preview keeps ways 0 to 3) and the
+       way masks (the bulk stream's lensed ``F`` is 3 against 1 without the
+       table, so it takes ways 4 to 7 and the preview keeps ways 0 to 3) and the
        preview lead (the rule with ``lens_row_pad`` and ``A`` of 5,600
        cycles). Both frames run whole and are checked band by band, as in
        ``product_example``; ``+product_bands=N`` stops after N bands of each

@@ -709,9 +709,16 @@ package kv_rand_pkg;
   endclass
 
   // LENS TABLES
+  // Ways that a mask needs for a footprint bound F, in the lens rules and the lens tests
+  // (Frames, Configuration check, way_mask).
+  function automatic int lens_ways_needed(int bound);
+    return bound + 1;
+  endfunction
+
   // The lens rules of the configuration check (Frames) that a stream bank breaks against a
   // source bank with its table, one name each: incomplete table, a stretch value over 0x8000,
-  // B over 704, a crop edge at rest moved outside the source, a way mask below the lensed F + 1.
+  // B over 704, a crop edge at rest moved outside the source, a way mask too small for the
+  // lensed F.
   function automatic string lens_error(kv_stream_config cfg, kv_src_config src, bit complete);
     string broken;
     real ex, ey;
@@ -725,7 +732,7 @@ package kv_rand_pkg;
       end
     if (cfg.footprint_bytes(src) > 704.0) broken = {broken, " B"};
     if (!cfg.lens_crop_inside(src, ex, ey)) broken = {broken, " crop"};
-    if (popcount8(cfg.way_mask) < cfg.footprint_bound(src) + 1) broken = {broken, " mask"};
+    if (popcount8(cfg.way_mask) < lens_ways_needed(cfg.footprint_bound(src))) broken = {broken, " mask"};
     return broken;
   endfunction
 

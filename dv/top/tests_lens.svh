@@ -139,7 +139,7 @@
 
   // Stream bank, source bank with its table, and the commit of both.
   task automatic lens_start(int n, kv_stream_config cfg, kv_src_config bank, bit write_table);
-    kv_report::check(cfg.footprint_bound(bank) + 1 <= $countones(cfg.way_mask),
+    kv_report::check(kv_rand_pkg::lens_ways_needed(cfg.footprint_bound(bank)) <= $countones(cfg.way_mask),
                      $sformatf("stream %0d has %0d ways for a footprint bound of %0d", n,
                                $countones(cfg.way_mask), cfg.footprint_bound(bank)));
     stream_cfg[n] = cfg;
@@ -294,7 +294,8 @@
                     (src_cfg[0].height - 1) / 2.0, model.k1 * (1.0 + 0.05 * k), model.k2);
       end
       bank = lens_bank(0, lens);
-      kv_report::check(preview.footprint_bound(bank) < 4 && bulk.footprint_bound(bank) < 4,
+      kv_report::check(kv_rand_pkg::lens_ways_needed(preview.footprint_bound(bank)) <= 4 &&
+                       kv_rand_pkg::lens_ways_needed(bulk.footprint_bound(bank)) <= 4,
                        $sformatf("table %0d needs more than four ways", k));
       lens_mid_frame(0, 25);
       if (!lens_dry) begin
@@ -429,8 +430,8 @@
 
   // DROPS OF THE CONFIGURATION CHECK
   // Frames, Configuration check: an event in cycle t is dropped in cycle t + 7 on a field rule
-  // and in cycle t + 7 + LENS_CHECK_CYCLES on a lens rule, or on a way mask below the lensed
-  // F + 1 that holds F of the scales.
+  // and in cycle t + 7 + LENS_CHECK_CYCLES on a lens rule, or on a way mask too small for the
+  // lensed F that holds F of the scales.
   localparam longint LENS_CHECK_CYCLES = 1024;
   localparam longint LENS_FIELD_DELAY = 7;
   localparam longint LENS_TABLE_DELAY = 7 + LENS_CHECK_CYCLES;
@@ -545,7 +546,7 @@
     kv_lens_table shifted, stretched, wide, steep, legal;
     kv_src_config banks[7];
     string what[7] = '{"field rule out_w with the table on", "incomplete table",
-                       "crop at rest outside the source", "way mask below the lensed F + 1",
+                       "crop at rest outside the source", "way mask too small for the lensed F",
                        "B over 704", "stretch over 1,024 pixels",
                        "outward peak between the crop corners and midpoints"};
     string rule[7] = '{"", " incomplete", " crop", " mask", " B", " stretch", " crop"};
@@ -569,7 +570,7 @@
     bulk.mshr_reserve = 16;
     bulk.lead = -2000;
     // The smallest mask without a table, which the stretched table must make too small.
-    bulk.way_mask = 8'hFF << (7 - bulk.footprint_bound(src_cfg[1]));
+    bulk.way_mask = 8'hFF << (8 - kv_rand_pkg::lens_ways_needed(bulk.footprint_bound(src_cfg[1])));
     legal = lens_preset_table(LENS_MAIN_BARREL);
     // 120 pixels to the right everywhere.
     shifted = new();
@@ -770,8 +771,8 @@
     bulk.mshr_quota = 64;
     bulk.mshr_reserve = 16;
     bulk.lead = -2000;
-    ways0 = preview.footprint_bound(bank0) + 1;
-    ways1 = bulk.footprint_bound(bank1) + 1;
+    ways0 = kv_rand_pkg::lens_ways_needed(preview.footprint_bound(bank0));
+    ways1 = kv_rand_pkg::lens_ways_needed(bulk.footprint_bound(bank1));
     kv_report::note($sformatf("smallest legal masks: %0d ways for the preview, %0d for the bulk", ways0, ways1));
     kv_report::check(ways0 + ways1 <= 8, "both masks fit in eight ways");
     preview.way_mask = 8'((1 << ways0) - 1);
@@ -874,7 +875,7 @@
   // The worked firmware example at the product sizes with the main sensor's barrel table:
   // the example's registers, with the table written into the shadow table bank of source 0,
   // the lens fields set from it, and the way masks and the preview lead that firmware derives
-  // with the table (the lensed F + 1 ways, and the lead rule with lens_row_pad and A of 5,600
+  // with the table (the ways of the lensed F, and the lead rule with lens_row_pad and A of 5,600
   // cycles). Both streams are checked band for band as product_example checks them, over one
   // whole frame each, or over the first product_bands bands of each.
   task automatic test_product_lens_example();
@@ -902,13 +903,13 @@
     src_cfg[1] = bank;
     sb.src_cfg[0] = bank;
     sb.src_cfg[1] = bank;
-    ways_preview = preview.footprint_bound(bank) + 1;
-    ways_bulk = bulk.footprint_bound(bank) + 1;
-    kv_report::note($sformatf("barrel table: stretch 0x%04h 0x%04h 0x%04h 0x%04h, row pad %0d; F + 1 is %0d ways for the preview (%0d without the table) and %0d for the bulk (%0d without)",
+    ways_preview = kv_rand_pkg::lens_ways_needed(preview.footprint_bound(bank));
+    ways_bulk = kv_rand_pkg::lens_ways_needed(bulk.footprint_bound(bank));
+    kv_report::note($sformatf("barrel table: stretch 0x%04h 0x%04h 0x%04h 0x%04h, row pad %0d; the preview needs %0d ways (%0d without the table) and the bulk %0d (%0d without)",
                               lens.stretch(0), lens.stretch(1), lens.stretch(2), lens.stretch(3),
                               bank.lens_row_pad, ways_preview,
-                              kv_rand_pkg::footprint_ways(1, preview.scale_x, preview.scale_y) + 1,
-                              ways_bulk, kv_rand_pkg::footprint_ways(1, bulk.scale_x, bulk.scale_y) + 1));
+                              kv_rand_pkg::lens_ways_needed(kv_rand_pkg::footprint_ways(1, preview.scale_x, preview.scale_y)),
+                              ways_bulk, kv_rand_pkg::lens_ways_needed(kv_rand_pkg::footprint_ways(1, bulk.scale_x, bulk.scale_y))));
     kv_report::check(ways_preview + ways_bulk <= 8, "the two masks fit in eight ways");
     // The bulk takes the high ways it needs and the preview keeps the rest of the low ones, as
     // in the example.
