@@ -96,7 +96,7 @@ Failing tests
    * - ``lens_illegal``
      - The configuration check has no lens rule yet, so an incomplete table,
        a crop at rest moved outside the source (also by a peak between the
-       crop's corners), a mask below the lensed ``F + 1``, ``B`` over 704 and
+       crop's corners), a mask too small for the lensed ``F``, ``B`` over 704 and
        a stretch over 1,024 pixels are applied instead of dropped with
        ``ERR_CONFIG`` in cycle ``t + 7 + LENS_CHECK_CYCLES``. The field rule
        broken with the table on is dropped in cycle ``t + 7`` and blocks the
