@@ -722,9 +722,9 @@ again with the table of its source frame, outside the scoreboard. Writing a
 table checks ``LENS_STATUS`` (``written``, ``complete``) and the two stretch
 registers against the table. The register layer computes the lens rules of the
 configuration check as the specification gives them (the ways a mask needs
-for ``F`` in one function, ``kv_rand_pkg::lens_ways_needed``, every crop edge at rest
-tested at its ends and at each grid line strictly between them, with the
-weight across that line zero, the footprint bound and its ``B`` with the
+for ``F`` in one function, ``kv_rand_pkg::lens_ways_needed``, every crop edge
+at rest tested at its ends and at each grid line strictly between them, with
+the weight across that line zero, the footprint bound and its ``B`` with the
 table, ``F`` held at 15), and the tests use them to choose legal and illegal
 banks and masks (``kv_rand_pkg::lens_error``).
 
@@ -767,9 +767,9 @@ banks and masks (``kv_rand_pkg::lens_error``).
        rule (``out_w`` of 252) with a legal table, a table one word short of
        a sweep, a table 120 pixels to the right that moves the crop at rest
        outside the source, a table whose stretch takes the footprint bound
-       from 3 to 5 against the smallest mask without the table, a table of columns 16 pixels left and
-       right in turn inside the crop, which takes ``B`` past 704 with the
-       bound unchanged, rows 512.5 pixels left and right in turn at the left
+       from 3 to 5 against the smallest mask without the table, a table of
+       columns 16 pixels left and right in turn inside the crop, which takes
+       ``B`` past 704 with the bound unchanged, rows 512.5 pixels left and right in turn at the left
        edge of the grid beside a crop at scale 0.25 (a stretch over 1,024
        pixels with ``B`` and ``F`` legal), and a peak 10 pixels outward on
        grid row 4 beside a crop 4 pixels from the left edge, which the
@@ -777,9 +777,9 @@ banks and masks (``kv_rand_pkg::lens_error``).
        event of the next SOF (cycle ``t``) in cycle ``t + 7`` and block the
        stream, which ignores the SOF after it. Every lens rule must drop in
        cycle ``t + 7 + LENS_CHECK_CYCLES`` with ``ERR_CONFIG`` and begin no
-       frame (the constant of the same name in the test), and
-       the SOF after it must be taken and dropped the same way, because a
-       lens rule does not block the stream. An enabled zero table with a crop
+       frame (the constant of the same name in the test), and the SOF after
+       it must be taken and dropped the same way, because a lens rule does not
+       block the stream. An enabled zero table with a crop
        at scale 0.5 and zero margin in the corner of the source must then run
        (R44), and so must a legal table; 13 drops in all, and the preview on
        source 0 is never dropped
@@ -811,8 +811,8 @@ banks and masks (``kv_rand_pkg::lens_error``).
        of source 0 and the lens fields set from it. Firmware's own
        derivations with the table replace two of the example's values: the
        way masks (the bulk stream's lensed ``F`` is 3 against 1 without the
-       table, so it takes ways 4 to 7 and the preview keeps ways 0 to 3) and the
-       preview lead (the rule with ``lens_row_pad`` and ``A`` of 5,600
+       table, so it takes ways 4 to 7 and the preview keeps ways 0 to 3) and
+       the preview lead (the rule with ``lens_row_pad`` and ``A`` of 5,600
        cycles). Both frames run whole and are checked band by band, as in
        ``product_example``; ``+product_bands=N`` stops after N bands of each
 
