@@ -397,8 +397,7 @@ product use; major means the same under a rarer sequence of events.
      - major
      - The footprint bound at commit includes the table's stretch and shear
        with scale and roll (Cache, Footprint bound).
-     - ``lens_corner_masks``, ``lens_illegal`` (top level, not passing until
-       the table checks are built; see the known-issues list)
+     - ``sched_lens_rules`` (unit); ``lens_corner_masks``, ``lens_illegal``
    * - R36
      - A table switched at SOF k+1 is used by a 120 Hz preview re-reading
        frame k and by a bulk frame running behind, which then mix tables.
@@ -406,8 +405,8 @@ product use; major means the same under a rarer sequence of events.
      - The table belongs to the source frame record, each stream frame uses
        its source frame's table, and a bank still named by a record, event or
        frame is not rewritten (Mesh, Table banks).
-     - ``lens_switch_every_frame`` (top level, not passing until the held
-       banks are built)
+     - ``sched_lens_held`` (unit); ``lens_switch_every_frame``,
+       ``rand_lens_0``
    * - R37
      - A pincushion table of 256 pixels at the corners with a 90% crop: the
        clamp, ignoring the table, allows corrections that take the output
@@ -416,8 +415,7 @@ product use; major means the same under a rarer sequence of events.
      - The margin use takes the table's stretch and the extents it uses at
        rest, and the commit rejects a table that alone moves the crop outside
        the source.
-     - ``lens_fast_pan``, ``lens_illegal`` (top level, not passing until the
-       smoother and the table checks are built)
+     - ``smoother_lens_case`` (unit); ``lens_fast_pan``, ``lens_illegal``
    * - R38
      - The cache took the footprint bound from the scales alone, so with a
        lensed ``F`` of 3 and a mask of four ways it still let younger blocks
@@ -425,7 +423,7 @@ product use; major means the same under a rarer sequence of events.
      - major
      - The check computes ``F`` once per frame and the frame carries it to the
        cache.
-     - ``lens_corner_masks`` (not passing until built)
+     - ``lens_corner_masks``
    * - R39
      - The first bound with the table scaled the roll rise by the horizontal
        stretch and left out two shear terms, so a vertical stretch of 10% gave
@@ -434,7 +432,7 @@ product use; major means the same under a rarer sequence of events.
      - major
      - The bound of Cache, Footprint bound, and a check that rejects
        ``B > 704`` and neighbour differences over 1,024 pixels.
-     - ``lens_illegal`` (not passing until built); a unit test of the bound
+     - ``lens_illegal``; a unit test of the bound
        against a count of lines per set is not written yet
    * - R40
      - The margin use multiplied each axis by its own stretch only, so a pure
@@ -443,7 +441,7 @@ product use; major means the same under a rarer sequence of events.
      - major
      - Each axis takes the shear of the other's shift (Orientation, Path
        smoother).
-     - ``lens_fast_pan`` (not passing until built)
+     - ``lens_fast_pan``
    * - R41
      - Testing the crop at eight points missed an outward peak of the table
        between them, 28 rows outside the source for a table whose points
@@ -451,17 +449,18 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - The check tests every crop edge at its ends and at every grid line it
        crosses, where the bilinear offset along the edge has its extremes.
-     - ``lens_illegal`` (not passing until built)
+     - ``lens_illegal``
    * - R42
      - The table rules needed 32 table words and about 14 multiplies a point
        inside the three cycles of the field check, from a bank that sits in
        the mesh generator, with no port to read it and no path for the
        extents to the smoother.
      - major
-     - A table check of fixed latency (256 cycles) with its own read port
-       follows the field rules, and the frame carries ``ex``, ``ey`` and
-       ``F``.
-     - ``lens_illegal`` (not passing until built)
+     - A table check of fixed latency with its own read port follows the
+       field rules, and the frame carries ``ex``, ``ey`` and ``F``. The four
+       streams take the port in turn, so the check takes 1,024 cycles
+       whatever the other streams do (Frames, Configuration check).
+     - ``sched_lens_rules``, ``sched_lens_held`` (unit); ``lens_illegal``
    * - R43
      - Taking a new shadow bank cleared neither ``complete`` nor the stretch
        values, so 561 words written without a new index write kept the old
@@ -476,7 +475,7 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - The moved points are tested against the crop rule's edges,
        ``-0.5`` to ``W - 0.5``.
-     - ``lens_illegal`` (not passing until built)
+     - ``lens_illegal``
    * - R45
      - A stream whose source table failed a rule stayed blocked until it was
        committed again, though the next table of the source was good, so a
@@ -484,7 +483,7 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - A frame that fails a lens rule alone is dropped without blocking the
        stream.
-     - ``lens_illegal`` (not passing until built)
+     - ``lens_illegal``
    * - R46
      - Two SOFs of one source arrive in consecutive cycles. The record of the
        first frame took its frame number from the source count two cycles
