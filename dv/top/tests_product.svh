@@ -27,6 +27,142 @@
 
   longint product_sof;  // cycle of the first SOF of source 0
 
+  // PACING PROBES
+  // Over one frame of a chosen stream, every cycle in which execute hands the writer no beat is
+  // given one cause, taken in this order: the writer holds a beat (write channel), execute holds
+  // issued work (execute pipeline), some stream's head block is ready (scheduler), some head is
+  // walked and waits for fills (fills), and otherwise the state of the chosen stream's head
+  // block in the planner (footprint, walks, ways, MSHR quota, rows), or no block dispatched
+  // (scheduler). The walk engine's cycles, lookups and refusals are counted by stream.
+`ifndef KV_GATE
+  typedef enum int {
+    PACE_WRITE, PACE_EXEC, PACE_SCHED, PACE_FILLS, PACE_FOOTPRINT, PACE_WALKS, PACE_WAYS,
+    PACE_MSHR, PACE_ROWS, PACE_NO_BLOCK, PACE_CAUSES
+  } pace_cause_e;
+
+  bit     pace_enable = 0;
+  int     pace_stream = 2;
+  bit     pace_active = 0;
+  bit     pace_finished = 0;
+  longint pace_start, pace_end, pace_beats;
+  longint pace_idle[PACE_CAUSES];
+  longint pace_walking[NUM_STREAMS];
+  longint pace_loading[NUM_STREAMS];
+  longint pace_lookups[NUM_STREAMS];
+  longint pace_refused[NUM_STREAMS][4];
+  longint pace_engine_idle;
+  pf_status_e pace_refusal[NUM_STREAMS][LOOKAHEAD];
+
+  logic                 pace_head_valid [NUM_STREAMS];
+  logic                 pace_head_walked[NUM_STREAMS];
+  logic [SEQ_W-1:0]     pace_head_seq   [NUM_STREAMS];
+  logic                 pace_frame_done [NUM_STREAMS];
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_pace
+    assign pace_head_seq[n] = u_eis.u_sched.g_stream[n].u_frame.u_blocks.issue_seq_r;
+    assign pace_head_valid[n] = u_eis.u_sched.g_stream[n].u_frame.u_blocks.head_valid;
+    assign pace_head_walked[n] =
+        u_eis.u_sched.g_stream[n].u_frame.u_blocks.walked_r[pace_head_seq[n][SLOT_W-1:0]];
+    assign pace_frame_done[n] = u_eis.u_sched.g_stream[n].u_frame.u_blocks.o_done;
+  end
+
+  function automatic pace_cause_e pace_classify();
+    int b, s;
+    if (u_eis.pix_valid === 1'b1 && u_eis.pix_ready !== 1'b1) return PACE_WRITE;
+    if (u_eis.exec_valid === 1'b1 || u_eis.u_sched.exec_beats_all != '0) return PACE_EXEC;
+    for (int n = 0; n < NUM_STREAMS; n++)
+      if (u_eis.u_sched.head_ready[n] === 1'b1) return PACE_SCHED;
+    for (int n = 0; n < NUM_STREAMS; n++)
+      if (u_eis.u_sched.head_filling[n] === 1'b1) return PACE_FILLS;
+    b = pace_stream;
+    if (pace_head_valid[b] !== 1'b1) return PACE_NO_BLOCK;
+    if (pace_head_walked[b] === 1'b1) return PACE_SCHED;
+    s = int'(pace_head_seq[b][SLOT_W-1:0]);
+    if (u_eis.u_planner.slot_valid_r[b][s] !== 1'b1) return PACE_WALKS;
+    if (u_eis.u_planner.fp_ready_r[b][s] !== 1'b1) return PACE_FOOTPRINT;
+    if (u_eis.u_planner.retry_r[b][s] === 1'b1 || u_eis.u_planner.rewound_r[b][s] === 1'b1)
+      return (pace_refusal[b][s] == PF_RETRY_MSHR) ? PACE_MSHR : PACE_WAYS;
+    if (u_eis.u_planner.hold_r[b] === 1'b1) return PACE_MSHR;
+    if (u_eis.u_planner.issued_r[b][s] !== 1'b1 && u_eis.u_planner.ready_row[b][s] !== 1'b1)
+      return PACE_ROWS;
+    return PACE_WALKS;
+  endfunction
+
+  always @(posedge clk) begin
+    if (pace_enable && rst_n && !pace_finished) begin
+      if (!pace_active && u_eis.frame_start[pace_stream] === 1'b1) begin
+        pace_active = 1;
+        pace_start = longint'(cycle);
+        pace_beats = 0;
+        pace_engine_idle = 0;
+        foreach (pace_idle[c]) pace_idle[c] = 0;
+        for (int n = 0; n < NUM_STREAMS; n++) begin
+          pace_walking[n] = 0;
+          pace_loading[n] = 0;
+          pace_lookups[n] = 0;
+          for (int k = 0; k < 4; k++) pace_refused[n][k] = 0;
+        end
+      end else if (pace_active) begin
+        if (u_eis.pix_valid === 1'b1 && u_eis.pix_ready === 1'b1) pace_beats++;
+        else pace_idle[pace_classify()]++;
+        if (u_eis.u_planner.act_valid_r === 1'b1) pace_walking[u_eis.u_planner.act_stream_r]++;
+        else if (u_eis.u_planner.load_valid_r === 1'b1) pace_loading[u_eis.u_planner.load_stream_r]++;
+        else pace_engine_idle++;
+        if (u_eis.u_planner.issue === 1'b1) pace_lookups[u_eis.u_planner.act_stream_r]++;
+        if (u_eis.u_planner.rsp_refuse === 1'b1)
+          pace_refused[u_eis.u_planner.trk_head.stream][int'(u_eis.pf_rsp.status)]++;
+        if (pace_frame_done[pace_stream] === 1'b1) begin
+          pace_active = 0;
+          pace_finished = 1;
+          pace_end = longint'(cycle);
+        end
+      end
+      if (u_eis.u_planner.rsp_refuse === 1'b1)
+        pace_refusal[u_eis.u_planner.trk_head.stream][u_eis.u_planner.trk_head.slot] =
+            u_eis.pf_rsp.status;
+    end
+  end
+
+  function automatic void report_pacing();
+    string names[PACE_CAUSES] = '{"write channel", "execute pipeline", "scheduler", "fills",
+                                  "footprint", "walks", "ways", "MSHR quota", "rows",
+                                  "no block dispatched"};
+    longint span, idle;
+    string line;
+    if (!pace_finished) begin
+      kv_report::check(0, $sformatf("stream %0d frame not finished, no pacing figures", pace_stream));
+      return;
+    end
+    span = pace_end - pace_start;
+    idle = 0;
+    foreach (pace_idle[c]) idle += pace_idle[c];
+    kv_report::check(idle + pace_beats == span,
+                     $sformatf("pacing: %0d beats and %0d idle cycles in %0d", pace_beats, idle, span));
+    kv_report::note($sformatf("pacing over stream %0d frame, cycles %0d to %0d (%0d): %0d beats (%.3f pixels per cycle), %0d execute idle",
+                              pace_stream, pace_start, pace_end, span, pace_beats,
+                              4.0 * real'(pace_beats) / real'(span), idle));
+    line = "";
+    foreach (pace_idle[c])
+      line = {line, $sformatf(" %s %0d (%.1f%%);", names[c], pace_idle[c],
+                              100.0 * real'(pace_idle[c]) / real'(span))};
+    kv_report::note({"execute idle by cause:", line});
+    for (int n = 0; n < NUM_STREAMS; n++)
+      if (pace_walking[n] + pace_loading[n] + pace_lookups[n] > 0)
+        kv_report::note($sformatf("walk engine, stream %0d: %0d cycles walking (%.1f%%), %0d loading, %0d lookups, refused %0d for ways, %0d for MSHRs, %0d footprint",
+                                  n, pace_walking[n], 100.0 * real'(pace_walking[n]) / real'(span),
+                                  pace_loading[n], pace_lookups[n], pace_refused[n][PF_RETRY_WAY],
+                                  pace_refused[n][PF_RETRY_MSHR], pace_refused[n][PF_FOOTPRINT]));
+    kv_report::note($sformatf("walk engine idle %0d cycles (%.1f%%)", pace_engine_idle,
+                              100.0 * real'(pace_engine_idle) / real'(span)));
+  endfunction
+`else
+  bit pace_enable = 0;
+  int pace_stream = 2;
+  function automatic void report_pacing();
+    kv_report::check(0, "the pacing probes read RTL state and do not run on the netlist");
+  endfunction
+`endif
+
   // Source 0 of the worked example, with its pitch and planes checked against the frames.
   function automatic kv_src_config example_source(kv_frame_set set);
     kv_src_config cfg;
@@ -341,6 +477,8 @@
       kv_report::note($sformatf("diagnostic run: preview token bucket depth %0d", preview.bucket_depth));
     bulk.ext_trigger = 1;
     bulk.trig_rows = 8191;
+    pace_enable = whole;
+    pace_stream = 2;
     product_commit(preview, bulk);
     product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
     second_sof = product_sof + PRODUCT_PERIOD;
@@ -378,6 +516,7 @@
       kv_report::check(rate >= 3.4, $sformatf("output over whole frames %.3f below 3.4", rate));
       report_bands(1, -1);
       check_band_bound(1, -1);
+      report_pacing();
     end
     product_status(2, whole ? 1 : 0);
     product_status(1, whole ? 1 : 0);
