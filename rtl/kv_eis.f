@@ -38,6 +38,7 @@ rtl/plan/kv_planner.sv
 rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv
 rtl/cache/kv_cache_bank.sv
+rtl/cache/kv_cache_pins.sv
 rtl/cache/kv_cache_mshr.sv
 rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv

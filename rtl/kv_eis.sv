@@ -196,6 +196,10 @@ module kv_eis
   pf_req_t                       pf_req;
   logic                          pf_rsp_valid;
   pf_rsp_t                       pf_rsp;
+  logic                          pf_lost_valid;
+  logic          [ STREAM_W-1:0] pf_lost_stream;
+  logic          [LOOKAHEAD-1:0] pf_lost_slots;
+  logic                          pf_freed          [NUM_STREAMS];
   logic                          invalidate        [NUM_STREAMS];
   logic          [    SEQ_W-1:0] retired_seq       [NUM_STREAMS];
   logic          [LOOKAHEAD-1:0] fill_busy         [NUM_STREAMS];
@@ -442,6 +446,10 @@ module kv_eis
       .o_pf             (pf_req),
       .i_pf_rsp_valid   (pf_rsp_valid),
       .i_pf_rsp         (pf_rsp),
+      .i_pf_lost_valid  (pf_lost_valid),
+      .i_pf_lost_stream (pf_lost_stream),
+      .i_pf_lost_slots  (pf_lost_slots),
+      .i_pf_freed       (pf_freed),
       .o_fp_err_valid   (fp_err_valid),
       .o_fp_err_stream  (fp_err_stream)
   );
@@ -458,8 +466,12 @@ module kv_eis
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),
-      .o_pf_rsp_valid(pf_rsp_valid),
-      .o_pf_rsp      (pf_rsp),
+      .o_pf_rsp_valid  (pf_rsp_valid),
+      .o_pf_rsp        (pf_rsp),
+      .o_pf_lost_valid (pf_lost_valid),
+      .o_pf_lost_stream(pf_lost_stream),
+      .o_pf_lost_slots (pf_lost_slots),
+      .o_pf_freed      (pf_freed),
       .i_ex_valid    (ex_valid),
       .o_ex_ready    (ex_ready),
       .i_ex_req      (ex_req),

@@ -51,6 +51,7 @@
   longint pace_lookups[NUM_STREAMS];
   longint pace_refused[NUM_STREAMS][4];
   longint pace_engine_idle;
+  longint pace_takeovers[NUM_STREAMS];
   pf_status_e pace_refusal[NUM_STREAMS][LOOKAHEAD];
 
   logic                 pace_head_valid [NUM_STREAMS];
@@ -80,9 +81,11 @@
     s = int'(pace_head_seq[b][SLOT_W-1:0]);
     if (u_eis.u_planner.slot_valid_r[b][s] !== 1'b1) return PACE_WALKS;
     if (u_eis.u_planner.fp_ready_r[b][s] !== 1'b1) return PACE_FOOTPRINT;
-    if (u_eis.u_planner.retry_r[b][s] === 1'b1 || u_eis.u_planner.rewound_r[b][s] === 1'b1)
+    if (u_eis.u_planner.retry_r[b][s] === 1'b1 || u_eis.u_planner.wait_r[b][s] === 1'b1
+        || u_eis.u_planner.rewound_r[b][s] === 1'b1)
       return (pace_refusal[b][s] == PF_RETRY_MSHR) ? PACE_MSHR : PACE_WAYS;
     if (u_eis.u_planner.hold_r[b] === 1'b1) return PACE_MSHR;
+    if (u_eis.u_planner.lost_r[b][s] === 1'b1) return PACE_WAYS;
     if (u_eis.u_planner.issued_r[b][s] !== 1'b1 && u_eis.u_planner.ready_row[b][s] !== 1'b1)
       return PACE_ROWS;
     return PACE_WALKS;
@@ -100,6 +103,7 @@
           pace_walking[n] = 0;
           pace_loading[n] = 0;
           pace_lookups[n] = 0;
+          pace_takeovers[n] = 0;
           for (int k = 0; k < 4; k++) pace_refused[n][k] = 0;
         end
       end else if (pace_active) begin
@@ -111,6 +115,7 @@
         if (u_eis.u_planner.issue === 1'b1) pace_lookups[u_eis.u_planner.act_stream_r]++;
         if (u_eis.u_planner.rsp_refuse === 1'b1)
           pace_refused[u_eis.u_planner.trk_head.stream][int'(u_eis.pf_rsp.status)]++;
+        if (u_eis.pf_lost_valid === 1'b1) pace_takeovers[u_eis.pf_lost_stream]++;
         if (pace_frame_done[pace_stream] === 1'b1) begin
           pace_active = 0;
           pace_finished = 1;
@@ -148,10 +153,11 @@
     kv_report::note({"execute idle by cause:", line});
     for (int n = 0; n < NUM_STREAMS; n++)
       if (pace_walking[n] + pace_loading[n] + pace_lookups[n] > 0)
-        kv_report::note($sformatf("walk engine, stream %0d: %0d cycles walking (%.1f%%), %0d loading, %0d lookups, refused %0d for ways, %0d for MSHRs, %0d footprint",
+        kv_report::note($sformatf("walk engine, stream %0d: %0d cycles walking (%.1f%%), %0d loading, %0d lookups, refused %0d for ways, %0d for MSHRs, %0d footprint, %0d takeovers",
                                   n, pace_walking[n], 100.0 * real'(pace_walking[n]) / real'(span),
                                   pace_loading[n], pace_lookups[n], pace_refused[n][PF_RETRY_WAY],
-                                  pace_refused[n][PF_RETRY_MSHR], pace_refused[n][PF_FOOTPRINT]));
+                                  pace_refused[n][PF_RETRY_MSHR], pace_refused[n][PF_FOOTPRINT],
+                                  pace_takeovers[n]));
     kv_report::note($sformatf("walk engine idle %0d cycles (%.1f%%)", pace_engine_idle,
                               100.0 * real'(pace_engine_idle) / real'(span)));
   endfunction

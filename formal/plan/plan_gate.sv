@@ -15,7 +15,11 @@ module plan_gate #(
     input kv_pkg::vertex_t                             i_mrd_data    [  kv_pkg::MESH_RING],
     input logic                                        i_pf_ready,
     input logic                                        i_pf_rsp_valid,
-    input kv_pkg::pf_rsp_t                             i_pf_rsp
+    input kv_pkg::pf_rsp_t                             i_pf_rsp,
+    input logic                                        i_pf_lost_valid,
+    input logic                [ kv_pkg::STREAM_W-1:0] i_pf_lost_stream,
+    input logic                [kv_pkg::LOOKAHEAD-1:0] i_pf_lost_slots,
+    input logic                                        i_pf_freed    [kv_pkg::NUM_STREAMS]
 );
 
   import kv_pkg::*;
@@ -56,7 +60,11 @@ module plan_gate #(
       .i_pf_ready       (i_pf_ready),
       .o_pf             (pf),
       .i_pf_rsp_valid   (i_pf_rsp_valid),
-      .i_pf_rsp         (i_pf_rsp)
+      .i_pf_rsp         (i_pf_rsp),
+      .i_pf_lost_valid  (i_pf_lost_valid),
+      .i_pf_lost_stream (i_pf_lost_stream),
+      .i_pf_lost_slots  (i_pf_lost_slots),
+      .i_pf_freed       (i_pf_freed)
   );
 
   // Released rows that a plane row needs, written apart from the planner's own rule.
@@ -77,7 +85,7 @@ module plan_gate #(
   // Reset covers the first cycle only. The released-row count of each stream
   // never falls, which is one producer frame per stream, and drops stay free
   // inside it. Dispatch, configuration, frame record, mesh rows, retirement,
-  // port readiness and lookup responses are free.
+  // port readiness, lookup responses, takeover reports and freed ways are free.
   // The proof script cuts the footprint engine, the footprint store, the lookup
   // tracker, the cell constants and the engine's picks (walk candidate, switch,
   // footprint job, walk completion, credit, retry wake), so each takes any value

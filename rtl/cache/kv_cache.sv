@@ -20,6 +20,12 @@ module kv_cache
     output logic    o_pf_rsp_valid,
     output pf_rsp_t o_pf_rsp,
 
+    // takeovers and freed ways, to the planner
+    output logic                 o_pf_lost_valid,
+    output logic [ STREAM_W-1:0] o_pf_lost_stream,
+    output logic [LOOKAHEAD-1:0] o_pf_lost_slots,
+    output logic                 o_pf_freed      [NUM_STREAMS],
+
     // execute lookups
     input  logic    i_ex_valid    [EX_LANES],
     output logic    o_ex_ready    [EX_LANES],
@@ -51,7 +57,6 @@ module kv_cache
   logic       [          CACHE_WAYS-1:0]            stream_mask                 [NUM_STREAMS];
   logic       [               SEQ_W-1:0]            stream_retired              [NUM_STREAMS];
   logic       [                 F_W-1:0]            stream_footprint            [NUM_STREAMS];
-  logic       [           WAY_CNT_W-1:0]            stream_limit                [NUM_STREAMS];
   logic       [          MSHR_CNT_W-1:0]            stream_quota                [NUM_STREAMS];
   logic       [          MSHR_CNT_W-1:0]            stream_reserve              [NUM_STREAMS];
   logic                                             err_seen_r                  [NUM_STREAMS];
@@ -96,8 +101,14 @@ module kv_cache
   logic       [          CACHE_WAYS-1:0]            s1_match                    [CACHE_BANKS];
   logic       [          CACHE_WAYS-1:0]            s1_valid                    [CACHE_BANKS];
   logic       [          CACHE_WAYS-1:0]            s1_pending                  [CACHE_BANKS];
+  // The bank's own pin state is kept for its sweep; the pin rules use the holders.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [          CACHE_WAYS-1:0]            s1_pin                      [CACHE_BANKS];
   logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                  [CACHE_BANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  holders_t                                         s1_holders                  [CACHE_BANKS];
+  holders_t                                         retire_clear;
+  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired_r;
   logic       [              PLRU_W-1:0]            s1_plru                     [CACHE_BANKS];
 
   logic                                             pf_s1_valid_r;
@@ -117,6 +128,16 @@ module kv_cache
   pf_status_e                                       pf_status;
   logic       [               WAY_W-1:0]            pf_way;
   logic       [               SEQ_W-1:0]            pf_pin_seq;
+  logic       [           LOOKAHEAD-1:0]            pf_pin_slot;
+  logic                                             takeover;
+  logic       [           LOOKAHEAD-1:0]            lost;
+  logic       [           LOOKAHEAD-1:0]            upd_slot_r;
+  logic                                             lost_s2_r;
+  logic                                             lost_r;
+  logic       [           LOOKAHEAD-1:0]            lost_s2_slots_r;
+  logic       [           LOOKAHEAD-1:0]            lost_slots_r;
+  logic                                             freed_r                     [NUM_STREAMS];
+  logic       [               SEQ_W-1:0]            retired_prev_r              [NUM_STREAMS];
   logic       [              PLRU_W-1:0]            pf_plru;
   logic                                             hit_done;
   logic       [         CACHE_BANKS-1:0]            upd_valid_r;
@@ -179,7 +200,6 @@ module kv_cache
       .o_mask       (stream_mask),
       .o_retired    (stream_retired),
       .o_footprint  (stream_footprint),
-      .o_limit      (stream_limit),
       .o_quota      (stream_quota),
       .o_inv_ways   (inv_ways),
       .o_way_owned  (way_owned),
@@ -322,6 +342,45 @@ module kv_cache
         .i_way_owned    (way_owned),
         .i_way_retired  (way_retired)
     );
+
+    kv_cache_pins u_pins (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_s1_set      (s1_set[b]),
+        .o_s1_holders  (s1_holders[b]),
+        .i_upd_valid   (upd_valid_r[b]),
+        .i_upd_set     (upd_set_r),
+        .i_upd_way     (upd_way_r),
+        .i_upd_alloc   (upd_alloc_r),
+        .i_upd_slot    (upd_slot_r),
+        .i_err_valid   (fill_write && fill_q.error && (fill_bank == BANK_W'(b))),
+        .i_err_set     (fill_set),
+        .i_err_way     (fill_way),
+        .i_inv_ways    (inv_ways),
+        .i_retire_clear(retire_clear)
+    );
+  end
+
+  // RETIREMENT
+  // Each way clears the slots that its owner retired since the cycle before.
+  // A jump of the count, at a drain, clears every slot it passed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_retired_r <= '0;
+    end else begin
+      way_retired_r <= way_retired;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      logic [SEQ_W-1:0] passed;
+      passed = way_retired[w] - way_retired_r[w];
+      for (int k = 0; k < LOOKAHEAD; k++) begin
+        retire_clear[w][k] = (passed >= SEQ_W'(LOOKAHEAD))
+            || (SEQ_W'(SLOT_W'(SLOT_W'(k) - way_retired_r[w][SLOT_W-1:0])) < passed);
+      end
+    end
   end
 
   // EXECUTE LANES
@@ -352,7 +411,6 @@ module kv_cache
       .i_rst_n        (i_rst_n),
       .i_retired      (stream_retired),
       .i_footprint    (stream_footprint),
-      .i_limit        (stream_limit),
       .i_s1_valid     (pf_s1_valid_r),
       .i_s1           (pf_s1_r),
       .i_s1_bank      (pf_s1_bank_r),
@@ -362,8 +420,7 @@ module kv_cache
       .i_s1_match     (s1_match),
       .i_s1_valid_ways(s1_valid),
       .i_s1_pending   (s1_pending),
-      .i_s1_pin       (s1_pin),
-      .i_s1_pin_seq   (s1_pin_seq),
+      .i_s1_holders   (s1_holders),
       .i_s1_plru      (s1_plru),
       .i_alloc_ok     (alloc_ok),
       .i_free_idx     (free_idx),
@@ -382,8 +439,11 @@ module kv_cache
       .o_merge        (merge),
       .o_way          (pf_way),
       .o_pin_seq      (pf_pin_seq),
+      .o_pin_slot     (pf_pin_slot),
       .o_plru         (pf_plru),
-      .o_new_word     (pf_new_word)
+      .o_new_word     (pf_new_word),
+      .o_takeover     (takeover),
+      .o_lost         (lost)
   );
 
   // LINE STATE UPDATE
@@ -397,6 +457,7 @@ module kv_cache
       upd_alloc_r <= 1'b0;
       upd_way_r   <= '0;
       upd_seq_r   <= '0;
+      upd_slot_r  <= '0;
       upd_plru_r  <= '0;
     end else begin
       upd_valid_r <= '0;
@@ -406,6 +467,7 @@ module kv_cache
         upd_alloc_r             <= alloc;
         upd_way_r               <= pf_way;
         upd_seq_r               <= pf_pin_seq;
+        upd_slot_r              <= pf_pin_slot;
         upd_plru_r              <= pf_plru;
       end
     end
@@ -450,6 +512,8 @@ module kv_cache
       rsp_s2_valid_r <= 1'b0;
       rsp_valid_r    <= 1'b0;
       rrq_push_r     <= 1'b0;
+      lost_s2_r      <= 1'b0;
+      lost_r         <= 1'b0;
     end else begin
       pf_s1_valid_r  <= pf_issue;
 
@@ -460,6 +524,8 @@ module kv_cache
       rsp_s2_valid_r <= pf_d2_valid;
       rsp_valid_r    <= rsp_s2_valid_r;
       rrq_push_r     <= alloc;
+      lost_s2_r      <= takeover;
+      lost_r         <= lost_s2_r;
 
     end
   end
@@ -483,13 +549,40 @@ module kv_cache
     rsp_s2_r.tag    <= pf_d2_tag;
     rsp_s2_r.status <= pf_status;
     rsp_r           <= rsp_s2_r;
-
+    lost_s2_slots_r <= lost;
+    lost_slots_r    <= lost_s2_slots_r;
   end
 
   // The answer leaves one stage after the decision, so the MSHR it took is
   // already visible on o_fill_busy.
-  assign o_pf_rsp_valid = rsp_valid_r;
-  assign o_pf_rsp       = rsp_r;
+  assign o_pf_rsp_valid   = rsp_valid_r;
+  assign o_pf_rsp         = rsp_r;
+
+  // TAKEOVERS AND FREED WAYS
+  // The blocks that lost a line are named with the answer of the takeover, on
+  // the same stream. A way is freed for younger blocks only by a retirement,
+  // which clears its slot, or by an error fill; both are told a cycle after
+  // the holders change.
+  assign o_pf_lost_valid  = lost_r;
+  assign o_pf_lost_stream = rsp_r.stream;
+  assign o_pf_lost_slots  = lost_slots_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        freed_r[n]        <= 1'b0;
+        retired_prev_r[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        retired_prev_r[n] <= stream_retired[n];
+        freed_r[n] <= (stream_retired[n] != retired_prev_r[n])
+            || (fill_write && fill_q.error && (fill_stream == STREAM_W'(n)));
+      end
+    end
+  end
+
+  assign o_pf_freed = freed_r;
 
   // READ REQUESTS
   kv_fifo #(

@@ -7,23 +7,21 @@ module kv_cache_decide
     input logic i_rst_n,
 
     // stream settings
-    input logic [SEQ_W-1:0] i_retired[NUM_STREAMS],
-    input logic [F_W-1:0] i_footprint[NUM_STREAMS],
-    input logic [WAY_CNT_W-1:0] i_limit[NUM_STREAMS],
+    input logic [SEQ_W-1:0] i_retired  [NUM_STREAMS],
+    input logic [  F_W-1:0] i_footprint[NUM_STREAMS],
 
     // lookup in its classification cycle
-    input logic                                i_s1_valid,
-    input pf_req_t                             i_s1,
-    input logic    [    BANK_W-1:0]            i_s1_bank,
-    input logic    [CACHE_WAYS-1:0]            i_s1_mask      [CACHE_BANKS],
-    input logic    [     SET_W-1:0]            i_s1_set       [CACHE_BANKS],
-    input logic    [TAG_WORD_W-1:0]            i_s1_word      [CACHE_BANKS],
-    input logic    [CACHE_WAYS-1:0]            i_s1_match     [CACHE_BANKS],
-    input logic    [CACHE_WAYS-1:0]            i_s1_valid_ways[CACHE_BANKS],
-    input logic    [CACHE_WAYS-1:0]            i_s1_pending   [CACHE_BANKS],
-    input logic    [CACHE_WAYS-1:0]            i_s1_pin       [CACHE_BANKS],
-    input logic    [CACHE_WAYS-1:0][SEQ_W-1:0] i_s1_pin_seq   [CACHE_BANKS],
-    input logic    [    PLRU_W-1:0]            i_s1_plru      [CACHE_BANKS],
+    input logic                      i_s1_valid,
+    input pf_req_t                   i_s1,
+    input logic     [    BANK_W-1:0] i_s1_bank,
+    input logic     [CACHE_WAYS-1:0] i_s1_mask      [CACHE_BANKS],
+    input logic     [     SET_W-1:0] i_s1_set       [CACHE_BANKS],
+    input logic     [TAG_WORD_W-1:0] i_s1_word      [CACHE_BANKS],
+    input logic     [CACHE_WAYS-1:0] i_s1_match     [CACHE_BANKS],
+    input logic     [CACHE_WAYS-1:0] i_s1_valid_ways[CACHE_BANKS],
+    input logic     [CACHE_WAYS-1:0] i_s1_pending   [CACHE_BANKS],
+    input holders_t                  i_s1_holders   [CACHE_BANKS],
+    input logic     [    PLRU_W-1:0] i_s1_plru      [CACHE_BANKS],
 
     // MSHR file
     input logic              i_alloc_ok  [NUM_STREAMS],
@@ -45,15 +43,16 @@ module kv_cache_decide
     output logic                        o_merge,
     output logic       [     WAY_W-1:0] o_way,
     output logic       [     SEQ_W-1:0] o_pin_seq,
+    output logic       [ LOOKAHEAD-1:0] o_pin_slot,
     output logic       [    PLRU_W-1:0] o_plru,
-    output logic       [TAG_WORD_W-1:0] o_new_word       // tag word after an allocation
+    output logic       [TAG_WORD_W-1:0] o_new_word,      // tag word after an allocation
+    output logic                        o_takeover,
+    output logic       [ LOOKAHEAD-1:0] o_lost           // blocks that held the taken line
 );
 
   // CLASSIFICATION
   logic       [  STREAM_W-1:0] pf_stream;
   logic       [     SEQ_W-1:0] pf_retired;
-  logic       [     SEQ_W-1:0] pf_oldest_seq;
-  logic       [     SEQ_W-1:0] oldest_seq_r      [NUM_STREAMS];
   pf_class_t                   pf_class;
   logic       [CACHE_WAYS-1:0] pf_pending_match;
   logic       [    MSHR_W-1:0] pf_merge_idx;
@@ -72,39 +71,25 @@ module kv_cache_decide
   logic                        pf_d2_merge_r;
   logic       [    MSHR_W-1:0] pf_d2_merge_idx_r;
   pf_status_e                  pf_status;
-  logic                        pf_way_ok;
   logic                        pf_hit;
   logic                        pf_alloc;
   logic       [     WAY_W-1:0] pf_way;
-  logic       [     SEQ_W-1:0] pf_pin_seq;
 
   // CLASSIFICATION
   assign pf_stream  = i_s1.stream;
   assign pf_retired = i_retired[pf_stream];
 
-  always_comb begin
-    pf_oldest_seq = oldest_seq_r[pf_stream];
-    if (i_s1.oldest) begin
-      pf_oldest_seq = i_s1.seq;
-    end else if (!seq_live(oldest_seq_r[pf_stream], pf_retired)) begin
-      pf_oldest_seq = pf_retired;
-    end
-  end
-
   kv_cache_policy u_policy (
-      .i_mask      (i_s1_mask[i_s1_bank]),
-      .i_match     (i_s1_match[i_s1_bank]),
-      .i_valid     (i_s1_valid_ways[i_s1_bank]),
-      .i_pending   (i_s1_pending[i_s1_bank]),
-      .i_pin       (i_s1_pin[i_s1_bank]),
-      .i_pin_seq   (i_s1_pin_seq[i_s1_bank]),
-      .i_retired   (pf_retired),
-      .i_oldest_seq(pf_oldest_seq),
-      .i_seq       (i_s1.seq),
-      .i_oldest    (i_s1.oldest),
-      .i_footprint (i_footprint[pf_stream]),
-      .i_limit     (i_limit[pf_stream]),
-      .o_class     (pf_class)
+      .i_mask     (i_s1_mask[i_s1_bank]),
+      .i_match    (i_s1_match[i_s1_bank]),
+      .i_valid    (i_s1_valid_ways[i_s1_bank]),
+      .i_pending  (i_s1_pending[i_s1_bank]),
+      .i_holders  (i_s1_holders[i_s1_bank]),
+      .i_retired  (pf_retired),
+      .i_seq      (i_s1.seq),
+      .i_oldest   (i_s1.oldest),
+      .i_footprint(i_footprint[pf_stream]),
+      .o_class    (pf_class)
   );
 
   always_comb begin
@@ -114,16 +99,6 @@ module kv_cache_decide
       if (pf_pending_match[w]) begin
         pf_merge_idx = pf_merge_idx | i_s1_word[i_s1_bank][w*ENTRY_W+:MSHR_W];
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        oldest_seq_r[n] <= '0;
-      end
-    end else if (i_s1_valid && i_s1.oldest) begin
-      oldest_seq_r[pf_stream] <= i_s1.seq;
     end
   end
 
@@ -151,46 +126,54 @@ module kv_cache_decide
   end
 
   // DECISION
-  // The way count of a younger miss is formed here from the ways classified
-  // in the cycle before.
+  // A takeover picks, among the ways the oldest walk may take, the one whose
+  // oldest holder is the youngest, so the blocks nearest execution keep their lines.
+  logic [WAY_W-1:0] take_way;
+  logic             pf_takeover;
+
   always_comb begin
-    logic [WAY_CNT_W-1:0] kept;
-    kept = count_ways(pf_d2_class_r.keep);
-    if (pf_d2_class_r.oldest) begin
-      pf_way_ok = pf_d2_class_r.cand != '0;
-    end else begin
-      pf_way_ok = (kept >= pf_d2_class_r.need) && pf_d2_class_r.younger_room;
+    logic              picked;
+    logic [SLOT_W-1:0] best_age;
+    picked   = 1'b0;
+    take_way = '0;
+    best_age = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (pf_d2_class_r.take[w] && (!picked || (pf_d2_class_r.take_age[w] > best_age))) begin
+        picked   = 1'b1;
+        take_way = WAY_W'(w);
+        best_age = pf_d2_class_r.take_age[w];
+      end
     end
   end
 
-  // A miss takes the lowest empty candidate, or else the one the pseudo-LRU
-  // reaches. The MSHR check is read here, in the cycle of the decision.
+  // A hit always pins. A miss takes the lowest empty way, or else the free way
+  // the pseudo-LRU reaches, or else a way to take over. The MSHR check is read
+  // here, in the cycle of the decision.
   always_comb begin
     logic [WAY_W-1:0] victim;
     victim = (pf_d2_class_r.empty != '0) ? first_way(pf_d2_class_r.empty) :
         plru_pick(pf_d2_plru_r, pf_d2_class_r.cand);
     pf_hit = 1'b0;
     pf_alloc = 1'b0;
+    pf_takeover = 1'b0;
     pf_way = victim;
-    pf_pin_seq = pf_d2_seq_r;
     if (pf_d2_class_r.found) begin
-      pf_way = pf_d2_class_r.hit_way;
-      if (pf_d2_class_r.hit_ok) begin
-        pf_status  = PF_DONE;
-        pf_hit     = 1'b1;
-        pf_pin_seq = pf_d2_class_r.hit_pin_seq;
-      end else begin
-        pf_status = PF_RETRY_WAY;
-      end
+      pf_way    = pf_d2_class_r.hit_way;
+      pf_status = PF_DONE;
+      pf_hit    = 1'b1;
     end else if (pf_d2_class_r.stuck) begin
       pf_status = PF_FOOTPRINT;
-    end else if (!pf_way_ok) begin
+    end else if ((pf_d2_class_r.cand == '0) && (pf_d2_class_r.take == '0)) begin
       pf_status = PF_RETRY_WAY;
     end else if (!i_alloc_ok[pf_d2_stream_r]) begin
       pf_status = PF_RETRY_MSHR;
     end else begin
       pf_status = PF_DONE;
       pf_alloc  = 1'b1;
+      if (pf_d2_class_r.cand == '0) begin
+        pf_way      = take_way;
+        pf_takeover = 1'b1;
+      end
     end
   end
 
@@ -198,10 +181,12 @@ module kv_cache_decide
   // when it is refused, which only makes that block wait for the fill; this
   // keeps the decision out of the MSHR update path. A fill that frees the MSHR
   // after the classification leaves nothing to move.
-  assign o_merge = pf_d2_valid_r && pf_d2_merge_r && i_merge_held;
-  assign o_alloc = pf_d2_valid_r && pf_alloc;
-  assign o_hit   = pf_d2_valid_r && pf_hit;
-  assign o_plru  = plru_touch(pf_d2_plru_r, pf_way);
+  assign o_merge    = pf_d2_valid_r && pf_d2_merge_r && i_merge_held;
+  assign o_alloc    = pf_d2_valid_r && pf_alloc;
+  assign o_hit      = pf_d2_valid_r && pf_hit;
+  assign o_plru     = plru_touch(pf_d2_plru_r, pf_way);
+  assign o_takeover = pf_d2_valid_r && pf_takeover;
+  assign o_lost     = pf_d2_class_r.holders[pf_way];
 
   always_comb begin
     way_entry_t entry;
@@ -222,7 +207,8 @@ module kv_cache_decide
   assign o_d2_merge_idx = pf_d2_merge_idx_r;
   assign o_status       = pf_status;
   assign o_way          = pf_way;
-  assign o_pin_seq      = pf_pin_seq;
+  assign o_pin_seq      = pf_d2_seq_r;
+  assign o_pin_slot     = LOOKAHEAD'(1) << pf_d2_seq_r[SLOT_W-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -236,62 +222,37 @@ module kv_cache_decide
   a_footprint_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pf_d2_valid_r && (pf_status == PF_FOOTPRINT) |-> !pf_alloc && !pf_hit);
-  // A lookup without the oldest flag that is answered PF_DONE leaves at most
-  // L ways of its set with live pins younger than the oldest walk. The set is
-  // recounted from its classification-cycle state and the pin the decision
-  // writes.
-  logic [CACHE_WAYS-1:0]            check_mask_r;
-  logic [CACHE_WAYS-1:0]            check_pin_r;
-  logic [CACHE_WAYS-1:0][SEQ_W-1:0] check_seq_r;
-  logic [     SEQ_W-1:0]            check_oldest_seq_r;
-  logic [     SEQ_W-1:0]            check_retired_r;
-  logic [ WAY_CNT_W-1:0]            check_limit_r;
-  logic                             check_oldest_r;
+  // A takeover never takes a line held by a block at or before the taker, and
+  // only the oldest walk takes over. The decision's own inputs are rechecked.
+  logic [SEQ_W-1:0] check_retired_r;
+  logic             check_oldest_r;
 
   always_ff @(posedge i_clk) begin
-    check_mask_r       <= i_s1_mask[i_s1_bank];
-    check_pin_r        <= i_s1_pin[i_s1_bank];
-    check_seq_r        <= i_s1_pin_seq[i_s1_bank];
-    check_oldest_seq_r <= pf_oldest_seq;
-    check_retired_r    <= pf_retired;
-    check_limit_r      <= i_limit[pf_stream];
-    check_oldest_r     <= i_s1.oldest;
+    check_retired_r <= pf_retired;
+    check_oldest_r  <= i_s1.oldest;
   end
 
-  // The state is passed as arguments, so the assertion samples it.
-  function automatic int younger_after(
-      input logic [CACHE_WAYS-1:0] mask, input logic [CACHE_WAYS-1:0] pins,
-      input logic [CACHE_WAYS-1:0][SEQ_W-1:0] seqs, input logic [SEQ_W-1:0] oldest_seq,
-      input logic [SEQ_W-1:0] retired, input logic [WAY_W-1:0] way,
-      input logic [SEQ_W-1:0] way_seq);
-    int count;
-    count = 0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic             pin;
-      logic [SEQ_W-1:0] seq;
-      logic [SEQ_W-1:0] age;
-      pin = pins[w] || (WAY_W'(w) == way);
-      seq = (WAY_W'(w) == way) ? way_seq : seqs[w];
-      age = seq - oldest_seq;
-      if (mask[w] && pin && seq_live(seq, retired) && (age != '0) && !age[SEQ_W-1]) begin
-        count++;
+  function automatic logic guarded_by(input logic [LOOKAHEAD-1:0] holders,
+                                      input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] retired);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      if (holders[k] && (SLOT_W'(SLOT_W'(k) - retired[SLOT_W-1:0]) <= SLOT_W'(seq - retired))) begin
+        found = 1'b1;
       end
     end
-    return count;
+    return found;
   endfunction
 
-  a_younger_limit :
+  a_takeover_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_takeover |-> check_oldest_r);
+  a_takeover_unguarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_takeover |-> !guarded_by(
+      o_lost, pf_d2_seq_r, check_retired_r
+  ));
+  a_takeover_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pf_d2_valid_r && !check_oldest_r && (pf_status == PF_DONE) |->
-      younger_after(
-      check_mask_r,
-      check_pin_r,
-      check_seq_r,
-      check_oldest_seq_r,
-      check_retired_r,
-      pf_way,
-      pf_pin_seq
-  ) <= int'(check_limit_r));
+    o_takeover |-> (o_lost != '0) && pf_d2_class_r.take[pf_way]);
 `endif
 
 endmodule

@@ -24,21 +24,21 @@ package kv_cache_pkg;
     logic [MSHR_W-1:0] mshr;
   } way_entry_t;
 
+  // Lookahead slots of the blocks that hold the line of each way of a set.
+  typedef logic [CACHE_WAYS-1:0][LOOKAHEAD-1:0] holders_t;
+
   // Ways of a set classified for a prefetch lookup, passed from the
   // classification cycle to the decision cycle.
   typedef struct packed {
-    logic                  found;           // the line is in a way of the stream
-    logic [WAY_W-1:0]      hit_way;
-    logic                  hit_ok;          // a hit or merge may pin the line
-    logic [SEQ_W-1:0]      hit_pin_seq;     // the pin a hit leaves
-    logic                  oldest;          // the lookup has the oldest flag
-    logic                  younger_room;    // one more younger pin fits the limit
-    logic [CACHE_WAYS-1:0] keep;            // ways a younger miss counts as free
-    logic [WAY_CNT_W-1:0]  need;            // F + 1
-    logic                  stuck;           // footprint overflow
-    logic [CACHE_WAYS-1:0] cand;            // neither pending nor live-pinned
-    logic [CACHE_WAYS-1:0] empty;           // candidates not valid
-    logic                  over_footprint;  // miss of a block already pinning F ways
+    logic                              found;           // the line is in a way of the stream
+    logic [WAY_W-1:0]                  hit_way;
+    logic                              stuck;           // footprint overflow
+    logic [CACHE_WAYS-1:0]             cand;            // neither pending nor held
+    logic [CACHE_WAYS-1:0]             empty;           // candidates not valid
+    logic [CACHE_WAYS-1:0]             take;            // ways the oldest walk may take over
+    logic [CACHE_WAYS-1:0][SLOT_W-1:0] take_age;        // age of the oldest holder of each way
+    holders_t                          holders;
+    logic                              over_footprint;  // miss of a block already holding F ways
   } pf_class_t;
 
   // SET INDEX
@@ -72,7 +72,7 @@ package kv_cache_pkg;
 
   // FOOTPRINT BOUND
   // Most lines that one block can place in one set, from the source format
-  // and the Q2.16 scales. A way mask needs at least this plus one ways.
+  // and the Q2.16 scales. A way mask needs at least this many ways.
   function automatic logic [F_W-1:0] footprint_ways(input fmt_e format, input logic [17:0] scale_x,
                                                     input logic [17:0] scale_y);
     logic [23:0] rows;  // 16 sy + 8 sx + 6, 16 fraction bits

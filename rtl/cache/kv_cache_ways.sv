@@ -14,7 +14,6 @@ module kv_cache_ways
     output logic [CACHE_WAYS-1:0] o_mask     [NUM_STREAMS],
     output logic [     SEQ_W-1:0] o_retired  [NUM_STREAMS],
     output logic [       F_W-1:0] o_footprint[NUM_STREAMS],
-    output logic [ WAY_CNT_W-1:0] o_limit    [NUM_STREAMS],  // younger pins allowed per set
     output logic [MSHR_CNT_W-1:0] o_quota    [NUM_STREAMS],
 
     // ways
@@ -33,7 +32,6 @@ module kv_cache_ways
   logic [CACHE_WAYS-1:0] mask_r      [NUM_STREAMS];
   logic [     SEQ_W-1:0] retired_r   [NUM_STREAMS];
   logic [       F_W-1:0] footprint_r [NUM_STREAMS];
-  logic [ WAY_CNT_W-1:0] limit_r     [NUM_STREAMS];
   logic [MSHR_CNT_W-1:0] quota_r     [NUM_STREAMS];
   logic [CACHE_WAYS-1:0] way_taken_r;
   logic [  STREAM_W-1:0] way_taker_r [ CACHE_WAYS];
@@ -55,7 +53,6 @@ module kv_cache_ways
         format_r[n]    <= FMT_NV12;
         retired_r[n]   <= '0;
         footprint_r[n] <= F_W'(1);
-        limit_r[n]     <= '0;
         quota_r[n]     <= '0;
       end
       way_taken_r <= '0;
@@ -66,10 +63,8 @@ module kv_cache_ways
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        logic [      F_W-1:0] footprint;
-        logic [WAY_CNT_W-1:0] ways;
+        logic [F_W-1:0] footprint;
         footprint = footprint_ways(format_r[n], scale_x_r[n], scale_y_r[n]);
-        ways      = count_ways(mask_r[n]);
         enable_r[n]    <= i_stream_cfg[n].enable;
         mask_r[n]      <= i_stream_cfg[n].way_mask;
         scale_x_r[n]   <= i_stream_cfg[n].scale_x;
@@ -77,7 +72,6 @@ module kv_cache_ways
         format_r[n]    <= i_frame[n].src.format;
         retired_r[n]   <= i_retired_seq[n];
         footprint_r[n] <= footprint;
-        limit_r[n]     <= (ways > WAY_CNT_W'(footprint)) ? ways - WAY_CNT_W'(footprint) : '0;
         quota_r[n]     <= i_stream_cfg[n].mshr_quota;
       end
       // A way changes holder only at a frame begin, so its owner is the stream
@@ -132,7 +126,6 @@ module kv_cache_ways
   assign o_mask      = mask_r;
   assign o_retired   = retired_r;
   assign o_footprint = footprint_r;
-  assign o_limit     = limit_r;
   assign o_quota     = quota_r;
   assign o_way_owner = way_owner;
   assign o_sweep_set = sweep_set_r;

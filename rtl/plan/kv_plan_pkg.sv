@@ -88,6 +88,23 @@ package kv_plan_pkg;
     cursor_t               cursor;  // at the lookup, for a resume
   } track_t;
 
+  // First line of a walk: the lower of the two planes' first rows, luma on a tie.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic cursor_t start_cursor(input footprint_t fp);
+    cursor_t start;
+    start.luma_row = fp.luma_lo;
+    start.chroma_row = fp.chroma_lo;
+    start.plane      = (({1'b0, fp.chroma_lo, 1'b0} + KEY_W'(2)) < (KEY_W'(fp.luma_lo) + KEY_W'(1)))
+                     ? PLANE_CHROMA : PLANE_LUMA;
+    start.strip = '0;
+    start.col = '0;
+    start.cov_lo = '0;
+    start.cov_valid = 1'b0;
+    start.in_strip = 1'b0;
+    return start;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Released rows a plane row needs: r + 1 for luma, 2 l + 2 for chroma.
   function automatic logic [KEY_W-1:0] key_of(input plane_e plane,
                                               input logic [SRC_Y_W-1:0] luma_row,

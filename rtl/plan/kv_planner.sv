@@ -26,6 +26,10 @@ module kv_planner
     output pf_req_t                     o_pf,
     input  logic                        i_pf_rsp_valid,
     input  pf_rsp_t                     i_pf_rsp,
+    input  logic                        i_pf_lost_valid,
+    input  logic        [ STREAM_W-1:0] i_pf_lost_stream,
+    input  logic        [LOOKAHEAD-1:0] i_pf_lost_slots,
+    input  logic                        i_pf_freed       [NUM_STREAMS],
     output logic                        o_fp_err_valid,
     output logic        [ STREAM_W-1:0] o_fp_err_stream
 );
@@ -85,7 +89,10 @@ module kv_planner
   block_t slot_blk_r[NUM_STREAMS][SLOTS];
   logic fp_ready_r[NUM_STREAMS][SLOTS];
   logic issued_r[NUM_STREAMS][SLOTS];  // every line sent
-  logic retry_r[NUM_STREAMS][SLOTS];  // waiting after a refusal
+  logic retry_r[NUM_STREAMS][SLOTS];  // waiting for the retry timer
+  logic wait_r[NUM_STREAMS][SLOTS];  // refused a way, waiting for a freed way
+  logic lost_r[NUM_STREAMS][SLOTS];  // a line was taken over, walk again from the start
+  logic retried_r[NUM_STREAMS][SLOTS];  // refused since its dispatch
   logic rewound_r[NUM_STREAMS][SLOTS];  // lookups before the refusal still out
   logic [TRK_CNT_W-1:0] inflight_r[NUM_STREAMS][SLOTS];
   cursor_t cursor_r[NUM_STREAMS][SLOTS];
@@ -171,12 +178,21 @@ module kv_planner
   logic [  STREAM_W-1:0] load_stream_r;
   logic [SLOT_IDX_W-1:0] load_slot_r;
   logic                  walkable      [NUM_STREAMS][SLOTS];
+  logic                  is_oldest     [NUM_STREAMS][SLOTS];
   logic                  waiting       [NUM_STREAMS][SLOTS];
   logic                  ready_row     [NUM_STREAMS][SLOTS];
   logic                  sel_valid_r;
   logic [  STREAM_W-1:0] sel_stream_r;
   logic [SLOT_IDX_W-1:0] sel_slot_r;
   logic [  STREAM_W-1:0] walk_rr_r;
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        is_oldest[n][s] = oldest_ok_r[n] && (oldest_r[n] == SLOT_IDX_W'(s));
+      end
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -192,9 +208,10 @@ module kv_planner
           ready_row[n][s] = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
                                    cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
         end
-        walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !retry_r[n][s]
-                      && !rewound_r[n][s] && !hold_r[n] && !fp_err_r[n] && !engaged && ready_row_r[n][s]
-                      && !i_stream_drop[n];
+        walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && (!issued_r[n][s] || lost_r[n][s])
+                      && !retry_r[n][s] && !(wait_r[n][s] && !is_oldest[n][s]) && !rewound_r[n][s]
+                      && !(lost_r[n][s] && (inflight_r[n][s] != '0)) && !hold_r[n] && !fp_err_r[n]
+                      && !engaged && ready_row_r[n][s] && !i_stream_drop[n];
         waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
                       && !ready_row[n][s];
       end
@@ -220,10 +237,15 @@ module kv_planner
   logic [  STREAM_W-1:0] sel_stream;
   logic [SLOT_IDX_W-1:0] sel_slot;
 
+  // Within a stream the oldest block that can be walked goes first. A stream
+  // whose oldest candidate was refused before yields to every stream with a
+  // new walk, PREVIEW streams first in each group, so one stream's retries
+  // never hold off another stream's walks.
   always_comb begin
     logic [     SLOTS-1:0] mask;
     logic [  SLOT_IDX_W:0] pick;
     logic                  cand     [NUM_STREAMS];
+    logic                  fresh    [NUM_STREAMS];
     logic [SLOT_IDX_W-1:0] cand_slot[NUM_STREAMS];
     for (int n = 0; n < NUM_STREAMS; n++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -232,14 +254,17 @@ module kv_planner
       pick         = first_from(mask, oldest_seq_r[n]);
       cand[n]      = pick[SLOT_IDX_W];
       cand_slot[n] = pick[SLOT_IDX_W-1:0];
+      fresh[n]     = cand[n] && !retried_r[n][cand_slot[n]];
     end
     sel_found  = 1'b0;
     sel_stream = '0;
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int pass = 0; pass < 4; pass++) begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic [STREAM_W-1:0] n;
+        logic                eligible;
         n = walk_rr_r + STREAM_W'(k);
-        if (!sel_found && cand[n] && ((pass == 1) || (i_stream_cfg[n].cls == CLASS_PREVIEW))) begin
+        eligible = (pass < 2) ? fresh[n] : cand[n];
+        if (!sel_found && eligible && ((pass % 2 == 1) || (i_stream_cfg[n].cls == CLASS_PREVIEW))) begin
           sel_found  = 1'b1;
           sel_stream = n;
         end
@@ -321,6 +346,9 @@ module kv_planner
                      && (trk_head.slot == load_slot_r);
   assign load_ok      = load_valid_r && !load_refused && !i_stream_drop[load_stream_r]
                      && slot_valid_r[load_stream_r][load_slot_r] && !retry_r[load_stream_r][load_slot_r]
+                     && !(wait_r[load_stream_r][load_slot_r] && !is_oldest[load_stream_r][load_slot_r])
+                     && !(lost_r[load_stream_r][load_slot_r]
+                          && (inflight_r[load_stream_r][load_slot_r] != '0))
                      && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r]
                      && !fp_err_r[load_stream_r];
 
@@ -435,10 +463,13 @@ module kv_planner
     end
   end
 
+  // A block that lost a line walks again from its first line.
   always_ff @(posedge i_clk) begin
     if (load_valid_r) begin
-      act_fp_r  <= fp_rd_data;
-      act_cur_r <= cursor_r[load_stream_r][load_slot_r];
+      act_fp_r <= fp_rd_data;
+      act_cur_r <= lost_r[load_stream_r][load_slot_r] ? start_cursor(
+          fp_rd_data
+      ) : cursor_r[load_stream_r][load_slot_r];
     end else if (step_go) begin
       act_cur_r <= next_cur;
     end
@@ -591,7 +622,35 @@ module kv_planner
     end
   end
 
+  // FREED WAYS
+  // A refusal answered up to three cycles after a way was freed was classified
+  // before it, so such a block does not wait for the next one.
+  logic [1:0] freed_recent_r[NUM_STREAMS];
+  logic       freed_recent  [NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        freed_recent_r[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        freed_recent_r[n] <= {freed_recent_r[n][0], i_pf_freed[n]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      freed_recent[n] = i_pf_freed[n] || (freed_recent_r[n] != '0);
+    end
+  end
+
   // WALK DONE
+  // Walks are reported in block order, each only when every older block of its
+  // stream has been reported. A reported block is older than the oldest walk
+  // and so can never lose a line, while a younger block that has finished its
+  // walk stays here, where a takeover can send it back to walk again.
   logic                  done_found;
   logic [  STREAM_W-1:0] done_stream;
   logic [SLOT_IDX_W-1:0] done_slot;
@@ -601,18 +660,19 @@ module kv_planner
     done_stream = '0;
     done_slot   = '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic engaged;
-        engaged = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
-               || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
-               || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)))
-               || (sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s)));
-        if (!done_found && slot_valid_r[n][s] && issued_r[n][s] && (inflight_r[n][s] == '0)
-            && !rewound_r[n][s] && !retry_r[n][s] && !engaged) begin
-          done_found  = 1'b1;
-          done_stream = STREAM_W'(n);
-          done_slot   = SLOT_IDX_W'(s);
-        end
+      logic [SLOT_IDX_W-1:0] s;
+      logic                  engaged;
+      s = oldest_r[n];
+      engaged = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == s))
+             || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == s))
+             || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == s))
+             || (sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == s));
+      if (!done_found && oldest_ok_r[n] && slot_valid_r[n][s] && issued_r[n][s]
+          && (inflight_r[n][s] == '0) && !rewound_r[n][s] && !retry_r[n][s] && !wait_r[n][s]
+          && !lost_r[n][s] && !engaged) begin
+        done_found  = 1'b1;
+        done_stream = STREAM_W'(n);
+        done_slot   = s;
       end
     end
   end
@@ -654,6 +714,9 @@ module kv_planner
           fp_ready_r[n][s]   <= 1'b0;
           issued_r[n][s]     <= 1'b0;
           retry_r[n][s]      <= 1'b0;
+          wait_r[n][s]       <= 1'b0;
+          lost_r[n][s]       <= 1'b0;
+          retried_r[n][s]    <= 1'b0;
           rewound_r[n][s]    <= 1'b0;
           inflight_r[n][s]   <= '0;
         end
@@ -665,6 +728,9 @@ module kv_planner
         fp_ready_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]   <= 1'b0;
         issued_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]     <= 1'b0;
         retry_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]      <= 1'b0;
+        wait_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]       <= 1'b0;
+        lost_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]       <= 1'b0;
+        retried_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
         rewound_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
         inflight_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]   <= '0;
       end
@@ -705,16 +771,44 @@ module kv_planner
             retry_r[n][s] <= 1'b0;
           end
         end
+        if (i_pf_freed[n]) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            wait_r[n][s] <= 1'b0;
+          end
+        end
+      end
+
+      // A block that is loaded no longer waits, and one that lost a line starts
+      // again from its first line.
+      if (load_ok) begin
+        wait_r[load_stream_r][load_slot_r] <= 1'b0;
+        lost_r[load_stream_r][load_slot_r] <= 1'b0;
       end
 
       // refusal: resume at the refused line
+      // A younger block refused for a way waits for a freed way, which only a
+      // retirement or an error fill gives. The oldest walk and MSHR refusals
+      // retry on the timer.
       if (rsp_refuse) begin
-        issued_r[trk_head.stream][trk_head.slot] <= 1'b0;
-        retry_r[trk_head.stream][trk_head.slot] <= 1'b1;
+        issued_r[trk_head.stream][trk_head.slot]  <= 1'b0;
+        retried_r[trk_head.stream][trk_head.slot] <= 1'b1;
+        if ((i_pf_rsp.status == PF_RETRY_WAY) && !is_oldest[trk_head.stream][trk_head.slot]) begin
+          wait_r[trk_head.stream][trk_head.slot] <= !freed_recent[trk_head.stream];
+        end else begin
+          retry_r[trk_head.stream][trk_head.slot] <= 1'b1;
+        end
         rewound_r[trk_head.stream][trk_head.slot] <= (inflight_r[trk_head.stream][trk_head.slot]
                                                       != TRK_CNT_W'(1)) || sent_here;
         if (i_pf_rsp.status == PF_RETRY_MSHR) begin
           hold_r[trk_head.stream] <= 1'b1;
+        end
+      end
+
+      // takeover: the blocks that lost the line walk again
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_pf_lost_valid && i_pf_lost_slots[s] && slot_valid_r[i_pf_lost_stream][s]) begin
+          lost_r[i_pf_lost_stream][s]   <= 1'b1;
+          issued_r[i_pf_lost_stream][s] <= 1'b0;
         end
       end
 
@@ -733,6 +827,9 @@ module kv_planner
             fp_ready_r[n][s]   <= 1'b0;
             issued_r[n][s]     <= 1'b0;
             retry_r[n][s]      <= 1'b0;
+            wait_r[n][s]       <= 1'b0;
+            lost_r[n][s]       <= 1'b0;
+            retried_r[n][s]    <= 1'b0;
             rewound_r[n][s]    <= 1'b0;
             inflight_r[n][s]   <= '0;
           end
@@ -747,17 +844,7 @@ module kv_planner
       slot_blk_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] <= i_plan;
     end
     if (fp_done_valid) begin
-      cursor_t start;
-      start.luma_row = fp_done_fp.luma_lo;
-      start.chroma_row = fp_done_fp.chroma_lo;
-      start.plane      = (({1'b0, fp_done_fp.chroma_lo, 1'b0} + KEY_W'(2))
-                          < (KEY_W'(fp_done_fp.luma_lo) + KEY_W'(1))) ? PLANE_CHROMA : PLANE_LUMA;
-      start.strip = '0;
-      start.col = '0;
-      start.cov_lo = '0;
-      start.cov_valid = 1'b0;
-      start.in_strip = 1'b0;
-      cursor_r[fp_done_blk.stream][fp_done_blk.seq[SLOT_IDX_W-1:0]] <= start;
+      cursor_r[fp_done_blk.stream][fp_done_blk.seq[SLOT_IDX_W-1:0]] <= start_cursor(fp_done_fp);
     end
     if (wb_valid_r) begin
       cursor_r[wb_stream_r][wb_slot_r] <= wb_cur_r;
@@ -812,6 +899,18 @@ module kv_planner
   a_fp_err_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fp_err_valid |-> fp_err_r[o_fp_err_stream]);
+  // No takeover reaches the oldest block of a stream still in the planner, and
+  // walks are reported in block order.
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_order_assert
+    a_lost_younger :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && oldest_ok_r[n]
+      && slot_valid_r[n][oldest_r[n]] && !lost_r[n][oldest_r[n]]
+      |-> !i_pf_lost_slots[oldest_r[n]]);
+    a_report_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_found && (done_stream == STREAM_W'(n)) |-> (done_slot == oldest_r[n]));
+  end
   a_no_reset_valid :
   assert property (@(posedge i_clk) !run_r |-> !o_plan_ready && !o_pf_valid);
 `endif

@@ -20,6 +20,10 @@ module tb_cache;
   pf_req_t                                       pf;
   logic                                          pf_rsp_valid;
   pf_rsp_t                                       pf_rsp;
+  logic                                          pf_lost_valid;
+  logic        [   STREAM_W-1:0]                 pf_lost_stream;
+  logic        [  LOOKAHEAD-1:0]                 pf_lost_slots;
+  logic                                          pf_freed     [NUM_STREAMS];
   logic                                          ex_valid     [   EX_LANES];
   logic                                          ex_ready     [   EX_LANES];
   ex_req_t                                       ex_req       [   EX_LANES];
@@ -49,6 +53,10 @@ module tb_cache;
       .i_pf          (pf),
       .o_pf_rsp_valid(pf_rsp_valid),
       .o_pf_rsp      (pf_rsp),
+      .o_pf_lost_valid (pf_lost_valid),
+      .o_pf_lost_stream(pf_lost_stream),
+      .o_pf_lost_slots (pf_lost_slots),
+      .o_pf_freed      (pf_freed),
       .i_ex_valid    (ex_valid),
       .o_ex_ready    (ex_ready),
       .i_ex_req      (ex_req),
@@ -146,10 +154,14 @@ module tb_cache;
   int     max_cols    [NUM_STREAMS];
   int     pf_gap = 0;
 
-  // pinned lines of one set of a stream: line key -> youngest block
+  // pinned lines of one set of a stream: line key -> youngest block, and every holder
   class set_pins_c;
     int youngest[int];
+    int holders [int][$];
   endclass
+
+  int takeovers = 0;
+  int takeover_losers = 0;
 
   // lines whose last fill was an error, by stream: line key -> cycle of the fill
   longint    poisoned          [NUM_STREAMS] [int];
@@ -179,6 +191,7 @@ module tb_cache;
     end
     foreach (keys[i]) begin
       sp.youngest.delete(keys[i]);
+      sp.holders.delete(keys[i]);
     end
     return sp;
   endfunction
@@ -317,6 +330,79 @@ module tb_cache;
     return count;
   endfunction
 
+  // The line a takeover replaces is read from the tag word in its decision
+  // cycle, because two lines of a set can have the same holders.
+  line_tag_t taken_tags[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.takeover) begin
+      kv_cache_pkg::way_entry_t entry;
+      entry = u_dut.u_decide.pf_d2_word_r[u_dut.pf_way*kv_cache_pkg::ENTRY_W+:kv_cache_pkg::ENTRY_W];
+      taken_tags.push_back(entry.tag);
+    end
+  end
+
+  // A takeover by the oldest walk: the replaced line loses its holders, which
+  // must be exactly the blocks named, every one younger than the taker and
+  // none in execution, and each walks that line again.
+  function automatic void take_over(input pf_exp_t e, input set_pins_c sp, input int taker_line,
+                                    input int r_dec);
+    int n;
+    int taken_lines[$];
+    int held[$];
+    logic [LOOKAHEAD-1:0] slots;
+    n = e.blk.stream;
+    takeovers++;
+    check(e.oldest, "takeover by a lookup without the oldest flag");
+    check(pf_lost_stream == STREAM_W'(n), "takeover names another stream");
+    check(taken_tags.size() != 0, "takeover answer without a takeover decision");
+    if (taken_tags.size() == 0) begin
+      return;
+    end
+    taken_lines.push_back(line_key(taken_tags.pop_front()));
+    check(taken_lines[0] != taker_line && sp.holders.exists(taken_lines[0]), $sformatf(
+          "takeover by block %0d of a line the model does not hold", e.blk.seq));
+    if (!sp.holders.exists(taken_lines[0])) begin
+      return;
+    end
+    held = sp.holders[taken_lines[0]];
+    slots = '0;
+    foreach (held[i]) begin
+      if (held[i] >= r_dec) begin
+        slots[held[i]%LOOKAHEAD] = 1'b1;
+      end
+    end
+    check(slots == pf_lost_slots, $sformatf(
+          "takeover by block %0d names slots %h, the line is held by %h", e.blk.seq, pf_lost_slots,
+          slots));
+    foreach (held[i]) begin
+      int seq;
+      seq = held[i];
+      if (seq < r_dec) begin
+        continue;
+      end
+      check(seq > e.blk.seq, $sformatf("block %0d took a line held by block %0d", e.blk.seq, seq));
+      foreach (blocks[n][b]) begin
+        if (blocks[n][b].seq == seq) begin
+          block_c loser;
+          loser = blocks[n][b];
+          check(loser != exec_blk, $sformatf("block %0d lost a line in execution", seq));
+          foreach (loser.lines[k]) begin
+            if (line_key(loser.lines[k]) == taken_lines[0]) begin
+              loser.todo.push_back(k);
+              loser.done_cnt--;
+              loser.walk_done = 1'b0;
+              loser.done_at.delete(taken_lines[0]);
+            end
+          end
+          takeover_losers++;
+        end
+      end
+    end
+    sp.holders.delete(taken_lines[0]);
+    sp.youngest.delete(taken_lines[0]);
+  endfunction
+
   function automatic void handle_pf_rsp();
     pf_exp_t e;
     line_tag_t t;
@@ -357,6 +443,16 @@ module tb_cache;
         end else begin
           sp.youngest[lk] = e.blk.seq;
         end
+        if (!(poisoned[n].exists(lk) && (poisoned[n][lk] == decided))) begin
+          int found[$];
+          found = sp.holders[lk].find_first_index(x) with (x == e.blk.seq);
+          if (found.size() == 0) begin
+            sp.holders[lk].push_back(e.blk.seq);
+          end
+        end
+        if (pf_lost_valid) begin
+          take_over(e, sp, lk, r_dec);
+        end
         check(live_count(sp, r_dec) <= ways_k[n], $sformatf(
               "stream %0d pins %0d lines in set %0d with %0d ways",
               n,
@@ -366,26 +462,13 @@ module tb_cache;
               key,
               ways_k[n]
               ));
-        begin
-          int younger;
-          int oldest;
-          younger = 0;
-          oldest  = oldest_walk(n);
-          foreach (sp.youngest[k2]) begin
-            if ((sp.youngest[k2] >= r_dec) && (sp.youngest[k2] > oldest)) begin
-              younger++;
-            end
-          end
-          check(younger <= limit_l[n], $sformatf(
-                "set %0d of stream %0d has %0d younger pins, limit %0d", key, n, younger, limit_l[n]
-                ));
-        end
         if ((e.blk.done_cnt == e.blk.lines.size()) && (e.blk.todo.size() == 0)) begin
           e.blk.walk_done = 1'b1;
         end
       end
       PF_RETRY_WAY: begin
         rsp_way++;
+        check(!pf_lost_valid, "blocks named as losers with a refusal");
         if (e.oldest) begin
           check(pinned_before >= ways_k[n], $sformatf(
                 "oldest block %0d refused a way with %0d of %0d ways pinned",
@@ -399,6 +482,7 @@ module tb_cache;
       end
       PF_RETRY_MSHR: begin
         rsp_mshr++;
+        check(!pf_lost_valid, "blocks named as losers with a refusal");
         e.blk.todo.push_back(e.idx);
         e.blk.hold_until = int'(cycle) + $urandom_range(30);
       end
@@ -454,6 +538,7 @@ module tb_cache;
       if (sp.youngest.exists(lk)) begin
         sp.youngest.delete(lk);
       end
+      sp.holders.delete(lk);
     end else if (poisoned[r.stream].exists(lk)) begin
       poisoned[r.stream].delete(lk);
     end
@@ -659,7 +744,7 @@ module tb_cache;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && traffic_on) begin
-      // answers first, so the pin model matches the decision in flight
+      // answers first, so the pin model taken_lines the decision in flight
       if (pf_rsp_valid) begin
         check(pf_exp.size() != 0, "prefetch answer without a lookup");
         if (pf_exp.size() != 0) begin
@@ -809,6 +894,7 @@ module tb_cache;
   // TEST SEQUENCES
   task automatic reset_models();
     pf_exp.delete();
+    taken_tags.delete();
     reads.delete();
     fill_wait.delete();
     fill_active = 1'b0;
@@ -864,6 +950,8 @@ module tb_cache;
         "%s: %0d blocks, %0d lookups done, %0d way retries, %0d MSHR retries, %0d fills, %0d line reads, %0d misses after error fills",
         test_name, exec_done_blocks, rsp_done, rsp_way, rsp_mshr, fills_done, ex_checked,
         poison_misses);
+    $display("%s: %0d takeovers, %0d blocks walked a lost line again", test_name, takeovers,
+             takeover_losers);
   endtask
 
   // Frame begin of one stream: the new bank and the invalidation in one cycle.
@@ -893,7 +981,8 @@ module tb_cache;
   endtask
 
   // Review case: blocks N+1 and N+2 hit A and B of one set while N waits,
-  // then N misses C in that set. Two ways, F = 1.
+  // then N misses C in that set and takes over the way of the youngest holder.
+  // Two ways, F = 1.
   task automatic directed_review();
     line_tag_t a;
     line_tag_t b;
@@ -912,10 +1001,11 @@ module tb_cache;
     review_fill();
     retired_seq[0] <= SEQ_W'(2);
     repeat (3) @(posedge clk);
-    // block 3 pins A, block 4 is refused B, block 2 takes B's way for C
+    // younger blocks may pin every way: block 3 pins A, block 4 pins B
     review_lookup(a, 3, 1'b0, PF_DONE);
-    review_lookup(b, 4, 1'b0, PF_RETRY_WAY);
-    review_lookup(c, 2, 1'b1, PF_DONE);
+    review_lookup(b, 4, 1'b0, PF_DONE);
+    // block 2 takes over B, whose holder is the youngest, and block 4 loses it
+    review_lookup(c, 2, 1'b1, PF_DONE, 16'h0010);
     review_fill();
     // with block 2 still walking, block 4 cannot take any way of the set
     review_lookup(b, 4, 1'b0, PF_RETRY_WAY);
@@ -923,8 +1013,79 @@ module tb_cache;
     check(fill_busy[0] == 16'h0000, "fills of the review case complete");
   endtask
 
+  // Takeover cases of one two-way set (F = 1). Line A is held by blocks 0, 1
+  // and 5; after block 0 retires, block 1 still holds it, so the oldest walk
+  // may not take it although its oldest and youngest holders are outside it.
+  task automatic directed_takeover();
+    line_tag_t a;
+    line_tag_t b;
+    line_tag_t c;
+    line_tag_t d;
+    line_tag_t e;
+    int        pulses;
+    a = '0;
+    b = '0;
+    c = '0;
+    d = '0;
+    e = '0;
+    b.row = 13'd32;
+    c.row = 13'd64;
+    d.row = 13'd96;
+    e.row = 13'd128;
+    check(set_key(a) == set_key(b) && set_key(b) == set_key(c) && set_key(c) == set_key(d)
+          && set_key(d) == set_key(e), "takeover lines share one set");
+    @(posedge clk);
+    review_lookup(a, 0, 1'b1, PF_DONE);
+    review_lookup(a, 1, 1'b0, PF_DONE);
+    review_lookup(a, 5, 1'b0, PF_DONE);
+    review_lookup(b, 3, 1'b0, PF_DONE);
+    review_fill();
+    review_fill();
+    // block 0 retires, and the cache tells of a freed way
+    pulses = freed_pulses[0];
+    retired_seq[0] <= SEQ_W'(1);
+    repeat (4) @(posedge clk);
+    check(freed_pulses[0] == pulses + 1, "a retirement frees a way once");
+    // block 2, the oldest walk, may take B (held by 3) but not A (held by 1)
+    review_lookup(c, 2, 1'b1, PF_DONE, 16'h0008);
+    // block 3 is refused B while block 2 walks, even after block 1 retires
+    review_lookup(b, 3, 1'b0, PF_RETRY_WAY);
+    review_fill();
+    retired_seq[0] <= SEQ_W'(2);
+    repeat (4) @(posedge clk);
+    review_lookup(b, 3, 1'b0, PF_RETRY_WAY);
+    // block 2 is now the oldest unretired block: it takes A from block 5
+    review_lookup(d, 2, 1'b1, PF_DONE, 16'h0020);
+    // a line still filling is left to its fill
+    review_lookup(e, 2, 1'b1, PF_RETRY_WAY);
+    review_fill();
+    // every way of the set is held by block 2 alone
+    review_lookup(e, 2, 1'b1, PF_FOOTPRINT);
+    expect_hit(0, c);
+    expect_hit(0, d);
+    // once block 2 retires, block 3 finds a free way
+    retired_seq[0] <= SEQ_W'(3);
+    repeat (4) @(posedge clk);
+    review_lookup(b, 3, 1'b1, PF_DONE);
+    review_fill();
+    expect_hit(0, b);
+    repeat (5) @(posedge clk);
+    check(fill_busy[0] == 16'h0000, "fills of the takeover case complete");
+  endtask
+
+  int freed_pulses[NUM_STREAMS];
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (rst_n && (pf_freed[n] === 1'b1)) begin
+        freed_pulses[n]++;
+      end
+    end
+  end
+
   task automatic review_lookup(input line_tag_t t, input int seq, input bit oldest,
-                               input pf_status_e expect_status);
+                               input pf_status_e expect_status,
+                               input logic [LOOKAHEAD-1:0] expect_lost = '0);
     pf_valid <= 1'b1;
     pf.stream <= '0;
     pf.seq <= SEQ_W'(seq);
@@ -946,6 +1107,9 @@ module tb_cache;
           pf_rsp.status.name(),
           expect_status.name()
           ));
+    check((pf_lost_valid ? pf_lost_slots : '0) == expect_lost, $sformatf(
+          "review lookup row %0d of block %0d: blocks %h lost their line, expected %h", t.row, seq,
+          pf_lost_valid ? pf_lost_slots : '0, expect_lost));
   endtask
 
   task automatic review_fill();
@@ -1666,36 +1830,21 @@ module tb_cache;
 
   // Answer of the rules of Prefetch lookups before the release, when block 0
   // is the oldest walk and every line placed so far is pinned.
+  // Before the release nothing retires and block 0 walks first, so every miss
+  // finds a free way or none, and no walk takes over a line.
   function automatic pf_status_e band_expect(input set_pins_c pins[int], input line_tag_t t,
                                              input int seq);
     int key;
     int unpinned;
-    int younger;
-    int oldest_pins;
-    bit younger_room;
     key = set_key(t);
     unpinned = ways_k[1];
-    younger = 0;
-    oldest_pins = 0;
     if (pins.exists(key)) begin
       unpinned -= pins[key].youngest.size();
-      foreach (pins[key].youngest[k]) begin
-        younger += (pins[key].youngest[k] > 0);
-        oldest_pins += (pins[key].youngest[k] == 0);
+      if (pins[key].youngest.exists(line_key(t))) begin
+        return PF_DONE;
       end
     end
-    if (limit_l[1] < 2) begin
-      oldest_pins = 0;
-    end
-    younger_room = (younger + 1 <= limit_l[1]);
-    if (pins.exists(key) && pins[key].youngest.exists(line_key(t))) begin
-      return ((seq == 0) || (pins[key].youngest[line_key(t)] > 0) || younger_room) ? PF_DONE :
-          PF_RETRY_WAY;
-    end
-    if (seq == 0) begin
-      return (unpinned >= 1) ? PF_DONE : PF_RETRY_WAY;
-    end
-    return ((unpinned + oldest_pins - 1 >= foot_f[1]) && younger_room) ? PF_DONE : PF_RETRY_WAY;
+    return (unpinned >= 1) ? PF_DONE : PF_RETRY_WAY;
   endfunction
 
   function automatic void band_pin(ref set_pins_c pins[int], input line_tag_t t, input int seq);
@@ -1709,11 +1858,33 @@ module tb_cache;
     end
   endfunction
 
+  // A takeover in a band: the replaced line is no longer placed for the blocks
+  // that lost it, which walk it again as the oldest walk.
+  function automatic void band_lost(ref bit done[BAND_BLOCKS][int]);
+    int k;
+    check(taken_tags.size() != 0, "takeover answer without a takeover decision");
+    if (taken_tags.size() == 0) begin
+      return;
+    end
+    k = line_key(taken_tags.pop_front());
+    for (int b = 0; b < BAND_BLOCKS; b++) begin
+      if (pf_lost_slots[b]) begin
+        check(done[b].exists(k), $sformatf("block %0d lost a line it never placed", b));
+        done[b].delete(k);
+        band_losses++;
+      end
+    end
+  endfunction
+
+  int band_losses = 0;
+
+  // The oldest walk is refused only while the ways it could take are filling,
+  // so it offers the line again; other blocks give up at a way refusal.
   task automatic band_lookup(input line_tag_t t, input int seq, input bit oldest,
                              output pf_status_e status);
     forever begin
       send_lookup(1, t, seq, oldest, status);
-      if (status != PF_RETRY_MSHR) begin
+      if ((status != PF_RETRY_MSHR) && !(oldest && (status == PF_RETRY_WAY))) begin
         break;
       end
       repeat (20) @(posedge clk);
@@ -1728,7 +1899,7 @@ module tb_cache;
   bit band_walked[BAND_BLOCKS];
 
   task automatic band_paced(input line_tag_t walk[BAND_BLOCKS][$],
-                            input bit done[BAND_BLOCKS][int]);
+                            ref bit done[BAND_BLOCKS][int]);
     longint release_cycle;
     longint last_done;
     longint last_retire;
@@ -1758,6 +1929,9 @@ module tb_cache;
             check(pf_rsp.tag == t && pf_rsp.seq == SEQ_W'(b), "prefetch answer out of order");
             if (pf_rsp.status == PF_DONE) begin
               last_done = cycle;
+              if (pf_lost_valid) begin
+                band_lost(done);
+              end
             end else begin
               check(pf_rsp.status != PF_FOOTPRINT, $sformatf(
                     "oldest block %0d row %0d after the release_cycle: PF_FOOTPRINT", b, t.row));
@@ -1808,7 +1982,6 @@ module tb_cache;
     line_tag_t walk[BAND_BLOCKS][$];
     bit done[BAND_BLOCKS][int];
     int band_lines[int];
-    int younger_pins[int];
     int luma_last;
     int chroma_last;
     set_pins_c pins[int];
@@ -1846,6 +2019,7 @@ module tb_cache;
           break;
         end
         band_lookup(t, b, b == 0, status);
+        check(!pf_lost_valid, $sformatf("block %0d took over a line before the release", b));
         check(status == band_expect(pins, t, b), $sformatf(
               "block %0d row %0d before the release: status %s, expected %s",
               b,
@@ -1872,24 +2046,10 @@ module tb_cache;
         end
       end
     end
-    // younger pins per set, by the youngest block that placed or hit each line
-    foreach (band_lines[k]) begin
-      for (int b = BAND_BLOCKS - 1; b >= 1; b--) begin
-        if (done[b].exists(k)) begin
-          int s;
-          s = set_key(line_tag_t'(k));
-          younger_pins[s] = younger_pins.exists(s) ? younger_pins[s] + 1 : 1;
-          break;
-        end
-      end
-    end
-    foreach (younger_pins[s]) begin
-      check(younger_pins[s] <= limit_l[1], $sformatf(
-            "set %0d holds %0d younger pins, limit %0d", s, younger_pins[s], limit_l[1]));
-    end
     total = band_lines.size();
     $display("%s: %0d of %0d band lines placed before the release (%0.1f%%)", test_name, placed,
              total, 100.0 * real'(placed) / real'(total));
+    check(band_losses == 0, "no line lost before the release");
 
     if (paced) begin
       band_paced(walk, done);
@@ -1901,6 +2061,9 @@ module tb_cache;
         for (int i = 0; i < walk[b].size(); i++) begin
           if (!done[b].exists(line_key(walk[b][i]))) begin
             band_lookup(walk[b][i], b, 1'b1, status);
+            if (pf_lost_valid) begin
+              band_lost(done);
+            end
             check(status == PF_DONE, $sformatf(
                   "oldest block %0d row %0d after the release: status %s",
                   b,
@@ -1946,7 +2109,7 @@ module tb_cache;
         set_stream(1, 8'b0011_1111, FMT_P010, SCALE_1_52, 96, 48, CLASS_PREVIEW, 4, 1, 0);
         set_stream(2, 8'b1100_0000, FMT_P010, SCALE_1_08, 64, 0, CLASS_BULK, 4, 1, 0);
       end
-      "cache_review": begin
+      "cache_review", "cache_takeover": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
       end
       "cache_footprint": begin
@@ -2004,6 +2167,7 @@ module tb_cache;
 
     case (test_kind)
       "cache_review": directed_review();
+      "cache_takeover": directed_takeover();
       "cache_rate": directed_rate();
       "cache_band": directed_band(1'b0, 1'b0);
       "cache_band_skip": directed_band(1'b1, 1'b0);

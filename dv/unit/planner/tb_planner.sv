@@ -26,6 +26,8 @@ module tb_planner;
   bit                          product;
   int                          noise;
   bit                          stairs;
+  int                          takeover_pm;
+  int                          ways_full;
 
   // DUT PORTS
   logic                        clk;
@@ -51,6 +53,10 @@ module tb_planner;
   pf_req_t                     pf;
   logic                        pf_rsp_valid;
   pf_rsp_t                     pf_rsp;
+  logic                        pf_lost_valid;
+  logic        [ STREAM_W-1:0] pf_lost_stream;
+  logic        [LOOKAHEAD-1:0] pf_lost_slots;
+  logic                        pf_freed          [NUM_STREAMS];
   logic                        fp_err_valid;
   logic        [ STREAM_W-1:0] fp_err_stream;
 
@@ -78,6 +84,10 @@ module tb_planner;
       .o_pf             (pf),
       .i_pf_rsp_valid   (pf_rsp_valid),
       .i_pf_rsp         (pf_rsp),
+      .i_pf_lost_valid  (pf_lost_valid),
+      .i_pf_lost_stream (pf_lost_stream),
+      .i_pf_lost_slots  (pf_lost_slots),
+      .i_pf_freed       (pf_freed),
       .o_fp_err_valid   (fp_err_valid),
       .o_fp_err_stream  (fp_err_stream)
   );
@@ -501,6 +511,7 @@ module tb_planner;
 
   task automatic model_restart();
     rsp_queue.delete();
+    rsp_oldest.delete();
     rsp_time.delete();
     exec_queue.delete();
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -512,6 +523,7 @@ module tb_planner;
       walked[n].delete();
       executed[n].delete();
       done_lines[n].delete();
+      way_wait[n].delete();
     end
   endtask
 
@@ -540,6 +552,7 @@ module tb_planner;
           end
           drop_floor[n] = dispatched[n];
           done_lines[n].delete();
+          way_wait[n].delete();
         end
       end
       plan_valid <= 1'b0;
@@ -559,8 +572,14 @@ module tb_planner;
   end
 
   // retirement, oldest first, once its beats are out
+  // The cache tells the planner of a freed way in the cycle after a retirement.
+  int last_freed[NUM_STREAMS];
+  int freed_at  [NUM_STREAMS];  // cycle in which a freed pulse was driven
 
   always @(posedge clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      pf_freed[n] <= 1'b0;
+    end
     if (rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (retired[n] < dispatched[n] && executed[n].exists(
@@ -570,7 +589,18 @@ module tb_planner;
             ) == 0) begin
           done_lines[n].delete(retired[n]);
           retired[n]++;
+          pf_freed[n] <= 1'b1;
+          freed_at[n] = now;
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (pf_freed[n] === 1'b1) begin
+        last_freed[n] = now;
+        way_wait[n].delete();
       end
     end
   end
@@ -783,6 +813,11 @@ module tb_planner;
   // CACHE MODEL
   // Responses come back in request order, each no earlier than its own delay.
   int          late_lookups;
+  bit          rsp_oldest   [$];
+  int          takeovers;
+  int          lost_blocks;
+  int          way_waits;
+  int          way_wait     [NUM_STREAMS] [int];  // refused younger block -> lookups since
 
   // Footprint overflow: one line of the oldest unretired block is answered
   // PF_FOOTPRINT, as the cache does when every way of its set is pinned, on
@@ -823,6 +858,18 @@ module tb_planner;
         if ($urandom_range(999) < retry_pct) begin
           r.status = ($urandom_range(1) == 1) ? PF_RETRY_MSHR : PF_RETRY_WAY;
         end
+        // a stream whose ways are all held refuses every younger miss
+        if ((ways_full == n) && !pf.oldest) begin
+          r.status = PF_RETRY_WAY;
+        end
+        // A block refused for a way walks again only after a freed way or as the
+        // oldest walk. Lookups already in the planner's pipeline still come out.
+        if (!pf.oldest && way_wait[n].exists(idx)) begin
+          way_wait[n][idx]++;
+          check(way_wait[n][idx] <= 8, $sformatf(
+                "stream %0d seq %0d sent %0d lookups after a way refusal with no way freed", n,
+                pf.seq, way_wait[n][idx]));
+        end
         if (fp_err_pm > 0 && fp_victim[n] < 0 && pf.oldest && idx == retired[n]
             && idx >= drop_floor[n] && !stream_drop[n] && fp_injected < 8
             && $urandom_range(
@@ -843,6 +890,7 @@ module tb_planner;
                 "stream %0d sent %0d lookups after its footprint error", n, fp_after[n]));
         end
         rsp_queue.push_back(r);
+        rsp_oldest.push_back(pf.oldest);
         rsp_time.push_back(now + $urandom_range(1, rsp_delay));
 
         // gate, tag and address
@@ -874,10 +922,45 @@ module tb_planner;
           end
         end
       end
-      pf_rsp_valid <= 1'b0;
+      pf_rsp_valid  <= 1'b0;
+      pf_lost_valid <= 1'b0;
       if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && $urandom_range(3) != 0) begin
         automatic pf_rsp_t r = rsp_queue.pop_front();
+        automatic bit r_oldest = rsp_oldest.pop_front();
+        automatic int r_idx = index_of(r.stream, r.seq);
         void'(rsp_time.pop_front());
+        // A takeover by the oldest walk: younger blocks that hold the line lose
+        // it, whether they have finished their walks or not, and must look it up again.
+        if ((r.status == PF_DONE) && r_oldest && (takeover_pm > 0) && !stream_drop[r.stream]
+            && (r_idx >= drop_floor[r.stream]) && ($urandom_range(999) < takeover_pm)) begin
+          automatic int n = r.stream;
+          automatic logic [LOOKAHEAD-1:0] slots = '0;
+          for (int k = r_idx + 1; k < dispatched[n]; k++) begin
+            if (!walked[n].exists(k) && done_lines[n].exists(k) && (done_lines[n][k].size() > 0)
+                && ($urandom_range(2) == 0)) begin
+              automatic int unsigned keys[$];
+              foreach (done_lines[n][k][key]) keys.push_back(key);
+              done_lines[n][k].delete(keys[$urandom_range(keys.size() - 1)]);
+              slots[SLOT_W'(seq_base[n] + SEQ_W'(k))] = 1'b1;
+              lost_blocks++;
+            end
+          end
+          if (slots != '0) begin
+            takeovers++;
+            pf_lost_valid  <= 1'b1;
+            pf_lost_stream <= STREAM_W'(n);
+            pf_lost_slots  <= slots;
+          end
+        end
+        // The planner treats a refusal answered within three cycles of a freed way
+        // as older than it; the model keeps one cycle of margin either way.
+        // Checked where every refusal is a way refusal, so the first one is never
+        // hidden behind an earlier refusal of the same block.
+        if ((r.status == PF_RETRY_WAY) && !r_oldest && (ways_full == r.stream)
+            && (now - freed_at[r.stream] > 4) && !way_wait[r.stream].exists(r_idx)) begin
+          way_wait[r.stream][r_idx] = 0;
+          way_waits++;
+        end
         pf_rsp_valid <= 1'b1;
         pf_rsp       <= r;
         if (r.status == PF_FOOTPRINT) begin
@@ -909,6 +992,10 @@ module tb_planner;
           check(idx >= retired[n] && idx < dispatched[n] && !walked[n].exists(idx), $sformatf(
                 "walk done of stream %0d seq %0d", n, walk_done.seq));
           check(walk_done == block_of(n, idx), "walk done block fields");
+          for (int k = retired[n]; k < idx; k++) begin
+            check(walked[n].exists(k), $sformatf(
+                  "walk done of stream %0d seq %0d before block %0d", n, walk_done.seq, k));
+          end
           walked[n][idx] = 1'b1;
           needed_lines(walk_done, need);
           foreach (need[key]) begin
@@ -1116,6 +1203,8 @@ module tb_planner;
     if (!$value$plusargs("NOISE=%d", noise)) noise = 256;
     product = $test$plusargs("PRODUCT");
     stairs = $test$plusargs("STAIRS");
+    if (!$value$plusargs("TAKEOVER_PERMILLE=%d", takeover_pm)) takeover_pm = 0;
+    if (!$value$plusargs("WAYS_FULL=%d", ways_full)) ways_full = -1;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -1203,6 +1292,14 @@ module tb_planner;
     if (fall_at > 0) begin
       check(fall_seen, "the released count fell");
     end
+    if (takeover_pm > 0) begin
+      check(takeovers > 0, $sformatf("%0d takeovers of %0d blocks", takeovers, lost_blocks));
+    end
+    if (ways_full >= 0) begin
+      check(way_waits > 0, $sformatf("%0d way refusals waited for a freed way", way_waits));
+    end
+    $display("%s: %0d takeovers of %0d blocks, %0d way refusals waited for a freed way",
+             test_name, takeovers, lost_blocks, way_waits);
     $display(
         "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
