@@ -55,7 +55,7 @@ module kv_cache_policy
     o_class.hit_way = first_way(i_match);
     o_class.cand = i_mask & ~i_pending & ~held;
     o_class.empty = i_mask & ~i_pending & ~held & ~i_valid;
-    o_class.take = i_oldest ? (held & i_valid & ~i_pending & ~guarded) : '0;
+    o_class.take = i_oldest ? (held & ~i_pending & ~guarded) : '0;
     o_class.take_age = oldest_age;
     o_class.holders = i_holders;
 
@@ -65,7 +65,7 @@ module kv_cache_policy
     // Pending ways are left to their fills, so a read error reports first.
     o_class.stuck = i_oldest && (i_seq == i_retired) && !(|i_match)
         && ((i_mask & i_pending) == '0) && ((i_mask & ~i_pending & ~held) == '0)
-        && ((held & i_valid & ~guarded) == '0);
+        && ((held & ~guarded) == '0);
 
     o_class.over_footprint = !(|i_match) && (count_ways(own) >= WAY_CNT_W'(i_footprint));
   end

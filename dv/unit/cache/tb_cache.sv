@@ -360,6 +360,11 @@ module tb_cache;
       return;
     end
     taken_lines.push_back(line_key(taken_tags.pop_front()));
+    // An error fill racing a lookup can leave an emptied way held; its old tag
+    // is then unknown to the model.
+    if (had_error[n] && !sp.holders.exists(taken_lines[0])) begin
+      return;
+    end
     check(taken_lines[0] != taker_line && sp.holders.exists(taken_lines[0]), $sformatf(
           "takeover by block %0d of a line the model does not hold", e.blk.seq));
     if (!sp.holders.exists(taken_lines[0])) begin
