@@ -9,7 +9,9 @@ to R20). Work on isolation and frame control, and the first runs at the
 product sizes, found R21 to R29. Three changes made for the viewfinder latency
 were each reviewed before their RTL by a reviewer who had not worked on them
 (R30 to R32), and so was a change of the frame begin made for timing (R33).
-The gate-level run from unknown state found R34.
+The gate-level run from unknown state found R34. The review of the
+prefetch-depth revision (Design review of the architecture plan, its second
+table) found DR-10 and DR-11, which keep their ids from there.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -353,9 +355,10 @@ product use; major means the same under a rarer sequence of events.
        oldest walk toward ``F`` and still needs ``Y + 1 <= L``, so younger pins
        never exceed ``K - F`` and the deadlock argument holds. Streams with
        ``L`` below 2 keep the old count, so a two-way BULK stream drops no
-       earlier on a footprint overflow than before.
-     - ``cache_band``, ``cache_band_skip``, ``cache_band_paced``,
-       ``a_younger_limit`` (unit); ``product_latency`` (``make product``)
+       earlier on a footprint overflow than before. The takeover rules of
+       DR-10 have since replaced this count.
+     - ``cache_band``, ``cache_band_skip``, ``cache_band_paced`` (unit);
+       ``product_latency`` (``make product``)
    * - R33
      - The confirm cycle of a frame begin compared the live pending generation
        ahead of the frame-record enable, 38 ps against the 278 ps margin in
@@ -385,3 +388,40 @@ product use; major means the same under a rarer sequence of events.
        with their valid, so no unknown reaches a port.
      - ``one_frame`` and ``one_frame_random`` (``make gate``, the netlist
        from an all-unknown start); ``reg_access`` with ``kv_gate_xcheck``
+   * - DR-10
+     - With takeover by the oldest walk, a pin that records only the youngest
+       block cannot tell whether a block between the oldest and the youngest
+       holder still needs a line, so a takeover evicts a line that a block in
+       execution reads. Younger blocks filling every way make the oldest
+       unretired block meet the overflow condition. A takeover answered after
+       a refused lookup of the losing block is ignored, and a one-shot
+       walk-done pulse leaves the losing block unwalked.
+     - critical
+     - Every way keeps a holder mask, one bit per lookahead slot. A takeover
+       takes only a way that is not pending and that no block at or before
+       the taker holds, and names its losers beside its answer, on their own
+       port. The overflow answer needs every way held by the oldest unretired
+       block itself. The planner keeps a finished block until every older
+       block is reported, sends a losing block back to walk from its first
+       line once its lookups are answered, and reports walks in block order
+       (Prefetch lookups in the tile cache, Responses in the planner).
+     - ``cache_takeover``, ``cache_review``, the holder model of
+       ``cache_random`` and the band tests with ``a_takeover_oldest``,
+       ``a_takeover_unguarded`` and ``a_ex_no_miss`` (unit);
+       ``planner_takeover``, ``planner_takeover_drop`` with
+       ``a_lost_younger`` and ``a_report_in_order`` (unit); ``rand_*``;
+       ``product_latency`` (``make product``). The proof that no line held by
+       a block at or before the oldest walk is taken is not written yet.
+   * - DR-11
+     - With the viewfinder's ways full of younger pins, its refused blocks
+       retry every 64 cycles at several walk cycles each, viewfinder first,
+       and the bulk stream's walks get few engine cycles, so the bulk runs dry
+       after the blocks it has walked.
+     - critical
+     - A younger block refused for a way waits for a freed way (a retirement
+       or an error fill) or until it is the oldest walk, and takes no walk
+       cycles meanwhile. Streams with new walks go ahead of a stream whose
+       candidate was refused. MSHR refusals keep the timed retry.
+     - ``planner_ways_full`` (unit); walk-engine cycles by stream and execute
+       idle cycles by cause printed by ``product_latency``
+       (``make product``)

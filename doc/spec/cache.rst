@@ -56,8 +56,9 @@ Footprint bound
 
 ``F`` is the most lines that one block can place in one set. It follows from
 the set index and the extent of the block's footprint, and both the cache and
-the scheduler's commit check use it. A way mask must have at least ``F + 1``
-ways.
+the scheduler's commit check use it. The commit check asks for at least
+``F + 1`` ways. The pin rules below stay free of deadlock with ``K >= F``, but
+the check has not been relaxed.
 
 For a block of 128x16 output pixels at scales ``sx`` and ``sy`` we bound the
 footprint by a rotation of the block up to a slope of 1/16 (3.6 degrees) plus
@@ -121,18 +122,16 @@ A block whose real footprint exceeds the bound (a roll past 3.6 degrees, for
 instance) can need more lines in one set than its stream has ways. The cache
 detects this and answers ``PF_FOOTPRINT`` (see Prefetch lookups), the planner
 reports it to the scheduler, and the scheduler drops the frame with
-``ERR_FOOTPRINT``. A block that only exceeds ``F`` while ways are left is
-served normally. In a stream with ``L >= 2`` a younger block may take a way
-that a block past ``F`` would have needed (see Prefetch lookups), so such a
-block ends with ``PF_FOOTPRINT`` somewhat more often than the footprint alone
-implies. For the product preview stream (``F = 3``) this takes a block with
-four lines in one set.
+``ERR_FOOTPRINT``. A block that exceeds ``F`` is served normally as long as it
+needs no more lines in one set than its stream has ways, because the oldest
+walk takes over the ways that younger blocks hold (see Prefetch lookups).
 
 Line state
 ~~~~~~~~~~
 
-Each way of each set has a valid bit, a pending bit, a pin bit and an 8-bit pin
-sequence number.
+Each way of each set has a valid bit, a pending bit and a holder mask of 16
+bits, one for each lookahead slot of the way's owner (``kv_cache_pins``, one
+per bank, in flops).
 
 .. list-table::
    :header-rows: 1
@@ -150,16 +149,22 @@ sequence number.
      - 0
      - holds the line
 
-A pin records the youngest block that looked the line up. With ``r`` the
-stream's ``i_retired_seq`` and ``s`` the pin's sequence number, the pin is live
-while the pin bit is set and ``(s - r) mod 256 < 128``. A pin whose block has
-retired is dead. A background sweep visits one set of every bank per cycle, all
-384 sets in 48 cycles, and clears the pin bit of every dead pin, so a dead pin
-never looks live again after the sequence number wraps. The scheduler must
-therefore never move ``i_retired_seq`` on by 128 or more within 48 cycles. The
-sweep judges the pins of a way with the ``i_retired_seq`` of the way's owner
-(see Invalidation), and clears every pin of a way whose owner's active bank
-has ``enable`` clear.
+Bit ``k`` of the holder mask is set while the block in slot ``k`` of the owner
+(sequence number modulo 16) needs the line: a ``PF_DONE`` answer sets the bit
+of its block, and the block's retirement clears it. The mask therefore names
+every live block that uses the line, which matters because a line is often
+shared by neighbouring blocks and by the next band. A way is held when its
+mask is not zero. When ``i_retired_seq[n]`` moves on, the slots it passed are
+cleared in every set of the ways that stream ``n`` owns, in one cycle, and a
+move of 16 or more clears all of them. A decision in that cycle already sees
+the slots cleared. The clear reaches the masks two cycles after
+``i_retired_seq[n]`` moves, so the first lookup of a block must come later
+than that after the retirement that freed its slot; the planner's footprint
+step takes far longer. An error fill clears the mask of its way, and an
+invalidation clears the masks of the ways it empties.
+
+The bank keeps its own pin bit, the youngest holder's sequence number and the
+background sweep of the pins. No rule below reads them.
 
 Each set has a 7-bit tree pseudo-LRU. Bit 0 chooses between ways 0-3 and 4-7,
 bits 1 and 2 between the pairs of each half, and bits 3 to 6 between the ways
@@ -177,49 +182,31 @@ least five cycles after they are taken, with ``PF_DONE``, ``PF_RETRY_WAY``,
 allocated, and in every case pinned for block ``s``. A refused lookup changes
 nothing and can be sent again.
 
-The cache keeps, for each stream, the sequence number of its latest lookup
-with the oldest flag set. This reference ``o`` is used while it is live by the
-rule above, and ``r`` is used otherwise. The walk that the planner calls oldest
-can only be the same block or a younger one, so ``o`` never counts fewer pins
-as younger than there really are. Within the stream's ``K`` ways of the set
-we count:
+With ``r`` the stream's ``i_retired_seq`` and ``s`` the lookup's block, a
+lookup with the oldest flag guards the slots of blocks ``r`` to ``s``. Within
+the stream's ``K`` ways of the set the cache finds:
 
-* ``U``, the unpinned ways: neither pending nor holding a live pin;
-* ``Y``, the ways whose live pin belongs to a block younger than ``o``, that is
-  with ``(pin - o) mod 256`` between 1 and 127;
-* ``P``, the ways whose live pin belongs to block ``o`` itself.
-
-The limit on younger pins is ``L = K - F`` (zero when ``F >= K``). ``P`` enters
-the rules only when ``L >= 2`` and is taken as zero otherwise.
+* the free ways: not pending and not held;
+* the ways it may take over, for a lookup with the oldest flag only: valid,
+  not pending, held, and held by no guarded slot.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 34 44
+   :widths: 30 70
 
    * - case
-     - lookup with the oldest flag
-     - lookup without it
+     - answer
    * - hit or merge
      - ``PF_DONE``
-     - ``PF_DONE`` if the line already holds a live pin younger than ``o``,
-       or ``Y + 1 <= L``; otherwise ``PF_RETRY_WAY``
-   * - miss
-     - ``PF_DONE`` if ``U >= 1`` and an MSHR may be taken; ``PF_RETRY_WAY`` if
-       ``U = 0``
-     - ``PF_DONE`` if ``U + P - 1 >= F``, ``Y + 1 <= L`` and an MSHR may be
-       taken; ``PF_RETRY_WAY`` if either way condition fails
-
-When a miss passes the way conditions but no MSHR may be taken, the answer is
-``PF_RETRY_MSHR``.
-
-A younger miss leaves at least ``F - P`` ways of the set unpinned. The oldest
-walk places at most ``F`` lines in a set and ``P`` of them are already pinned,
-so it still finds a way for each of its lines without waiting for a younger
-block, and the younger blocks may use the ways it will not need. A line of
-block ``o`` whose pin a younger hit has taken over counts in ``Y`` and no longer
-in ``P``, which only leaves more ways free. With ``L`` below 2 the plain count
-``U - 1 >= F`` is kept, so a two-way stream whose block needs one line more
-than ``F`` in a set still finds the way that the old count left free.
+   * - miss, a free way
+     - ``PF_DONE`` if an MSHR may be taken, else ``PF_RETRY_MSHR``
+   * - miss, no free way, a way to take over
+     - ``PF_DONE`` with a takeover if an MSHR may be taken, else
+       ``PF_RETRY_MSHR``
+   * - miss, nothing to take, overflow rule met
+     - ``PF_FOOTPRINT``
+   * - miss otherwise
+     - ``PF_RETRY_WAY``
 
 A lookup is answered ``PF_FOOTPRINT`` when all of these hold in its
 classification cycle:
@@ -228,42 +215,51 @@ classification cycle:
 * its block is the stream's oldest unretired block, ``s = r`` with ``r`` as
   the cache has registered it;
 * it misses, so no way of the stream holds the line, valid or pending;
-* each of the stream's ``K`` ways of the set is valid, not pending, and holds
-  a live pin.
+* no way of the stream is pending, free or open to a takeover, so every way
+  holds a line that the block holds itself.
 
-Those pins belong to the block itself or to younger blocks, so none goes
-before the block retires, and the line can never be placed. The rule reports
-an overflow exactly when it would stop the stream. A block with more than
-``F`` lines in one set is served normally while a way is still free in that
-set, for instance because younger blocks have not pinned their share. Ways
-still pending are left to their fills, because an error fill empties its way,
-so an overflow next to a read error is reported as the read error. The answer
-comes at the usual latency and, like a refusal, changes nothing.
+Those lines go only when the block retires, so the line can never be placed.
+Ways still pending are left to their fills, because an error fill empties its
+way, so an overflow next to a read error is reported as the read error. The
+answer comes at the usual latency and, like a refusal, changes nothing.
 
-A hit or merge that is answered ``PF_DONE`` sets the pin to ``s`` when the line
-had no live pin, and otherwise keeps the younger of the two. It touches the
-pseudo-LRU. Every lookup that finds its line pending, answered ``PF_DONE`` or
-refused, moves the MSHR's block to ``s`` when ``s`` is older than the block it
-holds, so the fill counts against the older block. For a refused lookup this
-only makes block ``s`` wait for a fill that arrives anyway. A miss answered
-``PF_DONE`` takes a victim among the unpinned
-ways: the lowest-numbered empty way if there is one, otherwise the way that the
-pseudo-LRU reaches by following, at each node, its older side when that side
-holds an unpinned way and the other side when not. The way becomes pending,
-pinned by ``s`` and touched, and the MSHR is sent to the read master.
+A hit or merge answered ``PF_DONE`` sets the block's bit in the holder mask
+and touches the pseudo-LRU. Every lookup that finds its line pending, answered
+``PF_DONE`` or refused, moves the MSHR's block to ``s`` when ``s`` is older than
+the block it holds, so the fill counts against the older block. For a refused
+lookup this only makes block ``s`` wait for a fill that arrives anyway. A miss
+answered ``PF_DONE`` takes the lowest-numbered empty way if there is one,
+otherwise the free way that the pseudo-LRU reaches by following, at each node,
+its older side when that side holds a free way and the other side when not.
+A takeover takes, among the ways open to it, the one whose oldest holder is
+the youngest, counted from ``r``, and the lowest-numbered on a tie. Either way
+becomes pending, its holder mask becomes the block's bit alone, it is touched
+and the MSHR is sent to the read master.
 
-These rules keep the planner free of deadlock. A block younger than the oldest
-walk can never leave more than ``L`` ways of a set pinned by younger blocks,
-whether it pins them by a miss, by a hit, or by taking over the pin of an older
-block. The oldest walk pins at most ``F`` lines of any set itself. Once the
-blocks before it retire, which depends on nothing the planner holds, it finds
-at most ``L + F - 1 = K - 1`` pinned ways when it needs a line, so at least one
-way is free.
+A takeover names the blocks that lost the line, the old holder mask, on
+``o_pf_lost_valid``, ``o_pf_lost_stream`` and ``o_pf_lost_slots`` in the cycle
+of its answer. Every one of them is younger than ``s``. ``o_pf_freed[n]``
+pulses for one cycle in the cycle after a retirement of stream ``n`` cleared
+its slots or an error fill of stream ``n`` emptied a way, the only two events
+that give a younger block of the stream a free way.
 
-An example with two ways and ``F = 1``: blocks ``N + 1`` and ``N + 2`` hit lines
-``A`` and ``B`` of one set while block ``N`` waits for a row. ``N + 1`` pins
-``A``, and ``N + 2`` is refused because ``Y + 1 = 2 > L = 1``. When ``N`` then
-misses in that set it takes ``B``'s way.
+These rules keep the planner free of deadlock. The planner flags only the
+oldest block of a stream whose walk is not complete, and it hands a block to
+the scheduler only after every older block's walk is complete, so every block
+before the oldest walk has finished its walk and waits only for its fills and
+for execution, which depend on nothing the planner holds. A takeover never
+touches a line that such a block or the oldest walk holds, so nothing in or
+near execution loses a line. Once the blocks before it have retired, the
+oldest walk finds, in any set, either a free way, a way to take over, a
+pending way whose fill will come, or every way held by itself, which is the
+overflow. It therefore never waits on a younger block, whatever those blocks
+have pinned, and ``K >= F`` is enough.
+
+An example with two ways and ``F = 1``: blocks 0, 1 and 5 hold line ``A`` and
+block 3 holds ``B`` of one set. After block 0 retires, block 2, the oldest
+walk, misses ``C`` in the set. It may not take ``A``, because block 1 still
+holds it, although the oldest and the youngest holder of ``A`` lie outside
+blocks 1 and 2. It takes ``B`` and names block 3, which walks again.
 
 MSHRs
 ~~~~~
@@ -335,7 +331,7 @@ which for a lane is the cycle it is taken. A lane compares the tags and decides
 in the cycle after, and an execute hit reads the data RAM in the cycle after
 its decision. A prefetch lookup compares the tags in the cycle after its tag
 read and classifies the ways of its set from their state in that cycle
-(match, live and younger pins, candidates). It decides in the next cycle, when
+(match, holder masks, free ways and ways open to a takeover). It decides in the next cycle, when
 it also reads the MSHR check, and MSHR state changes at the end of the
 decision cycle. Pin, valid, pending and pseudo-LRU state change at the end of
 the cycle after the decision, the update cycle, in which a miss also writes the

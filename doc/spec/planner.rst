@@ -59,7 +59,8 @@ arrays indexed by stream.
      - blocks dispatched for planning (``block_t``)
    * - ``o_walk_done_valid``, ``o_walk_done``
      - out
-     - one-cycle pulse with a block whose walk is complete
+     - one-cycle pulse with a block whose walk is complete, in block order
+       within a stream
    * - ``i_rows_avail[n]``, ``o_row_wait[n]``
      - in, out
      - released luma rows of the frame read, and the producer-wait flag
@@ -75,6 +76,12 @@ arrays indexed by stream.
    * - ``i_pf_rsp_valid``, ``i_pf_rsp``
      - in
      - lookup responses (``pf_rsp_t``) in lookup order
+   * - ``i_pf_lost_valid``, ``i_pf_lost_stream``, ``i_pf_lost_slots``
+     - in
+     - blocks of a stream, by slot, that lost a line to a takeover
+   * - ``i_pf_freed[n]``
+     - in
+     - one-cycle pulse when a way of stream ``n`` was freed
    * - ``o_fp_err_valid``, ``o_fp_err_stream``
      - out
      - one-cycle pulse with a stream whose block overflowed its ways
@@ -311,7 +318,7 @@ Each lookup names one line. ``o_pf.tag`` holds the stream's ``source``, the
 frame's ``src_buf``, the plane, the plane row and the line column, and
 ``o_pf.addr`` holds the byte address of Source lines. ``o_pf.seq`` is the
 block's sequence number, and ``o_pf.oldest`` is set when the block is the
-oldest block of its stream whose walk is not complete. The flag is computed a
+oldest block of its stream that has not been reported. The flag is computed a
 few cycles before the lookup leaves, so it can be low for a lookup sent just
 after an older block completed, but it is never set for a block that has an
 older one still being walked. ``o_pf_valid`` stays high, with the lookup
@@ -351,10 +358,13 @@ The planner has one walk engine, which sends at most one lookup per clock, and
 keeps a resume point (plane rows, strip and line column) for every block in
 each stream's lookahead. A block can be walked when its footprint is ready,
 its next row is released, it is not waiting after a refusal and no earlier
-lookup of it is outstanding after a refusal. The engine serves PREVIEW streams
-ahead of BULK streams and rotates among streams of the same class. Within a
-stream it takes the oldest block that can be walked, so a block stopped at an
-unreleased row lets the rows of later blocks go ahead.
+lookup of it is outstanding after a refusal. Within a stream the engine takes
+the oldest block that can be walked, so a block stopped at an unreleased row
+lets the rows of later blocks go ahead. Among streams it takes first those
+whose candidate block has not been refused since its dispatch, then the
+others, and within each group PREVIEW streams ahead of BULK streams, rotating
+among streams of the same class. One stream's retries therefore never hold
+off another stream's new walks.
 
 The engine stays with a block to the end of the current row. It then moves on
 when the next row is not released, when the stream waits after a refusal, when
@@ -377,15 +387,31 @@ count it needs.
 Responses
 ^^^^^^^^^
 
-Responses arrive in lookup order. ``PF_DONE`` completes its line. On
-``PF_RETRY_WAY`` the block's resume point is set back to the refused line and
-the block waits. On ``PF_RETRY_MSHR`` the same is done, and the whole stream
-waits, because its quota covers all its blocks. Responses to lookups of that
-block sent after the refused line are ignored, and the block is not walked
-again until they have all arrived. A waiting stream or block is released when
-``i_retired_seq[n]`` changes, because a retirement unpins lines and frees
-MSHRs, or after 64 cycles, because a fill completing in the cache is not seen
-at the planner's ports. Other blocks and streams go on meanwhile.
+Responses arrive in lookup order. ``PF_DONE`` completes its line. On a
+refusal the block's resume point is set back to the refused line. Responses
+to lookups of that block sent after the refused line are ignored, and the
+block is not walked again until they have all arrived. What the block waits
+for depends on the answer:
+
+* ``PF_RETRY_WAY`` of a block that is not the oldest walk of its stream: the
+  block waits for ``i_pf_freed[n]``, because only a retirement or an error fill
+  gives it a free way, or until it becomes the oldest walk. It takes no walk
+  cycles meanwhile. A refusal answered in the cycle of a freed pulse or in the
+  two cycles after it was classified before the way was freed, so the block
+  does not wait.
+* ``PF_RETRY_WAY`` of the oldest walk: its ways are filling, so the block
+  waits like an MSHR refusal.
+* ``PF_RETRY_MSHR``: the whole stream waits, because its quota covers all its
+  blocks. The stream and its blocks are released when ``i_retired_seq[n]``
+  changes, because a retirement frees MSHRs, or after 64 cycles, because a
+  fill completing in the cache is not seen at the planner's ports.
+
+Other blocks and streams go on meanwhile.
+
+A takeover report names blocks by slot. Each named block of the stream that
+is in the planner must walk again. It is not walked until every lookup of it
+has been answered, and it then starts again from its first line, so the lost
+line is looked up once more. Lines it still holds are hits.
 
 ``PF_FOOTPRINT`` (the cache's footprint overflow, see Prefetch lookups in the
 tile cache) is handled like ``PF_RETRY_WAY`` for the block, and in addition the
@@ -401,10 +427,17 @@ reported again until its drop. The scheduler is expected to drop the frame with
 walk engine can still be offered after the report. The drop clears the stop,
 so the next frame is planned normally, and other streams never wait for it.
 
-``o_walk_done_valid`` pulses for one cycle with the block once every line of
-its set has been answered with ``PF_DONE``. A refused line counts only when a
-later lookup of it is answered with ``PF_DONE``. At most one block completes
-per cycle, and blocks of a stream can complete out of order.
+A block's walk is complete once every line of its set has been answered with
+``PF_DONE`` and it has lost none since. A refused line counts only when a
+later lookup of it is answered with ``PF_DONE``. ``o_walk_done_valid`` pulses
+for one cycle with a block whose walk is complete once every older block of
+its stream has been reported, so a stream's blocks are reported in order and
+at most one block per cycle. The block leaves the planner then. A block that
+finished its walk but waits behind an older one stays in the planner, where a
+takeover can still send it back. A reported block is older than every walk of
+its stream, and the cache never takes a line from a block at or before the
+oldest walk, so a block handed to the scheduler keeps its lines until it
+retires.
 
 Dispatch and drop
 ^^^^^^^^^^^^^^^^^
