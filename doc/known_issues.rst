@@ -32,26 +32,64 @@ Failing tests
        specification's definition.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
-       preview band of each mesh cell is written 11,840 to 13,942 cycles after
-       its last needed row is released (13,832 worst over the first 18 bands
-       and 13,942 over the whole frame), against 11,000. Output over the whole bulk
-       frame is 2.23 pixels per cycle against 3.4. The design was changed
-       twice for this target (review table R26, R27 and R30 to R32), and the
-       miss is kept here with its figures. What paces a band now:
+       preview band of each mesh cell is written 9,599 to 12,241 cycles after
+       its last needed row is released (10,196 worst over the first 18 bands
+       and 12,241 over the whole frame, 20 of 96 bands above the bound),
+       against 11,000. Output over the whole bulk frame is 2.785 pixels per
+       cycle against 3.4. No frame drops and no execute lookup misses. The
+       design was changed three times for this target (review table R26, R27,
+       R30 to R32, and the takeover of R46 and R47), and the miss is kept here
+       with its figures. The test prints, over the whole bulk frame, the
+       cycles in which execute writes no beat, by cause, and the walk
+       engine's cycles by stream:
 
-       - After the release a walk of misses runs at the viewfinder's MSHR
-         quota over the read latency, 112 / 250, about 0.45 lines per cycle,
-         while a band reads about 4,500 lines. The prefetch port is not the
-         limit (``cache_rate``: 0.80 lookups per cycle with busy execute lanes,
-         0.98 idle).
-       - Only about a quarter of a band is placed before its last row is
-         released (``cache_band``), because blocks younger than the oldest walk
-         may together pin at most ``K - F`` ways of a set and each walk stops
-         at its first refusal; six ways could hold about 59%. Placing more
-         needs pins of younger blocks that the oldest walk can take over, a
-         change of the planner, the cache and the scheduler together.
-       - The hold and cap of Frames (Closing step 2) moved the worst band by
-         less than 1,000 cycles either way at this load.
+       .. list-table::
+          :header-rows: 1
+
+          * - figure
+            - reservation (before R46)
+            - takeover
+          * - output over the bulk frame, pixels per cycle
+            - 2.232
+            - 2.785
+          * - worst band, first 18 bands / whole frame
+            - 12,962 / 14,464
+            - 10,196 / 12,241
+          * - idle, waiting for fills of walked blocks
+            - 18.8%
+            - 15.6%
+          * - idle, bulk head block not walked
+            - 18.7%
+            - 5.1%
+          * - idle, execute holds issued work
+            - 4.7%
+            - 5.7%
+          * - idle, MSHR quota
+            - 1.7%
+            - 3.8%
+          * - walk engine busy with the preview / bulk stream
+            - 56.6% / 28.0%
+            - 15.8% / 46.0%
+          * - preview lookups refused for a way
+            - 223,377
+            - 1,312
+          * - takeovers, preview / bulk
+            - none
+            - 7,617 / 46,927
+
+       Write channel, scheduler, footprint and row waits are each below 0.2%.
+       What paces the target now:
+
+       - Execute waits for the fills of blocks that are walked: the read
+         latency over the MSHR quotas of the worked example (64 for the bulk
+         stream, 112 for the preview) bounds the line rate.
+       - The two-way bulk stream loses many lines to its own oldest walk. Its
+         lost blocks walk again from their first line (17% more bulk lookups
+         than before) and fetch the lost line again.
+       - The bands above the bound lie in the middle of the frame, where the
+         roll tilts them most. A band is still taken left to right, so when
+         its left end is released last every block of the band executes after
+         the release. Taking such a band right to left is not built.
 
        The figures by step, all from ``product_latency``: 20,158 (first 18
        bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
@@ -59,23 +97,33 @@ Failing tests
        13,487 over the first 18 bands with the younger-miss rule (R32); 13,751
        and 14,474 once the test programmed the bucket depth of 16 that the
        worked example gives (it had programmed 8); 13,473 and 13,473 with the
-       viewfinder's MSHR quota raised from 96 to 112, the best figure seen; and
-       13,939 and 13,939 after the timing changes that register a block in
-       the coordinate unit one cycle earlier and give the smoother's
-       normalization a step of its own; and 13,832 and 13,942 on the current
-       tree, whose line fills take one more filter cycle.
+       viewfinder's MSHR quota raised from 96 to 112; 13,939 and 13,939 after
+       the timing changes that register a block in the coordinate unit one
+       cycle earlier and give the smoother's normalization a step of its own;
+       13,832 and 13,942 once line fills took one more filter cycle, measured
+       again as 12,962 and 14,464 on that tree; and 10,196 and 12,241 with
+       the takeover (R46, R47), the best figure seen.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 13,832 cycles worst over the first 18 bands and
-  13,942 over the whole frame, 13,473 at best before the timing changes) and
-  in the small set-ups above, after two design changes; see the entry above.
+  (``product_latency``, 10,196 cycles worst over the first 18 bands and
+  12,241 over the whole frame with the takeover) and in the small set-ups
+  above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.23 over the bulk frame). The bulk
-  stream owns two ways, so its blocks are walked little ahead of execution.
+  example's settings (``product_latency``, 2.785 over the bulk frame with the
+  takeover, 2.232 before it).
+- The commit check still asks for ``F + 1`` ways, although the takeover rules
+  need only ``K >= F`` (Footprint bound in the tile cache). The testbench
+  models of the check would change with it.
+- The takeover rules are proved on the classification of one set
+  (``formal/cache/takeover``). That the holder masks stay exact over time is
+  checked in simulation only, by the holder model of the cache unit tests,
+  and no proof covers the planner's side of the takeover.
+- A band tilted by roll is still taken left to right. Taking it in the order
+  in which its blocks' last rows are released is not built.
 - Layout runs unit by unit (``make pnr``). Every unit routes with no router
   DRC violation and every net routed. Twelve of the 13 meet setup and hold at
   the slow and fast corners on the current RTL. ``kv_mesh`` misses hold at the
