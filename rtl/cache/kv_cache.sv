@@ -108,7 +108,6 @@ module kv_cache
   /* verilator lint_on UNUSEDSIGNAL */
   holders_t                                         s1_holders                  [CACHE_BANKS];
   holders_t                                         retire_clear;
-  logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] way_retired_r;
   logic       [              PLRU_W-1:0]            s1_plru                     [CACHE_BANKS];
 
   logic                                             pf_s1_valid_r;
@@ -362,23 +361,21 @@ module kv_cache
   end
 
   // RETIREMENT
-  // Each way clears the slots that its owner retired since the cycle before.
+  // Each way clears the slots that its owner retires, in the cycle in which
+  // the registered count moves on. The slots are found a cycle early from the
+  // port and registered, because the clear fans out to every set of the way.
   // A jump of the count, at a drain, clears every slot it passed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      way_retired_r <= '0;
+      retire_clear <= '0;
     end else begin
-      way_retired_r <= way_retired;
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic [SEQ_W-1:0] passed;
-      passed = way_retired[w] - way_retired_r[w];
-      for (int k = 0; k < LOOKAHEAD; k++) begin
-        retire_clear[w][k] = (passed >= SEQ_W'(LOOKAHEAD))
-            || (SEQ_W'(SLOT_W'(SLOT_W'(k) - way_retired_r[w][SLOT_W-1:0])) < passed);
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        logic [SEQ_W-1:0] passed;
+        passed = i_retired_seq[way_owner[w]] - way_retired[w];
+        for (int k = 0; k < LOOKAHEAD; k++) begin
+          retire_clear[w][k] <= (passed >= SEQ_W'(LOOKAHEAD))
+              || (SEQ_W'(SLOT_W'(SLOT_W'(k) - way_retired[w][SLOT_W-1:0])) < passed);
+        end
       end
     end
   end
