@@ -182,7 +182,7 @@ the slots cleared. The clear reaches the masks two cycles after
 ``i_retired_seq[n]`` moves, so the first lookup of a block must come later
 than that after the retirement that freed its slot; the planner's footprint
 step takes far longer. An error fill clears the mask of its way, and an
-invalidation clears the masks of the ways it empties.
+invalidation clears the masks of the ways it empties in the cycle after it.
 
 The bank keeps its own pin bit, the youngest holder's sequence number and the
 background sweep of the pins. No rule below reads them.

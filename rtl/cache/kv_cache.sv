@@ -108,6 +108,7 @@ module kv_cache
   /* verilator lint_on UNUSEDSIGNAL */
   holders_t                                         s1_holders                  [CACHE_BANKS];
   holders_t                                         retire_clear;
+  logic       [          CACHE_WAYS-1:0]            inv_ways_r;
   logic       [              PLRU_W-1:0]            s1_plru                     [CACHE_BANKS];
 
   logic                                             pf_s1_valid_r;
@@ -355,9 +356,19 @@ module kv_cache
         .i_err_valid   (fill_write && fill_q.error && (fill_bank == BANK_W'(b))),
         .i_err_set     (fill_set),
         .i_err_way     (fill_way),
-        .i_inv_ways    (inv_ways),
+        .i_inv_ways    (inv_ways_r),
         .i_retire_clear(retire_clear)
     );
+  end
+
+  // The holders of invalidated ways are cleared a cycle late, because the
+  // clear reaches every set. No lookup of the stream is in flight then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_ways_r <= '0;
+    end else begin
+      inv_ways_r <= inv_ways;
+    end
   end
 
   // RETIREMENT
