@@ -30,6 +30,22 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``footprint_roll6``
+     - With the takeover, a bulk block rolled by 20 degrees is served while it
+       needs no more lines in one set than its two ways, so the test's bulk
+       frame is no longer dropped with ``ERR_FOOTPRINT``. The thrashing
+       blocks fall behind the producer instead, and frame 3 is dropped with
+       ``ERR_OVERRUN`` in cycle 348,910 (seed 46). The test expects the
+       overflow drop of the reservation rules. It is not in
+       ``dv/known_failures.list``, so the tree fails ``make test``.
+   * - ``rand_illegal_1``
+     - The illegal bank (MSHR rule) goes to stream 3 on source 1 in cycle
+       75,849, before the source's second SOF, so the stream sees three
+       events, one of them dropped with ``ERR_CONFIG``, and finishes two
+       frames where the test asks for three (seed 108). On the tree before
+       the takeover the same seed draws another victim, because the draws
+       follow the engine's timing. It is not in ``dv/known_failures.list``,
+       so the tree fails ``make test``.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 9,599 to 12,241 cycles after
@@ -155,12 +171,21 @@ Missed or unmeasured targets
   endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
   normalization sums), then multiplier partial products whose fan-out
   synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
-  port, leaves ``kv_planner`` with 142 endpoints under the margin (worst
-  +137 ps, its walk-done search) and ``kv_sched`` with 59 (worst +160 ps; the
+  port, leaves ``kv_planner`` with 218 endpoints under the margin with the
+  takeover (worst +197.8 ps, a footprint job choice from ``i_mesh_rows``, then
+  the walk choice at +225 ps; the walk-done search is gone from the list) and
+  ``kv_sched`` with 59 (worst +160 ps; the
   pending generation still reaches ``held_ways_r`` through the handover
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
   keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
+- Unit synthesis of ``kv_cache`` with the takeover misses the clock: worst
+  -257.9 ps from the decision's classes through the takeover's pick of the
+  oldest holder to the tag word, -154.7 ps to the losing slots, and about
+  10,000 bits between -11 and +3 ps from the MSHR write pointer into the
+  holder masks. The pick must move to the classification cycle or take a
+  stage of its own. The cache, the planner and the scheduler were not laid
+  out again and their equivalence was not checked on this RTL.
 - CI takes about 42 minutes with ``make coverage`` in it, above the half hour
   it aims at. The top-level tests run once in the simulator and once under
   Verilator for coverage, and no cut was found that keeps both.
