@@ -11,9 +11,10 @@ were each reviewed before their RTL by a reviewer who had not worked on them
 (R30 to R32), and so was a change of the frame begin made for timing (R33).
 The gate-level run from unknown state found R34. A review of the plan for
 the lens offset table found R35 to R37, and a reviewer who had not worked on
-its specification found R38 to R45 in the specification before its RTL. The
+its specification found R38 to R45 in the specification before its RTL.
+R46 to R48 close weaknesses that release 1.0 listed as known issues. The
 review of the prefetch-depth revision (Design review of the architecture
-plan, its DR-10 and DR-11) gave R46 and R47.
+plan, its DR-10 and DR-11) gave R49 and R50.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -358,7 +359,7 @@ product use; major means the same under a rarer sequence of events.
        never exceed ``K - F`` and the deadlock argument holds. Streams with
        ``L`` below 2 keep the old count, so a two-way BULK stream drops no
        earlier on a footprint overflow than before. The takeover rules of
-       R46 have since replaced this count.
+       R49 have since replaced this count.
      - ``cache_band``, ``cache_band_skip``, ``cache_band_paced`` (unit);
        ``product_latency`` (``make product``)
    * - R33
@@ -488,6 +489,50 @@ product use; major means the same under a rarer sequence of events.
        stream.
      - ``lens_illegal`` (not passing until built)
    * - R46
+     - Two SOFs of one source arrive in consecutive cycles. The record of the
+       first frame took its frame number from the source count two cycles
+       later, which had also counted the second SOF, so the frame was taken
+       as still being written. A stream that took it read with the second
+       frame's released-row count and waited for rows it did not need.
+     - major
+     - The frame number travels with its SOF through the two-cycle record
+       pipeline. The first frame of such a pair is complete from the second
+       SOF (Frames, Source frames).
+     - ``sched_sof_pair`` (unit)
+   * - R47
+     - A lost SOF lowers the producer's released-row count. Up to three
+       lookups that had left the planner's walk, and every read already
+       queued in the read master, still issued on AR for rows above the
+       fallen count.
+     - major
+     - Each read request carries the rows its line needs. The read master
+       passes over a running stream while the highest need of its queued reads
+       exceeds the stream's rows available, and completes those reads without
+       a bus read if the frame stops meanwhile (Tile cache, Read master,
+       Released rows). A read granted before the fall reaches the read master
+       is still shown (known issues).
+     - ``axi_rows`` (unit). ``missing_sof`` (top level) passes, but a count
+       in a local copy of its run found no cycle with a read held, so no
+       top-level test reaches the case yet
+   * - R48
+     - Synthesis warned of twelve reads that could pass the end of an array:
+       the FIFO at depths 13 and 40, the 48-set line state of a cache bank,
+       the RAM models at 33, 48, 132 and 384 words, the planner's vertex
+       buffer, the filter's output FIFO and the resampler's beat RAM tile.
+       Simulation gave unknowns there and the netlist any value, which kept
+       the equivalence checks from treating unknowns as free values.
+     - major
+     - The FIFO, the RAM models and the macro row select read through a
+       guard below a power of two, and a single row of macros is read
+       without a select. The cache bank guards its set reads, whose hash
+       never names a set past the last. The vertex read drops the top bit of
+       a column offset that is at most 15. ``make elab`` fails on such a
+       read in the plain build and ``make synth`` in the macro build.
+     - ``common_fifo13``, ``common_fifo40``, ``common_ram384``,
+       ``common_macros_one_tile``, ``common_macros_three_rows`` (unit);
+       ``make elab``; unit synthesis of ``kv_cache``, ``kv_planner``,
+       ``kv_resampler``
+   * - R49
      - With takeover by the oldest walk, a pin that records only the youngest
        block cannot tell whether a block between the oldest and the youngest
        holder still needs a line, so a takeover evicts a line that a block in
@@ -511,7 +556,7 @@ product use; major means the same under a rarer sequence of events.
        ``a_lost_younger`` and ``a_report_in_order`` (unit); ``rand_*``;
        ``product_latency`` (``make product``). The proof that no line held by
        a block at or before the oldest walk is taken is not written yet.
-   * - R47
+   * - R50
      - With the viewfinder's ways full of younger pins, its refused blocks
        retry every 64 cycles at several walk cycles each, viewfinder first,
        and the bulk stream's walks get few engine cycles, so the bulk runs dry

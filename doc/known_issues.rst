@@ -54,7 +54,7 @@ Failing tests
        against 11,000. Output over the whole bulk frame is 2.785 pixels per
        cycle against 3.4. No frame drops and no execute lookup misses. The
        design was changed three times for this target (review table R26, R27,
-       R30 to R32, and the takeover of R46 and R47), and the miss is kept here
+       R30 to R32, and the takeover of R49 and R50), and the miss is kept here
        with its figures. The test prints, over the whole bulk frame, the
        cycles in which execute writes no beat, by cause, and the walk
        engine's cycles by stream:
@@ -63,7 +63,7 @@ Failing tests
           :header-rows: 1
 
           * - figure
-            - reservation (before R46)
+            - reservation (before R49)
             - takeover
           * - output over the bulk frame, pixels per cycle
             - 2.232
@@ -118,7 +118,22 @@ Failing tests
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
        again as 12,962 and 14,464 on that tree; and 10,196 and 12,241 with
-       the takeover (R46, R47), the best figure seen.
+       the takeover (R49, R50), the best figure seen.
+   * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
+       ``lens_corner_masks``, ``lens_fast_pan``
+     - The lens table is built in the register block and the mesh generator,
+       and these tests show it: their vertices are within 0.0039 pixel of the
+       model and their output frames match it bit for bit. They fail on the
+       smoother's check, because the smoother's margin use does not take the
+       table yet (Orientation, Path smoother), so ``q_virtual`` differs from
+       the model by 9e-5 to 4e-3. In ``lens_fast_pan`` the clamp without the
+       table also lets three output pixels of a frame sample outside the
+       source.
+   * - ``lens_illegal``
+     - The configuration check has no lens rule yet, so an incomplete table,
+       a crop at rest moved outside the source, a mask below the lensed
+       ``F + 1`` and ``B`` over 704 are all applied instead of dropped with
+       ``ERR_CONFIG``.
 
 Missed or unmeasured targets
 ----------------------------
@@ -149,8 +164,10 @@ Missed or unmeasured targets
   the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
   +10.6 ps). This was the second attempt at this layout: the first ended with
   about 1,500 DRC violations at the register-file macros, which pin placement
-  and a full 10 um halo removed. The fix left is in the RTL, a frame-start
-  withdraw taken from a register. ``kv_resampler`` was laid out whole before
+  and a full 10 um halo removed. The RTL now takes the frame-start and drop
+  withdraw from a register (Mesh, Write interface and ring), so that path no
+  longer exists, and the figures above are those of the layout before that
+  change. ``kv_resampler`` was laid out whole before
   the macro halo and pin placement changed. Paths between units are timed
   only by whole-engine synthesis, against port budgets of 40% of the period
   on each side.
@@ -159,7 +176,11 @@ Missed or unmeasured targets
   (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
   and ``kv_resampler``) pass only with unknown values of the RTL taken as
   don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run.
+  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
+  twelve reads that could pass the end of an array, which give unknowns. The
+  RTL no longer has such reads (review table R48), but neither the layouts nor
+  ``make equiv`` have been run on it since, so whether the free run now
+  finishes is not known.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -186,15 +207,56 @@ Missed or unmeasured targets
   holder masks. The pick must move to the classification cycle or take a
   stage of its own. The cache, the planner and the scheduler were not laid
   out again and their equivalence was not checked on this RTL.
-- CI takes about 42 minutes with ``make coverage`` in it, above the half hour
-  it aims at. The top-level tests run once in the simulator and once under
-  Verilator for coverage, and no cut was found that keeps both.
+- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
+  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
+  cores. ``make coverage`` left CI for the release checklist, because it runs
+  every test again under Verilator: at two jobs the unit and model lists took
+  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
+  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
+  in the two tests compared. Of the targets that stay, at two jobs on a shared
+  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
+  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
+  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
+  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
+  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
+  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
+  both cores kept busy. That figure is an estimate, not a measurement.
+- ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
+  for one test, because each of its three rounds needs two source frames at
+  the random tests' line times.
 - Proofs: the read-master proof runs at four MSHRs, where no grant finds a
-  second read of its stream queued, so the issue-pointer advance is checked in
-  simulation only; at six MSHRs that case is reachable but the harness lemmas
-  are not inductive. The service bound is proved in blocks for settings held
-  during the wait; its bound in cycles also needs execute to retire work,
-  which the proof does not model.
+  second read of its stream queued, so the issue pointer is never proved to
+  step along a list and that step is checked in simulation only. The
+  ``cover_six`` task reaches such a grant at six MSHRs. There the induction
+  first failed on queue entries naming MSHRs 6 and 7, which do not exist, so
+  the harness now bounds every listed index. With the bounds, the induction of
+  depth 2 was left undecided by bitwuzla after 3 minutes of CPU time, and
+  after 6.8 minutes once the ownership lemmas were rewritten as distinct slots
+  instead of counts. Boolector and yices left it undecided after 14 minutes
+  of wall time. ``abc pdr`` had proved 2 of its outputs and timed out on 84
+  when it was stopped after a minute, and at eight MSHRs induction gave no
+  answer within 5 minutes of wall time. The service bound is proved in blocks
+  for settings held during the wait. Its bound in cycles also needs execute
+  to retire work, which the proof does not model.
+
+- Lens distortion correction is built in the register block and the mesh
+  generator only. The scheduler does not yet name table banks on
+  ``o_lens_held``, so the top level ties those bits to zero, and it does not
+  run the table check, so the check port of the mesh generator is tied off.
+  Until it does, a table bank that a running frame reads can become the
+  shadow bank and be rewritten under that frame (review table R36). The
+  smoother's margin use does not take the table, and the footprint bound at
+  commit and in the cache does not include the table's stretch.
+- The new lens logic of ``kv_mesh`` and ``kv_regs`` has not been synthesized
+  or laid out. Under ``KV_MACROS`` the table banks take 30 RAM macros in
+  ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the
+  check copies). Its coverage was measured on the mesh and register unit
+  lists alone, without the two product pacing tests (``make coverage`` with
+  those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
+  the positive saturation of the distorted x being the line not reached, and
+  every branch, and ``kv_mesh_lens_table`` and ``kv_regs`` have every line and
+  branch. The mutants of the new logic (M34 to M40) are killed by the new
+  tests (``make mutants``).
 
 Weaknesses
 ----------
@@ -207,10 +269,17 @@ Weaknesses
 - Two reserves that cannot fit together: the stream that begins later is
   refused with ``ERR_CONFIG``, so commits made in separate writes depend on
   their order.
-- After a lost SOF pulse, up to three lookups that had already left the
-  planner's walk are still sent to the cache although their rows are above
-  the fallen count, and the read master, which discards reads on an SOF, does
-  not see one.
+- After a lost SOF pulse, reads that the read master granted before the fall
+  of the released-row count reached it are still presented on AR. With ARREADY
+  high that is a read granted in the cycle of the fall, presented up to three
+  cycles after it. Under AR backpressure up to three such reads can wait in
+  front of AR and be presented later. Cancelling them at the head of the issue
+  queue would lose lines whose lookups were already answered, and the frame
+  would then be dropped with ``ERR_EXEC_MISS``.
+- No top-level test loses an SOF while reads wait for their rows. A count of
+  held cycles bound into a run of ``missing_sof`` found none, so the read
+  master's hold is checked only by the unit test ``axi_rows`` and the
+  read-master proof.
 - A read error fill that lands while a prefetch of the same line is being
   classified leaves the emptied way pinned until the block retires. The stream
   is dropped for the read error anyway.
@@ -220,10 +289,6 @@ Weaknesses
 - The producer sync gate proof treats each stream's frame as one frame; the
   restart of the released-row count at a new frame is covered by simulation
   only.
-- When two SOFs of one source arrive in consecutive cycles, the record of the
-  first frame is taken as live, so a stream that takes it reads with the next
-  frame's row count instead of treating the frame as complete. No row is read
-  before its release, but the rows are waited for needlessly.
 - Three blocks with fewer than about 28 beats in all, sent back to back ahead
   of a full block, can leave the coordinate unit idle for up to about 22
   cycles. This was reasoned, not measured.
@@ -237,19 +302,25 @@ Weaknesses
 - Port paths are laid out against a virtual clock with one latency for both
   corners, which adds about 130 ps of hold pessimism at the fast corner and
   costs hold buffers on port paths.
-- The 1 LSB sample tolerance lets a rounding bias of a quarter LSB in the
-  filter pass: a copy of the RTL with it passed ``one_frame`` with 24,254
-  samples off by one, against none for the design.
-- The random regression's bank model keeps one pending bank per stream, so
-  for a commit in the last two cycles before a frame begin it would predict
-  the old active bank, where the design runs the checked bank. The random
-  tests pass on their seeds, so none met the case; ``commit_on_activate`` and
-  ``commit_on_apply`` check those cycles.
+- The 1 LSB sample tolerance alone let a rounding bias of a quarter LSB in
+  the filter pass ``one_frame`` at gate level with 24,254 samples off by one.
+  The scoreboard's rounding-bias check now fails such a bias at top level
+  (deliberate test bug M33 failed ``one_nv12_bilinear``, see the test plan),
+  but the gate-level run with the bias has not been repeated with the check
+  in place. ``make mutants`` skips M33 until the mutant runner takes
+  top-level tests.
+- The random regression's bank model follows the commits of each stream in
+  order and takes the checked bank as the specification gives it, and
+  ``rand_commit_edge`` places commits one, two and three cycles before a frame
+  begin. The model does not cover banks with ``enable`` clear, which the
+  random tests never commit, and the directed tests other than the random
+  ones still set the scoreboard's expected bank by hand.
 
 Later work
 ----------
 
-The requirements list later work that is not built: lens distortion correction
-through a per-source mesh offset table, late-latch reprojection with gyro
-extrapolation, look-ahead smoothing for bulk streams, fusion of
-optical-stabilization lens position and a third source.
+The requirements list later work that is not built: late-latch reprojection
+with gyro extrapolation, look-ahead smoothing for bulk streams, fusion of
+optical-stabilization lens position and a third source. Lens distortion
+correction through a per-source mesh offset table is partly built, as listed
+above.

@@ -100,6 +100,67 @@ The pixel model is checked on its own by the ``model_pixel`` test of
 positions, and bicubic samples with a Catmull-Rom filter written in Python from
 the specification, and exits non-zero beyond 1 LSB.
 
+Rounding bias check
+~~~~~~~~~~~~~~~~~~~
+
+The 1 LSB tolerance alone lets a filter with a rounding bias pass: a copy of
+the RTL with a quarter-LSB bias passed the gate-level ``one_frame`` with 24,254
+samples off by one. The scoreboard therefore also checks every output frame
+plane by plane (luma, Cb and Cr) against the exact filter sum ``s`` of the
+pixel model. The model evaluates the specification's integer filter, so ``s``
+is exact to its 16 fraction bits (2^-16 LSB), and the model knows how far each
+sample lies from a rounding boundary. The specification rounds to nearest with
+``(s + 2^15) >>> 16``, so a design that follows it matches the model in every
+sample. Any other round-to-nearest rule can differ from it only at an exact
+tie, where the fraction of ``s`` is one half.
+
+We call a sample near a boundary when the fraction of ``s`` lies within 2^-8
+LSB (256 units of ``s``) of one half. The margin holds every tie, and also a
+design that drops up to eight of the sixteen fraction bits before rounding. The
+limits per frame and plane are:
+
+* no sample off by one whose sum is not near a boundary;
+* the magnitude of the signed sum of (design - model) over the plane no larger
+  than the count of samples near a boundary, since only those may differ, and
+  each by one.
+
+With every sample within 1 LSB the second limit can only fail where the first
+does. It is kept because the worst plane mean, printed at the end of every
+test, gives the size and sign of a bias. A bias of ``b`` LSB rounds the wrong
+way every sample whose fraction lies in ``[0.5 - b, 0.5)``, about a fraction
+``b`` of all samples, and all but those within 2^-8 LSB of one half break the
+first limit. The gate-level tests use the same scoreboard, so both limits apply
+there too.
+
+Row M33 of ``dv/mutants.tsv`` is a deliberate test bug for this check: it adds
+a quarter LSB to the rounding of ``kv_rs_filter``. Its test column names the
+top-level test ``one_nv12_bilinear`` (``top:one_nv12_bilinear``), and its unit
+column is ``top``, which ``dv/mutants_ci.list`` does not list, so ``make
+mutants`` skips the row until the mutant runner takes top-level tests. Applied
+by hand to a copy of the RTL and run in the simulator, it failed
+``one_nv12_bilinear``: 73,463 samples off by one in three frames, 72,441 of
+them away from a rounding boundary, and plane means of 0.242 to 0.256 LSB,
+while the 1 LSB check passed every sample. The design itself gave no sample
+off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
+``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
+(``make test``), where 12,833 to 19,509 samples of a random test lie near a
+boundary.
+
+Reads of the frame being written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On top of the producer's released-row rule, the scoreboard checks every read
+address against the frame records that the start-of-frame rules give the
+engine. The frame being written is the one of the newest SOF pulse that
+arrived, and its released count is the port's count until the next SOF, so
+after a lost pulse it is the count of the frame whose pulse was lost. A read of
+that frame's buffer first presented in cycle ``p`` must name a row below the
+count of cycle ``p - 1`` (for chroma row ``l``, luma row ``2l + 1``). The
+address is split by the layout of the interface specification: source base,
+buffer index times ``buf_stride``, the chroma offset and the pitch. Reads of
+any other buffer are left to the producer rule. The end of every test prints
+the number of reads that broke it.
+
 Running
 -------
 
@@ -192,7 +253,8 @@ fails when ``M > 0`` or ``N == 0``.
        each other, overwritten buffers are never read, preview frames exact
    * - ``bulk_two_ways``
      - the same with the smallest legal way mask for the bulk stream (two ways
-       at scale 1.08 in P010) over 16 preview frames
+       at scale 1.08 in P010) over four preview frames, in which the bulk
+       stream drops two frames as overruns and skips five events
    * - ``way_handover``
      - one commit swaps the way masks of the running preview and bulk streams;
        both must go on and finish two more frames each without a drop
@@ -243,11 +305,20 @@ otherwise favour them.
 
 The scoreboard takes the bank and the source settings of every frame from a
 bank model (``kv_bank_model``), which applies the frame begin rules of the
-specification to the commits the test made: a source bank reaches a frame whose
-SOF is no earlier than the cycle before the commit, a stream bank is used if it
-was committed three or more cycles before ``o_frame_start`` and the frame's
-record is not older than it, and otherwise the active bank runs on. The model
-checks every bank it applies against the configuration check.
+specification to the commits the test made. A source bank reaches a frame
+whose SOF is no earlier than the cycle before the commit. Each stream keeps its
+commits in order, each with its cycle and source generation, as the shadow,
+pending and active banks of the register block would hold them. At a frame
+begin the model takes as the checked bank the newest commit made three or more
+cycles before ``o_frame_start``, because a commit in that window restarts the
+begin, and drops the older ones, which it replaced. The checked bank runs if
+the frame's record is not older than its generation, and it then becomes the
+active bank. Otherwise the active bank runs on and the checked bank stays
+pending. A commit two or fewer cycles before ``o_frame_start`` stays pending
+for the next frame, while the checked bank still runs. The model checks every
+bank it applies against the configuration check. Banks with ``enable`` clear
+are not committed by the random tests, so the model does not cover their early
+apply.
 
 On top of the observation points above, the random tests check:
 
@@ -313,6 +384,20 @@ On top of the observation points above, the random tests check:
    * - ``rand_init_four``
      - four random streams, one frame each, from a random two-state start of
        ``kv_eis`` (``@random_init=kv_eis``)
+   * - ``rand_commit_edge``
+     - four random streams, the two on source 0 on its SOF, with a vertical
+       blank of 20,000 to 24,000 cycles on source 0, so that its streams are
+       idle at every SOF and a begin there takes a fixed delay ``D``, which
+       the test measures twice and requires to repeat. Three rounds on one
+       source 0 stream, with ``k`` of 1, 2 and 3 in random order: a random
+       bank X committed in the blank, then a random bank Y whose access phase
+       is ``SOF + D - k``. With ``k`` of 1 or 2 the frame must start at
+       ``SOF + D`` and runs with X while Y waits. With ``k`` of 3 the begin
+       must restart (start after ``SOF + D``), and the frame runs with the
+       bank before X. The frame after runs with Y in every round. The banks
+       keep the stream's ways and class and are otherwise random, and every
+       frame is checked bit for bit against the bank model's choice (about
+       1.1 million cycles, 4.2 CPU-minutes in the simulator)
 
 The random tests do not reach these cases:
 
@@ -556,6 +641,203 @@ fits, a frame longer than 16 source frames, a footprint drop, a legal and an
 illegal commit in the activation cycle, a producer gone in mid-frame and a query
 before the oldest entry. A bin is sampled only when its test reached the corner.
 
+Lens distortion correction
+--------------------------
+
+The model applies a source's lens table in double precision: it interpolates
+the 33x17 grid bilinearly at its own undistorted position (grid point
+``(a, b)`` at ``(a / kx - 0.5, b / ky - 0.5)``, clamped to the grid), adds the
+offset, and rounds the distorted point to 1/256 pixel. The rolling-shutter
+iterations take their query rows from that distorted point, and each vertex
+row's nominal row adds ``lens_row_pad``. The scoreboard's vertex limit of 1/16
+pixel is unchanged. With ``lens_en`` clear, or a zero table, the model is the
+model without the table.
+
+Tables come from a radial lens model (Brown-Conrady ``k1`` and ``k2`` about the
+principal point, normalized by the focal length), evaluated at every grid
+point's undistorted position. The four lenses are named with their reasons in
+``dv/model/kv_geom_pkg.sv`` (``lens_preset``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 14 14 28
+
+   * - lens
+     - sensor, focal length
+     - ``k1``
+     - ``k2``
+     - offset at the corner
+   * - ``main_barrel``
+     - 4608x2592, 3500 px
+     - -0.08
+     - 0.01
+     - 112 px inward
+   * - ``main_pincushion``
+     - 4608x2592, 3500 px
+     - 0.05
+     - 0.005
+     - 80 px outward
+   * - ``wide_barrel``
+     - 4000x3000, 2000 px
+     - -0.12
+     - 0.02
+     - 347 px inward
+   * - ``wide_pincushion``
+     - 4000x3000, 2000 px
+     - 0.04
+     - 0
+     - 156 px outward
+
+The requirements give the companion sensor no size, so 4000x3000 is our
+assumption. On the 512x384 test frames the same lenses keep their field of
+view, with the focal length scaled by the width.
+
+``model_lens`` (``dv/model/tests.list``) checks the model on the four tables:
+at grid points the offset is the entry, the integer rule of the specification
+is within ``2^-9 + 2^-15 * step + 2^-16`` pixel of the double-precision
+interpolation (``step`` the largest difference between neighbouring points),
+and a disabled or zero table changes no vertex and no horizon. It writes the
+tables, 3,000 positions per table and the model's offsets there to
+``build/lens_dump.txt``. ``dv/scripts/check_lens.py``, which ``make test`` runs
+after the other SciPy checks, compares those offsets with
+``scipy.interpolate.RegularGridInterpolator`` (linear) within ``1e-9`` pixel
+per pixel of the largest entry, a bound on the double-precision rounding of
+the two grid coordinates. It also prints, with no target, how far each table's
+interpolation departs from the radial model it was built from, as the worst
+and RMS distance over every second pixel of the source.
+
+The top-level tests live in ``dv/top/tests_lens.svh``. They use the P010
+512x384 frames with a line time of 128 cycles. A frame rule gives every stream
+frame the source bank, table included, that was committed last before the SOF
+of the source frame it reads. The tests commit before the first SOF or once a
+quarter to two fifths of a source frame's rows are released, so no commit
+falls near an SOF. Each test checks that the
+scoreboard passes the frame's lens settings to the mesh model. Tests with
+rolling-shutter correction off also solve every vertex of every written frame
+again with the table of its source frame, outside the scoreboard. Writing a
+table checks ``LENS_STATUS`` (``written``, ``complete``) and the two stretch
+registers against the table. The register layer computes the lens rules of the
+configuration check as the specification gives them (every crop edge at rest
+tested at its ends and at each grid line it crosses, the footprint bound and
+its ``B`` with the table), and the tests use them to choose legal and illegal
+banks and masks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``lens_barrel``
+     - the main barrel table on source 0 (preview, 256x256 at scale 1.35,
+       ways ``0x0F``) and the wide barrel table on source 1 (bulk, 256x256 at
+       scale 1.0, ways ``0xF0``), stabilization and rolling-shutter correction
+       on; two frames of each stream checked sample for sample, vertices
+       against the model, no drop, no execute miss
+   * - ``lens_pincushion``
+     - the same with the two pincushion tables
+   * - ``lens_switch_every_frame``
+     - a new table in each of four source frames (barrel and pincushion of
+       the main sensor in turn, ``k1`` scaled up by 5% each time), a 120 Hz
+       preview on the external trigger and a bulk stream of 320x256 at weight
+       4 on the same source; every frame solved again with its own source
+       frame's table, at least three switches that found a free bank, no
+       preview drop
+   * - ``lens_shadow_write``
+     - table B is written into the shadow bank during a frame that runs with
+       table A, with no commit; no table is pending, and the frames up to the
+       commit use A. The commit in a later frame makes B pending, and the
+       frame after the next SOF uses it, with ``LENS_STATUS`` showing the
+       bank pending and then active
+   * - ``lens_outside``
+     - the wide pincushion table, a crop at scale 1.0 inset by the fewest
+       pixels that leave the table legal, stabilization off and
+       rolling-shutter correction on under a pan; vertices of the written
+       frames fall outside the source (at least 8 are required), and the
+       output is checked sample for sample, which checks edge replication
+   * - ``lens_illegal``
+     - five commits of the bulk stream that the configuration check must
+       refuse: a table one word short of a sweep, a table 120 pixels to the
+       right that moves the crop at rest outside the source, a table whose
+       stretch takes the footprint bound from 3 to 5 against four ways, a
+       table of columns 16 pixels left and right in turn inside the crop, which
+       takes ``B`` past 704 with the bound unchanged, and rows 512.5 pixels left
+       and right in turn at the left edge of the grid, falling to zero by
+       column 24, a stretch over 1,024 pixels beside a crop at scale 0.25 whose
+       ``B`` and ``F`` stay legal. Each
+       commit must drop at least one frame with ``ERR_CONFIG`` and begin none.
+       A frame that fails a lens rule alone does not block its stream, so
+       later events may drop as well. A legal table then runs, and the preview
+       is never dropped
+   * - ``lens_corner_masks``
+     - the wide pincushion table on both sources, a preview of 256x256 and a
+       bulk stream of 448x320 (where the table raises the bound from 1 to 3),
+       each on the smallest legal mask, ``F + 1`` ways; no drop, no execute
+       miss (``o_ex_miss`` of the cache), every frame checked
+   * - ``lens_fast_pan``
+     - the pans of ``margin_pan`` with a focal length of 2000 pixels and a
+       pincushion of 24 pixels at the source corners, margins programmed two
+       pixels short of the crop's room; the clamp count must match the
+       clamped results, and the crop's corners and edge midpoints of every
+       frame must sample inside the source
+
+A set-up can be tried on a design without the lens registers with the plusarg
+``+lens_dry``, which writes no lens register and runs every bank with its table
+off. A dry run checks the test's traffic and the testbench, not the feature.
+
+Lost and back-to-back SOF pulses
+--------------------------------
+
+These tests live in ``dv/top/tests_closure.svh`` and use the sources of the
+isolation tests above (three buffers each) and their quota monitor. Their
+streams run without rolling-shutter correction, so the shared mesh engine keeps
+up with both sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``lost_sof_random``
+     - the preview reads source 0 (line time 128) and the bulk stream
+       source 1 (line time 64, vertical blank 16,000 cycles, as in
+       ``missing_sof``), both on the SOF and with no read or producer
+       timeout. Four rounds alternate between the sources, each with its own
+       random draw. A round waits for a frame that the stream begins within
+       100 rows of its SOF, holds back the stream's
+       read data from a random row (100 to 380) of that frame, loses the next
+       SOF pulse of the source and lets the data go 0 to 4 or 5 to 60 rows
+       (even odds) into the frame whose pulse was lost, so lookups and reads
+       are in flight while the row count falls to zero and climbs again. In
+       half the rounds ``ARREADY`` is high in only 3% to 15% of cycles over the
+       same span, so read addresses also wait in the read master. By the
+       specification the frame then waits for its rows once more and completes
+       from the buffer of its record. Every frame is checked bit for bit, no read may name a
+       row above the released count of the frame being written, and at the
+       end, with the producers stopped, each stream must have lost two pulses,
+       begun and completed exactly one frame per pulse that arrived, and have
+       no drop, no skipped event and no error code (about 530,000 cycles,
+       2.9 CPU-minutes in the simulator).
+   * - ``sof_back_to_back``
+     - source 0 has a line time of 64 cycles, and stream 0 takes its frames
+       by external trigger with a ``trig_rows`` of 32 and a ``prod_timeout``
+       of 8,000 cycles. After one frame taken while it
+       is written, source 0 sends the SOF pulses of two frames in consecutive
+       cycles in its vertical blank, and then releases no row of the second
+       for 60,000 cycles. A trigger five cycles after the pair finds the frame
+       being written with no rows, so it must take the first frame of the
+       pair, which is complete once the second pulse has arrived. That frame
+       must be written in full, bit for bit, before the producer resumes, with
+       no drop. Its rows count as released from the cycle of the second pulse.
+       A last trigger takes the second frame of the pair once 64 of its rows
+       are out, and the status must show every frame done and none dropped
+       (about 200,000 cycles, 1.2 CPU-minutes in the simulator).
+
+The producer model cannot send two pulses in consecutive cycles, so
+``sof_back_to_back`` drives them itself from falling edges, records both
+frames in the producer model, and hands the producer back the second frame.
+
 Formal proofs
 -------------
 
@@ -603,7 +885,14 @@ of every task and of the whole run. Every property below is proved unbounded.
      - ``kv_cache_mshr`` with four MSHRs, property directed reachability
    * - read-master ID tracker loses and duplicates nothing
      - ``cache/axi_rd.sby``, ``prove``
-     - ``kv_axi_rd`` with four MSHRs, induction with the lemmas of the harness
+     - ``kv_axi_rd`` with four MSHRs, induction of depth 2 with the lemmas of
+       the harness. Released-row counts and the need of each request are
+       free, and a frame runs from its start until it stops in any cycle, so
+       reads held for their rows and reads completed after a stop are
+       covered. With four MSHRs no grant finds a second read of its stream
+       queued, so the issue pointer is only ever loaded from a new request.
+       The ``cover_six`` task runs the harness with six MSHRs, where that
+       case is reachable. The proof at six is listed in the known issues
    * - producer gate at the planner
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker
@@ -651,8 +940,9 @@ Cover tasks show that each harness reaches the case it is about:
 ``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
 exactly the bound, with another PREVIEW stream present, ``sched_gate``
 ``cover`` a frame that reports released rows while its source frame is being
-written, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that their
-harnesses name.
+written, ``axi_rd`` ``cover_six`` a grant that finds a second read of its
+stream queued, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that
+their harnesses name.
 
 Proved properties in simulation
 -------------------------------
@@ -792,7 +1082,7 @@ Coverage
 ``make coverage`` builds every test list in Verilator with line and user
 coverage and runs each test on its seed, so the unit lists, the model list and
 the top-level list are measured with the same tests and seeds as ``make
-test``. It passes when:
+test``. It runs outside CI, in the release checklist. It passes when:
 
 * every testbench builds and every test passes, except those named in
   ``dv/known_failures.list``, which give no coverage;
@@ -862,7 +1152,11 @@ Release checklist
 -----------------
 
 A release needs every feature of the requirements built and exercised at the
-top level, and every target measured by a make target. The table maps each
+top level, and every target measured by a make target. CI runs ``make lint
+elab test mutants formal`` through ``.ci/run``. A release also runs ``make
+coverage``, which left CI because it repeats every test under Verilator and
+does not fit the CI time on two cores, and ``make product``, ``make synth``,
+``make pnr``, ``make equiv`` and ``make gate``, each of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
 and the make target that measures it. A figure without a mark was measured by
 the named test when the table was written. A figure marked "README" was not
@@ -918,6 +1212,22 @@ run again for the table and is copied from the README's measured results.
      - ``kv_mesh`` and its parts, ``kv_recip``
      - every test checks every vertex; ``one_eis_off`` with the correction
        off
+     - ``make test``
+   * - lens offset table in the mesh generator: interpolation at grid points,
+       on cell edges, at the far grid edge and outside the grid, saturation,
+       the check port, a table of zeros, radial tables with rolling-shutter
+       correction against the double-precision solve, and the row engine's
+       busy fraction at the product load with a barrel table
+     - ``kv_mesh_lens``, ``kv_mesh_lens_table``, ``kv_mesh_engine``
+     - ``mesh_lens_exact`` (every vertex moved by exactly the offset of the
+       specification's integer interpolation), ``mesh_lens_zero``,
+       ``mesh_lens_accuracy``, ``mesh_lens_product_pace``
+     - ``make test``
+   * - lens table window, sweeps and stretch, table banks through commits,
+       switches and held banks, refused words
+     - ``kv_regs``
+     - ``regs_lens``, ``regs_lens_random``; the cycle model checks the table
+       write port in every register test
      - ``make test``
    * - coordinates at 4 pixels per clock, planner and producer sync gate
      - ``kv_coord``, ``kv_planner``
@@ -1182,6 +1492,18 @@ What is not covered
   product's preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
+* The lens tests commit tables only before the first SOF or in the middle of
+  a source frame. A table committed in the SOF cycle, which goes straight to
+  the active table, is not run.
+* The ``held`` field of ``LENS_STATUS`` is not compared with a model, and
+  ``o_lens_held`` is not observed.
+* The rolling-shutter solve with the table is checked only by the scoreboard's
+  vertex check (``lens_barrel``, ``lens_pincushion``). The tests' own second
+  solve covers frames with rolling-shutter correction off.
+* ``lens_fast_pan`` runs with rolling-shutter correction off and checks the
+  corners and edge midpoints of the output.
+* The sweep started when a new shadow bank is taken is left to a register
+  unit test.
 
 Gate-level tests
 ----------------
@@ -1193,7 +1515,10 @@ build replaces them with a monitor of the engine's ports. A frame begins from
 the producer's SOF under the one-entry queue rule, its vertices come from the
 mesh model (exact with stabilization and rolling-shutter correction off), and
 the written frame is compared with the pixel model. ``kv_gate_xcheck`` checks
-that every control output is known on every edge after reset.
+that every control output is known on every edge after reset. The
+rounding-bias check and the read check of the frame being written belong to the
+scoreboard, so these tests carry them too, but ``make gate`` has not been run
+since they were added.
 
 .. list-table::
    :header-rows: 1

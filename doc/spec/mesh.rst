@@ -289,15 +289,21 @@ A slot that holds no stored row of the current frame returns an older value,
 and the output in a cycle without a request is not specified. A read in the
 same cycle as the write of that vertex returns the old value.
 
-``i_stream_drop[n]`` stops stream ``n``: a row job of that stream in progress
-writes nothing from that cycle on, no further rows are started, and
-``o_mesh_rows[n]`` keeps its value until the next ``i_frame_start[n]``. A drop
-that lands while a row is being written therefore cuts the row after the
-columns already written, and that row is never counted. A frame orientation of
-stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is discarded and
-starts no rows. ``i_frame_start[n]`` also
-cancels any row job of the previous frame still running. Reset clears every
-count and stops all generation, and the ring contents are not reset.
+``i_stream_drop[n]`` stops stream ``n``. A row job of that stream in progress
+writes nothing from the cycle after the drop on, no further rows are started,
+and ``o_mesh_rows[n]`` keeps its value until the next ``i_frame_start[n]``. A
+drop that lands while a row is being written therefore cuts the row after the
+columns written up to and including the drop cycle, and that row is never
+counted, even when its last column is written in the drop cycle. A frame
+orientation of stream ``n`` accepted in the cycle of ``i_stream_drop[n]`` is
+discarded and starts no rows. ``i_frame_start[n]`` also cancels any row job of
+the previous frame still running, from the next cycle on. The withdraw is taken
+from a register so that no path runs from ``i_frame_start`` or
+``i_stream_drop`` to ``o_mesh_wr_valid``. The scheduler begins a frame only
+once the previous frame of the stream is complete, or 64 cycles or more after
+its drop, so no vertex of an earlier frame is written in the cycle of
+``i_frame_start[n]``. Reset clears every count and stops all generation, and
+the ring contents are not reset.
 
 Lens distortion correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -402,6 +408,45 @@ on the crop are part of the configuration check (see Frames, Configuration
 check), of the footprint bound (Cache, Footprint bound) and of the smoother's
 margin use (Orientation, Path smoother). The configuration check reads the
 table through a read port of its own, so it never waits for a row job.
+
+Table storage and the lens step
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the six table banks is a set of RAMs of its own. Four single-port
+RAMs hold the grid points by the parity of their column and row (153, 152,
+136 and 135 words), so the four corners of any cell are read in one cycle,
+and a fifth holds the whole table for the check port. The bank that firmware
+writes is the shadow bank, which no frame reads, so a table word never waits
+for a row job and ``LENS_DATA`` takes no wait state in this design. A write
+into a bank that a frame reads would take the RAM in that cycle and corrupt
+the read. The held bits of the scheduler exclude it, and an assertion in the
+table flags it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - port
+     - use
+   * - ``i_lens_wr_valid``, ``i_lens_wr``
+     - table word from the register block: source, bank, index and word, one
+       cycle after the access phase that wrote it
+   * - ``i_lens_chk_valid``, ``i_lens_chk``
+     - read of the check: source, bank and index, one request per cycle
+   * - ``o_lens_chk_data``
+     - the word, ``LENS_RD_LAT`` = 2 cycles after its request
+
+With ``lens_en`` set in the frame record, every estimate of a row job ends
+with a lens step. The step reads the estimate's rounded vertex from the
+column registers, interpolates the offset in a pipeline of its own (two
+multipliers for the grid position, four for the two rows and two for the
+column, 21 cycles from issue to write) and writes the distorted vertex back
+over the undistorted one. The next iteration's query therefore takes the
+distorted row, and the last lens step stores the vertex in the ring instead
+of the last dot step. Each lens step adds 33 cycles to a row job, three per
+job with ``rs_en`` set. At the product load of the pacing test the engine is
+busy 0.90% of the frame with a barrel table and 0.85% without
+(``mesh_lens_product_pace`` and ``mesh_product_pace`` in ``make test``).
 
 Accuracy with the table
 ^^^^^^^^^^^^^^^^^^^^^^^

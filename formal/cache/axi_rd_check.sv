@@ -20,7 +20,10 @@ module axi_rd_check
     input logic [NUM_SOURCES-1:0]                i_sof,
     input logic [NUM_SOURCES-1:0][BUF_IDX_W-1:0] i_sof_buf,
     input logic [  BUF_IDX_W-1:0]                i_frame_buf  [NUM_STREAMS],
-    input logic                                  i_frame_start[NUM_STREAMS]
+    input logic                                  i_frame_start[NUM_STREAMS],
+    input logic                                  i_running    [NUM_STREAMS],
+    input logic [  ROW_CNT_W-1:0]                i_rows_avail [NUM_STREAMS],
+    input logic [  ROW_CNT_W-1:0]                i_rrq_need
 );
 
   localparam int IDX_W = $clog2(NUM);
@@ -56,10 +59,12 @@ module axi_rd_check
       cfg[n].rd_timeout = '0;
       frame[n]          = '0;
       frame[n].src_buf  = i_frame_buf[n];
+      frame[n].running  = i_running[n];
     end
     rrq.mshr   = MSHR_W'(i_rrq_mshr);
     rrq.stream = i_rrq_stream;
     rrq.addr   = ADDR_W'({i_rrq_line, 6'd0});
+    rrq.need   = i_rrq_need;
   end
 
   kv_axi_rd #(
@@ -72,6 +77,7 @@ module axi_rd_check
       .i_sof_buf     (i_sof_buf),
       .i_frame       (frame),
       .i_frame_start (i_frame_start),
+      .i_rows_avail  (i_rows_avail),
       .i_rrq_valid   (i_rrq_valid),
       .o_rrq_ready   (rrq_ready),
       .i_rrq         (rrq),
@@ -109,6 +115,7 @@ module axi_rd_check
   logic [NUM-1:0] busy_r;
   logic           first_r = 1'b1;
   logic [    3:0] preview_r;
+  logic           running_r      [NUM_STREAMS];
   logic           ar_take;
   logic           r_take;
 
@@ -120,6 +127,7 @@ module axi_rd_check
   always_ff @(posedge i_clk) begin
     first_r   <= 1'b0;
     preview_r <= i_preview;
+    running_r <= i_running;
     if (!i_rst_n) begin
       busy_r <= '0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -160,13 +168,15 @@ module axi_rd_check
   // free MSHRs and never two reads of one line at once, read data comes only
   // for IDs with a read issued, and a stream begins a frame only with no read
   // listed. Start of frame pulses and buffer numbers are free, so a stream's
-  // buffer can be overwritten in any cycle.
+  // buffer can be overwritten in any cycle. Released-row counts and needs are
+  // free too, and a frame runs from its start until it stops at any cycle.
   always_comb begin
     assume (i_rst_n == !first_r);
     if (!first_r) begin
       assume (i_preview == preview_r);
     end
     if (i_rrq_valid) begin
+      assume (int'(i_rrq_mshr) < NUM);
       assume (!busy_r[i_rrq_mshr]);
       for (int i = 0; i < NUM; i++) begin
         if (busy_r[i]) begin
@@ -180,6 +190,10 @@ module axi_rd_check
     for (int n = 0; n < NUM_STREAMS; n++) begin
       if (i_frame_start[n]) begin
         assume ((u_axi_rd.queued_r[n] == '0) && (u_axi_rd.outst_r[n] == '0));
+        assume (i_running[n]);
+      end
+      if (!first_r && i_running[n] && !running_r[n]) begin
+        assume (i_frame_start[n]);
       end
     end
   end
@@ -215,8 +229,6 @@ module axi_rd_check
   // A line fill, an error fill, every MSHR in flight on two IDs at once, a
   // discarded read completing and a shown address taken after its stream went
   // stale show that the environment leaves the properties something to check.
-  // With four MSHRs no grant finds a second read of its stream queued, because
-  // the address queue takes three reads before it holds the grant back.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (fill_valid && i_fill_ready && !fill.error);
@@ -224,6 +236,18 @@ module axi_rd_check
       cover ((busy_r == '1) && (ar_count_r[0] != '0) && (ar_count_r[1] != '0));
       cover (u_axi_rd.local_pop);
       cover (ar_take && u_axi_rd.stale[arid]);
+    end
+  end
+
+  // With four MSHRs no grant finds a second read of its stream queued, because
+  // the address queue takes three reads before it holds the grant back. With
+  // more MSHRs this cover shows a grant that steps the issue pointer along the
+  // list.
+  if (NUM > 4) begin : g_second_queued
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        cover (u_axi_rd.grant && (u_axi_rd.queued_r[u_axi_rd.grant_stream] > 2'd1));
+      end
     end
   end
 
@@ -237,6 +261,8 @@ module axi_rd_check
   // not stale none is discarded and the queue holds them in list order. A
   // shown address is never discarded, so a stale stream still opens at most
   // that one at the memory. Every read carries the line the cache asked for.
+  // Every index held names an MSHR that exists, which binds only when NUM is
+  // not a power of two.
   if (LEMMAS) begin : g_lemmas
     localparam int LIST_W = $clog2(NUM + 1) + 1;
     localparam int AR_DEPTH = 4;
@@ -360,13 +386,14 @@ module axi_rd_check
           assert (beat_r[n] == (u_axi_rd.beat_r[n] ^ (u_axi_rd.rb_valid_r &&
                                                      (u_axi_rd.rb_id_r == AXI_ID_W'(n)))));
           assert (!beat_r[n] || (ar_count_r[n] != '0));
-          if (!u_axi_rd.stale[n]) begin
+          if (!u_axi_rd.stale[n] && !(u_axi_rd.short_r[n] && !i_running[n])) begin
             assert (front[n] + queued_ar[n] +
                     LIST_W'(u_axi_rd.ar_load_r && (u_axi_rd.ar_load_id_r == AXI_ID_W'(n))) ==
                     LIST_W'(u_axi_rd.outst_r[n]));
           end
           for (int p = 0; p < NUM; p++) begin
             if (LIST_W'(p) < total) begin
+              assert (int'(element(n, p)) < NUM);
               assert (u_axi_rd.u_addr_ram.g_model.mem_r[element(n, p)] ==
                       (ADDR_W - 6)'(line_r[element(n, p)]));
             end
@@ -383,6 +410,7 @@ module axi_rd_check
           assert (u_axi_rd.rb_data_r[7:0] == line_r[u_axi_rd.head_r[u_axi_rd.rb_id_r]]);
         end
         if (u_axi_rd.ar_load_r) begin
+          assert (int'(u_axi_rd.ar_load_idx_r) < NUM);
           assert (u_axi_rd.ar_rdata[7:0] == line_r[u_axi_rd.ar_load_idx_r]);
           assert (u_axi_rd.ar_rdata[ADDR_W-7:8] == '0);
           assert (later_stream[u_axi_rd.ar_load_idx_r] == STREAM_W'(u_axi_rd.ar_load_id_r));
@@ -405,6 +433,7 @@ module axi_rd_check
                 rank = rank + 1;
               end
             end
+            assert (int'(ar_entry(k) [AR_IDX_LSB+:IDX_W]) < NUM);
             assert (ar_entry(
                 k
             ) [AR_ADDR_LSB+:ADDR_W-6] == (ADDR_W - 6)'(line_r[ar_entry(
@@ -417,7 +446,15 @@ module axi_rd_check
           end
         end
 
-        // fill queue
+        // fill and firewall queues
+        for (int k = 0; k < 4; k++) begin
+          if (k < int'(u_axi_rd.u_lerr_fifo.count_r)) begin
+            assert (int'(lerr_entry(k) [IDX_W-1:0]) < NUM);
+          end
+          if (k < int'(u_axi_rd.u_fill_fifo.count_r)) begin
+            assert (int'(fill_entry(k) [FILL_IDX_LSB+:IDX_W]) < NUM);
+          end
+        end
         for (int k = 0; k < FIFO_DEPTH; k++) begin
           if ((k < int'(u_axi_rd.u_fill_fifo.count_r)) && !fill_entry(k) [0]) begin
             assert (fill_entry(k) [1+:8] == line_r[fill_entry(k) [FILL_IDX_LSB+:IDX_W]]);
