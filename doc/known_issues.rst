@@ -120,13 +120,15 @@ Failing tests
        again as 12,962 and 14,464 on that tree; and 10,196 and 12,241 with
        the takeover (R49, R50), the best figure seen.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_corner_masks``, ``lens_fast_pan``
+       ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``
      - The lens table is built in the register block and the mesh generator,
        and these tests show it: their vertices are within 0.0039 pixel of the
        model and their output frames match it bit for bit. They fail on the
        smoother's check, because the smoother's margin use does not take the
        table yet (Orientation, Path smoother), so ``q_virtual`` differs from
-       the model by 9e-5 to 4e-3. In ``lens_fast_pan`` the clamp without the
+       the model by 9e-5 to 4e-3. ``lens_shadow_write`` passes in the
+       simulator on its seed and fails the same check under Verilator in
+       ``make coverage``, whose random draws differ. In ``lens_fast_pan`` the clamp without the
        table also lets three output pixels of a frame sample outside the
        source.
    * - ``lens_illegal``
@@ -155,32 +157,26 @@ Missed or unmeasured targets
   and no proof covers the planner's side of the takeover.
 - A band tilted by roll is still taken left to right. Taking it in the order
   in which its blocks' last rows are released is not built.
-- Layout runs unit by unit (``make pnr``). Every unit routes with no router
-  DRC violation and every net routed. Twelve of the 13 meet setup and hold at
-  the slow and fast corners on the current RTL. ``kv_mesh`` misses hold at the
-  fast corner by 27.2 ps on ``i_frame_start[0]`` to ``o_mesh_wr_valid``, a path
-  through the unit that has only 10 ps of setup slack at the slow corner, so
-  the router's hold repair cannot pad it. Its best figure, on the RTL before
-  the reset changes of the mesh engine, met every goal (setup +3.0 ps, hold
-  +10.6 ps). This was the second attempt at this layout: the first ended with
-  about 1,500 DRC violations at the register-file macros, which pin placement
-  and a full 10 um halo removed. The RTL now takes the frame-start and drop
-  withdraw from a register (Mesh, Write interface and ring), so that path no
-  longer exists, and the figures above are those of the layout before that
-  change. ``kv_resampler`` was laid out whole before
-  the macro halo and pin placement changed. Paths between units are timed
-  only by whole-engine synthesis, against port budgets of 40% of the period
-  on each side.
-- The equivalence checks of the routed units (``make equiv``) match registers
-  freely, because pairing them one to one did not finish. Six units
-  (``kv_orient``, ``kv_coord``, ``kv_smoother``, ``kv_planner``, ``kv_cache``
-  and ``kv_resampler``) pass only with unknown values of the RTL taken as
-  don't-care, because the run with free unknowns gave no answer in its time,
-  and ``kv_mesh`` skips that run. Those results were taken on RTL that had
-  twelve reads that could pass the end of an array, which give unknowns. The
-  RTL no longer has such reads (review table R48), but neither the layouts nor
-  ``make equiv`` have been run on it since, so whether the free run now
-  finishes is not known.
+- Layout runs unit by unit (``make pnr``), and every unit was laid out on the
+  RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
+  unit routes with every net and no router DRC violation, meets setup and
+  hold at the slow and fast corners, and is proved equal to its RTL with
+  unknown values of the RTL free (``make equiv``). ``kv_mesh``, which missed
+  fast-corner hold by 27.2 ps on ``i_frame_start[0]`` to
+  ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
+  keeps +13.8 ps. Paths between units are timed only by whole-engine
+  synthesis, against port budgets of 40% of the period on each side.
+- Main has since taken the lens offset table (``1295662``). At that commit
+  synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
+  ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
+  ``kv_cache`` and ``kv_resampler``, so the layout results above do not hold
+  for it. Two of those units were laid out there, and neither finished.
+  ``kv_regs`` stopped in the hold repair after the clock tree when it reached
+  its buffer limit, with 7,803 endpoints short of hold before the repair
+  (worst -86.5 ps, on ``o_stream_pend_src``) and -80.9 ps left after 57,272
+  buffers. ``kv_mesh`` ended detailed routing with 9 DRC violations, and a
+  short between two nets stopped the extraction of the final report. The
+  other units were not laid out at that commit.
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -198,8 +194,12 @@ Missed or unmeasured targets
   ``kv_sched`` with 59 (worst +160 ps; the
   pending generation still reaches ``held_ways_r`` through the handover
   restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
-  rounds of RTL changes were made for this margin. In the layouts ``kv_mesh``
-  keeps 10 ps and ``kv_coord`` 7 ps of setup slack at the slow corner.
+  rounds of RTL changes were made for this margin. In the layouts of
+  ``87125c4`` nine of the 13 units keep less than 278 ps of setup slack at
+  the slow corner: ``kv_coord`` +7.2 ps, ``kv_resampler`` +15.9 ps,
+  ``kv_smoother`` +44.0 ps, ``kv_cache`` +71.7 ps, ``kv_mesh`` +111.1 ps,
+  ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
+  and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
 - Unit synthesis of ``kv_cache`` with the takeover misses the clock: worst
   -257.9 ps from the decision's classes through the takeover's pick of the
   oldest holder to the tag word, -154.7 ps to the losing slots, and about
@@ -208,19 +208,16 @@ Missed or unmeasured targets
   stage of its own. The cache, the planner and the scheduler were not laid
   out again and their equivalence was not checked on this RTL.
 - CI must finish within 90 minutes on two cores with two jobs, and aims at 75
-  to leave room for new tests. ``.ci/run`` has not been timed end to end on two
-  cores. ``make coverage`` left CI for the release checklist, because it runs
-  every test again under Verilator: at two jobs the unit and model lists took
-  24.6 CPU-minutes (builds and runs), the top-level build 12.3, and a
-  top-level test under Verilator took 0.6 to 0.8 of the simulator's CPU time
-  in the two tests compared. Of the targets that stay, at two jobs on a shared
-  machine, ``make formal`` took 9.5 CPU-minutes (343 s of wall time), ``make
-  mutants`` 1.9 (64 s), ``make lint`` 0.4 and ``make elab`` and the frames
-  under 0.1 each. ``make test`` was stopped after 44 of its 242 tests under
-  ``taskset -c 0,1``; 13 top-level tests of those took 27 CPU-minutes. From
-  the simulated cycles of the rest we estimate 105 to 125 CPU-minutes for
-  the whole target, so ``.ci/run`` would take about 60 to 70 minutes with
-  both cores kept busy. That figure is an estimate, not a measurement.
+  to leave room for new tests. ``.ci/run`` on a clean clone of ``30e1ab0``
+  with an empty HOME, under ``taskset -c 0,1`` with the machine's other work
+  kept off those two cores, took 73 minutes (4,378 s), of which ``make test``
+  used 130 CPU-minutes and ``make formal`` 249 s of wall time. That run failed
+  only on ``lens_shadow_write``, which is listed above since. The later
+  commits change no more than that list, one test (``rand_commit_edge``, 4
+  CPU-minutes before and after) and one mutant row. The eight-core time of
+  ``.ci/run`` was not measured on this tree. ``make coverage`` left CI
+  for the release checklist, because it runs every test again under
+  Verilator (29 minutes with six jobs on this tree).
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.
@@ -247,8 +244,9 @@ Missed or unmeasured targets
   shadow bank and be rewritten under that frame (review table R36). The
   smoother's margin use does not take the table, and the footprint bound at
   commit and in the cache does not include the table's stretch.
-- The new lens logic of ``kv_mesh`` and ``kv_regs`` has not been synthesized
-  or laid out. Under ``KV_MACROS`` the table banks take 30 RAM macros in
+- The new lens logic of ``kv_mesh`` and ``kv_regs`` has been laid out only in
+  the two attempts of the layout entry above, neither of which finished. Under
+  ``KV_MACROS`` the table banks take 30 RAM macros in
   ``kv_mesh`` (24 of 256x32 for the parity RAMs and 6 of 2048x39 for the
   check copies). Its coverage was measured on the mesh and register unit
   lists alone, without the two product pacing tests (``make coverage`` with

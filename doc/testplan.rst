@@ -135,16 +135,17 @@ there too.
 Row M33 of ``dv/mutants.tsv`` is a deliberate test bug for this check: it adds
 a quarter LSB to the rounding of ``kv_rs_filter``. Its test column names the
 top-level test ``one_nv12_bilinear`` (``top:one_nv12_bilinear``), and its unit
-column is ``top``, which ``dv/mutants_ci.list`` does not list, so ``make
-mutants`` skips the row until the mutant runner takes top-level tests. Applied
-by hand to a copy of the RTL and run in the simulator, it failed
+column is ``top``, which ``dv/mutants_ci.list`` lists, so ``make mutants``
+runs it and must see it killed. Applied by hand to a copy of the RTL and run
+in the simulator, it failed
 ``one_nv12_bilinear``: 73,463 samples off by one in three frames, 72,441 of
 them away from a rounding boundary, and plane means of 0.242 to 0.256 LSB,
 while the 1 LSB check passed every sample. The design itself gave no sample
 off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
 ``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
 (``make test``), where 12,833 to 19,509 samples of a random test lie near a
-boundary.
+boundary. ``make mutants`` kills it with ``one_nv12_bilinear``. The
+gate-level run of the check (``make gate``) was not made on this tree.
 
 Reads of the frame being written
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -386,9 +387,12 @@ On top of the observation points above, the random tests check:
        ``kv_eis`` (``@random_init=kv_eis``)
    * - ``rand_commit_edge``
      - four random streams, the two on source 0 on its SOF, with a vertical
-       blank of 20,000 to 24,000 cycles on source 0, so that its streams are
-       idle at every SOF and a begin there takes a fixed delay ``D``, which
-       the test measures twice and requires to repeat. Three rounds on one
+       blank of 20,000 to 24,000 cycles on source 0. A stream can still be
+       finishing its frame at an SOF, so the test measures and aims only at
+       SOFs before which the chosen stream has been idle for 100 cycles with
+       at least 5,000 cycles of the blank left. A begin there takes a fixed
+       delay ``D``, which the test measures twice, on frames of the awaited
+       SOFs, and requires to repeat. Three rounds on one
        source 0 stream, with ``k`` of 1, 2 and 3 in random order: a random
        bank X committed in the blank, then a random bank Y whose access phase
        is ``SOF + D - k``. With ``k`` of 1 or 2 the frame must start at
