@@ -13,7 +13,7 @@ package kv_cache_pkg;
   localparam int ENTRY_W = 32;  // tag and MSHR index of one way
   localparam int TAG_WORD_W = ENTRY_W * CACHE_WAYS;
   localparam int PLRU_W = CACHE_WAYS - 1;
-  localparam int F_W = 3;
+  localparam int F_W = FP_W;
   localparam int RRQ_DEPTH = 4;
 
   localparam logic [3:0] QOS_PREVIEW = 4'hC;

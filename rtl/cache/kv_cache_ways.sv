@@ -25,9 +25,6 @@ module kv_cache_ways
     output logic [     SET_W-1:0]            o_sweep_set
 );
 
-  logic [          17:0] scale_x_r   [NUM_STREAMS];
-  logic [          17:0] scale_y_r   [NUM_STREAMS];
-  fmt_e                  format_r    [NUM_STREAMS];
   logic                  enable_r    [NUM_STREAMS];
   logic [CACHE_WAYS-1:0] mask_r      [NUM_STREAMS];
   logic [     SEQ_W-1:0] retired_r   [NUM_STREAMS];
@@ -48,9 +45,6 @@ module kv_cache_ways
       for (int n = 0; n < NUM_STREAMS; n++) begin
         enable_r[n]    <= 1'b0;
         mask_r[n]      <= '0;
-        scale_x_r[n]   <= '0;
-        scale_y_r[n]   <= '0;
-        format_r[n]    <= FMT_NV12;
         retired_r[n]   <= '0;
         footprint_r[n] <= F_W'(1);
         quota_r[n]     <= '0;
@@ -63,15 +57,10 @@ module kv_cache_ways
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        logic [F_W-1:0] footprint;
-        footprint = footprint_ways(format_r[n], scale_x_r[n], scale_y_r[n]);
         enable_r[n]    <= i_stream_cfg[n].enable;
         mask_r[n]      <= i_stream_cfg[n].way_mask;
-        scale_x_r[n]   <= i_stream_cfg[n].scale_x;
-        scale_y_r[n]   <= i_stream_cfg[n].scale_y;
-        format_r[n]    <= i_frame[n].src.format;
         retired_r[n]   <= i_retired_seq[n];
-        footprint_r[n] <= footprint;
+        footprint_r[n] <= i_frame[n].footprint;
         quota_r[n]     <= i_stream_cfg[n].mshr_quota;
       end
       // A way changes holder only at a frame begin, so its owner is the stream

@@ -687,6 +687,7 @@ module tb_cache;
   function automatic void finish_config();
     for (int n = 0; n < NUM_STREAMS; n++) begin
       foot_f[n] = model_f(frame[n].src.format, cfg[n].scale_x);
+      frame[n].footprint = FP_W'(foot_f[n]);
       limit_l[n] = (ways_k[n] > foot_f[n]) ? ways_k[n] - foot_f[n] : 0;
       src_of[n] = n / 2;
       buf_of[n] = n % 4;
