@@ -57,8 +57,9 @@ Footprint bound
 ``F`` is the most lines that one block can place in one set. It follows from
 the set index and the extent of the block's footprint, and both the cache and
 the scheduler's commit check use it. The commit check asks for at least
-``F + 1`` ways. The pin rules below stay free of deadlock with ``K >= F``, but
-the check has not been relaxed.
+``F`` ways (``K >= F``). The takeover rules below keep a stream free of
+deadlock with exactly ``F`` ways, because the oldest walk can take over every
+way that younger blocks hold (see Prefetch lookups).
 
 For a block of 128x16 output pixels at scales ``sx`` and ``sy`` we bound the
 footprint by a rotation of the block up to a slope of 1/16 (3.6 degrees) plus
@@ -113,31 +114,31 @@ scale_y)`` evaluates the rule on the Q2.16 scale fields.
      - 31.9
      - 313
      - 1
-     - 2
+     - 1
    * - P010
      - 1.52 (preview product stream)
      - 42.5
      - 427
      - 3
-     - 4
+     - 3
    * - NV12
      - 1.52
      - 42.5
      - 214
      - 2
-     - 3
+     - 2
    * - P010
      - 2.0
      - 54
      - 552
      - 3
-     - 4
+     - 3
    * - NV12
      - 0.25
      - 12
      - 49
      - 1
-     - 2
+     - 1
 
 A block whose real footprint exceeds the bound (a roll past 3.6 degrees, for
 instance) can need more lines in one set than its stream has ways. The cache

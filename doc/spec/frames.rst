@@ -241,7 +241,7 @@ Q14.8 and scales Q2.16 as the register map gives them.
    * - crop, vertical
      - the same with ``crop_y``, ``scale_y``, ``out_h``, ``margin_y`` and ``H``
    * - ``way_mask``
-     - at least ``F + 1`` ways, with ``F`` the footprint bound of the Cache
+     - at least ``F`` ways, with ``F`` the footprint bound of the Cache
        section for the record's format and the two scales, and the table's
        stretch when the record's ``lens_en`` is set
    * - lens table, when the record's ``lens_en`` is set

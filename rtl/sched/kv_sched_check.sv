@@ -71,7 +71,7 @@ module kv_sched_check
     scale_ok = (bank_1_r.scale_x >= SCALE_MIN) && (bank_1_r.scale_x <= SCALE_MAX)
         && (bank_1_r.scale_y >= SCALE_MIN) && (bank_1_r.scale_y <= SCALE_MAX);
 
-    ways_ok = popcount8(bank_1_r.way_mask) >
+    ways_ok = popcount8(bank_1_r.way_mask) >=
         4'(kv_cache_pkg::footprint_ways(format_1_r, bank_1_r.scale_x, bank_1_r.scale_y));
 
     mshr_ok = (bank_1_r.mshr_quota != '0) && (bank_1_r.mshr_quota <= MSHR_CNT_W'(NUM_MSHRS))

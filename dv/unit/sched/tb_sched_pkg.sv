@@ -89,7 +89,7 @@ package tb_sched_pkg;
     high_y = 256 * crop_y + longint'(b.scale_y) * longint'(b.out_h) + 65536 * longint'(b.margin_y);
     if (low_x < 0 || low_y < 0) ok = 0;
     if (high_x > 65536 * longint'(src.width) || high_y > 65536 * longint'(src.height)) ok = 0;
-    if (popcount(b.way_mask) < int'(kv_cache_pkg::footprint_ways(src.format, b.scale_x, b.scale_y)) + 1)
+    if (popcount(b.way_mask) < int'(kv_cache_pkg::footprint_ways(src.format, b.scale_x, b.scale_y)))
       ok = 0;
     if (b.mshr_quota == 0 || b.mshr_quota > 128 || b.mshr_reserve > b.mshr_quota) ok = 0;
     if (!(b.rd_win_lo < b.rd_win_hi) || !(b.wr_win_lo < b.wr_win_hi)) ok = 0;
