@@ -182,8 +182,11 @@ move of 16 or more clears all of them. A decision in that cycle already sees
 the slots cleared. The clear reaches the masks two cycles after
 ``i_retired_seq[n]`` moves, so the first lookup of a block must come later
 than that after the retirement that freed its slot; the planner's footprint
-step takes far longer. An error fill clears the mask of its way, and an
-invalidation clears the masks of the ways it empties in the cycle after it.
+step takes far longer. An error fill clears the mask of its way in the cycle
+after the fill, before any update of that cycle, so the masks end as if the
+clear had come with the fill. An invalidation clears the masks of the ways it
+empties in the cycle after it. The masks are cleared in the cycle after each
+reset cycle, from a registered copy of the reset.
 
 The bank keeps its own pin bit, the youngest holder's sequence number and the
 background sweep of the pins. No rule below reads them.
@@ -254,16 +257,18 @@ answered ``PF_DONE`` takes the lowest-numbered empty way if there is one,
 otherwise the free way that the pseudo-LRU reaches by following, at each node,
 its older side when that side holds a free way and the other side when not.
 A takeover takes, among the ways open to it, the one whose oldest holder is
-the youngest, counted from ``r``, and the lowest-numbered on a tie. Either way
-becomes pending, its holder mask becomes the block's bit alone, it is touched
-and the MSHR is sent to the read master.
+the youngest, counted from ``r``, and the lowest-numbered on a tie. That way
+is chosen in the classification cycle. Either way becomes pending, its holder
+mask becomes the block's bit alone, it is touched and the MSHR is sent to the
+read master.
 
 A takeover names the blocks that lost the line, the old holder mask, on
 ``o_pf_lost_valid``, ``o_pf_lost_stream`` and ``o_pf_lost_slots`` in the cycle
 of its answer. Every one of them is younger than ``s``. ``o_pf_freed[n]``
 pulses for one cycle in the cycle after a retirement of stream ``n`` cleared
-its slots or an error fill of stream ``n`` emptied a way, the only two events
-that give a younger block of the stream a free way.
+its slots or an error fill of stream ``n`` cleared a holder mask (two cycles
+after the fill), the only two events that give a younger block of the stream
+a free way.
 
 These rules keep the planner free of deadlock. The planner flags only the
 oldest block of a stream whose walk is not complete, and it hands a block to

@@ -376,17 +376,27 @@ module kv_cache
   // the registered count moves on. The slots are found a cycle early from the
   // port and registered, because the clear fans out to every set of the way.
   // A jump of the count, at a drain, clears every slot it passed.
+  // The slots are found per stream and then steered to the ways, so the port
+  // meets only the count compare and the way's owner select.
+  logic [LOOKAHEAD-1:0] stream_clear[NUM_STREAMS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [SEQ_W-1:0] passed;
+      passed = i_retired_seq[n] - stream_retired[n];
+      for (int k = 0; k < LOOKAHEAD; k++) begin
+        stream_clear[n][k] = (passed >= SEQ_W'(LOOKAHEAD))
+            || (SEQ_W'(SLOT_W'(SLOT_W'(k) - stream_retired[n][SLOT_W-1:0])) < passed);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_clear <= '0;
     end else begin
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        logic [SEQ_W-1:0] passed;
-        passed = i_retired_seq[way_owner[w]] - way_retired[w];
-        for (int k = 0; k < LOOKAHEAD; k++) begin
-          retire_clear[w][k] <= (passed >= SEQ_W'(LOOKAHEAD))
-              || (SEQ_W'(SLOT_W'(SLOT_W'(k) - way_retired[w][SLOT_W-1:0])) < passed);
-        end
+        retire_clear[w] <= stream_clear[way_owner[w]];
       end
     end
   end
@@ -577,7 +587,8 @@ module kv_cache
   // The blocks that lost a line are named with the answer of the takeover, on
   // the same stream. A way is freed for younger blocks only by a retirement,
   // which clears its slot, or by an error fill; both are told a cycle after
-  // the holders change.
+  // the holders change, which is two cycles after the fill for an error.
+  logic err_fill_r[NUM_STREAMS];
   assign o_pf_lost_valid  = lost_r;
   assign o_pf_lost_stream = rsp_r.stream;
   assign o_pf_lost_slots  = lost_slots_r;
@@ -586,13 +597,14 @@ module kv_cache
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         freed_r[n]        <= 1'b0;
+        err_fill_r[n]     <= 1'b0;
         retired_prev_r[n] <= '0;
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         retired_prev_r[n] <= stream_retired[n];
-        freed_r[n] <= (stream_retired[n] != retired_prev_r[n])
-            || (fill_write && fill_q.error && (fill_stream == STREAM_W'(n)));
+        err_fill_r[n]     <= fill_write && fill_q.error && (fill_stream == STREAM_W'(n));
+        freed_r[n]        <= (stream_retired[n] != retired_prev_r[n]) || err_fill_r[n];
       end
     end
   end

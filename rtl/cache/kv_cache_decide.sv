@@ -126,25 +126,7 @@ module kv_cache_decide
   end
 
   // DECISION
-  // A takeover picks, among the ways the oldest walk may take, the one whose
-  // oldest holder is the youngest, so the blocks nearest execution keep their lines.
-  logic [WAY_W-1:0] take_way;
-  logic             pf_takeover;
-
-  always_comb begin
-    logic              picked;
-    logic [SLOT_W-1:0] best_age;
-    picked   = 1'b0;
-    take_way = '0;
-    best_age = '0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      if (pf_d2_class_r.take[w] && (!picked || (pf_d2_class_r.take_age[w] > best_age))) begin
-        picked   = 1'b1;
-        take_way = WAY_W'(w);
-        best_age = pf_d2_class_r.take_age[w];
-      end
-    end
-  end
+  logic pf_takeover;
 
   // A hit always pins. A miss takes the lowest empty way, or else the free way
   // the pseudo-LRU reaches, or else a way to take over. The MSHR check is read
@@ -171,7 +153,7 @@ module kv_cache_decide
       pf_status = PF_DONE;
       pf_alloc  = 1'b1;
       if (pf_d2_class_r.cand == '0) begin
-        pf_way      = take_way;
+        pf_way      = pf_d2_class_r.take_way;
         pf_takeover = 1'b1;
       end
     end
@@ -186,7 +168,7 @@ module kv_cache_decide
   assign o_hit      = pf_d2_valid_r && pf_hit;
   assign o_plru     = plru_touch(pf_d2_plru_r, pf_way);
   assign o_takeover = pf_d2_valid_r && pf_takeover;
-  assign o_lost     = pf_d2_class_r.holders[pf_way];
+  assign o_lost     = pf_d2_class_r.take_holders;
 
   always_comb begin
     way_entry_t entry;

@@ -36,8 +36,8 @@ package kv_cache_pkg;
     logic [CACHE_WAYS-1:0]             cand;            // neither pending nor held
     logic [CACHE_WAYS-1:0]             empty;           // candidates not valid
     logic [CACHE_WAYS-1:0]             take;            // ways the oldest walk may take over
-    logic [CACHE_WAYS-1:0][SLOT_W-1:0] take_age;        // age of the oldest holder of each way
-    holders_t                          holders;
+    logic [WAY_W-1:0]                  take_way;        // the one it takes
+    logic [LOOKAHEAD-1:0]              take_holders;    // blocks that hold its line
     logic                              over_footprint;  // miss of a block already holding F ways
   } pf_class_t;
 

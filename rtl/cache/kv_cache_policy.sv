@@ -49,15 +49,42 @@ module kv_cache_policy
     end
   end
 
+  // TAKEOVER PICK
+  // Among the ways the oldest walk may take, the one whose oldest holder is
+  // the youngest goes, the lowest way on a tie, so the blocks nearest execution
+  // keep their lines. Each way is compared with every other at once.
+  logic [CACHE_WAYS-1:0] take;
+  logic [CACHE_WAYS-1:0] best;
+
+  assign take = i_oldest ? (held & ~i_pending & ~guarded) : '0;
+
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      best[w] = take[w];
+      for (int v = 0; v < CACHE_WAYS; v++) begin
+        if ((v != w) && take[v]
+            && ((oldest_age[v] > oldest_age[w]) || ((oldest_age[v] == oldest_age[w]) && (v < w)))) begin
+          best[w] = 1'b0;
+        end
+      end
+    end
+  end
+
   // CLASSES
   always_comb begin
     o_class.found = |i_match;
     o_class.hit_way = first_way(i_match);
     o_class.cand = i_mask & ~i_pending & ~held;
     o_class.empty = i_mask & ~i_pending & ~held & ~i_valid;
-    o_class.take = i_oldest ? (held & ~i_pending & ~guarded) : '0;
-    o_class.take_age = oldest_age;
-    o_class.holders = i_holders;
+    o_class.take = take;
+    o_class.take_way = '0;
+    o_class.take_holders = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (best[w]) begin
+        o_class.take_way     = o_class.take_way | WAY_W'(w);
+        o_class.take_holders = o_class.take_holders | i_holders[w];
+      end
+    end
 
     // FOOTPRINT OVERFLOW
     // The oldest unretired block finds no free way and none to take, with no
