@@ -1079,6 +1079,221 @@ module tb_cache;
     check(fill_busy[0] == 16'h0000, "fills of the takeover case complete");
   endtask
 
+  // TAKEOVER EVENTS
+  // Lookups sent back to back, with their answers and losers taken in order.
+  typedef struct {
+    pf_status_e           status;
+    logic [LOOKAHEAD-1:0] lost;
+  } answer_t;
+
+  answer_t answers[$];
+
+  always @(posedge clk) begin
+    if (rst_n && (pf_rsp_valid === 1'b1)) begin
+      answers.push_back('{pf_rsp.status, pf_lost_valid ? pf_lost_slots : '0});
+    end
+  end
+
+  task automatic queue_lookup(input int n, input line_tag_t t, input int seq, input bit oldest);
+    pf_valid <= 1'b1;
+    pf.stream <= STREAM_W'(n);
+    pf.seq <= SEQ_W'(seq);
+    pf.oldest <= oldest;
+    pf.tag <= t;
+    pf.addr <= line_addr(t);
+    @(posedge clk);
+    while (!pf_ready) begin
+      @(posedge clk);
+    end
+    pf_valid <= 1'b0;
+  endtask
+
+  task automatic take_answer(output answer_t a);
+    int waited;
+    waited = 0;
+    while ((answers.size() == 0) && (waited < 50)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(answers.size() != 0, "a lookup is answered within 50 cycles");
+    a = (answers.size() != 0) ? answers.pop_front() : '{PF_RETRY_WAY, '0};
+  endtask
+
+  task automatic error_fill();
+    rd_req_t r;
+    rrq_ready <= 1'b1;
+    while (!rrq_valid) begin
+      @(posedge clk);
+    end
+    r = rrq;
+    @(posedge clk);
+    rrq_ready  <= 1'b0;
+    fill_valid <= 1'b1;
+    fill.mshr  <= r.mshr;
+    fill.error <= 1'b1;
+    fill.data  <= '0;
+    @(posedge clk);
+    while (!fill_ready) begin
+      @(posedge clk);
+    end
+    fill_valid <= 1'b0;
+    fill.error <= 1'b0;
+  endtask
+
+  task automatic restart_directed();
+    retired_seq[0] <= '0;
+    retired_seq[1] <= '0;
+    answers.delete();
+    do_reset(3);
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Stream 0 has two ways (F = 1) and lines A to E of one set. Stream 1 has
+  // two other ways and reads the same source lines.
+  task automatic directed_takeover_events();
+    line_tag_t a;
+    line_tag_t b;
+    line_tag_t c;
+    line_tag_t d;
+    line_tag_t e;
+    answer_t   first;
+    answer_t   second;
+    int        pulses;
+    a = '0;
+    b = '0;
+    c = '0;
+    d = '0;
+    e = '0;
+    b.row = 13'd32;
+    c.row = 13'd64;
+    d.row = 13'd96;
+    e.row = 13'd128;
+    check(set_key(a) == set_key(b) && set_key(b) == set_key(c) && set_key(c) == set_key(d)
+          && set_key(d) == set_key(e), "event lines share one set");
+
+    // A refused lookup of the losing block is in flight when block 2 takes A
+    // (way 0) from block 3: blocks 3 and 4 hold B, block 3 holds A.
+    review_lookup(a, 3, 1'b0, PF_DONE);
+    review_lookup(b, 3, 1'b0, PF_DONE);
+    review_lookup(b, 4, 1'b0, PF_DONE);
+    review_fill();
+    review_fill();
+    retired_seq[0] <= SEQ_W'(2);
+    repeat (4) @(posedge clk);
+    answers.delete();
+    queue_lookup(0, d, 3, 1'b0);
+    queue_lookup(0, c, 2, 1'b1);
+    take_answer(first);
+    take_answer(second);
+    check(first.status == PF_RETRY_WAY && first.lost == '0, $sformatf(
+          "block 3 is refused beside the takeover (%s, lost %h)", first.status.name(), first.lost));
+    check(second.status == PF_DONE && second.lost == 16'h0008, $sformatf(
+          "block 2 takes A from block 3 alone (%s, lost %h)", second.status.name(), second.lost));
+    // block 3's lookup of A right behind the takeover misses and is refused
+    queue_lookup(0, c, 2, 1'b1);
+    queue_lookup(0, a, 3, 1'b0);
+    take_answer(first);
+    take_answer(second);
+    check(first.status == PF_DONE && first.lost == '0, "block 2 merges into its own fill");
+    check(second.status == PF_RETRY_WAY && second.lost == '0, $sformatf(
+          "the lost line A is gone for block 3 (%s)", second.status.name()));
+    review_fill();
+    expect_hit(0, c);
+    expect_hit(0, b);
+
+    // Stream 1 allocates in the same set while stream 0's ways are full.
+    review_lookup_of(1, a, 0, 1'b1, PF_DONE);
+    review_lookup_of(1, d, 1, 1'b0, PF_DONE);
+    review_fill();
+    review_fill();
+    expect_hit(1, a);
+    expect_hit(1, d);
+    review_lookup(d, 4, 1'b0, PF_RETRY_WAY);
+
+    // A frame begin after a takeover (the way a drop, an abort or a SOF
+    // reaches the cache) leaves no holder: younger blocks take both ways.
+    new_frame(0, 8'b0000_0011, 0);
+    review_lookup(d, 3, 1'b0, PF_DONE);
+    review_lookup(e, 4, 1'b0, PF_DONE);
+    review_fill();
+    review_fill();
+    expect_hit(0, d);
+    expect_hit(0, e);
+    repeat (5) @(posedge clk);
+    check(fill_busy[0] == 16'h0000 && fill_busy[1] == 16'h0000, "fills of the first cases complete");
+
+    // A retirement races the takeover. A is held by blocks 1 and 5, B by block
+    // 3. With block 1 live the oldest walk (block 2) may take only B; once
+    // block 1 retires it takes A, whose oldest holder is younger. Block 1 never
+    // loses its line.
+    for (int offset = 0; offset < 6; offset++) begin
+      restart_directed();
+      review_lookup(a, 1, 1'b0, PF_DONE);
+      review_lookup(a, 5, 1'b0, PF_DONE);
+      review_lookup(b, 3, 1'b0, PF_DONE);
+      review_fill();
+      review_fill();
+      retired_seq[0] <= SEQ_W'(1);
+      repeat (4) @(posedge clk);
+      answers.delete();
+      fork
+        queue_lookup(0, c, 2, 1'b1);
+        begin
+          repeat (offset) @(posedge clk);
+          retired_seq[0] <= SEQ_W'(2);
+        end
+      join
+      take_answer(first);
+      check(first.status == PF_DONE && (first.lost == 16'h0008 || first.lost == 16'h0020),
+            $sformatf("retirement %0d cycles into the takeover: %s, lost %h", offset,
+                      first.status.name(), first.lost));
+      review_fill();
+      expect_hit(0, c);
+      if (first.lost == 16'h0008) begin
+        expect_hit(0, a);
+      end else begin
+        expect_hit(0, b);
+      end
+    end
+
+    // An error fill races the oldest walk. Block 2 holds A, block 4's miss of
+    // B is pending, so block 2 must wait for B's fill; the error empties B,
+    // frees a way once, and block 2 then places C without a loser.
+    for (int offset = 0; offset < 5; offset++) begin
+      restart_directed();
+      review_lookup(a, 2, 1'b0, PF_DONE);
+      review_fill();
+      retired_seq[0] <= SEQ_W'(2);
+      repeat (4) @(posedge clk);
+      review_lookup(b, 4, 1'b0, PF_DONE);
+      review_lookup(c, 2, 1'b1, PF_RETRY_WAY);
+      pulses = freed_pulses[0];
+      answers.delete();
+      fork
+        error_fill();
+        begin
+          repeat (offset) @(posedge clk);
+          queue_lookup(0, c, 2, 1'b1);
+        end
+      join
+      take_answer(first);
+      check((first.status == PF_RETRY_WAY && first.lost == '0)
+            || (first.status == PF_DONE && (first.lost == '0 || first.lost == 16'h0010)),
+            $sformatf("error fill %0d cycles before the lookup: %s, lost %h", offset,
+                      first.status.name(), first.lost));
+      repeat (6) @(posedge clk);
+      check(freed_pulses[0] == pulses + 1, "an error fill frees a way once");
+      if (first.status != PF_DONE) begin
+        review_lookup(c, 2, 1'b1, PF_DONE);
+      end
+      review_fill();
+      expect_hit(0, a);
+      expect_hit(0, c);
+      repeat (5) @(posedge clk);
+      check(fill_busy[0] == 16'h0000, "fills of the error case complete");
+    end
+  endtask
+
   int freed_pulses[NUM_STREAMS];
 
   always @(posedge clk) begin
@@ -1092,8 +1307,14 @@ module tb_cache;
   task automatic review_lookup(input line_tag_t t, input int seq, input bit oldest,
                                input pf_status_e expect_status,
                                input logic [LOOKAHEAD-1:0] expect_lost = '0);
+    review_lookup_of(0, t, seq, oldest, expect_status, expect_lost);
+  endtask
+
+  task automatic review_lookup_of(input int n, input line_tag_t t, input int seq, input bit oldest,
+                                  input pf_status_e expect_status,
+                                  input logic [LOOKAHEAD-1:0] expect_lost = '0);
     pf_valid <= 1'b1;
-    pf.stream <= '0;
+    pf.stream <= STREAM_W'(n);
     pf.seq <= SEQ_W'(seq);
     pf.oldest <= oldest;
     pf.tag <= t;
@@ -2118,6 +2339,10 @@ module tb_cache;
       "cache_review", "cache_takeover": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 128, 0, CLASS_BULK, 4, 1, 0);
       end
+      "cache_takeover_events": begin
+        set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 64, 0, CLASS_BULK, 4, 1, 0);
+        set_stream(1, 8'b0000_1100, FMT_NV12, SCALE_1_00, 64, 0, CLASS_PREVIEW, 4, 1, 0);
+      end
       "cache_footprint": begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 0, CLASS_BULK, 4, 1, 0);
         set_stream(1, 8'b0000_1100, FMT_NV12, SCALE_1_00, 40, 0, CLASS_PREVIEW, 4, 1, 0);
@@ -2151,6 +2376,13 @@ module tb_cache;
         set_stream(0, 8'b0000_1111, FMT_P010, SCALE_2_00, 64, 8, CLASS_PREVIEW, 50, 10, 18);
         set_stream(1, 8'b1111_0000, FMT_NV12, SCALE_1_00, 64, 8, CLASS_BULK, 28, 6, 24);
       end
+      // the smallest legal masks, K = F, at the largest footprints
+      "cache_wide_min": begin
+        set_stream(0, 8'b0000_0111, FMT_P010, SCALE_2_00, 48, 8, CLASS_PREVIEW, 50, 10, 18);
+        set_stream(1, 8'b0011_1000, FMT_P010, SCALE_1_52, 40, 8, CLASS_BULK, 50, 8, 18);
+        set_stream(2, 8'b0100_0000, FMT_NV12, SCALE_1_00, 20, 4, CLASS_BULK, 28, 6, 18);
+        set_stream(3, 8'b1000_0000, FMT_P010, SCALE_1_08, 20, 4, CLASS_BULK, 28, 6, 18);
+      end
       default: begin
         set_stream(0, 8'b0000_0011, FMT_NV12, SCALE_1_00, 40, 8, CLASS_PREVIEW, 28, 6, 24);
         set_stream(1, 8'b0001_1100, FMT_NV12, SCALE_1_52, 40, 8, CLASS_BULK, 56, 6, 18);
@@ -2174,6 +2406,7 @@ module tb_cache;
     case (test_kind)
       "cache_review": directed_review();
       "cache_takeover": directed_takeover();
+      "cache_takeover_events": directed_takeover_events();
       "cache_rate": directed_rate();
       "cache_band": directed_band(1'b0, 1'b0);
       "cache_band_skip": directed_band(1'b1, 1'b0);
