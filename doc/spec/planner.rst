@@ -366,7 +366,9 @@ lets the rows of later blocks go ahead. Among streams it takes first those
 whose candidate block has not been refused since its dispatch, then the
 others, and within each group PREVIEW streams ahead of BULK streams, rotating
 among streams of the same class. One stream's retries therefore never hold
-off another stream's new walks.
+off another stream's new walks. The class is taken from the active bank
+through a register, so in the cycle after a bank switch the streams are still
+ordered by the old class.
 
 The engine stays with a block to the end of the current row. It then moves on
 when the next row is not released, when the stream waits after a refusal, when
@@ -383,8 +385,9 @@ within a stream. It serves the stream whose oldest block without a footprint
 has its vertex rows stored, PREVIEW first. A block takes about 30 cycles of
 set-up and mesh reads, one cycle for every point and about 14 cycles to
 finish, so between 50 and 115 cycles. When the vertex rows of that block are
-not stored yet, the stream is passed over until ``i_mesh_rows[n]`` reaches the
-count it needs.
+not stored yet, the stream is passed over until ``i_mesh_rows[n]``, as
+registered one cycle earlier, reaches the count it needs. The count is
+compared again when the engine takes the block.
 
 Responses
 ^^^^^^^^^

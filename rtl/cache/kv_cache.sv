@@ -692,6 +692,13 @@ module kv_cache
   a_alloc_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> way_claimed[pf_way] && (way_owner[pf_way] == pf_d2_stream));
 
+  // Losers are named with the takeover's answer, on its stream, and never
+  // include the taker.
+  a_lost_with_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pf_lost_valid |-> o_pf_rsp_valid && (o_pf_rsp.status == PF_DONE) && (o_pf_lost_slots != '0)
+        && !o_pf_lost_slots[o_pf_rsp.seq[SLOT_W-1:0]]);
+
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_assert
     a_ex_no_miss :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ex_miss[n] |-> err_seen_r[n]);

@@ -97,4 +97,15 @@ module kv_cache_policy
     o_class.over_footprint = !(|i_match) && (count_ways(own) >= WAY_CNT_W'(i_footprint));
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Exactly one way is picked when any may be taken, and it is one of them.
+  always_comb begin
+    if (!$isunknown(take) && !$isunknown(best)) begin
+      a_one_pick : assert ((take == '0) ? (best == '0) : $onehot(best));
+      a_pick_open : assert ((best & ~take) == '0);
+    end
+  end
+`endif
+
 endmodule

@@ -73,6 +73,21 @@ module kv_plan_jobs
   logic       [  STREAM_W-1:0] job_rr_r;
   logic                        fp_busy_r      [NUM_STREAMS] [SLOTS];
   logic       [      VROW_W:0] mesh_need_r    [NUM_STREAMS];
+  logic                        mesh_ok_r      [NUM_STREAMS];
+
+  // The mesh rows are compared a cycle ahead of the pick, because the port
+  // arrives late. A pick made on a stale compare is caught by the check at the take.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        mesh_ok_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        mesh_ok_r[n] <= (VROW_W + 1)'(i_mesh_rows[n]) >= mesh_need_r[n];
+      end
+    end
+  end
 
   always_comb begin
     logic [     SLOTS-1:0] mask;
@@ -86,8 +101,8 @@ module kv_plan_jobs
       end
       pick = first_from(mask, i_oldest_slot[n]);
       cand_slot[n] = pick[SLOT_IDX_W-1:0];
-      cand[n]      = pick[SLOT_IDX_W] && !fp_busy_r[n][cand_slot[n]] && const_ok[n]
-                   && ((VROW_W + 1)'(i_mesh_rows[n]) >= mesh_need_r[n]) && !i_stream_drop[n];
+      cand[n]      = pick[SLOT_IDX_W] && !fp_busy_r[n][cand_slot[n]] && const_ok[n] && mesh_ok_r[n]
+                   && !i_stream_drop[n];
     end
     found      = 1'b0;
     job_stream = '0;
@@ -208,6 +223,9 @@ module kv_plan_jobs
   a_job_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_take |-> i_slot_valid[job_stream_r][job_slot_r] && !i_fp_ready[job_stream_r][job_slot_r]);
+  a_take_mesh_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_take |-> ((VROW_W + 1)'(i_mesh_rows[job_stream_r]) >= mesh_need_r[job_stream_r]));
   a_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fp_done_valid && !i_stream_drop[fp_done_blk.stream]

@@ -237,6 +237,22 @@ module kv_planner
   logic [  STREAM_W-1:0] sel_stream;
   logic [SLOT_IDX_W-1:0] sel_slot;
 
+  // The class of each stream is taken through a register for the walk choice,
+  // because the bank port arrives late. A class changes only with the bank.
+  logic preview_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_r[n] <= i_stream_cfg[n].cls == CLASS_PREVIEW;
+      end
+    end
+  end
+
   // Within a stream the oldest block that can be walked goes first. A stream
   // whose oldest candidate was refused before yields to every stream with a
   // new walk, PREVIEW streams first in each group, so one stream's retries
@@ -264,7 +280,7 @@ module kv_planner
         logic                eligible;
         n = walk_rr_r + STREAM_W'(k);
         eligible = (pass < 2) ? fresh[n] : cand[n];
-        if (!sel_found && eligible && ((pass % 2 == 1) || (i_stream_cfg[n].cls == CLASS_PREVIEW))) begin
+        if (!sel_found && eligible && ((pass % 2 == 1) || preview_r[n])) begin
           sel_found  = 1'b1;
           sel_stream = n;
         end
@@ -326,6 +342,7 @@ module kv_planner
   logic                     act_pause;
   logic                     rsp_refuse;
   track_t                   trk_head;
+  logic                     head_live;  // the oldest lookup in flight belongs to a live slot
   logic                     rsp_live;
 
   // step results
@@ -554,8 +571,9 @@ module kv_planner
       .o_trk_head    (trk_head)
   );
 
-  assign rsp_live   = i_pf_rsp_valid && trk_pop_valid && (trk_head.gen == gen_r[trk_head.stream])
+  assign head_live  = trk_pop_valid && (trk_head.gen == gen_r[trk_head.stream])
                    && slot_valid_r[trk_head.stream][trk_head.slot];
+  assign rsp_live   = i_pf_rsp_valid && head_live;
   assign rsp_refuse = rsp_live && (i_pf_rsp.status != PF_DONE)
                    && !rewound_r[trk_head.stream][trk_head.slot];
 
@@ -703,6 +721,30 @@ module kv_planner
     end
   end
 
+  // LOOKUPS IN FLIGHT
+  // The count of each slot is found both with and without an answer, and the
+  // answer port only selects, because it arrives late in the cycle.
+  logic [TRK_CNT_W-1:0] inflight_rsp  [NUM_STREAMS][SLOTS];
+  logic [TRK_CNT_W-1:0] inflight_idle [NUM_STREAMS][SLOTS];
+  logic                 inflight_touch[NUM_STREAMS][SLOTS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic sent;
+        logic here;
+        sent = sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s));
+        here = head_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s));
+        inflight_touch[n][s] = sent || here;
+        inflight_idle[n][s] = inflight_r[n][s] + TRK_CNT_W'(sent);
+        inflight_rsp[n][s]  = (here && !sent) ? inflight_r[n][s] - 1'b1 : inflight_idle[n][s];
+        if (here && sent) begin
+          inflight_rsp[n][s] = inflight_r[n][s];
+        end
+      end
+    end
+  end
+
   // SLOT UPDATES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -732,7 +774,6 @@ module kv_planner
         lost_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]       <= 1'b0;
         retried_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
         rewound_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
-        inflight_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]   <= '0;
       end
 
       // footprints
@@ -752,10 +793,8 @@ module kv_planner
           logic answered;
           sent = sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s));
           answered = rsp_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s));
-          if (sent && !answered) begin
-            inflight_r[n][s] <= inflight_r[n][s] + 1'b1;
-          end else if (answered && !sent) begin
-            inflight_r[n][s] <= inflight_r[n][s] - 1'b1;
+          if (inflight_touch[n][s]) begin
+            inflight_r[n][s] <= i_pf_rsp_valid ? inflight_rsp[n][s] : inflight_idle[n][s];
           end
           if (answered && rewound_r[n][s] && (inflight_r[n][s] == TRK_CNT_W'(1)) && !sent) begin
             rewound_r[n][s] <= 1'b0;
@@ -889,6 +928,11 @@ module kv_planner
   a_dispatch_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     plan_take |-> !slot_valid_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]);
+  // A free slot has no lookup counted, because a walk is reported only with
+  // none and a drop clears the counts, so a dispatch leaves the count alone.
+  a_dispatch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    plan_take |-> (inflight_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] == '0));
   a_rsp_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pf_rsp_valid && trk_pop_valid
@@ -910,6 +954,18 @@ module kv_planner
     a_report_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_found && (done_stream == STREAM_W'(n)) |-> (done_slot == oldest_r[n]));
+  end
+  // An answer never meets an empty count, and the count of a slot never wraps.
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_inflight_assert
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      a_answer_counted :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rsp_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s))
+        |-> (inflight_r[n][s] != '0));
+      a_inflight_no_wrap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        inflight_touch[n][s] && !i_pf_rsp_valid |-> (inflight_idle[n][s] >= inflight_r[n][s]));
+    end
   end
   a_no_reset_valid :
   assert property (@(posedge i_clk) !run_r |-> !o_plan_ready && !o_pf_valid);
