@@ -184,7 +184,9 @@ the slots cleared. The clear reaches the masks two cycles after
 than that after the retirement that freed its slot; the planner's footprint
 step takes far longer. An error fill clears the mask of its way in the cycle
 after the fill, before any update of that cycle, so the masks end as if the
-clear had come with the fill. An invalidation clears the masks of the ways it
+clear had come with the fill. An oldest walk classified in that cycle sees the
+emptied way still held and can take it over, naming its old holders as
+losers; they walk again and find the line missing as they would anyway. An invalidation clears the masks of the ways it
 empties in the cycle after it. The masks are cleared in the cycle after each
 reset cycle, from a registered copy of the reset.
 

@@ -1244,6 +1244,8 @@ module tb_cache;
         end
       join
       take_answer(first);
+      $display("%s: retirement %0d cycles into the takeover: %s, lost %h", test_name, offset,
+               first.status.name(), first.lost);
       check(first.status == PF_DONE && (first.lost == 16'h0008 || first.lost == 16'h0020),
             $sformatf("retirement %0d cycles into the takeover: %s, lost %h", offset,
                       first.status.name(), first.lost));
@@ -1259,7 +1261,7 @@ module tb_cache;
     // An error fill races the oldest walk. Block 2 holds A, block 4's miss of
     // B is pending, so block 2 must wait for B's fill; the error empties B,
     // frees a way once, and block 2 then places C without a loser.
-    for (int offset = 0; offset < 5; offset++) begin
+    for (int offset = 0; offset < 12; offset++) begin
       restart_directed();
       review_lookup(a, 2, 1'b0, PF_DONE);
       review_fill();
@@ -1268,6 +1270,8 @@ module tb_cache;
       review_lookup(b, 4, 1'b0, PF_DONE);
       review_lookup(c, 2, 1'b1, PF_RETRY_WAY);
       pulses = freed_pulses[0];
+      // the answer just seen is queued in this same time step
+      #1;
       answers.delete();
       fork
         error_fill();
@@ -1277,9 +1281,11 @@ module tb_cache;
         end
       join
       take_answer(first);
+      $display("%s: lookup %0d cycles into the error fill: %s, lost %h", test_name, offset,
+               first.status.name(), first.lost);
       check((first.status == PF_RETRY_WAY && first.lost == '0)
             || (first.status == PF_DONE && (first.lost == '0 || first.lost == 16'h0010)),
-            $sformatf("error fill %0d cycles before the lookup: %s, lost %h", offset,
+            $sformatf("lookup %0d cycles into the error fill: %s, lost %h", offset,
                       first.status.name(), first.lost));
       repeat (6) @(posedge clk);
       check(freed_pulses[0] == pulses + 1, "an error fill frees a way once");
