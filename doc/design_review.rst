@@ -549,14 +549,23 @@ product use; major means the same under a rarer sequence of events.
        block itself. The planner keeps a finished block until every older
        block is reported, sends a losing block back to walk from its first
        line once its lookups are answered, and reports walks in block order
-       (Prefetch lookups in the tile cache, Responses in the planner).
-     - ``cache_takeover``, ``cache_review``, the holder model of
-       ``cache_random`` and the band tests with ``a_takeover_oldest``,
-       ``a_takeover_unguarded`` and ``a_ex_no_miss`` (unit);
-       ``planner_takeover``, ``planner_takeover_drop`` with
-       ``a_lost_younger`` and ``a_report_in_order`` (unit); ``rand_*``;
-       ``product_latency`` (``make product``). The proof that no line held by
-       a block at or before the oldest walk is taken is not written yet.
+       (Prefetch lookups in the tile cache, Responses in the planner). With
+       takeover a way mask of ``F`` ways is free of deadlock, so the commit
+       check asks ``K >= F`` (Footprint bound).
+     - ``cache_takeover``, ``cache_review``, ``cache_takeover_events``
+       (takeover beside a refused lookup of the losing block, a retirement and
+       an error fill swept across the takeover, a frame begin after it),
+       ``cache_wide_min`` (``K = F`` at ``F`` = 3, 3, 1 and 1), the holder
+       model of ``cache_random`` and the band tests with
+       ``a_takeover_oldest``, ``a_takeover_unguarded``, ``a_lost_with_answer``
+       and ``a_ex_no_miss`` (unit); ``planner_takeover``,
+       ``planner_takeover_drop`` with ``a_lost_younger`` and
+       ``a_report_in_order`` (unit); ``formal/cache/takeover`` (the
+       classification of one set: a takeover never takes a way held by a
+       block at or before the taker, and the oldest unretired block with no
+       fill outstanding finds a free way, a way to take or the overflow);
+       ``rand_*``; ``product_latency`` (``make product``). Proofs over the
+       whole cache and planner are not in this tree.
    * - R50
      - With the viewfinder's ways full of younger pins, its refused blocks
        retry every 64 cycles at several walk cycles each, viewfinder first,
@@ -567,6 +576,7 @@ product use; major means the same under a rarer sequence of events.
        or an error fill) or until it is the oldest walk, and takes no walk
        cycles meanwhile. Streams with new walks go ahead of a stream whose
        candidate was refused. MSHR refusals keep the timed retry.
-     - ``planner_ways_full`` (unit); walk-engine cycles by stream and execute
-       idle cycles by cause printed by ``product_latency``
-       (``make product``)
+     - ``planner_ways_full``, and the case of ``cache_takeover_events`` in
+       which another stream allocates while one stream's ways are full
+       (unit); walk-engine cycles by stream and execute idle cycles by cause
+       printed by ``product_latency`` (``make product``)

@@ -18,7 +18,8 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,947 and 17,691 cycles worst). Their sources are
+       set-ups (35,080 and 17,722 cycles worst on this tree, 35,947 and 17,691
+       before the takeover). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -35,27 +36,22 @@ Failing tests
        needs no more lines in one set than its two ways, so the test's bulk
        frame is no longer dropped with ``ERR_FOOTPRINT``. The thrashing
        blocks fall behind the producer instead, and frame 3 is dropped with
-       ``ERR_OVERRUN`` in cycle 348,910 (seed 46). The test expects the
+       ``ERR_OVERRUN`` in cycle 348,924 (seed 46). The test expects the
        overflow drop of the reservation rules. It is not in
        ``dv/known_failures.list``, so the tree fails ``make test``.
-   * - ``rand_illegal_1``
-     - The illegal bank (MSHR rule) goes to stream 3 on source 1 in cycle
-       75,849, before the source's second SOF, so the stream sees three
-       events, one of them dropped with ``ERR_CONFIG``, and finishes two
-       frames where the test asks for three (seed 108). On the tree before
-       the takeover the same seed draws another victim, because the draws
-       follow the engine's timing. It is not in ``dv/known_failures.list``,
-       so the tree fails ``make test``.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
-       preview band of each mesh cell is written 9,599 to 12,241 cycles after
-       its last needed row is released (10,196 worst over the first 18 bands
-       and 12,241 over the whole frame, 20 of 96 bands above the bound),
-       against 11,000. Output over the whole bulk frame is 2.785 pixels per
-       cycle against 3.4. No frame drops and no execute lookup misses. The
-       design was changed three times for this target (review table R26, R27,
-       R30 to R32, and the takeover of R49 and R50), and the miss is kept here
-       with its figures. The test prints, over the whole bulk frame, the
+       preview band of each mesh cell is written 9,869 to 11,925 cycles after
+       its last needed row is released (10,173 worst over the first 18 bands
+       and 11,925 over the whole frame, 22 of 96 bands above the bound),
+       against 11,000. Output over the whole bulk frame is 2.791 pixels per
+       cycle against 3.4. No frame drops, both output frames match the model,
+       and the cache's execute-miss assertion did not fire. The design was
+       changed three times for this target (review table R26, R27, R30 to
+       R32), and twice more for the takeover of R49 and R50 (the second time
+       with ``K >= F``, the takeover pick in the classification cycle and the
+       planner's timing changes). Both targets stay missed after those two
+       attempts, and the miss is kept here with its best figures. The test prints, over the whole bulk frame, the
        cycles in which execute writes no beat, by cause, and the walk
        engine's cycles by stream:
 
@@ -65,33 +61,43 @@ Failing tests
           * - figure
             - reservation (before R49)
             - takeover
+            - takeover, ``K >= F``
           * - output over the bulk frame, pixels per cycle
             - 2.232
             - 2.785
+            - 2.791
           * - worst band, first 18 bands / whole frame
             - 12,962 / 14,464
             - 10,196 / 12,241
+            - 10,173 / 11,925
           * - idle, waiting for fills of walked blocks
             - 18.8%
             - 15.6%
+            - 15.7%
           * - idle, bulk head block not walked
             - 18.7%
             - 5.1%
+            - 4.9%
           * - idle, execute holds issued work
             - 4.7%
+            - 5.7%
             - 5.7%
           * - idle, MSHR quota
             - 1.7%
             - 3.8%
+            - 3.7%
           * - walk engine busy with the preview / bulk stream
             - 56.6% / 28.0%
             - 15.8% / 46.0%
+            - 15.7% / 46.0%
           * - preview lookups refused for a way
             - 223,377
             - 1,312
+            - 1,324
           * - takeovers, preview / bulk
             - none
             - 7,617 / 46,927
+            - 7,882 / 45,351
 
        Write channel, scheduler, footprint and row waits are each below 0.2%.
        What paces the target now:
@@ -105,7 +111,13 @@ Failing tests
        - The bands above the bound lie in the middle of the frame, where the
          roll tilts them most. A band is still taken left to right, so when
          its left end is released last every block of the band executes after
-         the release. Taking such a band right to left is not built.
+         the release. Taking such a band right to left is not built (see the
+         list below).
+       - The worked example's MSHR quotas and way masks were not chosen
+         again. With ``K >= F`` the bulk stream could run on one way and
+         give the preview a seventh, or its quota could rise, but that
+         choice changes the specification's worked example, the register
+         header and the top-level tests together and was not made here.
 
        The figures by step, all from ``product_latency``: 20,158 (first 18
        bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
@@ -117,8 +129,10 @@ Failing tests
        the timing changes that register a block in the coordinate unit one
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
-       again as 12,962 and 14,464 on that tree; and 10,196 and 12,241 with
-       the takeover (R49, R50), the best figure seen.
+       again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
+       takeover (R49, R50); and 10,173 and 11,925 with the second design of
+       the takeover (``K >= F``, the pick in the classification cycle and the
+       registered clears), the best figures seen.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
        ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``
      - The lens table is built in the register block and the mesh generator,
@@ -141,22 +155,32 @@ Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 10,196 cycles worst over the first 18 bands and
-  12,241 over the whole frame with the takeover) and in the small set-ups
-  above; see the entry above.
+  (``product_latency``, 10,173 cycles worst over the first 18 bands and
+  11,925 over the whole frame, the best figures after two designs of the
+  takeover) and in the small set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.785 over the bulk frame with the
-  takeover, 2.232 before it).
-- The commit check still asks for ``F + 1`` ways, although the takeover rules
-  need only ``K >= F`` (Footprint bound in the tile cache). The testbench
-  models of the check would change with it.
+  example's settings (``product_latency``, 2.791 over the bulk frame, the
+  best figure after two designs of the takeover, 2.232 before them). The
+  small set-up gives 3.579 (``throughput``).
+- The commit check asks for ``K >= F`` ways since the takeover (Footprint
+  bound in the tile cache). The configuration model of the top-level random
+  tests (``dv/top/kv_rand_pkg.sv``) still asks for ``F + 1``, so a random draw
+  of a mask of exactly ``F`` ways would be predicted as dropped with
+  ``ERR_CONFIG`` while the engine runs it.
 - The takeover rules are proved on the classification of one set
   (``formal/cache/takeover``). That the holder masks stay exact over time is
   checked in simulation only, by the holder model of the cache unit tests,
   and no proof covers the planner's side of the takeover.
 - A band tilted by roll is still taken left to right. Taking it in the order
-  in which its blocks' last rows are released is not built.
+  in which its blocks' last rows are released is not built. The order in
+  which a band's blocks are dispatched, walked to completion and executed is
+  the scheduler's sequence order, and the planner reports walks in that order
+  so that a reported block can never lose a line. The planner already walks
+  the rows of later blocks while an earlier block waits for a row, so
+  reordering inside the planner alone would not change the order in which
+  the band is written; the scheduler's dispatch would have to number the
+  blocks of such a band from its right end.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the
   RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
   unit routes with every net and no router DRC violation, meets setup and
@@ -166,6 +190,14 @@ Missed or unmeasured targets
   ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
   keeps +13.8 ps. Paths between units are timed only by whole-engine
   synthesis, against port budgets of 40% of the period on each side.
+- On the RTL of ``393a14e`` (the takeover with ``K >= F``), ``kv_sched`` and
+  ``kv_planner`` were laid out again (``make pnr DESIGN=...``, two cores) and
+  checked equal to their RTL (``make equiv DESIGN=...``). Both route every net
+  with no router DRC violation. ``kv_sched`` keeps +180.2 ps of setup slack
+  at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
+  of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
+  +21.9 ps and +10.8 ps of hold. ``kv_cache`` was not laid out again on this
+  RTL.
 - Main has since taken the lens offset table (``1295662``). At that commit
   synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
   ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
@@ -188,25 +220,24 @@ Missed or unmeasured targets
   endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
   normalization sums), then multiplier partial products whose fan-out
   synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
-  port, leaves ``kv_planner`` with 218 endpoints under the margin with the
-  takeover (worst +197.8 ps, a footprint job choice from ``i_mesh_rows``, then
-  the walk choice at +225 ps; the walk-done search is gone from the list) and
-  ``kv_sched`` with 59 (worst +160 ps; the
-  pending generation still reaches ``held_ways_r`` through the handover
-  restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
+  port, leaves ``kv_planner`` with a worst endpoint of +193.7 ps, from
+  ``i_mesh_rows`` into the box of ``kv_plan_fp``; the job choice, the walk
+  choice and the in-flight counts no longer start at a port, and the
+  planner's other port paths keep +280 ps or more (the walk choice from the
+  oldest sequence numbers, inside the unit, keeps +242.5 ps). ``kv_sched``
+  has a worst of +141.3 ps (``i_stream_cfg`` into the frame record), and its
+  pending generation reaches ``held_ways_r`` with +311.1 ps in the run of
+  ``make pnr DESIGN=kv_sched``. ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts of
   ``87125c4`` nine of the 13 units keep less than 278 ps of setup slack at
   the slow corner: ``kv_coord`` +7.2 ps, ``kv_resampler`` +15.9 ps,
   ``kv_smoother`` +44.0 ps, ``kv_cache`` +71.7 ps, ``kv_mesh`` +111.1 ps,
   ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
   and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
-- Unit synthesis of ``kv_cache`` with the takeover misses the clock: worst
-  -257.9 ps from the decision's classes through the takeover's pick of the
-  oldest holder to the tag word, -154.7 ps to the losing slots, and about
-  10,000 bits between -11 and +3 ps from the MSHR write pointer into the
-  holder masks. The pick must move to the classification cycle or take a
-  stage of its own. The cache, the planner and the scheduler were not laid
-  out again and their equivalence was not checked on this RTL.
+- Unit synthesis of ``kv_cache`` with the takeover has no negative endpoint
+  (worst +92.4 ps, ``i_retired_seq`` into the retirement clear of the holder
+  masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
+  runs of the same RTL move these figures by tens of picoseconds.
 - CI must finish within 90 minutes on two cores with two jobs, and aims at 75
   to leave room for new tests. ``.ci/run`` on a clean clone of ``30e1ab0``
   with an empty HOME, under ``taskset -c 0,1`` with the machine's other work
