@@ -37,8 +37,8 @@ Failing tests
        frame is no longer dropped with ``ERR_FOOTPRINT``. The thrashing
        blocks fall behind the producer instead, and frame 3 is dropped with
        ``ERR_OVERRUN`` in cycle 348,924 (seed 46). The test expects the
-       overflow drop of the reservation rules. It is not in
-       ``dv/known_failures.list``, so the tree fails ``make test``.
+       overflow drop of the reservation rules, and is being reworked from
+       the specification.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 9,869 to 11,925 cycles after
@@ -176,7 +176,12 @@ Missed or unmeasured targets
   in which its blocks' last rows are released is not built. The order in
   which a band's blocks are dispatched, walked to completion and executed is
   the scheduler's sequence order, and the planner reports walks in that order
-  so that a reported block can never lose a line. The planner already walks
+  so that a reported block can never lose a line. Reordering the walk in the
+  planner alone would let a lower-numbered block, as the oldest walk, take a
+  line from a higher-numbered block already reported, and the writer's
+  ``o_written_rows`` advances when the band's last block by position is
+  answered, so a band written right to left needs the writer to count the
+  band's blocks. The planner already walks
   the rows of later blocks while an earlier block waits for a row, so
   reordering inside the planner alone would not change the order in which
   the band is written; the scheduler's dispatch would have to number the

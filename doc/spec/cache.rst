@@ -273,7 +273,7 @@ after the fill), the only two events that give a younger block of the stream
 a free way.
 
 These rules keep the planner free of deadlock. The planner flags only the
-oldest block of a stream whose walk is not complete, and it hands a block to
+oldest block of a stream that it has not yet handed to the scheduler, and it hands a block to
 the scheduler only after every older block's walk is complete, so every block
 before the oldest walk has finished its walk and waits only for its fills and
 for execution, which depend on nothing the planner holds. A takeover never

@@ -365,7 +365,10 @@ the oldest block that can be walked, so a block stopped at an unreleased row
 lets the rows of later blocks go ahead. Among streams it takes first those
 whose candidate block has not been refused since its dispatch, then the
 others, and within each group PREVIEW streams ahead of BULK streams, rotating
-among streams of the same class. One stream's retries therefore never hold
+among streams of the same class. A block counts as refused from a refusal
+until its refused line is answered ``PF_DONE``, and the oldest walk of a
+stream never counts as refused, so a stream's oldest walk is never held
+behind another stream's new walks. One stream's retries therefore never hold
 off another stream's new walks. The class is taken from the active bank
 through a register, so in the cycle after a bank switch the streams are still
 ordered by the old class.
@@ -404,8 +407,9 @@ for depends on the answer:
   cycles meanwhile. A refusal answered in the cycle of a freed pulse or in the
   two cycles after it was classified before the way was freed, so the block
   does not wait.
-* ``PF_RETRY_WAY`` of the oldest walk: its ways are filling, so the block
-  waits like an MSHR refusal.
+* ``PF_RETRY_WAY`` of the oldest walk: the ways it may not take are pending
+  or held by older blocks that have not retired, so the block waits like an
+  MSHR refusal, for a fill or a retirement.
 * ``PF_RETRY_MSHR``: the whole stream waits, because its quota covers all its
   blocks. The stream and its blocks are released when ``i_retired_seq[n]``
   changes, because a retirement frees MSHRs, or after 64 cycles, because a

@@ -270,7 +270,7 @@ module kv_planner
       pick         = first_from(mask, oldest_seq_r[n]);
       cand[n]      = pick[SLOT_IDX_W];
       cand_slot[n] = pick[SLOT_IDX_W-1:0];
-      fresh[n]     = cand[n] && !retried_r[n][cand_slot[n]];
+      fresh[n]     = cand[n] && (!retried_r[n][cand_slot[n]] || is_oldest[n][cand_slot[n]]);
     end
     sel_found  = 1'b0;
     sel_stream = '0;
@@ -824,6 +824,11 @@ module kv_planner
         lost_r[load_stream_r][load_slot_r] <= 1'b0;
       end
 
+      // The refusal mark goes when the refused line is answered PF_DONE.
+      if (rsp_live && (i_pf_rsp.status == PF_DONE) && !rewound_r[trk_head.stream][trk_head.slot]) begin
+        retried_r[trk_head.stream][trk_head.slot] <= 1'b0;
+      end
+
       // refusal: resume at the refused line
       // A younger block refused for a way waits for a freed way, which only a
       // retirement or an error fill gives. The oldest walk and MSHR refusals
@@ -954,6 +959,14 @@ module kv_planner
     a_report_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_found && (done_stream == STREAM_W'(n)) |-> (done_slot == oldest_r[n]));
+    // A block handed to the scheduler, between the oldest unretired block and
+    // the oldest one still here, never loses a line.
+    for (genvar s = 0; s < SLOTS; s++) begin : g_lost_slot
+      a_lost_not_reported :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && i_pf_lost_slots[s] && oldest_ok_r[n]
+        |-> (age_of(SLOT_IDX_W'(s), oldest_seq_r[n]) >= age_of(oldest_r[n], oldest_seq_r[n])));
+    end
   end
   // An answer never meets an empty count, and the count of a slot never wraps.
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_inflight_assert

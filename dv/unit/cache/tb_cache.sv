@@ -1222,6 +1222,47 @@ module tb_cache;
     repeat (5) @(posedge clk);
     check(fill_busy[0] == 16'h0000 && fill_busy[1] == 16'h0000, "fills of the first cases complete");
 
+    // Same-set lookups 0 to 4 cycles behind a takeover. Block 2 takes A (way 0)
+    // from block 3; block 4's lookup of A behind it must not find A, and block
+    // 2's next miss must take B from blocks 3 and 4, not the way just taken.
+    for (int gap = 0; gap < 5; gap++) begin
+      answer_t third;
+      restart_directed();
+      review_lookup(a, 3, 1'b0, PF_DONE);
+      review_lookup(b, 3, 1'b0, PF_DONE);
+      review_lookup(b, 4, 1'b0, PF_DONE);
+      review_fill();
+      review_fill();
+      retired_seq[0] <= SEQ_W'(2);
+      repeat (4) @(posedge clk);
+      answers.delete();
+      queue_lookup(0, c, 2, 1'b1);
+      repeat (gap) @(posedge clk);
+      queue_lookup(0, a, 4, 1'b0);
+      queue_lookup(0, e, 2, 1'b1);
+      take_answer(first);
+      take_answer(second);
+      take_answer(third);
+      $display("%s: lookups %0d cycles behind the takeover: %s %h, %s %h, %s %h", test_name, gap,
+               first.status.name(), first.lost, second.status.name(), second.lost,
+               third.status.name(), third.lost);
+      check(first.status == PF_DONE && first.lost == 16'h0008, $sformatf(
+            "gap %0d: block 2 takes A from block 3 (%s, lost %h)", gap, first.status.name(),
+            first.lost));
+      check(second.status == PF_RETRY_WAY && second.lost == '0, $sformatf(
+            "gap %0d: block 4 does not find the taken line A (%s, lost %h)", gap,
+            second.status.name(), second.lost));
+      check(third.status == PF_DONE && third.lost == 16'h0018, $sformatf(
+            "gap %0d: block 2's next miss takes B from blocks 3 and 4 (%s, lost %h)", gap,
+            third.status.name(), third.lost));
+      review_fill();
+      review_fill();
+      expect_hit(0, c);
+      expect_hit(0, e);
+      repeat (5) @(posedge clk);
+      check(fill_busy[0] == 16'h0000, "fills of the same-set case complete");
+    end
+
     // A retirement races the takeover. A is held by blocks 1 and 5, B by block
     // 3. With block 1 live the oldest walk (block 2) may take only B; once
     // block 1 retires it takes A, whose oldest holder is younger. Block 1 never
