@@ -559,8 +559,8 @@ product use; major means the same under a rarer sequence of events.
        model of ``cache_random`` and the band tests with
        ``a_takeover_oldest``, ``a_takeover_unguarded``, ``a_lost_with_answer``
        and ``a_ex_no_miss`` (unit); ``planner_takeover``,
-       ``planner_takeover_drop`` with ``a_lost_younger`` and
-       ``a_report_in_order`` (unit); ``formal/cache/takeover`` (the
+       ``planner_takeover_drop`` with ``a_lost_younger``,
+       ``a_lost_not_reported`` and ``a_report_in_order`` (unit); ``formal/cache/takeover`` (the
        classification of one set: a takeover never takes a way held by a
        block at or before the taker, and the oldest unretired block with no
        fill outstanding finds a free way, a way to take or the overflow);
@@ -575,8 +575,12 @@ product use; major means the same under a rarer sequence of events.
      - A younger block refused for a way waits for a freed way (a retirement
        or an error fill) or until it is the oldest walk, and takes no walk
        cycles meanwhile. Streams with new walks go ahead of a stream whose
-       candidate was refused. MSHR refusals keep the timed retry.
+       candidate was refused, except that a stream's oldest walk never counts
+       as refused, and a block's refusal mark clears when its refused line is
+       answered. MSHR refusals keep the timed retry.
      - ``planner_ways_full``, and the case of ``cache_takeover_events`` in
        which another stream allocates while one stream's ways are full
        (unit); walk-engine cycles by stream and execute idle cycles by cause
-       printed by ``product_latency`` (``make product``)
+       printed by ``product_latency`` (``make product``). A planner unit test
+       of a viewfinder oldest walk refused while another stream's blocks wait
+       is not written yet.

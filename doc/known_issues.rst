@@ -46,7 +46,11 @@ Failing tests
        and 11,925 over the whole frame, 22 of 96 bands above the bound),
        against 11,000. Output over the whole bulk frame is 2.791 pixels per
        cycle against 3.4. No frame drops, both output frames match the model,
-       and the cache's execute-miss assertion did not fire. The design was
+       and the cache's execute-miss assertion did not fire. These figures were
+       measured on the cache of ``7870db4`` with the planner's registered
+       mesh-row compare; the planner's later changes (the registered class,
+       the in-flight counts and the refusal mark of ``3edc01e``) were not run
+       at the product sizes. The design was
        changed three times for this target (review table R26, R27, R30 to
        R32), and twice more for the takeover of R49 and R50 (the second time
        with ``K >= F``, the takeover pick in the classification cycle and the
@@ -168,6 +172,9 @@ Missed or unmeasured targets
   tests (``dv/top/kv_rand_pkg.sv``) still asks for ``F + 1``, so a random draw
   of a mask of exactly ``F`` ways would be predicted as dropped with
   ``ERR_CONFIG`` while the engine runs it.
+- No planner unit test yet refuses a viewfinder's oldest walk while another
+  stream's blocks wait, which would check that the oldest walk never ranks
+  behind the other stream's new walks (review table R50).
 - The takeover rules are proved on the classification of one set
   (``formal/cache/takeover``). That the holder masks stay exact over time is
   checked in simulation only, by the holder model of the cache unit tests,
@@ -201,8 +208,8 @@ Missed or unmeasured targets
   with no router DRC violation. ``kv_sched`` keeps +180.2 ps of setup slack
   at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
   of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
-  +21.9 ps and +10.8 ps of hold. ``kv_cache`` was not laid out again on this
-  RTL.
+  +21.9 ps and +10.8 ps of hold. ``3edc01e`` changed the planner's walk
+  choice after that layout, and the planner was not laid out again.
 - Main has since taken the lens offset table (``1295662``). At that commit
   synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
   ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
@@ -225,11 +232,12 @@ Missed or unmeasured targets
   endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
   normalization sums), then multiplier partial products whose fan-out
   synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
-  port, leaves ``kv_planner`` with a worst endpoint of +193.7 ps, from
-  ``i_mesh_rows`` into the box of ``kv_plan_fp``; the job choice, the walk
-  choice and the in-flight counts no longer start at a port, and the
-  planner's other port paths keep +280 ps or more (the walk choice from the
-  oldest sequence numbers, inside the unit, keeps +242.5 ps). ``kv_sched``
+  port, leaves ``kv_planner`` at ``3edc01e`` with a worst endpoint of
+  +230.9 ps, the walk choice from the oldest sequence numbers inside the
+  unit. Its one port path under the margin runs from ``i_mesh_rows`` into the
+  box of ``kv_plan_fp`` (+253.3 ps, +193.7 ps in another run of the same
+  RTL); the job choice, the walk choice and the in-flight counts no longer
+  start at a port, and every other port path keeps +282 ps or more. ``kv_sched``
   has a worst of +141.3 ps (``i_stream_cfg`` into the frame record), and its
   pending generation reaches ``held_ways_r`` with +311.1 ps in the run of
   ``make pnr DESIGN=kv_sched``. ``kv_regs`` and ``kv_resampler`` have none. Two
