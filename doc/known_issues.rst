@@ -235,8 +235,8 @@ Missed or unmeasured targets
   port, leaves ``kv_planner`` at ``3edc01e`` with a worst endpoint of
   +230.9 ps, the walk choice from the oldest sequence numbers inside the
   unit. Its one port path under the margin runs from ``i_mesh_rows`` into the
-  box of ``kv_plan_fp`` (+253.3 ps, +193.7 ps in another run of the same
-  RTL); the job choice, the walk choice and the in-flight counts no longer
+  box of ``kv_plan_fp`` (+253.3 ps, and +193.7 ps at ``393a14e``, where that
+  path is the same RTL); the job choice, the walk choice and the in-flight counts no longer
   start at a port, and every other port path keeps +282 ps or more. ``kv_sched``
   has a worst of +141.3 ps (``i_stream_cfg`` into the frame record), and its
   pending generation reaches ``held_ways_r`` with +311.1 ps in the run of
