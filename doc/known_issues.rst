@@ -18,8 +18,8 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,080 and 17,722 cycles worst on this tree, 35,947 and 17,691
-       before the takeover). Their sources are
+       set-ups (35,080 and 17,722 cycles worst at ``393a14e``, 35,947 and
+       17,691 before the takeover). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -166,7 +166,7 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.791 over the bulk frame, the
   best figure after two designs of the takeover, 2.232 before them). The
-  small set-up gives 3.579 (``throughput``).
+  small set-up gives 3.596 at ``3edc01e`` (``throughput``).
 - The commit check asks for ``K >= F`` ways since the takeover (Footprint
   bound in the tile cache). The configuration model of the top-level random
   tests (``dv/top/kv_rand_pkg.sv``) still asks for ``F + 1``, so a random draw
