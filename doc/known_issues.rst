@@ -209,7 +209,10 @@ Missed or unmeasured targets
   at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
   of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
   +21.9 ps and +10.8 ps of hold. ``3edc01e`` changed the planner's walk
-  choice after that layout, and the planner was not laid out again.
+  choice after that layout, and the planner was not laid out again. A layout
+  of ``kv_cache`` on ``393a14e`` was stopped during global routing, about 37
+  minutes in, before any result, so ``kv_cache`` has not been laid out or
+  checked for equivalence on the takeover RTL.
 - Main has since taken the lens offset table (``1295662``). At that commit
   synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
   ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
