@@ -712,7 +712,7 @@ package kv_rand_pkg;
   // Ways that a mask needs for a footprint bound F, in the lens rules and the lens tests
   // (Frames, Configuration check, way_mask).
   function automatic int lens_ways_needed(int bound);
-    return bound + 1;
+    return bound;
   endfunction
 
   // The lens rules of the configuration check (Frames) that a stream bank breaks against a

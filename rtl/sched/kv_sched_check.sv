@@ -82,7 +82,7 @@ module kv_sched_check
 
     footprint = lens_pass_1_r ? lens_fp_1_r
         : FP_W'(kv_cache_pkg::footprint_ways(format_1_r, bank_1_r.scale_x, bank_1_r.scale_y));
-    ways_ok = popcount8(bank_1_r.way_mask) > 4'(footprint);
+    ways_ok = popcount8(bank_1_r.way_mask) >= 4'(footprint);
 
     mshr_ok = (bank_1_r.mshr_quota != '0) && (bank_1_r.mshr_quota <= MSHR_CNT_W'(NUM_MSHRS))
         && (bank_1_r.mshr_reserve <= bank_1_r.mshr_quota);

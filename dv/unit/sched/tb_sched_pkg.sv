@@ -73,7 +73,7 @@ package tb_sched_pkg;
 
   // The way-mask rule of the check table, the one place the testbench states it.
   function automatic bit ways_fit(input logic [7:0] mask, input int footprint);
-    return popcount(mask) > footprint;
+    return popcount(mask) >= footprint;
   endfunction
 
   // Configuration rules, written from the check table of the specification with
