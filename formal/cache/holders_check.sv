@@ -258,7 +258,8 @@ module holders_check #(
   logic [     WAY_W-1:0] put_way_r;
   logic [     SEQ_W-1:0] put_seq_r;
   logic                  clean_r;  // no error fill or late pin since the last invalidation
-  logic                  known_r;  // the masks were cleared by an invalidation since reset
+  logic                  known_r;  // the masks were cleared after reset
+  logic                  reset_r;
   logic                  first_r = 1'b1;
   logic                  put_live;
   logic                  dec_now;
@@ -268,6 +269,7 @@ module holders_check #(
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
+    reset_r <= !i_rst_n;
     if (!i_rst_n) begin
       valid_r       <= '0;
       pending_r     <= '0;
@@ -327,8 +329,10 @@ module holders_check #(
         end
       end
 
-      if (inv_r != '0) begin
+      if (reset_r) begin
         known_r <= 1'b1;
+      end
+      if (inv_r != '0) begin
         clean_r <= 1'b1;
       end else if ((err_valid && i_fill_tracked) || (put_r && !put_live)) begin
         clean_r <= 1'b0;
@@ -361,8 +365,8 @@ module holders_check #(
       assume (seq_age(i_retired_seq, retired_r) <= SEQ_W'(LOOKAHEAD));
     end
 
-    // Reset leaves the holder masks unknown. Every frame begins with an
-    // invalidation, so nothing of the stream reaches the cache before it.
+    // The masks are cleared in the cycle after reset, in which no lookup is
+    // taken and no MSHR is held.
     if (!known_r) begin
       assume (!i_s1_valid && !i_fill);
     end
