@@ -555,8 +555,12 @@ product use; major means the same under a rarer sequence of events.
        ``a_takeover_unguarded`` and ``a_ex_no_miss`` (unit);
        ``planner_takeover``, ``planner_takeover_drop`` with
        ``a_lost_younger`` and ``a_report_in_order`` (unit); ``rand_*``;
-       ``product_latency`` (``make product``). The proof that no line held by
-       a block at or before the oldest walk is taken is not written yet.
+       ``product_latency`` (``make product``); ``make formal``:
+       ``cache/takeover`` ``prove`` (the classification of one set),
+       ``cache/holders`` ``hold`` (the holder masks name every block that
+       needs a line, and no takeover displaces a block at or before the
+       oldest walk) and ``cache/holders`` ``cover``. The planner's side of the
+       takeover is not proved.
    * - R50
      - With the viewfinder's ways full of younger pins, its refused blocks
        retry every 64 cycles at several walk cycles each, viewfinder first,
@@ -569,4 +573,7 @@ product use; major means the same under a rarer sequence of events.
        candidate was refused. MSHR refusals keep the timed retry.
      - ``planner_ways_full`` (unit); walk-engine cycles by stream and execute
        idle cycles by cause printed by ``product_latency``
-       (``make product``)
+       (``make product``); ``make formal``: ``cache/holders`` ``oldest``
+       (the oldest unretired block's walk is refused a way only while a way
+       of its stream in the set is pending, so it never waits on younger
+       blocks)

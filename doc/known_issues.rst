@@ -151,10 +151,21 @@ Missed or unmeasured targets
 - The commit check still asks for ``F + 1`` ways, although the takeover rules
   need only ``K >= F`` (Footprint bound in the tile cache). The testbench
   models of the check would change with it.
-- The takeover rules are proved on the classification of one set
-  (``formal/cache/takeover``). That the holder masks stay exact over time is
-  checked in simulation only, by the holder model of the cache unit tests,
-  and no proof covers the planner's side of the takeover.
+- The takeover rules are proved over time (``formal/cache/holders``) on one
+  set of one bank and one stream, with the line state, the retirement clears
+  and the update register of ``kv_cache`` modelled from the specification,
+  and the tag RAM, MSHR file, pseudo-LRU and way ownership free. The glue of
+  ``kv_cache`` between the units, the other sets and banks (beyond the
+  symmetry of their logic), a reset in traffic and several streams sharing a
+  bank's sets are checked in simulation only, by the holder model of the
+  cache unit tests. No proof covers the planner's side of the takeover (one
+  oldest flag per stream, the walk again of every loser).
+- The oldest unretired block's walk is proved to be refused a way only while
+  a way of its stream in the set is pending (``holders`` ``oldest``), and a
+  younger block is proved to allocate only a free way. That the refusal ends,
+  once the fills of the pending ways arrive, is not proved, because the
+  harness has no bound on the read latency. This was reasoned, not proved:
+  with no free way and no older block, only fills change the set.
 - A band tilted by roll is still taken left to right. Taking it in the order
   in which its blocks' last rows are released is not built.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the

@@ -901,6 +901,21 @@ of every task and of the whole run. Every property below is proved unbounded.
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker
        and the engine's picks cut free, induction with the lemmas of the harness
+   * - takeover classification of one set
+     - ``cache/takeover.sby``, ``prove``
+     - ``kv_cache_policy`` alone, with the way mask, matches, line state,
+       holder masks, retired count and lookup free in every cycle.
+       Induction of the default depth
+   * - holder masks and takeovers over time
+     - ``cache/holders.sby``, ``hold``
+     - ``kv_cache_pins`` of one bank and ``kv_cache_decide`` with its
+       ``kv_cache_policy``, one tracked set and one stream, and the line
+       state, the retirement clears and the update register written from the
+       specification. Induction of depth 5
+   * - oldest walk alone is refused a way only while a way is pending
+     - ``cache/holders.sby``, ``oldest``
+     - the same harness, with the properties of ``hold`` as lemmas.
+       Induction of depth 5
 
 Service bound. The harness counts the bound of the frame control
 specification (Issue arbitration) as a credit. The credit starts at the sum of
@@ -940,13 +955,75 @@ exceed the rows released. Because the choice is free, this covers every frame,
 and no frame count can wrap. A frame whose source frame has completed is read as complete
 and is outside this property.
 
+Holder masks. The harness keeps, for every way of the tracked set (set 0 of
+bank 0), the slots of the blocks that need the way's line, written from the
+specification (Line state and Prefetch lookups, in the tile cache) and not from
+the unit: a ``PF_DONE`` answer sets the bit of a block that is still live
+after the update cycle, an allocation makes it the block's bit alone, a
+retirement clears the slots it passes when the registered count moves, and an
+error fill and an invalidation clear the way. It also keeps the valid and
+pending bits of the tracked set. The hit or merge way, the free ways and the
+guarded slots ``r`` to ``s`` are found from this model. ``hold`` proves that
+
+* every block that needs a line of the stream is in the way's holder mask, and
+  the mask holds nothing else while the stream has had no error fill of the
+  set and no pin of a retired block since its last invalidation;
+* a hit or merge pins the matching way, and a new line goes to a way of the
+  stream that is not pending and is needed by no block from ``r`` to ``s``;
+* a way that some block still needs is taken only by a lookup with the oldest
+  flag, as a takeover, and its losers on ``o_lost`` include every such block
+  and no guarded slot;
+* a lookup without the oldest flag never takes over and is never answered
+  ``PF_FOOTPRINT``.
+
+``oldest`` proves that a miss with the oldest flag of the stream's oldest
+unretired block (``s = r`` in the classification cycle), on a clean stream, is
+never answered ``PF_RETRY_WAY`` while no way of the stream in the set is
+pending, and is answered ``PF_FOOTPRINT`` only when its own block needs every
+way of the stream in the set. It is refused a way while a way is pending, so
+the specification's deadlock argument also needs that wait to end. ``hold``
+shows that a lookup without the oldest flag allocates only a free way, so
+younger blocks add no pending way to a set without a free way, but the end of
+the wait (the fills of the ways already pending) is not proved.
+
+The assumptions of the harness, each a rule of the specification:
+
+* reset in the first cycle only, and no lookup or fill before the masks are
+  cleared in the cycle after it;
+* the stream's way mask and footprint bound held, and every lookup of
+  stream 0;
+* the retired count never falls and moves by at most 16 in a cycle;
+* a lookup's block is live, or retired while its lookup waited after a drop;
+* a tag matches at most one way of the stream, and only a valid one;
+* a lookup of the tracked set classifies only after the update of the lookup
+  before it in that set (the two-cycle spacing of Banks and pipeline);
+* a fill of the tracked set names a pending way;
+* an invalidation comes with no lookup, fill or MSHR of the stream in flight.
+
+Lookups of other sets and banks, their line state and their holders are free,
+so they check only that nothing they do reaches the tracked set. Every bank and
+set has its own registers and the same logic, so the proof of set 0 of bank 0
+stands for the others only by that symmetry. The tag RAM, the MSHR file, the
+tag word, the pseudo-LRU and the way ownership are free inputs, so the choice
+among several free ways and the MSHR answer are not checked. The glue of
+``kv_cache`` between these units (the update register, the retirement clears
+and the error-fill and invalidation timing) is modelled from the specification
+and is not the unit's own. The proof holds with the lookup's block live in its
+classification cycle; the specification's stronger rule, that the first lookup
+of a block waits two cycles after the retirement that freed its slot, is not
+needed. The planner's side of the takeover (which block carries the oldest
+flag, and the walk again of every loser) is outside it.
+
 Cover tasks show that each harness reaches the case it is about:
 ``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
 exactly the bound, with another PREVIEW stream present, ``sched_gate``
 ``cover`` a frame that reports released rows while its source frame is being
 written, ``axi_rd`` ``cover_six`` a grant that finds a second read of its
 stream queued, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that
-their harnesses name.
+their harnesses name, and ``holders`` ``cover`` a takeover of a line that two
+blocks share, an oldest walk refused a way while an older block is unretired
+with no way pending, and, for the oldest unretired block, a takeover and a
+footprint overflow.
 
 Proved properties in simulation
 -------------------------------

@@ -49,9 +49,9 @@ module holders_check #(
   localparam logic [SET_W-1:0] TRACKED = SET_W'(SET);
 
   // CLASSIFICATION INPUTS
-  // Every lookup is of stream 0 and reaches the decision through bank 0 or
-  // another bank. The holder masks of the tracked set of bank 0 are read in
-  // every cycle, so a lookup of another set sees free line state.
+  // Every lookup is of stream 0 in bank 0. The holder masks of the tracked
+  // set are read in every cycle, so a lookup of another set sees free holders
+  // and line state.
   logic                  [CACHE_WAYS-1:0] valid_r;
   logic                  [CACHE_WAYS-1:0] pending_r;
   holders_t                               need_r;  // blocks that need each way's line
