@@ -557,10 +557,11 @@ product use; major means the same under a rarer sequence of events.
        ``a_lost_younger`` and ``a_report_in_order`` (unit); ``rand_*``;
        ``product_latency`` (``make product``); ``make formal``:
        ``cache/takeover`` ``prove`` (the classification of one set),
-       ``cache/holders`` ``hold`` (the holder masks name every block that
-       needs a line, and no takeover displaces a block at or before the
-       oldest walk) and ``cache/holders`` ``cover``. The planner's side of the
-       takeover is not proved.
+       ``cache/holders`` ``hold`` and ``hold_last`` (the holder masks of the
+       first and the last set of a bank name every block that needs a line,
+       and no takeover displaces a block at or before the oldest walk) and
+       ``cache/holders`` ``cover``. The planner's side of the takeover is not
+       proved.
    * - R50
      - With the viewfinder's ways full of younger pins, its refused blocks
        retry every 64 cycles at several walk cycles each, viewfinder first,
@@ -575,5 +576,5 @@ product use; major means the same under a rarer sequence of events.
        idle cycles by cause printed by ``product_latency``
        (``make product``); ``make formal``: ``cache/holders`` ``oldest``
        (the oldest unretired block's walk is refused a way only while a way
-       of its stream in the set is pending, so it never waits on younger
-       blocks)
+       of its stream in the set is pending, never for ways that younger
+       blocks hold)

@@ -907,7 +907,7 @@ of every task and of the whole run. Every property below is proved unbounded.
        holder masks, retired count and lookup free in every cycle.
        Induction of the default depth
    * - holder masks and takeovers over time
-     - ``cache/holders.sby``, ``hold``
+     - ``cache/holders.sby``, ``hold`` (set 0) and ``hold_last`` (set 47)
      - ``kv_cache_pins`` of one bank and ``kv_cache_decide`` with its
        ``kv_cache_policy``, one tracked set and one stream, and the line
        state, the retirement clears and the update register written from the
@@ -955,8 +955,8 @@ exceed the rows released. Because the choice is free, this covers every frame,
 and no frame count can wrap. A frame whose source frame has completed is read as complete
 and is outside this property.
 
-Holder masks. The harness keeps, for every way of the tracked set (set 0 of
-bank 0), the slots of the blocks that need the way's line, written from the
+Holder masks. The harness keeps, for every way of the tracked set of bank 0
+(set 0, or set 47 in ``hold_last``), the slots of the blocks that need the way's line, written from the
 specification (Line state and Prefetch lookups, in the tile cache) and not from
 the unit: a ``PF_DONE`` answer sets the bit of a block that is still live
 after the update cycle, an allocation makes it the block's bit alone, a
@@ -1002,8 +1002,8 @@ The assumptions of the harness, each a rule of the specification:
 
 Lookups of other sets and banks, their line state and their holders are free,
 so they check only that nothing they do reaches the tracked set. Every bank and
-set has its own registers and the same logic, so the proof of set 0 of bank 0
-stands for the others only by that symmetry. The tag RAM, the MSHR file, the
+set has its own registers and the same logic, so the proofs of the first and
+the last set of bank 0 stand for the others only by that symmetry. The tag RAM, the MSHR file, the
 tag word, the pseudo-LRU and the way ownership are free inputs, so the choice
 among several free ways and the MSHR answer are not checked. The glue of
 ``kv_cache`` between these units (the update register, the retirement clears
@@ -1013,6 +1013,18 @@ classification cycle; the specification's stronger rule, that the first lookup
 of a block waits two cycles after the retirement that freed its slot, is not
 needed. The planner's side of the takeover (which block carries the oldest
 flag, and the walk again of every loser) is outside it.
+
+Run alone on one core of a shared, loaded machine (``scripts/formal.py
+--jobs 1`` on ``formal/cache/holders.sby``), ``hold`` took 108 s,
+``hold_last`` 63 s, ``oldest`` 90 s and ``cover`` 38 s.
+
+Both holder proofs were seen to fail on scratch copies of the RTL, kept out
+of the tree, each with one deliberate test fault: a takeover that ignores the
+guarded slots, a hit that replaces the holder mask instead of adding its bit,
+a retirement clear that is not written into the masks, and a lost mask without
+its lowest slot each fail ``hold``, and a policy with no takeover fails
+``oldest``. A bounded check of 18 cycles from reset found each fault in 7 or 8
+cycles.
 
 Cover tasks show that each harness reaches the case it is about:
 ``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
@@ -1055,6 +1067,13 @@ in every top-level test:
    * - producer sync gate
      - ``kv_planner`` ``a_gate_luma`` and ``a_gate_chroma``, ``kv_plan_lookup``
        ``a_pf_gate``, ``kv_sched_frame`` ``a_rows_gate``
+   * - takeover and holder masks
+     - ``kv_cache_decide`` ``a_takeover_oldest``, ``a_takeover_unguarded``
+       and ``a_takeover_not_pending``, ``kv_cache_policy`` ``a_one_pick`` and
+       ``a_pick_open``, ``kv_cache`` ``a_lost_with_answer`` and
+       ``a_ex_no_miss``. They check a takeover against the holder masks, not
+       the masks themselves, which the holder model of the cache unit tests
+       checks. The oldest walk's refusal rule is proved only
 
 Cover points
 ------------
@@ -1320,7 +1339,8 @@ run again for the table and is copied from the README's measured results.
        ``reserve_abort``, ``footprint_roll6``; ``rel_mask_max_scale`` (the
        smallest legal mask at scale 2.0); quotas per ARID in the random and
        isolation tests
-     - ``make test``; ``make formal`` (MSHR file)
+     - ``make test``; ``make formal`` (MSHR file, holder masks and
+       takeover)
    * - resampler: bicubic and bilinear, luma and chroma, 6-bit phases,
        rounding, clamping, edge replication
      - ``kv_resampler``, ``kv_rs_*``

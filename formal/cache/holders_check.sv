@@ -343,14 +343,14 @@ module holders_check #(
   // ENVIRONMENT
   logic [CACHE_WAYS-1:0] mask_r;
   logic [       F_W-1:0] footprint_r;
-  logic [           2:0] tracked_r;  // tracked lookups of the last three cycles
-  logic [           2:0] lookup_r;  // lookups of the last three cycles
+  logic [           1:0] tracked_r;  // tracked lookups of the last two cycles
+  logic [           1:0] lookup_r;  // lookups of the last two cycles
 
   always_ff @(posedge i_clk) begin
     mask_r      <= i_mask;
     footprint_r <= i_footprint;
-    tracked_r   <= {tracked_r[1:0], tracked};
-    lookup_r    <= {lookup_r[1:0], i_s1_valid};
+    tracked_r   <= {tracked_r[0], tracked};
+    lookup_r    <= {lookup_r[0], i_s1_valid};
   end
 
   always_comb begin
@@ -383,7 +383,7 @@ module holders_check #(
       // a hit or merge is of a line that is valid
       assume ((i_s1_match & ~valid_r) == '0);
       // a set is classified only after the update of the lookup before it
-      assume (tracked_r[1:0] == '0);
+      assume (tracked_r == '0);
     end
     if (i_s1_valid && !i_s1_tracked) begin
       assume (i_s1_other_set != TRACKED);
