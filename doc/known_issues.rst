@@ -166,6 +166,10 @@ Missed or unmeasured targets
   once the fills of the pending ways arrive, is not proved, because the
   harness has no bound on the read latency. This was reasoned, not proved:
   with no free way and no older block, only fills change the set.
+- The holder proofs add four tasks to ``make formal``, of 38 to 108 s each on
+  one core (Formal proofs in the test plan). ``make formal`` with two jobs
+  took 520 s of wall time on a loaded machine before ``hold_last`` was added.
+  The CI time with them was not measured.
 - A band tilted by roll is still taken left to right. Taking it in the order
   in which its blocks' last rows are released is not built.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the
