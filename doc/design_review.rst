@@ -559,12 +559,14 @@ product use; major means the same under a rarer sequence of events.
        ``a_takeover_oldest``, ``a_takeover_unguarded``, ``a_lost_with_answer``
        and ``a_ex_no_miss`` (unit); ``planner_takeover``,
        ``planner_takeover_drop`` with ``a_lost_younger``,
-       ``a_lost_not_reported`` and ``a_report_in_order`` (unit); ``formal/cache/takeover`` (the
-       classification of one set: a takeover never takes a way held by a
-       block at or before the taker, and the oldest unretired block with no
-       fill outstanding finds a free way, a way to take or the overflow);
-       ``rand_*``; ``product_latency`` (``make product``). Proofs over the
-       whole cache and planner are not in this tree.
+       ``a_lost_not_reported`` and ``a_report_in_order`` (unit); ``rand_*``;
+       ``product_latency`` (``make product``); ``make formal``:
+       ``cache/takeover`` ``prove`` (the classification of one set),
+       ``cache/holders`` ``hold`` and ``hold_last`` (the holder masks of the
+       first and the last set of a bank name every block that needs a line,
+       and no takeover displaces a block at or before the oldest walk) and
+       ``cache/holders`` ``cover``. The planner's side of the takeover is not
+       proved.
    * - R50
      - With the viewfinder's ways full of younger pins, its refused blocks
        retry every 64 cycles at several walk cycles each, viewfinder first,
@@ -580,6 +582,9 @@ product use; major means the same under a rarer sequence of events.
      - ``planner_ways_full``, and the case of ``cache_takeover_events`` in
        which another stream allocates while one stream's ways are full
        (unit); walk-engine cycles by stream and execute idle cycles by cause
-       printed by ``product_latency`` (``make product``). A planner unit test
-       of a viewfinder oldest walk refused while another stream's blocks wait
-       is not written yet.
+       printed by ``product_latency`` (``make product``); ``make formal``:
+       ``cache/holders`` ``oldest`` (the oldest unretired block's walk is
+       refused a way only while a way of its stream in the set is pending,
+       never for ways that younger blocks hold). A planner unit test of a
+       viewfinder oldest walk refused while another stream's blocks wait is
+       not written yet.

@@ -180,10 +180,25 @@ Missed or unmeasured targets
 - No planner unit test yet refuses a viewfinder's oldest walk while another
   stream's blocks wait, which would check that the oldest walk never ranks
   behind the other stream's new walks (review table R50).
-- The takeover rules are proved on the classification of one set
-  (``formal/cache/takeover``). That the holder masks stay exact over time is
-  checked in simulation only, by the holder model of the cache unit tests,
-  and no proof covers the planner's side of the takeover.
+- The takeover rules are proved over time (``formal/cache/holders``) on one
+  set of one bank and one stream, with the line state, the retirement clears
+  and the update register of ``kv_cache`` modelled from the specification,
+  and the tag RAM, MSHR file, pseudo-LRU and way ownership free. The glue of
+  ``kv_cache`` between the units, the other sets and banks (beyond the
+  symmetry of their logic), a reset in traffic and several streams sharing a
+  bank's sets are checked in simulation only, by the holder model of the
+  cache unit tests. No proof covers the planner's side of the takeover (one
+  oldest flag per stream, the walk again of every loser).
+- The oldest unretired block's walk is proved to be refused a way only while
+  a way of its stream in the set is pending (``holders`` ``oldest``), and a
+  younger block is proved to allocate only a free way. That the refusal ends,
+  once the fills of the pending ways arrive, is not proved, because the
+  harness has no bound on the read latency. This was reasoned, not proved:
+  with no free way and no older block, only fills change the set.
+- The holder proofs add four tasks to ``make formal``, of 38 to 108 s each on
+  one core (Formal proofs in the test plan). ``make formal`` with two jobs
+  passed all 19 tasks in 594 s of wall time on a loaded machine. The CI time
+  with them was not measured.
 - A band tilted by roll is still taken left to right. Taking it in the order
   in which its blocks' last rows are released is not built. The order in
   which a band's blocks are dispatched, walked to completion and executed is
