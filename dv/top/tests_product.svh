@@ -411,12 +411,14 @@
     return real'(bytes_end - bytes_start) / 3.0 / real'(end_cycle - start_cycle);
   endfunction
 
-  // Roll of about 3 degrees across a stretch of time, in seconds of the gyro stream.
-  function automatic void add_roll(longint from_cycle, longint to_cycle);
+  // Roll of about 3 degrees across a stretch of time, in seconds of the gyro stream, clockwise
+  // for a negative sign and none for zero.
+  function automatic void add_roll(longint from_cycle, longint to_cycle, int sign = 1);
     real start_s, stop_s;
+    if (sign == 0) return;
     start_s = real'(from_cycle) * PRODUCT_TICK;
     stop_s = real'(to_cycle) * PRODUCT_TICK;
-    imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, ROLL_3DEG / (stop_s - start_s));
+    imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, real'(sign) * ROLL_3DEG / (stop_s - start_s));
   endfunction
 
   // Firmware example of the requirements, register for register. Stream 2 follows the SOF of
@@ -464,16 +466,21 @@
   // running. Then the bulk stream reads that complete frame (external trigger with a row
   // threshold above the height, so it always takes the last complete frame), which keeps it
   // backlogged: every row is released and every horizon has passed. The preview follows the
-  // next frame from its top, so every band is timed from the release of its last row.
+  // next frame from its top, so every band is timed from the release of its last row. The
+  // camera rolls by about 3 degrees over each of the two frames, in the sense of product_roll
+  // (1, -1, or 0 for no roll).
   task automatic test_product_latency();
     kv_frame_set set;
     kv_stream_config preview, bulk;
-    int bands;
+    int bands, roll;
     bit whole;
     longint second_sof, busy_start, busy_end, busy_bytes;
     real busy_rate;
     if (!$value$plusargs("product_bands=%d", bands)) bands = 18;
     whole = $test$plusargs("whole_frames");
+    if (!$value$plusargs("product_roll=%d", roll)) roll = 1;
+    kv_report::check(roll >= -1 && roll <= 1, $sformatf("product_roll %0d is not -1, 0 or 1", roll));
+    kv_report::note($sformatf("roll of %0d degrees over each frame", 3 * roll));
     product_bring_up(set);
     preview = example_stream(1, src_cfg[0]);
     bulk = example_stream(2, src_cfg[0]);
@@ -489,8 +496,8 @@
     product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
     second_sof = product_sof + PRODUCT_PERIOD;
     producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
-    add_roll(product_sof, second_sof);
-    add_roll(second_sof, second_sof + 1_350_000);
+    add_roll(product_sof, second_sof, roll);
+    add_roll(second_sof, second_sof + 1_350_000, roll);
     kv_report::note($sformatf("preview lead %0d ticks (%.1f rows)", preview.lead,
                               real'(preview.lead) / PRODUCT_LINE));
     triggers.start(2, PRODUCT_PERIOD, int'(second_sof + 16 - triggers.cycle));
