@@ -519,15 +519,18 @@
   endtask
 
   // FOOTPRINT OVERFLOW
-  // The bulk stream has the smallest legal way mask for P010 at scale 1.08 (two ways, F = 1) and
-  // horizon lock, and the camera rolls by 6 degrees from 0.015 s, by 20 degrees from 0.075 s
-  // and back to level from 0.135 s. At 6 degrees a block can need two lines of one set, so a
-  // frame may drop with ERR_FOOTPRINT or complete; at 20 degrees a block needs three lines of
-  // one set in a column, more than the two ways hold, so its frames must drop with
-  // ERR_FOOTPRINT. No other code is allowed, every frame must end, and a frame begun after the
-  // roll is undone must complete. The preview on source 0 runs without stabilization or
-  // rolling-shutter correction, so its output does not depend on the roll, and must match a run
-  // without the bulk stream bit for bit.
+  // The bulk stream reads P010 at scale 1.08 across and 0.75 down, so F = 1, with two ways and
+  // horizon lock. The camera rolls by 6 degrees from 0.015 s, on to 50 degrees from 0.075 s and
+  // back to level from 0.135 s. The margin clamp holds the rolled crop near 40 degrees. By the
+  // set index, the bounding boxes of a block's strips then hold three luma rows 32 apart in one
+  // line column, three lines of one set, in most blocks, and two in the rest. At 6 degrees no
+  // line column reaches 33 rows, so no block needs a second way. A block needing more lines in
+  // one set than its two ways is the overflow of the cache section, so a frame begun at the
+  // large roll must drop with ERR_FOOTPRINT. Up to two lines in one set are served. No frame may
+  // drop before the large roll, no code but ERR_FOOTPRINT is allowed, every frame must end, and
+  // a frame begun after the roll is undone must complete. The preview on source 0 runs without
+  // stabilization or rolling-shutter correction, so its output does not depend on the roll, and
+  // must match a run without the bulk stream bit for bit.
   task automatic iso_footprint_run(bit with_bulk, output int digests[$], output longint stamps[$],
                                    output longint run_start);
     kv_stream_config preview, bulk;
@@ -542,6 +545,9 @@
     if (with_bulk) begin
       bulk = iso_bulk(1, 8'hC0, 64, 16);
       bulk.set_scale(src_cfg[1], 70779);
+      bulk.scale_y = 49152;
+      bulk.crop_y = int'((longint'(src_cfg[1].height) * 65536 - longint'(bulk.scale_y) * bulk.out_h) >>> 9);
+      bulk.margin_y = bulk.crop_y >> 8;
       bulk.horizon_lock = 1;
       start_stream(1, bulk);
     end
@@ -566,10 +572,10 @@
     longint clean_stamp[$], faulty_stamp[$];
     longint clean_start, faulty_start;
     int state, error, done, drops, skipped, clamped;
-    int matched, at_twenty;
+    int matched, rolled, level;
     imu_gen.add_pan(0.015, 0.017, 0.0, 0.0, 52.36);
-    imu_gen.add_pan(0.075, 0.077, 0.0, 0.0, 122.17);
-    imu_gen.add_pan(0.135, 0.137, 0.0, 0.0, -174.53);
+    imu_gen.add_pan(0.075, 0.0813, 0.0, 0.0, 122.17);
+    imu_gen.add_pan(0.135, 0.140, 0.0, 0.0, -174.53);
     fork
       iso_monitor();
     join_none
@@ -577,14 +583,20 @@
     iso_finish(4'b0001);
     iso_footprint_run(1, faulty, faulty_stamp, faulty_start);
     regs.status(1, state, error, done, drops, skipped, clamped);
-    at_twenty = 0;
-    for (int k = 0; k < iso_drop_cycles[1].size(); k++)
-      if (iso_drop_cycles[1][k] - faulty_start > 85000 && iso_drop_cycles[1][k] - faulty_start < 150000)
-        at_twenty++;
-    kv_report::note($sformatf("bulk: %0d done, %0d dropped (%0d while rolled by 20 degrees), %0d skipped, last error %0d",
-                              done, drops, at_twenty, skipped, error));
+    // The gyro counts a microsecond a cycle from the restart, so 0.075 s is cycle 75,000.
+    rolled = 0;
+    level = 0;
+    for (int k = 0; k < iso_drop_cycles[1].size(); k++) begin
+      longint at;
+      at = iso_drop_cycles[1][k] - faulty_start;
+      if (at < 75000) level++;
+      if (at > 82000 && at < 150000) rolled++;
+    end
+    kv_report::note($sformatf("bulk: %0d done, %0d dropped (%0d at the large roll, %0d before it), %0d skipped, last error %0d",
+                              done, drops, rolled, level, skipped, error));
     iso_expect_drop_codes(1, int'(ERR_FOOTPRINT), 1);
-    kv_report::check(at_twenty >= 1, "no footprint drop while rolled by 20 degrees");
+    kv_report::check(rolled >= 1, "no footprint drop at the large roll");
+    kv_report::check(level == 0, $sformatf("%0d frames dropped at a roll of 6 degrees or less", level));
     if (drops > 0) begin
       iso_expect_irq(1);
       isolation_cover.sample(6);
