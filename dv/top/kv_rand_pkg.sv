@@ -47,7 +47,7 @@ package kv_rand_pkg;
         256 * longint'(cfg.crop_y) + longint'(cfg.scale_y) * cfg.out_h +
         ONE_Q16 * cfg.margin_y > height_q16)
       return "crop vertical";
-    if (popcount8(cfg.way_mask) < footprint_ways(src.p010, cfg.scale_x, cfg.scale_y) + 1)
+    if (popcount8(cfg.way_mask) < footprint_ways(src.p010, cfg.scale_x, cfg.scale_y))
       return "way_mask";
     if (cfg.mshr_quota < 1 || cfg.mshr_quota > MSHR_COUNT || cfg.mshr_reserve > cfg.mshr_quota)
       return "mshr";
@@ -245,10 +245,10 @@ package kv_rand_pkg;
       256 * crop_y + scale_y * out_h + 65536 * margin_y <= 65536 * src_height;
     }
 
-    // F + 1 ways at most, with F as the cache section defines it
+    // F ways at most, with F as the cache section defines it
     constraint c_footprint {
       wide_block == ((128 * scale_x + 2 * scale_y + 16 * 65536) * (p010 ? 2 : 1) > 320 * 65536);
-      16 * scale_y + 8 * scale_x + 6 * 65536 <= 32 * 65536 * (ways - 1 - wide_block);
+      16 * scale_y + 8 * scale_x + 6 * 65536 <= 32 * 65536 * (ways - wide_block);
     }
 
     constraint c_sched {
@@ -278,9 +278,9 @@ package kv_rand_pkg;
 
     // The solver favours bounds, so a zero margin is drawn here, about one time in forty.
     // Exact scales are drawn here too, because a uniform draw almost never lands on one. A
-    // scale of 2.0 fills the source width, so it needs a zero horizontal margin, and with F = 1
-    // in NV12 only. A vertical scale of 1.5 fills the source height, so it needs a zero
-    // vertical margin, and with two ways the footprint bound then leaves only 0.25 across.
+    // scale of 2.0 fills the source width, so it needs a zero horizontal margin, and in P010 it
+    // leaves two ways only 0.625 down. A vertical scale of 1.5 fills the source height, so it
+    // needs a zero vertical margin, and in P010 it leaves two ways only 1.1 across.
     function void pre_randomize();
       int draw;
       margin_x = ($urandom_range(0, 39) == 0 || zero_margin == 0) ? 0 : $urandom_range(1, 64);
@@ -291,7 +291,7 @@ package kv_rand_pkg;
         return;
       if (draw == 0) scale_pick = SCALE_X_ONE;
       else if (draw == 1) scale_pick = SCALE_Y_ONE;
-      else if (draw <= 3 && margin_x == 0 && !p010 && src_width >= 512) scale_pick = SCALE_X_TWO;
+      else if (draw <= 3 && margin_x == 0 && src_width >= 512) scale_pick = SCALE_X_TWO;
       else if (draw <= 5 && margin_y == 0 && src_height >= 384) scale_pick = SCALE_Y_HIGH;
     endfunction
 
@@ -359,7 +359,11 @@ package kv_rand_pkg;
       4: cfg.scale_y = 'h3FFF;
       5: cfg.crop_x = 256 * src.width - (cfg.scale_x * cfg.out_w) / 256 - 256 * cfg.margin_x + 1;
       6: cfg.crop_y = 256 * cfg.margin_y - 1;
-      7: cfg.way_mask = cfg.way_mask & (cfg.way_mask - 8'd1);
+      7: begin
+        while (cfg.way_mask != 0 &&
+               popcount8(cfg.way_mask) >= footprint_ways(src.p010, cfg.scale_x, cfg.scale_y))
+          cfg.way_mask = cfg.way_mask & (cfg.way_mask - 8'd1);
+      end
       8: cfg.mshr_quota = 0;
       9: cfg.mshr_reserve = cfg.mshr_quota + 1;
       10: cfg.mshr_quota = 129;
