@@ -17,6 +17,9 @@
   kv_frame_state                rand_may_overrun[$];
   kv_frame_state                rand_drops_seen[$];
   bit                           rand_illegal_stream[4];
+  int                           rand_min_done[4];  // least frames done, -1 for the common floor
+  longint                       rand_blocked_from[4];  // illegal commit to the commit that lifts it
+  longint                       rand_blocked_to[4];
   kv_frame_set                  rand_nv12_set;
   int                           rand_line_min[2] = '{256, 256};
   int                           rand_line_max[2] = '{320, 320};
@@ -43,6 +46,7 @@
       rand_last_error[n] = 0;
       rand_overrun_drops[n] = 0;
       rand_illegal_stream[n] = 0;
+      rand_min_done[n] = -1;
     end
     fork
       rand_ports.run();
@@ -327,17 +331,30 @@
                                  rand_config_drops[n] + rand_overrun_drops[n]));
       kv_report::check(error == rand_last_error[n],
                        $sformatf("stream %0d last error %0d, model %0d", n, error, rand_last_error[n]));
-      kv_report::check(done >= min_frames, $sformatf("stream %0d finished %0d frames, fewer than %0d",
-                                                     n, done, min_frames));
+      kv_report::check(done >= (rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames),
+                       $sformatf("stream %0d finished %0d frames, fewer than %0d", n, done,
+                                 rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames));
       kv_report::check(clamped == sb.clamp_count[n],
                        $sformatf("stream %0d clamp count %0d, clamped results seen %0d", n, clamped,
                                  sb.clamp_count[n]));
       if (rand_cfg[n].ext_trigger) events = triggers.pulses[n].size() - rand_events_base[n];
       else events = producer[rand_source_of[n]].frames.size();
-      if (!rand_illegal_stream[n])
+      if (!rand_illegal_stream[n]) begin
         kv_report::check(events == sb.frames_begun[n] + skipped,
                          $sformatf("stream %0d: %0d events, %0d frames begun and %0d skipped", n,
                                    events, sb.frames_begun[n], skipped));
+      end else begin
+        // One event takes the illegal bank and is dropped with ERR_CONFIG. The stream then
+        // ignores its events until the next commit of it is pending, so every other event
+        // that neither began a frame nor was skipped lies between the two commits. The
+        // refused event can be one queued before the illegal commit, so the bound keeps it.
+        int ignored, window;
+        ignored = events - sb.frames_begun[n] - skipped - 1;
+        window = rand_events_between(n, rand_blocked_from[n], rand_blocked_to[n] + 4);
+        kv_report::check(ignored >= 0 && ignored <= window,
+                         $sformatf("stream %0d: %0d events, %0d frames begun, %0d skipped, one refused, so %0d ignored; %0d events between the illegal commit and the next",
+                                   n, events, sb.frames_begun[n], skipped, ignored, window));
+      end
       if (skipped > 0) rand_events.sample(kv_rand_pkg::EV_SKIPPED);
       kv_report::note($sformatf("stream %0d: %0d events, %0d done, %0d dropped (last error %0d), %0d skipped, %0d clamped",
                                 n, events, done, drops, error, skipped, clamped));
@@ -349,6 +366,21 @@
     kv_report::note({"AXI port: ", rand_ports.describe()});
     kv_report::note($sformatf("status checked in cycle %0d", cycle));
   endtask
+
+  // Events of stream n at the port from cycle first to cycle last.
+  function automatic int rand_events_between(int n, longint first, longint last);
+    int count = 0;
+    if (rand_cfg[n].ext_trigger) begin
+      for (int k = rand_events_base[n]; k < triggers.pulses[n].size(); k++)
+        if (triggers.pulses[n][k] >= first && triggers.pulses[n][k] <= last) count++;
+    end else begin
+      foreach (producer[rand_source_of[n]].frames[k])
+        if (producer[rand_source_of[n]].frames[k].sof_cycle >= first &&
+            producer[rand_source_of[n]].frames[k].sof_cycle <= last)
+          count++;
+    end
+    return count;
+  endfunction
 
   // TESTS
   // Four streams with one reconfiguration of some of them while the others run, and with
@@ -379,6 +411,7 @@
                                 victim, rule, cycle));
       rand_illegal_stream[victim] = 1;
       regs.program_stream(victim, bad);
+      rand_blocked_from[victim] = longint'(cycle);
       regs.commit(4'(1 << victim));
       begin
         kv_stream_config saved;
@@ -402,6 +435,10 @@
       rand_cfg[victim] = rand_bank(victim, src_cfg[rand_source_of[victim]], -1,
                                    int'(rand_cfg[victim].ext_trigger), rand_cfg[victim].trig_rows);
       rand_program(4'(1 << victim));
+      rand_blocked_to[victim] = longint'(cycle);
+      // How many frames the victim finishes before its bank is refused depends on where the
+      // commit falls in its frames. Counted are those done now and those waited for below.
+      rand_min_done[victim] = sb.frames_checked[victim];
     end
 
     // New banks for one to three streams; they trade their way pairs among themselves.
@@ -421,6 +458,8 @@
     commit_cycle = longint'(cycle);
     kv_report::note($sformatf("cycle %0d: new banks for streams %b", cycle, subset));
     rand_program(subset);
+    for (int n = 0; n < 4; n++)
+      if (rand_min_done[n] >= 0) rand_min_done[n] += subset[n] ? 2 : 1;
 
     // Two frames with the new bank on every stream that took one, and two more elsewhere.
     begin
