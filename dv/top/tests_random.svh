@@ -772,6 +772,60 @@
     rand_check_status(3);
   endtask
 
+  // WAY MASKS OF EXACTLY F WAYS
+  // Four P010 streams, each on a way mask of exactly its footprint bound F: a preview at scale
+  // 1.35 (F = 3), a bulk stream at 2.0 across and 1.5 down, the largest footprint that the
+  // source holds (F = 3), one at 1.08 (F = 1) and one at 0.25 (F = 1). The eight ways are all
+  // in use. With K = F every stream must run with no drop, so no execute miss and no
+  // footprint overflow, and every frame must match the model.
+  task automatic test_mask_f_ways();
+    kv_stream_config cfg[4];
+    src_line_time = 160;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    cfg[0] = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    cfg[0].preview = 1;
+    cfg[0].way_mask = 8'h07;
+    cfg[0].mshr_quota = 80;
+    cfg[0].mshr_reserve = 32;
+    cfg[0].bucket_depth = 8;
+    cfg[0].bucket_period = 300;
+    cfg[1] = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+    cfg[1].scale_x = 131072;
+    cfg[1].scale_y = 98304;
+    cfg[1].crop_x = 0;
+    cfg[1].crop_y = 0;
+    cfg[1].margin_x = 0;
+    cfg[1].margin_y = 0;
+    cfg[1].way_mask = 8'h38;
+    cfg[2] = stream_for(2, src_cfg[0], 0, 256, 256, 10);
+    cfg[2].set_scale(src_cfg[0], 70779);
+    cfg[2].way_mask = 8'h40;
+    cfg[3] = stream_for(3, src_cfg[1], 1, 256, 256, 10);
+    cfg[3].set_scale(src_cfg[1], 16384);
+    cfg[3].way_mask = 8'h80;
+    for (int n = 1; n < 4; n++) begin
+      cfg[n].mshr_quota = 48;
+      cfg[n].mshr_reserve = 16;
+      cfg[n].lead = -2000;
+    end
+    for (int n = 0; n < 4; n++) begin
+      int bound;
+      string rule;
+      bound = kv_rand_pkg::footprint_ways(1'b1, cfg[n].scale_x, cfg[n].scale_y);
+      rule = kv_rand_pkg::config_error(cfg[n], src_cfg[cfg[n].source]);
+      kv_report::note($sformatf("stream %0d: scale %0d %0d, F = %0d, way mask %02h", n, cfg[n].scale_x,
+                                cfg[n].scale_y, bound, cfg[n].way_mask));
+      kv_report::check(kv_rand_pkg::popcount8(cfg[n].way_mask) == bound && rule == "",
+                       $sformatf("stream %0d: %0d ways for F = %0d, rule broken '%s'", n,
+                                 kv_rand_pkg::popcount8(cfg[n].way_mask), bound, rule));
+    end
+    for (int n = 0; n < 4; n++) start_stream(n, cfg[n]);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    producer[1].start_at(TIMEBASE_START + 6000);
+    for (int n = 0; n < 4; n++) wait_frames(n, 2);
+    for (int n = 0; n < 4; n++) expect_status(n, 2, 0, 0);
+  endtask
+
   task automatic random_tests(string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 4) == "rand_") rand_attach();
@@ -797,6 +851,7 @@
       "rand_switch_b": rand_switch("sof", "early");
       "rand_switch_c": rand_switch("late", "sof_plus_1");
       "rand_switch_d": rand_switch("sof_plus_2", "middle");
+      "mask_f_ways": test_mask_f_ways();
       "rand_reset_traffic": rand_reset_in_traffic();
       "rand_init_four": rand_random_init();
       "rand_commit_edge": rand_commit_edge();
