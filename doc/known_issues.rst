@@ -30,22 +30,6 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``footprint_roll6``
-     - With the takeover, a bulk block rolled by 20 degrees is served while it
-       needs no more lines in one set than its two ways, so the test's bulk
-       frame is no longer dropped with ``ERR_FOOTPRINT``. The thrashing
-       blocks fall behind the producer instead, and frame 3 is dropped with
-       ``ERR_OVERRUN`` in cycle 348,910 (seed 46). The test expects the
-       overflow drop of the reservation rules. It is not in
-       ``dv/known_failures.list``, so the tree fails ``make test``.
-   * - ``rand_illegal_1``
-     - The illegal bank (MSHR rule) goes to stream 3 on source 1 in cycle
-       75,849, before the source's second SOF, so the stream sees three
-       events, one of them dropped with ``ERR_CONFIG``, and finishes two
-       frames where the test asks for three (seed 108). On the tree before
-       the takeover the same seed draws another victim, because the draws
-       follow the engine's timing. It is not in ``dv/known_failures.list``,
-       so the tree fails ``make test``.
    * - ``product_latency`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, the worst
        preview band of each mesh cell is written 9,599 to 12,241 cycles after
@@ -148,9 +132,15 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.785 over the bulk frame with the
   takeover, 2.232 before it).
-- The commit check still asks for ``F + 1`` ways, although the takeover rules
-  need only ``K >= F`` (Footprint bound in the tile cache). The testbench
-  models of the check would change with it.
+- The commit check asks for ``K >= F`` ways, and the random regression's model
+  of the check and its illegal banks follow it. The lens tests still take
+  ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
+  ``F + 1`` ways to be too small for a table that may raise ``F`` by one
+  only, which the rule no longer refuses. At ``K = F``, ``mask_f_ways`` runs
+  four streams at ``F`` of 3, 3, 1 and 1 (P010 up to 2.0 across and 1.5
+  down) with no drop (``make test``). P010 at 2.0 on both axes and NV12 at
+  1.52 do not fit the 512x384 sources of ``make test`` and were not run at
+  ``K = F``.
 - The takeover rules are proved on the classification of one set
   (``formal/cache/takeover``). That the holder masks stay exact over time is
   checked in simulation only, by the holder model of the cache unit tests,

@@ -356,7 +356,12 @@ On top of the observation points above, the random tests check:
      - the same, with an illegal bank (one rule of the check broken at random)
        committed to one stream before the reconfiguration; the stream must drop
        one frame with ``ERR_CONFIG``, stay idle, and run again after a legal
-       commit while the other streams go on
+       commit while the other streams go on. Its events must be the frames
+       begun, the skipped events, the refused one and at most the events
+       between the illegal and the legal commit, which it ignores. It must
+       finish the frames done at the legal commit plus those the test waits
+       for after it, in place of the floor of three, which depends on where
+       the commit falls in its frames
    * - ``rand_zero_margin``
      - the same, with stabilization on and a zero horizontal margin on stream 0
        and a zero vertical margin on stream 3 in every bank
@@ -402,11 +407,21 @@ On top of the observation points above, the random tests check:
        keep the stream's ways and class and are otherwise random, and every
        frame is checked bit for bit against the bank model's choice (about
        1.1 million cycles, 4.2 CPU-minutes in the simulator)
+   * - ``mask_f_ways``
+     - four P010 streams, each on a way mask of exactly its footprint bound
+       ``F``, all eight ways in use: a PREVIEW stream at scale 1.35
+       (``F = 3``), a BULK stream at 2.0 across and 1.5 down, the largest
+       footprint that the 512x384 source holds (``F = 3``), one at 1.08
+       (``F = 1``) and one at 0.25 (``F = 1``). The test checks that each
+       mask has exactly ``F`` ways by the footprint rule and breaks no rule of
+       the check, and then asks for two exact frames of every stream with no
+       drop, so no execute miss and no footprint overflow (about 240,000
+       cycles, 1.1 CPU-minutes in the simulator)
 
 The random tests do not reach these cases:
 
-* scales that need more than two ways (``F > 1``), so P010 above a horizontal
-  scale of about 1.1, together with four streams;
+* scales that need more than two ways (``F > 2``) together with four random
+  streams, which ``mask_f_ways`` runs with fixed banks;
 * outputs larger than 320x288, and sources other than the 512x384 frame sets;
 * a commit that moves a running stream to the other source or changes its
   trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
@@ -467,14 +482,21 @@ after the frame began.
        passed. Stream 1 takes the next frame at its trigger two rows after the
        SOF (``trig_rows`` 0), with the horizon lead of the mesh rule, so every
        band is timed from a row release. The camera rolls 3 degrees over each
-       of the two frames. The test checks the first 18 preview bands (three
+       of the two frames, anticlockwise, or clockwise with
+       ``+product_roll=-1`` (``product_latency_roll_neg``), or not at all
+       with ``+product_roll=0`` (``product_latency_level``). The test checks the first 18 preview bands (three
        mesh cells) against 11,000 cycles and reports the aggregate output
        from the preview frame start to its 18th band, while both streams run.
        With ``+whole_frames``, as ``make product`` runs it, both frames go
        to the end, every band is checked against 11,000 cycles, and the
        output of both streams over the whole bulk frame (its start to its
        last write response) is checked against 3.4 pixels per cycle. The
-       preview follows the producer, so the bulk frame sets that window.
+       preview follows the producer, so the bulk frame sets that window. Over
+       the whole bulk frame the test also prints the cycles in which execute
+       hands the writer no beat, each given one cause (write channel, execute
+       pipeline, scheduler, fills, footprint, walks, ways, MSHR quota, rows,
+       no block dispatched), and the walk engine's cycles, lookups, refusals
+       and takeovers by stream.
    * - ``irq_clear_race``
      - ``make test``
      - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
@@ -483,8 +505,9 @@ after the frame began.
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
 
-``make product`` runs the two product tests and ``rel_orient_64k``, two at a
-time, in 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
+``make product`` runs ``product_example``, the three rolls of
+``product_latency`` and ``rel_orient_64k``, two at a time. Each latency run
+takes 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
 bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
@@ -586,16 +609,21 @@ row count restarts and the frame goes to the next buffer as usual.
        at least 15 skipped events, and ``EARLY_COUNT`` equal to the model's
        count of answers before the oldest entry
    * - ``footprint_roll6``
-     - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
-       ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
-       0.015 s, by 20 degrees from 0.075 s and back to level from 0.135 s. At 6
-       degrees a frame may complete or drop; at 20 degrees a block needs three
-       lines of one set in a column and the frames must drop. Every drop must
-       be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
-       interrupt; a frame begun after the roll is undone must complete; the
-       preview (stabilization and rolling-shutter correction off, six ways)
-       must be bit-identical to a run without the bulk stream in at least two
-       frames. Two runs of about 200,000 cycles
+     - the bulk stream at scale 1.08 across and 0.75 down (``F = 1``) on two
+       ways, with horizon lock, while the camera rolls by 6 degrees from
+       0.015 s, on to 50 degrees from 0.075 s and back to level from 0.135 s.
+       The margin clamp holds the crop near 40 degrees, where the strips of
+       most blocks hold three luma rows 32 apart in one line column, three
+       lines of one set, more than the two ways: the overflow of the cache
+       specification. At 6 degrees no line column spans 33 rows, so no block
+       needs a second way and no frame may drop. Every drop must be
+       ``ERR_FOOTPRINT``, at least one at the large roll, with the interrupt;
+       a frame begun after the roll is undone must complete; the preview
+       (stabilization and rolling-shutter correction off, six ways) must be
+       bit-identical to a run without the bulk stream in at least two
+       frames. Two runs of about 200,000 cycles. The line counts come from
+       the set index applied to a rotated block's strip boxes, not from the
+       design
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending
