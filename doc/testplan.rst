@@ -1268,9 +1268,10 @@ run again for the table and is copied from the README's measured results.
    * - tile cache: ways by mask, MSHR quotas and reserve, hit-under-miss
      - ``kv_cache`` and its parts
      - ``way_handover``, ``bulk_two_ways``, ``reserve_handover``,
-       ``reserve_abort``, ``footprint_roll6``; ``rel_mask_max_scale`` (the
-       smallest legal mask at scale 2.0); quotas per ARID in the random and
-       isolation tests
+       ``reserve_abort``, ``footprint_roll6``; ``rel_mask_max_scale`` (four
+       ways at scale 2.0 across, ``F + 1``); ``mask_f_ways`` (masks of exactly
+       ``F`` ways, up to 2.0 across and 1.5 down); quotas per ARID in the
+       random and isolation tests
      - ``make test``; ``make formal`` (MSHR file)
    * - resampler: bicubic and bilinear, luma and chroma, 6-bit phases,
        rounding, clamping, edge replication
