@@ -30,66 +30,101 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``product_latency`` (``make product``)
-     - At the product sizes, with the bulk stream backlogged, the worst
-       preview band of each mesh cell is written 9,599 to 12,241 cycles after
-       its last needed row is released (10,196 worst over the first 18 bands
-       and 12,241 over the whole frame, 20 of 96 bands above the bound),
-       against 11,000. Output over the whole bulk frame is 2.785 pixels per
-       cycle against 3.4. No frame drops and no execute lookup misses. The
-       design was changed three times for this target (review table R26, R27,
-       R30 to R32, and the takeover of R49 and R50), and the miss is kept here
-       with its figures. The test prints, over the whole bulk frame, the
-       cycles in which execute writes no beat, by cause, and the walk
-       engine's cycles by stream:
+   * - ``product_latency``, ``product_latency_roll_neg``,
+       ``product_latency_level`` (``make product``)
+     - At the product sizes, with the bulk stream backlogged, both targets
+       are missed with the camera rolling anticlockwise (``product_latency``,
+       3 degrees over each frame): the worst preview band is written 10,173
+       cycles after its last needed row is released over the first 18 bands
+       and 11,925 over the whole frame (22 of 96 bands above 11,000), and
+       output over the whole bulk frame is 2.791 pixels per cycle against
+       3.4. Rolling clockwise (``product_latency_roll_neg``), every one of the
+       96 bands is written within 1,545 cycles of its release, and output
+       over the bulk frame is 2.979 pixels per cycle. No frame drops and no
+       execute lookup misses in either. The design was changed four times for
+       these targets (review table R26, R27, R30 to R32, the takeover of R49
+       and R50, and the second attempt on the takeover's timing and
+       ``K >= F``), and the misses are kept here with their figures. The
+       rolled runs were measured on the tree of ``393a14e``
+       (``product_latency``) and ``456cab8`` (``product_latency_roll_neg``),
+       which differ in registers of the planner's job and walk choices and in
+       assertions. ``product_latency_level`` was
+       not run to its end on either.
+
+       Each test prints, over the whole bulk frame, the cycles in which
+       execute writes no beat, by cause, and the walk engine's cycles by
+       stream:
 
        .. list-table::
           :header-rows: 1
 
           * - figure
             - reservation (before R49)
-            - takeover
+            - takeover, first attempt
+            - second attempt
+            - second attempt, clockwise
           * - output over the bulk frame, pixels per cycle
             - 2.232
             - 2.785
+            - 2.791
+            - 2.979
           * - worst band, first 18 bands / whole frame
             - 12,962 / 14,464
             - 10,196 / 12,241
+            - 10,173 / 11,925
+            - 1,545 / 1,545
           * - idle, waiting for fills of walked blocks
             - 18.8%
             - 15.6%
+            - 15.7%
+            - 14.7%
           * - idle, bulk head block not walked
             - 18.7%
             - 5.1%
+            - 4.9%
+            - 3.0%
           * - idle, execute holds issued work
             - 4.7%
             - 5.7%
+            - 5.7%
+            - 6.2%
           * - idle, MSHR quota
             - 1.7%
             - 3.8%
+            - 3.7%
+            - 1.5%
           * - walk engine busy with the preview / bulk stream
             - 56.6% / 28.0%
             - 15.8% / 46.0%
+            - 15.7% / 46.0%
+            - 16.5% / 42.2%
           * - preview lookups refused for a way
             - 223,377
             - 1,312
+            - 1,324
+            - 4,067
           * - takeovers, preview / bulk
             - none
             - 7,617 / 46,927
+            - 7,882 / 45,351
+            - 3,092 / 18,339
 
-       Write channel, scheduler, footprint and row waits are each below 0.2%.
-       What paces the target now:
+       Write channel, scheduler, footprint and row waits are each below 0.2%,
+       and so are waits for ways in the second attempt. What paces the
+       targets now:
 
        - Execute waits for the fills of blocks that are walked: the read
          latency over the MSHR quotas of the worked example (64 for the bulk
-         stream, 112 for the preview) bounds the line rate.
-       - The two-way bulk stream loses many lines to its own oldest walk. Its
-         lost blocks walk again from their first line (17% more bulk lookups
-         than before) and fetch the lost line again.
+         stream, 112 for the preview) bounds the line rate. No other quota was
+         run.
+       - The two-way bulk stream loses many lines to its own oldest walk, and
+         its lost blocks walk and fetch again. The clockwise run has 60% fewer
+         bulk takeovers and 13% fewer bulk lookups.
        - The bands above the bound lie in the middle of the frame, where the
-         roll tilts them most. A band is still taken left to right, so when
-         its left end is released last every block of the band executes after
-         the release. Taking such a band right to left is not built.
+         roll tilts them most, and only with the anticlockwise roll. A band is
+         still taken left to right, so when its left end is released last
+         every block of the band executes after the release. Taking such a
+         band in release order is not built.
 
        The figures by step, all from ``product_latency``: 20,158 (first 18
        bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
@@ -101,8 +136,9 @@ Failing tests
        the timing changes that register a block in the coordinate unit one
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
-       again as 12,962 and 14,464 on that tree; and 10,196 and 12,241 with
-       the takeover (R49, R50), the best figure seen.
+       again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
+       takeover (R49, R50); and 10,173 and 11,925 with the second attempt, the
+       best figure seen.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
        ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``
      - The lens table is built in the register block and the mesh generator,
@@ -124,14 +160,16 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 10,196 cycles worst over the first 18 bands and
-  12,241 over the whole frame with the takeover) and in the small set-ups
-  above; see the entry above.
+- Preview latency within 11,000 cycles: missed at the product sizes with
+  the anticlockwise roll (``product_latency``, 10,173 cycles worst over the
+  first 18 bands and 11,925 over the whole frame), met with the clockwise
+  roll (``product_latency_roll_neg``, 1,545 worst over the whole frame), and
+  missed in the small set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.785 over the bulk frame with the
-  takeover, 2.232 before it).
+  example's settings (``product_latency``, 2.791 over the bulk frame, and
+  ``product_latency_roll_neg``, 2.979; 2.785 with the first takeover and
+  2.232 before it).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
   of the check and its illegal banks follow it. The lens tests still take
   ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
