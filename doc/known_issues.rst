@@ -18,7 +18,8 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,947 and 17,691 cycles worst). Their sources are
+       set-ups (35,080 and 17,722 cycles worst on this tree, 35,947 and 17,691
+       before the takeover). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -44,7 +45,8 @@ Failing tests
        execute lookup misses in either. The design was changed four times for
        these targets (review table R26, R27, R30 to R32, the takeover of R49
        and R50, and the second attempt on the takeover's timing and
-       ``K >= F``), and the misses are kept here with their figures. The
+       ``K >= F``). Both targets stay missed after the two designs of the
+       takeover, and the misses are kept here with their best figures. The
        rolled runs were measured on the tree of ``393a14e``
        (``product_latency``) and ``456cab8`` (``product_latency_roll_neg``),
        which differ in registers of the planner's job and walk choices and in
@@ -124,7 +126,12 @@ Failing tests
          roll tilts them most, and only with the anticlockwise roll. A band is
          still taken left to right, so when its left end is released last
          every block of the band executes after the release. Taking such a
-         band in release order is not built.
+         band in release order is not built (see the list below).
+       - The worked example's MSHR quotas and way masks were not chosen
+         again. With ``K >= F`` the bulk stream could run on one way and
+         give the preview a seventh, or its quota could rise, but that
+         choice changes the specification's worked example, the register
+         header and the top-level tests together and was not made here.
 
        The figures by step, all from ``product_latency``: 20,158 (first 18
        bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
@@ -169,7 +176,7 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.791 over the bulk frame, and
   ``product_latency_roll_neg``, 2.979; 2.785 with the first takeover and
-  2.232 before it).
+  2.232 before it). The small set-up gives 3.579 (``throughput``).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
   of the check and its illegal banks follow it. The lens tests still take
   ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
@@ -184,7 +191,14 @@ Missed or unmeasured targets
   checked in simulation only, by the holder model of the cache unit tests,
   and no proof covers the planner's side of the takeover.
 - A band tilted by roll is still taken left to right. Taking it in the order
-  in which its blocks' last rows are released is not built.
+  in which its blocks' last rows are released is not built. The order in
+  which a band's blocks are dispatched, walked to completion and executed is
+  the scheduler's sequence order, and the planner reports walks in that order
+  so that a reported block can never lose a line. The planner already walks
+  the rows of later blocks while an earlier block waits for a row, so
+  reordering inside the planner alone would not change the order in which
+  the band is written; the scheduler's dispatch would have to number the
+  blocks of such a band from its right end.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the
   RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
   unit routes with every net and no router DRC violation, meets setup and
@@ -194,6 +208,14 @@ Missed or unmeasured targets
   ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
   keeps +13.8 ps. Paths between units are timed only by whole-engine
   synthesis, against port budgets of 40% of the period on each side.
+- On the RTL of ``393a14e`` (the takeover with ``K >= F``), ``kv_sched`` and
+  ``kv_planner`` were laid out again (``make pnr DESIGN=...``, two cores) and
+  checked equal to their RTL (``make equiv DESIGN=...``). Both route every net
+  with no router DRC violation. ``kv_sched`` keeps +180.2 ps of setup slack
+  at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
+  of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
+  +21.9 ps and +10.8 ps of hold. ``kv_cache`` was not laid out again on this
+  RTL.
 - Main has since taken the lens offset table (``1295662``). At that commit
   synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
   ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
@@ -216,25 +238,24 @@ Missed or unmeasured targets
   endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
   normalization sums), then multiplier partial products whose fan-out
   synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
-  port, leaves ``kv_planner`` with 218 endpoints under the margin with the
-  takeover (worst +197.8 ps, a footprint job choice from ``i_mesh_rows``, then
-  the walk choice at +225 ps; the walk-done search is gone from the list) and
-  ``kv_sched`` with 59 (worst +160 ps; the
-  pending generation still reaches ``held_ways_r`` through the handover
-  restart at +222 ps), while ``kv_regs`` and ``kv_resampler`` have none. Two
+  port, leaves ``kv_planner`` with a worst endpoint of +193.7 ps, from
+  ``i_mesh_rows`` into the box of ``kv_plan_fp``; the job choice, the walk
+  choice and the in-flight counts no longer start at a port, and the
+  planner's other port paths keep +280 ps or more (the walk choice from the
+  oldest sequence numbers, inside the unit, keeps +242.5 ps). ``kv_sched``
+  has a worst of +141.3 ps (``i_stream_cfg`` into the frame record), and its
+  pending generation reaches ``held_ways_r`` with +311.1 ps in the run of
+  ``make pnr DESIGN=kv_sched``. ``kv_regs`` and ``kv_resampler`` have none. Two
   rounds of RTL changes were made for this margin. In the layouts of
   ``87125c4`` nine of the 13 units keep less than 278 ps of setup slack at
   the slow corner: ``kv_coord`` +7.2 ps, ``kv_resampler`` +15.9 ps,
   ``kv_smoother`` +44.0 ps, ``kv_cache`` +71.7 ps, ``kv_mesh`` +111.1 ps,
   ``kv_axi_rd`` +121.4 ps, ``kv_sched`` +203.6 ps, ``kv_orient`` +233.6 ps
   and ``kv_imu_ingress`` +243.7 ps (``make pnr``).
-- Unit synthesis of ``kv_cache`` with the takeover misses the clock: worst
-  -257.9 ps from the decision's classes through the takeover's pick of the
-  oldest holder to the tag word, -154.7 ps to the losing slots, and about
-  10,000 bits between -11 and +3 ps from the MSHR write pointer into the
-  holder masks. The pick must move to the classification cycle or take a
-  stage of its own. The cache, the planner and the scheduler were not laid
-  out again and their equivalence was not checked on this RTL.
+- Unit synthesis of ``kv_cache`` with the takeover has no negative endpoint
+  (worst +92.4 ps, ``i_retired_seq`` into the retirement clear of the holder
+  masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
+  runs of the same RTL move these figures by tens of picoseconds.
 - CI must finish within 90 minutes on two cores with two jobs, and aims at 75
   to leave room for new tests. ``.ci/run`` on a clean clone of ``30e1ab0``
   with an empty HOME, under ``taskset -c 0,1`` with the machine's other work
