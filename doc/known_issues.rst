@@ -41,17 +41,18 @@ Failing tests
        output over the whole bulk frame is 2.791 pixels per cycle against
        3.4. Rolling clockwise (``product_latency_roll_neg``), every one of the
        96 bands is written within 1,545 cycles of its release, and output
-       over the bulk frame is 2.979 pixels per cycle. No frame drops and no
-       execute lookup misses in either. The design was changed four times for
+       over the bulk frame is 2.979 pixels per cycle. With no roll
+       (``product_latency_level``) every band is within 9,105 cycles and the
+       output is 3.006 pixels per cycle. No frame drops and no execute lookup
+       misses in any of the three. The design was changed four times for
        these targets (review table R26, R27, R30 to R32, the takeover of R49
        and R50, and the second attempt on the takeover's timing and
        ``K >= F``). Both targets stay missed after the two designs of the
        takeover, and the misses are kept here with their best figures. The
-       rolled runs were measured on the tree of ``393a14e``
-       (``product_latency``) and ``456cab8`` (``product_latency_roll_neg``),
-       which differ in registers of the planner's job and walk choices and in
-       assertions. ``product_latency_level`` was
-       not run to its end on either.
+       runs were measured on the tree of ``393a14e`` (``product_latency``,
+       ``product_latency_level``) and ``456cab8``
+       (``product_latency_roll_neg``), which differ in registers of the
+       planner's job and walk choices and in assertions.
 
        Each test prints, over the whole bulk frame, the cycles in which
        execute writes no beat, by cause, and the walk engine's cycles by
@@ -65,63 +66,76 @@ Failing tests
             - takeover, first attempt
             - second attempt
             - second attempt, clockwise
+            - second attempt, no roll
           * - output over the bulk frame, pixels per cycle
             - 2.232
             - 2.785
             - 2.791
             - 2.979
+            - 3.006
           * - worst band, first 18 bands / whole frame
             - 12,962 / 14,464
             - 10,196 / 12,241
             - 10,173 / 11,925
             - 1,545 / 1,545
+            - 9,105 / 9,105
           * - idle, waiting for fills of walked blocks
             - 18.8%
             - 15.6%
             - 15.7%
             - 14.7%
+            - 14.6%
           * - idle, bulk head block not walked
             - 18.7%
             - 5.1%
             - 4.9%
             - 3.0%
+            - 2.1%
           * - idle, execute holds issued work
             - 4.7%
             - 5.7%
             - 5.7%
             - 6.2%
+            - 6.0%
           * - idle, MSHR quota
             - 1.7%
             - 3.8%
             - 3.7%
             - 1.5%
+            - 1.8%
           * - walk engine busy with the preview / bulk stream
             - 56.6% / 28.0%
             - 15.8% / 46.0%
             - 15.7% / 46.0%
             - 16.5% / 42.2%
+            - 15.0% / 42.1%
           * - preview lookups refused for a way
             - 223,377
             - 1,312
             - 1,324
             - 4,067
+            - 1,288
           * - takeovers, preview / bulk
             - none
             - 7,617 / 46,927
             - 7,882 / 45,351
             - 3,092 / 18,339
+            - 21,045 / 49,054
 
        Write channel, scheduler, footprint and row waits are each below 0.2%,
        and so are waits for ways in the second attempt. What paces the
        targets now:
 
-       - Execute waits for the fills of blocks that are walked: the read
-         latency over the MSHR quotas of the worked example (64 for the bulk
-         stream, 112 for the preview) bounds the line rate. No other quota was
-         run.
+       - Execute waits for the fills of blocks that are walked, 14.6% to
+         15.7% of the bulk frame in all three runs: the read latency over the
+         MSHR quotas of the worked example (64 for the bulk stream, 112 for
+         the preview) bounds the line rate. No other quota was run.
        - The two-way bulk stream loses many lines to its own oldest walk, and
-         its lost blocks walk and fetch again. The clockwise run has 60% fewer
-         bulk takeovers and 13% fewer bulk lookups.
+         its lost blocks walk and fetch again. The anticlockwise run loses
+         4.9% to bulk head blocks not yet walked and 3.7% to the MSHR quota,
+         against 2.1% and 1.8% with no roll, which is most of the difference
+         in output between the two. The takeover count alone does not follow
+         the output: the run with no roll has the most bulk takeovers.
        - The bands above the bound lie in the middle of the frame, where the
          roll tilts them most, and only with the anticlockwise roll. A band is
          still taken left to right, so when its left end is released last
@@ -170,13 +184,14 @@ Missed or unmeasured targets
 - Preview latency within 11,000 cycles: missed at the product sizes with
   the anticlockwise roll (``product_latency``, 10,173 cycles worst over the
   first 18 bands and 11,925 over the whole frame), met with the clockwise
-  roll (``product_latency_roll_neg``, 1,545 worst over the whole frame), and
-  missed in the small set-ups above; see the entry above.
+  roll (``product_latency_roll_neg``, 1,545 worst over the whole frame) and
+  with none (``product_latency_level``, 9,105), and missed in the small
+  set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.791 over the bulk frame, and
-  ``product_latency_roll_neg``, 2.979; 2.785 with the first takeover and
-  2.232 before it). The small set-up gives 3.579 (``throughput``).
+  ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
+  3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 (``throughput``).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
   of the check and its illegal banks follow it. The lens tests still take
   ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
