@@ -624,6 +624,12 @@ row count restarts and the frame goes to the next buffer as usual.
        frames. Two runs of about 200,000 cycles. The line counts come from
        the set index applied to a rotated block's strip boxes, not from the
        design
+   * - ``footprint_roll6_one_way``
+     - the same at scale 1.08 on both axes with a mask of one way, exactly
+       ``F``, and the roll on to 20 degrees only, where the strips of every
+       block hold two lines of one set. Frames begun at 20 degrees must drop
+       with ``ERR_FOOTPRINT`` and none may drop at 6 degrees or less, where a
+       block needs one line of a set (2.2 CPU-minutes in the simulator)
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending

@@ -531,8 +531,12 @@
   // a frame begun after the roll is undone must complete. The preview on source 0 runs without
   // stabilization or rolling-shutter correction, so its output does not depend on the roll, and
   // must match a run without the bulk stream bit for bit.
-  task automatic iso_footprint_run(bit with_bulk, output int digests[$], output longint stamps[$],
-                                   output longint run_start);
+  // With one_way the bulk stream reads at 1.08 on both axes on a single way, exactly F, and the
+  // camera rolls on to 20 degrees only. There every block's strips hold two luma rows 32 apart
+  // in one line column, two lines of one set, so frames begun at 20 degrees must drop with
+  // ERR_FOOTPRINT, and at 6 degrees one line of a set is all a block needs.
+  task automatic iso_footprint_run(bit with_bulk, bit one_way, output int digests[$],
+                                   output longint stamps[$], output longint run_start);
     kv_stream_config preview, bulk;
     restart();
     iso_clear_monitor();
@@ -543,11 +547,13 @@
     preview.rs_en = 0;
     start_stream(0, preview);
     if (with_bulk) begin
-      bulk = iso_bulk(1, 8'hC0, 64, 16);
+      bulk = iso_bulk(1, one_way ? 8'h80 : 8'hC0, 64, 16);
       bulk.set_scale(src_cfg[1], 70779);
-      bulk.scale_y = 49152;
-      bulk.crop_y = int'((longint'(src_cfg[1].height) * 65536 - longint'(bulk.scale_y) * bulk.out_h) >>> 9);
-      bulk.margin_y = bulk.crop_y >> 8;
+      if (!one_way) begin
+        bulk.scale_y = 49152;
+        bulk.crop_y = int'((longint'(src_cfg[1].height) * 65536 - longint'(bulk.scale_y) * bulk.out_h) >>> 9);
+        bulk.margin_y = bulk.crop_y >> 8;
+      end
       bulk.horizon_lock = 1;
       start_stream(1, bulk);
     end
@@ -567,21 +573,26 @@
       end
   endtask
 
-  task automatic test_footprint_roll6();
+  task automatic test_footprint_roll6(bit one_way);
     int clean[$], faulty[$];
     longint clean_stamp[$], faulty_stamp[$];
     longint clean_start, faulty_start;
     int state, error, done, drops, skipped, clamped;
     int matched, rolled, level;
     imu_gen.add_pan(0.015, 0.017, 0.0, 0.0, 52.36);
-    imu_gen.add_pan(0.075, 0.0813, 0.0, 0.0, 122.17);
-    imu_gen.add_pan(0.135, 0.140, 0.0, 0.0, -174.53);
+    if (one_way) begin
+      imu_gen.add_pan(0.075, 0.077, 0.0, 0.0, 122.17);
+      imu_gen.add_pan(0.135, 0.137, 0.0, 0.0, -174.53);
+    end else begin
+      imu_gen.add_pan(0.075, 0.0813, 0.0, 0.0, 122.17);
+      imu_gen.add_pan(0.135, 0.140, 0.0, 0.0, -174.53);
+    end
     fork
       iso_monitor();
     join_none
-    iso_footprint_run(0, clean, clean_stamp, clean_start);
+    iso_footprint_run(0, one_way, clean, clean_stamp, clean_start);
     iso_finish(4'b0001);
-    iso_footprint_run(1, faulty, faulty_stamp, faulty_start);
+    iso_footprint_run(1, one_way, faulty, faulty_stamp, faulty_start);
     regs.status(1, state, error, done, drops, skipped, clamped);
     // The gyro counts a microsecond a cycle from the restart, so 0.075 s is cycle 75,000.
     rolled = 0;
@@ -961,7 +972,8 @@
       "reserve_abort": test_reserve_abort();
       "reserve_never_fits": test_reserve_never_fits();
       "bulk_long_frame": test_bulk_long_frame();
-      "footprint_roll6": test_footprint_roll6();
+      "footprint_roll6": test_footprint_roll6(0);
+      "footprint_roll6_one_way": test_footprint_roll6(1);
       "commit_on_activate": test_commit_on_activate(1);
       "commit_on_activate_illegal": test_commit_on_activate(0);
       "commit_on_apply": test_commit_on_apply();
