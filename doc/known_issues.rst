@@ -18,8 +18,8 @@ Failing tests
      - what fails and why
    * - ``preview_latency``, ``preview_latency_tall``
      - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,080 and 17,722 cycles worst on this tree, 35,947 and 17,691
-       before the takeover). Their sources are
+       set-ups (35,080 and 17,722 cycles worst at ``393a14e``, 35,947 and
+       17,691 before the takeover). Their sources are
        512x384 with line times of 128 and 192 cycles, so rows arrive about
        twenty times faster than at the product's line time, and their preview
        lead is ten line times, far below the 71 that the viewfinder rule of the
@@ -191,7 +191,8 @@ Missed or unmeasured targets
   set-up (``throughput``), missed at the product sizes with the worked
   example's settings (``product_latency``, 2.791 over the bulk frame, and
   ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
-  3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 (``throughput``).
+  3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
+  ``3edc01e`` (``throughput``).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
   of the check and its illegal banks follow it. The lens tests still take
   ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
@@ -201,6 +202,9 @@ Missed or unmeasured targets
   down) with no drop (``make test``). P010 at 2.0 on both axes and NV12 at
   1.52 do not fit the 512x384 sources of ``make test`` and were not run at
   ``K = F``.
+- No planner unit test yet refuses a viewfinder's oldest walk while another
+  stream's blocks wait, which would check that the oldest walk never ranks
+  behind the other stream's new walks (review table R50).
 - The takeover rules are proved on the classification of one set
   (``formal/cache/takeover``). That the holder masks stay exact over time is
   checked in simulation only, by the holder model of the cache unit tests,
@@ -209,7 +213,12 @@ Missed or unmeasured targets
   in which its blocks' last rows are released is not built. The order in
   which a band's blocks are dispatched, walked to completion and executed is
   the scheduler's sequence order, and the planner reports walks in that order
-  so that a reported block can never lose a line. The planner already walks
+  so that a reported block can never lose a line. Reordering the walk in the
+  planner alone would let a lower-numbered block, as the oldest walk, take a
+  line from a higher-numbered block already reported, and the writer's
+  ``o_written_rows`` advances when the band's last block by position is
+  answered, so a band written right to left needs the writer to count the
+  band's blocks. The planner already walks
   the rows of later blocks while an earlier block waits for a row, so
   reordering inside the planner alone would not change the order in which
   the band is written; the scheduler's dispatch would have to number the
@@ -229,8 +238,11 @@ Missed or unmeasured targets
   with no router DRC violation. ``kv_sched`` keeps +180.2 ps of setup slack
   at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
   of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
-  +21.9 ps and +10.8 ps of hold. ``kv_cache`` was not laid out again on this
-  RTL.
+  +21.9 ps and +10.8 ps of hold. ``3edc01e`` changed the planner's walk
+  choice after that layout, and the planner was not laid out again. A layout
+  of ``kv_cache`` on ``393a14e`` was stopped during global routing, about 37
+  minutes in, before any result, so ``kv_cache`` has not been laid out or
+  checked for equivalence on the takeover RTL.
 - Main has since taken the lens offset table (``1295662``). At that commit
   synthesis writes a different netlist for ``kv_mesh``, ``kv_regs``,
   ``kv_sched``, ``kv_smoother``, ``kv_planner``, ``kv_axi_rd``, ``kv_writer``,
@@ -253,11 +265,12 @@ Missed or unmeasured targets
   endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
   normalization sums), then multiplier partial products whose fan-out
   synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
-  port, leaves ``kv_planner`` with a worst endpoint of +193.7 ps, from
-  ``i_mesh_rows`` into the box of ``kv_plan_fp``; the job choice, the walk
-  choice and the in-flight counts no longer start at a port, and the
-  planner's other port paths keep +280 ps or more (the walk choice from the
-  oldest sequence numbers, inside the unit, keeps +242.5 ps). ``kv_sched``
+  port, leaves ``kv_planner`` at ``3edc01e`` with a worst endpoint of
+  +230.9 ps, the walk choice from the oldest sequence numbers inside the
+  unit. Its one port path under the margin runs from ``i_mesh_rows`` into the
+  box of ``kv_plan_fp`` (+253.3 ps, and +193.7 ps at ``393a14e``, where that
+  path is the same RTL); the job choice, the walk choice and the in-flight counts no longer
+  start at a port, and every other port path keeps +282 ps or more. ``kv_sched``
   has a worst of +141.3 ps (``i_stream_cfg`` into the frame record), and its
   pending generation reaches ``held_ways_r`` with +311.1 ps in the run of
   ``make pnr DESIGN=kv_sched``. ``kv_regs`` and ``kv_resampler`` have none. Two
