@@ -31,92 +31,116 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
-   * - ``footprint_roll6``
-     - With the takeover, a bulk block rolled by 20 degrees is served while it
-       needs no more lines in one set than its two ways, so the test's bulk
-       frame is no longer dropped with ``ERR_FOOTPRINT``. The thrashing
-       blocks fall behind the producer instead, and frame 3 is dropped with
-       ``ERR_OVERRUN`` in cycle 348,924 (seed 46). The test expects the
-       overflow drop of the reservation rules, and is being reworked from
-       the specification.
-   * - ``product_latency`` (``make product``)
-     - At the product sizes, with the bulk stream backlogged, the worst
-       preview band of each mesh cell is written 9,869 to 11,925 cycles after
-       its last needed row is released (10,173 worst over the first 18 bands
-       and 11,925 over the whole frame, 22 of 96 bands above the bound),
-       against 11,000. Output over the whole bulk frame is 2.791 pixels per
-       cycle against 3.4. No frame drops, both output frames match the model,
-       and the cache's execute-miss assertion did not fire. These figures were
-       measured on the cache of ``7870db4`` with the planner's registered
-       mesh-row compare; the planner's later changes (the registered class,
-       the in-flight counts and the refusal mark of ``3edc01e``) were not run
-       at the product sizes. The design was
-       changed three times for this target (review table R26, R27, R30 to
-       R32), and twice more for the takeover of R49 and R50 (the second time
-       with ``K >= F``, the takeover pick in the classification cycle and the
-       planner's timing changes). Both targets stay missed after those two
-       attempts, and the miss is kept here with its best figures. The test prints, over the whole bulk frame, the
-       cycles in which execute writes no beat, by cause, and the walk
-       engine's cycles by stream:
+   * - ``product_latency``, ``product_latency_roll_neg``,
+       ``product_latency_level`` (``make product``)
+     - At the product sizes, with the bulk stream backlogged, both targets
+       are missed with the camera rolling anticlockwise (``product_latency``,
+       3 degrees over each frame): the worst preview band is written 10,173
+       cycles after its last needed row is released over the first 18 bands
+       and 11,925 over the whole frame (22 of 96 bands above 11,000), and
+       output over the whole bulk frame is 2.791 pixels per cycle against
+       3.4. Rolling clockwise (``product_latency_roll_neg``), every one of the
+       96 bands is written within 1,545 cycles of its release, and output
+       over the bulk frame is 2.979 pixels per cycle. With no roll
+       (``product_latency_level``) every band is within 9,105 cycles and the
+       output is 3.006 pixels per cycle. No frame drops and no execute lookup
+       misses in any of the three. The design was changed four times for
+       these targets (review table R26, R27, R30 to R32, the takeover of R49
+       and R50, and the second attempt on the takeover's timing and
+       ``K >= F``). Both targets stay missed after the two designs of the
+       takeover, and the misses are kept here with their best figures. The
+       runs were measured on the tree of ``393a14e`` (``product_latency``,
+       ``product_latency_level``) and ``456cab8``
+       (``product_latency_roll_neg``), which differ in registers of the
+       planner's job and walk choices and in assertions.
+
+       Each test prints, over the whole bulk frame, the cycles in which
+       execute writes no beat, by cause, and the walk engine's cycles by
+       stream:
 
        .. list-table::
           :header-rows: 1
 
           * - figure
             - reservation (before R49)
-            - takeover
-            - takeover, ``K >= F``
+            - takeover, first attempt
+            - second attempt
+            - second attempt, clockwise
+            - second attempt, no roll
           * - output over the bulk frame, pixels per cycle
             - 2.232
             - 2.785
             - 2.791
+            - 2.979
+            - 3.006
           * - worst band, first 18 bands / whole frame
             - 12,962 / 14,464
             - 10,196 / 12,241
             - 10,173 / 11,925
+            - 1,545 / 1,545
+            - 9,105 / 9,105
           * - idle, waiting for fills of walked blocks
             - 18.8%
             - 15.6%
             - 15.7%
+            - 14.7%
+            - 14.6%
           * - idle, bulk head block not walked
             - 18.7%
             - 5.1%
             - 4.9%
+            - 3.0%
+            - 2.1%
           * - idle, execute holds issued work
             - 4.7%
             - 5.7%
             - 5.7%
+            - 6.2%
+            - 6.0%
           * - idle, MSHR quota
             - 1.7%
             - 3.8%
             - 3.7%
+            - 1.5%
+            - 1.8%
           * - walk engine busy with the preview / bulk stream
             - 56.6% / 28.0%
             - 15.8% / 46.0%
             - 15.7% / 46.0%
+            - 16.5% / 42.2%
+            - 15.0% / 42.1%
           * - preview lookups refused for a way
             - 223,377
             - 1,312
             - 1,324
+            - 4,067
+            - 1,288
           * - takeovers, preview / bulk
             - none
             - 7,617 / 46,927
             - 7,882 / 45,351
+            - 3,092 / 18,339
+            - 21,045 / 49,054
 
-       Write channel, scheduler, footprint and row waits are each below 0.2%.
-       What paces the target now:
+       Write channel, scheduler, footprint and row waits are each below 0.2%,
+       and so are waits for ways in the second attempt. What paces the
+       targets now:
 
-       - Execute waits for the fills of blocks that are walked: the read
-         latency over the MSHR quotas of the worked example (64 for the bulk
-         stream, 112 for the preview) bounds the line rate.
-       - The two-way bulk stream loses many lines to its own oldest walk. Its
-         lost blocks walk again from their first line (17% more bulk lookups
-         than before) and fetch the lost line again.
+       - Execute waits for the fills of blocks that are walked, 14.6% to
+         15.7% of the bulk frame in all three runs: the read latency over the
+         MSHR quotas of the worked example (64 for the bulk stream, 112 for
+         the preview) bounds the line rate. No other quota was run.
+       - The two-way bulk stream loses many lines to its own oldest walk, and
+         its lost blocks walk and fetch again. The anticlockwise run loses
+         4.9% to bulk head blocks not yet walked and 3.7% to the MSHR quota,
+         against 2.1% and 1.8% with no roll, which is most of the difference
+         in output between the two. The takeover count alone does not follow
+         the output: the run with no roll has the most bulk takeovers.
        - The bands above the bound lie in the middle of the frame, where the
-         roll tilts them most. A band is still taken left to right, so when
-         its left end is released last every block of the band executes after
-         the release. Taking such a band right to left is not built (see the
-         list below).
+         roll tilts them most, and only with the anticlockwise roll. A band is
+         still taken left to right, so when its left end is released last
+         every block of the band executes after the release. Taking such a
+         band in release order is not built (see the list below).
        - The worked example's MSHR quotas and way masks were not chosen
          again. With ``K >= F`` the bulk stream could run on one way and
          give the preview a seventh, or its quota could rise, but that
@@ -134,9 +158,8 @@ Failing tests
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
        again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
-       takeover (R49, R50); and 10,173 and 11,925 with the second design of
-       the takeover (``K >= F``, the pick in the classification cycle and the
-       registered clears), the best figures seen.
+       takeover (R49, R50); and 10,173 and 11,925 with the second attempt, the
+       best figure seen.
    * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
        ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``,
        ``rand_lens_0``
@@ -163,20 +186,27 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Preview latency within 11,000 cycles: missed at the product sizes
-  (``product_latency``, 10,173 cycles worst over the first 18 bands and
-  11,925 over the whole frame, the best figures after two designs of the
-  takeover) and in the small set-ups above; see the entry above.
+- Preview latency within 11,000 cycles: missed at the product sizes with
+  the anticlockwise roll (``product_latency``, 10,173 cycles worst over the
+  first 18 bands and 11,925 over the whole frame), met with the clockwise
+  roll (``product_latency_roll_neg``, 1,545 worst over the whole frame) and
+  with none (``product_latency_level``, 9,105), and missed in the small
+  set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.791 over the bulk frame, the
-  best figure after two designs of the takeover, 2.232 before them). The
-  small set-up gives 3.596 at ``3edc01e`` (``throughput``).
-- The commit check asks for ``K >= F`` ways since the takeover (Footprint
-  bound in the tile cache). The configuration model of the top-level random
-  tests (``dv/top/kv_rand_pkg.sv``) still asks for ``F + 1``, so a random draw
-  of a mask of exactly ``F`` ways would be predicted as dropped with
-  ``ERR_CONFIG`` while the engine runs it.
+  example's settings (``product_latency``, 2.791 over the bulk frame, and
+  ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
+  3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
+  ``3edc01e`` (``throughput``).
+- The commit check asks for ``K >= F`` ways, and the random regression's model
+  of the check and its illegal banks follow it. The lens tests still take
+  ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
+  ``F + 1`` ways to be too small for a table that may raise ``F`` by one
+  only, which the rule no longer refuses. At ``K = F``, ``mask_f_ways`` runs
+  four streams at ``F`` of 3, 3, 1 and 1 (P010 up to 2.0 across and 1.5
+  down) with no drop (``make test``). P010 at 2.0 on both axes and NV12 at
+  1.52 do not fit the 512x384 sources of ``make test`` and were not run at
+  ``K = F``.
 - No planner unit test yet refuses a viewfinder's oldest walk while another
   stream's blocks wait, which would check that the oldest walk never ranks
   behind the other stream's new walks (review table R50).
