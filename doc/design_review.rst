@@ -12,7 +12,9 @@ were each reviewed before their RTL by a reviewer who had not worked on them
 The gate-level run from unknown state found R34. A review of the plan for
 the lens offset table found R35 to R37, and a reviewer who had not worked on
 its specification found R38 to R45 in the specification before its RTL.
-R46 to R48 close weaknesses that release 1.0 listed as known issues.
+R46 to R48 close weaknesses that release 1.0 listed as known issues. The
+review of the prefetch-depth revision (Design review of the architecture
+plan, its DR-10 and DR-11) gave R49 and R50.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -356,9 +358,10 @@ product use; major means the same under a rarer sequence of events.
        oldest walk toward ``F`` and still needs ``Y + 1 <= L``, so younger pins
        never exceed ``K - F`` and the deadlock argument holds. Streams with
        ``L`` below 2 keep the old count, so a two-way BULK stream drops no
-       earlier on a footprint overflow than before.
-     - ``cache_band``, ``cache_band_skip``, ``cache_band_paced``,
-       ``a_younger_limit`` (unit); ``product_latency`` (``make product``)
+       earlier on a footprint overflow than before. The takeover rules of
+       R49 have since replaced this count.
+     - ``cache_band``, ``cache_band_skip``, ``cache_band_paced`` (unit);
+       ``product_latency`` (``make product``)
    * - R33
      - The confirm cycle of a frame begin compared the live pending generation
        ahead of the frame-record enable, 38 ps against the 278 ps margin in
@@ -529,3 +532,59 @@ product use; major means the same under a rarer sequence of events.
        ``make elab``; unit synthesis of ``kv_cache``, ``kv_planner``,
        ``kv_resampler``; ``make equiv`` of every unit with the unknowns of
        the RTL free (syn/README.rst)
+   * - R49
+     - With takeover by the oldest walk, a pin that records only the youngest
+       block cannot tell whether a block between the oldest and the youngest
+       holder still needs a line, so a takeover evicts a line that a block in
+       execution reads. Younger blocks filling every way make the oldest
+       unretired block meet the overflow condition. A takeover answered after
+       a refused lookup of the losing block is ignored, and a one-shot
+       walk-done pulse leaves the losing block unwalked.
+     - critical
+     - Every way keeps a holder mask, one bit per lookahead slot. A takeover
+       takes only a way that is not pending and that no block at or before
+       the taker holds, and names its losers beside its answer, on their own
+       port. The overflow answer needs every way held by the oldest unretired
+       block itself. The planner keeps a finished block until every older
+       block is reported, sends a losing block back to walk from its first
+       line once its lookups are answered, and reports walks in block order
+       (Prefetch lookups in the tile cache, Responses in the planner). With
+       takeover a way mask of ``F`` ways is free of deadlock, so the commit
+       check asks ``K >= F`` (Footprint bound).
+     - ``cache_takeover``, ``cache_review``, ``cache_takeover_events``
+       (takeover beside a refused lookup of the losing block, a retirement and
+       an error fill swept across the takeover, a frame begin after it),
+       ``cache_wide_min`` (``K = F`` at ``F`` = 3, 3, 1 and 1), the holder
+       model of ``cache_random`` and the band tests with
+       ``a_takeover_oldest``, ``a_takeover_unguarded``, ``a_lost_with_answer``
+       and ``a_ex_no_miss`` (unit); ``planner_takeover``,
+       ``planner_takeover_drop`` with ``a_lost_younger``,
+       ``a_lost_not_reported`` and ``a_report_in_order`` (unit); ``rand_*``;
+       ``product_latency`` (``make product``); ``make formal``:
+       ``cache/takeover`` ``prove`` (the classification of one set),
+       ``cache/holders`` ``hold`` and ``hold_last`` (the holder masks of the
+       first and the last set of a bank name every block that needs a line,
+       and no takeover displaces a block at or before the oldest walk) and
+       ``cache/holders`` ``cover``. The planner's side of the takeover is not
+       proved.
+   * - R50
+     - With the viewfinder's ways full of younger pins, its refused blocks
+       retry every 64 cycles at several walk cycles each, viewfinder first,
+       and the bulk stream's walks get few engine cycles, so the bulk runs dry
+       after the blocks it has walked.
+     - critical
+     - A younger block refused for a way waits for a freed way (a retirement
+       or an error fill) or until it is the oldest walk, and takes no walk
+       cycles meanwhile. Streams with new walks go ahead of a stream whose
+       candidate was refused, except that a stream's oldest walk never counts
+       as refused, and a block's refusal mark clears when its refused line is
+       answered. MSHR refusals keep the timed retry.
+     - ``planner_ways_full``, and the case of ``cache_takeover_events`` in
+       which another stream allocates while one stream's ways are full
+       (unit); walk-engine cycles by stream and execute idle cycles by cause
+       printed by ``product_latency`` (``make product``); ``make formal``:
+       ``cache/holders`` ``oldest`` (the oldest unretired block's walk is
+       refused a way only while a way of its stream in the set is pending,
+       never for ways that younger blocks hold). A planner unit test of a
+       viewfinder oldest walk refused while another stream's blocks wait is
+       not written yet.

@@ -356,7 +356,12 @@ On top of the observation points above, the random tests check:
      - the same, with an illegal bank (one rule of the check broken at random)
        committed to one stream before the reconfiguration; the stream must drop
        one frame with ``ERR_CONFIG``, stay idle, and run again after a legal
-       commit while the other streams go on
+       commit while the other streams go on. Its events must be the frames
+       begun, the skipped events, the refused one and at most the events
+       between the illegal and the legal commit, which it ignores. It must
+       finish the frames done at the legal commit plus those the test waits
+       for after it, in place of the floor of three, which depends on where
+       the commit falls in its frames
    * - ``rand_zero_margin``
      - the same, with stabilization on and a zero horizontal margin on stream 0
        and a zero vertical margin on stream 3 in every bank
@@ -402,11 +407,21 @@ On top of the observation points above, the random tests check:
        keep the stream's ways and class and are otherwise random, and every
        frame is checked bit for bit against the bank model's choice (about
        1.1 million cycles, 4.2 CPU-minutes in the simulator)
+   * - ``mask_f_ways``
+     - four P010 streams, each on a way mask of exactly its footprint bound
+       ``F``, all eight ways in use: a PREVIEW stream at scale 1.35
+       (``F = 3``), a BULK stream at 2.0 across and 1.5 down, the largest
+       footprint that the 512x384 source holds (``F = 3``), one at 1.08
+       (``F = 1``) and one at 0.25 (``F = 1``). The test checks that each
+       mask has exactly ``F`` ways by the footprint rule and breaks no rule of
+       the check, and then asks for two exact frames of every stream with no
+       drop, so no execute miss and no footprint overflow (about 240,000
+       cycles, 1.1 CPU-minutes in the simulator)
 
 The random tests do not reach these cases:
 
-* scales that need more than two ways (``F > 1``), so P010 above a horizontal
-  scale of about 1.1, together with four streams;
+* scales that need more than two ways (``F > 2``) together with four random
+  streams, which ``mask_f_ways`` runs with fixed banks;
 * outputs larger than 320x288, and sources other than the 512x384 frame sets;
 * a commit that moves a running stream to the other source or changes its
   trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
@@ -467,14 +482,21 @@ after the frame began.
        passed. Stream 1 takes the next frame at its trigger two rows after the
        SOF (``trig_rows`` 0), with the horizon lead of the mesh rule, so every
        band is timed from a row release. The camera rolls 3 degrees over each
-       of the two frames. The test checks the first 18 preview bands (three
+       of the two frames, anticlockwise, or clockwise with
+       ``+product_roll=-1`` (``product_latency_roll_neg``), or not at all
+       with ``+product_roll=0`` (``product_latency_level``). The test checks the first 18 preview bands (three
        mesh cells) against 11,000 cycles and reports the aggregate output
        from the preview frame start to its 18th band, while both streams run.
        With ``+whole_frames``, as ``make product`` runs it, both frames go
        to the end, every band is checked against 11,000 cycles, and the
        output of both streams over the whole bulk frame (its start to its
        last write response) is checked against 3.4 pixels per cycle. The
-       preview follows the producer, so the bulk frame sets that window.
+       preview follows the producer, so the bulk frame sets that window. Over
+       the whole bulk frame the test also prints the cycles in which execute
+       hands the writer no beat, each given one cause (write channel, execute
+       pipeline, scheduler, fills, footprint, walks, ways, MSHR quota, rows,
+       no block dispatched), and the walk engine's cycles, lookups, refusals
+       and takeovers by stream.
    * - ``irq_clear_race``
      - ``make test``
      - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
@@ -483,8 +505,9 @@ after the frame began.
        so that their access phase is the cycle of the event, and the bit must
        stay set with ``o_irq`` high. A plain clear follows each.
 
-``make product`` runs the two product tests and ``rel_orient_64k``, two at a
-time, in 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
+``make product`` runs ``product_example``, the three rolls of
+``product_latency`` and ``rel_orient_64k``, two at a time. Each latency run
+takes 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
 bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
@@ -586,16 +609,27 @@ row count restarts and the frame goes to the next buffer as usual.
        at least 15 skipped events, and ``EARLY_COUNT`` equal to the model's
        count of answers before the oldest entry
    * - ``footprint_roll6``
-     - the bulk stream at scale 1.08 with the smallest legal mask (two ways,
-       ``F = 1``) and horizon lock while the camera rolls by 6 degrees from
-       0.015 s, by 20 degrees from 0.075 s and back to level from 0.135 s. At 6
-       degrees a frame may complete or drop; at 20 degrees a block needs three
-       lines of one set in a column and the frames must drop. Every drop must
-       be ``ERR_FOOTPRINT``, at least one while at 20 degrees, with the
-       interrupt; a frame begun after the roll is undone must complete; the
-       preview (stabilization and rolling-shutter correction off, six ways)
-       must be bit-identical to a run without the bulk stream in at least two
-       frames. Two runs of about 200,000 cycles
+     - the bulk stream at scale 1.08 across and 0.75 down (``F = 1``) on two
+       ways, with horizon lock, while the camera rolls by 6 degrees from
+       0.015 s, on to 50 degrees from 0.075 s and back to level from 0.135 s.
+       The margin clamp holds the crop near 40 degrees, where the strips of
+       most blocks hold three luma rows 32 apart in one line column, three
+       lines of one set, more than the two ways: the overflow of the cache
+       specification. At 6 degrees no line column spans 33 rows, so no block
+       needs a second way and no frame may drop. Every drop must be
+       ``ERR_FOOTPRINT``, at least one at the large roll, with the interrupt;
+       a frame begun after the roll is undone must complete; the preview
+       (stabilization and rolling-shutter correction off, six ways) must be
+       bit-identical to a run without the bulk stream in at least two
+       frames. Two runs of about 200,000 cycles. The line counts come from
+       the set index applied to a rotated block's strip boxes, not from the
+       design
+   * - ``footprint_roll6_one_way``
+     - the same at scale 1.08 on both axes with a mask of one way, exactly
+       ``F``, and the roll on to 20 degrees only, where the strips of every
+       block hold two lines of one set. Frames begun at 20 degrees must drop
+       with ``ERR_FOOTPRINT`` and none may drop at 6 degrees or less, where a
+       block needs one line of a set (2.2 CPU-minutes in the simulator)
    * - ``commit_on_activate``
      - two frames measure the delay from the SOF to ``o_frame_start`` with a
        bank pending (it must repeat exactly). The next frame has a bank pending
@@ -940,6 +974,21 @@ of every task and of the whole run. Every property below is proved unbounded.
      - ``plan/plan_gate.sby``, ``prove``
      - ``kv_planner`` with the footprint engine, its store, the lookup tracker
        and the engine's picks cut free, induction with the lemmas of the harness
+   * - takeover classification of one set
+     - ``cache/takeover.sby``, ``prove``
+     - ``kv_cache_policy`` alone, with the way mask, matches, line state,
+       holder masks, retired count and lookup free in every cycle.
+       Induction of the default depth
+   * - holder masks and takeovers over time
+     - ``cache/holders.sby``, ``hold`` (set 0) and ``hold_last`` (set 47)
+     - ``kv_cache_pins`` of one bank and ``kv_cache_decide`` with its
+       ``kv_cache_policy``, one tracked set and one stream, and the line
+       state, the retirement clears and the update register written from the
+       specification. Induction of depth 5
+   * - oldest walk alone is refused a way only while a way is pending
+     - ``cache/holders.sby``, ``oldest``
+     - the same harness, with the properties of ``hold`` as lemmas.
+       Induction of depth 5
 
 Service bound. The harness counts the bound of the frame control
 specification (Issue arbitration) as a credit. The credit starts at the sum of
@@ -979,13 +1028,87 @@ exceed the rows released. Because the choice is free, this covers every frame,
 and no frame count can wrap. A frame whose source frame has completed is read as complete
 and is outside this property.
 
+Holder masks. The harness keeps, for every way of the tracked set of bank 0
+(set 0, or set 47 in ``hold_last``), the slots of the blocks that need the way's line, written from the
+specification (Line state and Prefetch lookups, in the tile cache) and not from
+the unit: a ``PF_DONE`` answer sets the bit of a block that is still live
+after the update cycle, an allocation makes it the block's bit alone, a
+retirement clears the slots it passes when the registered count moves, and an
+error fill and an invalidation clear the way. It also keeps the valid and
+pending bits of the tracked set. The hit or merge way, the free ways and the
+guarded slots ``r`` to ``s`` are found from this model. ``hold`` proves that
+
+* every block that needs a line of the stream is in the way's holder mask, and
+  the mask holds nothing else while the stream has had no error fill of the
+  set and no pin of a retired block since its last invalidation;
+* a hit or merge pins the matching way, and a new line goes to a way of the
+  stream that is not pending and is needed by no block from ``r`` to ``s``;
+* a way that some block still needs is taken only by a lookup with the oldest
+  flag, as a takeover, and its losers on ``o_lost`` include every such block
+  and no guarded slot;
+* a lookup without the oldest flag never takes over and is never answered
+  ``PF_FOOTPRINT``.
+
+``oldest`` proves that a miss with the oldest flag of the stream's oldest
+unretired block (``s = r`` in the classification cycle), on a clean stream, is
+never answered ``PF_RETRY_WAY`` while no way of the stream in the set is
+pending, and is answered ``PF_FOOTPRINT`` only when its own block needs every
+way of the stream in the set. It is refused a way while a way is pending, so
+the specification's deadlock argument also needs that wait to end. ``hold``
+shows that a lookup without the oldest flag allocates only a free way, so
+younger blocks add no pending way to a set without a free way, but the end of
+the wait (the fills of the ways already pending) is not proved.
+
+The assumptions of the harness, each a rule of the specification:
+
+* reset in the first cycle only, and no lookup or fill before the masks are
+  cleared in the cycle after it;
+* the stream's way mask and footprint bound held, and every lookup of
+  stream 0;
+* the retired count never falls and moves by at most 16 in a cycle;
+* a lookup's block is live, or retired while its lookup waited after a drop;
+* a tag matches at most one way of the stream, and only a valid one;
+* a lookup of the tracked set classifies only after the update of the lookup
+  before it in that set (the two-cycle spacing of Banks and pipeline);
+* a fill of the tracked set names a pending way;
+* an invalidation comes with no lookup, fill or MSHR of the stream in flight.
+
+Lookups of other sets and banks, their line state and their holders are free,
+so they check only that nothing they do reaches the tracked set. Every bank and
+set has its own registers and the same logic, so the proofs of the first and
+the last set of bank 0 stand for the others only by that symmetry. The tag RAM, the MSHR file, the
+tag word, the pseudo-LRU and the way ownership are free inputs, so the choice
+among several free ways and the MSHR answer are not checked. The glue of
+``kv_cache`` between these units (the update register, the retirement clears
+and the error-fill and invalidation timing) is modelled from the specification
+and is not the unit's own. The proof holds with the lookup's block live in its
+classification cycle; the specification's stronger rule, that the first lookup
+of a block waits two cycles after the retirement that freed its slot, is not
+needed. The planner's side of the takeover (which block carries the oldest
+flag, and the walk again of every loser) is outside it.
+
+Run alone on one core of a shared, loaded machine (``scripts/formal.py
+--jobs 1`` on ``formal/cache/holders.sby``), ``hold`` took 108 s,
+``hold_last`` 63 s, ``oldest`` 90 s and ``cover`` 38 s.
+
+Both holder proofs were seen to fail on scratch copies of the RTL, kept out
+of the tree, each with one deliberate test fault: a takeover that ignores the
+guarded slots, a hit that replaces the holder mask instead of adding its bit,
+a retirement clear that is not written into the masks, and a lost mask without
+its lowest slot each fail ``hold``, and a policy with no takeover fails
+``oldest``. A bounded check of 18 cycles from reset found each fault in 7 or 8
+cycles.
+
 Cover tasks show that each harness reaches the case it is about:
 ``sched_bound`` ``cover_s1`` finds a wait in which the other streams receive
 exactly the bound, with another PREVIEW stream present, ``sched_gate``
 ``cover`` a frame that reports released rows while its source frame is being
 written, ``axi_rd`` ``cover_six`` a grant that finds a second read of its
 stream queued, and ``axi_rd`` ``cover`` and ``plan_gate_cover`` the cases that
-their harnesses name.
+their harnesses name, and ``holders`` ``cover`` a takeover of a line that two
+blocks share, an oldest walk refused a way while an older block is unretired
+with no way pending, and, for the oldest unretired block, a takeover and a
+footprint overflow.
 
 Proved properties in simulation
 -------------------------------
@@ -1017,6 +1140,13 @@ in every top-level test:
    * - producer sync gate
      - ``kv_planner`` ``a_gate_luma`` and ``a_gate_chroma``, ``kv_plan_lookup``
        ``a_pf_gate``, ``kv_sched_frame`` ``a_rows_gate``
+   * - takeover and holder masks
+     - ``kv_cache_decide`` ``a_takeover_oldest``, ``a_takeover_unguarded``
+       and ``a_takeover_not_pending``, ``kv_cache_policy`` ``a_one_pick`` and
+       ``a_pick_open``, ``kv_cache`` ``a_lost_with_answer`` and
+       ``a_ex_no_miss``. They check a takeover against the holder masks, not
+       the masks themselves, which the holder model of the cache unit tests
+       checks. The oldest walk's refusal rule is proved only
 
 Cover points
 ------------
@@ -1279,10 +1409,12 @@ run again for the table and is copied from the README's measured results.
    * - tile cache: ways by mask, MSHR quotas and reserve, hit-under-miss
      - ``kv_cache`` and its parts
      - ``way_handover``, ``bulk_two_ways``, ``reserve_handover``,
-       ``reserve_abort``, ``footprint_roll6``; ``rel_mask_max_scale`` (the
-       smallest legal mask at scale 2.0); quotas per ARID in the random and
-       isolation tests
-     - ``make test``; ``make formal`` (MSHR file)
+       ``reserve_abort``, ``footprint_roll6``, ``footprint_roll6_one_way``;
+       ``rel_mask_max_scale`` (four ways at scale 2.0 across, ``F + 1``);
+       ``mask_f_ways`` (masks of exactly ``F`` ways, up to 2.0 across and 1.5
+       down); quotas per ARID in the random and isolation tests
+     - ``make test``; ``make formal`` (MSHR file, holder masks and
+       takeover)
    * - resampler: bicubic and bilinear, luma and chroma, 6-bit phases,
        rounding, clamping, edge replication
      - ``kv_resampler``, ``kv_rs_*``

@@ -51,6 +51,7 @@
   longint pace_lookups[NUM_STREAMS];
   longint pace_refused[NUM_STREAMS][4];
   longint pace_engine_idle;
+  longint pace_takeovers[NUM_STREAMS];
   pf_status_e pace_refusal[NUM_STREAMS][LOOKAHEAD];
 
   logic                 pace_head_valid [NUM_STREAMS];
@@ -80,9 +81,11 @@
     s = int'(pace_head_seq[b][SLOT_W-1:0]);
     if (u_eis.u_planner.slot_valid_r[b][s] !== 1'b1) return PACE_WALKS;
     if (u_eis.u_planner.fp_ready_r[b][s] !== 1'b1) return PACE_FOOTPRINT;
-    if (u_eis.u_planner.retry_r[b][s] === 1'b1 || u_eis.u_planner.rewound_r[b][s] === 1'b1)
+    if (u_eis.u_planner.retry_r[b][s] === 1'b1 || u_eis.u_planner.wait_r[b][s] === 1'b1
+        || u_eis.u_planner.rewound_r[b][s] === 1'b1)
       return (pace_refusal[b][s] == PF_RETRY_MSHR) ? PACE_MSHR : PACE_WAYS;
     if (u_eis.u_planner.hold_r[b] === 1'b1) return PACE_MSHR;
+    if (u_eis.u_planner.lost_r[b][s] === 1'b1) return PACE_WAYS;
     if (u_eis.u_planner.issued_r[b][s] !== 1'b1 && u_eis.u_planner.ready_row[b][s] !== 1'b1)
       return PACE_ROWS;
     return PACE_WALKS;
@@ -100,6 +103,7 @@
           pace_walking[n] = 0;
           pace_loading[n] = 0;
           pace_lookups[n] = 0;
+          pace_takeovers[n] = 0;
           for (int k = 0; k < 4; k++) pace_refused[n][k] = 0;
         end
       end else if (pace_active) begin
@@ -111,6 +115,7 @@
         if (u_eis.u_planner.issue === 1'b1) pace_lookups[u_eis.u_planner.act_stream_r]++;
         if (u_eis.u_planner.rsp_refuse === 1'b1)
           pace_refused[u_eis.u_planner.trk_head.stream][int'(u_eis.pf_rsp.status)]++;
+        if (u_eis.pf_lost_valid === 1'b1) pace_takeovers[u_eis.pf_lost_stream]++;
         if (pace_frame_done[pace_stream] === 1'b1) begin
           pace_active = 0;
           pace_finished = 1;
@@ -148,10 +153,11 @@
     kv_report::note({"execute idle by cause:", line});
     for (int n = 0; n < NUM_STREAMS; n++)
       if (pace_walking[n] + pace_loading[n] + pace_lookups[n] > 0)
-        kv_report::note($sformatf("walk engine, stream %0d: %0d cycles walking (%.1f%%), %0d loading, %0d lookups, refused %0d for ways, %0d for MSHRs, %0d footprint",
+        kv_report::note($sformatf("walk engine, stream %0d: %0d cycles walking (%.1f%%), %0d loading, %0d lookups, refused %0d for ways, %0d for MSHRs, %0d footprint, %0d takeovers",
                                   n, pace_walking[n], 100.0 * real'(pace_walking[n]) / real'(span),
                                   pace_loading[n], pace_lookups[n], pace_refused[n][PF_RETRY_WAY],
-                                  pace_refused[n][PF_RETRY_MSHR], pace_refused[n][PF_FOOTPRINT]));
+                                  pace_refused[n][PF_RETRY_MSHR], pace_refused[n][PF_FOOTPRINT],
+                                  pace_takeovers[n]));
     kv_report::note($sformatf("walk engine idle %0d cycles (%.1f%%)", pace_engine_idle,
                               100.0 * real'(pace_engine_idle) / real'(span)));
   endfunction
@@ -405,12 +411,14 @@
     return real'(bytes_end - bytes_start) / 3.0 / real'(end_cycle - start_cycle);
   endfunction
 
-  // Roll of about 3 degrees across a stretch of time, in seconds of the gyro stream.
-  function automatic void add_roll(longint from_cycle, longint to_cycle);
+  // Roll of about 3 degrees across a stretch of time, in seconds of the gyro stream, clockwise
+  // for a negative sign and none for zero.
+  function automatic void add_roll(longint from_cycle, longint to_cycle, int sign = 1);
     real start_s, stop_s;
+    if (sign == 0) return;
     start_s = real'(from_cycle) * PRODUCT_TICK;
     stop_s = real'(to_cycle) * PRODUCT_TICK;
-    imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, ROLL_3DEG / (stop_s - start_s));
+    imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, real'(sign) * ROLL_3DEG / (stop_s - start_s));
   endfunction
 
   // Firmware example of the requirements, register for register. Stream 2 follows the SOF of
@@ -458,16 +466,21 @@
   // running. Then the bulk stream reads that complete frame (external trigger with a row
   // threshold above the height, so it always takes the last complete frame), which keeps it
   // backlogged: every row is released and every horizon has passed. The preview follows the
-  // next frame from its top, so every band is timed from the release of its last row.
+  // next frame from its top, so every band is timed from the release of its last row. The
+  // camera rolls by about 3 degrees over each of the two frames, in the sense of product_roll
+  // (1, -1, or 0 for no roll).
   task automatic test_product_latency();
     kv_frame_set set;
     kv_stream_config preview, bulk;
-    int bands;
+    int bands, roll;
     bit whole;
     longint second_sof, busy_start, busy_end, busy_bytes;
     real busy_rate;
     if (!$value$plusargs("product_bands=%d", bands)) bands = 18;
     whole = $test$plusargs("whole_frames");
+    if (!$value$plusargs("product_roll=%d", roll)) roll = 1;
+    kv_report::check(roll >= -1 && roll <= 1, $sformatf("product_roll %0d is not -1, 0 or 1", roll));
+    kv_report::note($sformatf("roll of %0d degrees over each frame", 3 * roll));
     product_bring_up(set);
     preview = example_stream(1, src_cfg[0]);
     bulk = example_stream(2, src_cfg[0]);
@@ -483,8 +496,8 @@
     product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
     second_sof = product_sof + PRODUCT_PERIOD;
     producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
-    add_roll(product_sof, second_sof);
-    add_roll(second_sof, second_sof + 1_350_000);
+    add_roll(product_sof, second_sof, roll);
+    add_roll(second_sof, second_sof + 1_350_000, roll);
     kv_report::note($sformatf("preview lead %0d ticks (%.1f rows)", preview.lead,
                               real'(preview.lead) / PRODUCT_LINE));
     triggers.start(2, PRODUCT_PERIOD, int'(second_sof + 16 - triggers.cycle));

@@ -17,6 +17,9 @@
   kv_frame_state                rand_may_overrun[$];
   kv_frame_state                rand_drops_seen[$];
   bit                           rand_illegal_stream[4];
+  int                           rand_min_done[4];  // least frames done, -1 for the common floor
+  longint                       rand_blocked_from[4];  // illegal commit to the commit that lifts it
+  longint                       rand_blocked_to[4];
   kv_frame_set                  rand_nv12_set;
   int                           rand_line_min[2] = '{256, 256};
   int                           rand_line_max[2] = '{320, 320};
@@ -43,6 +46,7 @@
       rand_last_error[n] = 0;
       rand_overrun_drops[n] = 0;
       rand_illegal_stream[n] = 0;
+      rand_min_done[n] = -1;
     end
     fork
       rand_ports.run();
@@ -327,17 +331,30 @@
                                  rand_config_drops[n] + rand_overrun_drops[n]));
       kv_report::check(error == rand_last_error[n],
                        $sformatf("stream %0d last error %0d, model %0d", n, error, rand_last_error[n]));
-      kv_report::check(done >= min_frames, $sformatf("stream %0d finished %0d frames, fewer than %0d",
-                                                     n, done, min_frames));
+      kv_report::check(done >= (rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames),
+                       $sformatf("stream %0d finished %0d frames, fewer than %0d", n, done,
+                                 rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames));
       kv_report::check(clamped == sb.clamp_count[n],
                        $sformatf("stream %0d clamp count %0d, clamped results seen %0d", n, clamped,
                                  sb.clamp_count[n]));
       if (rand_cfg[n].ext_trigger) events = triggers.pulses[n].size() - rand_events_base[n];
       else events = producer[rand_source_of[n]].frames.size();
-      if (!rand_illegal_stream[n])
+      if (!rand_illegal_stream[n]) begin
         kv_report::check(events == sb.frames_begun[n] + skipped,
                          $sformatf("stream %0d: %0d events, %0d frames begun and %0d skipped", n,
                                    events, sb.frames_begun[n], skipped));
+      end else begin
+        // One event takes the illegal bank and is dropped with ERR_CONFIG. The stream then
+        // ignores its events until the next commit of it is pending, so every other event
+        // that neither began a frame nor was skipped lies between the two commits. The
+        // refused event can be one queued before the illegal commit, so the bound keeps it.
+        int ignored, window;
+        ignored = events - sb.frames_begun[n] - skipped - 1;
+        window = rand_events_between(n, rand_blocked_from[n], rand_blocked_to[n] + 4);
+        kv_report::check(ignored >= 0 && ignored <= window,
+                         $sformatf("stream %0d: %0d events, %0d frames begun, %0d skipped, one refused, so %0d ignored; %0d events between the illegal commit and the next",
+                                   n, events, sb.frames_begun[n], skipped, ignored, window));
+      end
       if (skipped > 0) rand_events.sample(kv_rand_pkg::EV_SKIPPED);
       kv_report::note($sformatf("stream %0d: %0d events, %0d done, %0d dropped (last error %0d), %0d skipped, %0d clamped",
                                 n, events, done, drops, error, skipped, clamped));
@@ -349,6 +366,21 @@
     kv_report::note({"AXI port: ", rand_ports.describe()});
     kv_report::note($sformatf("status checked in cycle %0d", cycle));
   endtask
+
+  // Events of stream n at the port from cycle first to cycle last.
+  function automatic int rand_events_between(int n, longint first, longint last);
+    int count = 0;
+    if (rand_cfg[n].ext_trigger) begin
+      for (int k = rand_events_base[n]; k < triggers.pulses[n].size(); k++)
+        if (triggers.pulses[n][k] >= first && triggers.pulses[n][k] <= last) count++;
+    end else begin
+      foreach (producer[rand_source_of[n]].frames[k])
+        if (producer[rand_source_of[n]].frames[k].sof_cycle >= first &&
+            producer[rand_source_of[n]].frames[k].sof_cycle <= last)
+          count++;
+    end
+    return count;
+  endfunction
 
   // TESTS
   // Four streams with one reconfiguration of some of them while the others run, and with
@@ -379,6 +411,7 @@
                                 victim, rule, cycle));
       rand_illegal_stream[victim] = 1;
       regs.program_stream(victim, bad);
+      rand_blocked_from[victim] = longint'(cycle);
       regs.commit(4'(1 << victim));
       begin
         kv_stream_config saved;
@@ -402,6 +435,10 @@
       rand_cfg[victim] = rand_bank(victim, src_cfg[rand_source_of[victim]], -1,
                                    int'(rand_cfg[victim].ext_trigger), rand_cfg[victim].trig_rows);
       rand_program(4'(1 << victim));
+      rand_blocked_to[victim] = longint'(cycle);
+      // How many frames the victim finishes before its bank is refused depends on where the
+      // commit falls in its frames. Counted are those done now and those waited for below.
+      rand_min_done[victim] = sb.frames_checked[victim];
     end
 
     // New banks for one to three streams; they trade their way pairs among themselves.
@@ -421,6 +458,8 @@
     commit_cycle = longint'(cycle);
     kv_report::note($sformatf("cycle %0d: new banks for streams %b", cycle, subset));
     rand_program(subset);
+    for (int n = 0; n < 4; n++)
+      if (rand_min_done[n] >= 0) rand_min_done[n] += subset[n] ? 2 : 1;
 
     // Two frames with the new bank on every stream that took one, and two more elsewhere.
     begin
@@ -733,6 +772,60 @@
     rand_check_status(3);
   endtask
 
+  // WAY MASKS OF EXACTLY F WAYS
+  // Four P010 streams, each on a way mask of exactly its footprint bound F: a preview at scale
+  // 1.35 (F = 3), a bulk stream at 2.0 across and 1.5 down, the largest footprint that the
+  // source holds (F = 3), one at 1.08 (F = 1) and one at 0.25 (F = 1). The eight ways are all
+  // in use. With K = F every stream must run with no drop, so no execute miss and no
+  // footprint overflow, and every frame must match the model.
+  task automatic test_mask_f_ways();
+    kv_stream_config cfg[4];
+    src_line_time = 160;
+    rel_bring_up(load_frames("src_p010_testsrc2"), rel_default_imu());
+    cfg[0] = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    cfg[0].preview = 1;
+    cfg[0].way_mask = 8'h07;
+    cfg[0].mshr_quota = 80;
+    cfg[0].mshr_reserve = 32;
+    cfg[0].bucket_depth = 8;
+    cfg[0].bucket_period = 300;
+    cfg[1] = stream_for(1, src_cfg[1], 1, 256, 256, 0);
+    cfg[1].scale_x = 131072;
+    cfg[1].scale_y = 98304;
+    cfg[1].crop_x = 0;
+    cfg[1].crop_y = 0;
+    cfg[1].margin_x = 0;
+    cfg[1].margin_y = 0;
+    cfg[1].way_mask = 8'h38;
+    cfg[2] = stream_for(2, src_cfg[0], 0, 256, 256, 10);
+    cfg[2].set_scale(src_cfg[0], 70779);
+    cfg[2].way_mask = 8'h40;
+    cfg[3] = stream_for(3, src_cfg[1], 1, 256, 256, 10);
+    cfg[3].set_scale(src_cfg[1], 16384);
+    cfg[3].way_mask = 8'h80;
+    for (int n = 1; n < 4; n++) begin
+      cfg[n].mshr_quota = 48;
+      cfg[n].mshr_reserve = 16;
+      cfg[n].lead = -2000;
+    end
+    for (int n = 0; n < 4; n++) begin
+      int bound;
+      string rule;
+      bound = kv_rand_pkg::footprint_ways(1'b1, cfg[n].scale_x, cfg[n].scale_y);
+      rule = kv_rand_pkg::config_error(cfg[n], src_cfg[cfg[n].source]);
+      kv_report::note($sformatf("stream %0d: scale %0d %0d, F = %0d, way mask %02h", n, cfg[n].scale_x,
+                                cfg[n].scale_y, bound, cfg[n].way_mask));
+      kv_report::check(kv_rand_pkg::popcount8(cfg[n].way_mask) == bound && rule == "",
+                       $sformatf("stream %0d: %0d ways for F = %0d, rule broken '%s'", n,
+                                 kv_rand_pkg::popcount8(cfg[n].way_mask), bound, rule));
+    end
+    for (int n = 0; n < 4; n++) start_stream(n, cfg[n]);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    producer[1].start_at(TIMEBASE_START + 6000);
+    for (int n = 0; n < 4; n++) wait_frames(n, 2);
+    for (int n = 0; n < 4; n++) expect_status(n, 2, 0, 0);
+  endtask
+
   task automatic random_tests(string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 4) == "rand_") rand_attach();
@@ -758,6 +851,7 @@
       "rand_switch_b": rand_switch("sof", "early");
       "rand_switch_c": rand_switch("late", "sof_plus_1");
       "rand_switch_d": rand_switch("sof_plus_2", "middle");
+      "mask_f_ways": test_mask_f_ways();
       "rand_reset_traffic": rand_reset_in_traffic();
       "rand_init_four": rand_random_init();
       "rand_commit_edge": rand_commit_edge();
