@@ -38,12 +38,17 @@ AXI, APB and IMU ports. The target library is ASAP7.
 - A 33x17 vertex mesh per frame with a two-iteration rolling-shutter solve and
   a Newton reciprocal for the projective divide.
 - A lens offset table per source (a 33x17 grid of offsets in three banks),
-  written over APB and interpolated into every estimate of every vertex. The
-  scheduler's part of it (held banks and the table check), the smoother's
-  clamp through the table and the footprint bound with its stretch are not
-  built yet (see `doc/known_issues.rst`).
+  written over APB and interpolated into every estimate of every vertex. A
+  source frame takes the table current at its SOF, and a bank that a queued or
+  running frame reads cannot be rewritten. The configuration check reads the
+  table, rejects one that moves the crop at rest outside the source, and gives
+  the frame its extents and its footprint bound with the table's stretch; the
+  smoother's margin clamp takes both.
 - A 192 KB tile cache in eight banks with 2D-hashed sets, per-stream way masks,
-  128 MSHRs with quotas and reserves, line pins and hit-under-miss.
+  128 MSHRs with quotas and reserves, line pins with a holder mask per way, and
+  hit-under-miss. Younger blocks of a stream may pin every way of its mask,
+  and the stream's oldest walk takes over a way that no block at or before it
+  needs, so a mask of `F` ways, the footprint bound, is enough.
 - Separable 4-tap Catmull-Rom or bilinear filters with 6-bit phases for luma and
   chroma, edge replication, round to nearest and clamping.
 - PREVIEW streams at strict priority under a token bucket, deficit round robin
