@@ -1682,6 +1682,42 @@
     check(lens_begun[0] >= 8, $sformatf("lens rules: %0d frames with the table began", lens_begun[0]));
   endtask
 
+  // Stretch limit alone: a grid of 1/1024 cell per pixel keeps B and F small
+  // with every stretch value at 1,024 pixels, so only the stretch rule can
+  // refuse a value one step past it.
+  task automatic test_lens_stretch();
+    stream_cfg_t cfg;
+    src_cfg_t src;
+    lens_table_t t;
+    lens_result_t r;
+    bit began;
+    int legal_began = 0;
+    run_producer(0, 2, 512, 2000, 3);
+    exec_time_max = 0;
+    shadow_src[0] = default_src(0);
+    cfg = default_stream(0);
+    cfg.way_mask = 8'hff;
+    t = lens_uniform(0, 0);
+    for (int k = 0; k < 4; k++) begin
+      src = lens_src(0, k % 3, t);
+      src.lens_scale_x = LENS_SCALE_W'(1 << 14);
+      src.lens_scale_y = LENS_SCALE_W'(1 << 14);
+      src.lens_stretch = '0;
+      src.lens_stretch[16*k+:16] = 16'h8000;
+      r = lens_check(cfg, src, t);
+      check(r.ok && bank_legal(cfg, src),
+            $sformatf("stretch %0d at the limit: the case breaks another rule", k));
+      lens_case($sformatf("stretch %0d at the limit, small grid", k), 0, cfg, src, t, began);
+      if (began) legal_began++;
+      src.lens_stretch[16*k+:16] = 16'h8001;
+      r = lens_check(cfg, src, t);
+      check(!r.ok && popcount(cfg.way_mask) > r.footprint,
+            $sformatf("stretch %0d past the limit: the model keeps it or refuses it by F", k));
+      lens_case($sformatf("stretch %0d past the limit, small grid", k), 0, cfg, src, t, began);
+    end
+    check(legal_began == 4, $sformatf("stretch limit: %0d of 4 frames at the limit began", legal_began));
+  endtask
+
   // Held banks: a source whose table changes at every frame, a bulk stream
   // running behind and a preview re-reading the last complete frame twice a
   // frame. Firmware takes only banks that are not held, and every frame must
@@ -1764,6 +1800,7 @@
       "sched_basic": test_basic();
       "sched_lens_rules": test_lens_rules();
       "sched_lens_held": test_lens_held();
+      "sched_lens_stretch": test_lens_stretch();
       "sched_trigger": test_trigger();
       "sched_skip": test_skip();
       "sched_drr": test_drr();
