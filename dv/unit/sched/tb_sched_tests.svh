@@ -1711,7 +1711,7 @@
       if (began) legal_began++;
       src.lens_stretch[16*k+:16] = 16'h8001;
       r = lens_check(cfg, src, t);
-      check(!r.ok && popcount(cfg.way_mask) > r.footprint,
+      check(!r.ok && ways_fit(cfg.way_mask, r.footprint),
             $sformatf("stretch %0d past the limit: the model keeps it or refuses it by F", k));
       lens_case($sformatf("stretch %0d past the limit, small grid", k), 0, cfg, src, t, began);
     end
