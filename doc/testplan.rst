@@ -1191,6 +1191,79 @@ must allow for:
   a testbench started from random state holds off the design's assertions
   until the first edge in reset has passed.
 
+One-line RTL faults
+-------------------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the RTL
+and runs the tests its last column names, unit lists first (``tools/run_mutants.py``).
+A row is killed when a test reports a failure at run time: a failed check, an
+assertion or the cycle watchdog. A build error or a wall-clock time-out is no
+kill. The rows never change the product, and M33 is a deliberate test bug of
+the scoreboard (see Rounding bias check). Rows proved equivalent stand in
+``dv/mutants_waived.list`` with their reason, at most two in the table.
+
+Rows M34 to M40 cover the lens logic of the mesh generator and the register
+block. Rows M41 to M48 cover the table check of the scheduler and the
+smoother's margin use with the table. Each of them is a slip a designer could
+make in that line, and each names the unit list that kills it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 40 22
+
+   * - row
+     - line
+     - fault
+     - killed by
+   * - M41
+     - ``kv_sched_frame`` held table banks
+     - a draining frame no longer holds its bank
+     - ``sched_lens_held``
+   * - M42
+     - ``kv_sched_frame`` second check pass
+     - the pass flag is not cleared at a new launch, so a check restarted by a
+       commit or the next record's check skips the table pass
+     - ``sched_lens_rules``
+   * - M43
+     - ``kv_sched_lens`` points along an edge
+     - the test across the edge is dropped from the crop-edge rule
+     - ``sched_lens_rules``
+   * - M44
+     - ``kv_sched_lens`` extents
+     - the left and top edges count their offset unnegated, so ``ex`` and
+       ``ey`` take the inward moves
+     - ``sched_lens_rules``
+   * - M45
+     - ``kv_sched_lens`` footprint bound
+     - the chroma lines are left out of ``F`` above ``B = 320``
+     - ``sched_lens_rules``
+   * - M46
+     - ``kv_sched_lens`` stretch limit
+     - ``kxx`` must be below 1,024 pixels instead of at most
+     - ``sched_lens_stretch``
+   * - M47
+     - ``kv_smoother_calc`` margin at rest
+     - the horizontal margin takes ``lens_ey``
+     - ``smoother_lens_case``
+   * - M48
+     - ``kv_smoother_calc`` stretch values
+     - the one is left out of ``1 + kxx'``
+     - ``smoother_lens_case``
+
+The eight rows were run on this tree with ``tools/run_mutants.py``, the
+runner of ``make mutants``, given a table of those rows alone, and every one
+was killed by the test named above. The first run of M46 survived the sched
+unit list: the cases of ``sched_lens_rules`` at the stretch limit also break
+``B <= 704``, so the stretch rule never decided them alone. We wrote
+``sched_lens_stretch`` for it from the check table of the frames
+specification. It sets each stretch value to 1,024 pixels on a grid of 1/1024
+cell per pixel, where the testbench's model of the rules keeps ``B`` and ``F``
+legal, and then one step past it. No row of M41 to M48 is waived. Two more
+faults were run and killed but are not in the table: ``B`` compared with 320
+instead of 704 (``sched_lens_rules``) and the smoother's stretched shift
+without the carry of its low word (``smoother_lens_case``). Rows M01 to M40
+were not run again for this section.
+
 Release checklist
 -----------------
 
