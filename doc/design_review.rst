@@ -14,7 +14,9 @@ the lens offset table found R35 to R37, and a reviewer who had not worked on
 its specification found R38 to R45 in the specification before its RTL.
 R46 to R48 close weaknesses that release 1.0 listed as known issues. The
 review of the prefetch-depth revision (Design review of the architecture
-plan, its DR-10 and DR-11) gave R49 and R50.
+plan, its DR-10 and DR-11) gave R49 and R50, and a reviewer who had not
+worked on the takeover found R51 to R57 in its specification and in the plan
+of its second design before that RTL.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -588,3 +590,77 @@ product use; major means the same under a rarer sequence of events.
        never for ways that younger blocks hold). A planner unit test of a
        viewfinder oldest walk refused while another stream's blocks wait is
        not written yet.
+   * - R51
+     - With the takeover's pick one stage after the classification, a
+       younger block's lookup of the taken line, taken three cycles after the
+       taker's, classifies on the old state, hits the taken way and adds its
+       bit to the mask that now holds the taker's line, so the block is
+       reported without its line. Two misses of one set can also pick the
+       same way.
+     - critical
+     - The taking way is chosen in the classification cycle, ranked by
+       holder age there, and registered, so a same-set lookup still waits
+       two cycles and classifies after the update. The lost mask is read from
+       the state that the update replaces (Cache, Prefetch lookups).
+     - ``cache_takeover_events`` (same-set lookups 0 to 4 cycles behind a
+       takeover, a hit on the taken line and a second miss, against the
+       holder model) (unit); ``make formal``: ``cache/holders`` ``hold``
+   * - R52
+     - Taking a tilted band right to left in the planner alone would let the
+       writer's row count move when the band's last block in raster order is
+       answered, before the others are written, and a lower-numbered block,
+       as the oldest walk, could take a line from an already reported block
+       of the same band.
+     - critical
+     - The band order is not changed; blocks are still numbered, walked,
+       reported, issued and retired in raster order. Release order needs the
+       scheduler to number a band's blocks in the chosen order before its
+       first dispatch and the writer to count a band's blocks; the
+       known-issues list keeps this with the latency miss it would address.
+     - none, because the order is not built; ``a_report_in_order`` (unit)
+       holds the order that is built
+   * - R53
+     - A refusal classified in the cycle in which a retirement reaches the
+       cache is answered at the last cycle that the freed window covers, so
+       any further stage would lose the wake-up of a younger block.
+     - major
+     - No stage was added to the classification; the oldest walk wakes as a
+       level (Planner, Responses).
+     - ``cache_takeover_events``, ``planner_ways_full`` (unit)
+   * - R54
+     - A block's refusal mark never cleared, so a viewfinder's oldest walk,
+       once refused for MSHRs or for pending ways, ranked behind every new
+       bulk walk.
+     - major
+     - A stream's oldest walk never counts as refused, and the mark clears
+       when the refused line is answered ``PF_DONE``.
+     - walk-engine cycles by stream in ``product_latency``
+       (``make product``); the planner unit test of this case is not written
+       yet
+   * - R55
+     - With ``K >= F`` no spare way is left, so a stale or missing holder bit
+       becomes a false footprint overflow or a stalled walk.
+     - major
+     - Holder masks proved over time for one set of a bank; masks of exactly
+       ``F`` ways tested at every footprint the test sources allow.
+     - ``cache_wide_min`` (unit); ``mask_f_ways``,
+       ``footprint_roll6_one_way``; ``make formal``: ``cache/holders``
+       ``hold`` and ``hold_last``
+   * - R56
+     - The property that the oldest walk is never refused a way once every
+       older block has retired is false: it is refused while a younger
+       block's fill in its set is pending.
+     - major
+     - The proof states that the oldest walk is refused only while a way of
+       its stream in the set is pending. That the wait ends with the fill is
+       reasoned, not proved, and is in the known-issues list.
+     - ``make formal``: ``cache/holders`` ``oldest``
+   * - R57
+     - The planner ignored lost slots whose block had left it, which is what
+       a wrong takeover of a reported block's line would look like.
+     - major
+     - An assertion that no lost slot lies between the retired pointer and
+       the oldest unreported block. A slot retired in the decision cycle can
+       still be named, which only walks a later block of that slot again; it
+       is in the known-issues list.
+     - ``a_lost_not_reported`` in every planner unit test and top-level test
