@@ -160,28 +160,6 @@ Failing tests
        again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
        takeover (R49, R50); and 10,173 and 11,925 with the second attempt, the
        best figure seen.
-   * - ``lens_barrel``, ``lens_pincushion``, ``lens_switch_every_frame``,
-       ``lens_corner_masks``, ``lens_fast_pan``, ``lens_shadow_write``,
-       ``rand_lens_0``
-     - The lens table is built in the register block and the mesh generator,
-       and these tests show it: their vertices are within 0.0039 pixel of the
-       model and their output frames match it bit for bit. They fail on the
-       smoother's check, because the smoother's margin use does not take the
-       table yet (Orientation, Path smoother), so ``q_virtual`` differs from
-       the model by 9e-5 to 4e-3 (7.8e-5 in ``rand_lens_0``, on one frame of
-       16). ``lens_shadow_write`` passes in the
-       simulator on its seed and fails the same check under Verilator in
-       ``make coverage``, whose random draws differ. In ``lens_fast_pan`` the clamp without the
-       table also lets three output pixels of a frame sample outside the
-       source.
-   * - ``lens_illegal``
-     - The configuration check has no lens rule yet, so an incomplete table,
-       a crop at rest moved outside the source (also by a peak between the
-       crop's corners), a mask too small for the lensed ``F``, ``B`` over 704 and
-       a stretch over 1,024 pixels are applied instead of dropped with
-       ``ERR_CONFIG`` in cycle ``t + 7 + LENS_CHECK_CYCLES``. The field rule
-       broken with the table on is dropped in cycle ``t + 7`` and blocks the
-       stream, as the test expects.
 
 Missed or unmeasured targets
 ----------------------------
@@ -199,10 +177,8 @@ Missed or unmeasured targets
   3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
   ``3edc01e`` (``throughput``).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
-  of the check and its illegal banks follow it. The lens tests still take
-  ``F + 1`` ways as the smallest mask: ``lens_illegal`` expects a mask of
-  ``F + 1`` ways to be too small for a table that may raise ``F`` by one
-  only, which the rule no longer refuses. At ``K = F``, ``mask_f_ways`` runs
+  of the check and its illegal banks follow it, and so do the lens tests
+  (``kv_rand_pkg::lens_ways_needed``). At ``K = F``, ``mask_f_ways`` runs
   four streams at ``F`` of 3, 3, 1 and 1 (P010 up to 2.0 across and 1.5
   down) with no drop (``make test``). P010 at 2.0 on both axes and NV12 at
   1.52 do not fit the 512x384 sources of ``make test`` and were not run at
@@ -333,14 +309,14 @@ Missed or unmeasured targets
   for settings held during the wait. Its bound in cycles also needs execute
   to retire work, which the proof does not model.
 
-- Lens distortion correction is built in the register block and the mesh
-  generator only. The scheduler does not yet name table banks on
-  ``o_lens_held``, so the top level ties those bits to zero, and it does not
-  run the table check, so the check port of the mesh generator is tied off.
-  Until it does, a table bank that a running frame reads can become the
-  shadow bank and be rewritten under that frame (review table R36). The
-  smoother's margin use does not take the table, and the footprint bound at
-  commit and in the cache does not include the table's stretch.
+- The table check reads the table through one port that the four streams
+  take in turn, so it takes ``LENS_CHECK_CYCLES`` = 1,024 cycles whatever the
+  other streams do, and a frame with ``lens_en`` set begins 1,024 cycles
+  (2.8 us) later than one without. Each stream has an engine of its own,
+  which makes ``kv_sched`` about three times its former area (19,885 um2
+  against 6,965 um2 in unit synthesis, ``make synth DESIGN=kv_sched``). One
+  engine holding each stream's state in turn would cut that, and was not
+  built.
 - The new lens logic of ``kv_mesh`` and ``kv_regs`` has been laid out only in
   the two attempts of the layout entry above, neither of which finished. Under
   ``KV_MACROS`` the table banks take 30 RAM macros in
@@ -350,8 +326,9 @@ Missed or unmeasured targets
   those lists and ``COVERAGE_SELECT``): ``kv_mesh_lens`` has 119 of 120 lines,
   the positive saturation of the distorted x being the line not reached, and
   every branch, and ``kv_mesh_lens_table`` and ``kv_regs`` have every line and
-  branch. The mutants of the new logic (M34 to M40) are killed by the new
-  tests (``make mutants``).
+  branch. The mutants of the new logic (M34 to M48, in the table, the mesh
+  generator, the registers, the table check, the held banks and the
+  smoother) are killed by the new tests (``make mutants``).
 
 Weaknesses
 ----------
@@ -382,6 +359,18 @@ Weaknesses
   two ways of every stream of its source accept it, so strong tables are drawn
   only beside small scales. It commits tables at random times and aims none at
   an SOF cycle.
+- The smoother's margin use with the table saturates the stretched shift
+  just below 2^15 pixels. A saturated shift clamps with a ``1 / m`` that is
+  too large, so the clamped correction can pass the margin. This needs
+  correction angles of many degrees or a table far beyond a real lens, and
+  holds without the table too.
+- No top-level test observes ``o_lens_held`` directly; the unit test
+  ``sched_lens_held`` does, for the banks of records and running frames but
+  not of waiting events. Grid-line crossings past the grid's edge (a
+  ``lens_scale`` that does not span the source) are not tested.
+- A takeover's lost mask can name a slot that retired in the cycle of the
+  decision. The planner then walks a later block of that slot again, which
+  costs walk cycles only (review table R57).
 - ``lens_illegal`` checks the drop cycles of one stream's table check at a
   time, with the stream idle. Checks of several streams at once, and a commit
   or a newer event during a check, are not run at the top level.
@@ -424,5 +413,4 @@ Later work
 The requirements list later work that is not built: late-latch reprojection
 with gyro extrapolation, look-ahead smoothing for bulk streams, fusion of
 optical-stabilization lens position and a third source. Lens distortion
-correction through a per-source mesh offset table is partly built, as listed
-above.
+correction through a per-source mesh offset table, the first item, is built.

@@ -123,13 +123,15 @@ This tree adds to it:
   consecutive cycles is a complete frame.
 - The scoreboard checks every output plane for a rounding bias, and the
   random regression models the bank pipeline to the cycle.
-- The first item of later work, lens distortion correction, is built in the
-  register block and the mesh generator only. The scheduler's part (held
-  table banks and the table check), the smoother's margin use with the table
-  and the footprint bound with its stretch are not built, and the new
-  `kv_mesh` and `kv_regs` have not yet passed layout. Until the scheduler
-  reports held banks, firmware can rewrite a table that a running frame reads,
-  so `lens_en` must stay clear in a product.
+- The first item of later work, lens distortion correction, is built: a
+  table per source in three banks, interpolated into every vertex estimate,
+  held while a frame reads it, checked at commit for the crop at rest, its
+  stretch and the footprint bound, and taken into the smoother's margin use.
+- Younger blocks may pin every way of their stream, and the stream's oldest
+  walk takes over a way that no block at or before it needs (review table R49
+  to R57), so a way mask of `F` ways is legal. Two designs of this were made
+  for the preview latency and output targets at the product sizes; both
+  targets are still missed, with the figures below.
 
 ## Measured results
 
@@ -149,7 +151,7 @@ sizes run only in `make product`.
 | equivalence of routed netlists | proved | all 13 routed units at `87125c4` proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input; 1 s to 307 s of wall time per unit on two or three threads | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on release 1.0, not run again on this tree: on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (6,452 of 6,494) and 98.2% of branches (1,729 of 1,760) over every unit list and every top-level test, all passing under Verilator but for the listed known failures; 115 of 115 cover points; two exclusions, each with its reason; 29 minutes with six jobs | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 38 rows: of the 30 drawn faults 29 caught and 1 waived as equivalent (`dv/mutants_waived.list`); the 7 faults of the lens logic caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 46 rows: of the 30 drawn faults 29 caught and 1 waived as equivalent (`dv/mutants_waived.list`); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
 
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
