@@ -239,26 +239,29 @@ Missed or unmeasured targets
   of ``kv_cache`` on ``393a14e`` was stopped during global routing, about 37
   minutes in, before any result, so ``kv_cache`` has not been laid out or
   checked for equivalence on the takeover RTL.
-- Main has since taken the lens offset table (``1295662``), which gives
-  ``kv_mesh``, ``kv_regs``, ``kv_sched``, ``kv_smoother``, ``kv_planner``,
-  ``kv_axi_rd``, ``kv_writer``, ``kv_cache`` and ``kv_resampler`` different
-  netlists, so the layout results above do not hold for it. ``kv_regs``,
-  ``kv_mesh``, ``kv_writer`` and ``kv_axi_rd`` were laid out again at
-  ``51cc02e``. Each routes every net with no router DRC violation, meets
-  setup and hold at both corners and is proved equal to its RTL with unknowns
-  free (``make pnr`` and ``make equiv`` with ``DESIGN`` set). Their fast-corner
-  hold slack is +12.1 ps to +16.7 ps. At the slow corner ``kv_axi_rd`` keeps
-  +184.7 ps of setup and ``kv_mesh`` +191.7 ps, both less than the 278 ps
-  margin. Two layout settings changed for them. Each corner is now timed in a
-  mode of its own, because with one mode the virtual port clock spanned both
-  clock trees and every output of ``kv_regs`` started about 90 ps short of
-  hold at the fast corner, which stopped the first attempt at its buffer
-  limit. A macro whose pin edge faces the core edge is now mirrored to face
-  inward, because one such ring macro of ``kv_mesh`` left shorts to its
-  supply straps after routing. ``kv_sched``, ``kv_smoother``, ``kv_planner``,
-  ``kv_cache`` and ``kv_resampler`` were not laid out on this RTL, and the
-  layouts of ``87125c4`` above were made with the settings before these
-  changes.
+- Main has since taken the lens offset table (``1295662``), the scheduler's
+  lens check, the smoother's margin use with the table and the takeover of
+  ways, which give nine units new netlists, so the layout results above do
+  not hold for them. On that RTL (``51cc02e`` to ``c9d8d15``, see the unit
+  table of ``syn/README.rst``) ``kv_regs``, ``kv_mesh``, ``kv_writer``,
+  ``kv_axi_rd``, ``kv_smoother``, ``kv_resampler``, ``kv_planner`` and
+  ``kv_cache`` were laid out again (``make pnr DESIGN=...``) and checked
+  equal to their RTL with unknowns free (``make equiv DESIGN=...``).
+  Each routes every net with no router DRC violation and meets setup and hold
+  at both corners, with +11.4 ps to +20.3 ps of hold at the fast corner. At
+  the slow corner ``kv_cache`` keeps +130.0 ps of setup, ``kv_axi_rd``
+  +184.7 ps, ``kv_smoother`` +190.4 ps and ``kv_mesh`` +191.7 ps, less than
+  the 278 ps margin. Two layout settings changed for these layouts. Each
+  corner is now timed in a mode of its own, because with one mode the
+  virtual port clock spanned both clock trees and every output of
+  ``kv_regs`` started about 90 ps short of hold at the fast corner, which
+  stopped the first attempt at its buffer limit. A macro whose pin edge
+  faces the core edge is now mirrored to face inward, because one such ring
+  macro of ``kv_mesh`` left shorts to its supply straps after routing.
+  ``kv_sched`` was not laid out here. Its RTL at ``c9d8d15`` differs from
+  that of the lens check (``97ace88``) in the way-mask comparison of the
+  commit check and in ``kv_cache_pkg``. The layouts of ``87125c4`` and
+  ``393a14e`` above were made with the settings before these changes.
 - Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimates that the clock is
   missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit, so
   the synthesis check fails for that unit (``make synth DESIGN=kv_mesh``),
