@@ -31,6 +31,16 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``rand_zero_margin_tiny``
+     - The random draws now include masks of exactly ``F`` ways, which the
+       commit check accepts since the takeover. On seed 110 stream 3 (BULK,
+       P010 272x270 at scales 1.14 and 0.46, ``F`` = 2 on two ways) runs
+       with its own oldest walk taking lines from its younger blocks, is
+       still writing frame 1 when the third SOF of its source arrives, and
+       skips that frame, so it finishes two frames where the test asks for
+       three. Every frame begun is checked with no sample off and no drop;
+       the miss is the test's floor of progress, which a stream on ``F``
+       ways does not reach at these line times.
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
