@@ -35,10 +35,11 @@ Failing tests
      - The random draws now include masks of exactly ``F`` ways, which the
        commit check accepts since the takeover. On seed 110 stream 3 (BULK,
        P010 272x270 at scales 1.14 and 0.46, ``F`` = 2 on two ways) runs
-       with its own oldest walk taking lines from its younger blocks, is
-       still writing frame 1 when the third SOF of its source arrives, and
-       skips that frame, so it finishes two frames where the test asks for
-       three. Every frame begun is checked with no sample off and no drop;
+       with its own oldest walk taking lines from its younger blocks. The
+       event of its third frame waits behind frame 1 and is counted as
+       skipped, so the stream finishes two frames where the test asks for
+       three. That the takeovers are what slows it was reasoned from the
+       bank, not measured. Every frame begun is checked with no sample off and no drop;
        the miss is the test's floor of progress, which a stream on ``F``
        ways does not reach at these line times.
    * - ``product_latency``, ``product_latency_roll_neg``,
