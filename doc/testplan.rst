@@ -850,13 +850,13 @@ banks and masks (``kv_rand_pkg::lens_error``).
        cycles). Both frames run whole and are checked band by band, as in
        ``product_example``; ``+product_bands=N`` stops after N bands of each
 
-``product_lens_example`` passed on this tree in ``make product`` (21.6
-minutes of wall time, 12.5 CPU minutes): both whole frames written, every band
-of both streams checked with no sample off, vertices within 0.0039 pixel of
-the model, no drop, and ``kv_status`` of both streams {1, 0, 0}. Its worst
-preview band was written 16,197 cycles after its last needed row was
-released; the test reports that figure without a bound, because the latency
-target is measured by ``product_latency``.
+``product_lens_example`` passed on the final RTL of this tree in ``make
+product`` (13.3 minutes of wall time, 14.9 CPU minutes, two jobs): one whole
+frame of each stream written, 126 and 135 bands checked with no sample off,
+vertices within 0.0039 pixel of the model, no drop, and ``kv_status`` of both
+streams {1, 0, 0}. Its worst timed preview band was written 12,160 cycles
+after its last needed row was released; the test reports that figure without
+a bound, because the latency target is measured by ``product_latency``.
 
 A set-up can be tried on a design without the lens registers with the plusarg
 ``+lens_dry``, which writes no lens register and runs every bank with its table
