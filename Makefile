@@ -108,7 +108,7 @@ else
 	  cat $(BUILD)/pnr/summary.tsv; exit $$status
 endif
 
-gate:
+gate: frames
 	$(IMPL) gate
 
 clean:
