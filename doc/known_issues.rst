@@ -63,7 +63,14 @@ Failing tests
        runs were measured on the tree of ``393a14e`` (``product_latency``,
        ``product_latency_level``) and ``456cab8``
        (``product_latency_roll_neg``), which differ in registers of the
-       planner's job and walk choices and in assertions.
+       planner's job and walk choices and in assertions. ``product_latency``
+       was run again on the final RTL of this tree, after the planner's
+       change to the oldest walk's rank (review table R54): 10,595 cycles
+       worst over the first 18 bands and 11,724 over the whole frame (21 of 96
+       bands above 11,000), 2.797 pixels per cycle over the bulk frame, no
+       drop, with execute idle for fills 15.6%, walks 5.0%, the execute
+       pipeline 5.7% and the MSHR quota 3.6%, and 7,552 and 46,880 takeovers
+       by the preview and the bulk stream; these are the best figures.
 
        Each test prints, over the whole bulk frame, the cycles in which
        execute writes no beat, by cause, and the walk engine's cycles by
@@ -169,21 +176,23 @@ Failing tests
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
        again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
-       takeover (R49, R50); and 10,173 and 11,925 with the second attempt, the
-       best figure seen.
+       takeover (R49, R50); 10,173 and 11,925 with the second attempt; and
+       10,595 and 11,724 on the final RTL of the second attempt, the best
+       figure over the whole frame.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes with
-  the anticlockwise roll (``product_latency``, 10,173 cycles worst over the
-  first 18 bands and 11,925 over the whole frame), met with the clockwise
+  the anticlockwise roll (``product_latency``, 10,595 cycles worst over the
+  first 18 bands and 11,724 over the whole frame on the final RTL), met with the clockwise
   roll (``product_latency_roll_neg``, 1,545 worst over the whole frame) and
   with none (``product_latency_level``, 9,105), and missed in the small
   set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.791 over the bulk frame, and
+  example's settings (``product_latency``, 2.797 over the bulk frame on the
+  final RTL, 2.791 before the planner's last change, and
   ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
   3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
   ``3edc01e`` (``throughput``).

@@ -141,15 +141,15 @@ sizes run only in `make product`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings: 2.23 over the bulk frame (test `product_latency`) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed after two rounds of design changes: 13,832 cycles worst at the product sizes over the first three mesh cells and 13,942 over the whole frame (test `product_latency`; 13,473 at best, before the timing changes); 35,947 and 17,691 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
-| worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`) | `make product` |
+| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings after two designs of the takeover: 2.797 over the bulk frame rolling anticlockwise on the final RTL, 2.979 clockwise and 3.006 with no roll on the RTL before the planner's last change (tests `product_latency`, `product_latency_roll_neg`, `product_latency_level`; 2.232 before the takeover) | `make test`, `make product` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed at the product sizes rolling anticlockwise after two designs of the takeover: 10,595 cycles worst over the first 18 bands and 11,724 over the whole frame on the final RTL, 21 of 96 bands above the bound (test `product_latency`; 14,464 before the takeover); met clockwise (1,545, `product_latency_roll_neg`) and with no roll (9,105, `product_latency_level`) on the RTL before the planner's last change; 35,080 and 17,722 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`, release 1.0); with the main sensor's barrel table, one whole frame of each stream, 0 samples off, vertices within 0.0039 pixel, no drop (test `product_lens_example`, this tree) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`) | `make test`, `make product` |
 | clock at the slow corner | 360 MHz with 10% slack | whole engine, on release 1.0 and not run again on this tree: the synthesis layout estimate meets the clock with 282 ps to spare against the 278 ps margin; the path report before buffering has 519 endpoints under 278 ps, none negative, worst +77.6 ps; 1.32 M cells, 295 k registers, 316,577 um2. Layout, unit by unit, on the RTL of `87125c4`: all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; nine units keep less than the 278 ps margin at the slow corner, the least +7.2 ps (`kv_coord`) and +15.9 ps (`kv_resampler`, laid out whole, 540,254 cells); least hold slack +10.5 ps at the fast corner; `kv_mesh` meets fast-corner hold with +13.8 ps | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | all 13 routed units at `87125c4` proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input; 1 s to 307 s of wall time per unit on two or three threads | `make equiv` |
-| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on release 1.0, not run again on this tree: on the engine netlist from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 98,304 samples within 1 LSB, every byte written once, `o_irq` matching on 28,303 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values; about 20 minutes in all | `make gate` |
+| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of this tree's RTL (`fceca64`) from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 0 samples off, every byte written once, `o_irq` matching on 28,307 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 30 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (6,452 of 6,494) and 98.2% of branches (1,729 of 1,760) over every unit list and every top-level test, all passing under Verilator but for the listed known failures; 115 of 115 cover points; two exclusions, each with its reason; 29 minutes with six jobs | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | 46 rows: of the 30 drawn faults 29 caught and 1 waived as equivalent (`dv/mutants_waived.list`); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
