@@ -275,12 +275,23 @@ Missed or unmeasured targets
   stabilization and rolling-shutter correction off, so the gyro path, the
   smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
   errors and resets in traffic do not run at gate level.
-- Timing margin: synthesis of the engine (``make synth``), aimed at 90% of
-  the period, meets the clock in its layout estimate with 282 ps to spare,
-  inside the 278 ps margin. The path report before buffering has 519
-  endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
-  normalization sums), then multiplier partial products whose fan-out
-  synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
+- Timing margin: synthesis of the engine (``make synth``) on the RTL of
+  ``fceca64``, aimed at 90% of the period, meets the clock in its layout
+  estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
+  release 1.0), so the target of 10% slack is missed in that estimate. The
+  synthesis log names the smoother's normalization (``norm_round_r`` to
+  ``norm_pre_r``) as the latest path, and the estimate first lists a cache
+  bank's set into the holder masks (``s1_set_r`` to ``kv_cache_pins``),
+  61.9 ps over its boundary budget; which path sets the 178 ps was not worked
+  out. The path report before buffering has 333 endpoints under 278 ps and
+  none negative (orient 95, smoother 94, sched 78, mesh 39, IMU ingress 14,
+  planner 12, writer 1), worst +79.3 ps (the planner's walk choice from
+  ``oldest_seq_r``). The engine has 1.55 M cells, 345 k registers and
+  381,008 um2, against 1.32 M, 295 k and 316,577 um2 on release 1.0; the
+  table check's four engines and the holder masks make most of the growth.
+  The holder masks are 6,144 bits of flops per cache bank, because a
+  retirement clears a slot's bit in every set at once, which a RAM cannot.
+  Unit synthesis, with a 60% input delay on every
   port, leaves ``kv_planner`` at ``3edc01e`` with a worst endpoint of
   +230.9 ps, the walk choice from the oldest sequence numbers inside the
   unit. Its one port path under the margin runs from ``i_mesh_rows`` into the
