@@ -31,6 +31,17 @@ Failing tests
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
        specification's definition.
+   * - ``rand_zero_margin_tiny``
+     - The random draws now include masks of exactly ``F`` ways, which the
+       commit check accepts since the takeover. On seed 110 stream 3 (BULK,
+       P010 272x270 at scales 1.14 and 0.46, ``F`` = 2 on two ways) runs
+       with its own oldest walk taking lines from its younger blocks. The
+       event of its third frame waits behind frame 1 and is counted as
+       skipped, so the stream finishes two frames where the test asks for
+       three. That the takeovers are what slows it was reasoned from the
+       bank, not measured. Every frame begun is checked with no sample off and no drop;
+       the miss is the test's floor of progress, which a stream on ``F``
+       ways does not reach at these line times.
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
@@ -52,7 +63,14 @@ Failing tests
        runs were measured on the tree of ``393a14e`` (``product_latency``,
        ``product_latency_level``) and ``456cab8``
        (``product_latency_roll_neg``), which differ in registers of the
-       planner's job and walk choices and in assertions.
+       planner's job and walk choices and in assertions. ``product_latency``
+       was run again on the final RTL of this tree, after the planner's
+       change to the oldest walk's rank (review table R54): 10,595 cycles
+       worst over the first 18 bands and 11,724 over the whole frame (21 of 96
+       bands above 11,000), 2.797 pixels per cycle over the bulk frame, no
+       drop, with execute idle for fills 15.6%, walks 5.0%, the execute
+       pipeline 5.7% and the MSHR quota 3.6%, and 7,552 and 46,880 takeovers
+       by the preview and the bulk stream; these are the best figures.
 
        Each test prints, over the whole bulk frame, the cycles in which
        execute writes no beat, by cause, and the walk engine's cycles by
@@ -158,21 +176,23 @@ Failing tests
        cycle earlier and give the smoother's normalization a step of its own;
        13,832 and 13,942 once line fills took one more filter cycle, measured
        again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
-       takeover (R49, R50); and 10,173 and 11,925 with the second attempt, the
-       best figure seen.
+       takeover (R49, R50); 10,173 and 11,925 with the second attempt; and
+       10,595 and 11,724 on the final RTL of the second attempt, the best
+       figure over the whole frame.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Preview latency within 11,000 cycles: missed at the product sizes with
-  the anticlockwise roll (``product_latency``, 10,173 cycles worst over the
-  first 18 bands and 11,925 over the whole frame), met with the clockwise
+  the anticlockwise roll (``product_latency``, 10,595 cycles worst over the
+  first 18 bands and 11,724 over the whole frame on the final RTL), met with the clockwise
   roll (``product_latency_roll_neg``, 1,545 worst over the whole frame) and
   with none (``product_latency_level``, 9,105), and missed in the small
   set-ups above; see the entry above.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
   set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.791 over the bulk frame, and
+  example's settings (``product_latency``, 2.797 over the bulk frame on the
+  final RTL, 2.791 before the planner's last change, and
   ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
   3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
   ``3edc01e`` (``throughput``).
@@ -271,12 +291,23 @@ Missed or unmeasured targets
   stabilization and rolling-shutter correction off, so the gyro path, the
   smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
   errors and resets in traffic do not run at gate level.
-- Timing margin: synthesis of the engine (``make synth``), aimed at 90% of
-  the period, meets the clock in its layout estimate with 282 ps to spare,
-  inside the 278 ps margin. The path report before buffering has 519
-  endpoints under 278 ps and none negative, worst +77.6 ps (the smoother's
-  normalization sums), then multiplier partial products whose fan-out
-  synthesis leaves to layout. Unit synthesis, with a 60% input delay on every
+- Timing margin: synthesis of the engine (``make synth``) on the RTL of
+  ``fceca64``, aimed at 90% of the period, meets the clock in its layout
+  estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
+  release 1.0), so the target of 10% slack is missed in that estimate. The
+  synthesis log names the smoother's normalization (``norm_round_r`` to
+  ``norm_pre_r``) as the latest path, and the estimate first lists a cache
+  bank's set into the holder masks (``s1_set_r`` to ``kv_cache_pins``),
+  61.9 ps over its boundary budget; which path sets the 178 ps was not worked
+  out. The path report before buffering has 333 endpoints under 278 ps and
+  none negative (orient 95, smoother 94, sched 78, mesh 39, IMU ingress 14,
+  planner 12, writer 1), worst +79.3 ps (the planner's walk choice from
+  ``oldest_seq_r``). The engine has 1.55 M cells, 345 k registers and
+  381,008 um2, against 1.32 M, 295 k and 316,577 um2 on release 1.0; the
+  table check's four engines and the holder masks make most of the growth.
+  The holder masks are 6,144 bits of flops per cache bank, because a
+  retirement clears a slot's bit in every set at once, which a RAM cannot.
+  Unit synthesis, with a 60% input delay on every
   port, leaves ``kv_planner`` at ``3edc01e`` with a worst endpoint of
   +230.9 ps, the walk choice from the oldest sequence numbers inside the
   unit. Its one port path under the margin runs from ``i_mesh_rows`` into the
