@@ -12,11 +12,11 @@ TESTS    ?= $(sort $(wildcard dv/unit/*/tests.list)) dv/model/tests.list dv/top/
 include tools/tools.mk
 
 
-.PHONY: frames all check lint lint-verilator lint-slang test header-test elab coverage formal mutants synth pnr clean
+.PHONY: frames all check lint lint-verilator lint-slang test regress header-test elab coverage formal mutants synth pnr clean
 
 all: check
 
-check: lint elab test mutants formal coverage
+check: lint elab test regress mutants formal coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -49,6 +49,13 @@ test: header-test frames
 	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_lens.py build/lens_dump.txt
 
+# LONGER REGRESSION
+# More seeds of the random set-ups and the cover-point cases, outside the CI time.
+regress: frames
+	mkdir -p build/trace
+	$(PYTHON) tools/run_tests.py --build $(BUILD)/regress --jobs $(JOBS) \
+	  --known dv/known_failures.list dv/top/regress.list
+
 # PRODUCT LOAD
 # Product-size frames and runs of millions of cycles, too long for CI.
 PRODUCT_FRAMES := build/frames/product_p010_4608/meta.txt
@@ -70,7 +77,7 @@ elab:
 # COVERAGE, FORMAL, MUTANTS
 # COVERAGE_SELECT is a regular expression of test names for a partial run, whose figures then
 # cover only those tests.
-COVERAGE_TESTS  ?= $(TESTS)
+COVERAGE_TESTS  ?= $(TESTS) dv/top/regress.list
 COVERAGE_SELECT ?=
 
 coverage: frames

@@ -1401,8 +1401,13 @@ A release needs every feature of the requirements built and exercised at the
 top level, and every target measured by a make target. CI runs ``make lint
 elab test mutants formal`` through ``.ci/run``. A release also runs ``make
 coverage``, which left CI because it repeats every test under Verilator and
-does not fit the CI time on two cores, and ``make product``, ``make synth``,
-``make pnr``, ``make equiv`` and ``make gate``, each of which must pass. The table maps each
+does not fit the CI time on two cores, ``make regress``, which runs the
+longer seeds and cases of ``dv/top/regress.list`` (four more ``rand_mix``
+seeds, three more ``rand_switch`` seeds, ``rand_illegal_0``,
+``rand_commit_edge``, ``footprint_roll6``, ``rel_weights`` and the three
+``cover_*`` tests) that left ``make test`` for the same reason, and ``make
+product``, ``make synth``, ``make pnr``, ``make equiv`` and ``make gate``, each
+of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
 and the make target that measures it. A figure without a mark was measured by
 the named test when the table was written. A figure marked "README" was not
