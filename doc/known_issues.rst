@@ -248,17 +248,6 @@ Missed or unmeasured targets
   ``o_mesh_wr_valid`` before the RTL took that withdraw from a register, now
   keeps +13.8 ps. Paths between units are timed only by whole-engine
   synthesis, against port budgets of 40% of the period on each side.
-- On the RTL of ``393a14e`` (the takeover with ``K >= F``), ``kv_sched`` and
-  ``kv_planner`` were laid out again (``make pnr DESIGN=...``, two cores) and
-  checked equal to their RTL (``make equiv DESIGN=...``). Both route every net
-  with no router DRC violation. ``kv_sched`` keeps +180.2 ps of setup slack
-  at the slow corner and +550.6 ps at the fast one, and +11.3 ps and +12.0 ps
-  of hold. ``kv_planner`` keeps +355.8 ps and +614.1 ps of setup, and
-  +21.9 ps and +10.8 ps of hold. ``3edc01e`` changed the planner's walk
-  choice after that layout, and the planner was not laid out again. A layout
-  of ``kv_cache`` on ``393a14e`` was stopped during global routing, about 37
-  minutes in, before any result, so ``kv_cache`` has not been laid out or
-  checked for equivalence on the takeover RTL.
 - Main has since taken the lens offset table (``1295662``), the scheduler's
   lens check, the smoother's margin use with the table and the takeover of
   ways, which give nine units new netlists, so the layout results above do
@@ -278,9 +267,9 @@ Missed or unmeasured targets
   stopped the first attempt at its buffer limit. A macro whose pin edge
   faces the core edge is now mirrored to face inward, because one such ring
   macro of ``kv_mesh`` left shorts to its supply straps after routing.
-  ``kv_sched`` was not laid out here. Its RTL at ``c9d8d15`` differs from
-  that of the lens check (``97ace88``) in the way-mask comparison of the
-  commit check and in ``kv_cache_pkg``. The layouts of ``87125c4`` and
+  ``kv_sched`` was laid out on the same final RTL after them: +215.6 ps
+  and +620.1 ps of setup, +38.3 ps and +13.1 ps of hold, no DRC, equal to its
+  RTL with unknowns free. The layouts of ``87125c4`` and
   ``393a14e`` above were made with the settings before these changes.
 - Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimates that the clock is
   missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit, so
