@@ -1404,9 +1404,8 @@ coverage``, which left CI because it repeats every test under Verilator and
 does not fit the CI time on two cores, ``make regress``, which runs the
 longer seeds and cases of ``dv/top/regress.list`` (four more ``rand_mix``
 seeds, three more ``rand_switch`` seeds, ``rand_illegal_0``,
-``rand_zero_margin``, ``rand_commit_edge``, ``footprint_roll6``,
-``rel_weights``, ``rel_limit_wide``, ``rel_trigger_backlog_b`` and ``_c``
-and the three ``cover_*`` tests) that left ``make test`` for the same reason, and ``make
+``rel_weights`` and the three ``cover_*`` tests) that left ``make test``
+for the same reason, and ``make
 product``, ``make synth``, ``make pnr``, ``make equiv`` and ``make gate``, each
 of which must pass. The table maps each
 requirement to the units that build it, the top-level tests that exercise it
