@@ -142,8 +142,9 @@ def main():
     if os.path.exists("dv/mutants_waived.list"):
         with open("dv/mutants_waived.list") as handle:
             waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
-    # A row that does not build or whose line is gone leaves the table; it is no failure here.
-    bad = [r["id"] for r, v, _ in results if v in ("survived", "bad test entry") and r["id"] not in waived]
+    # A row that does not build or whose line is gone cannot be checked, so it fails the run.
+    bad = [r["id"] for r, v, _ in results
+           if v in ("survived", "bad test entry", "build error", "line gone") and r["id"] not in waived]
     print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
     sys.exit(1 if bad else 0)
 
