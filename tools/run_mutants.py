@@ -142,9 +142,19 @@ def main():
     if os.path.exists("dv/mutants_waived.list"):
         with open("dv/mutants_waived.list") as handle:
             waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    # Survivors that the known-issues list describes are reported and do not fail the run, as
+    # the known test failures do.
+    known = set()
+    if os.path.exists("dv/mutants_known.list"):
+        with open("dv/mutants_known.list") as handle:
+            known = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    listed = [r["id"] for r, v, _ in results if v == "survived" and r["id"] in known]
+    if listed:
+        print(f"known survivors (doc/known_issues.rst): {', '.join(listed)}")
     # A row that does not build or whose line is gone cannot be checked, so it fails the run.
     bad = [r["id"] for r, v, _ in results
-           if v in ("survived", "bad test entry", "build error", "line gone") and r["id"] not in waived]
+           if v in ("survived", "bad test entry", "build error", "line gone")
+           and r["id"] not in waived and not (v == "survived" and r["id"] in known)]
     print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
     sys.exit(1 if bad else 0)
 
