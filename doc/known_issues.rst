@@ -368,6 +368,17 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
+- Mutant M08 (the planner's stale-answer test ``head_live`` taking ``||``
+  in place of ``&&`` with the slot's valid bit) survives since the takeover
+  moved and rewrote that logic: the planner unit tests, ``drop_storm``,
+  ``abort_in_flight`` and ``rand_mix_0`` all pass with it. It differs from the
+  design only when an answer of an older generation arrives for a slot that
+  a block of the new generation holds again, which the drain before a new
+  frame may rule out; that was reasoned, not proved, so the row is not
+  waived. It is in ``dv/mutants_known.list`` and does not fail
+  ``make mutants``. A planner unit test that answers a re-dispatched slot
+  with an old generation is not written yet.
+
 - With the viewfinder lead rule, vertex rows past the horizon hold an
   orientation up to the lead old (2.6 ms for the product viewfinder), about
   6 pixels of rolling-shutter error in a pan of 1 rad/s.

@@ -192,7 +192,12 @@ module sched_gate (
     .i_wr_err_valid   (1'b0),
     .i_wr_err_code    (ERR_NONE),
     .i_wr_busy        (1'b0),
-    .o_exec_beats     ()
+    .o_exec_beats     (),
+    .i_lens_slot      (1'b0),
+    .o_lens_rd_valid  (),
+    .o_lens_rd        (),
+    .i_lens_rd_data   ('0),
+    .o_lens_hold      ()
   );
 
   // PRODUCER MODEL
