@@ -316,17 +316,24 @@ Missed or unmeasured targets
   (worst +92.4 ps, ``i_retired_seq`` into the retirement clear of the holder
   masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
   runs of the same RTL move these figures by tens of picoseconds.
-- CI must finish within 90 minutes on two cores with two jobs, and aims at 75
-  to leave room for new tests. ``.ci/run`` on a clean clone of ``30e1ab0``
-  with an empty HOME, under ``taskset -c 0,1`` with the machine's other work
-  kept off those two cores, took 73 minutes (4,378 s), of which ``make test``
-  used 130 CPU-minutes and ``make formal`` 249 s of wall time. That run failed
-  only on ``lens_shadow_write``, which is listed above since. The later
-  commits change no more than that list, one test (``rand_commit_edge``, 4
-  CPU-minutes before and after) and one mutant row. The eight-core time of
-  ``.ci/run`` was not measured on this tree. ``make coverage`` left CI
-  for the release checklist, because it runs every test again under
-  Verilator (29 minutes with six jobs on this tree).
+- CI must finish within 90 minutes on two cores with two jobs. ``.ci/run``
+  on a clean clone of ``38e3308`` with an empty HOME, under ``taskset -c 0,1``
+  with the machine's other work kept off those two cores, took 90.7 minutes
+  (5,440 s): ``make test`` used 160.4 CPU-minutes, about 40% more per test
+  than on release 1.0's tree, because the lens check and the holder masks
+  make the simulated design larger. That run failed on
+  ``rand_zero_margin_tiny`` (listed since), on the scheduler gate proof,
+  whose harness lacked the lens check (fixed since; the check is left out of
+  that harness, whose source has no table, and an assertion there shows it
+  never starts), and the mutant run skipped M08, whose line had moved (fixed
+  since; a row whose line is gone now fails the run). Since then twelve long
+  top-level tests (37.7 minutes of that run's test wall time on two jobs)
+  moved to ``make regress``, and eight mutant rows came in (188 s with two
+  jobs), and M08 now runs the planner list. From those figures ``.ci/run``
+  comes to about 77 minutes on two cores; this estimate was not timed end
+  to end. ``make coverage`` and ``make
+  regress`` run outside CI, in the release checklist. Every test of
+  ``dv/top/regress.list`` passed in that timed run.
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.

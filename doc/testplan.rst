@@ -956,7 +956,11 @@ of every task and of the whole run. Every property below is proved unbounded.
        block sequencer, one stream with one legal bank whose source is chosen
        freely and whose trigger fields are free. Both producers run and are
        free, except that each row count is zero in its SOF cycle and never
-       falls within a frame. Property directed reachability (``abc pdr``)
+       falls within a frame. The source has no lens table, so the lens check
+       is replaced by an idle module (``kv_sched_lens_off.sv``) whose
+       assertion shows that the frame never starts a check; with the real
+       check the proof did not finish in 360 s. Property directed
+       reachability (``abc pdr``)
    * - MSHR file loses and duplicates nothing
      - ``cache/mshr.sby``, ``prove``
      - ``kv_cache_mshr`` with four MSHRs, property directed reachability

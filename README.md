@@ -153,17 +153,20 @@ sizes run only in `make product`.
 | equivalence of routed netlists | proved | all 13 routed units proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input, nine of them on the lens and takeover RTL (`syn/README.rst`) | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of this tree's RTL (`fceca64`) from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 0 samples off, every byte written once, `o_irq` matching on 28,307 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 30 minutes in all | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (6,452 of 6,494) and 98.2% of branches (1,729 of 1,760) over every unit list and every top-level test, all passing under Verilator but for the listed known failures; 115 of 115 cover points; two exclusions, each with its reason; 29 minutes with six jobs | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | 46 rows: of the 30 drawn faults 29 caught and 1 waived as equivalent (`dv/mutants_waived.list`); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
-| proofs | pass | 13 of 13 tasks pass, every proof unbounded: the service bound of each of the four streams for any legal class, weight and bucket, with the closing rules of step 2; the scheduler producer gate (both sources); the planner producer gate; the MSHR file; the read-master ID tracker (four MSHRs by induction of depth 2, 95 s of wall time; a grant that finds a second read of its stream queued is covered at six MSHRs, where the proof is still open); 5 min 46 s of wall and 9 min 6 s of CPU time with two jobs | `make formal JOBS=2` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | missed by one row: 46 rows; of the 30 drawn faults 28 caught, 1 waived as equivalent (`dv/mutants_waived.list`) and 1 surviving (M08, the planner's stale-answer test since the takeover; `dv/mutants_known.list`, listed); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
+| proofs | pass | 19 tasks, every proof unbounded: the service bound of each of the four streams; the scheduler producer gate (both sources, with the lens check left out of that harness, whose source has no table); the planner producer gate; the MSHR file; the read-master ID tracker at four MSHRs (six MSHRs covered, proof open); the takeover's classification of one set; the holder masks of the first and last set of a bank over time, and the oldest walk refused only while a way of its stream is pending, each failed on planted faults in scratch copies | `make formal JOBS=2` |
 
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
-CI. `make coverage`, `make product`, `make synth`, `make pnr`, `make equiv` and
-`make gate` run outside it, in the release checklist. `.ci/run` on two cores,
-measured under `taskset -c 0,1` on a clean clone with an empty HOME, took
-73 minutes (4,378 s); `doc/known_issues.rst` gives the details. `make
-product`, `make synth` and `make gate` were not run on this tree. Layout runs
-unit by unit because the engine is far past the size the flow takes in one
-run; `syn/README.rst` describes the set-up.
+CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
+`make equiv` and `make gate` run outside it, in the release checklist.
+`.ci/run` on two cores, under `taskset -c 0,1` on a clean clone with an empty
+HOME, took 90.7 minutes (5,440 s) on `38e3308`, which still ran the twelve
+tests now in `dv/top/regress.list` and lacked eight mutant rows; with those
+tests moved out and the rows added it comes to about 77 minutes, an estimate
+from that run's own figures that was not timed end to end
+(`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
+past the size the flow takes in one run; `syn/README.rst` describes the
+set-up.
 
 ## Known issues
 
