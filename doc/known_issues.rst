@@ -375,6 +375,22 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
+- ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
+  work) fails for three reasons, though its totals pass: 99.4% of lines
+  (7,180 of 7,226) and 97.9% of branches (1,908 of 1,948), with the new RTL
+  at ``kv_sched_lens`` 99.3% and 97.1%, ``kv_smoother_calc`` 99.4% and
+  98.6%, ``kv_cache_pins`` and ``kv_mesh_lens`` 100%. The cache unit
+  testbench does not compile under Verilator since the takeover tests (the
+  generated C++ passes a const queue where Verilator's library wants it
+  mutable), so the cache unit tests give no coverage and the cache is
+  covered by the top-level tests only. ``planner_ways_full`` fails under
+  Verilator (no way refusal waited for a freed way) while it passes in the
+  simulator, so its refusal case depends on the simulator's ordering and
+  needs a check that does not. The cover point
+  ``kv_cg_rand_event.point.switch_sof`` (a source switch at an SOF in the
+  random regression) was not reached (112 of 113), with the takeover's
+  changed timing; it is not aimed at by any test.
+
 - Mutant M08 (the planner's stale-answer test ``head_live`` taking ``||``
   in place of ``&&`` with the slot's valid bit) survives since the takeover
   moved and rewrote that logic: the planner unit tests, ``drop_storm``,
