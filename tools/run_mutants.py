@@ -85,6 +85,20 @@ def run_row(row, build, timeout):
     return row, ("survived" if built else "build error"), ""
 
 
+def run_row_tidy(row, build, timeout):
+    """run_row, then delete the mutant's copy and simulator builds, keeping its logs: the disk of a
+    CI machine can be short, and some fifty builds add up to gigabytes."""
+    result = run_row(row, build, timeout)
+    work = os.path.join(build, row["id"])
+    for entry in os.listdir(work) if os.path.isdir(work) else []:
+        path = os.path.join(work, entry)
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        elif not entry.endswith(".log"):
+            os.remove(path)
+    return result
+
+
 def known_failures(path=os.path.join("dv", "known_failures.list")):
     if not os.path.exists(path):
         return set()
@@ -127,7 +141,7 @@ def main():
     chosen = [r for r in rows if args.all or r["unit"] in units]
     os.makedirs(args.build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_row(r, args.build, args.timeout), chosen))
+        results = list(pool.map(lambda r: run_row_tidy(r, args.build, args.timeout), chosen))
 
     counts = {}
     for row, verdict, test in results:
