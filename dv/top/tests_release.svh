@@ -618,6 +618,236 @@
     expect_status(1, 1, 0, 0);
   endtask
 
+  // PREVIEW LATENCY AS SPECIFIED
+  // The sources and streams of preview_latency (tall clear) and preview_latency_tall, with the
+  // preview programmed by the viewfinder rules and its bands timed as the interface
+  // specification defines the latency.
+  localparam int SPEC_BOUND = 11000;
+  localparam longint SPEC_FIRST_SOF = 30000;  // timebase ticks after TIMEBASE_START
+
+  // Every vertex row stored, with its horizon, for the notes of a late band.
+  typedef struct {
+    longint cycle;
+    int     stream;
+    int     frame_id;
+    int     vrow;
+    longint horizon;
+  } spec_row_t;
+
+  spec_row_t spec_rows[$];
+  longint    spec_timebase_offset;  // timebase minus cycle after the restart
+
+  // Forked by the test rather than an always block, so the other tests keep their random
+  // sequences.
+  task automatic spec_row_monitor();
+    forever begin
+      @(posedge clk);
+      if (rst_n && u_eis.mesh_wr_valid === 1'b1 && u_eis.mesh_wr.vcol == 32)
+        spec_rows.push_back('{cycle: longint'(cycle) + 1, stream: int'(u_eis.mesh_wr.stream),
+                              frame_id: int'(u_eis.mesh_wr.frame_id),
+                              vrow: int'(u_eis.mesh_wr.vrow),
+                              horizon: longint'(u_eis.mesh_wr.horizon)});
+    end
+  endtask
+
+  // The vertex rows a late band needs, and the rows of other streams stored from its frame
+  // start until its last vertex row, against the timebase of the release.
+  function automatic void spec_note_late_band(band_time_t entry, int cell_rows);
+    longint began, last_stored;
+    int j_first, j_last, others;
+    string rows;
+    began = -1;
+    foreach (sb.finished[0][k])
+      if (int'(sb.finished[0][k].record.frame_id) == entry.frame_id) began = sb.finished[0][k].start_cycle;
+    j_first = entry.band * 16 / cell_rows;
+    j_last = (entry.band * 16 + 15) / cell_rows + 1;
+    if (j_last > 16) j_last = 16;
+    rows = "";
+    last_stored = -1;
+    foreach (spec_rows[k])
+      if (spec_rows[k].stream == 0 && spec_rows[k].frame_id == entry.frame_id &&
+          spec_rows[k].vrow >= j_first && spec_rows[k].vrow <= j_last && spec_rows[k].cycle >= began) begin
+        rows = {rows, $sformatf(" row %0d in cycle %0d (horizon %0d);", spec_rows[k].vrow,
+                                spec_rows[k].cycle, spec_rows[k].horizon)};
+        last_stored = spec_rows[k].cycle;
+      end
+    kv_report::note($sformatf("late band: frame %0d began in cycle %0d, band %0d row released with timebase %0d, its vertex rows:%s",
+                              entry.frame_id, began, entry.band,
+                              entry.released - 1 + spec_timebase_offset, rows));
+    others = 0;
+    foreach (spec_rows[k])
+      if (spec_rows[k].stream != 0 && spec_rows[k].cycle >= began && spec_rows[k].cycle <= last_stored) begin
+        others++;
+        kv_report::note($sformatf("late band: stream %0d frame %0d row %0d stored in cycle %0d, horizon %0d",
+                                  spec_rows[k].stream, spec_rows[k].frame_id, spec_rows[k].vrow,
+                                  spec_rows[k].cycle, spec_rows[k].horizon));
+      end
+    kv_report::note($sformatf("late band: %0d vertex rows of other streams stored meanwhile", others));
+  endfunction
+
+  // Least lead by Mesh (Viewfinder lead), rounded up to whole line times as the worked example
+  // programs it. The timebase counts the clock, so A is 3,600 ticks, and the gyro's longest
+  // interval is its period plus its jitter.
+  function automatic int spec_viewfinder_lead(kv_stream_config cfg, kv_src_config src,
+                                              output longint least);
+    longint cell_rows, dv, rows;
+    cell_rows = kv_pixel_model::cell_h(cfg.out_h);
+    dv = (cell_rows % 16 == 0) ? cell_rows - 15 : cell_rows;
+    rows = ((dv * cfg.scale_y + 65535) >>> 16) + 2 * longint'(cfg.margin_y) + 1;
+    least = rows * src.line_time + longint'(imu_cfg.group_delay) + imu_gen.period +
+        imu_gen.delay_max + 3600;
+    kv_report::note($sformatf("viewfinder rule: cell_h %0d, dv %0d, D %0d rows, least lead %0d ticks",
+                              cell_rows, dv, rows, least));
+    return int'((least + src.line_time - 1) / src.line_time * src.line_time);
+  endfunction
+
+  // Token bucket rule of Frames (Issue arbitration): a whole band in the bucket, and the bucket
+  // full again within the band interval 16 x scale_y x line_time.
+  function automatic bit spec_bucket_ok(kv_stream_config cfg, kv_src_config src);
+    longint blocks;
+    blocks = (cfg.out_w + 127) / 128;
+    return cfg.bucket_depth >= blocks && cfg.bucket_depth <= 16 && cfg.bucket_period >= 1 &&
+        longint'(cfg.bucket_period) * cfg.bucket_depth * 65536 <
+        16 * longint'(cfg.scale_y) * src.line_time;
+  endfunction
+
+  // Longest wait for a horizon of a stream by Mesh (Viewfinder lead), which the give-up limit
+  // must exceed.
+  function automatic longint spec_longest_wait(kv_stream_config cfg, kv_src_config src);
+    longint w, yc, nominal, frame_query, row0, later;
+    w = imu_gen.period + imu_gen.delay_max + 200;
+    yc = longint'(cfg.crop_y) * 512 + longint'(cfg.scale_y) - 65536;
+    nominal = (yc >>> 17) + cfg.margin_y;
+    if (nominal < 0) nominal = 0;
+    if (nominal > src.height - 1) nominal = src.height - 1;
+    frame_query = src.exposure / 2 - cfg.lead + longint'(imu_cfg.group_delay) + w;
+    row0 = nominal * src.line_time + w;
+    later = ((longint'(cfg.scale_y) * kv_pixel_model::cell_h(cfg.out_h) + 65535) >>> 16) *
+        src.line_time + w;
+    if (row0 > frame_query) frame_query = row0;
+    return (later > frame_query) ? later : frame_query;
+  endfunction
+
+  task automatic test_preview_latency_spec(bit tall);
+    kv_stream_config preview, bulk;
+    kv_frame_set set;
+    longint least, worst, worst_start, worst_untimed;
+    int frames, bands, timed, over, worst_band, worst_frame;
+    int state, error, done, drops, skipped, clamped;
+    frames = tall ? 3 : 4;
+    spec_rows.delete();
+    full_speed_memory();
+    src_line_time = tall ? 192 : 128;
+    restart();
+    spec_timebase_offset = longint'(timebase) - longint'(cycle);
+    bring_up("src_p010_testsrc2");
+    sb.band_checks = 1;
+    sb.verbose_latency = 1;
+    set = sb.frames[0];
+
+    // bulk source with faster rows, so a newer bulk frame is always waiting
+    src_cfg[1].line_time = 40;
+    preload(set, src_cfg[1]);
+    producer[1].line_time = src_cfg[1].line_time;
+    producer[1].height = src_cfg[1].height;
+    producer[1].ring_count = src_cfg[1].ring_count;
+    producer[1].exposure = src_cfg[1].exposure;
+
+    // viewfinder
+    preview = stream_for(0, src_cfg[0], 0, 256, tall ? 512 : 256, 10);
+    preview.preview = 1;
+    preview.way_mask = 8'h0F;
+    preview.mshr_quota = 112;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = tall ? 250 : 300;
+    preview.lead = spec_viewfinder_lead(preview, src_cfg[0], least);
+
+    // bulk
+    bulk = stream_for(1, src_cfg[1], 1, 320, 256, 10);
+    bulk.way_mask = 8'hF0;
+    bulk.mshr_quota = 64;
+    bulk.mshr_reserve = 16;
+    bulk.lead = -2000;
+
+    // The programming must meet the rules before any figure counts.
+    if (!spec_bucket_ok(preview, src_cfg[0]))
+      kv_report::error($sformatf("bucket of depth %0d every %0d cycles breaks the viewfinder rule",
+                                 preview.bucket_depth, preview.bucket_period));
+    if (spec_longest_wait(preview, src_cfg[0]) >= imu_cfg.giveup_limit ||
+        spec_longest_wait(bulk, src_cfg[1]) >= imu_cfg.giveup_limit)
+      kv_report::error($sformatf("give-up limit %0d not above the longest waits %0d and %0d",
+                                 imu_cfg.giveup_limit, spec_longest_wait(preview, src_cfg[0]),
+                                 spec_longest_wait(bulk, src_cfg[1])));
+    kv_report::note($sformatf("preview lead %0d ticks (%0d line times, least %0d), bucket %0d every %0d cycles against a band interval of %.1f cycles, MSHR quota %0d",
+                              preview.lead, preview.lead / src_cfg[0].line_time, least,
+                              preview.bucket_depth, preview.bucket_period,
+                              16.0 * real'(preview.scale_y) / 65536.0 * src_cfg[0].line_time,
+                              preview.mshr_quota));
+
+    start_stream(0, preview);
+    start_stream(1, bulk);
+    producer[0].start_at(TIMEBASE_START + SPEC_FIRST_SOF);
+    producer[1].start_at(TIMEBASE_START + SPEC_FIRST_SOF);
+    fork
+      spec_row_monitor();
+    join_none
+    wait_frames(0, frames);
+    wait_frames(1, 1);
+
+    // bands of the preview frames
+    bands = 0;
+    timed = 0;
+    over = 0;
+    worst = 0;
+    worst_start = 0;
+    worst_untimed = 0;
+    worst_band = -1;
+    worst_frame = -1;
+    foreach (sb.band_times[k]) begin
+      band_time_t entry;
+      entry = sb.band_times[k];
+      if (entry.stream != 0) continue;
+      bands++;
+      if (!entry.from_release) begin
+        if (entry.latency > worst_start) worst_start = entry.latency;
+        if (entry.written - entry.released > worst_untimed) worst_untimed = entry.written - entry.released;
+        continue;
+      end
+      timed++;
+      if (entry.latency > SPEC_BOUND) begin
+        over++;
+        spec_note_late_band(entry, kv_pixel_model::cell_h(preview.out_h));
+      end
+      if (entry.latency > worst) begin
+        worst = entry.latency;
+        worst_band = entry.band;
+        worst_frame = entry.frame_id;
+      end
+      kv_report::check(entry.latency <= SPEC_BOUND,
+                       $sformatf("preview frame %0d band %0d: row %0d released in cycle %0d, written in cycle %0d, %0d cycles",
+                                 entry.frame_id, entry.band, entry.row, entry.released,
+                                 entry.written, entry.latency));
+    end
+    kv_report::note($sformatf("preview band latency worst %0d cycles (frame %0d band %0d), %0d of %0d timed bands above %0d; %0d bands in all",
+                              worst, worst_frame, worst_band, over, timed, SPEC_BOUND, bands));
+    // Bands outside the definition have no bound; these figures are printed only.
+    kv_report::note($sformatf("untimed bands %0d: worst %0d cycles from frame start, worst %0d cycles from the release of their last row",
+                              bands - timed, worst_start, worst_untimed));
+    kv_report::check(bands >= frames * ((preview.out_h + 15) / 16),
+                     $sformatf("%0d preview bands checked and timed over %0d frames", bands, frames));
+    kv_report::check(timed > 0, "preview bands timed from a row release");
+
+    // The requirement holds the bulk stream backlogged, which replaced events show.
+    regs.status(1, state, error, done, drops, skipped, clamped);
+    kv_report::note($sformatf("bulk: %0d done, %0d dropped (last error %0d), %0d skipped", done, drops,
+                              error, skipped));
+    kv_report::check(skipped > 0, $sformatf("bulk stream backlogged, %0d events skipped", skipped));
+    kv_report::check(drops == 0 || error == int'(ERR_OVERRUN),
+                     $sformatf("bulk last error %0d", error));
+    expect_status(0, frames, 0, 0);
+  endtask
+
   task automatic release_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -633,6 +863,8 @@
       "rel_abort_phases": test_rel_abort_phases();
       "rel_trigger_backlog_b": test_rel_trigger_backlog(9001);
       "rel_trigger_backlog_c": test_rel_trigger_backlog(21017);
+      "preview_latency_spec": test_preview_latency_spec(1'b0);
+      "preview_latency_tall_spec": test_preview_latency_spec(1'b1);
       default: found = 1'b0;
     endcase
   endtask
