@@ -265,10 +265,33 @@ fails when ``M > 0`` or ``N == 0``.
    * - ``throughput``
      - two bicubic P010 streams, 3 degrees of roll; prints output pixels per
        cycle over a frame and fails below 3.4
-   * - ``preview_latency``
+   * - ``preview_latency``, ``preview_latency_tall``
      - preview band latency after the release of the band's last needed row
        with the bulk stream backlogged; prints the worst band and fails above
-       11,000 cycles
+       11,000 cycles. The preview (256x256, or 256x512 at scale 0.675 in
+       ``_tall``) reads a 512x384 P010 source at 128 (192) cycles a row, and
+       the bulk stream (320x256) a second source at 40 cycles a row. Both
+       tests keep a lead of ten line times, below the viewfinder rule of
+       Mesh (Viewfinder lead), and ``_tall`` a token bucket of 8 blocks every
+       300 cycles, above the band interval of 2,074 cycles that the bucket
+       rule of Frames (Issue arbitration) allows. They bound every band
+       released after the frame began, also one released before the band
+       ahead of it was written, which the interface specification leaves out
+   * - ``preview_latency_spec``, ``preview_latency_tall_spec``
+     - the same sources and streams with the preview programmed by the
+       specification's rules: the least lead of the viewfinder rule, rounded
+       up to whole line times (71 line times in both, 9,088 and 13,632 ticks),
+       a bucket of 8 blocks every 300 (``_tall``: 250) cycles, and the
+       viewfinder's MSHR quota of all but the bulk stream's reserve (112), as
+       in the worked example. The first SOF comes 30,000 cycles after the
+       gyro starts, so no horizon lies before the first sample. Every band is
+       checked sample by sample against the model as it is written. A band is
+       timed as the interface specification defines the latency, and every
+       timed band must be written within 11,000 cycles; the other bands are
+       printed from the frame start and from their release, with no bound.
+       The tests also require every band of every frame to be timed one way
+       or the other, at least one band timed from its release, and the bulk
+       stream backlogged (events skipped, drops only by overrun)
 
 Random regression
 -----------------
@@ -451,8 +474,10 @@ band of the preview is timed as the interface specification defines the
 preview latency: from the release of its last needed source row when that row
 is released after the frame began and after every earlier band was written,
 and otherwise from the frame start, with no bound. The ``preview_latency``
-tests of ``make test`` keep their own rule, which bounds every band released
-after the frame began.
+and ``preview_latency_tall`` tests of ``make test`` keep their own rule, which
+bounds every band released after the frame began, while
+``preview_latency_spec`` and ``preview_latency_tall_spec`` time their bands
+as the product tests do.
 
 .. list-table::
    :header-rows: 1
@@ -1529,9 +1554,10 @@ run again for the table and is copied from the README's measured results.
      - ``make test``
    * - PREVIEW at strict priority under a token bucket
      - ``kv_sched``
-     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``;
-       ``rel_bucket``: a bucket of one block per 1,024 cycles gives an output
-       ratio of 3.031 against 3
+     - ``preview_latency``, ``preview_latency_tall``,
+       ``preview_latency_spec``, ``preview_latency_tall_spec``,
+       ``product_latency``; ``rel_bucket``: a bucket of one block per 1,024
+       cycles gives an output ratio of 3.031 against 3
      - ``make test``, ``make product``; ``make formal`` (service bound)
    * - deficit round robin by weight
      - ``kv_sched``
@@ -1607,9 +1633,13 @@ run again for the table and is copied from the README's measured results.
        2.23 at the product sizes, missed)
    * - preview band within 11,000 cycles of its last row
      - every unit
-     - ``preview_latency``, ``preview_latency_tall``, ``product_latency``
+     - ``preview_latency``, ``preview_latency_tall``,
+       ``preview_latency_spec``, ``preview_latency_tall_spec``,
+       ``product_latency``
      - ``make test``, ``make product`` (README: 35,947, 17,691 and 13,942
-       cycles, missed)
+       cycles, missed; ``make test``: ``preview_latency_spec`` 3,902 cycles
+       over the 4 of 64 bands that the interface's definition times,
+       ``preview_latency_tall_spec`` 11,763 over 42 of 96, missed)
    * - mesh vertices within 1/16 pixel
      - ``kv_mesh``
      - every test
@@ -1744,11 +1774,21 @@ What is not covered
 * Way ownership and pins are internal to the cache and are not observed by
   this testbench. Its read observer covers what reaches the port, and MSHR
   quotas are checked as outstanding reads per ARID.
-* ``preview_latency``, ``preview_latency_tall`` and ``throughput`` use 512x384
-  sources, so a mesh cell spans one to two bands instead of the six of the
-  product's preview. Their figures are for these set-ups only. The product
+* ``preview_latency``, ``preview_latency_tall``, their ``_spec`` twins and
+  ``throughput`` use 512x384 sources, so a mesh cell spans one to two bands
+  instead of the six of the product's preview. Mesh (Viewfinder lead) says
+  that its rule does not help there, because the single row engine then
+  paces the preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
+* The interface specification gives no bound to a band whose last row is
+  released before the band ahead of it is written. In ``preview_latency_spec``
+  the preview falls behind its source at band 4 of its first frame, and each
+  later frame begins 10,536 to 11,746 cycles after its SOF, when the frame
+  before it is written. Only 4 of its 64 bands are timed, and the others are
+  written up to 28,443 cycles after their release (``make test``).
+  In ``preview_latency_tall_spec`` 54 of 96 bands are left out in the same
+  way, up to 14,878 cycles after their release.
 * The directed lens tests commit tables only before the first SOF or in the
   middle of a source frame. ``rand_lens_0`` commits at random times, so a
   commit may land near an SOF, but none is aimed at the SOF cycle, where a
