@@ -812,6 +812,9 @@
       if (!entry.from_release) begin
         if (entry.latency > worst_start) worst_start = entry.latency;
         if (entry.written - entry.released > worst_untimed) worst_untimed = entry.written - entry.released;
+        // A diagnostic run notes the vertex rows of untimed bands too.
+        if (entry.written - entry.released > SPEC_BOUND && $test$plusargs("late_rows"))
+          spec_note_late_band(entry, kv_pixel_model::cell_h(preview.out_h));
         continue;
       end
       timed++;
