@@ -291,7 +291,11 @@ fails when ``M > 0`` or ``N == 0``.
        printed from the frame start and from their release, with no bound.
        The tests also require every band of every frame to be timed one way
        or the other, at least one band timed from its release, and the bulk
-       stream backlogged (events skipped, drops only by overrun)
+       stream backlogged (events skipped, drops only by overrun). For a timed
+       band above the bound, and with ``+late_rows`` for every band written
+       more than 11,000 cycles after its release, they print when its vertex
+       rows were stored and which rows of other streams, with their
+       horizons, were stored from the frame start until then
 
 Random regression
 -----------------
