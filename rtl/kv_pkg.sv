@@ -379,6 +379,21 @@ package kv_pkg;
   } rd_fill_t;
 
   // EXECUTE STREAM
+  // Position of a beat in its block, without the coordinates or samples.
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [BX_W-1:0]     bx;
+    logic [BY_W-1:0]     by;
+    logic [3:0]          row;         // luma row in block
+    logic [4:0]          quad;        // luma quad in row
+    logic [2:0]          crow;        // chroma row in block
+    logic [5:0]          ccol;        // chroma pair in row
+    logic                row_last;    // last quad of the luma row
+    logic                crow_last;   // last pair of the chroma row
+    logic                block_last;
+  } beat_meta_t;
+
   typedef struct packed {
     logic [STREAM_W-1:0]       stream;
     logic [SEQ_W-1:0]          seq;

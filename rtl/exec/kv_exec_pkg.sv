@@ -29,20 +29,6 @@ package kv_exec_pkg;
   localparam int EPOCH_W = 2;
 
   // BEATS
-  typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [SEQ_W-1:0]    seq;
-    logic [BX_W-1:0]     bx;
-    logic [BY_W-1:0]     by;
-    logic [3:0]          row;
-    logic [4:0]          quad;
-    logic [2:0]          crow;
-    logic [5:0]          ccol;
-    logic                row_last;
-    logic                crow_last;
-    logic                block_last;
-  } beat_info_t;
-
   // placement of one beat's lines in the window buffer of a plane
   typedef struct packed {
     logic [WIN_ROW_W-1:0] row_base;  // first line row mod 8
@@ -60,7 +46,7 @@ package kv_exec_pkg;
   } pix_taps_t;
 
   typedef struct packed {
-    beat_info_t                  info;
+    beat_meta_t                  info;
     logic [EPOCH_W-1:0]          epoch;
     fmt_e                        format;
     interp_e                     interp;
@@ -81,7 +67,7 @@ package kv_exec_pkg;
   } taps_t;
 
   typedef struct packed {
-    beat_info_t              info;
+    beat_meta_t              info;
     logic [EPOCH_W-1:0]      epoch;
     logic [SEQ_W-1:0]        frame_id;
     logic [SOURCE_W-1:0]     source;

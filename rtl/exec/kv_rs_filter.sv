@@ -44,7 +44,7 @@ module kv_rs_filter
   localparam int LAT_W = $clog2(FILTER_LAT + 1);
 
   typedef struct packed {
-    beat_info_t             info;
+    beat_meta_t             info;
     logic [EPOCH_W-1:0]     epoch;
     fmt_e                   format;
     logic [PIX_PER_CLK-1:0] mask;

@@ -136,21 +136,6 @@ package kv_plan_pkg;
     return '0;
   endfunction
 
-  // BEAT FIELDS WITHOUT COORDINATES
-  typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [SEQ_W-1:0]    seq;
-    logic [BX_W-1:0]     bx;
-    logic [BY_W-1:0]     by;
-    logic [3:0]          row;
-    logic [4:0]          quad;
-    logic [2:0]          crow;
-    logic [5:0]          ccol;
-    logic                row_last;
-    logic                crow_last;
-    logic                block_last;
-  } beat_meta_t;
-
   function automatic logic [CELL_W-1:0] cell_width(input logic [OUT_DIM_W-1:0] out_w);
     logic [OUT_DIM_W:0] sum;
     sum = {1'b0, out_w} + (OUT_DIM_W + 1)'(31);
