@@ -118,6 +118,16 @@ package kv_geom_pkg;
     return rotate(conj(q), v);
   endfunction
 
+  // FIXED POINT
+  // value times scale, rounded to nearest with halves up, and held to [low, high]
+  function automatic longint round_clamp(real value, real scale, longint low, longint high);
+    real scaled_value;
+    scaled_value = $floor(value * scale + 0.5);
+    if (scaled_value > real'(high)) return high;
+    if (scaled_value < real'(low)) return low;
+    return longint'(scaled_value);
+  endfunction
+
   // ORIENTATION HISTORY
   class kv_orient_model;
     localparam int RING = 512;
@@ -516,11 +526,7 @@ package kv_geom_pkg;
     endfunction
 
     static function int saturate(real value);
-      real scaled_value;
-      scaled_value = $floor(value * 32.0 + 0.5);
-      if (scaled_value > real'(LENS_OFFSET_MAX)) return LENS_OFFSET_MAX;
-      if (scaled_value < real'(LENS_OFFSET_MIN)) return LENS_OFFSET_MIN;
-      return int'(scaled_value);
+      return int'(round_clamp(value, 32.0, LENS_OFFSET_MIN, LENS_OFFSET_MAX));
     endfunction
 
     // Largest difference between neighbours: 0 kxx, 1 kxy, 2 kyx, 3 kyy, Q10.5, saturated.
@@ -737,11 +743,7 @@ package kv_geom_pkg;
     endfunction
 
     static function longint to_raw(real value);
-      real scaled_value;
-      scaled_value = $floor(value * 256.0 + 0.5);
-      if (scaled_value > real'(COORD_MAX)) return COORD_MAX;
-      if (scaled_value < real'(COORD_MIN)) return COORD_MIN;
-      return longint'(scaled_value);
+      return round_clamp(value, 256.0, COORD_MIN, COORD_MAX);
     endfunction
 
     static function kv_lens_table lens_of(mesh_cfg_t cfg);
