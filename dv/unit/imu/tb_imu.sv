@@ -3,6 +3,7 @@ module tb_imu;
 
   import kv_pkg::*;
   import orient_tb_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int PERIOD = 128;
   localparam int FIFO_DEPTH = 4;
@@ -41,8 +42,7 @@ module tb_imu;
   string         test_mode;
   longint        cycle;
   longint        watchdog_limit;
-  int            passed;
-  int            failed;
+  tb_tally       tally = new();
   int            num_samples;
   imu_settings   settings;
   ingress_model  model;
@@ -62,12 +62,7 @@ module tb_imu;
   bit            expected_last_stamp_valid = 1'b0;
 
   function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s: cycle %0d: %s", test_name, cycle, what);
-    end
+    tally.check(ok, $sformatf("%s: cycle %0d: %s", test_name, cycle, what));
   endfunction
 
   always @(posedge clk) begin
@@ -236,8 +231,6 @@ module tb_imu;
     tick_step = 300;
     tvalid = 1'b0;
     tdata = '0;
-    passed = 0;
-    failed = 0;
     outstanding = 0;
     gaps_expected = 0;
     gaps_seen = 0;
@@ -318,9 +311,7 @@ module tb_imu;
           "gap events %0d, expected %0d", gaps_seen, gaps_expected));
     $display("%s: %0d samples out, %0d gaps, %0d cycles with the FIFO full", test_name,
              samples_seen, gaps_seen, full_cycles);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
-    $finish;
+    tally.close(test_name);
   end
 
 endmodule

@@ -12,4 +12,5 @@ rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
 rtl/orient/kv_orient.sv
 dv/unit/orient/orient_tb_pkg.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/orient/tb_orient.sv

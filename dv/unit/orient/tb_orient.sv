@@ -3,6 +3,7 @@ module tb_orient;
 
   import kv_pkg::*;
   import orient_tb_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int Q_LAT = 32;
   localparam longint TICKS_PER_CYCLE = 350;
@@ -66,8 +67,7 @@ module tb_orient;
   int num_samples;
   longint cycle;
   longint watchdog_limit;
-  int passed;
-  int failed;
+  tb_tally tally = new();
   imu_settings settings;
   ingress_model ingress;
   orient_model model;
@@ -117,12 +117,7 @@ module tb_orient;
   expect_t expect_q    [NUM_QPORTS]                               [$];
 
   function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s: cycle %0d: %s", test_name, cycle, what);
-    end
+    tally.check(ok, $sformatf("%s: cycle %0d: %s", test_name, cycle, what));
   endfunction
 
   // CYCLE COUNT, TIMEBASE AND WATCHDOG
@@ -472,8 +467,6 @@ module tb_orient;
     timebase = 64'd1000000;
     imu_tvalid = 1'b0;
     imu_tdata = '0;
-    passed = 0;
-    failed = 0;
     sent = 0;
     gaps_expected = 0;
     gaps_seen = 0;
@@ -634,9 +627,7 @@ module tb_orient;
     end
     $display("%s: worst query answer difference %.1f LSB, %0d samples, %0d gaps", test_name,
              worst_query_lsb, sent, gaps_seen);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
-    $finish;
+    tally.close(test_name);
   end
 
 endmodule

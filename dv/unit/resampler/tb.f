@@ -9,4 +9,5 @@ rtl/exec/kv_rs_loader.sv
 rtl/exec/kv_rs_filter.sv
 rtl/exec/kv_resampler.sv
 dv/unit/resampler/rs_model_pkg.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/resampler/tb_resampler.sv

@@ -3,6 +3,7 @@ module tb_resampler;
 
   import kv_pkg::*;
   import rs_model_pkg::*;
+  import tb_unit_pkg::*;
 
   // TEST KNOBS
   string  test_name;
@@ -74,8 +75,7 @@ module tb_resampler;
   );
 
   // SCOREBOARD
-  int passed = 0;
-  int failed = 0;
+  tb_tally tally = new(10);
   pix_beat_t expected[$];
   block_t    blocks_sent[$];
   source_t   src[NUM_STREAMS];
@@ -87,12 +87,7 @@ module tb_resampler;
   int        beats_in = 0;
 
   task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 10) $error("%s: %s", test_name, what);
-    end
+    tally.check(ok, {test_name, ": ", what});
   endtask
 
   always @(posedge i_clk) cycle <= cycle + 1;
@@ -263,17 +258,7 @@ module tb_resampler;
       real         ys;
       r = i / quads;
       q = i % quads;
-      b.stream = STREAM_W'(stream);
-      b.seq = SEQ_W'(seq);
-      b.bx = BX_W'(bx);
-      b.by = BY_W'(by);
-      b.row = 4'(r);
-      b.quad = 5'(q);
-      b.crow = 3'(i / (2 * quads));
-      b.ccol = 6'(i % (2 * quads));
-      b.row_last = (q == quads - 1);
-      b.crow_last = ((i % (2 * quads)) == 2 * quads - 1);
-      b.block_last = (i == beats - 1);
+      b = coord_beat(block_beat(stream, seq, bx, by, quads, rows, i));
       for (int k = 0; k < 4; k++) begin
         real u;
         real v;
@@ -289,17 +274,7 @@ module tb_resampler;
       b.chroma.x = COORD_W'(to_raw(xs) >>> 1);
       b.chroma.y = COORD_W'((to_raw(ys) - 128) >>> 1);
 
-      e.stream = b.stream;
-      e.seq = b.seq;
-      e.bx = b.bx;
-      e.by = b.by;
-      e.row = b.row;
-      e.quad = b.quad;
-      e.crow = b.crow;
-      e.ccol = b.ccol;
-      e.row_last = b.row_last;
-      e.crow_last = b.crow_last;
-      e.block_last = b.block_last;
+      e = pix_beat(block_beat(stream, seq, bx, by, quads, rows, i));
       for (int k = 0; k < 4; k++) begin
         e.luma[k] = container(sample(s, 0, bicubic, int'($signed(b.luma[k].x)),
                                      int'($signed(b.luma[k].y))), s.p010);
@@ -558,9 +533,7 @@ module tb_resampler;
             $sformatf("throughput %.1f cycles per 512 beats", cpb));
     end
 
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
-    $finish;
+    tally.close(test_name);
   end
 
 endmodule

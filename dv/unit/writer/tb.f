@@ -6,4 +6,5 @@ rtl/exec/kv_wr_addr.sv
 rtl/exec/kv_wr_data.sv
 rtl/exec/kv_wr_resp.sv
 rtl/exec/kv_writer.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/writer/tb_writer.sv

@@ -2,6 +2,7 @@
 module tb_writer;
 
   import kv_pkg::*;
+  import tb_unit_pkg::*;
 
   // TEST KNOBS
   string test_name;
@@ -101,17 +102,11 @@ module tb_writer;
   );
 
   // SCOREBOARD
-  int     passed = 0;
-  int     failed = 0;
-  longint cycle = 0;
+  tb_tally tally = new(10);
+  longint  cycle = 0;
 
   task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 10) $error("%s: %s", test_name, what);
-    end
+    tally.check(ok, {test_name, ": ", what});
   endtask
 
   // LAYOUT MODEL
@@ -166,17 +161,7 @@ module tb_writer;
       int        l;
       r = i / quads;
       q = i % quads;
-      b.stream = STREAM_W'(n);
-      b.seq = SEQ_W'(seq);
-      b.bx = BX_W'(bx);
-      b.by = BY_W'(by);
-      b.row = 4'(r);
-      b.quad = 5'(q);
-      b.crow = 3'(i / (2 * quads));
-      b.ccol = 6'(i % (2 * quads));
-      b.row_last = (q == quads - 1);
-      b.crow_last = ((i % (2 * quads)) == 2 * quads - 1);
-      b.block_last = (i == quads * rows - 1);
+      b = pix_beat(block_beat(n, seq, bx, by, quads, rows, i));
       for (int k = 0; k < 4; k++) b.luma[k] = rand_sample(p010[n]);
       b.cb = rand_sample(p010[n]);
       b.cr = rand_sample(p010[n]);
@@ -609,9 +594,7 @@ module tb_writer;
 
     $display("%s: %0d bursts, %0d beats in %0d cycles, %0d zero-strobe beats", test_name,
              aw_count, total, t1 - t0, zero_beats);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
-    $finish;
+    tally.close(test_name);
   end
 
 endmodule
