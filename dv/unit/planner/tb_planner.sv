@@ -28,6 +28,7 @@ module tb_planner;
   bit                          stairs;
   int                          takeover_pm;
   int                          ways_full;
+  int                          stale_hold;
 
   // DUT PORTS
   logic                        clk;
@@ -512,6 +513,7 @@ module tb_planner;
   task automatic model_restart();
     rsp_queue.delete();
     rsp_oldest.delete();
+    rsp_index.delete();
     rsp_time.delete();
     exec_queue.delete();
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -524,6 +526,7 @@ module tb_planner;
       executed[n].delete();
       done_lines[n].delete();
       way_wait[n].delete();
+      stale_victim[n].delete();
     end
   endtask
 
@@ -814,6 +817,7 @@ module tb_planner;
   // Responses come back in request order, each no earlier than its own delay.
   int          late_lookups;
   bit          rsp_oldest   [$];
+  int          rsp_index    [$];  // block index of the lookup, by dispatch
   int          takeovers;
   int          lost_blocks;
   int          way_waits;
@@ -829,6 +833,44 @@ module tb_planner;
   int          fp_after     [NUM_STREAMS];  // lookups taken after the report
   int          fp_injected;
   int          fp_pulses;
+
+  // Answers of dropped blocks held back for the slot's next block
+  int          stale_from = -1;  // cycle in which the head answer began to wait
+  int          stale_answers;
+  int          stale_hits;  // given while a block of the next frame holds the slot
+  bit          stale_victim [NUM_STREAMS] [int];  // blocks of the next frame so answered
+
+  // The first block at or after the drop floor that takes the slot of block index.
+  function automatic int same_slot_next(int n, int index);
+    return index + LOOKAHEAD * ((drop_floor[n] - index + LOOKAHEAD - 1) / LOOKAHEAD);
+  endfunction
+
+  // The answer at the head waits while it belongs to a dropped block whose slot
+  // has not been dispatched again, for at most STALE_HOLD cycles.
+  function automatic bit stale_wait();
+    int n;
+    if (stale_hold == 0 || rsp_index[0] >= drop_floor[rsp_queue[0].stream]) return 1'b0;
+    n = rsp_queue[0].stream;
+    if (dispatched[n] > same_slot_next(n, rsp_index[0])
+        || same_slot_next(n, rsp_index[0]) >= blocks_per_stream) begin
+      return 1'b0;
+    end
+    if (stale_from < 0) stale_from = now;
+    return (now - stale_from) < stale_hold;
+  endfunction
+
+  // A stream with an answer of its last drop still queued, or with a block that
+  // such an answer reached and that has not finished its walk, is not dropped,
+  // so a block that took a stale answer as its own shows as a hang.
+  function automatic bit stale_open(int n);
+    foreach (rsp_queue[k]) begin
+      if (rsp_queue[k].stream == n && rsp_index[k] < drop_floor[n]) return 1'b1;
+    end
+    foreach (stale_victim[n][k]) begin
+      if (!walked[n].exists(k)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -891,6 +933,7 @@ module tb_planner;
         end
         rsp_queue.push_back(r);
         rsp_oldest.push_back(pf.oldest);
+        rsp_index.push_back(idx);
         rsp_time.push_back(now + $urandom_range(1, rsp_delay));
 
         // gate, tag and address
@@ -924,11 +967,27 @@ module tb_planner;
       end
       pf_rsp_valid  <= 1'b0;
       pf_lost_valid <= 1'b0;
-      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && $urandom_range(3) != 0) begin
+      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && !stale_wait() && $urandom_range(3) != 0) begin
         automatic pf_rsp_t r = rsp_queue.pop_front();
         automatic bit r_oldest = rsp_oldest.pop_front();
-        automatic int r_idx = index_of(r.stream, r.seq);
+        automatic int r_idx = rsp_index.pop_front();
         void'(rsp_time.pop_front());
+        stale_from = -1;
+        // A dropped block's answer may still come while its slot holds a block
+        // of the next frame; the planner must ignore it, so it is given any status.
+        if (stale_hold > 0 && r_idx < drop_floor[r.stream]) begin
+          automatic int next = same_slot_next(r.stream, r_idx);
+          stale_answers++;
+          if (dispatched[r.stream] > next && !walked[r.stream].exists(next)) begin
+            stale_hits++;
+            stale_victim[r.stream][next] = 1'b1;
+          end
+          case ($urandom_range(2))
+            0: r.status = PF_DONE;
+            1: r.status = PF_RETRY_WAY;
+            default: r.status = PF_RETRY_MSHR;
+          endcase
+        end
         // A takeover by the oldest walk: younger blocks that hold the line lose
         // it, whether they have finished their walks or not, and must look it up again.
         if ((r.status == PF_DONE) && r_oldest && (takeover_pm > 0) && !stream_drop[r.stream]
@@ -966,9 +1025,8 @@ module tb_planner;
         if (r.status == PF_FOOTPRINT) begin
           fp_answered[r.stream] = now;
         end
-        if (r.status == PF_DONE) begin
-          automatic int idx = index_of(r.stream, r.seq);
-          done_lines[r.stream][idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
+        if (r.status == PF_DONE && r_idx >= drop_floor[r.stream]) begin
+          done_lines[r.stream][r_idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
         end
       end
     end
@@ -1026,7 +1084,9 @@ module tb_planner;
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         stream_drop[n] <= 1'b0;
-        if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]) begin
+        // With held answers, an answer is never more than one drop old.
+        if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]
+            && !(stale_hold > 0 && stale_open(n))) begin
           stream_drop[n] <= 1'b1;
         end
         if (stream_drop[n]) begin
@@ -1205,6 +1265,7 @@ module tb_planner;
     stairs = $test$plusargs("STAIRS");
     if (!$value$plusargs("TAKEOVER_PERMILLE=%d", takeover_pm)) takeover_pm = 0;
     if (!$value$plusargs("WAYS_FULL=%d", ways_full)) ways_full = -1;
+    if (!$value$plusargs("STALE_HOLD=%d", stale_hold)) stale_hold = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -1295,11 +1356,17 @@ module tb_planner;
     if (takeover_pm > 0) begin
       check(takeovers > 0, $sformatf("%0d takeovers of %0d blocks", takeovers, lost_blocks));
     end
+    if (stale_hold > 0) begin
+      check(stale_hits > 0, $sformatf("%0d of %0d answers of dropped blocks came to a slot dispatched again",
+                                      stale_hits, stale_answers));
+    end
     if (ways_full >= 0) begin
       check(way_waits > 0, $sformatf("%0d way refusals waited for a freed way", way_waits));
     end
     $display("%s: %0d takeovers of %0d blocks, %0d way refusals waited for a freed way",
              test_name, takeovers, lost_blocks, way_waits);
+    $display("%s: %0d answers of dropped blocks, %0d to a slot dispatched again", test_name,
+             stale_answers, stale_hits);
     $display(
         "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
