@@ -587,9 +587,12 @@ product use; major means the same under a rarer sequence of events.
        printed by ``product_latency`` (``make product``); ``make formal``:
        ``cache/holders`` ``oldest`` (the oldest unretired block's walk is
        refused a way only while a way of its stream in the set is pending,
-       never for ways that younger blocks hold). A planner unit test of a
-       viewfinder oldest walk refused while another stream's blocks wait is
-       not written yet.
+       never for ways that younger blocks hold); ``planner_preview_oldest``
+       (unit), which refuses the viewfinder's oldest walk a way while the
+       bulk stream has new walks and retries waiting, and fails when more
+       than one bulk walk begins between the cycle in which the refused block
+       can walk again (plus a margin of 10 cycles) and its next lookup of the
+       refused line.
    * - R51
      - With the takeover's pick one stage after the classification, a
        younger block's lookup of the taken line, taken three cycles after the
@@ -634,9 +637,10 @@ product use; major means the same under a rarer sequence of events.
      - major
      - A stream's oldest walk never counts as refused, and the mark clears
        when the refused line is answered ``PF_DONE``.
-     - walk-engine cycles by stream in ``product_latency``
-       (``make product``); the planner unit test of this case is not written
-       yet
+     - ``planner_preview_oldest`` (unit); walk-engine cycles by stream in
+       ``product_latency`` (``make product``). On a scratch copy of the RTL
+       whose oldest walk counts as refused, ``planner_preview_oldest``
+       failed, with up to three bulk walks begun ahead of the oldest walk
    * - R55
      - With ``K >= F`` no spare way is left, so a stale or missing holder bit
        becomes a false footprint overflow or a stalled walk.

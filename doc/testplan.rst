@@ -1488,6 +1488,12 @@ run again for the table and is copied from the README's measured results.
      - ``kv_coord``, ``kv_planner``
      - every test (read observer)
      - ``make test``; ``make formal`` (both gates)
+   * - planner: answers of dropped blocks ignored when their slot holds a
+       block of the next frame; a viewfinder's oldest walk, refused a way,
+       ahead of another stream's new walks and retries
+     - ``kv_planner``
+     - unit tests ``planner_stale_answer``, ``planner_preview_oldest``
+     - ``make test``
    * - tile cache: ways by mask, MSHR quotas and reserve, hit-under-miss
      - ``kv_cache`` and its parts
      - ``way_handover``, ``bulk_two_ways``, ``reserve_handover``,

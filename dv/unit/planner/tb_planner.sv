@@ -29,6 +29,9 @@ module tb_planner;
   int                          takeover_pm;
   int                          ways_full;
   int                          stale_hold;
+  int                          oldest_refuse;
+  int                          row_gap;
+  int                          gap_stream;
 
   // DUT PORTS
   logic                        clk;
@@ -204,12 +207,27 @@ module tb_planner;
       if (stairs) begin
         bicubic[n] = (n % 2 == 0);
       end
+      // Fixed sizes for the walk order test, so that its windows do not depend on
+      // the draws: a viewfinder at 1.4 and a bulk stream at 1.0, both P010 bicubic.
+      if (oldest_refuse > 0) begin
+        out_w[n]   = (n == 0) ? 1024 : 2048;
+        out_h[n]   = (n == 0) ? 768 : 1024;
+        scale_x    = (n == 0) ? 1.4 : 1.0;
+        scale_y    = scale_x;
+        src_w[n]   = 2 * ((int'(out_w[n] * scale_x) + 64) / 2);
+        src_h[n]   = 2 * ((int'(out_h[n] * scale_y) + 32) / 2);
+        bps[n]     = 2;
+        bicubic[n] = 1'b1;
+      end
       stream_cfg[n].enable = active[n];
       stream_cfg[n].source = SOURCE_W'(n % 2);
       stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
       stream_cfg[n].out_h = OUT_DIM_W'(out_h[n]);
       stream_cfg[n].interp = bicubic[n] ? INTERP_BICUBIC : INTERP_BILINEAR;
       stream_cfg[n].cls = ($urandom_range(1) == 1 || product) ? CLASS_PREVIEW : CLASS_BULK;
+      if (oldest_refuse > 0) begin
+        stream_cfg[n].cls = (n == 0) ? CLASS_PREVIEW : CLASS_BULK;
+      end
       frame[n].running = 1'b1;
       frame[n].src.width = SRC_X_W'(src_w[n]);
       frame[n].src.height = SRC_Y_W'(src_h[n]);
@@ -576,8 +594,7 @@ module tb_planner;
 
   // retirement, oldest first, once its beats are out
   // The cache tells the planner of a freed way in the cycle after a retirement.
-  int last_freed[NUM_STREAMS];
-  int freed_at  [NUM_STREAMS];  // cycle in which a freed pulse was driven
+  int freed_at[NUM_STREAMS];  // cycle in which the planner takes a freed pulse
 
   always @(posedge clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -592,18 +609,11 @@ module tb_planner;
             ) == 0) begin
           done_lines[n].delete(retired[n]);
           retired[n]++;
+          if (n == 0 && win_open && now < win_wake) begin
+            win_wake = now;
+          end
           pf_freed[n] <= 1'b1;
-          freed_at[n] = now;
         end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (pf_freed[n] === 1'b1) begin
-        last_freed[n] = now;
-        way_wait[n].delete();
       end
     end
   end
@@ -735,6 +745,15 @@ module tb_planner;
           rows_avail[n] <= ROW_CNT_W'(fall_row);
           fall_armed = 1'b0;
           fall_seen  = 1'b1;
+        end else if (n == gap_stream && row_gap > 0) begin
+          // One row in every ROW_GAP cycles, so the blocks of a band walk a row each
+          // in turn, and four more as a refused oldest walk may walk again.
+          if (now == gap_release_at) begin
+            rows_avail[n] <= ROW_CNT_W'(clamp(rows_avail[n] + 4, 0, src_h[n]));
+            gap_released = now;
+          end else if (rows_cycle % row_gap == 0 && rows_avail[n] < src_h[n]) begin
+            rows_avail[n] <= rows_avail[n] + 1'b1;
+          end
         end else if ($urandom_range(
                 99
             ) >= stall_pct && rows_avail[n] < src_h[n] && !(n == 0 && rows_cycle < freeze)) begin
@@ -822,6 +841,9 @@ module tb_planner;
   int          lost_blocks;
   int          way_waits;
   int          way_wait     [NUM_STREAMS] [int];  // refused younger block -> lookups since
+  int          full_oldest = -1;  // oldest walk of the full stream
+  bit          full_younger;  // a younger block of it sent a lookup since
+  int          full_refusals;
 
   // Footprint overflow: one line of the oldest unretired block is answered
   // PF_FOOTPRINT, as the cache does when every way of its set is pinned, on
@@ -886,6 +908,14 @@ module tb_planner;
     end else begin
       now++;
       pf_ready <= ($urandom_range(99) < pf_ready_pct);
+      // The freed pulse is read here, in the cycle the planner takes it, so the
+      // model's view of it never depends on the order of the processes.
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (pf_freed[n] === 1'b1) begin
+          freed_at[n] = now;
+          way_wait[n].delete();
+        end
+      end
       if (pf_valid && pf_ready) begin
         automatic pf_rsp_t              r;
         automatic int                   n = pf.stream;
@@ -897,12 +927,39 @@ module tb_planner;
         r.seq    = pf.seq;
         r.tag    = pf.tag;
         r.status = PF_DONE;
-        if ($urandom_range(999) < retry_pct) begin
+        // The walk order test refuses only blocks of even index of the bulk stream,
+        // and only for ways, so that the bulk stream has new walks and retries
+        // at once; an MSHR refusal would stop all of its walks.
+        if ((oldest_refuse == 0 || (n != 0 && idx % 2 == 0)) && $urandom_range(999) < retry_pct) begin
           r.status = ($urandom_range(1) == 1) ? PF_RETRY_MSHR : PF_RETRY_WAY;
+          if (oldest_refuse > 0) r.status = PF_RETRY_WAY;
         end
-        // a stream whose ways are all held refuses every younger miss
+        // The viewfinder's oldest walk is refused a way, as for ways of its
+        // stream still pending or held by older unretired blocks.
+        if (oldest_refuse > 0 && n == 0 && pf.oldest && $urandom_range(999) < oldest_refuse) begin
+          r.status = PF_RETRY_WAY;
+        end
+        if (oldest_refuse > 0) begin
+          oldest_rank_take(n, idx, line_key(pf.tag.plane, pf.tag.row, pf.tag.col));
+        end
+        // A stream whose ways are all held refuses every younger miss, and its
+        // oldest walk is refused too, for ways still pending, until a younger
+        // block has sent a lookup or four times, so the younger block's
+        // refusal comes while the oldest walk waits.
         if ((ways_full == n) && !pf.oldest) begin
           r.status = PF_RETRY_WAY;
+          full_younger = 1'b1;
+        end
+        if ((ways_full == n) && pf.oldest) begin
+          if (idx != full_oldest) begin
+            full_oldest   = idx;
+            full_younger  = 1'b0;
+            full_refusals = 0;
+          end
+          if (!full_younger && full_refusals < 4) begin
+            r.status = PF_RETRY_WAY;
+            full_refusals++;
+          end
         end
         // A block refused for a way walks again only after a freed way or as the
         // oldest walk. Lookups already in the planner's pipeline still come out.
@@ -967,7 +1024,8 @@ module tb_planner;
       end
       pf_rsp_valid  <= 1'b0;
       pf_lost_valid <= 1'b0;
-      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && !stale_wait() && $urandom_range(3) != 0) begin
+      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && !stale_wait()
+          && $urandom_range(3) != 0) begin
         automatic pf_rsp_t r = rsp_queue.pop_front();
         automatic bit r_oldest = rsp_oldest.pop_front();
         automatic int r_idx = rsp_index.pop_front();
@@ -1011,14 +1069,17 @@ module tb_planner;
             pf_lost_slots  <= slots;
           end
         end
-        // The planner treats a refusal answered within three cycles of a freed way
-        // as older than it; the model keeps one cycle of margin either way.
+        // The planner treats a refusal answered in the cycle of a freed pulse or
+        // in the two after as older than it; the model keeps a margin.
         // Checked where every refusal is a way refusal, so the first one is never
         // hidden behind an earlier refusal of the same block.
         if ((r.status == PF_RETRY_WAY) && !r_oldest && (ways_full == r.stream)
             && (now - freed_at[r.stream] > 4) && !way_wait[r.stream].exists(r_idx)) begin
           way_wait[r.stream][r_idx] = 0;
           way_waits++;
+        end
+        if (oldest_refuse > 0) begin
+          oldest_rank_answer(r, r_oldest, r_idx);
         end
         pf_rsp_valid <= 1'b1;
         pf_rsp       <= r;
@@ -1031,6 +1092,110 @@ module tb_planner;
       end
     end
   end
+
+  // OLDEST WALK RANK
+  // From a way refusal of the viewfinder's (stream 0) oldest walk until that
+  // block looks up its refused line again, the window counts the walks of the
+  // bulk stream (stream 1) begun once the refused block can be walked again:
+  // 64 cycles after the answer or at a retirement of its stream, whichever is
+  // first, plus a margin for the walk choice and the lookup pipeline. The
+  // oldest walk never counts as refused and is PREVIEW, so it ranks ahead of
+  // the bulk stream's new walks and retries alike, and only a bulk walk chosen
+  // before it could be may begin in the window. Bulk rows released as the refused
+  // block may walk again give the bulk stream's waiting blocks new walks then.
+  localparam int WIN_MARGIN = 10;
+  localparam int WIN_BUSY = 20;  // a bulk row released this close before the window
+  bit          win_open;
+  int          win_idx;
+  int unsigned win_line;
+  int          win_wake;
+  bit          win_armed;  // the refused block can be walked again
+  int          win_starts;
+  int          win_new;
+  int          win_retry;
+  int          windows;
+  int          windows_busy;  // bulk blocks waiting and a bulk row just released
+  int          windows_retry;  // the bulk stream had blocks refused and not yet done
+  int          win_worst;
+  int          bulk_new_starts;
+  int          bulk_retry_starts;
+  int          last_stream = -1;
+  int          last_idx = -1;
+  int          gap_release_at = -1;  // cycle of the next bulk rows for a window
+  int          gap_released = -100;
+  bit          bulk_mark[int];  // bulk blocks refused, refused line not yet done
+  int unsigned bulk_mark_line[int];
+
+  function automatic int oldest_unreported(int n);
+    int oldest = retired[n];
+    while (walked[n].exists(oldest)) oldest++;
+    return oldest;
+  endfunction
+
+  // The window begins once the refused block can be walked again.
+  always @(posedge clk) begin
+    if (rst_n && win_open && !win_armed && now >= win_wake + WIN_MARGIN) begin
+      automatic bit pending = 1'b0;
+      automatic int oldest = oldest_unreported(1);
+      win_armed = 1'b1;
+      foreach (bulk_mark[k]) begin
+        if (k != oldest && !walked[1].exists(k)) pending = 1'b1;
+      end
+      if (now - gap_released <= WIN_BUSY && dispatched[1] > oldest_unreported(1)) begin
+        windows_busy++;
+      end
+      if (pending) windows_retry++;
+    end
+  end
+
+  task automatic oldest_rank_take(input int n, input int idx, input int unsigned key);
+    if (win_open && n == 0 && idx == win_idx && key == win_line) begin
+      windows++;
+      if (win_starts > win_worst) win_worst = win_starts;
+      check(win_starts <= 1, $sformatf(
+            "stream 0 seq %0d, the oldest walk, resumed after %0d bulk walks (%0d new, %0d %s",
+            block_of(0, idx).seq, win_starts, win_new, win_retry,
+            "retries) begun once it could walk"));
+      win_open = 1'b0;
+    end else if (win_armed && n == 1 && !(last_stream == 1 && last_idx == idx)) begin
+      automatic bit retry = bulk_mark.exists(idx) && idx != oldest_unreported(1);
+      win_starts++;
+      if (retry) begin
+        win_retry++;
+        bulk_retry_starts++;
+      end else begin
+        win_new++;
+        bulk_new_starts++;
+      end
+    end
+    last_stream = n;
+    last_idx = idx;
+  endtask
+
+  task automatic oldest_rank_answer(input pf_rsp_t r, input bit r_oldest, input int r_idx);
+    automatic int unsigned key = line_key(r.tag.plane, r.tag.row, r.tag.col);
+    if (r.stream == 0 && r_oldest && r.status == PF_RETRY_WAY && !win_open) begin
+      win_open   = 1'b1;
+      win_armed  = 1'b0;
+      win_idx    = r_idx;
+      win_line   = key;
+      win_wake   = now + 1 + 64;
+      gap_release_at = win_wake + 2;
+      win_starts = 0;
+      win_new    = 0;
+      win_retry  = 0;
+    end
+    if (r.stream == 1) begin
+      if (r.status != PF_DONE && !bulk_mark.exists(r_idx)) begin
+        bulk_mark[r_idx] = 1'b1;
+        bulk_mark_line[r_idx] = key;
+      end else if (r.status == PF_DONE && bulk_mark.exists(r_idx)
+                   && bulk_mark_line[r_idx] == key) begin
+        bulk_mark.delete(r_idx);
+        bulk_mark_line.delete(r_idx);
+      end
+    end
+  endtask
 
   // WALK DONE AND DROPS
   always @(posedge clk) begin
@@ -1266,6 +1431,9 @@ module tb_planner;
     if (!$value$plusargs("TAKEOVER_PERMILLE=%d", takeover_pm)) takeover_pm = 0;
     if (!$value$plusargs("WAYS_FULL=%d", ways_full)) ways_full = -1;
     if (!$value$plusargs("STALE_HOLD=%d", stale_hold)) stale_hold = 0;
+    if (!$value$plusargs("OLDEST_REFUSE=%d", oldest_refuse)) oldest_refuse = 0;
+    if (!$value$plusargs("ROW_GAP=%d", row_gap)) row_gap = 0;
+    if (!$value$plusargs("GAP_STREAM=%d", gap_stream)) gap_stream = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -1357,8 +1525,18 @@ module tb_planner;
       check(takeovers > 0, $sformatf("%0d takeovers of %0d blocks", takeovers, lost_blocks));
     end
     if (stale_hold > 0) begin
-      check(stale_hits > 0, $sformatf("%0d of %0d answers of dropped blocks came to a slot dispatched again",
-                                      stale_hits, stale_answers));
+      check(stale_hits > 0, $sformatf(
+            "%0d of %0d answers of dropped blocks came to a slot dispatched again", stale_hits,
+            stale_answers));
+    end
+    if (oldest_refuse > 0) begin
+      $display("%s: %0d refusals of the oldest walk resumed, %0d with a bulk row just released, %0d %s",
+               test_name, windows, windows_busy, windows_retry, "with bulk retries waiting");
+      $display("%s: worst %0d bulk walks begun in a window, %0d new and %0d retried in all",
+               test_name, win_worst, bulk_new_starts, bulk_retry_starts);
+      check(windows >= 10 && windows_busy >= 5 && windows_retry >= 1, $sformatf(
+            "%0d oldest walk refusals resumed, %0d with a bulk row just released, %0d with bulk retries",
+            windows, windows_busy, windows_retry));
     end
     if (ways_full >= 0) begin
       check(way_waits > 0, $sformatf("%0d way refusals waited for a freed way", way_waits));
