@@ -2,6 +2,7 @@
 
 module tb_coord;
   import kv_pkg::*;
+  import coord_model_pkg::*;
 
   localparam int WATCHDOG = 400000;
 
@@ -75,46 +76,20 @@ module tb_coord;
   int          vy   [NUM_STREAMS] [MESH_VTX_X][MESH_VTX_Y];
 
   function automatic int cell_w_of(int n);
-    return (out_w[n] + 31) >> 5;
+    return cell_w_of_out(out_w[n]);
   endfunction
 
   function automatic int cell_h_of(int n);
-    return (out_h[n] + 15) >> 4;
-  endfunction
-
-  function automatic longint recip_of(int size);
-    return ((longint'(1) << 20) + size / 2) / size;
-  endfunction
-
-  // Interpolation as written in the interface rule, with the two-term weights.
-  function automatic longint lerp(longint a, longint b, longint w);
-    return a * (4096 - w) + b * w;
+    return cell_h_of_out(out_h[n]);
   endfunction
 
   function automatic void model_point(input int n, input int u, input int v, input bit chroma,
                                       output int px, output int py);
-    int     cw = cell_w_of(n);
-    int     ch = cell_h_of(n);
-    longint rx = recip_of(cw);
-    longint ry = recip_of(ch);
-    int     i = u / cw;
-    int     ax = u - i * cw;
-    int     j = v / ch;
-    int     ay = v - j * ch;
-    longint wx = (longint'(ax) * rx + 128) >>> 8;
-    longint wy;
-    longint c0, c1;
-    if (chroma) begin
-      wy = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
-    end else begin
-      wy = (longint'(ay) * ry + 128) >>> 8;
-    end
-    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
-    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
-    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
-    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
-    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
-    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    int     i, j;
+    longint wx, wy;
+    cell_weights(u, v, cell_w_of(n), cell_h_of(n), chroma, i, j, wx, wy);
+    px = bilerp(vx[n][i][j], vx[n][i][j+1], vx[n][i+1][j], vx[n][i+1][j+1], wx, wy);
+    py = bilerp(vy[n][i][j], vy[n][i][j+1], vy[n][i+1][j], vy[n][i+1][j+1], wx, wy);
   endfunction
 
   function automatic int sext24(int value);
@@ -193,7 +168,7 @@ module tb_coord;
       automatic int n = rd_stream_d[MESH_RD_LAT-1];
       automatic int base = ring_base(n);
       for (int s = 0; s < MESH_RING; s++) begin
-        automatic int row = base + ((s - base) % 4 + 4) % 4;
+        automatic int row = ring_row(base, s);
         if (row < MESH_VTX_Y) begin
           mrd_data[s].x = COORD_W'(vx[n][rd_col_d[MESH_RD_LAT-1]][row]);
           mrd_data[s].y = COORD_W'(vy[n][rd_col_d[MESH_RD_LAT-1]][row]);

@@ -3,6 +3,7 @@ rtl/common/kv_fifo.sv
 rtl/common/kv_macro_1r1w.sv
 rtl/common/kv_ram_1r1w.sv
 rtl/plan/kv_plan_pkg.sv
+dv/unit/common/coord_model_pkg.sv
 rtl/plan/kv_cell_const.sv
 rtl/plan/kv_blk_geom.sv
 rtl/plan/kv_plan_corner.sv

@@ -1,6 +1,7 @@
 // Unit testbench of the fetch planner with models of the scheduler, producer, mesh and cache.
 module tb_planner;
   import kv_pkg::*;
+  import coord_model_pkg::*;
 
   localparam int WATCHDOG = 2000000;
   localparam int MAX_OUT = 16;
@@ -157,11 +158,11 @@ module tb_planner;
   int          vy     [NUM_STREAMS] [MESH_VTX_X][MESH_VTX_Y];
 
   function automatic int cell_w_of(int n);
-    return (out_w[n] + 31) >> 5;
+    return cell_w_of_out(out_w[n]);
   endfunction
 
   function automatic int cell_h_of(int n);
-    return (out_h[n] + 15) >> 4;
+    return cell_h_of_out(out_h[n]);
   endfunction
 
   function automatic int blocks_across(int n);
@@ -300,46 +301,19 @@ module tb_planner;
   endtask
 
   // COORDINATE MODEL
-  function automatic longint lerp(longint a, longint b, longint w);
-    return a * (4096 - w) + b * w;
-  endfunction
-
   // One coordinate of cell (i, j) at given weights, before any plane conversion.
   function automatic void model_weights(input int n, input int i, input int j, input longint wx,
                                         input longint wy, output int px, output int py);
-    longint c0, c1;
-    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
-    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
-    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
-    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
-    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
-    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    px = bilerp(vx[n][i][j], vx[n][i][j+1], vx[n][i+1][j], vx[n][i+1][j+1], wx, wy);
+    py = bilerp(vy[n][i][j], vy[n][i][j+1], vy[n][i+1][j], vy[n][i+1][j+1], wx, wy);
   endfunction
 
   function automatic void model_point(input int n, input int u, input int v, input bit chroma,
                                       output int px, output int py);
-    int     cw = cell_w_of(n);
-    int     ch = cell_h_of(n);
-    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
-    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
-    int     i = u / cw;
-    int     ax = u - i * cw;
-    int     j = v / ch;
-    int     ay = v - j * ch;
-    longint wx = (longint'(ax) * rx + 128) >>> 8;
-    longint wy;
-    longint c0, c1;
-    if (chroma) begin
-      wy = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
-    end else begin
-      wy = (longint'(ay) * ry + 128) >>> 8;
-    end
-    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
-    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
-    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
-    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
-    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
-    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    int     i, j;
+    longint wx, wy;
+    cell_weights(u, v, cell_w_of(n), cell_h_of(n), chroma, i, j, wx, wy);
+    model_weights(n, i, j, wx, wy, px, py);
     if (chroma) begin
       px = px >>> 1;
       py = (py - 128) >>> 1;
@@ -395,8 +369,8 @@ module tb_planner;
     int     n = b.stream;
     int     cw = cell_w_of(n);
     int     ch = cell_h_of(n);
-    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
-    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
+    longint rx = recip_of(cw);
+    longint ry = recip_of(ch);
     int     u0 = b.bx * 128;
     int     v0 = b.by * 16;
     int     q = ((out_w[n] - u0) >= 128) ? 32 : (out_w[n] - u0) / 4;
@@ -441,14 +415,13 @@ module tb_planner;
           int     cax = (u == u_e && ax > 0) ? ax - 1 : ax;
           longint wy_chroma;
           int     pix[2][2];
-          model_weights(n, i, j, (longint'(ax) * rx + 128) >>> 8, (longint'(ay) * ry + 128) >>> 8,
-                        pix[0][0], pix[0][1]);
+          model_weights(n, i, j, luma_weight(ax, rx), luma_weight(ay, ry), pix[0][0], pix[0][1]);
           case (kinds[e])
-            0: wy_chroma = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
+            0: wy_chroma = chroma_weight(ay, ry);
             1: wy_chroma = 0;
-            default: wy_chroma = (ay > 0) ? ((2 * longint'(ay - 1) + 1) * ry + 256) >>> 9 : 0;
+            default: wy_chroma = (ay > 0) ? chroma_weight(ay - 1, ry) : 0;
           endcase
-          model_weights(n, i, j, (longint'(cax) * rx + 128) >>> 8, wy_chroma, pix[1][0], pix[1][1]);
+          model_weights(n, i, j, luma_weight(cax, rx), wy_chroma, pix[1][0], pix[1][1]);
           pix[1][0] = pix[1][0] >>> 1;
           pix[1][1] = (pix[1][1] - 128) >>> 1;
           for (int p = 0; p < 2; p++) begin
@@ -768,67 +741,47 @@ module tb_planner;
     end
   end
 
-  logic                rd_valid_d [MESH_RD_LAT];
-  logic [STREAM_W-1:0] rd_stream_d[MESH_RD_LAT];
-  logic [  VCOL_W-1:0] rd_col_d   [MESH_RD_LAT];
+  // MESH READ PORTS
+  // Port B of the planner (0) and port A of the coordinate unit (1) both return
+  // the ring's stored rows MESH_RD_LAT cycles after the request.
+  for (genvar p = 0; p < 2; p++) begin : g_mesh_port
+    logic                valid_d [MESH_RD_LAT];
+    logic [STREAM_W-1:0] stream_d[MESH_RD_LAT];
+    logic [  VCOL_W-1:0] col_d   [MESH_RD_LAT];
+    vertex_t             data    [  MESH_RING];
 
-  always @(posedge clk) begin
-    rd_valid_d[0]  <= mrd_valid;
-    rd_stream_d[0] <= mrd_stream;
-    rd_col_d[0]    <= mrd_col;
-    for (int d = 1; d < MESH_RD_LAT; d++) begin
-      rd_valid_d[d]  <= rd_valid_d[d-1];
-      rd_stream_d[d] <= rd_stream_d[d-1];
-      rd_col_d[d]    <= rd_col_d[d-1];
+    always @(posedge clk) begin
+      valid_d[0]  <= (p == 0) ? mrd_valid : cmrd_valid;
+      stream_d[0] <= (p == 0) ? mrd_stream : cmrd_stream;
+      col_d[0]    <= (p == 0) ? mrd_col : cmrd_col;
+      for (int d = 1; d < MESH_RD_LAT; d++) begin
+        valid_d[d]  <= valid_d[d-1];
+        stream_d[d] <= stream_d[d-1];
+        col_d[d]    <= col_d[d-1];
+      end
     end
-  end
 
-  always_comb begin
-    for (int s = 0; s < MESH_RING; s++) begin
-      mrd_data[s] = 'x;
-    end
-    if (rd_valid_d[MESH_RD_LAT-1]) begin
-      automatic int n = rd_stream_d[MESH_RD_LAT-1];
-      automatic int base = ring_base(n);
+    always_comb begin
       for (int s = 0; s < MESH_RING; s++) begin
-        automatic int row = base + ((s - base) % 4 + 4) % 4;
-        if (row < mesh_rows[n]) begin
-          mrd_data[s].x = COORD_W'(vx[n][rd_col_d[MESH_RD_LAT-1]][row]);
-          mrd_data[s].y = COORD_W'(vy[n][rd_col_d[MESH_RD_LAT-1]][row]);
+        data[s] = 'x;
+      end
+      if (valid_d[MESH_RD_LAT-1]) begin
+        automatic int n = stream_d[MESH_RD_LAT-1];
+        automatic int base = ring_base(n);
+        for (int s = 0; s < MESH_RING; s++) begin
+          automatic int row = ring_row(base, s);
+          if (row < mesh_rows[n]) begin
+            data[s].x = COORD_W'(vx[n][col_d[MESH_RD_LAT-1]][row]);
+            data[s].y = COORD_W'(vy[n][col_d[MESH_RD_LAT-1]][row]);
+          end
         end
       end
     end
-  end
 
-  logic                cd_valid_d [MESH_RD_LAT];
-  logic [STREAM_W-1:0] cd_stream_d[MESH_RD_LAT];
-  logic [  VCOL_W-1:0] cd_col_d   [MESH_RD_LAT];
-
-  always @(posedge clk) begin
-    cd_valid_d[0]  <= cmrd_valid;
-    cd_stream_d[0] <= cmrd_stream;
-    cd_col_d[0]    <= cmrd_col;
-    for (int d = 1; d < MESH_RD_LAT; d++) begin
-      cd_valid_d[d]  <= cd_valid_d[d-1];
-      cd_stream_d[d] <= cd_stream_d[d-1];
-      cd_col_d[d]    <= cd_col_d[d-1];
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < MESH_RING; s++) begin
-      cmrd_data[s] = 'x;
-    end
-    if (cd_valid_d[MESH_RD_LAT-1]) begin
-      automatic int n = cd_stream_d[MESH_RD_LAT-1];
-      automatic int base = ring_base(n);
-      for (int s = 0; s < MESH_RING; s++) begin
-        automatic int row = base + ((s - base) % 4 + 4) % 4;
-        if (row < mesh_rows[n]) begin
-          cmrd_data[s].x = COORD_W'(vx[n][cd_col_d[MESH_RD_LAT-1]][row]);
-          cmrd_data[s].y = COORD_W'(vy[n][cd_col_d[MESH_RD_LAT-1]][row]);
-        end
-      end
+    if (p == 0) begin : g_planner
+      assign mrd_data = data;
+    end else begin : g_coord
+      assign cmrd_data = data;
     end
   end
 
