@@ -592,7 +592,9 @@ product use; major means the same under a rarer sequence of events.
        bulk stream has new walks and retries waiting, and fails when more
        than one bulk walk begins between the cycle in which the refused block
        can walk again (plus a margin of 10 cycles) and its next lookup of the
-       refused line.
+       refused line. On a scratch copy of the RTL in which retries rank ahead
+       of new walks, it failed in 4 of 632 refusals, with up to 7 bulk
+       retries begun ahead of the oldest walk.
    * - R51
      - With the takeover's pick one stage after the classification, a
        younger block's lookup of the taken line, taken three cycles after the
@@ -640,7 +642,8 @@ product use; major means the same under a rarer sequence of events.
      - ``planner_preview_oldest`` (unit); walk-engine cycles by stream in
        ``product_latency`` (``make product``). On a scratch copy of the RTL
        whose oldest walk counts as refused, ``planner_preview_oldest``
-       failed, with up to three bulk walks begun ahead of the oldest walk
+       failed in 4 of 581 refusals, with up to 7 new bulk walks begun ahead
+       of the oldest walk
    * - R55
      - With ``K >= F`` no spare way is left, so a stale or missing holder bit
        becomes a false footprint overflow or a stalled walk.
