@@ -1,6 +1,7 @@
 // Unit testbench of the fetch planner with models of the scheduler, producer, mesh and cache.
 module tb_planner;
   import kv_pkg::*;
+  import coord_model_pkg::*;
 
   localparam int WATCHDOG = 2000000;
   localparam int MAX_OUT = 16;
@@ -28,6 +29,10 @@ module tb_planner;
   bit                          stairs;
   int                          takeover_pm;
   int                          ways_full;
+  int                          stale_hold;
+  int                          oldest_refuse;
+  int                          row_gap;
+  int                          gap_stream;
 
   // DUT PORTS
   logic                        clk;
@@ -153,11 +158,11 @@ module tb_planner;
   int          vy     [NUM_STREAMS] [MESH_VTX_X][MESH_VTX_Y];
 
   function automatic int cell_w_of(int n);
-    return (out_w[n] + 31) >> 5;
+    return cell_w_of_out(out_w[n]);
   endfunction
 
   function automatic int cell_h_of(int n);
-    return (out_h[n] + 15) >> 4;
+    return cell_h_of_out(out_h[n]);
   endfunction
 
   function automatic int blocks_across(int n);
@@ -203,12 +208,27 @@ module tb_planner;
       if (stairs) begin
         bicubic[n] = (n % 2 == 0);
       end
+      // Fixed sizes for the walk order test, so that its windows do not depend on
+      // the draws: a viewfinder at 1.4 and a bulk stream at 1.0, both P010 bicubic.
+      if (oldest_refuse > 0) begin
+        out_w[n]   = (n == 0) ? 1024 : 2048;
+        out_h[n]   = (n == 0) ? 768 : 1024;
+        scale_x    = (n == 0) ? 1.4 : 1.0;
+        scale_y    = scale_x;
+        src_w[n]   = 2 * ((int'(out_w[n] * scale_x) + 64) / 2);
+        src_h[n]   = 2 * ((int'(out_h[n] * scale_y) + 32) / 2);
+        bps[n]     = 2;
+        bicubic[n] = 1'b1;
+      end
       stream_cfg[n].enable = active[n];
       stream_cfg[n].source = SOURCE_W'(n % 2);
       stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
       stream_cfg[n].out_h = OUT_DIM_W'(out_h[n]);
       stream_cfg[n].interp = bicubic[n] ? INTERP_BICUBIC : INTERP_BILINEAR;
       stream_cfg[n].cls = ($urandom_range(1) == 1 || product) ? CLASS_PREVIEW : CLASS_BULK;
+      if (oldest_refuse > 0) begin
+        stream_cfg[n].cls = (n == 0) ? CLASS_PREVIEW : CLASS_BULK;
+      end
       frame[n].running = 1'b1;
       frame[n].src.width = SRC_X_W'(src_w[n]);
       frame[n].src.height = SRC_Y_W'(src_h[n]);
@@ -281,46 +301,19 @@ module tb_planner;
   endtask
 
   // COORDINATE MODEL
-  function automatic longint lerp(longint a, longint b, longint w);
-    return a * (4096 - w) + b * w;
-  endfunction
-
   // One coordinate of cell (i, j) at given weights, before any plane conversion.
   function automatic void model_weights(input int n, input int i, input int j, input longint wx,
                                         input longint wy, output int px, output int py);
-    longint c0, c1;
-    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
-    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
-    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
-    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
-    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
-    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    px = bilerp(vx[n][i][j], vx[n][i][j+1], vx[n][i+1][j], vx[n][i+1][j+1], wx, wy);
+    py = bilerp(vy[n][i][j], vy[n][i][j+1], vy[n][i+1][j], vy[n][i+1][j+1], wx, wy);
   endfunction
 
   function automatic void model_point(input int n, input int u, input int v, input bit chroma,
                                       output int px, output int py);
-    int     cw = cell_w_of(n);
-    int     ch = cell_h_of(n);
-    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
-    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
-    int     i = u / cw;
-    int     ax = u - i * cw;
-    int     j = v / ch;
-    int     ay = v - j * ch;
-    longint wx = (longint'(ax) * rx + 128) >>> 8;
-    longint wy;
-    longint c0, c1;
-    if (chroma) begin
-      wy = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
-    end else begin
-      wy = (longint'(ay) * ry + 128) >>> 8;
-    end
-    c0 = lerp(vx[n][i][j], vx[n][i][j+1], wy);
-    c1 = lerp(vx[n][i+1][j], vx[n][i+1][j+1], wy);
-    px = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
-    c0 = lerp(vy[n][i][j], vy[n][i][j+1], wy);
-    c1 = lerp(vy[n][i+1][j], vy[n][i+1][j+1], wy);
-    py = int'((lerp(c0, c1, wx) + (longint'(1) << 23)) >>> 24);
+    int     i, j;
+    longint wx, wy;
+    cell_weights(u, v, cell_w_of(n), cell_h_of(n), chroma, i, j, wx, wy);
+    model_weights(n, i, j, wx, wy, px, py);
     if (chroma) begin
       px = px >>> 1;
       py = (py - 128) >>> 1;
@@ -376,8 +369,8 @@ module tb_planner;
     int     n = b.stream;
     int     cw = cell_w_of(n);
     int     ch = cell_h_of(n);
-    longint rx = ((longint'(1) << 20) + cw / 2) / cw;
-    longint ry = ((longint'(1) << 20) + ch / 2) / ch;
+    longint rx = recip_of(cw);
+    longint ry = recip_of(ch);
     int     u0 = b.bx * 128;
     int     v0 = b.by * 16;
     int     q = ((out_w[n] - u0) >= 128) ? 32 : (out_w[n] - u0) / 4;
@@ -422,14 +415,13 @@ module tb_planner;
           int     cax = (u == u_e && ax > 0) ? ax - 1 : ax;
           longint wy_chroma;
           int     pix[2][2];
-          model_weights(n, i, j, (longint'(ax) * rx + 128) >>> 8, (longint'(ay) * ry + 128) >>> 8,
-                        pix[0][0], pix[0][1]);
+          model_weights(n, i, j, luma_weight(ax, rx), luma_weight(ay, ry), pix[0][0], pix[0][1]);
           case (kinds[e])
-            0: wy_chroma = ((2 * longint'(ay) + 1) * ry + 256) >>> 9;
+            0: wy_chroma = chroma_weight(ay, ry);
             1: wy_chroma = 0;
-            default: wy_chroma = (ay > 0) ? ((2 * longint'(ay - 1) + 1) * ry + 256) >>> 9 : 0;
+            default: wy_chroma = (ay > 0) ? chroma_weight(ay - 1, ry) : 0;
           endcase
-          model_weights(n, i, j, (longint'(cax) * rx + 128) >>> 8, wy_chroma, pix[1][0], pix[1][1]);
+          model_weights(n, i, j, luma_weight(cax, rx), wy_chroma, pix[1][0], pix[1][1]);
           pix[1][0] = pix[1][0] >>> 1;
           pix[1][1] = (pix[1][1] - 128) >>> 1;
           for (int p = 0; p < 2; p++) begin
@@ -512,6 +504,7 @@ module tb_planner;
   task automatic model_restart();
     rsp_queue.delete();
     rsp_oldest.delete();
+    rsp_index.delete();
     rsp_time.delete();
     exec_queue.delete();
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -524,6 +517,7 @@ module tb_planner;
       executed[n].delete();
       done_lines[n].delete();
       way_wait[n].delete();
+      stale_victim[n].delete();
     end
   endtask
 
@@ -573,8 +567,7 @@ module tb_planner;
 
   // retirement, oldest first, once its beats are out
   // The cache tells the planner of a freed way in the cycle after a retirement.
-  int last_freed[NUM_STREAMS];
-  int freed_at  [NUM_STREAMS];  // cycle in which a freed pulse was driven
+  int freed_at[NUM_STREAMS];  // cycle in which the planner takes a freed pulse
 
   always @(posedge clk) begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -589,18 +582,11 @@ module tb_planner;
             ) == 0) begin
           done_lines[n].delete(retired[n]);
           retired[n]++;
+          if (n == 0 && win_open && now < win_wake) begin
+            win_wake = now;
+          end
           pf_freed[n] <= 1'b1;
-          freed_at[n] = now;
         end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (pf_freed[n] === 1'b1) begin
-        last_freed[n] = now;
-        way_wait[n].delete();
       end
     end
   end
@@ -732,6 +718,15 @@ module tb_planner;
           rows_avail[n] <= ROW_CNT_W'(fall_row);
           fall_armed = 1'b0;
           fall_seen  = 1'b1;
+        end else if (n == gap_stream && row_gap > 0) begin
+          // One row in every ROW_GAP cycles, so the blocks of a band walk a row each
+          // in turn, and four more as a refused oldest walk may walk again.
+          if (now == gap_release_at) begin
+            rows_avail[n] <= ROW_CNT_W'(clamp(rows_avail[n] + 4, 0, src_h[n]));
+            gap_released = now;
+          end else if (rows_cycle % row_gap == 0 && rows_avail[n] < src_h[n]) begin
+            rows_avail[n] <= rows_avail[n] + 1'b1;
+          end
         end else if ($urandom_range(
                 99
             ) >= stall_pct && rows_avail[n] < src_h[n] && !(n == 0 && rows_cycle < freeze)) begin
@@ -746,67 +741,47 @@ module tb_planner;
     end
   end
 
-  logic                rd_valid_d [MESH_RD_LAT];
-  logic [STREAM_W-1:0] rd_stream_d[MESH_RD_LAT];
-  logic [  VCOL_W-1:0] rd_col_d   [MESH_RD_LAT];
+  // MESH READ PORTS
+  // Port B of the planner (0) and port A of the coordinate unit (1) both return
+  // the ring's stored rows MESH_RD_LAT cycles after the request.
+  for (genvar p = 0; p < 2; p++) begin : g_mesh_port
+    logic                valid_d [MESH_RD_LAT];
+    logic [STREAM_W-1:0] stream_d[MESH_RD_LAT];
+    logic [  VCOL_W-1:0] col_d   [MESH_RD_LAT];
+    vertex_t             data    [  MESH_RING];
 
-  always @(posedge clk) begin
-    rd_valid_d[0]  <= mrd_valid;
-    rd_stream_d[0] <= mrd_stream;
-    rd_col_d[0]    <= mrd_col;
-    for (int d = 1; d < MESH_RD_LAT; d++) begin
-      rd_valid_d[d]  <= rd_valid_d[d-1];
-      rd_stream_d[d] <= rd_stream_d[d-1];
-      rd_col_d[d]    <= rd_col_d[d-1];
+    always @(posedge clk) begin
+      valid_d[0]  <= (p == 0) ? mrd_valid : cmrd_valid;
+      stream_d[0] <= (p == 0) ? mrd_stream : cmrd_stream;
+      col_d[0]    <= (p == 0) ? mrd_col : cmrd_col;
+      for (int d = 1; d < MESH_RD_LAT; d++) begin
+        valid_d[d]  <= valid_d[d-1];
+        stream_d[d] <= stream_d[d-1];
+        col_d[d]    <= col_d[d-1];
+      end
     end
-  end
 
-  always_comb begin
-    for (int s = 0; s < MESH_RING; s++) begin
-      mrd_data[s] = 'x;
-    end
-    if (rd_valid_d[MESH_RD_LAT-1]) begin
-      automatic int n = rd_stream_d[MESH_RD_LAT-1];
-      automatic int base = ring_base(n);
+    always_comb begin
       for (int s = 0; s < MESH_RING; s++) begin
-        automatic int row = base + ((s - base) % 4 + 4) % 4;
-        if (row < mesh_rows[n]) begin
-          mrd_data[s].x = COORD_W'(vx[n][rd_col_d[MESH_RD_LAT-1]][row]);
-          mrd_data[s].y = COORD_W'(vy[n][rd_col_d[MESH_RD_LAT-1]][row]);
+        data[s] = 'x;
+      end
+      if (valid_d[MESH_RD_LAT-1]) begin
+        automatic int n = stream_d[MESH_RD_LAT-1];
+        automatic int base = ring_base(n);
+        for (int s = 0; s < MESH_RING; s++) begin
+          automatic int row = ring_row(base, s);
+          if (row < mesh_rows[n]) begin
+            data[s].x = COORD_W'(vx[n][col_d[MESH_RD_LAT-1]][row]);
+            data[s].y = COORD_W'(vy[n][col_d[MESH_RD_LAT-1]][row]);
+          end
         end
       end
     end
-  end
 
-  logic                cd_valid_d [MESH_RD_LAT];
-  logic [STREAM_W-1:0] cd_stream_d[MESH_RD_LAT];
-  logic [  VCOL_W-1:0] cd_col_d   [MESH_RD_LAT];
-
-  always @(posedge clk) begin
-    cd_valid_d[0]  <= cmrd_valid;
-    cd_stream_d[0] <= cmrd_stream;
-    cd_col_d[0]    <= cmrd_col;
-    for (int d = 1; d < MESH_RD_LAT; d++) begin
-      cd_valid_d[d]  <= cd_valid_d[d-1];
-      cd_stream_d[d] <= cd_stream_d[d-1];
-      cd_col_d[d]    <= cd_col_d[d-1];
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < MESH_RING; s++) begin
-      cmrd_data[s] = 'x;
-    end
-    if (cd_valid_d[MESH_RD_LAT-1]) begin
-      automatic int n = cd_stream_d[MESH_RD_LAT-1];
-      automatic int base = ring_base(n);
-      for (int s = 0; s < MESH_RING; s++) begin
-        automatic int row = base + ((s - base) % 4 + 4) % 4;
-        if (row < mesh_rows[n]) begin
-          cmrd_data[s].x = COORD_W'(vx[n][cd_col_d[MESH_RD_LAT-1]][row]);
-          cmrd_data[s].y = COORD_W'(vy[n][cd_col_d[MESH_RD_LAT-1]][row]);
-        end
-      end
+    if (p == 0) begin : g_planner
+      assign mrd_data = data;
+    end else begin : g_coord
+      assign cmrd_data = data;
     end
   end
 
@@ -814,10 +789,14 @@ module tb_planner;
   // Responses come back in request order, each no earlier than its own delay.
   int          late_lookups;
   bit          rsp_oldest   [$];
+  int          rsp_index    [$];  // block index of the lookup, by dispatch
   int          takeovers;
   int          lost_blocks;
   int          way_waits;
   int          way_wait     [NUM_STREAMS] [int];  // refused younger block -> lookups since
+  int          full_oldest = -1;  // oldest walk of the full stream
+  bit          full_younger;  // a younger block of it sent a lookup since
+  int          full_refusals;
 
   // Footprint overflow: one line of the oldest unretired block is answered
   // PF_FOOTPRINT, as the cache does when every way of its set is pinned, on
@@ -829,6 +808,44 @@ module tb_planner;
   int          fp_after     [NUM_STREAMS];  // lookups taken after the report
   int          fp_injected;
   int          fp_pulses;
+
+  // Answers of dropped blocks held back for the slot's next block
+  int          stale_from = -1;  // cycle in which the head answer began to wait
+  int          stale_answers;
+  int          stale_hits;  // given while a block of the next frame holds the slot
+  bit          stale_victim [NUM_STREAMS] [int];  // blocks of the next frame so answered
+
+  // The first block at or after the drop floor that takes the slot of block index.
+  function automatic int same_slot_next(int n, int index);
+    return index + LOOKAHEAD * ((drop_floor[n] - index + LOOKAHEAD - 1) / LOOKAHEAD);
+  endfunction
+
+  // The answer at the head waits while it belongs to a dropped block whose slot
+  // has not been dispatched again, for at most STALE_HOLD cycles.
+  function automatic bit stale_wait();
+    int n;
+    if (stale_hold == 0 || rsp_index[0] >= drop_floor[rsp_queue[0].stream]) return 1'b0;
+    n = rsp_queue[0].stream;
+    if (dispatched[n] > same_slot_next(n, rsp_index[0])
+        || same_slot_next(n, rsp_index[0]) >= blocks_per_stream) begin
+      return 1'b0;
+    end
+    if (stale_from < 0) stale_from = now;
+    return (now - stale_from) < stale_hold;
+  endfunction
+
+  // A stream with an answer of its last drop still queued, or with a block that
+  // such an answer reached and that has not finished its walk, is not dropped,
+  // so a block that took a stale answer as its own shows as a hang.
+  function automatic bit stale_open(int n);
+    foreach (rsp_queue[k]) begin
+      if (rsp_queue[k].stream == n && rsp_index[k] < drop_floor[n]) return 1'b1;
+    end
+    foreach (stale_victim[n][k]) begin
+      if (!walked[n].exists(k)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -844,6 +861,14 @@ module tb_planner;
     end else begin
       now++;
       pf_ready <= ($urandom_range(99) < pf_ready_pct);
+      // The freed pulse is read here, in the cycle the planner takes it, so the
+      // model's view of it never depends on the order of the processes.
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (pf_freed[n] === 1'b1) begin
+          freed_at[n] = now;
+          way_wait[n].delete();
+        end
+      end
       if (pf_valid && pf_ready) begin
         automatic pf_rsp_t              r;
         automatic int                   n = pf.stream;
@@ -855,12 +880,39 @@ module tb_planner;
         r.seq    = pf.seq;
         r.tag    = pf.tag;
         r.status = PF_DONE;
-        if ($urandom_range(999) < retry_pct) begin
+        // The walk order test refuses only blocks of even index of the bulk stream,
+        // and only for ways, so that the bulk stream has new walks and retries
+        // at once; an MSHR refusal would stop all of its walks.
+        if ((oldest_refuse == 0 || (n != 0 && idx % 2 == 0)) && $urandom_range(999) < retry_pct) begin
           r.status = ($urandom_range(1) == 1) ? PF_RETRY_MSHR : PF_RETRY_WAY;
+          if (oldest_refuse > 0) r.status = PF_RETRY_WAY;
         end
-        // a stream whose ways are all held refuses every younger miss
+        // The viewfinder's oldest walk is refused a way, as for ways of its
+        // stream still pending or held by older unretired blocks.
+        if (oldest_refuse > 0 && n == 0 && pf.oldest && $urandom_range(999) < oldest_refuse) begin
+          r.status = PF_RETRY_WAY;
+        end
+        if (oldest_refuse > 0) begin
+          oldest_rank_take(n, idx, line_key(pf.tag.plane, pf.tag.row, pf.tag.col));
+        end
+        // A stream whose ways are all held refuses every younger miss, and its
+        // oldest walk is refused too, for ways still pending, until a younger
+        // block has sent a lookup or four times, so the younger block's
+        // refusal comes while the oldest walk waits.
         if ((ways_full == n) && !pf.oldest) begin
           r.status = PF_RETRY_WAY;
+          full_younger = 1'b1;
+        end
+        if ((ways_full == n) && pf.oldest) begin
+          if (idx != full_oldest) begin
+            full_oldest   = idx;
+            full_younger  = 1'b0;
+            full_refusals = 0;
+          end
+          if (!full_younger && full_refusals < 4) begin
+            r.status = PF_RETRY_WAY;
+            full_refusals++;
+          end
         end
         // A block refused for a way walks again only after a freed way or as the
         // oldest walk. Lookups already in the planner's pipeline still come out.
@@ -891,6 +943,7 @@ module tb_planner;
         end
         rsp_queue.push_back(r);
         rsp_oldest.push_back(pf.oldest);
+        rsp_index.push_back(idx);
         rsp_time.push_back(now + $urandom_range(1, rsp_delay));
 
         // gate, tag and address
@@ -924,11 +977,28 @@ module tb_planner;
       end
       pf_rsp_valid  <= 1'b0;
       pf_lost_valid <= 1'b0;
-      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && $urandom_range(3) != 0) begin
+      if (rsp_queue.size() > 0 && rsp_time[0] <= now + 1 && !stale_wait()
+          && $urandom_range(3) != 0) begin
         automatic pf_rsp_t r = rsp_queue.pop_front();
         automatic bit r_oldest = rsp_oldest.pop_front();
-        automatic int r_idx = index_of(r.stream, r.seq);
+        automatic int r_idx = rsp_index.pop_front();
         void'(rsp_time.pop_front());
+        stale_from = -1;
+        // A dropped block's answer may still come while its slot holds a block
+        // of the next frame; the planner must ignore it, so it is given any status.
+        if (stale_hold > 0 && r_idx < drop_floor[r.stream]) begin
+          automatic int next = same_slot_next(r.stream, r_idx);
+          stale_answers++;
+          if (dispatched[r.stream] > next && !walked[r.stream].exists(next)) begin
+            stale_hits++;
+            stale_victim[r.stream][next] = 1'b1;
+          end
+          case ($urandom_range(2))
+            0: r.status = PF_DONE;
+            1: r.status = PF_RETRY_WAY;
+            default: r.status = PF_RETRY_MSHR;
+          endcase
+        end
         // A takeover by the oldest walk: younger blocks that hold the line lose
         // it, whether they have finished their walks or not, and must look it up again.
         if ((r.status == PF_DONE) && r_oldest && (takeover_pm > 0) && !stream_drop[r.stream]
@@ -952,8 +1022,8 @@ module tb_planner;
             pf_lost_slots  <= slots;
           end
         end
-        // The planner treats a refusal answered within three cycles of a freed way
-        // as older than it; the model keeps one cycle of margin either way.
+        // The planner treats a refusal answered in the cycle of a freed pulse or
+        // in the two after as older than it; the model keeps a margin.
         // Checked where every refusal is a way refusal, so the first one is never
         // hidden behind an earlier refusal of the same block.
         if ((r.status == PF_RETRY_WAY) && !r_oldest && (ways_full == r.stream)
@@ -961,18 +1031,124 @@ module tb_planner;
           way_wait[r.stream][r_idx] = 0;
           way_waits++;
         end
+        if (oldest_refuse > 0) begin
+          oldest_rank_answer(r, r_oldest, r_idx);
+        end
         pf_rsp_valid <= 1'b1;
         pf_rsp       <= r;
         if (r.status == PF_FOOTPRINT) begin
           fp_answered[r.stream] = now;
         end
-        if (r.status == PF_DONE) begin
-          automatic int idx = index_of(r.stream, r.seq);
-          done_lines[r.stream][idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
+        if (r.status == PF_DONE && r_idx >= drop_floor[r.stream]) begin
+          done_lines[r.stream][r_idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
         end
       end
     end
   end
+
+  // OLDEST WALK RANK
+  // From a way refusal of the viewfinder's (stream 0) oldest walk until that
+  // block looks up its refused line again, the window counts the walks of the
+  // bulk stream (stream 1) begun once the refused block can be walked again:
+  // 64 cycles after the answer or at a retirement of its stream, whichever is
+  // first, plus a margin for the walk choice and the lookup pipeline. The
+  // oldest walk never counts as refused and is PREVIEW, so it ranks ahead of
+  // the bulk stream's new walks and retries alike, and only a bulk walk chosen
+  // before it could be may begin in the window. Bulk rows released as the refused
+  // block may walk again give the bulk stream's waiting blocks new walks then.
+  localparam int WIN_MARGIN = 10;
+  localparam int WIN_BUSY = 20;  // a bulk row released this close before the window
+  bit          win_open;
+  int          win_idx;
+  int unsigned win_line;
+  int          win_wake;
+  bit          win_armed;  // the refused block can be walked again
+  int          win_starts;
+  int          win_new;
+  int          win_retry;
+  int          windows;
+  int          windows_busy;  // bulk blocks waiting and a bulk row just released
+  int          windows_retry;  // the bulk stream had blocks refused and not yet done
+  int          win_worst;
+  int          bulk_new_starts;
+  int          bulk_retry_starts;
+  int          last_stream = -1;
+  int          last_idx = -1;
+  int          gap_release_at = -1;  // cycle of the next bulk rows for a window
+  int          gap_released = -100;
+  bit          bulk_mark[int];  // bulk blocks refused, refused line not yet done
+  int unsigned bulk_mark_line[int];
+
+  function automatic int oldest_unreported(int n);
+    int oldest = retired[n];
+    while (walked[n].exists(oldest)) oldest++;
+    return oldest;
+  endfunction
+
+  // The window begins once the refused block can be walked again.
+  always @(posedge clk) begin
+    if (rst_n && win_open && !win_armed && now >= win_wake + WIN_MARGIN) begin
+      automatic bit pending = 1'b0;
+      automatic int oldest = oldest_unreported(1);
+      win_armed = 1'b1;
+      foreach (bulk_mark[k]) begin
+        if (k != oldest && !walked[1].exists(k)) pending = 1'b1;
+      end
+      if (now - gap_released <= WIN_BUSY && dispatched[1] > oldest_unreported(1)) begin
+        windows_busy++;
+      end
+      if (pending) windows_retry++;
+    end
+  end
+
+  task automatic oldest_rank_take(input int n, input int idx, input int unsigned key);
+    if (win_open && n == 0 && idx == win_idx && key == win_line) begin
+      windows++;
+      if (win_starts > win_worst) win_worst = win_starts;
+      check(win_starts <= 1, $sformatf(
+            "stream 0 seq %0d, the oldest walk, resumed after %0d bulk walks (%0d new, %0d %s",
+            block_of(0, idx).seq, win_starts, win_new, win_retry,
+            "retries) begun once it could walk"));
+      win_open = 1'b0;
+    end else if (win_armed && n == 1 && !(last_stream == 1 && last_idx == idx)) begin
+      automatic bit retry = bulk_mark.exists(idx) && idx != oldest_unreported(1);
+      win_starts++;
+      if (retry) begin
+        win_retry++;
+        bulk_retry_starts++;
+      end else begin
+        win_new++;
+        bulk_new_starts++;
+      end
+    end
+    last_stream = n;
+    last_idx = idx;
+  endtask
+
+  task automatic oldest_rank_answer(input pf_rsp_t r, input bit r_oldest, input int r_idx);
+    automatic int unsigned key = line_key(r.tag.plane, r.tag.row, r.tag.col);
+    if (r.stream == 0 && r_oldest && r.status == PF_RETRY_WAY && !win_open) begin
+      win_open   = 1'b1;
+      win_armed  = 1'b0;
+      win_idx    = r_idx;
+      win_line   = key;
+      win_wake   = now + 1 + 64;
+      gap_release_at = win_wake + 2;
+      win_starts = 0;
+      win_new    = 0;
+      win_retry  = 0;
+    end
+    if (r.stream == 1) begin
+      if (r.status != PF_DONE && !bulk_mark.exists(r_idx)) begin
+        bulk_mark[r_idx] = 1'b1;
+        bulk_mark_line[r_idx] = key;
+      end else if (r.status == PF_DONE && bulk_mark.exists(r_idx)
+                   && bulk_mark_line[r_idx] == key) begin
+        bulk_mark.delete(r_idx);
+        bulk_mark_line.delete(r_idx);
+      end
+    end
+  endtask
 
   // WALK DONE AND DROPS
   always @(posedge clk) begin
@@ -1026,7 +1202,9 @@ module tb_planner;
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         stream_drop[n] <= 1'b0;
-        if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]) begin
+        // With held answers, an answer is never more than one drop old.
+        if (active[n] && $urandom_range(99999) < drop_pct && retired[n] < dispatched[n]
+            && !(stale_hold > 0 && stale_open(n))) begin
           stream_drop[n] <= 1'b1;
         end
         if (stream_drop[n]) begin
@@ -1205,6 +1383,10 @@ module tb_planner;
     stairs = $test$plusargs("STAIRS");
     if (!$value$plusargs("TAKEOVER_PERMILLE=%d", takeover_pm)) takeover_pm = 0;
     if (!$value$plusargs("WAYS_FULL=%d", ways_full)) ways_full = -1;
+    if (!$value$plusargs("STALE_HOLD=%d", stale_hold)) stale_hold = 0;
+    if (!$value$plusargs("OLDEST_REFUSE=%d", oldest_refuse)) oldest_refuse = 0;
+    if (!$value$plusargs("ROW_GAP=%d", row_gap)) row_gap = 0;
+    if (!$value$plusargs("GAP_STREAM=%d", gap_stream)) gap_stream = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
@@ -1295,11 +1477,27 @@ module tb_planner;
     if (takeover_pm > 0) begin
       check(takeovers > 0, $sformatf("%0d takeovers of %0d blocks", takeovers, lost_blocks));
     end
+    if (stale_hold > 0) begin
+      check(stale_hits > 0, $sformatf(
+            "%0d of %0d answers of dropped blocks came to a slot dispatched again", stale_hits,
+            stale_answers));
+    end
+    if (oldest_refuse > 0) begin
+      $display("%s: %0d refusals of the oldest walk resumed, %0d with a bulk row just released, %0d %s",
+               test_name, windows, windows_busy, windows_retry, "with bulk retries waiting");
+      $display("%s: worst %0d bulk walks begun in a window, %0d new and %0d retried in all",
+               test_name, win_worst, bulk_new_starts, bulk_retry_starts);
+      check(windows >= 10 && windows_busy >= 5 && windows_retry >= 1, $sformatf(
+            "%0d oldest walk refusals resumed, %0d with a bulk row just released, %0d with bulk retries",
+            windows, windows_busy, windows_retry));
+    end
     if (ways_full >= 0) begin
       check(way_waits > 0, $sformatf("%0d way refusals waited for a freed way", way_waits));
     end
     $display("%s: %0d takeovers of %0d blocks, %0d way refusals waited for a freed way",
              test_name, takeovers, lost_blocks, way_waits);
+    $display("%s: %0d answers of dropped blocks, %0d to a slot dispatched again", test_name,
+             stale_answers, stale_hits);
     $display(
         "%s: %0d lookups, %0d lines needed, %0d looked up, %0d beat taps checked, %0d drops, %0d row-wait cycles, %0d footprint errors, %0d cycles",
         test_name, lookups, needed_total, planned_total, beat_lines_checked, drops,
