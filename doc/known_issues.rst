@@ -30,7 +30,24 @@ Failing tests
        ``preview_latency_tall`` measured 8,247 to 11,322 cycles and
        ``preview_latency`` about 27,800. These tests also bound every band
        released after the frame start, which is stricter than the interface
-       specification's definition.
+       specification's definition. On this tree they give 35,528 cycles (34 of 35
+       bands over the bound) and 17,690 (62 of 126 over).
+   * - ``preview_latency_tall_spec``
+     - The sources and streams of ``preview_latency_tall``, with the preview
+       programmed by the viewfinder rules (lead 13,632 cycles, bucket of 8
+       every 250 cycles, MSHR quota 112) and bands timed as the interface
+       specification defines the latency. Seed 33: band 0 of preview frame 2
+       (frame start in cycle 181,484, last needed row released in cycle
+       188,001) is written in cycle 199,764, 11,763 cycles after the release;
+       1 of 42 timed bands is over the bound. Its vertex rows 0 and 1 were
+       stored in cycles 189,759 and 198,094, and between them the generator
+       stored rows 0 to 7 of the bulk frame. That bulk source runs at 40
+       cycles a row with a lead of -2,000, so its horizons advance about 880
+       ticks a row against about 4,150 for the preview and stay below the
+       preview's, and the generator takes the lowest horizon first as the mesh
+       specification states. The specification's remark that the preview's row
+       is always started first holds only where the bulk stream's horizons lie
+       above the preview's, as at the product sizes.
    * - ``rand_zero_margin_tiny``
      - The random draws now include masks of exactly ``F`` ways, which the
        commit check accepts since the takeover. On seed 110 stream 3 (BULK,
@@ -203,9 +220,6 @@ Missed or unmeasured targets
   down) with no drop (``make test``). P010 at 2.0 on both axes and NV12 at
   1.52 do not fit the 512x384 sources of ``make test`` and were not run at
   ``K = F``.
-- No planner unit test yet refuses a viewfinder's oldest walk while another
-  stream's blocks wait, which would check that the oldest walk never ranks
-  behind the other stream's new walks (review table R50).
 - The takeover rules are proved over time (``formal/cache/holders``) on one
   set of one bank and one stream, with the line state, the retirement clears
   and the update register of ``kv_cache`` modelled from the specification,
@@ -317,23 +331,20 @@ Missed or unmeasured targets
   masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
   runs of the same RTL move these figures by tens of picoseconds.
 - CI must finish within 90 minutes on two cores with two jobs. ``.ci/run``
-  on a clean clone of ``38e3308`` with an empty HOME, under ``taskset -c 0,1``
-  with the machine's other work kept off those two cores, took 90.7 minutes
-  (5,440 s): ``make test`` used 160.4 CPU-minutes, about 40% more per test
-  than on release 1.0's tree, because the lens check and the holder masks
-  make the simulated design larger. That run failed on
-  ``rand_zero_margin_tiny`` (listed since), on the scheduler gate proof,
-  whose harness lacked the lens check (fixed since; the check is left out of
-  that harness, whose source has no table, and an assertion there shows it
-  never starts), and the mutant run skipped M08, whose line had moved (fixed
-  since; a row whose line is gone now fails the run). Since then twelve long
-  top-level tests (37.7 minutes of that run's test wall time on two jobs)
-  moved to ``make regress``, and eight mutant rows came in (188 s with two
-  jobs), and M08 now runs the planner list. From those figures ``.ci/run``
-  comes to about 77 minutes on two cores; this estimate was not timed end
-  to end. ``make coverage`` and ``make
-  regress`` run outside CI, in the release checklist. Every test of
-  ``dv/top/regress.list`` passed in that timed run.
+  on a clean clone of ``256b0a1`` with an empty HOME, under ``taskset -c 0,1``
+  with the machine's other work kept off those two cores, passed in 75.4
+  minutes (4,522 s): ``make test`` ran 270 tests in 124 CPU-minutes (267
+  passed and the 3 listed failures), ``make mutants`` killed 44 rows with M08
+  surviving (listed then) and M15 waived, and ``make formal`` passed 19 tasks
+  in 441 s. The other six cores were busy with other work during that run.
+  Since then the two preview latency tests of the specification's rules
+  (about 3.5 CPU-minutes) and the new unit tests came in; the tree as landed
+  was not timed on two cores again. A mutant run kept every mutant's build,
+  about 1.7 GB in all, and once stopped a CI run on a full disk; the mutant
+  runner now deletes a mutant's copy and builds once its verdict is in and
+  keeps the logs. ``make coverage`` and ``make regress`` run outside CI, in
+  the release checklist. Every test of ``dv/top/regress.list`` passed in the
+  timed run of ``38e3308``.
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.
@@ -383,24 +394,21 @@ Weaknesses
   testbench does not compile under Verilator since the takeover tests (the
   generated C++ passes a const queue where Verilator's library wants it
   mutable), so the cache unit tests give no coverage and the cache is
-  covered by the top-level tests only. ``planner_ways_full`` fails under
-  Verilator (no way refusal waited for a freed way) while it passes in the
-  simulator, so its refusal case depends on the simulator's ordering and
-  needs a check that does not. The cover point
+  covered by the top-level tests only. ``planner_ways_full`` failed under
+  Verilator (no way refusal waited for a freed way) while it passed in the
+  simulator; it now makes its refusal and its wait by construction and passes
+  under both (``make coverage`` with the planner list alone: 99.7% of the
+  planner's lines and 98.5% of its branches). The cover point
   ``kv_cg_rand_event.point.switch_sof`` (a source switch at an SOF in the
   random regression) was not reached (112 of 113), with the takeover's
   changed timing; it is not aimed at by any test.
 
-- Mutant M08 (the planner's stale-answer test ``head_live`` taking ``||``
-  in place of ``&&`` with the slot's valid bit) survives since the takeover
-  moved and rewrote that logic: the planner unit tests, ``drop_storm``,
-  ``abort_in_flight`` and ``rand_mix_0`` all pass with it. It differs from the
-  design only when an answer of an older generation arrives for a slot that
-  a block of the new generation holds again, which the drain before a new
-  frame may rule out; that was reasoned, not proved, so the row is not
-  waived. It is in ``dv/mutants_known.list`` and does not fail
-  ``make mutants``. A planner unit test that answers a re-dispatched slot
-  with an old generation is not written yet.
+- The planner tells an answer of a dropped block by a drop generation of two
+  bits, so an answer still outstanding across four drops of its stream would
+  count as live. The scheduler's drain of at least 64 cycles per drop and the
+  cache's short answer latency rule this out at the top level. This was
+  reasoned, not tested: ``planner_stale_answer`` holds answers at most one
+  drop old (it kills mutant M08, which takes ``||`` for ``&&`` in that test).
 
 - With the viewfinder lead rule, vertex rows past the horizon hold an
   orientation up to the lead old (2.6 ms for the product viewfinder), about
@@ -443,6 +451,14 @@ Weaknesses
 - ``lens_illegal`` checks the drop cycles of one stream's table check at a
   time, with the stream idle. Checks of several streams at once, and a commit
   or a newer event during a check, are not run at the top level.
+- ``preview_latency_spec`` passes, but only 4 of its 64 bands fall under the
+  interface specification's definition of the latency. Its preview falls
+  behind at band 4 of frame 0, and each later frame begins 10,536 to 11,746
+  cycles after its SOF, so 60 bands have no bound under that definition; they
+  are written up to 28,443 cycles after their release. The definition bounds
+  only a viewfinder that keeps pace with its producer. In this small set-up
+  the generator stores about three bulk vertex rows for each preview row (one
+  row job every 1,667 cycles), which paces the preview.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.

@@ -160,11 +160,8 @@ sizes run only in `make product`.
 CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
 `make equiv` and `make gate` run outside it, in the release checklist.
 `.ci/run` on two cores, under `taskset -c 0,1` on a clean clone with an empty
-HOME, took 90.7 minutes (5,440 s) on `38e3308`, which still ran the twelve
-tests now in `dv/top/regress.list` and lacked eight mutant rows; with those
-tests moved out and the rows added it comes to about 77 minutes, an estimate
-from that run's own figures that was not timed end to end
-(`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
+HOME, passed in 75.4 minutes (4,522 s) on `256b0a1`; the tests added after
+it were not timed there (`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
 past the size the flow takes in one run; `syn/README.rst` describes the
 set-up.
 
