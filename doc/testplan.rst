@@ -1308,7 +1308,7 @@ Code is excluded only where no test can reach it, with a
 Testbench rules for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 differs from the standard in three ways that the testbenches
+Verilator 5.052 differs from the standard in four ways that the testbenches
 must allow for:
 
 * In a process that waits (a task or a loop with ``@`` or ``#``), two
@@ -1324,6 +1324,10 @@ must allow for:
   touches only the design. Testbench state must be set before it is read, and
   a testbench started from random state holds off the design's assertions
   until the first edge in reset has passed.
+* ``push_back`` on an element of an associative array of queues that is
+  reached through a class handle does not compile, because the generated C++
+  calls it on a constant queue. The cache testbench copies the element to a
+  local queue, changes the copy and writes it back.
 
 One-line RTL faults
 -------------------

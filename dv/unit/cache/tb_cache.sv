@@ -449,10 +449,17 @@ module tb_cache;
           sp.youngest[lk] = e.blk.seq;
         end
         if (!(poisoned[n].exists(lk) && (poisoned[n][lk] == decided))) begin
+          int held[$];
           int found[$];
-          found = sp.holders[lk].find_first_index(x) with (x == e.blk.seq);
+          // The holders are updated through a copy, because Verilator compiles a push onto
+          // an element of a class member's associative array against a constant queue.
+          if (sp.holders.exists(lk)) begin
+            held = sp.holders[lk];
+          end
+          found = held.find_first_index(x) with (x == e.blk.seq);
           if (found.size() == 0) begin
-            sp.holders[lk].push_back(e.blk.seq);
+            held.push_back(e.blk.seq);
+            sp.holders[lk] = held;
           end
         end
         if (pf_lost_valid) begin
