@@ -1,6 +1,7 @@
 // Read master testbench: request source, AXI memory and fill checker.
 module tb_axi_rd;
   import kv_pkg::*;
+  import kv_tb_checks_pkg::*;
 
   localparam int CLK_HALF = 5;
   localparam int NUM = NUM_MSHRS;
@@ -79,23 +80,6 @@ module tb_axi_rd;
       .i_axi_rvalid  (rvalid),
       .o_axi_rready  (rready)
   );
-
-  // CHECK COUNTS
-  string  test_name;
-  string  test_kind;
-  int     n_pass = 0;
-  int     n_fail = 0;
-  longint cycle = 0;
-  longint watchdog = 200000;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      n_pass++;
-    end else begin
-      n_fail++;
-      $error("%s: cycle %0d: %s", test_name, cycle, what);
-    end
-  endfunction
 
   function automatic logic [LINE_W-1:0] mem_line(input logic [ADDR_W-1:0] a);
     logic [LINE_W-1:0] d;
@@ -745,12 +729,7 @@ module tb_axi_rd;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("test=%s", test_kind)) begin
-      test_kind = "axi_random";
-    end
-    if (!$value$plusargs("name=%s", test_name)) begin
-      test_name = test_kind;
-    end
+    read_test("axi_random");
     trace = $test$plusargs("trace");
     for (int n = 0; n < NUM_STREAMS; n++) begin
       cfg[n] = '0;
@@ -876,19 +855,12 @@ module tb_axi_rd;
 
     $display("%s: %0d requests, %0d fills, errors by stream %p", test_name, requests_sent,
              fills_seen, err_seen);
-    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail);
-    if (n_fail != 0 || n_pass == 0) begin
-      $fatal(1, "%s failed", test_name);
-    end
-    $finish;
+    finish_test();
   end
 
   // WATCHDOG
   initial begin
-    void'($value$plusargs("watchdog=%d", watchdog));
-    wait (cycle >= watchdog);
-    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail + 1);
-    $fatal(1, "%s: watchdog after %0d cycles", test_name, cycle);
+    run_watchdog(200000);
   end
 
 endmodule

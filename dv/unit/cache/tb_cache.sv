@@ -1,6 +1,7 @@
 // Tile cache testbench: planner, scheduler, window loader and read models.
 module tb_cache;
   import kv_pkg::*;
+  import kv_tb_checks_pkg::*;
 
   localparam int CLK_HALF = 5;
   localparam int MAX_BLOCKS = 64;
@@ -72,23 +73,6 @@ module tb_cache;
       .o_fill_ready  (fill_ready),
       .i_fill        (fill)
   );
-
-  // CHECK COUNTS
-  string test_name;
-  string test_kind;
-  int    n_pass = 0;
-  int    n_fail = 0;
-  longint cycle = 0;
-  longint watchdog = 400000;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      n_pass++;
-    end else begin
-      n_fail++;
-      $error("%s: cycle %0d: %s", test_name, cycle, what);
-    end
-  endfunction
 
   // LINE MODEL
   // Set index and addresses from the specification, written independently.
@@ -269,6 +253,16 @@ module tb_cache;
   endfunction
 
   // PREFETCH MODEL
+  // One lookup on the prefetch port, held by the caller until it is taken.
+  task automatic offer_lookup(input int n, input line_tag_t t, input int seq, input bit oldest);
+    pf_valid <= 1'b1;
+    pf.stream <= STREAM_W'(n);
+    pf.seq <= SEQ_W'(seq);
+    pf.oldest <= oldest;
+    pf.tag <= t;
+    pf.addr <= line_addr(t);
+  endtask
+
   typedef struct {
     block_c blk;
     int     idx;
@@ -283,12 +277,17 @@ module tb_cache;
   int      rsp_way = 0;
   int      rsp_mshr = 0;
 
-  function automatic bit pick_lookup(output block_c blk, output int idx);
-    int order[$];
+  function automatic void stream_order(output int order[$]);
+    order.delete();
     for (int n = 0; n < NUM_STREAMS; n++) begin
       order.push_back(n);
     end
     order.shuffle();
+  endfunction
+
+  function automatic bit pick_lookup(output block_c blk, output int idx);
+    int order[$];
+    stream_order(order);
     foreach (order[o]) begin
       int n;
       block_c cands[$];
@@ -620,10 +619,7 @@ module tb_cache;
 
   function automatic void start_exec();
     int order[$];
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      order.push_back(n);
-    end
-    order.shuffle();
+    stream_order(order);
     foreach (order[o]) begin
       int n;
       n = order[o];
@@ -782,12 +778,7 @@ module tb_cache;
         if (($urandom_range(99) >= pf_gap) && pick_lookup(b, idx)) begin
           pf_blk <= b;
           pf_idx <= idx;
-          pf_valid <= 1'b1;
-          pf.stream <= STREAM_W'(b.stream);
-          pf.seq <= SEQ_W'(b.seq);
-          pf.oldest <= (oldest_walk(b.stream) == b.seq);
-          pf.tag <= b.lines[idx];
-          pf.addr <= line_addr(b.lines[idx]);
+          offer_lookup(b.stream, b.lines[idx], b.seq, oldest_walk(b.stream) == b.seq);
         end else begin
           pf_valid <= 1'b0;
         end
@@ -993,19 +984,44 @@ module tb_cache;
     rst_n <= 1'b1;
   endtask
 
+  // Luma lines of rows 0, 32, 64, 96 and 128 at column 0 of source 0, buffer 0,
+  // which the set index of the specification puts in one set; the first count
+  // of them are checked to share it.
+  typedef line_tag_t set_lines_t[5];
+
+  function automatic set_lines_t same_set_lines(input int count, input string what);
+    set_lines_t lines;
+    bit same;
+    same = 1'b1;
+    foreach (lines[i]) begin
+      lines[i] = '0;
+      lines[i].row = SRC_Y_W'(32 * i);
+    end
+    for (int i = 1; i < count; i++) begin
+      same &= (set_key(lines[i]) == set_key(lines[0]));
+    end
+    check(same, what);
+    return lines;
+  endfunction
+
+  // Fills of stream 0 done five cycles after the last step of a case.
+  task automatic fills_complete(input string what);
+    repeat (5) @(posedge clk);
+    check(fill_busy[0] == 16'h0000, what);
+  endtask
+
   // Review case: blocks N+1 and N+2 hit A and B of one set while N waits,
   // then N misses C in that set and takes over the way of the youngest holder.
   // Two ways, F = 1.
   task automatic directed_review();
-    line_tag_t a;
-    line_tag_t b;
-    line_tag_t c;
-    a = '0;
-    b = '0;
-    c = '0;
-    b.row = 13'd32;
-    c.row = 13'd64;
-    check(set_key(a) == set_key(b) && set_key(b) == set_key(c), "review lines share one set");
+    set_lines_t lines;
+    line_tag_t  a;
+    line_tag_t  b;
+    line_tag_t  c;
+    lines = same_set_lines(3, "review lines share one set");
+    a = lines[0];
+    b = lines[1];
+    c = lines[2];
     @(posedge clk);
     // blocks 0 and 1 bring A and B in, then retire
     review_lookup(a, 0, 1'b1, PF_DONE);
@@ -1022,31 +1038,26 @@ module tb_cache;
     review_fill();
     // with block 2 still walking, block 4 cannot take any way of the set
     review_lookup(b, 4, 1'b0, PF_RETRY_WAY);
-    repeat (5) @(posedge clk);
-    check(fill_busy[0] == 16'h0000, "fills of the review case complete");
+    fills_complete("fills of the review case complete");
   endtask
 
   // Takeover cases of one two-way set (F = 1). Line A is held by blocks 0, 1
   // and 5; after block 0 retires, block 1 still holds it, so the oldest walk
   // may not take it although its oldest and youngest holders are outside it.
   task automatic directed_takeover();
+    set_lines_t lines;
     line_tag_t a;
     line_tag_t b;
     line_tag_t c;
     line_tag_t d;
     line_tag_t e;
     int        pulses;
-    a = '0;
-    b = '0;
-    c = '0;
-    d = '0;
-    e = '0;
-    b.row = 13'd32;
-    c.row = 13'd64;
-    d.row = 13'd96;
-    e.row = 13'd128;
-    check(set_key(a) == set_key(b) && set_key(b) == set_key(c) && set_key(c) == set_key(d)
-          && set_key(d) == set_key(e), "takeover lines share one set");
+    lines = same_set_lines(5, "takeover lines share one set");
+    a = lines[0];
+    b = lines[1];
+    c = lines[2];
+    d = lines[3];
+    e = lines[4];
     @(posedge clk);
     review_lookup(a, 0, 1'b1, PF_DONE);
     review_lookup(a, 1, 1'b0, PF_DONE);
@@ -1082,8 +1093,7 @@ module tb_cache;
     review_lookup(b, 3, 1'b1, PF_DONE);
     review_fill();
     expect_hit(0, b);
-    repeat (5) @(posedge clk);
-    check(fill_busy[0] == 16'h0000, "fills of the takeover case complete");
+    fills_complete("fills of the takeover case complete");
   endtask
 
   // TAKEOVER EVENTS
@@ -1102,12 +1112,7 @@ module tb_cache;
   end
 
   task automatic queue_lookup(input int n, input line_tag_t t, input int seq, input bit oldest);
-    pf_valid <= 1'b1;
-    pf.stream <= STREAM_W'(n);
-    pf.seq <= SEQ_W'(seq);
-    pf.oldest <= oldest;
-    pf.tag <= t;
-    pf.addr <= line_addr(t);
+    offer_lookup(n, t, seq, oldest);
     @(posedge clk);
     while (!pf_ready) begin
       @(posedge clk);
@@ -1126,25 +1131,19 @@ module tb_cache;
     a = (answers.size() != 0) ? answers.pop_front() : '{PF_RETRY_WAY, '0};
   endtask
 
-  task automatic error_fill();
-    rd_req_t r;
-    rrq_ready <= 1'b1;
-    while (!rrq_valid) begin
-      @(posedge clk);
-    end
-    r = rrq;
-    @(posedge clk);
-    rrq_ready  <= 1'b0;
-    fill_valid <= 1'b1;
-    fill.mshr  <= r.mshr;
-    fill.error <= 1'b1;
-    fill.data  <= '0;
-    @(posedge clk);
-    while (!fill_ready) begin
-      @(posedge clk);
-    end
-    fill_valid <= 1'b0;
-    fill.error <= 1'b0;
+  // Three lines placed by younger blocks and filled, then the retirement
+  // given, with the answers seen so far dropped.
+  task automatic place_three(input line_tag_t t0, input int seq0, input line_tag_t t1,
+                             input int seq1, input line_tag_t t2, input int seq2,
+                             input int retire);
+    review_lookup(t0, seq0, 1'b0, PF_DONE);
+    review_lookup(t1, seq1, 1'b0, PF_DONE);
+    review_lookup(t2, seq2, 1'b0, PF_DONE);
+    review_fill();
+    review_fill();
+    retired_seq[0] <= SEQ_W'(retire);
+    repeat (4) @(posedge clk);
+    answers.delete();
   endtask
 
   task automatic restart_directed();
@@ -1158,6 +1157,7 @@ module tb_cache;
   // Stream 0 has two ways (F = 1) and lines A to E of one set. Stream 1 has
   // two other ways and reads the same source lines.
   task automatic directed_takeover_events();
+    set_lines_t lines;
     line_tag_t a;
     line_tag_t b;
     line_tag_t c;
@@ -1166,28 +1166,16 @@ module tb_cache;
     answer_t   first;
     answer_t   second;
     int        pulses;
-    a = '0;
-    b = '0;
-    c = '0;
-    d = '0;
-    e = '0;
-    b.row = 13'd32;
-    c.row = 13'd64;
-    d.row = 13'd96;
-    e.row = 13'd128;
-    check(set_key(a) == set_key(b) && set_key(b) == set_key(c) && set_key(c) == set_key(d)
-          && set_key(d) == set_key(e), "event lines share one set");
+    lines = same_set_lines(5, "event lines share one set");
+    a = lines[0];
+    b = lines[1];
+    c = lines[2];
+    d = lines[3];
+    e = lines[4];
 
     // A refused lookup of the losing block is in flight when block 2 takes A
     // (way 0) from block 3: blocks 3 and 4 hold B, block 3 holds A.
-    review_lookup(a, 3, 1'b0, PF_DONE);
-    review_lookup(b, 3, 1'b0, PF_DONE);
-    review_lookup(b, 4, 1'b0, PF_DONE);
-    review_fill();
-    review_fill();
-    retired_seq[0] <= SEQ_W'(2);
-    repeat (4) @(posedge clk);
-    answers.delete();
+    place_three(a, 3, b, 3, b, 4, 2);
     queue_lookup(0, d, 3, 1'b0);
     queue_lookup(0, c, 2, 1'b1);
     take_answer(first);
@@ -1235,14 +1223,7 @@ module tb_cache;
     for (int gap = 0; gap < 5; gap++) begin
       answer_t third;
       restart_directed();
-      review_lookup(a, 3, 1'b0, PF_DONE);
-      review_lookup(b, 3, 1'b0, PF_DONE);
-      review_lookup(b, 4, 1'b0, PF_DONE);
-      review_fill();
-      review_fill();
-      retired_seq[0] <= SEQ_W'(2);
-      repeat (4) @(posedge clk);
-      answers.delete();
+      place_three(a, 3, b, 3, b, 4, 2);
       queue_lookup(0, c, 2, 1'b1);
       repeat (gap) @(posedge clk);
       queue_lookup(0, a, 4, 1'b0);
@@ -1266,8 +1247,7 @@ module tb_cache;
       review_fill();
       expect_hit(0, c);
       expect_hit(0, e);
-      repeat (5) @(posedge clk);
-      check(fill_busy[0] == 16'h0000, "fills of the same-set case complete");
+      fills_complete("fills of the same-set case complete");
     end
 
     // A retirement races the takeover. A is held by blocks 1 and 5, B by block
@@ -1276,14 +1256,7 @@ module tb_cache;
     // loses its line.
     for (int offset = 0; offset < 6; offset++) begin
       restart_directed();
-      review_lookup(a, 1, 1'b0, PF_DONE);
-      review_lookup(a, 5, 1'b0, PF_DONE);
-      review_lookup(b, 3, 1'b0, PF_DONE);
-      review_fill();
-      review_fill();
-      retired_seq[0] <= SEQ_W'(1);
-      repeat (4) @(posedge clk);
-      answers.delete();
+      place_three(a, 1, a, 5, b, 3, 1);
       fork
         queue_lookup(0, c, 2, 1'b1);
         begin
@@ -1322,7 +1295,7 @@ module tb_cache;
       #1;
       answers.delete();
       fork
-        error_fill();
+        review_fill(1'b1);
         begin
           repeat (offset) @(posedge clk);
           queue_lookup(0, c, 2, 1'b1);
@@ -1343,8 +1316,7 @@ module tb_cache;
       review_fill();
       expect_hit(0, a);
       expect_hit(0, c);
-      repeat (5) @(posedge clk);
-      check(fill_busy[0] == 16'h0000, "fills of the error case complete");
+      fills_complete("fills of the error case complete");
     end
   endtask
 
@@ -1367,25 +1339,13 @@ module tb_cache;
   task automatic review_lookup_of(input int n, input line_tag_t t, input int seq, input bit oldest,
                                   input pf_status_e expect_status,
                                   input logic [LOOKAHEAD-1:0] expect_lost = '0);
-    pf_valid <= 1'b1;
-    pf.stream <= STREAM_W'(n);
-    pf.seq <= SEQ_W'(seq);
-    pf.oldest <= oldest;
-    pf.tag <= t;
-    pf.addr <= line_addr(t);
-    @(posedge clk);
-    while (!pf_ready) begin
-      @(posedge clk);
-    end
-    pf_valid <= 1'b0;
-    while (!pf_rsp_valid) begin
-      @(posedge clk);
-    end
-    check(pf_rsp.status == expect_status, $sformatf(
+    pf_status_e status;
+    send_lookup(n, t, seq, oldest, status);
+    check(status == expect_status, $sformatf(
           "review lookup row %0d of block %0d: status %s, expected %s",
           t.row,
           seq,
-          pf_rsp.status.name(),
+          status.name(),
           expect_status.name()
           ));
     check((pf_lost_valid ? pf_lost_slots : '0) == expect_lost, $sformatf(
@@ -1393,7 +1353,9 @@ module tb_cache;
           pf_lost_valid ? pf_lost_slots : '0, expect_lost));
   endtask
 
-  task automatic review_fill();
+  // Takes the next read request and answers it with the line, or with an error
+  // fill and no data.
+  task automatic review_fill(input bit error = 1'b0);
     rd_req_t r;
     rrq_ready <= 1'b1;
     while (!rrq_valid) begin
@@ -1404,13 +1366,14 @@ module tb_cache;
     rrq_ready  <= 1'b0;
     fill_valid <= 1'b1;
     fill.mshr  <= r.mshr;
-    fill.error <= 1'b0;
-    fill.data  <= mem_line(r.addr);
+    fill.error <= error;
+    fill.data  <= error ? '0 : mem_line(r.addr);
     @(posedge clk);
     while (!fill_ready) begin
       @(posedge clk);
     end
     fill_valid <= 1'b0;
+    fill.error <= 1'b0;
   endtask
 
 
@@ -1478,17 +1441,7 @@ module tb_cache;
 
   task automatic send_lookup(input int n, input line_tag_t t, input int seq, input bit oldest,
                              output pf_status_e status);
-    pf_valid <= 1'b1;
-    pf.stream <= STREAM_W'(n);
-    pf.seq <= SEQ_W'(seq);
-    pf.oldest <= oldest;
-    pf.tag <= t;
-    pf.addr <= line_addr(t);
-    @(posedge clk);
-    while (!pf_ready) begin
-      @(posedge clk);
-    end
-    pf_valid <= 1'b0;
+    queue_lookup(n, t, seq, oldest);
     while (!pf_rsp_valid) begin
       @(posedge clk);
     end
@@ -1552,6 +1505,13 @@ module tb_cache;
     check(held_cnt[n] == 0 && !mshr_busy[n], $sformatf("stream %0d released its MSHRs", n));
   endtask
 
+  task automatic expect_mshrs(input int n, input int limit, input int expected, input string why);
+    int taken;
+    take_mshrs(n, limit, taken);
+    check(taken == expected, $sformatf("stream %0d took %0d MSHRs, expected %0d %s", n, taken,
+                                       expected, why));
+  endtask
+
   task automatic set_reserves(input int r0, input int r1, input int r2, input int r3);
     reserve_held[0] <= MSHR_CNT_W'(r0);
     reserve_held[1] <= MSHR_CNT_W'(r1);
@@ -1563,26 +1523,20 @@ module tb_cache;
   // An aborted stream whose active bank still names a large reserve, while
   // the scheduler says it holds none.
   task automatic directed_reserve_abort();
-    int taken;
     hold_reads = 1'b1;
     rrq_ready <= 1'b1;
     set_reserves(0, 0, 20, 0);
-    take_mshrs(1, 200, taken);
-    check(taken == 100, $sformatf("stream 1 took %0d MSHRs, its quota is 100", taken));
-    take_mshrs(2, 200, taken);
-    check(taken == 28, $sformatf("stream 2 took %0d MSHRs, 28 were free", taken));
+    expect_mshrs(1, 200, 100, "at its quota");
+    expect_mshrs(2, 200, 28, "with the rest free");
     release_mshrs(1);
     release_mshrs(2);
 
     // the stream starts again and is granted 60, while stream 1 needs MSHRs
     cfg[0].enable <= 1'b1;
     set_reserves(60, 0, 20, 0);
-    take_mshrs(1, 200, taken);
-    check(taken == 48, $sformatf("stream 1 took %0d MSHRs next to reserves of 80", taken));
-    take_mshrs(0, 200, taken);
-    check(taken == 60, $sformatf("stream 0 took %0d MSHRs with a reserve of 60", taken));
-    take_mshrs(2, 200, taken);
-    check(taken == 20, $sformatf("stream 2 took %0d MSHRs, its reserve is 20", taken));
+    expect_mshrs(1, 200, 48, "next to reserves of 80");
+    expect_mshrs(0, 200, 60, "with a reserve of 60");
+    expect_mshrs(2, 200, 20, "with a reserve of 20");
     release_mshrs(0);
     release_mshrs(1);
     release_mshrs(2);
@@ -1592,23 +1546,18 @@ module tb_cache;
   // Streams 0 and 1 swap reserves of 90 and 20 while both run, and stream 2,
   // which has none, must not lose the MSHRs that are left.
   task automatic directed_reserve_handover();
-    int taken;
     hold_reads = 1'b1;
     rrq_ready <= 1'b1;
     set_reserves(90, 20, 0, 0);
-    take_mshrs(0, 30, taken);
-    check(taken == 30, $sformatf("stream 0 took %0d of 30 MSHRs inside its reserve", taken));
-    take_mshrs(2, 200, taken);
-    check(taken == 18, $sformatf("stream 2 took %0d MSHRs next to reserves of 80", taken));
+    expect_mshrs(0, 30, 30, "inside its reserve");
+    expect_mshrs(2, 200, 18, "next to reserves of 80");
     release_mshrs(2);
 
     // stream 1 has switched to its new bank, stream 0 not yet
     cfg[1].mshr_reserve <= MSHR_CNT_W'(90);
     repeat (4) @(posedge clk);
-    take_mshrs(2, 200, taken);
-    check(taken == 18, $sformatf("stream 2 took %0d MSHRs during the handover", taken));
-    take_mshrs(1, 200, taken);
-    check(taken == 20, $sformatf("stream 1 took %0d MSHRs before its reserve grew", taken));
+    expect_mshrs(2, 200, 18, "during the handover");
+    expect_mshrs(1, 200, 20, "before its reserve grew");
     release_mshrs(1);
     release_mshrs(2);
 
@@ -1616,12 +1565,9 @@ module tb_cache;
     cfg[0].mshr_reserve <= MSHR_CNT_W'(20);
     set_reserves(20, 20, 0, 0);
     set_reserves(20, 90, 0, 0);
-    take_mshrs(2, 200, taken);
-    check(taken == 8, $sformatf("stream 2 took %0d MSHRs after the handover", taken));
-    take_mshrs(1, 200, taken);
-    check(taken == 90, $sformatf("stream 1 took %0d MSHRs with a reserve of 90", taken));
-    take_mshrs(0, 200, taken);
-    check(taken == 0, $sformatf("stream 0 took %0d MSHRs with its reserve used", taken));
+    expect_mshrs(2, 200, 8, "after the handover");
+    expect_mshrs(1, 200, 90, "with a reserve of 90");
+    expect_mshrs(0, 200, 0, "with its reserve used");
     release_mshrs(1);
     release_mshrs(2);
 
@@ -1698,19 +1644,18 @@ module tb_cache;
   // left to retire it can never place C, and the cache answers PF_FOOTPRINT.
   // Stream 1 runs beside it. After the drop the next frame proceeds.
   task automatic directed_footprint();
-    line_tag_t a;
-    line_tag_t b;
-    line_tag_t c;
-    line_tag_t x;
-    a = '0;
-    b = '0;
-    c = '0;
-    b.row = 13'd32;
-    c.row = 13'd64;
+    set_lines_t lines;
+    line_tag_t  a;
+    line_tag_t  b;
+    line_tag_t  c;
+    line_tag_t  x;
+    lines = same_set_lines(3, "overflow lines share one set");
+    a = lines[0];
+    b = lines[1];
+    c = lines[2];
     x = '0;
     x.buffer = BUF_IDX_W'(1);
     x.row = 13'd5;
-    check(set_key(a) == set_key(b) && set_key(b) == set_key(c), "overflow lines share one set");
     @(posedge clk);
     expect_lookup(1, x, 0, 1'b1, PF_DONE, "stream 1 line X");
     review_fill();
@@ -2006,12 +1951,7 @@ module tb_cache;
         sent.push_back(todo.pop_front());
       end
       if (todo.size() != 0) begin
-        pf_valid <= 1'b1;
-        pf.stream <= STREAM_W'(1);
-        pf.seq <= SEQ_W'(seq);
-        pf.oldest <= 1'b1;
-        pf.tag <= todo[0];
-        pf.addr <= line_addr(todo[0]);
+        offer_lookup(1, todo[0], seq, 1'b1);
       end else begin
         pf_valid <= 1'b0;
       end
@@ -2030,6 +1970,12 @@ module tb_cache;
                                       input int done);
     $display("%s: %s: %0d lookups answered (%0d PF_DONE) in %0d cycles, %0.3f per cycle",
              test_name, what, decided, done, cycles, real'(decided) / real'(cycles));
+  endfunction
+
+  function automatic void check_window_pace();
+    check(rate_exec_cycles <= RATE_BEATS, $sformatf(
+          "lanes held back the window loader: %0d beats in %0d cycles", RATE_BEATS, rate_exec_cycles
+          ));
   endfunction
 
   task automatic directed_rate();
@@ -2067,9 +2013,7 @@ module tb_cache;
     rate_report("hits, lanes busy", cycles, decided, done);
     // a prefetch waits at most two cycles for the lanes
     check(3 * decided >= cycles, "prefetch lookups of a walk slower than one in three cycles");
-    check(rate_exec_cycles <= RATE_BEATS, $sformatf(
-          "lanes held back the window loader: %0d beats in %0d cycles", RATE_BEATS, rate_exec_cycles
-          ));
+    check_window_pace();
     $display("%s: block 0: %0d beats in %0d cycles, %0d line reads, lane reads %0d %0d %0d %0d",
              test_name, RATE_BEATS, rate_exec_cycles, rate_exec_lookups, rate_lane_busy[0],
              rate_lane_busy[1], rate_lane_busy[2], rate_lane_busy[3]);
@@ -2087,9 +2031,7 @@ module tb_cache;
     rate_report("misses, lanes busy", cycles, decided, done);
     $display("%s: block 1: %0d beats in %0d cycles, %0d line reads", test_name, RATE_BEATS,
              rate_exec_cycles, rate_exec_lookups);
-    check(rate_exec_cycles <= RATE_BEATS, $sformatf(
-          "lanes held back the window loader: %0d beats in %0d cycles", RATE_BEATS, rate_exec_cycles
-          ));
+    check_window_pace();
     rate_settle();
     rate_on = 1'b0;
   endtask
@@ -2228,12 +2170,7 @@ module tb_cache;
             sent.push_back(todo.pop_front());
           end
           if (todo.size() != 0 && !(pf_valid && !pf_ready && sent.size() > 8)) begin
-            pf_valid <= 1'b1;
-            pf.stream <= STREAM_W'(1);
-            pf.seq <= SEQ_W'(b);
-            pf.oldest <= 1'b1;
-            pf.tag <= todo[0];
-            pf.addr <= line_addr(todo[0]);
+            offer_lookup(1, todo[0], b, 1'b1);
           end else begin
             pf_valid <= 1'b0;
           end
@@ -2362,13 +2299,7 @@ module tb_cache;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("test=%s", test_kind)) begin
-      test_kind = "cache_random";
-    end
-    if (!$value$plusargs("name=%s", test_name)) begin
-      test_name = test_kind;
-    end
-    void'($value$plusargs("watchdog=%d", watchdog));
+    read_test("cache_random");
     trace = $test$plusargs("trace");
     for (int n = 0; n < NUM_STREAMS; n++) begin
       set_stream(n, '0, FMT_NV12, SCALE_1_00, 0, 0, CLASS_BULK, 4, 1, 0);
@@ -2502,18 +2433,12 @@ module tb_cache;
       default: run_traffic();
     endcase
 
-    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail);
-    if (n_fail != 0 || n_pass == 0) begin
-      $fatal(1, "%s failed", test_name);
-    end
-    $finish;
+    finish_test();
   end
 
   // WATCHDOG
   initial begin
-    wait (cycle >= watchdog);
-    $display("%s: %0d passed, %0d failed", test_name, n_pass, n_fail + 1);
-    $fatal(1, "%s: watchdog after %0d cycles", test_name, cycle);
+    run_watchdog(400000);
   end
 
 endmodule
