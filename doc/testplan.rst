@@ -376,10 +376,15 @@ On top of the observation points above, the random tests check:
        follow the producer through the frame, and a vertical blank of 100 to
        400 cycles keeps their last bands in execute across the next SOF; one
        commit of both source 0 streams switches it to P010 (frames at another
-       base) and a later one back to NV12, at the phases middle and vertical blank (``_a``), SOF
-       cycle and early (``_b``), late and the cycle after the SOF (``_c``), and
-       two cycles after the SOF, which must wait for the next frame, and
-       middle (``_d``); two frames of each source 0 stream follow each switch
+       base) and a later one back to NV12, at the phases middle and SOF cycle
+       (``_a``), SOF cycle and early (``_b``), late and the cycle after the
+       SOF (``_c``), and two cycles after the SOF, which must wait for the next
+       frame, and middle (``_d``); two frames of each source 0 stream follow
+       each switch. In ``_a`` the read data of both source 0 streams is held
+       from their begin at the SOF before the second commit until that
+       commit, which must find both streams in a frame. Its source 0 streams
+       draw no read timeout and MSHR quotas of 48 or less, so the held reads
+       neither time out nor take the MSHRs of source 1
    * - ``rand_reset_traffic``
      - four random streams; reset once all four run with eight or more reads
        outstanding and write data queued, the ports quiet until E2, an APB
@@ -426,7 +431,11 @@ The random tests do not reach these cases:
 * a commit that moves a running stream to the other source or changes its
   trigger mode or ``trig_rows`` (the reconfiguration keeps all three);
 * a source switch at vertical blank with both streams still in a frame, which
-  the random phases did not produce in ``rand_switch_a``;
+  no random draw aims at (``cover_switch_vblank`` holds the read data for it);
+* a source switch at an SOF with both streams in a frame by their own pace:
+  a stream stays in its frame past the SOF only when its crop reaches close
+  to the bottom of the source, which two random banks seldom both do
+  (``rand_switch_a`` holds the read data for it);
 * frame rates above the source rate on the external trigger.
 
 Product load
@@ -1187,7 +1196,8 @@ Cover points
 The points are covergroups of the testbench (``cg_frame``, ``cg_drop``,
 ``cg_orient`` and ``cg_irq`` in ``tb_eis``, ``cg_isolation`` of the isolation
 tests, ``kv_cg_rand_frame`` and ``kv_cg_rand_event`` of the random regression)
-and two cover properties of the cache, each reached by a directed test:
+and two cover properties of the cache. The points below are each reached by
+a directed test:
 
 .. list-table::
    :header-rows: 1
@@ -1203,6 +1213,9 @@ and two cover properties of the cache, each reached by a directed test:
    * - ``cg_drop`` bin ``config_error``
      - ``two_bulk_illegal``, ``commit_on_activate_illegal`` and
        ``reserve_never_fits``
+   * - ``kv_cg_rand_event`` bin ``switch_sof``
+     - ``rand_switch_a`` (the switch back to NV12 in the SOF cycle, with the
+       read data of both source 0 streams held from the frame before)
 
 The product-size points are sampled by ``make product`` only, which
 ``make coverage`` does not run.

@@ -36,6 +36,7 @@
   bit                           rand_flat_table = 0;
   bit [3:0]                     rand_hold_ids = 4'h0;
   bit                           rand_hold_to_vblank = 0;
+  bit                           rand_hold_to_sof = 0;
 
   task automatic rand_attach();
     rand_banks = new(sb);
@@ -179,6 +180,12 @@
     draw.scale_y_max = rand_scale_y_max[n];
     draw.keep_rd_timeout = rand_rd_timeout[n];
     draw.quota_max = rand_quota_max[n];
+    // The read data of source 0 streams held for a frame must not time out, and their
+    // quotas leave MSHRs to the streams of source 1.
+    if (rand_hold_to_sof && rand_source_of[n] == 0) begin
+      draw.keep_rd_timeout = 0;
+      draw.quota_max = 48;
+    end
     if (!draw.randomize()) begin
       kv_report::error($sformatf("stream %0d settings could not be randomized", n));
       return null;
@@ -506,6 +513,18 @@
       bit err;
       int lag;
       lag = (phase == "sof") ? 0 : (phase == "sof_plus_1") ? 1 : 2;
+      // With rand_hold_to_sof the read data of both streams is held from their begin at the
+      // next SOF, so both are still in that frame at the SOF of the commit.
+      if (rand_hold_to_sof) begin
+        int begun[4];
+        while (producer[0].frames.size() == index) @(posedge clk);
+        foreach (begun[n]) begun[n] = sb.frames_begun[n];
+        while ((rand_hold_ids & streams) != streams) begin
+          @(posedge clk);
+          for (int n = 0; n < 4; n++)
+            if (streams[n] && sb.frames_begun[n] > begun[n]) rand_hold_ids[n] = 1'b1;
+        end
+      end
       while (producer[0].writing) @(posedge clk);
       sof_cycle = producer[0].next_event;
       while (longint'(cycle) < sof_cycle - 2 + lag) @(posedge clk);
@@ -540,6 +559,11 @@
                            phase == "vblank" ? kv_rand_pkg::EV_SWITCH_VBLANK : kv_rand_pkg::EV_SWITCH_SOF);
       if (phase == "vblank" && rand_hold_to_vblank) begin
         kv_report::check(running == 2, $sformatf("%0d of the source 0 streams in a frame at the vertical blank",
+                                                 running));
+        rand_hold_ids = 4'h0;
+      end
+      if (phase.substr(0, 2) == "sof" && rand_hold_to_sof) begin
+        kv_report::check(running == 2, $sformatf("%0d of the source 0 streams in a frame at the SOF",
                                                  running));
         rand_hold_ids = 4'h0;
       end
@@ -847,7 +871,15 @@
         imu_gen.shake_amp[2] = imu_gen.shake_amp[2] * 0.001;
         rand_mix(0);
       end
-      "rand_switch_a": rand_switch("middle", "vblank");
+      // The switch back is placed at an SOF that finds both source 0 streams in a frame, which
+      // the streams no longer reach by their own pace.
+      "rand_switch_a": begin
+        rand_hold_to_sof = 1;
+        fork
+          rand_hold_reads();
+        join_none
+        rand_switch("middle", "sof");
+      end
       "rand_switch_b": rand_switch("sof", "early");
       "rand_switch_c": rand_switch("late", "sof_plus_1");
       "rand_switch_d": rand_switch("sof_plus_2", "middle");
