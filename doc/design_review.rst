@@ -57,9 +57,12 @@ product use; major means the same under a rarer sequence of events.
      - A source bank switches only at that source's own SOF. Each source keeps
        records of the frame being written and the last complete frame, and each
        stream takes a private copy with the frame it takes.
-     - ``sched_srcgen`` (unit); ``rand_switch_a`` to ``rand_switch_d`` (top
-       level, source 0 switched between NV12 and P010 under both of its
-       streams, commits at seven phases)
+     - ``sched_srcgen`` (unit); ``rand_switch_a`` (``make test``) and
+       ``rand_switch_b`` to ``rand_switch_d`` (``make regress``), top level,
+       source 0 switched between NV12 and P010 under both of its streams,
+       commits at six phases, ``rand_switch_a`` with one in the SOF cycle while
+       both streams of the source are in a frame; the commit in the vertical
+       blank in ``cover_switch_vblank`` (``make regress``)
    * - R3
      - Ways move from the preview (0xFF to 0x3F) to a starting bulk stream
        (0xC0). Depending on which frame starts first, a legal change is rejected

@@ -387,21 +387,29 @@ Weaknesses
 ----------
 
 - ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
-  work) fails for three reasons, though its totals pass: 99.4% of lines
+  work) failed for three reasons, though its totals passed: 99.4% of lines
   (7,180 of 7,226) and 97.9% of branches (1,908 of 1,948), with the new RTL
   at ``kv_sched_lens`` 99.3% and 97.1%, ``kv_smoother_calc`` 99.4% and
-  98.6%, ``kv_cache_pins`` and ``kv_mesh_lens`` 100%. The cache unit
-  testbench does not compile under Verilator since the takeover tests (the
-  generated C++ passes a const queue where Verilator's library wants it
-  mutable), so the cache unit tests give no coverage and the cache is
-  covered by the top-level tests only. ``planner_ways_full`` failed under
+  98.6%, ``kv_cache_pins`` and ``kv_mesh_lens`` 100%. All three are mended,
+  each shown by ``make coverage`` on the lists concerned with
+  ``COVERAGE_TESTS`` and ``COVERAGE_SELECT``, and the full ``make coverage``
+  was not run again on this tree. The cache unit testbench, which did not
+  compile under Verilator since the takeover tests (the generated C++ passed a
+  queue inside an associative array of a class as constant), now updates
+  that queue through a local copy; its 20 tests pass under Verilator and give
+  ``kv_cache*`` 98.3% of lines and 94.2% of branches from the cache list
+  alone (``kv_cache_ways`` 90.3% and 70.0%). ``planner_ways_full`` failed under
   Verilator (no way refusal waited for a freed way) while it passed in the
   simulator; it now makes its refusal and its wait by construction and passes
-  under both (``make coverage`` with the planner list alone: 99.7% of the
-  planner's lines and 98.5% of its branches). The cover point
-  ``kv_cg_rand_event.point.switch_sof`` (a source switch at an SOF in the
-  random regression) was not reached (112 of 113), with the takeover's
-  changed timing; it is not aimed at by any test.
+  under both (the planner list alone: 99.7% of the planner's lines and 98.5%
+  of its branches). The cover point ``kv_cg_rand_event.point.switch_sof`` (a
+  source switch at an SOF in the random regression) was missed because a
+  stream stays in its frame past the SOF only when its crop reaches near the
+  bottom of the source, which two random banks seldom both do;
+  ``rand_switch_a`` now places its second switch in the SOF cycle with both
+  streams of source 0 held in a frame, and reaches it under Verilator. That
+  test no longer commits in the vertical blank, which only
+  ``cover_switch_vblank`` in ``make regress`` aims at.
 
 - The planner tells an answer of a dropped block by a drop generation of two
   bits, so an answer still outstanding across four drops of its stream would
