@@ -11,5 +11,6 @@ rtl/cache/kv_cache_ways.sv
 rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/common/kv_tb_checks_pkg.sv
 dv/unit/cache/tb_cache.sv
