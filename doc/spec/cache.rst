@@ -59,7 +59,11 @@ the set index and the extent of the block's footprint, and both the cache and
 the scheduler's commit check use it. The commit check asks for at least
 ``F`` ways (``K >= F``). The takeover rules below keep a stream free of
 deadlock with exactly ``F`` ways, because the oldest walk can take over every
-way that younger blocks hold (see Prefetch lookups).
+way that younger blocks hold (see Prefetch lookups). What ``K >= F`` gives is
+progress, not a rate: no deadlock, no execute miss and no starvation of
+another stream's walks. How fast a stream on exactly ``F`` ways writes its
+frames depends on its footprint, its MSHR quota and the line times, and no
+figure of it is promised here.
 
 For a block of 128x16 output pixels at scales ``sx`` and ``sy`` we bound the
 footprint by a rotation of the block up to a slope of 1/16 (3.6 degrees) plus
