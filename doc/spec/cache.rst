@@ -371,6 +371,12 @@ the cycle after the decision, the update cycle, in which a miss also writes the
 new tag word. A prefetch lookup is answered two cycles after
 its decision.
 
+Beside the set register of each bank, the cache registers the set of a
+lookup in its tag-read cycle decoded to one bit per set, and the bank's holder
+masks are read with that copy in the classification cycle. Their read then
+needs no decode of the set register that selects the line state, and no cycle
+above changes.
+
 Fills enter a two-entry buffer, so ``o_fill_ready`` depends on no input. The
 MSHR's set and way are looked up for the fill at the head of the buffer, and a
 held MSHR never changes them. The fill at the head of the buffer writes the

@@ -183,7 +183,7 @@ module holders_check #(
   kv_cache_pins u_pins (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_s1_set      (TRACKED),
+      .i_s1_select   (SETS_PER_BANK'(1) << SET),
       .o_s1_holders  (pins_holders),
       .i_upd_valid   (upd_valid_r),
       .i_upd_set     (upd_set_r),

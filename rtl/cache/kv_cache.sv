@@ -107,6 +107,7 @@ module kv_cache
   logic       [          CACHE_WAYS-1:0][SEQ_W-1:0] s1_pin_seq                  [CACHE_BANKS];
   /* verilator lint_on UNUSEDSIGNAL */
   holders_t                                         s1_holders                  [CACHE_BANKS];
+  logic       [       SETS_PER_BANK-1:0]            s1_select_r                 [CACHE_BANKS];
   holders_t                                         retire_clear;
   logic       [          CACHE_WAYS-1:0]            inv_ways_r;
   logic       [              PLRU_W-1:0]            s1_plru                     [CACHE_BANKS];
@@ -305,6 +306,19 @@ module kv_cache
       end
     end
 
+    // The holder masks are read with a decoded copy of the bank's set register, so that their
+    // read does not wait for the decode of the set that also selects the line state. A set past
+    // the bank decodes to none and reads as held by nobody.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        s1_select_r[b] <= '0;
+      end else begin
+        for (int s = 0; s < SETS_PER_BANK; s++) begin
+          s1_select_r[b][s] <= (lk_set[b] == SET_W'(s));
+        end
+      end
+    end
+
     kv_cache_bank u_bank (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -346,7 +360,7 @@ module kv_cache
     kv_cache_pins u_pins (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_s1_set      (s1_set[b]),
+        .i_s1_select   (s1_select_r[b]),
         .o_s1_holders  (s1_holders[b]),
         .i_upd_valid   (upd_valid_r[b]),
         .i_upd_set     (upd_set_r),

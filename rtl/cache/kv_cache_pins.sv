@@ -6,9 +6,9 @@ module kv_cache_pins
     input logic i_clk,
     input logic i_rst_n,
 
-    // classification read
-    input  logic     [SET_W-1:0] i_s1_set,
-    output holders_t             o_s1_holders,
+    // classification read, the set one-hot
+    input  logic     [SETS_PER_BANK-1:0] i_s1_select,
+    output holders_t                     o_s1_holders,
 
     // update of a prefetch decision
     input logic                 i_upd_valid,
@@ -46,15 +46,14 @@ module kv_cache_pins
     err_way_r <= i_err_way;
   end
 
-  // The set index can name more sets than a bank has, and such a set reads as
-  // held by nobody. A slot retired in this cycle is left out of the read, so a
-  // decision never sees a holder older than the retirement count it is judged by.
+  // A slot retired in this cycle is left out of the read, so a decision never sees a holder
+  // older than the retirement count it is judged by.
   always_comb begin
     holders_t read;
     read = '0;
     for (int s = 0; s < SETS_PER_BANK; s++) begin
-      if (i_s1_set == SET_W'(s)) begin
-        read = holders_r[s];
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        read[w] = read[w] | (holders_r[s][w] & {LOOKAHEAD{i_s1_select[s]}});
       end
     end
     for (int w = 0; w < CACHE_WAYS; w++) begin
@@ -103,6 +102,8 @@ module kv_cache_pins
     !clear_n_r |-> !i_upd_valid && !err_valid_r);
   a_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> $onehot(i_upd_slot));
+  a_one_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_s1_select));
 `endif
 
 endmodule
