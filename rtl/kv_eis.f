@@ -62,6 +62,7 @@ rtl/exec/kv_writer.sv
 rtl/sched/kv_sched_pkg.sv
 rtl/sched/kv_sched_source.sv
 rtl/sched/kv_sched_check.sv
+rtl/sched/kv_sched_lens_setup.sv
 rtl/sched/kv_sched_lens.sv
 rtl/sched/kv_sched_blocks.sv
 rtl/sched/kv_sched_bank.sv

@@ -161,8 +161,17 @@ module kv_sched
   block_t                  head_block    [NUM_STREAMS];
   logic   [   BEATS_W-1:0] exec_beats    [NUM_STREAMS];
   logic                    issue_take    [NUM_STREAMS];
-  logic                    lens_rd_valid [NUM_STREAMS];
-  lens_rd_t                lens_rd       [NUM_STREAMS];
+  logic                    lens_run      [NUM_STREAMS];
+  stream_cfg_t             lens_bank     [NUM_STREAMS];
+  src_cfg_t                lens_src      [NUM_STREAMS];
+  logic   [  SOURCE_W-1:0] lens_source   [NUM_STREAMS];
+  logic                    lens_done     [NUM_STREAMS];
+  logic                    lens_ok       [NUM_STREAMS];
+  logic   [LENS_EXT_W-1:0] lens_ex       [NUM_STREAMS];
+  logic   [LENS_EXT_W-1:0] lens_ey       [NUM_STREAMS];
+  logic   [      FP_W-1:0] lens_fp       [NUM_STREAMS];
+  logic                    lens_rd_valid;
+  lens_rd_t                lens_rd;
   logic   [LENS_BANKS-1:0] lens_hold     [NUM_STREAMS][NUM_SOURCES];
   logic   [LENS_SLOT_W-1:0] lens_slot_r;
   lens_word_t              lens_chk_data_r;
@@ -191,10 +200,15 @@ module kv_sched
         .i_src_complete   (src_complete),
         .i_src_count      (src_count),
         .i_trigger_event  (trigger_d2_r[n]),
-        .i_lens_slot      (lens_slot_r == LENS_SLOT_W'(n)),
-        .o_lens_rd_valid  (lens_rd_valid[n]),
-        .o_lens_rd        (lens_rd[n]),
-        .i_lens_rd_data   (lens_chk_data_r),
+        .o_lens_run       (lens_run[n]),
+        .o_lens_bank      (lens_bank[n]),
+        .o_lens_src       (lens_src[n]),
+        .o_lens_source    (lens_source[n]),
+        .i_lens_done      (lens_done[n]),
+        .i_lens_ok        (lens_ok[n]),
+        .i_lens_ex        (lens_ex[n]),
+        .i_lens_ey        (lens_ey[n]),
+        .i_lens_fp        (lens_fp[n]),
         .o_lens_hold      (lens_hold[n]),
         .i_sof            (sof),
         .i_rows_released  (rows_released),
@@ -242,11 +256,30 @@ module kv_sched
     );
   end
 
-  // TABLE CHECK PORT
+  // TABLE CHECK
   // The streams take the port in turn, one cycle in four each, so the time of
-  // a table check does not depend on the other streams.
+  // a table check does not depend on the other streams. The check engine works
+  // on the state of the stream whose slot it is.
   logic       lens_chk_valid_r;
   lens_rd_t   lens_chk_r;
+
+  kv_sched_lens u_lens (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_run      (lens_run),
+      .i_bank     (lens_bank),
+      .i_src      (lens_src),
+      .i_source   (lens_source),
+      .i_slot     (lens_slot_r),
+      .o_rd_valid (lens_rd_valid),
+      .o_rd       (lens_rd),
+      .i_rd_data  (lens_chk_data_r),
+      .o_done     (lens_done),
+      .o_ok       (lens_ok),
+      .o_ex       (lens_ex),
+      .o_ey       (lens_ey),
+      .o_footprint(lens_fp)
+  );
 
   // The returned word is registered once for every stream, so the port meets
   // no arithmetic.
@@ -261,9 +294,9 @@ module kv_sched
       lens_chk_r       <= '0;
     end else begin
       lens_slot_r      <= lens_slot_r + 1'b1;
-      lens_chk_valid_r <= lens_rd_valid[lens_slot_r];
-      if (lens_rd_valid[lens_slot_r]) begin
-        lens_chk_r <= lens_rd[lens_slot_r];
+      lens_chk_valid_r <= lens_rd_valid;
+      if (lens_rd_valid) begin
+        lens_chk_r <= lens_rd;
       end
     end
   end
@@ -503,10 +536,10 @@ module kv_sched
                    o_plan_valid |-> !o_stream_drop[o_plan.stream])
   else $error("dispatch offer of a stream in its drop cycle");
 
-  a_lens_one_slot :
+  a_lens_read_in_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $onehot0({lens_rd_valid[3], lens_rd_valid[2], lens_rd_valid[1], lens_rd_valid[0]}))
-  else $error("two table reads in one cycle");
+                   lens_rd_valid |-> lens_run[lens_slot_r])
+  else $error("table read in the slot of a stream without a check");
 
   logic [NUM_STREAMS-1:0][NUM_SOURCES-1:0][LENS_BANKS-1:0] lens_hold_d_r;
   logic                                                    lens_hold_d_valid_r;

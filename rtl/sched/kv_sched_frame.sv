@@ -30,11 +30,16 @@ module kv_sched_frame
     input logic     [FRAME_NO_W-1:0] i_src_count     [NUM_SOURCES],
     input logic                      i_trigger_event,
 
-    // lens table check and held table banks
-    input  logic                  i_lens_slot,
-    output logic                  o_lens_rd_valid,
-    output lens_rd_t              o_lens_rd,
-    input  lens_word_t            i_lens_rd_data,
+    // lens table check, on the engine that the streams share, and held table banks
+    output logic                  o_lens_run,
+    output stream_cfg_t           o_lens_bank,
+    output src_cfg_t              o_lens_src,
+    output logic [  SOURCE_W-1:0] o_lens_source,
+    input  logic                  i_lens_done,
+    input  logic                  i_lens_ok,
+    input  logic [LENS_EXT_W-1:0] i_lens_ex,
+    input  logic [LENS_EXT_W-1:0] i_lens_ey,
+    input  logic [      FP_W-1:0] i_lens_fp,
     output logic [LENS_BANKS-1:0] o_lens_hold[NUM_SOURCES],
 
     // producer, direct
@@ -257,23 +262,15 @@ module kv_sched_frame
 
   assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
 
-  kv_sched_lens u_lens (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_run      (lens_run),
-      .i_bank     (use_pending_r ? i_pend_cfg : i_active),
-      .i_src      (queue_rec_r.cfg),
-      .i_source   (queue_source_r),
-      .i_slot     (i_lens_slot),
-      .o_rd_valid (o_lens_rd_valid),
-      .o_rd       (o_lens_rd),
-      .i_rd_data  (i_lens_rd_data),
-      .o_done     (lens_done),
-      .o_ok       (lens_ok),
-      .o_ex       (lens_ex),
-      .o_ey       (lens_ey),
-      .o_footprint(lens_fp)
-  );
+  assign o_lens_run    = lens_run;
+  assign o_lens_bank   = use_pending_r ? i_pend_cfg : i_active;
+  assign o_lens_src    = queue_rec_r.cfg;
+  assign o_lens_source = queue_source_r;
+  assign lens_done     = i_lens_done;
+  assign lens_ok       = i_lens_ok;
+  assign lens_ex       = i_lens_ex;
+  assign lens_ey       = i_lens_ey;
+  assign lens_fp       = i_lens_fp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

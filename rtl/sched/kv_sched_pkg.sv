@@ -9,6 +9,11 @@ package kv_sched_pkg;
   localparam int LENS_CHECK_CYCLES = 1024;  // table check, first result to second
   localparam int LENS_CNT_W = $clog2(LENS_CHECK_CYCLES);
   localparam int LENS_SLOT_W = STREAM_W;  // the check port serves the streams in turn
+  localparam int LENS_POS_W = 26;  // Q16.8 crop edge positions, within +/-2^25
+  localparam int LENS_GRID_W = 38;  // Q.32 grid positions up to 32 cells
+  localparam int LENS_CELL_W = 6;  // grid index along an edge
+  localparam int LENS_WT_W = 18;  // signed weight, 0 to 65536
+  localparam int LENS_LIM_W = 44;  // W lens_scale, Q.24
   localparam int DRAIN_MIN = 64;  // cycles before a drain may end
   localparam int DRAIN_CNT_W = $clog2(DRAIN_MIN + 1);
   localparam int TOKEN_W = 5;
@@ -36,6 +41,36 @@ package kv_sched_pkg;
 
   // Destination alignment, 256 bytes.
   localparam int DST_ALIGN_BITS = 8;
+
+  // LENS TABLE CHECK
+  // Setup of one stream's check as the walk along the crop edges reads it.
+  // Positions are signed.
+  typedef struct packed {
+    logic [LENS_BANK_W-1:0]  bank;
+    logic [SOURCE_W-1:0]     source;
+    logic [LENS_SCALE_W-1:0] scale_x;
+    logic [LENS_SCALE_W-1:0] scale_y;
+    logic [LENS_POS_W-1:0]   x_left;  // crop edges at rest
+    logic [LENS_POS_W-1:0]   x_right;
+    logic [LENS_POS_W-1:0]   y_top;
+    logic [LENS_POS_W-1:0]   y_bottom;
+    logic [LENS_POS_W-1:0]   top_x;  // W - 0.5, the last position inside the source
+    logic [LENS_POS_W-1:0]   top_y;
+    logic [LENS_GRID_W-1:0]  tx_left;  // edges on the grid
+    logic [LENS_GRID_W-1:0]  tx_right;
+    logic [LENS_GRID_W-1:0]  ty_top;
+    logic [LENS_GRID_W-1:0]  ty_bottom;
+    logic [LENS_CELL_W-1:0]  a_left;  // cells of the edges
+    logic [LENS_CELL_W-1:0]  a_right;
+    logic [LENS_CELL_W-1:0]  b_top;
+    logic [LENS_CELL_W-1:0]  b_bottom;
+    logic [LENS_WT_W-1:0]    u_left;  // edges within their cells
+    logic [LENS_WT_W-1:0]    u_right;
+    logic [LENS_WT_W-1:0]    v_top;
+    logic [LENS_WT_W-1:0]    v_bottom;
+    logic [LENS_LIM_W-1:0]   lim_x;
+    logic [LENS_LIM_W-1:0]   lim_y;
+  } lens_edges_t;
 
   // FRAME CONTROL STATES
   typedef enum logic [3:0] {
