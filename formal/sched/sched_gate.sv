@@ -107,6 +107,44 @@ module sched_gate (
     );
   end
 
+  // LENS CHECK
+  // The idle check stands in for the engine of kv_sched, with the other
+  // streams never running.
+  logic                  lens_run   [NUM_STREAMS];
+  stream_cfg_t           lens_bank  [NUM_STREAMS];
+  src_cfg_t              lens_src   [NUM_STREAMS];
+  logic [  SOURCE_W-1:0] lens_source[NUM_STREAMS];
+  logic                  lens_done  [NUM_STREAMS];
+  logic                  lens_ok    [NUM_STREAMS];
+  logic [LENS_EXT_W-1:0] lens_ex    [NUM_STREAMS];
+  logic [LENS_EXT_W-1:0] lens_ey    [NUM_STREAMS];
+  logic [      FP_W-1:0] lens_fp    [NUM_STREAMS];
+
+  for (genvar n = 1; n < NUM_STREAMS; n++) begin : g_idle
+    assign lens_run[n]    = 1'b0;
+    assign lens_bank[n]   = '0;
+    assign lens_src[n]    = '0;
+    assign lens_source[n] = '0;
+  end
+
+  kv_sched_lens u_lens (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_run      (lens_run),
+    .i_bank     (lens_bank),
+    .i_src      (lens_src),
+    .i_source   (lens_source),
+    .i_slot     ('0),
+    .o_rd_valid (),
+    .o_rd       (),
+    .i_rd_data  ('0),
+    .o_done     (lens_done),
+    .o_ok       (lens_ok),
+    .o_ex       (lens_ex),
+    .o_ey       (lens_ey),
+    .o_footprint(lens_fp)
+  );
+
   // STREAM
   frame_t               frame;
   logic [ROW_CNT_W-1:0] rows_avail;
@@ -193,10 +231,15 @@ module sched_gate (
     .i_wr_err_code    (ERR_NONE),
     .i_wr_busy        (1'b0),
     .o_exec_beats     (),
-    .i_lens_slot      (1'b0),
-    .o_lens_rd_valid  (),
-    .o_lens_rd        (),
-    .i_lens_rd_data   ('0),
+    .o_lens_run       (lens_run[0]),
+    .o_lens_bank      (lens_bank[0]),
+    .o_lens_src       (lens_src[0]),
+    .o_lens_source    (lens_source[0]),
+    .i_lens_done      (lens_done[0]),
+    .i_lens_ok        (lens_ok[0]),
+    .i_lens_ex        (lens_ex[0]),
+    .i_lens_ey        (lens_ey[0]),
+    .i_lens_fp        (lens_fp[0]),
     .o_lens_hold      ()
   );
 
