@@ -43,7 +43,6 @@ module kv_sched_lens
   localparam int DEFER = NUM_STREAMS;  // a second corner waits for its stream's next slot
   localparam int DRAIN_CYCLES = 32;  // last read to the last extent written back
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int SW = LENS_SLOT_W;
 
   typedef enum logic [1:0] {
     PASS_LEFT   = 2'd0,
@@ -99,7 +98,7 @@ module kv_sched_lens
   pass_e                 pass_r    [NUM_STREAMS];
   logic        [K_W-1:0] k_r       [NUM_STREAMS];
   logic                  half_r    [NUM_STREAMS];
-  logic        [ SW-1:0] rd_stream;
+  logic        [ STREAM_W-1:0] rd_stream;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t           rd_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -167,7 +166,7 @@ module kv_sched_lens
       end else if (!reading_r[s] && !read_end_r[s] && positions_ready[s]) begin
         reading_r[s] <= 1'b1;
         k_r[s]       <= edges[s].b_top;
-      end else if (reading_r[s] && (rd_stream == SW'(s))) begin
+      end else if (reading_r[s] && (rd_stream == STREAM_W'(s))) begin
         if (step_next_pass) begin
           half_r[s] <= 1'b0;
           if (rd_pass == PASS_BOTTOM) begin
@@ -200,7 +199,7 @@ module kv_sched_lens
   // stream's check is cancelled. The two words of a pair return in consecutive
   // slots of one stream, so the first is the word of four cycles before.
   logic       [RET_LAT-1:0] ret_valid_r;
-  logic       [     SW-1:0] ret_stream_r[RET_LAT];
+  logic       [     STREAM_W-1:0] ret_stream_r[RET_LAT];
   pass_e                    ret_pass_r  [RET_LAT];
   logic       [    K_W-1:0] ret_k_r     [RET_LAT];
   logic       [RET_LAT-1:0] ret_half_r;
@@ -240,7 +239,7 @@ module kv_sched_lens
   // FIRST LERP
   // Vertical edges interpolate across with u, horizontal edges down with v.
   logic                     lerp_issue;
-  logic        [    SW-1:0] lerp_stream;
+  logic        [    STREAM_W-1:0] lerp_stream;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t              lerp_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -292,7 +291,7 @@ module kv_sched_lens
       .o_p    (lerp_y)
   );
 
-  logic       [   SW-1:0] lp_stream_r[MUL_LAT];
+  logic       [   STREAM_W-1:0] lp_stream_r[MUL_LAT];
   pass_e                  lp_pass_r  [MUL_LAT];
   logic       [  K_W-1:0] lp_k_r     [MUL_LAT];
   lens_word_t             lp_word_r  [MUL_LAT];
@@ -320,7 +319,7 @@ module kv_sched_lens
   logic signed [OFF_W-1:0] h_line_y;
   pass_e                   h_pass;
   logic        [  K_W-1:0] h_k;
-  logic        [   SW-1:0] h_stream;
+  logic        [   STREAM_W-1:0] h_stream;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t             h_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -342,7 +341,7 @@ module kv_sched_lens
   // The last two points of each stream stay in its own registers, where the
   // corners of its vertical edges find them.
   logic                    point_valid_r;
-  logic        [   SW-1:0] point_stream_r;
+  logic        [   STREAM_W-1:0] point_stream_r;
   pass_e                   point_pass_r;
   logic        [  K_W-1:0] point_k_r;
   logic signed [  H_W-1:0] h_x_r    [NUM_STREAMS];
@@ -433,7 +432,7 @@ module kv_sched_lens
   logic        [SLICE_W-1:0] along_s_r   [3];
   logic signed [ PART_W-1:0] along_part_r[3];
   logic signed [ALONG_W-1:0] along_sum_r;
-  logic        [     SW-1:0] al_stream_r [MUL_LAT];
+  logic        [     STREAM_W-1:0] al_stream_r [MUL_LAT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -492,17 +491,17 @@ module kv_sched_lens
   // CORNERS
   // o = h(b) 2^16 + v (h(b+1) - h(b)), rounded to Q.8 as the mesh generator does.
   // With both corners of a vertical edge in one cell row the bottom corner
-  // follows the top one by four cycles, in the cycle where the stream's next
-  // point would stand, which is never a point: a stream's points are at least
-  // eight cycles apart, and no other stream has a point in that phase.
+  // waits four cycles, for its stream's next corner cycle. No point takes that
+  // cycle, because a stream's points are at least eight cycles apart and the
+  // other streams' points fall in other phases of the slots.
   logic        [   DEFER-1:0] defer_valid_r;
-  logic        [      SW-1:0] defer_stream_r[DEFER];
+  logic        [      STREAM_W-1:0] defer_stream_r[DEFER];
   logic        [   DEFER-1:0] defer_left_r;
   logic                       deferred;
   logic                       corner_issue;
   logic                       corner_is_bottom;
   logic                       corner_left;
-  logic        [      SW-1:0] corner_stream;
+  logic        [      STREAM_W-1:0] corner_stream;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t                corner_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -572,7 +571,7 @@ module kv_sched_lens
       .o_p    (corner_py)
   );
 
-  logic        [ SW-1:0] cr_stream_r[MUL_LAT];
+  logic        [ STREAM_W-1:0] cr_stream_r[MUL_LAT];
   logic                  cr_bottom_r[MUL_LAT];
   logic                  cr_left_r  [MUL_LAT];
   logic signed [H_W-1:0] cr_base_x_r[MUL_LAT];
@@ -602,7 +601,7 @@ module kv_sched_lens
 
   // The rounded offsets are registered before the moved corner is formed.
   logic                    corner_valid_r;
-  logic        [ SW-1:0]   corner_stream_r;
+  logic        [ STREAM_W-1:0]   corner_stream_r;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t             moved_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -668,7 +667,7 @@ module kv_sched_lens
 
   // along-edge results, one step after the product
   logic                    ar_valid_r;
-  logic        [ SW-1:0]   ar_stream_r;
+  logic        [ STREAM_W-1:0]   ar_stream_r;
   logic                    ar_vertical_r;
   logic signed [OFF_W-1:0] ar_out_r;
   logic                    ar_sign_r;
@@ -702,7 +701,7 @@ module kv_sched_lens
 
   // corner results: the moved corner, then its tests
   logic                    cm_valid_r;
-  logic        [ SW-1:0]   cm_stream_r;
+  logic        [ STREAM_W-1:0]   cm_stream_r;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t             test_edges;
   // verilator lint_on UNUSEDSIGNAL
@@ -711,7 +710,7 @@ module kv_sched_lens
   logic signed [OFF_W-1:0] cm_out_x_r;
   logic signed [OFF_W-1:0] cm_out_y_r;
   logic                    ct_valid_r;
-  logic        [ SW-1:0]   ct_stream_r;
+  logic        [ STREAM_W-1:0]   ct_stream_r;
   logic                    ct_ok_r;
   logic signed [OFF_W-1:0] ct_out_x_r;
   logic signed [OFF_W-1:0] ct_out_y_r;
@@ -754,7 +753,7 @@ module kv_sched_lens
   logic [LENS_EXT_W-1:0] along_ext;
   logic [LENS_EXT_W-1:0] corner_ex;
   logic [LENS_EXT_W-1:0] corner_ey;
-  logic [        SW-1:0] join_stream;
+  logic [        STREAM_W-1:0] join_stream;
 
   function automatic logic [LENS_EXT_W-1:0] ext_max(input logic [LENS_EXT_W-1:0] old,
                                                     input logic signed [OFF_W-1:0] value);
@@ -781,15 +780,15 @@ module kv_sched_lens
         ey_corner_r[s] <= '0;
       end else begin
         points_ok_r[s] <= points_ok_r[s]
-            && !(ar_valid_r && (ar_stream_r == SW'(s)) && !along_ok)
-            && !(ct_valid_r && (ct_stream_r == SW'(s)) && !ct_ok_r);
-        if (ar_valid_r && (ar_stream_r == SW'(s)) && ar_vertical_r) begin
+            && !(ar_valid_r && (ar_stream_r == STREAM_W'(s)) && !along_ok)
+            && !(ct_valid_r && (ct_stream_r == STREAM_W'(s)) && !ct_ok_r);
+        if (ar_valid_r && (ar_stream_r == STREAM_W'(s)) && ar_vertical_r) begin
           ex_along_r[s] <= along_ext;
         end
-        if (ar_valid_r && (ar_stream_r == SW'(s)) && !ar_vertical_r) begin
+        if (ar_valid_r && (ar_stream_r == STREAM_W'(s)) && !ar_vertical_r) begin
           ey_along_r[s] <= along_ext;
         end
-        if (ct_valid_r && (ct_stream_r == SW'(s))) begin
+        if (ct_valid_r && (ct_stream_r == STREAM_W'(s))) begin
           ex_corner_r[s] <= corner_ex;
           ey_corner_r[s] <= corner_ey;
         end
@@ -893,19 +892,19 @@ module kv_sched_lens
     logic in_flight;
 
     always_comb begin
-      in_flight = point_valid_r && (point_stream_r == SW'(s));
+      in_flight = point_valid_r && (point_stream_r == STREAM_W'(s));
       for (int i = 0; i < RET_LAT; i++) begin
-        in_flight = in_flight || (ret_valid_r[i] && (ret_stream_r[i] == SW'(s)));
+        in_flight = in_flight || (ret_valid_r[i] && (ret_stream_r[i] == STREAM_W'(s)));
       end
       for (int i = 0; i < MUL_LAT; i++) begin
-        in_flight = in_flight || (along_v_r[i] && (al_stream_r[i] == SW'(s)));
+        in_flight = in_flight || (along_v_r[i] && (al_stream_r[i] == STREAM_W'(s)));
       end
       for (int i = 0; i < DEFER; i++) begin
-        in_flight = in_flight || (defer_valid_r[i] && (defer_stream_r[i] == SW'(s)));
+        in_flight = in_flight || (defer_valid_r[i] && (defer_stream_r[i] == STREAM_W'(s)));
       end
-      in_flight = in_flight || (ar_valid_r && (ar_stream_r == SW'(s)))
-          || (corner_valid_r && (corner_stream_r == SW'(s)))
-          || (cm_valid_r && (cm_stream_r == SW'(s))) || (ct_valid_r && (ct_stream_r == SW'(s)));
+      in_flight = in_flight || (ar_valid_r && (ar_stream_r == STREAM_W'(s)))
+          || (corner_valid_r && (corner_stream_r == STREAM_W'(s)))
+          || (cm_valid_r && (cm_stream_r == STREAM_W'(s))) || (ct_valid_r && (ct_stream_r == STREAM_W'(s)));
     end
 
     a_drained :

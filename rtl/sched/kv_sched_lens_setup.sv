@@ -284,10 +284,10 @@ module kv_sched_lens_setup
   end
 
   // CROP EDGES, CELLS AND LIMITS
-  // Everything derived from the setup results is formed once for the slot's
-  // stream and written back to it, so each stream's copy is at most four
-  // cycles old. Op 2 reads the edges 16 cycles after the spans return, and the
-  // reads begin 16 cycles after the last grid position.
+  // Everything derived from the setup results is formed for the slot's stream
+  // and written back to it, so each stream's copy is at most four cycles
+  // behind. The first product or read that takes a copy comes at least eight
+  // cycles after the result it is formed from.
   logic [LENS_SLOT_W-1:0] edge_stream;
   // verilator lint_off UNUSEDSIGNAL
   stream_cfg_t            edge_bank;
