@@ -1794,6 +1794,118 @@
     check(lens_held_checks > 10000, $sformatf("held banks: %0d checks", lens_held_checks));
   endtask
 
+  // Table checks of the four streams at once, two on each source, with the
+  // sources' SOFs a few cycles apart so that the checks start in different
+  // phases of the port slots. Every stream has its own crop and every source
+  // its own table, and each verdict, and its cycle, must be that stream's.
+  task automatic test_lens_streams();
+    stream_cfg_t cfg[NS];
+    src_cfg_t src[NSRC];
+    lens_table_t t[NSRC];
+    lens_result_t r[NS];
+    bit expect_begin[NS];
+    bit expect_late[NS];
+    int begun_count = 0;
+    int late_count = 0;
+    int rounds = 12;
+    exec_time_max = 0;
+    shadow_src[0] = default_src(0);
+    shadow_src[1] = default_src(1);
+    run_producer(0, 2, 512, 2000, 3);
+    wait_cycles(3);
+    run_producer(1, 2, 512, 2000, 3);
+    for (int round = 0; round < rounds; round++) begin
+      int taken[NS];
+      int dropped[NS];
+      // commit between the checks of two SOFs, with every stream idle or refused
+      wait_sof_edge(0);
+      wait_cycles(1100);
+      // uniform shifts and mild tables mostly begin, strong ones mostly not
+      for (int s = 0; s < NSRC; s++) begin
+        real k1;
+        if ((round + s) % 3 == 0) begin
+          t[s] = lens_uniform((int'($urandom_range(0, 12)) - 6) * 32, (int'($urandom_range(0, 12)) - 6) * 32);
+        end else if ((round + s) % 3 == 1) begin
+          k1 = (real'($urandom_range(60)) - 30.0) / 1000.0;
+          t[s] = lens_radial(k1, k1 / 4.0, real'($urandom_range(2)));
+        end else begin
+          k1 = (real'($urandom_range(400)) - 200.0) / 1000.0;
+          t[s] = lens_radial(k1, k1 / 4.0, real'($urandom_range(8)));
+        end
+        src[s] = lens_src(s, round % 3, t[s]);
+        if ($urandom_range(0, 5) == 0) src[s].lens_stretch.yy = 16'h8001;
+        lens_table[s][round % 3] = t[s];
+        shadow_src[s] = src[s];
+      end
+      for (int n = 0; n < NS; n++) begin
+        cfg[n] = default_stream(n);
+        cfg[n].source = SOURCE_W'(n % 2);
+        cfg[n].scale_x = 18'($urandom_range(18'h0c000, 18'h14000));
+        cfg[n].scale_y = 18'($urandom_range(18'h0c000, 18'h14000));
+        cfg[n].margin_x = 16'($urandom_range(0, 8));
+        cfg[n].margin_y = 16'($urandom_range(0, 8));
+        cfg[n].crop_x = 24'($urandom_range(int'(cfg[n].margin_x) * 256, 200 * 256));
+        cfg[n].crop_y = 24'($urandom_range(int'(cfg[n].margin_y) * 256, 80 * 256));
+        r[n] = lens_check(cfg[n], src[n % 2], t[n % 2]);
+        expect_begin[n] = bank_legal(cfg[n], src[n % 2]) && r[n].ok;
+        expect_late[n] = bank_legal(cfg[n], src[n % 2]) && !r[n].ok;
+        taken[n] = ev_taken[n];
+        dropped[n] = ev_dropped[n];
+        shadow_stream[n] = cfg[n];
+      end
+      commit(4'b1111);
+      fork
+        begin
+          for (int n = 0; n < NS; n++) begin
+            automatic int m = n;
+            fork
+              begin
+                int waited = 0;
+                longint sof_at;
+                string name;
+                name = $sformatf("streams round %0d stream %0d", round, m);
+                while (ev_taken[m] == taken[m] && ev_dropped[m] == dropped[m] && waited < 12000) begin
+                  @(posedge clk);
+                  waited++;
+                end
+                sof_at = src_frames[m % 2][$].sof_cycle;
+                if (expect_begin[m]) begin
+                  check(ev_taken[m] == taken[m] + 1 && ev_dropped[m] == dropped[m],
+                        $sformatf("%s: legal bank and table refused", name));
+                end else begin
+                  check(ev_taken[m] == taken[m] && ev_dropped[m] == dropped[m] + 1
+                        && last_error[m] == ERR_CONFIG,
+                        $sformatf("%s: illegal bank or table not refused", name));
+                  if (expect_late[m]) begin
+                    check(drop_event_cycle[m] - sof_at == 7 + LENS_CHECK_CYCLES,
+                          $sformatf("%s: table refused %0d cycles after the SOF, expected %0d", name,
+                                    drop_event_cycle[m] - sof_at, 7 + LENS_CHECK_CYCLES));
+                  end
+                end
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      for (int n = 0; n < NS; n++) begin
+        if (ev_taken[n] != taken[n]) begin
+          begun_count++;
+          expected_error[n] = ERR_ABORT;
+          abort(n);
+          wait_state(n, STATE_IDLE, 40000);
+          expected_error[n] = -1;
+        end else if (expect_late[n]) begin
+          late_count++;
+        end
+      end
+    end
+    $display("lens streams: %0d frames began, %0d tables refused at the second pass", begun_count,
+             late_count);
+    check(begun_count >= 8 && late_count >= 8,
+          $sformatf("lens streams: %0d frames began and %0d tables refused", begun_count, late_count));
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -1801,6 +1913,7 @@
       "sched_lens_rules": test_lens_rules();
       "sched_lens_held": test_lens_held();
       "sched_lens_stretch": test_lens_stretch();
+      "sched_lens_streams": test_lens_streams();
       "sched_trigger": test_trigger();
       "sched_skip": test_skip();
       "sched_drr": test_drr();
