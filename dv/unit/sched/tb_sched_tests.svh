@@ -1807,7 +1807,7 @@
     bit expect_late[NS];
     int begun_count = 0;
     int late_count = 0;
-    int rounds = 12;
+    int rounds = 16;
     exec_time_max = 0;
     shadow_src[0] = default_src(0);
     shadow_src[1] = default_src(1);
@@ -1834,6 +1834,16 @@
         end
         src[s] = lens_src(s, round % 3, t[s]);
         if ($urandom_range(0, 5) == 0) src[s].lens_stretch.yy = 16'h8001;
+        // A grid of 1/1024 cell per pixel puts every crop in one cell, so each
+        // vertical edge has both corners in one cell row, and the extents come
+        // from the corners alone.
+        if (round % 4 == 2) begin
+          t[s] = lens_uniform(-(2 + 5 * s + int'($urandom_range(0, 3))) * 32,
+                              (int'($urandom_range(0, 4)) - 2 - 3 * s) * 32);
+          src[s] = lens_src(s, round % 3, t[s]);
+          src[s].lens_scale_x = LENS_SCALE_W'(1 << 14);
+          src[s].lens_scale_y = LENS_SCALE_W'(1 << 14);
+        end
         lens_table[s][round % 3] = t[s];
         shadow_src[s] = src[s];
       end
