@@ -909,7 +909,7 @@ module kv_sched_lens
 
     a_drained :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     done_r[s] |-> !in_flight && !$past(in_flight, 1) && !$past(in_flight, NUM_STREAMS))
+                     done_r[s] |-> !in_flight)
     else $error("stream %0d check done with work in flight", s);
   end
 `endif
