@@ -302,12 +302,16 @@ Missed or unmeasured targets
   ``norm_pre_r``) as the latest path, and the estimate first lists a cache
   bank's set into the holder masks (``s1_set_r`` to ``kv_cache_pins``),
   61.9 ps over its boundary budget; which path sets the 178 ps was not worked
-  out. The path report before buffering has 333 endpoints under 278 ps and
+  out. The holder masks now take the lookup's set from a one-hot register of
+  the cache, and unit synthesis of ``kv_cache`` at ``d431516`` reaches the
+  boundary of ``kv_cache_pins`` with +1.3 ps of its budget (-44.2 ps at
+  ``256b0a1``), with a worst endpoint of +97.7 ps. The path report before buffering has 333 endpoints under 278 ps and
   none negative (orient 95, smoother 94, sched 78, mesh 39, IMU ingress 14,
   planner 12, writer 1), worst +79.3 ps (the planner's walk choice from
   ``oldest_seq_r``). The engine has 1.55 M cells, 345 k registers and
   381,008 um2, against 1.32 M, 295 k and 316,577 um2 on release 1.0; the
-  table check's four engines and the holder masks make most of the growth.
+  table check's four engines (one shared engine since, not synthesized in
+  the engine again) and the holder masks make most of the growth.
   The holder masks are 6,144 bits of flops per cache bank, because a
   retirement clears a slot's bit in every set at once, which a RAM cannot.
   Unit synthesis, with a 60% input delay on every
@@ -366,11 +370,11 @@ Missed or unmeasured targets
 - The table check reads the table through one port that the four streams
   take in turn, so it takes ``LENS_CHECK_CYCLES`` = 1,024 cycles whatever the
   other streams do, and a frame with ``lens_en`` set begins 1,024 cycles
-  (2.8 us) later than one without. Each stream has an engine of its own,
-  which makes ``kv_sched`` about three times its former area (19,885 um2
-  against 6,965 um2 in unit synthesis, ``make synth DESIGN=kv_sched``). One
-  engine holding each stream's state in turn would cut that, and was not
-  built.
+  (2.8 us) later than one without. The four streams share one check
+  engine, which works in each cycle on the state of the stream whose port
+  slot it is, and each stream's state stays in registers, so ``kv_sched`` has
+  12,852 um2 in unit synthesis against 6,965 um2 before the lens check and
+  19,914 um2 with an engine per stream (``make synth DESIGN=kv_sched``).
 - The new lens logic of ``kv_mesh`` and ``kv_regs`` is laid out at
   ``51cc02e`` (see the layout entry above). Under ``KV_MACROS`` the table
   banks take 30 RAM macros in ``kv_mesh`` (24 of 256x32 for the parity RAMs
@@ -458,7 +462,9 @@ Weaknesses
   costs walk cycles only (review table R57).
 - ``lens_illegal`` checks the drop cycles of one stream's table check at a
   time, with the stream idle. Checks of several streams at once, and a commit
-  or a newer event during a check, are not run at the top level.
+  or a newer event during a check, are not run at the top level; the unit
+  test ``sched_lens_streams`` runs the checks of the four streams at once,
+  some of them cut short, against the testbench's model of the rules.
 - ``preview_latency_spec`` passes, but only 4 of its 64 bands fall under the
   interface specification's definition of the latency. Its preview falls
   behind at band 4 of frame 0, and each later frame begins 10,536 to 11,746

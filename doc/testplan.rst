@@ -1414,11 +1414,11 @@ make in that line, and each names the unit list that kills it:
        ``ey`` take the inward moves
      - ``sched_lens_rules``
    * - M45
-     - ``kv_sched_lens`` footprint bound
+     - ``kv_sched_lens_setup`` footprint bound
      - the chroma lines are left out of ``F`` above ``B = 320``
      - ``sched_lens_rules``
    * - M46
-     - ``kv_sched_lens`` stretch limit
+     - ``kv_sched_lens_setup`` stretch limit
      - ``kxx`` must be below 1,024 pixels instead of at most
      - ``sched_lens_stretch``
    * - M47
@@ -1429,8 +1429,47 @@ make in that line, and each names the unit list that kills it:
      - ``kv_smoother_calc`` stretch values
      - the one is left out of ``1 + kxx'``
      - ``smoother_lens_case``
+   * - M49
+     - ``kv_sched_lens`` table word of a slot
+     - the table word is taken from the wrong stream's read register
+     - the scheduler unit list
+   * - M50
+     - ``kv_sched_lens`` previous point of an edge
+     - a stream's previous point is taken from the stream in the point stage
+     - ``sched_lens_streams``
+   * - M51
+     - ``kv_sched_lens`` deferred corner
+     - a corner deferred to a later slot is checked as the present slot's
+       stream
+     - ``sched_lens_streams``
+   * - M52
+     - ``kv_sched_lens`` corner extent
+     - the corner's extent joins another stage's stream
+     - ``sched_lens_streams``
+   * - M53
+     - ``kv_sched_lens`` return pipeline
+     - a cancel is taken from the stream being read, not the stream of the
+       word in flight
+     - the scheduler unit list
+   * - M54
+     - ``kv_sched_lens`` extent join
+     - the smaller of the edge and corner extents is kept
+     - the scheduler unit list
+   * - M55
+     - ``kv_sched_lens_setup`` shared multiplier
+     - every setup product is written to stream 0
+     - the scheduler unit list
 
-The eight rows were run on this tree with ``tools/run_mutants.py``, the
+The four streams share one table-check engine, and rows M49 to M55 break
+the choice of the stream whose state a stage works on and the write-back of
+that state. Rows M41 to M55 of the scheduler were run again on the shared
+engine with ``tools/run_mutants.py --all`` on a table of those rows, and every
+one was killed by the scheduler unit list. M50 to M52 are killed only by
+``sched_lens_streams``, which runs the checks of the four streams at once on
+random tables, some of them cut short, with a grid of 1/1024 cell per pixel
+in some rounds.
+
+The eight rows M41 to M48 were first run with ``tools/run_mutants.py``, the
 runner of ``make mutants``, given a table of those rows alone, and every one
 was killed by the test named above. The first run of M46 survived the sched
 unit list: the cases of ``sched_lens_rules`` at the stretch limit also break
