@@ -78,6 +78,8 @@ module kv_smoother
     end
   end
 
+  logic time_carry_r[NUM_STREAMS];  // carry of the low word of the time
+
   // The horizon test and the wait limit are registered, so the pick and the
   // request latch start from flops. A stream just armed waits one more cycle
   // for the test of its new horizon.
@@ -123,14 +125,18 @@ module kv_smoother
       end
     end
 
-    // The time, then the horizon from it in two word-wide halves.
+    // The time, then the horizon from it, each in two word-wide halves. The high word of the
+    // time takes the carry of the low word a cycle later, before the horizon step reads it.
     always_ff @(posedge i_clk) begin
       if (arm_r[n]) begin
-        time_r[n] <= time_nxt[n];
-        lead_r[n] <= i_stream_cfg[n].lead;
+        time_r[n][31:0]  <= time_nxt[n][31:0];
+        time_r[n][63:32] <= i_frame[n].sof_stamp[63:32];
+        time_carry_r[n]  <= time_nxt[n][32] ^ i_frame[n].sof_stamp[32];
+        lead_r[n]        <= i_stream_cfg[n].lead;
       end
       if (arm2_r[n]) begin
-        horizon_lo_r[n] <= {1'b0, time_r[n][31:0]} + {1'b0, ~lead_r[n]} + 33'd1;
+        horizon_lo_r[n]  <= {1'b0, time_r[n][31:0]} + {1'b0, ~lead_r[n]} + 33'd1;
+        time_r[n][63:32] <= time_r[n][63:32] + 32'(time_carry_r[n]);
       end
       newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
     end

@@ -451,6 +451,33 @@ module kv_smoother_calc
     endcase
   end
 
+  // SPANS
+  // The span terms are summed every cycle, so that the step decode stays off their adds. The
+  // margin use reads them in the step after the hold step, and the lanes do not change between.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      span_lo_r[k] <= {1'b0, span_a[k][SPAN_LO_W-1:0]} + {1'b0, span_b[k][SPAN_LO_W-1:0]};
+      span_hi_r[k] <= span_a[k][SUM_W-1:SPAN_LO_W] + span_b[k][SUM_W-1:SPAN_LO_W];
+    end
+  end
+
+  // The output spans are multiplied in two partial products and a sum, two cycles from the
+  // frame settings. The margin use is the first step that reads them, many cycles later.
+  localparam int SCALE_LO_W = 9;
+  localparam int SPAN_PART_W = OUT_DIM_W + SCALE_LO_W;
+
+  logic [SPAN_PART_W-1:0] span_x_part_r[2];  // by the low and the high scale bits
+  logic [SPAN_PART_W-1:0] span_y_part_r[2];
+
+  always_ff @(posedge i_clk) begin
+    span_x_part_r[0] <= out_w_r * scale_x_r[SCALE_LO_W-1:0];
+    span_x_part_r[1] <= out_w_r * scale_x_r[17:SCALE_LO_W];
+    span_y_part_r[0] <= out_h_r * scale_y_r[SCALE_LO_W-1:0];
+    span_y_part_r[1] <= out_h_r * scale_y_r[17:SCALE_LO_W];
+    span_x_r <= 32'(span_x_part_r[0]) + (32'(span_x_part_r[1]) << SCALE_LO_W);
+    span_y_r <= 32'(span_y_part_r[0]) + (32'(span_y_part_r[1]) << SCALE_LO_W);
+  end
+
   // Set up one lane operation and the step that reads its result.
   task automatic start_op(input op_e op, input lanes_t a, input lanes_t b, input logic conj_a,
                           input lane_t t, input state_e ret);
@@ -538,17 +565,11 @@ module kv_smoother_calc
           acc_round_r <= acc_round;
           use_x_r <= use_x_nxt;
           use_y_r <= use_y_nxt;
-          for (int k = 0; k < 2; k++) begin
-            span_lo_r[k] <= {1'b0, span_a[k][SPAN_LO_W-1:0]} + {1'b0, span_b[k][SPAN_LO_W-1:0]};
-            span_hi_r[k] <= span_a[k][SUM_W-1:SPAN_LO_W] + span_b[k][SUM_W-1:SPAN_LO_W];
-          end
           state_r <= ret_r;
         end
 
         // correction before smoothing
         ST_C0: begin
-          span_x_r <= 32'(out_w_r) * 32'(scale_x_r);
-          span_y_r <= 32'(out_h_r) * 32'(scale_y_r);
           start_op(OP_QMUL, q_meas_r, q_prev_r, 1'b1, '0, ST_C0_DONE);
         end
         ST_C0_DONE: begin

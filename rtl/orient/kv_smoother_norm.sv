@@ -50,6 +50,13 @@ module kv_smoother_norm
   // The squared norm is summed in halves of HALF_SUM_W bits over three steps.
   localparam int HALF_SUM_W = SUM_W / 2;
 
+  // The output scale 2^k has k from -1 to 15, so the lanes are shifted right by 14 to 30 bits
+  // ahead of the last rounding bit, and PRE_W bits hold them.
+  localparam int PRE_SHIFT = 14;
+  localparam int PRE_W = ACC_W - PRE_SHIFT;
+  localparam logic signed [PRE_W-1:0] PRE_HIGH = PRE_W'(64'sh0_ffff_fffe);
+  localparam logic signed [PRE_W-1:0] PRE_LOW = PRE_W'(-64'sh1_0000_0001);
+
   logic        [  HALF_SUM_W:0] half_lo_r                                     [2];
   logic        [HALF_SUM_W-1:0] half_hi_r                                     [2];
   logic        [  HALF_SUM_W:0] sum_lo_r;
@@ -62,13 +69,13 @@ module kv_smoother_norm
   // verilator lint_on UNUSEDSIGNAL
   lane_t                        norm_n_nxt;
   lanes_t                       norm_out;
+  logic        [      QUAT_W:0] norm_low_up                                   [4];
   logic        [HALF_SUM_W-1:0] sq_lo                                         [4];
   logic        [HALF_SUM_W-1:0] sq_hi                                         [4];
-  logic signed [     SUM_W-1:0] norm_round_r;  // 2^(29 - k)
   logic signed [           7:0] norm_shift_r;
-  logic signed [     SUM_W-1:0] norm_pre_r                                    [4];  // rounded lanes
+  logic signed [     PRE_W-1:0] norm_pre_r                                    [4];  // lanes / 2^(29 - k)
   // The scale shift fans out over every bit of four lanes, so each lane has its own copy.
-  (* keep *)logic        [           5:0] norm_rshift_r                                 [4];  // 30 - k
+  (* keep *)logic        [           4:0] norm_pshift_r                                 [4];  // 15 - k
   lane_t                        norm_n_r;
   lane_t                        norm_y_r;
   logic signed [           5:0] norm_k_r;  // 1 / |x| = y * 2^k
@@ -96,25 +103,37 @@ module kv_smoother_norm
     norm_scaled = (norm_shift_r >= 0) ? (norm_sum_r <<< norm_shift_r)
                                       : (norm_sum_r >>> (-norm_shift_r));
     norm_n_nxt = norm_scaled[QUAT_W+29:30];
-    o_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(i_acc0)) >>> 1);
     for (int c = 0; c < 4; c++) begin
-      norm_out[c] = sat_lane(norm_pre_r[c] >>> norm_rshift_r[c]);
+      norm_low_up[c] = norm_pre_r[c][QUAT_W:0] + 1'b1;
+    end
+    o_newton = sat_lane(((SUM_W'(3) <<< 30) - SUM_W'(i_acc0)) >>> 1);
+    // With t the lane shifted right by 29 - k, the result is (t + 1) / 2 rounded down, which
+    // saturates outside the bounds below, so only the low 33 bits of t are added.
+    for (int c = 0; c < 4; c++) begin
+      if (norm_pre_r[c] > PRE_HIGH) begin
+        norm_out[c] = LANE_MAX[QUAT_W-1:0];
+      end else if (norm_pre_r[c] < PRE_LOW) begin
+        norm_out[c] = LANE_MIN[QUAT_W-1:0];
+      end else begin
+        norm_out[c] = norm_low_up[c][QUAT_W:1];
+      end
     end
   end
 
   // STEPS
   always_ff @(posedge i_clk) begin
-    // The lanes are rounded in the hold step, ahead of the shift in the last step.
+    // The lanes are shifted in the hold step and rounded in the last step. Adding the rounding
+    // bit ahead of the shift took a 70-bit carry.
     if (i_hold) begin
       for (int c = 0; c < 4; c++) begin
-        norm_pre_r[c] <= SUM_W'(i_mac_acc[c]) + norm_round_r;
+        norm_pre_r[c] <= PRE_W'((i_mac_acc[c] >>> PRE_SHIFT) >>> norm_pshift_r[c]);
       end
     end
-    if (i_half) begin
-      for (int k = 0; k < 2; k++) begin
-        half_lo_r[k] <= {1'b0, sq_lo[2*k]} + {1'b0, sq_lo[2*k+1]};
-        half_hi_r[k] <= sq_hi[2*k] + sq_hi[2*k+1];
-      end
+    // The pair sums are taken every cycle, so that the step decode stays off their adds. The
+    // sum step reads those of the half step, whose lanes hold the squares.
+    for (int k = 0; k < 2; k++) begin
+      half_lo_r[k] <= {1'b0, sq_lo[2*k]} + {1'b0, sq_lo[2*k+1]};
+      half_hi_r[k] <= sq_hi[2*k] + sq_hi[2*k+1];
     end
     if (i_sum) begin
       sum_lo_r <= {1'b0, half_lo_r[0][HALF_SUM_W-1:0]} + {1'b0, half_lo_r[1][HALF_SUM_W-1:0]};
@@ -135,9 +154,8 @@ module kv_smoother_norm
     end
     // The scale of the result is set here, well before the last hold step reads it.
     if (i_scale) begin
-      norm_round_r <= SUM_W'(1) <<< (29 - norm_k_r);
       for (int c = 0; c < 4; c++) begin
-        norm_rshift_r[c] <= 6'(30 - norm_k_r);
+        norm_pshift_r[c] <= 5'(15 - norm_k_r);
       end
     end
     if (i_y_next) begin
@@ -158,6 +176,8 @@ module kv_smoother_norm
   a_norm_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_scale |-> (norm_n_r >= 32'sh1000_0000) && (norm_n_r < Q_ONE));
+  a_sum_after_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum |-> $past(i_half));
   a_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_hold, i_half, i_sum, i_carry, i_shift, i_prep, i_scale, i_y_next, i_finish}
