@@ -60,40 +60,40 @@ module kv_quat_mac
   end
 
   // ACCUMULATE
-  // The sum is kept in a low word of 32 bits and a high word, and the carry out
-  // of the low word enters the high word one term later, so no add spans more
-  // than 36 bits. One more cycle after the last term settles the last carry.
+  // The sum is kept in words of 32, 18 and 18 bits. The carry out of each word enters the next
+  // one term later, so no add spans more than 33 bits, and a cycle after the last term settles.
   localparam int LO_W = 32;
-  localparam int HI_W = ACC_W - LO_W;
-
-  logic        [LO_W-1:0] lo_r     [4];
-  logic signed [HI_W-1:0] hi_r     [4];
-  logic                   carry_r  [4];
-  logic                   settle_r;
-  logic                   done_r;
-  acc_t                   acc_r    [4];
-
+  localparam int MID_W = (ACC_W - LO_W) / 2;
+  localparam int HI_W = ACC_W - LO_W - MID_W;
+  logic        [ LO_W-1:0] lo_r    [4];
+  logic        [MID_W-1:0] mid_r   [4];
+  logic signed [ HI_W-1:0] hi_r    [4];
+  logic                    carry_r [4] [2];  // out of the low and the middle word
+  logic                    settle_r;
+  logic                    done_r;
+  acc_t                    acc_r   [4];
   for (genvar c = 0; c < 4; c++) begin : g_acc
     logic [LO_W:0] lo_sum;
-    logic signed [HI_W-1:0] hi_base;
-    logic hi_carry;
-
-    // The carry of the last term enters the high word as a third operand.
-    assign lo_sum   = {1'b0, (first_word_r[c][0] ? LO_W'(0) : lo_r[c])} + {1'b0, prod[c][LO_W-1:0]};
-    assign hi_base  = first_word_r[c][1] ? HI_W'(0) : hi_r[c];
-    assign hi_carry = !first_word_r[c][1] && carry_r[c];
-
+    logic [MID_W:0] mid_sum;
+    logic [MID_W:0] mid_settle;
+    // The carries of the last term enter the next words as a third operand.
+    assign lo_sum = {1'b0, (first_word_r[c][0] ? LO_W'(0) : lo_r[c])} + {1'b0, prod[c][LO_W-1:0]};
+    assign mid_sum = {1'b0, (first_word_r[c][1] ? MID_W'(0) : mid_r[c])}
+                   + {1'b0, prod[c][LO_W+MID_W-1:LO_W]} + (MID_W + 1)'(!first_word_r[c][1] && carry_r[c][0]);
+    assign mid_settle = {1'b0, mid_r[c]} + (MID_W + 1)'(carry_r[c][0]);
     always_ff @(posedge i_clk) begin
       if (prod_valid[c]) begin
-        lo_r[c]    <= lo_sum[LO_W-1:0];
-        carry_r[c] <= lo_sum[LO_W];
-        hi_r[c]    <= hi_base + HI_W'($signed(prod[c][PROD_W-1:LO_W])) + HI_W'(hi_carry);
+        lo_r[c]       <= lo_sum[LO_W-1:0];
+        mid_r[c]      <= mid_sum[MID_W-1:0];
+        carry_r[c][0] <= lo_sum[LO_W];
+        carry_r[c][1] <= mid_sum[MID_W];
+        hi_r[c]       <= (first_word_r[c][1] ? HI_W'(0) : hi_r[c]) + HI_W'($signed(prod[c][PROD_W-1:LO_W+MID_W]))
+                       + HI_W'(!first_word_r[c][1] && carry_r[c][1]);
       end
     end
-
     always_ff @(posedge i_clk) begin
       if (settle_r) begin
-        acc_r[c] <= {hi_r[c] + HI_W'(carry_r[c]), lo_r[c]};
+        acc_r[c] <= {hi_r[c] + HI_W'(carry_r[c][1]) + HI_W'(mid_settle[MID_W]), mid_settle[MID_W-1:0], lo_r[c]};
       end
     end
   end
