@@ -26,6 +26,9 @@ module kv_orient_nlerp
   localparam int G_STAGE = N_STAGE + 3;  // gain registered
   localparam int HALF_W = QUAT_W;
   localparam int LAT = G_STAGE + MUL_LAT + 1;
+  localparam int LERP_SUM_W = QUAT_W + 3;  // qa plus the product over 2^30
+  localparam int LERP_LO_W = 17;
+  localparam int LERP_HI_W = LERP_SUM_W - LERP_LO_W;
 
   // CONTROL PIPELINE
   logic [LAT-1:0] valid_r;
@@ -167,9 +170,32 @@ module kv_orient_nlerp
         .o_p    (scale_prod[c])
     );
 
+    // The lerp is qa + (p + 2^29) / 2^30, saturated. The sum is split at bit LERP_LO_W, and
+    // its high part is formed for both carries of the low part, so that no add spans more than
+    // 18 bits ahead of the saturation.
+    logic        [   LERP_LO_W:0] lerp_lo;
+    logic        [ LERP_HI_W-1:0] lerp_hi_a;
+    logic        [ LERP_HI_W-1:0] lerp_hi_p;
+    logic        [ LERP_HI_W-1:0] lerp_hi  [2];
+    logic signed [LERP_SUM_W-1:0] lerp_sum;
+
+    always_comb begin
+      lerp_lo    = {1'b0, qa_r[L_STAGE-2][c][LERP_LO_W-1:0]}
+                 + {1'b0, lerp_prod[c][30+LERP_LO_W-1:30]} + (LERP_LO_W + 1)'(lerp_prod[c][29]);
+      lerp_hi_a  = LERP_HI_W'($signed(qa_r[L_STAGE-2][c][QUAT_W-1:LERP_LO_W]));
+      lerp_hi_p  = LERP_HI_W'($signed(lerp_prod[c][PROD_W-1:30+LERP_LO_W]));
+      lerp_hi[0] = lerp_hi_a + lerp_hi_p;
+      lerp_hi[1] = lerp_hi_a + lerp_hi_p + 1'b1;
+      lerp_sum   = {lerp_hi[lerp_lo[LERP_LO_W]], lerp_lo[LERP_LO_W-1:0]};
+    end
+
     always_ff @(posedge i_clk) begin
-      lerp_r[c] <= round30((ACC_W'(qa_r[L_STAGE-2][c]) <<< 30) + ACC_W'(lerp_prod[c]));
-      q_r[c]    <= round30(ACC_W'(scale_prod[c]));
+      if (lerp_sum[LERP_SUM_W-1:QUAT_W-1] == '0 || lerp_sum[LERP_SUM_W-1:QUAT_W-1] == '1) begin
+        lerp_r[c] <= lerp_sum[QUAT_W-1:0];
+      end else begin
+        lerp_r[c] <= lerp_sum[LERP_SUM_W-1] ? LANE_MIN[QUAT_W-1:0] : LANE_MAX[QUAT_W-1:0];
+      end
+      q_r[c] <= round30(ACC_W'(scale_prod[c]));
     end
   end
 
