@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Writes report.txt in a synthesis folder from gatesyn's reports and netlist.
 
-It gives the ten worst setup paths, every endpoint with less than a tenth of the
+It gives the slack of the layout estimate and the path that the log names behind it, the ten
+worst setup paths, every endpoint with less than a tenth of the
 clock period as slack, the area and flop count of each instance of the top
 level, and every register variable of more than 4,096 bits built from flops.
 Any input that is missing or has a line it cannot read stops it with exit 1.
@@ -167,6 +168,22 @@ def register_arrays(lines):
     return bits
 
 
+def estimate(lines):
+    """Slack of the layout estimate (FLOW-040) and the ends of the path behind it (FLOW-046)."""
+    slack = None
+    ends = None
+    for line in lines:
+        found = re.search(r"\[FLOW-040\].*the clock of \d+ ps is (met with|missed by) (-?[0-9.]+) ps", line)
+        if found:
+            slack = float(found.group(2)) * (1 if found.group(1) == "met with" else -1)
+        found = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", line)
+        if found:
+            ends = (found.group(1), found.group(2))
+    if slack is None:
+        fail("synth.log has no FLOW-040 line with the slack of the layout estimate")
+    return slack, ends
+
+
 def logic_text(cells):
     """Cells after the launching register, the commonest kinds and the slowest stage."""
     short = [(re.sub(r"_ASAP7.*$", "", cell), fanout, delay) for cell, fanout, delay in cells[1:]]
@@ -192,12 +209,24 @@ def main():
     if len(ends) >= ENDPOINT_LIMIT and max(slack for _, slack, _ in ends) < NEAR_SHARE * PERIOD_PS:
         fail("endpoints.txt stops at its limit inside the near-critical range")
     arrays = register_arrays(read(args.folder, "registers.tsv"))
+    estimate_slack, estimate_ends = estimate(read(args.folder, "synth.log"))
     near_limit = NEAR_SHARE * PERIOD_PS
 
     out = [f"Synthesis of {args.top} at the slow corner, clock period {PERIOD_PS:.0f} ps", ""]
     out.append(f"cells {figures['cells']}, registers {figures['registers']}, area {figures['area']} um2, "
                f"worst slack {figures['worst slack']} ps, total negative slack "
                f"{figures.get('total negative slack', '-')} ps")
+
+    # The estimate names the ends of its latest path by pins, the endpoint report by the data pin.
+    out += ["", "LAYOUT ESTIMATE", f"  slack {estimate_slack:.0f} ps against the full period"]
+    if estimate_ends:
+        out.append(f"  latest path from {estimate_ends[0]}")
+        out.append(f"                to {estimate_ends[1]}")
+        timed = [slack for end, slack, _ in ends if end == estimate_ends[1]]
+        out.append(f"  the same endpoint in the path report: "
+                   + (f"{timed[0]:.1f} ps" if timed else "not among its endpoints"))
+    else:
+        out.append("  the log names no path behind this slack")
 
     # One path for each pair of start and end registers, so that a wide bus shows once.
     pairs = {}
