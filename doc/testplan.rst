@@ -377,8 +377,14 @@ On top of the observation points above, the random tests check:
        four run, new random banks for a random one to three streams, which
        trade their way pairs, committed while the others run; the test ends
        after two frames of each new bank and one more frame of the other
-       streams (at least three frames per stream, about 400,000 to 600,000
-       cycles)
+       streams (about 400,000 to 600,000 cycles). Each stream must finish
+       three frames, or every one of its events if it got fewer than three
+       that could begin a frame. The testbench counts as unable to begin a
+       frame the external triggers that the scheduling specification skips
+       because they find no record, those before the source's first SOF and
+       those before its second SOF while fewer than ``trig_rows`` rows are
+       released. A stream must also begin no more frames than it got such
+       events. The other random tests apply the same rule to their floor
    * - ``rand_illegal_0``, ``_1``
      - the same, with an illegal bank (one rule of the check broken at random)
        committed to one stream before the reconfiguration; the stream must drop

@@ -320,8 +320,15 @@
   task automatic rand_check_status(int min_frames);
     for (int n = 0; n < 4; n++) begin
       int state, error, done, drops, skipped, clamped;
-      int events, dropped_frames;
+      int events, dropped_frames, with_record, floor;
       regs.status(n, state, error, done, drops, skipped, clamped);
+      if (rand_cfg[n].ext_trigger) events = triggers.pulses[n].size() - rand_events_base[n];
+      else events = producer[rand_source_of[n]].frames.size();
+
+      // The common floor counts only the events that find a record, and a stream that got
+      // fewer of them than min_frames must finish them all.
+      with_record = events - rand_triggers_without_record(n);
+      floor = rand_min_done[n] >= 0 ? rand_min_done[n] : with_record < min_frames ? with_record : min_frames;
       dropped_frames = 0;
       for (int k = 0; k < sb.finished[n].size(); k++) if (sb.finished[n][k].dropped && !sb.finished[n][k].checked) dropped_frames++;
       if (sb.current[n] != null && sb.current[n].dropped && !sb.current[n].checked) dropped_frames++;
@@ -338,14 +345,15 @@
                                  rand_config_drops[n] + rand_overrun_drops[n]));
       kv_report::check(error == rand_last_error[n],
                        $sformatf("stream %0d last error %0d, model %0d", n, error, rand_last_error[n]));
-      kv_report::check(done >= (rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames),
-                       $sformatf("stream %0d finished %0d frames, fewer than %0d", n, done,
-                                 rand_min_done[n] >= 0 ? rand_min_done[n] : min_frames));
+      kv_report::check(done >= floor,
+                       $sformatf("stream %0d finished %0d frames, fewer than %0d (%0d of %0d events found a record)",
+                                 n, done, floor, with_record, events));
+      kv_report::check(sb.frames_begun[n] <= with_record,
+                       $sformatf("stream %0d began %0d frames, more than the %0d events that found a record", n,
+                                 sb.frames_begun[n], with_record));
       kv_report::check(clamped == sb.clamp_count[n],
                        $sformatf("stream %0d clamp count %0d, clamped results seen %0d", n, clamped,
                                  sb.clamp_count[n]));
-      if (rand_cfg[n].ext_trigger) events = triggers.pulses[n].size() - rand_events_base[n];
-      else events = producer[rand_source_of[n]].frames.size();
       if (!rand_illegal_stream[n]) begin
         kv_report::check(events == sb.frames_begun[n] + skipped,
                          $sformatf("stream %0d: %0d events, %0d frames begun and %0d skipped", n,
@@ -363,8 +371,8 @@
                                    n, events, sb.frames_begun[n], skipped, ignored, window));
       end
       if (skipped > 0) rand_events.sample(kv_rand_pkg::EV_SKIPPED);
-      kv_report::note($sformatf("stream %0d: %0d events, %0d done, %0d dropped (last error %0d), %0d skipped, %0d clamped",
-                                n, events, done, drops, error, skipped, clamped));
+      kv_report::note($sformatf("stream %0d: %0d events (%0d with a record), %0d done, %0d dropped (last error %0d), %0d skipped, %0d clamped",
+                                n, events, with_record, done, drops, error, skipped, clamped));
     end
     for (int n = 0; n < 4; n++) if (rand_ports.at_quota[n] > 0) rand_events.sample(kv_rand_pkg::EV_AT_QUOTA);
     if (rand_banks.old_bank_frames > 0) rand_events.sample(kv_rand_pkg::EV_OLD_RECORD_KEEPS_BANK);
@@ -373,6 +381,37 @@
     kv_report::note({"AXI port: ", rand_ports.describe()});
     kv_report::note($sformatf("status checked in cycle %0d", cycle));
   endtask
+
+  // Triggers of stream n that find no record of its source, so the specification skips them:
+  // those before the source's first SOF, and those before its second SOF while fewer than
+  // trig_rows rows of the frame being written are released. The trigger and the SOF are
+  // compared at the port, because the scheduler sees both two cycles late. An SOF of the
+  // trigger's cycle already counts, with no rows released.
+  function automatic int rand_triggers_without_record(int n);
+    int count = 0;
+    int s;
+    if (!rand_cfg[n].ext_trigger) return 0;
+    s = rand_cfg[n].source;
+    for (int k = rand_events_base[n]; k < triggers.pulses[n].size(); k++) begin
+      longint at;
+      int sofs, rows;
+      kv_src_frame writing;
+      at = triggers.pulses[n][k];
+      sofs = 0;
+      writing = null;
+      foreach (producer[s].frames[f])
+        if (producer[s].frames[f].sof_cycle <= at) begin
+          writing = producer[s].frames[f];
+          if (!writing.lost) sofs++;
+        end
+      rows = 0;
+      if (writing != null)
+        foreach (writing.release_cycle[r])
+          if (writing.release_cycle[r] != 0 && writing.release_cycle[r] <= at) rows++;
+      if (sofs == 0 || (sofs == 1 && rows < int'(rand_cfg[n].trig_rows))) count++;
+    end
+    return count;
+  endfunction
 
   // Events of stream n at the port from cycle first to cycle last.
   function automatic int rand_events_between(int n, longint first, longint last);
