@@ -48,17 +48,6 @@ Failing tests
        specification states. The specification's remark that the preview's row
        is always started first holds only where the bulk stream's horizons lie
        above the preview's, as at the product sizes.
-   * - ``rand_zero_margin_tiny``
-     - The random draws now include masks of exactly ``F`` ways, which the
-       commit check accepts since the takeover. On seed 110 stream 3 (BULK,
-       P010 272x270 at scales 1.14 and 0.46, ``F`` = 2 on two ways) runs
-       with its own oldest walk taking lines from its younger blocks. The
-       event of its third frame waits behind frame 1 and is counted as
-       skipped, so the stream finishes two frames where the test asks for
-       three. That the takeovers are what slows it was reasoned from the
-       bank, not measured. Every frame begun is checked with no sample off and no drop;
-       the miss is the test's floor of progress, which a stream on ``F``
-       ways does not reach at these line times.
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
@@ -473,6 +462,17 @@ Weaknesses
   only a viewfinder that keeps pace with its producer. In this small set-up
   the generator stores about three bulk vertex rows for each preview row (one
   row job every 1,667 cycles), which paces the preview.
+- The random tests' floor of frames done counts only the events that the
+  testbench predicts find a source record, and it predicts only the external
+  triggers that come before their source has a record. Events skipped because
+  a newer event replaced them, because an SOF overwrote their buffer, or
+  because their record predates a pending bank are not predicted, so a short
+  run that loses one of them can still miss the floor. Before this floor,
+  ``rand_zero_margin_tiny`` (seed 110) failed it: stream 3 (BULK, external
+  trigger with ``trig_rows`` 223, ``F`` = 2 on two ways) got its first trigger
+  before source 1 had completed a frame, which the frames specification
+  skips, and its two frames took 46,405 and 52,527 cycles against a source
+  period of 118,248 with no takeover.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.
