@@ -751,6 +751,17 @@ module kv_planner
       for (int n = 0; n < NUM_STREAMS; n++) begin
         hold_r[n] <= 1'b0;
         gen_r[n]  <= '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          slot_valid_r[n][s] <= 1'b0;
+          fp_ready_r[n][s]   <= 1'b0;
+          issued_r[n][s]     <= 1'b0;
+          retry_r[n][s]      <= 1'b0;
+          wait_r[n][s]       <= 1'b0;
+          lost_r[n][s]       <= 1'b0;
+          retried_r[n][s]    <= 1'b0;
+          rewound_r[n][s]    <= 1'b0;
+          inflight_r[n][s]   <= '0;
+        end
       end
     end else begin
       // dispatch
@@ -855,23 +866,17 @@ module kv_planner
         if (i_stream_drop[n]) begin
           hold_r[n] <= 1'b0;
           gen_r[n]  <= gen_r[n] + 1'b1;
-        end
-      end
-    end
-
-    // A reset or a drop empties every slot of the stream, after all other updates.
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      if (!i_rst_n || i_stream_drop[n]) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          slot_valid_r[n][s] <= 1'b0;
-          fp_ready_r[n][s]   <= 1'b0;
-          issued_r[n][s]     <= 1'b0;
-          retry_r[n][s]      <= 1'b0;
-          wait_r[n][s]       <= 1'b0;
-          lost_r[n][s]       <= 1'b0;
-          retried_r[n][s]    <= 1'b0;
-          rewound_r[n][s]    <= 1'b0;
-          inflight_r[n][s]   <= '0;
+          for (int s = 0; s < SLOTS; s++) begin
+            slot_valid_r[n][s] <= 1'b0;
+            fp_ready_r[n][s]   <= 1'b0;
+            issued_r[n][s]     <= 1'b0;
+            retry_r[n][s]      <= 1'b0;
+            wait_r[n][s]       <= 1'b0;
+            lost_r[n][s]       <= 1'b0;
+            retried_r[n][s]    <= 1'b0;
+            rewound_r[n][s]    <= 1'b0;
+            inflight_r[n][s]   <= '0;
+          end
         end
       end
     end
