@@ -287,6 +287,14 @@ Missed or unmeasured targets
   ``fceca64``, aimed at 90% of the period, meets the clock in its layout
   estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
   release 1.0), so the target of 10% slack is missed in that estimate. The
+  smoother's normalization, frame time add and spans, the lane accumulators
+  of ``kv_quat_mac`` and the nlerp sum were split since, with the same results
+  and latencies; with the first two the estimate was 172 ps (178 ps at
+  ``256b0a1``), the path behind it then running through the last sum stage of
+  the mesh dot step. A split of that stage raised the estimate to 217 ps, but
+  ``kv_mesh`` did not route clean with it (violations at pins of ring macros),
+  so it is not in this tree. The engine was not synthesized on this tree's RTL
+  (``syn/README.rst``, Timing margin RTL). The
   synthesis log names the smoother's normalization (``norm_round_r`` to
   ``norm_pre_r``) as the latest path, and the estimate first lists a cache
   bank's set into the holder masks (``s1_set_r`` to ``kv_cache_pins``),
