@@ -89,11 +89,16 @@ module kv_mesh_dot
   end
 
   // SUM
+  // The four terms are added in a low part and a high part, and the two carries of the low
+  // part enter the high part in the next stage, so that no stage adds across the whole sum.
+  localparam int SUM_LO_W = 18;
+  localparam int SUM_HI_W = SUM_W - SUM_LO_W;
+
   logic                    s8_valid_r;
   dot_side_t               s8_side_r;
-  logic signed [SUM_W-1:0] s8_pair_r;
-  logic signed [SUM_W-1:0] s8_rest_r;
-  logic signed [SUM_W-1:0] c_term;
+  logic        [SUM_LO_W+1:0] s8_lo_r;  // with its two carries
+  logic        [SUM_HI_W-1:0] s8_hi_r;
+  logic signed [   SUM_W-1:0] c_term;
 
   // The constant term of a coordinate is Q16.16, which matches the products
   // after their shift, so it is added the same way in both kinds of step.
@@ -109,8 +114,10 @@ module kv_mesh_dot
 
   always_ff @(posedge i_clk) begin
     s8_side_r <= s7_side_r;
-    s8_pair_r <= s7_term_r[0] + s7_term_r[1];
-    s8_rest_r <= s7_term_r[2] + c_term;
+    s8_lo_r   <= (SUM_LO_W + 2)'(s7_term_r[0][SUM_LO_W-1:0]) + (SUM_LO_W + 2)'(s7_term_r[1][SUM_LO_W-1:0])
+               + (SUM_LO_W + 2)'(s7_term_r[2][SUM_LO_W-1:0]) + (SUM_LO_W + 2)'(c_term[SUM_LO_W-1:0]);
+    s8_hi_r   <= s7_term_r[0][SUM_W-1:SUM_LO_W] + s7_term_r[1][SUM_W-1:SUM_LO_W]
+               + s7_term_r[2][SUM_W-1:SUM_LO_W] + c_term[SUM_W-1:SUM_LO_W];
   end
 
   logic                    s9_valid_r;
@@ -130,7 +137,7 @@ module kv_mesh_dot
 
   always_ff @(posedge i_clk) begin
     s9_side_r <= s8_side_r;
-    s9_sum_r  <= s8_pair_r + s8_rest_r;
+    s9_sum_r  <= {s8_hi_r + SUM_HI_W'(s8_lo_r[SUM_LO_W+1:SUM_LO_W]), s8_lo_r[SUM_LO_W-1:0]};
   end
 
   // SATURATE OR ROUND
