@@ -1,6 +1,6 @@
 # Flow hook after macro placement. A macro whose pin edge faces the core edge is mirrored so that
-# its pins face inward, and each macro then moves by less than half a track so that its signal
-# pins sit midway between two tracks of the layer above their own.
+# its pins face inward, and each macro then moves by at most 72 nm so that its signal
+# pins sit midway between two tracks of the layer above their own and clear of the layer below.
 #
 # Between a pin edge and the core edge the halo leaves a channel that is closed at the die side,
 # so every wire to those pins comes round the macro. kv_mesh had one macro of the ring placed
@@ -12,6 +12,15 @@
 # strap, under the wide-metal spacing, and the router never cleared these violations (kv_mesh
 # kept hundreds of them at every macro whose pins an M5 track crossed). With no track over the
 # pins they are reached on M4 from outside the macro.
+#
+# M3 tracks have another pitch, so a pin midway between M5 tracks can still have an M3 track
+# 3 nm from its centre. kv_mesh had one column of ring macros placed that way, and the router
+# left violations at their pins in runs with two seeds: M4 wires ran on past the pin, over or
+# beside the supply straps, into the 76 nm that fakeregfile_128x64 leaves before its M4
+# obstruction.
+# The ring macros whose pins were 9 nm or 15 nm from the nearest M3 track routed clean. Of
+# the places midway between M5 tracks, each macro therefore takes the one whose pins are
+# farthest from an M3 track, which is never more than 72 nm from where the placer set it.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set core [$block getCoreArea]
@@ -19,6 +28,24 @@ set edge_reach [expr {round(2 * [lindex $::env(MACRO_PLACE_HALO) 0] * [$block ge
 set mirror_of [dict create R0 MY MY R0 MX R180 R180 MX]
 set moved 0
 set mirrored 0
+set gaps [dict create]
+
+# origin and step of the single track pattern across a vertical layer
+proc track_pattern {block layer} {
+  set grid [$block findTrackGrid $layer]
+  if {$grid eq "NULL" || [$grid getNumGridPatternsX] != 1} {
+    error "macro_pins: [$layer getName] has no single track pattern across"
+  }
+  lassign [$grid getGridPatternX 0] origin count step
+  return [list $origin $step]
+}
+
+proc gcd {a b} {
+  while {$b != 0} {
+    lassign [list $b [expr {$a % $b}]] a b
+  }
+  return $a
+}
 
 # x centres of the signal pins of a placed macro, and the layer they are on
 proc pin_column {inst} {
@@ -79,19 +106,31 @@ foreach inst [$block getInsts] {
     lassign [pin_column $inst] columns pin_layer
   }
 
-  # TRACKS ABOVE
-  set above [$tech findRoutingLayer [expr {[$pin_layer getRoutingLevel] + 1}]]
-  set grid [$block findTrackGrid $above]
-  if {$grid eq "NULL" || [$grid getNumGridPatternsX] != 1} {
-    error "macro_pins: [$above getName] has no single track pattern across"
-  }
-  lassign [$grid getGridPatternX 0] origin count step
+  # TRACKS ABOVE AND BELOW
+  set level [$pin_layer getRoutingLevel]
+  lassign [track_pattern $block [$tech findRoutingLayer [expr {$level + 1}]]] origin step
+  lassign [track_pattern $block [$tech findRoutingLayer [expr {$level - 1}]]] below_origin below_step
 
   # SHIFT
-  # The pin centre goes to the midpoint between the two nearest tracks.
+  # The pin centre goes midway between two tracks above, at the place within one period of
+  # both patterns that keeps it farthest from a track below. Ties go to the smaller move.
   set centre [lindex $columns 0]
-  set offset [expr {($centre - $origin) % $step}]
-  set shift [expr {$step / 2 - $offset}]
+  set half_shift [expr {$step / 2 - ($centre - $origin) % $step}]
+  set period [expr {$step * $below_step / [gcd $step $below_step]}]
+  set shift ""
+  set best_gap -1
+  for {set k [expr {-$period / $step}]} {$k <= $period / $step} {incr k} {
+    set candidate [expr {$half_shift + $k * $step}]
+    if {abs($candidate) > $period / 2} {
+      continue
+    }
+    set offset [expr {($centre + $candidate - $below_origin) % $below_step}]
+    set gap [expr {min($offset, $below_step - $offset)}]
+    if {$gap > $best_gap || ($gap == $best_gap && abs($candidate) < abs($shift))} {
+      set best_gap $gap
+      set shift $candidate
+    }
+  }
   if {$shift != 0} {
     lassign [$inst getLocation] x y
     set status [$inst getPlacementStatus]
@@ -100,6 +139,10 @@ foreach inst [$block getInsts] {
     $inst setPlacementStatus $status
     incr moved
   }
+  dict incr gaps [expr {$best_gap / double([$block getDefUnits])}]
 }
 puts "macro_pins: $mirrored macros mirrored to turn their pins from the core edge"
 puts "macro_pins: $moved macros moved to put their pins between tracks"
+dict for {gap count} $gaps {
+  puts "macro_pins: $count macros with their pins $gap um from the nearest track below"
+}
