@@ -274,10 +274,10 @@ Missed or unmeasured targets
   and +620.1 ps of setup, +38.3 ps and +13.1 ps of hold, no DRC, equal to its
   RTL with unknowns free. The layouts of ``87125c4`` and
   ``393a14e`` above were made with the settings before these changes.
-- Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimates that the clock is
-  missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit, so
-  the synthesis check fails for that unit (``make synth DESIGN=kv_mesh``),
-  while its layout meets the clock with the slack above.
+- Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimated that the clock is
+  missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit.
+  At ``e66d928`` it passes its check because the estimate's latest path moved,
+  not because that multiplier became faster (see Timing margin below).
 - The gate-level frame test (``one_frame`` in ``make gate``) sees the ports
   only. Its vertices come from the mesh model, which is exact only with
   stabilization and rolling-shutter correction off, so the gyro path, the
@@ -288,13 +288,23 @@ Missed or unmeasured targets
   estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
   release 1.0), so the target of 10% slack is missed in that estimate. The
   smoother's normalization, frame time add and spans, the lane accumulators
-  of ``kv_quat_mac`` and the nlerp sum were split since, with the same results
-  and latencies; with the first two the estimate was 172 ps (178 ps at
-  ``256b0a1``), the path behind it then running through the last sum stage of
-  the mesh dot step. A split of that stage raised the estimate to 217 ps, but
-  ``kv_mesh`` did not route clean with it (violations at pins of ring macros),
-  so it is not in this tree. The engine was not synthesized on this tree's RTL
-  (``syn/README.rst``, Timing margin RTL). The
+  of ``kv_quat_mac``, the nlerp sum and the last sum stage of the mesh dot
+  step were split since, with the same results and latencies, and the
+  estimate at ``e66d928`` is 217 ps (178 ps at ``256b0a1``), still short of
+  the margin. The path behind it runs inside a multiplier of the mesh lens
+  interpolation (``kv_mul``), and the path report before buffering has 377
+  endpoints under 278 ps, most inside the shared multipliers, and four
+  negative ones on the planner's walk choice (``oldest_seq_r`` to
+  ``job_slot_r``, worst -46.2 ps against +79.3 ps at ``256b0a1``), whose RTL
+  did not change. ``make synth DESIGN=kv_mesh`` now passes its check, but its
+  path report keeps negative endpoints inside the reciprocal's and the lens
+  interpolation's multipliers (worst -193.4 ps) and at ``o_mesh_wr``
+  (-119.1 ps, -8.6 ps before); its layout meets the clock (``syn/README.rst``,
+  Timing margin RTL). The layout's macro pin step now also keeps pins clear of
+  M3 tracks, because the first layouts of ``kv_mesh`` on the split dot step
+  left violations at pins of ring macros with an M3 track 3 nm from their
+  centres; ``kv_planner``, ``kv_writer``, ``kv_cache`` and ``kv_resampler``
+  were laid out with the step before it and not again. The
   synthesis log names the smoother's normalization (``norm_round_r`` to
   ``norm_pre_r``) as the latest path, and the estimate first lists a cache
   bank's set into the holder masks (``s1_set_r`` to ``kv_cache_pins``),
