@@ -273,7 +273,12 @@ Missed or unmeasured targets
   ``kv_sched`` was laid out on the same final RTL after them: +215.6 ps
   and +620.1 ps of setup, +38.3 ps and +13.1 ps of hold, no DRC, equal to its
   RTL with unknowns free. The layouts of ``87125c4`` and
-  ``393a14e`` above were made with the settings before these changes.
+  ``393a14e`` above were made with the settings before these changes. Since then ``kv_smoother``, ``kv_orient``,
+  ``kv_imu_ingress``, ``kv_mesh``, ``kv_axi_rd``, ``kv_sched`` and ``kv_cache``
+  were laid out again on this tree's RTL, each clean, meeting setup and hold
+  at both corners and equal to its RTL (``syn/README.rst``); the slow-corner
+  setup figures above are replaced there by +188.7 ps, +551.1 ps, +254.2 ps,
+  +176.9 ps, +172.0 ps, +307.6 ps and +68.0 ps.
 - Synthesis of ``kv_mesh`` alone at ``51cc02e`` estimated that the clock is
   missed by 61 ps (2.2%) on a multiplier of the engine's reciprocal unit.
   At ``e66d928`` it passes its check because the estimate's latest path moved,
