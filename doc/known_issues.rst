@@ -354,8 +354,16 @@ Missed or unmeasured targets
   surviving (listed then) and M15 waived, and ``make formal`` passed 19 tasks
   in 441 s. The other six cores were busy with other work during that run.
   Since then the two preview latency tests of the specification's rules
-  (about 3.5 CPU-minutes) and the new unit tests came in; the tree as landed
-  was not timed on two cores again. A mutant run kept every mutant's build,
+  and new unit tests came in. ``.ci/run`` on a clean clone of ``a45b038``
+  with three jobs (``JOBS=3``) on the loaded eight-core machine passed in 40
+  minutes (2,399 s): ``make test`` ran 275 tests in 118.4 CPU-minutes (272
+  passed and the 3 listed failures), ``make mutants`` killed 52 rows with
+  M15 waived, and ``make formal`` passed 19 tasks. That tree was not timed on
+  two cores; from its CPU time the test step comes to about an hour on two,
+  as in the run of ``256b0a1``. The later commits put back the planner's
+  slot clears of ``256b0a1``, split the sum stage of the mesh dot step (the
+  mesh unit list and nine top-level tests pass with it) and change
+  documents and layout settings. A mutant run kept every mutant's build,
   about 1.7 GB in all, and once stopped a CI run on a full disk; the mutant
   runner now deletes a mutant's copy and builds once its verdict is in and
   keeps the logs. ``make coverage`` and ``make regress`` run outside CI, in

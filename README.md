@@ -160,8 +160,9 @@ sizes run only in `make product`.
 CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
 `make equiv` and `make gate` run outside it, in the release checklist.
 `.ci/run` on two cores, under `taskset -c 0,1` on a clean clone with an empty
-HOME, passed in 75.4 minutes (4,522 s) on `256b0a1`; the tests added after
-it were not timed there (`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
+HOME, passed in 75.4 minutes (4,522 s) on `256b0a1`; `a45b038`, with the
+tests added since, passed `.ci/run` with three jobs and was not timed on two
+cores (`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
 past the size the flow takes in one run; `syn/README.rst` describes the
 set-up.
 
