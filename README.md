@@ -144,7 +144,7 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings after two designs of the takeover: 2.797 over the bulk frame rolling anticlockwise on the final RTL, 2.979 clockwise and 3.006 with no roll on the RTL before the planner's last change (tests `product_latency`, `product_latency_roll_neg`, `product_latency_level`; 2.232 before the takeover) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed at the product sizes rolling anticlockwise after two designs of the takeover: 10,595 cycles worst over the first 18 bands and 11,724 over the whole frame on the final RTL, 21 of 96 bands above the bound (test `product_latency`; 14,464 before the takeover); met clockwise (1,545, `product_latency_roll_neg`) and with no roll (9,105, `product_latency_level`) on the RTL before the planner's last change; 35,080 and 17,722 in the small set-ups (tests `preview_latency`, `preview_latency_tall`) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed at the product sizes rolling anticlockwise after two designs of the takeover: 10,595 cycles worst over the first 18 bands and 11,724 over the whole frame on the final RTL, 21 of 96 bands above the bound (test `product_latency`; 14,464 before the takeover); met clockwise (1,545, `product_latency_roll_neg`) and with no roll (9,105, `product_latency_level`) on the RTL before the planner's last change; 35,528 and 17,690 in the small set-ups (tests `preview_latency`, `preview_latency_tall`); programmed by the viewfinder rules and timed as the interface defines the latency, 3,902 (`preview_latency_spec`, met, but only 4 of its 64 bands fall under the definition) and 11,763 (`preview_latency_tall_spec`, missed on 1 of 42 timed bands) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`, release 1.0); with the main sensor's barrel table, one whole frame of each stream, 0 samples off, vertices within 0.0039 pixel, no drop (test `product_lens_example`, this tree) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
