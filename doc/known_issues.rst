@@ -415,9 +415,14 @@ Weaknesses
   (7,180 of 7,226) and 97.9% of branches (1,908 of 1,948), with the new RTL
   at ``kv_sched_lens`` 99.3% and 97.1%, ``kv_smoother_calc`` 99.4% and
   98.6%, ``kv_cache_pins`` and ``kv_mesh_lens`` 100%. All three are mended,
-  each shown by ``make coverage`` on the lists concerned with
-  ``COVERAGE_TESTS`` and ``COVERAGE_SELECT``, and the full ``make coverage``
-  was not run again on this tree. The cache unit testbench, which did not
+  and ``make coverage`` on ``0994459`` passes (three jobs, 88.5 minutes beside
+  other work): 99.4% of lines (7,175 of 7,218), 98.3% of branches (1,917 of
+  1,950) and 115 of 115 cover points. It was not run again after the shared
+  table-check engine, the one-hot set register of the holder masks and the
+  split adds of the smoother, the accumulators, the nlerp and the mesh dot
+  step; the scheduler's lens unit tests alone give ``kv_sched_lens`` 99.7% of
+  lines and 98.6% of branches and the new ``kv_sched_lens_setup`` 97.6% and
+  80.0% (the grid clamps and the P010 branch of the footprint not reached). The cache unit testbench, which did not
   compile under Verilator since the takeover tests (the generated C++ passed a
   queue inside an associative array of a class as constant), now updates
   that queue through a local copy; its 20 tests pass under Verilator and give

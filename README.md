@@ -152,7 +152,7 @@ sizes run only in `make product`.
 | clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate: with this tree's split adds of the smoother, the accumulators, the nlerp and the mesh dot step (`e66d928`) the synthesis layout estimate meets the clock with 217 ps to spare, against 178 ps at `256b0a1`, short of the 278 ps margin (282 ps on release 1.0); its path report before buffering has four negative endpoints on the planner's walk choice (worst -46.2 ps, +79.3 ps at `256b0a1` with the same planner RTL); 1.55 M cells, 345 k registers, 381,008 um2 at `fceca64`. Layout, unit by unit, of this tree's RTL (`kv_reset_sync` and `kv_coord` from `87125c4`, whose netlists have not changed since; `kv_smoother`, `kv_orient`, `kv_imu_ingress`, `kv_mesh`, `kv_axi_rd`, `kv_sched` and `kv_cache` on this tree's RTL; the other four on the lens and takeover RTL of `51cc02e` to `c9d8d15`): all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; at the slow corner `kv_coord` (+7.2 ps), `kv_cache` (+68.0 ps), `kv_axi_rd` (+172.0 ps), `kv_mesh` (+176.9 ps), `kv_smoother` (+188.7 ps) and `kv_imu_ingress` (+254.2 ps) keep less than the 278 ps margin (`syn/README.rst`) | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | all 13 routed units proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input, nine of them on the lens and takeover RTL (`syn/README.rst`) | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of this tree's RTL (`fceca64`) from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 0 samples off, every byte written once, `o_irq` matching on 28,307 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 30 minutes in all | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | 99.4% of lines (7,180 of 7,226) and 97.9% of branches (1,908 of 1,948) on `38e3308`, the new lens and takeover RTL at 97% or more; 112 of 113 cover points, the source switch at an SOF of the random regression missed, and `make coverage` failed, because the cache unit testbench did not build under Verilator and `planner_ways_full` failed there. Mended since, each shown by `make coverage` on the lists concerned: the cache unit tests pass under Verilator (`kv_cache*` 98.3% of lines and 94.2% of branches from the cache list alone), `planner_ways_full` passes, and `rand_switch_a` reaches the SOF switch point; the full `make coverage` was not run again (listed) | `make coverage` |
+| line and branch coverage | 90% and the test plan's cover points | `make coverage` passes on `0994459`: 99.4% of lines (7,175 of 7,218), 98.3% of branches (1,917 of 1,950), 115 of 115 cover points, 88.5 minutes with three jobs; the cache unit tests now build and pass under Verilator, `planner_ways_full` passes there and `rand_switch_a` reaches the SOF switch point. Not run again after the shared table-check engine, the one-hot set register of the holder masks and the split adds (the scheduler's lens list alone gives `kv_sched_lens` 99.7% and 98.6%, `kv_sched_lens_setup` 97.6% and 80.0%) | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 53 rows; of the 30 drawn faults 29 caught (M08, the planner's stale-answer test, by the planner unit list since `planner_stale_answer`) and 1 waived as equivalent (`dv/mutants_waived.list`); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) and the 7 of the shared table-check engine's stream choice and write-back (M49 to M55) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 19 tasks, every proof unbounded: the service bound of each of the four streams; the scheduler producer gate (both sources, with the lens check left out of that harness, whose source has no table); the planner producer gate; the MSHR file; the read-master ID tracker at four MSHRs (six MSHRs covered, proof open); the takeover's classification of one set; the holder masks of the first and last set of a bank over time, and the oldest walk refused only while a way of its stream is pending, each failed on planted faults in scratch copies | `make formal JOBS=2` |
 
