@@ -509,6 +509,14 @@ Weaknesses
   before source 1 had completed a frame, which the frames specification
   skips, and its two frames took 46,405 and 52,527 cycles against a source
   period of 118,248 with no takeover.
+- The two RAM wrappers (``kv_ram_sp`` and ``kv_ram_1r1w``) each hold a copy
+  of the same row select and guard of their macro tiles. One module for both
+  would need entries in the engine's file list, nine unit file lists and a
+  proof's list, and was not made.
+- The engine was not synthesized again, and ``make gate`` not run, on the RTL
+  that came after ``e66d928`` (the shared table-check engine and the one-hot
+  set register of the holder masks); ``make gate`` last passed on the netlist
+  of ``fceca64``.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.
