@@ -513,10 +513,10 @@ Weaknesses
   of the same row select and guard of their macro tiles. One module for both
   would need entries in the engine's file list, nine unit file lists and a
   proof's list, and was not made.
-- The engine was not synthesized again, and ``make gate`` not run, on the RTL
-  that came after ``e66d928`` (the shared table-check engine and the one-hot
-  set register of the holder masks); ``make gate`` last passed on the netlist
-  of ``fceca64``.
+- The engine was last synthesized at ``e66d928``, whose RTL lacks this tree's
+  shared table-check engine and one-hot set register of the holder masks, so
+  the engine estimate of this tree's RTL is not measured. ``make gate`` last
+  passed on the netlist of ``fceca64`` and was not run on this tree.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.
