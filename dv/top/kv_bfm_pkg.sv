@@ -107,9 +107,11 @@ package kv_bfm_pkg;
   } w_beat_t;
 
   typedef struct {
-    bit [1:0] id;
-    bit [1:0] resp;
-    longint   due;
+    bit [1:0]  id;
+    bit [1:0]  resp;
+    longint    due;
+    bit [39:0] addr;  // burst the response answers
+    int        len;
   } b_txn_t;
 
   typedef struct {
@@ -125,6 +127,10 @@ package kv_bfm_pkg;
                                        longint presented);
     pure virtual function void on_write(bit [1:0] id, bit [39:0] addr, bit [31:0] strb,
                                         longint cycle);
+    // Called as the design takes a write response.
+    virtual function void on_bresp(bit [1:0] id, bit [39:0] addr, int len, bit [1:0] resp,
+                                   longint cycle);
+    endfunction
   endclass
 
   class kv_axi_mem;
@@ -355,6 +361,8 @@ package kv_bfm_pkg;
         rsp.id = txn.id;
         rsp.resp = error_for(txn.addr, 1'b1);
         rsp.due = cycle + $urandom_range(b_lat_min, b_lat_max);
+        rsp.addr = txn.addr;
+        rsp.len = txn.len;
         if (rsp.resp != 2'b00) write_errors++;
         for (int k = 0; k <= txn.len; k++) begin
           w_beat_t beat;
@@ -426,6 +434,8 @@ package kv_bfm_pkg;
     // WRITE RESPONSE
     function void sample_b();
       if (b_busy && vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+        if (observer != null)
+          observer.on_bresp(2'(b_id), bq[b_id][0].addr, bq[b_id][0].len, bq[b_id][0].resp, cycle);
         void'(bq[b_id].pop_front());
         b_busy = 0;
       end

@@ -82,6 +82,7 @@ package kv_sb_pkg;
     longint written;
     longint latency;
     bit     from_release;
+    bit     after_earlier;  // released after every earlier band of its frame was written
   } band_time_t;
 
   class kv_scoreboard extends kv_axi_observer;
@@ -111,6 +112,7 @@ package kv_sb_pkg;
     int            frames_checked[4];
     bit [31:0]     wr_once[bit [34:0]];  // bytes written at least once, by 32-byte beat
     bit [31:0]     wr_more[bit [34:0]];  // bytes written more than once
+    longint        wr_ack_cycle[bit [34:0]];  // cycle of the OKAY response of the beat's burst
     int            last_written_rows[4];
     bit            check_outputs = 1;
     bit            check_reads = 1;
@@ -146,6 +148,12 @@ package kv_sb_pkg;
     longint        last_bresp[4];
     int            completed[4];  // frames whose written rows reached their height since reset
     int            bands_verified[4];
+
+    // With ack_checks, every advance of o_written_rows must cover only rows whose bytes were all
+    // written once and whose bursts had their OKAY response in an earlier cycle.
+    bit            ack_checks = 0;
+    int            ack_advances = 0;
+    int            ack_faults = 0;
 
     // Register block prediction from the events at its inputs
     bit [9:0]      irq_status = '0;
@@ -226,6 +234,7 @@ package kv_sb_pkg;
       end
       wr_once.delete();
       wr_more.delete();
+      wr_ack_cycle.delete();
       worst_latency = 0;
       latency_bands = 0;
     endfunction
@@ -558,6 +567,7 @@ package kv_sb_pkg;
         mask = beat_mask(beat, first, count);
         if (wr_once.exists(beat)) wr_once[beat] &= ~mask;
         if (wr_more.exists(beat)) wr_more[beat] &= ~mask;
+        if (wr_ack_cycle.exists(beat)) wr_ack_cycle.delete(beat);
       end
     endfunction
 
@@ -813,13 +823,77 @@ package kv_sb_pkg;
       end
     endfunction
 
+    // WRITE RESPONSES
+    // The memory numbers its cycles as the scoreboard does, so a response taken at the edge
+    // that ends cycle c carries c whichever process runs first at that edge.
+    virtual function void on_bresp(bit [1:0] id, bit [39:0] addr, int len, bit [1:0] resp,
+                                   longint cycle);
+      if (resp != 2'b00) return;
+      for (int k = 0; k <= len; k++) begin
+        bit [39:0] beat_addr;
+        beat_addr = addr + 40'(32 * k);
+        wr_ack_cycle[beat_addr[39:5]] = cycle;
+      end
+    endfunction
+
+    // Bytes of [first, first + count) that are not written once with their response taken
+    // before this cycle.
+    function int bytes_not_acked(bit [39:0] first, int count);
+      bit [39:0] last;
+      int bad;
+      last = first + 40'(count) - 1;
+      bad = 0;
+      for (bit [34:0] beat = first[39:5]; beat <= last[39:5]; beat++)
+        if (!wr_ack_cycle.exists(beat) || wr_ack_cycle[beat] >= cycle)
+          bad += $countones(beat_mask(beat, first, count));
+      return bad + bytes_not_once(first, count);
+    endfunction
+
+    // Output rows [from, to) of a frame, luma and chroma, against the written-row count.
+    function void check_rows_acked(kv_frame_state frame, int from, int to);
+      bit [39:0] base;
+      int bps, missing, first_bad;
+      base = out_base(frame);
+      bps = frame.src.p010 ? 2 : 1;
+      missing = 0;
+      first_bad = -1;
+      for (int v = from; v < to; v++) begin
+        int bad;
+        bad = bytes_not_acked(base + v * frame.cfg.dst_pitch, frame.cfg.out_w * bps);
+        if (v % 2 == 0)
+          bad += bytes_not_acked(base + frame.cfg.dst_chroma_offset + (v / 2) * frame.cfg.dst_pitch,
+                                 frame.cfg.out_w * bps);
+        if (bad > 0 && first_bad < 0) first_bad = v;
+        missing += bad;
+      end
+      ack_advances++;
+      if (missing > 0) begin
+        ack_faults++;
+        if (ack_faults <= 5)
+          kv_report::error($sformatf("cycle %0d stream %0d frame %0d written rows %0d to %0d: %0d bytes not written and acknowledged, first in row %0d",
+                                     cycle, frame.stream, frame.record.frame_id, from, to, missing,
+                                     first_bad));
+        else kv_report::check(0, "");
+      end else kv_report::check(1, "");
+    endfunction
+
     // OUTPUT FRAMES
     function void on_written_rows(int n, int rows);
       kv_frame_state frame;
+      int covered;
       frame = current[n];
       if (rows == last_written_rows[n]) return;
       last_written_rows[n] = rows;
       if (frame == null || frame.cfg == null || rows == 0) return;
+      if (ack_checks && !frame.dropped && !frame.checked) begin
+        covered = frame.band_cycle.size() * 16;
+        if (covered > frame.cfg.out_h) covered = frame.cfg.out_h;
+        kv_report::check(rows > covered && rows <= frame.cfg.out_h &&
+                         (rows % 16 == 0 || rows == frame.cfg.out_h),
+                         $sformatf("cycle %0d stream %0d written rows %0d after %0d, not a later band boundary of %0d rows",
+                                   cycle, n, rows, covered, frame.cfg.out_h));
+        if (rows > covered) check_rows_acked(frame, covered, (rows > frame.cfg.out_h) ? frame.cfg.out_h : rows);
+      end
       // A jump over several bands completes each of them in this cycle.
       while (frame.band_cycle.size() < (rows + 15) / 16) frame.band_cycle.push_back(cycle);
       if (band_checks)
@@ -893,9 +967,8 @@ package kv_sb_pkg;
       if (frame.cfg.preview) time_band(frame, band);
     endfunction
 
-    // Band latency from the release of its last needed source row. The bound covers a band whose
-    // row is released after its frame began and after every earlier band was written; any other
-    // band is timed from the frame start.
+    // Band latency from the release of its last needed source row. A band whose row came before
+    // its frame began is timed from the frame start.
     function void time_band(kv_frame_state frame, int band);
       kv_producer prod;
       kv_src_frame source_frame;
@@ -917,7 +990,11 @@ package kv_sb_pkg;
       entry.row = band_last_row(frame, band);
       entry.released = source_frame.release_cycle[entry.row];
       entry.written = frame.band_cycle[band];
-      entry.from_release = entry.released > frame.start_cycle && entry.released > 0 &&
+      // The bound covers every band whose last needed row is released after the frame began
+      // (interface, Preview latency). Whether the row also came after the earlier bands were
+      // written is kept for reports only.
+      entry.from_release = entry.released > frame.start_cycle && entry.released > 0;
+      entry.after_earlier = entry.from_release &&
           (band == 0 || entry.released > frame.band_cycle[band-1]);
       if (entry.from_release) begin
         entry.latency = entry.written - entry.released;
