@@ -401,7 +401,10 @@
           for (int m = 0; m < 2; m++) begin
             bit [7:0] other;
             if (m == n) continue;
-            other = swap_has_pending[m] ? (swap_held[m] & swap_pending[m]) : swap_held[m];
+            // A stream in a frame holds its whole mask; only a waiting one may have cut it.
+            if (sb.current[m] != null && !sb.current[m].checked && !sb.current[m].dropped)
+              other = swap_held[m];
+            else other = swap_has_pending[m] ? (swap_held[m] & swap_pending[m]) : swap_held[m];
             if ((mask & other) != 0) begin
               swap_faults++;
               kv_report::error($sformatf("cycle %0d stream %0d began on ways 0x%02h while stream %0d held 0x%02h",
@@ -423,10 +426,10 @@
     band_clear();
     iso_sources(96, 96, 3);
     sb.ack_checks = 1;
-    // A BULK frame on two ways takes up to about 57,000 cycles here, so the vertical blank makes
-    // the source period 66,864 cycles.
-    producer[0].vblank = 30000;
-    producer[1].vblank = 30000;
+    // A BULK frame on two ways has taken up to 71,000 cycles here, so the vertical blank makes
+    // the source period 81,864 cycles.
+    producer[0].vblank = 45000;
+    producer[1].vblank = 45000;
     preview = iso_preview(8'h3F, 96, 32);
     bulk = stream_for(1, src_cfg[1], 1, 256, 256, 28);
     bulk.way_mask = 8'hC0;
