@@ -16,7 +16,9 @@ R46 to R48 close weaknesses that release 1.0 listed as known issues. The
 review of the prefetch-depth revision (Design review of the architecture
 plan, its DR-10 and DR-11) gave R49 and R50, and a reviewer who had not
 worked on the takeover found R51 to R57 in its specification and in the plan
-of its second design before that RTL.
+of its second design before that RTL. The review of the band order, mesh row
+order, product settings and late-latch revisions (Design review of the
+architecture plan, its DR-17, DR-18 and DR-20) gave R58 to R60.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -674,3 +676,42 @@ product use; major means the same under a rarer sequence of events.
        still be named, which only walks a later block of that slot again; it
        is in the known-issues list.
      - ``a_lost_not_reported`` in every planner unit test and top-level test
+   * - R58
+     - A 120 Hz viewfinder on one stream over a 60 Hz source begins each
+       following frame behind a re-read, with hundreds of rows already
+       released, and about seven bands of every following frame wait some
+       320,000 cycles past the bound. The latency definition's clause that
+       timed only bands released after the earlier bands were written hid
+       this.
+     - serious
+     - The viewfinder stream begins its frames at the source SOF, the re-read
+       frames run on a second stream of the same source that never delays
+       it, and the clause is removed from the latency definition.
+     - ``band_reread_viewfinder`` (top level, every band of four following
+       viewfinder frames beside a re-reading stream and a backlogged bulk
+       stream); ``preview_latency_spec`` and ``preview_latency_tall_spec``
+       (top level, bands timed without the clause); ``product_120hz``
+       (``make product``), the run in the 120 Hz configuration that the
+       review asks for
+   * - R59
+     - Masks swapped in one commit (stream 0 from 0x3F to 0xF8, stream 1 from
+       0xC0 to 0x07): each waits for the other, and two overlapping pending
+       masks whose frames start in one cycle could both take a way.
+     - serious
+     - A waiting stream gives up every way its new mask does not contain, and
+       only the lowest-numbered stream applies a bank in a cycle (Frames, Ways
+       and MSHR reserves).
+     - ``way_swap_first0``, ``way_swap_first1``, ``way_swap_same`` (top
+       level, the swap with either SOF first and with both in one cycle,
+       frame begins checked against a model of the way holds, active views
+       read back, exact output); ``sched_handover`` (unit)
+   * - R60
+     - Two PREVIEW streams, one re-reading: its horizons have all passed and
+       are the lowest, so a lowest-horizon row order builds its rows ahead of
+       the following viewfinder's row.
+     - minor
+     - A following PREVIEW stream's rows go first, then the others by lowest
+       horizon (Mesh, Scheduling of row jobs).
+     - ``band_reread_viewfinder`` (top level, a re-reading PREVIEW stream
+       beside a following viewfinder and a backlogged bulk stream, every
+       viewfinder band within 11,000 cycles of its release)

@@ -275,8 +275,7 @@ fails when ``M > 0`` or ``N == 0``.
        Mesh (Viewfinder lead), and ``_tall`` a token bucket of 8 blocks every
        300 cycles, above the band interval of 2,074 cycles that the bucket
        rule of Frames (Issue arbitration) allows. They bound every band
-       released after the frame began, also one released before the band
-       ahead of it was written, which the interface specification leaves out
+       released after the frame began
    * - ``preview_latency_spec``, ``preview_latency_tall_spec``
      - the same sources and streams with the preview programmed by the
        specification's rules: the least lead of the viewfinder rule, rounded
@@ -491,12 +490,12 @@ At these sizes the scoreboard checks each output band as soon as
 model fed with the design's vertices, and every byte written exactly once. A
 band of the preview is timed as the interface specification defines the
 preview latency: from the release of its last needed source row when that row
-is released after the frame began and after every earlier band was written,
-and otherwise from the frame start, with no bound. The ``preview_latency``
-and ``preview_latency_tall`` tests of ``make test`` keep their own rule, which
-bounds every band released after the frame began, while
+is released after the frame began, and otherwise from the frame start, with no
+bound. Whether the row also came after every earlier band was written, the
+clause the definition once had, is kept in the band record for reports.
 ``preview_latency_spec`` and ``preview_latency_tall_spec`` time their bands
-as the product tests do.
+as the product tests do, and ``preview_latency`` and ``preview_latency_tall``
+of ``make test`` bound the same bands with their own timing.
 
 .. list-table::
    :header-rows: 1
@@ -958,6 +957,146 @@ up with both sources.
 The producer model cannot send two pulses in consecutive cycles, so
 ``sof_back_to_back`` drives them itself from falling edges, records both
 frames in the producer model, and hands the producer back the second frame.
+
+Band order, way swaps and viewfinder row order
+----------------------------------------------
+
+These tests live in ``dv/top/tests_band.svh``. They use the 512x384 P010
+source of the isolation tests, and the scoreboard checks every band of every
+stream sample by sample as soon as ``o_written_rows`` covers it. They also
+turn on the scoreboard's written-row check: every advance of
+``o_written_rows`` must land on a band boundary (or the frame height) above
+the rows covered before, and every luma and chroma byte of the rows it adds
+must have been written exactly once by a burst whose OKAY response was taken
+in an earlier cycle. The memory model reports each response to the
+scoreboard for this. A frame whose count never reaches its height is never
+checked, so the test fails at its wait or its cycle limit. On a scratch copy
+of the testbench that took no response for the last beat of each burst,
+``band_roll_neg`` failed this check at the first band of its first frame.
+
+A monitor on the AW channel records, for every band, the block columns in the
+order of their first luma burst. The band order the scheduler must take is
+worked out from the vertices the scoreboard has checked: the bottom edge of
+band ``by`` is vertex row ``floor((16 by + 15) / cell_h) + 1``, and the band
+goes right to left when ``vtx.y`` of its column 32 lies above that of column
+0. Bands whose two ends lie within two source rows of each other may go
+either way. Every other band must be written in exactly the order its
+vertices call for.
+
+The rolled stream is 320x256 at scale 1.35 (three blocks a band), locked to
+the horizon, while the gyro rolls the camera by about 3 degrees between 12
+and 29.5 ms. Frame 0 takes the lock reference before the roll, so frame 1
+and the frames after it are rolled by the whole angle, and the bottom edge of
+every band rises by 10 to 15 source rows from one end to the other. A positive roll rate lifts the right end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``band_roll_pos``, ``band_roll_neg``
+     - the rolled stream alone, with a positive and a negative roll rate.
+       Frames 1 to 3 must have at least 40 of their 48 bands rolled the
+       expected way (right to left for the positive rate, left to right for
+       the negative), none rolled the other way, every band written in the
+       order of its vertices and every band covered by ``o_written_rows``
+   * - ``band_faults``
+     - the rolled stream (right to left, ways 0x0F) beside a BULK stream on
+       source 1 (ways 0xF0). Three times the test waits until a band at or
+       below band 4 has had its right block written and its middle block
+       begun, and then aborts the stream, makes every later read of the
+       source buffer answer SLVERR, or makes the writes of the luma rows of
+       the band's left block answer SLVERR. Each time the stream must drop with
+       ``ERR_ABORT``, ``ERR_RD_RESP`` or ``ERR_WR_RESP``, its written rows
+       must not cover the band in flight, no write of the stream may follow
+       the end of its drain, and the next frame (after a new commit, for the
+       abort) must be exact. The BULK stream must never drop and must write
+       three more exact frames meanwhile. The status ends with three drops
+       and ``ERR_WR_RESP``
+   * - ``band_flip_commit``
+     - source 1 holds the frames of source 0 and its gyro is mounted rotated
+       by 180 degrees about x, so the same roll reads with the other sign.
+       The rolled stream starts on source 0 and, while its frame 2 runs, one
+       commit moves it to source 1. Frames 1 and 2 must go right to left
+       (at least 28 bands, none the other way), the three frames after the
+       commit left to right (at least 42 bands, none the other way), and the
+       frames after the commit must run on source 1
+   * - ``way_swap_first0``, ``way_swap_first1``, ``way_swap_same``
+     - Design review DR-18. Stream 0 (PREVIEW, source 0, ``F`` = 3) holds
+       0x3F and stream 1 (BULK, source 1, scale 1.08, ``F`` = 1) 0xC0. With
+       both streams in a frame, one commit gives stream 0 0xF8 and stream 1
+       0x07. The sources have a line time of 96 cycles and a vertical blank
+       of 45,000, so each frame is written before its source's next SOF, and
+       source 1's SOF comes 12,000 cycles after source 0's, 12,000 before
+       it, or in the same cycle. Both streams must begin within 40 cycles of
+       the later SOF, the stream whose SOF came first after the other, and
+       the active views must read the new banks. A model of the way holds of
+       Frames (Ways and MSHR reserves) checks every frame begin: a stream in
+       a frame holds its whole mask, and an idle stream holds the mask of its
+       last bank, cut to its pending mask. Both streams must then write two
+       exact frames each, with no drop
+   * - ``band_reread_viewfinder``
+     - Design review DR-20. Stream 0 is a viewfinder on the SOF of source 0
+       (PREVIEW, lead by the viewfinder rule, a bucket of 8 every 300
+       cycles, ways 0x0F). Stream 1 is PREVIEW too and re-reads the last
+       complete frame of source 0 (``trig_rows`` 4095) at a trigger in the
+       middle of every source frame (scale 1.08, ways 0x30). Stream 2 is
+       BULK on source 1 at 40 cycles a row (ways 0xC0), so it is always
+       backlogged. Every band of four viewfinder frames must be released
+       after its frame began and written within 11,000 cycles of the release
+       of its last needed row, no re-read band may be timed from a release,
+       both PREVIEW streams must write exact frames with no drop, and the
+       bulk stream must skip events
+
+The run lengths and CPU times below are those that ``tools/run_tests.py``
+printed for these tests of ``make test``, two at a time, on this tree and on a
+scratch merge of this tree with the band order and mesh row order work. On
+this tree ``band_roll_pos``, ``band_faults``, ``band_flip_commit`` and
+``band_reread_viewfinder`` fail (see the known-issues list), and
+``band_faults`` stops early. The eight tests add about 11 to 12 CPU-minutes
+to ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - test
+     - cycles (merged)
+     - CPU seconds, this tree
+     - CPU seconds, merged
+   * - ``band_roll_pos``
+     - 207,000
+     - 71
+     - 81
+   * - ``band_roll_neg``
+     - 207,000
+     - 56
+     - 74
+   * - ``band_faults``
+     - 413,000
+     - 76
+     - 87
+   * - ``band_flip_commit``
+     - 310,000
+     - 86
+     - 115
+   * - ``way_swap_first0``
+     - 313,000
+     - 80
+     - 90
+   * - ``way_swap_first1``
+     - 319,000
+     - 84
+     - 88
+   * - ``way_swap_same``
+     - 311,000
+     - 98
+     - 87
+   * - ``band_reread_viewfinder``
+     - 207,000
+     - 81
+     - 92
 
 Formal proofs
 -------------
@@ -1827,7 +1966,10 @@ noise, because the rendered frame recipes are all 512x384.
 Gaps left
 ~~~~~~~~~
 
-* Way ownership is not observed at the top level.
+* Way ownership inside the cache is not observed at the top level. The
+  ``way_swap`` tests check frame begins against a model of the scheduler's
+  way holds, which sees only frame begins and takes an idle stream's hold as
+  cut to its pending mask from the commit on, the earliest the rule allows.
 * The preview latency bound is not timed under bulk faults, and it is missed
   without them.
 * The largest sizes are run one axis at a time. A source of 8192x4096 would
@@ -1853,14 +1995,13 @@ What is not covered
   paces the preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
-* The interface specification gives no bound to a band whose last row is
-  released before the band ahead of it is written. In ``preview_latency_spec``
-  the preview falls behind its source at band 4 of its first frame, and each
-  later frame begins 10,536 to 11,746 cycles after its SOF, when the frame
-  before it is written. Only 4 of its 64 bands are timed, and the others are
-  written up to 28,443 cycles after their release (``make test``).
-  In ``preview_latency_tall_spec`` 54 of 96 bands are left out in the same
-  way, up to 14,878 cycles after their release.
+* A band whose last row is released before its frame begins has no bound. In
+  ``preview_latency_spec`` the preview falls behind its source at band 4 of
+  its first frame, and each later frame begins 10,536 to 11,746 cycles after
+  its SOF, so bands 0 to 2 of frames 1 to 3 are left out (8 of 64, up to
+  28,443 cycles after their release, ``make test``). Before the latency
+  definition lost its catch-up clause only 4 of the 64 were timed, and 54 of
+  the 96 of ``preview_latency_tall_spec``.
 * The directed lens tests commit tables only before the first SOF or in the
   middle of a source frame. ``rand_lens_0`` commits at random times, so a
   commit may land near an SOF, but none is aimed at the SOF cycle, where a
