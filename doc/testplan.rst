@@ -1498,8 +1498,8 @@ elab test mutants formal`` through ``.ci/run``. A release also runs ``make
 coverage``, which left CI because it repeats every test under Verilator and
 does not fit the CI time on two cores, ``make regress``, which runs the
 longer seeds and cases of ``dv/top/regress.list`` (four more ``rand_mix``
-seeds, three more ``rand_switch`` seeds, ``rand_illegal_0``,
-``rel_weights`` and the three ``cover_*`` tests) that left ``make test``
+seeds, three more ``rand_switch`` seeds, ``rand_illegal_0`` and the
+three ``cover_*`` tests) that left ``make test``
 for the same reason, and ``make
 product``, ``make synth``, ``make pnr``, ``make equiv`` and ``make gate``, each
 of which must pass. The table maps each

@@ -79,7 +79,7 @@ in `doc/testplan.rst`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build and on the macro build |
 | `make test` | every unit and top-level test of the CI lists on its fixed seed, and the register header compile test |
-| `make regress` | the longer seeds and cases of `dv/top/regress.list` (four more `rand_mix` seeds, three more `rand_switch` seeds, `rand_illegal_0`, `rel_weights`, the `cover_*` tests), outside CI |
+| `make regress` | the longer seeds and cases of `dv/top/regress.list` (four more `rand_mix` seeds, three more `rand_switch` seeds, `rand_illegal_0`, the `cover_*` tests), outside CI |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array |
 | `make mutants` | the one-line RTL faults of `dv/mutants.tsv` against their unit tests |
 | `make product` | the worked firmware example and the latency run at the product sizes, and the top-level orientation run over 64,000 gyro samples, 20 to 40 minutes |
