@@ -1633,7 +1633,7 @@ run again for the table and is copied from the README's measured results.
      - ``make test``, ``make product``; ``make formal`` (service bound)
    * - deficit round robin by weight
      - ``kv_sched``
-     - ``rel_weights``: weights 6 and 2 give an output ratio of 3.085
+     - ``rel_weights``: weights 6 and 2 give an output ratio of 2.972
        against 3
      - ``make test``; ``make formal`` (service bound)
    * - producer waits with timeouts, per-stream abort
@@ -1776,7 +1776,11 @@ source.
        frame again and again at scale 0.5, so execute is the bottleneck and
        both stay backlogged. While both are inside their first frame (from
        32 rows written on both to 480 rows on either) the output bytes of the
-       two streams must be in the ratio 3 within 10%
+       two streams must be in the ratio 3 within 10%, with at least 40 blocks
+       of stream 1. In any window the round robin keeps stream 0's blocks
+       within one quantum (6) of three times stream 1's, which is 0.15 at 40
+       blocks, and the rest of the tolerance covers blocks in flight at the
+       window's edges (1.6 to 2.1 CPU-minutes in the simulator, ``make test``)
    * - ``rel_bucket``
      - the same set-up with a PREVIEW stream (bucket depth 1, period 1,024
        cycles, weight 4) and a BULK stream (weight 4), both 512x512. About

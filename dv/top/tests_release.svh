@@ -186,7 +186,10 @@
   // Two BULK streams with weights 6 and 2 read complete source frames, so both stay
   // backlogged, and execute is the bottleneck (about 50 lines a block at scale 0.5). While both
   // are inside a frame the round robin must give stream 0 three blocks for each of stream 1,
-  // which the output bytes show because both write blocks of the same size.
+  // which the output bytes show because both write blocks of the same size. With both streams
+  // always ready, the blocks of stream 0 in any window differ from three times those of stream 1
+  // by at most one quantum (6 blocks), so at 40 or more blocks of stream 1 the ratio is within
+  // 0.15 of 3. The check allows 0.3, the rest being for blocks in flight at the window's edges.
   task automatic test_rel_weights();
     kv_stream_config heavy, light;
     longint bytes0[2], bytes1[2], cycle0, cycle1;
