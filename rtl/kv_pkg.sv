@@ -79,6 +79,12 @@ package kv_pkg;
   localparam int NUM_QPORTS = 2;  // smoother, mesh
   localparam int GEN_W = 8;  // source commit generation
 
+  // late latch
+  localparam int LL_STEP_W = 24;  // ticks per vertex row
+  localparam int LL_SPAN_W = 24;  // longest extrapolation, ticks
+  localparam int LL_BUDGET_W = 16;  // half angle per axis, radians
+  localparam int LL_BUDGET_FRAC = 20;
+
   // cache and read path
   localparam int LINE_BYTES = 64;
   localparam int LINE_W = LINE_BYTES * 8;
@@ -237,6 +243,12 @@ package kv_pkg;
     logic [23:0] prod_timeout;  // cycles, 0 disables
     logic [23:0] rd_timeout;  // cycles, 0 disables
     logic [7:0][15:0] smooth_coef;  // Q0.16 low-pass coefficient by correction eighths
+    logic ll_en;  // late latch
+    logic [31:0] ll_offset;  // event stamp to scan-out of vertex row 0, ticks
+    logic [LL_STEP_W-1:0] ll_step;  // scan-out ticks per vertex row
+    logic signed [31:0] ll_lead;  // latch lead, ticks
+    logic [LL_SPAN_W-1:0] ll_span;  // extrapolation span limit, ticks
+    logic [LL_BUDGET_W-1:0] ll_budget;  // per-row half angle per axis, 20 fraction bits
   } stream_cfg_t;
 
   typedef struct packed {
@@ -259,6 +271,7 @@ package kv_pkg;
     logic [LENS_EXT_W-1:0] lens_ex;  // outward shift of the crop edges by the table
     logic [LENS_EXT_W-1:0] lens_ey;
     logic [FP_W-1:0]      footprint;  // F of the frame, with the table's stretch
+    logic [STAMP_W-1:0]   event_stamp;  // SOF stamp, or timebase in the trigger cycle
   } frame_t;
 
   // ORIENTATION
@@ -283,6 +296,8 @@ package kv_pkg;
     logic [STAMP_W-1:0]  horizon;
     logic                give_up;
     logic [QTAG_W-1:0]   tag;
+    logic                extrapolate;  // advance past the horizon instead of holding
+    logic [LL_SPAN_W-1:0] span_limit;
   } orient_req_t;
 
   typedef struct packed {
@@ -290,6 +305,8 @@ package kv_pkg;
     logic [QTAG_W-1:0] tag;
     logic              before_oldest;
     logic              after_newest;
+    logic              extrapolated;
+    logic              span_limited;  // span held at the limit
   } orient_rsp_t;
 
   typedef struct packed {
@@ -297,6 +314,7 @@ package kv_pkg;
     quat_t               q_virtual;  // virtual camera after the clamp
     quat_t               q_frame;    // measured at the row-0 exposure midpoint
     logic                clamped;
+    quat_t               q_scan;     // predicted at scan-out of vertex row 0
   } frame_orient_t;
 
   // MESH

@@ -16,6 +16,9 @@ package kv_mesh_pkg;
   localparam int DOT_LAT = 10;  // dot step, issue to write
   localparam int ROW_Q8_W = kv_pkg::SRC_Y_W + kv_pkg::COORD_FRAC;
   localparam int LENS_LAT = 21;  // lens step, issue to write
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int SCAN_TAG = NUM_COLS;  // tag of a row's scan-out query
+  /* verilator lint_on UNUSEDPARAM */
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {

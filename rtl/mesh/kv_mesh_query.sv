@@ -104,6 +104,8 @@ module kv_mesh_query
   assign o_q_req.horizon    = i_horizon;
   assign o_q_req.give_up    = i_give_up;
   assign o_q_req.tag        = QTAG_W'(qf_pop_data[COL_W-1:0]);
+  assign o_q_req.extrapolate = 1'b0;
+  assign o_q_req.span_limit = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -285,6 +285,8 @@ module kv_orient
       o_r_rsp[p].tag           = pad_info_r[PAD-1].tag;
       o_r_rsp[p].before_oldest = pad_info_r[PAD-1].before_oldest;
       o_r_rsp[p].after_newest  = pad_info_r[PAD-1].after_newest;
+      o_r_rsp[p].extrapolated  = 1'b0;
+      o_r_rsp[p].span_limited  = 1'b0;
     end
     o_query_early = pad_valid_r[PAD-1] && pad_info_r[PAD-1].before_oldest;
     o_query_late  = pad_valid_r[PAD-1] && pad_info_r[PAD-1].give_up;

@@ -16,6 +16,9 @@ package kv_orient_pkg;
   localparam int PAIR_W = HIST_W - 1;
   localparam int Q_LAT = 32;  // query accept to response
   localparam int NLERP_LAT = 23;  // fraction, nlerp and normalization
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int EXTRAP_LAT = 24;  // step past the horizon, added to Q_LAT with late latch
+  /* verilator lint_on UNUSEDPARAM */
   localparam int GIVEUP_W = 24;
 
   // FORMATS

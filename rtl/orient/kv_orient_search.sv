@@ -41,7 +41,10 @@ module kv_orient_search
   // STAGE 1: CLAMP TO HORIZON
   logic                      v1_r;
   logic        [QPORT_W-1:0] port1_r;
+  // The lookup reads no extrapolation field of the request.
+  // verilator lint_off UNUSEDSIGNAL
   orient_req_t               req1_r;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -199,6 +199,8 @@ module kv_smoother
             req_r.horizon    <= horizon_r[pick];
             req_r.tag        <= QTAG_W'(pick);
             req_r.give_up    <= !passed_r[pick];
+            req_r.extrapolate <= 1'b0;
+            req_r.span_limit <= '0;
             state_r          <= ST_REQ;
           end
         end
@@ -342,6 +344,7 @@ module kv_smoother
     o_fo.q_virtual = calc_q_virtual;
     o_fo.q_frame = q_meas_r;
     o_fo.clamped = calc_clamped;
+    o_fo.q_scan = '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       o_clamp_event[n] = clamp_event_r[n];
     end

@@ -15,6 +15,10 @@ package kv_regs_pkg;
   localparam logic [2:0] BLOCK_STM_SHADOW = 3'h2;  // 0x400..0x5FF, address bits 11:9
   localparam logic [2:0] BLOCK_STM_ACTIVE = 3'h3;  // 0x600..0x7FF
   localparam logic [4:0] PAGE_STATUS = 5'h10;  // 0x800..0x87F
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [4:0] PAGE_LL_SHADOW = 5'h12;  // 0x900..0x97F
+  localparam logic [4:0] PAGE_LL_ACTIVE = 5'h13;  // 0x980..0x9FF
+  /* verilator lint_on UNUSEDPARAM */
 
   // GLOBAL WORDS (byte address bits 6:2)
   localparam logic [4:0] GLB_ID = 5'h00;
@@ -25,6 +29,9 @@ package kv_regs_pkg;
   localparam logic [4:0] GLB_GAP_COUNT = 5'h08;
   localparam logic [4:0] GLB_EARLY_COUNT = 5'h09;
   localparam logic [4:0] GLB_GIVEUP_COUNT = 5'h0A;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [4:0] GLB_SPAN_COUNT = 5'h0B;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int COMMIT_SRC_LSB = 8;
 
@@ -135,12 +142,26 @@ package kv_regs_pkg;
   localparam int CACHE_RESERVE_LSB = 16;
   localparam int ADDR_HI_W = ADDR_W - 32;
 
+  // LATE-LATCH WORDS (byte address bits 4:2, stream in bits 6:5)
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [2:0] LL_CTRL = 3'h0;
+  localparam logic [2:0] LL_OFFSET = 3'h1;
+  localparam logic [2:0] LL_STEP = 3'h2;
+  localparam logic [2:0] LL_LEAD = 3'h3;
+  localparam logic [2:0] LL_SPAN = 3'h4;
+  localparam logic [2:0] LL_BUDGET = 3'h5;
+  localparam int LL_CTRL_ENABLE = 0;
+  /* verilator lint_on UNUSEDPARAM */
+
   // STATUS WORDS (byte address bits 4:2)
   localparam logic [2:0] STS_STATUS = 3'h0;
   localparam logic [2:0] STS_FRAMES_DONE = 3'h1;
   localparam logic [2:0] STS_FRAMES_DROPPED = 3'h2;
   localparam logic [2:0] STS_FRAMES_SKIPPED = 3'h3;
   localparam logic [2:0] STS_CLAMP_COUNT = 3'h4;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [2:0] STS_BUDGET_COUNT = 3'h5;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int STATUS_ERROR_LSB = 8;
   localparam int COUNT_W = 32;
 
@@ -315,6 +336,8 @@ package kv_regs_pkg;
   endfunction
 
   // STREAM BANK
+  // The late-latch fields of the bank sit in a page of their own, not in this one.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [WORD_W-1:0] stream_read(input stream_cfg_t cfg,
                                                     input logic [4:0] index);
     logic [WORD_W-1:0] word;
@@ -377,6 +400,7 @@ package kv_regs_pkg;
     endcase
     return word;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic stream_cfg_t stream_write(input stream_cfg_t cfg, input logic [4:0] index,
                                                input logic [WORD_W-1:0] word);

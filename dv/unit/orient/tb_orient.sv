@@ -224,6 +224,7 @@ module tb_orient;
     longint lo;
     longint hi;
     longint span;
+    req = '0;
     lo = (model.hist.size() > 0) ? model.hist[0].stamp : 0;
     hi = model.newest_stamp();
     span = hi - lo + 200000;
@@ -383,6 +384,7 @@ module tb_orient;
   // model reproduces bit for bit, and the double integration gives the accuracy.
   task automatic probe_newest();
     orient_req_t req;
+    req = '0;
     probe_hold[1] = 1'b1;
     while (q_valid[1]) @(posedge clk);
     #1;
@@ -575,7 +577,8 @@ module tb_orient;
           longint raised;
           raised = cycle;
           force_request(
-              0, '{source: 1'b0, time_stamp: 64'd5, horizon: 64'd5, give_up: 1'b1, tag: 8'd9});
+              0, '{source: 1'b0, time_stamp: 64'd5, horizon: 64'd5, give_up: 1'b1, tag: 8'd9,
+                   extrapolate: 1'b0, span_limit: '0});
           check(cycle == raised + 2, $sformatf(
                 "first query accepted %0d cycles after reset", cycle - raised));
         end

@@ -190,6 +190,7 @@ package tb_regs_pkg;
   // STRUCTS FROM REGISTER WORDS
   function automatic stream_cfg_t stream_struct(int w[STM_REGS]);
     stream_cfg_t c;
+    c = '0;
     c.enable = w[0][0];
     c.source = w[0][4];
     c.eis_en = w[0][8];
