@@ -89,7 +89,8 @@ Ports
    * - ``i_trigger[n]``
      - 4 x 1
      - in
-     - frame trigger pulse of stream ``n`` (display frame start)
+     - frame trigger pulse of stream ``n`` (display frame start); the
+       ``i_timebase`` of its cycle is the frame's event stamp
    * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``
      - 
      - 
@@ -188,6 +189,17 @@ Output pixel ``(u, v)`` of a stream first maps to the crop point
 orientation ``q_v`` the source direction is ``d_s = R(q_m)^T R(q_v) d_v`` and the
 source point is ``xs = fx d_s.x / d_s.z + cx``, ``ys = fy d_s.y / d_s.z + cy``.
 How ``q_v`` and ``q_m`` are found is given under Orientation and Mesh.
+
+A stream with late latch on (``ll_en``) takes its virtual camera at the
+display's scan-out instead of at the exposure. Each vertex row has a scan-out
+time, given by the frame's event stamp and two stream registers. An
+orientation that a row needs past its horizon is extrapolated from the gyro
+data up to that horizon alone, so the output does not depend on the load or
+the errors of other streams. With stabilization off every vertex row has
+its own virtual camera, and with it on the smoothed camera of row 0 serves the
+frame. Orientation (Extrapolation, Late latch) and Mesh (Late latch) give the
+rules. With ``ll_en`` clear the output is bit-identical to that of the engine
+without late latch.
 
 Mesh grid
 ~~~~~~~~~

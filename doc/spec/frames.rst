@@ -87,6 +87,15 @@ as a skipped frame. A waiting event whose buffer is overwritten (an SOF of its
 source with the same buffer index) is discarded and also counts as skipped.
 The ``frame_skipped`` event pulses at most once per cycle.
 
+Every event has a stamp, which late latch uses (Mesh, Late latch). A
+``TRIG_SOF`` event has the SOF stamp of the frame that starts, the
+``i_sof_stamp[s]`` sampled with ``i_sof[s]``. A ``TRIG_EXT`` event has the
+value of ``i_timebase`` in the cycle in which ``i_trigger[n]`` is high at the
+port, which the scheduler captures there because it sees the event later. The
+stamp waits in the queue with its event and is replaced with it, and
+``o_frame[n].event_stamp`` is the stamp of the event that began the frame. It
+is set whatever ``ll_en`` is.
+
 The scheduler sees each SOF and trigger two cycles after the port, together
 with the source records of that cycle. Every frame takes the latest event that
 lies at least three cycles before its ``o_frame_start[n]``, because an event
@@ -262,9 +271,22 @@ Q14.8 and scales Q2.16 as the register map gives them.
      - at least 1
    * - ``bucket_depth``, ``bucket_period``
      - for ``CLASS_PREVIEW`` only: depth 1 to 16, period at least 1
+   * - ``ll_budget``, when ``ll_en`` is set and ``eis_en`` clear
+     - zero, or ``ll_budget (2 fx + out_h scale_y) <= 2^28 (256 margin_x - ex)``
+       and ``ll_budget (2 fy + out_w scale_x) <= 2^28 (256 margin_y - ey)``
+       (below)
 
 The crop rule is exact and uses the crop edges, so the scaled crop with its
 margins lies inside the source on both axes.
+
+The budget rule keeps the turn that late latch allows each vertex row within
+the margin left by the lens table (Orientation, Late latch). ``fx`` and ``fy``
+are the record's Q16.16 values, and ``ex`` and ``ey`` are the extents in
+Q16.8 pixels below, zero when the record's ``lens_en`` is clear. Both sides are
+exact integers in units of 2^-36 pixel. Without the table the rule is a field
+rule. With the table it is decided with the table rules, in the second pass,
+because ``ex`` and ``ey`` come from the table check, and a frame that fails it
+there is dropped as for a table rule, with the stream not blocked.
 
 The crop edges at rest are the four edges of the crop with no correction,
 through the centers of the output's outer pixels: ``x = xc(0)`` and

@@ -274,7 +274,8 @@ same cycle, shown on ``o_mesh_wr_valid`` with ``o_mesh_wr``:
    * - ``vtx``
      - the stored coordinates
    * - ``horizon``
-     - ``H(j)``
+     - ``H(j)``, or ``H_ll(j)`` of Late latch below when the stream's
+       ``ll_en`` is set
 
 The 33 vertices of a row are written in column order. ``o_mesh_rows[n]`` counts
 the vertex rows of the current frame that are stored. It is zeroed in the cycle
@@ -304,6 +305,104 @@ once the previous frame of the stream is complete, or 64 cycles or more after
 its drop, so no vertex of an earlier frame is written in the cycle of
 ``i_frame_start[n]``. Reset clears every count and stops all generation, and
 the ring contents are not reset.
+
+Late latch
+~~~~~~~~~~
+
+With ``ll_en`` set in the stream's active bank, each vertex row is built for
+the time at which the display scans it out. Firmware gives that time by the
+scan-out of vertex row 0, ``ll_offset`` ticks after the frame's event stamp,
+and ``ll_step`` ticks per vertex row:
+
+.. code-block:: text
+
+   t_scan(j) = event_stamp + ll_offset + j * ll_step
+   H_ll(j)   = min(H(j), t_scan(j) - ll_lead)
+
+in 64-bit unsigned arithmetic, with ``ll_lead`` sign-extended, ``H(j)`` of
+`Horizons`_ (including ``lens_row_pad`` when the table is on) and an unsigned
+minimum. ``H_ll(j)`` takes the place of ``H(j)`` for the row everywhere: it is
+the horizon of every query of the row, it orders the row among the ready rows,
+and it is shown on the write interface. Because it is never later than
+``H(j)``, a row that meets the viewfinder lead rule still does. For a viewfinder
+that follows its producer ``H(j)`` usually binds, and late latch then
+extrapolates where the stream held before. For a stream that re-reads a
+complete frame the second term binds, so each row waits until its scan-out is
+``ll_lead`` ticks away and the frame's execution follows the display.
+
+The display scans cell row ``j - 1`` out from ``t_scan(j - 1)``, and its
+bands need vertex row ``j``, whose horizon is ``t_scan(j) - ll_lead``. Such a
+stream is written ahead of its scan-out only if ``ll_lead`` is at least
+``ll_step`` plus the time to build row ``j`` and execute the bands of the cell
+row. The engine does not check this.
+
+A late-latch row has queries when ``rs_en`` is set or ``eis_en`` is clear.
+Such a row is ready, in place of the third condition of `Scheduling of row
+jobs`_, when ``i_newest_stamp[source] > H_ll(j)`` (unsigned, strictly, two
+cycles before) or when it has been otherwise ready for ``giveup_limit``
+cycles, and ``give_up`` is set as there. A row without queries waits for no
+gyro data. Every query of a late-latch row carries ``horizon = H_ll(j)``,
+``extrapolate`` set and ``span_limit = ll_span``, so the rolling-shutter
+queries of `Rolling-shutter solve`_ are extrapolated from ``H_ll(j)`` where
+their exposure time lies past it. The solve itself is unchanged.
+
+Per-row virtual camera
+^^^^^^^^^^^^^^^^^^^^^^
+
+With ``eis_en`` set, ``fo.q_virtual`` serves every row as before, so the
+smoothed path is not shaken again within the frame. With ``eis_en`` clear,
+each row has its own virtual orientation, the one predicted at its scan-out
+and limited to the row budget around row 0. The row first queries the
+orientation at ``t_scan(j)`` (``tag`` = 33), and with its answer ``q_sj``:
+
+.. code-block:: text
+
+   r     = round30(fo.q_scan* (x) q_sj)        negated if r.w < 0
+   B     = ll_budget * 2^10                    Q2.30
+   r'    = (r.w, clamp(r.x, -B, B), clamp(r.y, -B, B), clamp(r.z, -B, B))
+   r''   = newton(r')
+   q_vj  = newton(round30(fo.q_virtual (x) r''))
+
+where ``newton(p) = round30(p * g)`` with ``g`` from ``|p|^2`` as in
+Orientation, Integration. ``r`` is the turn of the predicted camera from the
+scan-out of row 0 to that of row ``j``, and it is applied on top of the
+virtual camera of row 0, clamped or not. ``q_vj`` takes the place of
+``fo.q_virtual`` in `Vertex geometry`_ for every vertex of the row. A row in
+which any component of ``r`` was clamped pulses ``o_budget_event[n]`` once,
+and the registers count it in ``STM_BUDGET_COUNT``. The clamp keeps each row's
+added shift within ``bx`` and ``by`` of Orientation, Late latch, which the
+smoother has kept free in the margin.
+
+Cost and timing
+^^^^^^^^^^^^^^^
+
+A row with its own virtual camera adds one query and one rotation build to
+the row job. Every query takes ``Q_LAT`` = 56 cycles, 24 more than the lookup
+and nlerp alone, so a row job with ``rs_en`` set takes about 50 cycles more
+whether or not late latch is on, against a consumer that needs about 50,000
+cycles per cell row. By this estimate a row
+job with ``rs_en`` set takes up to about 1,750 cycles, and about 1,900 with a
+virtual camera of its own, so ``A`` of the viewfinder lead rule grows to 4,000
+cycles (6,000 with the lens table). The least lead of the product's
+viewfinder then rises by 400 ticks to 935,032, still below the programmed
+935,424. The waits of `Viewfinder lead`_ gain these terms with late latch:
+
+.. code-block:: text
+
+   frame query   ll_offset - ll_lead + W     from the event, when t_scan0 - ll_lead binds
+   later rows    ll_step + W                 when t_scan(j) - ll_lead binds
+
+so ``giveup_limit`` must also cover them. For a re-reading stream whose row 0
+is scanned out a display frame after its trigger, that is millions of
+cycles, far above the 1,000,000 of the firmware example.
+
+With ``ll_en`` clear, no request has ``extrapolate`` set, every horizon is
+``H(j)``, and every vertex and horizon is the same as without late latch.
+
+The reference model computes ``t_scan``, ``H_ll``, the extrapolation and the
+row's virtual camera in double precision with the formulas above, replays each
+row with the horizon shown on the write interface, and holds the vertex limit
+of Accuracy below (1/16 pixel).
 
 Lens distortion correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -160,17 +160,28 @@ generator), each with a valid/ready request and a response valid without ready.
      - the requester stopped waiting for its horizon
    * - ``req.tag``
      - returned unchanged
+   * - ``req.extrapolate``
+     - advance the answer past the horizon (late latch) instead of holding it
+   * - ``req.span_limit``
+     - longest extrapolation in ticks, 24 bits
    * - ``rsp.q``
      - Q2.30 orientation, near unit norm
    * - ``rsp.before_oldest``
      - the query time was before the oldest entry
    * - ``rsp.after_newest``
      - the query time was after the newest entry, or the history was empty
+   * - ``rsp.extrapolated``
+     - the answer was advanced past the horizon (see `Extrapolation`_)
+   * - ``rsp.span_limited``
+     - the extrapolation was held at ``span_limit``
 
 A requester computes its horizon and waits until ``o_newest_stamp[source] >=
 horizon`` (unsigned) or until it has waited ``giveup_limit`` cycles, whichever
 comes first, and then raises its request with ``give_up`` set only in the
-second case. A request must stay valid and unchanged until it is accepted.
+second case. A requester that sets ``extrapolate`` waits instead until
+``o_newest_stamp[source] > horizon``, so that the history holds the whole
+interval in which the horizon lies, also when the horizon falls on a stamp. A
+request must stay valid and unchanged until it is accepted.
 
 At most one request is accepted per cycle. ``o_q_ready`` comes from a register
 and is high on at most one port, the one that holds the grant (port 1 after
@@ -183,7 +194,8 @@ most 16 cycles per sample. A requester must not make its valid depend on its
 ready.
 
 The response to a request accepted in cycle ``c`` appears on ``o_r_valid`` of the
-same port in cycle ``c + 32``. Responses are therefore in order on each port and
+same port in cycle ``c + 56`` (``Q_LAT``), whether or not the query is
+extrapolated. Responses are therefore in order on each port and
 in acceptance order across ports. The response fields are defined only in the
 cycle in which ``o_r_valid`` is high, because both ports share one output stage,
 so a requester that uses the answer later keeps its own copy.
@@ -238,9 +250,67 @@ normalization with ``f = 0``, which can move a component by one unit of 2^-30.
 A single Newton step is enough because consecutive entries are close. Its
 limits are given under `Accuracy`_.
 
-``o_query_early`` pulses with every response that has ``before_oldest`` set and
-``o_query_late`` with every response to a request that had ``give_up`` set. The
-registers count them in ``EARLY_COUNT`` and ``GIVEUP_COUNT``.
+``o_query_early`` pulses with every response that has ``before_oldest`` set,
+``o_query_late`` with every response to a request that had ``give_up`` set and
+``o_query_span`` with every response that has ``span_limited`` set. The
+registers count them in ``EARLY_COUNT``, ``GIVEUP_COUNT`` and ``SPAN_COUNT``.
+
+Extrapolation
+~~~~~~~~~~~~~
+
+A late-latch stream asks for orientations past its horizon, up to the scan-out
+time of the display. The answer is the orientation at the horizon advanced by
+the rate of the history interval that holds the horizon. The rate comes from
+the two entries of that interval and its stored reciprocal, so the history
+keeps no rate of its own, and the answer depends only on gyro data, whenever
+the query runs and whatever the history holds past that interval.
+
+With ``h = horizon`` and ``t = time_stamp``, a request is extrapolated when all
+of these hold in the cycle of acceptance:
+
+* ``extrapolate`` is set and ``give_up`` is clear;
+* ``t > h`` (unsigned);
+* ``t_old <= h < t_new``.
+
+Every other request is answered as in `Queries`_, with ``extrapolated`` and
+``span_limited`` clear. For an extrapolated request, ``e`` is the entry with
+``t_e <= h < t_e+1`` and ``mant`` and ``exp`` are the stored reciprocal of
+its interval, ``1 / (t_e+1 - t_e) = mant * 2^-(31 + exp)``:
+
+.. code-block:: text
+
+   q_h  = answer of Queries at time h           (nlerp of e and e+1)
+   c    = round30(conj(q_e) (x) q_e+1)          d = (c.x, c.y, c.z)
+   lim  = (t - h > span_limit)
+   s    = lim ? span_limit : t - h              ticks, 24 bits
+   r    = (s * (mant >> 1)) >> 24               31 bits
+   v[i] = clamp((d[i] * r) >>> (exp + 6), -2^26, 2^26)     Q2.30, i = x, y, z
+   p    = round30(q_h (x) (2^30, v[0], v[1], v[2]))
+   n    = p.w^2 + p.x^2 + p.y^2 + p.z^2
+   g    = (3 * 2^60 - n + 2^30) >>> 31
+   q    = round30(p * g)
+
+``conj(q_e)`` negates the vector part of ``q_e``, saturating ``-2^31`` to
+``2^31 - 1``. ``d`` is the half-angle vector of the interval, so
+``v = d * s / (t_e+1 - t_e)`` is the half-angle vector of the span, and the last
+four lines are the integrator's step and its Newton normalization. ``r`` is
+``s / (t_e+1 - t_e)`` with ``30 + exp - 24`` fraction bits. The clamp of ``v``
+is the integrator's, a half angle of 2^-4 rad per axis, and engages only for
+fast turns over long spans (above 6 rad/s over 20 ms). The response has
+``rsp.q = q``, ``extrapolated`` set, ``span_limited = lim``, and
+``before_oldest`` and ``after_newest`` clear.
+
+A horizon that falls on a stamp takes the interval that starts there, with
+``q_h = q_e``. A horizon in the interval of a gap takes the rate of the
+sample after the gap, with which the integrator covered the gap. A gap after
+the horizon has no effect on the answer, but it delays the sample stamped
+after the horizon, and a requester whose wait reaches ``giveup_limit`` raises
+its request with ``give_up`` set. That request is not extrapolated. It takes
+the answer of `Queries`_ at ``min(t, h)``, which is the newest quaternion with
+``after_newest`` set while the history still ends at or before ``h``, and it is
+counted in ``GIVEUP_COUNT`` and raises ``IRQ_STATUS.giveup``. A horizon before
+the oldest entry is not extrapolated either, and is answered with the oldest
+quaternion and ``before_oldest`` set.
 
 Path smoother
 ~~~~~~~~~~~~~
@@ -354,12 +424,74 @@ zero, clamps the frame to ``q_v = q_m``. The bound ignores the principal point
 offset and the growth of the shift toward the edge of a wide field of view, so
 firmware should keep a few pixels of margin in reserve.
 
+Late latch
+^^^^^^^^^^
+
+With ``stream_cfg.ll_en`` set, the virtual camera is taken at the display's
+scan-out of vertex row 0 instead of at the exposure, and the smoother makes
+two queries per frame. With the frame record's ``event_stamp`` (Frames,
+Start-of-frame events) it forms, in 64-bit unsigned arithmetic,
+
+.. code-block:: text
+
+   time    = sof_stamp + (src.exposure >> 1)
+   t_scan0 = event_stamp + ll_offset
+   horizon = min(time - lead, t_scan0 - ll_lead)   (leads sign-extended, unsigned min)
+
+and waits until ``i_newest_stamp[source] > horizon`` or for ``giveup_limit``
+cycles. The horizon is ready in the sixth cycle after the pulse, so the first
+query is raised at the earliest in the eighth. The two queries go out on port
+0 one after the other, each with ``horizon``, the same ``give_up``,
+``extrapolate`` set, ``span_limit = ll_span`` and the stream as tag. The
+first has ``time_stamp = time`` and its answer is ``q_m``, the orientation at
+the row-0 exposure midpoint. The second has ``time_stamp = t_scan0`` and its
+answer is ``q_p``, the orientation predicted at scan-out.
+
+The filter then works on the prediction, and the clamp still measures against
+the exposure. The orientation ``q_l`` that goes into step 6 is:
+
+* with ``eis_en`` clear, ``q_l = q_p``, and the lock reference is dropped;
+* with ``eis_en`` set and ``q_v`` invalid, ``q_l = q_p``, and the lock
+  reference is dropped;
+* otherwise the result of steps 1 to 5 with ``q_p`` in place of ``q_m``.
+
+Steps 6 and 7 follow as written, with ``q_m`` and with every frame going
+through the clamp, so ``c = q_m* (x) q_l`` is the whole rotation from the
+exposure to the virtual camera at row 0. With ``eis_en`` clear each vertex row
+may turn further from row 0, by at most the half angle ``b = ll_budget / 2^20``
+rad on each axis (Mesh, Late latch), and the clamp keeps room for it. The
+margin use of step 6 is then
+
+.. code-block:: text
+
+   bx  = b (2 fx + out_h scale_y)
+   by  = b (2 fy + out_w scale_x)
+   use = max(ux / (margin_x - ex - bx), uy / (margin_y - ey - by))
+
+with ``ux``, ``uy``, ``ex`` and ``ey`` as above (``ex = ey = 0`` and the plain
+``ux`` and ``uy`` without the lens table). ``bx`` and ``by`` are held in pixels
+with 16 fraction bits, rounded up. With ``eis_en`` set the frame has one
+virtual camera, and ``bx = by = 0``. A margin that the budget and the table use
+up whole counts as a margin of zero, so a nonzero correction then clamps the
+frame to ``q_v = q_m``. The configuration check (Frames) rejects a budget
+larger than the margin, so that the rows' turn alone never takes the crop
+outside the source.
+
+A frame with ``m > 1`` is clamped whether or not stabilization is on. That is
+the case of a re-read frame during a fast pan: 19 ms from exposure to scan-out
+at 120 degrees per second takes about 143 rows at ``fy`` = 3,600, more than the
+product's margin of 129 rows.
+
+With ``ll_en`` clear the smoother makes one query as in `Frame query`_, and
+every result is the same as without late latch.
+
 Output
 ^^^^^^
 
 Each computed frame is offered on ``o_fo`` with valid/ready. ``o_fo.stream`` is
 the stream, ``q_virtual`` is ``q_v``, ``q_frame`` is ``q_m`` and ``clamped`` is
-set when step 7 clamped. The smoother stores ``q_v`` and ``q_ref`` for the next
+set when step 7 clamped. ``q_scan`` is ``q_p`` with ``ll_en`` set, and zero
+otherwise. The smoother stores ``q_v`` and ``q_ref`` for the next
 frame, with their validity, only when the result is accepted. A reference that a
 frame captures or drops therefore counts only if that frame's result is
 accepted. ``o_clamp_event[n]`` pulses in the cycle after a clamped result of
@@ -390,6 +522,17 @@ Accuracy
   is within 2^-26 of one while the two entries are less than about 3 degrees
   apart, which every step at 8 kHz is. Only across a larger step after a gap
   does the norm fall short of one by more, never the direction.
+* An extrapolated answer, once normalized, points within
+  ``2^-26 + 2^-29 (2 + s / (t_e+1 - t_e))`` per component of the
+  real-arithmetic step ``normalize(q_h (1, v))`` computed from the same two
+  stored entries and the same span ``s``, with ``q_h`` their normalized nlerp
+  at ``h``, ``d`` the exact vector part of ``conj(q_e) q_e+1`` and ``v``
+  clamped as above, while the rate stays below 2^-25 rad per tick (about
+  10 rad/s at 360 MHz). The rounding of ``d`` is multiplied by ``s / (t_e+1 - t_e)``,
+  so samples that arrive bunched (an interval far shorter than the sample
+  period) lose precision. At 8 kHz, a 360 MHz tick and a 20 ms span the ratio
+  is 160 and the bound is below 2^-20. The norm is the Newton step's from
+  ``|p|``, within 10^-4 of one with the clamp.
 * The smoother output is within 2^-24 of its real-arithmetic steps, except where
   ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
   table index or the clamp decision may then go either way.

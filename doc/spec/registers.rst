@@ -105,7 +105,13 @@ Address map
      - read-only view of the active stream bank
    * - ``0x800 + 0x20 n``
      - stream ``n`` status
-     - state, last error, frame and clamp counters
+     - state, last error, frame, clamp and budget counters
+   * - ``0x900 + 0x20 n``
+     - stream ``n`` late latch, shadow
+     - late-latch fields of the stream bank
+   * - ``0x980 + 0x20 n``
+     - stream ``n`` late latch, active
+     - read-only view of the late-latch fields of the active stream bank
 
 Every address not listed in the tables below is unmapped, including the
 unused words inside each block.
@@ -210,6 +216,13 @@ Global registers
      - RO
      - 0
      - orientation queries that gave up waiting for their horizon
+   * - ``0x02C``
+     - ``SPAN_COUNT``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - extrapolated orientation queries whose span was held at the limit
 
 IMU registers
 ~~~~~~~~~~~~~
@@ -857,6 +870,72 @@ committed bank must meet are given with the configuration check in Frames.
      - RW
      -
 
+Late-latch registers
+~~~~~~~~~~~~~~~~~~~~
+
+The late-latch fields belong to the stream bank (``kv_pkg::stream_cfg_t``) but
+do not fit in its page, so stream ``n`` has them at ``0x900 + 0x20 n``, with
+the read-only view of the active bank at ``0x980 + 0x20 n`` in the same
+layout. They are shadow, pending and active like every other stream field,
+and ``COMMIT`` copies them with the rest of the bank. Every field resets to
+zero, so late latch is off after reset. Times are timebase ticks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 17 9 17 8 39
+
+   * - offset
+     - register
+     - bits
+     - field
+     - access
+     - description
+   * - ``0x00``
+     - ``STM_LL_CTRL``
+     - 0
+     - ``ll_en``
+     - RW
+     - late latch on (Mesh, Late latch)
+   * - ``0x04``
+     - ``STM_LL_OFFSET``
+     - 31:0
+     - ``ll_offset``
+     - RW
+     - scan-out of vertex row 0 after the frame's event stamp, unsigned
+   * - ``0x08``
+     - ``STM_LL_STEP``
+     - 23:0
+     - ``ll_step``
+     - RW
+     - scan-out time per vertex row, unsigned
+   * - ``0x0C``
+     - ``STM_LL_LEAD``
+     - 31:0
+     - ``ll_lead``
+     - RW
+     - latch lead, how long before a row's scan-out its horizon lies, signed
+   * - ``0x10``
+     - ``STM_LL_SPAN``
+     - 23:0
+     - ``ll_span``
+     - RW
+     - longest extrapolation past a horizon, unsigned
+   * - ``0x14``
+     - ``STM_LL_BUDGET``
+     - 15:0
+     - ``ll_budget``
+     - RW
+     - half angle per axis that a vertex row may turn from row 0 with
+       stabilization off, unsigned, radians with 20 fraction bits
+
+The words at ``0x18`` and ``0x1C`` of each block are unmapped. Firmware
+derives ``ll_offset`` and ``ll_step`` from its display timing, ``ll_step``
+being the scan-out time of ``cell_h`` output rows. The one rule on these
+fields, that the budget fits in the margin, is part of the configuration check
+(Frames), and a bank that breaks it is refused with ``ERR_CONFIG``. A commit that sets or clears
+``ll_en`` takes effect at the frame begin that applies the bank, as every
+stream field does.
+
 Stream status registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -904,6 +983,11 @@ resets to zero. Counters are 32 bits and wrap.
      - 31:0
      - ``count``
      - frames whose correction was clamped to the margin
+   * - ``0x14``
+     - ``STM_BUDGET_COUNT``
+     - 31:0
+     - ``count``
+     - late-latch vertex rows whose turn from row 0 was held at the budget
 
 Banks and commit
 ~~~~~~~~~~~~~~~~
@@ -1001,10 +1085,12 @@ The scheduler reports each stream through ``i_stream_event[n]``, a
 - ``sof_taken`` has no effect on the registers.
 
 Several flags in one cycle each have their effect. ``i_clamp_event[n]``
-increments ``STM_CLAMP_COUNT`` of stream ``n``. ``i_gap_event`` increments
+increments ``STM_CLAMP_COUNT`` of stream ``n`` and ``i_budget_event[n]`` its
+``STM_BUDGET_COUNT``. ``i_gap_event`` increments
 ``GAP_COUNT`` and sets ``IRQ_STATUS.imu_gap``, ``i_query_early`` increments
-``EARLY_COUNT``, and ``i_query_late`` increments ``GIVEUP_COUNT`` and sets
-``IRQ_STATUS.giveup``. ``STM_STATUS.state`` shows ``i_stream_state[n]`` as it
+``EARLY_COUNT``, ``i_query_late`` increments ``GIVEUP_COUNT`` and sets
+``IRQ_STATUS.giveup``, and ``i_query_span`` increments ``SPAN_COUNT``.
+``STM_STATUS.state`` shows ``i_stream_state[n]`` as it
 was in the setup-phase cycle.
 
 ``o_irq`` is a registered level. It is high in the cycle after any bit of
