@@ -906,6 +906,96 @@ A set-up can be tried on a design without the lens registers with the plusarg
 ``+lens_dry``, which writes no lens register and runs every bank with its table
 off. A dry run checks the test's traffic and the testbench, not the feature.
 
+Late latch
+----------
+
+None of the tests below exists yet. They are the plan for late latch, and
+each one fails until the feature is in the RTL.
+
+The model computes, in double precision, the scan-out times ``t_scan(j)``,
+the horizons ``H_ll(j)``, the extrapolation ``normalize(q_h (1, v))`` with ``v``
+from the two entries of the interval that holds the horizon and its clamp, the
+smoother's two queries and its clamp with the budget terms, and each row's
+virtual camera with the budget clamp. It replays each row with the horizon
+shown on the mesh write interface, and the vertex limit stays 1/16 pixel. The
+expected values of the unit tests come from the integer rules of the
+specification, which the orientation testbench's history model already
+reproduces bit for bit, and from the real-arithmetic bound of Orientation,
+Accuracy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - checks
+   * - ``orient_ll_span``
+     - extrapolated answers with ``t = h`` (not extrapolated), a span of zero
+       (``span_limit`` 0), spans inside the limit, exactly at it
+       (``span_limited`` clear) and past it (set, ``o_query_span`` pulses),
+       a horizon in the segment after a history wrap, and a horizon in the
+       interval of a gap; every answer bit-exact and within the bound
+   * - ``orient_ll_stamp``
+     - horizon on a sample stamp: the requester waits for the next stamp, and
+       the same request accepted right after it and many samples later gives
+       the same answer
+   * - ``orient_ll_stop``
+     - IMU stop inside a span: the wait gives up, the answer is the newest
+       quaternion with ``after_newest``, not extrapolated, counted in
+       ``GIVEUP_COUNT``
+   * - ``smoother_ll``
+     - horizon ``min(time - lead, t_scan0 - ll_lead)`` with both terms
+       binding, strict wait, two queries, filter on ``q_p``, clamp against
+       ``q_m`` with and without the budget terms, first frame, stabilization
+       off and on, ``q_scan`` on the output
+   * - ``mesh_ll_horizon``
+     - ``H_ll(j)`` with either term binding and on the write interface, the
+       strict readiness test, a row without queries, the per-row camera, the
+       budget clamp and ``o_budget_event``
+   * - ``sched_ll_stamp``
+     - event stamp of a ``TRIG_SOF`` event, of a trigger (the timebase of
+       its port cycle, with a timebase that does not count cycles), and of an
+       event that replaces a waiting one
+   * - ``regs_ll``
+     - reset values, read-back and banking of the late-latch block, the
+       unmapped words ``0x18`` and ``0x1C``, ``SPAN_COUNT`` and
+       ``STM_BUDGET_COUNT``
+   * - ``top_ll_pan``
+     - 120 Hz viewfinder and re-reading stream with late latch during a pan
+       and hand shake, stabilization off and on
+   * - ``top_ll_tilt``
+     - fast tilt against the margin with a re-read frame, stabilization off
+       and on: every source coordinate of the crop inside the source, the
+       clamp and budget counters as the model gives
+   * - ``top_ll_imu_stop``
+     - IMU stop inside a span during a late-latch frame
+   * - ``top_ll_toggle``
+     - ``ll_en`` set and cleared by commits before an SOF and in the SOF
+       cycle; the frames with ``ll_en`` clear bit-identical to a run without
+       late latch
+   * - ``top_ll_isolation``
+     - late-latch preview bit-identical to its run alone, and its bands within
+       11,000 cycles, while the bulk stream sees SLVERR responses, AXI stalls
+       and an illegal configuration (a budget larger than its margin)
+   * - random regression
+     - the draw of ``kv_rand_pkg`` covers ``ll_en``, the offset, step, lead,
+       span limit and budget, with stabilization and rolling-shutter
+       correction on and off
+   * - ``make product``
+     - the 120 Hz product example with late latch on both streams
+
+The 120 Hz tests take the display timing of the tests, a 120 Hz display that
+scans the 1,536 output rows in one period: ``ll_step`` = 187,500 ticks (96
+rows of 1,953.125 ticks) and ``ll_offset`` = 3,000,000 ticks, one display
+period. The re-reading stream has ``ll_lead`` = 400,000 ticks, above
+``ll_step`` plus the execution of a cell row (Mesh, Late latch). The span
+limit is 7,200,000 ticks (20 ms) and the budget 8,192 (2^-7 rad of half
+angle), which keeps 80.5 of the viewfinder's 129 rows of vertical margin for
+the rows' turn. The re-reading stream's frame query waits up to
+``ll_offset - ll_lead + W``, about 2.65 M cycles, so ``giveup_limit`` is
+4,000,000 cycles. These are the tests' choices, not values the engine
+requires.
+
 Lost and back-to-back SOF pulses
 --------------------------------
 
@@ -1209,6 +1299,9 @@ Cover points
   complete frame, skipped frame
 * IMU gap, query before the oldest entry, query that gave up
 * clamp engaged, horizon lock reference captured
+* late latch: extrapolated query inside, at and past the span limit, horizon on
+  a stamp, give-up inside a span, horizon choice by either term, budget clamp
+  engaged, clamp engaged with stabilization off, ``ll_en`` toggled at an SOF
 * reset with reads and writes in flight
 * four streams, two per source, in every pairing of format, filter and class
   (``kv_cg_rand_frame``: format, filter and class crossed, trigger mode,
