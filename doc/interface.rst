@@ -198,8 +198,9 @@ data up to that horizon alone, so the output does not depend on the load or
 the errors of other streams. With stabilization off every vertex row has
 its own virtual camera, and with it on the smoothed camera of row 0 serves the
 frame. Orientation (Extrapolation, Late latch) and Mesh (Late latch) give the
-rules. With ``ll_en`` clear the output is bit-identical to that of the engine
-without late latch.
+rules. A stream whose ``ll_en`` has been clear since reset gives output
+bit-identical to that of the engine without late latch (Orientation, Late
+latch, says what a stream that clears it gives).
 
 Mesh grid
 ~~~~~~~~~

@@ -73,7 +73,7 @@ Observation points
    * - orientation queries (``orient_q_*``, ``orient_r_*``, both ports)
      - each answer within 0.01 degree of the model's history at the clamped
        query time, flags ``before_oldest`` and ``after_newest`` as the query
-       rules give them, tag returned, answer 32 cycles after acceptance
+       rules give them, tag returned, answer ``Q_LAT`` (56) cycles after acceptance
    * - smoother output (``fo_valid``, ``fo_ready``, ``fo``)
      - ``q_frame`` against the model at the row-0 exposure midpoint,
        ``q_virtual`` within 2^-24 of the real-arithmetic smoother started from
@@ -986,9 +986,13 @@ Accuracy.
 
 The 120 Hz tests take the display timing of the tests, a 120 Hz display that
 scans the 1,536 output rows in one period: ``ll_step`` = 187,500 ticks (96
-rows of 1,953.125 ticks) and ``ll_offset`` = 3,000,000 ticks, one display
-period. The re-reading stream has ``ll_lead`` = 400,000 ticks, above
-``ll_step`` plus the execution of a cell row (Mesh, Late latch). The span
+rows of 1,953.125 ticks). The re-reading stream has ``ll_offset`` =
+3,000,000 ticks, one display period after its trigger, and ``ll_lead`` =
+400,000 ticks, above ``ll_step`` plus ``W`` plus the execution of a cell row
+(Mesh, Late latch). The following viewfinder has ``ll_offset`` = 3,500,000
+ticks from its SOF, so that no output row is scanned out before its source
+rows are released (with 3,000,000 rows below about 1,272 would be) and
+``t_scan(16)`` lies after the exposure midpoint of the last source row. The span
 limit is 7,200,000 ticks (20 ms) and the budget 8,192 (2^-7 rad of half
 angle), which keeps 80.5 of the viewfinder's 129 rows of vertical margin for
 the rows' turn. The re-reading stream's frame query waits up to

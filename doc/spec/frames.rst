@@ -284,12 +284,14 @@ the margin left by the lens table (Orientation, Late latch). ``fx`` and ``fy``
 are the record's Q16.16 values, and ``ex`` and ``ey`` are the extents in
 Q16.8 pixels below, zero when the record's ``lens_en`` is clear. Both sides are
 exact integers in units of 2^-36 pixel. Without the table the rule is a field
-rule. Its products take four cycles, so the check of a bank with ``ll_en`` set
-and ``eis_en`` clear runs four cycles longer, and its frame begin and every
-report of the check, also of the other rules and of the table pass, come four
-cycles later than the cycles given above. With the table it is decided with the table rules, in the second pass,
-because ``ex`` and ``ey`` come from the table check, and a frame that fails it
-there is dropped as for a table rule, with the stream not blocked.
+rule. Its products take four cycles, so each pass of the check of a bank with
+``ll_en`` set and ``eis_en`` clear runs four cycles longer. Its frame begins
+four cycles later than the cycles given above, a failed field rule reports
+``frame_dropped`` in cycle ``t + 11``, and with the table a failed table rule
+or budget rule reports it in cycle ``t + 11 + 1024``. With the table the
+budget rule is decided with the table rules, in the second pass, because
+``ex`` and ``ey`` come from the table check, and a frame that fails it there
+is dropped as for a table rule, with the stream not blocked.
 
 The crop edges at rest are the four edges of the crop with no correction,
 through the centers of the output's outer pixels: ``x = xc(0)`` and

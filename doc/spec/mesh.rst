@@ -24,9 +24,9 @@ Viewfinder lead
 
 A PREVIEW stream must finish each band of 16 output rows soon after the
 producer releases the last source row that the band needs. The band also needs
-the vertex row at the bottom of its mesh cell, and with ``rs_en`` set that row
-is not started before the gyro history reaches its horizon ``H(j)`` (see
-`Horizons`_). Firmware sets the stream's ``lead`` so that this wait is over
+the vertex row at the bottom of its mesh cell, and with ``rs_en`` set, or
+with ``ll_en`` set and ``eis_en`` clear (Late latch), that row is not started
+before the gyro history reaches its horizon ``H(j)`` (see `Horizons`_). Firmware sets the stream's ``lead`` so that this wait is over
 before the band's rows are released. The rule below covers the mesh only. How
 fast the band then executes depends on the scheduler settings of the stream.
 
@@ -51,7 +51,7 @@ The lead must then be at least
 
    lead >= D * line_time + group_delay + sample_period + A
 
-in timebase ticks, where ``A`` is 3,600 cycles converted to ticks. The terms
+in timebase ticks, where ``A`` is 4,000 cycles converted to ticks. The terms
 are:
 
 * ``D * line_time`` puts ``H(j)`` at or before the exposure midpoint of the
@@ -62,7 +62,8 @@ are:
   acceptance time minus the group delay.
 * ``A`` covers the ingress and the history commit (under 200 cycles), a row job
   of another stream already running and the row job itself, each at most
-  1,700 cycles with ``rs_en`` set (see `Scheduling of row jobs`_).
+  1,750 cycles with ``rs_en`` set, or 1,900 with a late-latch virtual camera
+  of its own (see `Scheduling of row jobs`_ and Late latch).
 
 With the rule met, the vertex row is stored before the band's last row reaches
 its exposure midpoint, which is half an exposure before the producer can
@@ -130,9 +131,9 @@ map), the numbers are:
    * - ``D * line_time``
      - 882,432 ticks
    * - ``group_delay``, ``sample_period``, ``A``
-     - 3,600, 45,000 and 3,600 ticks
+     - 3,600, 45,000 and 4,000 ticks
    * - least lead
-     - 934,632 ticks
+     - 935,032 ticks
    * - programmed lead
      - 406 line times, 935,424 ticks (``0x000E_4600``), 2.60 ms
 
@@ -317,24 +318,33 @@ and ``ll_step`` ticks per vertex row:
 .. code-block:: text
 
    t_scan(j) = event_stamp + ll_offset + j * ll_step
-   H_ll(j)   = min(H(j), t_scan(j) - ll_lead)
+   H_ll(j)   = min(H(j), t_scan(j) - ll_lead)     frame follows its producer
+   H_ll(j)   = t_scan(j) - ll_lead                frame re-reads a complete frame
 
 in 64-bit unsigned arithmetic, with ``ll_lead`` sign-extended, ``H(j)`` of
 `Horizons`_ (including ``lens_row_pad`` when the table is on) and an unsigned
-minimum. ``H_ll(j)`` takes the place of ``H(j)`` for the row everywhere: it is
-the horizon of every query of the row, it orders the row among the ready rows,
-and it is shown on the write interface. Because it is never later than
-``H(j)``, a row that meets the viewfinder lead rule still does. For a viewfinder
-that follows its producer ``H(j)`` usually binds, and late latch then
-extrapolates where the stream held before. For a stream that re-reads a
-complete frame the second term binds, so each row waits until its scan-out is
-``ll_lead`` ticks away and the frame's execution follows the display.
+minimum. A frame re-reads a complete frame when its event took the last
+complete frame of its source (Frames, Start-of-frame events), and follows its
+producer otherwise. ``H_ll(j)`` takes the place of ``H(j)`` for the row
+everywhere: it is the horizon of every query of the row, it orders the row
+among the ready rows, and it is shown on the write interface.
+
+For a viewfinder that follows its producer ``H_ll(j)`` is never later than
+``H(j)``, so a row that meets the viewfinder lead rule still does, ``H(j)``
+usually binds, and late latch then extrapolates where the stream held before.
+A re-read frame takes the second form because every ``H(j)`` of a complete
+frame lies in the past at its event, and the minimum would build all 17 rows
+at the frame begin with spans of 8 to 12 M ticks, far past any span limit.
+With the scan-out term alone each row waits until its scan-out is ``ll_lead``
+ticks away, and the frame's execution follows the display.
 
 The display scans cell row ``j - 1`` out from ``t_scan(j - 1)``, and its
 bands need vertex row ``j``, whose horizon is ``t_scan(j) - ll_lead``. Such a
 stream is written ahead of its scan-out only if ``ll_lead`` is at least
-``ll_step`` plus the time to build row ``j`` and execute the bands of the cell
-row. The engine does not check this.
+``ll_step`` plus ``W`` of `Viewfinder lead`_ (a sample stamped after the
+horizon arrives up to ``group_delay + sample_period`` ticks after it) plus the
+time to build row ``j`` and execute the bands of the cell row. The engine
+does not check this.
 
 A late-latch row has queries when ``rs_en`` is set or ``eis_en`` is clear.
 Such a row is ready, in place of the third condition of `Scheduling of row
@@ -382,10 +392,10 @@ and nlerp alone, so a row job with ``rs_en`` set takes about 50 cycles more
 whether or not late latch is on, against a consumer that needs about 50,000
 cycles per cell row. By this estimate a row
 job with ``rs_en`` set takes up to about 1,750 cycles, and about 1,900 with a
-virtual camera of its own, so ``A`` of the viewfinder lead rule grows to 4,000
-cycles (6,000 with the lens table). The least lead of the product's
-viewfinder then rises by 400 ticks to 935,032, still below the programmed
-935,424. The waits of `Viewfinder lead`_ gain these terms with late latch:
+virtual camera of its own, which ``A`` of the viewfinder lead rule covers
+(6,000 cycles with the lens table). The latency is the same with ``ll_en``
+clear, so the values, not the cycles, are those of the engine without late
+latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
 
 .. code-block:: text
 
@@ -472,7 +482,7 @@ vertex row adds the source bank's ``lens_row_pad``:
 Firmware sets ``lens_row_pad`` to at least the largest downward offset of the
 table, ``ceil(max(dy) / 32)`` rows. With ``lens_en`` set a row job takes up to
 1,000 cycles more than without, for the table reads and the interpolation of
-three estimates per vertex, so ``A`` of the viewfinder lead rule becomes 5,600
+three estimates per vertex, so ``A`` of the viewfinder lead rule becomes 6,000
 cycles. A smaller value never reads an unreleased
 row, because the producer gate works on the planned footprint, but the queries
 of rows that the table moves further down are then clamped to an earlier

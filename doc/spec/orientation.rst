@@ -307,7 +307,7 @@ the horizon has no effect on the answer, but it delays the sample stamped
 after the horizon, and a requester whose wait reaches ``giveup_limit`` raises
 its request with ``give_up`` set. That request is not extrapolated. It takes
 the answer of `Queries`_ at ``min(t, h)``, which is the newest quaternion with
-``after_newest`` set while the history still ends at or before ``h``, and it is
+``after_newest`` set while the history still ends before ``h``, and it is
 counted in ``GIVEUP_COUNT`` and raises ``IRQ_STATUS.giveup``. A horizon before
 the oldest entry is not extrapolated either, and is answered with the oldest
 quaternion and ``before_oldest`` set.
@@ -436,16 +436,30 @@ Start-of-frame events) it forms, in 64-bit unsigned arithmetic,
 
    time    = sof_stamp + (src.exposure >> 1)
    t_scan0 = event_stamp + ll_offset
-   horizon = min(time - lead, t_scan0 - ll_lead)   (leads sign-extended, unsigned min)
+   horizon = min(time - lead, t_scan0 - ll_lead)   frame follows its producer
+   horizon = t_scan0 - ll_lead                     frame re-reads a complete frame
 
-and waits until ``i_newest_stamp[source] > horizon`` or for ``giveup_limit``
-cycles. The horizon is ready in the sixth cycle after the pulse, so the first
+(leads sign-extended, unsigned minimum; a re-read frame is one whose event
+took the last complete frame, as in Mesh, Late latch) and waits until
+``i_newest_stamp[source] > horizon`` or for ``giveup_limit`` cycles. The horizon is ready in the sixth cycle after the pulse, so the first
 query is raised at the earliest in the eighth. The two queries go out on port
 0 one after the other, each with ``horizon``, the same ``give_up``,
-``extrapolate`` set, ``span_limit = ll_span`` and the stream as tag. The
-first has ``time_stamp = time`` and its answer is ``q_m``, the orientation at
-the row-0 exposure midpoint. The second has ``time_stamp = t_scan0`` and its
-answer is ``q_p``, the orientation predicted at scan-out.
+``span_limit = ll_span`` and the stream as tag. The first has
+``time_stamp = time`` and ``extrapolate`` clear, and its answer is ``q_m``, the
+orientation at the row-0 exposure midpoint, held at the horizon as without
+late latch. The second has ``time_stamp = t_scan0`` and ``extrapolate`` set,
+and its answer is ``q_p``, the orientation predicted at scan-out.
+
+``q_m`` is not extrapolated because the clamp measures the correction against
+it, and the rows' rolling-shutter orientations come from gyro data up to their
+own horizons. An orientation extrapolated past the smoother's horizon could
+show a turn that the rows never see, and the clamp would then let the crop
+leave the source by that turn.
+
+Once the first query is raised the second always follows it, also when the
+frame is dropped in between, and both answers are counted as any other
+(``SPAN_COUNT``, ``GIVEUP_COUNT``). The results of a dropped frame are then
+discarded as below.
 
 The filter then works on the prediction, and the clamp still measures against
 the exposure. The orientation ``q_l`` that goes into step 6 is:
@@ -482,8 +496,16 @@ the case of a re-read frame during a fast pan: 19 ms from exposure to scan-out
 at 120 degrees per second takes about 143 rows at ``fy`` = 3,600, more than the
 product's margin of 129 rows.
 
-With ``ll_en`` clear the smoother makes one query as in `Frame query`_, and
-every result is the same as without late latch.
+With ``ll_en`` clear the smoother makes one query as in `Frame query`_.
+
+The smoother keeps with ``q_v`` the ``ll_en`` of the frame that stored it. A
+frame whose ``ll_en`` differs from it takes ``q_v`` and ``q_ref`` as invalid,
+as for the first frame after reset, so a late-latch prediction never enters the
+filter of a frame without late latch, or the other way round. A stream whose
+``ll_en`` has been clear since reset therefore gives every result of the
+engine without late latch, and a stream that clears ``ll_en`` gives, from that frame
+on, the results of the engine without late latch after a reset of the
+stream's filter.
 
 Output
 ^^^^^^
