@@ -357,6 +357,7 @@ module kv_eis
       .o_mesh_wr      (mesh_wr),
       .o_mesh_rows    (mesh_rows),
       .i_mesh_free    (mesh_free),
+      .i_rows_avail   (rows_avail),
       .i_rda_valid    (coord_mrd_valid),
       .i_rda_stream   (coord_mrd_stream),
       .i_rda_col      (coord_mrd_col),

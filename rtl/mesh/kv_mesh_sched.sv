@@ -20,6 +20,7 @@ module kv_mesh_sched
     input frame_orient_t i_fo,  // the clamp flag is for the registers
     // verilator lint_on UNUSEDSIGNAL
     input logic [VROW_W-1:0] i_mesh_free[NUM_STREAMS],
+    input logic [ROW_CNT_W-1:0] i_rows_avail[NUM_STREAMS],
     output logic [VROW_W-1:0] o_mesh_rows[NUM_STREAMS],
     input logic i_engine_busy,
     input logic i_row_done,
@@ -103,16 +104,45 @@ module kv_mesh_sched
   end
 
   // JOB CHOICE
-  // Lowest horizon first, lowest stream on a tie. The compare runs on the
-  // registered horizons and the job starts one cycle later.
+  // A PREVIEW stream whose frame follows its producer goes first, then the
+  // lowest horizon, then the lowest stream. A frame follows while its stream
+  // still has source rows to be released. Both facts and the horizon compares
+  // are taken from registers, and the job starts one cycle after the choice.
   logic                start_r;
   job_t                job_r;
+  logic                preview_follows_r[NUM_STREAMS];
+  logic                lower_r          [NUM_STREAMS] [NUM_STREAMS];
   logic                any_ready;
   logic [STREAM_W-1:0] best;
 
-  // Every pair of horizons is compared at once, and a stream wins when it is below every ready
-  // stream before it and not above any ready stream after it. This is the same choice as a scan in
-  // stream order, without a chain of compares.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_follows_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        preview_follows_r[n] <= (i_stream_cfg[n].cls == CLASS_PREVIEW)
+                              && (i_rows_avail[n] < ROW_CNT_W'(i_frame[n].src.height));
+      end
+    end
+  end
+
+  // A horizon is written only while its row is not ready, and the row is ready
+  // one cycle later at the earliest, once the new compare is registered. So
+  // the compare is current whenever both rows are ready. Only pairs with m
+  // below n are read.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int m = 0; m < NUM_STREAMS; m++) begin
+        lower_r[n][m] <= (horizon_r[n] < horizon_r[m]);
+      end
+    end
+  end
+
+  // Stream n goes ahead of stream m below it when its key is lower, and stays
+  // behind stream m above it unless that key is lower. The pairwise test is
+  // the same choice as a scan in stream order, without a chain of compares.
   always_comb begin
     any_ready = 1'b0;
     best      = '0;
@@ -120,11 +150,21 @@ module kv_mesh_sched
       logic wins;
       wins = ready[n];
       for (int m = 0; m < NUM_STREAMS; m++) begin
-        if ((m < n) && ready[m] && !(horizon_r[n] < horizon_r[m])) begin
-          wins = 1'b0;
+        if (m < n) begin
+          logic n_ahead;
+          n_ahead = (preview_follows_r[n] && !preview_follows_r[m])
+                  || ((preview_follows_r[n] == preview_follows_r[m]) && lower_r[n][m]);
+          if (ready[m] && !n_ahead) begin
+            wins = 1'b0;
+          end
         end
-        if ((m > n) && ready[m] && (horizon_r[m] < horizon_r[n])) begin
-          wins = 1'b0;
+        if (m > n) begin
+          logic m_ahead;
+          m_ahead = (preview_follows_r[m] && !preview_follows_r[n])
+                  || ((preview_follows_r[m] == preview_follows_r[n]) && lower_r[m][n]);
+          if (ready[m] && m_ahead) begin
+            wins = 1'b0;
+          end
         end
       end
       any_ready = any_ready || ready[n];
@@ -495,6 +535,25 @@ module kv_mesh_sched
     a_ring_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick[n] |-> (ROW_W'(next_row_r[n]) < ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING)));
+  end
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_assert_choice
+    logic [STAMP_W-1:0] horizon;
+    assign horizon = horizon_r[n];
+    a_horizon_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) h_valid_r[n] |=> $stable(horizon));
+    a_pick_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[n] |-> ready[n]);
+    for (genvar m = 0; m < NUM_STREAMS; m++) begin : g_other
+      if (m != n) begin : g_pair
+        a_preview_first :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (pick[n] && ready[m] && preview_follows_r[m]) |-> preview_follows_r[n]);
+        a_lowest_horizon :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (pick[n] && ready[m] && (preview_follows_r[m] == preview_follows_r[n]))
+          |-> ((horizon_r[n] < horizon_r[m]) || ((horizon_r[n] == horizon_r[m]) && (n < m))));
+      end
+    end
   end
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) choose |-> !i_engine_busy);
