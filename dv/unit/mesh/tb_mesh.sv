@@ -48,6 +48,7 @@ module tb_mesh;
   mesh_wr_t            wr;
   logic [VROW_W-1:0]   mesh_rows    [NUM_STREAMS];
   logic [VROW_W-1:0]   mesh_free    [NUM_STREAMS];
+  logic [ROW_CNT_W-1:0] rows_avail  [NUM_STREAMS];
   logic                rda_valid;
   logic [STREAM_W-1:0] rda_stream;
   logic [VCOL_W-1:0]   rda_col;
@@ -83,6 +84,7 @@ module tb_mesh;
     .o_mesh_wr      (wr),
     .o_mesh_rows    (mesh_rows),
     .i_mesh_free    (mesh_free),
+    .i_rows_avail   (rows_avail),
     .i_rda_valid    (rda_valid),
     .i_rda_stream   (rda_stream),
     .i_rda_col      (rda_col),
@@ -226,6 +228,7 @@ module tb_mesh;
     bit     lens_en;
     int     lens_scale_x, lens_scale_y;  // Q0.24
     int     lens_pad, lens_bank;
+    bit     preview;
   } setup_t;
 
   // LENS TABLES
@@ -390,6 +393,7 @@ module tb_mesh;
     c.eis_en = 1'b1;
     c.rs_en = s.rs_en;
     c.lead = 32'(s.lead);
+    c.cls = s.preview ? CLASS_PREVIEW : CLASS_BULK;
     f.running = 1'b1;
     f.frame_id = SEQ_W'(s.frame_id);
     f.src.width = SRC_X_W'(s.width);
@@ -1259,6 +1263,162 @@ module tb_mesh;
              100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
   endtask
 
+
+  // ROW ORDER
+  // Frames start with the newest stamp below every horizon, so no row is
+  // ready, and the ring is left free for all 17 rows. Once the stamp passes
+  // every horizon, each stream has a ready row whenever the engine is free, so
+  // the order of stored rows must be the rule of Mesh (Scheduling of row jobs)
+  // applied in turn: a ready row of a PREVIEW stream that follows its producer
+  // first, then the lowest horizon, then the lowest stream.
+  typedef struct {
+    int stream;
+    int vrow;
+  } row_id_t;
+
+  row_id_t stored_order[$];
+  bit      follows     [NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_valid && int'(wr.vcol) == MESH_VTX_X - 1) begin
+      stored_order.push_back('{int'(wr.stream), int'(wr.vrow)});
+    end
+  end
+
+  function automatic bit order_ahead(int n, int jn, int m, int jm);
+    bit first_n, first_m;
+    longint unsigned h_n, h_m;
+    first_n = setup[n].preview && follows[n];
+    first_m = setup[m].preview && follows[m];
+    if (first_n != first_m) return first_n;
+    h_n = horizon_of(setup[n], jn);
+    h_m = horizon_of(setup[m], jm);
+    if (h_n != h_m) return h_n < h_m;
+    return n < m;
+  endfunction
+
+  // Streams not in the case keep their frames idle.
+  task automatic row_order_case(string name, int streams[$], setup_t setups[$], bit following[$]);
+    int      next [NUM_STREAMS];
+    bit      used [NUM_STREAMS];
+    row_id_t expected[$];
+    int      total, mismatches, first_wrong;
+    foreach (used[n]) begin
+      used[n] = 1'b0;
+      next[n] = MESH_VTX_Y;
+    end
+    foreach (setups[k]) newest_stamp[setups[k].source] = '0;
+    foreach (streams[k]) begin
+      int n;
+      n = streams[k];
+      used[n] = 1'b1;
+      next[n] = 0;
+      paced[n] = 1'b1;
+      follows[n] = following[k];
+      start_frame_only(n, setups[k]);
+      @(negedge clk);
+      mesh_free[n] <= VROW_W'(MESH_VTX_Y - MESH_RING);
+      rows_avail[n] <= following[k] ? ROW_CNT_W'(setups[k].height / 2) : ROW_CNT_W'(setups[k].height);
+    end
+    repeat (200) @(negedge clk);
+    foreach (streams[k]) begin
+      check(int'(mesh_rows[streams[k]]) == 0,
+            $sformatf("%s: stream %0d stored a row before its horizon", name, streams[k]));
+    end
+
+    // the order by the rule, every stream ready until its last row
+    total = MESH_VTX_Y * streams.size();
+    for (int r = 0; r < total; r++) begin
+      int best;
+      best = -1;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (used[n] && next[n] < MESH_VTX_Y) begin
+          if (best < 0 || order_ahead(n, next[n], best, next[best])) best = n;
+        end
+      end
+      expected.push_back('{best, next[best]});
+      next[best]++;
+    end
+
+    stored_order.delete();
+    foreach (setups[k]) newest_stamp[setups[k].source] = '1;
+    foreach (streams[k]) begin
+      while (int'(mesh_rows[streams[k]]) < MESH_VTX_Y || expect_row[streams[k]] < MESH_VTX_Y)
+        @(negedge clk);
+    end
+    check(stored_order.size() == total, $sformatf("%s: %0d rows stored, expected %0d", name,
+                                                  stored_order.size(), total));
+    mismatches = 0;
+    first_wrong = -1;
+    foreach (expected[r]) begin
+      if (r >= stored_order.size() || stored_order[r] != expected[r]) begin
+        mismatches++;
+        if (first_wrong < 0) first_wrong = r;
+      end
+    end
+    check(mismatches == 0, $sformatf(
+          "%s: %0d of %0d rows out of order, first at position %0d: stream %0d row %0d, expected stream %0d row %0d",
+          name, mismatches, total, first_wrong,
+          (first_wrong >= 0 && first_wrong < stored_order.size()) ? stored_order[first_wrong].stream : -1,
+          (first_wrong >= 0 && first_wrong < stored_order.size()) ? stored_order[first_wrong].vrow : -1,
+          (first_wrong >= 0) ? expected[first_wrong].stream : -1,
+          (first_wrong >= 0) ? expected[first_wrong].vrow : -1));
+    $display("%s: %s, first stored rows: stream %0d row %0d, stream %0d row %0d; %0d rows checked",
+             test_name, name, stored_order[0].stream, stored_order[0].vrow,
+             stored_order[MESH_VTX_Y].stream, stored_order[MESH_VTX_Y].vrow, total);
+    foreach (streams[k]) begin
+      paced[streams[k]] = 1'b0;
+      rows_done[streams[k]] += MESH_VTX_Y;
+    end
+  endtask
+
+  task automatic test_row_order();
+    setup_t bulk, viewfinder, reread, other;
+
+    // A bulk stream running behind: every horizon of its frame lies below the
+    // following preview's, and the preview is on the higher stream number.
+    bulk = random_setup(0, 1, 1);
+    viewfinder = random_setup(2, 2, 1);
+    bulk.rs_en = 1'b1;
+    viewfinder.rs_en = 1'b1;
+    viewfinder.preview = 1'b1;
+    check(horizon_of(bulk, MESH_VTX_Y - 1) < horizon_of(viewfinder, 0),
+          "bulk horizons not below the preview's");
+    row_order_case("bulk behind a following preview", '{0, 2}, '{bulk, viewfinder}, '{1'b1, 1'b1});
+    check(stored_order[0].stream == 2 && stored_order[MESH_VTX_Y - 1].stream == 2,
+          "the following preview's rows did not go first");
+
+    // A PREVIEW stream re-reading a complete frame, with the lower horizons
+    // and the lower stream number, beside a following viewfinder.
+    reread = random_setup(1, 3, 1);
+    viewfinder = random_setup(3, 4, 1);
+    reread.rs_en = 1'b1;
+    viewfinder.rs_en = 1'b1;
+    reread.preview = 1'b1;
+    viewfinder.preview = 1'b1;
+    check(horizon_of(reread, MESH_VTX_Y - 1) < horizon_of(viewfinder, 0),
+          "re-read horizons not below the viewfinder's");
+    row_order_case("re-reading preview beside a following viewfinder", '{1, 3}, '{reread, viewfinder},
+                   '{1'b0, 1'b1});
+    check(stored_order[0].stream == 3 && stored_order[MESH_VTX_Y - 1].stream == 3,
+          "the re-reading preview went ahead of the following viewfinder");
+
+    // All four at once, with two following previews whose horizons interleave.
+    bulk = random_setup(0, 5, 1);
+    reread = random_setup(1, 5, 1);
+    viewfinder = random_setup(2, 6, 1);
+    other = random_setup(3, 6, 1);
+    bulk.rs_en = 1'b1;
+    reread.rs_en = 1'b1;
+    viewfinder.rs_en = 1'b1;
+    other.rs_en = 1'b1;
+    reread.preview = 1'b1;
+    viewfinder.preview = 1'b1;
+    other.preview = 1'b1;
+    row_order_case("four streams", '{0, 1, 2, 3}, '{bulk, reread, viewfinder, other},
+                   '{1'b1, 1'b0, 1'b1, 1'b1});
+  endtask
+
   initial begin
     int rs_mode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mesh_accuracy";
@@ -1277,6 +1437,7 @@ module tb_mesh;
       frame_start[n] = 1'b0;
       stream_drop[n] = 1'b0;
       mesh_free[n] = '0;
+      rows_avail[n] = '0;
       hold[n] = 0;
       expect_row[n] = 0;
       expect_col[n] = 0;
@@ -1304,6 +1465,7 @@ module tb_mesh;
       "mesh_lens_exact": test_lens_exact();
       "mesh_lens_zero": test_lens_zero();
       "mesh_lens_accuracy": test_lens_accuracy();
+      "mesh_row_order": test_row_order();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
