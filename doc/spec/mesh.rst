@@ -66,17 +66,21 @@ are:
 
 With the rule met, the vertex row is stored before the band's last row reaches
 its exposure midpoint, which is half an exposure before the producer can
-release that row. The preview's horizons are then far below those of a bulk
-stream with a negative lead, so the generator always starts the preview's row
-first. The ring holds four vertex rows, so the bottom row of the next cell is
-written while the current cell is still being read. The mesh testbench checks
+release that row. The bound on ``A`` holds because a ready row of a following
+PREVIEW stream is started ahead of every row of a bulk stream or of a frame
+that re-reads its source, whatever their horizons (see `Scheduling of row
+jobs`_), so it waits only for the row job in progress. Two following PREVIEW
+streams are ordered by horizon between themselves, and the rule assumes one
+per engine. The ring holds four vertex rows, so the bottom row of the next
+cell is written while the current cell is still being read. The mesh testbench checks
 the rule at the product load below, with the crop moved up by nearly the whole
 margin and the give-up limit given below, so that no row may give up (test
 ``mesh_product_pace``).
 
 The rule does not help when a cell spans only one or two bands and another
 stream needs vertex rows as often. One row job per band of each stream then
-keeps the single row engine busy, and the engine paces the preview. The
+keeps the single row engine busy, and the engine paces the preview, whose
+rows go first but still wait for the row job in progress. The
 product's cells span six bands, and its bulk stream needs one vertex row for
 about eight of its bands, so the engine is busy for under 2% of the time.
 
@@ -245,10 +249,34 @@ of the following hold:
 
 The row's queries carry ``give_up = 1`` exactly when the third condition was met
 by the wait limit alone. The wait is counted per stream from the first cycle in
-which the first two conditions hold. When the engine is free it starts the
-ready row with the lowest horizon (unsigned compare), and the lowest stream
-number among equal horizons. A row job of one stream never waits for another
-stream's horizon, because only ready rows are started.
+which the first two conditions hold.
+
+When the engine is free it starts one ready row, chosen by these rules in
+order:
+
+1. Rows of streams whose class is ``CLASS_PREVIEW`` and whose frame follows
+   its producer go ahead of all other rows.
+2. Within each of these two groups, the lower horizon goes first (unsigned
+   compare).
+3. Among equal horizons, the lower stream number goes first.
+
+A frame follows its producer while ``i_rows_avail[n]`` is below the source
+height ``i_frame[n].src.height``. ``i_rows_avail[n]`` is the scheduler's
+``o_rows_avail[n]``, which counts the released rows of the source frame being
+written and is the height for a complete frame (see Frames). So a frame that
+starts at the source SOF, or a triggered frame that took the frame being
+written, follows until the producer has released its last row. A frame that
+re-reads the last complete frame never follows, even when its class is
+PREVIEW, because all its rows are released from its start. Its horizons have
+all passed and are the lowest, but by rule 1 its rows wait for those of a
+following viewfinder. The class and ``i_rows_avail[n]`` are taken from the
+cycle before the choice. The mesh testbench checks the order of stored rows
+against these rules with a bulk stream, a re-reading PREVIEW stream and two
+following PREVIEW streams (test ``mesh_row_order``).
+
+A row job of one stream never waits for another stream's horizon, because
+only ready rows are started. A following viewfinder needs 17 row jobs a
+frame, so the rows that it puts ahead of other streams cost them little.
 
 A row job takes at most about 1,600 cycles plus the query latency twice when
 ``rs_en`` is set, and about 800 cycles otherwise.
