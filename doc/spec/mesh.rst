@@ -79,10 +79,11 @@ margin and the give-up limit given below, so that no row may give up (test
 
 The rule does not help when a cell spans only one or two bands and another
 stream needs vertex rows as often. One row job per band of each stream then
-keeps the single row engine busy, and the engine paces the preview, whose
-rows go first but still wait for the row job in progress. The
-product's cells span six bands, and its bulk stream needs one vertex row for
-about eight of its bands, so the engine is busy for under 2% of the time.
+keeps the single row engine busy. The preview's rows still go first, so the
+engine paces the other stream instead, which can then fall behind its own
+producer. The product's cells span six bands, and its bulk stream needs one
+vertex row for about eight of its bands, so the engine is busy for under 2% of
+the time.
 
 Two other settings bound the wait for a vertex row:
 
@@ -276,7 +277,8 @@ following PREVIEW streams (test ``mesh_row_order``).
 
 A row job of one stream never waits for another stream's horizon, because
 only ready rows are started. A following viewfinder needs 17 row jobs a
-frame, so the rows that it puts ahead of other streams cost them little.
+frame, which at the product load is a small share of the engine (see
+`Viewfinder lead`_).
 
 A row job takes at most about 1,600 cycles plus the query latency twice when
 ``rs_en`` is set, and about 800 cycles otherwise.
