@@ -272,6 +272,7 @@ package kv_pkg;
     logic [LENS_EXT_W-1:0] lens_ey;
     logic [FP_W-1:0]      footprint;  // F of the frame, with the table's stretch
     logic [STAMP_W-1:0]   event_stamp;  // SOF stamp, or timebase in the trigger cycle
+    logic                 reread;       // the event took the last complete frame of the source
   } frame_t;
 
   // ORIENTATION

@@ -94,7 +94,10 @@ value of ``i_timebase`` in the cycle in which ``i_trigger[n]`` is high at the
 port, which the scheduler captures there because it sees the event later. The
 stamp waits in the queue with its event and is replaced with it, and
 ``o_frame[n].event_stamp`` is the stamp of the event that began the frame. It
-is set whatever ``ll_en`` is.
+is set whatever ``ll_en`` is. ``o_frame[n].reread`` is set when that event took the last
+complete frame of its source, and clear when it took the frame being written;
+late latch and the mesh row order tell a re-read frame from a following one
+by it (Mesh, Late latch and Scheduling of row jobs).
 
 The scheduler sees each SOF and trigger two cycles after the port, together
 with the source records of that cycle. Every frame takes the latest event that
