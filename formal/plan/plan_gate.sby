@@ -9,7 +9,7 @@ prove: depth 2
 prove: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS --blackboxed-module kv_plan_fp --blackboxed-module kv_ram_1r1w --blackboxed-module kv_fifo --blackboxed-module kv_cell_const --blackboxed-module kv_plan_corner kv_pkg.sv kv_plan_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_cell_const.sv kv_blk_geom.sv kv_plan_corner.sv kv_plan_fp.sv kv_plan_jobs.sv kv_plan_step.sv kv_plan_lookup.sv kv_planner.sv plan_gate.sv --top plan_gate
+prove: read_slang -D SYNTHESIS --blackboxed-module kv_plan_fp --blackboxed-module kv_ram_1r1w --blackboxed-module kv_fifo --blackboxed-module kv_cell_const --blackboxed-module kv_plan_corner kv_pkg.sv kv_plan_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_cell_const.sv kv_blk_geom.sv kv_plan_corner.sv kv_plan_fp.sv kv_plan_jobs.sv kv_plan_step.sv kv_plan_lookup.sv kv_plan_choice.sv kv_plan_retry.sv kv_plan_done.sv kv_plan_slots.sv kv_planner.sv plan_gate.sv --top plan_gate
 cutpoint -blackbox
 cutpoint w:u_planner.sel_found w:u_planner.sel_stream w:u_planner.sel_slot w:u_planner.switch_wanted
 cutpoint w:u_planner.u_jobs.job_found w:u_planner.u_jobs.job_stream w:u_planner.u_jobs.job_found_slot
@@ -31,5 +31,9 @@ opt -fast
 ../../rtl/plan/kv_plan_jobs.sv
 ../../rtl/plan/kv_plan_step.sv
 ../../rtl/plan/kv_plan_lookup.sv
+../../rtl/plan/kv_plan_choice.sv
+../../rtl/plan/kv_plan_retry.sv
+../../rtl/plan/kv_plan_done.sv
+../../rtl/plan/kv_plan_slots.sv
 ../../rtl/plan/kv_planner.sv
 plan_gate.sv

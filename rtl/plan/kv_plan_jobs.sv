@@ -8,13 +8,13 @@ module kv_plan_jobs
     localparam int ENTRY_W = STREAM_W + SLOT_IDX_W,
     localparam int NUM_ENTRIES = NUM_STREAMS * SLOTS
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input stream_cfg_t                  i_stream_cfg [NUM_STREAMS],
-    input frame_t                       i_frame      [NUM_STREAMS],
-    input logic                         i_stream_drop[NUM_STREAMS],
-    input logic        [    VROW_W-1:0] i_mesh_rows  [NUM_STREAMS],
-    input logic        [SLOT_IDX_W-1:0] i_oldest_slot[NUM_STREAMS],  // oldest unretired block
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input stream_cfg_t              i_stream_cfg [NUM_STREAMS],
+    input frame_t                   i_frame      [NUM_STREAMS],
+    input logic                     i_stream_drop[NUM_STREAMS],
+    input logic        [VROW_W-1:0] i_mesh_rows  [NUM_STREAMS],
+    input logic        [ SLOTS-1:0] i_oldest_from[NUM_STREAMS],  // slots at or after the oldest
 
     // slots of the planner
     input logic i_plan_take,
@@ -89,35 +89,38 @@ module kv_plan_jobs
     end
   end
 
+  // The oldest block without a footprint is found one-hot, so its busy mark
+  // is read by an AND-OR beside the encoding of its slot.
   always_comb begin
-    logic [     SLOTS-1:0] mask;
-    logic [  SLOT_IDX_W:0] pick;
-    logic                  cand     [NUM_STREAMS];
-    logic [SLOT_IDX_W-1:0] cand_slot[NUM_STREAMS];
-    logic                  found;
+    logic [      SLOTS-1:0] cand_hot          [NUM_STREAMS];
+    logic [NUM_STREAMS-1:0] cand;
+    logic [NUM_STREAMS-1:0] preview;
+    logic [ SLOT_IDX_W-1:0] cand_slot         [NUM_STREAMS];
+    logic [NUM_STREAMS-1:0] first_hot_preview;
+    logic [NUM_STREAMS-1:0] first_hot_any;
+    logic [NUM_STREAMS-1:0] pick_hot;
     for (int n = 0; n < NUM_STREAMS; n++) begin
+      logic [SLOTS-1:0] mask;
+      logic [SLOTS-1:0] busy;
       for (int s = 0; s < SLOTS; s++) begin
         mask[s] = i_slot_valid[n][s] && !i_fp_ready[n][s];
+        busy[s] = fp_busy_r[n][s];
       end
-      pick = first_from(mask, i_oldest_slot[n]);
-      cand_slot[n] = pick[SLOT_IDX_W-1:0];
-      cand[n]      = pick[SLOT_IDX_W] && !fp_busy_r[n][cand_slot[n]] && const_ok[n] && mesh_ok_r[n]
+      cand_hot[n] = first_hot(mask, i_oldest_from[n]);
+      cand_slot[n] = hot_slot(cand_hot[n]);
+      cand[n]      = (cand_hot[n] != '0) && ((cand_hot[n] & busy) == '0) && const_ok[n] && mesh_ok_r[n]
                    && !i_stream_drop[n];
+      preview[n] = i_stream_cfg[n].cls == CLASS_PREVIEW;
     end
-    found      = 1'b0;
-    job_stream = '0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        logic [STREAM_W-1:0] n;
-        n = job_rr_r + STREAM_W'(k);
-        if (!found && cand[n] && ((pass == 1) || (i_stream_cfg[n].cls == CLASS_PREVIEW))) begin
-          found      = 1'b1;
-          job_stream = n;
-        end
-      end
+    first_hot_preview = turn_hot(cand & preview, job_rr_r);
+    first_hot_any     = turn_hot(cand, job_rr_r);
+    pick_hot          = (first_hot_preview != '0) ? first_hot_preview : first_hot_any;
+    job_found         = cand != '0;
+    job_stream        = hot_stream(pick_hot);
+    job_found_slot    = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      job_found_slot = job_found_slot | (pick_hot[n] ? cand_slot[n] : '0);
     end
-    job_found      = found;
-    job_found_slot = cand_slot[job_stream];
   end
 
   // The pick is registered and checked again when the engine takes it.
@@ -131,10 +134,19 @@ module kv_plan_jobs
     job_slot_r   <= job_found_slot;
   end
 
+  // The port checks are made for every stream and then selected, so that the
+  // mesh row port only passes a compare and a 4:1 select before the take.
+  logic stream_go[NUM_STREAMS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stream_go[n] = ((VROW_W + 1)'(i_mesh_rows[n]) >= mesh_need_r[n]) && !i_stream_drop[n];
+    end
+  end
+
   assign job_valid = job_valid_r && i_slot_valid[job_stream_r][job_slot_r]
                   && !i_fp_ready[job_stream_r][job_slot_r] && !fp_busy_r[job_stream_r][job_slot_r]
-                  && ((VROW_W + 1)'(i_mesh_rows[job_stream_r]) >= mesh_need_r[job_stream_r])
-                  && !i_stream_drop[job_stream_r];
+                  && stream_go[job_stream_r];
   assign job_blk = i_slot_blk[job_stream_r][job_slot_r];
   assign job_take = job_valid && job_ready;
 
@@ -220,6 +232,44 @@ module kv_plan_jobs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The one-hot search picks what the rotating search from the oldest slot picks.
+  logic                  ref_found;
+  logic [  STREAM_W-1:0] ref_stream;
+  logic [SLOT_IDX_W-1:0] ref_slot;
+
+  always_comb begin
+    logic [     SLOTS-1:0] mask;
+    logic [  SLOT_IDX_W:0] pick;
+    logic                  ref_cand     [NUM_STREAMS];
+    logic [SLOT_IDX_W-1:0] ref_cand_slot[NUM_STREAMS];
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        mask[s] = i_slot_valid[n][s] && !i_fp_ready[n][s];
+      end
+      pick = first_from(mask, SLOT_IDX_W'(SLOTS - $countones(i_oldest_from[n])));
+      ref_cand_slot[n] = pick[SLOT_IDX_W-1:0];
+      ref_cand[n] = pick[SLOT_IDX_W] && !fp_busy_r[n][ref_cand_slot[n]] && const_ok[n]
+                 && mesh_ok_r[n] && !i_stream_drop[n];
+    end
+    ref_found  = 1'b0;
+    ref_stream = '0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        logic [STREAM_W-1:0] n;
+        n = job_rr_r + STREAM_W'(k);
+        if (!ref_found && ref_cand[n] && ((pass == 1) || (i_stream_cfg[n].cls == CLASS_PREVIEW))) begin
+          ref_found  = 1'b1;
+          ref_stream = n;
+        end
+      end
+    end
+    ref_slot = ref_cand_slot[ref_stream];
+  end
+
+  a_job_pick_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job_found == ref_found)
+    && (!ref_found || ((job_stream == ref_stream) && (job_found_slot == ref_slot))));
   a_job_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_take |-> i_slot_valid[job_stream_r][job_slot_r] && !i_fp_ready[job_stream_r][job_slot_r]);

@@ -136,6 +136,64 @@ package kv_plan_pkg;
     return '0;
   endfunction
 
+  // ONE-HOT SEARCH
+  // The searches of the walk and job choices keep their result one-hot, so a
+  // flag of the chosen slot is an AND-OR and not a mux on the encoded index.
+  function automatic logic [LOOKAHEAD-1:0] lowest_hot(input logic [LOOKAHEAD-1:0] mask);
+    logic [LOOKAHEAD-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < LOOKAHEAD; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return mask & ~below;
+  endfunction
+
+  // Same order as first_from, with the oldest block given as the slots at or
+  // after it (from[s] set for s >= oldest).
+  function automatic logic [LOOKAHEAD-1:0] first_hot(input logic [LOOKAHEAD-1:0] mask,
+                                                     input logic [LOOKAHEAD-1:0] from);
+    logic [LOOKAHEAD-1:0] ahead;
+    ahead = mask & from;
+    return (ahead != '0) ? lowest_hot(ahead) : lowest_hot(mask);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] hot_slot(input logic [LOOKAHEAD-1:0] hot);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int s = 0; s < LOOKAHEAD; s++) begin
+      slot = slot | (hot[s] ? SLOT_W'(s) : '0);
+    end
+    return slot;
+  endfunction
+
+  // Streams in turn from start, one-hot.
+  function automatic logic [NUM_STREAMS-1:0] turn_hot(input logic [NUM_STREAMS-1:0] mask,
+                                                      input logic [STREAM_W-1:0] start);
+    logic [NUM_STREAMS-1:0] ahead;
+    logic [NUM_STREAMS-1:0] pool;
+    logic [NUM_STREAMS-1:0] hot;
+    logic                   seen;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      ahead[n] = mask[n] && (STREAM_W'(n) >= start);
+    end
+    pool = (ahead != '0) ? ahead : mask;
+    seen = 1'b0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      hot[n] = pool[n] && !seen;
+      seen   = seen || pool[n];
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [STREAM_W-1:0] hot_stream(input logic [NUM_STREAMS-1:0] hot);
+    logic [STREAM_W-1:0] stream;
+    stream = '0;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      stream = stream | (hot[n] ? STREAM_W'(n) : '0);
+    end
+    return stream;
+  endfunction
+
   function automatic logic [CELL_W-1:0] cell_width(input logic [OUT_DIM_W-1:0] out_w);
     logic [OUT_DIM_W:0] sum;
     sum = {1'b0, out_w} + (OUT_DIM_W + 1)'(31);

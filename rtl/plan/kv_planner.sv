@@ -37,8 +37,6 @@ module kv_planner
   localparam int SLOTS = LOOKAHEAD;
   localparam int SLOT_IDX_W = SLOT_W;
   localparam int ENTRY_W = STREAM_W + SLOT_IDX_W;
-  localparam int RETRY_WAIT = 64;  // cycles before a refused walk tries again
-  localparam int TIMER_W = $clog2(RETRY_WAIT + 1);
 
   // RESET RELEASE
   logic run_r;
@@ -57,20 +55,27 @@ module kv_planner
   // The released-row count and the oldest unretired slot are registered. A
   // released count one cycle old is never above the true one, so the gate holds,
   // and slots between an old and a new oldest slot are empty, so the age order holds.
-  logic [ ROW_CNT_W-1:0] rows_avail_r[NUM_STREAMS];
-  logic                  rows_fell   [NUM_STREAMS];  // count below last cycle's
-  logic [SLOT_IDX_W-1:0] oldest_seq_r[NUM_STREAMS];
+  // The oldest slot is also kept as the set of slots at or after it, which the
+  // searches in age order take in place of a rotation.
+  logic [ ROW_CNT_W-1:0] rows_avail_r [NUM_STREAMS];
+  logic                  rows_fell    [NUM_STREAMS];  // count below last cycle's
+  logic [SLOT_IDX_W-1:0] oldest_seq_r [NUM_STREAMS];
+  logic [     SLOTS-1:0] oldest_from_r[NUM_STREAMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        rows_avail_r[n] <= '0;
-        oldest_seq_r[n] <= '0;
+        rows_avail_r[n]  <= '0;
+        oldest_seq_r[n]  <= '0;
+        oldest_from_r[n] <= '1;
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
         rows_avail_r[n] <= i_rows_avail[n];
         oldest_seq_r[n] <= i_retired_seq[n][SLOT_IDX_W-1:0];
+        for (int s = 0; s < SLOTS; s++) begin
+          oldest_from_r[n][s] <= SLOT_IDX_W'(s) >= i_retired_seq[n][SLOT_IDX_W-1:0];
+        end
       end
     end
   end
@@ -85,22 +90,28 @@ module kv_planner
   end
 
   // SLOT STATE
+  // The slot flags are registers of the slot store and keep their names here.
   logic slot_valid_r[NUM_STREAMS][SLOTS];
   block_t slot_blk_r[NUM_STREAMS][SLOTS];
   logic fp_ready_r[NUM_STREAMS][SLOTS];
-  logic issued_r[NUM_STREAMS][SLOTS];  // every line sent
-  logic retry_r[NUM_STREAMS][SLOTS];  // waiting for the retry timer
-  logic wait_r[NUM_STREAMS][SLOTS];  // refused a way, waiting for a freed way
-  logic lost_r[NUM_STREAMS][SLOTS];  // a line was taken over, walk again from the start
-  logic retried_r[NUM_STREAMS][SLOTS];  // refused since its dispatch
-  logic rewound_r[NUM_STREAMS][SLOTS];  // lookups before the refusal still out
+  logic issued_r[NUM_STREAMS][SLOTS];
+  logic retry_r[NUM_STREAMS][SLOTS];
+  logic wait_r[NUM_STREAMS][SLOTS];
+  logic lost_r[NUM_STREAMS][SLOTS];
+  logic retried_r[NUM_STREAMS][SLOTS];
+  logic rewound_r[NUM_STREAMS][SLOTS];
   logic [TRK_CNT_W-1:0] inflight_r[NUM_STREAMS][SLOTS];
   cursor_t cursor_r[NUM_STREAMS][SLOTS];
-  logic hold_r[NUM_STREAMS];  // stream at its MSHR quota
+  logic hold_r[NUM_STREAMS];
   logic [PLAN_GEN_W-1:0] gen_r[NUM_STREAMS];
-  logic [SLOT_IDX_W-1:0] oldest_r[NUM_STREAMS];
-  logic oldest_ok_r[NUM_STREAMS];
-  logic fp_err_r[NUM_STREAMS];  // footprint overflow reported, drop awaited
+  logic refuse_r;
+  logic [STREAM_W-1:0] refuse_stream_r;
+  logic [SLOT_IDX_W-1:0] refuse_slot_r;
+  logic refuse_ready;
+  logic [SLOT_IDX_W-1:0] oldest[NUM_STREAMS];
+  logic oldest_ok[NUM_STREAMS];
+  logic is_oldest[NUM_STREAMS][SLOTS];
+  logic fp_err[NUM_STREAMS];  // footprint overflow reported, drop awaited
 
   // A walk that stops leaves its cursor here for a cycle before the slot takes it.
   logic wb_valid_r;
@@ -111,22 +122,11 @@ module kv_planner
   logic wb_seen_r;  // the slot took its cursor in the cycle before
   logic [STREAM_W-1:0] wb_seen_stream_r;
   logic [SLOT_IDX_W-1:0] wb_seen_slot_r;
-  logic ready_row_r[NUM_STREAMS][SLOTS];  // row under the cursor released, a cycle old
-
-  // A refused line's cursor reaches its slot a cycle after the answer, which
-  // keeps the response port off the cursor store. The slot waits after a
-  // refusal, so only the row check sees the cursor in between, and it takes
-  // the line from here.
-  logic refuse_r;
-  logic [STREAM_W-1:0] refuse_stream_r;
-  logic [SLOT_IDX_W-1:0] refuse_slot_r;
-  cursor_t refuse_cur_r;
-  logic refuse_ready;  // row of the refused line released
 
   // AGE ORDER
   function automatic logic [SLOT_IDX_W-1:0] age_of(input logic [SLOT_IDX_W-1:0] slot,
-                                                   input logic [SLOT_IDX_W-1:0] oldest);
-    return slot - oldest;
+                                                   input logic [SLOT_IDX_W-1:0] base);
+    return slot - base;
   endfunction
 
   // FOOTPRINT JOBS
@@ -151,7 +151,7 @@ module kv_planner
       .i_frame      (i_frame),
       .i_stream_drop(i_stream_drop),
       .i_mesh_rows  (i_mesh_rows),
-      .i_oldest_slot(oldest_seq_r),
+      .i_oldest_from(oldest_from_r),
       .i_plan_take  (plan_take),
       .i_plan_stream(i_plan.stream),
       .i_plan_slot  (i_plan.seq[SLOT_IDX_W-1:0]),
@@ -170,7 +170,8 @@ module kv_planner
       .o_rd_data    (fp_rd_data)
   );
 
-  // WALK CANDIDATES
+
+  // WALK CHOICE
   logic                  act_valid_r;
   logic [  STREAM_W-1:0] act_stream_r;
   logic [SLOT_IDX_W-1:0] act_slot_r;
@@ -178,116 +179,63 @@ module kv_planner
   logic [  STREAM_W-1:0] load_stream_r;
   logic [SLOT_IDX_W-1:0] load_slot_r;
   logic                  walkable      [NUM_STREAMS][SLOTS];
-  logic                  is_oldest     [NUM_STREAMS][SLOTS];
-  logic                  waiting       [NUM_STREAMS][SLOTS];
-  logic                  ready_row     [NUM_STREAMS][SLOTS];
+  // verilator lint_off UNUSEDSIGNAL
+  logic                  ready_row     [NUM_STREAMS][SLOTS];  // read by the testbenches
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  sel_found;
+  logic [  STREAM_W-1:0] sel_stream;
+  logic [SLOT_IDX_W-1:0] sel_slot;
   logic                  sel_valid_r;
   logic [  STREAM_W-1:0] sel_stream_r;
   logic [SLOT_IDX_W-1:0] sel_slot_r;
   logic [  STREAM_W-1:0] walk_rr_r;
 
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        is_oldest[n][s] = oldest_ok_r[n] && (oldest_r[n] == SLOT_IDX_W'(s));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic engaged;
-        engaged   = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == SLOT_IDX_W'(s)))
-                 || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == SLOT_IDX_W'(s)))
-                 || (wb_seen_r && (wb_seen_stream_r == STREAM_W'(n)) && (wb_seen_slot_r == SLOT_IDX_W'(s)))
-                 || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == SLOT_IDX_W'(s)));
-        if (refuse_r && (refuse_stream_r == STREAM_W'(n)) && (refuse_slot_r == SLOT_IDX_W'(s))) begin
-          ready_row[n][s] = refuse_ready;
-        end else begin
-          ready_row[n][s] = key_of(cursor_r[n][s].plane, cursor_r[n][s].luma_row,
-                                   cursor_r[n][s].chroma_row) <= KEY_W'(rows_avail_r[n]);
-        end
-        walkable[n][s] = slot_valid_r[n][s] && fp_ready_r[n][s] && (!issued_r[n][s] || lost_r[n][s])
-                      && !retry_r[n][s] && !(wait_r[n][s] && !is_oldest[n][s]) && !rewound_r[n][s]
-                      && !(lost_r[n][s] && (inflight_r[n][s] != '0)) && !hold_r[n] && !fp_err_r[n]
-                      && !engaged && ready_row_r[n][s] && !i_stream_drop[n];
-        waiting[n][s]  = slot_valid_r[n][s] && fp_ready_r[n][s] && !issued_r[n][s] && !engaged
-                      && !ready_row[n][s];
-      end
-    end
-  end
-
-  // The walk choice takes the row check a cycle late, which only delays it: a
-  // slot stays engaged for a cycle after it took a cursor, and a walk checks its
-  // row again in every step.
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!i_rst_n) begin
-          ready_row_r[n][s] <= 1'b0;
-        end else begin
-          ready_row_r[n][s] <= fp_ready_r[n][s] && ready_row[n][s];
-        end
-      end
-    end
-  end
-
-  logic                  sel_found;
-  logic [  STREAM_W-1:0] sel_stream;
-  logic [SLOT_IDX_W-1:0] sel_slot;
-
-  // The class of each stream is taken through a register for the walk choice,
-  // because the bank port arrives late. A class changes only with the bank.
-  logic preview_r[NUM_STREAMS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        preview_r[n] <= 1'b0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        preview_r[n] <= i_stream_cfg[n].cls == CLASS_PREVIEW;
-      end
-    end
-  end
-
-  // Within a stream the oldest block that can be walked goes first. A stream
-  // whose oldest candidate was refused before yields to every stream with a
-  // new walk, PREVIEW streams first in each group, so one stream's retries
-  // never hold off another stream's walks.
-  always_comb begin
-    logic [     SLOTS-1:0] mask;
-    logic [  SLOT_IDX_W:0] pick;
-    logic                  cand     [NUM_STREAMS];
-    logic                  fresh    [NUM_STREAMS];
-    logic [SLOT_IDX_W-1:0] cand_slot[NUM_STREAMS];
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        mask[s] = walkable[n][s];
-      end
-      pick         = first_from(mask, oldest_seq_r[n]);
-      cand[n]      = pick[SLOT_IDX_W];
-      cand_slot[n] = pick[SLOT_IDX_W-1:0];
-      fresh[n]     = cand[n] && (!retried_r[n][cand_slot[n]] || is_oldest[n][cand_slot[n]]);
-    end
-    sel_found  = 1'b0;
-    sel_stream = '0;
-    for (int pass = 0; pass < 4; pass++) begin
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        logic [STREAM_W-1:0] n;
-        logic                eligible;
-        n = walk_rr_r + STREAM_W'(k);
-        eligible = (pass < 2) ? fresh[n] : cand[n];
-        if (!sel_found && eligible && ((pass % 2 == 1) || preview_r[n])) begin
-          sel_found  = 1'b1;
-          sel_stream = n;
-        end
-      end
-    end
-    sel_slot = cand_slot[sel_stream];
-  end
+  kv_plan_choice u_choice (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stream_cfg    (i_stream_cfg),
+      .i_stream_drop   (i_stream_drop),
+      .i_rows_avail    (rows_avail_r),
+      .i_oldest_from   (oldest_from_r),
+      .i_slot_valid    (slot_valid_r),
+      .i_fp_ready      (fp_ready_r),
+      .i_issued        (issued_r),
+      .i_retry         (retry_r),
+      .i_wait          (wait_r),
+      .i_lost          (lost_r),
+      .i_retried       (retried_r),
+      .i_rewound       (rewound_r),
+      .i_inflight      (inflight_r),
+      .i_cursor        (cursor_r),
+      .i_hold          (hold_r),
+      .i_fp_err        (fp_err),
+      .i_act_valid     (act_valid_r),
+      .i_act_stream    (act_stream_r),
+      .i_act_slot      (act_slot_r),
+      .i_load_valid    (load_valid_r),
+      .i_load_stream   (load_stream_r),
+      .i_load_slot     (load_slot_r),
+      .i_wb_valid      (wb_valid_r),
+      .i_wb_stream     (wb_stream_r),
+      .i_wb_slot       (wb_slot_r),
+      .i_wb_seen       (wb_seen_r),
+      .i_wb_seen_stream(wb_seen_stream_r),
+      .i_wb_seen_slot  (wb_seen_slot_r),
+      .i_refuse_valid  (refuse_r),
+      .i_refuse_stream (refuse_stream_r),
+      .i_refuse_slot   (refuse_slot_r),
+      .i_refuse_ready  (refuse_ready),
+      .i_walk_rr       (walk_rr_r),
+      .o_walkable      (walkable),
+      .o_ready_row     (ready_row),
+      .o_is_oldest     (is_oldest),
+      .o_oldest_ok     (oldest_ok),
+      .o_oldest        (oldest),
+      .o_row_wait      (o_row_wait),
+      .o_sel_found     (sel_found),
+      .o_sel_stream    (sel_stream),
+      .o_sel_slot      (sel_slot)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,32 +246,6 @@ module kv_planner
       sel_valid_r  <= sel_found;
       sel_stream_r <= sel_stream;
       sel_slot_r   <= sel_slot;
-    end
-  end
-
-  // OLDEST BLOCK AND ROW WAIT
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        oldest_ok_r[n] <= 1'b0;
-        oldest_r[n]    <= '0;
-        o_row_wait[n]  <= 1'b0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        logic [   SLOTS-1:0] mask;
-        logic [SLOT_IDX_W:0] pick;
-        logic                any_wait;
-        any_wait = 1'b0;
-        for (int s = 0; s < SLOTS; s++) begin
-          mask[s]  = slot_valid_r[n][s];
-          any_wait = any_wait || waiting[n][s];
-        end
-        pick = first_from(mask, oldest_seq_r[n]);
-        oldest_ok_r[n] <= pick[SLOT_IDX_W];
-        oldest_r[n]    <= pick[SLOT_IDX_W-1:0];
-        o_row_wait[n]  <= any_wait && !i_stream_drop[n];
-      end
     end
   end
 
@@ -356,7 +278,7 @@ module kv_planner
   logic                     switch_wanted;
 
   // A stream that reported a footprint overflow sends nothing more until its drop.
-  assign act_drop = act_valid_r && (i_stream_drop[act_stream_r] || fp_err_r[act_stream_r]);
+  assign act_drop = act_valid_r && (i_stream_drop[act_stream_r] || fp_err[act_stream_r]);
   assign act_refused  = act_valid_r && rsp_refuse && (trk_head.stream == act_stream_r)
                      && (trk_head.slot == act_slot_r);
   assign load_refused = load_valid_r && rsp_refuse && (trk_head.stream == load_stream_r)
@@ -367,7 +289,7 @@ module kv_planner
                      && !(lost_r[load_stream_r][load_slot_r]
                           && (inflight_r[load_stream_r][load_slot_r] != '0))
                      && !rewound_r[load_stream_r][load_slot_r] && !hold_r[load_stream_r]
-                     && !fp_err_r[load_stream_r];
+                     && !fp_err[load_stream_r];
 
   // The row under the cursor is checked again in every step, so a walk pauses
   // at its current line when the released count has fallen below it. A step
@@ -539,10 +461,6 @@ module kv_planner
     end
   end
 
-  logic sent_here;  // a lookup of the answered slot not yet counted
-
-  assign sent_here = sent_valid_r && (sent_stream_r == trk_head.stream) && (sent_slot_r == trk_head.slot);
-
   always_comb begin
     issue_trk.stream = act_stream_r;
     issue_trk.slot   = act_slot_r;
@@ -559,8 +477,9 @@ module kv_planner
       .i_stream_drop (i_stream_drop),
       .i_rows_avail  (i_rows_avail),
       .i_issue       (issue),
+      .i_line        (act_valid_r && emit),
       .i_trk         (issue_trk),
-      .i_oldest      (oldest_ok_r[act_stream_r] && (oldest_r[act_stream_r] == act_slot_r)),
+      .i_oldest      (is_oldest[act_stream_r][act_slot_r]),
       .o_stall       (stall),
       .o_credit_ok   (credit_ok),
       .o_pf_valid    (o_pf_valid),
@@ -573,351 +492,127 @@ module kv_planner
 
   assign head_live  = trk_pop_valid && (trk_head.gen == gen_r[trk_head.stream])
                    && slot_valid_r[trk_head.stream][trk_head.slot];
-  assign rsp_live   = i_pf_rsp_valid && head_live;
+  assign rsp_live = i_pf_rsp_valid && head_live;
   assign rsp_refuse = rsp_live && (i_pf_rsp.status != PF_DONE)
                    && !rewound_r[trk_head.stream][trk_head.slot];
 
-  // FOOTPRINT OVERFLOW
-  // The first PF_FOOTPRINT answer of a stream is reported once; the stream
-  // then stops walking until the scheduler drops its frame.
-  logic rsp_footprint;
+  // REFUSALS
+  logic wake        [NUM_STREAMS];
+  logic freed_recent[NUM_STREAMS];
 
-  assign rsp_footprint = rsp_refuse && (i_pf_rsp.status == PF_FOOTPRINT);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_fp_err_valid <= 1'b0;
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        fp_err_r[n] <= 1'b0;
-      end
-    end else begin
-      o_fp_err_valid <= rsp_footprint && !fp_err_r[trk_head.stream]
-                     && !i_stream_drop[trk_head.stream];
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (i_stream_drop[n]) begin
-          fp_err_r[n] <= 1'b0;
-        end else if (rsp_footprint && (trk_head.stream == STREAM_W'(n))) begin
-          fp_err_r[n] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_fp_err_stream <= '0;
-    end else if (rsp_footprint) begin
-      o_fp_err_stream <= trk_head.stream;
-    end
-  end
-
-  // RETRY WAKE
-  logic [  SEQ_W-1:0] retired_prev_r[NUM_STREAMS];
-  logic [TIMER_W-1:0] timer_r       [NUM_STREAMS];
-  logic               wake          [NUM_STREAMS];
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      wake[n] = (i_retired_seq[n] != retired_prev_r[n]) || (timer_r[n] == TIMER_W'(1));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        retired_prev_r[n] <= '0;
-        timer_r[n]        <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        retired_prev_r[n] <= i_retired_seq[n];
-        if (rsp_refuse && (trk_head.stream == STREAM_W'(n))) begin
-          timer_r[n] <= TIMER_W'(RETRY_WAIT);
-        end else if (timer_r[n] != '0) begin
-          timer_r[n] <= timer_r[n] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // FREED WAYS
-  // A refusal answered up to three cycles after a way was freed was classified
-  // before it, so such a block does not wait for the next one.
-  logic [1:0] freed_recent_r[NUM_STREAMS];
-  logic       freed_recent  [NUM_STREAMS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        freed_recent_r[n] <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        freed_recent_r[n] <= {freed_recent_r[n][0], i_pf_freed[n]};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      freed_recent[n] = i_pf_freed[n] || (freed_recent_r[n] != '0);
-    end
-  end
+  kv_plan_retry u_retry (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stream_drop  (i_stream_drop),
+      .i_retired_seq  (i_retired_seq),
+      .i_pf_freed     (i_pf_freed),
+      .i_refuse       (rsp_refuse),
+      .i_footprint    (i_pf_rsp.status == PF_FOOTPRINT),
+      .i_stream       (trk_head.stream),
+      .o_wake         (wake),
+      .o_freed_recent (freed_recent),
+      .o_fp_err       (fp_err),
+      .o_fp_err_valid (o_fp_err_valid),
+      .o_fp_err_stream(o_fp_err_stream)
+  );
 
   // WALK DONE
-  // Walks are reported in block order, each only when every older block of its
-  // stream has been reported. A reported block is older than the oldest walk
-  // and so can never lose a line, while a younger block that has finished its
-  // walk stays here, where a takeover can send it back to walk again.
   logic                  done_found;
   logic [  STREAM_W-1:0] done_stream;
   logic [SLOT_IDX_W-1:0] done_slot;
 
-  always_comb begin
-    done_found  = 1'b0;
-    done_stream = '0;
-    done_slot   = '0;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      logic [SLOT_IDX_W-1:0] s;
-      logic                  engaged;
-      s = oldest_r[n];
-      engaged = (act_valid_r && (act_stream_r == STREAM_W'(n)) && (act_slot_r == s))
-             || (wb_valid_r && (wb_stream_r == STREAM_W'(n)) && (wb_slot_r == s))
-             || (load_valid_r && (load_stream_r == STREAM_W'(n)) && (load_slot_r == s))
-             || (sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == s));
-      if (!done_found && oldest_ok_r[n] && slot_valid_r[n][s] && issued_r[n][s]
-          && (inflight_r[n][s] == '0) && !rewound_r[n][s] && !retry_r[n][s] && !wait_r[n][s]
-          && !lost_r[n][s] && !engaged) begin
-        done_found  = 1'b1;
-        done_stream = STREAM_W'(n);
-        done_slot   = s;
-      end
-    end
-  end
+  kv_plan_done u_done (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stream_drop    (i_stream_drop),
+      .i_oldest_ok      (oldest_ok),
+      .i_oldest         (oldest),
+      .i_slot_valid     (slot_valid_r),
+      .i_slot_blk       (slot_blk_r),
+      .i_issued         (issued_r),
+      .i_retry          (retry_r),
+      .i_wait           (wait_r),
+      .i_lost           (lost_r),
+      .i_rewound        (rewound_r),
+      .i_inflight       (inflight_r),
+      .i_act_valid      (act_valid_r),
+      .i_act_stream     (act_stream_r),
+      .i_act_slot       (act_slot_r),
+      .i_load_valid     (load_valid_r),
+      .i_load_stream    (load_stream_r),
+      .i_load_slot      (load_slot_r),
+      .i_wb_valid       (wb_valid_r),
+      .i_wb_stream      (wb_stream_r),
+      .i_wb_slot        (wb_slot_r),
+      .i_sent_valid     (sent_valid_r),
+      .i_sent_stream    (sent_stream_r),
+      .i_sent_slot      (sent_slot_r),
+      .o_found          (done_found),
+      .o_stream         (done_stream),
+      .o_slot           (done_slot),
+      .o_walk_done_valid(o_walk_done_valid),
+      .o_walk_done      (o_walk_done)
+  );
 
-  // The slot is freed when it is found, and its block is read a cycle later;
-  // a block dispatched into the slot in that cycle is written only after the read.
-  // The search ignores drops, to keep the drop inputs off its chain, so a block
-  // found in the cycle of its stream's drop is discarded here.
-  logic                  done_found_r;
-  logic [  STREAM_W-1:0] done_stream_r;
-  logic [SLOT_IDX_W-1:0] done_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_found_r      <= 1'b0;
-      done_stream_r     <= '0;
-      done_slot_r       <= '0;
-      o_walk_done_valid <= 1'b0;
-      o_walk_done       <= '0;
-    end else begin
-      done_found_r      <= done_found && !i_stream_drop[done_stream];
-      done_stream_r     <= done_stream;
-      done_slot_r       <= done_slot;
-      o_walk_done_valid <= done_found_r && !i_stream_drop[done_stream_r];
-      if (done_found_r) begin
-        o_walk_done <= slot_blk_r[done_stream_r][done_slot_r];
-      end
-    end
-  end
-
-  // LOOKUPS IN FLIGHT
-  // The count of each slot is found both with and without an answer, and the
-  // answer port only selects, because it arrives late in the cycle.
-  logic [TRK_CNT_W-1:0] inflight_rsp  [NUM_STREAMS][SLOTS];
-  logic [TRK_CNT_W-1:0] inflight_idle [NUM_STREAMS][SLOTS];
-  logic                 inflight_touch[NUM_STREAMS][SLOTS];
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic sent;
-        logic here;
-        sent = sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s));
-        here = head_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s));
-        inflight_touch[n][s] = sent || here;
-        inflight_idle[n][s] = inflight_r[n][s] + TRK_CNT_W'(sent);
-        inflight_rsp[n][s]  = (here && !sent) ? inflight_r[n][s] - 1'b1 : inflight_idle[n][s];
-        if (here && sent) begin
-          inflight_rsp[n][s] = inflight_r[n][s];
-        end
-      end
-    end
-  end
-
-  // SLOT UPDATES
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        hold_r[n] <= 1'b0;
-        gen_r[n]  <= '0;
-        for (int s = 0; s < SLOTS; s++) begin
-          slot_valid_r[n][s] <= 1'b0;
-          fp_ready_r[n][s]   <= 1'b0;
-          issued_r[n][s]     <= 1'b0;
-          retry_r[n][s]      <= 1'b0;
-          wait_r[n][s]       <= 1'b0;
-          lost_r[n][s]       <= 1'b0;
-          retried_r[n][s]    <= 1'b0;
-          rewound_r[n][s]    <= 1'b0;
-          inflight_r[n][s]   <= '0;
-        end
-      end
-    end else begin
-      // dispatch
-      if (plan_take) begin
-        slot_valid_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] <= 1'b1;
-        fp_ready_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]   <= 1'b0;
-        issued_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]     <= 1'b0;
-        retry_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]      <= 1'b0;
-        wait_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]       <= 1'b0;
-        lost_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]       <= 1'b0;
-        retried_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
-        rewound_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]    <= 1'b0;
-      end
-
-      // footprints
-      if (fp_done_valid) begin
-        fp_ready_r[fp_done_blk.stream][fp_done_blk.seq[SLOT_IDX_W-1:0]] <= 1'b1;
-      end
-
-      // walk write-back
-      if (wb_valid_r) begin
-        issued_r[wb_stream_r][wb_slot_r] <= wb_issued_r;
-      end
-
-      // lookups sent and answered
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          logic sent;
-          logic answered;
-          sent = sent_valid_r && (sent_stream_r == STREAM_W'(n)) && (sent_slot_r == SLOT_IDX_W'(s));
-          answered = rsp_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s));
-          if (inflight_touch[n][s]) begin
-            inflight_r[n][s] <= i_pf_rsp_valid ? inflight_rsp[n][s] : inflight_idle[n][s];
-          end
-          if (answered && rewound_r[n][s] && (inflight_r[n][s] == TRK_CNT_W'(1)) && !sent) begin
-            rewound_r[n][s] <= 1'b0;
-          end
-        end
-      end
-
-      // wake after a refusal
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (wake[n]) begin
-          hold_r[n] <= 1'b0;
-          for (int s = 0; s < SLOTS; s++) begin
-            retry_r[n][s] <= 1'b0;
-          end
-        end
-        if (i_pf_freed[n]) begin
-          for (int s = 0; s < SLOTS; s++) begin
-            wait_r[n][s] <= 1'b0;
-          end
-        end
-      end
-
-      // A block that is loaded no longer waits, and one that lost a line starts
-      // again from its first line.
-      if (load_ok) begin
-        wait_r[load_stream_r][load_slot_r] <= 1'b0;
-        lost_r[load_stream_r][load_slot_r] <= 1'b0;
-      end
-
-      // The refusal mark goes when the refused line is answered PF_DONE.
-      if (rsp_live && (i_pf_rsp.status == PF_DONE) && !rewound_r[trk_head.stream][trk_head.slot]) begin
-        retried_r[trk_head.stream][trk_head.slot] <= 1'b0;
-      end
-
-      // refusal: resume at the refused line
-      // A younger block refused for a way waits for a freed way, which only a
-      // retirement or an error fill gives. The oldest walk and MSHR refusals
-      // retry on the timer.
-      if (rsp_refuse) begin
-        issued_r[trk_head.stream][trk_head.slot]  <= 1'b0;
-        retried_r[trk_head.stream][trk_head.slot] <= 1'b1;
-        if ((i_pf_rsp.status == PF_RETRY_WAY) && !is_oldest[trk_head.stream][trk_head.slot]) begin
-          wait_r[trk_head.stream][trk_head.slot] <= !freed_recent[trk_head.stream];
-        end else begin
-          retry_r[trk_head.stream][trk_head.slot] <= 1'b1;
-        end
-        rewound_r[trk_head.stream][trk_head.slot] <= (inflight_r[trk_head.stream][trk_head.slot]
-                                                      != TRK_CNT_W'(1)) || sent_here;
-        if (i_pf_rsp.status == PF_RETRY_MSHR) begin
-          hold_r[trk_head.stream] <= 1'b1;
-        end
-      end
-
-      // takeover: the blocks that lost the line walk again
-      for (int s = 0; s < SLOTS; s++) begin
-        if (i_pf_lost_valid && i_pf_lost_slots[s] && slot_valid_r[i_pf_lost_stream][s]) begin
-          lost_r[i_pf_lost_stream][s]   <= 1'b1;
-          issued_r[i_pf_lost_stream][s] <= 1'b0;
-        end
-      end
-
-      // walk complete
-      if (done_found) begin
-        slot_valid_r[done_stream][done_slot] <= 1'b0;
-      end
-
-      // drop
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (i_stream_drop[n]) begin
-          hold_r[n] <= 1'b0;
-          gen_r[n]  <= gen_r[n] + 1'b1;
-          for (int s = 0; s < SLOTS; s++) begin
-            slot_valid_r[n][s] <= 1'b0;
-            fp_ready_r[n][s]   <= 1'b0;
-            issued_r[n][s]     <= 1'b0;
-            retry_r[n][s]      <= 1'b0;
-            wait_r[n][s]       <= 1'b0;
-            lost_r[n][s]       <= 1'b0;
-            retried_r[n][s]    <= 1'b0;
-            rewound_r[n][s]    <= 1'b0;
-            inflight_r[n][s]   <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // Cursors and block fields are written before their slot is marked ready, so they need no reset.
-  always_ff @(posedge i_clk) begin
-    if (plan_take) begin
-      slot_blk_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] <= i_plan;
-    end
-    if (fp_done_valid) begin
-      cursor_r[fp_done_blk.stream][fp_done_blk.seq[SLOT_IDX_W-1:0]] <= start_cursor(fp_done_fp);
-    end
-    if (wb_valid_r) begin
-      cursor_r[wb_stream_r][wb_slot_r] <= wb_cur_r;
-    end
-    if (refuse_r && slot_valid_r[refuse_stream_r][refuse_slot_r]) begin
-      cursor_r[refuse_stream_r][refuse_slot_r] <= refuse_cur_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refuse_r        <= 1'b0;
-      refuse_stream_r <= '0;
-      refuse_slot_r   <= '0;
-    end else begin
-      refuse_r <= rsp_refuse;
-      if (rsp_refuse) begin
-        refuse_stream_r <= trk_head.stream;
-        refuse_slot_r   <= trk_head.slot;
-      end
-    end
-    if (rsp_refuse) begin
-      refuse_cur_r <= trk_head.cursor;
-    end
-  end
-
-  assign refuse_ready = key_of(
-      refuse_cur_r.plane, refuse_cur_r.luma_row, refuse_cur_r.chroma_row
-  ) <= KEY_W'(rows_avail_r[refuse_stream_r]);
+  // SLOT STORE
+  kv_plan_slots u_slots (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stream_drop   (i_stream_drop),
+      .i_rows_avail    (rows_avail_r),
+      .i_plan_take     (plan_take),
+      .i_plan          (i_plan),
+      .i_fp_done_valid (fp_done_valid),
+      .i_fp_done_stream(fp_done_blk.stream),
+      .i_fp_done_slot  (fp_done_blk.seq[SLOT_IDX_W-1:0]),
+      .i_fp_done_fp    (fp_done_fp),
+      .i_load_ok       (load_ok),
+      .i_load_stream   (load_stream_r),
+      .i_load_slot     (load_slot_r),
+      .i_wb_valid      (wb_valid_r),
+      .i_wb_stream     (wb_stream_r),
+      .i_wb_slot       (wb_slot_r),
+      .i_wb_cur        (wb_cur_r),
+      .i_wb_issued     (wb_issued_r),
+      .i_sent_valid    (sent_valid_r),
+      .i_sent_stream   (sent_stream_r),
+      .i_sent_slot     (sent_slot_r),
+      .i_rsp_valid     (i_pf_rsp_valid),
+      .i_rsp_status    (i_pf_rsp.status),
+      .i_head_stream   (trk_head.stream),
+      .i_head_slot     (trk_head.slot),
+      .i_head_cursor   (trk_head.cursor),
+      .i_head_live     (head_live),
+      .i_rsp_live      (rsp_live),
+      .i_rsp_refuse    (rsp_refuse),
+      .i_is_oldest     (is_oldest),
+      .i_wake          (wake),
+      .i_freed         (i_pf_freed),
+      .i_freed_recent  (freed_recent),
+      .i_lost_valid    (i_pf_lost_valid),
+      .i_lost_stream   (i_pf_lost_stream),
+      .i_lost_slots    (i_pf_lost_slots),
+      .i_done_found    (done_found),
+      .i_done_stream   (done_stream),
+      .i_done_slot     (done_slot),
+      .o_slot_valid    (slot_valid_r),
+      .o_slot_blk      (slot_blk_r),
+      .o_fp_ready      (fp_ready_r),
+      .o_issued        (issued_r),
+      .o_retry         (retry_r),
+      .o_wait          (wait_r),
+      .o_lost          (lost_r),
+      .o_retried       (retried_r),
+      .o_rewound       (rewound_r),
+      .o_inflight      (inflight_r),
+      .o_cursor        (cursor_r),
+      .o_hold          (hold_r),
+      .o_gen           (gen_r),
+      .o_refuse_valid  (refuse_r),
+      .o_refuse_stream (refuse_stream_r),
+      .o_refuse_slot   (refuse_slot_r),
+      .o_refuse_ready  (refuse_ready)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -930,14 +625,6 @@ module kv_planner
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && (emit_cur.plane == PLANE_CHROMA)
     |-> ({1'b0, emit_row, 1'b0} + KEY_W'(2)) <= KEY_W'(i_rows_avail[act_stream_r]));
-  a_dispatch_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    plan_take |-> !slot_valid_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]]);
-  // A free slot has no lookup counted, because a walk is reported only with
-  // none and a drop clears the counts, so a dispatch leaves the count alone.
-  a_dispatch_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    plan_take |-> (inflight_r[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] == '0));
   a_rsp_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pf_rsp_valid && trk_pop_valid
@@ -945,40 +632,30 @@ module kv_planner
         && (i_pf_rsp.tag.plane == trk_head.cursor.plane) && (i_pf_rsp.tag.row == track_row(
       trk_head.cursor.plane, trk_head.cursor.luma_row, trk_head.cursor.chroma_row
   )) && (i_pf_rsp.tag.col == trk_head.cursor.col));
-  a_fp_err_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fp_err_valid |-> fp_err_r[o_fp_err_stream]);
-  // No takeover reaches the oldest block of a stream still in the planner, and
-  // walks are reported in block order.
+  // No takeover reaches the oldest block of a stream still in the planner.
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_order_assert
     a_lost_younger :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && oldest_ok_r[n]
-      && slot_valid_r[n][oldest_r[n]] && !lost_r[n][oldest_r[n]]
-      |-> !i_pf_lost_slots[oldest_r[n]]);
-    a_report_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_found && (done_stream == STREAM_W'(n)) |-> (done_slot == oldest_r[n]));
+      i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && oldest_ok[n]
+      && slot_valid_r[n][oldest[n]] && !lost_r[n][oldest[n]]
+      |-> !i_pf_lost_slots[oldest[n]]);
     // A block handed to the scheduler, between the oldest unretired block and
     // the oldest one still here, never loses a line.
     for (genvar s = 0; s < SLOTS; s++) begin : g_lost_slot
       a_lost_not_reported :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && i_pf_lost_slots[s] && oldest_ok_r[n]
-        |-> (age_of(SLOT_IDX_W'(s), oldest_seq_r[n]) >= age_of(oldest_r[n], oldest_seq_r[n])));
+        i_pf_lost_valid && (i_pf_lost_stream == STREAM_W'(n)) && i_pf_lost_slots[s] && oldest_ok[n]
+        |-> (age_of(
+          SLOT_IDX_W'(s), oldest_seq_r[n]
+      ) >= age_of(
+          oldest[n], oldest_seq_r[n]
+      )));
     end
   end
-  // An answer never meets an empty count, and the count of a slot never wraps.
-  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_inflight_assert
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      a_answer_counted :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rsp_live && (trk_head.stream == STREAM_W'(n)) && (trk_head.slot == SLOT_IDX_W'(s))
-        |-> (inflight_r[n][s] != '0));
-      a_inflight_no_wrap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        inflight_touch[n][s] && !i_pf_rsp_valid |-> (inflight_idle[n][s] >= inflight_r[n][s]));
-    end
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_oldest_assert
+    a_oldest_from :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      oldest_from_r[n] == ~((SLOTS'(1) << oldest_seq_r[n]) - SLOTS'(1)));
   end
   a_no_reset_valid :
   assert property (@(posedge i_clk) !run_r |-> !o_plan_ready && !o_pf_valid);

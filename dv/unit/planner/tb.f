@@ -11,6 +11,10 @@ rtl/plan/kv_plan_fp.sv
 rtl/plan/kv_plan_jobs.sv
 rtl/plan/kv_plan_step.sv
 rtl/plan/kv_plan_lookup.sv
+rtl/plan/kv_plan_choice.sv
+rtl/plan/kv_plan_retry.sv
+rtl/plan/kv_plan_done.sv
+rtl/plan/kv_plan_slots.sv
 rtl/plan/kv_planner.sv
 rtl/plan/kv_coord_lerp.sv
 rtl/plan/kv_coord.sv
