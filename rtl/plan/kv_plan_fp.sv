@@ -483,16 +483,23 @@ module kv_plan_fp
   assign plane_w[1] = width_r >> 1;
   assign plane_h[1] = SRC_X_W'(height_r >> 1);
 
+  // The boxes are cleared in the cycle after the take, which keeps the take,
+  // and with it the mesh row port, off their enables. The first point of the
+  // new block is many cycles away.
+  logic clear_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fin_last_r <= 1'b0;
+      clear_r    <= 1'b0;
     end else begin
       fin_last_r <= fin_valid_r && fin_end_r && !abort;
+      clear_r    <= take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (clear_r) begin
       for (int p = 0; p < 2; p++) begin
         span_lo_r[p] <= '1;
         span_hi_r[p] <= '0;
@@ -554,6 +561,8 @@ module kv_plan_fp
   a_point_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     point_go |-> !tcol_r[TCOL_W-1] && (geom_r.col_last <= TCOL_W'(BLK_COLS - 1)));
+  a_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |-> !fin_valid_r);
   a_box_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fin_valid_r |-> (fin_lo_r[0][0] <= fin_hi_r[0][0]) && (fin_lo_r[0][1] <= fin_hi_r[0][1]));

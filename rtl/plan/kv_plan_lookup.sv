@@ -12,6 +12,7 @@ module kv_plan_lookup
 
     // line from the walk engine
     input  logic   i_issue,
+    input  logic   i_line,      // a walk is at a line, sent or not
     input  track_t i_trk,
     input  logic   i_oldest,
     output logic   o_stall,     // the port holds a lookup
@@ -114,13 +115,15 @@ module kv_plan_lookup
   end
 
   // A stage takes data only with a lookup, so no unknown value reaches the
-  // port, and the port side is reset.
+  // port, and the port side is reset. The first stage takes the line of every
+  // step of a walk, sent or not, which keeps the port checks of the lookup off
+  // its enables.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e1_oldest_r <= 1'b0;
       e2_oldest_r <= 1'b0;
     end else begin
-      if (!stall && i_issue) begin
+      if (!stall && i_line) begin
         e1_oldest_r <= i_oldest;
       end
       if (!stall && e1_valid_r) begin
@@ -130,7 +133,7 @@ module kv_plan_lookup
   end
 
   always_ff @(posedge i_clk) begin
-    if (!stall && i_issue) begin
+    if (!stall && i_line) begin
       e1_trk_r <= i_trk;
     end
     if (!stall && e1_valid_r) begin
@@ -250,6 +253,8 @@ module kv_plan_lookup
   a_track_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pf_valid && i_pf_ready |-> trk_push_ready);
+  a_issue_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> i_line);
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_rsp_valid |-> o_trk_valid);
 `endif
