@@ -10,12 +10,16 @@ the producer releases the rows. Both evaluate coordinates with the
 interpolation rule of Coordinate interpolation above, so the planner's
 footprint is built from the same numbers that the resampler later sees.
 
-The planner is built from ``kv_planner`` (slots, walk choice and engine,
-responses), ``kv_plan_jobs`` (footprint job choice, cell constants and the
-footprint store), ``kv_plan_fp`` (the footprint of one block, with
-``kv_blk_geom`` and the corner interpolation ``kv_plan_corner``),
-``kv_plan_step`` (one step of a walk) and ``kv_plan_lookup`` (line addresses,
-the lookup port and the lookups in flight).
+The planner is built from ``kv_planner`` (walk engine and responses),
+``kv_plan_slots`` (the state of every slot, its lookups in flight and its
+resume point), ``kv_plan_choice`` (walk choice and the oldest block of each
+stream), ``kv_plan_retry`` (retry timer, freed ways and the footprint overflow
+report), ``kv_plan_done`` (walk completion), ``kv_plan_jobs`` (footprint job
+choice, cell constants and the footprint store), ``kv_plan_fp`` (the footprint
+of one block, with ``kv_blk_geom`` and the corner interpolation
+``kv_plan_corner``), ``kv_plan_step`` (one step of a walk) and
+``kv_plan_lookup`` (line addresses, the lookup port and the lookups in
+flight).
 
 Ports
 ~~~~~
