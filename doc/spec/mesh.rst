@@ -24,9 +24,9 @@ Viewfinder lead
 
 A PREVIEW stream must finish each band of 16 output rows soon after the
 producer releases the last source row that the band needs. The band also needs
-the vertex row at the bottom of its mesh cell, and with ``rs_en`` set that row
-is not started before the gyro history reaches its horizon ``H(j)`` (see
-`Horizons`_). Firmware sets the stream's ``lead`` so that this wait is over
+the vertex row at the bottom of its mesh cell, and with ``rs_en`` set, or
+with ``ll_en`` set and ``eis_en`` clear (Late latch), that row is not started
+before the gyro history reaches its horizon ``H(j)`` (see `Horizons`_). Firmware sets the stream's ``lead`` so that this wait is over
 before the band's rows are released. The rule below covers the mesh only. How
 fast the band then executes depends on the scheduler settings of the stream.
 
@@ -51,7 +51,7 @@ The lead must then be at least
 
    lead >= D * line_time + group_delay + sample_period + A
 
-in timebase ticks, where ``A`` is 3,600 cycles converted to ticks. The terms
+in timebase ticks, where ``A`` is 4,000 cycles converted to ticks. The terms
 are:
 
 * ``D * line_time`` puts ``H(j)`` at or before the exposure midpoint of the
@@ -62,23 +62,29 @@ are:
   acceptance time minus the group delay.
 * ``A`` covers the ingress and the history commit (under 200 cycles), a row job
   of another stream already running and the row job itself, each at most
-  1,700 cycles with ``rs_en`` set (see `Scheduling of row jobs`_).
+  1,750 cycles with ``rs_en`` set, or 1,900 with a late-latch virtual camera
+  of its own (see `Scheduling of row jobs`_ and Late latch).
 
 With the rule met, the vertex row is stored before the band's last row reaches
 its exposure midpoint, which is half an exposure before the producer can
-release that row. The preview's horizons are then far below those of a bulk
-stream with a negative lead, so the generator always starts the preview's row
-first. The ring holds four vertex rows, so the bottom row of the next cell is
-written while the current cell is still being read. The mesh testbench checks
+release that row. The bound on ``A`` holds because a ready row of a following
+PREVIEW stream is started ahead of every row of a bulk stream or of a frame
+that re-reads its source, whatever their horizons (see `Scheduling of row
+jobs`_), so it waits only for the row job in progress. Two following PREVIEW
+streams are ordered by horizon between themselves, and the rule assumes one
+per engine. The ring holds four vertex rows, so the bottom row of the next
+cell is written while the current cell is still being read. The mesh testbench checks
 the rule at the product load below, with the crop moved up by nearly the whole
 margin and the give-up limit given below, so that no row may give up (test
 ``mesh_product_pace``).
 
 The rule does not help when a cell spans only one or two bands and another
 stream needs vertex rows as often. One row job per band of each stream then
-keeps the single row engine busy, and the engine paces the preview. The
-product's cells span six bands, and its bulk stream needs one vertex row for
-about eight of its bands, so the engine is busy for under 2% of the time.
+keeps the single row engine busy. The preview's rows still go first, so the
+engine paces the other stream instead, which can then fall behind its own
+producer. The product's cells span six bands, and its bulk stream needs one
+vertex row for about eight of its bands, so the engine is busy for under 2% of
+the time.
 
 Two other settings bound the wait for a vertex row:
 
@@ -130,9 +136,9 @@ map), the numbers are:
    * - ``D * line_time``
      - 882,432 ticks
    * - ``group_delay``, ``sample_period``, ``A``
-     - 3,600, 45,000 and 3,600 ticks
+     - 3,600, 45,000 and 4,000 ticks
    * - least lead
-     - 934,632 ticks
+     - 935,032 ticks
    * - programmed lead
      - 406 line times, 935,424 ticks (``0x000E_4600``), 2.60 ms
 
@@ -245,10 +251,35 @@ of the following hold:
 
 The row's queries carry ``give_up = 1`` exactly when the third condition was met
 by the wait limit alone. The wait is counted per stream from the first cycle in
-which the first two conditions hold. When the engine is free it starts the
-ready row with the lowest horizon (unsigned compare), and the lowest stream
-number among equal horizons. A row job of one stream never waits for another
-stream's horizon, because only ready rows are started.
+which the first two conditions hold.
+
+When the engine is free it starts one ready row, chosen by these rules in
+order:
+
+1. Rows of streams whose class is ``CLASS_PREVIEW`` and whose frame follows
+   its producer go ahead of all other rows.
+2. Within each of these two groups, the lower horizon goes first (unsigned
+   compare).
+3. Among equal horizons, the lower stream number goes first.
+
+A frame follows its producer while ``i_rows_avail[n]`` is below the source
+height ``i_frame[n].src.height``. ``i_rows_avail[n]`` is the scheduler's
+``o_rows_avail[n]``, which counts the released rows of the source frame being
+written and is the height for a complete frame (see Frames). So a frame that
+starts at the source SOF, or a triggered frame that took the frame being
+written, follows until the producer has released its last row. A frame that
+re-reads the last complete frame never follows, even when its class is
+PREVIEW, because all its rows are released from its start. Its horizons have
+all passed and are the lowest, but by rule 1 its rows wait for those of a
+following viewfinder. The class and ``i_rows_avail[n]`` are taken from the
+cycle before the choice. The mesh testbench checks the order of stored rows
+against these rules with a bulk stream, a re-reading PREVIEW stream and two
+following PREVIEW streams (test ``mesh_row_order``).
+
+A row job of one stream never waits for another stream's horizon, because
+only ready rows are started. A following viewfinder needs 17 row jobs a
+frame, which at the product load is a small share of the engine (see
+`Viewfinder lead`_).
 
 A row job takes at most about 1,600 cycles plus the query latency twice when
 ``rs_en`` is set, and about 800 cycles otherwise.
@@ -274,7 +305,8 @@ same cycle, shown on ``o_mesh_wr_valid`` with ``o_mesh_wr``:
    * - ``vtx``
      - the stored coordinates
    * - ``horizon``
-     - ``H(j)``
+     - ``H(j)``, or ``H_ll(j)`` of Late latch below when the stream's
+       ``ll_en`` is set
 
 The 33 vertices of a row are written in column order. ``o_mesh_rows[n]`` counts
 the vertex rows of the current frame that are stored. It is zeroed in the cycle
@@ -304,6 +336,113 @@ once the previous frame of the stream is complete, or 64 cycles or more after
 its drop, so no vertex of an earlier frame is written in the cycle of
 ``i_frame_start[n]``. Reset clears every count and stops all generation, and
 the ring contents are not reset.
+
+Late latch
+~~~~~~~~~~
+
+With ``ll_en`` set in the stream's active bank, each vertex row is built for
+the time at which the display scans it out. Firmware gives that time by the
+scan-out of vertex row 0, ``ll_offset`` ticks after the frame's event stamp,
+and ``ll_step`` ticks per vertex row:
+
+.. code-block:: text
+
+   t_scan(j) = event_stamp + ll_offset + j * ll_step
+   H_ll(j)   = min(H(j), t_scan(j) - ll_lead)     frame follows its producer
+   H_ll(j)   = t_scan(j) - ll_lead                frame re-reads a complete frame
+
+in 64-bit unsigned arithmetic, with ``ll_lead`` sign-extended, ``H(j)`` of
+`Horizons`_ (including ``lens_row_pad`` when the table is on) and an unsigned
+minimum. A frame re-reads a complete frame when its event took the last
+complete frame of its source (Frames, Start-of-frame events), and follows its
+producer otherwise. ``H_ll(j)`` takes the place of ``H(j)`` for the row
+everywhere: it is the horizon of every query of the row, it orders the row
+among the ready rows, and it is shown on the write interface.
+
+For a viewfinder that follows its producer ``H_ll(j)`` is never later than
+``H(j)``, so a row that meets the viewfinder lead rule still does, ``H(j)``
+usually binds, and late latch then extrapolates where the stream held before.
+A re-read frame takes the second form because every ``H(j)`` of a complete
+frame lies in the past at its event, and the minimum would build all 17 rows
+at the frame begin with spans of 8 to 12 M ticks, far past any span limit.
+With the scan-out term alone each row waits until its scan-out is ``ll_lead``
+ticks away, and the frame's execution follows the display.
+
+The display scans cell row ``j - 1`` out from ``t_scan(j - 1)``, and its
+bands need vertex row ``j``, whose horizon is ``t_scan(j) - ll_lead``. Such a
+stream is written ahead of its scan-out only if ``ll_lead`` is at least
+``ll_step`` plus ``W`` of `Viewfinder lead`_ (a sample stamped after the
+horizon arrives up to ``group_delay + sample_period`` ticks after it) plus the
+time to build row ``j`` and execute the bands of the cell row. The engine
+does not check this.
+
+A late-latch row has queries when ``rs_en`` is set or ``eis_en`` is clear.
+Such a row is ready, in place of the third condition of `Scheduling of row
+jobs`_, when ``i_newest_stamp[source] > H_ll(j)`` (unsigned, strictly, two
+cycles before) or when it has been otherwise ready for ``giveup_limit``
+cycles, and ``give_up`` is set as there. A row without queries waits for no
+gyro data. Every query of a late-latch row carries ``horizon = H_ll(j)``,
+``extrapolate`` set and ``span_limit = ll_span``, so the rolling-shutter
+queries of `Rolling-shutter solve`_ are extrapolated from ``H_ll(j)`` where
+their exposure time lies past it. The solve itself is unchanged.
+
+Per-row virtual camera
+^^^^^^^^^^^^^^^^^^^^^^
+
+With ``eis_en`` set, ``fo.q_virtual`` serves every row as before, so the
+smoothed path is not shaken again within the frame. With ``eis_en`` clear,
+each row has its own virtual orientation, the one predicted at its scan-out
+and limited to the row budget around row 0. The row first queries the
+orientation at ``t_scan(j)`` (``tag`` = 33), and with its answer ``q_sj``:
+
+.. code-block:: text
+
+   r     = round30(fo.q_scan* (x) q_sj)        negated if r.w < 0
+   B     = ll_budget * 2^10                    Q2.30
+   r'    = (r.w, clamp(r.x, -B, B), clamp(r.y, -B, B), clamp(r.z, -B, B))
+   r''   = newton(r')
+   q_vj  = newton(round30(fo.q_virtual (x) r''))
+
+where ``newton(p) = round30(p * g)`` with ``g`` from ``|p|^2`` as in
+Orientation, Integration. ``r`` is the turn of the predicted camera from the
+scan-out of row 0 to that of row ``j``, and it is applied on top of the
+virtual camera of row 0, clamped or not. ``q_vj`` takes the place of
+``fo.q_virtual`` in `Vertex geometry`_ for every vertex of the row. A row in
+which any component of ``r`` was clamped pulses ``o_budget_event[n]`` once,
+and the registers count it in ``STM_BUDGET_COUNT``. The clamp keeps each row's
+added shift within ``bx`` and ``by`` of Orientation, Late latch, which the
+smoother has kept free in the margin.
+
+Cost and timing
+^^^^^^^^^^^^^^^
+
+A row with its own virtual camera adds one query and one rotation build to
+the row job. Every query takes ``Q_LAT`` = 56 cycles, 24 more than the lookup
+and nlerp alone, so a row job with ``rs_en`` set takes about 50 cycles more
+whether or not late latch is on, against a consumer that needs about 50,000
+cycles per cell row. By this estimate a row
+job with ``rs_en`` set takes up to about 1,750 cycles, and about 1,900 with a
+virtual camera of its own, which ``A`` of the viewfinder lead rule covers
+(6,000 cycles with the lens table). The latency is the same with ``ll_en``
+clear, so the values, not the cycles, are those of the engine without late
+latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
+
+.. code-block:: text
+
+   frame query   ll_offset - ll_lead + W     from the event, when t_scan0 - ll_lead binds
+   later rows    ll_step + W                 when t_scan(j) - ll_lead binds
+
+so ``giveup_limit`` must also cover them. For a re-reading stream whose row 0
+is scanned out a display frame after its trigger, that is millions of
+cycles, far above the 1,000,000 of the firmware example.
+
+With ``ll_en`` clear, no request has ``extrapolate`` set, every horizon is
+``H(j)``, and every vertex and horizon is the same as without late latch.
+
+The reference model computes ``t_scan``, ``H_ll``, the extrapolation and the
+row's virtual camera in double precision with the formulas above, replays each
+row with the horizon shown on the write interface, and holds the vertex limit
+of Accuracy below (1/16 pixel).
 
 Lens distortion correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,7 +512,7 @@ vertex row adds the source bank's ``lens_row_pad``:
 Firmware sets ``lens_row_pad`` to at least the largest downward offset of the
 table, ``ceil(max(dy) / 32)`` rows. With ``lens_en`` set a row job takes up to
 1,000 cycles more than without, for the table reads and the interpolation of
-three estimates per vertex, so ``A`` of the viewfinder lead rule becomes 5,600
+three estimates per vertex, so ``A`` of the viewfinder lead rule becomes 6,000
 cycles. A smaller value never reads an unreleased
 row, because the producer gate works on the planned footprint, but the queries
 of rows that the table moves further down are then clamped to an earlier
