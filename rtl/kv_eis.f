@@ -15,6 +15,7 @@ rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
+rtl/orient/kv_smoother_margin.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv

@@ -125,29 +125,6 @@ module kv_smoother_calc
     end
   end
 
-  // RECIPROCALS
-  logic          recip_start;
-  logic   [31:0] recip_x;
-  logic          recip_valid;
-  logic   [31:0] recip_mant;
-  logic   [ 4:0] recip_exp;
-  logic          recip_zero;
-  logic   [ 1:0] recip_seen_r;
-  recip_t        margin_recip_r[2];
-  logic          margin_zero_r [2];
-  recip_t        beta_recip_r;
-
-  kv_recip u_recip (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(recip_start),
-      .i_x    (recip_x),
-      .o_valid(recip_valid),
-      .o_mant (recip_mant),
-      .o_exp  (recip_exp),
-      .o_zero (recip_zero)
-  );
-
   // SEQUENCER STATE
   state_e                 state_r;
   state_e                 ret_r;  // step after the lane operation
@@ -179,55 +156,80 @@ module kv_smoother_calc
   logic   [OUT_DIM_W-1:0] out_h_r;
   logic   [         17:0] scale_x_r;
   logic   [         17:0] scale_y_r;
-  logic   [         31:0] span_x_r;  // out_w * scale_x, Q15.16
-  logic   [         31:0] span_y_r;
 
   lanes_t                 norm_in_r;
   lanes_t                 acc_round_r;  // lane results, rounded in the hold step
 
-  // LENS TABLE
-  // The margin left at rest is formed while idle, a stage ahead of the reciprocal.
-  localparam int ROOM_W = LENS_EXT_W + 1;  // signed Q16.8
-  localparam int STRETCH_W = 60;  // stretched shift, 32 fraction bits
-  localparam int K_SUM_W = 41;
-  localparam int K_SHIFT = 13;  // kxx * lens_scale_x / 2^29 to 16 fraction bits
-  localparam logic [K_SUM_W-1:0] K_UP = K_SUM_W'((1 << K_SHIFT) - 1);
-  localparam logic [K_SUM_W-1:0] K_ONE_UP = K_SUM_W'((64'd1 << (K_SHIFT + 16)) + K_UP);
-
-  logic lens_en_r;
-  logic signed [ROOM_W-1:0] room_x_r;
-  logic signed [ROOM_W-1:0] room_y_r;
-  logic [31:0] room_x;  // zero where the table uses the margin up
-  logic [31:0] room_y;
-  lane_t stretch_k_r[4];  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
-  // The lane sums are copied before they are added, so these adds keep apart from those that
-  // read the lanes directly.
-  logic [STRETCH_W-1:0] lens_cap_r[4];
-  logic lens_carry_r[2];
-  logic [USE_W-1:0] stretch_u[2];
+  // MARGIN USE
+  logic   [    USE_W-1:0] u_x_r;
+  logic   [    USE_W-1:0] u_y_r;
+  logic   [    USE_W-1:0] use_x_r;
+  logic   [    USE_W-1:0] use_y_r;
+  // The margin use reads the vector part only.
+  // verilator lint_off UNUSEDSIGNAL
+  lanes_t                 corr_abs;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   lens_en;
+  lane_t                  stretch_k                                              [4];
+  logic   [    USE_W-1:0] stretch_u                                              [2];
+  logic   [         31:0] span_x;
+  logic   [         31:0] span_y;
+  logic   [    USE_W-1:0] u_x16;
+  logic   [    USE_W-1:0] u_y16;
+  logic   [         15:0] u_x_low;
+  logic   [         15:0] u_y_low;
+  logic   [    USE_W-1:0] use_x_nxt;
+  logic   [    USE_W-1:0] use_y_nxt;
+  logic   [          1:0] recip_seen;
+  lane_t                  margin_inverse                                         [2];
+  lane_t                  beta_nxt;
 
   always_comb begin
-    room_x = room_x_r[ROOM_W-1] ? 32'd0 : 32'(room_x_r);
-    room_y = room_y_r[ROOM_W-1] ? 32'd0 : 32'(room_y_r);
-    for (int k = 0; k < 2; k++) begin
-      stretch_u[k] = (lens_cap_r[k][STRETCH_W-1:47] != '0) ? USE_MAX : {1'b0, lens_cap_r[k][46:16]};
+    for (int c = 0; c < 4; c++) begin
+      corr_abs[c] = corr_r[c][QUAT_W-1] ? neg_sat(corr_r[c]) : corr_r[c];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lens_en_r <= 1'b0;
-    end else if (state_r == ST_IDLE) begin
-      lens_en_r <= i_lens_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE) begin
-      room_x_r <= $signed({1'b0, i_margin_x, 8'd0}) - $signed({1'b0, i_lens_en ? i_lens_ex : '0});
-      room_y_r <= $signed({1'b0, i_margin_y, 8'd0}) - $signed({1'b0, i_lens_en ? i_lens_ey : '0});
-    end
-  end
+  kv_smoother_margin u_margin (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lens_en       (i_lens_en),
+      .i_margin_x      (i_margin_x),
+      .i_margin_y      (i_margin_y),
+      .i_lens_ex       (i_lens_ex),
+      .i_lens_ey       (i_lens_ey),
+      .i_out_w         (out_w_r),
+      .i_out_h         (out_h_r),
+      .i_scale_x       (scale_x_r),
+      .i_scale_y       (scale_y_r),
+      .i_mac_acc       (mac_acc),
+      .i_use           (use_r),
+      .i_u_x           (u_x_r),
+      .i_u_y           (u_y_r),
+      .i_idle          (state_r == ST_IDLE),
+      .i_start_step    (state_r == ST_START),
+      .i_c0_step       (state_r == ST_C0),
+      .i_clamp_step    (state_r == ST_CLAMP),
+      .i_k_capture     (state_r == ST_LENS_K),
+      .i_k_round       (state_r == ST_LENS_UP),
+      .i_shift_capture (state_r == ST_USE_S),
+      .i_shift_low     (state_r == ST_USE_T),
+      .i_shift_high    (state_r == ST_USE_V),
+      .o_lens_en       (lens_en),
+      .o_stretch_k     (stretch_k),
+      .o_stretch_u     (stretch_u),
+      .o_span_x        (span_x),
+      .o_span_y        (span_y),
+      .o_u_x16         (u_x16),
+      .o_u_y16         (u_y16),
+      .o_u_x_low       (u_x_low),
+      .o_u_y_low       (u_y_low),
+      .o_use_x         (use_x_nxt),
+      .o_use_y         (use_y_nxt),
+      .o_recip_seen    (recip_seen),
+      .o_margin_inverse(margin_inverse),
+      .o_beta          (beta_nxt)
+  );
 
   // OPERATION ISSUE
   logic [1:0] op_terms;
@@ -267,74 +269,12 @@ module kv_smoother_calc
         // Term 0 carries each axis shift at 1 + k, term 1 adds the other axis at the shear k.
         if (term_r != 2'd0) begin
           mac_a = {op_a_r[2], op_a_r[3], op_a_r[0], op_a_r[1]};
-          mac_b = {stretch_k_r[2], stretch_k_r[1], stretch_k_r[2], stretch_k_r[1]};
+          mac_b = {stretch_k[2], stretch_k[1], stretch_k[2], stretch_k[1]};
         end
       end
       default: begin
       end
     endcase
-  end
-
-  // MARGIN USE ARITHMETIC
-  logic   [USE_W-1:0] u_x_r;
-  logic   [USE_W-1:0] u_y_r;
-  logic   [USE_W-1:0] use_x_r;
-  logic   [USE_W-1:0] use_y_r;
-  // The margin use reads the vector part only.
-  // verilator lint_off UNUSEDSIGNAL
-  lanes_t             corr_abs;
-  // verilator lint_on UNUSEDSIGNAL
-  // The span terms are summed in two halves, the low one in the hold step.
-  localparam int SPAN_LO_W = SUM_W / 2;
-
-  logic        [          SUM_W-1:0] span_a                                              [2];
-  logic        [          SUM_W-1:0] span_b                                              [2];
-  logic        [        SPAN_LO_W:0] span_lo_r                                           [2];
-  logic        [SUM_W-SPAN_LO_W-1:0] span_hi_r                                           [2];
-  logic signed [          SUM_W-1:0] span_u_x;
-  logic signed [          SUM_W-1:0] span_u_y;
-  logic        [          USE_W-1:0] u_x16;
-  logic        [          USE_W-1:0] u_y16;
-  logic                              u_x_sat;
-  logic                              u_y_sat;
-  logic        [               15:0] u_x_low;  // fraction bits 17 to 32, for the stretch
-  logic        [               15:0] u_y_low;
-  logic        [          SUM_W-1:0] use_x_full;
-  logic        [          SUM_W-1:0] use_y_full;
-  logic        [          USE_W-1:0] use_x_nxt;
-  logic        [          USE_W-1:0] use_y_nxt;
-
-  always_comb begin
-    for (int c = 0; c < 4; c++) begin
-      corr_abs[c] = corr_r[c][QUAT_W-1] ? neg_sat(corr_r[c]) : corr_r[c];
-    end
-    for (int k = 0; k < 2; k++) begin
-      span_a[k] = SUM_W'(mac_acc[2*k]) <<< 1;
-      span_b[k] = SUM_W'(mac_acc[2*k+1]);
-    end
-    span_u_x = {
-      span_hi_r[0] + (SUM_W - SPAN_LO_W)'(span_lo_r[0][SPAN_LO_W]), span_lo_r[0][SPAN_LO_W-1:0]
-    };
-    span_u_y = {
-      span_hi_r[1] + (SUM_W - SPAN_LO_W)'(span_lo_r[1][SPAN_LO_W]), span_lo_r[1][SPAN_LO_W-1:0]
-    };
-    u_x_sat = (span_u_x >>> 30) > SUM_W'(USE_MAX);
-    u_y_sat = (span_u_y >>> 30) > SUM_W'(USE_MAX);
-    u_x16 = u_x_sat ? USE_MAX : USE_W'(span_u_x >>> 30);
-    u_y16 = u_y_sat ? USE_MAX : USE_W'(span_u_y >>> 30);
-    u_x_low = u_x_sat ? '0 : span_u_x[29:14];
-    u_y_low = u_y_sat ? '0 : span_u_y[29:14];
-    // The margins are held in Q16.8, so the reciprocal carries eight more bits of scale.
-    use_x_full = SUM_W'(mac_acc[0]) >> (14 + int'(margin_recip_r[0].exp));
-    use_y_full = SUM_W'(mac_acc[1]) >> (14 + int'(margin_recip_r[1].exp));
-    use_x_nxt = (use_x_full > SUM_W'(USE_MAX)) ? USE_MAX : use_x_full[USE_W-1:0];
-    use_y_nxt = (use_y_full > SUM_W'(USE_MAX)) ? USE_MAX : use_y_full[USE_W-1:0];
-    if (margin_zero_r[0]) begin
-      use_x_nxt = (u_x_r != '0) ? USE_MAX : '0;
-    end
-    if (margin_zero_r[1]) begin
-      use_y_nxt = (u_y_r != '0) ? USE_MAX : '0;
-    end
   end
 
   // NORMALIZATION
@@ -366,116 +306,15 @@ module kv_smoother_calc
   // SEQUENCER
   logic        [USE_W-1:0] use_nxt;
   logic signed [SUM_W-1:0] twist_norm;
-  lane_t                   beta_nxt;
   lane_t                   alpha_nxt;
   logic        [      2:0] coef_index;
 
   always_comb begin
     use_nxt    = (use_x_r > use_y_r) ? use_x_r : use_y_r;
     twist_norm = SUM_W'(mac_acc[0]) + SUM_W'(mac_acc[1]);
-    beta_nxt   = lane_t'({1'b0, beta_recip_r.mant} >> (int'(beta_recip_r.exp) - 23));
     // Corrections at or beyond the margin take the last entry, and the clamp does the rest.
     coef_index = (m0_r >= USE_ONE) ? 3'd7 : m0_r[23:21];
     alpha_nxt  = lane_t'({i_coef[coef_index], 14'd0});
-  end
-
-  assign recip_start = (state_r == ST_START) || (state_r == ST_C0)
-                     || ((state_r == ST_CLAMP) && (use_r > USE_ONE) && (use_r != USE_MAX));
-  assign recip_x = (state_r == ST_START) ? room_x : (state_r == ST_C0) ? room_y : use_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recip_seen_r <= '0;
-    end else if (state_r == ST_START) begin
-      recip_seen_r <= '0;
-    end else if (recip_valid && (recip_seen_r != 2'd3)) begin
-      recip_seen_r <= recip_seen_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (recip_valid) begin
-      unique case (recip_seen_r)
-        2'd0: begin
-          margin_recip_r[0] <= '{mant: recip_mant, exp: recip_exp};
-          margin_zero_r[0]  <= recip_zero;
-        end
-        2'd1: begin
-          margin_recip_r[1] <= '{mant: recip_mant, exp: recip_exp};
-          margin_zero_r[1]  <= recip_zero;
-        end
-        default: begin
-          beta_recip_r <= '{mant: recip_mant, exp: recip_exp};
-        end
-      endcase
-    end
-  end
-
-  // Lens steps: copies of the lane sums, the stretch values rounded up, and the stretched
-  // shifts. They sit outside the sequencer's reset branch, which would add the reset to
-  // every enable.
-  always_ff @(posedge i_clk) begin
-    unique case (state_r)
-      ST_LENS_K: begin
-        for (int c = 0; c < 4; c++) begin
-          lens_cap_r[c] <= mac_acc[c][STRETCH_W-1:0];
-        end
-      end
-      ST_LENS_UP: begin
-        stretch_k_r[0] <= lane_t'((K_SUM_W'(lens_cap_r[0]) + K_ONE_UP) >> K_SHIFT);
-        stretch_k_r[1] <= lane_t'((K_SUM_W'(lens_cap_r[1]) + K_UP) >> K_SHIFT);
-        stretch_k_r[2] <= lane_t'((K_SUM_W'(lens_cap_r[2]) + K_UP) >> K_SHIFT);
-        stretch_k_r[3] <= lane_t'((K_SUM_W'(lens_cap_r[3]) + K_ONE_UP) >> K_SHIFT);
-      end
-      ST_USE_S: begin
-        for (int k = 0; k < 2; k++) begin
-          lens_cap_r[k]   <= mac_acc[k][STRETCH_W-1:0];
-          lens_cap_r[k+2] <= STRETCH_W'(mac_acc[k+2][47:16]);
-        end
-      end
-      // The sum is formed in halves: the low word with its carry, then the high word.
-      ST_USE_T: begin
-        for (int k = 0; k < 2; k++) begin
-          {lens_carry_r[k], lens_cap_r[k][31:0]} <= {1'b0, lens_cap_r[k][31:0]}
-                                                  + {1'b0, lens_cap_r[k+2][31:0]};
-        end
-      end
-      ST_USE_V: begin
-        for (int k = 0; k < 2; k++) begin
-          lens_cap_r[k][STRETCH_W-1:32] <= lens_cap_r[k][STRETCH_W-1:32]
-                                         + (STRETCH_W - 32)'(lens_carry_r[k]);
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // SPANS
-  // The span terms are summed every cycle, so that the step decode stays off their adds. The
-  // margin use reads them in the step after the hold step, and the lanes do not change between.
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 2; k++) begin
-      span_lo_r[k] <= {1'b0, span_a[k][SPAN_LO_W-1:0]} + {1'b0, span_b[k][SPAN_LO_W-1:0]};
-      span_hi_r[k] <= span_a[k][SUM_W-1:SPAN_LO_W] + span_b[k][SUM_W-1:SPAN_LO_W];
-    end
-  end
-
-  // The output spans are multiplied in two partial products and a sum, two cycles from the
-  // frame settings. The margin use is the first step that reads them, many cycles later.
-  localparam int SCALE_LO_W = 9;
-  localparam int SPAN_PART_W = OUT_DIM_W + SCALE_LO_W;
-
-  logic [SPAN_PART_W-1:0] span_x_part_r[2];  // by the low and the high scale bits
-  logic [SPAN_PART_W-1:0] span_y_part_r[2];
-
-  always_ff @(posedge i_clk) begin
-    span_x_part_r[0] <= out_w_r * scale_x_r[SCALE_LO_W-1:0];
-    span_x_part_r[1] <= out_w_r * scale_x_r[17:SCALE_LO_W];
-    span_y_part_r[0] <= out_h_r * scale_y_r[SCALE_LO_W-1:0];
-    span_y_part_r[1] <= out_h_r * scale_y_r[17:SCALE_LO_W];
-    span_x_r <= 32'(span_x_part_r[0]) + (32'(span_x_part_r[1]) << SCALE_LO_W);
-    span_y_r <= 32'(span_y_part_r[0]) + (32'(span_y_part_r[1]) << SCALE_LO_W);
   end
 
   // Set up one lane operation and the step that reads its result.
@@ -525,7 +364,7 @@ module kv_smoother_calc
           if (!i_eis_en || !i_prev_valid) begin
             ref_valid_r <= 1'b0;
             state_r     <= ST_DONE;
-          end else if (lens_en_r) begin
+          end else if (lens_en) begin
             start_op(OP_ELEM, {
                      lane_t'(i_lens_kyy),
                      lane_t'(i_lens_kyx),
@@ -588,24 +427,21 @@ module kv_smoother_calc
         // margin use
         ST_USE_A: begin
           start_op(OP_ELEM, {corr_abs[3], corr_abs[1], corr_abs[3], corr_abs[2]}, {
-                   lane_t'(span_x_r), lane_t'(i_fy), lane_t'(span_y_r), lane_t'(i_fx)}, 1'b0, '0,
+                   lane_t'(span_x), lane_t'(i_fy), lane_t'(span_y), lane_t'(i_fx)}, 1'b0, '0,
                    ST_USE_B);
         end
         ST_USE_B: begin
           u_x_r <= u_x16;
           u_y_r <= u_y16;
-          if (lens_en_r) begin
+          if (lens_en) begin
             // high lanes take the shifts to 16 fraction bits, low lanes the next 16 bits
             start_op(OP_STRETCH, {lane_t'(u_y_low), lane_t'(u_x_low), lane_t'(u_y16), lane_t'(u_x16)
-                     }, {stretch_k_r[3], stretch_k_r[0], stretch_k_r[3], stretch_k_r[0]}, 1'b0, '0,
+                     }, {stretch_k[3], stretch_k[0], stretch_k[3], stretch_k[0]}, 1'b0, '0,
                      ST_USE_S);
-          end else if (recip_seen_r >= 2'd2) begin
+          end else if (recip_seen >= 2'd2) begin
             start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y16), lane_t'(u_x16)}, {
-                     lane_t'(0),
-                     lane_t'(0),
-                     lane_t'({1'b0, margin_recip_r[1].mant[31:1]}),
-                     lane_t'({1'b0, margin_recip_r[0].mant[31:1]})
-                     }, 1'b0, '0, ST_USE_C);
+                     lane_t'(0), lane_t'(0), margin_inverse[1], margin_inverse[0]}, 1'b0, '0,
+                     ST_USE_C);
           end
         end
         // stretched shifts, summed and then truncated
@@ -624,13 +460,10 @@ module kv_smoother_calc
           state_r <= ST_USE_R;
         end
         ST_USE_R: begin
-          if (recip_seen_r >= 2'd2) begin
+          if (recip_seen >= 2'd2) begin
             start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y_r), lane_t'(u_x_r)}, {
-                     lane_t'(0),
-                     lane_t'(0),
-                     lane_t'({1'b0, margin_recip_r[1].mant[31:1]}),
-                     lane_t'({1'b0, margin_recip_r[0].mant[31:1]})
-                     }, 1'b0, '0, ST_USE_C);
+                     lane_t'(0), lane_t'(0), margin_inverse[1], margin_inverse[0]}, 1'b0, '0,
+                     ST_USE_C);
           end
         end
         ST_USE_C: begin
@@ -722,7 +555,7 @@ module kv_smoother_calc
           end
         end
         ST_BETA_WAIT: begin
-          if (recip_seen_r == 2'd3) begin
+          if (recip_seen == 2'd3) begin
             start_op(OP_LERP, q_meas_r, q_level_r, 1'b0, beta_nxt, ST_BETA_DONE);
           end
         end
@@ -802,25 +635,7 @@ module kv_smoother_calc
   a_lens_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {ST_LENS_K, ST_LENS_UP, ST_USE_S, ST_USE_T, ST_USE_V, ST_USE_U, ST_USE_R})
-    |-> lens_en_r);
-  // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
-  a_stretch_k_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_LENS_K) |-> (mac_acc[0] >= 0) && (mac_acc[0] < (acc_t'(1) <<< 40))
-                            && (mac_acc[1] >= 0) && (mac_acc[1] < (acc_t'(1) <<< 40))
-                            && (mac_acc[2] >= 0) && (mac_acc[2] < (acc_t'(1) <<< 40))
-                            && (mac_acc[3] >= 0) && (mac_acc[3] < (acc_t'(1) <<< 40)));
-  // The stretched shifts fit the 60 bits of the copies.
-  a_stretch_sum_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_USE_S) |-> (mac_acc[0] >= 0) && (mac_acc[0] < (acc_t'(1) <<< STRETCH_W))
-                           && (mac_acc[1] >= 0) && (mac_acc[1] < (acc_t'(1) <<< STRETCH_W))
-                           && (mac_acc[2] >= 0) && (mac_acc[2] < (acc_t'(1) <<< 48))
-                           && (mac_acc[3] >= 0) && (mac_acc[3] < (acc_t'(1) <<< 48)));
-  a_room_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_START) && !lens_en_r |-> (room_x_r == ROOM_W'({i_margin_x, 8'd0}))
-                                         && (room_y_r == ROOM_W'({i_margin_y, 8'd0})));
+    |-> lens_en);
 `endif
 
 endmodule
