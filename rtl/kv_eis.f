@@ -6,6 +6,9 @@ rtl/common/kv_ram_1r1w.sv
 rtl/common/kv_mul.sv
 rtl/common/kv_recip.sv
 rtl/regs/kv_regs_pkg.sv
+rtl/regs/kv_regs_apb.sv
+rtl/regs/kv_regs_lens.sv
+rtl/regs/kv_regs_status.sv
 rtl/regs/kv_regs.sv
 rtl/orient/kv_orient_pkg.sv
 rtl/orient/kv_quat_mac.sv

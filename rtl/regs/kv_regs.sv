@@ -45,43 +45,7 @@ module kv_regs
     output logic                             o_irq
 );
 
-  localparam int STATUS_WORDS = 5;
-  localparam int STM_WORDS = 30;
   localparam int LENS_LAST = LENS_WORDS - 1;
-  localparam int LENS_LINE = LENS_GRID_X;
-
-  // APB PHASES
-  logic       ready_r;
-  logic       ready_nxt;
-  logic       access;
-  logic       write;
-  logic       prepare;
-  logic       slverr_r;
-  logic       slverr_nxt;
-  logic       error_r;
-
-  // MAP DECODE
-  logic [4:0] map_page;
-  logic       map_global;
-  logic       map_imu;
-  logic       map_src_shadow;
-  logic       map_src_active;
-  logic       map_stm_shadow;
-  logic       map_stm_active;
-  logic       map_status;
-  logic       map_lens;
-  logic [4:0] map_glb_index;
-  logic [5:0] map_imu_index;
-  logic [3:0] map_src_index;
-  logic [4:0] map_stm_index;
-  logic [2:0] map_sts_index;
-  logic [2:0] map_lens_index;
-  logic       map_lens_sel;
-  logic       lens_data_error;
-  logic       glb_mapped;
-  logic       glb_writable;
-  logic       mapped;
-  logic       writable;
 
   // READ BANKS
   localparam int RD_GLOBAL = 0;
@@ -99,13 +63,12 @@ module kv_regs
   logic          [      WORD_W-1:0] rdata_nxt;
   logic          [      WORD_W-1:0] rdata_r;
 
-  // REQUEST OF THE ACCESS PHASE
-  logic                             req_valid_r;
-  logic          [  APB_ADDR_W-1:0] req_addr_r;
-  logic                             req_write_r;
-  logic          [      WORD_W-1:0] req_wdata_r;
-  logic          [      STRB_W-1:0] req_strb_r;
-  logic          [             4:0] page;
+  // APB PORT
+  logic                             req_valid;
+  logic                             req_write;
+  logic          [      WORD_W-1:0] req_wdata;
+  logic          [      STRB_W-1:0] req_strb;
+  logic                             req_error;
   logic                             sel_global;
   logic                             sel_imu;
   logic                             sel_src_shadow;
@@ -113,6 +76,7 @@ module kv_regs
   logic                             sel_stm_shadow;
   logic                             sel_stm_active;
   logic                             sel_status;
+  logic                             sel_lens;
   logic          [             4:0] glb_index;
   logic          [             5:0] imu_index;
   logic          [             3:0] src_index;
@@ -121,19 +85,15 @@ module kv_regs
   logic          [    STREAM_W-1:0] stm_sel;
   logic          [             2:0] sts_index;
   logic          [    STREAM_W-1:0] sts_sel;
-  logic                             sel_lens;
   logic          [             2:0] lens_index;
   logic          [    SOURCE_W-1:0] lens_sel;
-
-  // WRITE ACTIONS
-  logic          [       IRQ_W-1:0] wdata_lanes;
   logic          [ NUM_STREAMS-1:0] commit;
   logic          [ NUM_STREAMS-1:0] abort;
   logic          [       IRQ_W-1:0] irq_clear;
+  logic                             write_irq_enable;
   logic                             write_imu;
   logic                             write_src;
   logic                             write_stm;
-  logic                             write_irq_enable;
   logic                             write_lens_index [NUM_SOURCES];
   logic                             write_lens_data  [NUM_SOURCES];
 
@@ -172,185 +132,74 @@ module kv_regs
   logic          [ NUM_STREAMS-1:0] activate_ok;
 
   // LENS TABLE BANKS
-  logic          [LENS_INDEX_W-1:0] lens_index_r     [NUM_SOURCES];
   logic                             lens_ready_r     [NUM_SOURCES];
-  logic                             lens_written_r   [NUM_SOURCES];
-  logic                             lens_complete_r  [NUM_SOURCES];
-  logic                             lens_sweep_r     [NUM_SOURCES];
-  logic          [             5:0] lens_col_r       [NUM_SOURCES];
-  lens_stretch_t                    lens_stretch_r   [NUM_SOURCES];
   logic          [ LENS_BANK_W-1:0] lens_shadow_r    [NUM_SOURCES];
-  lens_word_t                       lens_line_r      [NUM_SOURCES] [LENS_LINE];  // last 33 words
   logic          [  LENS_BANKS-1:0] lens_held        [NUM_SOURCES];
   logic                             lens_free_any    [NUM_SOURCES];
   logic          [ LENS_BANK_W-1:0] lens_free        [NUM_SOURCES];
-  lens_stretch_t                    lens_stretch_nxt [NUM_SOURCES];
-  logic                             lens_wr_valid_r;
-  lens_wr_t                         lens_wr_r;
+  logic                             lens_take        [NUM_SOURCES];
+  logic          [LENS_INDEX_W-1:0] window_index     [NUM_SOURCES];
+  logic                             window_written   [NUM_SOURCES];
+  logic                             window_complete  [NUM_SOURCES];
+  lens_stretch_t                    window_stretch   [NUM_SOURCES];
 
   // STATUS AND COUNTERS
-  logic          [     COUNT_W-1:0] frames_done_r    [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] frames_dropped_r [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] frames_skipped_r [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] clamp_count_r    [NUM_STREAMS];
-  err_e                             last_error_r     [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] gap_count_r;
-  logic          [     COUNT_W-1:0] early_count_r;
-  logic          [     COUNT_W-1:0] giveup_count_r;
-  logic          [       IRQ_W-1:0] irq_status_r;
-  logic          [       IRQ_W-1:0] irq_status_nxt;
-  logic          [       IRQ_W-1:0] irq_set;
-  logic          [       IRQ_W-1:0] irq_enable_r;
-  logic                             irq_r;
-
-  // registered events
-  logic                             done_event_r     [NUM_STREAMS];
-  logic                             dropped_event_r  [NUM_STREAMS];
-  logic                             skipped_event_r  [NUM_STREAMS];
-  err_e                             error_event_r    [NUM_STREAMS];
-  logic                             clamp_event_r    [NUM_STREAMS];
-  logic                             gap_event_r;
-  logic                             early_event_r;
-  logic                             late_event_r;
-
-  // counts as read
-  logic          [     COUNT_W-1:0] frames_done_view [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] frames_drop_view [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] frames_skip_view [NUM_STREAMS];
-  logic          [     COUNT_W-1:0] clamp_count_view [NUM_STREAMS];
-  err_e                             last_error_view  [NUM_STREAMS];
+  logic          [      WORD_W-1:0] status_word      [NUM_STREAMS];
   logic          [     COUNT_W-1:0] gap_count_view;
   logic          [     COUNT_W-1:0] early_count_view;
   logic          [     COUNT_W-1:0] giveup_view;
+  logic          [       IRQ_W-1:0] irq_status;
+  logic          [       IRQ_W-1:0] irq_enable;
 
-  // APB PHASES
-  // A write completes in the cycle after its setup phase. A read waits one more
-  // cycle, so that its word is decoded from the registered address and leaves a
-  // flop, which keeps the APB inputs off the read multiplexer.
-  assign access  = i_psel && i_penable && ready_r;
-  assign prepare = i_psel && !access;
-  assign write   = req_valid_r && ready_r && req_write_r;
+  // APB PORT
+  kv_regs_apb u_apb (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_paddr           (i_paddr),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .o_pready          (o_pready),
+      .o_pslverr         (o_pslverr),
+      .i_lens_ready      (lens_ready_r),
+      .i_lens_index      (window_index),
+      .o_req_valid       (req_valid),
+      .o_req_write       (req_write),
+      .o_req_wdata       (req_wdata),
+      .o_req_strb        (req_strb),
+      .o_req_error       (req_error),
+      .o_sel_global      (sel_global),
+      .o_sel_imu         (sel_imu),
+      .o_sel_src_shadow  (sel_src_shadow),
+      .o_sel_src_active  (sel_src_active),
+      .o_sel_stm_shadow  (sel_stm_shadow),
+      .o_sel_stm_active  (sel_stm_active),
+      .o_sel_status      (sel_status),
+      .o_sel_lens        (sel_lens),
+      .o_glb_index       (glb_index),
+      .o_imu_index       (imu_index),
+      .o_src_index       (src_index),
+      .o_src_sel         (src_sel),
+      .o_stm_index       (stm_index),
+      .o_stm_sel         (stm_sel),
+      .o_sts_index       (sts_index),
+      .o_sts_sel         (sts_sel),
+      .o_lens_index      (lens_index),
+      .o_lens_sel        (lens_sel),
+      .o_commit          (commit),
+      .o_abort           (abort),
+      .o_irq_clear       (irq_clear),
+      .o_write_irq_enable(write_irq_enable),
+      .o_write_imu       (write_imu),
+      .o_write_src       (write_src),
+      .o_write_stm       (write_stm),
+      .o_write_lens_index(write_lens_index),
+      .o_write_lens_data (write_lens_data)
+  );
 
-  // The request is registered in every cycle that prepares an access, so the
-  // write of the access phase decodes flops and not the late APB inputs. APB
-  // holds the address, direction, data and strobes from setup to completion,
-  // and a cycle that prepares an access is always followed by its access
-  // phase, which completes when the block is ready.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else begin
-      req_valid_r <= prepare;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prepare) begin
-      req_addr_r  <= i_paddr;
-      req_write_r <= i_pwrite;
-      req_wdata_r <= i_pwdata;
-      req_strb_r  <= i_pstrb;
-    end
-  end
-
-  // A write is ready in the cycle after it is first prepared and a read in the
-  // cycle after that. The error response rises only with the ready, so it stays
-  // low while a read waits.
-  always_comb begin
-    if (!i_psel || access) begin
-      ready_nxt = 1'b1;
-    end else begin
-      ready_nxt = i_pwrite || req_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r  <= 1'b0;
-      slverr_r <= 1'b0;
-      error_r  <= 1'b0;
-    end else begin
-      ready_r  <= ready_nxt;
-      slverr_r <= prepare && ready_nxt && slverr_nxt;
-      if (prepare) begin
-        error_r <= slverr_nxt;
-      end
-    end
-  end
-
-  assign o_pready = ready_r;
   assign o_prdata = rdata_r;
-  assign o_pslverr = slverr_r;
-  assign slverr_nxt = !mapped || (i_pwrite && !writable) || lens_data_error;
-
-  // MAP DECODE
-  assign map_page = i_paddr[11:7];
-  assign map_global = (map_page == PAGE_GLOBAL);
-  assign map_imu = (i_paddr[11:8] == BLOCK_IMU);
-  assign map_src_shadow = (map_page == PAGE_SRC_SHADOW);
-  assign map_src_active = (map_page == PAGE_SRC_ACTIVE);
-  assign map_stm_shadow = (i_paddr[11:9] == BLOCK_STM_SHADOW);
-  assign map_stm_active = (i_paddr[11:9] == BLOCK_STM_ACTIVE);
-  assign map_status = (map_page == PAGE_STATUS);
-  assign map_glb_index = i_paddr[6:2];
-  assign map_imu_index = i_paddr[7:2];
-  assign map_src_index = i_paddr[5:2];
-  assign map_stm_index = i_paddr[6:2];
-  assign map_sts_index = i_paddr[4:2];
-  assign map_lens = (map_page == PAGE_LENS) && !i_paddr[6];
-  assign map_lens_index = i_paddr[4:2];
-  assign map_lens_sel = i_paddr[5];
-
-  // A table word is refused unless the shadow table bank is ready, the index is
-  // inside the table and the whole word is written.
-  assign lens_data_error = map_lens && i_pwrite && (map_lens_index == LENS_DATA)
-      && (!lens_ready_r[map_lens_sel] || (int'(lens_index_r[map_lens_sel]) > LENS_LAST)
-          || (i_pstrb != '1));
-
-  always_comb begin
-    glb_mapped   = 1'b0;
-    glb_writable = 1'b0;
-    case (map_glb_index)
-      GLB_ID, GLB_GAP_COUNT, GLB_EARLY_COUNT, GLB_GIVEUP_COUNT: begin
-        glb_mapped = 1'b1;
-      end
-      GLB_COMMIT, GLB_ABORT, GLB_IRQ_STATUS, GLB_IRQ_ENABLE: begin
-        glb_mapped   = 1'b1;
-        glb_writable = 1'b1;
-      end
-      default: glb_mapped = 1'b0;
-    endcase
-    mapped = (map_global && glb_mapped) || (map_imu && imu_mapped(map_imu_index)) ||
-        (map_src_shadow && (map_src_index != SRC_GEN)) || map_src_active ||
-        ((map_stm_shadow || map_stm_active) && (int'(map_stm_index) < STM_WORDS)) ||
-        (map_status && (int'(map_sts_index) < STATUS_WORDS)) ||
-        (map_lens && (map_lens_index <= LENS_STRETCH_Y));
-    writable = (map_global && glb_writable) || (map_imu && imu_mapped(map_imu_index)) ||
-        (map_src_shadow && (map_src_index != SRC_GEN)) ||
-        (map_stm_shadow && (int'(map_stm_index) < STM_WORDS)) ||
-        (map_lens && ((map_lens_index == LENS_INDEX) || (map_lens_index == LENS_DATA)));
-  end
-
-  // REQUEST DECODE
-  assign page = req_addr_r[11:7];
-  assign sel_global = (page == PAGE_GLOBAL);
-  assign sel_imu = (req_addr_r[11:8] == BLOCK_IMU);
-  assign sel_src_shadow = (page == PAGE_SRC_SHADOW);
-  assign sel_src_active = (page == PAGE_SRC_ACTIVE);
-  assign sel_stm_shadow = (req_addr_r[11:9] == BLOCK_STM_SHADOW);
-  assign sel_stm_active = (req_addr_r[11:9] == BLOCK_STM_ACTIVE);
-  assign sel_status = (page == PAGE_STATUS);
-  assign glb_index = req_addr_r[6:2];
-  assign imu_index = req_addr_r[7:2];
-  assign src_index = req_addr_r[5:2];
-  assign src_sel = req_addr_r[6];
-  assign stm_index = req_addr_r[6:2];
-  assign stm_sel = req_addr_r[8:7];
-  assign sts_index = req_addr_r[4:2];
-  assign sts_sel = req_addr_r[6:5];
-  assign sel_lens = (page == PAGE_LENS) && !req_addr_r[6];
-  assign lens_index = req_addr_r[4:2];
-  assign lens_sel = req_addr_r[5];
 
   // READ DATA
   always_comb begin
@@ -365,8 +214,8 @@ module kv_regs
           bank_word[RD_GLOBAL][COMMIT_SRC_LSB+s] = src_pending_r[s];
         end
       end
-      GLB_IRQ_STATUS: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status_r;
-      GLB_IRQ_ENABLE: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable_r;
+      GLB_IRQ_STATUS: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_status;
+      GLB_IRQ_ENABLE: bank_word[RD_GLOBAL][IRQ_W-1:0] = irq_enable;
       GLB_GAP_COUNT: bank_word[RD_GLOBAL] = gap_count_view;
       GLB_EARLY_COUNT: bank_word[RD_GLOBAL] = early_count_view;
       GLB_GIVEUP_COUNT: bank_word[RD_GLOBAL] = giveup_view;
@@ -382,42 +231,31 @@ module kv_regs
     for (int n = 0; n < NUM_STREAMS; n++) begin
       bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], stm_index);
       bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], stm_index);
-      bank_word[RD_STATUS+n] = '0;
-      case (sts_index)
-        STS_STATUS: begin
-          bank_word[RD_STATUS+n][1:0] = i_stream_state[n];
-          bank_word[RD_STATUS+n][STATUS_ERROR_LSB+:4] = last_error_view[n];
-        end
-        STS_FRAMES_DONE: bank_word[RD_STATUS+n] = frames_done_view[n];
-        STS_FRAMES_DROPPED: bank_word[RD_STATUS+n] = frames_drop_view[n];
-        STS_FRAMES_SKIPPED: bank_word[RD_STATUS+n] = frames_skip_view[n];
-        STS_CLAMP_COUNT: bank_word[RD_STATUS+n] = clamp_count_view[n];
-        default: bank_word[RD_STATUS+n] = '0;
-      endcase
+      bank_word[RD_STATUS+n] = status_word[n];
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       bank_word[RD_LENS+s] = '0;
       case (lens_index)
-        LENS_INDEX: bank_word[RD_LENS+s][LENS_INDEX_W-1:0] = lens_index_r[s];
+        LENS_INDEX: bank_word[RD_LENS+s][LENS_INDEX_W-1:0] = window_index[s];
         LENS_STATUS: begin
           bank_word[RD_LENS+s][LENS_ST_READY] = lens_ready_r[s];
-          bank_word[RD_LENS+s][LENS_ST_WRITTEN] = lens_written_r[s];
-          bank_word[RD_LENS+s][LENS_ST_COMPLETE] = lens_complete_r[s];
+          bank_word[RD_LENS+s][LENS_ST_WRITTEN] = window_written[s];
+          bank_word[RD_LENS+s][LENS_ST_COMPLETE] = window_complete[s];
           bank_word[RD_LENS+s][LENS_ST_SHADOW_LSB+:LENS_BANK_W] = lens_shadow_r[s];
           bank_word[RD_LENS+s][LENS_ST_PENDING_LSB+:LENS_BANK_W] = src_pend_r[s].lens_bank;
           bank_word[RD_LENS+s][LENS_ST_PENDING_VALID] = src_pending_r[s];
           bank_word[RD_LENS+s][LENS_ST_ACTIVE_LSB+:LENS_BANK_W] = src_active_r[s].lens_bank;
           bank_word[RD_LENS+s][LENS_ST_HELD_LSB+:LENS_BANKS] = i_lens_held[s];
         end
-        LENS_STRETCH_X: bank_word[RD_LENS+s] = {lens_stretch_r[s].xy, lens_stretch_r[s].xx};
-        LENS_STRETCH_Y: bank_word[RD_LENS+s] = {lens_stretch_r[s].yy, lens_stretch_r[s].yx};
+        LENS_STRETCH_X: bank_word[RD_LENS+s] = {window_stretch[s].xy, window_stretch[s].xx};
+        LENS_STRETCH_Y: bank_word[RD_LENS+s] = {window_stretch[s].yy, window_stretch[s].yx};
         default: bank_word[RD_LENS+s] = '0;
       endcase
     end
 
     // An unmapped address and a write read zero.
     bank_pick = '0;
-    if (!error_r && !req_write_r) begin
+    if (!req_error && !req_write) begin
       bank_pick[RD_GLOBAL] = sel_global;
       bank_pick[RD_IMU] = sel_imu;
       for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -445,38 +283,17 @@ module kv_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
-    end else if (req_valid_r) begin
+    end else if (req_valid) begin
       rdata_r <= rdata_nxt;
     end
   end
-
-  // WRITE ACTIONS
-  // Action and W1C bits take only the lanes whose strobe is set.
-  assign wdata_lanes = IRQ_W'(req_wdata_r & lane_mask(req_strb_r));
-  assign commit           = (write && sel_global && glb_index == GLB_COMMIT) ?
-      wdata_lanes[NUM_STREAMS-1:0] : '0;
-  assign abort            = (write && sel_global && glb_index == GLB_ABORT) ?
-      wdata_lanes[NUM_STREAMS-1:0] : '0;
-  assign irq_clear        = (write && sel_global && glb_index == GLB_IRQ_STATUS) ?
-      wdata_lanes[IRQ_W-1:0] : '0;
-  assign write_irq_enable = write && sel_global && (glb_index == GLB_IRQ_ENABLE);
-  assign write_imu = write && sel_imu && imu_mapped(imu_index);
-  assign write_src = write && sel_src_shadow && (src_index != SRC_GEN);
-
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_lens_write
-    assign write_lens_index[s] = write && sel_lens && (int'(lens_sel) == s)
-        && (lens_index == LENS_INDEX);
-    assign write_lens_data[s] = write && sel_lens && (int'(lens_sel) == s)
-        && (lens_index == LENS_DATA) && !error_r;
-  end
-  assign write_stm = write && sel_stm_shadow && (int'(stm_index) < STM_WORDS);
 
   // IMU BANK
   always_comb begin
     imu_nxt = imu_r;
     if (write_imu) begin
-      imu_nxt = imu_write(imu_r, imu_index,
-                          merge_lanes(imu_read(imu_r, imu_index), req_wdata_r, req_strb_r));
+      imu_nxt =
+          imu_write(imu_r, imu_index, merge_lanes(imu_read(imu_r, imu_index), req_wdata, req_strb));
     end
   end
 
@@ -498,17 +315,17 @@ module kv_regs
           src_shadow_r[s],
           src_index,
           merge_lanes(
-            src_read(src_shadow_r[s], src_index), req_wdata_r, req_strb_r)
+            src_read(src_shadow_r[s], src_index), req_wdata, req_strb)
         );
       end
 
       // The committed settings take the shadow table if it was written, and
       // otherwise keep the table that the source would use next.
       src_commit_cfg[s] = src_shadow_r[s];
-      if (lens_written_r[s]) begin
+      if (window_written[s]) begin
         src_commit_cfg[s].lens_bank     = lens_shadow_r[s];
-        src_commit_cfg[s].lens_complete = lens_complete_r[s];
-        src_commit_cfg[s].lens_stretch  = lens_stretch_r[s];
+        src_commit_cfg[s].lens_complete = window_complete[s];
+        src_commit_cfg[s].lens_stretch  = window_stretch[s];
       end else if (src_pending_r[s]) begin
         src_commit_cfg[s].lens_bank     = src_pend_r[s].lens_bank;
         src_commit_cfg[s].lens_complete = src_pend_r[s].lens_complete;
@@ -547,7 +364,7 @@ module kv_regs
           stm_shadow_r[n],
           stm_index,
           merge_lanes(
-            stream_read(stm_shadow_r[n], stm_index), req_wdata_r, req_strb_r)
+            stream_read(stm_shadow_r[n], stm_index), req_wdata, req_strb)
         );
       end
 
@@ -644,252 +461,77 @@ module kv_regs
           lens_free[s]     = LENS_BANK_W'(b);
         end
       end
-    end
-  end
-
-  // stretch of the sweep so far
-  // The difference of two Q10.5 words is at most 0xFFFF in size, so the
-  // 16-bit field never saturates.
-  function automatic logic [LENS_STRETCH_W-1:0] stretch_max(
-      input logic [LENS_STRETCH_W-1:0] old_max, input logic signed [LENS_OFF_W-1:0] a,
-      input logic signed [LENS_OFF_W-1:0] b);
-    logic signed [      LENS_OFF_W:0] diff;
-    logic        [LENS_STRETCH_W-1:0] size;
-    diff = (LENS_OFF_W + 1)'(a) - (LENS_OFF_W + 1)'(b);
-    size = LENS_STRETCH_W'((diff < 0) ? -diff : diff);
-    return (size > old_max) ? size : old_max;
-  endfunction
-
-  always_comb begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      lens_word_t word;
-      lens_word_t left;
-      lens_word_t above;
-      word = lens_word_t'(req_wdata_r);
-      left = lens_line_r[s][0];
-      above = lens_line_r[s][LENS_LINE-1];
-      lens_stretch_nxt[s] = lens_stretch_r[s];
-      if (lens_col_r[s] != '0) begin
-        lens_stretch_nxt[s].xx = stretch_max(lens_stretch_r[s].xx, word.dx, left.dx);
-        lens_stretch_nxt[s].yx = stretch_max(lens_stretch_r[s].yx, word.dy, left.dy);
-      end
-      if (int'(lens_index_r[s]) >= LENS_GRID_X) begin
-        lens_stretch_nxt[s].xy = stretch_max(lens_stretch_r[s].xy, word.dx, above.dx);
-        lens_stretch_nxt[s].yy = stretch_max(lens_stretch_r[s].yy, word.dy, above.dy);
-      end
+      lens_take[s] = !lens_ready_r[s] && lens_free_any[s];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        lens_index_r[s]    <= '0;
-        lens_ready_r[s]    <= 1'b1;
-        lens_written_r[s]  <= 1'b0;
-        lens_complete_r[s] <= 1'b0;
-        lens_sweep_r[s]    <= 1'b1;
-        lens_col_r[s]      <= '0;
-        lens_stretch_r[s]  <= '0;
-        lens_shadow_r[s]   <= LENS_BANK_W'(1);
+        lens_ready_r[s]  <= 1'b1;
+        lens_shadow_r[s] <= LENS_BANK_W'(1);
       end
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (write_lens_index[s]) begin
-          lens_index_r[s] <= LENS_INDEX_W'(merge_lanes(
-              WORD_W'(lens_index_r[s]), req_wdata_r, req_strb_r
-          ));
-          lens_sweep_r[s] <= (merge_lanes(
-              WORD_W'(lens_index_r[s]), req_wdata_r, req_strb_r
-          ) [LENS_INDEX_W-1:0] == '0);
-          lens_col_r[s] <= '0;
-          lens_complete_r[s] <= 1'b0;
-          lens_stretch_r[s] <= '0;
-        end
-
-        if (write_lens_data[s]) begin
-          lens_index_r[s]   <= lens_index_r[s] + 1'b1;
-          lens_written_r[s] <= 1'b1;
-          lens_col_r[s]     <= (int'(lens_col_r[s]) == LENS_GRID_X - 1) ? '0 : lens_col_r[s] + 1'b1;
-          if (lens_sweep_r[s]) begin
-            lens_stretch_r[s] <= lens_stretch_nxt[s];
-            if (int'(lens_index_r[s]) == LENS_LAST) begin
-              lens_complete_r[s] <= 1'b1;
-            end
-          end
-        end
-
         // A commit of a written table hands the bank over.
-        if (src_commit[s] && lens_written_r[s]) begin
-          lens_ready_r[s]    <= 1'b0;
-          lens_written_r[s]  <= 1'b0;
-          lens_index_r[s]    <= '0;
-          lens_complete_r[s] <= 1'b0;
-          lens_stretch_r[s]  <= '0;
-          lens_sweep_r[s]    <= 1'b0;
+        if (src_commit[s] && window_written[s]) begin
+          lens_ready_r[s] <= 1'b0;
         end
 
         // Taking a new shadow table bank starts a sweep.
-        if (!lens_ready_r[s] && lens_free_any[s]) begin
-          lens_shadow_r[s]   <= lens_free[s];
-          lens_ready_r[s]    <= 1'b1;
-          lens_index_r[s]    <= '0;
-          lens_sweep_r[s]    <= 1'b1;
-          lens_col_r[s]      <= '0;
-          lens_complete_r[s] <= 1'b0;
-          lens_stretch_r[s]  <= '0;
+        if (lens_take[s]) begin
+          lens_shadow_r[s] <= lens_free[s];
+          lens_ready_r[s]  <= 1'b1;
         end
       end
     end
   end
 
-  // The line of the last 33 words gives the neighbours above and to the left.
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (write_lens_data[s]) begin
-        lens_line_r[s][0] <= lens_word_t'(req_wdata_r);
-        for (int k = 1; k < LENS_LINE; k++) begin
-          lens_line_r[s][k] <= lens_line_r[s][k-1];
-        end
-      end
-    end
-  end
-
-  // table write port
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lens_wr_valid_r <= 1'b0;
-    end else begin
-      lens_wr_valid_r <= 1'b0;
-      for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (write_lens_data[s]) begin
-          lens_wr_valid_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lens_wr_r.source <= lens_sel;
-    lens_wr_r.bank   <= lens_shadow_r[lens_sel];
-    lens_wr_r.index  <= lens_index_r[lens_sel];
-    lens_wr_r.data   <= lens_word_t'(req_wdata_r);
-  end
+  kv_regs_lens u_lens (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wdata      (req_wdata),
+      .i_strb       (req_strb),
+      .i_sel        (lens_sel),
+      .i_write_index(write_lens_index),
+      .i_write_data (write_lens_data),
+      .i_shadow     (lens_shadow_r),
+      .i_commit     (src_commit),
+      .i_take       (lens_take),
+      .o_index      (window_index),
+      .o_written    (window_written),
+      .o_complete   (window_complete),
+      .o_stretch    (window_stretch),
+      .o_wr_valid   (o_lens_wr_valid),
+      .o_wr         (o_lens_wr)
+  );
 
   // STATUS AND COUNTERS
-  // Counter events are registered on arrival, to keep the ports off the
-  // incrementers, and are counted a cycle later. A read adds the registered
-  // event to its count, so it returns what a count taken at once would hold.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_event_r   <= 1'b0;
-      early_event_r <= 1'b0;
-      late_event_r  <= 1'b0;
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        done_event_r[n]    <= 1'b0;
-        dropped_event_r[n] <= 1'b0;
-        skipped_event_r[n] <= 1'b0;
-        error_event_r[n]   <= ERR_NONE;
-        clamp_event_r[n]   <= 1'b0;
-      end
-    end else begin
-      gap_event_r   <= i_gap_event;
-      early_event_r <= i_query_early;
-      late_event_r  <= i_query_late;
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        done_event_r[n]    <= i_stream_event[n].frame_done;
-        dropped_event_r[n] <= i_stream_event[n].frame_dropped;
-        skipped_event_r[n] <= i_stream_event[n].frame_skipped;
-        error_event_r[n]   <= i_stream_event[n].error;
-        clamp_event_r[n]   <= i_clamp_event[n];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_count_r    <= '0;
-      early_count_r  <= '0;
-      giveup_count_r <= '0;
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        frames_done_r[n]    <= '0;
-        frames_dropped_r[n] <= '0;
-        frames_skipped_r[n] <= '0;
-        clamp_count_r[n]    <= '0;
-        last_error_r[n]     <= ERR_NONE;
-      end
-    end else begin
-      if (gap_event_r) begin
-        gap_count_r <= gap_count_r + 1'b1;
-      end
-      if (early_event_r) begin
-        early_count_r <= early_count_r + 1'b1;
-      end
-      if (late_event_r) begin
-        giveup_count_r <= giveup_count_r + 1'b1;
-      end
-      for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (done_event_r[n]) begin
-          frames_done_r[n] <= frames_done_r[n] + 1'b1;
-        end
-        if (dropped_event_r[n]) begin
-          frames_dropped_r[n] <= frames_dropped_r[n] + 1'b1;
-          last_error_r[n]     <= error_event_r[n];
-        end
-        if (skipped_event_r[n]) begin
-          frames_skipped_r[n] <= frames_skipped_r[n] + 1'b1;
-        end
-        if (clamp_event_r[n]) begin
-          clamp_count_r[n] <= clamp_count_r[n] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // counts as read
-  always_comb begin
-    gap_count_view   = gap_event_r ? gap_count_r + 1'b1 : gap_count_r;
-    early_count_view = early_event_r ? early_count_r + 1'b1 : early_count_r;
-    giveup_view      = late_event_r ? giveup_count_r + 1'b1 : giveup_count_r;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      frames_done_view[n] = done_event_r[n] ? frames_done_r[n] + 1'b1 : frames_done_r[n];
-      frames_drop_view[n] = dropped_event_r[n] ? frames_dropped_r[n] + 1'b1 : frames_dropped_r[n];
-      frames_skip_view[n] = skipped_event_r[n] ? frames_skipped_r[n] + 1'b1 : frames_skipped_r[n];
-      clamp_count_view[n] = clamp_event_r[n] ? clamp_count_r[n] + 1'b1 : clamp_count_r[n];
-      last_error_view[n]  = dropped_event_r[n] ? error_event_r[n] : last_error_r[n];
-    end
-  end
-
-  // INTERRUPTS
-  always_comb begin
-    irq_set             = '0;
-    irq_set[IRQ_GAP]    = i_gap_event;
-    irq_set[IRQ_GIVEUP] = i_query_late;
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      irq_set[IRQ_DONE_LSB+n] = i_stream_event[n].frame_done;
-      irq_set[IRQ_DROP_LSB+n] = i_stream_event[n].frame_dropped;
-    end
-    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_enable_r <= '0;
-      irq_r        <= 1'b0;
-    end else begin
-      irq_status_r <= irq_status_nxt;
-      if (write_irq_enable) begin
-        irq_enable_r <= merge_lanes(WORD_W'(irq_enable_r), req_wdata_r, req_strb_r) [IRQ_W-1:0];
-      end
-      irq_r <= |(irq_status_r & irq_enable_r);
-    end
-  end
+  kv_regs_status u_status (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stream_event    (i_stream_event),
+      .i_stream_state    (i_stream_state),
+      .i_gap_event       (i_gap_event),
+      .i_query_early     (i_query_early),
+      .i_query_late      (i_query_late),
+      .i_clamp_event     (i_clamp_event),
+      .i_irq_clear       (irq_clear),
+      .i_write_irq_enable(write_irq_enable),
+      .i_wdata           (req_wdata),
+      .i_strb            (req_strb),
+      .i_sts_index       (sts_index),
+      .o_status_word     (status_word),
+      .o_gap_count       (gap_count_view),
+      .o_early_count     (early_count_view),
+      .o_giveup_count    (giveup_view),
+      .o_irq_status      (irq_status),
+      .o_irq_enable      (irq_enable),
+      .o_irq             (o_irq)
+  );
 
   // OUTPUTS
-  assign o_imu_cfg       = imu_r;
-  assign o_irq           = irq_r;
-  assign o_lens_wr_valid = lens_wr_valid_r;
-  assign o_lens_wr       = lens_wr_r;
+  assign o_imu_cfg = imu_r;
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -910,37 +552,8 @@ module kv_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_not_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
-  a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable |=> i_psel && i_penable);
-  a_access_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=> $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ));
-  a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access |-> req_valid_r && (i_paddr == req_addr_r) && (i_pwrite == req_write_r)
-               && (!i_pwrite || ((i_pwdata == req_wdata_r) && (i_pstrb == req_strb_r))));
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick));
-  a_read_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable && !i_pwrite |=> !o_pready);
-  a_slverr_with_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
-  a_request_completes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r && ready_r |-> access);
-  a_slverr_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
-      |(irq_status_r & irq_enable_r)
-  ));
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_checks
     a_abort_pulse :
@@ -966,7 +579,7 @@ module kv_regs
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_src_switch[s] |=> !o_src_pending[s]);
     a_lens_write_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_lens_data[s] |-> lens_ready_r[s] && (int'(lens_index_r[s]) <= LENS_LAST));
+      write_lens_data[s] |-> lens_ready_r[s] && (int'(window_index[s]) <= LENS_LAST));
     a_lens_shadow_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lens_ready_r[s] |-> (lens_shadow_r[s] != src_active_r[s].lens_bank)
