@@ -51,6 +51,7 @@ rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd_guard.sv
+rtl/cache/kv_axi_rd_issue.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv

@@ -15,9 +15,9 @@ cover_six: depth 16
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
-cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
-cover_six: read_slang -D SYNTHESIS -D FORMAL -G NUM=6 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+prove: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd_issue.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+cover: read_slang -D SYNTHESIS -D FORMAL -G NUM=4 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd_issue.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
+cover_six: read_slang -D SYNTHESIS -D FORMAL -G NUM=6 -G LEMMAS=0 kv_pkg.sv kv_cache_pkg.sv kv_fifo.sv kv_ram_1r1w.sv kv_axi_rd_guard.sv kv_axi_rd_issue.sv kv_axi_rd.sv axi_rd_check.sv --top axi_rd_check
 prep -top axi_rd_check
 memory_map
 opt -fast
@@ -28,5 +28,6 @@ opt -fast
 ../../rtl/common/kv_fifo.sv
 ../../rtl/common/kv_ram_1r1w.sv
 ../../rtl/cache/kv_axi_rd_guard.sv
+../../rtl/cache/kv_axi_rd_issue.sv
 ../../rtl/cache/kv_axi_rd.sv
 axi_rd_check.sv

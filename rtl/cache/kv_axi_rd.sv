@@ -119,7 +119,7 @@ module kv_axi_rd
   logic                                   grant;
   logic        [            STREAM_W-1:0] grant_stream;
   logic        [               IDX_W-1:0] grant_idx;
-  logic        [            STREAM_W-1:0] rr_r;
+  logic                                   grant_discard;
   logic                                   ar_load_r;
   logic        [            AXI_ID_W-1:0] ar_load_id_r;
   logic        [                     3:0] ar_load_qos_r;
@@ -134,13 +134,11 @@ module kv_axi_rd
   logic                                   ar_shown_r;
 
   // ROWS NOT RELEASED
-  logic        [           ROW_CNT_W-1:0] need_max_r      [NUM_STREAMS];
   logic                                   held            [NUM_STREAMS];
   logic                                   short_r         [NUM_STREAMS];
 
   // OVERWRITTEN FRAMES
   logic                                   stale           [NUM_STREAMS];
-  logic                                   grant_discard;
   logic                                   head_discard;
   logic        [                 NUM-1:0] discard_r;
   logic                                   local_any;
@@ -218,35 +216,18 @@ module kv_axi_rd
   );
 
   // ROWS NOT RELEASED
-  // A stream is held while the highest need of the reads listed since its queue
-  // was last empty exceeds its rows available. That can hold a read longer than
-  // its own row calls for, but nothing is held in normal operation, because the
-  // walk sends a line only once its rows are released and the count falls within
-  // a frame only after a lost SOF. Reads of a stream that stops running while
-  // held complete without a bus read.
+  // Reads of a stream that stops running while held complete without a bus read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        need_max_r[n] <= '0;
-        short_r[n]    <= 1'b0;
+        short_r[n] <= 1'b0;
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        if (acc_list && (acc_stream == STREAM_W'(n))) begin
-          if ((queued_r[n] == '0) || (rq_r.need > need_max_r[n])) begin
-            need_max_r[n] <= rq_r.need;
-          end
-        end
         if (i_frame[n].running) begin
           short_r[n] <= held[n];
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_STREAMS; n++) begin
-      held[n] = i_frame[n].running && (queued_r[n] != '0) && (need_max_r[n] > i_rows_avail[n]);
     end
   end
 
@@ -265,54 +246,38 @@ module kv_axi_rd
       .o_count     (lerr_count)
   );
 
-  // ISSUE ARBITRATION
-  // PREVIEW streams go first; the search starts after the last stream served.
-  always_comb begin
-    logic found_preview;
-    logic found_bulk;
-    logic [STREAM_W-1:0] pick_preview;
-    logic [STREAM_W-1:0] pick_bulk;
-    found_preview = 1'b0;
-    found_bulk    = 1'b0;
-    pick_preview  = '0;
-    pick_bulk     = '0;
-    for (int k = 1; k <= NUM_STREAMS; k++) begin
-      logic [STREAM_W-1:0] n;
-      n = rr_r + STREAM_W'(k);
-      if ((queued_r[n] != '0) && !held[n]) begin
-        if (preview_r[n]) begin
-          if (!found_preview) begin
-            found_preview = 1'b1;
-            pick_preview  = n;
-          end
-        end else if (!found_bulk) begin
-          found_bulk = 1'b1;
-          pick_bulk  = n;
-        end
-      end
-    end
-    grant = ar_ready_en_r && (found_preview || found_bulk) &&
-            ((32'(ar_count) + 32'(ar_load_r)) < (AR_DEPTH - 1));
-    grant_stream = found_preview ? pick_preview : pick_bulk;
-    grant_idx = issue_r[grant_stream];
-  end
-
-  // A read of a stale stream, or of a stream that stopped while held, is
-  // granted as usual but goes no further.
-  assign grant_discard = grant && (stale[grant_stream]
-      || (!i_frame[grant_stream].running && short_r[grant_stream]));
+  // ISSUE
+  kv_axi_rd_issue #(
+      .NUM(NUM)
+  ) u_issue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (ar_ready_en_r),
+      .i_ar_room      ((32'(ar_count) + 32'(ar_load_r)) < (AR_DEPTH - 1)),
+      .i_preview      (preview_r),
+      .i_frame        (i_frame),
+      .i_rows_avail   (i_rows_avail),
+      .i_list_stream  (acc_stream),
+      .i_list         (acc_list),
+      .i_list_need    (rq_r.need),
+      .i_queued       (queued_r),
+      .i_issue        (issue_r),
+      .i_stale        (stale),
+      .i_short        (short_r),
+      .o_held         (held),
+      .o_grant        (grant),
+      .o_grant_stream (grant_stream),
+      .o_grant_idx    (grant_idx),
+      .o_grant_discard(grant_discard)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r          <= '0;
       ar_load_r     <= 1'b0;
       ar_ready_en_r <= 1'b0;
     end else begin
       ar_load_r     <= grant && !grant_discard;
       ar_ready_en_r <= 1'b1;
-      if (grant) begin
-        rr_r <= grant_stream;
-      end
     end
   end
 
@@ -713,9 +678,6 @@ module kv_axi_rd
     a_stale_not_shown :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid && !ar_shown_r |-> !stale[o_axi_arid]);
-    a_held_not_granted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant && (grant_stream == STREAM_W'(n)) |-> !held[n]);
     a_data_not_discarded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_done && (r_stream == STREAM_W'(n)) |-> !discard_r[head_r[n]]);
