@@ -173,11 +173,8 @@ module kv_eis
   frame_orient_t                 fo;
 
   // MESH
-  // The mesh write interface is observed by the testbench and has no consumer.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          mesh_wr_valid;
   mesh_wr_t                      mesh_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [   VROW_W-1:0] mesh_rows         [NUM_STREAMS];
   logic          [   VROW_W-1:0] mesh_free         [NUM_STREAMS];
   logic                          coord_mrd_valid;
@@ -410,6 +407,8 @@ module kv_eis
       .o_frame_start        (frame_start),
       .o_stream_drop        (stream_drop),
       .o_mesh_free          (mesh_free),
+      .i_mesh_wr_valid      (mesh_wr_valid),
+      .i_mesh_wr            (mesh_wr),
       .o_plan_valid         (plan_valid),
       .i_plan_ready         (plan_ready),
       .o_plan               (plan_blk),

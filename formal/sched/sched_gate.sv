@@ -26,7 +26,10 @@ module sched_gate (
   input logic                                          i_busy,
   input logic                                          i_error,
   input logic                                          i_watch,
-  input logic               [kv_pkg::STAMP_W-1:0]      i_stamp
+  input logic               [kv_pkg::STAMP_W-1:0]      i_stamp,
+  input logic                                          i_vrow_done,
+  input logic               [kv_pkg::VROW_W-1:0]       i_vrow,
+  input logic                                          i_right_first
 );
 
   import kv_pkg::*;
@@ -206,6 +209,9 @@ module sched_gate (
     .o_retired_seq    (retired_seq),
     .o_mesh_free      (mesh_free),
     .o_rows_avail     (rows_avail),
+    .i_vrow_done      (i_vrow_done),
+    .i_vrow           (i_vrow),
+    .i_right_first    (i_right_first),
     .o_plan_request   (plan_request),
     .o_plan_block     (plan_block),
     .i_plan_take      (i_plan_take && plan_request),

@@ -50,6 +50,13 @@ module kv_sched
     output logic                o_stream_drop[NUM_STREAMS],
     output logic   [VROW_W-1:0] o_mesh_free  [NUM_STREAMS],
 
+    // mesh buffer writes
+    input logic     i_mesh_wr_valid,
+    // Only the stream, frame, row, column and source row of a vertex are used.
+    // verilator lint_off UNUSEDSIGNAL
+    input mesh_wr_t i_mesh_wr,
+    // verilator lint_on UNUSEDSIGNAL
+
     // planner
     output logic                   o_plan_valid,
     input  logic                   i_plan_ready,
@@ -143,6 +150,57 @@ module kv_sched
     end
   end
 
+  // BAND ENDS
+  // The source rows of the first and last vertex of every stored row are
+  // compared in the cycle after the last one, and the result goes to the
+  // stream whose current frame the row belongs to.
+  localparam logic [VCOL_W-1:0] LAST_VCOL = VCOL_W'(MESH_VTX_X - 1);
+
+  logic signed [ COORD_W-1:0] left_y_r      [NUM_STREAMS];
+  logic                       right_valid_r;
+  logic        [STREAM_W-1:0] right_stream_r;
+  logic        [   SEQ_W-1:0] right_frame_r;
+  logic        [  VROW_W-1:0] right_vrow_r;
+  logic signed [ COORD_W-1:0] right_y_r;
+  logic                       vrow_done_r   [NUM_STREAMS];
+  logic        [  VROW_W-1:0] vrow_r;
+  logic                       right_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      right_valid_r  <= 1'b0;
+      right_stream_r <= '0;
+      right_frame_r  <= '0;
+      right_vrow_r   <= '0;
+      right_y_r      <= '0;
+      vrow_r         <= '0;
+      right_first_r  <= 1'b0;
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        left_y_r[n]    <= '0;
+        vrow_done_r[n] <= 1'b0;
+      end
+    end else begin
+      right_valid_r <= i_mesh_wr_valid && (i_mesh_wr.vcol == LAST_VCOL);
+      if (i_mesh_wr_valid && (i_mesh_wr.vcol == LAST_VCOL)) begin
+        right_stream_r <= i_mesh_wr.stream;
+        right_frame_r  <= i_mesh_wr.frame_id;
+        right_vrow_r   <= i_mesh_wr.vrow;
+        right_y_r      <= i_mesh_wr.vtx.y;
+      end
+      if (right_valid_r) begin
+        vrow_r        <= right_vrow_r;
+        right_first_r <= right_y_r < left_y_r[right_stream_r];
+      end
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (i_mesh_wr_valid && (i_mesh_wr.stream == STREAM_W'(n)) && (i_mesh_wr.vcol == '0)) begin
+          left_y_r[n] <= i_mesh_wr.vtx.y;
+        end
+        vrow_done_r[n] <= right_valid_r && (right_stream_r == STREAM_W'(n))
+            && (right_frame_r == o_frame[n].frame_id);
+      end
+    end
+  end
+
   // STREAMS
   logic   [CACHE_WAYS-1:0] held_ways     [NUM_STREAMS];
   logic   [MSHR_CNT_W-1:0] held_reserve  [NUM_STREAMS];
@@ -228,6 +286,9 @@ module kv_sched
         .o_retired_seq    (o_retired_seq[n]),
         .o_mesh_free      (o_mesh_free[n]),
         .o_rows_avail     (o_rows_avail[n]),
+        .i_vrow_done      (vrow_done_r[n]),
+        .i_vrow           (vrow_r),
+        .i_right_first    (right_first_r),
         .o_plan_request   (plan_request[n]),
         .o_plan_block     (plan_block[n]),
         .i_plan_take      (plan_take[n]),

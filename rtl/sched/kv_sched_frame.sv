@@ -66,6 +66,11 @@ module kv_sched_frame
     output logic   [   VROW_W-1:0] o_mesh_free,
     output logic   [ROW_CNT_W-1:0] o_rows_avail,
 
+    // vertex rows of the frame
+    input logic              i_vrow_done,
+    input logic [VROW_W-1:0] i_vrow,
+    input logic              i_right_first,
+
     // planner
     output logic               o_plan_request,
     output block_t             o_plan_block,
@@ -363,6 +368,9 @@ module kv_sched_frame
       .i_hold           (cause_any),
       .o_done           (done_now),
       .o_all_retired    (all_retired),
+      .i_vrow_done      (i_vrow_done),
+      .i_vrow           (i_vrow),
+      .i_right_first    (i_right_first),
       .o_plan_request   (o_plan_request),
       .o_plan_block     (o_plan_block),
       .i_plan_take      (i_plan_take),

@@ -101,6 +101,13 @@ package kv_sched_pkg;
     logic [BY_W-1:0] by;
   } raster_t;
 
+  // Position of a block in the window of dispatched blocks.
+  typedef struct packed {
+    logic [BX_W-1:0] bx;
+    logic [BY_W-1:0] by;
+    logic            band_last;  // last of its band in dispatch order
+  } block_pos_t;
+
   function automatic logic [BX_W-1:0] last_bx(input logic [OUT_DIM_W-1:0] out_w);
     logic [OUT_DIM_W-1:0] blocks;
     blocks = (out_w + OUT_DIM_W'(BLOCK_W - 1)) >> $clog2(BLOCK_W);
@@ -121,18 +128,6 @@ package kv_sched_pkg;
 
   function automatic logic [ROWS_W-1:0] edge_lines(input logic [ROWS_W-2:0] height_rows);
     return (height_rows == '0) ? ROWS_W'(BLOCK_H) : ROWS_W'(height_rows);
-  endfunction
-
-  function automatic raster_t raster_next(input raster_t pos, input logic [BX_W-1:0] bx_last);
-    raster_t next;
-    if (pos.bx == bx_last) begin
-      next.bx = '0;
-      next.by = pos.by + 1'b1;
-    end else begin
-      next.bx = pos.bx + 1'b1;
-      next.by = pos.by;
-    end
-    return next;
   endfunction
 
   // Generation a is older than b when b - a mod 2^GEN_W lies in 1 .. 2^(GEN_W-1) - 1.

@@ -54,6 +54,8 @@ module tb_sched;
   logic                   frame_start   [NS];
   logic                   stream_drop   [NS];
   logic [VROW_W-1:0]      mesh_free     [NS];
+  logic                   mesh_wr_valid;
+  mesh_wr_t               mesh_wr;
   logic                   plan_valid;
   logic                   plan_ready;
   block_t                 plan_blk;
@@ -119,6 +121,8 @@ module tb_sched;
     .o_frame_start      (frame_start),
     .o_stream_drop      (stream_drop),
     .o_mesh_free        (mesh_free),
+    .i_mesh_wr_valid    (mesh_wr_valid),
+    .i_mesh_wr          (mesh_wr),
     .o_plan_valid       (plan_valid),
     .i_plan_ready       (plan_ready),
     .o_plan             (plan_blk),
@@ -488,6 +492,116 @@ module tb_sched;
     end
   end
 
+  // MESH MODEL
+  // Vertex rows of every running frame on the mesh buffer write interface: the
+  // vertices of a row in consecutive cycles, in column order, while the row is
+  // within MESH_RING rows of o_mesh_free. The source rows of the two end
+  // columns follow mesh_tilt, the inner columns are random. A drop cuts the row
+  // being written. With mesh_stale_pct set, a row with the next row number but
+  // the previous frame number is sometimes written first, and must be ignored.
+  // With mesh_full clear only columns 0 and 32 are written, two cycles a row,
+  // so that the tests written for a scheduler without a mesh keep their pace:
+  // 33 columns of four streams take longer than their producers' frames.
+  localparam int MESH_COLS = MESH_VTX_X;
+  localparam int MESH_ROWS = MESH_VTX_Y;
+  typedef enum int {TILT_LEVEL, TILT_RIGHT_UP, TILT_LEFT_UP, TILT_RANDOM} tilt_e;
+
+  tilt_e  mesh_tilt = TILT_LEVEL;
+  int     mesh_gap = 0;         // idle cycles before every row
+  int     mesh_stale_pct = 0;
+  bit     mesh_full = 0;
+  bit     mesh_on     [NS];
+  logic [SEQ_W-1:0] mesh_frame[NS];
+  int     mesh_rows   [NS];     // rows of the frame written whole
+  longint mesh_row_cyc[NS][MESH_ROWS];  // cycle of column 32 of each row
+  int     mesh_left   [NS][MESH_ROWS];
+  int     mesh_right  [NS][MESH_ROWS];
+  int     mesh_ties, mesh_rights, mesh_lefts;
+  int     mesh_stream = -1;     // row in progress
+  int     mesh_col;
+  bit     mesh_stale;
+  int     mesh_row_left, mesh_row_right;
+  int     mesh_idle = 0;
+  int     mesh_next = 0;
+
+  function automatic int tilt_pick(input tilt_e tilt);
+    if (tilt != TILT_RANDOM) return int'(tilt);
+    return $urandom_range(0, 2);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mesh_wr_valid <= 1'b0;
+      mesh_wr       <= '0;
+      mesh_stream   = -1;
+      mesh_idle     = 0;
+      for (int n = 0; n < NS; n++) begin
+        mesh_on[n]   = 0;
+        mesh_rows[n] = 0;
+      end
+    end else begin
+      mesh_wr_valid <= 1'b0;
+      for (int n = 0; n < NS; n++) begin
+        if (frame_start[n]) begin
+          mesh_on[n]    = 1;
+          mesh_frame[n] = frame[n].frame_id;
+          mesh_rows[n]  = 0;
+          for (int j = 0; j < MESH_ROWS; j++) mesh_row_cyc[n][j] = -1;
+        end
+        if (stream_drop[n]) mesh_on[n] = 0;
+      end
+      if (mesh_stream >= 0 && !mesh_on[mesh_stream]) mesh_stream = -1;
+      if (mesh_stream < 0) begin
+        if (mesh_idle > 0) begin
+          mesh_idle--;
+        end else begin
+          for (int k = 0; k < NS && mesh_stream < 0; k++) begin
+            automatic int n = (mesh_next + k) % NS;
+            if (mesh_on[n] && mesh_rows[n] < MESH_ROWS && mesh_rows[n] < int'(mesh_free[n]) + MESH_RING) begin
+              automatic int kind = tilt_pick(mesh_tilt);
+              automatic int delta = ($urandom_range(0, 3) == 0) ? 1 : $urandom_range(1, 40000);
+              mesh_stream    = n;
+              mesh_col       = 0;
+              mesh_stale     = ($urandom_range(0, 99) < mesh_stale_pct);
+              mesh_row_left  = $urandom_range(0, 1 << 22) - (1 << 20);
+              mesh_row_right = (kind == TILT_RIGHT_UP) ? mesh_row_left - delta
+                             : (kind == TILT_LEFT_UP) ? mesh_row_left + delta : mesh_row_left;
+              mesh_next = (n + 1) % NS;
+            end
+          end
+        end
+      end
+      if (mesh_stream >= 0) begin
+        automatic int n = mesh_stream;
+        automatic int y;
+        y = (mesh_col == 0) ? mesh_row_left : (mesh_col == MESH_COLS - 1) ? mesh_row_right
+          : $urandom_range(0, 1 << 22) - (1 << 20);
+        mesh_wr_valid    <= 1'b1;
+        mesh_wr.stream   <= STREAM_W'(n);
+        mesh_wr.frame_id <= mesh_stale ? mesh_frame[n] - 1'b1 : mesh_frame[n];
+        mesh_wr.vrow     <= VROW_W'(mesh_rows[n]);
+        mesh_wr.vcol     <= VCOL_W'(mesh_col);
+        mesh_wr.vtx.x    <= COORD_W'($urandom_range(0, 1 << 20));
+        mesh_wr.vtx.y    <= COORD_W'(y);
+        mesh_wr.horizon  <= STAMP_W'(cyc);
+        mesh_col = (mesh_full || mesh_col == MESH_COLS - 1) ? mesh_col + 1 : MESH_COLS - 1;
+        if (mesh_col == MESH_COLS) begin
+          if (!mesh_stale) begin
+            mesh_left[n][mesh_rows[n]]    = mesh_row_left;
+            mesh_right[n][mesh_rows[n]]   = mesh_row_right;
+            mesh_row_cyc[n][mesh_rows[n]] = cyc + 1;
+            if (mesh_row_right < mesh_row_left) mesh_rights++;
+            else if (mesh_row_right > mesh_row_left) mesh_lefts++;
+            else mesh_ties++;
+            mesh_rows[n]++;
+          end
+          mesh_stream = -1;
+          mesh_idle = mesh_gap;
+        end
+      end
+    end
+  end
+
   // ERROR INPUTS
   task automatic pulse_rd_error(input int n, input err_e code);
     rd_err_valid[n] <= 1'b1;
@@ -562,6 +676,9 @@ module tb_sched;
   longint walked_at[NS][256];
   int  issued_count[NS];
   int  exp_rows   [NS];
+  int  band_rtl_count[NS];  // bands begun from each end
+  int  band_ltr_count[NS];
+  int  band_waited[NS];     // bands offered just after their vertex row was stored
   bit  exp_rows_on[NS];
   int  expected_error[NS];
   int  sof_seen   [NSRC];
@@ -624,7 +741,7 @@ module tb_sched;
 
   // Beats of block idx of the running frame of stream n, from its output size.
   function automatic int ref_block_beats(input int n, input int idx);
-    int bx = idx % frame_nbx[n];
+    int bx = order_bx(n, idx);
     int by = idx / frame_nbx[n];
     int w = (bx == frame_nbx[n] - 1) ? frame_outw[n] - 128 * (frame_nbx[n] - 1) : 128;
     int h = (by == frame_nby[n] - 1) ? frame_outh[n] - 16 * (frame_nby[n] - 1) : 16;
@@ -691,6 +808,24 @@ module tb_sched;
   logic [NSRC-1:0] sof_d1, sof_d2;
   logic [NS-1:0]   trig_d1, trig_d2;
   int              rows_d1[NSRC], rows_d2[NSRC];
+
+  // Band order by the rule of the specification: the vertex row below the
+  // band's last output row, right to left when its column 32 lies higher.
+  function automatic int band_vrow(input int n, input int by);
+    return (16 * by + 15) / frame_cellh[n] + 1;
+  endfunction
+
+  function automatic bit band_right(input int n, input int by);
+    automatic int v = band_vrow(n, by);
+    return mesh_right[n][v] < mesh_left[n][v];
+  endfunction
+
+  // Column of the block with index idx in dispatch order.
+  function automatic int order_bx(input int n, input int idx);
+    automatic int by = idx / frame_nbx[n];
+    automatic int k = idx % frame_nbx[n];
+    return band_right(n, by) ? frame_nbx[n] - 1 - k : k;
+  endfunction
 
   // MONITOR
   always @(posedge clk) begin
@@ -911,8 +1046,20 @@ module tb_sched;
         automatic int n = int'(plan_blk.stream);
         check(tb_run[n], $sformatf("stream %0d: dispatch with no frame running", n));
         check(int'(plan_blk.seq) == disp_seq[n] % 256, $sformatf("stream %0d: dispatch seq %0d, expected %0d", n, plan_blk.seq, disp_seq[n] % 256));
-        check(int'(plan_blk.bx) == disp_idx[n] % frame_nbx[n] && int'(plan_blk.by) == disp_idx[n] / frame_nbx[n],
-              $sformatf("stream %0d: dispatch position %0d,%0d out of raster order", n, plan_blk.bx, plan_blk.by));
+        begin
+          automatic int by_exp = disp_idx[n] / frame_nbx[n];
+          automatic int vrow = band_vrow(n, by_exp);
+          check(mesh_row_cyc[n][vrow] >= 0 && mesh_row_cyc[n][vrow] < cyc,
+                $sformatf("stream %0d: band %0d dispatched before vertex row %0d was stored", n, by_exp, vrow));
+          check(int'(plan_blk.bx) == order_bx(n, disp_idx[n]) && int'(plan_blk.by) == by_exp,
+                $sformatf("stream %0d: dispatch position %0d,%0d, expected %0d,%0d", n, plan_blk.bx,
+                          plan_blk.by, order_bx(n, disp_idx[n]), by_exp));
+          if (disp_idx[n] % frame_nbx[n] == 0) begin
+            if (band_right(n, by_exp)) band_rtl_count[n]++;
+            else band_ltr_count[n]++;
+            if (cyc - mesh_row_cyc[n][vrow] < 12) band_waited[n]++;
+          end
+        end
         check(disp_seq[n] - ret_hist3[n] < LOOKAHEAD, $sformatf("stream %0d: more than 16 blocks in flight", n));
         walked_at[n][disp_seq[n] % 256] = -1;
         disp_seq[n]++;
@@ -924,8 +1071,8 @@ module tb_sched;
         automatic logic [LOOKAHEAD-1:0] mask;
         check(tb_run[n], $sformatf("stream %0d: issue with no frame running", n));
         check(int'(exec_blk.seq) == head % 256, $sformatf("stream %0d: issue seq %0d, expected %0d", n, exec_blk.seq, head % 256));
-        check(int'(exec_blk.bx) == iss_idx[n] % frame_nbx[n] && int'(exec_blk.by) == iss_idx[n] / frame_nbx[n],
-              $sformatf("stream %0d: issue position out of raster order", n));
+        check(int'(exec_blk.bx) == order_bx(n, iss_idx[n]) && int'(exec_blk.by) == iss_idx[n] / frame_nbx[n],
+              $sformatf("stream %0d: issue position %0d,%0d out of dispatch order", n, exec_blk.bx, exec_blk.by));
         check(head < disp_seq[n], $sformatf("stream %0d: issue of a block not dispatched", n));
         check(walked_at[n][head % 256] >= 0 && walked_at[n][head % 256] < cyc - 2,
               $sformatf("stream %0d: issue of seq %0d before its walk was done", n, head % 256));
@@ -1252,6 +1399,10 @@ module tb_sched;
       fill_extra[n] = 0;
       expected_error[n] = -1;
     end
+    mesh_tilt = TILT_LEVEL;
+    mesh_gap = 0;
+    mesh_stale_pct = 0;
+    mesh_full = 0;
   endtask
 
   task automatic clear_counts();
@@ -1264,6 +1415,9 @@ module tb_sched;
       drops[n] = 0;
       exp_skips[n] = 0;
       issued_count[n] = 0;
+      band_rtl_count[n] = 0;
+      band_ltr_count[n] = 0;
+      band_waited[n] = 0;
       ref_held[n] = 0;
       ref_hold_limit[n] = 0;
       ref_hold_issue[n] = 0;
@@ -1276,6 +1430,9 @@ module tb_sched;
     ref_drr_empty = 0;
     ref_drr_after_limit = 0;
     ref_drr_tokenless = 0;
+    mesh_ties = 0;
+    mesh_rights = 0;
+    mesh_lefts = 0;
     issue_order.delete();
   endtask
 

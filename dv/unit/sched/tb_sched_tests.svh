@@ -1156,6 +1156,8 @@
     walk_max = 10;
     fill_max = 12;
     exec_time_max = 8;
+    mesh_tilt = TILT_RANDOM;
+    mesh_stale_pct = 20;
     for (int n = 0; n < NS; n++) begin
       cfg = default_stream(n);
       cfg.source = 1'(n % 2);
@@ -1184,6 +1186,82 @@
       check_skips(n);
     end
     check(ev_dropped[0] == 0 && ev_dropped[1] == 0, "random: streams without errors dropped frames");
+  endtask
+
+  // BAND ORDER
+  // Bands are numbered from the end whose vertex row below the band lies higher
+  // in the source; the monitor checks every dispatch and issue position against
+  // that rule and checks that no band is dispatched before its vertex row.
+  task automatic test_band(input string kind);
+    stream_cfg_t cfg;
+    int streams = 1;
+    int frames = 3;
+    int bands_total;
+    // producers slower than the frames, so no frame is overrun
+    run_producer(0, 40, 512, 150, 3);
+    run_producer(1, 45, 512, 100, 3);
+    mesh_full = 1;
+    cfg = default_stream(0);
+    cfg.out_w = 600;  // five blocks, the last 88 wide
+    cfg.dst_pitch = PITCH_W'(768);
+    case (kind)
+      "rtl":   mesh_tilt = TILT_RIGHT_UP;
+      "ltr":   mesh_tilt = TILT_LEFT_UP;
+      "tie":   mesh_tilt = TILT_LEVEL;
+      "slow": begin
+        mesh_tilt = TILT_RANDOM;
+        mesh_gap = 300;
+        frames = 2;
+      end
+      "mixed": begin
+        // cells of 63 rows, so bands share and skip vertex rows
+        mesh_tilt = TILT_RANDOM;
+        mesh_stale_pct = 30;
+        cfg.out_h = 1000;
+        cfg.scale_y = 18'h04000;
+        streams = 2;
+        plan_ready_pct = 70;
+        exec_ready_pct = 70;
+        walk_max = 12;
+        exec_time_max = 8;
+      end
+      default: check(0, $sformatf("band: unknown case %s", kind));
+    endcase
+    check(bank_legal(cfg, default_src(0)), "band: the bank breaks a rule");
+    for (int n = 0; n < streams; n++) begin
+      shadow_stream[n] = cfg;
+      shadow_stream[n].source = 1'(n);
+      shadow_stream[n].way_mask = 8'b11 << (2 * n);
+      shadow_stream[n].dst_base = ADDR_W'(64'h9000_0000 + 64'h0100_0000 * n);
+    end
+    commit(NS'((1 << streams) - 1));
+    for (int n = 0; n < streams; n++) begin
+      wait_done(n, frames, 400000);
+    end
+    for (int n = 0; n < streams; n++) begin
+      check(last_error[n] == ERR_NONE, $sformatf("band: stream %0d error %0d", n, last_error[n]));
+      bands_total = band_rtl_count[n] + band_ltr_count[n];
+      check(bands_total >= frames * frame_nby[n],
+            $sformatf("band: stream %0d began %0d bands", n, bands_total));
+      check(ev_dropped[n] == 0, $sformatf("band: stream %0d dropped a frame", n));
+      case (kind)
+        "rtl": check(band_ltr_count[n] == 0, $sformatf("band: %0d bands left to right", band_ltr_count[n]));
+        "ltr", "tie":
+        check(band_rtl_count[n] == 0, $sformatf("band: %0d bands right to left", band_rtl_count[n]));
+        default: begin
+          check(band_rtl_count[n] > 0 && band_ltr_count[n] > 0,
+                $sformatf("band: stream %0d took %0d bands right to left and %0d left to right", n,
+                          band_rtl_count[n], band_ltr_count[n]));
+        end
+      endcase
+    end
+    if (kind == "tie" || kind == "mixed") begin
+      check(mesh_ties > 0, "band: no vertex row with level ends");
+    end
+    if (kind == "slow") begin
+      check(band_waited[0] > frames * frame_nby[0] / 2,
+            $sformatf("band: only %0d bands waited for their vertex row", band_waited[0]));
+    end
   endtask
 
   // DISPATCH
@@ -1953,6 +2031,11 @@
       "sched_count_wrap": test_count_wrap();
       "sched_reserve": test_reserve();
       "sched_random": test_random();
+      "sched_band": begin
+        string kind;
+        if (!$value$plusargs("case=%s", kind)) kind = "rtl";
+        test_band(kind);
+      end
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
