@@ -3,11 +3,15 @@ module kv_wr_resp
   import kv_pkg::*;
   import kv_exec_pkg::*;
 (
-    input logic   i_clk,
-    input logic   i_rst_n,
-    input frame_t i_frame      [NUM_STREAMS],
-    input logic   i_frame_start[NUM_STREAMS],
-    input logic   i_stream_drop[NUM_STREAMS],
+    input logic        i_clk,
+    input logic        i_rst_n,
+    // Only the output width of the active bank is read, at the frame start.
+    // verilator lint_off UNUSEDSIGNAL
+    input stream_cfg_t i_stream_cfg [NUM_STREAMS],
+    // verilator lint_on UNUSEDSIGNAL
+    input frame_t      i_frame      [NUM_STREAMS],
+    input logic        i_frame_start[NUM_STREAMS],
+    input logic        i_stream_drop[NUM_STREAMS],
 
     // bursts from the address stages
     input  logic                    i_rsp_push,
@@ -41,24 +45,32 @@ module kv_wr_resp
 );
 
   localparam int BUSY_W = 7;
+  localparam int BAND_W = BX_W + 1;  // blocks of a band, 1 to 32
 
-  logic     [          BUF_IDX_W-1:0] dst_buf_r[NUM_STREAMS];
+  logic     [          BUF_IDX_W-1:0] dst_buf_r    [NUM_STREAMS];
 
   // RESPONSES
-  logic                               rsp_push [NUM_STREAMS];
-  logic                               rsp_ready[NUM_STREAMS];
-  logic                               rsp_valid[NUM_STREAMS];
-  logic                               rsp_pop  [NUM_STREAMS];
-  rsp_rec_t                           rsp_head [NUM_STREAMS];
+  logic                               rsp_push     [NUM_STREAMS];
+  logic                               rsp_ready    [NUM_STREAMS];
+  logic                               rsp_valid    [NUM_STREAMS];
+  logic                               rsp_pop      [NUM_STREAMS];
+  rsp_rec_t                           rsp_head     [NUM_STREAMS];
   // verilator lint_off UNUSEDSIGNAL
   // occupancy is not needed, the push side uses the ready
-  logic     [$clog2(RSP_DEPTH+1)-1:0] rsp_count[NUM_STREAMS];
+  logic     [$clog2(RSP_DEPTH+1)-1:0] rsp_count    [NUM_STREAMS];
   // verilator lint_on UNUSEDSIGNAL
-  logic                               failed_r [NUM_STREAMS];
-  logic     [             BUSY_W-1:0] busy_r   [NUM_STREAMS];
+  logic                               failed_r     [NUM_STREAMS];
+  logic     [             BUSY_W-1:0] busy_r       [NUM_STREAMS];
   logic                               b_fire;
   rsp_rec_t                           b_rec;
   logic                               b_error;
+
+  // BAND COUNT
+  // The blocks of a band come in either order, so the written rows move when
+  // as many blocks of the band have been answered as it has.
+  logic     [             BAND_W-1:0] band_blocks_r[NUM_STREAMS];
+  logic     [             BAND_W-1:0] band_left_r  [NUM_STREAMS];
+  logic                               b_block;
 
   // The response record is queued when the burst leaves stage B, ahead of its AW handshake.
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_rsp
@@ -85,9 +97,11 @@ module kv_wr_resp
     o_axi_bready <= i_rst_n;
   end
 
-  assign b_fire  = i_axi_bvalid && o_axi_bready;
-  assign b_rec   = rsp_head[i_axi_bid];
+  assign b_fire = i_axi_bvalid && o_axi_bready;
+  assign b_rec = rsp_head[i_axi_bid];
   assign b_error = i_axi_bresp[1];
+  assign b_block = b_fire && b_rec.block_last && !b_error && !failed_r[i_axi_bid]
+                && !i_stream_drop[i_axi_bid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,26 +110,33 @@ module kv_wr_resp
       o_written_rows      <= '0;
       o_written_buf       <= '0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        failed_r[n]  <= 1'b0;
-        dst_buf_r[n] <= '0;
+        failed_r[n]      <= 1'b0;
+        dst_buf_r[n]     <= '0;
+        band_blocks_r[n] <= BAND_W'(1);
+        band_left_r[n]   <= BAND_W'(1);
       end
     end else begin
       o_blk_written_valid <= 1'b0;
-      if (b_fire && !b_error && !failed_r[i_axi_bid] && !i_stream_drop[i_axi_bid]) begin
-        if (b_rec.block_last) begin
-          o_blk_written_valid <= 1'b1;
-          o_blk_written <= '{stream: b_rec.stream, seq: b_rec.seq, bx: b_rec.bx, by: b_rec.by};
-        end
-        if (b_rec.band_last) begin
+      if (b_block) begin
+        o_blk_written_valid <= 1'b1;
+        o_blk_written <= '{stream: b_rec.stream, seq: b_rec.seq, bx: b_rec.bx, by: b_rec.by};
+        if (band_left_r[i_axi_bid] == BAND_W'(1)) begin
           o_written_rows[i_axi_bid] <= b_rec.rows_done;
+          band_left_r[i_axi_bid]    <= band_blocks_r[i_axi_bid];
+        end else begin
+          band_left_r[i_axi_bid] <= band_left_r[i_axi_bid] - 1'b1;
         end
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (i_frame_start[n]) begin
-          failed_r[n]       <= 1'b0;
+          failed_r[n] <= 1'b0;
           o_written_rows[n] <= '0;
-          o_written_buf[n]  <= i_frame[n].dst_buf;
-          dst_buf_r[n]      <= i_frame[n].dst_buf;
+          o_written_buf[n] <= i_frame[n].dst_buf;
+          dst_buf_r[n] <= i_frame[n].dst_buf;
+          band_blocks_r[n] <= BAND_W'((32'(i_stream_cfg[n].out_w) + BLOCK_W - 1) >> $clog2(
+              BLOCK_W
+          ));
+          band_left_r[n] <= BAND_W'((32'(i_stream_cfg[n].out_w) + BLOCK_W - 1) >> $clog2(BLOCK_W));
         end else if (i_stream_drop[n] || (b_fire && b_error && (i_axi_bid == AXI_ID_W'(n)))) begin
           failed_r[n] <= 1'b1;
         end
@@ -160,6 +181,35 @@ module kv_wr_resp
 `ifndef SYNTHESIS
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> rsp_valid[i_axi_bid]);
+
+  // Every band holds its last column once, and its blocks are answered together.
+  logic [BY_W-1:0] band_by_r [NUM_STREAMS];
+  logic            last_col_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (b_block) begin
+      band_by_r[i_axi_bid] <= b_rec.by;
+      last_col_r[i_axi_bid] <= (band_left_r[i_axi_bid] != BAND_W'(1)) &&
+          (last_col_r[i_axi_bid] || b_rec.band_last);
+    end
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      if (i_frame_start[n]) begin
+        last_col_r[n] <= 1'b0;
+      end
+    end
+  end
+
+  a_band_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_block && (band_left_r[i_axi_bid] != band_blocks_r[i_axi_bid])
+    |-> b_rec.by == band_by_r[i_axi_bid]);
+  a_band_last_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_block && (band_left_r[i_axi_bid] == BAND_W'(1))
+    |-> last_col_r[i_axi_bid] || b_rec.band_last);
+  a_band_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_block |-> (band_left_r[i_axi_bid] != '0) && (band_left_r[i_axi_bid] <= band_blocks_r[i_axi_bid]));
 `endif
 
 endmodule

@@ -452,6 +452,7 @@ module kv_writer
   kv_wr_resp u_resp (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_stream_cfg       (i_stream_cfg),
       .i_frame            (i_frame),
       .i_frame_start      (i_frame_start),
       .i_stream_drop      (i_stream_drop),

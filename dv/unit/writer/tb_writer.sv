@@ -22,6 +22,9 @@ module tb_writer;
   int    fw_cut;  // bytes cut from the top of the write window of stream 0
   int    reset_beat;  // beats sent before a reset in traffic, -1 for none
   int    watchdog;
+  string order;  // blocks within a band: raster, rtl or shuffle
+  int    want_rows;  // written rows of err_stream at the end, -1 for no check
+  int    want_blocks;  // blocks written of err_stream at the end, -1 for no check
 
   // CLOCK AND RESET
   logic i_clk = 1'b0;
@@ -119,7 +122,12 @@ module tb_writer;
     block_t      blk;
   } burst_t;
 
+  localparam int MAX_BANDS = 256;
+
   byte unsigned expect_mem[longint];  // bytes the frame should hold
+  int           band_bursts[NUM_STREAMS][MAX_BANDS];  // bursts of each band
+  int           band_answered[NUM_STREAMS][MAX_BANDS];
+  longint       band_done_cycle[NUM_STREAMS][MAX_BANDS];  // response of the band's last burst
   byte unsigned got_mem[longint];
   burst_t       expect_aw[NUM_STREAMS][$];
   pix_beat_t    stim[$];
@@ -195,6 +203,7 @@ module tb_writer;
         t.block_last = 1'b0;
         t.blk = '{stream: STREAM_W'(n), seq: SEQ_W'(seq), bx: BX_W'(bx), by: BY_W'(by)};
         if (in_window(n, t.addr, t.len)) expect_aw[n].push_back(t);
+        band_bursts[n][by]++;
       end
       if (b.crow_last) begin
         burst_t t;
@@ -205,6 +214,7 @@ module tb_writer;
         t.block_last = b.block_last;
         t.blk = '{stream: STREAM_W'(n), seq: SEQ_W'(seq), bx: BX_W'(bx), by: BY_W'(by)};
         if (in_window(n, t.addr, t.len)) expect_aw[n].push_back(t);
+        band_bursts[n][by]++;
       end
     end
   endtask
@@ -311,7 +321,12 @@ module tb_writer;
     if (i_rst_n && i_axi_bvalid && o_axi_bready) begin
       int id;
       id = int'(i_axi_bid);
-      if (issued[id].size() > 0) answered[id].push_back(issued[id].pop_front());
+      if (issued[id].size() > 0) begin
+        automatic int band = issued[id][0].band;
+        band_answered[id][band]++;
+        if (band_answered[id][band] == band_bursts[id][band]) band_done_cycle[id][band] = cycle;
+        answered[id].push_back(issued[id].pop_front());
+      end
       if (i_axi_bresp[1]) err_seen[id] = 1;
       void'(b_q.pop_front());
     end
@@ -341,6 +356,15 @@ module tb_writer;
           // every burst of the bands below must be answered
           foreach (issued[n][j]) check(issued[n][j].band * 16 >= rows,
                                        "rows advanced before a burst of the band was answered");
+          for (int b = 0; b < (rows + 15) / 16; b++) begin
+            check(band_answered[n][b] == band_bursts[n][b],
+                  $sformatf("stream %0d: rows %0d with %0d of %0d bursts of band %0d answered", n,
+                            rows, band_answered[n][b], band_bursts[n][b], b));
+          end
+          // the rows of a band show two cycles after the response that completes it
+          check(band_done_cycle[n][(rows + 15) / 16 - 1] == cycle - 2,
+                $sformatf("stream %0d: rows %0d in cycle %0d, band complete in cycle %0d", n, rows,
+                          cycle, band_done_cycle[n][(rows + 15) / 16 - 1]));
           if (err_seen[n]) rows_after_error = 1;
           last_rows[n] = rows;
         end
@@ -397,6 +421,35 @@ module tb_writer;
     end
   end
 
+  // BLOCK ORDER
+  // Column of the k-th block of a band in the order of the test. The sequence
+  // numbers follow that order.
+  int band_cols[NUM_STREAMS][$];
+
+  function automatic int order_col(int n, int k, int nbx);
+    if (k == 0) begin
+      band_cols[n].delete();
+      for (int c = 0; c < nbx; c++) band_cols[n].push_back((order == "rtl") ? nbx - 1 - c : c);
+      if (order == "shuffle") band_cols[n].shuffle();
+    end
+    return band_cols[n][k];
+  endfunction
+
+  task automatic make_frames(ref int sent[NUM_STREAMS]);
+    for (int step = 0; step < 64; step++) begin
+      for (int n = 0; n < streams; n++) begin
+        int nbx;
+        int nby;
+        nbx = (out_w[n] + 127) / 128;
+        nby = (out_h[n] + 15) / 16;
+        if (sent[n] < nbx * nby) begin
+          make_block(n, sent[n], order_col(n, sent[n] % nbx, nbx), sent[n] / nbx);
+          sent[n]++;
+        end
+      end
+    end
+  endtask
+
   // SETUP
   task automatic setup_stream(int n);
     i_stream_cfg[n] = '0;
@@ -442,6 +495,10 @@ module tb_writer;
     if (!$value$plusargs("drop_beat=%d", drop_beat)) drop_beat = -1;
     if (!$value$plusargs("fw_cut=%d", fw_cut)) fw_cut = 0;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
+    if (!$value$plusargs("order=%s", order)) order = "raster";
+    if (!$value$plusargs("want_rows=%d", want_rows)) want_rows = -1;
+    if (!$value$plusargs("want_blocks=%d", want_blocks)) want_blocks = -1;
+    check(order == "raster" || order == "rtl" || order == "shuffle", {"unknown order ", order});
     for (int n = 0; n < NUM_STREAMS; n++) begin
       int v;
       if (!$value$plusargs($sformatf("w%0d=%%d", n), out_w[n])) out_w[n] = 512;
@@ -458,22 +515,16 @@ module tb_writer;
       err_seen[n] = 0;
       blocks_written[n] = 0;
       blocks_sent[n] = 0;
+      for (int b = 0; b < MAX_BANDS; b++) begin
+        band_bursts[n][b] = 0;
+        band_answered[n][b] = 0;
+        band_done_cycle[n][b] = -1;
+      end
     end
     if (fw_cut > 0) i_stream_cfg[0].wr_win_hi = i_stream_cfg[0].dst_base + ADDR_W'(fw_cut);
 
-    // blocks of the streams interleaved in raster order
-    for (int step = 0; step < 64; step++) begin
-      for (int n = 0; n < streams; n++) begin
-        int nbx;
-        int nby;
-        nbx = (out_w[n] + 127) / 128;
-        nby = (out_h[n] + 15) / 16;
-        if (blocks_sent[n] < nbx * nby) begin
-          make_block(n, blocks_sent[n], blocks_sent[n] % nbx, blocks_sent[n] / nbx);
-          blocks_sent[n]++;
-        end
-      end
-    end
+    // blocks of the streams interleaved, each band in the order the test names
+    make_frames(blocks_sent);
     total = stim.size();
     for (int i = 0; i < total; i++) stim_drop.push_back(i == drop_beat);
 
@@ -513,23 +564,17 @@ module tb_writer;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         issued[n].delete();
         answered[n].delete();
+        for (int b = 0; b < MAX_BANDS; b++) begin
+          band_bursts[n][b] = 0;
+          band_answered[n][b] = 0;
+          band_done_cycle[n][b] = -1;
+        end
         last_rows[n] = 0;
         blocks_written[n] = 0;
         blocks_sent[n] = 0;
         resp_count[n] = 0;
       end
-      for (int step = 0; step < 64; step++) begin
-        for (int n = 0; n < streams; n++) begin
-          int nbx;
-          int nby;
-          nbx = (out_w[n] + 127) / 128;
-          nby = (out_h[n] + 15) / 16;
-          if (blocks_sent[n] < nbx * nby) begin
-            make_block(n, blocks_sent[n], blocks_sent[n] % nbx, blocks_sent[n] / nbx);
-            blocks_sent[n]++;
-          end
-        end
-      end
+      make_frames(blocks_sent);
       total = stim.size();
       for (int i = 0; i < total; i++) stim_drop.push_back(1'b0);
       reset_beat = -1;
@@ -577,6 +622,19 @@ module tb_writer;
     if (err_stream >= 0) begin
       check(resp_errors[err_stream] > 0, "no write response error reported");
       check(!rows_after_error, "rows advanced after a write error");
+      for (int n = 0; n < streams; n++) begin
+        if (n != err_stream) check(last_rows[n] == out_h[n], "other stream disturbed by the error");
+      end
+    end
+    if (want_rows >= 0) begin
+      check(last_rows[err_stream] == want_rows,
+            $sformatf("stream %0d ended at %0d written rows, want %0d", err_stream,
+                      last_rows[err_stream], want_rows));
+    end
+    if (want_blocks >= 0) begin
+      check(blocks_written[err_stream] == want_blocks,
+            $sformatf("stream %0d wrote %0d blocks, want %0d", err_stream,
+                      blocks_written[err_stream], want_blocks));
     end
     if (drop_beat >= 0) begin
       check(aw_after_drop <= 1, $sformatf("%0d AW of the dropped stream after the drop",
