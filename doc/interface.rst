@@ -119,6 +119,10 @@ and ``last`` on read data. Every burst is INCR with ``size`` 5 (32 bytes).
 stream number. Reads are 64-byte lines (``len`` 1). Writes never cross a 4 KB
 boundary.
 
+The blocks of a band of 16 output rows are written in either order across the
+band. ``o_written_rows[n]`` covers a band only once every block of the band
+has its write responses, so the display controller reads no row beyond it.
+
 Reset
 -----
 

@@ -229,17 +229,22 @@ used, so the outputs below change two cycles after its handshake.
 * ``o_blk_written`` reports a block when the response of its last burst
   (chroma row ``R/2 - 1``) arrives. Because responses of a stream are in
   order, every burst of the block has then been answered.
-* ``o_written_rows[n]`` advances when the response of the last burst of the
-  last block of a band arrives (``bx = ceil(out_w / 128) - 1``). It then
-  becomes ``min(16 (by + 1), out_h)``, so it moves by 16 and by the real
+* ``o_written_rows[n]`` advances when every block of a band has had the
+  response of its last burst, whatever the order of the blocks across the
+  band. The writer counts these responses and compares the count with the
+  blocks of a band, ``ceil(out_w / 128)`` with ``out_w`` of the active bank at
+  ``i_frame_start[n]``. The blocks of a band come together, so the count
+  completes at the band's last block in dispatch order. ``o_written_rows[n]``
+  then becomes ``min(16 (by + 1), out_h)``, so it moves by 16 and by the real
   height of the last band.
 * ``i_frame_start[n]`` sets ``o_written_rows[n]`` to zero and
   ``o_written_buf[n]`` to ``i_frame[n].dst_buf``. Every burst of a frame uses
   that buffer index.
 * A response with ``BRESP`` SLVERR or DECERR pulses ``o_wr_err_valid[n]`` with
   ``ERR_WR_RESP``. From then on, until the next frame start of the stream,
-  neither ``o_blk_written`` nor ``o_written_rows[n]`` moves for that stream.
-  Responses are still collected.
+  neither ``o_blk_written`` nor ``o_written_rows[n]`` moves for that stream,
+  so the band of the failed burst is never counted, whichever of its blocks
+  failed. Responses are still collected.
 
 ``o_wr_busy[n]`` is high while the writer holds data of stream ``n`` that is
 not yet in a burst, a burst of stream ``n`` that is waiting to be issued, or a

@@ -323,11 +323,12 @@ Blocks
 ~~~~~~
 
 A frame has ``ceil(out_w / 128)`` blocks across and ``ceil(out_h / 16)`` bands.
-Blocks are numbered in raster order and each gets the next value of the
-stream's 8-bit sequence number, which runs on across frames. A block passes
+Bands are taken from the top, and the blocks of each band from the end that
+`Band order`_ picks. Every block gets the next value of the stream's 8-bit
+sequence number in that order, which runs on across frames. A block passes
 these steps in order:
 
-* dispatch to the planner (``o_plan``), in raster order per stream, while the
+* dispatch to the planner (``o_plan``), in band order per stream, while the
   stream has fewer than 16 blocks dispatched and not retired;
 * walk done (``i_walk_done``);
 * ready, from the second cycle after its walk is done, while
@@ -337,9 +338,9 @@ these steps in order:
 * retirement at ``i_read_done``;
 * written at ``i_blk_written``.
 
-The frame is done, with the ``frame_done`` event, when its last block is
-written. The scheduler registers ``i_walk_done``, ``i_read_done``,
-``i_blk_written`` and ``i_fill_busy`` before it uses them, so
+The frame is done, with the ``frame_done`` event, when its last block in
+dispatch order is written. The scheduler registers ``i_walk_done``,
+``i_read_done``, ``i_blk_written`` and ``i_fill_busy`` before it uses them, so
 ``o_retired_seq[n]`` and ``o_mesh_free[n]`` follow ``i_read_done`` two cycles
 later, and ``frame_done`` follows the last ``i_blk_written`` two cycles later. ``o_retired_seq[n]`` is the sequence number of the oldest block not
 yet retired, or of the next block to be dispatched when none is outstanding.
@@ -359,6 +360,40 @@ ties are broken round robin. A dispatch or issue offer, once made, is held
 until it is accepted, except that it is withdrawn in the cycle in which its
 stream drops. A block accepted in the cycle before ``o_stream_drop[n]``
 belongs to the dropped frame and execute discards it.
+
+Band order
+~~~~~~~~~~
+
+Under roll the two ends of a band need source rows that the producer releases
+far apart, so a band is taken from the end that is released first. The
+scheduler reads the mesh buffer write interface (``i_mesh_wr_valid`` and
+``i_mesh_wr``, Mesh, Write interface and ring) and keeps one bit for every
+vertex row of each stream's current frame:
+
+* A write belongs to stream ``n`` when its ``stream`` is ``n`` and its
+  ``frame_id`` equals ``o_frame[n].frame_id``. Other writes are ignored.
+* Vertex row ``j`` is stored when its column 32 is written, provided rows 0 to
+  ``j - 1`` of the frame are stored. The count restarts at zero with
+  ``o_frame_start[n]``.
+* Its bit is set when ``vtx.y`` of column 32 is smaller than ``vtx.y`` of
+  column 0 of the same row (both signed), so the right end of the row lies
+  higher in the source.
+
+Band ``by`` takes its bit from vertex row ``j = floor((16 by + 15) / cell_h) +
+1``, the lower vertex row of the cell that holds the band's row ``16 by + 15``.
+Columns 0 and 32 are the outermost vertices, at the two ends of every band.
+With the bit set the band is dispatched right to left, from ``bx =
+ceil(out_w / 128) - 1`` down to 0, and otherwise, a tie included, left to right.
+No block of the band is dispatched before row ``j`` is stored, and the planner
+waits for that row in any case (Planner, Mesh reads). The compare and the
+choice take registered steps of their own, so the first block of a band is
+offered a few cycles after the row is stored at the earliest.
+
+Issue, retirement and writes follow sequence numbers, so every rule above that
+speaks of earlier or older blocks holds unchanged in either order. The last
+block of a band in dispatch order moves ``o_mesh_free[n]`` when it retires. The
+output does not depend on the order, because every block reads the same
+vertices and source lines and is written to its own place.
 
 Issue arbitration
 ~~~~~~~~~~~~~~~~~
