@@ -70,7 +70,14 @@ module kv_wr_resp
   // as many blocks of the band have been answered as it has.
   logic     [             BAND_W-1:0] band_blocks_r[NUM_STREAMS];
   logic     [             BAND_W-1:0] band_left_r  [NUM_STREAMS];
+  logic     [             BAND_W-1:0] frame_blocks [NUM_STREAMS];
   logic                               b_block;
+
+  always_comb begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      frame_blocks[n] = BAND_W'((32'(i_stream_cfg[n].out_w) + BLOCK_W - 1) >> $clog2(BLOCK_W));
+    end
+  end
 
   // The response record is queued when the burst leaves stage B, ahead of its AW handshake.
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_rsp
@@ -129,14 +136,12 @@ module kv_wr_resp
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (i_frame_start[n]) begin
-          failed_r[n] <= 1'b0;
+          failed_r[n]       <= 1'b0;
           o_written_rows[n] <= '0;
-          o_written_buf[n] <= i_frame[n].dst_buf;
-          dst_buf_r[n] <= i_frame[n].dst_buf;
-          band_blocks_r[n] <= BAND_W'((32'(i_stream_cfg[n].out_w) + BLOCK_W - 1) >> $clog2(
-              BLOCK_W
-          ));
-          band_left_r[n] <= BAND_W'((32'(i_stream_cfg[n].out_w) + BLOCK_W - 1) >> $clog2(BLOCK_W));
+          o_written_buf[n]  <= i_frame[n].dst_buf;
+          dst_buf_r[n]      <= i_frame[n].dst_buf;
+          band_blocks_r[n]  <= frame_blocks[n];
+          band_left_r[n]    <= frame_blocks[n];
         end else if (i_stream_drop[n] || (b_fire && b_error && (i_axi_bid == AXI_ID_W'(n)))) begin
           failed_r[n] <= 1'b1;
         end
