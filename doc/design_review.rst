@@ -625,10 +625,13 @@ product use; major means the same under a rarer sequence of events.
      - The band order is not changed; blocks are still numbered, walked,
        reported, issued and retired in raster order. Release order needs the
        scheduler to number a band's blocks in the chosen order before its
-       first dispatch and the writer to count a band's blocks; the
-       known-issues list keeps this with the latency miss it would address.
-     - none, because the order is not built; ``a_report_in_order`` (unit)
-       holds the order that is built
+       first dispatch and the writer to count a band's blocks. That is how
+       the band order was later built (Frames, Band order).
+     - ``a_report_in_order`` (unit) holds the planner's order;
+       ``band_roll_pos``, ``band_roll_neg``, ``band_faults`` and
+       ``band_flip_commit`` (top level) check each band's order against its
+       vertices and every advance of ``o_written_rows`` against the
+       acknowledged bytes
    * - R53
      - A refusal classified in the cycle in which a retirement reaches the
        cache is answered at the last cycle that the freed window covers, so

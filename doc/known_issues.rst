@@ -28,65 +28,25 @@ Failing tests
        single row engine, which serves the bulk stream's older horizons first,
        is saturated. With a lead of 80 line times in a local copy of the test,
        ``preview_latency_tall`` measured 8,247 to 11,322 cycles and
-       ``preview_latency`` about 27,800. These tests also bound every band
-       released after the frame start, which is stricter than the interface
-       specification's definition. On this tree they give 35,528 cycles (34 of 35
+       ``preview_latency`` about 27,800. On this tree they give 35,528 cycles (34 of 35
        bands over the bound) and 17,690 (62 of 126 over).
-   * - ``preview_latency_tall_spec``
-     - The sources and streams of ``preview_latency_tall``, with the preview
-       programmed by the viewfinder rules (lead 13,632 cycles, bucket of 8
-       every 250 cycles, MSHR quota 112) and bands timed as the interface
-       specification defines the latency. Seed 33: band 0 of preview frame 2
-       (frame start in cycle 181,484, last needed row released in cycle
-       188,001) is written in cycle 199,764, 11,763 cycles after the release.
-       With the catch-up clause 1 of 42 timed bands was over the bound;
-       without it all 96 bands are timed and 12 are over, worst 14,878 cycles
-       (band 8 of frame 2). With the mesh row order of the architecture plan
-       (Revision, mesh row order) merged, all 96 are within 1,970 cycles. Its
-       vertex rows 0 and 1 were
-       stored in cycles 189,759 and 198,094, and between them the generator
-       stored rows 0 to 7 of the bulk frame. That bulk source runs at 40
-       cycles a row with a lead of -2,000, so its horizons advance about 880
-       ticks a row against about 4,150 for the preview and stay below the
-       preview's, and the generator takes the lowest horizon first as the mesh
-       specification states. The specification's remark that the preview's row
-       is always started first holds only where the bulk stream's horizons lie
-       above the preview's, as at the product sizes.
    * - ``preview_latency_spec``
      - The sources and streams of ``preview_latency``, with the preview
-       programmed by the viewfinder rules. Without the catch-up clause 56 of
-       its 64 bands are timed (4 with it), and 51 of them are written more
-       than 11,000 cycles after their release, worst 27,957 cycles (band 3
-       of preview frame 3, seed 20). The other 8 are bands 0 to 2 of frames
-       1 to 3, released before those frames began late. The preview's vertex
-       rows wait behind the bulk stream's lower horizons, as for
-       ``preview_latency_tall_spec`` above. With the mesh row order of the
-       architecture plan (Revision, mesh row order) merged, all 64 bands are
-       timed and within 1,872 cycles, but the bulk stream (320x256 on
-       source 1 at 40 cycles a row, three buffers) never completes a frame:
-       its frame 0 is written up to band 9 when the SOF of cycle 82,097
-       overwrites its buffer, it drops with ``ERR_OVERRUN`` in cycle 82,100,
-       and so does every later frame. The test waits for one bulk frame and
-       ends at its watchdog of 900,000 cycles. On this tree the first bulk
-       frame completes.
-   * - ``band_roll_pos``, ``band_faults``, ``band_flip_commit``
-     - The scheduler of this tree takes every band left to right. In
-       ``band_roll_pos`` all 48 bands of frames 1 to 3 have the right end of
-       their bottom edge 10 to 15 source rows higher and are written left to
-       right. ``band_faults`` finds no band going right to left within
-       200,000 cycles and stops there, and ``band_flip_commit`` has its 32
-       right-to-left bands on source 0 written left to right. The band order
-       of the architecture plan (Revision, band order) is built on another
-       branch, and with it merged all three pass.
-   * - ``band_reread_viewfinder``
-     - The mesh generator of this tree starts the ready row with the lowest
-       horizon, so the BULK stream's rows and every row of a frame of the
-       re-reading PREVIEW stream go ahead of the viewfinder's. 57 of the 63
-       viewfinder bands released after their frame began miss 11,000 cycles,
-       worst 58,108 (band 15 of frame 1, seed 158), and frame 1 begins
-       after one of its bands was released. The row order of the
-       architecture plan (Revision, mesh row order) is built on another
-       branch, and with it merged the test passes.
+       programmed by the viewfinder rules (seed 20). Every one of the 64
+       preview bands is timed and written within 1,872 cycles of its
+       release (band 15 of frame 3), but the bulk stream (320x256 on
+       source 1 at 40 cycles a row, three buffers, lead -2,000) never
+       completes a frame. Its frame 0 is written up to band 9 when the SOF
+       of cycle 82,097 overwrites its buffer, it drops with ``ERR_OVERRUN``
+       in cycle 82,100, and so does every later frame. The test waits for
+       one bulk frame and ends at its watchdog of 900,000 cycles. The mesh
+       row order of the architecture plan (Revision, mesh row order) starts
+       every preview row first, and Mesh (Viewfinder lead) says that where a
+       cell spans one or two bands the busy row engine then paces the other
+       stream. Before
+       that order, the first bulk frame completed, and 51 of the 56 preview
+       bands released after their frame began were written more than 11,000
+       cycles after their release (worst 27,957).
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
@@ -267,20 +227,6 @@ Missed or unmeasured targets
   one core (Formal proofs in the test plan). ``make formal`` with two jobs
   passed all 19 tasks in 594 s of wall time on a loaded machine. The CI time
   with them was not measured.
-- A band tilted by roll is still taken left to right. Taking it in the order
-  in which its blocks' last rows are released is not built. The order in
-  which a band's blocks are dispatched, walked to completion and executed is
-  the scheduler's sequence order, and the planner reports walks in that order
-  so that a reported block can never lose a line. Reordering the walk in the
-  planner alone would let a lower-numbered block, as the oldest walk, take a
-  line from a higher-numbered block already reported, and the writer's
-  ``o_written_rows`` advances when the band's last block by position is
-  answered, so a band written right to left needs the writer to count the
-  band's blocks. The planner already walks
-  the rows of later blocks while an earlier block waits for a row, so
-  reordering inside the planner alone would not change the order in which
-  the band is written; the scheduler's dispatch would have to number the
-  blocks of such a band from its right end.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the
   RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
   unit routes with every net and no router DRC violation, meets setup and
@@ -529,10 +475,6 @@ Weaknesses
   or a newer event during a check, are not run at the top level; the unit
   test ``sched_lens_streams`` runs the checks of the four streams at once,
   some of them cut short, against the testbench's model of the rules.
-- In ``preview_latency_spec`` the generator stores about three bulk vertex
-  rows for each preview row (one row job every 1,667 cycles), which paces
-  the preview. It falls behind at band 4 of frame 0, and each later frame
-  begins 10,536 to 11,746 cycles after its SOF.
 - The band order tests judge a band's order from the design's vertices,
   which the scoreboard checks within 1/16 pixel of the model. A band whose
   two ends lie within two source rows of each other may be written either

@@ -1144,53 +1144,40 @@ every band rises by 10 to 15 source rows from one end to the other. A positive r
        bulk stream must skip events
 
 The run lengths and CPU times below are those that ``tools/run_tests.py``
-printed for these tests of ``make test``, two at a time, on this tree and on a
-scratch merge of this tree with the band order and mesh row order work. On
-this tree ``band_roll_pos``, ``band_faults``, ``band_flip_commit`` and
-``band_reread_viewfinder`` fail (see the known-issues list), and
-``band_faults`` stops early. The eight tests add about 11 to 12 CPU-minutes
-to ``make test``.
+printed for these tests of ``make test``, two at a time, on this tree, where
+all eight pass. The eight add about 11 CPU-minutes to ``make test``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - test
-     - cycles (merged)
-     - CPU seconds, this tree
-     - CPU seconds, merged
+     - cycles
+     - CPU seconds
    * - ``band_roll_pos``
      - 207,000
-     - 71
-     - 81
+     - 62
    * - ``band_roll_neg``
      - 207,000
-     - 56
-     - 74
+     - 60
    * - ``band_faults``
      - 413,000
-     - 76
-     - 87
+     - 80
    * - ``band_flip_commit``
      - 310,000
-     - 86
-     - 115
+     - 75
    * - ``way_swap_first0``
      - 313,000
-     - 80
-     - 90
+     - 124
    * - ``way_swap_first1``
      - 319,000
-     - 84
-     - 88
+     - 99
    * - ``way_swap_same``
      - 311,000
-     - 98
-     - 87
+     - 97
    * - ``band_reread_viewfinder``
      - 207,000
-     - 81
-     - 92
+     - 72
 
 Formal proofs
 -------------
@@ -2096,13 +2083,10 @@ What is not covered
   paces the preview. Their figures are for these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
-* A band whose last row is released before its frame begins has no bound. In
-  ``preview_latency_spec`` the preview falls behind its source at band 4 of
-  its first frame, and each later frame begins 10,536 to 11,746 cycles after
-  its SOF, so bands 0 to 2 of frames 1 to 3 are left out (8 of 64, up to
-  28,443 cycles after their release, ``make test``). Before the latency
-  definition lost its catch-up clause only 4 of the 64 were timed, and 54 of
-  the 96 of ``preview_latency_tall_spec``.
+* A band whose last row is released before its frame begins has no bound,
+  so the bands of a frame that re-reads a complete source frame, such as
+  those of the re-reading stream of ``band_reread_viewfinder``, are only
+  checked for their samples.
 * The directed lens tests commit tables only before the first SOF or in the
   middle of a source frame. ``rand_lens_0`` commits at random times, so a
   commit may land near an SOF, but none is aimed at the SOF cycle, where a

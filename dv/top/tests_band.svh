@@ -585,8 +585,8 @@
     producer[1].start(2000);
     triggers.start(1, src_cfg[0].height * src_cfg[0].line_time + producer[0].vblank,
                    2000 + (src_cfg[0].height * src_cfg[0].line_time) / 2);
-    wait_frames(0, 4);
-    wait_frames(1, 2);
+    iso_wait_checked(0, 4, 300000, "viewfinder");
+    iso_wait_checked(1, 2, 150000, "re-reading stream");
 
     bands = 0;
     timed = 0;
