@@ -115,8 +115,9 @@ product use; major means the same under a rarer sequence of events.
        walked; 16 blocks per stream; the preview fills its ways up to the
        reserve rule; 128 MSHRs.
      - ``planner_slow_producer``, ``planner_producer_gate`` (unit);
-       ``preview_latency`` (top level); ``product_latency`` (``make product``);
-       both miss the bound, see the known-issues list
+       ``preview_latency`` (top level, whose preview meets the bound but
+       whose bulk stream never completes a frame); ``product_latency``
+       (``make product``); see the known-issues list
    * - R8
      - A 120 Hz viewfinder on a 60 Hz source re-reads a complete frame every
        other trigger, so no bound timed from the release of the last row can

@@ -16,20 +16,14 @@ Failing tests
 
    * - test
      - what fails and why
-   * - ``preview_latency``, ``preview_latency_tall``
-     - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,080 and 17,722 cycles worst at ``393a14e``, 35,947 and
-       17,691 before the takeover). Their sources are
-       512x384 with line times of 128 and 192 cycles, so rows arrive about
-       twenty times faster than at the product's line time, and their preview
-       lead is ten line times, far below the 71 that the viewfinder rule of the
-       mesh specification gives there. Their mesh cells span one or two bands
-       on both streams, so nearly every band needs a new vertex row, and the
-       single row engine, which serves the bulk stream's older horizons first,
-       is saturated. With a lead of 80 line times in a local copy of the test,
-       ``preview_latency_tall`` measured 8,247 to 11,322 cycles and
-       ``preview_latency`` about 27,800. On this tree they give 35,528 cycles (34 of 35
-       bands over the bound) and 17,690 (62 of 126 over).
+   * - ``preview_latency``
+     - The preview (lead of ten line times, below the viewfinder rule) now
+       meets the bound: its first four frames have every band within 5,979
+       cycles of its release (band 5 of frame 0). The bulk stream never
+       completes a frame, for the reason given for ``preview_latency_spec``
+       below, so the test's wait for one bulk frame ends at its watchdog of
+       900,000 cycles. ``preview_latency_tall`` passes on this tree, worst
+       8,241 cycles over 96 bands.
    * - ``preview_latency_spec``
      - The sources and streams of ``preview_latency``, with the preview
        programmed by the viewfinder rules (seed 20). Every one of the 64

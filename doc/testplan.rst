@@ -2080,7 +2080,9 @@ What is not covered
   ``throughput`` use 512x384 sources, so a mesh cell spans one to two bands
   instead of the six of the product's preview. Mesh (Viewfinder lead) says
   that its rule does not help there, because the single row engine then
-  paces the preview. Their figures are for these set-ups only. The product
+  paces the bulk stream, which in ``preview_latency`` and
+  ``preview_latency_spec`` never completes a frame. Their figures are for
+  these set-ups only. The product
   sizes run in ``make product``, outside CI, because one frame takes tens of
   minutes.
 * A band whose last row is released before its frame begins has no bound,

@@ -56,14 +56,20 @@
     end
   endtask
 
+  // Vertex row of the band's bottom edge, the lower row of the cell that holds its last row.
+  function automatic int band_edge_row(kv_frame_state frame, int band);
+    int cell_rows, j;
+    cell_rows = kv_pixel_model::cell_h(frame.cfg.out_h);
+    j = (band * 16 + 15) / cell_rows + 1;
+    return (j > 16) ? 16 : j;
+  endfunction
+
   // Order in which the scheduler takes a band: 1 right to left, -1 left to right, 0 when the
   // two ends of the band's bottom edge lie within BAND_LEVEL of each other in the source.
   function automatic int band_expected_order(kv_frame_state frame, int band);
-    int cell_rows, j;
+    int j;
     longint left, right;
-    cell_rows = kv_pixel_model::cell_h(frame.cfg.out_h);
-    j = (band * 16 + 16 + cell_rows - 1) / cell_rows;
-    if (j > 16) j = 16;
+    j = band_edge_row(frame, band);
     left = frame.grid.vy[j][0];
     right = frame.grid.vy[j][32];
     if (right < left - BAND_LEVEL) return 1;
@@ -124,11 +130,8 @@
         else kv_report::check(seen == expected,
                               $sformatf("stream %0d frame %0d band %0d: bottom edge %0d/256 rows lower at the right end, blocks written in order%s",
                                         n, frame.record.frame_id, band,
-                                        frame.grid.vy[(band * 16 + 16 + kv_pixel_model::cell_h(frame.cfg.out_h) - 1) /
-                                                      kv_pixel_model::cell_h(frame.cfg.out_h)][32] -
-                                        frame.grid.vy[(band * 16 + 16 + kv_pixel_model::cell_h(frame.cfg.out_h) - 1) /
-                                                      kv_pixel_model::cell_h(frame.cfg.out_h)][0],
-                                        order));
+                                        frame.grid.vy[band_edge_row(frame, band)][32] -
+                                        frame.grid.vy[band_edge_row(frame, band)][0], order));
       end
     end
     kv_report::note($sformatf("stream %0d frames %0d to %0d: %0d bands right to left, %0d left to right, %0d level",
