@@ -20,6 +20,7 @@ rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv
 rtl/mesh/kv_mesh_dot.sv
 rtl/mesh/kv_mesh_query.sv
+rtl/mesh/kv_mesh_camera.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv

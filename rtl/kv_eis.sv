@@ -162,6 +162,10 @@ module kv_eis
   logic                          query_early;
   logic                          query_late;
   logic                          clamp_event       [NUM_STREAMS];
+  // The register block has no input for the budget counter yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          budget_event      [NUM_STREAMS];
+  // verilator lint_on UNUSEDSIGNAL
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
   logic                          orient_q_ready    [ NUM_QPORTS];
@@ -357,7 +361,6 @@ module kv_eis
       .o_mesh_wr      (mesh_wr),
       .o_mesh_rows    (mesh_rows),
       .i_mesh_free    (mesh_free),
-      .i_rows_avail   (rows_avail),
       .i_rda_valid    (coord_mrd_valid),
       .i_rda_stream   (coord_mrd_stream),
       .i_rda_col      (coord_mrd_col),
@@ -370,7 +373,8 @@ module kv_eis
       .i_lens_wr       (lens_wr),
       .i_lens_chk_valid(lens_chk_valid),
       .i_lens_chk      (lens_chk),
-      .o_lens_chk_data (lens_chk_data)
+      .o_lens_chk_data (lens_chk_data),
+      .o_budget_event  (budget_event)
   );
 
   // SCHEDULER

@@ -3,40 +3,40 @@ module kv_mesh
   import kv_pkg::*;
   import kv_mesh_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  imu_cfg_t                      i_imu_cfg,
-    input  stream_cfg_t                   i_stream_cfg    [NUM_STREAMS],
-    input  frame_t                        i_frame         [NUM_STREAMS],
-    input  logic                          i_frame_start   [NUM_STREAMS],
-    input  logic                          i_stream_drop   [NUM_STREAMS],
-    input  logic          [  STAMP_W-1:0] i_newest_stamp  [NUM_SOURCES],
-    input  logic                          i_fo_valid,
-    output logic                          o_fo_ready,
-    input  frame_orient_t                 i_fo,
-    output logic                          o_q_valid,
-    input  logic                          i_q_ready,
-    output orient_req_t                   o_q_req,
-    input  logic                          i_r_valid,
-    input  orient_rsp_t                   i_r_rsp,
-    output logic                          o_mesh_wr_valid,
-    output mesh_wr_t                      o_mesh_wr,
-    output logic          [   VROW_W-1:0] o_mesh_rows     [NUM_STREAMS],
-    input  logic          [   VROW_W-1:0] i_mesh_free     [NUM_STREAMS],
-    input  logic          [ROW_CNT_W-1:0] i_rows_avail    [NUM_STREAMS],
-    input  logic                          i_rda_valid,
-    input  logic          [ STREAM_W-1:0] i_rda_stream,
-    input  logic          [   VCOL_W-1:0] i_rda_col,
-    output vertex_t                       o_rda_data      [  MESH_RING],
-    input  logic                          i_rdb_valid,
-    input  logic          [ STREAM_W-1:0] i_rdb_stream,
-    input  logic          [   VCOL_W-1:0] i_rdb_col,
-    output vertex_t                       o_rdb_data      [  MESH_RING],
-    input  logic                          i_lens_wr_valid,
-    input  lens_wr_t                      i_lens_wr,
-    input  logic                          i_lens_chk_valid,
-    input  lens_rd_t                      i_lens_chk,
-    output lens_word_t                    o_lens_chk_data
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  imu_cfg_t                     i_imu_cfg,
+    input  stream_cfg_t                  i_stream_cfg    [NUM_STREAMS],
+    input  frame_t                       i_frame         [NUM_STREAMS],
+    input  logic                         i_frame_start   [NUM_STREAMS],
+    input  logic                         i_stream_drop   [NUM_STREAMS],
+    input  logic          [ STAMP_W-1:0] i_newest_stamp  [NUM_SOURCES],
+    input  logic                         i_fo_valid,
+    output logic                         o_fo_ready,
+    input  frame_orient_t                i_fo,
+    output logic                         o_q_valid,
+    input  logic                         i_q_ready,
+    output orient_req_t                  o_q_req,
+    input  logic                         i_r_valid,
+    input  orient_rsp_t                  i_r_rsp,
+    output logic                         o_mesh_wr_valid,
+    output mesh_wr_t                     o_mesh_wr,
+    output logic          [  VROW_W-1:0] o_mesh_rows     [NUM_STREAMS],
+    input  logic          [  VROW_W-1:0] i_mesh_free     [NUM_STREAMS],
+    input  logic                         i_rda_valid,
+    input  logic          [STREAM_W-1:0] i_rda_stream,
+    input  logic          [  VCOL_W-1:0] i_rda_col,
+    output vertex_t                      o_rda_data      [  MESH_RING],
+    input  logic                         i_rdb_valid,
+    input  logic          [STREAM_W-1:0] i_rdb_stream,
+    input  logic          [  VCOL_W-1:0] i_rdb_col,
+    output vertex_t                      o_rdb_data      [  MESH_RING],
+    input  logic                         i_lens_wr_valid,
+    input  lens_wr_t                     i_lens_wr,
+    input  logic                         i_lens_chk_valid,
+    input  lens_rd_t                     i_lens_chk,
+    output lens_word_t                   o_lens_chk_data,
+    output logic                         o_budget_event  [NUM_STREAMS]
 );
 
   logic                         engine_busy;
@@ -47,6 +47,9 @@ module kv_mesh
   logic                         cancel;
   quat_t                        q_virtual        [NUM_STREAMS];
   quat_t                        q_frame          [NUM_STREAMS];
+  quat_t                        q_scan           [NUM_STREAMS];
+  logic                         budget_event;
+  logic                         budget_event_r   [NUM_STREAMS];
   logic                         store_valid;
   mesh_wr_t                     store;
   logic       [RING_ADDR_W-1:0] store_addr;
@@ -74,7 +77,6 @@ module kv_mesh
       .o_fo_ready    (o_fo_ready),
       .i_fo          (i_fo),
       .i_mesh_free   (i_mesh_free),
-      .i_rows_avail  (i_rows_avail),
       .o_mesh_rows   (o_mesh_rows),
       .i_engine_busy (engine_busy),
       .i_row_done    (row_done),
@@ -83,7 +85,8 @@ module kv_mesh
       .o_job         (job),
       .o_cancel      (cancel),
       .o_q_virtual   (q_virtual),
-      .o_q_frame     (q_frame)
+      .o_q_frame     (q_frame),
+      .o_q_scan      (q_scan)
   );
 
   // VECTOR ENGINE
@@ -96,6 +99,7 @@ module kv_mesh
       .i_frame           (i_frame[job.stream]),
       .i_q_virtual       (q_virtual[job.stream]),
       .i_q_frame         (q_frame[job.stream]),
+      .i_q_scan          (q_scan[job.stream]),
       .i_cancel          (cancel),
       .o_busy            (engine_busy),
       .o_q_valid         (o_q_valid),
@@ -108,6 +112,7 @@ module kv_mesh
       .o_store_addr      (store_addr),
       .o_row_done        (row_done),
       .o_row_stream      (row_stream),
+      .o_budget_event    (budget_event),
       .o_lens_cell_valid (lens_cell_valid),
       .o_lens_cell_source(lens_cell_source),
       .o_lens_cell_bank  (lens_cell_bank),
@@ -138,6 +143,21 @@ module kv_mesh
       .i_chk        (i_lens_chk),
       .o_chk_data   (o_lens_chk_data)
   );
+
+  // BUDGET EVENTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        budget_event_r[n] <= 1'b0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        budget_event_r[n] <= budget_event && (row_stream == STREAM_W'(n));
+      end
+    end
+  end
+
+  assign o_budget_event  = budget_event_r;
 
   assign o_mesh_wr_valid = store_valid;
   assign o_mesh_wr       = store;

@@ -14,6 +14,7 @@ module kv_mesh_engine
     // verilator lint_on UNUSEDSIGNAL
     input  quat_t                         i_q_virtual,
     input  quat_t                         i_q_frame,
+    input  quat_t                         i_q_scan,
     input  logic                          i_cancel,
     output logic                          o_busy,
     output logic                          o_q_valid,
@@ -29,6 +30,7 @@ module kv_mesh_engine
     output logic        [RING_ADDR_W-1:0] o_store_addr,
     output logic                          o_row_done,
     output logic        [   STREAM_W-1:0] o_row_stream,
+    output logic                          o_budget_event,
     output logic                          o_lens_cell_valid,
     output logic        [   SOURCE_W-1:0] o_lens_cell_source,
     output logic        [LENS_BANK_W-1:0] o_lens_cell_bank,
@@ -50,7 +52,8 @@ module kv_mesh_engine
     ST_BASE     = 3'd2,
     ST_RUN      = 3'd3,
     ST_WAIT_Q   = 3'd4,
-    ST_DRAIN    = 3'd5
+    ST_DRAIN    = 3'd5,
+    ST_WAIT_CAM = 3'd6
   } state_e;
 
   // JOB CONSTANTS
@@ -84,6 +87,18 @@ module kv_mesh_engine
   logic        [ LENS_BANK_W-1:0] lens_bank_r;
   logic        [LENS_SCALE_W-1:0] lens_scale_x_r;
   logic        [LENS_SCALE_W-1:0] lens_scale_y_r;
+  logic                           ll_en_r;
+  logic                           own_camera_r;  // late latch with stabilization off
+  logic        [   LL_SPAN_W-1:0] ll_span_r;
+  logic        [ LL_BUDGET_W-1:0] ll_budget_r;
+  quat_t                          q_scan_r;
+  logic                           camera_ready_r;
+  logic                           camera_busy;
+  logic                           camera_done;
+  logic                           camera_clamped;
+  quat_t                          camera_q;
+  logic                           scan_answer;
+  logic                           vertex_answer;
 
   // CONTROL
   state_e                         state_r;
@@ -107,6 +122,10 @@ module kv_mesh_engine
   // previous one waited for all of its answers.
   assign query_first = issue && (instr.op == OP_QUERY) && (col_r == '0);
 
+  // The scan-out answer goes to the row's camera, every other answer to its column.
+  assign scan_answer   = i_r_valid && (i_r_rsp.tag == QTAG_W'(SCAN_TAG));
+  assign vertex_answer = i_r_valid && !scan_answer;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
@@ -122,7 +141,7 @@ module kv_mesh_engine
         cancel_r <= 1'b1;
       end
 
-      if (i_r_valid) begin
+      if (vertex_answer) begin
         resp_count_r <= resp_count_r + 1'b1;
       end
 
@@ -162,6 +181,8 @@ module kv_mesh_engine
                 iter_r <= iter_r + 1'b1;
                 pc_r   <= PC_W'(PC_QUERY);
               end
+            end else if ((pc_r == PC_W'(PC_VIRTUAL - 1)) && own_camera_r && !camera_ready_r) begin
+              state_r <= ST_WAIT_CAM;
             end else if (pc_r == PC_W'(PC_QUERY - 1)) begin
               // the first estimate uses q_frame and makes no query
               pc_r <= PC_W'(PC_QUERY + 1);
@@ -188,6 +209,13 @@ module kv_mesh_engine
           end
         end
 
+        ST_WAIT_CAM: begin
+          if (camera_ready_r) begin
+            state_r <= ST_RUN;
+            pc_r    <= PC_W'(PC_VIRTUAL);
+          end
+        end
+
         // Unreachable: state_r leaves reset in ST_IDLE and takes only named states.
         /* verilator coverage_off */
         default: state_r <= ST_IDLE;
@@ -200,11 +228,15 @@ module kv_mesh_engine
   // JOB LATCH
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rs_en_r   <= 1'b0;
-      lens_en_r <= 1'b0;
+      rs_en_r      <= 1'b0;
+      lens_en_r    <= 1'b0;
+      ll_en_r      <= 1'b0;
+      own_camera_r <= 1'b0;
     end else if (i_start && (state_r == ST_IDLE)) begin
-      rs_en_r   <= i_cfg.rs_en;
-      lens_en_r <= i_frame.src.lens_en;
+      rs_en_r      <= i_cfg.rs_en;
+      lens_en_r    <= i_frame.src.lens_en;
+      ll_en_r      <= i_cfg.ll_en;
+      own_camera_r <= i_cfg.ll_en && !i_cfg.eis_en;
     end
   end
 
@@ -227,11 +259,32 @@ module kv_mesh_engine
       line_time_r     <= i_frame.src.line_time;
       exposure_half_r <= i_frame.src.exposure[31:1];
       sof_r           <= i_frame.sof_stamp;
-      q_virtual_r     <= i_q_virtual;
       q_frame_r       <= i_q_frame;
+      q_scan_r        <= i_q_scan;
+      ll_span_r       <= i_cfg.ll_span;
+      ll_budget_r     <= i_cfg.ll_budget;
       lens_bank_r     <= i_frame.src.lens_bank;
       lens_scale_x_r  <= i_frame.src.lens_scale_x;
       lens_scale_y_r  <= i_frame.src.lens_scale_y;
+    end
+  end
+
+  // The row's own virtual camera replaces the frame's before the rotation by q_v.
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == ST_IDLE)) begin
+      q_virtual_r <= i_q_virtual;
+    end else if (camera_done) begin
+      q_virtual_r <= camera_q;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      camera_ready_r <= 1'b0;
+    end else if (i_start && (state_r == ST_IDLE)) begin
+      camera_ready_r <= 1'b0;
+    end else if (camera_done) begin
+      camera_ready_r <= 1'b1;
     end
   end
 
@@ -283,7 +336,7 @@ module kv_mesh_engine
       assign wr_addr = rc_col_r;
       assign wr_data = rc_exp_r;
     end else if (r >= int'(REG_QW)) begin : g_quat
-      assign wr_en = i_r_valid;
+      assign wr_en = vertex_answer;
       assign wr_addr = i_r_rsp.tag[COL_W-1:0];
       assign wr_data = (r == int'(REG_QW)) ? i_r_rsp.q.w :
                        (r == int'(REG_QX)) ? i_r_rsp.q.x :
@@ -520,24 +573,49 @@ module kv_mesh_engine
 
   // QUERIES
   logic query_issue;
+  logic scan_issue;
+
+  assign scan_issue  = (state_r == ST_BASE) && own_camera_r;
 
   assign query_issue = s2_valid_r && (s2_op_r == OP_QUERY);
 
   kv_mesh_query u_query (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_issue    (query_issue),
-      .i_col      (s2_col_r),
-      .i_row_q8   (s2_row_q8_r),
-      .i_line_time(line_time_r),
-      .i_time_base(time_base_r),
-      .i_source   (source_r),
-      .i_horizon  (job_r.horizon),
-      .i_give_up  (job_r.give_up),
-      .o_q_valid  (o_q_valid),
-      .i_q_ready  (i_q_ready),
-      .o_q_req    (o_q_req)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue      (query_issue),
+      .i_col        (s2_col_r),
+      .i_row_q8     (s2_row_q8_r),
+      .i_line_time  (line_time_r),
+      .i_time_base  (time_base_r),
+      .i_source     (source_r),
+      .i_horizon    (job_r.horizon),
+      .i_give_up    (job_r.give_up),
+      .i_extrapolate(ll_en_r),
+      .i_span_limit (ll_en_r ? ll_span_r : '0),
+      .i_scan_valid (scan_issue),
+      .i_scan_time  (job_r.scan_time),
+      .o_q_valid    (o_q_valid),
+      .i_q_ready    (i_q_ready),
+      .o_q_req      (o_q_req)
   );
+
+  // ROW CAMERA
+  kv_mesh_camera u_camera (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_answer_valid(scan_answer),
+      .i_answer      (i_r_rsp.q),
+      .i_q_scan      (q_scan_r),
+      .i_q_virtual   (q_virtual_r),
+      .i_budget      (ll_budget_r),
+      .o_busy        (camera_busy),
+      .o_done        (camera_done),
+      .o_clamped     (camera_clamped),
+      .o_q           (camera_q)
+  );
+
+  // A cut row still has its camera built, and counts no budget event.
+  assign o_budget_event = camera_done && camera_clamped && !cancel_r;
 
   // LENS OFFSET
   logic lens_issue;
@@ -602,10 +680,18 @@ module kv_mesh_engine
 
   a_response_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> (i_r_rsp.tag[COL_W-1:0] == COL_W'(resp_count_r)));
+    vertex_answer |-> (i_r_rsp.tag[COL_W-1:0] == COL_W'(resp_count_r)));
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> (state_r == ST_RUN) || (state_r == ST_WAIT_Q));
+    i_r_valid |-> (state_r == ST_RUN) || (state_r == ST_WAIT_Q) || (state_r == ST_WAIT_CAM));
+  a_scan_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scan_answer |-> own_camera_r && !camera_ready_r && !camera_busy);
+  a_camera_before_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && own_camera_r && (pc_r == PC_W'(PC_VIRTUAL)) |-> camera_ready_r);
+  a_camera_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !camera_busy);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
   a_one_vertex_writer :

@@ -16,9 +16,7 @@ package kv_mesh_pkg;
   localparam int DOT_LAT = 10;  // dot step, issue to write
   localparam int ROW_Q8_W = kv_pkg::SRC_Y_W + kv_pkg::COORD_FRAC;
   localparam int LENS_LAT = 21;  // lens step, issue to write
-  /* verilator lint_off UNUSEDPARAM */
   localparam int SCAN_TAG = NUM_COLS;  // tag of a row's scan-out query
-  /* verilator lint_on UNUSEDPARAM */
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {
@@ -103,6 +101,7 @@ package kv_mesh_pkg;
 
   // PROGRAM
   localparam int PC_W = 5;
+  localparam int PC_VIRTUAL = 6;  // first step that reads q_v
   localparam int PC_QUERY = 12;
   localparam int PC_LAST = 23;
   localparam int PC_LENS = 24;  // after PC_LAST when the frame has a lens table
@@ -301,6 +300,7 @@ package kv_mesh_pkg;
     logic [kv_pkg::VROW_W-1:0]   vrow;
     logic [kv_pkg::SEQ_W-1:0]    frame_id;
     logic [kv_pkg::STAMP_W-1:0]  horizon;
+    logic [kv_pkg::STAMP_W-1:0]  scan_time;  // t_scan of the row
     logic                        give_up;
   } job_t;
 

@@ -3,19 +3,23 @@ module kv_mesh_query
   import kv_pkg::*;
   import kv_mesh_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_issue,
-    input  logic        [   COL_W-1:0] i_col,
-    input  logic        [ROW_Q8_W-1:0] i_row_q8,
-    input  logic        [        31:0] i_line_time,
-    input  logic        [ STAMP_W-1:0] i_time_base,
-    input  logic        [SOURCE_W-1:0] i_source,
-    input  logic        [ STAMP_W-1:0] i_horizon,
-    input  logic                       i_give_up,
-    output logic                       o_q_valid,
-    input  logic                       i_q_ready,
-    output orient_req_t                o_q_req
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_issue,
+    input  logic        [    COL_W-1:0] i_col,
+    input  logic        [ ROW_Q8_W-1:0] i_row_q8,
+    input  logic        [         31:0] i_line_time,
+    input  logic        [  STAMP_W-1:0] i_time_base,
+    input  logic        [ SOURCE_W-1:0] i_source,
+    input  logic        [  STAMP_W-1:0] i_horizon,
+    input  logic                        i_give_up,
+    input  logic                        i_extrapolate,
+    input  logic        [LL_SPAN_W-1:0] i_span_limit,
+    input  logic                        i_scan_valid,
+    input  logic        [  STAMP_W-1:0] i_scan_time,
+    output logic                        o_q_valid,
+    input  logic                        i_q_ready,
+    output orient_req_t                 o_q_req
 );
 
   localparam int QFIFO_DEPTH = 40;
@@ -78,6 +82,13 @@ module kv_mesh_query
 
   // QUERY QUEUE
   // Holds a whole row of queries, so issue never waits for the orientation unit.
+  // The scan-out query of a row is pushed before any vertex query of the row.
+  logic               qf_push_valid;
+  logic [QFIFO_W-1:0] qf_push_data;
+
+  assign qf_push_valid = tf_valid_r || i_scan_valid;
+  assign qf_push_data  = i_scan_valid ? {i_scan_time, COL_W'(SCAN_TAG)} : {tf_time_r, tf_col_r};
+
   logic                             qf_push_ready;
   logic                             qf_pop_valid;
   logic [              QFIFO_W-1:0] qf_pop_data;
@@ -89,30 +100,34 @@ module kv_mesh_query
   ) u_query_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(tf_valid_r),
+      .i_push_valid(qf_push_valid),
       .o_push_ready(qf_push_ready),
-      .i_push_data ({tf_time_r, tf_col_r}),
+      .i_push_data (qf_push_data),
       .o_pop_valid (qf_pop_valid),
       .i_pop_ready (i_q_ready),
       .o_pop_data  (qf_pop_data),
       .o_count     (qf_count)
   );
 
-  assign o_q_valid          = qf_pop_valid;
-  assign o_q_req.source     = i_source;
-  assign o_q_req.time_stamp = qf_pop_data[QFIFO_W-1:COL_W];
-  assign o_q_req.horizon    = i_horizon;
-  assign o_q_req.give_up    = i_give_up;
-  assign o_q_req.tag        = QTAG_W'(qf_pop_data[COL_W-1:0]);
-  assign o_q_req.extrapolate = 1'b0;
-  assign o_q_req.span_limit = '0;
+  assign o_q_valid           = qf_pop_valid;
+  assign o_q_req.source      = i_source;
+  assign o_q_req.time_stamp  = qf_pop_data[QFIFO_W-1:COL_W];
+  assign o_q_req.horizon     = i_horizon;
+  assign o_q_req.give_up     = i_give_up;
+  assign o_q_req.tag         = QTAG_W'(qf_pop_data[COL_W-1:0]);
+  assign o_q_req.extrapolate = i_extrapolate;
+  assign o_q_req.span_limit  = i_span_limit;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tf_valid_r |-> qf_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) qf_push_valid |-> qf_push_ready);
   a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(qf_count) <= NUM_COLS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(qf_count) <= NUM_COLS + 1);
+  a_scan_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_valid |-> !tf_valid_r && !qf_pop_valid);
+  a_scan_extrapolated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_valid |-> i_extrapolate);
   a_query_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_q_valid && !i_q_ready |=> o_q_valid && $stable(

@@ -20,7 +20,6 @@ module kv_mesh_sched
     input frame_orient_t i_fo,  // the clamp flag is for the registers
     // verilator lint_on UNUSEDSIGNAL
     input logic [VROW_W-1:0] i_mesh_free[NUM_STREAMS],
-    input logic [ROW_CNT_W-1:0] i_rows_avail[NUM_STREAMS],
     output logic [VROW_W-1:0] o_mesh_rows[NUM_STREAMS],
     input logic i_engine_busy,
     input logic i_row_done,
@@ -29,7 +28,8 @@ module kv_mesh_sched
     output job_t o_job,
     output logic o_cancel,
     output quat_t o_q_virtual[NUM_STREAMS],
-    output quat_t o_q_frame[NUM_STREAMS]
+    output quat_t o_q_frame[NUM_STREAMS],
+    output quat_t o_q_scan[NUM_STREAMS]
 );
 
   localparam int EPOCH_W = 2;
@@ -38,7 +38,9 @@ module kv_mesh_sched
   localparam int HMUL_A_W = 19;  // scale_y, unsigned Q2.16
   localparam int HMUL_B_W = 15;  // 2 v + 1, up to 8193
   localparam int NOMINAL_W = SRC_Y_W + 1;
-  localparam int H_LAT = MUL_LAT + 1 + MUL_LAT + 2;  // issue to result
+  localparam int H_LAT = MUL_LAT + 1 + MUL_LAT + 3;  // issue to result
+  localparam int STEP_A_W = VROW_W + 1;
+  localparam int STEP_B_W = LL_STEP_W + 1;
 
   // STREAM STATE
   logic                fo_ready_r;
@@ -48,10 +50,12 @@ module kv_mesh_sched
   logic  [  SEQ_W-1:0] frame_id_r [NUM_STREAMS];
   quat_t               q_virtual_r[NUM_STREAMS];
   quat_t               q_frame_r  [NUM_STREAMS];
+  quat_t               q_scan_r   [NUM_STREAMS];
   logic  [EPOCH_W-1:0] epoch_r    [NUM_STREAMS];
   logic                h_valid_r  [NUM_STREAMS];
   logic                h_busy_r   [NUM_STREAMS];
   logic  [STAMP_W-1:0] horizon_r  [NUM_STREAMS];
+  logic  [STAMP_W-1:0] scan_r     [NUM_STREAMS];
   logic  [ WAIT_W-1:0] wait_r     [NUM_STREAMS];
 
   logic                fo_take    [NUM_STREAMS];
@@ -62,6 +66,7 @@ module kv_mesh_sched
   logic                ready      [NUM_STREAMS];
   logic                ready_r    [NUM_STREAMS];
   logic                give_up_r  [NUM_STREAMS];
+  logic                has_queries[NUM_STREAMS];
   logic                pick       [NUM_STREAMS];
   logic                h_issue    [NUM_STREAMS];
   logic                h_done     [NUM_STREAMS];
@@ -86,6 +91,9 @@ module kv_mesh_sched
     assign stamp_ok[n] = stamp_ok_r[n];
     assign waited_out[n] = (wait_r[n] >= i_imu_cfg.giveup_limit);
 
+    // A late-latch row queries for its own virtual camera when stabilization is off.
+    assign has_queries[n] = i_stream_cfg[n].rs_en || (i_stream_cfg[n].ll_en && !i_stream_cfg[n].eis_en);
+
     // Readiness is registered, so the job choice starts from flops. A pick, a
     // drop or a new frame clears the horizon or the stream in the same cycle,
     // which masks a registered ready row that is no longer ready.
@@ -95,8 +103,8 @@ module kv_mesh_sched
         give_up_r[n] <= 1'b0;
       end else begin
         ready_r[n]   <= slot_free[n] && h_valid_r[n]
-                      && (!i_stream_cfg[n].rs_en || stamp_ok[n] || waited_out[n]);
-        give_up_r[n] <= i_stream_cfg[n].rs_en && !stamp_ok[n];
+                      && (!has_queries[n] || stamp_ok[n] || waited_out[n]);
+        give_up_r[n] <= has_queries[n] && !stamp_ok[n];
       end
     end
 
@@ -105,8 +113,8 @@ module kv_mesh_sched
 
   // JOB CHOICE
   // A PREVIEW stream whose frame follows its producer goes first, then the
-  // lowest horizon, then the lowest stream. A frame follows while its stream
-  // still has source rows to be released. Both facts and the horizon compares
+  // lowest horizon, then the lowest stream. A frame follows unless its event
+  // took the last complete source frame. Both facts and the horizon compares
   // are taken from registers, and the job starts one cycle after the choice.
   logic                start_r;
   job_t                job_r;
@@ -122,8 +130,7 @@ module kv_mesh_sched
       end
     end else begin
       for (int n = 0; n < NUM_STREAMS; n++) begin
-        preview_follows_r[n] <= (i_stream_cfg[n].cls == CLASS_PREVIEW)
-                              && (i_rows_avail[n] < ROW_CNT_W'(i_frame[n].src.height));
+        preview_follows_r[n] <= (i_stream_cfg[n].cls == CLASS_PREVIEW) && !i_frame[n].reread;
       end
     end
   end
@@ -192,11 +199,12 @@ module kv_mesh_sched
 
   always_ff @(posedge i_clk) begin
     if (choose) begin
-      job_r.stream   <= best;
-      job_r.vrow     <= next_row_r[best];
-      job_r.frame_id <= frame_id_r[best];
-      job_r.horizon  <= horizon_r[best];
-      job_r.give_up  <= give_up_r[best];
+      job_r.stream    <= best;
+      job_r.vrow      <= next_row_r[best];
+      job_r.frame_id  <= frame_id_r[best];
+      job_r.horizon   <= horizon_r[best];
+      job_r.scan_time <= scan_r[best];
+      job_r.give_up   <= give_up_r[best];
     end
   end
 
@@ -355,19 +363,56 @@ module kv_mesh_sched
       .o_p    (h3_p)
   );
 
-  // H = sof + row time + exposure / 2 - lead, in two word-wide halves
+  // scan-out offset of the row
+  // The valid of the step product runs beside that of the row time.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         step_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [STEP_A_W+STEP_B_W-1:0] step_p;
+
+  kv_mul #(
+      .A_W(STEP_A_W),
+      .B_W(STEP_B_W)
+  ) u_mul_step (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(h2_valid_r),
+      .i_a    ({1'b0, h_tag_line_r[MUL_LAT].row}),
+      .i_b    ({1'b0, i_stream_cfg[h_tag_line_r[MUL_LAT].stream].ll_step}),
+      .o_valid(step_valid),
+      .o_p    (step_p)
+  );
+
+  // H = sof + row time + exposure / 2 - lead, in two word-wide halves, and
+  // beside it t_scan = event + ll_offset + j ll_step and t_scan - ll_lead
   h_tag_t                     h3_tag;
   logic signed [        31:0] h3_lead;
   logic        [ STAMP_W-1:0] h3_offset;
   logic        [ STAMP_W-1:0] h3_lead_ext;
   logic        [ STAMP_W-1:0] h3_lead_inv;
+  logic        [ STAMP_W-1:0] h3_ll_lead_inv;
+  logic        [        31:0] h3_step;
   logic                       h4_valid_r;
   h_tag_t                     h4_tag_r;
   logic        [        33:0] h4_low_r;
   logic        [        31:0] h4_high_r;
+  logic        [        33:0] h4_scan_low_r;
+  logic        [        31:0] h4_scan_high_r;
+  logic        [        33:0] h4_latch_low_r;
+  logic        [        31:0] h4_latch_high_r;
+  logic                       h4_ll_en_r;
+  logic                       h4_reread_r;
   logic                       h5_valid_r;
   h_tag_t                     h5_tag_r;
   logic        [ STAMP_W-1:0] h5_horizon_r;
+  logic        [ STAMP_W-1:0] h5_scan_r;
+  logic        [ STAMP_W-1:0] h5_latch_r;
+  logic                       h5_ll_en_r;
+  logic                       h5_reread_r;
+  logic                       h6_valid_r;
+  h_tag_t                     h6_tag_r;
+  logic        [ STAMP_W-1:0] h6_horizon_r;
+  logic        [ STAMP_W-1:0] h6_scan_r;
 
   // The record fields of the sum are selected a cycle ahead, by the tag one
   // stage behind, so the sum starts from flops.
@@ -375,6 +420,11 @@ module kv_mesh_sched
   logic        [ STAMP_W-1:0] h3_sof_r;
   logic        [        30:0] h3_exposure_half_r;
   logic signed [        31:0] h3_lead_r;
+  logic        [ STAMP_W-1:0] h3_event_r;
+  logic        [        31:0] h3_ll_offset_r;
+  logic signed [        31:0] h3_ll_lead_r;
+  logic                       h3_ll_en_r;
+  logic                       h3_reread_r;
 
   assign h2_stream = h_tag_line_r[2*MUL_LAT-1].stream;
 
@@ -382,21 +432,30 @@ module kv_mesh_sched
     h3_sof_r           <= i_frame[h2_stream].sof_stamp;
     h3_exposure_half_r <= i_frame[h2_stream].src.exposure[31:1];
     h3_lead_r          <= i_stream_cfg[h2_stream].lead;
+    h3_event_r         <= i_frame[h2_stream].event_stamp;
+    h3_ll_offset_r     <= i_stream_cfg[h2_stream].ll_offset;
+    h3_ll_lead_r       <= i_stream_cfg[h2_stream].ll_lead;
+    h3_ll_en_r         <= i_stream_cfg[h2_stream].ll_en;
+    h3_reread_r        <= i_frame[h2_stream].reread;
   end
 
-  assign h3_tag      = h_tag_line_r[2*MUL_LAT];
-  assign h3_lead     = h3_lead_r;
-  assign h3_offset   = STAMP_W'(h3_p);
-  assign h3_lead_ext = STAMP_W'(h3_lead);
-  assign h3_lead_inv = ~h3_lead_ext;
+  assign h3_tag         = h_tag_line_r[2*MUL_LAT];
+  assign h3_lead        = h3_lead_r;
+  assign h3_offset      = STAMP_W'(h3_p);
+  assign h3_lead_ext    = STAMP_W'(h3_lead);
+  assign h3_lead_inv    = ~h3_lead_ext;
+  assign h3_ll_lead_inv = ~STAMP_W'(h3_ll_lead_r);
+  assign h3_step        = 32'(step_p);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       h4_valid_r <= 1'b0;
       h5_valid_r <= 1'b0;
+      h6_valid_r <= 1'b0;
     end else begin
       h4_valid_r <= h3_valid;
       h5_valid_r <= h4_valid_r;
+      h6_valid_r <= h5_valid_r;
     end
   end
 
@@ -405,12 +464,34 @@ module kv_mesh_sched
     h4_low_r  <= 34'(h3_sof_r[31:0]) + 34'(h3_offset[31:0])
                + 34'(h3_exposure_half_r) + 34'(h3_lead_inv[31:0]) + 34'd1;
     h4_high_r <= h3_sof_r[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
+    h4_scan_low_r <= 34'(h3_event_r[31:0]) + 34'(h3_ll_offset_r) + 34'(h3_step);
+    h4_scan_high_r <= h3_event_r[63:32];
+    h4_latch_low_r  <= 34'(h3_event_r[31:0]) + 34'(h3_ll_offset_r) + 34'(h3_step)
+                     + 34'(h3_ll_lead_inv[31:0]) + 34'd1;
+    h4_latch_high_r <= h3_event_r[63:32] + h3_ll_lead_inv[63:32];
+    h4_ll_en_r <= h3_ll_en_r;
+    h4_reread_r <= h3_reread_r;
     h5_tag_r <= h4_tag_r;
     h5_horizon_r <= {h4_high_r + 32'(h4_low_r[33:32]), h4_low_r[31:0]};
+    h5_scan_r <= {h4_scan_high_r + 32'(h4_scan_low_r[33:32]), h4_scan_low_r[31:0]};
+    h5_latch_r <= {h4_latch_high_r + 32'(h4_latch_low_r[33:32]), h4_latch_low_r[31:0]};
+    h5_ll_en_r <= h4_ll_en_r;
+    h5_reread_r <= h4_reread_r;
+  end
+
+  // H_ll takes the scan-out term alone for a re-read frame.
+  always_ff @(posedge i_clk) begin
+    h6_tag_r  <= h5_tag_r;
+    h6_scan_r <= h5_scan_r;
+    if (h5_ll_en_r && (h5_reread_r || (h5_latch_r < h5_horizon_r))) begin
+      h6_horizon_r <= h5_latch_r;
+    end else begin
+      h6_horizon_r <= h5_horizon_r;
+    end
   end
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_h_done
-    assign h_done[n] = h5_valid_r && (h5_tag_r.stream == STREAM_W'(n));
+    assign h_done[n] = h6_valid_r && (h6_tag_r.stream == STREAM_W'(n));
   end
 
   // STREAM UPDATE
@@ -418,8 +499,8 @@ module kv_mesh_sched
     logic take_result;
     logic row_stored;
 
-    assign take_result = h_done[n] && (h5_tag_r.epoch == epoch_r[n])
-                       && (h5_tag_r.row == next_row_r[n]);
+    assign take_result = h_done[n] && (h6_tag_r.epoch == epoch_r[n])
+                       && (h6_tag_r.row == next_row_r[n]);
     assign row_stored = i_row_done && (i_row_stream == STREAM_W'(n)) && !i_stream_drop[n];
 
     always_ff @(posedge i_clk) begin
@@ -488,7 +569,7 @@ module kv_mesh_sched
     logic [STAMP_W-1:0] horizon_nxt;
     logic [STAMP_W-1:0] source_newest_r;
 
-    assign horizon_nxt = take_result ? h5_horizon_r : horizon_r[n];
+    assign horizon_nxt = take_result ? h6_horizon_r : horizon_r[n];
 
     always_ff @(posedge i_clk) begin
       source_newest_r <= i_newest_stamp[i_stream_cfg[n].source];
@@ -498,7 +579,13 @@ module kv_mesh_sched
       if (!i_rst_n) begin
         stamp_ok_r[n] <= 1'b0;
       end else begin
-        stamp_ok_r[n] <= (source_newest_r >= horizon_nxt);
+        // A late-latch row waits for a sample stamped after its horizon, so
+        // the history holds the whole interval that the horizon lies in.
+        if (i_stream_cfg[n].ll_en) begin
+          stamp_ok_r[n] <= (source_newest_r > horizon_nxt);
+        end else begin
+          stamp_ok_r[n] <= (source_newest_r >= horizon_nxt);
+        end
       end
     end
 
@@ -507,7 +594,13 @@ module kv_mesh_sched
       if (!i_rst_n) begin
         horizon_r[n] <= '1;
       end else if (take_result) begin
-        horizon_r[n] <= h5_horizon_r;
+        horizon_r[n] <= h6_horizon_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (take_result) begin
+        scan_r[n] <= h6_scan_r;
       end
     end
 
@@ -516,12 +609,14 @@ module kv_mesh_sched
         frame_id_r[n]  <= i_frame[n].frame_id;
         q_virtual_r[n] <= i_fo.q_virtual;
         q_frame_r[n]   <= i_fo.q_frame;
+        q_scan_r[n]    <= i_fo.q_scan;
       end
     end
 
     assign o_mesh_rows[n] = rows_r[n];
     assign o_q_virtual[n] = q_virtual_r[n];
     assign o_q_frame[n]   = q_frame_r[n];
+    assign o_q_scan[n]    = q_scan_r[n];
   end
 
   // ASSERTIONS

@@ -48,7 +48,6 @@ module tb_mesh;
   mesh_wr_t            wr;
   logic [VROW_W-1:0]   mesh_rows    [NUM_STREAMS];
   logic [VROW_W-1:0]   mesh_free    [NUM_STREAMS];
-  logic [ROW_CNT_W-1:0] rows_avail  [NUM_STREAMS];
   logic                rda_valid;
   logic [STREAM_W-1:0] rda_stream;
   logic [VCOL_W-1:0]   rda_col;
@@ -62,6 +61,7 @@ module tb_mesh;
   logic                lens_chk_valid;
   lens_rd_t            lens_chk;
   lens_word_t          lens_chk_data;
+  logic                budget_event [NUM_STREAMS];
 
   kv_mesh u_dut (
     .i_clk          (clk),
@@ -84,7 +84,6 @@ module tb_mesh;
     .o_mesh_wr      (wr),
     .o_mesh_rows    (mesh_rows),
     .i_mesh_free    (mesh_free),
-    .i_rows_avail   (rows_avail),
     .i_rda_valid    (rda_valid),
     .i_rda_stream   (rda_stream),
     .i_rda_col      (rda_col),
@@ -97,7 +96,8 @@ module tb_mesh;
     .i_lens_wr       (lens_wr),
     .i_lens_chk_valid(lens_chk_valid),
     .i_lens_chk      (lens_chk),
-    .o_lens_chk_data (lens_chk_data)
+    .o_lens_chk_data (lens_chk_data),
+    .o_budget_event  (budget_event)
   );
 
   // QUATERNION MATH
@@ -186,13 +186,35 @@ module tb_mesh;
   pending_t pending [$];
   int       queries = 0;
   int       queries_given_up = 0;
+  int       queries_extrapolated = 0;
+  int       queries_span_limited = 0;
+  int       queries_scan = 0;
   int       ready_percent = 80;
 
+  // A request with extrapolate set is advanced from its horizon at the rate
+  // of the history interval that holds the horizon, which for a constant rate
+  // is the orientation at the horizon plus the span. That interval is
+  // complete only once a sample is stamped after the horizon, and a request
+  // raised before is answered as without extrapolation.
   always @(posedge clk) begin
     if (rst_n && q_valid && q_ready) begin
       pending_t       p;
       longint unsigned t;
+      p.rsp = '0;
       t = (q_req.time_stamp < q_req.horizon) ? q_req.time_stamp : q_req.horizon;
+      if (q_req.extrapolate && !q_req.give_up && q_req.time_stamp > q_req.horizon
+          && q_req.horizon < newest_stamp[q_req.source]) begin
+        longint unsigned span;
+        span = q_req.time_stamp - q_req.horizon;
+        p.rsp.extrapolated = 1'b1;
+        if (span > 64'(q_req.span_limit)) begin
+          span = 64'(q_req.span_limit);
+          p.rsp.span_limited = 1'b1;
+          queries_span_limited++;
+        end
+        t = q_req.horizon + span;
+        queries_extrapolated++;
+      end
       p.due = cycle + ORIENT_LAT;
       p.rsp.q = to_fixed(orientation_at(q_req.source, t));
       p.rsp.tag = q_req.tag;
@@ -201,6 +223,7 @@ module tb_mesh;
       pending.push_back(p);
       queries++;
       if (q_req.give_up) queries_given_up++;
+      if (int'(q_req.tag) == MESH_VTX_X) queries_scan++;
     end
   end
 
@@ -229,6 +252,12 @@ module tb_mesh;
     int     lens_scale_x, lens_scale_y;  // Q0.24
     int     lens_pad, lens_bank;
     bit     preview;
+    // late latch
+    bit     ll_en, eis_off, reread;
+    longint unsigned event_stamp;
+    longint ll_offset, ll_step, ll_lead, ll_span;
+    int     ll_budget;  // Q.20 half angle
+    quat4_t q_scan;
   } setup_t;
 
   // LENS TABLES
@@ -390,8 +419,14 @@ module tb_mesh;
     c.scale_y = 18'($rtoi(s.scale_y * 65536.0));
     c.margin_x = 16'($rtoi(0.1 * s.width));
     c.margin_y = 16'(s.margin_y);
-    c.eis_en = 1'b1;
+    c.eis_en = !s.eis_off;
     c.rs_en = s.rs_en;
+    c.ll_en = s.ll_en;
+    c.ll_offset = 32'(s.ll_offset);
+    c.ll_step = LL_STEP_W'(s.ll_step);
+    c.ll_lead = 32'(s.ll_lead);
+    c.ll_span = LL_SPAN_W'(s.ll_span);
+    c.ll_budget = LL_BUDGET_W'(s.ll_budget);
     c.lead = 32'(s.lead);
     c.cls = s.preview ? CLASS_PREVIEW : CLASS_BULK;
     f.running = 1'b1;
@@ -410,12 +445,14 @@ module tb_mesh;
     f.src.lens_row_pad = LENS_PAD_W'(s.lens_pad);
     f.src.lens_bank = LENS_BANK_W'(s.lens_bank);
     f.sof_stamp = s.sof;
+    f.event_stamp = s.event_stamp;
+    f.reread = s.reread;
     stream_cfg[n] = c;
     frame[n] = f;
   endfunction
 
   // REFERENCE SOLVE
-  function automatic longint unsigned horizon_of(setup_t s, int j);
+  function automatic longint unsigned source_horizon(setup_t s, int j);
     longint yc_q17, nominal, cell_h;
     cell_h = (s.out_h + 15) >> 4;
     yc_q17 = longint'($rtoi(s.crop_y * 256.0)) * 512 + longint'($rtoi(s.scale_y * 65536.0)) * (2 * j * cell_h + 1) - 65536;
@@ -423,6 +460,69 @@ module tb_mesh;
     if (nominal < 0) nominal = 0;
     if (nominal > s.height - 1) nominal = s.height - 1;
     return s.sof + longint'(nominal) * s.line_time + (s.exposure >> 1) - s.lead;
+  endfunction
+
+  function automatic longint unsigned scan_time(setup_t s, int j);
+    return s.event_stamp + 64'(s.ll_offset) + 64'(j) * 64'(s.ll_step);
+  endfunction
+
+  // H_ll of a late-latch row, the earlier of both terms unless the frame re-reads
+  function automatic longint unsigned horizon_of(setup_t s, int j);
+    longint unsigned source, latch;
+    source = source_horizon(s, j);
+    if (!s.ll_en) return source;
+    latch = scan_time(s, j) - 64'(s.ll_lead);
+    if (s.reread || latch < source) return latch;
+    return source;
+  endfunction
+
+  // The answer to a query of row j at time t, extrapolated past the horizon
+  // with late latch and held there without.
+  function automatic quat4_t answer_of(setup_t s, int j, longint unsigned t);
+    longint unsigned horizon, span;
+    horizon = horizon_of(s, j);
+    if (t <= horizon) return orientation_at(s.source, t);
+    if (!s.ll_en) return orientation_at(s.source, horizon);
+    span = t - horizon;
+    if (span > 64'(s.ll_span)) span = 64'(s.ll_span);
+    return orientation_at(s.source, horizon + span);
+  endfunction
+
+  function automatic quat4_t normalized(quat4_t q);
+    real n;
+    quat4_t r;
+    n = $sqrt(q[0] * q[0] + q[1] * q[1] + q[2] * q[2] + q[3] * q[3]);
+    foreach (q[k]) r[k] = q[k] / n;
+    return r;
+  endfunction
+
+  // The virtual camera of row j, its own with stabilization off under late
+  // latch: the turn from the scan-out of row 0 to that of row j, limited to
+  // the budget on each axis, on top of the frame's. near_limit reports a turn
+  // component within a few units of 2^-30 of the budget.
+  function automatic quat4_t row_camera(setup_t s, int j, output bit clamped, output bit near_limit);
+    quat4_t q_s, r;
+    real    budget;
+    clamped = 1'b0;
+    near_limit = 1'b0;
+    if (!(s.ll_en && s.eis_off)) return s.q_v;
+    q_s = from_fixed(to_fixed(answer_of(s, j, scan_time(s, j))));
+    r = qmul('{s.q_scan[0], -s.q_scan[1], -s.q_scan[2], -s.q_scan[3]}, q_s);
+    if (r[0] < 0.0) foreach (r[k]) r[k] = -r[k];
+    budget = real'(s.ll_budget) / 2.0 ** 20;
+    for (int k = 1; k < 4; k++) begin
+      real size;
+      size = (r[k] < 0.0) ? -r[k] : r[k];
+      if (size > budget - 16.0 / 2.0 ** 30 && size < budget + 16.0 / 2.0 ** 30) near_limit = 1'b1;
+      if (r[k] > budget) begin
+        r[k] = budget;
+        clamped = 1'b1;
+      end else if (r[k] < -budget) begin
+        r[k] = -budget;
+        clamped = 1'b1;
+      end
+    end
+    return normalized(qmul(s.q_v, normalized(r)));
   endfunction
 
   function automatic void project(setup_t s, vec3_t w, quat4_t q_m, output real xs, output real ys);
@@ -458,28 +558,35 @@ module tb_mesh;
     longint      cell_w, cell_h;
     real         xc, yc;
     vec3_t       d, w;
-    longint unsigned horizon, t;
+    longint unsigned t;
     real         row;
+    quat4_t      q_v;
+    bit          clamped, near_limit;
     cell_w = (s.out_w + 31) >> 5;
     cell_h = (s.out_h + 15) >> 4;
     xc = s.crop_x + s.scale_x * (real'(i * cell_w) + 0.5) - 0.5;
     yc = s.crop_y + s.scale_y * (real'(j * cell_h) + 0.5) - 0.5;
     d = '{(xc - s.cx) / s.fx, (yc - s.cy) / s.fy, 1.0};
-    w = rotate(s.q_v, d);
+    q_v = row_camera(s, j, clamped, near_limit);
+    w = rotate(q_v, d);
     project(s, w, s.q_f, xs, ys);
     distort(s, xs, ys);
     if (!s.rs_en) return;
-    horizon = horizon_of(s, j);
     for (int k = 0; k < 2; k++) begin
       row = quantize(ys, 8);
       if (row < 0.0) row = 0.0;
       if (row > s.height - 1) row = s.height - 1;
       t = s.sof + longint'($floor(row * real'(s.line_time))) + (s.exposure >> 1);
-      if (t > horizon) t = horizon;
-      project(s, w, orientation_at(s.source, t), xs, ys);
+      project(s, w, answer_of(s, j, t), xs, ys);
       distort(s, xs, ys);
     end
   endfunction
+
+  int dump_fd = 0;
+  initial begin
+    string dump_name;
+    if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
+  end
 
   // WRITE MONITOR
   vertex_t stored [NUM_STREAMS][MESH_VTX_Y][MESH_VTX_X];
@@ -521,6 +628,8 @@ module tb_mesh;
             $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
                       wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
       stored[n][wr.vrow][wr.vcol] = wr.vtx;
+      if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d", n, wr.frame_id, wr.vrow, wr.vcol, wr.vtx.x, wr.vtx.y, wr.horizon);
+      if (int'(wr.vcol) == 0) count_row(s, int'(wr.vrow));
       vertices_checked++;
       if (xs == -32768.0 && ys == -32768.0) begin
         vertices_behind++;
@@ -537,12 +646,68 @@ module tb_mesh;
     end
   end
 
-  // Queries must carry the row's horizon, and the give-up flag only when the
-  // test holds the newest stamp back.
+  // Rows by the horizon term that binds, and by their camera.
+  int rows_latch_bound = 0;
+  int rows_source_bound = 0;
+  int rows_min_differs = 0;
+  int rows_own_camera = 0;
+  int rows_clamped = 0;
+  int rows_near_limit = 0;
+  int budget_events [NUM_STREAMS];
+
+  function automatic void count_row(setup_t s, int j);
+    longint unsigned source, latch;
+    bit clamped, near_limit;
+    quat4_t q;
+    if (!s.ll_en) return;
+    source = source_horizon(s, j);
+    latch = scan_time(s, j) - 64'(s.ll_lead);
+    if (latch < source) rows_latch_bound++;
+    else rows_source_bound++;
+    if (s.reread && source < latch) rows_min_differs++;
+    q = row_camera(s, j, clamped, near_limit);
+    if (s.eis_off) rows_own_camera++;
+    if (clamped) rows_clamped++;
+    if (near_limit) rows_near_limit++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (budget_event[n]) budget_events[n]++;
+      end
+    end
+  end
+
+  // Queries must carry the give-up flag only when the test holds the newest
+  // stamp back, and extrapolate exactly with late latch. With one stream in a
+  // test, each query must also carry the horizon and span of the row in progress.
+  int query_stream = -1;
+  int expect_extrapolate = 0;  // 0 clear, 1 set, -1 not checked
+
   always @(posedge clk) begin
     if (rst_n && q_valid && q_ready) begin
       check(q_req.give_up == expect_give_up, $sformatf("query give_up %0d, expected %0d",
                                                        q_req.give_up, expect_give_up));
+      if (expect_extrapolate >= 0) begin
+        check(q_req.extrapolate == expect_extrapolate[0],
+              $sformatf("query extrapolate %0d, expected %0d", q_req.extrapolate, expect_extrapolate));
+      end
+      if (query_stream >= 0) begin
+        setup_t s;
+        s = setup[query_stream];
+        check(q_req.horizon == horizon_of(s, expect_row[query_stream]),
+              $sformatf("row %0d query horizon %0d, expected %0d", expect_row[query_stream],
+                        q_req.horizon, horizon_of(s, expect_row[query_stream])));
+        check(64'(q_req.span_limit) == (s.ll_en ? 64'(s.ll_span) : 64'd0),
+              $sformatf("query span limit %0d, expected %0d", q_req.span_limit, s.ll_span));
+        if (int'(q_req.tag) == MESH_VTX_X) begin
+          check(s.ll_en && s.eis_off, "scan-out query of a row without a camera of its own");
+          check(q_req.time_stamp == scan_time(s, expect_row[query_stream]),
+                $sformatf("row %0d scan-out query at %0d, expected %0d", expect_row[query_stream],
+                          q_req.time_stamp, scan_time(s, expect_row[query_stream])));
+        end
+      end
     end
   end
 
@@ -632,6 +797,7 @@ module tb_mesh;
     fo.stream = STREAM_W'(n);
     fo.q_virtual = to_fixed(s.q_v);
     fo.q_frame = to_fixed(s.q_f);
+    fo.q_scan = to_fixed(s.q_scan);
     fo.clamped = 1'b0;
     fo_valid = 1'b1;
     do @(posedge clk); while (!fo_ready);
@@ -641,6 +807,7 @@ module tb_mesh;
     // the reference uses the quaternions as the engine received them
     setup[n].q_v = from_fixed(to_fixed(s.q_v));
     setup[n].q_f = from_fixed(to_fixed(s.q_f));
+    setup[n].q_scan = from_fixed(to_fixed(s.q_scan));
     while (int'(mesh_rows[n]) < MESH_VTX_Y || expect_row[n] < MESH_VTX_Y) @(negedge clk);
     check(expect_row[n] == MESH_VTX_Y && expect_col[n] == 0,
           $sformatf("stream %0d: frame ended at vertex (%0d, %0d)", n, expect_col[n], expect_row[n]));
@@ -669,6 +836,7 @@ module tb_mesh;
     fo.stream = STREAM_W'(n);
     fo.q_virtual = to_fixed(s.q_v);
     fo.q_frame = to_fixed(s.q_f);
+    fo.q_scan = to_fixed(s.q_scan);
     fo_valid = 1'b1;
     do @(posedge clk); while (!fo_ready);
     @(negedge clk);
@@ -676,6 +844,7 @@ module tb_mesh;
     fo_lock.put(1);
     setup[n].q_v = from_fixed(to_fixed(s.q_v));
     setup[n].q_f = from_fixed(to_fixed(s.q_f));
+    setup[n].q_scan = from_fixed(to_fixed(s.q_scan));
   endtask
 
   // LENS TESTS
@@ -1180,7 +1349,7 @@ module tb_mesh;
     if (busy_from >= 0 && cycle >= busy_from && u_dut.engine_busy) busy_cycles++;
   end
 
-  task automatic test_product_pace(bit lens);
+  task automatic test_product_pace(bit lens, bit late_latch);
     setup_t preview, bulk;
     int cell_h, bands, j, worst_slack, midpoint, pad;
     real pitch;
@@ -1205,6 +1374,25 @@ module tb_mesh;
       bulk.lens_scale_y = preview.lens_scale_y;
       bulk.lens_pad = pad;
       $display("%s: barrel table with a row pad of %0d rows", test_name, pad);
+    end
+    if (late_latch) begin
+      // Late latch on the viewfinder with stabilization off and the 120 Hz
+      // display timing of the test plan. Its source horizons bind, and its
+      // rows extrapolate where they held before.
+      preview.ll_en = 1'b1;
+      preview.eis_off = 1'b1;
+      preview.event_stamp = preview.sof;
+      preview.ll_offset = 3500000;
+      preview.ll_step = 187500;
+      preview.ll_lead = 400000;
+      preview.ll_span = 7200000;
+      preview.ll_budget = 8192;
+      preview.q_scan = orientation_at(preview.source, scan_time(preview, 0));
+      expect_extrapolate = -1;
+      for (int j = 0; j < MESH_VTX_Y; j++) begin
+        check(source_horizon(preview, j) < scan_time(preview, j) - 64'(preview.ll_lead),
+              $sformatf("row %0d: the latch term binds", j));
+      end
     end
     pace_band_rows(1, preview);
     pace_band_rows(2, bulk);
@@ -1258,6 +1446,10 @@ module tb_mesh;
         "%s: preview band 0 needs row %0d, rows 0 and 1 stored %0d and %0d cycles after the source SOF",
         test_name, band_row[1][0], row_stored_cycle[1][0] - pace_sof_cycle,
         row_stored_cycle[1][1] - pace_sof_cycle);
+    if (late_latch) begin
+      $display("%s: %0d of %0d queries extrapolated, %0d rows with their own camera", test_name,
+               queries_extrapolated, queries, rows_own_camera);
+    end
     $display("%s: row engine busy %0d of %0d cycles (%.2f%%) from the source SOF to the last row",
              test_name, busy_cycles, cycle - pace_sof_cycle,
              100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
@@ -1315,10 +1507,10 @@ module tb_mesh;
       next[n] = 0;
       paced[n] = 1'b1;
       follows[n] = following[k];
+      setups[k].reread = !following[k];
       start_frame_only(n, setups[k]);
       @(negedge clk);
       mesh_free[n] <= VROW_W'(MESH_VTX_Y - MESH_RING);
-      rows_avail[n] <= following[k] ? ROW_CNT_W'(setups[k].height / 2) : ROW_CNT_W'(setups[k].height);
     end
     repeat (200) @(negedge clk);
     foreach (streams[k]) begin
@@ -1370,6 +1562,228 @@ module tb_mesh;
       paced[streams[k]] = 1'b0;
       rows_done[streams[k]] += MESH_VTX_Y;
     end
+  endtask
+
+
+  // LATE LATCH
+  // A late-latch frame on a random setup. The event is the source SOF, or for
+  // a re-read frame a trigger after the frame's last row.
+  function automatic setup_t ll_setup(int n, int frame_id, int rs_mode, bit reread, bit eis_off);
+    setup_t s;
+    s = random_setup(n, frame_id, rs_mode);
+    s.ll_en = 1'b1;
+    s.reread = reread;
+    s.eis_off = eis_off;
+    s.event_stamp = s.sof + 64'($urandom_range(0, 1000));
+    if (reread) s.event_stamp += 64'(s.height * s.line_time) + 64'($urandom_range(0, 1000000));
+    s.ll_offset = $urandom_range(0, 20000000);
+    s.ll_step = $urandom_range(0, 1000000);
+    s.ll_lead = longint'($urandom_range(0, 6000000)) - 1000000;
+    s.ll_span = $urandom_range(1000, (1 << LL_SPAN_W) - 1);
+    s.ll_budget = $urandom_range(50, 5000);
+    s.q_scan = orientation_at(s.source, scan_time(s, 0));
+    return s;
+  endfunction
+
+  // Places the scan-out so that t_scan(j) - ll_lead meets H(j) at row 8 and
+  // rises half again as fast, so the latch term binds above it and the source
+  // term below it.
+  function automatic setup_t crossing_setup(int n, int frame_id);
+    setup_t s;
+    longint slope, offset;
+    s = ll_setup(n, frame_id, 1, 1'b0, 1'b0);
+    s.rs_en = 1'b1;
+    slope = longint'(source_horizon(s, MESH_VTX_Y - 1) - source_horizon(s, 0)) / (MESH_VTX_Y - 1);
+    s.ll_step = slope + slope / 2;
+    s.ll_lead = 50000;
+    s.event_stamp = s.sof;
+    offset = longint'(source_horizon(s, 8) - s.sof) + s.ll_lead - 8 * s.ll_step;
+    if (offset < 0) begin
+      s.ll_lead -= offset;
+      offset = 0;
+    end
+    s.ll_offset = offset;
+    s.q_scan = orientation_at(s.source, scan_time(s, 0));
+    return s;
+  endfunction
+
+  // The horizon of a following frame is the earlier of both terms, each
+  // binding on some rows, and that of a re-read frame the scan-out term alone,
+  // also on rows whose source term is earlier.
+  task automatic test_ll_horizon();
+    setup_t s;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    for (int f = 0; f < 3; f++) begin
+      s = crossing_setup(0, 2 * f + 1);
+      check(s.ll_step < (1 << LL_STEP_W), "row step out of range");
+      run_frame(0, s);
+      s.frame_id++;
+      s.reread = 1'b1;
+      s.event_stamp = s.sof + 64'(s.height * s.line_time) + 64'($urandom_range(0, 1000000));
+      run_frame(0, s);
+    end
+    check(rows_latch_bound >= 9 && rows_source_bound >= 9,
+          $sformatf("latch term binds on %0d rows and source term on %0d", rows_latch_bound,
+                    rows_source_bound));
+    check(rows_min_differs >= 9, $sformatf("only %0d re-read rows where the minimum differs",
+                                           rows_min_differs));
+    $display("%s: latch term earlier on %0d rows, source term on %0d, re-read rows with an earlier source term %0d",
+             test_name, rows_latch_bound, rows_source_bound, rows_min_differs);
+  endtask
+
+  // The newest stamp steps onto each row's horizon exactly, stays there, and
+  // then passes it. No row may query before the stamp passes, because the
+  // answer would then be held at the horizon instead of extrapolated. The same
+  // frame then runs with every stamp in the past and must store the same
+  // vertices. Without late latch, a stamp on the horizon is enough.
+  task automatic test_ll_stamp();
+    setup_t  s;
+    vertex_t stepped[MESH_VTX_Y][MESH_VTX_X];
+    int      held = 0;
+    int      start;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    s = crossing_setup(0, 1);
+    newest_stamp[s.source] = '0;
+    start_frame_only(0, s);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      longint unsigned h;
+      int queries_before;
+      h = horizon_of(setup[0], j);
+      if (newest_stamp[s.source] > h) continue;
+      newest_stamp[s.source] = h;
+      queries_before = queries;
+      repeat (3000) @(negedge clk);
+      check(int'(mesh_rows[0]) == j && queries == queries_before,
+            $sformatf("row %0d went ahead with the newest stamp on its horizon: %0d rows, %0d queries",
+                      j, mesh_rows[0], queries - queries_before));
+      held++;
+      newest_stamp[s.source] = h + 1;
+      while (int'(mesh_rows[0]) <= j) @(negedge clk);
+    end
+    while (expect_row[0] < MESH_VTX_Y) @(negedge clk);
+    stepped = stored[0];
+    check(held >= 9, $sformatf("only %0d rows held on their horizon", held));
+    check(queries_extrapolated > 0, "no query was extrapolated");
+    newest_stamp[s.source] = '1;
+    repeat (100) @(negedge clk);
+    s.frame_id++;
+    run_frame(0, s);
+    check(stored[0] == stepped, "vertices depend on when the stamps arrived");
+
+    s = random_setup(0, 5, 1);
+    s.rs_en = 1'b1;
+    expect_extrapolate = 0;
+    newest_stamp[s.source] = '0;
+    start_frame_only(0, s);
+    newest_stamp[s.source] = source_horizon(setup[0], 0);
+    start = cycle;
+    while (int'(mesh_rows[0]) == 0 && cycle - start < 20000) @(negedge clk);
+    check(int'(mesh_rows[0]) > 0, "without late latch a row waited past a stamp on its horizon");
+    newest_stamp[s.source] = '1;
+    while (expect_row[0] < MESH_VTX_Y) @(negedge clk);
+    $display("%s: %0d rows held with the newest stamp on their horizon, %0d queries extrapolated",
+             test_name, held, queries_extrapolated);
+  endtask
+
+  // Late horizons against early exposures: rolling-shutter queries past the
+  // horizon are extrapolated, and with a short span limit held at it.
+  task automatic test_ll_extrapolate();
+    setup_t s;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    for (int f = 0; f < 4; f++) begin
+      s = ll_setup(0, f + 1, 1, f % 2, 1'b0);
+      s.rs_en = 1'b1;
+      // the latch term at the middle exposure or before the first
+      s.ll_lead = longint'(scan_time(s, 0) - s.sof) + $urandom_range(0, 200000);
+      if (f % 2 == 0) s.ll_lead -= longint'(s.height / 2) * s.line_time;
+      s.ll_span = (f < 2) ? (1 << LL_SPAN_W) - 1 : $urandom_range(2000, 200000);
+      run_frame(0, s);
+    end
+    check(queries_extrapolated > 0 && queries_extrapolated < queries,
+          $sformatf("%0d of %0d queries extrapolated", queries_extrapolated, queries));
+    check(queries_span_limited > 0, "no query held at its span limit");
+    $display("%s: %0d of %0d queries extrapolated, %0d held at the span limit", test_name,
+             queries_extrapolated, queries, queries_span_limited);
+  endtask
+
+  // Stabilization off: each row takes its own camera from its scan-out query,
+  // with and without rolling-shutter correction, a budget that never binds
+  // and one that binds on the later rows.
+  task automatic test_ll_camera();
+    setup_t s;
+    int     frames = 0;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    src_rate[0] = '{1.2e-9, -0.8e-9, 0.5e-9};
+    src_rate[1] = '{-0.6e-9, 1.1e-9, -0.9e-9};
+    for (int f = 0; f < 6; f++) begin
+      s = ll_setup(0, f + 1, 1, f % 2, 1'b1);
+      s.rs_en = (f < 4);
+      s.ll_step = $urandom_range(300000, 500000);
+      s.ll_budget = (f % 3 == 0) ? 60000 : $urandom_range(1500, 3000);
+      s.q_scan = orientation_at(s.source, scan_time(s, 0));
+      run_frame(0, s);
+      frames++;
+    end
+    check(queries_scan == frames * MESH_VTX_Y,
+          $sformatf("%0d scan-out queries for %0d rows", queries_scan, frames * MESH_VTX_Y));
+    check(rows_clamped > 0 && rows_clamped < rows_own_camera,
+          $sformatf("%0d of %0d rows clamped", rows_clamped, rows_own_camera));
+    check(budget_events[0] >= rows_clamped - rows_near_limit
+          && budget_events[0] <= rows_clamped + rows_near_limit,
+          $sformatf("%0d budget events for %0d clamped rows, %0d near the limit", budget_events[0],
+                    rows_clamped, rows_near_limit));
+    for (int n = 1; n < NUM_STREAMS; n++) begin
+      check(budget_events[n] == 0, $sformatf("budget event on idle stream %0d", n));
+    end
+    $display("%s: %0d rows with their own camera, %0d clamped, %0d budget events, %0d scan-out queries",
+             test_name, rows_own_camera, rows_clamped, budget_events[0], queries_scan);
+  endtask
+
+  // A late-latch row without rolling-shutter correction and with
+  // stabilization on makes no query and waits for no gyro data.
+  task automatic test_ll_no_query();
+    setup_t s;
+    int     start;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    imu_cfg.giveup_limit = 24'hffffff;
+    for (int f = 0; f < 3; f++) begin
+      s = ll_setup(0, f + 1, 0, f % 2, 1'b0);
+      newest_stamp[s.source] = '0;
+      start = cycle;
+      run_frame(0, s);
+      check(cycle - start < 200000, $sformatf("frame without queries took %0d cycles", cycle - start));
+    end
+    check(queries == 0, $sformatf("%0d queries from rows without queries", queries));
+  endtask
+
+  // Random late-latch frames of every kind on four streams.
+  task automatic ll_stream(int n);
+    for (int f = 0; f < frames_per_stream; f++) begin
+      run_frame(n, ll_setup(n, f + 1, 2, $urandom_range(0, 1), $urandom_range(0, 1)));
+    end
+  endtask
+
+  task automatic test_ll_accuracy();
+    expect_extrapolate = 1;
+    fork
+      ll_stream(0);
+      ll_stream(1);
+      ll_stream(2);
+      ll_stream(3);
+    join
+    check(budget_events[0] + budget_events[1] + budget_events[2] + budget_events[3] >= rows_clamped - rows_near_limit
+          && budget_events[0] + budget_events[1] + budget_events[2] + budget_events[3] <= rows_clamped + rows_near_limit,
+          $sformatf("%0d budget events for %0d clamped rows", budget_events.sum(), rows_clamped));
+    check(queries_extrapolated > 0 && rows_own_camera > 0 && rows_clamped > 0,
+          $sformatf("%0d queries extrapolated, %0d rows with their own camera, %0d clamped",
+                    queries_extrapolated, rows_own_camera, rows_clamped));
+    $display("%s: %0d queries extrapolated, %0d held at the span limit, %0d rows with their own camera, %0d clamped",
+             test_name, queries_extrapolated, queries_span_limited, rows_own_camera, rows_clamped);
   endtask
 
   task automatic test_row_order();
@@ -1437,7 +1851,7 @@ module tb_mesh;
       frame_start[n] = 1'b0;
       stream_drop[n] = 1'b0;
       mesh_free[n] = '0;
-      rows_avail[n] = '0;
+      budget_events[n] = 0;
       hold[n] = 0;
       expect_row[n] = 0;
       expect_col[n] = 0;
@@ -1460,12 +1874,19 @@ module tb_mesh;
       "mesh_give_up": test_give_up();
       "mesh_drop_reset": test_drop_reset();
       "mesh_extreme": test_extreme();
-      "mesh_product_pace": test_product_pace(1'b0);
-      "mesh_lens_product_pace": test_product_pace(1'b1);
+      "mesh_product_pace": test_product_pace(1'b0, 1'b0);
+      "mesh_lens_product_pace": test_product_pace(1'b1, 1'b0);
       "mesh_lens_exact": test_lens_exact();
       "mesh_lens_zero": test_lens_zero();
       "mesh_lens_accuracy": test_lens_accuracy();
       "mesh_row_order": test_row_order();
+      "mesh_ll_horizon": test_ll_horizon();
+      "mesh_ll_stamp": test_ll_stamp();
+      "mesh_ll_extrapolate": test_ll_extrapolate();
+      "mesh_ll_camera": test_ll_camera();
+      "mesh_ll_no_query": test_ll_no_query();
+      "mesh_ll_accuracy": test_ll_accuracy();
+      "mesh_ll_product_pace": test_product_pace(1'b0, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
