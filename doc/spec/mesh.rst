@@ -17,7 +17,8 @@ The row scheduler and the horizons are in ``kv_mesh_sched`` and the ring in
 ``kv_mesh_ring``. The engine (``kv_mesh_engine``) sequences the program and
 holds the column registers, and passes dot steps to the shared multipliers
 and the round stages (``kv_mesh_dot``) and query steps to the query time and
-queue (``kv_mesh_query``).
+queue (``kv_mesh_query``). The per-row virtual camera of Late latch is built
+in ``kv_mesh_camera``.
 
 Viewfinder lead
 ~~~~~~~~~~~~~~~
@@ -262,17 +263,18 @@ order:
    compare).
 3. Among equal horizons, the lower stream number goes first.
 
-A frame follows its producer while ``i_rows_avail[n]`` is below the source
-height ``i_frame[n].src.height``. ``i_rows_avail[n]`` is the scheduler's
-``o_rows_avail[n]``, which counts the released rows of the source frame being
-written and is the height for a complete frame (see Frames). So a frame that
-starts at the source SOF, or a triggered frame that took the frame being
-written, follows until the producer has released its last row. A frame that
+A frame follows its producer unless its frame record has ``reread`` set,
+that is unless its event took the last complete frame of its source (Frames,
+Start-of-frame events). So a frame that starts at the source SOF, or a
+triggered frame that took the frame being written, follows for its whole
+length, also once the producer has released its last row. A frame that
 re-reads the last complete frame never follows, even when its class is
-PREVIEW, because all its rows are released from its start. Its horizons have
-all passed and are the lowest, but by rule 1 its rows wait for those of a
-following viewfinder. The class and ``i_rows_avail[n]`` are taken from the
-cycle before the choice. The mesh testbench checks the order of stored rows
+PREVIEW, because all its rows are released from its start. Its horizons
+without late latch have all passed and are the lowest, but by rule 1 its rows
+wait for those of a following viewfinder. The rule is the one that Late latch
+uses to choose the horizon, and it is fixed for the frame, so neither the
+order nor a horizon changes in mid-frame. The class and ``reread`` are taken
+from the cycle before the choice. The mesh testbench checks the order of stored rows
 against these rules with a bulk stream, a re-reading PREVIEW stream and two
 following PREVIEW streams (test ``mesh_row_order``).
 
@@ -443,6 +445,67 @@ The reference model computes ``t_scan``, ``H_ll``, the extrapolation and the
 row's virtual camera in double precision with the formulas above, replays each
 row with the horizon shown on the write interface, and holds the vertex limit
 of Accuracy below (1/16 pixel).
+
+Implementation
+^^^^^^^^^^^^^^
+
+The horizon pipeline of ``kv_mesh_sched`` forms ``t_scan(j)`` and
+``t_scan(j) - ll_lead`` beside ``H(j)``, with a small multiplier of its own
+for ``j * ll_step``, and chooses ``H_ll(j)`` in one more stage. The row keeps
+``t_scan(j)`` with its horizon for the scan-out query.
+
+The row camera is built by ``kv_mesh_camera`` on one pipelined multiplier of
+its own. The scan-out query is queued when the row job starts, ahead of any
+vertex query, and its answer starts the camera, which runs the two Hamilton
+products, the clamp and the two Newton steps as 48 products with exact
+accumulation, while the engine runs the first six program steps (about 200
+cycles). The engine waits before the rotation by ``q_v`` only if the camera
+is not done by then, so a row with a camera of its own costs about the same
+cycles as one without. The answer with tag 33 goes to the camera and not to
+the column registers. ``o_budget_event[n]`` is registered, and a row that a
+drop or frame start cuts counts no event.
+
+At the product load of the pacing test, with late latch on the viewfinder,
+stabilization off, the display timing of the 120 Hz tests and the source
+horizons binding, the engine is busy 0.85% of the frame, the same as without
+late latch (``mesh_ll_product_pace`` and ``mesh_product_pace``).
+
+The mesh testbench covers late latch with these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - checks
+   * - ``mesh_ll_horizon``
+     - ``H_ll(j)`` on the write interface and in every query, with either
+       term binding in a following frame, and the scan-out term alone in a
+       re-read frame whose source term is earlier
+   * - ``mesh_ll_stamp``
+     - the newest stamp held exactly on each row's horizon starts no row and
+       no query, the vertices equal those of the same frame with every stamp
+       in the past, and without late latch a stamp on the horizon is enough
+   * - ``mesh_ll_extrapolate``
+     - rolling-shutter queries extrapolated past the horizon, inside and at
+       the span limit
+   * - ``mesh_ll_camera``
+     - the per-row camera with stabilization off, with and without
+       rolling-shutter correction, the scan-out query of every row and one
+       ``o_budget_event`` for every clamped row
+   * - ``mesh_ll_no_query``
+     - a late-latch row without queries neither queries nor waits
+   * - ``mesh_ll_accuracy``
+     - random late-latch frames of every kind on four streams against the
+       double-precision solve
+   * - ``mesh_ll_product_pace``
+     - the viewfinder lead rule and the busy fraction at the product load
+
+The testbench's orientation responder turns each source at a constant rate,
+so an extrapolated answer is the orientation at the horizon plus the span. It
+answers a request with ``extrapolate`` set as held, not extrapolated, when the
+newest stamp at acceptance is not past the horizon, as the orientation unit
+does.
 
 Lens distortion correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
