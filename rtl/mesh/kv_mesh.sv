@@ -193,6 +193,8 @@ module kv_mesh
   a_store_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     store_valid |-> (store.vrow < VROW_W'(NUM_ROWS)));
+  a_budget_event_of_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) budget_event |-> engine_busy);
   a_store_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     store_valid |-> ({1'b0, store.vrow} < {1'b0, i_mesh_free[store.stream]} + (VROW_W + 1)'(MESH_RING)));

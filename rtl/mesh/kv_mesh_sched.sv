@@ -364,10 +364,7 @@ module kv_mesh_sched
   );
 
   // scan-out offset of the row
-  // The valid of the step product runs beside that of the row time.
-  // verilator lint_off UNUSEDSIGNAL
   logic                         step_valid;
-  // verilator lint_on UNUSEDSIGNAL
   logic [STEP_A_W+STEP_B_W-1:0] step_p;
 
   kv_mul #(
@@ -652,6 +649,20 @@ module kv_mesh_sched
   end
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) choose |-> !i_engine_busy);
+  a_step_beside_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid == h3_valid);
+  a_horizon_without_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) h6_valid_r && !$past(
+      h5_ll_en_r
+  ) |-> (h6_horizon_r == $past(
+      h5_horizon_r
+  )));
+  a_latch_not_later :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) h6_valid_r && !$past(
+      h5_reread_r
+  ) |-> (h6_horizon_r <= $past(
+      h5_horizon_r
+  )));
 `endif
 
 endmodule
