@@ -13,6 +13,8 @@ rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
+rtl/orient/kv_orient_round_sum.sv
+rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
 rtl/orient/kv_smoother_calc.sv

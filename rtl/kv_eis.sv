@@ -161,6 +161,10 @@ module kv_eis
   logic                          gap_event;
   logic                          query_early;
   logic                          query_late;
+  // The registers have no input for the span count yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          query_span;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          clamp_event       [NUM_STREAMS];
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
@@ -312,7 +316,8 @@ module kv_eis
       .o_r_rsp       (orient_r_rsp),
       .o_newest_stamp(newest_stamp),
       .o_query_early (query_early),
-      .o_query_late  (query_late)
+      .o_query_late  (query_late),
+      .o_query_span  (query_span)
   );
 
   kv_smoother u_smoother (

@@ -18,10 +18,9 @@ module kv_orient
     output orient_rsp_t               o_r_rsp       [ NUM_QPORTS],
     output logic        [STAMP_W-1:0] o_newest_stamp[NUM_SOURCES],
     output logic                      o_query_early,
-    output logic                      o_query_late
+    output logic                      o_query_late,
+    output logic                      o_query_span
 );
-
-  localparam int SEARCH_LAT = 7;  // accept to the entry pair registered for the nlerp
 
   typedef enum logic [1:0] {
     CM_IDLE,
@@ -170,6 +169,62 @@ module kv_orient
       .o_sel         (sel6_r)
   );
 
+  // SPAN PAST THE HORIZON
+  // The span of an extrapolated query is formed beside the lookup, with t - h in two word
+  // halves, and meets the found pair in stage 6.
+  localparam int WORD_W = 32;
+
+  logic                   ext_r          [1:6];
+  logic   [LL_SPAN_W-1:0] limit_r        [1:4];
+  logic   [  STAMP_W-1:0] time1_r;
+  logic   [  STAMP_W-1:0] horizon1_r;
+  logic   [   WORD_W-1:0] time_high2_r;
+  logic   [   WORD_W-1:0] horizon_high2_r;
+  logic   [     WORD_W:0] diff_low2_r;
+  logic   [     WORD_W:0] diff_high3_r;
+  logic   [   WORD_W-1:0] diff_low3_r;
+  logic                   after4_r;
+  logic                   over4_r;
+  logic                   above4_r;
+  logic   [LL_SPAN_W-1:0] span_low4_r;
+  logic                   lim5_r;
+  logic   [LL_SPAN_W-1:0] span5_r;
+  logic                   lim6_r;
+  logic   [LL_SPAN_W-1:0] span6_r;
+
+  always_ff @(posedge i_clk) begin
+    ext_r[1]   <= accept_req.extrapolate && !accept_req.give_up;
+    limit_r[1] <= accept_req.span_limit;
+    time1_r    <= accept_req.time_stamp;
+    horizon1_r <= accept_req.horizon;
+
+    ext_r[2]        <= ext_r[1];
+    limit_r[2]      <= limit_r[1];
+    time_high2_r    <= time1_r[STAMP_W-1:WORD_W];
+    horizon_high2_r <= horizon1_r[STAMP_W-1:WORD_W];
+    diff_low2_r     <= {1'b0, time1_r[WORD_W-1:0]} - {1'b0, horizon1_r[WORD_W-1:0]};
+
+    ext_r[3]     <= ext_r[2];
+    limit_r[3]   <= limit_r[2];
+    diff_high3_r <= {1'b0, time_high2_r} - {1'b0, horizon_high2_r} - (WORD_W + 1)'(diff_low2_r[WORD_W]);
+    diff_low3_r  <= diff_low2_r[WORD_W-1:0];
+
+    ext_r[4]    <= ext_r[3];
+    limit_r[4]  <= limit_r[3];
+    after4_r    <= !diff_high3_r[WORD_W] && ((diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r != '0));
+    over4_r     <= (diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r[WORD_W-1:LL_SPAN_W] != '0);
+    above4_r    <= diff_low3_r[LL_SPAN_W-1:0] > limit_r[3];
+    span_low4_r <= diff_low3_r[LL_SPAN_W-1:0];
+
+    ext_r[5] <= ext_r[4] && after4_r;
+    lim5_r   <= over4_r || above4_r;
+    span5_r  <= (over4_r || above4_r) ? limit_r[4] : span_low4_r;
+
+    ext_r[6] <= ext_r[5];
+    lim6_r   <= lim5_r;
+    span6_r  <= span5_r;
+  end
+
   // STAGE 6: PAIR SELECT AND OFFSET
   entry_t                    lower_entry;
   // The upper entry's reciprocal belongs to the interval after the pair.
@@ -207,12 +262,17 @@ module kv_orient
   recip_t                 recip7_r;
   logic                   f_zero7_r;
   logic        [DT_W-1:0] offset7_r;
+  logic                   ext7_r;
+  logic                   lim7_r;
+  logic   [LL_SPAN_W-1:0] span7_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v7_r <= 1'b0;
+      v7_r   <= 1'b0;
+      ext7_r <= 1'b0;
     end else begin
-      v7_r <= v6_r;
+      v7_r   <= v6_r;
+      ext7_r <= v6_r && ext_r[6] && !sel6_r.f_zero;
     end
   end
 
@@ -224,13 +284,15 @@ module kv_orient
       recip7_r   <= lower_entry.recip;
       f_zero7_r  <= sel6_r.f_zero;
       offset7_r  <= offset_over ? {DT_W{1'b1}} : sel6_r.offset_low[DT_W-1:0];
+      lim7_r     <= lim6_r;
+      span7_r    <= span6_r;
     end
   end
 
   // NLERP
-  logic out_valid;
-  query_info_t out_info;
-  quat_t out_q;
+  logic        nlerp_valid;
+  query_info_t nlerp_info;
+  quat_t       nlerp_q;
 
   kv_orient_nlerp #(
       .INFO_W($bits(query_info_t))
@@ -244,27 +306,64 @@ module kv_orient
       .i_offset(offset7_r),
       .i_recip (recip7_r),
       .i_f_zero(f_zero7_r),
-      .o_valid (out_valid),
-      .o_info  (out_info),
-      .o_q     (out_q)
+      .o_valid (nlerp_valid),
+      .o_info  (nlerp_info),
+      .o_q     (nlerp_q)
+  );
+
+  // EXTRAPOLATION
+  logic        out_valid;
+  query_info_t out_info;
+  quat_t       out_q;
+  logic        out_extrapolated;
+  logic        out_span_limited;
+
+  kv_orient_extrap #(
+      .INFO_W($bits(query_info_t))
+  ) u_extrap (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pair_valid  (v7_r),
+      .i_extrapolate (ext7_r),
+      .i_span_limited(lim7_r),
+      .i_span        (span7_r),
+      .i_qa          (lower_q7_r),
+      .i_qb          (upper_q7_r),
+      .i_recip       (recip7_r),
+      .i_valid       (nlerp_valid),
+      .i_info        (nlerp_info),
+      .i_q           (nlerp_q),
+      .o_valid       (out_valid),
+      .o_info        (out_info),
+      .o_q           (out_q),
+      .o_extrapolated(out_extrapolated),
+      .o_span_limited(out_span_limited)
   );
 
   // RESPONSE ALIGNMENT
-  localparam int PAD = Q_LAT - SEARCH_LAT - NLERP_LAT;
+  localparam int PAD = Q_LAT - SEARCH_LAT - NLERP_LAT - EXTRAP_LAT;
 
   logic        pad_valid_r[PAD];
   query_info_t pad_info_r [PAD];
   quat_t       pad_q_r    [PAD];
+  logic        pad_ext_r  [PAD];
+  logic        pad_lim_r  [PAD];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < PAD; k++) begin
         pad_valid_r[k] <= 1'b0;
+        pad_ext_r[k]   <= 1'b0;
+        pad_lim_r[k]   <= 1'b0;
       end
     end else begin
       pad_valid_r[0] <= out_valid;
+      pad_ext_r[0]   <= out_extrapolated;
+      pad_lim_r[0]   <= out_span_limited;
       for (int k = 1; k < PAD; k++) begin
         pad_valid_r[k] <= pad_valid_r[k-1];
+        pad_ext_r[k]   <= pad_ext_r[k-1];
+        pad_lim_r[k]   <= pad_lim_r[k-1];
       end
     end
   end
@@ -285,11 +384,12 @@ module kv_orient
       o_r_rsp[p].tag           = pad_info_r[PAD-1].tag;
       o_r_rsp[p].before_oldest = pad_info_r[PAD-1].before_oldest;
       o_r_rsp[p].after_newest  = pad_info_r[PAD-1].after_newest;
-      o_r_rsp[p].extrapolated  = 1'b0;
-      o_r_rsp[p].span_limited  = 1'b0;
+      o_r_rsp[p].extrapolated  = pad_ext_r[PAD-1];
+      o_r_rsp[p].span_limited  = pad_lim_r[PAD-1];
     end
     o_query_early = pad_valid_r[PAD-1] && pad_info_r[PAD-1].before_oldest;
     o_query_late  = pad_valid_r[PAD-1] && pad_info_r[PAD-1].give_up;
+    o_query_span  = pad_valid_r[PAD-1] && pad_lim_r[PAD-1];
   end
 
   // COMMIT
@@ -451,9 +551,43 @@ module kv_orient
     a_fixed_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_q_valid[p] && o_q_ready[p] |-> ##Q_LAT o_r_valid[p]);
+    // The request of each answer is kept in a shift register rather than read with $past,
+    // which the lint tools flag at this depth.
+    logic [Q_LAT-1:0] accepted_r;
+    logic [Q_LAT-1:0] asked_r;
+    logic [QTAG_W-1:0] tag_r[Q_LAT];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        accepted_r <= '0;
+      end else begin
+        accepted_r <= {accepted_r[Q_LAT-2:0], i_q_valid[p] && o_q_ready[p]};
+      end
+      asked_r    <= {asked_r[Q_LAT-2:0], i_q_req[p].extrapolate && !i_q_req[p].give_up
+                                         && (i_q_req[p].time_stamp > i_q_req[p].horizon)};
+      tag_r[0]   <= i_q_req[p].tag;
+      for (int k = 1; k < Q_LAT; k++) begin
+        tag_r[k] <= tag_r[k-1];
+      end
+    end
+    a_answer_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_r_valid[p] |-> accepted_r[Q_LAT-1] && (o_r_rsp[p].tag == tag_r[Q_LAT-1]));
+    a_extrapolated_asked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_r_valid[p] && o_r_rsp[p].extrapolated |-> asked_r[Q_LAT-1]);
   end
   a_latency_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v7_r |-> ##NLERP_LAT out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v7_r |-> ##NLERP_LAT nlerp_valid);
+  a_extrap_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nlerp_valid |-> ##EXTRAP_LAT out_valid);
+  a_extrapolated_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_extrapolated |-> out_valid && !out_info.before_oldest && !out_info.after_newest && !out_info.give_up);
+  a_span_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_span_limited |-> out_extrapolated);
+  a_span_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_query_span == (o_r_valid[0] && o_r_rsp[0].span_limited || o_r_valid[1] && o_r_rsp[1].span_limited));
   a_no_commit_under_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_r == CM_WRITE) |-> !lookup_busy);
   a_seg_port_free :

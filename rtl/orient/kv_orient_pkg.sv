@@ -14,15 +14,16 @@ package kv_orient_pkg;
   localparam int SEGNUM_W = 5;
   localparam int PAIR_DEPTH = HIST_DEPTH / 2;
   localparam int PAIR_W = HIST_W - 1;
-  localparam int Q_LAT = 32;  // query accept to response
+  localparam int Q_LAT = 56;  // query accept to response
+  localparam int SEARCH_LAT = 7;  // accept to the entry pair registered for the nlerp
   localparam int NLERP_LAT = 23;  // fraction, nlerp and normalization
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int EXTRAP_LAT = 24;  // step past the horizon, added to Q_LAT with late latch
-  /* verilator lint_on UNUSEDPARAM */
+  localparam int EXTRAP_LAT = 24;  // step past the horizon, taken by every query
+  localparam int ROUND_SUM_LAT = 4;  // kv_orient_round_sum
   localparam int GIVEUP_W = 24;
 
   // FORMATS
   localparam int ACC_W = 68;  // lane accumulator, 60 fraction bits for Q2.30 products
+  localparam int TERM_W = 2 * QUAT_W;  // one Q2.30 product
   localparam int SUM_W = 70;
   localparam int MANT_W = 32;
   localparam int EXP_W = 5;
