@@ -91,6 +91,24 @@ package orient_tb_pkg;
     return sat32((v + (128'sd1 <<< 29)) >>> 30);
   endfunction
 
+  // Exact Hamilton product a (x) b of integer quaternions, 60 fraction bits.
+  function automatic void qmul_wide(input longint a[4], input longint b[4], output wide_t r[4]);
+    r[0] = wide_t'(a[0]) * b[0] - wide_t'(a[1]) * b[1] - wide_t'(a[2]) * b[2] - wide_t'(a[3]) * b[3];
+    r[1] = wide_t'(a[0]) * b[1] + wide_t'(a[1]) * b[0] + wide_t'(a[2]) * b[3] - wide_t'(a[3]) * b[2];
+    r[2] = wide_t'(a[0]) * b[2] - wide_t'(a[1]) * b[3] + wide_t'(a[2]) * b[0] + wide_t'(a[3]) * b[1];
+    r[3] = wide_t'(a[0]) * b[3] + wide_t'(a[1]) * b[2] - wide_t'(a[2]) * b[1] + wide_t'(a[3]) * b[0];
+  endfunction
+
+  // One Newton normalization step, q = round30(p * g) with g = (3 2^60 - |p|^2 + 2^30) >>> 31.
+  function automatic void newton_exact(input longint p[4], output longint q[4]);
+    wide_t n;
+    wide_t g;
+    n = 0;
+    for (int c = 0; c < 4; c++) n += wide_t'(p[c]) * wide_t'(p[c]);
+    g = sat32(((128'sd3 <<< 60) - n + (128'sd1 <<< 30)) >>> 31);
+    for (int c = 0; c < 4; c++) q[c] = round30(wide_t'(p[c]) * g);
+  endfunction
+
   // IMU SETTINGS AS THE MODEL SEES THEM
   class imu_settings;
     longint bias[3];
@@ -236,6 +254,15 @@ package orient_tb_pkg;
     real q[4];
     bit interp;
     real norm;  // norm after one Newton step on the unnormalized answer
+    bit extrapolated;
+    bit span_limited;
+    real bound;  // direction tolerance of an extrapolated answer, per component
+    longint exact[4];  // integer rules with an exact reciprocal, extrapolated answers only
+    bit exact_strict;  // neither the fraction nor the ratio reads the reciprocal
+    longint span;
+    longint interval;
+    int lower_pos;
+    bit clamped;  // a component of the span half angle was clamped
   } query_answer_t;
 
   // Norm that one Newton step q (3 - |q|^2) / 2 leaves from a given norm.
@@ -420,6 +447,139 @@ package orient_tb_pkg;
       ans.norm = newton_norm(ans.q);
       qnorm_real(ans.q);
       ans.interp = 1;
+      return ans;
+    endfunction
+
+    // A request with the late-latch fields. Extrapolated when extrapolate is set, give_up
+    // clear, t > h and t_old <= h < t_new; every other request is a plain query.
+    function query_answer_t query_ll(int s, longint time_stamp, longint horizon, bit extrapolate,
+                                     bit give_up, longint span_limit);
+      query_answer_t ans;
+      logic [63:0] t;
+      logic [63:0] h;
+      logic [63:0] past;
+      int lo;
+      int hi;
+      int e;
+      longint x;
+      longint off;
+      longint f;
+      longint mant;
+      longint ratio;
+      longint qe[4];
+      longint qn[4];
+      longint l[4];
+      longint qh[4];
+      longint a[4];
+      longint d[4];
+      longint v[4];
+      longint p[4];
+      wide_t acc[4];
+      real qe_r[4];
+      real qn_r[4];
+      real lr[4];
+      real ca[4];
+      real c_r[4];
+      real step[4];
+      real pr[4];
+      real qh_dir[4];
+      real qh_norm;
+      real ratio_r;
+      t = time_stamp;
+      h = horizon;
+      ans = query(s, time_stamp, horizon);
+      ans.extrapolated = 0;
+      ans.span_limited = 0;
+      ans.bound = 0.0;
+      ans.exact = '{0, 0, 0, 0};
+      ans.exact_strict = 0;
+      ans.span = 0;
+      ans.interval = 0;
+      ans.lower_pos = -1;
+      ans.clamped = 0;
+      if (!extrapolate || give_up || !(t > h) || hist.size() == 0) return ans;
+      if (h < $unsigned(hist[0].stamp) || h >= $unsigned(hist[$].stamp)) return ans;
+
+      // interval of the horizon
+      lo = 0;
+      hi = hist.size() - 1;
+      while (hi - lo > 1) begin
+        int mid;
+        mid = (lo + hi) / 2;
+        if ($unsigned(hist[mid].stamp) <= h) lo = mid;
+        else hi = mid;
+      end
+      qe = hist[lo].q[s];
+      qn = hist[lo+1].q[s];
+      x = hist[lo+1].stamp - hist[lo].stamp;
+      off = longint'(h - $unsigned(hist[lo].stamp));
+      if (x > 64'sh7fff_ffff) x = 64'sh7fff_ffff;
+      if (off > 64'sh7fff_ffff) off = 64'sh7fff_ffff;
+      past = t - h;
+      ans.span_limited = (past > 64'(span_limit));
+      ans.span = ans.span_limited ? span_limit : longint'(past);
+      ans.interval = x;
+      ans.lower_pos = hist[lo].pos;
+      ans.extrapolated = 1;
+      ans.before_oldest = 0;
+      ans.after_newest = 0;
+
+      // integer rules, with the reciprocal exact and truncated: 1 / x = mant 2^-(31 + e)
+      f = (off << 30) / x;
+      if (f > Q_ONE) f = Q_ONE;
+      for (int c = 0; c < 4; c++) begin
+        l[c] = round30((wide_t'(qe[c]) <<< 30) + wide_t'(f) * (wide_t'(qn[c]) - wide_t'(qe[c])));
+      end
+      newton_exact(l, qh);
+      a[0] = qe[0];
+      for (int c = 1; c < 4; c++) a[c] = (qe[c] == -64'sd2147483648) ? 64'sd2147483647 : -qe[c];
+      qmul_wide(a, qn, acc);
+      for (int c = 1; c < 4; c++) d[c] = round30(acc[c]);
+      e = 0;
+      while ((64'sd1 << (e + 1)) <= x) e++;
+      mant = longint'((wide_t'(1) <<< (31 + e)) / wide_t'(x));
+      ratio = (ans.span * (mant >> 1)) >> 24;
+      v[0] = Q_ONE;
+      for (int c = 1; c < 4; c++) begin
+        wide_t w;
+        w = (wide_t'(d[c]) * wide_t'(ratio)) >>> (e + 6);
+        if (w > (128'sd1 <<< 26)) begin
+          w = 128'sd1 <<< 26;
+          ans.clamped = 1;
+        end
+        if (w < -(128'sd1 <<< 26)) begin
+          w = -(128'sd1 <<< 26);
+          ans.clamped = 1;
+        end
+        v[c] = longint'(w);
+      end
+      qmul_wide(qh, v, acc);
+      for (int c = 0; c < 4; c++) p[c] = round30(acc[c]);
+      newton_exact(p, ans.exact);
+      ans.exact_strict = (off == 0) && (ans.span == 0);
+
+      // real arithmetic on the same two entries
+      lanes_to_real(qe, qe_r);
+      lanes_to_real(qn, qn_r);
+      for (int c = 0; c < 4; c++) lr[c] = qe_r[c] + real'(off) / real'(x) * (qn_r[c] - qe_r[c]);
+      qh_norm = newton_norm(lr);
+      qh_dir = lr;
+      qnorm_real(qh_dir);
+      qconj_real(qe_r, ca);
+      qmul_real(ca, qn_r, c_r);
+      ratio_r = real'(ans.span) / real'(x);
+      step[0] = 1.0;
+      for (int c = 1; c < 4; c++) begin
+        step[c] = c_r[c] * ratio_r;
+        if (step[c] > 0.0625) step[c] = 0.0625;
+        if (step[c] < -0.0625) step[c] = -0.0625;
+      end
+      qmul_real(qh_dir, step, pr);
+      for (int c = 0; c < 4; c++) pr[c] = pr[c] * qh_norm;
+      ans.norm = newton_norm(pr);
+      ans.q = pr;
+      qnorm_real(ans.q);
+      ans.bound = 1.0 / 67108864.0 + (2.0 + ratio_r) / 536870912.0;
       return ans;
     endfunction
   endclass

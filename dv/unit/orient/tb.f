@@ -10,6 +10,8 @@ rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
+rtl/orient/kv_orient_round_sum.sv
+rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 dv/unit/orient/orient_tb_pkg.sv
 dv/unit/common/tb_unit_pkg.sv

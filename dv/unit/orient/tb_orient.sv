@@ -5,8 +5,10 @@ module tb_orient;
   import orient_tb_pkg::*;
   import tb_unit_pkg::*;
 
-  localparam int Q_LAT = 32;
+  localparam int Q_LAT = 56;
   localparam longint TICKS_PER_CYCLE = 350;
+  localparam real LL_INT_TOL = 8.0;  // units of 2^-30 from the integer rules with an exact reciprocal
+  localparam longint LL_LIMIT = 7200000;  // 20 ms
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -31,6 +33,7 @@ module tb_orient;
   logic        [   STAMP_W-1:0] newest_stamp [NUM_SOURCES];
   logic                         query_early;
   logic                         query_late;
+  logic                         query_span;
 
   kv_imu_ingress u_imu_ingress (
       .i_clk         (clk),
@@ -58,7 +61,8 @@ module tb_orient;
       .o_r_rsp       (r_rsp),
       .o_newest_stamp(newest_stamp),
       .o_query_early (query_early),
-      .o_query_late  (query_late)
+      .o_query_late  (query_late),
+      .o_query_span  (query_span)
   );
 
   // TEST STATE
@@ -88,9 +92,19 @@ module tb_orient;
   int query_rate;  // percent of cycles a port raises a request
   int skip_every;  // counter skip every N samples, 0 for none
   int hold_every;
+  int fast_at;  // sample index that turns at 5 rad/s per axis, -1 for none
   real           force_rate = 0.0;  // rate of every axis for the next sample  // long stamp gap every N samples, 0 for none
   int dump_fd;
+  int answers_fd;  // every answer, to compare two builds
   longint tb_offset;  // timebase jump applied by the gap test
+  int ll_rate;  // percent of random requests with extrapolate set
+  int span_seen;
+  int span_expected;
+  real worst_ll_bound;  // extrapolated direction error over its bound
+  real worst_ll_int;
+  int ll_count[string];  // extrapolated answers checked, by kind
+  int directed_tag;
+  orient_rsp_t directed_rsp[int];  // answers of directed requests, by tag
 
   typedef struct {
     longint        cycle;
@@ -98,6 +112,8 @@ module tb_orient;
     query_answer_t ans;
     bit            give_up;
     bit            probe;
+    bit            directed;
+    longint        span_limit;
     int            source;
     longint        exact[4];
     real           qd[4];
@@ -107,6 +123,7 @@ module tb_orient;
   logic    q_ready_seen[NUM_QPORTS];
   bit      probe_hold  [NUM_QPORTS];
   bit      probe_mark  [NUM_QPORTS];
+  bit      directed_mark[NUM_QPORTS];
   bit      probe_owner [NUM_QPORTS];  // the probe drives the port
   int      grant_port;
   int      stall_run;
@@ -244,7 +261,152 @@ module tb_orient;
       req.horizon = req.time_stamp;
     end
     req.give_up = ($urandom_range(7) == 0);
+    // Late-latch requests draw nothing when ll_rate is zero, so the plain tests keep their stimulus.
+    if (ll_rate != 0 && $urandom_range(99) < ll_rate) begin
+      longint past;
+      req.extrapolate = 1'b1;
+      unique case ($urandom_range(3))
+        0: req.span_limit = '0;
+        1: req.span_limit = LL_SPAN_W'($urandom_range(100000));
+        2: req.span_limit = LL_SPAN_W'(LL_LIMIT);
+        default: req.span_limit = '1;
+      endcase
+      unique case ($urandom_range(4))
+        0: begin
+          if (model.hist.size() > 0) begin
+            req.horizon = 64'(model.hist[$urandom_range(model.hist.size()-1)].stamp);
+          end
+        end
+        1: req.horizon = 64'(hi - longint'($urandom_range(300000)));
+        2: req.horizon = 64'(lo - 100000 + longint'($urandom_range(32'(span))));
+        3: req.horizon = 64'(hi + longint'($urandom_range(50000)));
+        default: begin
+        end
+      endcase
+      unique case ($urandom_range(5))
+        0: past = 0;
+        1: past = -longint'($urandom_range(5000));
+        2: past = longint'(req.span_limit);
+        3: past = longint'(req.span_limit) + 1;
+        4: past = longint'($urandom_range(32'(1 << 25)));
+        default: past = 64'sd1 << (24 + $urandom_range(30));
+      endcase
+      req.time_stamp = req.horizon + 64'(past);
+    end
     return req;
+  endfunction
+
+  // DIRECTED LATE-LATCH REQUESTS
+  function automatic orient_req_t ll_req(int source, longint time_stamp, longint horizon,
+                                         longint span_limit, bit give_up);
+    orient_req_t req;
+    req             = '0;
+    req.source      = SOURCE_W'(source);
+    req.time_stamp  = 64'(time_stamp);
+    req.horizon     = 64'(horizon);
+    req.give_up     = give_up;
+    req.extrapolate = 1'b1;
+    req.span_limit  = LL_SPAN_W'(span_limit);
+    req.tag         = QTAG_W'(directed_tag);
+    directed_tag    = (directed_tag + 1) % 256;
+    return req;
+  endfunction
+
+  // Random traffic is held off a port while directed requests use it.
+  task automatic own_port(int p);
+    probe_hold[p] = 1'b1;
+    while (q_valid[p]) @(posedge clk);
+    #1;
+    probe_owner[p] = 1'b1;
+  endtask
+
+  task automatic release_port(int p);
+    probe_owner[p] = 1'b0;
+    probe_hold[p]  = 1'b0;
+  endtask
+
+  task automatic directed_request(orient_req_t req);
+    directed_rsp.delete(int'(req.tag));
+    directed_mark[1] = 1'b1;
+    force_request(1, req);
+    directed_mark[1] = 1'b0;
+  endtask
+
+  // The span rules on the interval that starts at history index idx, on both sources.
+  task automatic span_cases(int idx);
+    longint te;
+    longint tn;
+    longint h;
+    te = model.hist[idx].stamp;
+    tn = model.hist[idx+1].stamp;
+    h  = te + (tn - te) / 3;
+    for (int s = 0; s < 2; s++) begin
+      directed_request(ll_req(s, h, h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h - 7, h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h + 1000, h, 0, 0));
+      directed_request(ll_req(s, h + LL_LIMIT / 3, h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h + LL_LIMIT, h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h + LL_LIMIT + 1, h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h + (64'sd1 <<< 33), h, LL_LIMIT, 0));
+      directed_request(ll_req(s, h + (64'sd1 <<< 24) + 5, h, (64'sd1 <<< 24) - 1, 0));
+      directed_request(ll_req(s, h + 5000, h, LL_LIMIT, 1));
+      directed_request(ll_req(s, te + LL_LIMIT / 2, te, LL_LIMIT, 0));
+      directed_request(ll_req(s, te + 1000, te, 0, 0));
+      directed_request(ll_req(s, tn - 1 + LL_LIMIT / 4, tn - 1, LL_LIMIT, 0));
+    end
+  endtask
+
+  // Horizons at and outside the ends of the history.
+  task automatic edge_cases();
+    longint t_old;
+    longint t_new;
+    t_old = model.hist[0].stamp;
+    t_new = model.newest_stamp();
+    directed_request(ll_req(0, t_old + 500000, t_old, LL_LIMIT, 0));
+    directed_request(ll_req(1, t_old + 500000, t_old - 5, LL_LIMIT, 0));
+    directed_request(ll_req(0, t_new + 1000, t_new, LL_LIMIT, 0));
+    directed_request(ll_req(1, t_new + 9000, t_new + 10, LL_LIMIT, 0));
+  endtask
+
+  function automatic int widest_interval();
+    int best;
+    best = 0;
+    for (int k = 1; k + 1 < model.hist.size(); k++) begin
+      if (model.hist[k+1].stamp - model.hist[k].stamp > model.hist[best+1].stamp - model.hist[best].stamp) begin
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  // The interval that turns fastest per tick, where a long span meets the clamp.
+  function automatic int fastest_interval();
+    int best;
+    real best_rate;
+    best = 0;
+    best_rate = 0.0;
+    for (int k = 0; k + 1 < model.hist.size(); k++) begin
+      real turn;
+      turn = 0.0;
+      for (int c = 0; c < 4; c++) begin
+        real d;
+        d = real'(model.hist[k+1].q[0][c] - model.hist[k].q[0][c]);
+        turn += d * d;
+      end
+      turn = $sqrt(turn) / real'(model.hist[k+1].stamp - model.hist[k].stamp);
+      if (turn > best_rate) begin
+        best_rate = turn;
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int wrap_interval();
+    for (int k = 0; k + 1 < model.hist.size(); k++) begin
+      if (model.hist[k].pos == 511) return k;
+    end
+    return -1;
   endfunction
 
   // HISTORY SYNC: the model adds an entry when the newest stamp moves. It runs
@@ -299,16 +461,20 @@ module tb_orient;
           e.tag = int'(q_req[p].tag);
           e.give_up = q_req[p].give_up;
           e.probe = probe_mark[p];
+          e.directed = directed_mark[p];
+          e.span_limit = longint'(q_req[p].span_limit);
           e.source = int'(q_req[p].source);
           if (e.probe && model.hist.size() > 0) begin
             e.exact = model.hist[$].q[e.source];
             e.qd = model.qd[e.source];
             e.qx = model.qx[e.source];
           end
-          e.ans = model.query(int'(q_req[p].source), longint'(q_req[p].time_stamp),
-                              longint'(q_req[p].horizon));
+          e.ans = model.query_ll(int'(q_req[p].source), longint'(q_req[p].time_stamp),
+                                 longint'(q_req[p].horizon), q_req[p].extrapolate,
+                                 q_req[p].give_up, longint'(q_req[p].span_limit));
           if (e.ans.before_oldest) early_expected++;
           if (e.give_up) late_expected++;
+          if (e.ans.span_limited) span_expected++;
           expect_q[p].push_back(e);
         end
         if (r_valid[p]) begin
@@ -324,15 +490,27 @@ module tb_orient;
                   "port %0d tag %0d, expected %0d", p, r_rsp[p].tag, e.tag));
             check(
                 r_rsp[p].before_oldest == e.ans.before_oldest
-                  && r_rsp[p].after_newest == e.ans.after_newest,
+                  && r_rsp[p].after_newest == e.ans.after_newest
+                  && r_rsp[p].extrapolated == e.ans.extrapolated
+                  && r_rsp[p].span_limited == e.ans.span_limited,
                 $sformatf(
-                "port %0d flags %0b%0b, expected %0b%0b",
+                "port %0d flags %0b%0b%0b%0b, expected %0b%0b%0b%0b",
                 p,
                 r_rsp[p].before_oldest,
                 r_rsp[p].after_newest,
+                r_rsp[p].extrapolated,
+                r_rsp[p].span_limited,
                 e.ans.before_oldest,
-                e.ans.after_newest
+                e.ans.after_newest,
+                e.ans.extrapolated,
+                e.ans.span_limited
                 ));
+            if (e.directed) directed_rsp[e.tag] = r_rsp[p];
+            if (answers_fd != 0) begin
+              $fdisplay(answers_fd, "A %0d %0d %0d %0d %0d %0d %0d %0b %0b", e.cycle, p, e.tag,
+                        r_rsp[p].q.w, r_rsp[p].q.x, r_rsp[p].q.y, r_rsp[p].q.z,
+                        r_rsp[p].before_oldest, r_rsp[p].after_newest);
+            end
             // direction against the normalized nlerp, norm against one Newton step
             begin
               real got[4];
@@ -347,13 +525,61 @@ module tb_orient;
                 if (d < 0.0) d = -d;
                 if (d > lsb) lsb = d;
               end
-              if (lsb > worst_query_lsb) worst_query_lsb = lsb;
-              check(lsb <= 16.0, $sformatf(
-                    "port %0d answer direction off by %.1f units of 2^-30", p, lsb));
-              check(
-                  (norm_got - e.ans.norm) * 1073741824.0 <= 8.0
-                    && (e.ans.norm - norm_got) * 1073741824.0 <= 8.0,
-                  $sformatf("port %0d answer norm %.10f, expected %.10f", p, norm_got, e.ans.norm));
+              if (!e.ans.extrapolated) begin
+                if (lsb > worst_query_lsb) worst_query_lsb = lsb;
+                check(lsb <= 16.0, $sformatf(
+                      "port %0d answer direction off by %.1f units of 2^-30", p, lsb));
+                check(
+                    (norm_got - e.ans.norm) * 1073741824.0 <= 8.0
+                      && (e.ans.norm - norm_got) * 1073741824.0 <= 8.0,
+                    $sformatf("port %0d answer norm %.10f, expected %.10f", p, norm_got, e.ans.norm));
+              end else begin
+                real bound_lsb;
+                real int_lsb;
+                bound_lsb = e.ans.bound * 1073741824.0;
+                if (lsb / bound_lsb > worst_ll_bound) worst_ll_bound = lsb / bound_lsb;
+                check(lsb <= bound_lsb, $sformatf(
+                      "port %0d extrapolated direction off by %.1f units of 2^-30, bound %.1f (span %0d, interval %0d)",
+                      p, lsb, bound_lsb, e.ans.span, e.ans.interval));
+                check(
+                    (norm_got - e.ans.norm) * 1073741824.0 <= 16.0
+                      && (e.ans.norm - norm_got) * 1073741824.0 <= 16.0,
+                    $sformatf("port %0d extrapolated norm %.10f, expected %.10f", p, norm_got,
+                              e.ans.norm));
+                int_lsb = 0.0;
+                begin
+                  longint got_i[4];
+                  got_i[0] = longint'(r_rsp[p].q.w);
+                  got_i[1] = longint'(r_rsp[p].q.x);
+                  got_i[2] = longint'(r_rsp[p].q.y);
+                  got_i[3] = longint'(r_rsp[p].q.z);
+                  for (int c = 0; c < 4; c++) begin
+                    real d;
+                    d = real'(got_i[c] - e.ans.exact[c]);
+                    if (d < 0.0) d = -d;
+                    if (d > int_lsb) int_lsb = d;
+                  end
+                end
+                if (int_lsb > worst_ll_int) worst_ll_int = int_lsb;
+                if (e.ans.exact_strict) begin
+                  check(int_lsb == 0.0, $sformatf(
+                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules", p,
+                        int_lsb));
+                end else begin
+                  check(int_lsb <= LL_INT_TOL, $sformatf(
+                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules", p,
+                        int_lsb));
+                end
+                ll_count["extrapolated"]++;
+                if (e.ans.span_limited) ll_count["limited"]++;
+                if (!e.ans.span_limited && e.ans.span != 0 && e.ans.span == longint'(e.span_limit))
+                  ll_count["at limit"]++;
+                if (e.ans.span == 0) ll_count["zero span"]++;
+                if (e.ans.exact_strict) ll_count["exact"]++;
+                if (e.ans.lower_pos == 511) ll_count["wrap"]++;
+                if (e.ans.interval > 1000000) ll_count["gap"]++;
+                if (e.ans.clamped) ll_count["clamped"]++;
+              end
             end
             if (e.probe) begin
               real exact[4];
@@ -376,6 +602,9 @@ module tb_orient;
       end
       if (query_early) early_seen++;
       if (query_late) late_seen++;
+      if (query_span) span_seen++;
+      check(query_span == ((r_valid[0] && r_rsp[0].span_limited) || (r_valid[1] && r_rsp[1].span_limited)),
+            "span pulse without a limited answer, or a limited answer without one");
     end
   end
 
@@ -445,6 +674,7 @@ module tb_orient;
         timebase   = timebase + STAMP_W'(64'd2900000000);
         force_rate = 1.5;
       end
+      if (k == fast_at) force_rate = 5.0;
       if (hold_every != 0 && k % hold_every == hold_every - 1) begin
         timebase = timebase + STAMP_W'(200000 + $urandom_range(2000000));
       end
@@ -481,12 +711,21 @@ module tb_orient;
     worst_query_lsb = 0.0;
     skip_every = 0;
     hold_every = 0;
+    fast_at = -1;
     dump_fd = 0;
+    answers_fd = 0;
+    ll_rate = 0;
+    span_seen = 0;
+    span_expected = 0;
+    worst_ll_bound = 0.0;
+    worst_ll_int = 0.0;
+    directed_tag = 0;
     query_enable = 0;
     for (int p = 0; p < NUM_QPORTS; p++) begin
       probe_hold[p]  = 1'b0;
       probe_mark[p]  = 1'b0;
       probe_owner[p] = 1'b0;
+      directed_mark[p] = 1'b0;
     end
     query_rate = 0;
     if (!$value$plusargs("test=%s", test_mode)) test_mode = "query";
@@ -495,6 +734,10 @@ module tb_orient;
     watchdog_limit = longint'(num_samples) * 200 + 100000;
     motion = new();
     configure();
+    begin
+      string answers_path;
+      if ($value$plusargs("answers=%s", answers_path)) answers_fd = $fopen(answers_path, "w");
+    end
     if (test_mode == "accuracy") begin
       string dump_path;
       if ($value$plusargs("dump=%s", dump_path)) begin
@@ -561,6 +804,7 @@ module tb_orient;
           for (int k = 0; k < expect_q[p].size(); k++) begin
             if (expect_q[p][k].ans.before_oldest) early_expected--;
             if (expect_q[p][k].give_up) late_expected--;
+            if (expect_q[p][k].ans.span_limited) span_expected--;
           end
           expect_q[p].delete();
         end
@@ -586,6 +830,131 @@ module tb_orient;
         query_enable = 1;
         run_samples(num_samples / 2, 100);
       end
+      "ll_span": begin
+        // random late-latch traffic, and at checkpoints the span rules on a plain interval, on
+        // the interval across the ring's wrap, on the widest interval (a gap) and at the ends
+        query_enable = 1;
+        query_rate   = 10;
+        ll_rate      = 40;
+        skip_every   = 37;
+        hold_every   = 53;
+        fast_at      = 2 * hold_every + 7;
+        fork
+          run_samples(num_samples, 0);
+          begin
+            for (int round = 1; round <= 12; round++) begin
+              int wrap;
+              while (model.steps < round * num_samples / 13) @(posedge clk);
+              own_port(1);
+              span_cases($urandom_range(model.hist.size() - 2));
+              wrap = wrap_interval();
+              if (wrap >= 0) span_cases(wrap);
+              span_cases(widest_interval());
+              span_cases(fastest_interval());
+              edge_cases();
+              release_port(1);
+            end
+          end
+        join
+      end
+      "ll_stamp": begin
+        // A request whose horizon is on a stamp, or just past it, waits for a later stamp. The
+        // same request accepted right then and about 60 samples later must get the same answer.
+        query_enable = 1;
+        query_rate   = 20;
+        ll_rate      = 30;
+        fork
+          run_samples(num_samples, 0);
+          begin
+            for (int round = 1; round <= 8; round++) begin
+              orient_req_t req;
+              int first_tag;
+              longint h;
+              while (model.steps < round * num_samples / 10) @(posedge clk);
+              own_port(1);
+              h = model.newest_stamp() + ((round % 2 == 0) ? 20000 : 0);
+              req = ll_req(round % 2, h + LL_LIMIT / 2 + round * 1000, h, LL_LIMIT, 0);
+              while (!(newest_stamp[0] > 64'(h))) @(posedge clk);
+              #1;
+              first_tag = int'(req.tag);
+              directed_request(req);
+              release_port(1);
+              while (model.steps < round * num_samples / 10 + 60) @(posedge clk);
+              own_port(1);
+              req.tag = QTAG_W'(directed_tag);
+              directed_tag = (directed_tag + 1) % 256;
+              directed_request(req);
+              release_port(1);
+              repeat (Q_LAT + 2) @(posedge clk);
+              if (!directed_rsp.exists(first_tag) || !directed_rsp.exists(int'(req.tag))) begin
+                check(0, "a horizon-on-stamp answer is missing");
+              end else begin
+                orient_rsp_t first;
+                orient_rsp_t again;
+                first = directed_rsp[first_tag];
+                again = directed_rsp[int'(req.tag)];
+                check(first.extrapolated, "horizon-on-stamp request not extrapolated");
+                check(first.q == again.q && first.extrapolated == again.extrapolated
+                      && first.span_limited == again.span_limited, $sformatf(
+                      "same request answered %08x %08x %08x %08x, later %08x %08x %08x %08x",
+                      first.q.w, first.q.x, first.q.y, first.q.z,
+                      again.q.w, again.q.x, again.q.y, again.q.z));
+                ll_count["same later"]++;
+              end
+            end
+          end
+        join
+      end
+      "ll_stop": begin
+        // The IMU stops with a late-latch horizon past the newest stamp: the requester gives up
+        // after giveup_limit cycles, and the answer is the newest quaternion, not extrapolated.
+        query_enable = 1;
+        query_rate   = 20;
+        ll_rate      = 30;
+        run_samples(num_samples / 2, 0);
+        own_port(1);
+        begin
+          orient_req_t req;
+          orient_req_t held_req;
+          longint h;
+          int waited;
+          h = model.newest_stamp() + 30000;
+          req = ll_req(0, h + LL_LIMIT / 2, h, LL_LIMIT, 0);
+          waited = 0;
+          while (!(newest_stamp[0] > 64'(h)) && waited < int'(settings.giveup_limit)) begin
+            @(posedge clk);
+            waited++;
+          end
+          #1;
+          req.give_up = (waited >= int'(settings.giveup_limit));
+          check(req.give_up, "the requester saw a stamp past its horizon with the IMU stopped");
+          directed_request(req);
+          held_req = ll_req(1, model.hist[model.hist.size()-3].stamp + LL_LIMIT / 2,
+                          model.hist[model.hist.size()-3].stamp + 7, LL_LIMIT, 1);
+          directed_request(held_req);
+          repeat (Q_LAT + 2) @(posedge clk);
+          if (!directed_rsp.exists(int'(req.tag)) || !directed_rsp.exists(int'(held_req.tag))) begin
+            check(0, "a give-up answer is missing");
+          end else begin
+            check(directed_rsp[int'(req.tag)].after_newest && !directed_rsp[int'(req.tag)].extrapolated
+                  && !directed_rsp[int'(req.tag)].span_limited,
+                  "give-up answer past the newest stamp");
+            check(!directed_rsp[int'(held_req.tag)].after_newest
+                  && !directed_rsp[int'(held_req.tag)].extrapolated,
+                  "give-up answer inside the history");
+            ll_count["gave up"]++;
+          end
+        end
+        release_port(1);
+        run_samples(num_samples / 2, num_samples / 2);
+      end
+      "ll_stress": begin
+        // both ports request in every cycle they can, half of them late-latch requests
+        query_enable = 1;
+        query_rate   = 100;
+        ll_rate      = 50;
+        run_samples(num_samples, 0);
+      end
       default: begin
         $fatal(1, "unknown test %s", test_mode);
       end
@@ -604,6 +973,28 @@ module tb_orient;
           "early count %0d, expected %0d", early_seen, early_expected));
     check(late_seen == late_expected, $sformatf(
           "give-up count %0d, expected %0d", late_seen, late_expected));
+    check(span_seen == span_expected, $sformatf(
+          "span count %0d, expected %0d", span_seen, span_expected));
+    if (answers_fd != 0) $fclose(answers_fd);
+    if (ll_rate != 0) begin
+      string kinds[$];
+      string line;
+      // every late-latch test must have met each case it is built for
+      kinds = '{"extrapolated", "limited", "zero span"};
+      if (test_mode == "ll_span") begin
+        kinds = '{"extrapolated", "limited", "at limit", "zero span", "exact", "wrap", "gap", "clamped"};
+      end
+      if (test_mode == "ll_stamp") kinds.push_back("same later");
+      if (test_mode == "ll_stop") kinds.push_back("gave up");
+      foreach (kinds[k]) begin
+        check(ll_count.exists(kinds[k]) && ll_count[kinds[k]] > 0, $sformatf(
+              "no answer of the kind '%s'", kinds[k]));
+      end
+      line = "";
+      foreach (ll_count[kind]) line = {line, $sformatf(" %s %0d,", kind, ll_count[kind])};
+      $display("%s: extrapolated answers:%s worst direction %.3f of the bound, worst %.0f units of 2^-30 from the integer rules, %0d span pulses",
+               test_name, line, worst_ll_bound, worst_ll_int, span_seen);
+    end
 
     if (test_mode == "accuracy") begin
       probe_newest();
