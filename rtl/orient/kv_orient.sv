@@ -174,55 +174,55 @@ module kv_orient
   // halves, and meets the found pair in stage 6.
   localparam int WORD_W = 32;
 
-  logic                   ext_r          [1:6];
-  logic   [LL_SPAN_W-1:0] limit_r        [1:4];
-  logic   [  STAMP_W-1:0] time1_r;
-  logic   [  STAMP_W-1:0] horizon1_r;
-  logic   [   WORD_W-1:0] time_high2_r;
-  logic   [   WORD_W-1:0] horizon_high2_r;
-  logic   [     WORD_W:0] diff_low2_r;
-  logic   [     WORD_W:0] diff_high3_r;
-  logic   [   WORD_W-1:0] diff_low3_r;
-  logic                   after4_r;
-  logic                   over4_r;
-  logic                   above4_r;
-  logic   [LL_SPAN_W-1:0] span_low4_r;
-  logic                   lim5_r;
-  logic   [LL_SPAN_W-1:0] span5_r;
-  logic                   lim6_r;
-  logic   [LL_SPAN_W-1:0] span6_r;
+  logic                 ext_r           [1:6];
+  logic [LL_SPAN_W-1:0] limit_r         [1:4];
+  logic [  STAMP_W-1:0] time1_r;
+  logic [  STAMP_W-1:0] horizon1_r;
+  logic [   WORD_W-1:0] time_high2_r;
+  logic [   WORD_W-1:0] horizon_high2_r;
+  logic [     WORD_W:0] diff_low2_r;
+  logic [     WORD_W:0] diff_high3_r;
+  logic [   WORD_W-1:0] diff_low3_r;
+  logic                 after4_r;
+  logic                 over4_r;
+  logic                 above4_r;
+  logic [LL_SPAN_W-1:0] span_low4_r;
+  logic                 lim5_r;
+  logic [LL_SPAN_W-1:0] span5_r;
+  logic                 lim6_r;
+  logic [LL_SPAN_W-1:0] span6_r;
 
   always_ff @(posedge i_clk) begin
-    ext_r[1]   <= accept_req.extrapolate && !accept_req.give_up;
+    ext_r[1] <= accept_req.extrapolate && !accept_req.give_up;
     limit_r[1] <= accept_req.span_limit;
-    time1_r    <= accept_req.time_stamp;
+    time1_r <= accept_req.time_stamp;
     horizon1_r <= accept_req.horizon;
 
-    ext_r[2]        <= ext_r[1];
-    limit_r[2]      <= limit_r[1];
-    time_high2_r    <= time1_r[STAMP_W-1:WORD_W];
+    ext_r[2] <= ext_r[1];
+    limit_r[2] <= limit_r[1];
+    time_high2_r <= time1_r[STAMP_W-1:WORD_W];
     horizon_high2_r <= horizon1_r[STAMP_W-1:WORD_W];
-    diff_low2_r     <= {1'b0, time1_r[WORD_W-1:0]} - {1'b0, horizon1_r[WORD_W-1:0]};
+    diff_low2_r <= {1'b0, time1_r[WORD_W-1:0]} - {1'b0, horizon1_r[WORD_W-1:0]};
 
-    ext_r[3]     <= ext_r[2];
-    limit_r[3]   <= limit_r[2];
+    ext_r[3] <= ext_r[2];
+    limit_r[3] <= limit_r[2];
     diff_high3_r <= {1'b0, time_high2_r} - {1'b0, horizon_high2_r} - (WORD_W + 1)'(diff_low2_r[WORD_W]);
-    diff_low3_r  <= diff_low2_r[WORD_W-1:0];
+    diff_low3_r <= diff_low2_r[WORD_W-1:0];
 
-    ext_r[4]    <= ext_r[3];
-    limit_r[4]  <= limit_r[3];
-    after4_r    <= !diff_high3_r[WORD_W] && ((diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r != '0));
-    over4_r     <= (diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r[WORD_W-1:LL_SPAN_W] != '0);
-    above4_r    <= diff_low3_r[LL_SPAN_W-1:0] > limit_r[3];
+    ext_r[4] <= ext_r[3];
+    limit_r[4] <= limit_r[3];
+    after4_r <= !diff_high3_r[WORD_W] && ((diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r != '0));
+    over4_r <= (diff_high3_r[WORD_W-1:0] != '0) || (diff_low3_r[WORD_W-1:LL_SPAN_W] != '0);
+    above4_r <= diff_low3_r[LL_SPAN_W-1:0] > limit_r[3];
     span_low4_r <= diff_low3_r[LL_SPAN_W-1:0];
 
     ext_r[5] <= ext_r[4] && after4_r;
-    lim5_r   <= over4_r || above4_r;
-    span5_r  <= (over4_r || above4_r) ? limit_r[4] : span_low4_r;
+    lim5_r <= over4_r || above4_r;
+    span5_r <= (over4_r || above4_r) ? limit_r[4] : span_low4_r;
 
     ext_r[6] <= ext_r[5];
-    lim6_r   <= lim5_r;
-    span6_r  <= span5_r;
+    lim6_r <= lim5_r;
+    span6_r <= span5_r;
   end
 
   // STAGE 6: PAIR SELECT AND OFFSET
@@ -255,16 +255,16 @@ module kv_orient
     offset_over = (offset_high != '0) || (sel6_r.offset_low[STAMP_HALF_W-1:DT_W] != '0);
   end
 
-  logic                   v7_r;
-  query_info_t            info7_r;
-  quat_t                  lower_q7_r;
-  quat_t                  upper_q7_r;
-  recip_t                 recip7_r;
-  logic                   f_zero7_r;
-  logic        [DT_W-1:0] offset7_r;
-  logic                   ext7_r;
-  logic                   lim7_r;
-  logic   [LL_SPAN_W-1:0] span7_r;
+  logic                        v7_r;
+  query_info_t                 info7_r;
+  quat_t                       lower_q7_r;
+  quat_t                       upper_q7_r;
+  recip_t                      recip7_r;
+  logic                        f_zero7_r;
+  logic        [     DT_W-1:0] offset7_r;
+  logic                        ext7_r;
+  logic                        lim7_r;
+  logic        [LL_SPAN_W-1:0] span7_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,9 +562,12 @@ module kv_orient
       end else begin
         accepted_r <= {accepted_r[Q_LAT-2:0], i_q_valid[p] && o_q_ready[p]};
       end
-      asked_r    <= {asked_r[Q_LAT-2:0], i_q_req[p].extrapolate && !i_q_req[p].give_up
-                                         && (i_q_req[p].time_stamp > i_q_req[p].horizon)};
-      tag_r[0]   <= i_q_req[p].tag;
+      asked_r <= {
+        asked_r[Q_LAT-2:0],
+        i_q_req[p].extrapolate && !i_q_req[p].give_up
+                                         && (i_q_req[p].time_stamp > i_q_req[p].horizon)
+      };
+      tag_r[0] <= i_q_req[p].tag;
       for (int k = 1; k < Q_LAT; k++) begin
         tag_r[k] <= tag_r[k-1];
       end

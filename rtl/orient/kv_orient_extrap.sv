@@ -5,25 +5,25 @@ module kv_orient_extrap
 #(
     parameter int INFO_W = 8
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // interval of the horizon, NLERP_LAT cycles ahead of its answer
-    input  logic                 i_pair_valid,
-    input  logic                 i_extrapolate,
-    input  logic                 i_span_limited,
-    input  logic [LL_SPAN_W-1:0] i_span,
-    input  quat_t                i_qa,
-    input  quat_t                i_qb,
-    input  recip_t               i_recip,
+    input  logic                   i_pair_valid,
+    input  logic                   i_extrapolate,
+    input  logic                   i_span_limited,
+    input  logic   [LL_SPAN_W-1:0] i_span,
+    input  quat_t                  i_qa,
+    input  quat_t                  i_qb,
+    input  recip_t                 i_recip,
     // answer at the horizon
-    input  logic                 i_valid,
-    input  logic [   INFO_W-1:0] i_info,
-    input  quat_t                i_q,
-    output logic                 o_valid,
-    output logic [   INFO_W-1:0] o_info,
-    output quat_t                o_q,
-    output logic                 o_extrapolated,
-    output logic                 o_span_limited
+    input  logic                   i_valid,
+    input  logic   [   INFO_W-1:0] i_info,
+    input  quat_t                  i_q,
+    output logic                   o_valid,
+    output logic   [   INFO_W-1:0] o_info,
+    output quat_t                  o_q,
+    output logic                   o_extrapolated,
+    output logic                   o_span_limited
 );
 
   localparam int RATIO_W = 31;  // span over interval, 6 + exp fraction bits
@@ -58,9 +58,9 @@ module kv_orient_extrap
   endfunction
 
   // RATE CONTROL
-  logic [V_STAGE-1:0] ext_rate_r;
-  logic [V_STAGE-1:0] lim_rate_r;
-  logic [ NLERP_LAT-1:0] pair_valid_r;
+  logic [  V_STAGE-1:0] ext_rate_r;
+  logic [  V_STAGE-1:0] lim_rate_r;
+  logic [NLERP_LAT-1:0] pair_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,10 +76,10 @@ module kv_orient_extrap
 
   // INTERVAL HALF ANGLE
   // d = round30(conj(qa) (x) qb), vector part only.
-  lanes_t                  conj_a;
-  lanes_t                  pair_b;
-  lane_t                   half_d  [ 1:3];
-  logic signed [TERM_W-1:0] d_prod [ 1:3] [4];
+  lanes_t                   conj_a;
+  lanes_t                   pair_b;
+  lane_t                    half_d [1:3];
+  logic signed [TERM_W-1:0] d_prod [1:3] [4];
 
   always_comb begin
     conj_a    = quat_to_lanes(i_qa);
@@ -119,13 +119,13 @@ module kv_orient_extrap
 
   // SPAN OVER INTERVAL
   // r = (s * (mant >> 1)) >> 24
-  logic                                ratio_valid;
+  logic                             ratio_valid;
   // The top two bits of the ratio product are zero and its low bits are dropped.
   // verilator lint_off UNUSEDSIGNAL
   logic signed [LL_SPAN_W+MANT_W:0] ratio_prod;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [        RATIO_W-1:0] ratio_r    [D_STAGE-MUL_LAT];
-  logic        [          EXP_W-1:0] exp_r      [V_PROD];
+  logic        [       RATIO_W-1:0] ratio_r     [D_STAGE-MUL_LAT];
+  logic        [         EXP_W-1:0] exp_r       [         V_PROD];
 
   kv_mul #(
       .A_W(LL_SPAN_W + 1),
@@ -153,9 +153,9 @@ module kv_orient_extrap
 
   // SPAN HALF ANGLE
   // v = clamp((d * r) >>> (exp + 6), -2^26, 2^26), zero for a query that is not extrapolated.
-  logic [SHIFT_W-1:0] v_shift;
-  lane_t              v_clamp_r[3];
-  lane_t              v_r      [V_WAIT] [3];
+  logic  [SHIFT_W-1:0] v_shift;
+  lane_t               v_clamp_r[     3];
+  lane_t               v_r      [V_WAIT] [3];
 
   assign v_shift = SHIFT_W'(exp_r[V_PROD-1]) + SHIFT_W'(6);
 
@@ -242,14 +242,14 @@ module kv_orient_extrap
   // STEP PRODUCT
   // p = round30(q_h (x) (2^30, v)). The term with the 2^30 lane is a shift. With v zero
   // and a unit gain below, the horizon answer passes unchanged.
-  lanes_t                   qh;
-  lane_t                    step_v  [1:3];
-  lanes_t                   qh_r   [MUL_LAT];
-  lanes_t                   p_r;
-  lanes_t                   p_wait_r[G_STAGE - P_STAGE];
+  lanes_t qh;
+  lane_t  step_v  [              1:3];
+  lanes_t qh_r    [          MUL_LAT];
+  lanes_t p_r;
+  lanes_t p_wait_r[G_STAGE - P_STAGE];
 
   always_comb begin
-    qh     = quat_to_lanes(i_q);
+    qh = quat_to_lanes(i_q);
     for (int i = 0; i < 3; i++) begin
       step_v[i+1] = v_r[V_WAIT-1][i];
     end
@@ -297,10 +297,10 @@ module kv_orient_extrap
   end
 
   // NORM AND GAIN
-  logic signed [TERM_W-1:0] square_prod[4];
+  logic signed [TERM_W-1:0] square_prod [4];
   logic                     square_valid[4];
-  logic        [  HALF_W:0] pair_lo_r  [2];
-  logic        [  HALF_W:0] pair_hi_r  [2];
+  logic        [  HALF_W:0] pair_lo_r   [2];
+  logic        [  HALF_W:0] pair_hi_r   [2];
   logic        [HALF_W+1:0] sum_lo_r;
   logic        [HALF_W+1:0] sum_hi_r;
   logic signed [ SUM_W-1:0] norm_r;

@@ -22,7 +22,7 @@ module kv_orient_round_sum
   localparam logic [BIAS_LO_W-1:0] BIAS = BIAS_LO_W'((64'd1 << 29) + 64'($countones(NEG)));
 
   // STAGE 1: PAIRS
-  logic        [TERM_W-1:0] operand  [4];
+  logic        [    TERM_W-1:0] operand  [4];
   logic        [PAIR_SUM_W-1:0] pair_lo_r[2];
   logic signed [PAIR_SUM_W-1:0] pair_hi_r[2];
 
@@ -35,8 +35,11 @@ module kv_orient_round_sum
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < 2; m++) begin
       pair_lo_r[m] <= {1'b0, operand[2*m][WORD_W-1:0]} + {1'b0, operand[2*m+1][WORD_W-1:0]};
-      pair_hi_r[m] <= PAIR_SUM_W'($signed(operand[2*m][TERM_W-1:WORD_W]))
-                    + PAIR_SUM_W'($signed(operand[2*m+1][TERM_W-1:WORD_W]));
+      pair_hi_r[m] <= PAIR_SUM_W'($signed(
+          operand[2*m][TERM_W-1:WORD_W]
+      )) + PAIR_SUM_W'($signed(
+          operand[2*m+1][TERM_W-1:WORD_W]
+      ));
     end
   end
 

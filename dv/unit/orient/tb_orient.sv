@@ -120,18 +120,18 @@ module tb_orient;
     real           qx[4];
   } expect_t;
 
-  logic    q_ready_seen[NUM_QPORTS];
-  bit      probe_hold  [NUM_QPORTS];
-  bit      probe_mark  [NUM_QPORTS];
+  logic    q_ready_seen [NUM_QPORTS];
+  bit      probe_hold   [NUM_QPORTS];
+  bit      probe_mark   [NUM_QPORTS];
   bit      directed_mark[NUM_QPORTS];
-  bit      probe_owner [NUM_QPORTS];  // the probe drives the port
+  bit      probe_owner  [NUM_QPORTS];  // the probe drives the port
   int      grant_port;
   int      stall_run;
-  real     probe_got   [         2]                               [4];
-  real     probe_qd    [         2]                               [4];
-  real     probe_qx    [         2]                               [4];
+  real     probe_got    [         2]                               [4];
+  real     probe_qd     [         2]                               [4];
+  real     probe_qx     [         2]                               [4];
 
-  expect_t expect_q    [NUM_QPORTS]                               [$];
+  expect_t expect_q     [NUM_QPORTS]                               [$];
 
   function automatic void check(bit ok, string what);
     tally.check(ok, $sformatf("%s: cycle %0d: %s", test_name, cycle, what));
@@ -265,13 +265,17 @@ module tb_orient;
     if (ll_rate != 0 && $urandom_range(99) < ll_rate) begin
       longint past;
       req.extrapolate = 1'b1;
-      unique case ($urandom_range(3))
+      unique case ($urandom_range(
+          3
+      ))
         0: req.span_limit = '0;
         1: req.span_limit = LL_SPAN_W'($urandom_range(100000));
         2: req.span_limit = LL_SPAN_W'(LL_LIMIT);
         default: req.span_limit = '1;
       endcase
-      unique case ($urandom_range(4))
+      unique case ($urandom_range(
+          4
+      ))
         0: begin
           if (model.hist.size() > 0) begin
             req.horizon = 64'(model.hist[$urandom_range(model.hist.size()-1)].stamp);
@@ -283,7 +287,9 @@ module tb_orient;
         default: begin
         end
       endcase
-      unique case ($urandom_range(5))
+      unique case ($urandom_range(
+          5
+      ))
         0: past = 0;
         1: past = -longint'($urandom_range(5000));
         2: past = longint'(req.span_limit);
@@ -381,7 +387,7 @@ module tb_orient;
 
   // The interval that turns fastest per tick, where a long span meets the clamp.
   function automatic int fastest_interval();
-    int best;
+    int  best;
     real best_rate;
     best = 0;
     best_rate = 0.0;
@@ -469,9 +475,14 @@ module tb_orient;
             e.qd = model.qd[e.source];
             e.qx = model.qx[e.source];
           end
-          e.ans = model.query_ll(int'(q_req[p].source), longint'(q_req[p].time_stamp),
-                                 longint'(q_req[p].horizon), q_req[p].extrapolate,
-                                 q_req[p].give_up, longint'(q_req[p].span_limit));
+          e.ans = model.query_ll(
+            int'(q_req[p].source),
+            longint'(q_req[p].time_stamp),
+            longint'(q_req[p].horizon),
+            q_req[p].extrapolate,
+            q_req[p].give_up,
+            longint'(q_req[p].span_limit)
+          );
           if (e.ans.before_oldest) early_expected++;
           if (e.give_up) late_expected++;
           if (e.ans.span_limited) span_expected++;
@@ -532,7 +543,8 @@ module tb_orient;
                 check(
                     (norm_got - e.ans.norm) * 1073741824.0 <= 8.0
                       && (e.ans.norm - norm_got) * 1073741824.0 <= 8.0,
-                    $sformatf("port %0d answer norm %.10f, expected %.10f", p, norm_got, e.ans.norm));
+                    $sformatf("port %0d answer norm %.10f, expected %.10f", p, norm_got, e.ans.norm
+                    ));
               end else begin
                 real bound_lsb;
                 real int_lsb;
@@ -540,12 +552,17 @@ module tb_orient;
                 if (lsb / bound_lsb > worst_ll_bound) worst_ll_bound = lsb / bound_lsb;
                 check(lsb <= bound_lsb, $sformatf(
                       "port %0d extrapolated direction off by %.1f units of 2^-30, bound %.1f (span %0d, interval %0d)",
-                      p, lsb, bound_lsb, e.ans.span, e.ans.interval));
+                      p,
+                      lsb,
+                      bound_lsb,
+                      e.ans.span,
+                      e.ans.interval
+                      ));
                 check(
                     (norm_got - e.ans.norm) * 1073741824.0 <= 16.0
                       && (e.ans.norm - norm_got) * 1073741824.0 <= 16.0,
-                    $sformatf("port %0d extrapolated norm %.10f, expected %.10f", p, norm_got,
-                              e.ans.norm));
+                    $sformatf(
+                    "port %0d extrapolated norm %.10f, expected %.10f", p, norm_got, e.ans.norm));
                 int_lsb = 0.0;
                 begin
                   longint got_i[4];
@@ -563,12 +580,16 @@ module tb_orient;
                 if (int_lsb > worst_ll_int) worst_ll_int = int_lsb;
                 if (e.ans.exact_strict) begin
                   check(int_lsb == 0.0, $sformatf(
-                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules", p,
-                        int_lsb));
+                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules",
+                        p,
+                        int_lsb
+                        ));
                 end else begin
                   check(int_lsb <= LL_INT_TOL, $sformatf(
-                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules", p,
-                        int_lsb));
+                        "port %0d extrapolated answer %.0f units of 2^-30 from the integer rules",
+                        p,
+                        int_lsb
+                        ));
                 end
                 ll_count["extrapolated"]++;
                 if (e.ans.span_limited) ll_count["limited"]++;
@@ -603,8 +624,9 @@ module tb_orient;
       if (query_early) early_seen++;
       if (query_late) late_seen++;
       if (query_span) span_seen++;
-      check(query_span == ((r_valid[0] && r_rsp[0].span_limited) || (r_valid[1] && r_rsp[1].span_limited)),
-            "span pulse without a limited answer, or a limited answer without one");
+      check(
+          query_span == ((r_valid[0] && r_rsp[0].span_limited) || (r_valid[1] && r_rsp[1].span_limited)),
+          "span pulse without a limited answer, or a limited answer without one");
     end
   end
 
@@ -722,8 +744,8 @@ module tb_orient;
     directed_tag = 0;
     query_enable = 0;
     for (int p = 0; p < NUM_QPORTS; p++) begin
-      probe_hold[p]  = 1'b0;
-      probe_mark[p]  = 1'b0;
+      probe_hold[p] = 1'b0;
+      probe_mark[p] = 1'b0;
       probe_owner[p] = 1'b0;
       directed_mark[p] = 1'b0;
     end
@@ -820,9 +842,16 @@ module tb_orient;
         begin
           longint raised;
           raised = cycle;
-          force_request(
-              0, '{source: 1'b0, time_stamp: 64'd5, horizon: 64'd5, give_up: 1'b1, tag: 8'd9,
-                   extrapolate: 1'b0, span_limit: '0});
+          force_request(0,
+                        '{
+                            source: 1'b0,
+                            time_stamp: 64'd5,
+                            horizon: 64'd5,
+                            give_up: 1'b1,
+                            tag: 8'd9,
+                            extrapolate: 1'b0,
+                            span_limit: '0
+                        });
           check(cycle == raised + 2, $sformatf(
                 "first query accepted %0d cycles after reset", cycle - raised));
         end
@@ -872,7 +901,7 @@ module tb_orient;
               longint h;
               while (model.steps < round * num_samples / 10) @(posedge clk);
               own_port(1);
-              h = model.newest_stamp() + ((round % 2 == 0) ? 20000 : 0);
+              h   = model.newest_stamp() + ((round % 2 == 0) ? 20000 : 0);
               req = ll_req(round % 2, h + LL_LIMIT / 2 + round * 1000, h, LL_LIMIT, 0);
               while (!(newest_stamp[0] > 64'(h))) @(posedge clk);
               #1;
@@ -894,11 +923,20 @@ module tb_orient;
                 first = directed_rsp[first_tag];
                 again = directed_rsp[int'(req.tag)];
                 check(first.extrapolated, "horizon-on-stamp request not extrapolated");
-                check(first.q == again.q && first.extrapolated == again.extrapolated
-                      && first.span_limited == again.span_limited, $sformatf(
-                      "same request answered %08x %08x %08x %08x, later %08x %08x %08x %08x",
-                      first.q.w, first.q.x, first.q.y, first.q.z,
-                      again.q.w, again.q.x, again.q.y, again.q.z));
+                check(
+                    first.q == again.q && first.extrapolated == again.extrapolated
+                      && first.span_limited == again.span_limited,
+                    $sformatf(
+                    "same request answered %08x %08x %08x %08x, later %08x %08x %08x %08x",
+                    first.q.w,
+                    first.q.x,
+                    first.q.y,
+                    first.q.z,
+                    again.q.w,
+                    again.q.x,
+                    again.q.y,
+                    again.q.z
+                    ));
                 ll_count["same later"]++;
               end
             end
@@ -929,19 +967,26 @@ module tb_orient;
           req.give_up = (waited >= int'(settings.giveup_limit));
           check(req.give_up, "the requester saw a stamp past its horizon with the IMU stopped");
           directed_request(req);
-          held_req = ll_req(1, model.hist[model.hist.size()-3].stamp + LL_LIMIT / 2,
-                          model.hist[model.hist.size()-3].stamp + 7, LL_LIMIT, 1);
+          held_req = ll_req(
+              1,
+              model.hist[model.hist.size()-3].stamp + LL_LIMIT / 2,
+              model.hist[model.hist.size()-3].stamp + 7,
+              LL_LIMIT,
+              1
+          );
           directed_request(held_req);
           repeat (Q_LAT + 2) @(posedge clk);
           if (!directed_rsp.exists(int'(req.tag)) || !directed_rsp.exists(int'(held_req.tag))) begin
             check(0, "a give-up answer is missing");
           end else begin
-            check(directed_rsp[int'(req.tag)].after_newest && !directed_rsp[int'(req.tag)].extrapolated
+            check(
+                directed_rsp[int'(req.tag)].after_newest && !directed_rsp[int'(req.tag)].extrapolated
                   && !directed_rsp[int'(req.tag)].span_limited,
-                  "give-up answer past the newest stamp");
-            check(!directed_rsp[int'(held_req.tag)].after_newest
+                "give-up answer past the newest stamp");
+            check(
+                !directed_rsp[int'(held_req.tag)].after_newest
                   && !directed_rsp[int'(held_req.tag)].extrapolated,
-                  "give-up answer inside the history");
+                "give-up answer inside the history");
             ll_count["gave up"]++;
           end
         end
@@ -982,7 +1027,16 @@ module tb_orient;
       // every late-latch test must have met each case it is built for
       kinds = '{"extrapolated", "limited", "zero span"};
       if (test_mode == "ll_span") begin
-        kinds = '{"extrapolated", "limited", "at limit", "zero span", "exact", "wrap", "gap", "clamped"};
+        kinds = '{
+            "extrapolated",
+            "limited",
+            "at limit",
+            "zero span",
+            "exact",
+            "wrap",
+            "gap",
+            "clamped"
+        };
       end
       if (test_mode == "ll_stamp") kinds.push_back("same later");
       if (test_mode == "ll_stop") kinds.push_back("gave up");
@@ -992,8 +1046,9 @@ module tb_orient;
       end
       line = "";
       foreach (ll_count[kind]) line = {line, $sformatf(" %s %0d,", kind, ll_count[kind])};
-      $display("%s: extrapolated answers:%s worst direction %.3f of the bound, worst %.0f units of 2^-30 from the integer rules, %0d span pulses",
-               test_name, line, worst_ll_bound, worst_ll_int, span_seen);
+      $display(
+          "%s: extrapolated answers:%s worst direction %.3f of the bound, worst %.0f units of 2^-30 from the integer rules, %0d span pulses",
+          test_name, line, worst_ll_bound, worst_ll_int, span_seen);
     end
 
     if (test_mode == "accuracy") begin
