@@ -8,7 +8,7 @@ package kv_sb_pkg;
   import kv_frame_io_pkg::*;
   import kv_geom_pkg::*;
 
-  localparam int QUERY_LATENCY = 32;
+  localparam int QUERY_LATENCY = 56;  // Q_LAT of Orientation, Queries
   localparam real ORIENT_LIMIT_DEG = 0.01;
   localparam real SMOOTH_LIMIT = 1.0 / 16777216.0;  // 2^-24
   localparam longint VERTEX_LIMIT = 16;  // 1/16 pixel in 1/256 units
