@@ -222,6 +222,21 @@ module tb_smoother;
     end
   end
 
+  // HANDSHAKE TRACE
+  // With +trace=FILE every accepted query and result is written with its cycle, so two
+  // builds of the smoother can be compared line by line.
+  int trace_fd = 0;
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n) begin
+      if (q_valid && q_ready) $fwrite(trace_fd, "%0d Q %h\n", cycle, q_req);
+      if (fo_valid && fo_ready) $fwrite(trace_fd, "%0d R %h\n", cycle, fo);
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        if (clamp_event[n]) $fwrite(trace_fd, "%0d C %0d\n", cycle, n);
+      end
+    end
+  end
+
   // RESULT CHECK
   always @(negedge clk) begin
     fo_ready <= ($urandom_range(99) < fo_ready_percent);
@@ -908,6 +923,10 @@ module tb_smoother;
     ready_percent = 70;
     flip_percent = 0;
     void'($value$plusargs("flip=%d", flip_percent));
+    begin
+      string trace_file;
+      if ($value$plusargs("trace=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+    end
     fo_ready_percent = 60;
     giveup_limit = 3000;
     active_streams = NUM_STREAMS;
@@ -1034,6 +1053,7 @@ module tb_smoother;
         test_name, frames_done[0], frames_done[1], frames_done[2], frames_done[3], clamps_seen,
         clamps_model, giveups, drops, worst_lsb, worst_use);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    if (trace_fd != 0) $fclose(trace_fd);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
     $finish;
   end
