@@ -1,4 +1,4 @@
-// Per-stream virtual camera: frame query, low-pass, horizon lock and margin clamp.
+// Per-stream virtual camera: frame queries, low-pass, horizon lock and margin clamp.
 module kv_smoother
   import kv_pkg::*;
   import kv_orient_pkg::*;
@@ -6,7 +6,7 @@ module kv_smoother
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // Only the give-up limit, the stream settings of the frame step and the
-    // intrinsics, exposure and start stamp of the frame record are read.
+    // intrinsics, exposure, stamps and re-read flag of the frame record are read.
     // verilator lint_off UNUSEDSIGNAL
     input  imu_cfg_t                    i_imu_cfg,
     input  stream_cfg_t                 i_stream_cfg  [NUM_STREAMS],
@@ -34,7 +34,8 @@ module kv_smoother
     ST_REQ,
     ST_RSP,
     ST_CALC,
-    ST_OUT
+    ST_OUT,
+    ST_REQ2   // late latch: the scan-out query
   } state_e;
 
   // FRAME REQUESTS
@@ -56,6 +57,21 @@ module kv_smoother
   logic                       eligible    [NUM_STREAMS];
   logic        [ STAMP_W-1:0] time_nxt    [NUM_STREAMS];
 
+  // late latch
+  logic                       ll_r        [NUM_STREAMS];
+  logic                       reread_r    [NUM_STREAMS];
+  logic                       arm4_r      [NUM_STREAMS];
+  logic                       arm5_r      [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] scan_r      [NUM_STREAMS];  // t_scan0
+  logic                       scan_carry_r[NUM_STREAMS];
+  logic signed [        31:0] ll_lead_r   [NUM_STREAMS];
+  logic        [        32:0] latch_lo_r  [NUM_STREAMS];
+  logic        [ STAMP_W-1:0] latch_r     [NUM_STREAMS];  // t_scan0 - ll_lead
+  logic                       latch_hi_lt_r[NUM_STREAMS];
+  logic                       latch_hi_eq_r[NUM_STREAMS];
+  logic                       latch_lo_lt_r[NUM_STREAMS];
+  logic        [ STAMP_W-1:0] scan_nxt    [NUM_STREAMS];
+
   state_e                     state_r;
   logic        [STREAM_W-1:0] cur_r;
   logic                       cancel_r;
@@ -67,7 +83,9 @@ module kv_smoother
     pick     = '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       time_nxt[n] = i_frame[n].sof_stamp + STAMP_W'(i_frame[n].src.exposure >> 1);
-      passed[n]   = newest_r[n] >= horizon_r[n];
+      scan_nxt[n] = i_frame[n].event_stamp + STAMP_W'(i_stream_cfg[n].ll_offset);
+      // An extrapolated query needs the sample after its horizon, also on a stamp.
+      passed[n]   = ll_r[n] ? (newest_r[n] > horizon_r[n]) : (newest_r[n] >= horizon_r[n]);
       eligible[n] = pend_r[n] && may_query_r[n] && !i_frame_start[n] && !i_stream_drop[n];
     end
     for (int n = NUM_STREAMS - 1; n >= 0; n--) begin
@@ -90,7 +108,7 @@ module kv_smoother
       if (!i_rst_n) begin
         passed_r[n]    <= 1'b0;
         may_query_r[n] <= 1'b0;
-      end else if (arm_r[n] || arm2_r[n] || arm3_r[n]) begin
+      end else if (arm_r[n] || arm2_r[n] || arm3_r[n] || arm4_r[n] || arm5_r[n]) begin
         passed_r[n]    <= 1'b0;
         may_query_r[n] <= 1'b0;
       end else begin
@@ -106,15 +124,19 @@ module kv_smoother
         arm_r[n]  <= 1'b0;
         arm2_r[n] <= 1'b0;
         arm3_r[n] <= 1'b0;
+        arm4_r[n] <= 1'b0;
+        arm5_r[n] <= 1'b0;
         pend_r[n] <= 1'b0;
         wait_r[n] <= '0;
       end else begin
         arm_r[n]  <= i_frame_start[n] && !i_stream_drop[n];
         arm2_r[n] <= arm_r[n] && !i_frame_start[n] && !i_stream_drop[n];
         arm3_r[n] <= arm2_r[n] && !i_frame_start[n] && !i_stream_drop[n];
+        arm4_r[n] <= arm3_r[n] && ll_r[n] && !i_frame_start[n] && !i_stream_drop[n];
+        arm5_r[n] <= arm4_r[n] && !i_frame_start[n] && !i_stream_drop[n];
         if (i_stream_drop[n] || i_frame_start[n]) begin
           pend_r[n] <= 1'b0;
-        end else if (arm3_r[n]) begin
+        end else if ((arm3_r[n] && !ll_r[n]) || arm5_r[n]) begin
           pend_r[n] <= 1'b1;
           wait_r[n] <= '0;
         end else if (picked) begin
@@ -133,12 +155,38 @@ module kv_smoother
         time_r[n][63:32] <= i_frame[n].sof_stamp[63:32];
         time_carry_r[n]  <= time_nxt[n][32] ^ i_frame[n].sof_stamp[32];
         lead_r[n]        <= i_stream_cfg[n].lead;
+        scan_r[n][31:0]  <= scan_nxt[n][31:0];
+        scan_r[n][63:32] <= i_frame[n].event_stamp[63:32];
+        scan_carry_r[n]  <= scan_nxt[n][32] ^ i_frame[n].event_stamp[32];
+        ll_lead_r[n]     <= i_stream_cfg[n].ll_lead;
+        reread_r[n]      <= i_frame[n].reread;
       end
       if (arm2_r[n]) begin
         horizon_lo_r[n]  <= {1'b0, time_r[n][31:0]} + {1'b0, ~lead_r[n]} + 33'd1;
         time_r[n][63:32] <= time_r[n][63:32] + 32'(time_carry_r[n]);
+        latch_lo_r[n]    <= {1'b0, scan_r[n][31:0]} + {1'b0, ~ll_lead_r[n]} + 33'd1;
+        scan_r[n][63:32] <= scan_r[n][63:32] + 32'(scan_carry_r[n]);
+      end
+      if (arm3_r[n]) begin
+        latch_r[n] <= {
+          scan_r[n][63:32] + {32{~ll_lead_r[n][31]}} + 32'(latch_lo_r[n][32]), latch_lo_r[n][31:0]
+        };
+      end
+      // unsigned minimum of the two horizons, compared by words
+      if (arm4_r[n]) begin
+        latch_hi_lt_r[n] <= latch_r[n][63:32] < horizon_r[n][63:32];
+        latch_hi_eq_r[n] <= latch_r[n][63:32] == horizon_r[n][63:32];
+        latch_lo_lt_r[n] <= latch_r[n][31:0] < horizon_r[n][31:0];
       end
       newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ll_r[n] <= 1'b0;
+      end else if (arm_r[n]) begin
+        ll_r[n] <= i_stream_cfg[n].ll_en;
+      end
     end
 
     // The horizon starts at its maximum, so no stream passes it before its first frame.
@@ -149,6 +197,11 @@ module kv_smoother
         horizon_r[n] <= {
           time_r[n][63:32] + {32{~lead_r[n][31]}} + 32'(horizon_lo_r[n][32]), horizon_lo_r[n][31:0]
         };
+      end else if (arm5_r[n]) begin
+        // A re-read frame takes the scan-out horizon alone.
+        if (reread_r[n] || latch_hi_lt_r[n] || (latch_hi_eq_r[n] && latch_lo_lt_r[n])) begin
+          horizon_r[n] <= latch_r[n];
+        end
       end
     end
   end
@@ -158,10 +211,16 @@ module kv_smoother
   logic        virtual_ok_r   [NUM_STREAMS];
   quat_t       q_ref_r        [NUM_STREAMS];
   logic        ref_ok_r       [NUM_STREAMS];
+  logic        virtual_ll_r   [NUM_STREAMS];  // ll_en of the frame that stored q_v
 
   // ENGINE
   orient_req_t req_r;
   quat_t       q_meas_r;
+  quat_t       q_pred_r;
+  logic        cur_ll_r;
+  logic [STAMP_W-1:0] scan_time_r;
+  logic        first_seen_r;  // answer of the exposure query taken
+  logic        state_ok;      // q_v and q_ref were stored by a frame of the same ll_en
   logic        calc_start;
   logic        calc_done;
   quat_t       calc_q_virtual;
@@ -176,41 +235,63 @@ module kv_smoother
 
   assign cur_cfg    = i_stream_cfg[cur_r];
   assign cur_frame  = i_frame[cur_r];
-  assign calc_start = (state_r == ST_RSP) && i_r_valid;
+  assign calc_start = (state_r == ST_RSP) && i_r_valid && (!cur_ll_r || first_seen_r);
+  assign state_ok   = (virtual_ll_r[cur_r] == cur_ll_r);
   assign accepted   = o_fo_valid && i_fo_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_IDLE;
-      cur_r    <= '0;
-      cancel_r <= 1'b0;
+      state_r      <= ST_IDLE;
+      cur_r        <= '0;
+      cancel_r     <= 1'b0;
+      cur_ll_r     <= 1'b0;
+      first_seen_r <= 1'b0;
     end else begin
+      if (i_r_valid) begin
+        first_seen_r <= 1'b1;
+      end
+
       if (state_r != ST_IDLE && (i_stream_drop[cur_r] || i_frame_start[cur_r])) begin
         cancel_r <= 1'b1;
       end
 
       unique case (state_r)
         ST_IDLE: begin
-          cancel_r <= 1'b0;
+          cancel_r     <= 1'b0;
+          first_seen_r <= 1'b0;
           if (pick_any) begin
-            cur_r            <= pick;
-            req_r.source     <= i_stream_cfg[pick].source;
-            req_r.time_stamp <= time_r[pick];
-            req_r.horizon    <= horizon_r[pick];
-            req_r.tag        <= QTAG_W'(pick);
-            req_r.give_up    <= !passed_r[pick];
+            cur_r             <= pick;
+            cur_ll_r          <= ll_r[pick];
+            scan_time_r       <= scan_r[pick];
+            req_r.source      <= i_stream_cfg[pick].source;
+            req_r.time_stamp  <= time_r[pick];
+            req_r.horizon     <= horizon_r[pick];
+            req_r.tag         <= QTAG_W'(pick);
+            req_r.give_up     <= !passed_r[pick];
             req_r.extrapolate <= 1'b0;
-            req_r.span_limit <= '0;
-            state_r          <= ST_REQ;
+            req_r.span_limit  <= ll_r[pick] ? i_stream_cfg[pick].ll_span : '0;
+            state_r           <= ST_REQ;
           end
         end
         ST_REQ: begin
+          if (i_q_ready) begin
+            if (cur_ll_r) begin
+              req_r.time_stamp  <= scan_time_r;
+              req_r.extrapolate <= 1'b1;
+              state_r           <= ST_REQ2;
+            end else begin
+              state_r <= ST_RSP;
+            end
+          end
+        end
+        // The scan-out query follows the exposure query also for a frame dropped between them.
+        ST_REQ2: begin
           if (i_q_ready) begin
             state_r <= ST_RSP;
           end
         end
         ST_RSP: begin
-          if (i_r_valid) begin
+          if (calc_start) begin
             state_r <= ST_CALC;
           end
         end
@@ -232,17 +313,20 @@ module kv_smoother
   end
 
   // The answer is valid only with i_r_valid, and the calculation reads it one
-  // cycle later, so it takes this copy rather than the response bus.
+  // cycle later, so it takes these copies rather than the response bus.
   always_ff @(posedge i_clk) begin
-    if (calc_start) begin
+    if (i_r_valid && !first_seen_r) begin
       q_meas_r <= i_r_rsp.q;
+    end
+    if (i_r_valid && first_seen_r) begin
+      q_pred_r <= i_r_rsp.q;
     end
   end
 
   // QUERY
   // The request is latched when the stream is picked, so a new frame start of
   // the same stream cannot change it while it waits for ready.
-  assign o_q_valid = (state_r == ST_REQ);
+  assign o_q_valid = (state_r == ST_REQ) || (state_r == ST_REQ2);
   assign o_q_req   = req_r;
 
   // MARGIN SETTINGS
@@ -269,10 +353,13 @@ module kv_smoother
       .i_rst_n       (i_rst_n),
       .i_start       (calc_start),
       .i_q_meas      (q_meas_r),
+      .i_q_pred      (q_pred_r),
+      .i_ll_en       (cur_ll_r),
+      .i_budget      (cur_cfg.ll_budget),
       .i_q_prev      (q_virtual_r[cur_r]),
-      .i_prev_valid  (virtual_ok_r[cur_r]),
+      .i_prev_valid  (virtual_ok_r[cur_r] && state_ok),
       .i_q_ref       (q_ref_r[cur_r]),
-      .i_ref_valid   (ref_ok_r[cur_r]),
+      .i_ref_valid   (ref_ok_r[cur_r] && state_ok),
       .i_eis_en      (cur_cfg.eis_en),
       .i_lock        (cur_cfg.horizon_lock),
       .i_fx          (cur_frame.src.fx),
@@ -306,10 +393,12 @@ module kv_smoother
       for (int n = 0; n < NUM_STREAMS; n++) begin
         virtual_ok_r[n] <= 1'b0;
         ref_ok_r[n]     <= 1'b0;
+        virtual_ll_r[n] <= 1'b0;
       end
     end else if (accepted) begin
       virtual_ok_r[cur_r] <= 1'b1;
       ref_ok_r[cur_r]     <= calc_ref_valid;
+      virtual_ll_r[cur_r] <= cur_ll_r;
     end
   end
 
@@ -344,7 +433,7 @@ module kv_smoother
     o_fo.q_virtual = calc_q_virtual;
     o_fo.q_frame = q_meas_r;
     o_fo.clamped = calc_clamped;
-    o_fo.q_scan = '0;
+    o_fo.q_scan = cur_ll_r ? q_pred_r : '0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       o_clamp_event[n] = clamp_event_r[n];
     end
@@ -410,7 +499,19 @@ module kv_smoother
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_wait_r |-> o_q_valid && (o_q_req == req_last_r));
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (state_r == ST_RSP));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> (state_r == ST_RSP) || ((state_r == ST_REQ2) && !first_seen_r));
+  a_second_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_REQ) && i_q_ready && cur_ll_r |=> (state_r == ST_REQ2) && o_q_valid
+        && o_q_req.extrapolate && (o_q_req.tag == QTAG_W'(cur_r)));
+  a_extrapolate_late_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_q_valid |-> (o_q_req.extrapolate == (state_r == ST_REQ2))
+        && (cur_ll_r || (o_q_req.span_limit == '0)));
+  a_late_latch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != ST_IDLE) |=> $stable(cur_ll_r));
   a_rsp_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> (i_r_rsp.tag == QTAG_W'(cur_r)));

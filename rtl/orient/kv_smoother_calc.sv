@@ -7,6 +7,9 @@ module kv_smoother_calc
     input  logic                        i_rst_n,
     input  logic                        i_start,
     input  quat_t                       i_q_meas,        // measured at the row-0 exposure midpoint
+    input  quat_t                       i_q_pred,        // predicted at scan-out, late latch
+    input  logic                        i_ll_en,
+    input  logic  [LL_BUDGET_W-1:0]     i_budget,        // per-row half angle, 20 fraction bits
     input  quat_t                       i_q_prev,        // virtual orientation of the last frame
     input  logic                        i_prev_valid,
     input  quat_t                       i_q_ref,         // horizon-lock reference
@@ -87,7 +90,16 @@ module kv_smoother_calc
     ST_USE_T,
     ST_USE_V,
     ST_USE_U,
-    ST_USE_R
+    ST_USE_R,
+    // late latch without a filter step: q_l is the prediction
+    ST_LL_SPAN_A,
+    ST_LL_SPAN_B,
+    ST_LL_ROOM,
+    ST_LL_BUDGET,
+    ST_LL_ROOM_LO,
+    ST_LL_ROOM_HI,
+    ST_LL_RECIP_X,
+    ST_LL_RECIP_Y
   } state_e;
 
   typedef enum logic [1:0] {
@@ -139,6 +151,9 @@ module kv_smoother_calc
   logic   [          1:0] iter_r;
 
   lanes_t                 q_meas_r;
+  lanes_t                 q_filt_r;  // filter input, the prediction with late latch
+  logic                   direct_r;  // late latch with q_l taken as the prediction
+  logic                   budget_r;  // the rows' turn budget narrows the margins
   lanes_t                 q_prev_r;
   lanes_t                 q_ref_r;
   lanes_t                 q_smooth_r;
@@ -194,6 +209,7 @@ module kv_smoother_calc
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_lens_en       (i_lens_en),
+      .i_budget_en     (i_ll_en && !i_eis_en),
       .i_margin_x      (i_margin_x),
       .i_margin_y      (i_margin_y),
       .i_lens_ex       (i_lens_ex),
@@ -215,6 +231,11 @@ module kv_smoother_calc
       .i_shift_capture (state_r == ST_USE_S),
       .i_shift_low     (state_r == ST_USE_T),
       .i_shift_high    (state_r == ST_USE_V),
+      .i_budget_capture(state_r == ST_LL_BUDGET),
+      .i_room_low      (state_r == ST_LL_ROOM_LO),
+      .i_room_high     (state_r == ST_LL_ROOM_HI),
+      .i_recip_x_step  (state_r == ST_LL_RECIP_X),
+      .i_recip_y_step  (state_r == ST_LL_RECIP_Y),
       .o_lens_en       (lens_en),
       .o_stretch_k     (stretch_k),
       .o_stretch_u     (stretch_u),
@@ -308,6 +329,7 @@ module kv_smoother_calc
   logic signed [SUM_W-1:0] twist_norm;
   lane_t                   alpha_nxt;
   logic        [      2:0] coef_index;
+  lane_t                   budget_lane;  // Q2.30
 
   always_comb begin
     use_nxt    = (use_x_r > use_y_r) ? use_x_r : use_y_r;
@@ -315,6 +337,7 @@ module kv_smoother_calc
     // Corrections at or beyond the margin take the last entry, and the clamp does the rest.
     coef_index = (m0_r >= USE_ONE) ? 3'd7 : m0_r[23:21];
     alpha_nxt  = lane_t'({i_coef[coef_index], 14'd0});
+    budget_lane = lane_t'({i_budget, 10'd0});
   end
 
   // Set up one lane operation and the step that reads its result.
@@ -355,13 +378,36 @@ module kv_smoother_calc
           ref_valid_r <= i_ref_valid && i_lock && i_eis_en;
           q_ref_r     <= quat_to_lanes(i_q_ref);
           q_meas_r    <= quat_to_lanes(i_q_meas);
+          q_filt_r    <= quat_to_lanes(i_ll_en ? i_q_pred : i_q_meas);
           q_prev_r    <= quat_to_lanes(i_q_prev);
           q_out_r     <= quat_to_lanes(i_q_meas);
           out_w_r     <= i_out_w;
           out_h_r     <= i_out_h;
           scale_x_r   <= i_scale_x;
           scale_y_r   <= i_scale_y;
-          if (!i_eis_en || !i_prev_valid) begin
+          direct_r    <= 1'b0;
+          budget_r    <= i_ll_en && !i_eis_en;
+          if (i_ll_en && (!i_eis_en || !i_prev_valid)) begin
+            // Every late-latch frame goes through the clamp, so q_l is the prediction here.
+            ref_valid_r <= 1'b0;
+            q_level_r   <= quat_to_lanes(i_q_pred);
+            direct_r    <= 1'b1;
+            if (lens_en) begin
+              start_op(OP_ELEM, {
+                       lane_t'(i_lens_kyy),
+                       lane_t'(i_lens_kyx),
+                       lane_t'(i_lens_kxy),
+                       lane_t'(i_lens_kxx)
+                       }, {
+                       lane_t'(i_lens_scale_y),
+                       lane_t'(i_lens_scale_x),
+                       lane_t'(i_lens_scale_y),
+                       lane_t'(i_lens_scale_x)
+                       }, 1'b0, '0, ST_LENS_K);
+            end else begin
+              state_r <= ST_LL_SPAN_A;
+            end
+          end else if (!i_eis_en || !i_prev_valid) begin
             ref_valid_r <= 1'b0;
             state_r     <= ST_DONE;
           end else if (lens_en) begin
@@ -385,7 +431,40 @@ module kv_smoother_calc
           state_r <= ST_LENS_UP;
         end
         ST_LENS_UP: begin
-          state_r <= ST_C0;
+          state_r <= direct_r ? ST_LL_ROOM : ST_C0;
+        end
+
+        // Late latch rooms. The output spans settle three cycles after the start step.
+        ST_LL_SPAN_A: begin
+          state_r <= ST_LL_SPAN_B;
+        end
+        ST_LL_SPAN_B: begin
+          state_r <= ST_LL_ROOM;
+        end
+        ST_LL_ROOM: begin
+          if (budget_r) begin
+            // bx and by on the use lanes, with the budget in place of the correction
+            start_op(OP_ELEM, broadcast(budget_lane), {
+                     lane_t'(span_x), lane_t'(i_fy), lane_t'(span_y), lane_t'(i_fx)}, 1'b0, '0,
+                     ST_LL_BUDGET);
+          end else begin
+            state_r <= ST_LL_RECIP_Y;
+          end
+        end
+        ST_LL_BUDGET: begin
+          state_r <= ST_LL_ROOM_LO;
+        end
+        ST_LL_ROOM_LO: begin
+          state_r <= ST_LL_ROOM_HI;
+        end
+        ST_LL_ROOM_HI: begin
+          state_r <= ST_LL_RECIP_X;
+        end
+        ST_LL_RECIP_X: begin
+          state_r <= ST_LL_RECIP_Y;
+        end
+        ST_LL_RECIP_Y: begin
+          state_r <= ST_C1;
         end
         ST_ISSUE: begin
           term_r <= term_r + 1'b1;
@@ -409,7 +488,7 @@ module kv_smoother_calc
 
         // correction before smoothing
         ST_C0: begin
-          start_op(OP_QMUL, q_meas_r, q_prev_r, 1'b1, '0, ST_C0_DONE);
+          start_op(OP_QMUL, q_filt_r, q_prev_r, 1'b1, '0, ST_C0_DONE);
         end
         ST_C0_DONE: begin
           if (acc_round_r[0] < 0) begin
@@ -476,7 +555,7 @@ module kv_smoother_calc
 
         // low-pass
         ST_ALPHA: begin
-          start_op(OP_LERP, q_prev_r, q_meas_r, 1'b0, alpha_nxt, ST_LERP_DONE);
+          start_op(OP_LERP, q_prev_r, q_filt_r, 1'b0, alpha_nxt, ST_LERP_DONE);
         end
         ST_LERP_DONE: begin
           start_norm(acc_round_r, ST_LOCK);
@@ -632,6 +711,16 @@ module kv_smoother_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_direct_late_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_LL_SPAN_A, ST_LL_SPAN_B, ST_LL_ROOM, ST_LL_RECIP_Y}) |-> direct_r);
+  a_budget_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_LL_BUDGET, ST_LL_ROOM_LO, ST_LL_ROOM_HI, ST_LL_RECIP_X}) |-> budget_r
+        && direct_r);
+  a_filter_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_C0, ST_ALPHA, ST_LOCK}) |-> !direct_r);
   a_lens_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {ST_LENS_K, ST_LENS_UP, ST_USE_S, ST_USE_T, ST_USE_V, ST_USE_U, ST_USE_R})

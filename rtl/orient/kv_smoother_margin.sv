@@ -8,6 +8,7 @@ module kv_smoother_margin
 
     // frame settings
     input logic                 i_lens_en,
+    input logic                 i_budget_en,  // late latch without stabilization
     input logic [         15:0] i_margin_x,
     input logic [         15:0] i_margin_y,
     input logic [         23:0] i_lens_ex,   // Q16.8, margin the table uses at rest
@@ -33,6 +34,11 @@ module kv_smoother_margin
     input logic i_shift_capture,  // stretched shifts are copied
     input logic i_shift_low,      // low word of the stretched sum
     input logic i_shift_high,     // high word of the stretched sum
+    input logic i_budget_capture, // budget spans bx and by are copied
+    input logic i_room_low,       // low half of the rooms less the budget
+    input logic i_room_high,      // high half
+    input logic i_recip_x_step,   // reciprocal of the x room less the budget
+    input logic i_recip_y_step,   // reciprocal of the y room, less the budget if any
 
     output logic         o_lens_en,
     output lane_t        o_stretch_k     [4],  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
@@ -64,6 +70,7 @@ module kv_smoother_margin
   localparam logic [K_SUM_W-1:0] K_ONE_UP = K_SUM_W'((64'd1 << (K_SHIFT + 16)) + K_UP);
 
   logic lens_en_r;
+  logic budget_en_r;
   logic signed [ROOM_W-1:0] room_x_r;
   logic signed [ROOM_W-1:0] room_y_r;
   logic [31:0] room_x;  // zero where the table uses the margin up
@@ -84,9 +91,11 @@ module kv_smoother_margin
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lens_en_r <= 1'b0;
+      lens_en_r   <= 1'b0;
+      budget_en_r <= 1'b0;
     end else if (i_idle) begin
-      lens_en_r <= i_lens_en;
+      lens_en_r   <= i_lens_en;
+      budget_en_r <= i_budget_en;
     end
   end
 
@@ -143,6 +152,14 @@ module kv_smoother_margin
   logic   [ 4:0] recip_exp;
   logic          recip_zero;
   logic   [ 1:0] recip_seen_r;
+  // The rooms are held in Q16.8, or in Q16.16 with the budget, and the use shift takes the
+  // scale of each.
+  localparam int USE_SHIFT_W = 6;
+  localparam int ROOM_SHIFT = 14;
+  localparam int FINE_SHIFT = 6;
+  logic   [USE_SHIFT_W-1:0] use_shift_r[2];
+  logic   [31:0] fine_x_r;  // rooms less the budget, Q16.16
+  logic   [31:0] fine_y_r;
   recip_t        margin_recip_r[2];
   logic          margin_zero_r [2];
   recip_t        beta_recip_r;
@@ -158,9 +175,23 @@ module kv_smoother_margin
       .o_zero (recip_zero)
   );
 
-  assign recip_start = i_start_step || i_c0_step
-                     || (i_clamp_step && (i_use > USE_ONE) && (i_use != USE_MAX));
-  assign recip_x = i_start_step ? room_x : i_c0_step ? room_y : i_use;
+  // With the budget, the x room is known only after the budget step, so the start step leaves it.
+  assign recip_start = (i_start_step && !budget_en_r) || i_c0_step || i_recip_x_step
+                     || i_recip_y_step || (i_clamp_step && (i_use > USE_ONE) && (i_use != USE_MAX));
+
+  always_comb begin
+    if (i_start_step) begin
+      recip_x = room_x;
+    end else if (i_c0_step) begin
+      recip_x = room_y;
+    end else if (i_recip_x_step) begin
+      recip_x = fine_x_r;
+    end else if (i_recip_y_step) begin
+      recip_x = budget_en_r ? fine_y_r : room_y;
+    end else begin
+      recip_x = i_use;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,10 +209,12 @@ module kv_smoother_margin
         2'd0: begin
           margin_recip_r[0] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[0]  <= recip_zero;
+          use_shift_r[0]    <= USE_SHIFT_W'(budget_en_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
         end
         2'd1: begin
           margin_recip_r[1] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[1]  <= recip_zero;
+          use_shift_r[1]    <= USE_SHIFT_W'(budget_en_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
         end
         default: begin
           beta_recip_r <= '{mant: recip_mant, exp: recip_exp};
@@ -231,9 +264,8 @@ module kv_smoother_margin
     o_u_y16 = u_y_sat ? USE_MAX : USE_W'(span_u_y >>> 30);
     o_u_x_low = u_x_sat ? '0 : span_u_x[29:14];
     o_u_y_low = u_y_sat ? '0 : span_u_y[29:14];
-    // The margins are held in Q16.8, so the reciprocal carries eight more bits of scale.
-    use_x_full = SUM_W'(i_mac_acc[0]) >> (14 + int'(margin_recip_r[0].exp));
-    use_y_full = SUM_W'(i_mac_acc[1]) >> (14 + int'(margin_recip_r[1].exp));
+    use_x_full = SUM_W'(i_mac_acc[0]) >> use_shift_r[0];
+    use_y_full = SUM_W'(i_mac_acc[1]) >> use_shift_r[1];
     o_use_x = (use_x_full > SUM_W'(USE_MAX)) ? USE_MAX : use_x_full[USE_W-1:0];
     o_use_y = (use_y_full > SUM_W'(USE_MAX)) ? USE_MAX : use_y_full[USE_W-1:0];
     if (margin_zero_r[0]) begin
@@ -276,8 +308,61 @@ module kv_smoother_margin
   assign o_span_x = span_x_r;
   assign o_span_y = span_y_r;
 
+  // ROOMS LESS THE BUDGET
+  // bx and by come from the use lanes with the budget in place of the correction, rounded up to
+  // 16 fraction bits. The rooms are then formed in Q16.16 in two halves.
+  localparam int FINE_W = ROOM_W + 9;  // signed Q17.16
+  localparam int FINE_LO_W = 16;
+
+  logic [USE_W-1:0] budget_r[2];
+  logic budget_up_r[2];
+  logic [FINE_LO_W:0] fine_lo_r[2];
+  logic signed [FINE_W-1:0] fine_a[2];  // room, Q17.16
+  logic [FINE_W-1:0] fine_b[2];  // budget, complemented
+  logic signed [FINE_W-1:0] fine_sum[2];
+
+  always_comb begin
+    fine_a[0] = FINE_W'(room_x_r) <<< 8;
+    fine_a[1] = FINE_W'(room_y_r) <<< 8;
+    for (int k = 0; k < 2; k++) begin
+      fine_b[k] = ~FINE_W'(budget_r[k]);
+      fine_sum[k] = {
+        fine_a[k][FINE_W-1:FINE_LO_W] + fine_b[k][FINE_W-1:FINE_LO_W]
+            + (FINE_W - FINE_LO_W)'(fine_lo_r[k][FINE_LO_W]), fine_lo_r[k][FINE_LO_W-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_budget_capture) begin
+      budget_r[0]    <= o_u_x16;
+      budget_r[1]    <= o_u_y16;
+      budget_up_r[0] <= !u_x_sat && (span_u_x[29:0] != '0);
+      budget_up_r[1] <= !u_y_sat && (span_u_y[29:0] != '0);
+    end
+    // room - budget - up, with the borrow of the rounding as the carry in
+    if (i_room_low) begin
+      for (int k = 0; k < 2; k++) begin
+        fine_lo_r[k] <= {1'b0, fine_a[k][FINE_LO_W-1:0]} + {1'b0, fine_b[k][FINE_LO_W-1:0]}
+                      + (FINE_LO_W + 1)'(!budget_up_r[k]);
+      end
+    end
+    if (i_room_high) begin
+      fine_x_r <= fine_sum[0][FINE_W-1] ? 32'd0 : fine_sum[0][31:0];
+      fine_y_r <= fine_sum[1][FINE_W-1] ? 32'd0 : fine_sum[1][31:0];
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The rooms in Q16.16 fit the 32 bits of the reciprocal.
+  a_fine_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_room_high |-> (fine_sum[0][FINE_W-1] || (fine_sum[0][FINE_W-2:32] == '0))
+                 && (fine_sum[1][FINE_W-1] || (fine_sum[1][FINE_W-2:32] == '0)));
+  a_budget_steps_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_budget_capture || i_room_low || i_room_high || i_recip_x_step |-> budget_en_r);
   // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
   a_stretch_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -307,7 +392,12 @@ module kv_smoother_margin
         i_k_round,
         i_shift_capture,
         i_shift_low,
-        i_shift_high
+        i_shift_high,
+        i_budget_capture,
+        i_room_low,
+        i_room_high,
+        i_recip_x_step,
+        i_recip_y_step
       }
   ));
 `endif
