@@ -34,6 +34,16 @@ package smoother_tb_pkg;
     int     lens_ex;  // Q16.8
     int     lens_ey;
     bit     saturated;  // the last use_of saturated a shift
+    // late latch
+    bit     ll_en;
+    longint ll_offset;  // event stamp to scan-out of vertex row 0
+    longint ll_lead;
+    int     ll_span;
+    int     ll_budget;  // half angle per row and axis, 20 fraction bits
+    longint event_delay;  // event stamp after the SOF stamp
+    bit     reread;
+    real    cut_x;  // room taken from each margin by the rows' turn
+    real    cut_y;
 
     function new();
       eis_en = 1;
@@ -59,6 +69,15 @@ package smoother_tb_pkg;
       kyy = 0;
       lens_ex = 0;
       lens_ey = 0;
+      ll_en = 0;
+      ll_offset = 0;
+      ll_lead = 0;
+      ll_span = 0;
+      ll_budget = 0;
+      event_delay = 0;
+      reread = 0;
+      cut_x = 0.0;
+      cut_y = 0.0;
     endfunction
 
     function void pack(ref stream_cfg_t cfg, ref frame_t frame);
@@ -85,6 +104,20 @@ package smoother_tb_pkg;
       frame.src.lens_stretch.yy = LENS_STRETCH_W'(kyy);
       frame.lens_ex = LENS_EXT_W'(lens_ex);
       frame.lens_ey = LENS_EXT_W'(lens_ey);
+      cfg.ll_en = ll_en;
+      cfg.ll_offset = 32'(ll_offset);
+      cfg.ll_lead = 32'(ll_lead);
+      cfg.ll_span = LL_SPAN_W'(ll_span);
+      cfg.ll_budget = LL_BUDGET_W'(ll_budget);
+      frame.reread = reread;
+    endfunction
+
+    // bx or by: b (2 f + span) in pixels, rounded up to 16 fraction bits, from the integer
+    // fields (b with 20 fraction bits, f and the scale with 16).
+    function real budget_room(longint f, int out_dim, int scale);
+      longint product;
+      product = longint'(ll_budget) * (2 * f + longint'(out_dim) * longint'(scale));
+      return real'((product + (64'd1 << 20) - 1) >> 20) / 65536.0;
     endfunction
 
     // Stretch value k' in pixels per pixel, k * scale / 2^29 rounded up to 16 fraction bits.
@@ -116,8 +149,8 @@ package smoother_tb_pkg;
       if (sy0 > SHIFT_MAX) sy0 = SHIFT_MAX;
       ux = sx0;
       uy = sy0;
-      room_x = real'(margin_x);
-      room_y = real'(margin_y);
+      room_x = real'(margin_x) - cut_x;
+      room_y = real'(margin_y) - cut_y;
       if (lens_en) begin
         ux = sx0 * (1.0 + stretch_up(kxx, lens_scale_x)) + sy0 * stretch_up(kxy, lens_scale_y);
         uy = sy0 * (1.0 + stretch_up(kyy, lens_scale_y)) + sx0 * stretch_up(kyx, lens_scale_x);
@@ -155,6 +188,16 @@ package smoother_tb_pkg;
   function automatic smooth_result_t smooth_step(stream_settings st, real q_m[4], real q_v_in[4],
                                                  bit v_valid, real q_ref_in[4], bit ref_valid,
                                                  int force_index, int force_clamp);
+    return late_step(st, 1'b0, q_m, q_m, q_v_in, v_valid, q_ref_in, ref_valid, force_index,
+                     force_clamp);
+  endfunction
+
+  // With late latch the filter takes q_p in place of q_m, every frame is clamped against q_m,
+  // and without stabilization the margins give up the rows' turn budget.
+  function automatic smooth_result_t late_step(stream_settings st, bit ll, real q_m[4],
+                                               real q_p[4], real q_v_in[4], bit v_valid,
+                                               real q_ref_in[4], bit ref_valid, int force_index,
+                                               int force_clamp);
     smooth_result_t res;
     real q_v[4];
     real cm[4];
@@ -175,40 +218,45 @@ package smoother_tb_pkg;
     res.m0 = 0.0;
     res.m = 0.0;
     res.saturated = 0;
-    if (!st.eis_en || !v_valid) begin
+    if (!ll && (!st.eis_en || !v_valid)) begin
       res.q_virtual = q_m;
       return res;
     end
-    q_v = q_v_in;
-    qconj_real(q_m, cm);
-    qmul_real(cm, q_v, c0);
-    if (c0[0] < 0.0) begin
-      for (int i = 0; i < 4; i++) begin
-        c0[i]  = -c0[i];
-        q_v[i] = -q_v[i];
-      end
-    end
-    res.m0 = st.use_of(c0);
-    k = (res.m0 >= 1.0) ? 7 : int'($floor(8.0 * res.m0));
-    if (force_index >= 0) k = force_index;
-    alpha = real'(st.coef[k]) / 65536.0;
-    nlerp_real(q_v, q_m, alpha, q_s);
-    q_l = q_s;
-    if (st.lock) begin
-      if (!ref_valid) begin
-        res.q_ref = q_s;
-      end else begin
-        qconj_real(q_ref_in, rr);
-        qmul_real(rr, q_s, r);
-        tw = r[0] * r[0] + r[3] * r[3];
-        if (tw >= 1.0 / 4096.0) begin
-          t = '{r[0], 0.0, 0.0, -r[3]};
-          qmul_real(q_s, t, q_l);
-          qnorm_real(q_l);
+    if (ll && (!st.eis_en || !v_valid)) begin
+      q_l = q_p;
+    end else begin
+      q_v = q_v_in;
+      qconj_real(q_p, cm);
+      qmul_real(cm, q_v, c0);
+      if (c0[0] < 0.0) begin
+        for (int i = 0; i < 4; i++) begin
+          c0[i]  = -c0[i];
+          q_v[i] = -q_v[i];
         end
       end
-      res.ref_valid = 1;
+      res.m0 = st.use_of(c0);
+      k = (res.m0 >= 1.0) ? 7 : int'($floor(8.0 * res.m0));
+      if (force_index >= 0) k = force_index;
+      alpha = real'(st.coef[k]) / 65536.0;
+      nlerp_real(q_v, q_p, alpha, q_s);
+      q_l = q_s;
+      if (st.lock) begin
+        if (!ref_valid) begin
+          res.q_ref = q_s;
+        end else begin
+          qconj_real(q_ref_in, rr);
+          qmul_real(rr, q_s, r);
+          tw = r[0] * r[0] + r[3] * r[3];
+          if (tw >= 1.0 / 4096.0) begin
+            t = '{r[0], 0.0, 0.0, -r[3]};
+            qmul_real(q_s, t, q_l);
+            qnorm_real(q_l);
+          end
+        end
+        res.ref_valid = 1;
+      end
     end
+    qconj_real(q_m, cm);
     qmul_real(cm, q_l, c);
     if (c[0] < 0.0) begin
       for (int i = 0; i < 4; i++) begin
@@ -216,7 +264,13 @@ package smoother_tb_pkg;
         q_l[i] = -q_l[i];
       end
     end
+    if (ll && !st.eis_en) begin
+      st.cut_x = st.budget_room(st.fx, st.out_h, st.scale_y);
+      st.cut_y = st.budget_room(st.fy, st.out_w, st.scale_x);
+    end
     res.m = st.use_of(c);
+    st.cut_x = 0.0;
+    st.cut_y = 0.0;
     res.saturated = st.saturated;
     clamp = (res.m > 1.0);
     if (force_clamp >= 0) clamp = force_clamp[0];

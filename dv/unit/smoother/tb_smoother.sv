@@ -102,6 +102,32 @@ module tb_smoother;
   bit             fo_clamped_last                                    [NUM_STREAMS];
   int             lens_frames;
 
+  // late latch
+  bit             frame_ll                                           [NUM_STREAMS];
+  bit             prev_ll                                            [NUM_STREAMS];
+  longint         exp_scan                                           [NUM_STREAMS];
+  longint         prev_scan                                          [NUM_STREAMS];
+  int             frame_serial                                       [NUM_STREAMS];
+  longint         force_sof                                          [NUM_STREAMS];
+  bit             forced_p_on                                        [NUM_STREAMS];
+  real            forced_p                                           [NUM_STREAMS] [4];
+  quat_t          last_qp                                            [NUM_STREAMS];
+  bit             answered_p                                         [NUM_STREAMS];
+  bit             model_v_ll                                         [NUM_STREAMS];
+  orient_req_t    last_req;  // last accepted query
+  bit             last_req_seen;
+  bit             second_due;  // the last accepted query was a late-latch exposure query
+  bit             second_known;  // and its scan-out time is known
+  longint         second_time;
+  int             second_serial;  // frame serial of the live frame that raised it, or -1
+  bit             hold_second;  // stop the port after the next exposure query
+  longint         first_query_cycle                                  [NUM_STREAMS];
+  int             ll_frames;
+  int             ll_clamped_off;  // clamped without stabilization
+  int             extrapolations;
+  int             seconds_after_drop;
+  int             horizon_kind                                       [3];  // exposure, scan, re-read
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -179,32 +205,84 @@ module tb_smoother;
       real q[4];
       n = int'(q_req.tag);
       check(n < NUM_STREAMS, $sformatf("query tag %0d", n));
-      // A frame dropped or replaced after its query was raised still completes the handshake.
-      if (n < NUM_STREAMS && outstanding[n] && !(q_req.time_stamp == 64'(prev_time[n])
-                                                 && q_req.horizon == 64'(prev_horizon[n]))) begin
-        check(q_req.time_stamp == 64'(exp_time[n]) && q_req.horizon == 64'(exp_horizon[n]),
-              $sformatf(
-              "stream %0d query time %0d horizon %0d, expected %0d %0d",
-              n,
-              q_req.time_stamp,
-              q_req.horizon,
-              exp_time[n],
-              exp_horizon[n]
-              ));
-        check(int'(q_req.source) == settings[n].source, "query source");
-        if (q_req.give_up) begin
-          giveups++;
-          check(cycle - start_cycle[n] >= giveup_limit, $sformatf(
-                "stream %0d gave up after %0d cycles", n, cycle - start_cycle[n]));
-        end else begin
-          check(newest_stamp[q_req.source] >= q_req.horizon, $sformatf(
-                "stream %0d queried before its horizon", n));
+      if (q_req.extrapolate) begin
+        // The scan-out query follows its exposure query with the same fields but the time.
+        check(second_due && last_req_seen && !last_req.extrapolate && last_req.tag == q_req.tag
+              && last_req.source == q_req.source && last_req.horizon == q_req.horizon
+              && last_req.give_up == q_req.give_up && last_req.span_limit == q_req.span_limit,
+              $sformatf("stream %0d scan-out query without its exposure query before it", n));
+        if (second_known) begin
+          check(q_req.time_stamp == 64'(second_time), $sformatf(
+                "stream %0d scan-out query time %0d, expected %0d", n, q_req.time_stamp,
+                second_time));
+        end
+        if (n < NUM_STREAMS && !(outstanding[n] && frame_serial[n] == second_serial)) begin
+          seconds_after_drop++;
+        end
+        extrapolations++;
+        second_due = 1'b0;
+      end else begin
+        bit live;
+        bit late;
+        check(!second_due, $sformatf("stream %0d exposure query not followed by its scan-out query",
+                                     int'(last_req.tag)));
+        // A frame dropped or replaced after its query was raised still completes the handshake.
+        live = n < NUM_STREAMS && outstanding[n] && !(q_req.time_stamp == 64'(prev_time[n])
+                                                      && q_req.horizon == 64'(prev_horizon[n]));
+        late = 1'b0;
+        second_time = 0;
+        if (n < NUM_STREAMS) begin
+          late = (live || !outstanding[n]) ? frame_ll[n] : prev_ll[n];
+          second_time = (live || !outstanding[n]) ? exp_scan[n] : prev_scan[n];
+        end
+        second_due = late;
+        second_known = late;
+        second_serial = live ? frame_serial[n] : -1;
+        if (live) begin
+          check(q_req.time_stamp == 64'(exp_time[n]) && q_req.horizon == 64'(exp_horizon[n]),
+                $sformatf(
+                "stream %0d query time %0d horizon %0d, expected %0d %0d",
+                n,
+                q_req.time_stamp,
+                q_req.horizon,
+                exp_time[n],
+                exp_horizon[n]
+                ));
+          check(int'(q_req.source) == settings[n].source, "query source");
+          check(q_req.span_limit == (frame_ll[n] ? LL_SPAN_W'(settings[n].ll_span) : '0),
+                $sformatf("stream %0d span limit %0d", n, q_req.span_limit));
+          // The horizon is ready two cycles later with late latch.
+          check(cycle >= start_cycle[n] + (frame_ll[n] ? 7 : 5), $sformatf(
+                "stream %0d queried %0d cycles after its start", n, cycle - start_cycle[n] + 1));
+          first_query_cycle[n] = cycle;
+          if (q_req.give_up) begin
+            giveups++;
+            check(cycle - start_cycle[n] >= giveup_limit, $sformatf(
+                  "stream %0d gave up after %0d cycles", n, cycle - start_cycle[n]));
+          end else if (frame_ll[n]) begin
+            check(newest_stamp[q_req.source] > q_req.horizon, $sformatf(
+                  "stream %0d queried before the sample after its horizon", n));
+          end else begin
+            check(newest_stamp[q_req.source] >= q_req.horizon, $sformatf(
+                  "stream %0d queried before its horizon", n));
+          end
+        end
+        if (late && hold_second) begin
+          ready_percent = 0;
+          hold_second = 1'b0;
         end
       end
-      t = (q_req.time_stamp > q_req.horizon) ? q_req.horizon : q_req.time_stamp;
-      held = (t > newest_stamp[q_req.source]) ? newest_stamp[q_req.source] : t;
-      path[q_req.source].at(longint'(held), q);
-      if (n < NUM_STREAMS && forced_on[n]) q = forced_q[n];
+      last_req = q_req;
+      last_req_seen = 1'b1;
+      if (q_req.extrapolate) begin
+        path[q_req.source].at(longint'(q_req.time_stamp), q);
+        if (n < NUM_STREAMS && forced_p_on[n]) q = forced_p[n];
+      end else begin
+        t = (q_req.time_stamp > q_req.horizon) ? q_req.horizon : q_req.time_stamp;
+        held = (t > newest_stamp[q_req.source]) ? newest_stamp[q_req.source] : t;
+        path[q_req.source].at(longint'(held), q);
+        if (n < NUM_STREAMS && forced_on[n]) q = forced_q[n];
+      end
       // q and -q are the same orientation; a flipped answer exercises the sign rules
       if (flip_percent > 0 && $urandom_range(99) < flip_percent) begin
         for (int c = 0; c < 4; c++) q[c] = -q[c];
@@ -212,10 +290,13 @@ module tb_smoother;
       a.rsp.q = to_q230(q);
       a.rsp.tag = q_req.tag;
       a.rsp.before_oldest = 1'b0;
-      a.rsp.after_newest = (t > newest_stamp[q_req.source]);
+      a.rsp.after_newest = !q_req.extrapolate && (t > newest_stamp[q_req.source]);
       a.cycle = cycle + Q_LAT;
       answers.push_back(a);
-      if (n < NUM_STREAMS) begin
+      if (n < NUM_STREAMS && q_req.extrapolate) begin
+        last_qp[n]    = a.rsp.q;
+        answered_p[n] = 1'b1;
+      end else if (n < NUM_STREAMS) begin
         last_qm[n]  = a.rsp.q;
         answered[n] = 1'b1;
       end
@@ -253,20 +334,28 @@ module tb_smoother;
     if (rst_n && fo_valid && fo_ready) begin
       int n;
       n = int'(fo.stream);
-      check(outstanding[n] && answered[n], $sformatf("result for stream %0d without a frame", n));
+      check(outstanding[n] && answered[n] && (answered_p[n] || !frame_ll[n]), $sformatf(
+            "result for stream %0d without a frame", n));
       check(fo.q_frame == last_qm[n], $sformatf("stream %0d q_frame is not the answer", n));
+      check(fo.q_scan == (frame_ll[n] ? last_qp[n] : '0), $sformatf(
+            "stream %0d q_scan %h", n, fo.q_scan));
       fo_q_last[n] = fo.q_virtual;
       fo_clamped_last[n] = fo.clamped;
       if (settings[n].lens_en && settings[n].eis_en) lens_frames++;
       check_result(n);
       outstanding[n] = 1'b0;
       answered[n] = 1'b0;
+      answered_p[n] = 1'b0;
       frames_done[n]++;
     end
   end
 
   task automatic check_result(int n);
     real q_m[4];
+    real q_p[4];
+    bit ll;
+    bit v_ok;
+    bit ref_ok;
     real got[4];
     real best_lsb;
     smooth_result_t best;
@@ -276,9 +365,15 @@ module tb_smoother;
     bit clamp_near;
     quat_to_real(last_qm[n], q_m);
     quat_to_real(fo.q_virtual, got);
+    ll = frame_ll[n];
+    q_p = q_m;
+    if (ll) quat_to_real(last_qp[n], q_p);
+    // a filter state stored by a frame of the other ll_en is invalid
+    v_ok = model_v_ok[n] && (model_v_ll[n] == ll);
+    ref_ok = model_ref_ok[n] && (model_v_ll[n] == ll);
     // nominal step first, then the neighbours the specification allows near a bin edge
-    best = smooth_step(settings[n], q_m, model_q_v[n], model_v_ok[n], model_q_ref[n],
-                       model_ref_ok[n], -1, -1);
+    best = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok, -1,
+                     -1);
     best_lsb = align_lsb(got, best.q_virtual);
     idx_lo = int'($floor(8.0 * best.m0 - 8.0 / 4096.0));
     idx_hi = int'($floor(8.0 * best.m0 + 8.0 / 4096.0));
@@ -286,13 +381,15 @@ module tb_smoother;
     for (int i = idx_lo; i <= idx_hi; i++) begin
       for (int c = -1; c <= (clamp_near ? 1 : -1); c++) begin
         real lsb;
-        cand = smooth_step(
+        cand = late_step(
             settings[n],
+            ll,
             q_m,
+            q_p,
             model_q_v[n],
-            model_v_ok[n],
+            v_ok,
             model_q_ref[n],
-            model_ref_ok[n],
+            ref_ok,
             (i < 0) ? 0 : ((i > 7) ? 7 : i),
             c
         );
@@ -310,23 +407,34 @@ module tb_smoother;
           "stream %0d clamped %0b, expected %0b (m %.5f)", n, fo.clamped, best.clamped, best.m));
     if (best.clamped) clamps_model++;
     if (fo.clamped) clamps_seen++;
+    if (ll) ll_frames++;
+    if (ll && fo.clamped && !settings[n].eis_en) ll_clamped_off++;
     // The clamped correction must sit on the margin. With the table, a removed correction is
     // exactly zero, which the real product of q_m* and q_m can miss by a few units of 2^-60,
     // and a saturated shift leaves the clamp short of the margin.
-    if (settings[n].eis_en && model_v_ok[n]
+    if ((ll || (settings[n].eis_en && v_ok))
         && !(settings[n].lens_en && (fo.q_virtual == last_qm[n] || best.saturated))) begin
       real cm[4];
       real c [4];
       real u;
       qconj_real(q_m, cm);
       qmul_real(cm, got, c);
+      if (ll && !settings[n].eis_en) begin
+        settings[n].cut_x = settings[n].budget_room(settings[n].fx, settings[n].out_h,
+                                                    settings[n].scale_y);
+        settings[n].cut_y = settings[n].budget_room(settings[n].fy, settings[n].out_w,
+                                                    settings[n].scale_x);
+      end
       u = settings[n].use_of(c);
+      settings[n].cut_x = 0.0;
+      settings[n].cut_y = 0.0;
       if (u > worst_use) worst_use = u;
       check(u <= 1.0 + 1.0 / 1024.0, $sformatf("stream %0d correction uses %.5f of the margin", n, u
             ));
     end
     model_q_v[n] = got;
     model_v_ok[n] = 1'b1;
+    model_v_ll[n] = ll;
     model_q_ref[n] = best.q_ref;
     model_ref_ok[n] = best.ref_valid;
   endtask
@@ -358,18 +466,42 @@ module tb_smoother;
   // Raise the start pulse now, at a falling edge, for one cycle.
   task automatic pulse_frame(int n);
     longint sof;
+    logic [63:0] follow;
+    logic [63:0] latch;
     sof = timebase - 2000000 + longint'($urandom_range(1000));
+    if (force_sof[n] >= 0) sof = force_sof[n];
     settings[n].pack(stream_cfg[n], frame[n]);
     frame[n].sof_stamp = 64'(sof);
+    frame[n].event_stamp = 64'(sof + settings[n].event_delay);
     frame[n].running = 1'b1;
     frame_start[n] = 1'b1;
     prev_time[n] = exp_time[n];
     prev_horizon[n] = exp_horizon[n];
+    prev_ll[n] = frame_ll[n];
+    prev_scan[n] = exp_scan[n];
     exp_time[n] = sof + settings[n].exposure / 2;
     exp_horizon[n] = exp_time[n] - settings[n].lead;
+    frame_ll[n] = settings[n].ll_en;
+    exp_scan[n] = sof + settings[n].event_delay + settings[n].ll_offset;
+    if (frame_ll[n]) begin
+      // unsigned minimum for a following frame, the scan-out term alone for a re-read one
+      follow = 64'(exp_horizon[n]);
+      latch  = 64'(exp_scan[n] - settings[n].ll_lead);
+      if (settings[n].reread) begin
+        horizon_kind[2]++;
+        exp_horizon[n] = longint'(latch);
+      end else if (latch < follow) begin
+        horizon_kind[1]++;
+        exp_horizon[n] = longint'(latch);
+      end else begin
+        horizon_kind[0]++;
+      end
+    end
+    frame_serial[n]++;
     start_cycle[n] = cycle + 1;
     outstanding[n] = 1'b1;
     answered[n] = 1'b0;
+    answered_p[n] = 1'b0;
     @(negedge clk);
     frame_start[n] = 1'b0;
   endtask
@@ -381,6 +513,8 @@ module tb_smoother;
     #1;
     outstanding[n] = 1'b0;
     answered[n] = 1'b0;
+    answered_p[n] = 1'b0;
+    frame_serial[n]++;
     drops++;
     @(negedge clk);
     stream_drop[n] = 1'b0;
@@ -585,6 +719,227 @@ module tb_smoother;
         fo_ready_percent = 60;
       end
     end
+  endtask
+
+  // LATE LATCH CASES
+  // A late-latch frame of stream 0 answered with q_m at the exposure and q_p at scan-out.
+  task automatic late_frame(real q_m[4], real q_p[4]);
+    forced_p[0] = q_p;
+    forced_p_on[0] = 1'b1;
+    directed_frame(0, q_m, 1'b0);
+  endtask
+
+  function automatic bit same_orientation(quat_t a, quat_t b);
+    return (a == b) || (a.w == -b.w && a.x == -b.x && a.y == -b.y && a.z == -b.z);
+  endfunction
+
+  // Horizons in the past, so the first query goes out as early as the unit allows.
+  task automatic late_past_horizons();
+    settings[0].lead = 3000000;
+    settings[0].event_delay = 0;
+    settings[0].ll_offset = 2000000;
+    settings[0].ll_lead = 1000000;
+    settings[0].reread = 1'b0;
+  endtask
+
+  task automatic late_cases();
+    real a[4];
+    real b[4];
+    real c[4];
+    real d[4];
+    longint stamp;
+    int drops_before;
+    int done_before;
+    int seconds_before;
+    smooth_result_t plain;
+    smooth_result_t late;
+    stream_settings no_budget;
+    ready_percent = 100;
+    settings[0].ll_en = 1'b1;
+    settings[0].eis_en = 1'b0;
+    settings[0].ll_span = 24'h12_3456;
+    chain_quat(1, 0.4, 2, -0.3, 3, 0.2, a);
+    chain_quat(1, 0.4, 2, 0.2, 3, 0.2, b);
+
+    // Following frame with the exposure horizon the lower: first query in the eighth cycle,
+    // and without stabilization q_v is the prediction itself.
+    late_past_horizons();
+    late_frame(a, b);
+    check(first_query_cycle[0] == start_cycle[0] + 7, $sformatf(
+          "first query %0d cycles after the start pulse, expected 8",
+          first_query_cycle[0] - start_cycle[0] + 1));
+    check(fo_q_last[0] == last_qp[0] && !fo_clamped_last[0], $sformatf(
+          "without stabilization q_virtual %h, prediction %h", fo_q_last[0], last_qp[0]));
+    check(horizon_kind[0] == 1, "exposure horizon not the lower one");
+
+    // following frame with the scan-out horizon the lower, then a re-read frame that takes it
+    // although it is the higher
+    settings[0].ll_lead = 4000000;
+    settings[0].ll_span = 24'hff_ffff;
+    late_frame(a, b);
+    check(horizon_kind[1] == 1, "scan-out horizon not the lower one");
+    settings[0].ll_lead = 1000000;
+    settings[0].reread = 1'b1;
+    settings[0].ll_span = 0;
+    late_frame(a, b);
+    check(horizon_kind[2] == 1, "re-read horizon not taken");
+
+    // A negative latch lead puts the horizon ahead of the newest sample, so the queries wait.
+    settings[0].ll_lead = -500000;
+    settings[0].ll_span = 24'h00_0001;
+    late_frame(b, a);
+    check(fo_q_last[0] == last_qp[0], "waiting frame: q_virtual is not the prediction");
+
+    // A horizon on a sample stamp waits for the sample after it.
+    stamp = ((timebase + 700000) / SAMPLE_TICKS) * SAMPLE_TICKS;
+    settings[0].ll_lead = 0;
+    settings[0].ll_offset = 1000000;
+    force_sof[0] = stamp - 1000000;
+    late_frame(a, b);
+    force_sof[0] = -1;
+    check(exp_horizon[0] == stamp, "horizon not on the stamp");
+    late_past_horizons();
+
+    // The rows' turn budget: a yaw that uses 0.8 of the x margin clamps once the budget takes
+    // 50 of its 120 pixels, and without the budget it does not.
+    settings[0].margin_x = 120;
+    settings[0].margin_y = 80;
+    settings[0].ll_budget = 12250;
+    axis_quat(2, 3.44, c);
+    qmul_real(a, c, d);
+    no_budget = new settings[0];
+    no_budget.ll_budget = 0;
+    plain = late_step(no_budget, 1'b1, a, d, a, 1'b0, a, 1'b0, -1, -1);
+    late = late_step(settings[0], 1'b1, a, d, a, 1'b0, a, 1'b0, -1, -1);
+    check(plain.m > 0.7 && plain.m < 0.9 && late.m > 1.2, $sformatf(
+          "budget case set up wrongly: use %.3f without the budget, %.3f with it", plain.m, late.m));
+    late_frame(a, d);
+    check(fo_clamped_last[0], "budget and rotation beyond the margin: not clamped");
+    settings[0].ll_budget = 0;
+    late_frame(a, d);
+    check(!fo_clamped_last[0] && fo_q_last[0] == last_qp[0], "no budget: clamped or not q_p");
+    settings[0].ll_budget = 12250;
+
+    // With stabilization the budget is not taken. A frame without late latch first, so the
+    // next one finds no valid q_v and takes q_p through the clamp.
+    settings[0].eis_en = 1'b1;
+    settings[0].ll_en = 1'b0;
+    directed_frame(0, a, 1'b0);
+    settings[0].ll_en = 1'b1;
+    late_frame(a, d);
+    check(!fo_clamped_last[0] && fo_q_last[0] == last_qp[0], $sformatf(
+          "stabilization on, first late-latch frame: clamped %0b, q_virtual %h, q_p %h",
+          fo_clamped_last[0], fo_q_last[0], last_qp[0]));
+    // rotation alone beyond the margin, with the filter running and without it
+    axis_quat(2, 10.0, c);
+    qmul_real(a, c, d);
+    late_frame(a, d);
+    check(fo_clamped_last[0], "stabilization on: rotation beyond the margin not clamped");
+    settings[0].ll_en = 1'b0;
+    directed_frame(0, a, 1'b0);
+    settings[0].ll_en = 1'b1;
+    late_frame(a, d);
+    check(fo_clamped_last[0], "stabilization on, first frame: rotation beyond the margin not clamped");
+    // roll and pitch against the y budget without stabilization
+    settings[0].eis_en = 1'b0;
+    settings[0].margin_y = 110;
+    chain_quat(1, 1.5, 3, 1.2, 2, 0.0, c);
+    qmul_real(a, c, d);
+    late_frame(a, d);
+    check(fo_clamped_last[0], "pitch and roll with the y budget: not clamped");
+    settings[0].ll_budget = 0;
+    late_frame(a, d);
+    check(!fo_clamped_last[0], "pitch and roll without the budget: clamped");
+    settings[0].margin_y = 80;
+
+    // The filter works on the prediction: its result must differ from a filter on q_m.
+    settings[0].eis_en = 1'b1;
+    settings[0].margin_x = 400;
+    settings[0].margin_y = 400;
+    settings[0].coef = '{20000, 20000, 20000, 20000, 20000, 20000, 20000, 20000};
+    late_frame(a, a);
+    for (int k = 0; k < 4; k++) begin
+      real got[4];
+      real q_m[4];
+      real q_p[4];
+      settings[0].lock = k[1];
+      chain_quat(1, 0.5 + k, 2, 1.0, 3, 0.3 * k, c);
+      chain_quat(1, -1.0, 2, 2.5 - k, 3, 0.2, d);
+      quat_to_real(to_q230(c), q_m);
+      quat_to_real(to_q230(d), q_p);
+      plain = late_step(settings[0], 1'b1, q_m, q_m, model_q_v[0], 1'b1, model_q_ref[0],
+                        model_ref_ok[0], -1, -1);
+      late_frame(c, d);
+      quat_to_real(fo_q_last[0], got);
+      check(align_lsb(got, plain.q_virtual) > 4.0 * Q_TOL_LSB, $sformatf(
+            "filter case %0d: result within %.1f LSB of a filter on q_m", k,
+            align_lsb(got, plain.q_virtual)));
+    end
+
+    // ll_en toggles: the state of the other kind is invalid both ways.
+    settings[0].lock = 1'b1;
+    settings[0].ll_en = 1'b0;
+    repeat (3) directed_frame(0, a, 1'b0);
+    check(model_ref_ok[0], "lock reference not captured");
+    settings[0].ll_en = 1'b1;
+    late_frame(a, b);
+    check(fo_q_last[0] == last_qp[0] && !fo_clamped_last[0],
+          "first late-latch frame after frames without: q_virtual is not q_p");
+    late_frame(b, a);
+    settings[0].ll_en = 1'b0;
+    directed_frame(0, b, 1'b0);
+    check(fo_q_last[0] == last_qm[0] && !fo_clamped_last[0],
+          "first frame without late latch after late latch: q_virtual is not q_m");
+    directed_frame(0, a, 1'b0);
+
+    // A drop between the two queries: the scan-out query still goes out, nothing is stored,
+    // and the next frame starts from the last accepted one.
+    settings[0].ll_en = 1'b1;
+    settings[0].lock = 1'b0;
+    late_frame(a, b);
+    for (int k = 0; k < 2; k++) begin
+      drops_before = drops;
+      done_before = frames_done[0];
+      seconds_before = seconds_after_drop;
+      forced_q[0] = c;
+      forced_p[0] = d;
+      hold_second = 1'b1;
+      start_frame(0);
+      repeat (4000) begin
+        if (ready_percent == 0) break;
+        @(posedge clk);
+      end
+      check(ready_percent == 0, "exposure query never accepted");
+      if (k == 0) begin
+        drop_stream(0);
+      end else begin
+        // a new start replaces the frame instead
+        forced_q[0] = b;
+        forced_p[0] = a;
+        start_frame(0);
+      end
+      repeat (100) @(posedge clk);
+      check(seconds_after_drop == seconds_before, "scan-out query accepted with the port held");
+      ready_percent = 100;
+      repeat (400) @(posedge clk);
+      check(seconds_after_drop == seconds_before + 1, "no scan-out query after the drop");
+      if (k == 0) begin
+        check(frames_done[0] == done_before && drops == drops_before + 1,
+              "dropped frame produced a result");
+      end else begin
+        repeat (4000) begin
+          if (!outstanding[0]) break;
+          @(posedge clk);
+        end
+        check(frames_done[0] == done_before + 1, "replacing frame not taken");
+      end
+      late_frame(c, d);
+    end
+    forced_p_on[0] = 1'b0;
+
+    check(seconds_after_drop == 2, $sformatf("%0d scan-out queries after a drop",
+                                             seconds_after_drop));
+    check(ll_clamped_off > 0, "no frame clamped without stabilization");
   endtask
 
   // LENS TABLE CASES
@@ -822,6 +1177,30 @@ module tb_smoother;
     end
   endtask
 
+  // Late-latch settings of one frame. The budget is mostly within the margins, as the
+  // configuration check requires, and now and then beyond them.
+  task automatic random_late(int n, bit enable);
+    longint span_y;
+    longint span_x;
+    longint limit;
+    settings[n].ll_en = enable && ($urandom_range(4) != 0);
+    settings[n].eis_en = ($urandom_range(2) != 0);
+    settings[n].lock = ($urandom_range(2) == 0);
+    settings[n].reread = ($urandom_range(2) == 0);
+    settings[n].event_delay = longint'($urandom_range(3000000));
+    settings[n].ll_offset = longint'($urandom_range(7000000));
+    settings[n].ll_lead = longint'($urandom_range(4000000)) - 1000000;
+    settings[n].ll_span = $urandom_range(24'hff_ffff);
+    span_y = 2 * settings[n].fx + longint'(settings[n].out_h) * longint'(settings[n].scale_y);
+    span_x = 2 * settings[n].fy + longint'(settings[n].out_w) * longint'(settings[n].scale_x);
+    limit = (longint'(settings[n].margin_x) << 36) / span_y;
+    if ((longint'(settings[n].margin_y) << 36) / span_x < limit)
+      limit = (longint'(settings[n].margin_y) << 36) / span_x;
+    limit = ($urandom_range(9) == 0) ? limit + limit / 4 : limit * 9 / 10;
+    if (limit > 65535) limit = 65535;
+    settings[n].ll_budget = $urandom_range(int'(limit));
+  endtask
+
   task automatic random_settings(int n);
     settings[n] = new();
     settings[n].source = $urandom_range(1);
@@ -848,6 +1227,8 @@ module tb_smoother;
       @(negedge clk);
       rst_n = 1'b0;
       answers.delete();
+      second_due = 1'b0;
+      last_req_seen = 1'b0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         outstanding[n]  = 1'b0;
         answered[n]     = 1'b0;
@@ -891,8 +1272,15 @@ module tb_smoother;
         settings[n].margin_y = 8 + $urandom_range(100);
         random_lens(n);
       end
+      if (test_mode == "ll" || test_mode == "ll_off") begin
+        repeat (4000) begin
+          if (!outstanding[n]) break;
+          @(posedge clk);
+        end
+        random_late(n, test_mode == "ll");
+      end
       start_frame(n);
-      if (test_mode == "drop" && $urandom_range(3) == 0) begin
+      if ((test_mode == "drop" || test_mode == "ll") && $urandom_range(3) == 0) begin
         repeat ($urandom_range(period / 2)) @(posedge clk);
         if ($urandom_range(1) == 0) begin
           drop_stream(n);
@@ -918,6 +1306,15 @@ module tb_smoother;
     worst_lsb = 0.0;
     worst_use = 0.0;
     lens_frames = 0;
+    last_req_seen = 1'b0;
+    second_due = 1'b0;
+    second_known = 1'b0;
+    hold_second = 1'b0;
+    ll_frames = 0;
+    ll_clamped_off = 0;
+    extrapolations = 0;
+    seconds_after_drop = 0;
+    horizon_kind = '{0, 0, 0};
     stall_from = -1;
     stall_until = -1;
     ready_percent = 70;
@@ -954,6 +1351,15 @@ module tb_smoother;
       model_ref_ok[n] = 1'b0;
       frames_done[n] = 0;
       forced_on[n] = 1'b0;
+      forced_p_on[n] = 1'b0;
+      force_sof[n] = -1;
+      frame_ll[n] = 1'b0;
+      prev_ll[n] = 1'b0;
+      exp_scan[n] = -1;
+      prev_scan[n] = -1;
+      frame_serial[n] = 0;
+      answered_p[n] = 1'b0;
+      model_v_ll[n] = 1'b0;
       settings[n].pack(stream_cfg[n], frame[n]);
     end
     r_valid = 1'b0;
@@ -963,7 +1369,7 @@ module tb_smoother;
       "track": begin
         settings[0].lock = 1'b1;
       end
-      "pan": begin
+      "pan", "ll", "ll_off": begin
         // a yaw pan at up to 3 rad/s exhausts any margin within a frame or two
         for (int s = 0; s < NUM_SOURCES; s++) begin
           path[s].pan_rate  = 1.5 + real'($urandom_range(1500)) / 1000.0;
@@ -1007,7 +1413,7 @@ module tb_smoother;
         path[0].pan_len   = 0.12;
         path[0].roll_rate = 0.2;
       end
-      "lock_case", "drop_offered", "lens_case": begin
+      "lock_case", "drop_offered", "lens_case", "ll_case": begin
         active_streams = 1;
         flip_percent = 0;
         settings[0] = new();
@@ -1026,6 +1432,8 @@ module tb_smoother;
       drop_cases();
     end else if (test_mode == "lens_case") begin
       lens_cases();
+    end else if (test_mode == "ll_case") begin
+      late_cases();
     end else begin
       fork
         stream_frames(0, 3600);
@@ -1045,13 +1453,30 @@ module tb_smoother;
           "clamp events %0d, clamped results %0d", clamp_events, clamps_seen));
     if (test_mode == "pan") check(clamps_seen > 0, "no frame was clamped in the fast pan");
     if (test_mode == "gap") check(giveups > 0, "no query gave up during the gap");
-    if (test_mode == "drop") check(drops > 0, "no drop was exercised");
+    if (test_mode == "drop" || test_mode == "ll") check(drops > 0, "no drop was exercised");
+    if (test_mode == "ll") begin
+      check(ll_frames > 20 && extrapolations > ll_frames, $sformatf(
+            "%0d late-latch results, %0d scan-out queries", ll_frames, extrapolations));
+      check(ll_clamped_off > 0, "no late-latch frame clamped without stabilization");
+      check(horizon_kind[0] > 0 && horizon_kind[1] > 0 && horizon_kind[2] > 0, $sformatf(
+            "horizons by exposure %0d, scan-out %0d, re-read %0d", horizon_kind[0],
+            horizon_kind[1], horizon_kind[2]));
+    end
+    if (test_mode == "ll_off") begin
+      check(ll_frames == 0 && extrapolations == 0, "late latch seen with ll_en clear");
+    end
     if (test_mode == "lens" || test_mode == "lens_case")
       check(lens_frames > 20, $sformatf("only %0d frames with the table", lens_frames));
     $display(
         "%s: %0d/%0d/%0d/%0d results, %0d clamped (model %0d), %0d gave up, %0d drops, worst %.1f LSB, worst margin use %.4f",
         test_name, frames_done[0], frames_done[1], frames_done[2], frames_done[3], clamps_seen,
         clamps_model, giveups, drops, worst_lsb, worst_use);
+    if (ll_frames > 0 || extrapolations > 0) begin
+      $display(
+          "%s: %0d late-latch results, %0d clamped without stabilization, %0d scan-out queries (%0d after a drop), horizons %0d/%0d/%0d",
+          test_name, ll_frames, ll_clamped_off, extrapolations, seconds_after_drop,
+          horizon_kind[0], horizon_kind[1], horizon_kind[2]);
+    end
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (trace_fd != 0) $fclose(trace_fd);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
