@@ -67,9 +67,9 @@ module kv_smoother
   logic signed [        31:0] ll_lead_r   [NUM_STREAMS];
   logic        [        32:0] latch_lo_r  [NUM_STREAMS];
   logic        [ STAMP_W-1:0] latch_r     [NUM_STREAMS];  // t_scan0 - ll_lead
-  logic                       latch_hi_lt_r[NUM_STREAMS];
-  logic                       latch_hi_eq_r[NUM_STREAMS];
-  logic                       latch_lo_lt_r[NUM_STREAMS];
+  logic                       below_hi_r  [NUM_STREAMS];
+  logic                       equal_hi_r  [NUM_STREAMS];
+  logic                       below_lo_r  [NUM_STREAMS];
   logic        [ STAMP_W-1:0] scan_nxt    [NUM_STREAMS];
 
   state_e                     state_r;
@@ -77,6 +77,7 @@ module kv_smoother
   logic                       cancel_r;
   logic                       pick_any;
   logic        [STREAM_W-1:0] pick;
+  logic        [ STAMP_W-1:0] scan_time_r;  // t_scan0 of the frame in the engine
 
   always_comb begin
     pick_any = 1'b0;
@@ -174,9 +175,9 @@ module kv_smoother
       end
       // unsigned minimum of the two horizons, compared by words
       if (arm4_r[n]) begin
-        latch_hi_lt_r[n] <= latch_r[n][63:32] < horizon_r[n][63:32];
-        latch_hi_eq_r[n] <= latch_r[n][63:32] == horizon_r[n][63:32];
-        latch_lo_lt_r[n] <= latch_r[n][31:0] < horizon_r[n][31:0];
+        below_hi_r[n] <= latch_r[n][63:32] < horizon_r[n][63:32];
+        equal_hi_r[n] <= latch_r[n][63:32] == horizon_r[n][63:32];
+        below_lo_r[n] <= latch_r[n][31:0] < horizon_r[n][31:0];
       end
       newest_r[n] <= i_newest_stamp[i_stream_cfg[n].source];
     end
@@ -199,7 +200,7 @@ module kv_smoother
         };
       end else if (arm5_r[n]) begin
         // A re-read frame takes the scan-out horizon alone.
-        if (reread_r[n] || latch_hi_lt_r[n] || (latch_hi_eq_r[n] && latch_lo_lt_r[n])) begin
+        if (reread_r[n] || below_hi_r[n] || (equal_hi_r[n] && below_lo_r[n])) begin
           horizon_r[n] <= latch_r[n];
         end
       end
@@ -211,16 +212,15 @@ module kv_smoother
   logic        virtual_ok_r   [NUM_STREAMS];
   quat_t       q_ref_r        [NUM_STREAMS];
   logic        ref_ok_r       [NUM_STREAMS];
-  logic        virtual_ll_r   [NUM_STREAMS];  // ll_en of the frame that stored q_v
+  logic        virtual_ll_r   [NUM_STREAMS];  // ll_en that stored q_v
 
   // ENGINE
   orient_req_t req_r;
   quat_t       q_meas_r;
   quat_t       q_pred_r;
   logic        cur_ll_r;
-  logic [STAMP_W-1:0] scan_time_r;
-  logic        first_seen_r;  // answer of the exposure query taken
-  logic        state_ok;      // q_v and q_ref were stored by a frame of the same ll_en
+  logic        first_seen_r;  // exposure answer taken
+  logic        state_ok;  // q_v stored with this ll_en
   logic        calc_start;
   logic        calc_done;
   quat_t       calc_q_virtual;

@@ -9,7 +9,7 @@ module kv_smoother_calc
     input  quat_t                       i_q_meas,        // measured at the row-0 exposure midpoint
     input  quat_t                       i_q_pred,        // predicted at scan-out, late latch
     input  logic                        i_ll_en,
-    input  logic  [LL_BUDGET_W-1:0]     i_budget,        // per-row half angle, 20 fraction bits
+    input  logic  [         15:0]       i_budget,        // Q0.20 rad per row and axis
     input  quat_t                       i_q_prev,        // virtual orientation of the last frame
     input  logic                        i_prev_valid,
     input  quat_t                       i_q_ref,         // horizon-lock reference
@@ -151,9 +151,9 @@ module kv_smoother_calc
   logic   [          1:0] iter_r;
 
   lanes_t                 q_meas_r;
-  lanes_t                 q_filt_r;  // filter input, the prediction with late latch
-  logic                   direct_r;  // late latch with q_l taken as the prediction
-  logic                   budget_r;  // the rows' turn budget narrows the margins
+  lanes_t                 q_filt_r;  // filter input, q_p with late latch
+  logic                   direct_r;  // late latch with q_l = q_p
+  logic                   budget_r;  // margins less the rows' budget
   lanes_t                 q_prev_r;
   lanes_t                 q_ref_r;
   lanes_t                 q_smooth_r;
@@ -209,7 +209,7 @@ module kv_smoother_calc
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_lens_en       (i_lens_en),
-      .i_budget_en     (i_ll_en && !i_eis_en),
+      .i_fine          (i_ll_en && !i_eis_en),
       .i_margin_x      (i_margin_x),
       .i_margin_y      (i_margin_y),
       .i_lens_ex       (i_lens_ex),
@@ -231,7 +231,7 @@ module kv_smoother_calc
       .i_shift_capture (state_r == ST_USE_S),
       .i_shift_low     (state_r == ST_USE_T),
       .i_shift_high    (state_r == ST_USE_V),
-      .i_budget_capture(state_r == ST_LL_BUDGET),
+      .i_budget_step   (state_r == ST_LL_BUDGET),
       .i_room_low      (state_r == ST_LL_ROOM_LO),
       .i_room_high     (state_r == ST_LL_ROOM_HI),
       .i_recip_x_step  (state_r == ST_LL_RECIP_X),

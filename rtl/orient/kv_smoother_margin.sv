@@ -8,7 +8,7 @@ module kv_smoother_margin
 
     // frame settings
     input logic                 i_lens_en,
-    input logic                 i_budget_en,  // late latch without stabilization
+    input logic                 i_fine,      // rooms less the rows' budget, Q16.16
     input logic [         15:0] i_margin_x,
     input logic [         15:0] i_margin_y,
     input logic [         23:0] i_lens_ex,   // Q16.8, margin the table uses at rest
@@ -34,7 +34,7 @@ module kv_smoother_margin
     input logic i_shift_capture,  // stretched shifts are copied
     input logic i_shift_low,      // low word of the stretched sum
     input logic i_shift_high,     // high word of the stretched sum
-    input logic i_budget_capture, // budget spans bx and by are copied
+    input logic i_budget_step,    // budget spans bx and by are copied
     input logic i_room_low,       // low half of the rooms less the budget
     input logic i_room_high,      // high half
     input logic i_recip_x_step,   // reciprocal of the x room less the budget
@@ -70,7 +70,7 @@ module kv_smoother_margin
   localparam logic [K_SUM_W-1:0] K_ONE_UP = K_SUM_W'((64'd1 << (K_SHIFT + 16)) + K_UP);
 
   logic lens_en_r;
-  logic budget_en_r;
+  logic fine_r;
   logic signed [ROOM_W-1:0] room_x_r;
   logic signed [ROOM_W-1:0] room_y_r;
   logic [31:0] room_x;  // zero where the table uses the margin up
@@ -91,11 +91,11 @@ module kv_smoother_margin
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lens_en_r   <= 1'b0;
-      budget_en_r <= 1'b0;
+      lens_en_r <= 1'b0;
+      fine_r <= 1'b0;
     end else if (i_idle) begin
-      lens_en_r   <= i_lens_en;
-      budget_en_r <= i_budget_en;
+      lens_en_r <= i_lens_en;
+      fine_r <= i_fine;
     end
   end
 
@@ -152,17 +152,22 @@ module kv_smoother_margin
   logic   [ 4:0] recip_exp;
   logic          recip_zero;
   logic   [ 1:0] recip_seen_r;
-  // The rooms are held in Q16.8, or in Q16.16 with the budget, and the use shift takes the
+  recip_t        margin_recip_r[2];
+  logic          margin_zero_r [2];
+  recip_t        beta_recip_r;
+
+  // The rooms are held in Q16.8, or in Q16.16 less the budget, and the use shift takes the
   // scale of each.
   localparam int USE_SHIFT_W = 6;
   localparam int ROOM_SHIFT = 14;
   localparam int FINE_SHIFT = 6;
-  logic   [USE_SHIFT_W-1:0] use_shift_r[2];
-  logic   [31:0] fine_x_r;  // rooms less the budget, Q16.16
-  logic   [31:0] fine_y_r;
-  recip_t        margin_recip_r[2];
-  logic          margin_zero_r [2];
-  recip_t        beta_recip_r;
+
+  logic [USE_SHIFT_W-1:0] use_shift_nxt;
+  logic [USE_SHIFT_W-1:0] use_shift_r[2];
+  logic [31:0] fine_x_r;  // rooms less the budget, Q16.16
+  logic [31:0] fine_y_r;
+
+  assign use_shift_nxt = USE_SHIFT_W'(fine_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
 
   kv_recip u_recip (
       .i_clk  (i_clk),
@@ -176,7 +181,7 @@ module kv_smoother_margin
   );
 
   // With the budget, the x room is known only after the budget step, so the start step leaves it.
-  assign recip_start = (i_start_step && !budget_en_r) || i_c0_step || i_recip_x_step
+  assign recip_start = (i_start_step && !fine_r) || i_c0_step || i_recip_x_step
                      || i_recip_y_step || (i_clamp_step && (i_use > USE_ONE) && (i_use != USE_MAX));
 
   always_comb begin
@@ -187,7 +192,7 @@ module kv_smoother_margin
     end else if (i_recip_x_step) begin
       recip_x = fine_x_r;
     end else if (i_recip_y_step) begin
-      recip_x = budget_en_r ? fine_y_r : room_y;
+      recip_x = fine_r ? fine_y_r : room_y;
     end else begin
       recip_x = i_use;
     end
@@ -209,12 +214,12 @@ module kv_smoother_margin
         2'd0: begin
           margin_recip_r[0] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[0]  <= recip_zero;
-          use_shift_r[0]    <= USE_SHIFT_W'(budget_en_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
+          use_shift_r[0]    <= use_shift_nxt;
         end
         2'd1: begin
           margin_recip_r[1] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[1]  <= recip_zero;
-          use_shift_r[1]    <= USE_SHIFT_W'(budget_en_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
+          use_shift_r[1]    <= use_shift_nxt;
         end
         default: begin
           beta_recip_r <= '{mant: recip_mant, exp: recip_exp};
@@ -328,13 +333,14 @@ module kv_smoother_margin
       fine_b[k] = ~FINE_W'(budget_r[k]);
       fine_sum[k] = {
         fine_a[k][FINE_W-1:FINE_LO_W] + fine_b[k][FINE_W-1:FINE_LO_W]
-            + (FINE_W - FINE_LO_W)'(fine_lo_r[k][FINE_LO_W]), fine_lo_r[k][FINE_LO_W-1:0]
+            + (FINE_W - FINE_LO_W)'(fine_lo_r[k][FINE_LO_W]),
+        fine_lo_r[k][FINE_LO_W-1:0]
       };
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_budget_capture) begin
+    if (i_budget_step) begin
       budget_r[0]    <= o_u_x16;
       budget_r[1]    <= o_u_y16;
       budget_up_r[0] <= !u_x_sat && (span_u_x[29:0] != '0);
@@ -362,7 +368,7 @@ module kv_smoother_margin
                  && (fine_sum[1][FINE_W-1] || (fine_sum[1][FINE_W-2:32] == '0)));
   a_budget_steps_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_budget_capture || i_room_low || i_room_high || i_recip_x_step |-> budget_en_r);
+    i_budget_step || i_room_low || i_room_high || i_recip_x_step |-> fine_r);
   // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
   a_stretch_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -393,7 +399,7 @@ module kv_smoother_margin
         i_shift_capture,
         i_shift_low,
         i_shift_high,
-        i_budget_capture,
+        i_budget_step,
         i_room_low,
         i_room_high,
         i_recip_x_step,
