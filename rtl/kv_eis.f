@@ -6,6 +6,9 @@ rtl/common/kv_ram_1r1w.sv
 rtl/common/kv_mul.sv
 rtl/common/kv_recip.sv
 rtl/regs/kv_regs_pkg.sv
+rtl/regs/kv_regs_apb.sv
+rtl/regs/kv_regs_lens.sv
+rtl/regs/kv_regs_status.sv
 rtl/regs/kv_regs.sv
 rtl/orient/kv_orient_pkg.sv
 rtl/orient/kv_quat_mac.sv
@@ -13,8 +16,11 @@ rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
+rtl/orient/kv_orient_round_sum.sv
+rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
+rtl/orient/kv_smoother_margin.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv
@@ -37,6 +43,10 @@ rtl/plan/kv_plan_fp.sv
 rtl/plan/kv_plan_jobs.sv
 rtl/plan/kv_plan_step.sv
 rtl/plan/kv_plan_lookup.sv
+rtl/plan/kv_plan_choice.sv
+rtl/plan/kv_plan_retry.sv
+rtl/plan/kv_plan_done.sv
+rtl/plan/kv_plan_slots.sv
 rtl/plan/kv_planner.sv
 rtl/cache/kv_cache_pkg.sv
 rtl/cache/kv_cache_policy.sv
@@ -48,6 +58,7 @@ rtl/cache/kv_cache_lanes.sv
 rtl/cache/kv_cache_decide.sv
 rtl/cache/kv_cache.sv
 rtl/cache/kv_axi_rd_guard.sv
+rtl/cache/kv_axi_rd_issue.sv
 rtl/cache/kv_axi_rd.sv
 rtl/exec/kv_exec_pkg.sv
 rtl/exec/kv_rs_coef.sv

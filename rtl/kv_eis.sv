@@ -161,6 +161,10 @@ module kv_eis
   logic                          gap_event;
   logic                          query_early;
   logic                          query_late;
+  // The registers have no input for the span count yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          query_span;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          clamp_event       [NUM_STREAMS];
   // The register block has no input for the budget counter yet.
   // verilator lint_off UNUSEDSIGNAL
@@ -177,11 +181,8 @@ module kv_eis
   frame_orient_t                 fo;
 
   // MESH
-  // The mesh write interface is observed by the testbench and has no consumer.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          mesh_wr_valid;
   mesh_wr_t                      mesh_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [   VROW_W-1:0] mesh_rows         [NUM_STREAMS];
   logic          [   VROW_W-1:0] mesh_free         [NUM_STREAMS];
   logic                          coord_mrd_valid;
@@ -316,7 +317,8 @@ module kv_eis
       .o_r_rsp       (orient_r_rsp),
       .o_newest_stamp(newest_stamp),
       .o_query_early (query_early),
-      .o_query_late  (query_late)
+      .o_query_late  (query_late),
+      .o_query_span  (query_span)
   );
 
   kv_smoother u_smoother (
@@ -415,6 +417,8 @@ module kv_eis
       .o_frame_start        (frame_start),
       .o_stream_drop        (stream_drop),
       .o_mesh_free          (mesh_free),
+      .i_mesh_wr_valid      (mesh_wr_valid),
+      .i_mesh_wr            (mesh_wr),
       .o_plan_valid         (plan_valid),
       .i_plan_ready         (plan_ready),
       .o_plan               (plan_blk),
