@@ -463,7 +463,7 @@ cycles). The engine waits before the rotation by ``q_v`` only if the camera
 is not done by then, so a row with a camera of its own costs about the same
 cycles as one without. The answer with tag 33 goes to the camera and not to
 the column registers. ``o_budget_event[n]`` is registered, and a row that a
-drop or frame start cuts counts no event.
+drop or frame start cuts before its camera is done counts no event.
 
 At the product load of the pacing test, with late latch on the viewfinder,
 stabilization off, the display timing of the 120 Hz tests and the source
