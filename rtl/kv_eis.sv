@@ -161,7 +161,15 @@ module kv_eis
   logic                          gap_event;
   logic                          query_early;
   logic                          query_late;
+  // The registers have no input for the span count yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          query_span;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          clamp_event       [NUM_STREAMS];
+  // The register block has no input for the budget counter yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          budget_event      [NUM_STREAMS];
+  // verilator lint_on UNUSEDSIGNAL
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
   logic                          orient_q_ready    [ NUM_QPORTS];
@@ -309,7 +317,8 @@ module kv_eis
       .o_r_rsp       (orient_r_rsp),
       .o_newest_stamp(newest_stamp),
       .o_query_early (query_early),
-      .o_query_late  (query_late)
+      .o_query_late  (query_late),
+      .o_query_span  (query_span)
   );
 
   kv_smoother u_smoother (
@@ -354,7 +363,6 @@ module kv_eis
       .o_mesh_wr      (mesh_wr),
       .o_mesh_rows    (mesh_rows),
       .i_mesh_free    (mesh_free),
-      .i_rows_avail   (rows_avail),
       .i_rda_valid    (coord_mrd_valid),
       .i_rda_stream   (coord_mrd_stream),
       .i_rda_col      (coord_mrd_col),
@@ -367,7 +375,8 @@ module kv_eis
       .i_lens_wr       (lens_wr),
       .i_lens_chk_valid(lens_chk_valid),
       .i_lens_chk      (lens_chk),
-      .o_lens_chk_data (lens_chk_data)
+      .o_lens_chk_data (lens_chk_data),
+      .o_budget_event  (budget_event)
   );
 
   // SCHEDULER
