@@ -41,6 +41,19 @@ Failing tests
        that order, the first bulk frame completed, and 51 of the 56 preview
        bands released after their frame began were written more than 11,000
        cycles after their release (worst 27,957).
+   * - ``band_reread_viewfinder``
+     - Design review DR-20 (review table R60). Seed 158: the vertex rows of
+       the re-reading PREVIEW stream's frames go ahead of the following
+       viewfinder's. Rows 0 to 16 of re-read frame 0 are stored in cycles
+       81,597 to 109,092 (horizons 1,013,764 to 1,049,220) while the
+       viewfinder's row 11 of frame 1 (horizon 1,078,740) waits until cycle
+       110,807, so band 10 of that frame, whose last row is released in
+       cycle 86,397, is written in cycle 113,047, 26,650 cycles later. 25 of
+       the 51 timed viewfinder bands miss 11,000 cycles, worst 61,366 (band
+       15 of frame 3), and 13 bands are released before their late frames
+       began. The test passed at ``8313d4c`` (worst 1,828 cycles) and fails
+       since the late-latch work of the mesh generator was merged, so the
+       row order of Mesh (Scheduling of row jobs) no longer holds there.
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets

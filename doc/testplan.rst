@@ -1144,8 +1144,9 @@ every band rises by 10 to 15 source rows from one end to the other. A positive r
        bulk stream must skip events
 
 The run lengths and CPU times below are those that ``tools/run_tests.py``
-printed for these tests of ``make test``, two at a time, on this tree, where
-all eight pass. The eight add about 11 CPU-minutes to ``make test``.
+printed for these tests of ``make test``, two at a time, at ``8313d4c``,
+where all eight passed. The eight add about 11 CPU-minutes to ``make test``.
+On this tree ``band_reread_viewfinder`` fails (see the known-issues list).
 
 .. list-table::
    :header-rows: 1
