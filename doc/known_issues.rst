@@ -51,9 +51,16 @@ Failing tests
        cycle 86,397, is written in cycle 113,047, 26,650 cycles later. 25 of
        the 51 timed viewfinder bands miss 11,000 cycles, worst 61,366 (band
        15 of frame 3), and 13 bands are released before their late frames
-       began. The test passed at ``8313d4c`` (worst 1,828 cycles) and fails
-       since the late-latch work of the mesh generator was merged, so the
-       row order of Mesh (Scheduling of row jobs) no longer holds there.
+       began. The frame records of the re-reading stream (``o_frame[1]``)
+       all have ``reread`` clear, although each of its frames took the last
+       complete source frame, which the scoreboard confirms. Frames
+       (Start-of-frame events) says the bit is set for such a frame, and
+       since the late-latch work of the mesh generator was merged the row
+       order of Mesh (Scheduling of row jobs) tells a re-read frame by that
+       bit, so the re-read frame's rows count as following and go first by
+       their lower horizons. The test passed at ``8313d4c``, where the mesh
+       generator told a re-read frame by its released rows (worst 1,828
+       cycles).
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets

@@ -1140,6 +1140,8 @@ every band rises by 10 to 15 source rows from one end to the other. A positive r
        backlogged. Every band of four viewfinder frames must be released
        after its frame began and written within 11,000 cycles of the release
        of its last needed row, no re-read band may be timed from a release,
+       every frame record of the re-reading stream must have ``reread`` set
+       and every one of the viewfinder clear,
        both PREVIEW streams must write exact frames with no drop, and the
        bulk stream must skip events
 

@@ -634,6 +634,13 @@
                      $sformatf("viewfinder: %0d of %0d bands released after their frame began", timed, bands));
     kv_report::check(reread_bands >= 2 * 16, $sformatf("%0d re-read bands checked", reread_bands));
 
+    // The frame record tells a re-read frame from a following one (Frames, Start-of-frame events).
+    for (int n = 0; n < 2; n++)
+      foreach (sb.finished[n][k])
+        kv_report::check(sb.finished[n][k].record.reread == (n == 1),
+                         $sformatf("stream %0d frame %0d record has reread %0d", n,
+                                   sb.finished[n][k].record.frame_id, sb.finished[n][k].record.reread));
+
     regs.status(1, state, error, done, drops, skipped, clamped);
     kv_report::note($sformatf("re-reading stream: %0d triggers, %0d done, %0d skipped, %0d dropped",
                               triggers.pulses[1].size(), done, skipped, drops));
