@@ -162,6 +162,8 @@ module kv_eis
   logic                          query_early;
   logic                          query_late;
   logic                          clamp_event       [NUM_STREAMS];
+  logic                          query_span;
+  logic                          budget_event      [NUM_STREAMS];
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
   logic                          orient_q_ready    [ NUM_QPORTS];
@@ -278,9 +280,19 @@ module kv_eis
       .i_gap_event          (gap_event),
       .i_query_early        (query_early),
       .i_query_late         (query_late),
+      .i_query_span         (query_span),
       .i_clamp_event        (clamp_event),
+      .i_budget_event       (budget_event),
       .o_irq                (irq)
   );
+
+  // LATE-LATCH COUNTERS
+  // The orientation unit and the mesh generator do not drive their late-latch
+  // counter events yet, so both counts stay at zero.
+  assign query_span = 1'b0;
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_budget_event
+    assign budget_event[n] = 1'b0;
+  end
 
   // ORIENTATION PATH
   kv_imu_ingress u_imu_ingress (

@@ -41,7 +41,9 @@ module kv_regs
     input  logic                             i_gap_event,
     input  logic                             i_query_early,
     input  logic                             i_query_late,
+    input  logic                             i_query_span,
     input  logic                             i_clamp_event        [NUM_STREAMS],
+    input  logic                             i_budget_event       [NUM_STREAMS],
     output logic                             o_irq
 );
 
@@ -56,7 +58,9 @@ module kv_regs
   localparam int RD_STM_ACTIVE = RD_STM_SHADOW + NUM_STREAMS;  // + stream
   localparam int RD_STATUS = RD_STM_ACTIVE + NUM_STREAMS;  // + stream
   localparam int RD_LENS = RD_STATUS + NUM_STREAMS;  // + source
-  localparam int RD_BANKS = RD_LENS + NUM_SOURCES;
+  localparam int RD_LL_SHADOW = RD_LENS + NUM_SOURCES;  // + stream
+  localparam int RD_LL_ACTIVE = RD_LL_SHADOW + NUM_STREAMS;  // + stream
+  localparam int RD_BANKS = RD_LL_ACTIVE + NUM_STREAMS;
 
   logic          [      WORD_W-1:0] bank_word        [   RD_BANKS];
   logic          [    RD_BANKS-1:0] bank_pick;
@@ -77,6 +81,8 @@ module kv_regs
   logic                             sel_stm_active;
   logic                             sel_status;
   logic                             sel_lens;
+  logic                             sel_ll_shadow;
+  logic                             sel_ll_active;
   logic          [             4:0] glb_index;
   logic          [             5:0] imu_index;
   logic          [             3:0] src_index;
@@ -87,6 +93,8 @@ module kv_regs
   logic          [    STREAM_W-1:0] sts_sel;
   logic          [             2:0] lens_index;
   logic          [    SOURCE_W-1:0] lens_sel;
+  logic          [             2:0] ll_index;
+  logic          [    STREAM_W-1:0] ll_sel;
   logic          [ NUM_STREAMS-1:0] commit;
   logic          [ NUM_STREAMS-1:0] abort;
   logic          [       IRQ_W-1:0] irq_clear;
@@ -94,6 +102,7 @@ module kv_regs
   logic                             write_imu;
   logic                             write_src;
   logic                             write_stm;
+  logic                             write_ll;
   logic                             write_lens_index [NUM_SOURCES];
   logic                             write_lens_data  [NUM_SOURCES];
 
@@ -148,6 +157,7 @@ module kv_regs
   logic          [     COUNT_W-1:0] gap_count_view;
   logic          [     COUNT_W-1:0] early_count_view;
   logic          [     COUNT_W-1:0] giveup_view;
+  logic          [     COUNT_W-1:0] span_count_view;
   logic          [       IRQ_W-1:0] irq_status;
   logic          [       IRQ_W-1:0] irq_enable;
 
@@ -178,6 +188,8 @@ module kv_regs
       .o_sel_stm_active  (sel_stm_active),
       .o_sel_status      (sel_status),
       .o_sel_lens        (sel_lens),
+      .o_sel_ll_shadow   (sel_ll_shadow),
+      .o_sel_ll_active   (sel_ll_active),
       .o_glb_index       (glb_index),
       .o_imu_index       (imu_index),
       .o_src_index       (src_index),
@@ -188,6 +200,8 @@ module kv_regs
       .o_sts_sel         (sts_sel),
       .o_lens_index      (lens_index),
       .o_lens_sel        (lens_sel),
+      .o_ll_index        (ll_index),
+      .o_ll_sel          (ll_sel),
       .o_commit          (commit),
       .o_abort           (abort),
       .o_irq_clear       (irq_clear),
@@ -195,6 +209,7 @@ module kv_regs
       .o_write_imu       (write_imu),
       .o_write_src       (write_src),
       .o_write_stm       (write_stm),
+      .o_write_ll        (write_ll),
       .o_write_lens_index(write_lens_index),
       .o_write_lens_data (write_lens_data)
   );
@@ -219,6 +234,7 @@ module kv_regs
       GLB_GAP_COUNT: bank_word[RD_GLOBAL] = gap_count_view;
       GLB_EARLY_COUNT: bank_word[RD_GLOBAL] = early_count_view;
       GLB_GIVEUP_COUNT: bank_word[RD_GLOBAL] = giveup_view;
+      GLB_SPAN_COUNT: bank_word[RD_GLOBAL] = span_count_view;
       default: bank_word[RD_GLOBAL] = '0;
     endcase
 
@@ -232,6 +248,8 @@ module kv_regs
       bank_word[RD_STM_SHADOW+n] = stream_read(stm_shadow_r[n], stm_index);
       bank_word[RD_STM_ACTIVE+n] = stream_read(stm_active_r[n], stm_index);
       bank_word[RD_STATUS+n] = status_word[n];
+      bank_word[RD_LL_SHADOW+n] = ll_read(stm_shadow_r[n], ll_index);
+      bank_word[RD_LL_ACTIVE+n] = ll_read(stm_active_r[n], ll_index);
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       bank_word[RD_LENS+s] = '0;
@@ -266,6 +284,8 @@ module kv_regs
         bank_pick[RD_STM_SHADOW+n] = sel_stm_shadow && (int'(stm_sel) == n);
         bank_pick[RD_STM_ACTIVE+n] = sel_stm_active && (int'(stm_sel) == n);
         bank_pick[RD_STATUS+n] = sel_status && (int'(sts_sel) == n);
+        bank_pick[RD_LL_SHADOW+n] = sel_ll_shadow && (int'(ll_sel) == n);
+        bank_pick[RD_LL_ACTIVE+n] = sel_ll_active && (int'(ll_sel) == n);
       end
       for (int s = 0; s < NUM_SOURCES; s++) begin
         bank_pick[RD_LENS+s] = sel_lens && (int'(lens_sel) == s);
@@ -365,6 +385,14 @@ module kv_regs
           stm_index,
           merge_lanes(
             stream_read(stm_shadow_r[n], stm_index), req_wdata, req_strb)
+        );
+      end
+      if (write_ll && int'(ll_sel) == n) begin
+        stm_shadow_nxt[n] = ll_write(
+          stm_shadow_r[n],
+          ll_index,
+          merge_lanes(
+            ll_read(stm_shadow_r[n], ll_index), req_wdata, req_strb)
         );
       end
 
@@ -515,7 +543,9 @@ module kv_regs
       .i_gap_event       (i_gap_event),
       .i_query_early     (i_query_early),
       .i_query_late      (i_query_late),
+      .i_query_span      (i_query_span),
       .i_clamp_event     (i_clamp_event),
+      .i_budget_event    (i_budget_event),
       .i_irq_clear       (irq_clear),
       .i_write_irq_enable(write_irq_enable),
       .i_wdata           (req_wdata),
@@ -525,6 +555,7 @@ module kv_regs
       .o_gap_count       (gap_count_view),
       .o_early_count     (early_count_view),
       .o_giveup_count    (giveup_view),
+      .o_span_count      (span_count_view),
       .o_irq_status      (irq_status),
       .o_irq_enable      (irq_enable),
       .o_irq             (o_irq)
@@ -554,6 +585,8 @@ module kv_regs
 `ifndef SYNTHESIS
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_pick));
+  a_one_shadow_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_stm && write_ll));
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream_checks
     a_abort_pulse :

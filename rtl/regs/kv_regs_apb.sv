@@ -36,6 +36,8 @@ module kv_regs_apb
     output logic                o_sel_stm_active,
     output logic                o_sel_status,
     output logic                o_sel_lens,
+    output logic                o_sel_ll_shadow,
+    output logic                o_sel_ll_active,
     output logic [         4:0] o_glb_index,
     output logic [         5:0] o_imu_index,
     output logic [         3:0] o_src_index,
@@ -46,6 +48,8 @@ module kv_regs_apb
     output logic [STREAM_W-1:0] o_sts_sel,
     output logic [         2:0] o_lens_index,
     output logic [SOURCE_W-1:0] o_lens_sel,
+    output logic [         2:0] o_ll_index,
+    output logic [STREAM_W-1:0] o_ll_sel,
 
     // write actions
     output logic [NUM_STREAMS-1:0] o_commit,
@@ -55,11 +59,12 @@ module kv_regs_apb
     output logic                   o_write_imu,
     output logic                   o_write_src,
     output logic                   o_write_stm,
+    output logic                   o_write_ll,
     output logic                   o_write_lens_index[NUM_SOURCES],
     output logic                   o_write_lens_data [NUM_SOURCES]
 );
 
-  localparam int STATUS_WORDS = 5;
+  localparam int STATUS_WORDS = 6;
   localparam int STM_WORDS = 30;
   localparam int LENS_LAST = LENS_WORDS - 1;
 
@@ -83,6 +88,9 @@ module kv_regs_apb
   logic                   map_stm_active;
   logic                   map_status;
   logic                   map_lens;
+  logic                   map_ll_shadow;
+  logic                   map_ll_active;
+  logic                   map_ll_word;
   logic [            4:0] map_glb_index;
   logic [            5:0] map_imu_index;
   logic [            3:0] map_src_index;
@@ -121,6 +129,10 @@ module kv_regs_apb
   logic                   sel_lens;
   logic [            2:0] lens_index;
   logic [   SOURCE_W-1:0] lens_sel;
+  logic                   sel_ll_shadow;
+  logic                   sel_ll_active;
+  logic [            2:0] ll_index;
+  logic [   STREAM_W-1:0] ll_sel;
 
   // WRITE ACTIONS
   logic [      IRQ_W-1:0] wdata_lanes;
@@ -130,6 +142,7 @@ module kv_regs_apb
   logic                   write_imu;
   logic                   write_src;
   logic                   write_stm;
+  logic                   write_ll;
   logic                   write_irq_enable;
   logic                   write_lens_index [NUM_SOURCES];
   logic                   write_lens_data  [NUM_SOURCES];
@@ -210,6 +223,9 @@ module kv_regs_apb
   assign map_lens = (map_page == PAGE_LENS) && !i_paddr[6];
   assign map_lens_index = i_paddr[4:2];
   assign map_lens_sel = i_paddr[5];
+  assign map_ll_shadow = (map_page == PAGE_LL_SHADOW);
+  assign map_ll_active = (map_page == PAGE_LL_ACTIVE);
+  assign map_ll_word = (i_paddr[4:2] <= LL_BUDGET);
 
   // A table word is refused unless the shadow table bank is ready, the index is
   // inside the table and the whole word is written.
@@ -221,7 +237,7 @@ module kv_regs_apb
     glb_mapped   = 1'b0;
     glb_writable = 1'b0;
     case (map_glb_index)
-      GLB_ID, GLB_GAP_COUNT, GLB_EARLY_COUNT, GLB_GIVEUP_COUNT: begin
+      GLB_ID, GLB_GAP_COUNT, GLB_EARLY_COUNT, GLB_GIVEUP_COUNT, GLB_SPAN_COUNT: begin
         glb_mapped = 1'b1;
       end
       GLB_COMMIT, GLB_ABORT, GLB_IRQ_STATUS, GLB_IRQ_ENABLE: begin
@@ -234,11 +250,13 @@ module kv_regs_apb
         (map_src_shadow && (map_src_index != SRC_GEN)) || map_src_active ||
         ((map_stm_shadow || map_stm_active) && (int'(map_stm_index) < STM_WORDS)) ||
         (map_status && (int'(map_sts_index) < STATUS_WORDS)) ||
-        (map_lens && (map_lens_index <= LENS_STRETCH_Y));
+        (map_lens && (map_lens_index <= LENS_STRETCH_Y)) ||
+        ((map_ll_shadow || map_ll_active) && map_ll_word);
     writable = (map_global && glb_writable) || (map_imu && imu_mapped(map_imu_index)) ||
         (map_src_shadow && (map_src_index != SRC_GEN)) ||
         (map_stm_shadow && (int'(map_stm_index) < STM_WORDS)) ||
-        (map_lens && ((map_lens_index == LENS_INDEX) || (map_lens_index == LENS_DATA)));
+        (map_lens && ((map_lens_index == LENS_INDEX) || (map_lens_index == LENS_DATA))) ||
+        (map_ll_shadow && map_ll_word);
   end
 
   // REQUEST DECODE
@@ -261,6 +279,10 @@ module kv_regs_apb
   assign sel_lens = (page == PAGE_LENS) && !req_addr_r[6];
   assign lens_index = req_addr_r[4:2];
   assign lens_sel = req_addr_r[5];
+  assign sel_ll_shadow = (page == PAGE_LL_SHADOW);
+  assign sel_ll_active = (page == PAGE_LL_ACTIVE);
+  assign ll_index = req_addr_r[4:2];
+  assign ll_sel = req_addr_r[6:5];
 
   // WRITE ACTIONS
   // Action and W1C bits take only the lanes whose strobe is set.
@@ -282,6 +304,7 @@ module kv_regs_apb
         && (lens_index == LENS_DATA) && !error_r;
   end
   assign write_stm          = write && sel_stm_shadow && (int'(stm_index) < STM_WORDS);
+  assign write_ll           = write && sel_ll_shadow && (ll_index <= LL_BUDGET);
 
   // OUTPUTS
   assign o_req_valid        = req_valid_r;
@@ -297,6 +320,8 @@ module kv_regs_apb
   assign o_sel_stm_active   = sel_stm_active;
   assign o_sel_status       = sel_status;
   assign o_sel_lens         = sel_lens;
+  assign o_sel_ll_shadow    = sel_ll_shadow;
+  assign o_sel_ll_active    = sel_ll_active;
   assign o_glb_index        = glb_index;
   assign o_imu_index        = imu_index;
   assign o_src_index        = src_index;
@@ -307,6 +332,8 @@ module kv_regs_apb
   assign o_sts_sel          = sts_sel;
   assign o_lens_index       = lens_index;
   assign o_lens_sel         = lens_sel;
+  assign o_ll_index         = ll_index;
+  assign o_ll_sel           = ll_sel;
   assign o_commit           = commit;
   assign o_abort            = abort;
   assign o_irq_clear        = irq_clear;
@@ -314,6 +341,7 @@ module kv_regs_apb
   assign o_write_imu        = write_imu;
   assign o_write_src        = write_src;
   assign o_write_stm        = write_stm;
+  assign o_write_ll         = write_ll;
   assign o_write_lens_index = write_lens_index;
   assign o_write_lens_data  = write_lens_data;
 
@@ -342,6 +370,8 @@ module kv_regs_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_request_completes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r && ready_r |-> access);
+  a_ll_write_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ll |-> !error_r);
   a_slverr_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
 `endif

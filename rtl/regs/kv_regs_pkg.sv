@@ -15,10 +15,8 @@ package kv_regs_pkg;
   localparam logic [2:0] BLOCK_STM_SHADOW = 3'h2;  // 0x400..0x5FF, address bits 11:9
   localparam logic [2:0] BLOCK_STM_ACTIVE = 3'h3;  // 0x600..0x7FF
   localparam logic [4:0] PAGE_STATUS = 5'h10;  // 0x800..0x87F
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [4:0] PAGE_LL_SHADOW = 5'h12;  // 0x900..0x97F
   localparam logic [4:0] PAGE_LL_ACTIVE = 5'h13;  // 0x980..0x9FF
-  /* verilator lint_on UNUSEDPARAM */
 
   // GLOBAL WORDS (byte address bits 6:2)
   localparam logic [4:0] GLB_ID = 5'h00;
@@ -29,9 +27,7 @@ package kv_regs_pkg;
   localparam logic [4:0] GLB_GAP_COUNT = 5'h08;
   localparam logic [4:0] GLB_EARLY_COUNT = 5'h09;
   localparam logic [4:0] GLB_GIVEUP_COUNT = 5'h0A;
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [4:0] GLB_SPAN_COUNT = 5'h0B;
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam int COMMIT_SRC_LSB = 8;
 
@@ -143,7 +139,6 @@ package kv_regs_pkg;
   localparam int ADDR_HI_W = ADDR_W - 32;
 
   // LATE-LATCH WORDS (byte address bits 4:2, stream in bits 6:5)
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [2:0] LL_CTRL = 3'h0;
   localparam logic [2:0] LL_OFFSET = 3'h1;
   localparam logic [2:0] LL_STEP = 3'h2;
@@ -151,7 +146,6 @@ package kv_regs_pkg;
   localparam logic [2:0] LL_SPAN = 3'h4;
   localparam logic [2:0] LL_BUDGET = 3'h5;
   localparam int LL_CTRL_ENABLE = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   // STATUS WORDS (byte address bits 4:2)
   localparam logic [2:0] STS_STATUS = 3'h0;
@@ -159,9 +153,7 @@ package kv_regs_pkg;
   localparam logic [2:0] STS_FRAMES_DROPPED = 3'h2;
   localparam logic [2:0] STS_FRAMES_SKIPPED = 3'h3;
   localparam logic [2:0] STS_CLAMP_COUNT = 3'h4;
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [2:0] STS_BUDGET_COUNT = 3'h5;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int STATUS_ERROR_LSB = 8;
   localparam int COUNT_W = 32;
 
@@ -464,6 +456,40 @@ package kv_regs_pkg;
       STM_SMOOTH2:      next.smooth_coef[5:4] = word;
       STM_SMOOTH3:      next.smooth_coef[7:6] = word;
       default:          next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  // LATE-LATCH FIELDS OF THE STREAM BANK
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [WORD_W-1:0] ll_read(input stream_cfg_t cfg, input logic [2:0] index);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    case (index)
+      LL_CTRL:   word[LL_CTRL_ENABLE] = cfg.ll_en;
+      LL_OFFSET: word = cfg.ll_offset;
+      LL_STEP:   word[LL_STEP_W-1:0] = cfg.ll_step;
+      LL_LEAD:   word = cfg.ll_lead;
+      LL_SPAN:   word[LL_SPAN_W-1:0] = cfg.ll_span;
+      LL_BUDGET: word[LL_BUDGET_W-1:0] = cfg.ll_budget;
+      default:   word = '0;
+    endcase
+    return word;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic stream_cfg_t ll_write(input stream_cfg_t cfg, input logic [2:0] index,
+                                           input logic [WORD_W-1:0] word);
+    stream_cfg_t next;
+    next = cfg;
+    case (index)
+      LL_CTRL:   next.ll_en = word[LL_CTRL_ENABLE];
+      LL_OFFSET: next.ll_offset = word;
+      LL_STEP:   next.ll_step = word[LL_STEP_W-1:0];
+      LL_LEAD:   next.ll_lead = word;
+      LL_SPAN:   next.ll_span = word[LL_SPAN_W-1:0];
+      LL_BUDGET: next.ll_budget = word[LL_BUDGET_W-1:0];
+      default:   next = cfg;
     endcase
     return next;
   endfunction

@@ -12,7 +12,9 @@ module kv_regs_status
     input logic          i_gap_event,
     input logic          i_query_early,
     input logic          i_query_late,
+    input logic          i_query_span,
     input logic          i_clamp_event [NUM_STREAMS],
+    input logic          i_budget_event[NUM_STREAMS],
 
     // register writes
     input logic [ IRQ_W-1:0] i_irq_clear,
@@ -28,6 +30,7 @@ module kv_regs_status
     output logic [COUNT_W-1:0] o_gap_count,
     output logic [COUNT_W-1:0] o_early_count,
     output logic [COUNT_W-1:0] o_giveup_count,
+    output logic [COUNT_W-1:0] o_span_count,
     output logic [  IRQ_W-1:0] o_irq_status,
     output logic [  IRQ_W-1:0] o_irq_enable,
     output logic               o_irq
@@ -38,10 +41,12 @@ module kv_regs_status
   logic [COUNT_W-1:0] frames_dropped_r[NUM_STREAMS];
   logic [COUNT_W-1:0] frames_skipped_r[NUM_STREAMS];
   logic [COUNT_W-1:0] clamp_count_r   [NUM_STREAMS];
+  logic [COUNT_W-1:0] budget_count_r  [NUM_STREAMS];
   err_e               last_error_r    [NUM_STREAMS];
   logic [COUNT_W-1:0] gap_count_r;
   logic [COUNT_W-1:0] early_count_r;
   logic [COUNT_W-1:0] giveup_count_r;
+  logic [COUNT_W-1:0] span_count_r;
 
   // registered events
   logic               done_event_r    [NUM_STREAMS];
@@ -49,15 +54,18 @@ module kv_regs_status
   logic               skipped_event_r [NUM_STREAMS];
   err_e               error_event_r   [NUM_STREAMS];
   logic               clamp_event_r   [NUM_STREAMS];
+  logic               budget_event_r  [NUM_STREAMS];
   logic               gap_event_r;
   logic               early_event_r;
   logic               late_event_r;
+  logic               span_event_r;
 
   // counts as read
   logic [COUNT_W-1:0] frames_done_view[NUM_STREAMS];
   logic [COUNT_W-1:0] frames_drop_view[NUM_STREAMS];
   logic [COUNT_W-1:0] frames_skip_view[NUM_STREAMS];
   logic [COUNT_W-1:0] clamp_count_view[NUM_STREAMS];
+  logic [COUNT_W-1:0] budget_view     [NUM_STREAMS];
   err_e               last_error_view [NUM_STREAMS];
 
   // Counter events are registered on arrival, to keep the ports off the
@@ -68,23 +76,27 @@ module kv_regs_status
       gap_event_r   <= 1'b0;
       early_event_r <= 1'b0;
       late_event_r  <= 1'b0;
+      span_event_r  <= 1'b0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         done_event_r[n]    <= 1'b0;
         dropped_event_r[n] <= 1'b0;
         skipped_event_r[n] <= 1'b0;
         error_event_r[n]   <= ERR_NONE;
         clamp_event_r[n]   <= 1'b0;
+        budget_event_r[n]  <= 1'b0;
       end
     end else begin
       gap_event_r   <= i_gap_event;
       early_event_r <= i_query_early;
       late_event_r  <= i_query_late;
+      span_event_r  <= i_query_span;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         done_event_r[n]    <= i_stream_event[n].frame_done;
         dropped_event_r[n] <= i_stream_event[n].frame_dropped;
         skipped_event_r[n] <= i_stream_event[n].frame_skipped;
         error_event_r[n]   <= i_stream_event[n].error;
         clamp_event_r[n]   <= i_clamp_event[n];
+        budget_event_r[n]  <= i_budget_event[n];
       end
     end
   end
@@ -94,11 +106,13 @@ module kv_regs_status
       gap_count_r    <= '0;
       early_count_r  <= '0;
       giveup_count_r <= '0;
+      span_count_r   <= '0;
       for (int n = 0; n < NUM_STREAMS; n++) begin
         frames_done_r[n]    <= '0;
         frames_dropped_r[n] <= '0;
         frames_skipped_r[n] <= '0;
         clamp_count_r[n]    <= '0;
+        budget_count_r[n]   <= '0;
         last_error_r[n]     <= ERR_NONE;
       end
     end else begin
@@ -110,6 +124,9 @@ module kv_regs_status
       end
       if (late_event_r) begin
         giveup_count_r <= giveup_count_r + 1'b1;
+      end
+      if (span_event_r) begin
+        span_count_r <= span_count_r + 1'b1;
       end
       for (int n = 0; n < NUM_STREAMS; n++) begin
         if (done_event_r[n]) begin
@@ -125,6 +142,9 @@ module kv_regs_status
         if (clamp_event_r[n]) begin
           clamp_count_r[n] <= clamp_count_r[n] + 1'b1;
         end
+        if (budget_event_r[n]) begin
+          budget_count_r[n] <= budget_count_r[n] + 1'b1;
+        end
       end
     end
   end
@@ -134,11 +154,13 @@ module kv_regs_status
     o_gap_count    = gap_event_r ? gap_count_r + 1'b1 : gap_count_r;
     o_early_count  = early_event_r ? early_count_r + 1'b1 : early_count_r;
     o_giveup_count = late_event_r ? giveup_count_r + 1'b1 : giveup_count_r;
+    o_span_count   = span_event_r ? span_count_r + 1'b1 : span_count_r;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       frames_done_view[n] = done_event_r[n] ? frames_done_r[n] + 1'b1 : frames_done_r[n];
       frames_drop_view[n] = dropped_event_r[n] ? frames_dropped_r[n] + 1'b1 : frames_dropped_r[n];
       frames_skip_view[n] = skipped_event_r[n] ? frames_skipped_r[n] + 1'b1 : frames_skipped_r[n];
       clamp_count_view[n] = clamp_event_r[n] ? clamp_count_r[n] + 1'b1 : clamp_count_r[n];
+      budget_view[n]      = budget_event_r[n] ? budget_count_r[n] + 1'b1 : budget_count_r[n];
       last_error_view[n]  = dropped_event_r[n] ? error_event_r[n] : last_error_r[n];
     end
   end
@@ -156,6 +178,7 @@ module kv_regs_status
         STS_FRAMES_DROPPED: o_status_word[n] = frames_drop_view[n];
         STS_FRAMES_SKIPPED: o_status_word[n] = frames_skip_view[n];
         STS_CLAMP_COUNT: o_status_word[n] = clamp_count_view[n];
+        STS_BUDGET_COUNT: o_status_word[n] = budget_view[n];
         default: o_status_word[n] = '0;
       endcase
     end
@@ -199,6 +222,24 @@ module kv_regs_status
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_span_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    span_event_r |=> span_count_r == $past(span_count_r) + 1'b1);
+  logic [COUNT_W-1:0] budget_prev_r[NUM_STREAMS];
+  logic               budget_seen_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      budget_prev_r[n] <= budget_count_r[n];
+      budget_seen_r[n] <= i_rst_n && budget_event_r[n];
+    end
+  end
+
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_budget_checks
+    a_budget_counts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      budget_seen_r[n] |-> budget_count_r[n] == budget_prev_r[n] + 1'b1);
+  end
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
       |(irq_status_r & irq_enable_r)

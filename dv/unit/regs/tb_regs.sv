@@ -45,7 +45,9 @@ module tb_regs;
   logic                 gap_event;
   logic                 query_early;
   logic                 query_late;
+  logic                 query_span;
   logic                 clamp_event       [NUM_STREAMS];
+  logic                 budget_event      [NUM_STREAMS];
   logic                 irq;
   logic                 lens_wr_valid;
   lens_wr_t             lens_wr;
@@ -87,7 +89,9 @@ module tb_regs;
     .i_gap_event      (gap_event),
     .i_query_early    (query_early),
     .i_query_late     (query_late),
+    .i_query_span     (query_span),
     .i_clamp_event    (clamp_event),
+    .i_budget_event   (budget_event),
     .o_irq            (irq)
   );
 
@@ -128,6 +132,7 @@ module tb_regs;
     e.gap     = gap_event;
     e.early   = query_early;
     e.late    = query_late;
+    e.span    = query_span;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       e.activate[n] = stream_activate[n];
       e.activate_src[n] = int'(stream_activate_src[n]);
@@ -135,6 +140,7 @@ module tb_regs;
       e.events[n]   = stream_event[n];
       e.states[n]   = stream_state[n];
       e.clamp[n]    = clamp_event[n];
+      e.budget[n]   = budget_event[n];
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       e.src_switch[s] = src_switch[s];
@@ -165,12 +171,12 @@ module tb_regs;
     check(irq == model.irq, $sformatf("irq %0b, expected %0b", irq, model.irq));
     check(imu_cfg == imu_struct(model.imu, model.mount), "o_imu_cfg differs from the IMU registers");
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      check(stream_cfg[n] == stream_struct(model.stm_active[n]),
+      check(stream_cfg[n] == stream_struct(model.stm_active[n], model.ll_active[n]),
             $sformatf("o_stream_cfg[%0d] differs from the active bank", n));
       check(stream_pending[n] == model.stm_pending[n],
             $sformatf("o_stream_pending[%0d] %0b, expected %0b", n, stream_pending[n],
                       model.stm_pending[n]));
-      check(stream_pend_cfg[n] == stream_struct(model.stm_pend[n]),
+      check(stream_pend_cfg[n] == stream_struct(model.stm_pend[n], model.ll_pend[n]),
             $sformatf("o_stream_pend_cfg[%0d] differs from the committed bank", n));
       check(stream_pend_src[n] == src_struct(model.stm_pend_src[n], model.stm_pend_src_lens[n]),
             $sformatf("o_stream_pend_src[%0d] differs from the committed source bank", n));
@@ -269,7 +275,9 @@ module tb_regs;
     gap_event   = 1'b0;
     query_early = 1'b0;
     query_late  = 1'b0;
+    query_span  = 1'b0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
+      budget_event[n] = 1'b0;
       stream_activate[n] = 1'b0;
       stream_activate_src[n] = '0;
       stream_activate_gen[n] = '0;
@@ -590,7 +598,9 @@ module tb_regs;
       gap_event   = ($urandom_range(99) < percent);
       query_early = ($urandom_range(99) < percent);
       query_late  = ($urandom_range(99) < percent);
+      query_span  = ($urandom_range(99) < percent);
       for (int n = 0; n < NUM_STREAMS; n++) begin
+        budget_event[n]               = ($urandom_range(99) < percent);
         stream_event[n].frame_done    = ($urandom_range(99) < percent);
         stream_event[n].frame_dropped = ($urandom_range(99) < percent);
         stream_event[n].frame_skipped = ($urandom_range(99) < percent);
@@ -604,9 +614,11 @@ module tb_regs;
     gap_event   = 1'b0;
     query_early = 1'b0;
     query_late  = 1'b0;
+    query_span  = 1'b0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       stream_event[n] = '0;
       clamp_event[n]  = 1'b0;
+      budget_event[n] = 1'b0;
     end
   endtask
 
@@ -615,14 +627,18 @@ module tb_regs;
     int dropped[NUM_STREAMS];
     int skipped[NUM_STREAMS];
     int clamps[NUM_STREAMS];
+    int budgets[NUM_STREAMS];
     int errors[NUM_STREAMS];
     int gaps;
     int early;
     int late;
+    int spans;
     gaps  = 0;
     early = 0;
     late  = 0;
+    spans = 0;
     for (int n = 0; n < NUM_STREAMS; n++) begin
+      budgets[n] = 0;
       done[n]    = 0;
       dropped[n] = 0;
       skipped[n] = 0;
@@ -637,7 +653,9 @@ module tb_regs;
           gaps += int'(gap_event);
           early += int'(query_early);
           late += int'(query_late);
+          spans += int'(query_span);
           for (int n = 0; n < NUM_STREAMS; n++) begin
+            budgets[n] += int'(budget_event[n]);
             done[n] += int'(stream_event[n].frame_done);
             skipped[n] += int'(stream_event[n].frame_skipped);
             clamps[n] += int'(clamp_event[n]);
@@ -653,6 +671,8 @@ module tb_regs;
     expect_reg(A_GAP_COUNT, gaps, "GAP_COUNT");
     expect_reg(A_EARLY_COUNT, early, "EARLY_COUNT");
     expect_reg(A_GIVEUP_COUNT, late, "GIVEUP_COUNT");
+    expect_reg(A_SPAN_COUNT, spans, "SPAN_COUNT");
+    check(spans > 0, "no span event was driven");
     for (int n = 0; n < NUM_STREAMS; n++) begin
       stream_state[n] = stream_state_e'(n);
       expect_reg(A_STATUS + STATUS_SPAN * n, n | (errors[n] << 8), "STM_STATUS");
@@ -660,6 +680,89 @@ module tb_regs;
       expect_reg(A_STATUS + STATUS_SPAN * n + 8, dropped[n], "STM_FRAMES_DROPPED");
       expect_reg(A_STATUS + STATUS_SPAN * n + 12, skipped[n], "STM_FRAMES_SKIPPED");
       expect_reg(A_STATUS + STATUS_SPAN * n + 16, clamps[n], "STM_CLAMP_COUNT");
+      expect_reg(A_STATUS + STATUS_SPAN * n + 20, budgets[n], "STM_BUDGET_COUNT");
+      check(budgets[n] > 0, "no budget event was driven");
+    end
+
+    // each counter on its own, so a swapped input shows
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      @(negedge clk);
+      budget_event[n] = 1'b1;
+      repeat (n + 1) @(negedge clk);
+      budget_event[n] = 1'b0;
+      budgets[n] += n + 1;
+    end
+    @(negedge clk);
+    query_span = 1'b1;
+    repeat (7) @(negedge clk);
+    query_span = 1'b0;
+    spans += 7;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      expect_reg(A_STATUS + STATUS_SPAN * n + 20, budgets[n], "STM_BUDGET_COUNT, one stream");
+      expect_reg(A_STATUS + STATUS_SPAN * n + 16, clamps[n], "STM_CLAMP_COUNT, budget events");
+    end
+    expect_reg(A_SPAN_COUNT, spans, "SPAN_COUNT, span events alone");
+    expect_reg(A_GIVEUP_COUNT, late, "GIVEUP_COUNT, span events");
+  endtask
+
+  function automatic int ll_addr(int n, int word, bit active = 1'b0);
+    return (active ? A_LL_ACTIVE : A_LL) + LL_SPAN * n + 4 * word;
+  endfunction
+
+  // Late-latch page: shadow read-back, commit with the rest of the bank,
+  // active view after the activation, and abort leaving the fields alone.
+  task automatic test_late_latch();
+    int value[NUM_STREAMS][LL_REGS];
+    int data;
+    bit err;
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      program_stream(n, n % 2, 'h40 + n);
+      for (int k = 0; k < LL_REGS; k++) begin
+        value[n][k] = $urandom();
+        if (k == 0) value[n][k] |= 1;
+        write_reg(ll_addr(n, k), value[n][k]);
+        expect_reg(ll_addr(n, k), value[n][k] & LL_MASK[k], "late-latch shadow word");
+        expect_reg(ll_addr(n, k, 1'b1), 0, "late-latch active word before commit");
+        // the view of the active bank refuses writes
+        write_reg(ll_addr(n, k, 1'b1), value[n][k], 4'hF, 1'b1);
+      end
+      // the unused words of each block are unmapped
+      apb(1'b0, ll_addr(n, 6), 0, 4'h0, data, err);
+      check(err && data == 0, "late-latch word 6 is mapped");
+      apb(1'b1, ll_addr(n, 7), 'h1, 4'hF, data, err);
+      check(err, "write of late-latch word 7 without pslverr");
+      apb(1'b1, ll_addr(n, 7, 1'b1), 'h1, 4'hF, data, err);
+      check(err, "write of active late-latch word 7 without pslverr");
+    end
+    write_reg(A_COMMIT, 'hF);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      check(stream_pend_cfg[n].ll_en && stream_pend_cfg[n].ll_offset == 32'(value[n][1])
+            && stream_pend_cfg[n].ll_step == 24'(value[n][2])
+            && stream_pend_cfg[n].ll_lead == 32'(value[n][3])
+            && stream_pend_cfg[n].ll_span == 24'(value[n][4])
+            && stream_pend_cfg[n].ll_budget == 16'(value[n][5]),
+            $sformatf("late-latch fields of pending bank %0d", n));
+      // shadow writes after the commit stay in the shadow bank
+      write_reg(ll_addr(n, 5), ~value[n][5]);
+      write_reg(ll_addr(n, 0), 0);
+      check(stream_pend_cfg[n].ll_budget == 16'(value[n][5]) && stream_pend_cfg[n].ll_en,
+            "pending late-latch fields took a later shadow write");
+      expect_reg(ll_addr(n, 5, 1'b1), 0, "active budget before the activation");
+      pulse_activate(n, 0);
+      idle(1);
+      for (int k = 0; k < LL_REGS; k++) begin
+        expect_reg(ll_addr(n, k, 1'b1), value[n][k] & LL_MASK[k], "late-latch active word");
+      end
+      expect_reg(ll_addr(n, 5), ~value[n][5] & 'hFFFF, "shadow budget after the activation");
+      expect_reg(ll_addr(n, 0), 0, "shadow enable after the activation");
+      check(stream_cfg[n].ll_en && stream_cfg[n].ll_budget == 16'(value[n][5]),
+            $sformatf("late-latch fields of active bank %0d", n));
+    end
+    // abort clears enable only
+    write_reg(A_ABORT, 'hF);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      expect_reg(ll_addr(n, 0, 1'b1), 1, "active ll_en after abort");
+      expect_reg(ll_addr(n, 1, 1'b1), value[n][1], "active ll_offset after abort");
     end
   endtask
 
@@ -1066,6 +1169,7 @@ module tb_regs;
       "regs_reset_traffic": test_reset_traffic();
       "regs_lens": test_lens();
       "regs_lens_random": random_traffic(4000, 40);
+      "regs_late_latch": test_late_latch();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
     idle(4);

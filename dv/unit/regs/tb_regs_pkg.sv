@@ -26,6 +26,7 @@ package tb_regs_pkg;
   localparam int A_GAP_COUNT = 'h020;
   localparam int A_EARLY_COUNT = 'h024;
   localparam int A_GIVEUP_COUNT = 'h028;
+  localparam int A_SPAN_COUNT = 'h02C;
   localparam int A_IMU = 'h100;
   localparam int A_MOUNT = 'h120;
   localparam int A_SRC = 'h200;
@@ -33,6 +34,11 @@ package tb_regs_pkg;
   localparam int A_STM = 'h400;
   localparam int A_STM_ACTIVE = 'h600;
   localparam int A_STATUS = 'h800;
+  localparam int A_LL = 'h900;
+  localparam int A_LL_ACTIVE = 'h980;
+  localparam int LL_SPAN = 'h20;
+  localparam int LL_REGS = 6;
+  localparam int STATUS_REGS = 6;
   localparam int SRC_SPAN = 'h40;
   localparam int STM_SPAN = 'h80;
   localparam int STATUS_SPAN = 'h20;
@@ -108,6 +114,16 @@ package tb_regs_pkg;
       'hFFFF_FFFF
   };
 
+  // late-latch words: CTRL, OFFSET, STEP, LEAD, SPAN, BUDGET
+  localparam int LL_MASK[LL_REGS] = '{
+      'h0000_0001,
+      'hFFFF_FFFF,
+      'h00FF_FFFF,
+      'hFFFF_FFFF,
+      'h00FF_FFFF,
+      'h0000_FFFF
+  };
+
   localparam int IMU_MASK[7] = '{
       'hFFFF_FFFF,
       'hFFFF_FFFF,
@@ -133,6 +149,7 @@ package tb_regs_pkg;
     regs.push_back('{"GAP_COUNT", ACC_RO, A_GAP_COUNT, 'hFFFF_FFFF, 0});
     regs.push_back('{"EARLY_COUNT", ACC_RO, A_EARLY_COUNT, 'hFFFF_FFFF, 0});
     regs.push_back('{"GIVEUP_COUNT", ACC_RO, A_GIVEUP_COUNT, 'hFFFF_FFFF, 0});
+    regs.push_back('{"SPAN_COUNT", ACC_RO, A_SPAN_COUNT, 'hFFFF_FFFF, 0});
     for (int k = 0; k < 7; k++) begin
       regs.push_back('{$sformatf("IMU_%0d", k), ACC_RW, A_IMU + 4 * k, IMU_MASK[k], 0});
     end
@@ -172,9 +189,15 @@ package tb_regs_pkg;
       end
       regs.push_back('{$sformatf("STM%0d_STATUS", n), ACC_RO, A_STATUS + STATUS_SPAN * n,
                        'h0000_0F03, 0});
-      for (int k = 1; k < 5; k++) begin
+      for (int k = 1; k < STATUS_REGS; k++) begin
         regs.push_back('{$sformatf("STM%0d_COUNT_%0d", n, k), ACC_RO,
                          A_STATUS + STATUS_SPAN * n + 4 * k, 'hFFFF_FFFF, 0});
+      end
+      for (int k = 0; k < LL_REGS; k++) begin
+        regs.push_back('{$sformatf("STM%0d_LL_%0d", n, k), ACC_RW, A_LL + LL_SPAN * n + 4 * k,
+                         LL_MASK[k], 0});
+        regs.push_back('{$sformatf("STM%0d_LL_ACTIVE_%0d", n, k), ACC_RO,
+                         A_LL_ACTIVE + LL_SPAN * n + 4 * k, LL_MASK[k], 0});
       end
     end
   endfunction
@@ -188,7 +211,7 @@ package tb_regs_pkg;
   endfunction
 
   // STRUCTS FROM REGISTER WORDS
-  function automatic stream_cfg_t stream_struct(int w[STM_REGS]);
+  function automatic stream_cfg_t stream_struct(int w[STM_REGS], int ll[LL_REGS]);
     stream_cfg_t c;
     c = '0;
     c.enable = w[0][0];
@@ -230,6 +253,12 @@ package tb_regs_pkg;
       c.smooth_coef[2*j] = w[26+j][15:0];
       c.smooth_coef[2*j+1] = w[26+j][31:16];
     end
+    c.ll_en = ll[0][0];
+    c.ll_offset = ll[1];
+    c.ll_step = ll[2][23:0];
+    c.ll_lead = ll[3];
+    c.ll_span = ll[4][23:0];
+    c.ll_budget = ll[5][15:0];
     return c;
   endfunction
 
@@ -303,9 +332,11 @@ package tb_regs_pkg;
     stream_event_t events[NUM_STREAMS];
     stream_state_e states[NUM_STREAMS];
     logic          clamp[NUM_STREAMS];
+    logic          budget[NUM_STREAMS];
     logic          gap;
     logic          early;
     logic          late;
+    logic          span;
     int            lens_held[NUM_SOURCES];
   } edge_t;
 
@@ -324,6 +355,11 @@ package tb_regs_pkg;
     int stm_pend_gen[NUM_STREAMS];
     bit stm_pending[NUM_STREAMS];
     int stm_active[NUM_STREAMS][STM_REGS];
+    int ll_shadow[NUM_STREAMS][LL_REGS];
+    int ll_pend[NUM_STREAMS][LL_REGS];
+    int ll_active[NUM_STREAMS][LL_REGS];
+    int budget_count[NUM_STREAMS];
+    int span_count;
     bit abort_pulse[NUM_STREAMS];
     int frames_done[NUM_STREAMS];
     int frames_dropped[NUM_STREAMS];
@@ -383,6 +419,13 @@ package tb_regs_pkg;
         stm_active[n][k] = 0;
       end
       foreach (stm_pend_src[n, k]) stm_pend_src[n][k] = 0;
+      foreach (ll_shadow[n, k]) begin
+        ll_shadow[n][k] = 0;
+        ll_pend[n][k]   = 0;
+        ll_active[n][k] = 0;
+      end
+      foreach (budget_count[n]) budget_count[n] = 0;
+      span_count = 0;
       foreach (stm_pending[n]) begin
         stm_pending[n]    = 0;
         stm_pend_gen[n]   = 0;
@@ -478,6 +521,9 @@ package tb_regs_pkg;
       end else if (addr == A_GIVEUP_COUNT) begin
         mapped = 1;
         value  = giveup_count;
+      end else if (addr == A_SPAN_COUNT) begin
+        mapped = 1;
+        value  = span_count;
       end else if (addr >= A_IMU && addr < A_IMU + 7 * 4) begin
         mapped = 1;
         writable = 1;
@@ -540,15 +586,29 @@ package tb_regs_pkg;
         int n;
         n = (addr - A_STATUS) / STATUS_SPAN;
         word = (addr - A_STATUS) % STATUS_SPAN / 4;
-        mapped = (word < 5);
+        mapped = (word < STATUS_REGS);
         case (word)
           0: value = int'(states[n]) | (last_error[n] << 8);
           1: value = frames_done[n];
           2: value = frames_dropped[n];
           3: value = frames_skipped[n];
           4: value = clamp_count[n];
+          5: value = budget_count[n];
           default: value = 0;
         endcase
+      end else if (addr >= A_LL && addr < A_LL + NUM_STREAMS * LL_SPAN) begin
+        word = (addr - A_LL) % LL_SPAN / 4;
+        if (word < LL_REGS) begin
+          mapped = 1;
+          writable = 1;
+          value = ll_shadow[(addr-A_LL)/LL_SPAN][word];
+        end
+      end else if (addr >= A_LL_ACTIVE && addr < A_LL_ACTIVE + NUM_STREAMS * LL_SPAN) begin
+        word = (addr - A_LL_ACTIVE) % LL_SPAN / 4;
+        if (word < LL_REGS) begin
+          mapped = 1;
+          value  = ll_active[(addr-A_LL_ACTIVE)/LL_SPAN][word];
+        end
       end
     endfunction
 
@@ -560,6 +620,7 @@ package tb_regs_pkg;
       int new_gen[NUM_SOURCES];
       bit access, prepare;
       int old_stm_shadow[NUM_STREAMS][STM_REGS];
+      int old_ll_shadow[NUM_STREAMS][LL_REGS];
       int old_src_shadow[NUM_SOURCES][SRC_REGS];
       int old_irq_status, old_irq_enable;
       lens_info_t commit_view[NUM_SOURCES];
@@ -573,6 +634,7 @@ package tb_regs_pkg;
       end
 
       old_stm_shadow = stm_shadow;
+      old_ll_shadow = ll_shadow;
       old_src_shadow = src_shadow;
       old_irq_status = irq_status;
       old_irq_enable = irq_enable;
@@ -668,6 +730,9 @@ package tb_regs_pkg;
         end else if (addr < A_STM)
           src_shadow[(addr-A_SRC)/SRC_SPAN][(addr-A_SRC)%SRC_SPAN/4] =
               merged & SRC_MASK[(addr-A_SRC)%SRC_SPAN/4];
+        else if (addr >= A_LL)
+          ll_shadow[(addr-A_LL)/LL_SPAN][(addr-A_LL)%LL_SPAN/4] =
+              merged & LL_MASK[(addr-A_LL)%LL_SPAN/4];
         else
           stm_shadow[(addr-A_STM)/STM_SPAN][(addr-A_STM)%STM_SPAN/4] =
               merged & STM_MASK[(addr-A_STM)%STM_SPAN/4];
@@ -733,11 +798,13 @@ package tb_regs_pkg;
               && (int'(stm_pend_gen[n]) == e.activate_gen[n]);
           if (match) begin
             stm_active[n] = stm_pend[n];
+            ll_active[n]  = ll_pend[n];
           end
           stm_pending[n] = commit[n] || (stm_pending[n] && !match);
         end
         if (commit[n]) begin
           stm_pend[n] = old_stm_shadow[n];
+          ll_pend[n] = old_ll_shadow[n];
           stm_pend_src[n] = old_src_shadow[s];
           stm_pend_src_lens[n] = commit_view[s];
           stm_pend_gen[n] = new_gen[s];
@@ -764,12 +831,14 @@ package tb_regs_pkg;
         end
         if (e.events[n].frame_skipped) frames_skipped[n]++;
         if (e.clamp[n]) clamp_count[n]++;
+        if (e.budget[n]) budget_count[n]++;
       end
       if (e.gap) begin
         gap_count++;
         set |= 1 << 8;
       end
       if (e.early) early_count++;
+      if (e.span) span_count++;
       if (e.late) begin
         giveup_count++;
         set |= 1 << 9;
