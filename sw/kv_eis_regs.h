@@ -37,6 +37,7 @@
 #define KV_GAP_COUNT             0x020u
 #define KV_EARLY_COUNT           0x024u
 #define KV_GIVEUP_COUNT          0x028u
+#define KV_SPAN_COUNT            0x02Cu
 
 /* IMU, not banked */
 #define KV_IMU_BIAS_X            0x100u
@@ -219,6 +220,23 @@
 #define KV_TRIG_SOF              0u
 #define KV_TRIG_EXT              1u
 
+/* LATE LATCH, part of the stream bank, register address is block plus register offset */
+#define KV_STM_LL(n)             (0x900u + 0x20u * (n))
+#define KV_STM_LL_ACTIVE(n)      (0x980u + 0x20u * (n))
+
+#define KV_STM_LL_CTRL           0x00u
+#define KV_STM_LL_OFFSET         0x04u
+#define KV_STM_LL_STEP           0x08u
+#define KV_STM_LL_LEAD           0x0Cu
+#define KV_STM_LL_SPAN           0x10u
+#define KV_STM_LL_BUDGET         0x14u
+
+#define KV_STM_LL_CTRL_ENABLE_SHIFT 0
+#define KV_STM_LL_CTRL_ENABLE_MASK 0x00000001u
+#define KV_STM_LL_STEP_MASK      0x00FFFFFFu /* ticks per vertex row */
+#define KV_STM_LL_SPAN_MASK      0x00FFFFFFu /* ticks */
+#define KV_STM_LL_BUDGET_MASK    0x0000FFFFu /* radians, 20 fraction bits */
+
 /* STREAM STATUS */
 #define KV_STM_STATUS_BLOCK(n)   (0x800u + 0x20u * (n))
 
@@ -227,6 +245,7 @@
 #define KV_STM_FRAMES_DROPPED    0x08u
 #define KV_STM_FRAMES_SKIPPED    0x0Cu
 #define KV_STM_CLAMP_COUNT       0x10u
+#define KV_STM_BUDGET_COUNT      0x14u
 
 #define KV_STM_STATUS_STATE_SHIFT 0
 #define KV_STM_STATUS_STATE_MASK 0x00000003u

@@ -24,6 +24,10 @@ static_assert(KV_STM(3) + KV_STM_SMOOTH(3) == 0x5F4, "stream 3 STM_SMOOTH3");
 static_assert(KV_STM_ACTIVE(1) + KV_STM_LEAD == 0x6DC, "stream 1 active STM_LEAD");
 static_assert(KV_STM_STATUS_BLOCK(2) + KV_STM_FRAMES_DROPPED == 0x848, "stream 2 dropped");
 static_assert(KV_STM_STATUS_BLOCK(3) + KV_STM_CLAMP_COUNT == 0x870, "stream 3 clamps");
+static_assert(KV_SPAN_COUNT == 0x02C, "SPAN_COUNT");
+static_assert(KV_STM_STATUS_BLOCK(1) + KV_STM_BUDGET_COUNT == 0x834, "stream 1 budget count");
+static_assert(KV_STM_LL(2) + KV_STM_LL_BUDGET == 0x954, "stream 2 STM_LL_BUDGET");
+static_assert(KV_STM_LL_ACTIVE(3) + KV_STM_LL_SPAN == 0x9F0, "stream 3 active STM_LL_SPAN");
 
 struct reg_entry {
   const char *name;
@@ -70,6 +74,13 @@ static const struct reg_entry offsets[] = {
     ENTRY(KV_STM_CLAMP_COUNT, 0x10),   ENTRY(KV_IRQ_DONE(2), 0x004),
     ENTRY(KV_IRQ_DROPPED(1), 0x020),   ENTRY(KV_IRQ_IMU_GAP, 0x100),
     ENTRY(KV_IRQ_GIVEUP, 0x200),
+    ENTRY(KV_STM_BUDGET_COUNT, 0x14),  ENTRY(KV_STM_LL(0), 0x900),
+    ENTRY(KV_STM_LL_ACTIVE(0), 0x980), ENTRY(KV_STM_LL_ACTIVE(1), 0x9A0),
+    ENTRY(KV_STM_LL_CTRL, 0x00),       ENTRY(KV_STM_LL_OFFSET, 0x04),
+    ENTRY(KV_STM_LL_STEP, 0x08),       ENTRY(KV_STM_LL_LEAD, 0x0C),
+    ENTRY(KV_STM_LL_SPAN, 0x10),       ENTRY(KV_STM_LL_BUDGET, 0x14),
+    ENTRY(KV_STM_LL_CTRL_ENABLE_MASK, 0x1), ENTRY(KV_STM_LL_STEP_MASK, 0x00FFFFFFu),
+    ENTRY(KV_STM_LL_SPAN_MASK, 0x00FFFFFFu), ENTRY(KV_STM_LL_BUDGET_MASK, 0x0000FFFFu),
 };
 
 /* WORKED EXAMPLE, register values as the specification lists them */
