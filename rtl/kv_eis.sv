@@ -415,6 +415,7 @@ module kv_eis
       .i_sof_stamp          (i_sof_stamp),
       .i_rows_released      (i_rows_released),
       .i_trigger            (i_trigger),
+      .i_timebase           (i_timebase),
       .o_reserve_held       (reserve_held),
       .o_frame              (frame),
       .o_frame_start        (frame_start),

@@ -40,6 +40,7 @@ module kv_sched
     input logic [NUM_SOURCES-1:0][  STAMP_W-1:0] i_sof_stamp,
     input logic [NUM_SOURCES-1:0][ROW_CNT_W-1:0] i_rows_released,
     input logic [NUM_STREAMS-1:0]                i_trigger,
+    input logic [              STAMP_W-1:0]      i_timebase,
 
     // cache reserves
     output logic [NUM_STREAMS-1:0][MSHR_CNT_W-1:0] o_reserve_held,
@@ -137,8 +138,17 @@ module kv_sched
 
   // TRIGGERS
   // Triggers take the same two-cycle path as the SOF so both meet the records in step.
+  // The timebase goes along with them, so a trigger seen two cycles late is
+  // stamped with the value of its port cycle.
   logic [NUM_STREAMS-1:0] trigger_d1_r;
   logic [NUM_STREAMS-1:0] trigger_d2_r;
+  logic [    STAMP_W-1:0] timebase_d1_r;
+  logic [    STAMP_W-1:0] timebase_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    timebase_d1_r <= i_timebase;
+    timebase_d2_r <= timebase_d1_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,6 +268,7 @@ module kv_sched
         .i_src_complete   (src_complete),
         .i_src_count      (src_count),
         .i_trigger_event  (trigger_d2_r[n]),
+        .i_trigger_stamp  (timebase_d2_r),
         .o_lens_run       (lens_run[n]),
         .o_lens_bank      (lens_bank[n]),
         .o_lens_src       (lens_src[n]),

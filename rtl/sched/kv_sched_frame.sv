@@ -29,6 +29,7 @@ module kv_sched_frame
     input src_rec_t                  i_src_complete  [NUM_SOURCES],
     input logic     [FRAME_NO_W-1:0] i_src_count     [NUM_SOURCES],
     input logic                      i_trigger_event,
+    input logic     [   STAMP_W-1:0] i_trigger_stamp,  // timebase of the trigger at the port
 
     // lens table check, on the engine that the streams share, and held table banks
     output logic                  o_lens_run,
@@ -118,6 +119,8 @@ module kv_sched_frame
   // verilator lint_on UNUSEDSIGNAL
   logic          [   SOURCE_W-1:0] queue_source_r;
   logic                            queue_live_r;
+  logic          [    STAMP_W-1:0] queue_stamp_r;
+  logic                            queue_reread_r;
 
   // frame begin
   logic                            use_pending_r;
@@ -125,7 +128,8 @@ module kv_sched_frame
   logic                            launch_pending_r;
   logic          [   SOURCE_W-1:0] launch_source_r;
   logic          [      GEN_W-1:0] launch_gen_r;
-  logic          [            1:0] check_count_r;
+  logic          [CHECK_CNT_W-1:0] check_count_r;
+  logic                            check_long_r;
   logic                            blocked;
 
   // running frame
@@ -177,6 +181,7 @@ module kv_sched_frame
   logic                    event_take;
   logic                    event_live;
   logic                    queue_overwritten;
+  logic     [ STAMP_W-1:0] event_stamp;
 
   always_comb begin
     event_bank = i_pending ? i_pend_cfg : i_active;
@@ -186,6 +191,7 @@ module kv_sched_frame
     take_writing = (event_trigger_r == TRIG_SOF) || (i_src_writing[event_source].valid
         && (i_src_event_rows[event_source] >= event_trig_rows_r));
     event_rec = take_writing ? i_src_writing[event_source] : i_src_complete[event_source];
+    event_stamp = (event_trigger_r == TRIG_SOF) ? event_rec.stamp : i_trigger_stamp;
     event_take = event_fire && event_rec.valid;
     // The record of the frame being written is at most two cycles old here, so
     // the short frame count identifies it exactly.
@@ -243,14 +249,20 @@ module kv_sched_frame
   logic [LENS_EXT_W-1:0] lens_ey_r;
   logic [      FP_W-1:0] lens_fp_r;
   stream_cfg_t           check_bank;
+  logic                  check_long;
 
+  // A bank with late latch and no stabilization takes BUDGET_LAT more cycles
+  // in each pass, and its second pass starts that much earlier, so the two
+  // results stay LENS_CHECK_CYCLES apart.
   assign lens_run = (state_r == FS_LENS);
   // The second pass picks its bank as the launch did. The choice can differ
   // from the launch's only after a commit, and a commit restarts the begin, so
   // the pass is then never read.
-  assign lens_relaunch = lens_run
-      && (lens_count_r == LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1));
+  assign lens_relaunch = lens_run && (lens_count_r == (check_long_r ?
+      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - BUDGET_LAT - 1) :
+      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1)));
   assign check_bank = launch_use_pending ? i_pend_cfg : i_active;
+  assign check_long = check_bank.ll_en && !check_bank.eis_en;
 
   kv_sched_check u_check (
       .i_clk      (i_clk),
@@ -259,13 +271,16 @@ module kv_sched_frame
       .i_bank     (check_bank),
       .i_lens_pass(lens_relaunch),
       .i_footprint(lens_fp),
+      .i_ex       (lens_ex),
+      .i_ey       (lens_ey),
       .i_src      (queue_rec_r.cfg),
       .o_valid    (check_valid),
       .o_ok       (check_ok),
       .o_footprint(check_fp)
   );
 
-  assign check_done = (state_r == FS_CHECK) && (check_count_r == 2'(CHECK_LAT - 1));
+  assign check_done = (state_r == FS_CHECK) && (check_count_r == (check_long_r ?
+      CHECK_CNT_W'(CHECK_LAT + BUDGET_LAT - 1) : CHECK_CNT_W'(CHECK_LAT - 1)));
 
   assign o_lens_run    = lens_run;
   assign o_lens_bank   = use_pending_r ? i_pend_cfg : i_active;
@@ -282,8 +297,12 @@ module kv_sched_frame
       lens_pass_r  <= 1'b0;
       lens_count_r <= '0;
       lens_ok_r    <= 1'b0;
+      check_long_r <= 1'b0;
     end else begin
       lens_count_r <= lens_run ? lens_count_r + 1'b1 : '0;
+      if (launch || lens_relaunch) begin
+        check_long_r <= check_long;
+      end
       if (launch) begin
         lens_pass_r <= 1'b0;
       end else if (lens_relaunch) begin
@@ -657,6 +676,8 @@ module kv_sched_frame
     if (!i_rst_n) begin
       queue_rec_r      <= '0;
       queue_source_r   <= '0;
+      queue_stamp_r    <= '0;
+      queue_reread_r   <= 1'b0;
       use_pending_r    <= 1'b0;
       fallback_r       <= 1'b0;
       launch_pending_r <= 1'b0;
@@ -666,6 +687,8 @@ module kv_sched_frame
       if (event_take) begin
         queue_rec_r    <= event_rec;
         queue_source_r <= event_source;
+        queue_stamp_r  <= event_stamp;
+        queue_reread_r <= !take_writing;
       end
       if (launch) begin
         use_pending_r    <= launch_use_pending;
@@ -735,6 +758,8 @@ module kv_sched_frame
         frame_r.src       <= queue_rec_r.cfg;
         frame_r.src_buf   <= queue_rec_r.buf_idx;
         frame_r.sof_stamp <= queue_rec_r.stamp;
+        frame_r.event_stamp <= queue_stamp_r;
+        frame_r.reread    <= queue_reread_r;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
         frame_r.footprint <= check_fp_r;
         if (queue_rec_r.cfg.lens_en) begin
@@ -866,6 +891,23 @@ module kv_sched_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    confirm && queue_rec_r.cfg.lens_en |-> lens_pass_r && lens_ok_r)
   else $error("stream %0d: frame with the table begins without its table check", STREAM);
+
+  a_sof_event_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   event_take && (event_trigger_r == TRIG_SOF)
+                   |-> take_writing && (event_stamp == i_src_writing[event_source].stamp))
+  else $error("stream %0d: SOF event without the stamp of the frame that starts", STREAM);
+
+  a_frame_stamp_of_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   confirm |=> o_frame.event_stamp == $past(queue_stamp_r)
+                   && o_frame.reread == $past(queue_reread_r))
+  else $error("stream %0d: frame record without the stamp of its event", STREAM);
+
+  a_check_long_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lens_relaunch && !restart |-> check_long == check_long_r)
+  else $error("stream %0d: second check pass with another length", STREAM);
 
   a_begin_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_rd_busy && !i_mshr_busy)

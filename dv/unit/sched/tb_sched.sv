@@ -49,6 +49,7 @@ module tb_sched;
   logic [NSRC-1:0][STAMP_W-1:0]    sof_stamp;
   logic [NSRC-1:0][ROW_CNT_W-1:0]  rows_released;
   logic [NS-1:0]                   trigger;
+  logic [STAMP_W-1:0]              timebase;
   logic [NS-1:0][MSHR_CNT_W-1:0]   reserve_held;
   frame_t                 frame         [NS];
   logic                   frame_start   [NS];
@@ -116,6 +117,7 @@ module tb_sched;
     .i_sof_stamp        (sof_stamp),
     .i_rows_released    (rows_released),
     .i_trigger          (trigger),
+    .i_timebase         (timebase),
     .o_reserve_held     (reserve_held),
     .o_frame            (frame),
     .o_frame_start      (frame_start),
@@ -327,6 +329,16 @@ module tb_sched;
           prod_count[s] <= prod_count[s] + 1;
         end
       end
+    end
+  end
+
+  // The timebase advances by one to three ticks a cycle, so a stamp taken in
+  // the wrong cycle shows.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timebase <= 64'h0000_0123_0000_0000;
+    end else begin
+      timebase <= timebase + STAMP_W'($urandom_range(1, 3));
     end
   end
 
@@ -702,9 +714,13 @@ module tb_sched;
     longint event_cycle;
     int     source;
     logic [STAMP_W-1:0] stamp;
+    logic [STAMP_W-1:0] event_stamp;  // SOF stamp, or timebase in the trigger cycle
+    bit     reread;                   // took the last complete frame
   } queued_t;
 
   queued_t tb_queue[NS];
+  int  stamp_checks = 0;
+  int  reread_checks = 0;
   logic [LENS_BANKS-1:0] lens_need_prev[NSRC];
   bit  lens_need_valid = 0;
   bit  lens_quiet_prev = 0;
@@ -807,6 +823,7 @@ module tb_sched;
   stream_cfg_t     arb_cfg[NS];  // active bank of the last cycle, as the arbiters see it
   logic [NSRC-1:0] sof_d1, sof_d2;
   logic [NS-1:0]   trig_d1, trig_d2;
+  logic [STAMP_W-1:0] tbase_d1, tbase_d2;
   int              rows_d1[NSRC], rows_d2[NSRC];
 
   // Band order by the rule of the specification: the vertex row below the
@@ -870,6 +887,8 @@ module tb_sched;
       sof_d2 = '0;
       trig_d1 = '0;
       trig_d2 = '0;
+      tbase_d1 = '0;
+      tbase_d2 = '0;
       ref_current = 0;
       ref_prio_next = 0;
       offer_expected = 0;
@@ -936,10 +955,24 @@ module tb_sched;
                   $sformatf("stream %0d: extents without the table", n));
           end
           frame_lens_start[n] = cyc;
+          // every frame that begins meets the budget rule of its bank
+          if (act_cfg[n].ll_en && !act_cfg[n].eis_en) begin
+            check(budget_fits(act_cfg[n], frame[n].src, longint'(frame[n].lens_ex),
+                              longint'(frame[n].lens_ey)),
+                  $sformatf("stream %0d: frame begins with a budget over its margin", n));
+          end
           if (queue_check_on) begin
             check(tb_queue[n].valid, $sformatf("stream %0d: frame begins with no event waiting", n));
             check(frame[n].sof_stamp == tb_queue[n].stamp,
                   $sformatf("stream %0d: frame took stamp %0d, expected %0d", n, frame[n].sof_stamp, tb_queue[n].stamp));
+            check(frame[n].event_stamp == tb_queue[n].event_stamp,
+                  $sformatf("stream %0d: event stamp %0d, expected %0d", n, frame[n].event_stamp,
+                            tb_queue[n].event_stamp));
+            check(frame[n].reread == tb_queue[n].reread,
+                  $sformatf("stream %0d: reread %0b, expected %0b", n, frame[n].reread,
+                            tb_queue[n].reread));
+            stamp_checks++;
+            if (frame[n].reread) reread_checks++;
             check(cyc - tb_queue[n].event_cycle >= 3, $sformatf("stream %0d: frame began within 3 cycles of its event", n));
           end
           tb_queue[n].valid = 0;
@@ -1332,6 +1365,9 @@ module tb_sched;
             tb_queue[n].event_cycle = cyc - 2;
             tb_queue[n].source = s;
             tb_queue[n].stamp = src_frames[s][index].stamp;
+            tb_queue[n].event_stamp = (bank.trigger == TRIG_SOF) ? src_frames[s][index].stamp
+                                                                 : tbase_d2;
+            tb_queue[n].reread = (index != frame_for_event(s, cyc - 2, 1'b0, 0, 0));
           end
         end
         if (abort_pulse[n]) tb_queue[n].valid = 0;
@@ -1354,6 +1390,8 @@ module tb_sched;
       sof_d1 = sof;
       trig_d2 = trig_d1;
       trig_d1 = trigger;
+      tbase_d2 = tbase_d1;
+      tbase_d1 = timebase;
     end
   end
 

@@ -1994,6 +1994,288 @@
           $sformatf("lens streams: %0d frames began and %0d tables refused", begun_count, late_count));
   endtask
 
+  // EVENT STAMP
+  // Triggers pulsed here note the timebase of the cycle in which they are high
+  // at the port; the monitor checks the stamp and reread flag of every frame.
+  logic [STAMP_W-1:0] trigger_at;
+
+  task automatic stamp_trigger(input int n);
+    trigger[n] <= 1'b1;
+    @(posedge clk);
+    trigger_at = timebase;
+    trigger[n] <= 1'b0;
+  endtask
+
+  task automatic wait_begin(input int n, input int limit);
+    int taken = ev_taken[n];
+    int waited = 0;
+    while (ev_taken[n] == taken && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(ev_taken[n] == taken + 1, $sformatf("stream %0d: no frame began within %0d cycles", n, limit));
+  endtask
+
+  task automatic test_stamp();
+    stream_cfg_t sof_cfg;
+    stream_cfg_t ext_cfg;
+    logic [STAMP_W-1:0] first_at;
+    int checks_before;
+    run_producer(0, 4, 512, 300, 3);
+    sof_cfg = default_stream(0);
+    ext_cfg = default_stream(1);
+    ext_cfg.trigger = TRIG_EXT;
+    ext_cfg.trig_rows = 200;
+    shadow_stream[0] = sof_cfg;
+    shadow_stream[1] = ext_cfg;
+    commit(4'b0011);
+
+    // SOF events carry the SOF stamp of the frame that starts
+    repeat (3) begin
+      wait_begin(0, 6000);
+      check(frame[0].event_stamp == frame[0].sof_stamp && !frame[0].reread,
+            "stamp: SOF event without the SOF stamp of its frame");
+      check(frame[0].event_stamp == src_frames[0][$].stamp, "stamp: SOF stamp of an older frame");
+    end
+
+    // a trigger with enough rows takes the frame being written
+    wait_rows(0, 250);
+    stamp_trigger(1);
+    wait_begin(1, 200);
+    check(frame[1].event_stamp == trigger_at && !frame[1].reread,
+          $sformatf("stamp: trigger stamp %0d, expected %0d", frame[1].event_stamp, trigger_at));
+    wait_state(1, STATE_IDLE, 20000);
+
+    // too few rows: the last complete frame, which is re-read
+    wait_sof_edge(0);
+    wait_rows(0, 20);
+    stamp_trigger(1);
+    wait_begin(1, 200);
+    check(frame[1].event_stamp == trigger_at && frame[1].reread,
+          "stamp: early trigger not marked as a re-read");
+    check(frame[1].sof_stamp == src_frames[0][src_frames[0].size() - 2].stamp,
+          "stamp: early trigger did not take the last complete frame");
+
+    // a trigger in the SOF cycle sees no rows of the new frame
+    wait_state(1, STATE_IDLE, 20000);
+    wait_sof_edge(0);
+    trigger[1] <= 1'b1;
+    @(posedge clk);
+    trigger_at = timebase;
+    trigger[1] <= 1'b0;
+    wait_begin(1, 200);
+    check(frame[1].event_stamp == trigger_at && frame[1].reread,
+          "stamp: trigger in the SOF cycle not stamped as a re-read");
+
+    // a newer trigger replaces the waiting one, stamp and all
+    wait_state(1, STATE_IDLE, 20000);
+    wait_rows(0, 250);
+    stamp_trigger(1);
+    wait_begin(1, 200);
+    stamp_trigger(1);
+    first_at = trigger_at;
+    wait_cycles(5);
+    stamp_trigger(1);
+    check(stream_state[1] == STATE_RUNNING, "stamp: frame ended before the second trigger");
+    wait_begin(1, 20000);
+    check(frame[1].event_stamp == trigger_at && frame[1].event_stamp != first_at,
+          "stamp: the replaced trigger's stamp reached the frame");
+
+    // the stamp is carried whatever ll_en is
+    ext_cfg.ll_en = 1'b1;
+    ext_cfg.eis_en = 1'b1;
+    wait_state(1, STATE_IDLE, 20000);
+    start_stream(1, ext_cfg);
+    wait_cycles(10);
+    wait_rows(0, 250);
+    stamp_trigger(1);
+    wait_begin(1, 200);
+    check(frame[1].event_stamp == trigger_at, "stamp: late-latch bank lost the trigger stamp");
+
+    checks_before = stamp_checks;
+    wait_state(1, STATE_IDLE, 20000);
+    wait_cycles(20);
+    check(stamp_checks >= 10 && reread_checks >= 2,
+          $sformatf("stamp: the monitor compared %0d stamps and %0d re-reads", stamp_checks,
+                    reread_checks));
+    check_skips(0);
+    check_skips(1);
+    check(ev_dropped[0] == 0 && ev_dropped[1] == 0, "stamp: no drop expected");
+  endtask
+
+  // LATE-LATCH BUDGET RULE
+  // Commits a bank and waits for its begin or refusal. after is the cycle of
+  // the frame begin or of the frame_dropped event, counted from the SOF at the
+  // port. A frame that begins is aborted again.
+  task automatic budget_run(input stream_cfg_t cfg, input src_cfg_t src, input lens_table_t t,
+                            output bit began, output longint after);
+    int taken;
+    int dropped;
+    int waited;
+    longint sof_at;
+    lens_table[int'(cfg.source)][src.lens_bank] = t;
+    shadow_src[int'(cfg.source)] = src;
+    taken = ev_taken[0];
+    dropped = ev_dropped[0];
+    start_stream(0, cfg);
+    waited = 0;
+    while (ev_taken[0] == taken && ev_dropped[0] == dropped && waited < 12000) begin
+      @(posedge clk);
+      waited++;
+    end
+    began = ev_taken[0] == taken + 1;
+    sof_at = src_frames[int'(cfg.source)][$].sof_cycle;
+    after = began ? frame_lens_start[0] - sof_at : drop_event_cycle[0] - sof_at;
+    check(began || (ev_dropped[0] == dropped + 1 && last_error[0] == ERR_CONFIG),
+          "budget: bank neither began nor was refused with ERR_CONFIG");
+    if (began) begin
+      expected_error[0] = ERR_ABORT;
+      abort(0);
+      wait_state(0, STATE_IDLE, 40000);
+      expected_error[0] = -1;
+    end
+  endtask
+
+  // After a refusal, whether the next SOF is checked again without a commit.
+  task automatic budget_blocked(input string name, input bit blocked);
+    int d = ev_dropped[0];
+    int t = ev_taken[0];
+    wait_cycles(3024 + 1100);
+    if (blocked) begin
+      check(ev_dropped[0] == d && ev_taken[0] == t, $sformatf("%s: stream not blocked", name));
+    end else begin
+      check(ev_dropped[0] > d, $sformatf("%s: stream blocked after a budget or table failure", name));
+    end
+  endtask
+
+  task automatic budget_expect(input string name, input bit began, input longint after,
+                               input bit expect_began, input longint expect_after);
+    check(began == expect_began, $sformatf("%s: %s, expected %s", name, began ? "began" : "refused",
+                                           expect_began ? "a begin" : "a refusal"));
+    check(after == expect_after, $sformatf("%s: %0d cycles after the SOF, expected %0d", name, after,
+                                           expect_after));
+  endtask
+
+  task automatic test_budget();
+    stream_cfg_t base;
+    stream_cfg_t cfg;
+    src_cfg_t src;
+    src_cfg_t table_src;
+    lens_table_t zero;
+    lens_table_t t;
+    lens_result_t r;
+    bit began;
+    longint after;
+    longint plain;
+    longint limit;
+    longint table_limit;
+    run_producer(0, 2, 512, 2000, 3);
+    exec_time_max = 0;
+    src = default_src(0);
+    shadow_src[0] = src;
+    zero = lens_uniform(0, 0);
+    base = default_stream(0);
+
+    // without late latch: today's begin
+    budget_run(base, src, zero, began, after);
+    check(began, "budget: plain bank refused");
+    plain = after;
+
+    // limit of the default bank, from the rule
+    limit = budget_limit(base, src, 0, 0);
+    check(limit > 16 && limit < 65535, $sformatf("budget: limit %0d out of the test's range", limit));
+
+    // ll_en clear: any budget is ignored and the timing is today's
+    cfg = base;
+    cfg.ll_budget = 16'hFFFF;
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("ll_en clear", began, after, 1'b1, plain);
+
+    // stabilization on: the rule does not apply and the pass is not longer
+    cfg.ll_en = 1'b1;
+    cfg.eis_en = 1'b1;
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("eis_en set", began, after, 1'b1, plain);
+
+    // late latch alone: four cycles longer, zero passes whatever the margin
+    cfg.eis_en = 1'b0;
+    cfg.ll_budget = '0;
+    cfg.margin_x = '0;
+    cfg.crop_x = 24'(32 * 256);
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("zero budget", began, after, 1'b1, plain + 4);
+    cfg.margin_x = base.margin_x;
+
+    // the boundary, and one step past it on either axis
+    cfg.ll_budget = 16'(limit);
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("budget at the limit", began, after, 1'b1, plain + 4);
+    cfg.ll_budget = 16'(limit + 1);
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("budget past the limit", began, after, 1'b0, 11);
+    budget_blocked("budget past the limit", 1'b1);
+    cfg = base;
+    cfg.ll_en = 1'b1;
+    cfg.ll_budget = 16'(budget_limit(cfg, src, 0, 0));
+    cfg.margin_y = 16'd15;  // one pixel less across
+    cfg.crop_y = 24'(32 * 256);
+    check(!budget_fits(cfg, src, 0, 0) && budget_fits(cfg, src, 0, -256),
+          "budget: vertical case does not sit at its boundary");
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("vertical margin short", began, after, 1'b0, 11);
+
+    // a field rule with late latch reports four cycles later
+    cfg = base;
+    cfg.ll_en = 1'b1;
+    cfg.out_w = 13'd250;
+    budget_run(cfg, src, zero, began, after);
+    budget_expect("field rule with late latch", began, after, 1'b0, 11);
+
+    // with the table: the extents take their share of the margin, and the rule
+    // is decided with the table rules. The first table binds across, the second down.
+    for (int k = 0; k < 2; k++) begin
+      t = (k == 0) ? lens_uniform(32, -64) : lens_uniform(-64, 32);
+      table_src = lens_src(0, 1 + k, t);
+      cfg = base;
+      cfg.ll_en = 1'b1;
+      r = lens_check(cfg, table_src, t);
+      check(r.ok && r.ex == ((k == 0) ? 256 : 512) && r.ey == ((k == 0) ? 512 : 256),
+            $sformatf("budget: table model ok %0b ex %0d ey %0d", r.ok, r.ex, r.ey));
+      table_limit = budget_limit(cfg, table_src, r.ex, r.ey);
+      check(table_limit > 0 && table_limit < limit,
+            $sformatf("budget: table limit %0d, plain limit %0d", table_limit, limit));
+      cfg.ll_budget = 16'(table_limit);
+      budget_run(cfg, table_src, t, began, after);
+      budget_expect($sformatf("table %0d, budget at the limit", k), began, after, 1'b1,
+                    plain + 4 + LENS_CHECK_CYCLES);
+      cfg.ll_budget = 16'(table_limit + 1);
+      budget_run(cfg, table_src, t, began, after);
+      budget_expect($sformatf("table %0d, budget past the limit", k), began, after, 1'b0,
+                    11 + LENS_CHECK_CYCLES);
+      budget_blocked($sformatf("table %0d, budget past the limit", k), 1'b0);
+    end
+
+    // a table rule and a field rule of a late-latch bank with the table
+    cfg.ll_budget = 16'(table_limit);
+    table_src.lens_complete = 1'b0;
+    budget_run(cfg, table_src, t, began, after);
+    budget_expect("table rule with late latch", began, after, 1'b0, 11 + LENS_CHECK_CYCLES);
+    budget_blocked("table rule with late latch", 1'b0);
+    table_src.lens_complete = 1'b1;
+    cfg.out_h = 13'd255;
+    budget_run(cfg, table_src, t, began, after);
+    budget_expect("field rule with the table", began, after, 1'b0, 11);
+
+    // stabilization on with the table: as today
+    cfg = base;
+    cfg.ll_en = 1'b1;
+    cfg.eis_en = 1'b1;
+    cfg.ll_budget = 16'hFFFF;
+    budget_run(cfg, table_src, t, began, after);
+    budget_expect("table, eis_en set", began, after, 1'b1, plain + LENS_CHECK_CYCLES);
+    check(ev_dropped[0] >= 7, "budget: refusals counted");
+  endtask
+
   task automatic run_test(input string name);
     string cause;
     case (name)
@@ -2031,6 +2313,8 @@
       "sched_count_wrap": test_count_wrap();
       "sched_reserve": test_reserve();
       "sched_random": test_random();
+      "sched_stamp": test_stamp();
+      "sched_budget": test_budget();
       "sched_band": begin
         string kind;
         if (!$value$plusargs("case=%s", kind)) kind = "rtl";
