@@ -191,6 +191,7 @@ module sched_gate (
     .i_src_complete   (src_complete),
     .i_src_count      (src_count),
     .i_trigger_event  (i_trigger),
+    .i_trigger_stamp  (i_stamp),
     .i_sof            (sof),
     .i_rows_released  (rows),
     .i_others_ways    ('0),
