@@ -36,7 +36,8 @@ module kv_sched_check
   localparam int TURN_LOW_W = 31;  // the part of it that goes through the multiplier
   localparam int TURN_HIGH_W = TURN_W - TURN_LOW_W;
   localparam int ROOM_W = 26;  // 256 margin - e and less, Q.8
-  localparam int PROD_W = 17 + 32;
+  localparam int LIMB_W = 16;
+  localparam int PROD_W = LL_BUDGET_W + TURN_LOW_W;
   localparam int BUDGET_SHIFT = 28;  // the right side is 2^28 room
 
   // STAGE 1: OPERANDS
@@ -244,14 +245,13 @@ module kv_sched_check
 
   // BUDGET RULE
   // budget (2 fx + out_h scale_y) <= 2^28 room_x, and the same across. The turn
-  // takes the crop rule's span products. Its low 31 bits go through the
-  // multiplier and its top three bits, times the budget, are taken off the
-  // room instead, so the multiplier sees at most a 17x32 product. The product
-  // is then compared in whole units of 2^28, rounded up.
+  // takes the crop rule's span products. Its low 31 bits are multiplied by the
+  // budget and its top three bits, times the budget, are taken off the room
+  // instead. The product is compared in whole units of 2^28, rounded up.
   logic        [     TURN_W-1:0] turn_x;
   logic        [     TURN_W-1:0] turn_y;
-  logic        [TURN_HIGH_W-1:0] turn_x_high_3_r;
-  logic        [TURN_HIGH_W-1:0] turn_y_high_3_r;
+  logic        [     TURN_W-1:0] turn_x_3_r;
+  logic        [     TURN_W-1:0] turn_y_3_r;
   logic        [LL_BUDGET_W-1:0] budget_3_r;
   logic signed [     ROOM_W-1:0] room_x_3_r;
   logic signed [     ROOM_W-1:0] room_y_3_r;
@@ -261,43 +261,12 @@ module kv_sched_check
   assign turn_y = (TURN_W'(fy_2_r) << 1) + (TURN_W'(span_x_hi_2_r) << HALF_W)
       + TURN_W'(span_x_lo_2_r);
 
-  logic                     product_valid_x;
-  logic                     product_valid_y;
-  logic signed [PROD_W-1:0] product_x;
-  logic signed [PROD_W-1:0] product_y;
-
-  kv_mul #(
-      .A_W(17),
-      .B_W(32)
-  ) u_budget_x (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_2_r && long_2_r),
-      .i_a    ({1'b0, budget_2_r}),
-      .i_b    ({1'b0, turn_x[TURN_LOW_W-1:0]}),
-      .o_valid(product_valid_x),
-      .o_p    (product_x)
-  );
-
-  kv_mul #(
-      .A_W(17),
-      .B_W(32)
-  ) u_budget_y (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_2_r && long_2_r),
-      .i_a    ({1'b0, budget_2_r}),
-      .i_b    ({1'b0, turn_y[TURN_LOW_W-1:0]}),
-      .o_valid(product_valid_y),
-      .o_p    (product_y)
-  );
-
   always_ff @(posedge i_clk) begin
-    turn_x_high_3_r <= turn_x[TURN_W-1:TURN_LOW_W];
-    turn_y_high_3_r <= turn_y[TURN_W-1:TURN_LOW_W];
-    budget_3_r      <= budget_2_r;
-    room_x_3_r      <= room_x_2_r;
-    room_y_3_r      <= room_y_2_r;
+    turn_x_3_r <= turn_x;
+    turn_y_3_r <= turn_y;
+    budget_3_r <= budget_2_r;
+    room_x_3_r <= room_x_2_r;
+    room_y_3_r <= room_y_2_r;
   end
 
   // room less 8 budget turn_high, in units of 2^28
@@ -314,32 +283,55 @@ module kv_sched_check
     return room - $signed(taken);
   endfunction
 
-  logic signed [ROOM_W-1:0] left_x_r[BUDGET_LAT-1];
-  logic signed [ROOM_W-1:0] left_y_r[BUDGET_LAT-1];
+  // SHARED MULTIPLIER
+  // One pair of 16x16 products and one adder serve both axes, the horizontal
+  // turn in the cycle after the crop result and the vertical one in the cycle
+  // after that. A begin that restarts and launches again in the next cycle
+  // takes the pair in the cycle of the older begin's vertical turn, and wins,
+  // because the older result is never read.
+  logic        [   TURN_LOW_W-1:0] turn_y_4_r;
+  logic        [  LL_BUDGET_W-1:0] budget_4_r;
+  logic                            mul_horizontal;
+  logic        [   TURN_LOW_W-1:0] mul_turn;
+  logic        [  LL_BUDGET_W-1:0] mul_budget;
+  logic        [  2*LIMB_W-1:0]    part_low_r;
+  logic        [TURN_LOW_W-1:0]    part_high_r;  // budget times turn bits 30:16
+  logic        [    PROD_W-1:0]    product_r;
+
+  assign mul_horizontal = valid_3_r && long_3_r;
+  assign mul_turn   = mul_horizontal ? turn_x_3_r[TURN_LOW_W-1:0] : turn_y_4_r;
+  assign mul_budget = mul_horizontal ? budget_3_r : budget_4_r;
 
   always_ff @(posedge i_clk) begin
-    left_x_r[0] <= room_left(room_x_3_r, budget_3_r, turn_x_high_3_r);
-    left_y_r[0] <= room_left(room_y_3_r, budget_3_r, turn_y_high_3_r);
-    for (int i = 1; i < BUDGET_LAT - 1; i++) begin
-      left_x_r[i] <= left_x_r[i-1];
-      left_y_r[i] <= left_y_r[i-1];
-    end
+    turn_y_4_r  <= turn_y_3_r[TURN_LOW_W-1:0];
+    budget_4_r  <= budget_3_r;
+    part_low_r  <= (2 * LIMB_W)'(mul_budget) * (2 * LIMB_W)'(mul_turn[LIMB_W-1:0]);
+    part_high_r <= TURN_LOW_W'(mul_budget) * TURN_LOW_W'(mul_turn[TURN_LOW_W-1:LIMB_W]);
+    product_r   <= {(PROD_W - LIMB_W)'(part_high_r) + (PROD_W - LIMB_W)'(part_low_r[2*LIMB_W-1:LIMB_W]),
+                    part_low_r[LIMB_W-1:0]};
   end
 
   // the product in units of 2^28, rounded up
-  function automatic logic [ROOM_W-1:0] product_top(input logic signed [PROD_W-1:0] p);
+  function automatic logic [ROOM_W-1:0] product_top(input logic [PROD_W-1:0] p);
     return ROOM_W'(p[PROD_W-1:BUDGET_SHIFT]) + ROOM_W'(p[BUDGET_SHIFT-1:0] != '0);
   endfunction
 
-  logic signed [ROOM_W-1:0] left_x;
-  logic signed [ROOM_W-1:0] left_y;
-  logic                     budget_fits;
+  // Rooms are left in the cycle after the crop result and wait for their products.
+  logic signed [ROOM_W-1:0] left_x_r[2];
+  logic signed [ROOM_W-1:0] left_y_r[3];
+  logic                     fits_x_r;
+  logic                     fits_y;
 
-  assign left_x = left_x_r[BUDGET_LAT-2];
-  assign left_y = left_y_r[BUDGET_LAT-2];
-  assign budget_fits = !left_x[ROOM_W-1] && !left_y[ROOM_W-1]
-      && (product_top(product_x) <= $unsigned(left_x))
-      && (product_top(product_y) <= $unsigned(left_y));
+  always_ff @(posedge i_clk) begin
+    left_x_r[0] <= room_left(room_x_3_r, budget_3_r, turn_x_3_r[TURN_W-1:TURN_LOW_W]);
+    left_y_r[0] <= room_left(room_y_3_r, budget_3_r, turn_y_3_r[TURN_W-1:TURN_LOW_W]);
+    left_x_r[1] <= left_x_r[0];
+    left_y_r[1] <= left_y_r[0];
+    left_y_r[2] <= left_y_r[1];
+    fits_x_r    <= !left_x_r[1][ROOM_W-1] && (product_top(product_r) <= $unsigned(left_x_r[1]));
+  end
+
+  assign fits_y = !left_y_r[2][ROOM_W-1] && (product_top(product_r) <= $unsigned(left_y_r[2]));
 
   // LONG PASS
   // The rest of the result waits for the budget rule.
@@ -360,7 +352,7 @@ module kv_sched_check
       long_ok_r     <= {long_ok_r[BUDGET_LAT-3:0], ok_3_r && long_3_r};
       budget_rule_r <= {budget_rule_r[BUDGET_LAT-3:0], budget_rule_3_r};
       long_ok_7_r   <= long_ok_r[BUDGET_LAT-2]
-          && (!budget_rule_r[BUDGET_LAT-2] || budget_fits);
+          && (!budget_rule_r[BUDGET_LAT-2] || (fits_x_r && fits_y));
     end
   end
 
@@ -382,9 +374,21 @@ module kv_sched_check
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_products_aligned :
+  logic [TURN_LOW_W-1:0]  turn_d1_r;
+  logic [TURN_LOW_W-1:0]  turn_d2_r;
+  logic [LL_BUDGET_W-1:0] budget_d1_r;
+  logic [LL_BUDGET_W-1:0] budget_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    turn_d1_r   <= mul_turn;
+    turn_d2_r   <= turn_d1_r;
+    budget_d1_r <= mul_budget;
+    budget_d2_r <= budget_d1_r;
+  end
+
+  a_product_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    long_valid_r[BUDGET_LAT-2] |-> product_valid_x && product_valid_y);
+    long_valid_r[1] || long_valid_r[2] |-> product_r == PROD_W'(budget_d2_r) * PROD_W'(turn_d2_r));
   a_long_ok_needs_crop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     long_ok_7_r |-> long_valid_r[BUDGET_LAT-1]);

@@ -2224,6 +2224,30 @@
     budget_run(cfg, src, zero, began, after);
     budget_expect("vertical margin short", began, after, 1'b0, 11);
 
+    // unequal turns across the axes: the focal lengths and output sizes differ,
+    // so each axis must use its own turn. The first binds down, the second across.
+    for (int k = 0; k < 2; k++) begin
+      src_cfg_t odd_src;
+      longint odd_limit;
+      odd_src = src;
+      odd_src.fx = (k == 0) ? (32'd600 << 16) : (32'd1000 << 16);
+      odd_src.fy = (k == 0) ? (32'd1000 << 16) : (32'd600 << 16);
+      cfg = base;
+      cfg.ll_en = 1'b1;
+      cfg.out_w = 13'd512;
+      odd_limit = budget_limit(cfg, odd_src, 0, 0);
+      cfg.ll_budget = 16'(odd_limit + 1);
+      check(odd_limit > 0 && !budget_fits(cfg, odd_src, 0, 0)
+            && budget_fits(cfg, odd_src, (k == 0) ? 0 : -4096, (k == 0) ? -4096 : 0),
+            $sformatf("budget: unequal turns %0d do not bind on one axis", k));
+      cfg.ll_budget = 16'(odd_limit);
+      budget_run(cfg, odd_src, zero, began, after);
+      budget_expect($sformatf("unequal turns %0d at the limit", k), began, after, 1'b1, plain + 4);
+      cfg.ll_budget = 16'(odd_limit + 1);
+      budget_run(cfg, odd_src, zero, began, after);
+      budget_expect($sformatf("unequal turns %0d past the limit", k), began, after, 1'b0, 11);
+    end
+
     // a field rule with late latch reports four cycles later
     cfg = base;
     cfg.ll_en = 1'b1;
