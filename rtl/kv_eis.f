@@ -16,6 +16,8 @@ rtl/orient/kv_imu_ingress.sv
 rtl/orient/kv_orient_integ.sv
 rtl/orient/kv_orient_nlerp.sv
 rtl/orient/kv_orient_search.sv
+rtl/orient/kv_orient_round_sum.sv
+rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
 rtl/orient/kv_smoother_margin.sv
@@ -24,6 +26,7 @@ rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv
 rtl/mesh/kv_mesh_dot.sv
 rtl/mesh/kv_mesh_query.sv
+rtl/mesh/kv_mesh_camera.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv

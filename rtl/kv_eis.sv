@@ -161,8 +161,8 @@ module kv_eis
   logic                          gap_event;
   logic                          query_early;
   logic                          query_late;
-  logic                          clamp_event       [NUM_STREAMS];
   logic                          query_span;
+  logic                          clamp_event       [NUM_STREAMS];
   logic                          budget_event      [NUM_STREAMS];
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
@@ -286,14 +286,6 @@ module kv_eis
       .o_irq                (irq)
   );
 
-  // LATE-LATCH COUNTERS
-  // The orientation unit and the mesh generator do not drive their late-latch
-  // counter events yet, so both counts stay at zero.
-  assign query_span = 1'b0;
-  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_budget_event
-    assign budget_event[n] = 1'b0;
-  end
-
   // ORIENTATION PATH
   kv_imu_ingress u_imu_ingress (
       .i_clk         (i_clk),
@@ -321,7 +313,8 @@ module kv_eis
       .o_r_rsp       (orient_r_rsp),
       .o_newest_stamp(newest_stamp),
       .o_query_early (query_early),
-      .o_query_late  (query_late)
+      .o_query_late  (query_late),
+      .o_query_span  (query_span)
   );
 
   kv_smoother u_smoother (
@@ -366,7 +359,6 @@ module kv_eis
       .o_mesh_wr      (mesh_wr),
       .o_mesh_rows    (mesh_rows),
       .i_mesh_free    (mesh_free),
-      .i_rows_avail   (rows_avail),
       .i_rda_valid    (coord_mrd_valid),
       .i_rda_stream   (coord_mrd_stream),
       .i_rda_col      (coord_mrd_col),
@@ -379,7 +371,8 @@ module kv_eis
       .i_lens_wr       (lens_wr),
       .i_lens_chk_valid(lens_chk_valid),
       .i_lens_chk      (lens_chk),
-      .o_lens_chk_data (lens_chk_data)
+      .o_lens_chk_data (lens_chk_data),
+      .o_budget_event  (budget_event)
   );
 
   // SCHEDULER
