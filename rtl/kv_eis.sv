@@ -161,15 +161,9 @@ module kv_eis
   logic                          gap_event;
   logic                          query_early;
   logic                          query_late;
-  // The registers have no input for the span count yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic                          query_span;
-  // verilator lint_on UNUSEDSIGNAL
   logic                          clamp_event       [NUM_STREAMS];
-  // The register block has no input for the budget counter yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic                          budget_event      [NUM_STREAMS];
-  // verilator lint_on UNUSEDSIGNAL
   logic          [  STAMP_W-1:0] newest_stamp      [NUM_SOURCES];
   logic                          orient_q_valid    [ NUM_QPORTS];
   logic                          orient_q_ready    [ NUM_QPORTS];
@@ -286,7 +280,9 @@ module kv_eis
       .i_gap_event          (gap_event),
       .i_query_early        (query_early),
       .i_query_late         (query_late),
+      .i_query_span         (query_span),
       .i_clamp_event        (clamp_event),
+      .i_budget_event       (budget_event),
       .o_irq                (irq)
   );
 
@@ -412,6 +408,7 @@ module kv_eis
       .i_sof_stamp          (i_sof_stamp),
       .i_rows_released      (i_rows_released),
       .i_trigger            (i_trigger),
+      .i_timebase           (i_timebase),
       .o_reserve_held       (reserve_held),
       .o_frame              (frame),
       .o_frame_start        (frame_start),
