@@ -491,7 +491,7 @@ module tb_eis;
     // Unmapped words and read-only registers answer PSLVERR.
     for (int k = 0; k < 6; k++) begin
       bit [11:0] unmapped[6];
-      unmapped = '{12'h00C, 12'h0FC, 12'h230, 12'h478, 12'h814, 12'hFFC};
+      unmapped = '{12'h00C, 12'h0FC, 12'h230, 12'h478, 12'h818, 12'hFFC};
       regs.apb.access(1'b0, unmapped[k], 0, 4'h0, value, err);
       kv_report::check(err == 1'b1 && value == 0, $sformatf("unmapped 0x%03h read err %0d value 0x%08h",
                                                            unmapped[k], err, value));
