@@ -18,7 +18,11 @@ plan, its DR-10 and DR-11) gave R49 and R50, and a reviewer who had not
 worked on the takeover found R51 to R57 in its specification and in the plan
 of its second design before that RTL. The review of the band order, mesh row
 order, product settings and late-latch revisions (Design review of the
-architecture plan, its DR-17, DR-18 and DR-20) gave R58 to R60.
+architecture plan, its DR-17, DR-18 and DR-20) gave R58 to R60. The late-latch
+plan's review (its DR-15, DR-16 and DR-19) gave R61 to R63, and a reviewer who
+had not worked on the late-latch specification found R64 to R74 in it before
+its RTL. A reviewer who had not worked on the mesh row order found R75 in a
+proposed change to it, which was then not built.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -687,7 +691,7 @@ product use; major means the same under a rarer sequence of events.
        320,000 cycles past the bound. The latency definition's clause that
        timed only bands released after the earlier bands were written hid
        this.
-     - serious
+     - critical
      - The viewfinder stream begins its frames at the source SOF, the re-read
        frames run on a second stream of the same source that never delays
        it, and the clause is removed from the latency definition.
@@ -701,7 +705,7 @@ product use; major means the same under a rarer sequence of events.
      - Masks swapped in one commit (stream 0 from 0x3F to 0xF8, stream 1 from
        0xC0 to 0x07): each waits for the other, and two overlapping pending
        masks whose frames start in one cycle could both take a way.
-     - serious
+     - major
      - A waiting stream gives up every way its new mask does not contain, and
        only the lowest-numbered stream applies a bank in a cycle (Frames, Ways
        and MSHR reserves).
@@ -719,3 +723,143 @@ product use; major means the same under a rarer sequence of events.
      - ``band_reread_viewfinder`` (top level, a re-reading PREVIEW stream
        beside a following viewfinder and a backlogged bulk stream, every
        viewfinder band within 11,000 cycles of its release)
+   * - R61
+     - Late-latch rule "row v stored before the first source row of the band
+       above it": every band of cell row v-1 reads row v, so a band whose last
+       row is released long before row v's scan-out waits for it and is
+       written about 230,000 cycles late (plan review DR-15).
+     - critical
+     - A late-latch row's horizon is the earlier of its source-row horizon
+       and its scan-out time less the latch lead (Mesh, Late latch).
+     - ``mesh_ll_horizon`` (unit, both terms binding, following and re-read
+       frames); ``smoother_ll_case`` (unit, the smoother's horizon);
+       ``mesh_ll_product_pace`` (unit, the viewfinder lead rule at the
+       product load with late latch on). The product run in the 120 Hz
+       configuration with late latch is not built (known issues).
+   * - R62
+     - The smoother fed only the orientation predicted at scan-out: a re-read
+       frame 19 ms from exposure to scan-out during a 120 degree per second
+       tilt needs about 131 pixels of correction against 129 rows of margin,
+       and the clamp never acts (plan review DR-16).
+     - critical
+     - The clamp measures the correction against the row-0 exposure
+       orientation, with the per-row angle budget taken from the margin when
+       stabilization is off (Orientation, Late latch).
+     - ``smoother_ll_case`` (unit, the clamp against ``q_m`` with and
+       without the budget, rotation beyond the margin); ``top_ll_tilt``,
+       ``top_ll_tilt_eis`` (top level, fast tilt with a re-read frame, every
+       source coordinate of the crop inside the source)
+   * - R63
+     - An extrapolated query whose horizon lies exactly on a sample stamp has
+       no end entry for its interval yet, so its rate depends on when the
+       query runs (plan review DR-19).
+     - minor
+     - A late-latch requester waits for an entry stamped strictly after its
+       horizon.
+     - ``orient_ll_stamp`` (unit, the same answer whatever the query's
+       timing); ``mesh_ll_stamp``, ``smoother_ll_case`` (unit, the strict
+       wait)
+   * - R64
+     - A re-read frame's source-row horizons all lie in the past at its
+       event, so the earlier-of rule builds all 17 rows at the frame begin
+       with spans of 8 to 12 M ticks, far past the span limit, and execution
+       does not follow the display.
+     - critical
+     - A frame whose event took the last complete source frame takes the
+       scan-out term alone, for its rows and its smoother run; the frame
+       record carries ``reread``.
+     - ``mesh_ll_horizon`` (unit, 51 re-read rows where the minimum would
+       differ); ``smoother_ll_case`` (unit); ``sched_stamp`` (unit, the
+       ``reread`` bit); ``band_reread_viewfinder`` (top level)
+   * - R65
+     - The smoother's exposure query was extrapolated, so the clamp measured
+       against a turn the rows never see; a tilt that stops just after the
+       horizon leaves the crop 19.6 pixels outside the source on a re-read
+       frame.
+     - major
+     - The exposure query is made with ``extrapolate`` clear and held at the
+       horizon as without late latch.
+     - ``smoother_ll_case`` (unit, first query with ``extrapolate`` clear);
+       ``top_ll_tilt``, ``top_ll_tilt_eis`` (top level)
+   * - R66
+     - The specification of the row order did not carry the DR-20 rule, so a
+       re-reading stream's four ready rows could run ahead of a viewfinder
+       row.
+     - major
+     - The rule went into Mesh (Scheduling of row jobs).
+     - ``mesh_row_order`` (unit); ``band_reread_viewfinder`` (top level)
+   * - R67
+     - With late latch, ``eis_en`` and ``rs_en`` clear, rows wait for their
+       horizons, but the viewfinder lead rule applied only with ``rs_en``
+       set, so firmware that follows the text misses the bound by 273,000
+       cycles.
+     - minor
+     - The lead rule covers every late-latch row that has queries.
+     - none; the rule is a firmware rule of Mesh (Viewfinder lead)
+   * - R68
+     - The filter state of a late-latch frame carried into later frames
+       without it, so a stream that clears ``ll_en`` never gives the output
+       of the engine without late latch again.
+     - minor
+     - ``q_v`` and ``q_ref`` are invalid when ``ll_en`` differs from the
+       frame that stored them; the promise of identical output is stated for
+       a stream whose ``ll_en`` has been clear since reset.
+     - ``smoother_ll_case`` (unit, both directions); ``top_ll_toggle`` (top
+       level)
+   * - R69
+     - The query latency rose to 56 cycles for every query while figures of
+       the lead rule and the test plan kept 32.
+     - minor
+     - One latency, ``Q_LAT`` = 56, for every query; ``A`` of the lead rule
+       is 4,000 cycles; the promise of identical output covers values, not
+       cycles.
+     - every top-level test (the scoreboard checks each answer at 56
+       cycles); the orient unit list
+   * - R70
+     - A give-up answer with the horizon on the newest stamp was said to set
+       ``after_newest``, which the query rules do not.
+     - minor
+     - The text says "while the history still ends before h".
+     - ``orient_ll_stop`` (unit)
+   * - R71
+     - A drop between the smoother's two queries left open whether the
+       second is raised, so the span and give-up counts could differ by one
+       between the model and the design.
+     - minor
+     - The second query always follows the first.
+     - ``smoother_ll_case`` (unit, a drop and a replacing start between the
+       two queries)
+   * - R72
+     - With the lens table the report cycle of the budget rule's failure was
+       ambiguous (three readings).
+     - minor
+     - Each pass runs four cycles longer; failures report at ``t + 11`` and
+       ``t + 11 + 1024``.
+     - ``sched_budget`` (unit)
+   * - R73
+     - The latch-lead rule for a re-reading stream left out the wait for a
+       sample stamped after the horizon, up to 48,600 ticks.
+     - minor
+     - The rule adds ``W`` (Mesh, Late latch).
+     - none; firmware rule
+   * - R74
+     - The test plan's display timing scanned output rows below about 1,272
+       out before their source rows were released for a following
+       viewfinder.
+     - minor
+     - The following viewfinder's ``ll_offset`` is 3,500,000 ticks in the
+       tests.
+     - ``top_ll_pan``, ``top_ll_shake`` (top level, the test plan's timing)
+   * - R75
+     - A proposed narrowing of the row order, a following PREVIEW row first
+       only while it is one of the next three rows, ties a row's store time
+       to the retirement of the band three bands earlier, so in the small
+       set-ups the viewfinder lead rule fails for almost every band; nor can
+       any row order give the bulk stream back the row engine time that the
+       three small tests need.
+     - major
+     - The proposal was not built; the row order stays as the plan gives it,
+       and the tests whose row engine is over-subscribed are in the
+       known-issues list with the arithmetic.
+     - ``throughput``, ``mask_f_ways``, ``preview_latency_spec`` (top level,
+       listed as failing)
