@@ -268,6 +268,72 @@ package kv_geom_pkg;
       return normalize(entry(src, oldest));
     endfunction
 
+    // Answer of a request that may be extrapolated past its horizon (Orientation, Extrapolation):
+    // the orientation at the horizon advanced by the rate of the interval that holds it, with the
+    // first-order step and its clamp in real arithmetic. Every other request takes query().
+    function quat_r query_ll(int src, longint time_stamp, longint horizon, int newest,
+                             bit extrapolate, bit give_up, longint span_limit,
+                             output bit before_oldest, output bit after_newest,
+                             output bit extrapolated, output bit span_limited);
+      int oldest, e;
+      longint span;
+      quat_r q_h, c, step;
+      real k, v[3];
+      extrapolated = 0;
+      span_limited = 0;
+      if (!extrapolate || give_up || newest < 1 || !(unsigned'(time_stamp) > unsigned'(horizon)))
+        return query(src, time_stamp, horizon, newest, before_oldest, after_newest);
+      oldest = oldest_index(newest);
+      if (unsigned'(horizon) < unsigned'(stamp[oldest]) ||
+          !(unsigned'(horizon) < unsigned'(stamp[newest])))
+        return query(src, time_stamp, horizon, newest, before_oldest, after_newest);
+      e = interval_at(horizon, oldest, newest);
+      q_h = query(src, horizon, horizon, newest, before_oldest, after_newest);
+      c = mul(conj(entry(src, e)), entry(src, e + 1));
+      span = time_stamp - horizon;
+      span_limited = unsigned'(span) > unsigned'(span_limit);
+      if (span_limited) span = span_limit;
+      k = real'(span) / real'(stamp[e+1] - stamp[e]);
+      v[0] = clamp_half(c.x * k);
+      v[1] = clamp_half(c.y * k);
+      v[2] = clamp_half(c.z * k);
+      step = quat(1.0, v[0], v[1], v[2]);
+      extrapolated = 1;
+      before_oldest = 0;
+      after_newest = 0;
+      return normalize(mul(q_h, step));
+    endfunction
+
+    // The integrator's clamp of a half-angle component, 2^-4 rad.
+    static function real clamp_half(real value);
+      if (value > 0.0625) return 0.0625;
+      if (value < -0.0625) return -0.0625;
+      return value;
+    endfunction
+
+    // Entry e of the interval t_e <= t < t_e+1 among oldest..newest.
+    function int interval_at(longint t, int oldest, int newest);
+      for (int e = newest - 1; e >= oldest; e--)
+        if (unsigned'(stamp[e]) <= unsigned'(t)) return e;
+      return oldest;
+    endfunction
+
+    // Whether a half-angle component of the step from the horizon reached the clamp.
+    function bit step_clamped(int src, longint time_stamp, longint horizon, int newest,
+                              longint span_limit);
+      int e;
+      longint span;
+      quat_r c;
+      real k;
+      e = interval_at(horizon, oldest_index(newest), newest);
+      c = mul(conj(entry(src, e)), entry(src, e + 1));
+      span = time_stamp - horizon;
+      if (unsigned'(span) > unsigned'(span_limit)) span = span_limit;
+      k = real'(span) / real'(stamp[e+1] - stamp[e]);
+      return magnitude(c.x * k) > 0.0625 || magnitude(c.y * k) > 0.0625 ||
+          magnitude(c.z * k) > 0.0625;
+    endfunction
+
     // Index of the newest entry whose stamp is at most the given value, or -1.
     function int index_at(longint newest_stamp);
       for (int e = stamp.size() - 1; e >= 0; e--)
@@ -296,6 +362,9 @@ package kv_geom_pkg;
     real lens_extent_x;  // ex and ey of the configuration check
     real lens_extent_y;
     bit  lens_en;  // the frame's table is enabled
+    bit  ll_en;  // late latch: the filter follows q_p, and every frame goes through the clamp
+    real ll_bx;  // margin kept for the rows' turn, pixels, zero with stabilization on
+    real ll_by;
   } smooth_cfg_t;
 
   class kv_smoother_model;
@@ -322,6 +391,16 @@ package kv_geom_pkg;
       return (value > 0.0) ? 1.0e30 : 0.0;
     endfunction
 
+    // Margin kept for the rows' turn with late latch and stabilization off, in pixels with 16
+    // fraction bits, rounded up.
+    static function void budget_terms(longint ll_budget, smooth_cfg_t cfg, output real bx,
+                                      output real by);
+      real b;
+      b = real'(ll_budget) / 1048576.0;
+      bx = $ceil(b * (2.0 * cfg.fx + cfg.out_h * cfg.scale_y) * 65536.0) / 65536.0;
+      by = $ceil(b * (2.0 * cfg.fy + cfg.out_w * cfg.scale_x) * 65536.0) / 65536.0;
+    endfunction
+
     // The unit holds ux and uy with 16 fraction bits, truncated, so against a zero margin a
     // term below 2^-16 pixel may count as zero or as nonzero. With the table the terms are formed
     // from shifts truncated to 32 fraction bits, which widens that band by 2^-20.
@@ -340,8 +419,8 @@ package kv_geom_pkg;
       shift_y = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
       ux = shift_x * (1.0 + cfg.lens_kxx) + shift_y * cfg.lens_kxy;
       uy = shift_y * (1.0 + cfg.lens_kyy) + shift_x * cfg.lens_kyx;
-      room_x = cfg.margin_x - cfg.lens_extent_x;
-      room_y = cfg.margin_y - cfg.lens_extent_y;
+      room_x = cfg.margin_x - cfg.lens_extent_x - cfg.ll_bx;
+      room_y = cfg.margin_y - cfg.lens_extent_y - cfg.ll_by;
       if (room_x < 0.0) room_x = 0.0;
       if (room_y < 0.0) room_y = 0.0;
     endfunction
@@ -368,10 +447,22 @@ package kv_geom_pkg;
                          output bit clamped, output bit valid_choice, output bit near_index,
                          output bit near_clamp, output quat_r q_ref_next,
                          output bit q_ref_valid_next);
-      quat_r prev, c0, q_s, q_l, c;
-      real m0, m, a;
+      return step_ll(n, q_m, q_m, cfg, index_shift, clamp_choice, clamped, valid_choice,
+                     near_index, near_clamp, q_ref_next, q_ref_valid_next);
+    endfunction
+
+    // One frame with late latch (Orientation, Path smoother, Late latch): steps 1 to 5 follow
+    // q_p, the orientation predicted at scan-out, and the clamp measures against q_m. With
+    // cfg.ll_en clear q_p must be q_m, and the result is that of the filter without late latch.
+    function quat_r step_ll(int n, quat_r q_m, quat_r q_p, smooth_cfg_t cfg, int index_shift,
+                            int clamp_choice, output bit clamped, output bit valid_choice,
+                            output bit near_index, output bit near_clamp,
+                            output quat_r q_ref_next, output bit q_ref_valid_next);
+      quat_r prev, c0, q_s, q_l;
+      real m0, a;
       int k;
-      bit tiny0, tiny;
+      bit tiny0;
+      if (!cfg.ll_en) q_p = q_m;
       clamped = 0;
       valid_choice = 1;
       near_index = 0;
@@ -380,11 +471,16 @@ package kv_geom_pkg;
       q_ref_valid_next = qref_valid[n];
       if (!cfg.eis_en || !qv_valid[n]) begin
         q_ref_valid_next = 0;
-        valid_choice = (index_shift == 0 && clamp_choice == 0);
-        return q_m;
+        if (!cfg.ll_en) begin
+          valid_choice = (index_shift == 0 && clamp_choice == 0);
+          return q_m;
+        end
+        if (index_shift != 0) valid_choice = 0;
+        q_l = q_p;
+        return clamp_step(q_m, q_l, cfg, clamp_choice, clamped, valid_choice, near_clamp);
       end
       prev = qv[n];
-      c0 = mul(conj(q_m), prev);
+      c0 = mul(conj(q_p), prev);
       if (c0.w < 0.0) begin
         prev = negate(prev);
         c0 = negate(c0);
@@ -405,7 +501,7 @@ package kv_geom_pkg;
         if (!tiny0) k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
       end
       a = (k >= 7) ? cfg.coef[7] : (k < 0) ? cfg.coef[0] : cfg.coef[k];
-      q_s = nlerp(prev, q_m, a);
+      q_s = nlerp(prev, q_p, a);
       if (cfg.horizon_lock) begin
         quat_r r, twist;
         real len;
@@ -422,6 +518,17 @@ package kv_geom_pkg;
         q_l = q_s;
         q_ref_valid_next = 0;
       end
+      return clamp_step(q_m, q_l, cfg, clamp_choice, clamped, valid_choice, near_clamp);
+    endfunction
+
+    // Steps 6 and 7: the correction from q_m to q_l against the margin.
+    static function quat_r clamp_step(quat_r q_m, quat_r q_l, smooth_cfg_t cfg, int clamp_choice,
+                                      output bit clamped, inout bit valid_choice,
+                                      output bit near_clamp);
+      quat_r c;
+      real m;
+      bit tiny;
+      clamped = 0;
       c = mul(conj(q_m), q_l);
       if (c.w < 0.0) begin
         q_l = negate(q_l);
@@ -706,6 +813,14 @@ package kv_geom_pkg;
     longint lens_scale_x;  // Q0.24
     longint lens_scale_y;
     longint lens_row_pad;
+    bit     ll_en;  // late latch (Mesh, Late latch)
+    bit     eis_en;  // with late latch clear, each row takes its own virtual camera
+    longint event_stamp;
+    longint ll_offset;  // unsigned 32 bits
+    longint ll_step;
+    longint ll_lead;  // signed
+    longint ll_span;
+    longint ll_budget;  // half angle per axis, 20 fraction bits
   } mesh_cfg_t;
 
   class kv_mesh_model;
@@ -732,6 +847,64 @@ package kv_geom_pkg;
 
     static function longint horizon(mesh_cfg_t cfg, int j);
       return cfg.sof_stamp + nominal_row(cfg, j) * cfg.line_time + (cfg.exposure >>> 1) - cfg.lead;
+    endfunction
+
+    // Scan-out time of vertex row j and the late-latch horizon, modulo 2^64.
+    static function longint scan_time(mesh_cfg_t cfg, int j);
+      return cfg.event_stamp + cfg.ll_offset + longint'(j) * cfg.ll_step;
+    endfunction
+
+    static function longint horizon_ll(mesh_cfg_t cfg, int j);
+      longint h, latch;
+      h = horizon(cfg, j);
+      latch = scan_time(cfg, j) - cfg.ll_lead;
+      return (unsigned'(latch) < unsigned'(h)) ? latch : h;
+    endfunction
+
+    // Horizon of every query of row j and of its vertices on the write interface.
+    static function longint row_horizon(mesh_cfg_t cfg, int j);
+      return cfg.ll_en ? horizon_ll(cfg, j) : horizon(cfg, j);
+    endfunction
+
+    // A late-latch row has its own virtual camera with stabilization off.
+    static function bit own_camera(mesh_cfg_t cfg);
+      return cfg.ll_en && !cfg.eis_en;
+    endfunction
+
+    // A row waits for gyro data when it has queries.
+    static function bit row_queries(mesh_cfg_t cfg, bit rs_en);
+      return rs_en || own_camera(cfg);
+    endfunction
+
+    // Virtual camera of a row from the prediction of its scan-out (Mesh, Per-row virtual
+    // camera): the turn from the scan-out of row 0, clamped to the budget on each axis, on top
+    // of the camera of row 0. near is set where a component lies within 2^-27 of the budget,
+    // where the design's clamp decision may go either way.
+    static function quat_r row_camera(quat_r q_virtual, quat_r q_scan, quat_r q_sj,
+                                      longint budget, output bit clamped, output bit near);
+      quat_r r;
+      real b, limit[3];
+      r = mul(conj(normalize(q_scan)), normalize(q_sj));
+      if (r.w < 0.0) r = negate(r);
+      b = real'(budget) / 1048576.0;
+      limit[0] = r.x;
+      limit[1] = r.y;
+      limit[2] = r.z;
+      clamped = 0;
+      near = 0;
+      for (int i = 0; i < 3; i++) begin
+        if (magnitude(magnitude(limit[i]) - b) < 1.0 / 134217728.0) near = 1;
+        if (limit[i] > b) begin
+          limit[i] = b;
+          clamped = 1;
+        end
+        if (limit[i] < -b) begin
+          limit[i] = -b;
+          clamped = 1;
+        end
+      end
+      r = normalize(quat(r.w, limit[0], limit[1], limit[2]));
+      return normalize(mul(q_virtual, r));
     endfunction
 
     static function longint query_time(mesh_cfg_t cfg, longint ys_raw);
@@ -806,16 +979,21 @@ package kv_geom_pkg;
 
     // Whole solve of one vertex against an orientation history: estimate 0 at q_frame and, with
     // rs_en, two iterations whose query rows come from the previous distorted estimate.
+    // With late latch the queries carry the row's horizon H_ll(j) and are extrapolated past it,
+    // and q_v is the row's own camera where it has one (row_camera).
     static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
                                int newest, quat_r q_v, quat_r q_frame, int i, int j,
-                               output longint xs, output longint ys);
+                               output longint xs, output longint ys, input bit give_up = 0);
       real xr, yr;
       project(cfg, q_v, q_frame, i, j, xs, ys, xr, yr);
       if (!rs_en) return;
       for (int k = 1; k <= 2; k++) begin
-        bit early, late;
+        bit early, late, extrapolated, limited;
         quat_r q_m;
-        q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
+        if (cfg.ll_en)
+          q_m = orient.query_ll(source, query_time(cfg, ys), row_horizon(cfg, j), newest, 1,
+                                give_up, cfg.ll_span, early, late, extrapolated, limited);
+        else q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
         project(cfg, q_v, q_m, i, j, xs, ys, xr, yr);
       end
     endfunction

@@ -407,12 +407,512 @@ module tb_model;
     end
   endtask
 
+  // LATE LATCH TEST
+  // Extrapolation on the hand-shake and pan traces of the testbench's gyro model, the rules at the
+  // edges of a span, the late-latch horizons, the per-row camera and the smoother with the
+  // budget, and a fast tilt of a re-read frame against the margin. The answers and the gyro
+  // samples are dumped for SciPy.
+  localparam longint LL_SPAN_LIMIT = 20000;  // ticks of 1 us, the tests' 20 ms
+  localparam int LL_BIAS[3] = '{310, -120, 55};
+
+  function automatic kv_orient_model ll_model();
+    kv_orient_model model;
+    model = new();
+    model.group_delay = 30;
+    model.gap_limit = 190;
+    model.tick_scale = 64'd281474977;
+    for (int i = 0; i < 3; i++) model.bias[i] = LL_BIAS[i];
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 9; k++) model.mount[s][k] = (k % 4 == 0) ? 65536 : 0;
+    return model;
+  endfunction
+
+  // The samples the testbench's gyro model sends, each accepted a cycle after it is due.
+  function automatic kv_orient_model ll_history(kv_bfm_pkg::kv_imu_gen gen, int samples, int dump,
+                                                string trace);
+    kv_orient_model model;
+    model = ll_model();
+    for (int k = 0; k < samples; k++) begin
+      int raw[3];
+      longint accept;
+      real t;
+      if (gen.missing(k)) continue;
+      t = real'(k * gen.period) * gen.tick_seconds;
+      for (int i = 0; i < 3; i++)
+        raw[i] = int'(longint'($floor(gen.rate(i, t) * 1048576.0 + 0.5)) + LL_BIAS[i]);
+      accept = gen.due_at(k) + 1;
+      model.add_sample(accept, raw, k & 16'hFFFF);
+      if (dump != 0)
+        $fdisplay(dump, "S %s %0d %0d %0d %0d", trace, accept - model.group_delay,
+                  raw[0] - LL_BIAS[0], raw[1] - LL_BIAS[1], raw[2] - LL_BIAS[2]);
+    end
+    return model;
+  endfunction
+
+  function automatic kv_bfm_pkg::kv_imu_gen ll_gen(bit pan);
+    kv_bfm_pkg::kv_imu_gen gen;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.hand_shake(0.4);
+    // Pan at 86 degrees per second with some roll, and a gap of four samples inside it.
+    if (pan) begin
+      gen.add_pan(0.10, 0.45, 0.0, 1.5, 0.3);
+      gen.add_gap(2400, 4);
+    end
+    return gen;
+  endfunction
+
+  task automatic ll_trace(string trace, bit pan, int dump, int points);
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    int samples, last;
+    longint spans[3] = '{2000, 4000, 8000};
+    samples = 4800;
+    gen = ll_gen(pan);
+    model = ll_history(gen, samples, dump, trace);
+    last = model.size() - 1;
+    check(model.size() > samples - 8, $sformatf("%s trace holds %0d entries", trace, model.size()));
+    foreach (spans[k]) begin
+      real worst, sum2;
+      int count;
+      worst = 0.0;
+      sum2 = 0.0;
+      count = 0;
+      for (int n = 0; n < points; n++) begin
+        longint h, t;
+        int newest, later;
+        quat_r q, q_late, truth, q_e, q_e1;
+        bit b, a, x, lim;
+        int e;
+        real angle;
+        h = model.stamp[$urandom_range(600, last - 100)] + $urandom_range(0, 124);
+        t = h + spans[k];
+        if (t > model.stamp[last]) continue;
+        // The least view that holds an entry stamped after the horizon.
+        newest = model.index_at(h) + 1;
+        q = model.query_ll(0, t, h, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+        check(x && !lim && !b && !a,
+              $sformatf("%s answer at %0d from %0d: extrapolated %0d limited %0d flags %0d %0d",
+                        trace, t, h, x, lim, b, a));
+        // The answer does not depend on the entries that arrived after the interval.
+        later = (newest + 40 > last) ? last : newest + 40;
+        q_late = model.query_ll(0, t, h, later, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+        check(component_error(q, q_late) == 0.0,
+              $sformatf("%s answer at %0d from %0d changes with a later view by %.3e", trace, t, h,
+                        component_error(q, q_late)));
+        // The history as it stands once the samples up to t have arrived.
+        truth = model.query(0, t, t, model.index_at(t) + 1 > last ? last : model.index_at(t) + 1, b, a);
+        angle = angle_deg(q, truth);
+        if (angle > worst) worst = angle;
+        sum2 += angle * angle;
+        count++;
+        e = model.interval_at(h, kv_orient_model::oldest_index(newest), newest);
+        q_e = model.entry(0, e);
+        q_e1 = model.entry(0, e + 1);
+        $fdisplay(dump, "X %s %0d %0d %0d %0d %0d %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e",
+                  trace, spans[k], h, t, model.stamp[e], model.stamp[e+1], q_e.w, q_e.x, q_e.y, q_e.z,
+                  q_e1.w, q_e1.x, q_e1.y, q_e1.z, q.w, q.x, q.y, q.z);
+      end
+      check(count > points / 2, $sformatf("%s span %0d: %0d answers", trace, spans[k], count));
+      $display("%s: %s span %0d ticks, predicted against integrated orientation: worst %.5f, rms %.5f degree over %0d answers",
+               test_name, trace, spans[k], worst, $sqrt(sum2 / (count > 0 ? count : 1)), count);
+    end
+  endtask
+
+  // Rules at the edges of a span, on the pan trace.
+  task automatic ll_edges();
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    int last, e, newest;
+    longint h;
+    quat_r q, q_ref, q_h;
+    bit b, a, x, lim, b2, a2;
+    gen = ll_gen(1);
+    model = ll_history(gen, 4800, 0, "pan");
+    last = model.size() - 1;
+    e = 1500;
+    h = model.stamp[e] + 60;
+    newest = e + 1;
+    q_h = model.query(0, h, h, newest, b, a);
+
+    // t = h is not extrapolated
+    q = model.query_ll(0, h, h, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    check(!x && !lim && component_error(q, q_h) == 0.0, "a time on the horizon is not extrapolated");
+
+    // a span limit of zero holds the horizon's answer, with span_limited
+    q = model.query_ll(0, h + 500, h, newest, 1, 0, 0, b, a, x, lim);
+    check(x && lim && component_error(q, q_h) < 1.0e-15,
+          $sformatf("span limit 0: extrapolated %0d limited %0d, %.3e from the horizon", x, lim,
+                    component_error(q, q_h)));
+
+    // exactly at the limit, and past it
+    q_ref = model.query_ll(0, h + LL_SPAN_LIMIT, h, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    check(x && !lim, "a span exactly at the limit is not limited");
+    q = model.query_ll(0, h + LL_SPAN_LIMIT + 777, h, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    check(x && lim && component_error(q, q_ref) == 0.0, "a span past the limit is held at it");
+    check(angle_deg(q_ref, q_h) > 0.5, $sformatf("20 ms of the pan turn %.4f degree",
+                                                 angle_deg(q_ref, q_h)));
+
+    // A horizon on a stamp takes the interval that starts there, whatever the view.
+    h = model.stamp[e];
+    q = model.query_ll(0, h + 4000, h, e + 1, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    q_ref = model.query_ll(0, h + 4000, h, e + 30, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    check(x && component_error(q, q_ref) == 0.0, "a horizon on a stamp depends on the view");
+    q_ref = model.query_ll(0, h + 4001, h + 1, e + 1, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    check(angle_deg(q, q_ref) < 1.0e-3,
+          $sformatf("a horizon on a stamp is %.2e degree from one a tick later", angle_deg(q, q_ref)));
+
+    // A request that gave up takes Queries at min(t, h): the newest entry, after_newest.
+    h = model.stamp[e] + 60;
+    q = model.query_ll(0, h + 4000, h, e, 1, 1, LL_SPAN_LIMIT, b, a, x, lim);
+    check(!x && !lim && a && !b && component_error(q, normalize(model.entry(0, e))) == 0.0,
+          $sformatf("give-up answer: extrapolated %0d after_newest %0d", x, a));
+
+    // no extrapolate flag, and a horizon before the oldest entry
+    q = model.query_ll(0, h + 4000, h, newest, 0, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    q_ref = model.query(0, h + 4000, h, newest, b2, a2);
+    check(!x && component_error(q, q_ref) == 0.0 && b == b2 && a == a2,
+          "a request without extrapolate is a plain query");
+    q = model.query_ll(0, model.stamp[0] + 4000, model.stamp[0], last, 1, 0, LL_SPAN_LIMIT, b, a,
+                       x, lim);
+    check(!x && b && component_error(q, normalize(model.entry(0, kv_orient_model::oldest_index(last)))) == 0.0,
+          "a horizon before the oldest entry takes the oldest entry");
+
+    // The interval of the gap takes the rate of the sample after it.
+    begin
+      int g;
+      g = 0;
+      for (int k = 1; k <= last; k++) if (model.stamp[k] - model.stamp[k-1] > 400) g = k;
+      check(g > 0, "the pan trace has its gap");
+      h = model.stamp[g-1] + 200;
+      q = model.query_ll(0, h + 2000, h, g, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+      q_h = model.query(0, h, h, g, b, a);
+      q_ref = mul(conj(model.entry(0, g - 1)), model.entry(0, g));
+      begin
+        real k_span;
+        k_span = 2000.0 / real'(model.stamp[g] - model.stamp[g-1]);
+        q_ref = normalize(mul(q_h, quat(1.0, q_ref.x * k_span, q_ref.y * k_span, q_ref.z * k_span)));
+      end
+      check(x && component_error(q, q_ref) < 1.0e-15, "a horizon in a gap takes the rate across it");
+    end
+  endtask
+
+  // A turn of 8 rad/s over 20 ms reaches the integrator's clamp of 2^-4 rad of half angle.
+  task automatic ll_clamp();
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    quat_r q, q_h;
+    longint h;
+    bit b, a, x, lim;
+    real expected;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.add_pan(0.0, 1.0, 8.0, 0.0, 0.0);
+    model = ll_history(gen, 400, 0, "spin");
+    h = model.stamp[200] + 10;
+    q_h = model.query(0, h, h, 201, b, a);
+    q = model.query_ll(0, h + 20000, h, 201, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    expected = 2.0 * $atan(0.0625) * 180.0 / PI;
+    check(x && model.step_clamped(0, h + 20000, h, 201, LL_SPAN_LIMIT) &&
+          magnitude(angle_deg(q_h, q) - expected) < 1.0e-6,
+          $sformatf("clamped step turns %.6f degree, expected %.6f", angle_deg(q_h, q), expected));
+    check(!model.step_clamped(0, h + 2000, h, 201, LL_SPAN_LIMIT), "2 ms at 8 rad/s is clamped");
+  endtask
+
+  function automatic mesh_cfg_t ll_mesh_cfg();
+    mesh_cfg_t cfg;
+    cfg.fx = 500.0;
+    cfg.fy = 500.0;
+    cfg.cx = 255.5;
+    cfg.cy = 191.5;
+    cfg.height = 384;
+    cfg.line_time = 128;
+    cfg.exposure = 2000;
+    cfg.sof_stamp = 1000000;
+    cfg.crop_x = 20 * 256;
+    cfg.crop_y = 16 * 256;
+    cfg.scale_x = 60000;
+    cfg.scale_y = 60000;
+    cfg.margin_y = 16;
+    cfg.out_w = 256;
+    cfg.out_h = 256;
+    cfg.lead = 1280;
+    cfg.ll_en = 1;
+    cfg.event_stamp = 1002000;
+    cfg.ll_step = 1600;
+    cfg.ll_span = LL_SPAN_LIMIT;
+    return cfg;
+  endfunction
+
+  // Horizons of the late-latch rows.
+  task automatic ll_horizons();
+    mesh_cfg_t cfg, off;
+    longint h0, h16;
+    cfg = ll_mesh_cfg();
+    h0 = kv_mesh_model::horizon(cfg, 0);
+    h16 = kv_mesh_model::horizon(cfg, 16);
+    // The latch term binds at row 0 by 100 ticks, and H at row 16.
+    cfg.ll_lead = 4000;
+    cfg.ll_step = 3000;
+    cfg.ll_offset = h0 - 100 + 4000 - cfg.event_stamp;
+    check(kv_mesh_model::scan_time(cfg, 0) == h0 + 3900 &&
+          kv_mesh_model::scan_time(cfg, 16) == h0 + 3900 + 16 * 3000,
+          "scan-out times of rows 0 and 16");
+    check(kv_mesh_model::row_horizon(cfg, 0) == h0 - 100,
+          $sformatf("row 0 horizon %0d, expected %0d", kv_mesh_model::row_horizon(cfg, 0), h0 - 100));
+    check(h16 < h0 + 3900 + 16 * 3000 - 4000 && kv_mesh_model::row_horizon(cfg, 16) == h16,
+          $sformatf("row 16 horizon %0d, H(16) %0d", kv_mesh_model::row_horizon(cfg, 16), h16));
+    for (int j = 0; j <= 16; j++)
+      check(unsigned'(kv_mesh_model::row_horizon(cfg, j)) <= unsigned'(kv_mesh_model::horizon(cfg, j)),
+            $sformatf("row %0d horizon later than H", j));
+    // A negative latch lead puts the latch term past the scan-out.
+    cfg.ll_lead = -5000;
+    cfg.ll_offset = 0;
+    check(kv_mesh_model::row_horizon(cfg, 0) == h0, "negative latch lead, row 0 keeps H(0)");
+    cfg.event_stamp = h0 - 5000 - 300;
+    check(kv_mesh_model::row_horizon(cfg, 0) == h0 - 300, "negative latch lead binding at row 0");
+    // The minimum is unsigned: a latch term that wraps below zero is the largest value.
+    cfg.event_stamp = 10;
+    cfg.ll_lead = 20;
+    check(kv_mesh_model::row_horizon(cfg, 0) == h0, "a wrapped latch term does not bind");
+    // Both terms just below 2^64.
+    cfg.sof_stamp = -64'sd50000;
+    h0 = kv_mesh_model::horizon(cfg, 0);
+    cfg.event_stamp = -64'sd40000;
+    check(h0 < 0 && kv_mesh_model::row_horizon(cfg, 0) == h0,
+          $sformatf("wrapped frame: H(0) %0d, horizon %0d", h0, kv_mesh_model::row_horizon(cfg, 0)));
+    cfg.event_stamp = h0 - 30;
+    check(kv_mesh_model::row_horizon(cfg, 0) == h0 - 50,
+          $sformatf("wrapped frame, latch binding: horizon %0d, expected %0d",
+                    kv_mesh_model::row_horizon(cfg, 0), h0 - 50));
+    // Off, every horizon is H(j) whatever the other fields hold.
+    off = ll_mesh_cfg();
+    off.ll_en = 0;
+    off.ll_lead = 400000;
+    for (int j = 0; j <= 16; j++)
+      check(kv_mesh_model::row_horizon(off, j) == kv_mesh_model::horizon(off, j),
+            $sformatf("late latch off changes the horizon of row %0d", j));
+    check(!kv_mesh_model::row_queries(off, 0) && kv_mesh_model::row_queries(cfg, 0) == 1,
+          "a late-latch row with stabilization off has queries");
+  endtask
+
+  // The row camera: the turn from row 0 on top of the camera of row 0, held to the budget.
+  task automatic ll_row_camera();
+    for (int n = 0; n < 200; n++) begin
+      quat_r q_virtual, q_scan, q_sj, q_vj, r;
+      bit clamped, near;
+      real b;
+      q_virtual = normalize(quat(1.0, 0.02 * (int'($urandom_range(0, 200)) - 100) / 100.0,
+                                 0.02 * (int'($urandom_range(0, 200)) - 100) / 100.0,
+                                 0.01 * (int'($urandom_range(0, 200)) - 100) / 100.0));
+      q_scan = normalize(quat(1.0, 0.05 * (int'($urandom_range(0, 200)) - 100) / 100.0,
+                              0.05 * (int'($urandom_range(0, 200)) - 100) / 100.0, 0.0));
+      q_sj = normalize(mul(q_scan, quat(1.0, 0.01 * (int'($urandom_range(0, 200)) - 100) / 100.0,
+                                        0.01 * (int'($urandom_range(0, 200)) - 100) / 100.0,
+                                        0.004 * (int'($urandom_range(0, 200)) - 100) / 100.0)));
+      // A budget of 2^-4 rad holds no turn of these.
+      q_vj = kv_mesh_model::row_camera(q_virtual, q_scan, q_sj, 65535, clamped, near);
+      check(!clamped && magnitude(angle_deg(q_virtual, q_vj) - angle_deg(q_scan, q_sj)) < 1.0e-9,
+            $sformatf("row camera turns %.6f degree from row 0, the prediction %.6f",
+                      angle_deg(q_virtual, q_vj), angle_deg(q_scan, q_sj)));
+      // A budget of 2^-9 rad holds most of them.
+      q_vj = kv_mesh_model::row_camera(q_virtual, q_scan, q_sj, 2048, clamped, near);
+      r = mul(conj(q_virtual), q_vj);
+      if (r.w < 0.0) r = negate(r);
+      b = 2048.0 / 1048576.0;
+      // The normalization after the clamp lengthens the clamped turn by a factor of
+      // 1 / |r'|, below 1 + 2^-10 for turns of these sizes.
+      check(magnitude(r.x) <= b * 1.001 && magnitude(r.y) <= b * 1.001 &&
+            magnitude(r.z) <= b * 1.001,
+            $sformatf("row turn (%.6f %.6f %.6f) past the budget %.6f", r.x, r.y, r.z, b));
+      r = mul(conj(q_scan), q_sj);
+      check(clamped == (magnitude(r.x) > b || magnitude(r.y) > b || magnitude(r.z) > b),
+            "budget clamp flag");
+    end
+  endtask
+
+  function automatic smooth_cfg_t ll_smooth_cfg(bit eis_en, longint budget);
+    smooth_cfg_t cfg;
+    cfg.fx = 500.0;
+    cfg.fy = 500.0;
+    cfg.out_w = 256;
+    cfg.out_h = 256;
+    cfg.scale_x = 1.35;
+    cfg.scale_y = 1.35;
+    cfg.margin_x = 25.0;
+    cfg.margin_y = 19.0;
+    cfg.eis_en = eis_en;
+    cfg.ll_en = 1;
+    for (int k = 0; k < 8; k++) cfg.coef[k] = 1.0;
+    if (!eis_en) kv_smoother_model::budget_terms(budget, cfg, cfg.ll_bx, cfg.ll_by);
+    return cfg;
+  endfunction
+
+  // Smoother with late latch: filter on q_p, clamp against q_m with the budget terms.
+  task automatic ll_smoother();
+    kv_smoother_model smoother;
+    smooth_cfg_t cfg;
+    quat_r q_m, q_p, q_v, q_ref;
+    bit clamped, valid, near_index, near_clamp, ref_valid;
+    real m;
+    smoother = new();
+    cfg = ll_smooth_cfg(0, 4096);
+    check(magnitude(cfg.ll_bx - 4096.0 / 1048576.0 * (1000.0 + 256 * 1.35)) < 1.0 / 65536.0 &&
+          cfg.ll_bx * 65536.0 == $floor(cfg.ll_bx * 65536.0), $sformatf("bx %.6f", cfg.ll_bx));
+    q_m = normalize(quat(1.0, 0.001, 0.002, 0.0));
+    // A small turn to the scan-out is the virtual camera.
+    q_p = normalize(mul(q_m, quat(1.0, 0.002, 0.0, 0.0)));
+    q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(!clamped && valid && component_error(q_v, q_p) == 0.0,
+          "stabilization off: the virtual camera is the prediction");
+    // A large one is clamped, so that it uses the margin left by the budget exactly.
+    q_p = normalize(mul(q_m, quat(1.0, 0.03, 0.0, 0.0)));
+    q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    m = kv_smoother_model::margin_use(mul(conj(q_m), q_v), cfg);
+    check(clamped && magnitude(m - 1.0) < 1.0e-3,
+          $sformatf("stabilization off: clamped %0d, margin use %.8f", clamped, m));
+    // The whole margin taken by the budget clamps any correction to q_m.
+    cfg = ll_smooth_cfg(0, 25000);
+    q_p = normalize(mul(q_m, quat(1.0, 0.0001, 0.0, 0.0)));
+    q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(clamped && component_error(q_v, q_m) < 1.0e-12, "a budget as large as the margin holds q_m");
+    // Stabilization on: the filter follows q_p, and with a coefficient of one it reaches it.
+    cfg = ll_smooth_cfg(1, 4096);
+    check(cfg.ll_bx == 0.0 && cfg.ll_by == 0.0, "stabilization on keeps no budget");
+    smoother.accept(1, q_m, identity(), 0);
+    q_p = normalize(mul(q_m, quat(1.0, 0.004, 0.0, 0.001)));
+    q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(!clamped && component_error(q_v, q_p) < 1.0e-12, "stabilization on: the filter follows q_p");
+    // Late latch off ignores q_p.
+    cfg.ll_en = 0;
+    q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(!clamped && component_error(q_v, q_m) < 1.0e-12, "late latch off: the filter follows q_m");
+  endtask
+
+  // A fast tilt (120 degrees per second) seen by a re-read frame, with its scan-out 60 ms after
+  // the row-0 exposure. The smoother clamps against the exposure and each row turns within the
+  // budget, so no vertex of the crop may leave the source. The programmed margins keep a quarter
+  // of the room in reserve for the growth of the shift toward the edges.
+  task automatic ll_tilt(bit eis_en, bit rs_en);
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    kv_smoother_model smoother;
+    mesh_cfg_t mesh;
+    smooth_cfg_t cfg;
+    quat_r q_m, q_p, q_v, q_ref;
+    bit clamped, valid, near_index, near_clamp, ref_valid;
+    longint time_stamp, t_scan0, horizon;
+    int newest, outside;
+    real worst;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.hand_shake(0.4);
+    gen.add_pan(0.0, 0.5, 2.094, 0.0, 0.0);
+    model = ll_history(gen, 2400, 0, "tilt");
+    smoother = new();
+    mesh = ll_mesh_cfg();
+    mesh.eis_en = eis_en;
+    mesh.sof_stamp = 1060000;
+    mesh.crop_x = 21299;  // scale 1.35, centred on a 512x384 source
+    mesh.crop_y = 4915;
+    mesh.scale_x = 88474;
+    mesh.scale_y = 88474;
+    mesh.margin_y = 19;
+    mesh.lead = -(64'sd1 <<< 30);
+    mesh.event_stamp = mesh.sof_stamp + 2000 + 40000;
+    mesh.ll_offset = 25600;
+    mesh.ll_lead = 8000;
+    mesh.ll_budget = 2048;
+    cfg = ll_smooth_cfg(eis_en, mesh.ll_budget);
+    cfg.margin_x = 62.0;
+    cfg.margin_y = 14.0;
+    if (!eis_en) kv_smoother_model::budget_terms(mesh.ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
+    time_stamp = mesh.sof_stamp + 1000;
+    t_scan0 = mesh.event_stamp + mesh.ll_offset;
+    horizon = time_stamp - mesh.lead;
+    if (unsigned'(t_scan0 - mesh.ll_lead) < unsigned'(horizon)) horizon = t_scan0 - mesh.ll_lead;
+    newest = model.index_at(horizon) + 1;
+    begin
+      bit b, a, x, lim;
+      q_m = model.query_ll(0, time_stamp, horizon, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+      q_p = model.query_ll(0, t_scan0, horizon, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+    end
+    q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(clamped, $sformatf("tilt eis %0d: %.3f degree from exposure to scan-out is not clamped",
+                             eis_en, angle_deg(q_m, q_p)));
+    outside = 0;
+    worst = 0.0;
+    for (int j = 0; j <= 16; j++) begin
+      quat_r q_vj, q_sj;
+      bit b, a, x, lim, row_clamped, near;
+      longint h;
+      int row_newest;
+      h = kv_mesh_model::row_horizon(mesh, j);
+      row_newest = model.index_at(h) + 1;
+      q_vj = q_v;
+      if (!eis_en) begin
+        q_sj = model.query_ll(0, kv_mesh_model::scan_time(mesh, j), h, row_newest, 1, 0,
+                              LL_SPAN_LIMIT, b, a, x, lim);
+        q_vj = kv_mesh_model::row_camera(q_v, q_p, q_sj, mesh.ll_budget, row_clamped, near);
+      end
+      for (int i = 0; i <= 32; i++) begin
+        longint xs, ys;
+        real beyond;
+        kv_mesh_model::solve_vertex(mesh, rs_en, model, 0, row_newest, q_vj, q_m, i, j, xs, ys);
+        beyond = 0.0;
+        if (-128 - xs > beyond * 256.0) beyond = (-128 - xs) / 256.0;
+        if (xs - (512 * 256 - 128) > beyond * 256.0) beyond = (xs - (512 * 256 - 128)) / 256.0;
+        if (-128 - ys > beyond * 256.0) beyond = (-128 - ys) / 256.0;
+        if (ys - (384 * 256 - 128) > beyond * 256.0) beyond = (ys - (384 * 256 - 128)) / 256.0;
+        if (beyond > 0.0) outside++;
+        if (beyond > worst) worst = beyond;
+      end
+    end
+    $display("%s: tilt eis %0d rs %0d: %.3f degree exposure to scan-out, %0d of 561 vertices outside the source, worst %.2f pixel",
+             test_name, eis_en, rs_en, angle_deg(q_m, q_p), outside, worst);
+    // The clamp measures the correction at row 0 only, so the motion over the rolling-shutter
+    // readout takes the crop outside in a fast tilt (doc/known_issues.rst). Only the frame
+    // without the solve is held to the source.
+    if (!rs_en)
+      check(outside == 0, $sformatf("tilt eis %0d: %0d vertices outside the source, worst %.2f pixel",
+                                    eis_en, outside, worst));
+  endtask
+
+  task automatic run_ll();
+    string dump_name;
+    int dump;
+    int points;
+    if (!$value$plusargs("dump=%s", dump_name)) dump_name = "build/extrap_dump.txt";
+    if (!$value$plusargs("points=%d", points)) points = 300;
+    dump = $fopen(dump_name, "w");
+    check(dump != 0, {"dump file ", dump_name, " opens"});
+    if (dump == 0) finish();
+    $fdisplay(dump, "tick 281474977 delay 30 limit %0d", LL_SPAN_LIMIT);
+    ll_trace("shake", 0, dump, points);
+    ll_trace("pan", 1, dump, points);
+    $fclose(dump);
+    ll_edges();
+    ll_clamp();
+    ll_horizons();
+    ll_row_camera();
+    ll_smoother();
+    for (int eis = 0; eis < 2; eis++)
+      for (int rs = 0; rs < 2; rs++) ll_tilt(eis, rs);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     case (test_name)
       "model_pixel": run_pixel();
       "model_orient": run_orient();
       "model_lens": run_lens();
+      "model_ll": run_ll();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
