@@ -13,6 +13,7 @@ package kv_reg_pkg;
   localparam bit [11:0] REG_GAP_COUNT = 12'h020;
   localparam bit [11:0] REG_EARLY_COUNT = 12'h024;
   localparam bit [11:0] REG_GIVEUP_COUNT = 12'h028;
+  localparam bit [11:0] REG_SPAN_COUNT = 12'h02C;
   localparam bit [31:0] ID_VALUE = 32'h4B56_0100;
 
   // IMU
@@ -45,12 +46,19 @@ package kv_reg_pkg;
   localparam int SRC_LENS_Y = 'h38;
   localparam int SRC_LENS_PAD = 'h3C;
 
+  // LATE LATCH
+  localparam bit [11:0] LL_SHADOW = 12'h900;
+  localparam bit [11:0] LL_ACTIVE = 12'h980;
+  localparam int LL_BLOCK_SPAN = 'h20;
+  localparam int LL_WORDS = 6;  // 0x00 to 0x14, then two unmapped words
+
   // stream status offsets
   localparam int ST_STATUS = 'h00;
   localparam int ST_DONE = 'h04;
   localparam int ST_DROPPED = 'h08;
   localparam int ST_SKIPPED = 'h0C;
   localparam int ST_CLAMPED = 'h10;
+  localparam int ST_BUDGET = 'h14;
 
   // Writable bits of each shadow register, by offset.
   function automatic bit [31:0] src_mask(int offset);
@@ -62,6 +70,16 @@ package kv_reg_pkg;
       SRC_LENS_Y: return 32'h00FF_FFFF;
       SRC_LENS_PAD: return 32'h0000_07FF;
       default: return (offset <= 'h2C) ? 32'hFFFF_FFFF : 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] ll_mask(int offset);
+    case (offset)
+      'h00: return 32'h0000_0001;
+      'h04, 'h0C: return 32'hFFFF_FFFF;
+      'h08, 'h10: return 32'h00FF_FFFF;
+      'h14: return 32'h0000_FFFF;
+      default: return 32'h0;
     endcase
   endfunction
 
@@ -233,6 +251,14 @@ package kv_reg_pkg;
     int        prod_timeout = 0;
     int        rd_timeout = 0;
     bit [15:0] smooth_coef[8];
+    // late latch, written to its own block only when ll_program is set
+    bit        ll_program = 0;
+    bit        ll_en = 0;
+    bit [31:0] ll_offset = 0;
+    int        ll_step = 0;
+    int        ll_lead = 0;
+    int        ll_span = 0;
+    int        ll_budget = 0;
 
     function new();
       // Light smoothing that rises to one near the margin.
@@ -313,6 +339,30 @@ package kv_reg_pkg;
         end
         default: return 32'h0;
       endcase
+    endfunction
+
+    function bit [31:0] ll_word(int offset);
+      case (offset)
+        'h00: return {31'b0, ll_en};
+        'h04: return ll_offset;
+        'h08: return {8'b0, 24'(ll_step)};
+        'h0C: return 32'(ll_lead);
+        'h10: return {8'b0, 24'(ll_span)};
+        'h14: return {16'b0, 16'(ll_budget)};
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    // Late-latch rule of the configuration check, exact in units of 2^-36 pixel, with the lens
+    // extents in Q16.8 (zero without the table).
+    function bit ll_budget_fits(kv_src_config src, longint ex_q8, longint ey_q8);
+      longint budget, across_x, across_y;
+      if (!ll_en || eis_en || ll_budget == 0) return 1;
+      budget = longint'(ll_budget);
+      across_x = 2 * longint'(src.fx) + longint'(out_h) * scale_y;
+      across_y = 2 * longint'(src.fy) + longint'(out_w) * scale_x;
+      return budget * across_x <= (64'sd1 <<< 28) * (256 * longint'(margin_x) - ex_q8) &&
+          budget * across_y <= (64'sd1 <<< 28) * (256 * longint'(margin_y) - ey_q8);
     endfunction
 
     // Lens rules of the configuration check (Frames, Configuration check). Each crop edge at rest
@@ -537,6 +587,18 @@ package kv_reg_pkg;
     task program_stream(int n, kv_stream_config cfg);
       for (int offset = 0; offset <= 'h74; offset += 4)
         apb.write(12'(STM_SHADOW + STM_SPAN * n + offset), cfg.word(offset));
+      if (cfg.ll_program) program_ll(n, cfg);
+    endtask
+
+    task program_ll(int n, kv_stream_config cfg);
+      for (int offset = 0; offset < 4 * LL_WORDS; offset += 4)
+        apb.write(12'(LL_SHADOW + LL_BLOCK_SPAN * n + offset), cfg.ll_word(offset));
+    endtask
+
+    task budget_count(int n, output int count);
+      bit [31:0] value;
+      apb.read(12'(STM_STATUS_BASE + STATUS_SPAN * n + ST_BUDGET), value);
+      count = value;
     endtask
 
     task commit(bit [3:0] streams);

@@ -9,6 +9,7 @@ package kv_sb_pkg;
   import kv_geom_pkg::*;
 
   localparam int QUERY_LATENCY = 32;
+  localparam int QUERY_LATENCY_LL = 56;  // Q_LAT of the specification with late latch
   localparam real ORIENT_LIMIT_DEG = 0.01;
   localparam real SMOOTH_LIMIT = 1.0 / 16777216.0;  // 2^-24
   localparam longint VERTEX_LIMIT = 16;  // 1/16 pixel in 1/256 units
@@ -57,6 +58,17 @@ package kv_sb_pkg;
     longint         bytes_end;  // and when its last band was reported written
     int             output_crc;
     kv_frame_set    images;  // source frames of the record, when a frame rule chose them
+
+    // late latch
+    longint         event_stamp;  // expected stamp of the event that began the frame
+    bit             event_known;
+    quat_r          q_scan;
+    bit [127:0]     smoother_answers[$];  // port-0 answers of the frame, in order
+    int             smoother_queries;
+    int             budget_rows_min;  // rows whose turn was clamped, and those that may be
+    int             budget_rows_max;
+    int             vertices_outside;  // vertices beyond the source edges
+    real            worst_outside;
 
     // rounding statistics by plane
     int             compared[NUM_PLANES];
@@ -167,6 +179,22 @@ package kv_sb_pkg;
     int            register_reads = 0;
     int            race_seen[10];  // W1C of a bit in the cycle its event sets it
 
+    // Late latch. ll_checks holds every query to the latency of the late-latch specification and
+    // checks the event stamps; without it the latency of either revision is taken, the same for
+    // the whole run, so the tests written before late latch run on both.
+    bit            ll_checks = 0;
+    int            query_latency = 0;
+    longint        trigger_timebase[4][longint];  // timebase of each trigger's port cycle
+    longint        span_cycles[$];  // cycles of answers with span_limited
+    int            extrapolated_answers = 0;
+    int            budget_min[4];
+    int            budget_max[4];
+    int            outside_vertices = 0;
+    real           worst_outside = 0.0;
+    real           worst_extrap = 0.0;
+    int            extrap_dump = 0;  // SciPy dump of the design's extrapolated answers
+    int            dumped_samples = 0;
+
     function new();
       pixel = new();
       orient = new();
@@ -181,6 +209,8 @@ package kv_sb_pkg;
         last_bresp[n] = -1;
         completed[n] = 0;
         bands_verified[n] = 0;
+        budget_min[n] = 0;
+        budget_max[n] = 0;
       end
       foreach (race_seen[b]) race_seen[b] = 0;
       clear_registers();
@@ -212,6 +242,11 @@ package kv_sb_pkg;
       end
       newest_stamp[0] = 0;
       newest_stamp[1] = 0;
+      span_cycles.delete();
+      foreach (budget_min[n]) begin
+        budget_min[n] = 0;
+        budget_max[n] = 0;
+      end
     endfunction
 
     // A new run after a block reset starts its frame accounting afresh.
@@ -236,6 +271,10 @@ package kv_sb_pkg;
         kv_imu_sample sample;
         sample = imu.accepted[imu_fed];
         orient.add_sample(sample.stamp, sample.raw, sample.count);
+        if (extrap_dump != 0)
+          $fdisplay(extrap_dump, "S %s %0d %0d %0d %0d", kv_report::test_name,
+                    sample.stamp - orient.group_delay, sample.raw[0] - orient.bias[0],
+                    sample.raw[1] - orient.bias[1], sample.raw[2] - orient.bias[2]);
         imu_fed++;
       end
     endfunction
@@ -245,6 +284,10 @@ package kv_sb_pkg;
       kv_query query;
       // A requester that did not give up must have seen the history reach its horizon.
       if (req.give_up) give_ups++;
+      else if (req.extrapolate === 1'b1)
+        kv_report::check(unsigned'(newest_stamp[req.source]) > unsigned'(longint'(req.horizon)),
+                         $sformatf("port %0d extrapolated query with horizon %0d raised at newest stamp %0d without give_up",
+                                   port, req.horizon, newest_stamp[req.source]));
       else
         kv_report::check(unsigned'(newest_stamp[req.source]) >= unsigned'(longint'(req.horizon)),
                          $sformatf("port %0d query with horizon %0d raised at newest stamp %0d without give_up",
@@ -280,9 +323,12 @@ package kv_sb_pkg;
         return;
       end
       query = queries[port].pop_front();
-      kv_report::check(cycle - query.cycle == QUERY_LATENCY,
+      if (query_latency == 0)
+        query_latency = (ll_checks || cycle - query.cycle == QUERY_LATENCY_LL) ? QUERY_LATENCY_LL :
+            QUERY_LATENCY;
+      kv_report::check(cycle - query.cycle == query_latency,
                        $sformatf("port %0d answer after %0d cycles, expected %0d", port,
-                                 cycle - query.cycle, QUERY_LATENCY));
+                                 cycle - query.cycle, query_latency));
       kv_report::check(rsp.tag == query.req.tag,
                        $sformatf("port %0d answer tag %0d, query tag %0d", port, rsp.tag,
                                  query.req.tag));
@@ -290,19 +336,30 @@ package kv_sb_pkg;
         kv_report::error("orientation answer before the history view was taken");
         return;
       end
-      expected = orient.query(query.req.source, query.req.time_stamp, query.req.horizon,
-                              query.newest, early, late);
-      if (early) early_answers++;
       seen = from_q30(rsp.q);
-      error = angle_deg(expected, seen);
-      if (error > worst_orient) worst_orient = error;
+      if (query.req.extrapolate === 1'b1) begin
+        check_extrapolated(port, query, rsp, seen);
+        early = rsp.before_oldest;
+      end else begin
+        expected = orient.query(query.req.source, query.req.time_stamp, query.req.horizon,
+                                query.newest, early, late);
+        error = angle_deg(expected, seen);
+        if (error > worst_orient) worst_orient = error;
+        kv_report::check(error <= ORIENT_LIMIT_DEG,
+                         $sformatf("port %0d answer at time %0d is %.5f degree from the model",
+                                   port, query.req.time_stamp, error));
+        kv_report::check(rsp.before_oldest == early && rsp.after_newest == late,
+                         $sformatf("port %0d flags before %0d after %0d, model %0d %0d", port,
+                                   rsp.before_oldest, rsp.after_newest, early, late));
+        if (ll_checks)
+          kv_report::check(rsp.extrapolated === 1'b0 && rsp.span_limited === 1'b0,
+                           $sformatf("port %0d answer to a plain query has extrapolated %b span_limited %b",
+                                     port, rsp.extrapolated, rsp.span_limited));
+      end
+      if (early) early_answers++;
       answers++;
-      kv_report::check(error <= ORIENT_LIMIT_DEG,
-                       $sformatf("port %0d answer at time %0d is %.5f degree from the model",
-                                 port, query.req.time_stamp, error));
-      kv_report::check(rsp.before_oldest == early && rsp.after_newest == late,
-                       $sformatf("port %0d flags before %0d after %0d, model %0d %0d", port,
-                                 rsp.before_oldest, rsp.after_newest, early, late));
+      if (port == 0 && query.req.tag < 4 && current[query.req.tag] != null)
+        current[query.req.tag].smoother_answers.push_back(rsp.q);
       if (port == 1) begin
         kv_answer answer;
         string key;
@@ -315,7 +372,63 @@ package kv_sb_pkg;
       end
     endfunction
 
-    // Smoother query fields follow from the frame record.
+    // An extrapolated answer against the model's step from the same history view, within the
+    // orientation limit plus the bound of Orientation, Accuracy in angle. The flags are exact.
+    function void check_extrapolated(int port, kv_query query, orient_rsp_t rsp, quat_r seen);
+      quat_r expected;
+      bit early, late, extrapolated, limited;
+      real error, ratio, bound;
+      int e;
+      longint h;
+      h = longint'(query.req.horizon);
+      expected = orient.query_ll(query.req.source, query.req.time_stamp, h, query.newest, 1,
+                                 query.req.give_up, longint'(query.req.span_limit), early, late,
+                                 extrapolated, limited);
+      ratio = 0.0;
+      if (extrapolated) begin
+        e = orient.interval_at(h, kv_orient_model::oldest_index(query.newest), query.newest);
+        ratio = real'(limited ? longint'(query.req.span_limit) : longint'(query.req.time_stamp) - h) /
+            real'(orient.stamp[e+1] - orient.stamp[e]);
+        extrapolated_answers++;
+        if (extrap_dump != 0) begin
+          quat_r q_e, q_e1;
+          q_e = orient.entry(query.req.source, e);
+          q_e1 = orient.entry(query.req.source, e + 1);
+          $fdisplay(extrap_dump, "D %s %0d %0d %0d %0d %0d %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e %.17e",
+                    kv_report::test_name, longint'(query.req.time_stamp) - h, h, query.req.time_stamp,
+                    orient.stamp[e], orient.stamp[e+1], q_e.w, q_e.x, q_e.y, q_e.z, q_e1.w, q_e1.x,
+                    q_e1.y, q_e1.z, seen.w, seen.x, seen.y, seen.z);
+        end
+      end
+      bound = ORIENT_LIMIT_DEG + 4.0 * (1.0 / 67108864.0 + (2.0 + ratio) / 536870912.0) * 180.0 / PI;
+      error = angle_deg(expected, seen);
+      if (error > worst_extrap) worst_extrap = error;
+      kv_report::check(error <= bound,
+                       $sformatf("port %0d extrapolated query at %0d from horizon %0d: %.5f degree from the model, bound %.5f",
+                                 port, query.req.time_stamp, h, error, bound));
+      kv_report::check(rsp.extrapolated === extrapolated && rsp.span_limited === limited &&
+                       rsp.before_oldest === early && rsp.after_newest === late,
+                       $sformatf("port %0d flags extrapolated %b limited %b before %b after %b, model %0d %0d %0d %0d",
+                                 port, rsp.extrapolated, rsp.span_limited, rsp.before_oldest,
+                                 rsp.after_newest, extrapolated, limited, early, late));
+      if (rsp.span_limited === 1'b1) span_cycles.push_back(cycle);
+    endfunction
+
+    // SPAN_COUNT read in a window: at least the answers flagged four cycles before the setup
+    // phase, at most those flagged by the end of the access.
+    function bit span_count_fits(int value, longint setup_cycle, longint end_cycle);
+      int low, high;
+      low = 0;
+      high = 0;
+      foreach (span_cycles[k]) begin
+        if (span_cycles[k] <= setup_cycle - 4) low++;
+        if (span_cycles[k] <= end_cycle) high++;
+      end
+      return value >= low && value <= high;
+    endfunction
+
+    // Smoother query fields follow from the frame record. With late latch the frame makes two
+    // queries, at the exposure midpoint and at the scan-out of vertex row 0.
     function void check_frame_query(orient_req_t req);
       int n;
       longint time_stamp, horizon;
@@ -326,6 +439,28 @@ package kv_sb_pkg;
       end
       time_stamp = current[n].record.sof_stamp + (current[n].src.exposure >> 1);
       horizon = time_stamp - longint'(current[n].cfg.lead);
+      current[n].smoother_queries++;
+      if (current[n].cfg.ll_en) begin
+        longint t_scan0, latch;
+        int k;
+        k = current[n].smoother_queries;
+        t_scan0 = current[n].event_stamp + longint'(current[n].cfg.ll_offset);
+        latch = t_scan0 - longint'(current[n].cfg.ll_lead);
+        if (unsigned'(latch) < unsigned'(horizon)) horizon = latch;
+        kv_report::check(k <= 2 && req.source == current[n].cfg.source &&
+                         req.time_stamp == ((k == 1) ? time_stamp : t_scan0) &&
+                         req.horizon == horizon && req.extrapolate === 1'b1 &&
+                         req.span_limit == current[n].cfg.ll_span,
+                         $sformatf("late-latch smoother query %0d of stream %0d: source %0d time %0d horizon %0d extrapolate %b span %0d, expected %0d %0d %0d 1 %0d",
+                                   k, n, req.source, req.time_stamp, req.horizon, req.extrapolate,
+                                   req.span_limit, current[n].cfg.source,
+                                   (k == 1) ? time_stamp : t_scan0, horizon, current[n].cfg.ll_span));
+        return;
+      end
+      if (ll_checks)
+        kv_report::check(req.extrapolate === 1'b0 && current[n].smoother_queries == 1,
+                         $sformatf("smoother query %0d of stream %0d with late latch off, extrapolate %b",
+                                   current[n].smoother_queries, n, req.extrapolate));
       kv_report::check(req.source == current[n].cfg.source && req.time_stamp == time_stamp &&
                        req.horizon == horizon,
                        $sformatf("smoother query of stream %0d: source %0d time %0d horizon %0d, expected %0d %0d %0d",
@@ -338,7 +473,7 @@ package kv_sb_pkg;
       int n;
       kv_frame_state frame;
       smooth_cfg_t cfg;
-      quat_r q_m, q_v, best;
+      quat_r q_m, q_v, q_p, best;
       real best_error;
       bit best_clamped;
       quat_r best_ref;
@@ -367,6 +502,21 @@ package kv_sb_pkg;
       cfg.horizon_lock = frame.cfg.horizon_lock;
       for (int k = 0; k < 8; k++) cfg.coef[k] = real'(frame.cfg.smooth_coef[k]) / 65536.0;
       cfg = frame.cfg.with_lens_margin(frame.src, cfg);
+      q_p = q_m;
+      if (frame.cfg.ll_en) begin
+        q_p = from_q30(fo.q_scan);
+        frame.q_scan = q_p;
+        cfg.ll_en = 1;
+        if (!frame.cfg.eis_en)
+          kv_smoother_model::budget_terms(frame.cfg.ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
+        kv_report::check(frame.smoother_answers.size() == 2 &&
+                         fo.q_scan == frame.smoother_answers[1] &&
+                         fo.q_frame == frame.smoother_answers[0],
+                         $sformatf("stream %0d q_frame and q_scan are not the answers of its two queries (%0d answers)",
+                                   n, frame.smoother_answers.size()));
+      end else if (ll_checks)
+        kv_report::check(fo.q_scan === '0, $sformatf("stream %0d q_scan %h with late latch off", n,
+                                                    fo.q_scan));
       best_error = 1.0e9;
       best_clamped = 0;
       best = q_m;
@@ -378,8 +528,8 @@ package kv_sb_pkg;
           bit clamped, valid, near_index, near_clamp, ref_valid;
           quat_r candidate, ref_next;
           real error;
-          candidate = smoother.step(n, q_m, cfg, shift, flip, clamped, valid, near_index,
-                                    near_clamp, ref_next, ref_valid);
+          candidate = smoother.step_ll(n, q_m, q_p, cfg, shift, flip, clamped, valid, near_index,
+                                       near_clamp, ref_next, ref_valid);
           if (!valid) continue;
           error = component_error(candidate, q_v);
           if (clamped != fo.clamped) error += 1.0;
@@ -453,9 +603,38 @@ package kv_sb_pkg;
                                  frames_begun[n] % frame.cfg.dst_count));
       check_source_record(n, record, frame.src);
       check_source_choice(n, frame);
+      expect_event_stamp(n, frame);
       frames_begun[n]++;
       // A new frame of a buffer starts its byte accounting afresh.
       clear_output_counts(frame);
+    endfunction
+
+    // The stamp of the event that began the frame: the SOF stamp, or the timebase of the
+    // trigger's port cycle (Frames, Start-of-frame events).
+    function void expect_event_stamp(int n, kv_frame_state frame);
+      frame.event_known = 0;
+      frame.event_stamp = longint'(frame.record.sof_stamp);
+      if (frame.cfg.ext_trigger) begin
+        longint pulse;
+        pulse = -1;
+        for (int k = 0; k < triggers.pulses[n].size(); k++)
+          if (triggers.pulses[n][k] <= cycle - 3) pulse = triggers.pulses[n][k];
+        if (pulse < 0 || !trigger_timebase[n].exists(pulse)) begin
+          if (ll_checks || frame.cfg.ll_en)
+            kv_report::error($sformatf("stream %0d began on a trigger whose timebase was not seen", n));
+          return;
+        end
+        frame.event_stamp = trigger_timebase[n][pulse];
+      end
+      frame.event_known = 1;
+      if (ll_checks || frame.cfg.ll_en)
+        kv_report::check(longint'(frame.record.event_stamp) == frame.event_stamp,
+                         $sformatf("stream %0d frame %0d event stamp %0d, expected %0d", n,
+                                   frame.record.frame_id, frame.record.event_stamp, frame.event_stamp));
+    endfunction
+
+    function void on_trigger(int n, longint port_cycle, longint timebase);
+      trigger_timebase[n][port_cycle] = timebase;
     endfunction
 
     function void check_source_record(int n, frame_t record, kv_src_config src);
@@ -722,6 +901,16 @@ package kv_sb_pkg;
       cfg.out_h = frame.cfg.out_h;
       cfg.lead = frame.cfg.lead;
       cfg = frame.src.with_lens(cfg);
+      cfg.eis_en = frame.cfg.eis_en;
+      if (frame.cfg.ll_en) begin
+        cfg.ll_en = 1;
+        cfg.event_stamp = frame.event_stamp;
+        cfg.ll_offset = longint'(frame.cfg.ll_offset);
+        cfg.ll_step = frame.cfg.ll_step;
+        cfg.ll_lead = frame.cfg.ll_lead;
+        cfg.ll_span = frame.cfg.ll_span;
+        cfg.ll_budget = frame.cfg.ll_budget;
+      end
       return cfg;
     endfunction
 
@@ -731,6 +920,8 @@ package kv_sb_pkg;
       longint xs, ys, horizon, dx, dy;
       real xr, yr;
       int i, j;
+      bit queries, give_up;
+      quat_r q_row, q_row_answers;
       frame = current[wr.stream];
       i = wr.vcol;
       j = wr.vrow;
@@ -747,7 +938,7 @@ package kv_sb_pkg;
         return;
       end
       cfg = mesh_config(frame);
-      horizon = kv_mesh_model::horizon(cfg, j);
+      horizon = kv_mesh_model::row_horizon(cfg, j);
       kv_report::check(wr.horizon == 64'(horizon),
                        $sformatf("stream %0d vertex row %0d horizon %0d, expected %0d", wr.stream,
                                  j, wr.horizon, horizon));
@@ -756,23 +947,42 @@ package kv_sb_pkg;
       frame.grid.vx[j][i] = longint'(wr.vtx.x);
       frame.grid.vy[j][i] = longint'(wr.vtx.y);
       frame.grid.seen[j][i] = 1;
+      queries = frame.cfg.rs_en;
+      give_up = 0;
+      q_row = frame.q_virtual;
+      q_row_answers = frame.q_virtual;
+      if (cfg.ll_en) begin
+        queries = kv_mesh_model::row_queries(cfg, frame.cfg.rs_en);
+        if (kv_mesh_model::own_camera(cfg) &&
+            !row_camera(frame, cfg, i, j, horizon, q_row, q_row_answers, give_up))
+          return;
+        if (frame.cfg.rs_en && !kv_mesh_model::own_camera(cfg)) begin
+          string key;
+          key = $sformatf("%0d:%0d", horizon, i);
+          if (mesh_answers.exists(key) && mesh_answers[key].size() > 0)
+            give_up = mesh_answers[key][0].req.give_up;
+        end
+      end
 
       // Solve with the model's own orientation history, seen as the design's query saw it.
-      kv_mesh_model::project(cfg, frame.q_virtual, frame.q_frame, i, j, xs, ys, xr, yr);
+      kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs, ys, xr, yr);
       if (frame.cfg.rs_en) begin
         string view_key;
         view_key = $sformatf("%0d:%0d", horizon, i);
         for (int k = 1; k <= 2; k++) begin
           longint t;
-          bit early, late;
+          bit early, late, extrapolated, limited;
           quat_r q_m;
           int newest;
           newest = orient.index_at(longint'(newest_stamp[frame.cfg.source]));
           if (mesh_answers.exists(view_key) && mesh_answers[view_key].size() >= k)
             newest = mesh_answers[view_key][k-1].newest;
           t = kv_mesh_model::query_time(cfg, ys);
-          q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
-          kv_mesh_model::project(cfg, frame.q_virtual, q_m, i, j, xs, ys, xr, yr);
+          if (cfg.ll_en)
+            q_m = orient.query_ll(frame.cfg.source, t, horizon, newest, 1, give_up, cfg.ll_span,
+                                  early, late, extrapolated, limited);
+          else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
+          kv_mesh_model::project(cfg, q_row, q_m, i, j, xs, ys, xr, yr);
         end
       end
       dx = longint'(wr.vtx.x) - xs;
@@ -783,6 +993,7 @@ package kv_sb_pkg;
       kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
                        $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), model (%0d, %0d)",
                                  wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
+      if (cfg.ll_en) note_outside(frame, wr);
 
       // Solve again with the design's own answers, which isolates the mesh arithmetic.
       if (frame.cfg.rs_en) begin
@@ -793,12 +1004,20 @@ package kv_sb_pkg;
                                      wr.stream, i, j));
           return;
         end
+        kv_mesh_model::project(cfg, q_row_answers, frame.q_frame, i, j, xs, ys, xr, yr);
         for (int k = 1; k <= 2; k++) begin
           kv_answer answer;
           answer = mesh_answers[key].pop_front();
           kv_report::check(answer.req.source == frame.cfg.source && answer.req.horizon == horizon,
                            "mesh query source and horizon");
-          kv_mesh_model::project(cfg, frame.q_virtual, answer.q, i, j, xs, ys, xr, yr);
+          if (cfg.ll_en || ll_checks)
+            kv_report::check(answer.req.extrapolate === cfg.ll_en &&
+                             (!cfg.ll_en || answer.req.span_limit == cfg.ll_span) &&
+                             answer.req.time_stamp == kv_mesh_model::query_time(cfg, ys),
+                             $sformatf("stream %0d vertex (%0d, %0d) query %0d: extrapolate %b span %0d time %0d",
+                                       wr.stream, i, j, k, answer.req.extrapolate,
+                                       answer.req.span_limit, answer.req.time_stamp));
+          kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
         dx = longint'(wr.vtx.x) - xs;
@@ -811,6 +1030,78 @@ package kv_sb_pkg;
                          $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), solve with its answers (%0d, %0d)",
                                    wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
       end
+      if (!queries && cfg.ll_en) begin
+        string key;
+        key = $sformatf("%0d:%0d", horizon, i);
+        kv_report::check(!mesh_answers.exists(key),
+                         $sformatf("stream %0d late-latch row %0d without queries has answers", wr.stream, j));
+      end
+    endfunction
+
+    // Camera of a late-latch row with stabilization off, from the model's own prediction at the
+    // row's scan-out and from the design's answer to the row's tag-33 query. The answer stays
+    // queued until the last vertex of the row, and the budget decision is counted once per row.
+    function bit row_camera(kv_frame_state frame, mesh_cfg_t cfg, int i, int j, longint horizon,
+                            output quat_r q_row, output quat_r q_row_answers, output bit give_up);
+      string key;
+      kv_answer answer;
+      quat_r q_sj;
+      bit early, late, extrapolated, limited, clamped, near;
+      longint t_scan;
+      q_row = frame.q_virtual;
+      q_row_answers = frame.q_virtual;
+      give_up = 0;
+      key = $sformatf("%0d:%0d", horizon, 33);
+      if (!mesh_answers.exists(key) || mesh_answers[key].size() == 0) begin
+        kv_report::error($sformatf("stream %0d vertex (%0d, %0d) written without its scan-out query",
+                                   frame.stream, i, j));
+        return 0;
+      end
+      answer = mesh_answers[key][0];
+      t_scan = kv_mesh_model::scan_time(cfg, j);
+      give_up = answer.req.give_up;
+      if (i == 0)
+        kv_report::check(answer.req.source == frame.cfg.source && answer.req.time_stamp == t_scan &&
+                         answer.req.extrapolate === 1'b1 && answer.req.span_limit == cfg.ll_span,
+                         $sformatf("stream %0d row %0d scan-out query: source %0d time %0d extrapolate %b span %0d, expected time %0d span %0d",
+                                   frame.stream, j, answer.req.source, answer.req.time_stamp,
+                                   answer.req.extrapolate, answer.req.span_limit, t_scan, cfg.ll_span));
+      q_sj = orient.query_ll(frame.cfg.source, t_scan, horizon, answer.newest, 1, give_up,
+                             cfg.ll_span, early, late, extrapolated, limited);
+      q_row = kv_mesh_model::row_camera(frame.q_virtual, frame.q_scan, q_sj, cfg.ll_budget, clamped,
+                                        near);
+      q_row_answers = kv_mesh_model::row_camera(frame.q_virtual, frame.q_scan, answer.q,
+                                                cfg.ll_budget, clamped, near);
+      if (i == 32) begin
+        void'(mesh_answers[key].pop_front());
+        if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
+        if (clamped && !near) frame.budget_rows_min++;
+        if (clamped || near) frame.budget_rows_max++;
+        if (clamped && !near) budget_min[frame.stream]++;
+        if (clamped || near) budget_max[frame.stream]++;
+      end
+      return 1;
+    endfunction
+
+    // Vertices beyond the source edges, by the design's coordinates (DR-16 of the review).
+    function void note_outside(kv_frame_state frame, mesh_wr_t wr);
+      longint x, y, limit_x, limit_y;
+      real beyond;
+      x = longint'(wr.vtx.x);
+      y = longint'(wr.vtx.y);
+      limit_x = longint'(frame.src.width) * 256 - 128;
+      limit_y = longint'(frame.src.height) * 256 - 128;
+      beyond = 0.0;
+      if (-128 - x > beyond * 256.0) beyond = (-128 - x) / 256.0;
+      if (x - limit_x > beyond * 256.0) beyond = (x - limit_x) / 256.0;
+      if (-128 - y > beyond * 256.0) beyond = (-128 - y) / 256.0;
+      if (y - limit_y > beyond * 256.0) beyond = (y - limit_y) / 256.0;
+      if (beyond > 0.0) begin
+        frame.vertices_outside++;
+        outside_vertices++;
+      end
+      if (beyond > frame.worst_outside) frame.worst_outside = beyond;
+      if (beyond > worst_outside) worst_outside = beyond;
     endfunction
 
     // OUTPUT FRAMES
@@ -1265,6 +1556,11 @@ package kv_sb_pkg;
                                 give_ups, early_answers));
       kv_report::note($sformatf("vertices %0d, worst %.4f pixel (own orientation), %.4f pixel (design answers)",
                                 vertices, worst_vertex, worst_vertex_answers));
+      if (ll_checks)
+        kv_report::note($sformatf("extrapolated answers %0d, worst %.2e degree; vertices outside the source %0d, worst %.2f pixel; budget rows %0d to %0d %0d to %0d %0d to %0d %0d to %0d",
+                                  extrapolated_answers, worst_extrap, outside_vertices, worst_outside,
+                                  budget_min[0], budget_max[0], budget_min[1], budget_max[1],
+                                  budget_min[2], budget_max[2], budget_min[3], budget_max[3]));
       kv_report::note($sformatf("output frames checked %0d %0d %0d %0d, samples off by one LSB %0d",
                                 frames_checked[0], frames_checked[1], frames_checked[2],
                                 frames_checked[3], sample_mismatch_1lsb));

@@ -998,6 +998,7 @@ module tb_eis;
   `include "tests_cover.svh"
   `include "tests_lens.svh"
   `include "tests_closure.svh"
+  `include "tests_latch.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1069,6 +1070,7 @@ module tb_eis;
         if (!found) cover_tests(test_name, found);
         if (!found) lens_tests(test_name, found);
         if (!found) closure_tests(test_name, found);
+        if (!found) latch_tests(test_name, found);
 `ifdef KV_GATE
         if (!found) gate_tests(test_name, found);
 `endif

@@ -1,0 +1,365 @@
+  // LATE LATCH
+  // The 120 Hz configuration of the tests: a viewfinder on the source SOF and a second stream of
+  // the same source that re-reads the complete frame at the trigger between two SOF pulses, both
+  // with late latch. A display period is half a source frame, the display scans the output's 16
+  // cell rows in one period, and row 0 is scanned out one period after the frame's event.
+  // Every output sample is checked against the model by the scoreboard.
+
+  localparam int LL_SOURCE_PERIOD = 384 * 128 + 2000;  // rows times line time, plus vblank
+  localparam int LL_DISPLAY_PERIOD = LL_SOURCE_PERIOD / 2;
+  localparam int LL_STEP = LL_DISPLAY_PERIOD / 16;
+  localparam int LL_SPAN = 20000;  // ticks of 1 us, 20 ms
+  localparam int LL_BUDGET = 4096;  // 2^-8 rad of half angle per axis
+  localparam int LL_VIEW_LEAD = 4000;
+  localparam int LL_REREAD_LEAD = 8000;  // above LL_STEP and a cell row's execution
+  localparam int LL_REREAD_SOURCE_LEAD = -(1 << 30);  // puts H(j) past the scan-out
+
+  bit ll_dry = 0;  // no late-latch register access and every bank off, for a design without them
+
+  // Timebase of every trigger's port cycle, the event stamp of a frame that it begins.
+  always @(posedge clk)
+    if (sb != null && rst_n)
+      for (int n = 0; n < NUM_STREAMS; n++)
+        if (prod.trigger[n] === 1'b1) sb.on_trigger(n, longint'(cycle) + 1, longint'(timebase));
+
+  function automatic void ll_config(kv_stream_config cfg, int lead, bit eis, int budget);
+    cfg.eis_en = eis;
+    cfg.ll_program = !ll_dry;
+    cfg.ll_en = !ll_dry;
+    cfg.ll_offset = LL_DISPLAY_PERIOD;
+    cfg.ll_step = LL_STEP;
+    cfg.ll_lead = lead;
+    cfg.ll_span = LL_SPAN;
+    cfg.ll_budget = budget;
+  endfunction
+
+  function automatic void ll_begin();
+    ll_dry = $test$plusargs("ll_dry");
+    if (ll_dry) kv_report::note("dry run: late-latch registers are not written and every bank has it off");
+    sb.ll_checks = !ll_dry;
+    if ($test$plusargs("extrap_dump")) begin
+      string name;
+      if (!$value$plusargs("extrap_dump=%s", name)) name = {"build/trace/extrap_", test_name, ".txt"};
+      sb.extrap_dump = $fopen(name, "w");
+      if (sb.extrap_dump == 0) kv_report::error({"cannot open ", name});
+      else $fdisplay(sb.extrap_dump, "tick 281474977 delay 30 limit %0d", LL_SPAN);
+    end
+  endfunction
+
+  // A feature check that a dry run cannot make; the dry run then fails, so it never passes.
+  function automatic void ll_expect(bit ok, string what);
+    if (ll_dry) kv_report::error({"dry run, not checked: ", what});
+    else kv_report::check(ok, what);
+  endfunction
+
+  // Viewfinder on stream 0 and the re-reading stream on stream 1, both on source 0.
+  task automatic ll_pair(bit view_eis, bit reread_eis, bit rs, output kv_stream_config view,
+                         output kv_stream_config reread);
+    src_line_time = 128;
+    bring_up("src_p010_testsrc2");
+    ll_begin();
+    view = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    view.preview = 1;
+    view.rs_en = rs;
+    view.way_mask = 8'h0F;
+    view.mshr_quota = 96;
+    view.mshr_reserve = 32;
+    view.bucket_depth = 8;
+    view.bucket_period = 300;
+    ll_config(view, LL_VIEW_LEAD, view_eis, LL_BUDGET);
+    reread = stream_for(1, src_cfg[0], 0, 256, 256, 10);
+    reread.rs_en = rs;
+    reread.ext_trigger = 1;
+    reread.trig_rows = src_cfg[0].height;
+    // Without late latch such a lead would hold every row until the frame is overwritten.
+    reread.lead = ll_dry ? -2000 : LL_REREAD_SOURCE_LEAD;
+    reread.way_mask = 8'hF0;
+    reread.mshr_quota = 64;
+    reread.mshr_reserve = 16;
+    ll_config(reread, LL_REREAD_LEAD, reread_eis, LL_BUDGET);
+    start_stream(0, view);
+    start_stream(1, reread);
+    producer[0].start(2000);
+    // The trigger between two SOF pulses, once a frame is complete.
+    triggers.start(1, LL_SOURCE_PERIOD, 2000 + LL_SOURCE_PERIOD + LL_SOURCE_PERIOD / 2);
+  endtask
+
+  // Stop the sources and let the streams finish their frames, so the counters hold still.
+  task automatic ll_quiesce();
+    bit busy;
+    triggers.stop_all();
+    producer[0].stop_at_end = 1;
+    producer[1].stop_at_end = 1;
+    for (int waited = 0; waited < 2 * LL_SOURCE_PERIOD; waited += 1000) begin
+      repeat (1000) @(posedge clk);
+      busy = producer[0].enabled || producer[1].enabled;
+      for (int n = 0; n < NUM_STREAMS; n++)
+        if (sb.current[n] != null && !sb.current[n].checked && !sb.current[n].dropped) busy = 1;
+      if (!busy) break;
+    end
+    kv_report::check(!busy, "streams still busy after the sources stopped");
+    repeat (200) @(posedge clk);
+  endtask
+
+  // SPAN_COUNT and each stream's STM_BUDGET_COUNT against the answers and rows seen.
+  task automatic ll_counters(bit expect_span, bit [3:0] expect_budget);
+    bit [31:0] value;
+    longint setup;
+    setup = longint'(cycle) + 1;
+    regs.apb.read(REG_SPAN_COUNT, value);
+    ll_expect(sb.span_count_fits(int'(value), setup, longint'(cycle) + 1),
+              $sformatf("SPAN_COUNT %0d, span-limited answers seen %0d", value, sb.span_cycles.size()));
+    if (expect_span)
+      ll_expect(value > 0, "no extrapolation was held at the span limit");
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      int count;
+      regs.budget_count(n, count);
+      ll_expect(count >= sb.budget_min[n] && count <= sb.budget_max[n],
+                $sformatf("stream %0d STM_BUDGET_COUNT %0d, model %0d to %0d rows", n, count,
+                          sb.budget_min[n], sb.budget_max[n]));
+      if (expect_budget[n])
+        ll_expect(count > 0, $sformatf("stream %0d: no row turn held at the budget", n));
+    end
+    ll_expect(sb.extrapolated_answers > 0, "no extrapolated answer");
+  endtask
+
+  // Pan or hand shake, with stabilization off on one stream and on on the other.
+  task automatic test_ll_motion(bit pan);
+    kv_stream_config view, reread;
+    if (pan) imu_gen.add_pan(0.02, 0.40, 0.0, 1.5, 0.3);
+    ll_pair(!pan, pan, 1, view, reread);
+    wait_frames(0, 3);
+    wait_frames(1, 2);
+    ll_quiesce();
+    expect_status(0, 3, 0, 0);
+    expect_status(1, 2, 0, 0);
+    // In the pan the stream with stabilization off turns past its budget within a display period.
+    ll_counters(1, pan ? 4'b0001 : 4'b0000);
+  endtask
+
+  // A tilt of 120 degrees per second against the vertical margin. The re-read frame is scanned
+  // out about 70 ms after its exposure, so its correction is clamped, and no vertex of either
+  // stream may leave the source. The solve is off, because with it the motion during readout
+  // alone takes the crop outside the source in this tilt (doc/known_issues.rst).
+  task automatic test_ll_tilt(bit reread_eis);
+    kv_stream_config view, reread;
+    int state, error, done, drops, skipped, clamped;
+    imu_gen.add_pan(0.02, 0.40, 2.094, 0.0, 0.0);
+    ll_pair(!reread_eis, reread_eis, 0, view, reread);
+    wait_frames(0, 3);
+    wait_frames(1, 2);
+    ll_quiesce();
+    expect_status(0, 3, 0, 0);
+    expect_status(1, 2, 0, 0);
+    regs.status(1, state, error, done, drops, skipped, clamped);
+    ll_expect(clamped > 0, $sformatf("re-reading stream: %0d clamped frames", clamped));
+    ll_expect(sb.outside_vertices == 0,
+              $sformatf("%0d vertices outside the source, worst %.2f pixel", sb.outside_vertices,
+                        sb.worst_outside));
+    ll_counters(0, reread_eis ? 4'b0001 : 4'b0010);
+  endtask
+
+  // The gyro stops for longer than the give-up limit inside a late-latch span; the rows give up
+  // and take the newest orientation, not extrapolated.
+  task automatic test_ll_imu_stop();
+    kv_stream_config cfg;
+    bit [31:0] value;
+    imu_gen.add_gap(280, 400);
+    giveup_short = 1;
+    src_line_time = 128;
+    bring_up("src_p010_testsrc2");
+    ll_begin();
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    cfg.preview = 1;
+    ll_config(cfg, LL_VIEW_LEAD, 0, LL_BUDGET);
+    start_stream(0, cfg);
+    producer[0].start(2000);
+    wait_frames(0, 2);
+    ll_quiesce();
+    expect_status(0, 2, 0, 0);
+    regs.apb.read(REG_GIVEUP_COUNT, value);
+    kv_report::check(value == 32'(sb.give_ups) && value > 0,
+                     $sformatf("GIVEUP_COUNT %0d, queries seen with give_up %0d", value, sb.give_ups));
+    regs.apb.read(REG_IRQ_STATUS, value);
+    kv_report::check(value[9] == 1'b1, $sformatf("IRQ_STATUS 0x%08h after a give-up", value));
+    ll_expect(sb.extrapolated_answers > 0, "no extrapolated answer around the stop");
+  endtask
+
+  // One viewfinder run: frame 0 with late latch off, frame 1 on by a commit well before its SOF,
+  // frame 2 off again by a commit in its SOF cycle. With never set, no bank has it on. Returns the
+  // digests and source stamps of the frames with it off.
+  task automatic ll_toggle_run(bit never, output int digests[$], output longint stamps[$]);
+    kv_stream_config banks[3];
+    restart();
+    src_line_time = 128;
+    bring_up("src_p010_testsrc2");
+    ll_begin();
+    for (int k = 0; k < 3; k++) begin
+      banks[k] = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+      banks[k].preview = 1;
+      ll_config(banks[k], LL_VIEW_LEAD, 1, LL_BUDGET);
+      banks[k].ll_program = !never && !ll_dry;
+      banks[k].ll_en = !never && !ll_dry && k == 1;
+    end
+    producer[0].vblank = 8000;
+    start_stream(0, banks[0]);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    wait_frames(0, 1);
+    regs.program_stream(0, banks[1]);
+    sb.pending_cfg[0] = banks[1];
+    regs.commit(4'b0001);
+    wait_frames(0, 2);
+    regs.program_stream(0, banks[2]);
+    begin
+      longint sof_cycle;
+      bit [31:0] unused;
+      bit err;
+      while (producer[0].writing) @(posedge clk);
+      sof_cycle = producer[0].next_event;
+      while (longint'(cycle) < sof_cycle - 2) @(posedge clk);
+      sb.pending_cfg[0] = banks[2];
+      regs.apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, unused, err, 1'b1);
+      kv_report::check(longint'(cycle) == sof_cycle && prod.sof[0] === 1'b1,
+                       $sformatf("commit access phase in cycle %0d, SOF in cycle %0d", cycle, sof_cycle));
+    end
+    wait_frames(0, 3);
+    expect_status(0, 3, 0, 0);
+    for (int k = 0; k < sb.finished[0].size(); k++)
+      if (sb.finished[0][k].checked) begin
+        bit expected;
+        expected = !never && !ll_dry && sb.finished[0][k].record.frame_id == 1;
+        kv_report::check(sb.finished[0][k].cfg.ll_en == expected,
+                         $sformatf("frame %0d ran with ll_en %0d", sb.finished[0][k].record.frame_id,
+                                   sb.finished[0][k].cfg.ll_en));
+        if (!sb.finished[0][k].cfg.ll_en) begin
+          digests.push_back(sb.finished[0][k].output_crc);
+          stamps.push_back(longint'(sb.finished[0][k].record.sof_stamp));
+        end
+      end
+  endtask
+
+  task automatic test_ll_toggle();
+    int plain[$], toggled[$];
+    longint plain_stamps[$], toggled_stamps[$];
+    int matched;
+    ll_toggle_run(1, plain, plain_stamps);
+    ll_toggle_run(0, toggled, toggled_stamps);
+    matched = 0;
+    foreach (toggled[k])
+      foreach (plain[c])
+        if (toggled_stamps[k] == plain_stamps[c]) begin
+          matched++;
+          kv_report::check(toggled[k] == plain[c],
+                           $sformatf("frame of source stamp %0d with late latch off: digest %08h after toggling, %08h without late latch",
+                                     toggled_stamps[k], toggled[k], plain[c]));
+        end
+    kv_report::check(matched >= 2, $sformatf("%0d frames with late latch off in both runs", matched));
+  endtask
+
+  // Late-latch preview on source 0 alone, then beside a bulk stream of source 1 that sees SLVERR
+  // responses and a producer stall, and then a bank that breaks the budget rule.
+  task automatic ll_isolation_run(bit faults, output int digests[$], output longint stamps[$]);
+    kv_stream_config preview, bulk, illegal;
+    kv_frame_set set;
+    restart();
+    src_line_time = 128;
+    bring_up("src_p010_testsrc2");
+    ll_begin();
+    set = sb.frames[0];
+    preload(set, src_cfg[1]);
+    producer[1].line_time = src_cfg[1].line_time;
+    producer[1].height = src_cfg[1].height;
+    producer[1].ring_count = src_cfg[1].ring_count;
+    producer[1].exposure = src_cfg[1].exposure;
+    preview = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    preview.preview = 1;
+    preview.way_mask = 8'h0F;
+    preview.mshr_quota = 96;
+    preview.mshr_reserve = 32;
+    preview.bucket_depth = 8;
+    preview.bucket_period = 300;
+    ll_config(preview, LL_VIEW_LEAD, 1, LL_BUDGET);
+    start_stream(0, preview);
+    producer[0].start_at(TIMEBASE_START + 6000);
+    if (faults) begin
+      int state, error, done, drops, skipped, clamped;
+      bulk = stream_for(1, src_cfg[1], 1, 320, 256, 10);
+      bulk.way_mask = 8'hF0;
+      bulk.mshr_quota = 64;
+      bulk.mshr_reserve = 16;
+      bulk.lead = -2000;
+      ll_config(bulk, LL_VIEW_LEAD, 0, LL_BUDGET);
+      mem.err_ranges.push_back('{lo: src_cfg[1].base + 40'h4_0000,
+                                 hi: src_cfg[1].base + 40'(src_cfg[1].buf_stride) * 3, resp: 2'b10,
+                                 on_write: 1'b0});
+      start_stream(1, bulk);
+      producer[1].start_at(TIMEBASE_START + 6000);
+      producer[1].stall(30000, 9000);
+      while (sb.dropped_count[1] == 0) @(posedge clk);
+      regs.status(1, state, error, done, drops, skipped, clamped);
+      kv_report::check(error == int'(ERR_RD_RESP), $sformatf("bulk dropped with error %0d", error));
+      // A half angle of 0.87 degree per axis takes 20.5 of the 19 rows of vertical margin.
+      illegal = stream_for(1, src_cfg[1], 1, 320, 256, 10);
+      illegal.way_mask = bulk.way_mask;
+      illegal.mshr_quota = bulk.mshr_quota;
+      illegal.mshr_reserve = bulk.mshr_reserve;
+      illegal.lead = bulk.lead;
+      ll_config(illegal, LL_VIEW_LEAD, 0, 16000);
+      kv_report::check(!illegal.ll_budget_fits(src_cfg[1], 0, 0) || ll_dry,
+                       "the illegal bank meets the budget rule");
+      stream_cfg[1] = illegal;
+      regs.program_stream(1, illegal);
+      regs.commit(4'b0010);
+    end
+    wait_frames(0, 3);
+    for (int k = 0; k < sb.finished[0].size(); k++)
+      if (sb.finished[0][k].checked) begin
+        digests.push_back(sb.finished[0][k].output_crc);
+        stamps.push_back(longint'(sb.finished[0][k].record.sof_stamp));
+      end
+    kv_report::note($sformatf("late-latch preview band latency worst %0d cycles over %0d bands (target 11000)",
+                              sb.worst_latency, sb.latency_bands));
+    kv_report::check(sb.latency_bands > 0 && sb.worst_latency <= 11000,
+                     $sformatf("preview band latency %0d cycles over %0d bands", sb.worst_latency,
+                               sb.latency_bands));
+    expect_status(0, 3, 0, 0);
+    if (faults) begin
+      int state, error, done, drops, skipped, clamped;
+      regs.status(1, state, error, done, drops, skipped, clamped);
+      ll_expect(drops > 1 && error == int'(ERR_CONFIG),
+                $sformatf("bulk with a budget past its margin: %0d dropped, last error %0d", drops,
+                          error));
+    end
+  endtask
+
+  task automatic test_ll_isolation();
+    int alone[$], beside[$];
+    longint alone_stamps[$], beside_stamps[$];
+    int matched;
+    ll_isolation_run(0, alone, alone_stamps);
+    ll_isolation_run(1, beside, beside_stamps);
+    matched = 0;
+    foreach (beside[k])
+      foreach (alone[c])
+        if (beside_stamps[k] == alone_stamps[c]) begin
+          matched++;
+          kv_report::check(beside[k] == alone[c],
+                           $sformatf("preview frame of source stamp %0d: digest %08h beside the faults, %08h alone",
+                                     beside_stamps[k], beside[k], alone[c]));
+        end
+    kv_report::check(matched >= 2, $sformatf("%0d preview frames of the same source frame in both runs", matched));
+  endtask
+
+  task automatic latch_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_ll_pan": test_ll_motion(1);
+      "top_ll_shake": test_ll_motion(0);
+      "top_ll_tilt": test_ll_tilt(0);
+      "top_ll_tilt_eis": test_ll_tilt(1);
+      "top_ll_imu_stop": test_ll_imu_stop();
+      "top_ll_toggle": test_ll_toggle();
+      "top_ll_isolation": test_ll_isolation();
+      default: found = 1'b0;
+    endcase
+  endtask
