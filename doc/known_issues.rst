@@ -186,6 +186,13 @@ Failing tests
        10,595 and 11,724 on the final RTL of the second attempt, the best
        figure over the whole frame.
 
+   * - ``top_ll_pan``, ``top_ll_shake``, ``top_ll_tilt``, ``top_ll_tilt_eis``,
+       ``top_ll_imu_stop``, ``top_ll_toggle``, ``top_ll_isolation``
+     - Late latch is specified but not yet in the RTL, so the late-latch
+       register block answers PSLVERR and no query is extrapolated. With
+       ``+ll_dry`` (no late-latch register written) their traffic and the
+       scoreboard run clean on this tree, and only the feature checks fail.
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -409,6 +416,40 @@ Missed or unmeasured targets
 
 Weaknesses
 ----------
+
+- Late latch, found with the reference model (``model_ll``): the smoother's
+  clamp measures the correction at the row-0 exposure only, so with the
+  rolling-shutter solve on, the motion during the readout alone takes the crop
+  outside the source in a fast tilt. In the model's tilt of 120 degrees per
+  second on the 512x384 source (readout 49 ms, ``fy`` = 500, 14 of 19 rows of
+  margin programmed), 51 of 561 vertices leave the source by up to 26.9 pixels
+  with stabilization off, and 66 with it on, while none does without the
+  solve. At the product's readout of 16.6 ms the same tilt moves the last rows
+  by about 126 rows at ``fy`` = 3,600, nearly the whole margin of 129. The
+  fast-tilt tests therefore run without the solve; review item DR-16 asks for
+  every source coordinate inside the source with the solve as the product
+  runs it.
+- Late latch: the latch term ``t_scan(j) - ll_lead`` binds for a re-reading
+  stream only if its source lead puts ``H(j)`` after the scan-out. With the
+  positive lead of the viewfinder rule, ``H(j)`` of a re-read frame lies in
+  the past and the frame is built from the exposure, not from the display.
+  The specification states that the second term binds for such a stream
+  without saying how its lead must be set. The tests give the re-reading
+  stream a lead of -2^30.
+- Late latch: the row camera renormalizes the clamped turn, so a clamped
+  component ends slightly above the budget ``b``, by the factor ``1 / |r'|``
+  (below 1 + 2^-10 for the tests' turns). ``model_ll`` holds the row turn
+  to ``1.001 b``.
+- The scoreboard takes the query latency of the late-latch specification
+  (56 cycles) in the late-latch tests, and in every other test the first
+  answer's latency, 32 or 56, for the whole run, so the tests written before
+  late latch pass on the RTL of either revision. Once late latch is in the
+  RTL the other tests should hold it to 56 too.
+- ``check_extrap.py`` checks only the model's answers in ``make test``. The
+  design's extrapolated answers are checked by the scoreboard against the
+  model, and with ``+extrap_dump`` a late-latch test writes them for
+  ``check_extrap.py``, which is not run on them until the feature is in the
+  RTL.
 
 - ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
   work) failed for three reasons, though its totals passed: 99.4% of lines

@@ -909,8 +909,8 @@ off. A dry run checks the test's traffic and the testbench, not the feature.
 Late latch
 ----------
 
-None of the tests below exists yet. They are the plan for late latch, and
-each one fails until the feature is in the RTL.
+The model test and the top-level tests below exist, and the unit tests are
+still a plan. Every test that needs the feature fails until it is in the RTL.
 
 The model computes, in double precision, the scan-out times ``t_scan(j)``,
 the horizons ``H_ll(j)``, the extrapolation ``normalize(q_h (1, v))`` with ``v``
@@ -960,23 +960,46 @@ Accuracy.
      - reset values, read-back and banking of the late-latch block, the
        unmapped words ``0x18`` and ``0x1C``, ``SPAN_COUNT`` and
        ``STM_BUDGET_COUNT``
-   * - ``top_ll_pan``
-     - 120 Hz viewfinder and re-reading stream with late latch during a pan
-       and hand shake, stabilization off and on
-   * - ``top_ll_tilt``
-     - fast tilt against the margin with a re-read frame, stabilization off
-       and on: every source coordinate of the crop inside the source, the
-       clamp and budget counters as the model gives
+   * - ``model_ll``
+     - the model's extrapolation on the hand-shake and pan traces of the
+       testbench's gyro model (the answer independent of later history, a
+       time on the horizon, span limits of zero, at and past the limit, a
+       horizon on a stamp, in a gap and before the oldest entry, a give-up,
+       the half-angle clamp), ``H_ll(j)`` with either term binding and across
+       2^64, the row camera and its budget, the smoother's clamp with the
+       budget terms, and a fast tilt of a re-read frame with no vertex
+       outside the source without the rolling-shutter solve; it dumps the
+       answers for ``extrap_scipy``
+   * - ``extrap_scipy``
+     - ``dv/scripts/check_extrap.py`` in ``make test``: each extrapolated
+       answer of the model against the orientation at the horizon composed
+       with the rotation vector of the interval's rate times the span, within
+       four times the per-component bound of Orientation, Accuracy plus the
+       first-order term ``x^3`` of a half angle ``x``; the angle to the
+       orientation integrated at the answer's time is reported with no target
+   * - ``top_ll_pan``, ``top_ll_shake``
+     - viewfinder on the SOF and re-reading stream on the trigger between two
+       SOF pulses, both with late latch and rolling-shutter correction,
+       during a pan (viewfinder with stabilization off, re-reader on) and
+       hand shake (the other way round); every sample, answer, horizon and
+       vertex against the model, ``SPAN_COUNT`` and ``STM_BUDGET_COUNT``
+   * - ``top_ll_tilt``, ``top_ll_tilt_eis``
+     - tilt of 120 degrees per second against the vertical margin, with the
+       re-reading stream's stabilization off and on (the viewfinder the other
+       way): the re-read frames clamped and no vertex outside the source; the
+       solve is off, see Known issues
    * - ``top_ll_imu_stop``
-     - IMU stop inside a span during a late-latch frame
+     - gyro stop longer than the give-up limit inside a span: the rows give
+       up, ``GIVEUP_COUNT`` and ``IRQ_STATUS.giveup``
    * - ``top_ll_toggle``
-     - ``ll_en`` set and cleared by commits before an SOF and in the SOF
-       cycle; the frames with ``ll_en`` clear bit-identical to a run without
-       late latch
+     - ``ll_en`` set by a commit before an SOF and cleared by one in the SOF
+       cycle; the frames with it clear bit-identical to a run that never sets
+       it
    * - ``top_ll_isolation``
-     - late-latch preview bit-identical to its run alone, and its bands within
-       11,000 cycles, while the bulk stream sees SLVERR responses, AXI stalls
-       and an illegal configuration (a budget larger than its margin)
+     - late-latch preview, with the lead of the viewfinder rule, bit-identical
+       to its run alone and its bands within 11,000 cycles, while the bulk
+       stream sees SLVERR responses, a producer stall and then a bank whose
+       budget is larger than its margin (``ERR_CONFIG``)
    * - random regression
      - the draw of ``kv_rand_pkg`` covers ``ll_en``, the offset, step, lead,
        span limit and budget, with stabilization and rolling-shutter
@@ -995,6 +1018,17 @@ the rows' turn. The re-reading stream's frame query waits up to
 ``ll_offset - ll_lead + W``, about 2.65 M cycles, so ``giveup_limit`` is
 4,000,000 cycles. These are the tests' choices, not values the engine
 requires.
+
+The top-level tests scale this timing to their 512x384 source with a line time
+of 128 cycles and a tick of one cycle: a source frame of 51,152 cycles, a
+display period of half of it (25,576 ticks, ``ll_offset``), ``ll_step`` =
+1,598, a span limit of 20,000 and a budget of 4,096 (2^-8 rad). The
+viewfinder has ``ll_lead`` = 4,000 and the re-reading stream 8,000, with a
+source lead of -2^30 so that its latch term binds. With the plusarg
+``+ll_dry`` they write no late-latch register and run every bank with it off,
+which checks the traffic and the testbench, and every feature check then
+fails. ``+extrap_dump`` writes the design's extrapolated answers with the
+model's entries for ``check_extrap.py``.
 
 Lost and back-to-back SOF pulses
 --------------------------------

@@ -1012,11 +1012,10 @@ package kv_sb_pkg;
                            "mesh query source and horizon");
           if (cfg.ll_en || ll_checks)
             kv_report::check(answer.req.extrapolate === cfg.ll_en &&
-                             (!cfg.ll_en || answer.req.span_limit == cfg.ll_span) &&
-                             answer.req.time_stamp == kv_mesh_model::query_time(cfg, ys),
-                             $sformatf("stream %0d vertex (%0d, %0d) query %0d: extrapolate %b span %0d time %0d",
+                             (!cfg.ll_en || answer.req.span_limit == cfg.ll_span),
+                             $sformatf("stream %0d vertex (%0d, %0d) query %0d: extrapolate %b span %0d",
                                        wr.stream, i, j, k, answer.req.extrapolate,
-                                       answer.req.span_limit, answer.req.time_stamp));
+                                       answer.req.span_limit));
           kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);

@@ -53,8 +53,10 @@
   endfunction
 
   // Viewfinder on stream 0 and the re-reading stream on stream 1, both on source 0.
-  task automatic ll_pair(bit view_eis, bit reread_eis, bit rs, output kv_stream_config view,
-                         output kv_stream_config reread);
+  // With reserve set the margin registers keep a quarter of the room, for the growth of the
+  // shift toward the edges that the clamp's bound leaves out (Orientation, Path smoother).
+  task automatic ll_pair(bit view_eis, bit reread_eis, bit rs, bit reserve,
+                         output kv_stream_config view, output kv_stream_config reread);
     src_line_time = 128;
     bring_up("src_p010_testsrc2");
     ll_begin();
@@ -77,6 +79,14 @@
     reread.mshr_quota = 64;
     reread.mshr_reserve = 16;
     ll_config(reread, LL_REREAD_LEAD, reread_eis, LL_BUDGET);
+    if (reserve) begin
+      view.margin_x = view.margin_x * 3 / 4;
+      view.margin_y = view.margin_y * 3 / 4;
+      reread.margin_x = reread.margin_x * 3 / 4;
+      reread.margin_y = reread.margin_y * 3 / 4;
+    end
+    kv_report::check(view.ll_budget_fits(src_cfg[0], 0, 0) && reread.ll_budget_fits(src_cfg[0], 0, 0),
+              "the budget fits the margins");
     start_stream(0, view);
     start_stream(1, reread);
     producer[0].start(2000);
@@ -127,7 +137,7 @@
   task automatic test_ll_motion(bit pan);
     kv_stream_config view, reread;
     if (pan) imu_gen.add_pan(0.02, 0.40, 0.0, 1.5, 0.3);
-    ll_pair(!pan, pan, 1, view, reread);
+    ll_pair(!pan, pan, 1, 0, view, reread);
     wait_frames(0, 3);
     wait_frames(1, 2);
     ll_quiesce();
@@ -145,7 +155,7 @@
     kv_stream_config view, reread;
     int state, error, done, drops, skipped, clamped;
     imu_gen.add_pan(0.02, 0.40, 2.094, 0.0, 0.0);
-    ll_pair(!reread_eis, reread_eis, 0, view, reread);
+    ll_pair(!reread_eis, reread_eis, 0, 1, view, reread);
     wait_frames(0, 3);
     wait_frames(1, 2);
     ll_quiesce();
@@ -279,6 +289,11 @@
     preview.bucket_depth = 8;
     preview.bucket_period = 300;
     ll_config(preview, LL_VIEW_LEAD, 1, LL_BUDGET);
+    // The viewfinder rule of Mesh (Viewfinder lead), with A grown by 400 cycles for late latch.
+    begin
+      longint least;
+      preview.lead = spec_viewfinder_lead(preview, src_cfg[0], least) + 4 * src_cfg[0].line_time;
+    end
     start_stream(0, preview);
     producer[0].start_at(TIMEBASE_START + 6000);
     if (faults) begin
