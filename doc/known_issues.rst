@@ -429,17 +429,14 @@ Weaknesses
   fast-tilt tests therefore run without the solve; review item DR-16 asks for
   every source coordinate inside the source with the solve as the product
   runs it.
-- Late latch: the latch term ``t_scan(j) - ll_lead`` binds for a re-reading
-  stream only if its source lead puts ``H(j)`` after the scan-out. With the
-  positive lead of the viewfinder rule, ``H(j)`` of a re-read frame lies in
-  the past and the frame is built from the exposure, not from the display.
-  The specification states that the second term binds for such a stream
-  without saying how its lead must be set. The tests give the re-reading
-  stream a lead of -2^30.
 - Late latch: the row camera renormalizes the clamped turn, so a clamped
   component ends slightly above the budget ``b``, by the factor ``1 / |r'|``
   (below 1 + 2^-10 for the tests' turns). ``model_ll`` holds the row turn
   to ``1.001 b``.
+- Late latch: the smoother's reset of its filter when ``ll_en`` changes is
+  checked only through the model at the top level, where no test changes
+  ``ll_en`` with stabilization on. ``top_ll_toggle`` runs with it off, so that
+  its cleared frames can be compared bit for bit with a run without late latch.
 - The scoreboard takes the query latency of the late-latch specification
   (56 cycles) in the late-latch tests, and in every other test the first
   answer's latency, 32 or 56, for the whole run, so the tests written before

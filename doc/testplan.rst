@@ -993,8 +993,8 @@ Accuracy.
        up, ``GIVEUP_COUNT`` and ``IRQ_STATUS.giveup``
    * - ``top_ll_toggle``
      - ``ll_en`` set by a commit before an SOF and cleared by one in the SOF
-       cycle; the frames with it clear bit-identical to a run that never sets
-       it
+       cycle, with stabilization off; the frames with it clear bit-identical
+       to a run that never sets it
    * - ``top_ll_isolation``
      - late-latch preview, with the lead of the viewfinder rule, bit-identical
        to its run alone and its bands within 11,000 cycles, while the bulk
@@ -1025,10 +1025,11 @@ requires.
 
 The top-level tests scale this timing to their 512x384 source with a line time
 of 128 cycles and a tick of one cycle: a source frame of 51,152 cycles, a
-display period of half of it (25,576 ticks, ``ll_offset``), ``ll_step`` =
-1,598, a span limit of 20,000 and a budget of 4,096 (2^-8 rad). The
-viewfinder has ``ll_lead`` = 4,000 and the re-reading stream 8,000, with a
-source lead of -2^30 so that its latch term binds. With the plusarg
+display period of half of it (25,576 ticks, the re-reading stream's
+``ll_offset``), ``ll_step`` = 1,598, a span limit of 20,000 and a budget of
+4,096 (2^-8 rad). The viewfinder has ``ll_offset`` = 29,838, 7/6 of a
+period as in the product example, and both streams have ``ll_lead`` = 8,000,
+so that the viewfinder's latch term binds for its last rows. With the plusarg
 ``+ll_dry`` they write no late-latch register and run every bank with it off,
 which checks the traffic and the testbench, and every feature check then
 fails. ``+extrap_dump`` writes the design's extrapolated answers with the

@@ -372,6 +372,7 @@ package kv_geom_pkg;
     bit    qv_valid[4];
     quat_r qref[4];
     bit    qref_valid[4];
+    bit    qv_ll[4];  // ll_en of the frame that stored qv
 
     function new();
       reset();
@@ -380,6 +381,7 @@ package kv_geom_pkg;
     function void reset();
       foreach (qv_valid[n]) begin
         qv_valid[n] = 0;
+        qv_ll[n] = 0;
         qref_valid[n] = 0;
         qv[n] = identity();
         qref[n] = identity();
@@ -453,7 +455,8 @@ package kv_geom_pkg;
 
     // One frame with late latch (Orientation, Path smoother, Late latch): steps 1 to 5 follow
     // q_p, the orientation predicted at scan-out, and the clamp measures against q_m. With
-    // cfg.ll_en clear q_p must be q_m, and the result is that of the filter without late latch.
+    // cfg.ll_en clear q_p is not used, and the result is that of the filter without late latch.
+    // A stored q_v of the other ll_en counts as invalid, as after reset.
     function quat_r step_ll(int n, quat_r q_m, quat_r q_p, smooth_cfg_t cfg, int index_shift,
                             int clamp_choice, output bit clamped, output bit valid_choice,
                             output bit near_index, output bit near_clamp,
@@ -468,8 +471,8 @@ package kv_geom_pkg;
       near_index = 0;
       near_clamp = 0;
       q_ref_next = qref[n];
-      q_ref_valid_next = qref_valid[n];
-      if (!cfg.eis_en || !qv_valid[n]) begin
+      q_ref_valid_next = qref_valid[n] && qv_ll[n] == cfg.ll_en;
+      if (!cfg.eis_en || !qv_valid[n] || qv_ll[n] != cfg.ll_en) begin
         q_ref_valid_next = 0;
         if (!cfg.ll_en) begin
           valid_choice = (index_shift == 0 && clamp_choice == 0);
@@ -547,9 +550,11 @@ package kv_geom_pkg;
     endfunction
 
     // Keep the design's accepted result as the state of the next frame.
-    function void accept(int n, quat_r q_v, quat_r q_ref_next, bit q_ref_valid_next);
+    function void accept(int n, quat_r q_v, quat_r q_ref_next, bit q_ref_valid_next,
+                         bit ll_en = 0);
       qv[n] = q_v;
       qv_valid[n] = 1;
+      qv_ll[n] = ll_en;
       qref[n] = q_ref_next;
       qref_valid[n] = q_ref_valid_next;
     endfunction
@@ -814,6 +819,7 @@ package kv_geom_pkg;
     longint lens_scale_y;
     longint lens_row_pad;
     bit     ll_en;  // late latch (Mesh, Late latch)
+    bit     ll_reread;  // the frame's event took the last complete frame
     bit     eis_en;  // with late latch clear, each row takes its own virtual camera
     longint event_stamp;
     longint ll_offset;  // unsigned 32 bits
@@ -854,10 +860,12 @@ package kv_geom_pkg;
       return cfg.event_stamp + cfg.ll_offset + longint'(j) * cfg.ll_step;
     endfunction
 
+    // A re-read frame takes the scan-out term alone.
     static function longint horizon_ll(mesh_cfg_t cfg, int j);
       longint h, latch;
       h = horizon(cfg, j);
       latch = scan_time(cfg, j) - cfg.ll_lead;
+      if (cfg.ll_reread) return latch;
       return (unsigned'(latch) < unsigned'(h)) ? latch : h;
     endfunction
 

@@ -685,6 +685,15 @@ module tb_model;
     check(kv_mesh_model::row_horizon(cfg, 0) == h0 - 50,
           $sformatf("wrapped frame, latch binding: horizon %0d, expected %0d",
                     kv_mesh_model::row_horizon(cfg, 0), h0 - 50));
+    // A re-read frame takes the scan-out term even where H(j) is earlier.
+    cfg = ll_mesh_cfg();
+    cfg.ll_lead = 4000;
+    cfg.ll_offset = 900000;
+    cfg.ll_reread = 1;
+    for (int j = 0; j <= 16; j++)
+      check(kv_mesh_model::row_horizon(cfg, j) == cfg.event_stamp + 900000 + j * cfg.ll_step - 4000 &&
+            kv_mesh_model::row_horizon(cfg, j) > kv_mesh_model::horizon(cfg, j),
+            $sformatf("re-read row %0d horizon %0d", j, kv_mesh_model::row_horizon(cfg, j)));
     // Off, every horizon is H(j) whatever the other fields hold.
     off = ll_mesh_cfg();
     off.ll_en = 0;
@@ -787,7 +796,19 @@ module tb_model;
     q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
                            ref_valid);
     check(!clamped && component_error(q_v, q_p) < 1.0e-12, "stabilization on: the filter follows q_p");
-    // Late latch off ignores q_p.
+    // A q_v stored without late latch does not enter a late-latch frame: with a coefficient of
+    // zero the filter would hold it, but the frame starts afresh at q_p.
+    for (int k = 0; k < 8; k++) cfg.coef[k] = 0.0;
+    smoother.accept(1, normalize(mul(q_m, quat(1.0, 0.0, 0.003, 0.0))), identity(), 0, 0);
+    q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(!clamped && component_error(q_v, q_p) < 1.0e-12, "a q_v of the other ll_en is used");
+    smoother.accept(1, q_v, identity(), 0, 1);
+    q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
+                           ref_valid);
+    check(!clamped && component_error(q_v, smoother.qv[1]) < 1.0e-12,
+          "a q_v of the same ll_en is not held");
+    // Late latch off ignores q_p and a late-latch q_v.
     cfg.ll_en = 0;
     q_v = smoother.step_ll(1, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
                            ref_valid);
@@ -823,7 +844,7 @@ module tb_model;
     mesh.scale_x = 88474;
     mesh.scale_y = 88474;
     mesh.margin_y = 19;
-    mesh.lead = -(64'sd1 <<< 30);
+    mesh.ll_reread = 1;
     mesh.event_stamp = mesh.sof_stamp + 2000 + 40000;
     mesh.ll_offset = 25600;
     mesh.ll_lead = 8000;
@@ -834,12 +855,11 @@ module tb_model;
     if (!eis_en) kv_smoother_model::budget_terms(mesh.ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
     time_stamp = mesh.sof_stamp + 1000;
     t_scan0 = mesh.event_stamp + mesh.ll_offset;
-    horizon = time_stamp - mesh.lead;
-    if (unsigned'(t_scan0 - mesh.ll_lead) < unsigned'(horizon)) horizon = t_scan0 - mesh.ll_lead;
+    horizon = t_scan0 - mesh.ll_lead;
     newest = model.index_at(horizon) + 1;
     begin
       bit b, a, x, lim;
-      q_m = model.query_ll(0, time_stamp, horizon, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
+      q_m = model.query_ll(0, time_stamp, horizon, newest, 0, 0, LL_SPAN_LIMIT, b, a, x, lim);
       q_p = model.query_ll(0, t_scan0, horizon, newest, 1, 0, LL_SPAN_LIMIT, b, a, x, lim);
     end
     q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,

@@ -62,6 +62,7 @@ package kv_sb_pkg;
     // late latch
     longint         event_stamp;  // expected stamp of the event that began the frame
     bit             event_known;
+    bit             reread;  // the event took the last complete frame of the source
     quat_r          q_scan;
     bit [127:0]     smoother_answers[$];  // port-0 answers of the frame, in order
     int             smoother_queries;
@@ -446,15 +447,17 @@ package kv_sb_pkg;
         k = current[n].smoother_queries;
         t_scan0 = current[n].event_stamp + longint'(current[n].cfg.ll_offset);
         latch = t_scan0 - longint'(current[n].cfg.ll_lead);
-        if (unsigned'(latch) < unsigned'(horizon)) horizon = latch;
+        if (current[n].reread || unsigned'(latch) < unsigned'(horizon)) horizon = latch;
+        // The exposure query is held at the horizon, the scan-out query extrapolated.
         kv_report::check(k <= 2 && req.source == current[n].cfg.source &&
                          req.time_stamp == ((k == 1) ? time_stamp : t_scan0) &&
-                         req.horizon == horizon && req.extrapolate === 1'b1 &&
+                         req.horizon == horizon && req.extrapolate === (k == 2) &&
                          req.span_limit == current[n].cfg.ll_span,
-                         $sformatf("late-latch smoother query %0d of stream %0d: source %0d time %0d horizon %0d extrapolate %b span %0d, expected %0d %0d %0d 1 %0d",
+                         $sformatf("late-latch smoother query %0d of stream %0d: source %0d time %0d horizon %0d extrapolate %b span %0d, expected %0d %0d %0d %0d %0d",
                                    k, n, req.source, req.time_stamp, req.horizon, req.extrapolate,
                                    req.span_limit, current[n].cfg.source,
-                                   (k == 1) ? time_stamp : t_scan0, horizon, current[n].cfg.ll_span));
+                                   (k == 1) ? time_stamp : t_scan0, horizon, k == 2,
+                                   current[n].cfg.ll_span));
         return;
       end
       if (ll_checks)
@@ -551,7 +554,7 @@ package kv_sb_pkg;
                        $sformatf("stream %0d q_virtual differs by %.3e (clamped %0d, model %0d)",
                                  n, best_error, fo.clamped, best_clamped));
       if (fo.clamped) clamp_count[n]++;
-      smoother.accept(n, q_v, best_ref, best_ref_valid);
+      smoother.accept(n, q_v, best_ref, best_ref_valid, frame.cfg.ll_en);
     endfunction
 
     // A dropped frame is not checked and may be left incomplete.
@@ -611,11 +614,16 @@ package kv_sb_pkg;
 
     // The stamp of the event that began the frame: the SOF stamp, or the timebase of the
     // trigger's port cycle (Frames, Start-of-frame events).
+    // A trigger frame re-reads when the frame it took is not the one being written at the
+    // trigger, as check_source_choice found it.
     function void expect_event_stamp(int n, kv_frame_state frame);
       frame.event_known = 0;
+      frame.reread = 0;
       frame.event_stamp = longint'(frame.record.sof_stamp);
       if (frame.cfg.ext_trigger) begin
         longint pulse;
+        int writing;
+        kv_producer prod;
         pulse = -1;
         for (int k = 0; k < triggers.pulses[n].size(); k++)
           if (triggers.pulses[n][k] <= cycle - 3) pulse = triggers.pulses[n][k];
@@ -625,6 +633,11 @@ package kv_sb_pkg;
           return;
         end
         frame.event_stamp = trigger_timebase[n][pulse];
+        prod = producer[frame.cfg.source];
+        writing = -1;
+        foreach (prod.frames[k]) if (prod.frames[k].sof_cycle <= pulse && !prod.frames[k].lost) writing = k;
+        frame.reread = writing < 0 || !(prod.frames[writing].buffer == frame.record.src_buf &&
+                                        64'(prod.frames[writing].stamp) == frame.record.sof_stamp);
       end
       frame.event_known = 1;
       if (ll_checks || frame.cfg.ll_en)
@@ -904,6 +917,7 @@ package kv_sb_pkg;
       cfg.eis_en = frame.cfg.eis_en;
       if (frame.cfg.ll_en) begin
         cfg.ll_en = 1;
+        cfg.ll_reread = frame.reread;
         cfg.event_stamp = frame.event_stamp;
         cfg.ll_offset = longint'(frame.cfg.ll_offset);
         cfg.ll_step = frame.cfg.ll_step;

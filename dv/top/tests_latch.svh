@@ -10,9 +10,11 @@
   localparam int LL_STEP = LL_DISPLAY_PERIOD / 16;
   localparam int LL_SPAN = 20000;  // ticks of 1 us, 20 ms
   localparam int LL_BUDGET = 4096;  // 2^-8 rad of half angle per axis
-  localparam int LL_VIEW_LEAD = 4000;
-  localparam int LL_REREAD_LEAD = 8000;  // above LL_STEP and a cell row's execution
-  localparam int LL_REREAD_SOURCE_LEAD = -(1 << 30);  // puts H(j) past the scan-out
+  // The viewfinder is scanned out 7/6 of a period after its SOF, so that no output row is
+  // scanned out before its source rows are released, as the product example sets it.
+  localparam int LL_VIEW_OFFSET = LL_DISPLAY_PERIOD * 7 / 6;
+  localparam int LL_VIEW_LEAD = 8000;  // the latch term binds for the last rows
+  localparam int LL_REREAD_LEAD = 8000;  // above LL_STEP, W and a cell row's execution
 
   bit ll_dry = 0;  // no late-latch register access and every bank off, for a design without them
 
@@ -22,11 +24,12 @@
       for (int n = 0; n < NUM_STREAMS; n++)
         if (prod.trigger[n] === 1'b1) sb.on_trigger(n, longint'(cycle) + 1, longint'(timebase));
 
-  function automatic void ll_config(kv_stream_config cfg, int lead, bit eis, int budget);
+  function automatic void ll_config(kv_stream_config cfg, int lead, bit eis, int budget,
+                                    int offset = LL_VIEW_OFFSET);
     cfg.eis_en = eis;
     cfg.ll_program = !ll_dry;
     cfg.ll_en = !ll_dry;
-    cfg.ll_offset = LL_DISPLAY_PERIOD;
+    cfg.ll_offset = offset;
     cfg.ll_step = LL_STEP;
     cfg.ll_lead = lead;
     cfg.ll_span = LL_SPAN;
@@ -35,7 +38,7 @@
 
   function automatic void ll_begin();
     ll_dry = $test$plusargs("ll_dry");
-    if (ll_dry) kv_report::note("dry run: late-latch registers are not written and every bank has it off");
+    if (ll_dry) kv_report::error("dry run: late-latch registers are not written and every bank has it off");
     sb.ll_checks = !ll_dry;
     if ($test$plusargs("extrap_dump")) begin
       string name;
@@ -73,12 +76,10 @@
     reread.rs_en = rs;
     reread.ext_trigger = 1;
     reread.trig_rows = src_cfg[0].height;
-    // Without late latch such a lead would hold every row until the frame is overwritten.
-    reread.lead = ll_dry ? -2000 : LL_REREAD_SOURCE_LEAD;
     reread.way_mask = 8'hF0;
     reread.mshr_quota = 64;
     reread.mshr_reserve = 16;
-    ll_config(reread, LL_REREAD_LEAD, reread_eis, LL_BUDGET);
+    ll_config(reread, LL_REREAD_LEAD, reread_eis, LL_BUDGET, LL_DISPLAY_PERIOD);
     if (reserve) begin
       view.margin_x = view.margin_x * 3 / 4;
       view.margin_y = view.margin_y * 3 / 4;
@@ -207,7 +208,8 @@
     for (int k = 0; k < 3; k++) begin
       banks[k] = stream_for(0, src_cfg[0], 0, 256, 256, 10);
       banks[k].preview = 1;
-      ll_config(banks[k], LL_VIEW_LEAD, 1, LL_BUDGET);
+      // Stabilization off, so that a cleared frame owes nothing to the filter's reset.
+      ll_config(banks[k], LL_VIEW_LEAD, 0, LL_BUDGET);
       banks[k].ll_program = !never && !ll_dry;
       banks[k].ll_en = !never && !ll_dry && k == 1;
     end
