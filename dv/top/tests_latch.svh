@@ -18,11 +18,18 @@
 
   bit ll_dry = 0;  // no late-latch register access and every bank off, for a design without them
 
-  // Timebase of every trigger's port cycle, the event stamp of a frame that it begins.
-  always @(posedge clk)
-    if (sb != null && rst_n)
-      for (int n = 0; n < NUM_STREAMS; n++)
-        if (prod.trigger[n] === 1'b1) sb.on_trigger(n, longint'(cycle) + 1, longint'(timebase));
+  bit ll_monitor_running = 0;
+
+  // Timebase of every trigger's port cycle, the event stamp of a frame that it begins. Forked by
+  // the tests rather than an always block, so the other tests keep their random sequences.
+  task automatic ll_trigger_monitor();
+    forever begin
+      @(posedge clk);
+      if (rst_n)
+        for (int n = 0; n < NUM_STREAMS; n++)
+          if (prod.trigger[n] === 1'b1) sb.on_trigger(n, longint'(cycle) + 1, longint'(timebase));
+    end
+  endtask
 
   function automatic void ll_config(kv_stream_config cfg, int lead, bit eis, int budget,
                                     int offset = LL_VIEW_OFFSET);
@@ -36,10 +43,16 @@
     cfg.ll_budget = budget;
   endfunction
 
-  function automatic void ll_begin();
+  task automatic ll_begin();
     ll_dry = $test$plusargs("ll_dry");
     if (ll_dry) kv_report::error("dry run: late-latch registers are not written and every bank has it off");
     sb.ll_checks = !ll_dry;
+    if (!ll_monitor_running) begin
+      ll_monitor_running = 1;
+      fork
+        ll_trigger_monitor();
+      join_none
+    end
     if ($test$plusargs("extrap_dump")) begin
       string name;
       if (!$value$plusargs("extrap_dump=%s", name)) name = {"build/trace/extrap_", test_name, ".txt"};
@@ -47,7 +60,7 @@
       if (sb.extrap_dump == 0) kv_report::error({"cannot open ", name});
       else $fdisplay(sb.extrap_dump, "tick 281474977 delay 30 limit %0d", LL_SPAN);
     end
-  endfunction
+  endtask
 
   // A feature check that a dry run cannot make; the dry run then fails, so it never passes.
   function automatic void ll_expect(bit ok, string what);
