@@ -641,9 +641,11 @@ package kv_sb_pkg;
       end
       frame.event_known = 1;
       if (ll_checks || frame.cfg.ll_en)
-        kv_report::check(longint'(frame.record.event_stamp) == frame.event_stamp,
-                         $sformatf("stream %0d frame %0d event stamp %0d, expected %0d", n,
-                                   frame.record.frame_id, frame.record.event_stamp, frame.event_stamp));
+        kv_report::check(longint'(frame.record.event_stamp) == frame.event_stamp &&
+                         frame.record.reread === frame.reread,
+                         $sformatf("stream %0d frame %0d event stamp %0d reread %b, expected %0d %0d", n,
+                                   frame.record.frame_id, frame.record.event_stamp, frame.record.reread,
+                                   frame.event_stamp, frame.reread));
     endfunction
 
     function void on_trigger(int n, longint port_cycle, longint timebase);

@@ -108,6 +108,40 @@
     triggers.start(1, LL_SOURCE_PERIOD, 2000 + LL_SOURCE_PERIOD + LL_SOURCE_PERIOD / 2);
   endtask
 
+  // Three viewfinder frames and two re-read frames: the producer stops after its third frame, and
+  // the triggers after their second.
+  task automatic ll_pair_frames();
+    while (producer[0].frames.size() < 3) @(posedge clk);
+    producer[0].stop_at_end = 1;
+    while (triggers.pulses[1].size() < 2) @(posedge clk);
+    triggers.stop_all();
+    ll_wait_frames(0, 3);
+    ll_wait_frames(1, 2);
+  endtask
+
+  // Wait for checked frames while the stream still has some to finish, so that a stream that
+  // drops or stalls is reported with its status rather than by the watchdog.
+  task automatic ll_wait_frames(int n, int count);
+    longint last_change;
+    int seen;
+    last_change = longint'(cycle);
+    seen = sb.frames_checked[n];
+    while (sb.frames_checked[n] < count && longint'(cycle) - last_change < 3 * LL_SOURCE_PERIOD) begin
+      @(posedge clk);
+      if (sb.frames_checked[n] != seen) begin
+        seen = sb.frames_checked[n];
+        last_change = longint'(cycle);
+      end
+    end
+    if (sb.frames_checked[n] < count) begin
+      int state, error, done, drops, skipped, clamped;
+      regs.status(n, state, error, done, drops, skipped, clamped);
+      kv_report::error($sformatf("stream %0d has %0d of %0d frames checked by cycle %0d: state %0d, %0d done, %0d dropped (last error %0d), %0d skipped",
+                                 n, sb.frames_checked[n], count, cycle, state, done, drops, error,
+                                 skipped));
+    end
+  endtask
+
   // Stop the sources and let the streams finish their frames, so the counters hold still.
   task automatic ll_quiesce();
     bit busy;
@@ -152,8 +186,7 @@
     kv_stream_config view, reread;
     if (pan) imu_gen.add_pan(0.02, 0.40, 0.0, 1.5, 0.3);
     ll_pair(!pan, pan, 1, 0, view, reread);
-    wait_frames(0, 3);
-    wait_frames(1, 2);
+    ll_pair_frames();
     ll_quiesce();
     expect_status(0, 3, 0, 0);
     expect_status(1, 2, 0, 0);
@@ -162,7 +195,7 @@
   endtask
 
   // A tilt of 120 degrees per second against the vertical margin. The re-read frame is scanned
-  // out about 70 ms after its exposure, so its correction is clamped, and no vertex of either
+  // out about 100 ms after its exposure, so its correction is clamped, and no vertex of either
   // stream may leave the source. The solve is off, because with it the motion during readout
   // alone takes the crop outside the source in this tilt (doc/known_issues.rst).
   task automatic test_ll_tilt(bit reread_eis);
@@ -170,8 +203,7 @@
     int state, error, done, drops, skipped, clamped;
     imu_gen.add_pan(0.02, 0.40, 2.094, 0.0, 0.0);
     ll_pair(!reread_eis, reread_eis, 0, 1, view, reread);
-    wait_frames(0, 3);
-    wait_frames(1, 2);
+    ll_pair_frames();
     ll_quiesce();
     expect_status(0, 3, 0, 0);
     expect_status(1, 2, 0, 0);
@@ -198,7 +230,9 @@
     ll_config(cfg, LL_VIEW_LEAD, 0, LL_BUDGET);
     start_stream(0, cfg);
     producer[0].start(2000);
-    wait_frames(0, 2);
+    while (producer[0].frames.size() < 2) @(posedge clk);
+    producer[0].stop_at_end = 1;
+    ll_wait_frames(0, 2);
     ll_quiesce();
     expect_status(0, 2, 0, 0);
     regs.apb.read(REG_GIVEUP_COUNT, value);
