@@ -194,7 +194,6 @@ package kv_sb_pkg;
     real           worst_outside = 0.0;
     real           worst_extrap = 0.0;
     int            extrap_dump = 0;  // SciPy dump of the design's extrapolated answers
-    int            dumped_samples = 0;
 
     function new();
       pixel = new();
