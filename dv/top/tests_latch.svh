@@ -1,17 +1,18 @@
   // LATE LATCH
   // The 120 Hz configuration of the tests: a viewfinder on the source SOF and a second stream of
   // the same source that re-reads the complete frame at the trigger between two SOF pulses, both
-  // with late latch. A display period is half a source frame, the display scans the output's 16
-  // cell rows in one period, and row 0 is scanned out one period after the frame's event.
-  // Every output sample is checked against the model by the scoreboard.
+  // with late latch. A display period is half a source frame, and the display scans the output's
+  // 16 cell rows in one period. Every output sample is checked against the model by the
+  // scoreboard.
 
   localparam int LL_SOURCE_PERIOD = 384 * 128 + 2000;  // rows times line time, plus vblank
   localparam int LL_DISPLAY_PERIOD = LL_SOURCE_PERIOD / 2;
   localparam int LL_STEP = LL_DISPLAY_PERIOD / 16;
   localparam int LL_SPAN = 20000;  // ticks of 1 us, 20 ms
   localparam int LL_BUDGET = 4096;  // 2^-8 rad of half angle per axis
-  // The viewfinder is scanned out 7/6 of a period after its SOF, so that no output row is
-  // scanned out before its source rows are released, as the product example sets it.
+  // A re-read frame is scanned out one period after its trigger. The viewfinder is scanned out
+  // 7/6 of a period after its SOF, so that no output row is scanned out before its source rows
+  // are released, as in the product example.
   localparam int LL_VIEW_OFFSET = LL_DISPLAY_PERIOD * 7 / 6;
   localparam int LL_VIEW_LEAD = 8000;  // the latch term binds for the last rows
   localparam int LL_REREAD_LEAD = 8000;  // above LL_STEP, W and a cell row's execution
