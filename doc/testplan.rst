@@ -1033,7 +1033,12 @@ so that the viewfinder's latch term binds for its last rows. With the plusarg
 ``+ll_dry`` they write no late-latch register and run every bank with it off,
 which checks the traffic and the testbench, and every feature check then
 fails. ``+extrap_dump`` writes the design's extrapolated answers with the
-model's entries for ``check_extrap.py``.
+model's entries for ``check_extrap.py``. Their covergroup ``cg_latch`` takes the
+late-latch cover points that a top-level run can reach: an extrapolated answer
+inside and past the span limit, a give-up inside a span, either term as a row's
+horizon, a re-read frame, the budget clamp, the smoother's clamp with
+stabilization off and a change of ``ll_en``. A span exactly at the limit and a
+horizon on a stamp are left to the unit tests.
 
 Lost and back-to-back SOF pulses
 --------------------------------

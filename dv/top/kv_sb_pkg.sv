@@ -10,6 +10,18 @@ package kv_sb_pkg;
 
   localparam int QUERY_LATENCY = 32;
   localparam int QUERY_LATENCY_LL = 56;  // Q_LAT of the specification with late latch
+
+  // late-latch cover points
+  localparam int LL_COVER_POINTS = 9;
+  localparam int LLC_EXTRAPOLATED = 0;  // inside the span limit
+  localparam int LLC_SPAN_LIMITED = 1;
+  localparam int LLC_GIVE_UP = 2;  // an extrapolating request that gave up
+  localparam int LLC_H_BINDS = 3;  // H(j) is the horizon of a following row
+  localparam int LLC_LATCH_BINDS = 4;  // t_scan(j) - ll_lead is, or the frame re-reads
+  localparam int LLC_BUDGET = 5;  // a row's turn held at the budget
+  localparam int LLC_CLAMP_EIS_OFF = 6;  // the smoother clamped with stabilization off
+  localparam int LLC_TOGGLE = 7;  // a frame whose ll_en differs from the stream's last
+  localparam int LLC_REREAD = 8;
   localparam real ORIENT_LIMIT_DEG = 0.01;
   localparam real SMOOTH_LIMIT = 1.0 / 16777216.0;  // 2^-24
   localparam longint VERTEX_LIMIT = 16;  // 1/16 pixel in 1/256 units
@@ -194,6 +206,9 @@ package kv_sb_pkg;
     real           worst_outside = 0.0;
     real           worst_extrap = 0.0;
     int            extrap_dump = 0;  // SciPy dump of the design's extrapolated answers
+    int            ll_cover[LL_COVER_POINTS];  // times each late-latch cover point was seen
+    bit            active_ll[4];  // ll_en of each stream's last frame
+    bit            active_ll_known[4];
 
     function new();
       pixel = new();
@@ -212,6 +227,7 @@ package kv_sb_pkg;
         budget_min[n] = 0;
         budget_max[n] = 0;
       end
+      foreach (ll_cover[k]) ll_cover[k] = 0;
       foreach (race_seen[b]) race_seen[b] = 0;
       clear_registers();
     endfunction
@@ -390,6 +406,7 @@ package kv_sb_pkg;
         ratio = real'(limited ? longint'(query.req.span_limit) : longint'(query.req.time_stamp) - h) /
             real'(orient.stamp[e+1] - orient.stamp[e]);
         extrapolated_answers++;
+        ll_cover[limited ? LLC_SPAN_LIMITED : LLC_EXTRAPOLATED]++;
         if (extrap_dump != 0) begin
           quat_r q_e, q_e1;
           q_e = orient.entry(query.req.source, e);
@@ -412,6 +429,7 @@ package kv_sb_pkg;
                                  port, rsp.extrapolated, rsp.span_limited, rsp.before_oldest,
                                  rsp.after_newest, extrapolated, limited, early, late));
       if (rsp.span_limited === 1'b1) span_cycles.push_back(cycle);
+      if (query.req.give_up) ll_cover[LLC_GIVE_UP]++;
     endfunction
 
     // SPAN_COUNT read in a window: at least the answers flagged four cycles before the setup
@@ -553,6 +571,7 @@ package kv_sb_pkg;
                        $sformatf("stream %0d q_virtual differs by %.3e (clamped %0d, model %0d)",
                                  n, best_error, fo.clamped, best_clamped));
       if (fo.clamped) clamp_count[n]++;
+      if (fo.clamped && frame.cfg.ll_en && !frame.cfg.eis_en) ll_cover[LLC_CLAMP_EIS_OFF]++;
       smoother.accept(n, q_v, best_ref, best_ref_valid, frame.cfg.ll_en);
     endfunction
 
@@ -639,6 +658,10 @@ package kv_sb_pkg;
                                         64'(prod.frames[writing].stamp) == frame.record.sof_stamp);
       end
       frame.event_known = 1;
+      if (frame.cfg.ll_en && frame.reread) ll_cover[LLC_REREAD]++;
+      if (active_ll_known[n] && active_ll[n] != frame.cfg.ll_en) ll_cover[LLC_TOGGLE]++;
+      active_ll[n] = frame.cfg.ll_en;
+      active_ll_known[n] = 1;
       if (ll_checks || frame.cfg.ll_en)
         kv_report::check(longint'(frame.record.event_stamp) == frame.event_stamp &&
                          frame.record.reread === frame.reread,
@@ -954,6 +977,8 @@ package kv_sb_pkg;
       end
       cfg = mesh_config(frame);
       horizon = kv_mesh_model::row_horizon(cfg, j);
+      if (cfg.ll_en && i == 0)
+        ll_cover[(horizon == kv_mesh_model::horizon(cfg, j)) ? LLC_H_BINDS : LLC_LATCH_BINDS]++;
       kv_report::check(wr.horizon == 64'(horizon),
                        $sformatf("stream %0d vertex row %0d horizon %0d, expected %0d", wr.stream,
                                  j, wr.horizon, horizon));
@@ -1093,6 +1118,7 @@ package kv_sb_pkg;
         if (clamped || near) frame.budget_rows_max++;
         if (clamped && !near) budget_min[frame.stream]++;
         if (clamped || near) budget_max[frame.stream]++;
+        if (clamped) ll_cover[LLC_BUDGET]++;
       end
       return 1;
     endfunction

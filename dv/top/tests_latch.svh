@@ -21,6 +21,28 @@
 
   bit ll_monitor_running = 0;
 
+  covergroup cg_latch with function sample (int point);
+    coverpoint point {
+      bins extrapolated = {LLC_EXTRAPOLATED};
+      bins span_limited = {LLC_SPAN_LIMITED};
+      bins give_up_in_span = {LLC_GIVE_UP};
+      bins horizon_h = {LLC_H_BINDS};
+      bins horizon_latch = {LLC_LATCH_BINDS};
+      bins budget_clamp = {LLC_BUDGET};
+      bins clamp_stabilization_off = {LLC_CLAMP_EIS_OFF};
+      bins ll_en_toggled = {LLC_TOGGLE};
+      bins reread = {LLC_REREAD};
+    }
+  endgroup
+
+  // Made by the first late-latch test, so that the other tests keep their random sequences.
+  cg_latch latch_cover;
+
+  // Every cover point the scoreboard saw in this test.
+  function automatic void ll_sample_cover();
+    for (int k = 0; k < LL_COVER_POINTS; k++) if (sb.ll_cover[k] > 0) latch_cover.sample(k);
+  endfunction
+
   // Timebase of every trigger's port cycle, the event stamp of a frame that it begins. Forked by
   // the tests rather than an always block, so the other tests keep their random sequences.
   task automatic ll_trigger_monitor();
@@ -50,6 +72,7 @@
     sb.ll_checks = !ll_dry;
     if (!ll_monitor_running) begin
       ll_monitor_running = 1;
+      latch_cover = new();
       fork
         ll_trigger_monitor();
       join_none
@@ -427,4 +450,5 @@
       "top_ll_isolation": test_ll_isolation();
       default: found = 1'b0;
     endcase
+    if (found) ll_sample_cover();
   endtask
