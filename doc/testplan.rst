@@ -1023,6 +1023,47 @@ the rows' turn. The re-reading stream's frame query waits up to
 4,000,000 cycles. These are the tests' choices, not values the engine
 requires.
 
+``extrap_scipy`` in ``make test`` reports how far the prediction at
+scan-out lies from the orientation that the gyro data later give at that time,
+on the traces of ``model_ll`` (300 answers per span, seed 4). These figures
+have no target. The pan trace turns at 1.5 rad/s with 0.3 rad/s of roll, and
+its worst answers are those across the pan's start and end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - trace
+     - span
+     - worst, degree
+     - rms, degree
+   * - hand shake
+     - 2 ms
+     - 0.0017
+     - 0.0011
+   * - hand shake
+     - 4 ms
+     - 0.0068
+     - 0.0048
+   * - hand shake
+     - 8 ms
+     - 0.0267
+     - 0.0185
+   * - pan
+     - 2 ms
+     - 0.144
+     - 0.0083
+   * - pan
+     - 4 ms
+     - 0.340
+     - 0.0262
+   * - pan
+     - 8 ms
+     - 0.368
+     - 0.0462
+
+The same check holds every model answer to within 0.214 of its tolerance.
+
 The top-level tests scale this timing to their 512x384 source with a line time
 of 128 cycles and a tick of one cycle: a source frame of 51,152 cycles, a
 display period of half of it (25,576 ticks, the re-reading stream's
