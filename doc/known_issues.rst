@@ -437,11 +437,6 @@ Weaknesses
   checked only through the model at the top level, where no test changes
   ``ll_en`` with stabilization on. ``top_ll_toggle`` runs with it off, so that
   its cleared frames can be compared bit for bit with a run without late latch.
-- The scoreboard takes the query latency of the late-latch specification
-  (56 cycles) in the late-latch tests, and in every other test the first
-  answer's latency, 32 or 56, for the whole run, so the tests written before
-  late latch pass on the RTL of either revision. Once late latch is in the
-  RTL the other tests should hold it to 56 too.
 - ``check_extrap.py`` checks only the model's answers in ``make test``. The
   design's extrapolated answers are checked by the scoreboard against the
   model, and with ``+extrap_dump`` a late-latch test writes them for

@@ -8,8 +8,7 @@ package kv_sb_pkg;
   import kv_frame_io_pkg::*;
   import kv_geom_pkg::*;
 
-  localparam int QUERY_LATENCY = 32;
-  localparam int QUERY_LATENCY_LL = 56;  // Q_LAT of the specification with late latch
+  localparam int QUERY_LATENCY = 56;  // Q_LAT of Orientation, Queries
 
   // late-latch cover points
   localparam int LL_COVER_POINTS = 9;
@@ -192,11 +191,9 @@ package kv_sb_pkg;
     int            register_reads = 0;
     int            race_seen[10];  // W1C of a bit in the cycle its event sets it
 
-    // Late latch. ll_checks holds every query to the latency of the late-latch specification and
-    // checks the event stamps; without it the latency of either revision is taken, the same for
-    // the whole run, so the tests written before late latch run on both.
+    // Late latch. ll_checks adds the checks of late latch that also hold with ll_en clear, which
+    // the tests written before late latch leave out.
     bit            ll_checks = 0;
-    int            query_latency = 0;
     longint        trigger_timebase[4][longint];  // timebase of each trigger's port cycle
     longint        span_cycles[$];  // cycles of answers with span_limited
     int            extrapolated_answers = 0;
@@ -339,12 +336,9 @@ package kv_sb_pkg;
         return;
       end
       query = queries[port].pop_front();
-      if (query_latency == 0)
-        query_latency = (ll_checks || cycle - query.cycle == QUERY_LATENCY_LL) ? QUERY_LATENCY_LL :
-            QUERY_LATENCY;
-      kv_report::check(cycle - query.cycle == query_latency,
+      kv_report::check(cycle - query.cycle == QUERY_LATENCY,
                        $sformatf("port %0d answer after %0d cycles, expected %0d", port,
-                                 cycle - query.cycle, query_latency));
+                                 cycle - query.cycle, QUERY_LATENCY));
       kv_report::check(rsp.tag == query.req.tag,
                        $sformatf("port %0d answer tag %0d, query tag %0d", port, rsp.tag,
                                  query.req.tag));
