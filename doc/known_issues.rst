@@ -188,10 +188,14 @@ Failing tests
 
    * - ``top_ll_pan``, ``top_ll_shake``, ``top_ll_tilt``, ``top_ll_tilt_eis``,
        ``top_ll_imu_stop``, ``top_ll_toggle``, ``top_ll_isolation``
-     - Late latch is specified but not yet in the RTL, so the late-latch
-       register block answers PSLVERR and no query is extrapolated. With
-       ``+ll_dry`` (no late-latch register written) their traffic and the
-       scoreboard run clean on this tree, and only the feature checks fail.
+     - The late-latch register block and the event stamp of the scheduler
+       are not yet on this tree, so the block answers PSLVERR, the frame
+       record's ``event_stamp`` is zero and no stream turns late latch on.
+       With ``+ll_dry`` (no late-latch register written) their traffic and
+       the scoreboard run clean, and only the feature checks fail. On
+       ``ffd1dcf``, this tree's RTL with the register block and scheduler
+       changes added, all seven pass (11.2 CPU-minutes with
+       ``tools/run_tests.py``).
 
 Missed or unmeasured targets
 ----------------------------
@@ -437,11 +441,23 @@ Weaknesses
   checked only through the model at the top level, where no test changes
   ``ll_en`` with stabilization on. ``top_ll_toggle`` runs with it off, so that
   its cleared frames can be compared bit for bit with a run without late latch.
+- Late latch: in the top-level tests the re-reading stream writes its bands
+  after their scan-out, which the engine does not check. On ``ffd1dcf`` the
+  last band of a re-read frame is written up to 33,816 ticks late in
+  ``top_ll_shake`` and 33,635 in ``top_ll_pan`` (rolling-shutter correction
+  on), and up to 7,762 in ``top_ll_tilt_eis`` and 4,546 in ``top_ll_tilt``
+  (off), against an ``ll_lead`` of 8,000. The following viewfinder writes
+  its last band between 7 ticks late and 5,340 early. The tests run the source
+  about twenty times faster than the product, but a row job takes as many
+  cycles, so the row engine, shared with the viewfinder's rows, which go
+  first, cannot build the 17 re-read rows inside their display period. The
+  product's timing was not run with late latch here.
 - ``check_extrap.py`` checks only the model's answers in ``make test``. The
   design's extrapolated answers are checked by the scoreboard against the
   model, and with ``+extrap_dump`` a late-latch test writes them for
   ``check_extrap.py``, which is not run on them until the feature is in the
-  RTL.
+  RTL. On ``ffd1dcf`` the 414 extrapolated answers of ``top_ll_pan`` and
+  ``top_ll_shake`` pass it, the worst at 0.016 of its tolerance.
 
 - ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
   work) failed for three reasons, though its totals passed: 99.4% of lines

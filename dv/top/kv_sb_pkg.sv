@@ -1117,6 +1117,34 @@ package kv_sb_pkg;
       return 1;
     endfunction
 
+    // How long before its scan-out each band of a late-latch frame was written, a figure with no
+    // target: the display scans cell row j from t_scan(j). The timebase of a cycle comes from the
+    // SOF of the producer's first frame.
+    function void scan_out_margin(kv_frame_state frame);
+      mesh_cfg_t cfg;
+      kv_producer prod;
+      longint offset, worst;
+      int cell_rows, worst_band;
+      prod = producer[frame.cfg.source];
+      if (prod.frames.size() == 0) return;
+      offset = prod.frames[0].stamp + prod.exposure - prod.frames[0].sof_cycle;
+      cfg = mesh_config(frame);
+      cell_rows = int'(kv_mesh_model::cell_h(cfg));
+      worst = 64'h7FFF_FFFF_FFFF_FFFF;
+      worst_band = -1;
+      for (int band = 0; band < frame.band_cycle.size(); band++) begin
+        longint ahead;
+        ahead = kv_mesh_model::scan_time(cfg, band * 16 / cell_rows) - (frame.band_cycle[band] + offset);
+        if (ahead < worst) begin
+          worst = ahead;
+          worst_band = band;
+        end
+      end
+      kv_report::note($sformatf("stream %0d frame %0d (%s): band %0d written %0d ticks before its scan-out, the least of the frame",
+                                frame.stream, frame.record.frame_id,
+                                frame.reread ? "re-read" : "following", worst_band, worst));
+    endfunction
+
     // Vertices beyond the source edges, by the design's coordinates (DR-16 of the review).
     function void note_outside(kv_frame_state frame, mesh_wr_t wr);
       longint x, y, limit_x, limit_y;
@@ -1384,6 +1412,7 @@ package kv_sb_pkg;
                        $sformatf("stream %0d frame %0d has %0d bytes not written exactly once",
                                  frame.stream, frame.record.frame_id, missing));
       check_rounding(frame);
+      if (frame.cfg.ll_en) scan_out_margin(frame);
       if (frame.cfg.preview && !band_checks) band_latency(frame, src);
       if (band_checks)
         kv_report::note($sformatf("stream %0d frame %0d (source stamp %0d, buffer %0d, began %0d) written in full, bands checked as written",
