@@ -447,10 +447,13 @@ Weaknesses
   ``top_ll_shake`` and 33,635 in ``top_ll_pan`` (rolling-shutter correction
   on), and up to 7,762 in ``top_ll_tilt_eis`` and 4,546 in ``top_ll_tilt``
   (off), against an ``ll_lead`` of 8,000. The following viewfinder writes
-  its last band between 7 ticks late and 5,340 early. The tests run the source
-  about twenty times faster than the product, but a row job takes as many
-  cycles, so the row engine, shared with the viewfinder's rows, which go
-  first, cannot build the 17 re-read rows inside their display period. The
+  its last band between 7 ticks late and 5,340 early. The delay is in the
+  vertex rows: in ``top_ll_pan`` the last row of the first re-read frame is
+  stored 37,160 ticks after its horizon, against at most 4,165 for the
+  viewfinder. The tests run the source about twenty times faster than the
+  product while a row job and a band take as many cycles, so the row engine,
+  whose following viewfinder rows go first, or the ring slots held by the
+  re-reader's slower bands may be the cause. Neither was measured, and the
   product's timing was not run with late latch here.
 - ``check_extrap.py`` checks only the model's answers in ``make test``. The
   design's extrapolated answers are checked by the scoreboard against the

@@ -81,6 +81,7 @@ package kv_sb_pkg;
     int             budget_rows_max;
     int             vertices_outside;  // vertices beyond the source edges
     real            worst_outside;
+    longint         row_stored[17];  // cycle of each vertex row's last vertex
 
     // rounding statistics by plane
     int             compared[NUM_PLANES];
@@ -1028,6 +1029,7 @@ package kv_sb_pkg;
                        $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), model (%0d, %0d)",
                                  wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
       if (cfg.ll_en) note_outside(frame, wr);
+      if (i == 32) frame.row_stored[j] = cycle;
 
       // Solve again with the design's own answers, which isolates the mesh arithmetic.
       if (frame.cfg.rs_en) begin
@@ -1143,6 +1145,19 @@ package kv_sb_pkg;
       kv_report::note($sformatf("stream %0d frame %0d (%s): band %0d written %0d ticks before its scan-out, the least of the frame",
                                 frame.stream, frame.record.frame_id,
                                 frame.reread ? "re-read" : "following", worst_band, worst));
+      // and how long after its horizon each vertex row was stored
+      worst = 0;
+      worst_band = -1;
+      for (int j = 0; j <= 16; j++) begin
+        longint after;
+        after = frame.row_stored[j] + offset - kv_mesh_model::row_horizon(cfg, j);
+        if (after > worst) begin
+          worst = after;
+          worst_band = j;
+        end
+      end
+      kv_report::note($sformatf("stream %0d frame %0d: vertex row %0d stored %0d ticks after its horizon, the most of the frame",
+                                frame.stream, frame.record.frame_id, worst_band, worst));
     endfunction
 
     // Vertices beyond the source edges, by the design's coordinates (DR-16 of the review).
