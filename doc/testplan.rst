@@ -908,8 +908,9 @@ off. A dry run checks the test's traffic and the testbench, not the feature.
 Late latch
 ----------
 
-The model test and the top-level tests below exist, and the unit tests are
-still a plan. Every test that needs the feature fails until it is in the RTL.
+The top-level tests need every part of late latch in the RTL, the register
+block and the event stamps included, and fail on a tree without them (Known
+issues).
 
 The model computes, in double precision, the scan-out times ``t_scan(j)``,
 the horizons ``H_ll(j)``, the extrapolation ``normalize(q_h (1, v))`` with ``v``
