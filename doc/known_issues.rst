@@ -199,6 +199,17 @@ Failing tests
        10,595 and 11,724 on the final RTL of the second attempt, the best
        figure over the whole frame.
 
+   * - ``top_ll_pan``, ``top_ll_shake``, ``top_ll_tilt``, ``top_ll_tilt_eis``,
+       ``top_ll_imu_stop``, ``top_ll_toggle``, ``top_ll_isolation``
+     - The late-latch register block and the event stamp of the scheduler
+       are not yet on this tree, so the block answers PSLVERR, the frame
+       record's ``event_stamp`` is zero and no stream turns late latch on.
+       With ``+ll_dry`` (no late-latch register written) their traffic and
+       the scoreboard run clean, and only the feature checks fail. On
+       ``ffd1dcf``, this tree's RTL with the register block and scheduler
+       changes added, all seven pass (11.2 CPU-minutes with
+       ``tools/run_tests.py``).
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -408,6 +419,47 @@ Missed or unmeasured targets
 
 Weaknesses
 ----------
+
+- Late latch, found with the reference model (``model_ll``): the smoother's
+  clamp measures the correction at the row-0 exposure only, so with the
+  rolling-shutter solve on, the motion during the readout alone takes the crop
+  outside the source in a fast tilt. In the model's tilt of 120 degrees per
+  second on the 512x384 source (readout 49 ms, ``fy`` = 500, 14 of 19 rows of
+  margin programmed), 51 of 561 vertices leave the source by up to 26.9 pixels
+  with stabilization off, and 66 with it on, while none does without the
+  solve. At the product's readout of 16.6 ms the same tilt moves the last rows
+  by about 126 rows at ``fy`` = 3,600, nearly the whole margin of 129. The
+  fast-tilt tests therefore run without the solve; review item DR-16 asks for
+  every source coordinate inside the source with the solve as the product
+  runs it.
+- Late latch: the row camera renormalizes the clamped turn, so a clamped
+  component ends slightly above the budget ``b``, by the factor ``1 / |r'|``
+  (below 1 + 2^-10 for the tests' turns). ``model_ll`` holds the row turn
+  to ``1.001 b``.
+- Late latch: the smoother's reset of its filter when ``ll_en`` changes is
+  checked only through the model at the top level, where no test changes
+  ``ll_en`` with stabilization on. ``top_ll_toggle`` runs with it off, so that
+  its cleared frames can be compared bit for bit with a run without late latch.
+- Late latch: in the top-level tests the re-reading stream writes its bands
+  after their scan-out, which the engine does not check. On ``ffd1dcf`` the
+  last band of a re-read frame is written up to 33,816 ticks late in
+  ``top_ll_shake`` and 33,635 in ``top_ll_pan`` (rolling-shutter correction
+  on), and up to 7,762 in ``top_ll_tilt_eis`` and 4,546 in ``top_ll_tilt``
+  (off), against an ``ll_lead`` of 8,000. The following viewfinder writes
+  its last band between 7 ticks late and 5,340 early. The delay is in the
+  vertex rows: in ``top_ll_pan`` the last row of the first re-read frame is
+  stored 37,160 ticks after its horizon, against at most 4,165 for the
+  viewfinder. The tests run the source about twenty times faster than the
+  product while a row job and a band take as many cycles, so the row engine,
+  whose following viewfinder rows go first, or the ring slots held by the
+  re-reader's slower bands may be the cause. Neither was measured, and the
+  product's timing was not run with late latch here.
+- ``check_extrap.py`` checks only the model's answers in ``make test``. The
+  design's extrapolated answers are checked by the scoreboard against the
+  model, and with ``+extrap_dump`` a late-latch test writes them for
+  ``check_extrap.py``, which is not run on them until the feature is in the
+  RTL. On ``ffd1dcf`` the 414 extrapolated answers of ``top_ll_pan`` and
+  ``top_ll_shake`` pass it, the worst at 0.016 of its tolerance.
 
 - ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
   work) failed for three reasons, though its totals passed: 99.4% of lines
