@@ -24,6 +24,7 @@ module kv_plan_choice
     input logic                    i_rewound   [NUM_STREAMS][SLOTS],
     input logic    [TRK_CNT_W-1:0] i_inflight  [NUM_STREAMS][SLOTS],
     input cursor_t                 i_cursor    [NUM_STREAMS][SLOTS],
+    input logic    [    KEY_W-1:0] i_start_key [NUM_STREAMS][SLOTS],
     input logic                    i_hold      [NUM_STREAMS],
     input logic                    i_fp_err    [NUM_STREAMS],
 
@@ -81,16 +82,21 @@ module kv_plan_choice
     for (int n = 0; n < NUM_STREAMS; n++) begin
       stream_ok[n] = !i_hold[n] && !i_fp_err[n] && !i_stream_drop[n];
       for (int s = 0; s < SLOTS; s++) begin
-        logic engaged;
+        logic             engaged;
+        logic [KEY_W-1:0] row_key;
         engaged = (i_act_valid && (i_act_stream == STREAM_W'(n)) && (i_act_slot == SLOT_IDX_W'(s)))
                || (i_wb_valid && (i_wb_stream == STREAM_W'(n)) && (i_wb_slot == SLOT_IDX_W'(s)))
                || (i_wb_seen && (i_wb_seen_stream == STREAM_W'(n)) && (i_wb_seen_slot == SLOT_IDX_W'(s)))
                || (i_load_valid && (i_load_stream == STREAM_W'(n)) && (i_load_slot == SLOT_IDX_W'(s)));
-        if (i_refuse_valid && (i_refuse_stream == STREAM_W'(n)) && (i_refuse_slot == SLOT_IDX_W'(s))) begin
+        // A block that lost a line waits for the row of its first line, where
+        // its walk starts again, because its cursor can lie past the last source row.
+        row_key = i_lost[n][s] ? i_start_key[n][s] :
+            key_of(i_cursor[n][s].plane, i_cursor[n][s].luma_row, i_cursor[n][s].chroma_row);
+        if (i_refuse_valid && (i_refuse_stream == STREAM_W'(n)) && (i_refuse_slot == SLOT_IDX_W'(s))
+            && !i_lost[n][s]) begin
           o_ready_row[n][s] = i_refuse_ready;
         end else begin
-          o_ready_row[n][s] = key_of(i_cursor[n][s].plane, i_cursor[n][s].luma_row,
-                                     i_cursor[n][s].chroma_row) <= KEY_W'(i_rows_avail[n]);
+          o_ready_row[n][s] = row_key <= KEY_W'(i_rows_avail[n]);
         end
         walk_slot[n][s] = i_slot_valid[n][s] && i_fp_ready[n][s] && (!i_issued[n][s] || i_lost[n][s])
                        && !i_retry[n][s] && !(i_wait[n][s] && !oldest_hot_r[n][s]) && !i_rewound[n][s]

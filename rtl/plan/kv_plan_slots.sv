@@ -67,6 +67,7 @@ module kv_plan_slots
     output logic o_rewound[NUM_STREAMS][SLOTS],  // lookups before the refusal out
     output logic [TRK_CNT_W-1:0] o_inflight[NUM_STREAMS][SLOTS],
     output cursor_t o_cursor[NUM_STREAMS][SLOTS],
+    output logic [KEY_W-1:0] o_start_key[NUM_STREAMS][SLOTS],  // released rows the first line needs
     output logic o_hold[NUM_STREAMS],  // stream at its MSHR quota
     output logic [PLAN_GEN_W-1:0] o_gen[NUM_STREAMS],
 
@@ -248,13 +249,21 @@ module kv_plan_slots
     end
   end
 
+  // FIRST LINE
+  cursor_t fp_start;
+
+  assign fp_start = start_cursor(i_fp_done_fp);
+
   // Cursors and block fields are written before their slot is marked ready, so they need no reset.
   always_ff @(posedge i_clk) begin
     if (i_plan_take) begin
       o_slot_blk[i_plan.stream][i_plan.seq[SLOT_IDX_W-1:0]] <= i_plan;
     end
     if (i_fp_done_valid) begin
-      o_cursor[i_fp_done_stream][i_fp_done_slot] <= start_cursor(i_fp_done_fp);
+      o_cursor[i_fp_done_stream][i_fp_done_slot] <= fp_start;
+      o_start_key[i_fp_done_stream][i_fp_done_slot] <= key_of(
+          fp_start.plane, fp_start.luma_row, fp_start.chroma_row
+      );
     end
     if (i_wb_valid) begin
       o_cursor[i_wb_stream][i_wb_slot] <= i_wb_cur;

@@ -102,6 +102,7 @@ module kv_planner
   logic rewound_r[NUM_STREAMS][SLOTS];
   logic [TRK_CNT_W-1:0] inflight_r[NUM_STREAMS][SLOTS];
   cursor_t cursor_r[NUM_STREAMS][SLOTS];
+  logic [KEY_W-1:0] start_key_r[NUM_STREAMS][SLOTS];
   logic hold_r[NUM_STREAMS];
   logic [PLAN_GEN_W-1:0] gen_r[NUM_STREAMS];
   logic refuse_r;
@@ -207,6 +208,7 @@ module kv_planner
       .i_rewound       (rewound_r),
       .i_inflight      (inflight_r),
       .i_cursor        (cursor_r),
+      .i_start_key     (start_key_r),
       .i_hold          (hold_r),
       .i_fp_err        (fp_err),
       .i_act_valid     (act_valid_r),
@@ -606,6 +608,7 @@ module kv_planner
       .o_rewound       (rewound_r),
       .o_inflight      (inflight_r),
       .o_cursor        (cursor_r),
+      .o_start_key     (start_key_r),
       .o_hold          (hold_r),
       .o_gen           (gen_r),
       .o_refuse_valid  (refuse_r),
@@ -652,6 +655,19 @@ module kv_planner
       )));
     end
   end
+  // A walk again after a takeover begins at the line the lost block waited for.
+  logic [KEY_W-1:0] load_start_key;
+
+  assign load_start_key = start_key_r[load_stream_r][load_slot_r];
+
+  a_lost_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_ok && lost_r[load_stream_r][load_slot_r]
+    |=> key_of(
+      act_cur_r.plane, act_cur_r.luma_row, act_cur_r.chroma_row
+  ) == $past(
+      load_start_key
+  ));
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_oldest_assert
     a_oldest_from :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
