@@ -28,6 +28,8 @@ module tb_planner;
   int                          noise;
   bit                          stairs;
   int                          takeover_pm;
+  bit                          last_row_loss;
+  int                          watchdog;
   int                          ways_full;
   int                          stale_hold;
   int                          oldest_refuse;
@@ -220,6 +222,16 @@ module tb_planner;
         bps[n]     = 2;
         bicubic[n] = 1'b1;
       end
+      // Takeovers after a whole walk: 256 rows from a 64-row source, as in a
+      // wide band, so the taps of the last band are clamped to its last row.
+      if (last_row_loss) begin
+        out_w[n] = 512;
+        out_h[n] = 256;
+        scale_x  = 1.0;
+        scale_y  = 0.25;
+        src_w[n] = 576;
+        src_h[n] = 64;
+      end
       stream_cfg[n].enable = active[n];
       stream_cfg[n].source = SOURCE_W'(n % 2);
       stream_cfg[n].out_w = OUT_DIM_W'(out_w[n]);
@@ -245,6 +257,10 @@ module tb_planner;
       sin_a = $sin(angle);
       shift_x = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_w[n];
       shift_y = (($urandom_range(1000) / 1000.0) - 0.5) * 0.2 * src_h[n];
+      if (last_row_loss) begin
+        shift_x = 0.0;
+        shift_y = 0.0;
+      end
       if (product) begin
         shift_x = (($urandom_range(1000) / 1000.0) - 0.5) * 100.0;
         shift_y = (($urandom_range(1000) / 1000.0) - 0.5) * 100.0;
@@ -457,6 +473,11 @@ module tb_planner;
   int drop_floor[NUM_STREAMS];  // blocks below were dropped
   int drops;
   bit done_lines[NUM_STREAMS][int][int unsigned];
+  bit rule_cache[NUM_STREAMS][int][int unsigned];  // line set by the footprint rule, by index
+  // Lines answered PF_DONE with no refusal of the block answered between the
+  // lookup and its answer, since the planner ignores the answers that follow a refusal.
+  bit kept_lines[NUM_STREAMS][int][int unsigned];
+  int refusals[NUM_STREAMS][int];
   int lookups;
   int needed_total;
   int planned_total;
@@ -505,6 +526,7 @@ module tb_planner;
     rsp_queue.delete();
     rsp_oldest.delete();
     rsp_index.delete();
+    rsp_epoch.delete();
     rsp_time.delete();
     exec_queue.delete();
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -516,6 +538,9 @@ module tb_planner;
       walked[n].delete();
       executed[n].delete();
       done_lines[n].delete();
+      rule_cache[n].delete();
+      kept_lines[n].delete();
+      refusals[n].delete();
       way_wait[n].delete();
       stale_victim[n].delete();
     end
@@ -581,6 +606,9 @@ module tb_planner;
                 3
             ) == 0) begin
           done_lines[n].delete(retired[n]);
+          rule_cache[n].delete(retired[n]);
+          kept_lines[n].delete(retired[n]);
+          refusals[n].delete(retired[n]);
           retired[n]++;
           if (n == 0 && win_open && now < win_wake) begin
             win_wake = now;
@@ -790,8 +818,10 @@ module tb_planner;
   int          late_lookups;
   bit          rsp_oldest   [$];
   int          rsp_index    [$];  // block index of the lookup, by dispatch
+  int          rsp_epoch    [$];  // refusals of the block answered before the lookup
   int          takeovers;
   int          lost_blocks;
+  int          last_row_losses;  // blocks that lost a line after a whole walk to the last row
   int          way_waits;
   int          way_wait     [NUM_STREAMS] [int];  // refused younger block -> lookups since
   int          full_oldest = -1;  // oldest walk of the full stream
@@ -846,6 +876,26 @@ module tb_planner;
     end
     return 1'b0;
   endfunction
+
+  // Every line of the block's set is answered, so its walk is over, and the set
+  // holds the last row of a plane, so its walk ended past the source.
+  task automatic walk_at_bottom(input int n, input int k, output bit at_bottom);
+    block_t b = block_of(n, k);
+    bit     last_row = 1'b0;
+    at_bottom = 1'b0;
+    if (!kept_lines[n].exists(k)) return;
+    if (!rule_cache[n].exists(k)) begin
+      automatic bit lines[int unsigned];
+      rule_lines(b, lines);
+      rule_cache[n][k] = lines;
+    end
+    foreach (rule_cache[n][k][key]) begin
+      if (!kept_lines[n][k].exists(key)) return;
+      if ((key >> 30) == 0 && int'((key >> 8) & 16'h3fff) == src_h[n] - 1) last_row = 1'b1;
+      if ((key >> 30) == 1 && int'((key >> 8) & 16'h3fff) == src_h[n] / 2 - 1) last_row = 1'b1;
+    end
+    at_bottom = last_row;
+  endtask
 
   initial begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
@@ -944,6 +994,7 @@ module tb_planner;
         rsp_queue.push_back(r);
         rsp_oldest.push_back(pf.oldest);
         rsp_index.push_back(idx);
+        rsp_epoch.push_back(refusals[n].exists(idx) ? refusals[n][idx] : 0);
         rsp_time.push_back(now + $urandom_range(1, rsp_delay));
 
         // gate, tag and address
@@ -982,6 +1033,7 @@ module tb_planner;
         automatic pf_rsp_t r = rsp_queue.pop_front();
         automatic bit r_oldest = rsp_oldest.pop_front();
         automatic int r_idx = rsp_index.pop_front();
+        automatic int r_epoch = rsp_epoch.pop_front();
         void'(rsp_time.pop_front());
         stale_from = -1;
         // A dropped block's answer may still come while its slot holds a block
@@ -1006,13 +1058,24 @@ module tb_planner;
           automatic int n = r.stream;
           automatic logic [LOOKAHEAD-1:0] slots = '0;
           for (int k = r_idx + 1; k < dispatched[n]; k++) begin
-            if (!walked[n].exists(k) && done_lines[n].exists(k) && (done_lines[n][k].size() > 0)
-                && ($urandom_range(2) == 0)) begin
+            automatic bit pick = 1'b0;
+            if (!walked[n].exists(k) && done_lines[n].exists(k) && (done_lines[n][k].size() > 0)) begin
+              if (last_row_loss) begin
+                walk_at_bottom(n, k, pick);
+              end else begin
+                pick = ($urandom_range(2) == 0);
+              end
+            end
+            if (pick) begin
               automatic int unsigned keys[$];
+              automatic int unsigned lost_key;
               foreach (done_lines[n][k][key]) keys.push_back(key);
-              done_lines[n][k].delete(keys[$urandom_range(keys.size() - 1)]);
+              lost_key = keys[$urandom_range(keys.size() - 1)];
+              done_lines[n][k].delete(lost_key);
+              if (kept_lines[n].exists(k)) kept_lines[n][k].delete(lost_key);
               slots[SLOT_W'(seq_base[n] + SEQ_W'(k))] = 1'b1;
               lost_blocks++;
+              if (last_row_loss) last_row_losses++;
             end
           end
           if (slots != '0) begin
@@ -1041,6 +1104,12 @@ module tb_planner;
         end
         if (r.status == PF_DONE && r_idx >= drop_floor[r.stream]) begin
           done_lines[r.stream][r_idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
+          if (r_epoch == (refusals[r.stream].exists(r_idx) ? refusals[r.stream][r_idx] : 0)) begin
+            kept_lines[r.stream][r_idx][line_key(r.tag.plane, r.tag.row, r.tag.col)] = 1'b1;
+          end
+        end
+        if (r.status != PF_DONE && r_idx >= drop_floor[r.stream]) begin
+          refusals[r.stream][r_idx]++;
         end
       end
     end
@@ -1382,6 +1451,8 @@ module tb_planner;
     product = $test$plusargs("PRODUCT");
     stairs = $test$plusargs("STAIRS");
     if (!$value$plusargs("TAKEOVER_PERMILLE=%d", takeover_pm)) takeover_pm = 0;
+    last_row_loss = $test$plusargs("LAST_ROW_LOSS");
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = WATCHDOG;
     if (!$value$plusargs("WAYS_FULL=%d", ways_full)) ways_full = -1;
     if (!$value$plusargs("STALE_HOLD=%d", stale_hold)) stale_hold = 0;
     if (!$value$plusargs("OLDEST_REFUSE=%d", oldest_refuse)) oldest_refuse = 0;
@@ -1444,7 +1515,7 @@ module tb_planner;
         repeat (50) @(posedge clk);
       end
       begin
-        repeat (WATCHDOG) @(posedge clk);
+        repeat (watchdog) @(posedge clk);
         for (int n = 0; n < NUM_STREAMS; n++) begin
           $display("%s: stream %0d dispatched %0d retired %0d rows %0d mesh %0d", test_name, n,
                    dispatched[n], retired[n], rows_avail[n], mesh_rows[n]);
@@ -1476,6 +1547,12 @@ module tb_planner;
     end
     if (takeover_pm > 0) begin
       check(takeovers > 0, $sformatf("%0d takeovers of %0d blocks", takeovers, lost_blocks));
+    end
+    if (last_row_loss) begin
+      $display("%s: %0d blocks lost a line after a whole walk to the last source row", test_name,
+               last_row_losses);
+      check(last_row_losses > 0, $sformatf(
+            "%0d blocks lost a line after a whole walk to the last source row", last_row_losses));
     end
     if (stale_hold > 0) begin
       check(stale_hits > 0, $sformatf(
