@@ -362,8 +362,9 @@ Choosing the work
 
 The planner has one walk engine, which sends at most one lookup per clock, and
 keeps a resume point (plane rows, strip and line column) for every block in
-each stream's lookahead. A block can be walked when its footprint is ready,
-its next row is released, it is not waiting after a refusal and no earlier
+each stream's lookahead, and the release count that the block's first line
+needs. A block can be walked when its footprint is ready, its next row is
+released, it is not waiting after a refusal and no earlier
 lookup of it is outstanding after a refusal. Within a stream the engine takes
 the oldest block that can be walked, so a block stopped at an unreleased row
 lets the rows of later blocks go ahead. Among streams it takes first those
@@ -424,7 +425,10 @@ Other blocks and streams go on meanwhile.
 A takeover report names blocks by slot. Each named block of the stream that
 is in the planner must walk again. It is not walked until every lookup of it
 has been answered, and it then starts again from its first line, so the lost
-line is looked up once more. Lines it still holds are hits.
+line is looked up once more. Lines it still holds are hits. Until that walk
+begins, the block's next row is the row of its first line. Its resume point
+is not used, because after a whole walk it lies past the block's last row and
+can lie past the last source row, which is never released.
 
 ``PF_FOOTPRINT`` (the cache's footprint overflow, see Prefetch lookups in the
 tile cache) is handled like ``PF_RETRY_WAY`` for the block, and in addition the
