@@ -1213,6 +1213,15 @@
         mesh_gap = 300;
         frames = 2;
       end
+      "wide_rtl", "wide_ltr": begin
+        // 21 blocks a band, more than the 16 a stream may hold in flight
+        mesh_tilt = (kind == "wide_rtl") ? TILT_RIGHT_UP : TILT_LEFT_UP;
+        cfg.out_w = 2600;
+        cfg.scale_x = 18'h06000;
+        cfg.dst_pitch = PITCH_W'(2816);
+        cfg.dst_stride = 32'h0020_0000;
+        cfg.dst_chroma_offset = 32'h000c_0000;
+      end
       "mixed": begin
         // cells of 63 rows, so bands share and skip vertex rows
         mesh_tilt = TILT_RANDOM;
@@ -1245,8 +1254,9 @@
             $sformatf("band: stream %0d began %0d bands", n, bands_total));
       check(ev_dropped[n] == 0, $sformatf("band: stream %0d dropped a frame", n));
       case (kind)
-        "rtl": check(band_ltr_count[n] == 0, $sformatf("band: %0d bands left to right", band_ltr_count[n]));
-        "ltr", "tie":
+        "rtl", "wide_rtl":
+        check(band_ltr_count[n] == 0, $sformatf("band: %0d bands left to right", band_ltr_count[n]));
+        "ltr", "tie", "wide_ltr":
         check(band_rtl_count[n] == 0, $sformatf("band: %0d bands right to left", band_rtl_count[n]));
         default: begin
           check(band_rtl_count[n] > 0 && band_ltr_count[n] > 0,
@@ -1254,6 +1264,9 @@
                           band_rtl_count[n], band_ltr_count[n]));
         end
       endcase
+    end
+    if (kind == "wide_rtl" || kind == "wide_ltr") begin
+      check(frame_nbx[0] > LOOKAHEAD, $sformatf("band: %0d blocks a band", frame_nbx[0]));
     end
     if (kind == "tie" || kind == "mixed") begin
       check(mesh_ties > 0, "band: no vertex row with level ends");
