@@ -49,6 +49,7 @@ test: header-test frames
 	$(SCIPY_PYTHON) dv/scripts/check_orient.py build/orient_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_lens.py build/lens_dump.txt
 	$(SCIPY_PYTHON) dv/scripts/check_extrap.py build/extrap_dump.txt
+	$(SCIPY_PYTHON) dv/scripts/check_extrap.py build/trace/extrap_top_ll_pan.txt build/trace/extrap_top_ll_shake.txt
 
 # LONGER REGRESSION
 # More seeds of the random set-ups and the cover-point cases, outside the CI time.

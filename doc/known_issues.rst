@@ -41,26 +41,6 @@ Failing tests
        that order, the first bulk frame completed, and 51 of the 56 preview
        bands released after their frame began were written more than 11,000
        cycles after their release (worst 27,957).
-   * - ``band_reread_viewfinder``
-     - Design review DR-20 (review table R60). Seed 158: the vertex rows of
-       the re-reading PREVIEW stream's frames go ahead of the following
-       viewfinder's. Rows 0 to 16 of re-read frame 0 are stored in cycles
-       81,597 to 109,092 (horizons 1,013,764 to 1,049,220) while the
-       viewfinder's row 11 of frame 1 (horizon 1,078,740) waits until cycle
-       110,807, so band 10 of that frame, whose last row is released in
-       cycle 86,397, is written in cycle 113,047, 26,650 cycles later. 25 of
-       the 51 timed viewfinder bands miss 11,000 cycles, worst 61,366 (band
-       15 of frame 3), and 13 bands are released before their late frames
-       began. The frame records of the re-reading stream (``o_frame[1]``)
-       all have ``reread`` clear, although each of its frames took the last
-       complete source frame, which the scoreboard confirms. Frames
-       (Start-of-frame events) says the bit is set for such a frame, and
-       since the late-latch work of the mesh generator was merged the row
-       order of Mesh (Scheduling of row jobs) tells a re-read frame by that
-       bit, so the re-read frame's rows count as following and go first by
-       their lower horizons. The test passed at ``8313d4c``, where the mesh
-       generator told a re-read frame by its released rows (worst 1,828
-       cycles).
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
@@ -199,16 +179,53 @@ Failing tests
        10,595 and 11,724 on the final RTL of the second attempt, the best
        figure over the whole frame.
 
-   * - ``top_ll_pan``, ``top_ll_shake``, ``top_ll_tilt``, ``top_ll_tilt_eis``,
-       ``top_ll_imu_stop``, ``top_ll_toggle``, ``top_ll_isolation``
-     - The late-latch register block and the event stamp of the scheduler
-       are not yet on this tree, so the block answers PSLVERR, the frame
-       record's ``event_stamp`` is zero and no stream turns late latch on.
-       With ``+ll_dry`` (no late-latch register written) their traffic and
-       the scoreboard run clean, and only the feature checks fail. On
-       ``ffd1dcf``, this tree's RTL with the register block and scheduler
-       changes added, all seven pass (11.2 CPU-minutes with
-       ``tools/run_tests.py``).
+   * - ``throughput``, ``mask_f_ways``, ``rel_config_rules``,
+       ``lens_illegal``
+     - These tests passed before the mesh row order of the architecture plan
+       (Revision, mesh row order) was built and fail since: each passes on
+       ``7dae3f3`` and fails on ``be7a3be``, the commit that starts a
+       following PREVIEW stream's vertex rows ahead of every other ready row
+       (``rel_config_rules`` and ``lens_illegal`` were run on both, the other
+       two on the trees before and after). ``throughput`` gives 3.333 output
+       pixels per cycle against 3.4 (3.582 before). ``mask_f_ways`` drops one
+       frame of each of its three non-preview streams for source overrun
+       (error 8). ``rel_config_rules`` and ``lens_illegal`` end at their
+       watchdogs with only stream 0 writing frames; in ``rel_config_rules``
+       stream 1's first vertex row is stored 7,557 cycles after its frame
+       begins, later rows every 1,700 to 5,200 cycles, and the frame is
+       dropped for overrun with 10 of its 17 rows stored. Their sources
+       release a row every 128 to 256 cycles, ten to eighteen times faster
+       than the product's, and their cells span one or two bands, so the
+       single row engine is over-subscribed, and the preview now always
+       wins it. For ``throughput`` the preview alone needs 17 row jobs of
+       about 1,750 cycles in each 51,152-cycle source period (58% of the
+       engine), which leaves the bulk stream about 2.0 pixels per cycle and
+       the pair about 3.30; the 3.58 measured before came from the preview
+       losing row jobs to the bulk stream. A narrower rule (the preview
+       first only for its next three rows) was reviewed and not built,
+       because it breaks the viewfinder lead rule in these set-ups and
+       cannot give the other streams the engine time they need (review
+       table R75). At the product load the engine is under 1% busy
+       (``mesh_ll_product_pace``), so the order costs the other streams
+       nothing there. A fairness bound on the preview's share, or a faster
+       row engine, is not built.
+   * - ``rel_limit_wide``
+     - Hangs with no output frame (seed 64) since the band order was merged:
+       a block that loses a line to the oldest walk after its own walk has
+       ended keeps its end-of-walk cursor (luma row 64 of a 64-row source),
+       and the planner's readiness compares that cursor with the released
+       rows, which can never pass, so the block is never walked again and
+       the stream stops with 16 blocks held. The band order only changes
+       which blocks lose lines; the readiness rule is older. A planner
+       change is under test and not on this tree.
+   * - ``band_reread_viewfinder``
+     - Design review DR-20 (review table R60). With the frame record's
+       ``reread`` bit driven, the viewfinder meets the bound (seed 158:
+       every one of its 110 bands within 2,097 cycles of its release), but
+       the re-reading PREVIEW stream completes one frame in the test's
+       150,000-cycle window instead of two and drops three frames for
+       source overrun (error 8), in the same over-subscribed row engine as
+       the entry above.
 
 Missed or unmeasured targets
 ----------------------------
@@ -454,13 +471,6 @@ Weaknesses
   whose following viewfinder rows go first, or the ring slots held by the
   re-reader's slower bands may be the cause. Neither was measured, and the
   product's timing was not run with late latch here.
-- ``check_extrap.py`` checks only the model's answers in ``make test``. The
-  design's extrapolated answers are checked by the scoreboard against the
-  model, and with ``+extrap_dump`` a late-latch test writes them for
-  ``check_extrap.py``, which is not run on them until the feature is in the
-  RTL. On ``ffd1dcf`` the 414 extrapolated answers of ``top_ll_pan`` and
-  ``top_ll_shake`` pass it, the worst at 0.016 of its tolerance.
-
 - ``make coverage`` on ``38e3308`` (three jobs, 102 minutes beside other
   work) failed for three reasons, though its totals passed: 99.4% of lines
   (7,180 of 7,226) and 97.9% of branches (1,908 of 1,948), with the new RTL
