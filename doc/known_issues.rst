@@ -209,15 +209,6 @@ Failing tests
        (``mesh_ll_product_pace``), so the order costs the other streams
        nothing there. A fairness bound on the preview's share, or a faster
        row engine, is not built.
-   * - ``rel_limit_wide``
-     - Hangs with no output frame (seed 64) since the band order was merged:
-       a block that loses a line to the oldest walk after its own walk has
-       ended keeps its end-of-walk cursor (luma row 64 of a 64-row source),
-       and the planner's readiness compares that cursor with the released
-       rows, which can never pass, so the block is never walked again and
-       the stream stops with 16 blocks held. The band order only changes
-       which blocks lose lines; the readiness rule is older. A planner
-       change is under test and not on this tree.
    * - ``band_reread_viewfinder``
      - Design review DR-20 (review table R60). With the frame record's
        ``reread`` bit driven, the viewfinder meets the bound (seed 158:
