@@ -4,6 +4,8 @@
 Candidate lines are statements of the unit RTL that one of the fixed operators can change.
 shuf draws the lines once, from a fixed random source, half from control logic and half
 from the datapath, spread over the units. A later draw only appends rows with new ids.
+With --since COMMIT only lines that are added or changed since that commit are candidates, and
+--units limits the draw to some of the units.
 """
 
 import argparse
@@ -28,7 +30,7 @@ FILE_TESTS = [
     ("kv_imu_ingress", "imu"), ("kv_smoother", "smoother"), ("rtl/orient/", "orient"),
     ("kv_coord", "coord"), ("kv_cell_const", "coord"), ("rtl/plan/", "planner"),
     ("kv_axi_rd", "axi_rd"), ("rtl/cache/", "cache"),
-    ("kv_writer", "writer"), ("rtl/exec/", "resampler"),
+    ("kv_writer", "writer"), ("kv_wr_", "writer"), ("rtl/exec/", "resampler"),
     ("kv_mul", "mul"), ("kv_recip", "recip"), ("kv_fifo", "common"), ("kv_ram", "common,macros"),
     ("rtl/regs/", "regs"), ("rtl/mesh/", "mesh"), ("rtl/sched/", "sched"),
 ]
@@ -61,12 +63,32 @@ CONTROL_WORDS = re.compile(r"\b(if|case)\b|valid|ready|state|count|busy|pending|
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|function|endfunction|task|input|output|logic|assert|a_|assume|cover|\$)")
 
 
-def candidates(folder):
+def changed_lines(since, folder):
+    """Line numbers, per file, that the working tree adds or changes against a commit."""
+    out = subprocess.run(["git", "diff", "--no-ext-diff", "--no-color", "-U0", since, "--", folder],
+                         capture_output=True, text=True, check=True).stdout
+    lines = {}
+    path = None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[len("+++ b/"):]
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path is not None:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.setdefault(os.path.normpath(path), set()).update(range(start, start + count))
+    return lines
+
+
+def candidates(folder, since=None):
+    changed = changed_lines(since, folder) if since else None
     rows = []
     for root, _, files in os.walk(folder):
         for name in sorted(files):
             path = os.path.join(root, name)
             if not name.endswith(".sv") or name.endswith("_pkg.sv") or test_of(path) is None:
+                continue
+            if changed is not None and os.path.normpath(path) not in changed:
                 continue
             with open(path) as handle:
                 lines = handle.readlines()
@@ -79,6 +101,8 @@ def candidates(folder):
                     in_assert = False
                 # Reset branches are left out: every test kills a fault there at once.
                 if in_assert or SKIP.match(text) or "assert property" in text or "i_rst_n" in text:
+                    continue
+                if changed is not None and number not in changed[os.path.normpath(path)]:
                     continue
                 code = text.split("//", 1)[0]
                 if ";" not in code and not re.search(r"\bif \(", code):
@@ -104,7 +128,13 @@ def main():
     parser.add_argument("--table", default="dv/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-file", default="scripts/mutant_seed.bin")
+    parser.add_argument("--since", default=None, help="draw only from lines added or changed since this commit")
+    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
     args = parser.parse_args()
+    units = args.units.split(",")
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        sys.exit(f"unknown units: {', '.join(unknown)}")
 
     existing = []
     if os.path.exists(args.table):
@@ -114,14 +144,13 @@ def main():
 
     # Half control, half datapath; each half spread evenly over the units, the
     # remainder going to different units for the two halves.
-    units = list(UNITS)
     drawn = []
     for half, kind in enumerate(("control", "data")):
         want = args.count // 2 + (args.count % 2 if kind == "control" else 0)
         base, extra = divmod(want, len(units))
         order = units[half * extra:] + units[:half * extra]
         for index, unit in enumerate(order):
-            pool = [r for r in candidates(UNITS[unit]) if r[2] == kind and (r[0], str(r[1])) not in taken]
+            pool = [r for r in candidates(UNITS[unit], args.since) if r[2] == kind and (r[0], str(r[1])) not in taken]
             count = base + (1 if index < extra else 0)
             drawn += [(unit, test_of(r[0])) + r for r in shuf(pool, min(count, len(pool)), args.seed_file)]
 
