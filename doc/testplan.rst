@@ -1586,6 +1586,78 @@ instead of 704 (``sched_lens_rules``) and the smoother's stretched shift
 without the carry of its low word (``smoother_lens_case``). Rows M01 to M40
 were not run again for this section.
 
+Rows M56 to M67 cover late latch and the band order. They were drawn with
+``scripts/draw_mutants.py --count 12 --since 8a18af6 --units
+orient,mesh,exec,sched``, which takes only the lines that the RTL adds or
+changes after that commit, and the table was committed before any of them
+ran. Their verdicts come from ``tools/run_mutants.py --all`` given a table of
+those rows alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 16 30
+
+   * - row
+     - line
+     - kind
+     - verdict
+   * - M56
+     - ``kv_orient_extrap.sv`` 269
+     - control
+     - killed, ``orient_accuracy``
+   * - M57
+     - ``kv_smoother_margin.sv`` 105
+     - control
+     - killed, ``smoother_track``
+   * - M58
+     - ``kv_mesh_engine.sv`` 127
+     - control
+     - killed, ``mesh_lens_exact``
+   * - M59
+     - ``kv_mesh_sched.sv`` 168
+     - control
+     - equivalent, waived
+   * - M60
+     - ``kv_wr_resp.sv`` 107
+     - control
+     - killed, ``wr_nv12_basic``
+   * - M61
+     - ``kv_sched_blocks.sv`` 249
+     - control
+     - killed, ``sched_basic``
+   * - M62
+     - ``kv_wr_resp.sv`` 78
+     - data
+     - killed, ``wr_nv12_basic``
+   * - M63
+     - ``kv_wr_resp.sv`` 111
+     - data
+     - killed, ``wr_nv12_basic``
+   * - M64
+     - ``kv_sched_blocks.sv`` 350
+     - data
+     - killed, ``sched_basic``
+   * - M65
+     - ``kv_sched_blocks.sv`` 161
+     - data
+     - killed, ``sched_basic``
+   * - M66
+     - ``kv_orient_round_sum.sv`` 77
+     - data
+     - killed, ``orient_accuracy``
+   * - M67
+     - ``kv_mesh_camera.sv`` 399
+     - data
+     - killed, ``mesh_ll_camera``
+
+M59 survived the whole mesh unit list. It turns ``m > n`` into ``m >= n`` in
+the row choice, and the added pass compares a stream with itself, which can
+never clear its win. ``scripts/mutant_equiv.py`` reads ``kv_mesh_sched`` with
+and without the row in Yosys and proves the two equal (``equiv_simple`` and
+``equiv_induct``). The same script fails to prove M61 and M65 and a scratch
+change of the ``m < n`` test to ``m <= n``, so it can tell a real fault. M59 is
+the second of the two waivers the table allows.
+
 Release checklist
 -----------------
 
