@@ -16,38 +16,51 @@ Failing tests
 
    * - test
      - what fails and why
-   * - ``preview_latency``, ``preview_latency_tall``
-     - The preview band latency of 11,000 cycles is missed in these small
-       set-ups (35,080 and 17,722 cycles worst at ``393a14e``, 35,947 and
-       17,691 before the takeover). Their sources are
-       512x384 with line times of 128 and 192 cycles, so rows arrive about
-       twenty times faster than at the product's line time, and their preview
-       lead is ten line times, far below the 71 that the viewfinder rule of the
-       mesh specification gives there. Their mesh cells span one or two bands
-       on both streams, so nearly every band needs a new vertex row, and the
-       single row engine, which serves the bulk stream's older horizons first,
-       is saturated. With a lead of 80 line times in a local copy of the test,
-       ``preview_latency_tall`` measured 8,247 to 11,322 cycles and
-       ``preview_latency`` about 27,800. These tests also bound every band
-       released after the frame start, which is stricter than the interface
-       specification's definition. On this tree they give 35,528 cycles (34 of 35
-       bands over the bound) and 17,690 (62 of 126 over).
-   * - ``preview_latency_tall_spec``
-     - The sources and streams of ``preview_latency_tall``, with the preview
-       programmed by the viewfinder rules (lead 13,632 cycles, bucket of 8
-       every 250 cycles, MSHR quota 112) and bands timed as the interface
-       specification defines the latency. Seed 33: band 0 of preview frame 2
-       (frame start in cycle 181,484, last needed row released in cycle
-       188,001) is written in cycle 199,764, 11,763 cycles after the release;
-       1 of 42 timed bands is over the bound. Its vertex rows 0 and 1 were
-       stored in cycles 189,759 and 198,094, and between them the generator
-       stored rows 0 to 7 of the bulk frame. That bulk source runs at 40
-       cycles a row with a lead of -2,000, so its horizons advance about 880
-       ticks a row against about 4,150 for the preview and stay below the
-       preview's, and the generator takes the lowest horizon first as the mesh
-       specification states. The specification's remark that the preview's row
-       is always started first holds only where the bulk stream's horizons lie
-       above the preview's, as at the product sizes.
+   * - ``preview_latency``
+     - The preview (lead of ten line times, below the viewfinder rule) now
+       meets the bound: its first four frames have every band within 5,979
+       cycles of its release (band 5 of frame 0). The bulk stream never
+       completes a frame, for the reason given for ``preview_latency_spec``
+       below, so the test's wait for one bulk frame ends at its watchdog of
+       900,000 cycles. ``preview_latency_tall`` passes on this tree, worst
+       8,241 cycles over 96 bands.
+   * - ``preview_latency_spec``
+     - The sources and streams of ``preview_latency``, with the preview
+       programmed by the viewfinder rules (seed 20). Every one of the 64
+       preview bands is timed and written within 1,872 cycles of its
+       release (band 15 of frame 3), but the bulk stream (320x256 on
+       source 1 at 40 cycles a row, three buffers, lead -2,000) never
+       completes a frame. Its frame 0 is written up to band 9 when the SOF
+       of cycle 82,097 overwrites its buffer, it drops with ``ERR_OVERRUN``
+       in cycle 82,100, and so does every later frame. The test waits for
+       one bulk frame and ends at its watchdog of 900,000 cycles. The mesh
+       row order of the architecture plan (Revision, mesh row order) starts
+       every preview row first, and Mesh (Viewfinder lead) says that where a
+       cell spans one or two bands the busy row engine then paces the other
+       stream. Before
+       that order, the first bulk frame completed, and 51 of the 56 preview
+       bands released after their frame began were written more than 11,000
+       cycles after their release (worst 27,957).
+   * - ``band_reread_viewfinder``
+     - Design review DR-20 (review table R60). Seed 158: the vertex rows of
+       the re-reading PREVIEW stream's frames go ahead of the following
+       viewfinder's. Rows 0 to 16 of re-read frame 0 are stored in cycles
+       81,597 to 109,092 (horizons 1,013,764 to 1,049,220) while the
+       viewfinder's row 11 of frame 1 (horizon 1,078,740) waits until cycle
+       110,807, so band 10 of that frame, whose last row is released in
+       cycle 86,397, is written in cycle 113,047, 26,650 cycles later. 25 of
+       the 51 timed viewfinder bands miss 11,000 cycles, worst 61,366 (band
+       15 of frame 3), and 13 bands are released before their late frames
+       began. The frame records of the re-reading stream (``o_frame[1]``)
+       all have ``reread`` clear, although each of its frames took the last
+       complete source frame, which the scoreboard confirms. Frames
+       (Start-of-frame events) says the bit is set for such a frame, and
+       since the late-latch work of the mesh generator was merged the row
+       order of Mesh (Scheduling of row jobs) tells a re-read frame by that
+       bit, so the re-read frame's rows count as following and go first by
+       their lower horizons. The test passed at ``8313d4c``, where the mesh
+       generator told a re-read frame by its released rows (worst 1,828
+       cycles).
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
      - At the product sizes, with the bulk stream backlogged, both targets
@@ -228,20 +241,6 @@ Missed or unmeasured targets
   one core (Formal proofs in the test plan). ``make formal`` with two jobs
   passed all 19 tasks in 594 s of wall time on a loaded machine. The CI time
   with them was not measured.
-- A band tilted by roll is still taken left to right. Taking it in the order
-  in which its blocks' last rows are released is not built. The order in
-  which a band's blocks are dispatched, walked to completion and executed is
-  the scheduler's sequence order, and the planner reports walks in that order
-  so that a reported block can never lose a line. Reordering the walk in the
-  planner alone would let a lower-numbered block, as the oldest walk, take a
-  line from a higher-numbered block already reported, and the writer's
-  ``o_written_rows`` advances when the band's last block by position is
-  answered, so a band written right to left needs the writer to count the
-  band's blocks. The planner already walks
-  the rows of later blocks while an earlier block waits for a row, so
-  reordering inside the planner alone would not change the order in which
-  the band is written; the scheduler's dispatch would have to number the
-  blocks of such a band from its right end.
 - Layout runs unit by unit (``make pnr``), and every unit was laid out on the
   RTL of ``87125c4`` or on RTL that synthesizes to the same netlist. Every
   unit routes with every net and no router DRC violation, meets setup and
@@ -490,14 +489,13 @@ Weaknesses
   or a newer event during a check, are not run at the top level; the unit
   test ``sched_lens_streams`` runs the checks of the four streams at once,
   some of them cut short, against the testbench's model of the rules.
-- ``preview_latency_spec`` passes, but only 4 of its 64 bands fall under the
-  interface specification's definition of the latency. Its preview falls
-  behind at band 4 of frame 0, and each later frame begins 10,536 to 11,746
-  cycles after its SOF, so 60 bands have no bound under that definition; they
-  are written up to 28,443 cycles after their release. The definition bounds
-  only a viewfinder that keeps pace with its producer. In this small set-up
-  the generator stores about three bulk vertex rows for each preview row (one
-  row job every 1,667 cycles), which paces the preview.
+- The band order tests judge a band's order from the design's vertices,
+  which the scoreboard checks within 1/16 pixel of the model. A band whose
+  two ends lie within two source rows of each other may be written either
+  way, so the tie rule of the band order is not checked.
+- The written-row check of the band tests takes a write response as
+  received at the edge that ends its handshake cycle, so a count that rises
+  in the cycle of the last handshake counts as early.
 - The random tests' floor of frames done counts only the events that the
   testbench predicts find a source record, and it predicts only the external
   triggers that come before their source has a record. Events skipped because
