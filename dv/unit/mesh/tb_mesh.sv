@@ -653,7 +653,18 @@ module tb_mesh;
   int rows_own_camera = 0;
   int rows_clamped = 0;
   int rows_near_limit = 0;
+  int rows_turn_negated = 0;
   int budget_events [NUM_STREAMS];
+
+  // The scalar part of q_scan* (x) q_sj is the dot product of the two.
+  function automatic bit turn_negated(setup_t s, int j);
+    quat4_t q_s;
+    real    w;
+    q_s = from_fixed(to_fixed(answer_of(s, j, scan_time(s, j))));
+    w = 0.0;
+    foreach (q_s[k]) w += s.q_scan[k] * q_s[k];
+    return w < 0.0;
+  endfunction
 
   function automatic void count_row(setup_t s, int j);
     longint unsigned source, latch;
@@ -668,6 +679,7 @@ module tb_mesh;
     q = row_camera(s, j, clamped, near_limit);
     if (s.eis_off) rows_own_camera++;
     if (clamped) rows_clamped++;
+    if (s.eis_off && turn_negated(s, j)) rows_turn_negated++;
     if (near_limit) rows_near_limit++;
   endfunction
 
@@ -1743,6 +1755,38 @@ module tb_mesh;
              test_name, rows_own_camera, rows_clamped, budget_events[0], queries_scan);
   endtask
 
+  // The frame's scan-out orientation with the opposite sign names the same
+  // rotation. Every row's turn then has a negative scalar part, and the
+  // vertices must be those of the positive sign.
+  task automatic test_ll_camera_sign();
+    setup_t s;
+    int     frames = 0;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    src_rate[0] = '{1.2e-9, -0.8e-9, 0.5e-9};
+    src_rate[1] = '{-0.6e-9, 1.1e-9, -0.9e-9};
+    for (int f = 0; f < 4; f++) begin
+      s = ll_setup(0, f + 1, 1, f % 2, 1'b1);
+      s.rs_en = (f < 2);
+      s.ll_step = $urandom_range(300000, 500000);
+      s.ll_budget = (f % 2 == 0) ? 60000 : $urandom_range(1500, 3000);
+      s.q_scan = orientation_at(s.source, scan_time(s, 0));
+      foreach (s.q_scan[k]) s.q_scan[k] = -s.q_scan[k];
+      run_frame(0, s);
+      frames++;
+    end
+    check(rows_own_camera == frames * MESH_VTX_Y,
+          $sformatf("%0d rows with their own camera in %0d frames", rows_own_camera, frames));
+    check(rows_turn_negated == rows_own_camera,
+          $sformatf("%0d of %0d rows with a negated turn", rows_turn_negated, rows_own_camera));
+    check(rows_clamped > 0 && rows_clamped < rows_own_camera,
+          $sformatf("%0d of %0d rows clamped", rows_clamped, rows_own_camera));
+    check(budget_events[0] >= rows_clamped - rows_near_limit
+          && budget_events[0] <= rows_clamped + rows_near_limit,
+          $sformatf("%0d budget events for %0d clamped rows, %0d near the limit", budget_events[0],
+                    rows_clamped, rows_near_limit));
+  endtask
+
   // A late-latch row without rolling-shutter correction and with
   // stabilization on makes no query and waits for no gyro data.
   task automatic test_ll_no_query();
@@ -1884,6 +1928,7 @@ module tb_mesh;
       "mesh_ll_stamp": test_ll_stamp();
       "mesh_ll_extrapolate": test_ll_extrapolate();
       "mesh_ll_camera": test_ll_camera();
+      "mesh_ll_camera_sign": test_ll_camera_sign();
       "mesh_ll_no_query": test_ll_no_query();
       "mesh_ll_accuracy": test_ll_accuracy();
       "mesh_ll_product_pace": test_product_pace(1'b0, 1'b1);
