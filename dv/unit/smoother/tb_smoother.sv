@@ -409,11 +409,12 @@ module tb_smoother;
     if (fo.clamped) clamps_seen++;
     if (ll) ll_frames++;
     if (ll && fo.clamped && !settings[n].eis_en) ll_clamped_off++;
-    // The clamped correction must sit on the margin. With the table, a removed correction is
-    // exactly zero, which the real product of q_m* and q_m can miss by a few units of 2^-60,
-    // and a saturated shift leaves the clamp short of the margin.
+    // The clamped correction must sit on the margin. A removed correction is exactly zero,
+    // which the real product of q_m* and q_m can miss by a few units of 2^-60, so a margin
+    // that the table or the row budget uses up whole would count it as over. With the table,
+    // a saturated shift leaves the clamp short of the margin.
     if ((ll || (settings[n].eis_en && v_ok))
-        && !(settings[n].lens_en && (fo.q_virtual == last_qm[n] || best.saturated))) begin
+        && fo.q_virtual != last_qm[n] && !(settings[n].lens_en && best.saturated)) begin
       real cm[4];
       real c [4];
       real u;
