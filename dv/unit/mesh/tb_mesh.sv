@@ -1787,6 +1787,33 @@ module tb_mesh;
                     rows_clamped, rows_near_limit));
   endtask
 
+  // The query port takes a request in few cycles, so the scan-out answer of
+  // a row without rolling-shutter queries comes after the engine's first
+  // steps, and the engine must wait for the row camera.
+  task automatic test_ll_camera_wait();
+    setup_t s;
+    int     frames = 0;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    ready_percent = 2;
+    src_rate[0] = '{1.2e-9, -0.8e-9, 0.5e-9};
+    src_rate[1] = '{-0.6e-9, 1.1e-9, -0.9e-9};
+    for (int f = 0; f < 3; f++) begin
+      s = ll_setup(0, f + 1, 0, f % 2, 1'b1);
+      s.rs_en = 1'b0;
+      s.ll_step = $urandom_range(300000, 500000);
+      s.ll_budget = (f == 0) ? 60000 : $urandom_range(1500, 3000);
+      s.q_scan = orientation_at(s.source, scan_time(s, 0));
+      run_frame(0, s);
+      frames++;
+    end
+    check(queries == frames * MESH_VTX_Y && queries_scan == queries,
+          $sformatf("%0d queries and %0d scan-out queries for %0d rows", queries, queries_scan,
+                    frames * MESH_VTX_Y));
+    check(rows_own_camera == frames * MESH_VTX_Y,
+          $sformatf("%0d rows with their own camera in %0d frames", rows_own_camera, frames));
+  endtask
+
   // A late-latch row without rolling-shutter correction and with
   // stabilization on makes no query and waits for no gyro data.
   task automatic test_ll_no_query();
@@ -1929,6 +1956,7 @@ module tb_mesh;
       "mesh_ll_extrapolate": test_ll_extrapolate();
       "mesh_ll_camera": test_ll_camera();
       "mesh_ll_camera_sign": test_ll_camera_sign();
+      "mesh_ll_camera_wait": test_ll_camera_wait();
       "mesh_ll_no_query": test_ll_no_query();
       "mesh_ll_accuracy": test_ll_accuracy();
       "mesh_ll_product_pace": test_product_pace(1'b0, 1'b1);
