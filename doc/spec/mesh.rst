@@ -493,6 +493,12 @@ The mesh testbench covers late latch with these tests:
      - the per-row camera with stabilization off, with and without
        rolling-shutter correction, the scan-out query of every row and one
        ``o_budget_event`` for every clamped row
+   * - ``mesh_ll_camera_sign``
+     - the per-row camera with ``fo.q_scan`` given with the opposite sign, so
+       that every row's turn is negated
+   * - ``mesh_ll_camera_wait``
+     - a query port that takes a request in about one cycle of fifty, so that
+       the engine waits for the row camera before the rotation
    * - ``mesh_ll_no_query``
      - a late-latch row without queries neither queries nor waits
    * - ``mesh_ll_accuracy``
