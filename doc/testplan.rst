@@ -1787,6 +1787,44 @@ and without the row in Yosys and proves the two equal (``equiv_simple`` and
 change of the ``m < n`` test to ``m <= n``, so it can tell a real fault. M59 is
 the second of the two waivers the table allows.
 
+Rows M68 to M71 cover the late-latch registers and the scheduler's budget
+rule. They were drawn the same way once those had landed, with ``--count 4
+--since e872773 --units regs,sched``, committed, and then run alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 16 30
+
+   * - row
+     - line
+     - kind
+     - verdict
+   * - M68
+     - ``kv_regs.sv`` 390
+     - control
+     - killed, ``regs_access``
+   * - M69
+     - ``kv_sched_frame.sv`` 265
+     - control
+     - killed, ``sched_basic``
+   * - M70
+     - ``kv_regs_status.sv`` 86
+     - data
+     - killed, ``regs_reset``
+   * - M71
+     - ``kv_sched_check.sv`` 352
+     - data
+     - killed, ``sched_basic``
+
+Two faults of the row camera were planted in scratch copies and are not in the
+table. An engine that never waits for the row camera passed every mesh test
+up to ``mesh_ll_camera`` and is caught by ``mesh_ll_camera_wait``. A camera
+that never negates the turn passed the whole mesh list, ``mesh_ll_camera_sign``
+included. That test gives ``fo.q_scan`` with the opposite sign so that every
+row's turn is negated, but the clamp and the Newton steps are odd in the turn,
+so without the negation the row camera names the same rotation and the
+vertices differ only by rounding.
+
 Release checklist
 -----------------
 
