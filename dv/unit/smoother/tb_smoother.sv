@@ -1273,12 +1273,13 @@ module tb_smoother;
         settings[n].margin_y = 8 + $urandom_range(100);
         random_lens(n);
       end
-      if (test_mode == "ll" || test_mode == "ll_off") begin
+      if (test_mode == "ll" || test_mode == "ll_off" || test_mode == "ll_lens") begin
         repeat (4000) begin
           if (!outstanding[n]) break;
           @(posedge clk);
         end
-        random_late(n, test_mode == "ll");
+        random_late(n, test_mode != "ll_off");
+        if (test_mode == "ll_lens") random_lens(n);
       end
       start_frame(n);
       if ((test_mode == "drop" || test_mode == "ll") && $urandom_range(3) == 0) begin
@@ -1370,7 +1371,7 @@ module tb_smoother;
       "track": begin
         settings[0].lock = 1'b1;
       end
-      "pan", "ll", "ll_off": begin
+      "pan", "ll", "ll_off", "ll_lens": begin
         // a yaw pan at up to 3 rad/s exhausts any margin within a frame or two
         for (int s = 0; s < NUM_SOURCES; s++) begin
           path[s].pan_rate  = 1.5 + real'($urandom_range(1500)) / 1000.0;
@@ -1465,6 +1466,11 @@ module tb_smoother;
     end
     if (test_mode == "ll_off") begin
       check(ll_frames == 0 && extrapolations == 0, "late latch seen with ll_en clear");
+    end
+    if (test_mode == "ll_lens") begin
+      check(ll_frames > 20 && lens_frames > 20 && ll_clamped_off > 0, $sformatf(
+            "%0d late-latch results, %0d with the table, %0d clamped without stabilization",
+            ll_frames, lens_frames, ll_clamped_off));
     end
     if (test_mode == "lens" || test_mode == "lens_case")
       check(lens_frames > 20, $sformatf("only %0d frames with the table", lens_frames));
