@@ -1643,6 +1643,102 @@ C++, because every test task is inlined into its main initial block. At
 ``-O0`` it took about two (both on a busy machine), so it is built at ``-O0``
 and the other generated files, split into about 300, at ``-O1``.
 
+Late latch and band order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partial run over the orient, smoother, mesh, writer and sched unit lists
+(``make coverage COVERAGE_SELECT='.*' COVERAGE_TESTS=...`` with those five
+lists, 172 s with three jobs on ``cce3877``) fails, because 11 of the 20 mesh
+tests fail under Verilator on the assertion ``a_horizon_settled`` (see Known
+issues). Only passing tests give points, so the mesh figures below leave out
+those 11 tests. Every other test of the five lists passes. The new files and
+the modules that late latch and the band order change give, against the 90%
+target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - file
+     - lines
+     - branches
+   * - ``kv_orient_extrap`` (new)
+     - 88/93, 94.6%
+     - 12/12, 100%
+   * - ``kv_orient_round_sum`` (new)
+     - 24/24, 100%
+     - 6/6, 100%
+   * - ``kv_smoother_margin`` (new)
+     - 128/128, 100%
+     - 49/50, 98.0%
+   * - ``kv_mesh_camera`` (new)
+     - 183/200, 91.5%
+     - 35/36, 97.2%
+   * - ``kv_orient``
+     - 202/204, 99.0%
+     - 48/48, 100%
+   * - ``kv_smoother``
+     - 184/186, 98.9%
+     - 58/58, 100%
+   * - ``kv_smoother_calc``
+     - 287/289, 99.3%
+     - 39/40, 97.5%
+   * - ``kv_mesh_sched``
+     - 210/212, 99.1%
+     - 61/64, 95.3%
+   * - ``kv_mesh_engine``
+     - 228/229, 99.6%
+     - 76/76, 100%
+   * - ``kv_mesh``, ``kv_mesh_query``
+     - 100%
+     - 100%
+   * - ``kv_wr_resp``
+     - 60/60, 100%
+     - 20/20, 100%
+   * - ``kv_writer``
+     - 124/131, 94.7%
+     - 41/42, 97.6%
+   * - ``kv_sched_blocks``
+     - 189/194, 97.4%
+     - 61/62, 98.4%
+   * - ``kv_sched``, ``kv_sched_check``
+     - 100%
+     - 100%
+   * - ``kv_sched_frame``
+     - 328/328, 100%
+     - 97/98, 99.0%
+
+The five lists together give 98.4% of lines (4,417 of 4,491) and 97.3% of
+branches (1,099 of 1,130). In a scratch copy with ``a_horizon_settled``
+rewritten, all 20 mesh tests pass under Verilator, and the mesh list alone
+gives ``kv_mesh_sched`` 213/213 lines and 63/64 branches, with the other mesh
+figures above unchanged.
+
+The lines of the new logic that no test reaches are these:
+
+* ``kv_mesh_camera`` 353 to 366, the saturation of the Newton gain and of a
+  product lane, and 59, the negation of the most negative lane. They need a
+  quaternion far from unit norm, which no legal input gives.
+* ``kv_mesh_camera`` 66 to 69 and 76 to 79 and ``kv_sched_blocks`` 105 to 110
+  are the arms of functions that return early. Verilator counts them zero
+  although the functions run (``comp_of`` over a million times, and every
+  arm of it is needed by a Hamilton product), so we take these as a counting
+  fault of early returns.
+* ``kv_orient_extrap`` 52 to 57 is a function that only sets a parameter, so
+  it runs at elaboration only.
+* The default arms of the state machines (``kv_orient`` 438, ``kv_smoother``
+  308, ``kv_smoother_calc`` 694, ``kv_mesh_engine`` 435) cannot be reached.
+* ``kv_writer`` 226 to 232 (a drop while a row is being assembled) and
+  ``kv_mesh_sched`` 173 and 550 are older logic. The two mesh lines are
+  reached by the mesh tests that fail under Verilator.
+
+Three of the unreached lines had cheap unit tests, which were added. The
+row-camera negation (``kv_mesh_camera`` 419 to 423) is reached by
+``mesh_ll_camera_sign``, the engine's wait for the row camera by
+``mesh_ll_camera_wait``, and the stretch step of a late-latch frame with the
+table (``kv_smoother_calc`` 395 to 406) by ``smoother_ll_lens``. No exclusion
+was changed.
+
 Exclusions
 ~~~~~~~~~~
 
