@@ -438,7 +438,7 @@ Weaknesses
 ----------
 
 - Under Verilator the assertion ``a_horizon_settled`` of ``kv_mesh_sched``
-  fails in 11 of the 20 mesh unit tests, every one with more than one stream,
+  fails in 11 of the 20 mesh unit tests (instances of streams 1 and 3),
   while the simulator passes them, so ``make coverage`` fails. A monitor bound
   into a scratch build showed ``horizon_r`` unchanged across the cycles in
   which the assertion fails, so Verilator's ``$stable`` of the net

@@ -1732,7 +1732,7 @@ The lines of the new logic that no test reaches are these:
   ``kv_mesh_sched`` 173 and 550 are older logic. The two mesh lines are
   reached by the mesh tests that fail under Verilator.
 
-Three of the unreached lines had cheap unit tests, which were added. The
+Three groups of lines were reached by new unit tests. The
 row-camera negation (``kv_mesh_camera`` 419 to 423) is reached by
 ``mesh_ll_camera_sign``, the engine's wait for the row camera by
 ``mesh_ll_camera_wait``, and the stretch step of a late-latch frame with the
