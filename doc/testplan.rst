@@ -1994,6 +1994,10 @@ rule. They were drawn the same way once those had landed, with ``--count 4
      - data
      - killed, ``sched_basic``
 
+All sixteen rows M56 to M71 were run again together on ``a16d84a``, which
+holds the late-latch registers and the new mesh and smoother tests, with the
+same verdicts.
+
 Two faults of the row camera were planted in scratch copies and are not in the
 table. An engine that never waits for the row camera passed every mesh test
 up to ``mesh_ll_camera`` and is caught by ``mesh_ll_camera_wait``. A camera
