@@ -409,11 +409,12 @@ module tb_smoother;
     if (fo.clamped) clamps_seen++;
     if (ll) ll_frames++;
     if (ll && fo.clamped && !settings[n].eis_en) ll_clamped_off++;
-    // The clamped correction must sit on the margin. With the table, a removed correction is
-    // exactly zero, which the real product of q_m* and q_m can miss by a few units of 2^-60,
-    // and a saturated shift leaves the clamp short of the margin.
+    // The clamped correction must sit on the margin. A removed correction is exactly zero,
+    // which the real product of q_m* and q_m can miss by a few units of 2^-60, so a margin
+    // that the table or the row budget uses up whole would count it as over. With the table,
+    // a saturated shift leaves the clamp short of the margin.
     if ((ll || (settings[n].eis_en && v_ok))
-        && !(settings[n].lens_en && (fo.q_virtual == last_qm[n] || best.saturated))) begin
+        && fo.q_virtual != last_qm[n] && !(settings[n].lens_en && best.saturated)) begin
       real cm[4];
       real c [4];
       real u;
@@ -1272,12 +1273,13 @@ module tb_smoother;
         settings[n].margin_y = 8 + $urandom_range(100);
         random_lens(n);
       end
-      if (test_mode == "ll" || test_mode == "ll_off") begin
+      if (test_mode == "ll" || test_mode == "ll_off" || test_mode == "ll_lens") begin
         repeat (4000) begin
           if (!outstanding[n]) break;
           @(posedge clk);
         end
-        random_late(n, test_mode == "ll");
+        random_late(n, test_mode != "ll_off");
+        if (test_mode == "ll_lens") random_lens(n);
       end
       start_frame(n);
       if ((test_mode == "drop" || test_mode == "ll") && $urandom_range(3) == 0) begin
@@ -1369,7 +1371,7 @@ module tb_smoother;
       "track": begin
         settings[0].lock = 1'b1;
       end
-      "pan", "ll", "ll_off": begin
+      "pan", "ll", "ll_off", "ll_lens": begin
         // a yaw pan at up to 3 rad/s exhausts any margin within a frame or two
         for (int s = 0; s < NUM_SOURCES; s++) begin
           path[s].pan_rate  = 1.5 + real'($urandom_range(1500)) / 1000.0;
@@ -1464,6 +1466,11 @@ module tb_smoother;
     end
     if (test_mode == "ll_off") begin
       check(ll_frames == 0 && extrapolations == 0, "late latch seen with ll_en clear");
+    end
+    if (test_mode == "ll_lens") begin
+      check(ll_frames > 20 && lens_frames > 20 && ll_clamped_off > 0, $sformatf(
+            "%0d late-latch results, %0d with the table, %0d clamped without stabilization",
+            ll_frames, lens_frames, ll_clamped_off));
     end
     if (test_mode == "lens" || test_mode == "lens_case")
       check(lens_frames > 20, $sformatf("only %0d frames with the table", lens_frames));
