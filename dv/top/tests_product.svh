@@ -52,6 +52,9 @@
   longint pace_refused[NUM_STREAMS][4];
   longint pace_engine_idle;
   longint pace_takeovers[NUM_STREAMS];
+  longint read_outstanding[4];  // beats requested and not yet returned, by AXI ID
+  longint read_beats;
+  longint read_in_flight[4];  // sum over the window of read_outstanding
   pf_status_e pace_refusal[NUM_STREAMS][LOOKAHEAD];
 
   logic                 pace_head_valid [NUM_STREAMS];
@@ -91,6 +94,18 @@
     return PACE_WALKS;
   endfunction
 
+  // Reads at the AXI port, one ID per stream. The count is kept from reset so that reads
+  // issued before the window are known when it opens.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_outstanding[i]) read_outstanding[i] = 0;
+    end else begin
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1)
+        read_outstanding[axi.arid] += longint'(axi.arlen) + 1;
+      if (axi.rvalid === 1'b1 && axi.rready === 1'b1) read_outstanding[axi.rid]--;
+    end
+  end
+
   always @(posedge clk) begin
     if (pace_enable && rst_n && !pace_finished) begin
       if (!pace_active && u_eis.frame_start[pace_stream] === 1'b1) begin
@@ -106,7 +121,11 @@
           pace_takeovers[n] = 0;
           for (int k = 0; k < 4; k++) pace_refused[n][k] = 0;
         end
+        read_beats = 0;
+        foreach (read_in_flight[i]) read_in_flight[i] = 0;
       end else if (pace_active) begin
+        if (axi.rvalid === 1'b1 && axi.rready === 1'b1) read_beats++;
+        foreach (read_in_flight[i]) read_in_flight[i] += read_outstanding[i];
         if (u_eis.pix_valid === 1'b1 && u_eis.pix_ready === 1'b1) pace_beats++;
         else pace_idle[pace_classify()]++;
         if (u_eis.u_planner.act_valid_r === 1'b1) pace_walking[u_eis.u_planner.act_stream_r]++;
@@ -160,6 +179,12 @@
                                   pace_takeovers[n]));
     kv_report::note($sformatf("walk engine idle %0d cycles (%.1f%%)", pace_engine_idle,
                               100.0 * real'(pace_engine_idle) / real'(span)));
+    // A line is 64 bytes, two beats of the read port.
+    line = "";
+    for (int n = 0; n < 4; n++)
+      line = {line, $sformatf(" stream %0d %.1f;", n, real'(read_in_flight[n]) / 2.0 / real'(span))};
+    kv_report::note($sformatf("read port: %0d beats, busy %.1f%% of the window; mean lines in flight by stream:%s",
+                              read_beats, 100.0 * real'(read_beats) / real'(span), line));
   endfunction
 `else
   bit pace_enable = 0;
@@ -207,7 +232,20 @@
     cfg.rd_win_hi = 40'h00_86C0_0000;
     cfg.prod_timeout = 720000;
     cfg.rd_timeout = 4096;
-    if (n == 1) begin
+    if (n == 3) begin
+      cfg.out_w = 2048;
+      cfg.out_h = 1536;
+      cfg.ext_trigger = 1;
+      cfg.trig_rows = 8191;
+      cfg.weight = 64;
+      cfg.bucket_depth = 1;
+      cfg.bucket_period = 0;
+      cfg.way_mask = 8'h38;
+      cfg.mshr_quota = 64;
+      cfg.mshr_reserve = 0;
+      cfg.lead = -360000;
+      cfg.place_output(src, 40'h00_A200_0000, 2);
+    end else if (n == 1) begin
       cfg.out_w = 2048;
       cfg.out_h = 1536;
       cfg.preview = 1;
@@ -490,6 +528,7 @@
       kv_report::note($sformatf("diagnostic run: preview token bucket depth %0d", preview.bucket_depth));
     bulk.ext_trigger = 1;
     bulk.trig_rows = 8191;
+    override_settings(preview, bulk);
     pace_enable = whole;
     pace_stream = 2;
     product_commit(preview, bulk);
@@ -535,24 +574,178 @@
     product_status(1, whole ? 1 : 0);
   endtask
 
-  // Every timed band of the first count bands of a stream within 11,000 cycles of its release.
-  function automatic void check_band_bound(int stream, int count);
+  // Cache settings other than the worked example's, for measuring them at the product sizes.
+  function automatic void override_settings(kv_stream_config preview, kv_stream_config bulk);
+    int value;
+    if ($value$plusargs("preview_ways=%h", value)) preview.way_mask = 8'(value);
+    if ($value$plusargs("bulk_ways=%h", value)) bulk.way_mask = 8'(value);
+    if ($value$plusargs("preview_quota=%d", value)) preview.mshr_quota = value;
+    if ($value$plusargs("preview_reserve=%d", value)) preview.mshr_reserve = value;
+    if ($value$plusargs("bulk_quota=%d", value)) bulk.mshr_quota = value;
+    if ($value$plusargs("bulk_reserve=%d", value)) bulk.mshr_reserve = value;
+    kv_report::note($sformatf("settings: preview ways 0x%02h quota %0d reserve %0d, bulk ways 0x%02h quota %0d reserve %0d",
+                              preview.way_mask, preview.mshr_quota, preview.mshr_reserve,
+                              bulk.way_mask, bulk.mshr_quota, bulk.mshr_reserve));
+  endfunction
+
+  // Every band of the first count bands of a stream whose last needed row is released after
+  // its frame began, within 11,000 cycles of that release. The scoreboard times a band that was
+  // released while an earlier band was still unwritten from the frame start, so the start is
+  // recovered from that figure and the band is bounded here as well.
+  function automatic bit band_follows(band_time_t entry);
+    longint start_cycle;
+    if (entry.from_release) return 1;
+    start_cycle = entry.written - entry.latency;
+    return entry.released > start_cycle && entry.released > 0;
+  endfunction
+
+  function automatic void check_band_bound(int stream, int count, int frame_id = -1);
     int counted, timed;
     counted = 0;
     timed = 0;
     foreach (sb.band_times[k])
-      if (sb.band_times[k].stream == stream && (count < 0 || counted < count)) begin
+      if (sb.band_times[k].stream == stream && (frame_id < 0 || sb.band_times[k].frame_id == frame_id)
+          && (count < 0 || counted < count)) begin
         counted++;
-        if (sb.band_times[k].from_release) begin
+        if (band_follows(sb.band_times[k])) begin
           timed++;
-          kv_report::check(sb.band_times[k].latency <= 11000,
-                           $sformatf("preview band %0d written %0d cycles after row %0d was released",
-                                     sb.band_times[k].band, sb.band_times[k].latency,
+          kv_report::check(sb.band_times[k].written - sb.band_times[k].released <= 11000,
+                           $sformatf("preview frame %0d band %0d written %0d cycles after row %0d was released",
+                                     sb.band_times[k].frame_id, sb.band_times[k].band,
+                                     sb.band_times[k].written - sb.band_times[k].released,
                                      sb.band_times[k].row));
         end
       end
     kv_report::check(count < 0 || timed >= count,
                      $sformatf("%0d of %0d preview bands timed from a row release", timed, count));
+  endfunction
+
+  // Settings of the 120 Hz configuration: the viewfinder follows the SOF and keeps three
+  // ways, the in-between stream has three of its own and the bulk stream the last two.
+  function automatic void settings_120hz(kv_stream_config viewfinder, kv_stream_config bulk,
+                                         kv_stream_config reread);
+    int value;
+    viewfinder.ext_trigger = 0;
+    viewfinder.trig_rows = 0;
+    viewfinder.way_mask = 8'h07;
+    viewfinder.mshr_quota = 112;
+    viewfinder.mshr_reserve = 48;
+    bulk.way_mask = 8'hC0;
+    if ($value$plusargs("viewfinder_ways=%h", value)) viewfinder.way_mask = 8'(value);
+    if ($value$plusargs("reread_ways=%h", value)) reread.way_mask = 8'(value);
+    if ($value$plusargs("bulk_ways=%h", value)) bulk.way_mask = 8'(value);
+    kv_report::note($sformatf("settings: viewfinder ways 0x%02h quota %0d reserve %0d, bulk ways 0x%02h quota %0d reserve %0d, in-between stream ways 0x%02h quota %0d reserve %0d weight %0d",
+                              viewfinder.way_mask, viewfinder.mshr_quota, viewfinder.mshr_reserve,
+                              bulk.way_mask, bulk.mshr_quota, bulk.mshr_reserve, reread.way_mask,
+                              reread.mshr_quota, reread.mshr_reserve, reread.weight));
+  endfunction
+
+  // 120 Hz viewfinder over source 0. Stream 1 follows every SOF from the first. Stream 3 takes
+  // the last complete frame at the display's in-between trigger, half a source period after
+  // each SOF from the second on. Stream 2 re-reads the last complete frame at every 120 Hz
+  // trigger from the second SOF, so a trigger is always waiting when its frame ends and it
+  // stays backlogged. Every band of every viewfinder frame is bounded, and the frames of
+  // product_frames source periods after the first are counted, all with the other two streams
+  // running.
+  task automatic test_product_120hz();
+    kv_frame_set set;
+    kv_stream_config viewfinder, bulk, reread;
+    int roll, periods;
+    longint second_sof, start_cycle, end_cycle;
+    int frames;
+    real rate;
+    if (!$value$plusargs("product_frames=%d", periods)) periods = 2;
+    if (!$value$plusargs("product_roll=%d", roll)) roll = 1;
+    kv_report::check(roll >= -1 && roll <= 1, $sformatf("product_roll %0d is not -1, 0 or 1", roll));
+    kv_report::note($sformatf("roll of %0d degrees over each source frame", 3 * roll));
+    product_bring_up(set);
+    viewfinder = example_stream(1, src_cfg[0]);
+    bulk = example_stream(2, src_cfg[0]);
+    reread = example_stream(3, src_cfg[0]);
+    settings_120hz(viewfinder, bulk, reread);
+    bulk.ext_trigger = 1;
+    bulk.trig_rows = 8191;
+    pace_enable = 1;
+    pace_stream = 2;
+    commit_120hz(viewfinder, bulk, reread);
+    product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
+    second_sof = product_sof + PRODUCT_PERIOD;
+    producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
+    for (int k = 0; k <= periods; k++)
+      add_roll(product_sof + k * PRODUCT_PERIOD, product_sof + (k + 1) * PRODUCT_PERIOD, roll);
+    triggers.start(2, PRODUCT_TRIGGER, int'(second_sof + 16 - triggers.cycle));
+    triggers.start(3, PRODUCT_PERIOD, int'(second_sof + PRODUCT_TRIGGER - triggers.cycle));
+    while (sb.frames_checked[1] < periods + 1) @(posedge clk);
+    kv_report::check(sb.frames_checked[2] >= periods && sb.frames_checked[3] >= periods,
+                     $sformatf("%0d bulk and %0d in-between frames written beside %0d viewfinder frames",
+                               sb.frames_checked[2], sb.frames_checked[3], sb.frames_checked[1]));
+    for (int f = 0; f <= periods; f++) begin
+      report_frame_bands(1, f);
+      check_band_bound(1, -1, f);
+      check_every_band_timed(1, f, viewfinder.out_h / 16);
+    end
+    for (int k = 0; k < sb.finished[3].size(); k++)
+      kv_report::note($sformatf("in-between frame %0d: began in cycle %0d, %0d cycles to its last write response",
+                                sb.finished[3][k].record.frame_id, sb.finished[3][k].start_cycle,
+                                sb.finished[3][k].end_cycle - sb.finished[3][k].start_cycle));
+    rate = whole_frame_rate(0, start_cycle, end_cycle, frames, 2);
+    kv_report::note($sformatf("output of the three streams over %0d whole bulk frames %.3f pixels per cycle from cycle %0d to %0d",
+                              frames, rate, start_cycle, end_cycle));
+    report_pacing();
+    product_status(1, periods + 1);
+    product_status(2, periods);
+    product_status(3, periods);
+  endtask
+
+  task automatic commit_120hz(kv_stream_config viewfinder, kv_stream_config bulk,
+                              kv_stream_config reread);
+    bit [31:0] value;
+    stream_cfg[1] = viewfinder;
+    stream_cfg[2] = bulk;
+    stream_cfg[3] = reread;
+    regs.program_source(0, src_cfg[0]);
+    regs.program_stream(1, viewfinder);
+    regs.program_stream(2, bulk);
+    regs.program_stream(3, reread);
+    sb.pending_cfg[1] = viewfinder;
+    sb.pending_cfg[2] = bulk;
+    sb.pending_cfg[3] = reread;
+    regs.commit(4'b1110);
+    regs.apb.read(REG_COMMIT, value);
+    kv_report::check(value == 32'h0000_010E, $sformatf("COMMIT reads 0x%08h after the commit", value));
+    regs.apb.write(REG_IRQ_ENABLE, 32'h0000_00EE);
+  endtask
+
+  // Worst band of one frame of a stream from the release of its last needed row.
+  function automatic void report_frame_bands(int stream, int frame_id);
+    longint worst;
+    int counted, worst_band;
+    worst = -1;
+    counted = 0;
+    worst_band = -1;
+    foreach (sb.band_times[k])
+      if (sb.band_times[k].stream == stream && sb.band_times[k].frame_id == frame_id) begin
+        counted++;
+        if (band_follows(sb.band_times[k]) &&
+            sb.band_times[k].written - sb.band_times[k].released > worst) begin
+          worst = sb.band_times[k].written - sb.band_times[k].released;
+          worst_band = sb.band_times[k].band;
+        end
+      end
+    kv_report::note($sformatf("stream %0d frame %0d: %0d bands, worst %0d cycles from the release (band %0d, target 11000)",
+                              stream, frame_id, counted, worst, worst_band));
+  endfunction
+
+  // A following viewfinder frame has every band timed from a release after its start.
+  function automatic void check_every_band_timed(int stream, int frame_id, int bands);
+    int timed;
+    timed = 0;
+    foreach (sb.band_times[k])
+      if (sb.band_times[k].stream == stream && sb.band_times[k].frame_id == frame_id &&
+          band_follows(sb.band_times[k]))
+        timed++;
+    kv_report::check(timed == bands, $sformatf("stream %0d frame %0d: %0d of %0d bands released after the frame began",
+                                               stream, frame_id, timed, bands));
   endfunction
 
   // Lead of a viewfinder by the rule of the mesh specification (Viewfinder lead), rounded up to
@@ -696,6 +889,7 @@
     case (name)
       "product_example": test_product_example();
       "product_latency": test_product_latency();
+      "product_120hz": test_product_120hz();
       "irq_clear_race": test_irq_clear_race();
       default: found = 1'b0;
     endcase
