@@ -13,16 +13,23 @@
       32'h8000_0000, 32'h0000_0000, 32'h0240_0000, 32'h0A20_1200, 32'h0103_2400, 32'h016C_8000,
       32'h0000_0900, 32'h000A_FC80, 32'h0E10_0000, 32'h0E10_0000, 32'h08FF_8000, 32'h050F_8000};
   localparam bit [31:0] EXAMPLE_PREVIEW[30] = '{
-      32'h0000_7301, 32'h0600_0800, 32'h0002_ECCC, 32'h0000_8199, 32'h0001_84CD, 32'h0001_84CD,
-      32'h0081_02EC, 32'h05DC_1040, 32'h0030_703F, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
+      32'h0000_3301, 32'h0600_0800, 32'h0002_ECCC, 32'h0000_8199, 32'h0001_84CD, 32'h0001_84CD,
+      32'h0081_02EC, 32'h05DC_1040, 32'h0030_7007, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
       32'h0000_0000, 32'hA000_0000, 32'h0000_0000, 32'hA120_0000, 32'h0000_0000, 32'hA000_0000,
-      32'h0000_0000, 32'h0090_0000, 32'h0002_1000, 32'h0060_0000, 32'h0000_0510, 32'h000E_4600,
+      32'h0000_0000, 32'h0090_0000, 32'h0002_1000, 32'h0060_0000, 32'h0000_0000, 32'h000E_4600,
       32'h000A_FC80, 32'h0000_1000, 32'h0666_0666, 32'h1999_0CCD, 32'h6666_3333, 32'hFFFF_B333};
   localparam bit [31:0] EXAMPLE_BULK[30] = '{
       32'h0000_1301, 32'h0870_0F00, 32'h0000_E665, 32'h0000_8199, 32'h0001_147B, 32'h0001_147B,
       32'h0081_00E6, 32'h0000_0180, 32'h0010_40C0, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
       32'h0000_0000, 32'h9000_0000, 32'h0000_0000, 32'h9480_0000, 32'h0000_0000, 32'h9000_0000,
       32'h0000_0000, 32'h0180_0000, 32'h0003_1E00, 32'h00FD_2000, 32'h0000_0000, 32'hFFFA_81C0,
+      32'h000A_FC80, 32'h0000_1000, 32'h0666_0666, 32'h1999_0CCD, 32'h6666_3333, 32'hFFFF_B333};
+
+  localparam bit [31:0] EXAMPLE_INBETWEEN[30] = '{
+      32'h0000_5301, 32'h0600_0800, 32'h0002_ECCC, 32'h0000_8199, 32'h0001_84CD, 32'h0001_84CD,
+      32'h0081_02EC, 32'h0000_0140, 32'h0000_4038, 32'h8000_0000, 32'h0000_0000, 32'h86C0_0000,
+      32'h0000_0000, 32'hA200_0000, 32'h0000_0000, 32'hA320_0000, 32'h0000_0000, 32'hA200_0000,
+      32'h0000_0000, 32'h0090_0000, 32'h0002_1000, 32'h0060_0000, 32'h0000_1FFF, 32'hFFFA_81C0,
       32'h000A_FC80, 32'h0000_1000, 32'h0666_0666, 32'h1999_0CCD, 32'h6666_3333, 32'hFFFF_B333};
 
   longint product_sof;  // cycle of the first SOF of source 0
@@ -220,7 +227,7 @@
     return cfg;
   endfunction
 
-  // Streams 1 and 2 of the worked example, derived as firmware does from a 10% margin.
+  // Streams 1, 2 and 3 of the worked example, derived as firmware does from a 10% margin.
   function automatic kv_stream_config example_stream(int n, kv_src_config src);
     kv_stream_config cfg;
     cfg = new();
@@ -249,14 +256,12 @@
       cfg.out_w = 2048;
       cfg.out_h = 1536;
       cfg.preview = 1;
-      cfg.ext_trigger = 1;
       cfg.weight = 64;
       cfg.bucket_depth = 16;
       cfg.bucket_period = 1500;
-      cfg.way_mask = 8'h3F;
+      cfg.way_mask = 8'h07;
       cfg.mshr_quota = 112;
       cfg.mshr_reserve = 48;
-      cfg.trig_rows = 1296;
       cfg.place_output(src, 40'h00_A000_0000, 2);
       cfg.dst_stride = 32'h0090_0000;
       cfg.wr_win_hi = 40'h00_A120_0000;
@@ -305,6 +310,18 @@
       end
     end
     kv_report::check(bad == 0, $sformatf("%0d register words differ from the worked example", bad));
+  endfunction
+
+  function automatic void check_inbetween_words(kv_stream_config reread);
+    int bad;
+    bad = 0;
+    for (int k = 0; k < 30; k++)
+      if (reread.word(4 * k) != EXAMPLE_INBETWEEN[k]) begin
+        bad++;
+        kv_report::note($sformatf("stream 3 word 0x%02h is 0x%08h, example 0x%08h", 4 * k,
+                                  reread.word(4 * k), EXAMPLE_INBETWEEN[k]));
+      end
+    kv_report::check(bad == 0, $sformatf("%0d stream 3 words differ from the worked example", bad));
   endfunction
 
   // Common start of the product runs: IMU registers of the example, source 0 preloaded with
@@ -459,25 +476,25 @@
     imu_gen.add_pan(start_s, stop_s, 0.0, 0.0, real'(sign) * ROLL_3DEG / (stop_s - start_s));
   endfunction
 
-  // Firmware example of the requirements, register for register. Stream 2 follows the SOF of
-  // source 0 and stream 1 takes the frame being written at the first trigger after row 1296.
+  // Firmware example of the requirements, register for register. Streams 1 and 2 follow the
+  // first SOF of source 0. Stream 3 is committed with them and gets no trigger in this run,
+  // because no source frame is complete before the first frames of the others end.
   task automatic test_product_example();
     kv_frame_set set;
-    kv_stream_config preview, bulk;
+    kv_stream_config preview, bulk, reread;
     int bands;
-    longint trigger_at;
     if (!$value$plusargs("product_bands=%d", bands)) bands = -1;
     product_bring_up(set);
     preview = example_stream(1, src_cfg[0]);
     bulk = example_stream(2, src_cfg[0]);
+    reread = example_stream(3, src_cfg[0]);
     check_example_words(src_cfg[0], preview, bulk);
-    product_commit(preview, bulk);
+    check_inbetween_words(reread);
+    commit_120hz(preview, bulk, reread);
     product_sof = longint'(cycle) + PRODUCT_GYRO_LEAD;
     producer[0].start_at(TIMEBASE_START + longint'(cycle) + PRODUCT_GYRO_LEAD);
     // The gyro stream starts near cycle 0, so its seconds count from there.
     add_roll(product_sof, product_sof + PRODUCT_PERIOD);
-    trigger_at = product_sof + 1300 * PRODUCT_LINE;
-    triggers.start(1, PRODUCT_TRIGGER, int'(trigger_at - triggers.cycle));
     if (bands < 0) begin
       while (sb.frames_checked[1] < 1 || sb.frames_checked[2] < 1) @(posedge clk);
     end else begin
@@ -522,6 +539,7 @@
     product_bring_up(set);
     preview = example_stream(1, src_cfg[0]);
     bulk = example_stream(2, src_cfg[0]);
+    preview.ext_trigger = 1;
     preview.trig_rows = 0;
     // A diagnostic run may deepen the preview's token bucket; the test itself keeps the example's.
     if ($value$plusargs("preview_depth=%d", preview.bucket_depth))
@@ -620,17 +638,10 @@
                      $sformatf("%0d of %0d preview bands timed from a row release", timed, count));
   endfunction
 
-  // Settings of the 120 Hz configuration: the viewfinder follows the SOF and keeps three
-  // ways, the in-between stream has three of its own and the bulk stream the last two.
+  // Ways of the 120 Hz configuration other than the worked example's, for measuring them.
   function automatic void settings_120hz(kv_stream_config viewfinder, kv_stream_config bulk,
                                          kv_stream_config reread);
     int value;
-    viewfinder.ext_trigger = 0;
-    viewfinder.trig_rows = 0;
-    viewfinder.way_mask = 8'h07;
-    viewfinder.mshr_quota = 112;
-    viewfinder.mshr_reserve = 48;
-    bulk.way_mask = 8'hC0;
     if ($value$plusargs("viewfinder_ways=%h", value)) viewfinder.way_mask = 8'(value);
     if ($value$plusargs("reread_ways=%h", value)) reread.way_mask = 8'(value);
     if ($value$plusargs("bulk_ways=%h", value)) bulk.way_mask = 8'(value);

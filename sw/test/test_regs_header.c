@@ -114,6 +114,29 @@ static const struct reg_entry example[] = {
     ENTRY(KV_GET(KV_ID_PART, KV_ID_VALUE), 0x4B56),
 };
 
+/* FIRMWARE EXAMPLE, the 120 Hz stream words as the specification lists them */
+static const struct reg_entry firmware[] = {
+    ENTRY(KV_EXAMPLE_VIEWFINDER_CTRL, 0x00003301),
+    ENTRY(KV_EXAMPLE_VIEWFINDER_SCHED, 0x05DC1040),
+    ENTRY(KV_EXAMPLE_VIEWFINDER_CACHE, 0x00307007),
+    ENTRY(KV_EXAMPLE_VIEWFINDER_LEAD, 0x000E4600),
+    ENTRY(KV_EXAMPLE_VIEWFINDER_DST, 0xA0000000),
+    ENTRY(KV_EXAMPLE_RECORDING_CTRL, 0x00001301),
+    ENTRY(KV_EXAMPLE_RECORDING_SCHED, 0x00000180),
+    ENTRY(KV_EXAMPLE_RECORDING_CACHE, 0x001040C0),
+    ENTRY(KV_EXAMPLE_RECORDING_LEAD, 0xFFFA81C0),
+    ENTRY(KV_EXAMPLE_RECORDING_DST, 0x90000000),
+    ENTRY(KV_EXAMPLE_INBETWEEN_CTRL, 0x00005301),
+    ENTRY(KV_EXAMPLE_INBETWEEN_SCHED, 0x00000140),
+    ENTRY(KV_EXAMPLE_INBETWEEN_CACHE, 0x00004038),
+    ENTRY(KV_EXAMPLE_INBETWEEN_TRIG_ROWS, 0x00001FFF),
+    ENTRY(KV_EXAMPLE_INBETWEEN_LEAD, 0xFFFA81C0),
+    ENTRY(KV_EXAMPLE_INBETWEEN_DST, 0xA2000000),
+    ENTRY(KV_EXAMPLE_COMMIT, 0x0000000E),
+    ENTRY(KV_EXAMPLE_IRQ_ENABLE, 0x000000EE),
+    ENTRY(KV_STM(KV_EXAMPLE_INBETWEEN), 0x580),
+};
+
 /* Margin to crop, scale and margin registers by the integer rule of the example. */
 static int check_margin(uint32_t src_w, uint32_t src_h, uint32_t out_w, uint32_t out_h,
                         uint32_t margin_percent, uint32_t scale_spec, uint32_t crop_x_spec,
@@ -153,6 +176,15 @@ int main(void) {
       failed++;
       printf("%s is 0x%08X, expected 0x%08X\n", example[i].name, example[i].header,
              example[i].spec);
+    }
+  }
+  for (size_t i = 0; i < sizeof firmware / sizeof firmware[0]; i++) {
+    if (firmware[i].header == firmware[i].spec) {
+      passed++;
+    } else {
+      failed++;
+      printf("%s is 0x%08X, expected 0x%08X\n", firmware[i].name, firmware[i].header,
+             firmware[i].spec);
     }
   }
   if (check_margin(4608, 2592, 2048, 1536, 10, 0x184CD, 0x2ECCC, 0x8199, 0x008102EC)) {
