@@ -330,19 +330,24 @@ needed row to the cycle in which ``o_written_rows`` of the stream first covers
 the band. The last needed row is the highest source row of any tap of any
 pixel of the band, for chroma the luma row ``2l + 1`` of chroma row ``l``,
 clamped to the source. The requirements bound this latency at 11,000 cycles
-for every band whose last needed row is released after both of these events:
+for every band whose last needed row is released after the stream's frame has
+begun. A viewfinder that begins its frames at the source SOF and follows the
+producer has every band released after its start, so the bound applies to
+every band of each of its frames.
 
-- the stream's frame has begun;
-- the stream has written every earlier band of its frame.
+The bound holds only for a stream programmed as a viewfinder: its lead by the
+rule of Mesh, Viewfinder lead, and its token bucket by the rule of Frames, so
+that a whole band can issue at strict priority.
 
-A frame that re-reads a complete source frame has no such band. A viewfinder
-that takes the frame being written with many rows already released first
-catches up with the producer, and its bands released during the catch-up wait
-for the earlier bands to execute; no engine that writes 4 pixels per clock can
-bound them. Both kinds are reported as a time from the frame start with no
-bound. The bound holds only for a stream programmed as a viewfinder: its lead
-by the rule of Mesh, Viewfinder lead, and its token bucket by the rule of
-Frames, so that a whole band can issue at strict priority.
+A frame that re-reads a complete source frame has no band released after its
+start. Its bands are reported as a time from the frame start with no bound. A
+120 Hz viewfinder over a 60 Hz source therefore takes two streams of the same
+source. The viewfinder stream follows every SOF. A second stream of class
+BULK, with its own ways and MSHR quota, takes the last complete frame at the
+display's in-between trigger and writes the frames between, so its backlog
+never delays a viewfinder band. The display controller takes each frame from
+``o_written_rows`` and ``o_written_buf`` of the stream that wrote it
+(Registers, Firmware example).
 
 Sections
 --------

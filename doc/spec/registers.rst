@@ -1014,17 +1014,24 @@ cycle after no such pair remains.
 Firmware example
 ~~~~~~~~~~~~~~~~
 
-The firmware calls below set up a 120 Hz viewfinder (stream 1) and 4K
-recording (stream 2) from the main sensor (source 0).
+The firmware calls below set up a 120 Hz viewfinder and 4K recording from the
+main sensor (source 0). The sensor runs at 60 Hz, so the viewfinder takes two
+streams. Stream 1 follows every SOF of the source and writes the viewfinder
+frame as its rows arrive. Stream 3 takes the last complete source frame at the
+display's in-between trigger and writes the frame shown between two SOFs.
+Stream 2 records.
 
 .. code-block:: text
 
    kv_set_source(0, base=0x8000_0000, w=4608, h=2592, line_cycles=2304, fmt=P010)
    kv_set_stream(1, src=0, out=2048x1536, margin=10%, eis=ON, rs=ON,
-                 interp=BICUBIC, class=PREVIEW, weight=64)
+                 interp=BICUBIC, class=PREVIEW, weight=64, trigger=SOF)
+   kv_set_stream(3, src=0, out=2048x1536, margin=10%, eis=ON, rs=ON,
+                 interp=BICUBIC, class=BULK, weight=64, trigger=EXT,
+                 trig_rows=8191, dst=0xA200_0000)
    kv_set_stream(2, src=0, out=3840x2160, margin=10%, eis=ON, rs=ON,
                  interp=BICUBIC, class=BULK, weight=128, dst=0x9000_0000)
-   kv_commit(0b0110)
+   kv_commit(0b1110)
    kv_status(2) -> {frames_done, frames_dropped, last_error}
 
 The timebase in this example counts the 360 MHz clock, so ``line_cycles`` is
@@ -1053,7 +1060,7 @@ arithmetic, for a source of ``W`` x ``H`` and an output of ``out_w`` x
    :widths: 28 36 36
 
    * - quantity
-     - stream 1, 2048x1536
+     - streams 1 and 3, 2048x1536
      - stream 2, 3840x2160
    * - crop height, width
      - 2332.8, 3110.4
@@ -1178,152 +1185,211 @@ length of 3600 pixels with the principal point at the center.
      - ``0x050F_8000``
      - 1295.5
 
-Streams 1 and 2
-^^^^^^^^^^^^^^^
+Streams 1, 2 and 3
+^^^^^^^^^^^^^^^^^^
 
-Stream 1 is the viewfinder. It runs on the external 120 Hz trigger, so one
-frame in two re-reads a complete source frame. Its token bucket holds 16
-tokens, a whole band, and gives a block every 1,500 cycles, by the viewfinder
-bucket rule of Frames (Issue arbitration), and it owns six cache ways. It may
-hold 112 of the 128 MSHRs, all but the reserve of stream 2, because once a
-band's last row is released its reads run at about the quota over the read
-latency. Its lead follows the viewfinder rule
-of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of
-1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must
-be at least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
-programs 406 line times, 935,424 ticks. Stream 2 runs on the source SOF, owns
-the other two ways and waits 1 ms past each row for real gyro data (negative
-lead). Both read windows cover the three source buffers, from ``0x8000_0000`` to
-``0x86C0_0000``. The output of stream 1 is placed at ``0xA000_0000`` in two
-buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
+Stream 1 is the viewfinder. It begins its frames at the source SOF, so every
+band it writes follows the producer and falls under the latency bound of
+Preview latency. Its token bucket holds 16 tokens, a whole band, and gives a
+block every 1,500 cycles, by the viewfinder bucket rule of Frames (Issue
+arbitration). It may hold 112 of the 128 MSHRs, all but the reserve of stream
+2, because once a band's last row is released its reads run at about the
+quota over the read latency. Its lead follows the viewfinder rule of Mesh
+(Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of 1.51875,
+``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must be at
+least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
+programs 406 line times, 935,424 ticks.
+
+Stream 3 writes the in-between frames. It runs on the external trigger, and
+its ``trig_rows`` of 8191 lies above every source height, so at each trigger
+it takes the last complete frame. It is of class BULK and holds no MSHR
+reserve, so it never issues ahead of a viewfinder block that holds a token,
+and it has ways of its own. Its weight of 64 against 128 for stream 2 gives it
+a third of the BULK issue slots while both are backlogged.
+
+Stream 2 runs on the source SOF and waits 1 ms past each row for real gyro
+data (negative lead). The read windows of all three streams cover the three
+source buffers, from ``0x8000_0000`` to ``0x86C0_0000``. The output of stream 1
+is placed at ``0xA000_0000`` and that of stream 3 at ``0xA200_0000``, each in
+two buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
 ``0x180_0000`` bytes with a pitch of 7680. The smoothing table is the same for
-both streams.
+all three streams.
+
+The eight cache ways are split three, three and two. Streams 1 and 3 read at
+scale 1.52 and need ``F = 3`` ways each (Cache, Footprint bound), and stream 2
+needs one, so the split leaves stream 2 the two ways it had beside a single
+viewfinder stream. Settings measured at the product sizes are listed in the
+known issues, under the product runs.
+
+Display controller
+^^^^^^^^^^^^^^^^^^
+
+The display refreshes at 120 Hz, every 3,000,000 cycles, with every second
+refresh at the SOF of source 0 and the others at the in-between trigger
+(``i_trigger[3]``). At a SOF refresh it scans out buffer ``o_written_buf[1]``
+of stream 1 and may scan a row once ``o_written_rows[1]`` covers it, so the
+viewfinder frame is shown while it is written. At an in-between refresh it
+scans out buffer ``o_written_buf[3]`` of stream 3, whose frame counts as
+ready when ``o_written_rows[3]`` reaches 1536. Each frame is taken from the
+counts of the stream that wrote it, and the two streams never write the same
+buffer.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 48
+   :widths: 20 14 14 14 38
 
    * - register
      - stream 1 at ``0x480``
      - stream 2 at ``0x500``
+     - stream 3 at ``0x580``
      - note
    * - ``STM_CTRL`` (+0x00)
-     - ``0x0000_7301``
+     - ``0x0000_3301``
      - ``0x0000_1301``
+     - ``0x0000_5301``
      - enable, source 0, eis, rs, bicubic, class, trigger
    * - ``STM_OUT_SIZE`` (+0x04)
      - ``0x0600_0800``
      - ``0x0870_0F00``
+     - ``0x0600_0800``
      - height, width
    * - ``STM_CROP_X`` (+0x08)
      - ``0x0002_ECCC``
      - ``0x0000_E665``
+     - ``0x0002_ECCC``
      -
    * - ``STM_CROP_Y`` (+0x0C)
+     - ``0x0000_8199``
      - ``0x0000_8199``
      - ``0x0000_8199``
      -
    * - ``STM_SCALE_X`` (+0x10)
      - ``0x0001_84CD``
      - ``0x0001_147B``
+     - ``0x0001_84CD``
      -
    * - ``STM_SCALE_Y`` (+0x14)
      - ``0x0001_84CD``
      - ``0x0001_147B``
+     - ``0x0001_84CD``
      -
    * - ``STM_MARGIN`` (+0x18)
      - ``0x0081_02EC``
      - ``0x0081_00E6``
+     - ``0x0081_02EC``
      - margin_y, margin_x
    * - ``STM_SCHED`` (+0x1C)
      - ``0x05DC_1040``
      - ``0x0000_0180``
-     - period 1500, depth 16, weight 64 (stream 1), depth 1, weight 128 (stream 2)
+     - ``0x0000_0140``
+     - period 1500, depth 16, weight 64 (stream 1), depth 1, weight 128 (stream 2), depth 1, weight 64 (stream 3)
    * - ``STM_CACHE`` (+0x20)
-     - ``0x0030_703F``
+     - ``0x0030_7007``
      - ``0x0010_40C0``
+     - ``0x0000_4038``
      - reserve, quota, way mask
    * - ``STM_RD_WIN_LO_L`` (+0x24)
+     - ``0x8000_0000``
      - ``0x8000_0000``
      - ``0x8000_0000``
      -
    * - ``STM_RD_WIN_LO_H`` (+0x28)
      - ``0x0000_0000``
      - ``0x0000_0000``
+     - ``0x0000_0000``
      -
    * - ``STM_RD_WIN_HI_L`` (+0x2C)
+     - ``0x86C0_0000``
      - ``0x86C0_0000``
      - ``0x86C0_0000``
      -
    * - ``STM_RD_WIN_HI_H`` (+0x30)
      - ``0x0000_0000``
      - ``0x0000_0000``
+     - ``0x0000_0000``
      -
    * - ``STM_WR_WIN_LO_L`` (+0x34)
      - ``0xA000_0000``
      - ``0x9000_0000``
+     - ``0xA200_0000``
      -
    * - ``STM_WR_WIN_LO_H`` (+0x38)
+     - ``0x0000_0000``
      - ``0x0000_0000``
      - ``0x0000_0000``
      -
    * - ``STM_WR_WIN_HI_L`` (+0x3C)
      - ``0xA120_0000``
      - ``0x9480_0000``
+     - ``0xA320_0000``
      -
    * - ``STM_WR_WIN_HI_H`` (+0x40)
+     - ``0x0000_0000``
      - ``0x0000_0000``
      - ``0x0000_0000``
      -
    * - ``STM_DST_BASE_L`` (+0x44)
      - ``0xA000_0000``
      - ``0x9000_0000``
+     - ``0xA200_0000``
      -
    * - ``STM_DST_BASE_H`` (+0x48)
+     - ``0x0000_0000``
      - ``0x0000_0000``
      - ``0x0000_0000``
      -
    * - ``STM_DST_STRIDE`` (+0x4C)
      - ``0x0090_0000``
      - ``0x0180_0000``
+     - ``0x0090_0000``
      -
    * - ``STM_DST_LAYOUT`` (+0x50)
      - ``0x0002_1000``
      - ``0x0003_1E00``
+     - ``0x0002_1000``
      - count, pitch
    * - ``STM_DST_CHROMA`` (+0x54)
      - ``0x0060_0000``
      - ``0x00FD_2000``
+     - ``0x0060_0000``
      - luma plane size
    * - ``STM_TRIG_ROWS`` (+0x58)
-     - ``0x0000_0510``
      - ``0x0000_0000``
-     - 1296 rows, unused by stream 2
+     - ``0x0000_0000``
+     - ``0x0000_1FFF``
+     - unused by streams 1 and 2, above every height for stream 3
    * - ``STM_LEAD`` (+0x5C)
      - ``0x000E_4600``
      - ``0xFFFA_81C0``
-     - 406 rows (stream 1), -360000 ticks (stream 2)
+     - ``0xFFFA_81C0``
+     - 406 rows (stream 1), -360000 ticks (streams 2 and 3)
    * - ``STM_PROD_TIMEOUT`` (+0x60)
+     - ``0x000A_FC80``
      - ``0x000A_FC80``
      - ``0x000A_FC80``
      - 720000 cycles
    * - ``STM_RD_TIMEOUT`` (+0x64)
      - ``0x0000_1000``
      - ``0x0000_1000``
+     - ``0x0000_1000``
      - 4096 cycles
    * - ``STM_SMOOTH0`` (+0x68)
+     - ``0x0666_0666``
      - ``0x0666_0666``
      - ``0x0666_0666``
      - coefficients 0 and 1
    * - ``STM_SMOOTH1`` (+0x6C)
      - ``0x1999_0CCD``
      - ``0x1999_0CCD``
+     - ``0x1999_0CCD``
      - coefficients 2 and 3
    * - ``STM_SMOOTH2`` (+0x70)
      - ``0x6666_3333``
      - ``0x6666_3333``
+     - ``0x6666_3333``
      - coefficients 4 and 5
    * - ``STM_SMOOTH3`` (+0x74)
+     - ``0xFFFF_B333``
      - ``0xFFFF_B333``
      - ``0xFFFF_B333``
      - coefficients 6 and 7
@@ -1331,15 +1397,15 @@ both streams.
 Commit and status
 ^^^^^^^^^^^^^^^^^
 
-``kv_commit(0b0110)`` is one write of ``0x0000_0006`` to ``COMMIT``
-(``0x004``). Both streams select source 0, so source 0 is copied once, its
-generation becomes 1, and ``o_stream_pend_gen`` of streams 1 and 2 is 1. A
-read of ``COMMIT`` then returns ``0x0000_0106`` until the first start of
-frame. Stream 1 takes its bank at its next trigger, stream 2 at its next
-source SOF, and source 0 at its own next SOF.
+``kv_commit(0b1110)`` is one write of ``0x0000_000E`` to ``COMMIT``
+(``0x004``). All three streams select source 0, so source 0 is copied once,
+its generation becomes 1, and ``o_stream_pend_gen`` of streams 1, 2 and 3 is 1.
+A read of ``COMMIT`` then returns ``0x0000_010E`` until the first start of
+frame. Streams 1 and 2 take their banks at the next source SOF, stream 3 at
+its next trigger, and source 0 at its own next SOF.
 
 Firmware usually also writes ``IRQ_ENABLE`` (``0x014``), for example
-``0x0000_0066`` for frame done and dropped of both streams, and clears
+``0x0000_00EE`` for frame done and dropped of the three streams, and clears
 ``IRQ_STATUS`` (``0x010``) by writing back the bits it has handled.
 
 ``kv_status(2)`` reads three registers of the status block of stream 2 at
