@@ -491,12 +491,14 @@ At these sizes the scoreboard checks each output band as soon as
 model fed with the design's vertices, and every byte written exactly once. A
 band of the preview is timed as the interface specification defines the
 preview latency: from the release of its last needed source row when that row
-is released after the frame began and after every earlier band was written,
-and otherwise from the frame start, with no bound. The ``preview_latency``
-and ``preview_latency_tall`` tests of ``make test`` keep their own rule, which
-bounds every band released after the frame began, while
-``preview_latency_spec`` and ``preview_latency_tall_spec`` time their bands
-as the product tests do.
+is released after the frame began, and otherwise from the frame start, with no
+bound. The scoreboard's own timing still starts a band from the frame start
+when its row was released before the previous band was written, so the
+product tests recover the frame start from that figure and bound those bands
+from their release as well. The ``preview_latency`` and
+``preview_latency_tall`` tests of ``make test`` bound every band released
+after the frame began, while ``preview_latency_spec`` and
+``preview_latency_tall_spec`` keep the scoreboard's timing.
 
 .. list-table::
    :header-rows: 1
@@ -509,11 +511,12 @@ as the product tests do.
      - ``make product``
      - The worked example of the register specification, written register by
        register through the register layer and compared word for word with
-       the specification's tables, ``kv_commit(0b0110)``, ``IRQ_ENABLE``
-       ``0x66``, and ``kv_status`` of both streams at the end. Stream 2 takes
-       the first SOF and stream 1 the first trigger, placed after row 1,300 of
-       that frame so it takes the frame being written. Both frames are run
-       whole (about 7 million cycles) and checked band by band;
+       the specification's tables for all three streams,
+       ``kv_commit(0b1110)``, ``IRQ_ENABLE`` ``0xEE``, and ``kv_status`` of
+       streams 1 and 2 at the end. Streams 1 and 2 take the first SOF.
+       Stream 3 gets no trigger, because no source frame is complete before
+       the first frames of the other two end. Both frames are run whole
+       (about 7 million cycles) and checked band by band;
        ``+product_bands=N`` stops after N bands of each. It reports the
        preview band times of the first frame (worst of each mesh cell) and the
        output of both streams during each frame, without a bound.
@@ -524,9 +527,10 @@ as the product tests do.
        the height, so it always takes the last complete frame), which keeps it
        backlogged: all of its rows are released and all of its horizons have
        passed. Stream 1 takes the next frame at its trigger two rows after the
-       SOF (``trig_rows`` 0), with the horizon lead of the mesh rule, so every
-       band is timed from a row release. The camera rolls 3 degrees over each
-       of the two frames, anticlockwise, or clockwise with
+       SOF (``trig_rows`` 0), with the horizon lead of the mesh rule and the
+       example's ways and quotas, so every band is timed from a row release.
+       Stream 3 is left out, as the output target allows. The camera rolls 3
+       degrees over each of the two frames, anticlockwise, or clockwise with
        ``+product_roll=-1`` (``product_latency_roll_neg``), or not at all
        with ``+product_roll=0`` (``product_latency_level``). The test checks the first 18 preview bands (three
        mesh cells) against 11,000 cycles and reports the aggregate output
@@ -539,8 +543,33 @@ as the product tests do.
        the whole bulk frame the test also prints the cycles in which execute
        hands the writer no beat, each given one cause (write channel, execute
        pipeline, scheduler, fills, footprint, walks, ways, MSHR quota, rows,
-       no block dispatched), and the walk engine's cycles, lookups, refusals
-       and takeovers by stream.
+       no block dispatched), the walk engine's cycles, lookups, refusals
+       and takeovers by stream, the read port's busy fraction (R beats over
+       cycles) and the mean lines in flight of each AXI ID (two beats a line,
+       counted from the address handshake to the last beat).
+       ``+preview_ways``, ``+bulk_ways``, ``+preview_quota``,
+       ``+preview_reserve``, ``+bulk_quota`` and ``+bulk_reserve`` replace
+       the example's cache settings for a measurement.
+   * - ``product_120hz``
+     - ``make product``
+     - The 120 Hz configuration of the worked example. Stream 1 follows every
+       SOF of source 0 from the first. Stream 3 takes the last complete frame
+       at the in-between trigger, half a period after each SOF from the
+       second. Stream 2 re-reads the last complete frame at every 120 Hz
+       trigger from the second SOF, so a trigger always waits when its frame
+       ends and it stays backlogged. The run lasts until stream 1 has written
+       three frames, the last two (``+product_frames=N`` for N) beside the
+       other two streams. Every band of every viewfinder frame must be
+       released after its frame began and written within 11,000 cycles of
+       that release, and each stream must report every frame done with no
+       drop. The roll is 3 degrees over each source frame, anticlockwise, or
+       clockwise (``product_120hz_roll_neg``), or none
+       (``product_120hz_level``). It prints the worst band of each frame, the
+       time of each in-between frame from its start to its last write
+       response, the output of the three streams over the bulk frames, and
+       the pacing and read port figures over the first bulk frame.
+       ``+viewfinder_ways``, ``+reread_ways`` and ``+bulk_ways`` replace the
+       example's masks for a measurement.
    * - ``irq_clear_race``
      - ``make test``
      - IMU gaps with ``IRQ_ENABLE`` set for them. The first gap gives the
@@ -550,8 +579,9 @@ as the product tests do.
        stay set with ``o_irq`` high. A plain clear follows each.
 
 ``make product`` runs ``product_example``, the three rolls of
-``product_latency`` and ``rel_orient_64k``, two at a time. Each latency run
-takes 20 to 40 minutes. ``+preview_depth=N`` deepens the preview's token
+``product_latency`` and of ``product_120hz``, ``product_lens_example`` and
+``rel_orient_64k``, two at a time. Each ``product_latency`` run takes 20 to 40
+minutes. ``+preview_depth=N`` deepens the preview's token
 bucket in ``product_latency`` for diagnosis only.
 
 A bulk stream on the SOF of the source it reads, as in the worked example,
