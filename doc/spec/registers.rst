@@ -1280,8 +1280,8 @@ Preview latency. Its token bucket holds 16 tokens, a whole band, and gives a
 block every 1,500 cycles, by the viewfinder bucket rule of Frames (Issue
 arbitration). It may hold 112 of the 128 MSHRs, all but the reserve of stream
 2, because once a band's last row is released its reads run at about the
-quota over the read latency. Its lead follows the viewfinder rule of Mesh
-(Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of 1.51875,
+quota over the read latency. It holds a reserve of 32. Its lead follows the
+viewfinder rule of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of 1.51875,
 ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must be at
 least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
 programs 406 line times, 935,424 ticks.
@@ -1294,18 +1294,23 @@ and it has ways of its own. Its weight of 64 against 128 for stream 2 gives it
 a third of the BULK issue slots while both are backlogged.
 
 Stream 2 runs on the source SOF and waits 1 ms past each row for real gyro
-data (negative lead). The read windows of all three streams cover the three
+data (negative lead). It may hold 96 MSHRs with a reserve of 16. The read windows of all three streams cover the three
 source buffers, from ``0x8000_0000`` to ``0x86C0_0000``. The output of stream 1
 is placed at ``0xA000_0000`` and that of stream 3 at ``0xA200_0000``, each in
 two buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
 ``0x180_0000`` bytes with a pitch of 7680. The smoothing table is the same for
 all three streams.
 
-The eight cache ways are split three, three and two. Streams 1 and 3 read at
+The eight cache ways are split four, three and one. Streams 1 and 3 read at
 scale 1.52 and need ``F = 3`` ways each (Cache, Footprint bound), and stream 2
-needs one, so the split leaves stream 2 the two ways it had beside a single
-viewfinder stream. Settings measured at the product sizes are listed in the
-known issues, under the product runs.
+needs one. The viewfinder takes the fourth way because, measured at the product
+sizes, a level band on three ways is written up to 13,600 cycles after its
+last row is released even with no other stream running, and on four ways
+within 9,900. That leaves stream 2 a single way, which costs output: the
+product's output target of 3.4 pixels per cycle is not met with these
+settings, and the known issues list the settings measured and their figures.
+The quota of 96 for stream 2 and the reserve of 32 for stream 1 raised output
+over the worked example's earlier 64 and 48 in the same measurements.
 
 Display controller
 ^^^^^^^^^^^^^^^^^^
@@ -1370,9 +1375,9 @@ buffer.
      - ``0x0000_0140``
      - period 1500, depth 16, weight 64 (stream 1), depth 1, weight 128 (stream 2), depth 1, weight 64 (stream 3)
    * - ``STM_CACHE`` (+0x20)
-     - ``0x0030_7007``
-     - ``0x0010_40C0``
-     - ``0x0000_4038``
+     - ``0x0020_700F``
+     - ``0x0010_6080``
+     - ``0x0000_4070``
      - reserve, quota, way mask
    * - ``STM_RD_WIN_LO_L`` (+0x24)
      - ``0x8000_0000``
