@@ -50,158 +50,237 @@ Failing tests
        above the preview's, as at the product sizes.
    * - ``product_latency``, ``product_latency_roll_neg``,
        ``product_latency_level`` (``make product``)
-     - At the product sizes, with the bulk stream backlogged, both targets
-       are missed with the camera rolling anticlockwise (``product_latency``,
-       3 degrees over each frame): the worst preview band is written 10,173
-       cycles after its last needed row is released over the first 18 bands
-       and 11,925 over the whole frame (22 of 96 bands above 11,000), and
-       output over the whole bulk frame is 2.791 pixels per cycle against
-       3.4. Rolling clockwise (``product_latency_roll_neg``), every one of the
-       96 bands is written within 1,545 cycles of its release, and output
-       over the bulk frame is 2.979 pixels per cycle. With no roll
-       (``product_latency_level``) every band is within 9,105 cycles and the
-       output is 3.006 pixels per cycle. No frame drops and no execute lookup
-       misses in any of the three. The design was changed four times for
-       these targets (review table R26, R27, R30 to R32, the takeover of R49
-       and R50, and the second attempt on the takeover's timing and
-       ``K >= F``). Both targets stay missed after the two designs of the
-       takeover, and the misses are kept here with their best figures. The
-       runs were measured on the tree of ``393a14e`` (``product_latency``,
-       ``product_latency_level``) and ``456cab8``
-       (``product_latency_roll_neg``), which differ in registers of the
-       planner's job and walk choices and in assertions. ``product_latency``
-       was run again on the final RTL of this tree, after the planner's
-       change to the oldest walk's rank (review table R54): 10,595 cycles
-       worst over the first 18 bands and 11,724 over the whole frame (21 of 96
-       bands above 11,000), 2.797 pixels per cycle over the bulk frame, no
-       drop, with execute idle for fills 15.6%, walks 5.0%, the execute
-       pipeline 5.7% and the MSHR quota 3.6%, and 7,552 and 46,880 takeovers
-       by the preview and the bulk stream; these are the best figures.
+     - The output target is missed at the product sizes. With the bulk
+       stream backlogged, the camera rolling anticlockwise and the 120 Hz
+       worked example's cache settings for streams 1 and 2 (stream 3 left
+       out, as the target allows), ``product_latency`` on ``80ca6f9`` gives
+       1.951 pixels per cycle over the whole bulk frame against 3.4. Every
+       one of the 96 preview bands is within 1,867 cycles of its release,
+       so the latency target is met there; the band order took the worst
+       band from 11,846 cycles to 1,902 with the earlier settings. The
+       bulk stream on its single way is the cause (see the table). No
+       frame drops, no sample off and no execute lookup misses.
+       ``product_latency_roll_neg`` and ``product_latency_level`` were not
+       run on this tree.
 
-       Each test prints, over the whole bulk frame, the cycles in which
-       execute writes no beat, by cause, and the walk engine's cycles by
-       stream:
+       No cache setting that we measured meets both targets. Each set below
+       was run as ``product_latency`` with ``+whole_frames`` and the camera
+       rolling anticlockwise, with the plusargs given replacing the
+       example's cache settings, except the last two columns, which are
+       ``product_120hz``. Columns A to D and H ran on the RTL of
+       ``8a18af6`` (testbench of ``c98f3ea`` or ``ab1088c``, which print the
+       same figures), before the band order and the mesh row order; E to G
+       ran on ``80ca6f9``, which has both. Clockwise roll and no roll were
+       not run for these sets, except H. Execute idle is a share of the
+       whole bulk frame (of the first bulk frame in G and H), and the read
+       port's figures are taken over the same window.
+
+       - A: the worked example before, preview ``0x3F`` with quota 112 and
+         reserve 48, bulk ``0xC0`` with quota 64 and reserve 16.
+       - B: bulk on three ways and preview on five (``+preview_ways=1F
+         +bulk_ways=E0``), quotas of A.
+       - C: masks of A, bulk quota 96 and preview reserve 32
+         (``+bulk_quota=96 +preview_reserve=32``).
+       - D: the 120 Hz example's masks for streams 1 and 2, preview
+         ``0x0F`` and bulk ``0x80``, with the quotas of C.
+       - E: A again on ``80ca6f9`` (``+preview_ways=3F +bulk_ways=C0
+         +preview_reserve=48 +bulk_quota=64``).
+       - F: the 120 Hz worked example without stream 3, ``product_latency``
+         itself.
+       - G: the 120 Hz worked example, ``product_120hz`` (three viewfinder
+         frames, stream 3 on ``0x70``).
+       - H: the 120 Hz masks with the quotas of A and no roll,
+         ``product_120hz_level`` with ``+viewfinder_ways=0F +reread_ways=70
+         +bulk_ways=80``.
 
        .. list-table::
           :header-rows: 1
 
           * - figure
-            - reservation (before R49)
-            - takeover, first attempt
-            - second attempt
-            - second attempt, clockwise
-            - second attempt, no roll
+            - A
+            - B
+            - C
+            - D
+            - E
+            - F
+            - G
+            - H
           * - output over the bulk frame, pixels per cycle
-            - 2.232
-            - 2.785
-            - 2.791
-            - 2.979
-            - 3.006
-          * - worst band, first 18 bands / whole frame
-            - 12,962 / 14,464
-            - 10,196 / 12,241
-            - 10,173 / 11,925
-            - 1,545 / 1,545
-            - 9,105 / 9,105
-          * - idle, waiting for fills of walked blocks
-            - 18.8%
-            - 15.6%
-            - 15.7%
-            - 14.7%
-            - 14.6%
-          * - idle, bulk head block not walked
-            - 18.7%
-            - 5.1%
-            - 4.9%
-            - 3.0%
-            - 2.1%
-          * - idle, execute holds issued work
-            - 4.7%
-            - 5.7%
-            - 5.7%
-            - 6.2%
-            - 6.0%
-          * - idle, MSHR quota
-            - 1.7%
-            - 3.8%
-            - 3.7%
-            - 1.5%
-            - 1.8%
-          * - walk engine busy with the preview / bulk stream
-            - 56.6% / 28.0%
-            - 15.8% / 46.0%
-            - 15.7% / 46.0%
-            - 16.5% / 42.2%
-            - 15.0% / 42.1%
-          * - preview lookups refused for a way
-            - 223,377
-            - 1,312
-            - 1,324
-            - 4,067
-            - 1,288
-          * - takeovers, preview / bulk
+            - 2.786
+            - 3.136
+            - 3.028
+            - 1.970
+            - 3.002
+            - 1.951
+            - 2.243 (three streams)
+            - 2.238 (three streams)
+          * - worst band, first 18 / whole frame (G, H: frames 0, 1, 2)
+            - 10,382 / 11,846
+            - 11,769 / 13,213
+            - 10,585 / 11,720
+            - 11,735 / 13,955
+            - 1,902 / 1,902
+            - 1,867 / 1,867
+            - 9,892 / 1,517 / 1,860
+            - 9,892 / 3,825 / 2,376
+          * - bands above 11,000
+            - 17 of 96
+            - 39 of 96
+            - 13 of 96
+            - 39 of 96
             - none
-            - 7,617 / 46,927
-            - 7,882 / 45,351
-            - 3,092 / 18,339
-            - 21,045 / 49,054
+            - none
+            - none of 288
+            - none of 288
+          * - idle, fills of walked blocks
+            - 15.7%
+            - 12.9%
+            - 13.9%
+            - 18.9%
+            - 13.0%
+            - 18.2%
+            - 17.1%
+            - 15.8%
+          * - idle, bulk head block not walked
+            - 5.0%
+            - 1.1%
+            - 3.9%
+            - 17.8%
+            - 3.6%
+            - 19.1%
+            - 14.7%
+            - 13.2%
+          * - idle, MSHR quota
+            - 3.8%
+            - 0.4%
+            - 1.5%
+            - 7.9%
+            - 2.2%
+            - 7.6%
+            - 6.2%
+            - 9.8%
+          * - idle, execute pipeline
+            - 5.7%
+            - 6.9%
+            - 4.7%
+            - 4.3%
+            - 5.9%
+            - 4.3%
+            - 4.4%
+            - 3.9%
+          * - idle, ways
+            - 0.0%
+            - 0.0%
+            - 0.1%
+            - 1.6%
+            - 0.0%
+            - 1.8%
+            - 1.3%
+            - 1.3%
+          * - takeovers, preview / bulk (/ stream 3)
+            - 8,147 / 45,584
+            - 7,836 / 365
+            - 7,865 / 74,647
+            - 10,272 / 90,811
+            - 2,638 / 14,995
+            - 8,777 / 91,660
+            - 7,747 / 86,998 / 20
+            - 47,130 / 89,515 / 297
+          * - read port busy (R beats over cycles)
+            - 49.7%
+            - 52.0%
+            - 55.0%
+            - 39.4%
+            - 50.6%
+            - 39.0%
+            - 48.0%
+            - 45.1%
+          * - mean lines in flight, preview / bulk (/ stream 3)
+            - 18.8 / 44.1
+            - 18.4 / 47.9
+            - 18.2 / 52.9
+            - 20.4 / 31.8
+            - 17.7 / 46.1
+            - 20.2 / 30.7
+            - 19.5 / 26.5 / 15.7
+            - 18.2 / 24.6 / 14.9
 
-       Write channel, scheduler, footprint and row waits are each below 0.2%,
-       and so are waits for ways in the second attempt. What paces the
-       targets now:
+       Write channel, scheduler, footprint, row waits and blocks not
+       dispatched are each at most 0.1% in every run. What the sets show:
 
-       - Execute waits for the fills of blocks that are walked, 14.6% to
-         15.7% of the bulk frame in all three runs: the read latency over the
-         MSHR quotas of the worked example (64 for the bulk stream, 112 for
-         the preview) bounds the line rate. No other quota was run.
-       - The two-way bulk stream loses many lines to its own oldest walk, and
-         its lost blocks walk and fetch again. The anticlockwise run loses
-         4.9% to bulk head blocks not yet walked and 3.7% to the MSHR quota,
-         against 2.1% and 1.8% with no roll, which is most of the difference
-         in output between the two. The takeover count alone does not follow
-         the output: the run with no roll has the most bulk takeovers.
-       - The bands above the bound lie in the middle of the frame, where the
-         roll tilts them most, and only with the anticlockwise roll. A band is
-         still taken left to right, so when its left end is released last
-         every block of the band executes after the release. Taking such a
-         band in release order is not built (see the list below).
-       - The worked example's MSHR quotas and way masks were not chosen
-         again. With ``K >= F`` the bulk stream could run on one way and
-         give the preview a seventh, or its quota could rise, but that
-         choice changes the specification's worked example, the register
-         header and the top-level tests together and was not made here.
+       - A way more for the bulk stream removes nearly all of its takeovers
+         and most of its waits for walks, and gives the most output (3.136
+         in B). Before the band order the preview on five ways missed the
+         bound by more (13,213). B was not run on ``80ca6f9``.
+       - A higher bulk quota with a lower preview reserve adds about 0.24
+         pixels per cycle at the same preview latency (C against A), and the
+         bulk stream keeps about 53 lines in flight instead of 44. C was not
+         run on ``80ca6f9``.
+       - With one way the bulk stream walks and fetches its blocks again and
+         again (about 90,000 takeovers), execute waits for its walks 15% to
+         19% of the frame, and output falls below 2.0 with two streams. In
+         G and H the bulk stream completed one frame in about 6.6 million
+         cycles, longer than a source period, so it cannot keep 60 Hz
+         recording in the 120 Hz configuration.
+       - Every set reads at most 55% of the read port's peak and keeps far
+         fewer than 128 lines in flight, so the port is not the limit. Fills
+         of walked blocks stay the largest idle cause in every set.
+       - The viewfinder on three ways (``0x07``, stream 3 on ``0x38``, bulk
+         on ``0xC0``) missed the bound in its first frame with no other
+         stream running. In ``product_120hz`` on the RTL of ``8a18af6``,
+         stopped after 45 bands of that frame, 37 were above 11,000 and the
+         worst took 13,615 cycles. In ``product_120hz_roll_neg``, stopped
+         after 35 bands, the 6 near-level bands at the top were above 11,000
+         (worst 12,975) and the tilted ones below 8,000. That split was not
+         run further. On four ways the same first frame gives 9,892, so the
+         example gives the viewfinder four ways and the bulk stream one.
 
-       The figures by step, all from ``product_latency``: 20,158 (first 18
-       bands) and 22,417 (whole frame) before the changes; 15,256 and 18,356
-       with the planner's chroma corners (R30) and the step-2 rules (R31);
-       13,487 over the first 18 bands with the younger-miss rule (R32); 13,751
-       and 14,474 once the test programmed the bucket depth of 16 that the
-       worked example gives (it had programmed 8); 13,473 and 13,473 with the
-       viewfinder's MSHR quota raised from 96 to 112; 13,939 and 13,939 after
-       the timing changes that register a block in the coordinate unit one
-       cycle earlier and give the smoother's normalization a step of its own;
-       13,832 and 13,942 once line fills took one more filter cycle, measured
-       again as 12,962 and 14,464 on that tree; 10,196 and 12,241 with the
-       takeover (R49, R50); 10,173 and 11,925 with the second attempt; and
-       10,595 and 11,724 on the final RTL of the second attempt, the best
-       figure over the whole frame.
+       No per-stream register limits the planner's walk depth to what a
+       stream's ways hold without takeover. It is not built, and that setting
+       was not measured.
+   * - ``product_120hz`` (``make product``)
+     - The 120 Hz worked example on ``80ca6f9``, roll anticlockwise: every
+       band of the three viewfinder frames is within the bound (worst
+       9,892, 1,517 and 1,860 cycles in frames 0, 1 and 2; frame 0 is
+       written before the other streams start), and stream 3 writes its
+       two in-between frames in 2,537,965 and 2,730,701 cycles from their
+       triggers, within the 3,000,000 of a refresh. The test fails because
+       the bulk stream, on one way, completes one frame (6,561,635 cycles)
+       where two source periods ask for two, and its ``kv_status`` shows
+       one frame done. Output of the three streams over that bulk frame is
+       2.243 pixels per cycle. No drop and no sample off. Column G above
+       gives the pacing figures. ``product_120hz_level`` with the quotas
+       before (column H) gave the same result: all bands within 9,892
+       cycles and one bulk frame. ``product_120hz_roll_neg`` and ``product_120hz_level`` were not run on ``80ca6f9``.
+
+       The scoreboard still times a band released while an earlier band was
+       unwritten from its frame start. The product tests recover the frame
+       start from that figure and bound such bands from their release, so
+       the catch-up clause that the interface specification dropped is not
+       applied by them, but the other tests that use the scoreboard's
+       timing still apply it.
 
 Missed or unmeasured targets
 ----------------------------
 
-- Preview latency within 11,000 cycles: missed at the product sizes with
-  the anticlockwise roll (``product_latency``, 10,595 cycles worst over the
-  first 18 bands and 11,724 over the whole frame on the final RTL), met with the clockwise
-  roll (``product_latency_roll_neg``, 1,545 worst over the whole frame) and
-  with none (``product_latency_level``, 9,105), and missed in the small
-  set-ups above; see the entry above.
+- Preview latency within 11,000 cycles: met at the product sizes on
+  ``80ca6f9`` with the anticlockwise roll, in ``product_latency`` (1,867
+  cycles worst, bulk stream backlogged) and in every band of three frames of
+  ``product_120hz`` (9,892 worst, in the frame written before the other
+  streams start). Clockwise roll and no roll were not run on that tree;
+  ``product_120hz_level`` on ``8a18af6`` gave 9,892. Before the band order the
+  anticlockwise roll missed (11,846 with the earlier settings). The small
+  set-ups above still miss.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
-  set-up (``throughput``), missed at the product sizes with the worked
-  example's settings (``product_latency``, 2.797 over the bulk frame on the
-  final RTL, 2.791 before the planner's last change, and
-  ``product_latency_roll_neg``, 2.979, and ``product_latency_level``,
-  3.006; 2.785 with the first takeover and 2.232 before it). The small set-up gives 3.579 on the tree of ``393a14e`` and 3.596 at
-  ``3edc01e`` (``throughput``).
+  set-up (``throughput``, 3.579 on the tree of ``393a14e`` and 3.596 at
+  ``3edc01e``), missed at the product sizes with every cache setting
+  measured. The 120 Hz worked example gives 1.951 without stream 3
+  (``product_latency`` on ``80ca6f9``), the earlier worked example 3.002 on
+  the same tree, and the best set measured, the bulk stream on three ways and
+  the preview on five, 3.136 on ``8a18af6`` (see the settings table above).
+- 4K recording at 60 Hz in the 120 Hz configuration: the bulk stream on one
+  way writes a frame in about 6.6 million cycles when backlogged, longer than
+  the source period of 6 million (``product_120hz``).
 - The commit check asks for ``K >= F`` ways, and the random regression's model
   of the check and its illegal banks follow it, and so do the lens tests
   (``kv_rand_pkg::lens_ways_needed``). At ``K = F``, ``mask_f_ways`` runs

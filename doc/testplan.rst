@@ -476,8 +476,9 @@ Product load
 
 These tests program the sizes and line time of the product: source 0 at
 4608x2592 P010 with a line time of 2,304 cycles (one SOF every 6,000,000
-cycles), stream 1 as a 2048x1536 PREVIEW viewfinder on the 120 Hz trigger and
-stream 2 as 3840x2160 BULK recording, both bicubic with stabilization and
+cycles), stream 1 as a 2048x1536 PREVIEW viewfinder, stream 3 as the
+2048x1536 BULK stream that writes the in-between frames of the 120 Hz display,
+and stream 2 as 3840x2160 BULK recording, all bicubic with stabilization and
 rolling-shutter correction on. The timebase counts the clock, the gyro runs at
 8 kHz with hand shake from a million cycles before the first SOF, and the AXI
 memory answers reads in 200 +/- 50 cycles with random backpressure on every
