@@ -1835,7 +1835,7 @@ run again for the table and is copied from the README's measured results.
      - every unit
      - ``preview_latency``, ``preview_latency_tall``,
        ``preview_latency_spec``, ``preview_latency_tall_spec``,
-       ``product_latency``
+       ``product_latency``, ``product_120hz``
      - ``make test``, ``make product`` (README: 35,947, 17,691 and 13,942
        cycles, missed; ``make test``: ``preview_latency_spec`` 3,902 cycles
        over the 4 of 64 bands that the interface's definition times,

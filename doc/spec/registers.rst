@@ -1309,8 +1309,9 @@ last row is released even with no other stream running, and on four ways
 within 9,900. That leaves stream 2 a single way, which costs output: the
 product's output target of 3.4 pixels per cycle is not met with these
 settings, and the known issues list the settings measured and their figures.
-The quota of 96 for stream 2 and the reserve of 32 for stream 1 raised output
-over the worked example's earlier 64 and 48 in the same measurements.
+Stream 2 may hold 96 MSHRs and stream 1 keeps a reserve of 32, because with
+the earlier masks these raised output over a quota of 64 and a reserve of 48
+at the same preview latency.
 
 Display controller
 ^^^^^^^^^^^^^^^^^^
