@@ -1281,21 +1281,21 @@ block every 1,500 cycles, by the viewfinder bucket rule of Frames (Issue
 arbitration). It may hold 112 of the 128 MSHRs, all but the reserve of stream
 2, because once a band's last row is released its reads run at about the
 quota over the read latency. It holds a reserve of 32. Its lead follows the
-viewfinder rule of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81 and a scale of 1.51875,
-``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must be at
+viewfinder rule of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81
+and a scale of 1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must be at
 least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
 programs 406 line times, 935,424 ticks.
 
 Stream 3 writes the in-between frames. It runs on the external trigger, and
 its ``trig_rows`` of 8191 lies above every source height, so at each trigger
-it takes the last complete frame. It is of class BULK and holds no MSHR
-reserve, so it never issues ahead of a viewfinder block that holds a token,
-and it has ways of its own. Its weight of 64 against 128 for stream 2 gives it
+it takes the last complete frame. It is of class BULK, so it never issues
+ahead of a viewfinder block that holds a token. It has ways of its own and may
+hold 64 MSHRs with no reserve. Its weight of 64 against 128 for stream 2 gives it
 a third of the BULK issue slots while both are backlogged.
 
 Stream 2 runs on the source SOF and waits 1 ms past each row for real gyro
-data (negative lead). It may hold 96 MSHRs with a reserve of 16. The read windows of all three streams cover the three
-source buffers, from ``0x8000_0000`` to ``0x86C0_0000``. The output of stream 1
+data (negative lead). It may hold 96 MSHRs with a reserve of 16. The read
+windows of all three streams cover the three source buffers, from ``0x8000_0000`` to ``0x86C0_0000``. The output of stream 1
 is placed at ``0xA000_0000`` and that of stream 3 at ``0xA200_0000``, each in
 two buffers. The output of stream 2 goes to ``0x9000_0000`` in three buffers of
 ``0x180_0000`` bytes with a pitch of 7680. The smoothing table is the same for
@@ -1309,9 +1309,9 @@ last row is released even with no other stream running, and on four ways
 within 9,900. That leaves stream 2 a single way, which costs output: the
 product's output target of 3.4 pixels per cycle is not met with these
 settings, and the known issues list the settings measured and their figures.
-Stream 2 may hold 96 MSHRs and stream 1 keeps a reserve of 32, because with
-the earlier masks these raised output over a quota of 64 and a reserve of 48
-at the same preview latency.
+The quota of 96 for stream 2 and the reserve of 32 for stream 1 are taken
+because, with the earlier masks, they raised output over a quota of 64 and a
+reserve of 48 at the same preview latency.
 
 Display controller
 ^^^^^^^^^^^^^^^^^^
