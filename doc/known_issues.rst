@@ -249,7 +249,10 @@ Failing tests
        where two source periods ask for two, and its ``kv_status`` shows
        one frame done. Output of the three streams over that bulk frame is
        2.243 pixels per cycle. No drop and no sample off. Column G above
-       gives the pacing figures. ``product_120hz_level`` with the quotas
+       gives the pacing figures. The first viewfinder frame of this test runs
+       alone, so its level bands are not timed beside another stream here;
+       ``product_example`` times them beside the bulk stream and gives
+       11,006 cycles, just over the bound. ``product_120hz_level`` with the quotas
        before (column H) gave the same result: all bands within 9,892
        cycles and one bulk frame. ``product_120hz_roll_neg`` and ``product_120hz_level`` were not run on ``80ca6f9``.
 
@@ -263,11 +266,15 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Preview latency within 11,000 cycles: met at the product sizes on
-  ``80ca6f9`` with the anticlockwise roll, in ``product_latency`` (1,867
-  cycles worst, bulk stream backlogged) and in every band of three frames of
-  ``product_120hz`` (9,892 worst, in the frame written before the other
-  streams start). Clockwise roll and no roll were not run on that tree;
+- Preview latency within 11,000 cycles: missed by one band in the worked
+  example itself. In ``product_example`` on ``80ca6f9`` the viewfinder's
+  first frame, whose top bands are level, runs beside the bulk stream
+  following the same SOF, and band 12 is written 11,006 cycles after its
+  last needed row is released (worst of the frame; that test reports band
+  times without a bound, so it passes). Met with the anticlockwise roll in
+  ``product_latency`` (1,867 cycles worst, bulk stream backlogged) and in
+  every band of three frames of ``product_120hz`` (9,892 worst, in the frame
+  written before the other streams start), both on ``80ca6f9``. Clockwise roll and no roll were not run on that tree;
   ``product_120hz_level`` on ``8a18af6`` gave 9,892. Before the band order the
   anticlockwise roll missed (11,846 with the earlier settings). The small
   set-ups above still miss.

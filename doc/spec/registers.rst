@@ -1306,9 +1306,11 @@ scale 1.52 and need ``F = 3`` ways each (Cache, Footprint bound), and stream 2
 needs one. The viewfinder takes the fourth way because, measured at the product
 sizes, a level band on three ways is written up to 13,600 cycles after its
 last row is released even with no other stream running, and on four ways
-within 9,900. That leaves stream 2 a single way, which costs output: the
-product's output target of 3.4 pixels per cycle is not met with these
-settings, and the known issues list the settings measured and their figures.
+within 9,900 alone and 11,006 beside stream 2, just over the bound. That
+leaves stream 2 a single way, which costs output. Neither the output target
+of 3.4 pixels per cycle nor, for the level bands, the latency bound is met
+with these settings, and the known issues list the settings measured and their
+figures.
 The quota of 96 for stream 2 and the reserve of 32 for stream 1 are taken
 because, with the earlier masks, they raised output over a quota of 64 and a
 reserve of 48 at the same preview latency.
