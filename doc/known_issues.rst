@@ -70,7 +70,7 @@ Failing tests
        ``product_120hz``. Columns A to D and H ran on the RTL of
        ``8a18af6`` (testbench of ``c98f3ea`` or ``ab1088c``, which print the
        same figures), before the band order and the mesh row order; E to G
-       ran on ``80ca6f9``, which has both. Clockwise roll and no roll were
+       ran on ``80ca6f9``, which has both, and so did I. Clockwise roll and no roll were
        not run for these sets, except H. Execute idle is a share of the
        whole bulk frame (of the first bulk frame in G and H), and the read
        port's figures are taken over the same window.
@@ -92,6 +92,8 @@ Failing tests
        - H: the 120 Hz masks with the quotas of A and no roll,
          ``product_120hz_level`` with ``+viewfinder_ways=0F +reread_ways=70
          +bulk_ways=80``.
+       - I: B again on ``80ca6f9`` (``+preview_ways=1F +bulk_ways=E0
+         +preview_reserve=48 +bulk_quota=64``).
 
        .. list-table::
           :header-rows: 1
@@ -105,6 +107,7 @@ Failing tests
             - F
             - G
             - H
+            - I
           * - output over the bulk frame, pixels per cycle
             - 2.786
             - 3.136
@@ -114,6 +117,7 @@ Failing tests
             - 1.951
             - 2.243 (three streams)
             - 2.238 (three streams)
+            - 3.219
           * - worst band, first 18 / whole frame (G, H: frames 0, 1, 2)
             - 10,382 / 11,846
             - 11,769 / 13,213
@@ -123,6 +127,7 @@ Failing tests
             - 1,867 / 1,867
             - 9,892 / 1,517 / 1,860
             - 9,892 / 3,825 / 2,376
+            - 1,626 / 1,626
           * - bands above 11,000
             - 17 of 96
             - 39 of 96
@@ -132,6 +137,7 @@ Failing tests
             - none
             - none of 288
             - none of 288
+            - none
           * - idle, fills of walked blocks
             - 15.7%
             - 12.9%
@@ -141,6 +147,7 @@ Failing tests
             - 18.2%
             - 17.1%
             - 15.8%
+            - 11.4%
           * - idle, bulk head block not walked
             - 5.0%
             - 1.1%
@@ -150,6 +157,7 @@ Failing tests
             - 19.1%
             - 14.7%
             - 13.2%
+            - 1.0%
           * - idle, MSHR quota
             - 3.8%
             - 0.4%
@@ -159,6 +167,7 @@ Failing tests
             - 7.6%
             - 6.2%
             - 9.8%
+            - 0.4%
           * - idle, execute pipeline
             - 5.7%
             - 6.9%
@@ -168,6 +177,7 @@ Failing tests
             - 4.3%
             - 4.4%
             - 3.9%
+            - 6.5%
           * - idle, ways
             - 0.0%
             - 0.0%
@@ -177,6 +187,7 @@ Failing tests
             - 1.8%
             - 1.3%
             - 1.3%
+            - 0.0%
           * - takeovers, preview / bulk (/ stream 3)
             - 8,147 / 45,584
             - 7,836 / 365
@@ -186,6 +197,7 @@ Failing tests
             - 8,777 / 91,660
             - 7,747 / 86,998 / 20
             - 47,130 / 89,515 / 297
+            - 4,146 / 21
           * - read port busy (R beats over cycles)
             - 49.7%
             - 52.0%
@@ -195,6 +207,7 @@ Failing tests
             - 39.0%
             - 48.0%
             - 45.1%
+            - 52.8%
           * - mean lines in flight, preview / bulk (/ stream 3)
             - 18.8 / 44.1
             - 18.4 / 47.9
@@ -204,14 +217,17 @@ Failing tests
             - 20.2 / 30.7
             - 19.5 / 26.5 / 15.7
             - 18.2 / 24.6 / 14.9
+            - 17.6 / 49.3
 
        Write channel, scheduler, footprint, row waits and blocks not
        dispatched are each at most 0.1% in every run. What the sets show:
 
        - A way more for the bulk stream removes nearly all of its takeovers
          and most of its waits for walks, and gives the most output (3.136
-         in B). Before the band order the preview on five ways missed the
-         bound by more (13,213). B was not run on ``80ca6f9``.
+         in B, 3.219 in I). Before the band order the preview on five ways
+         missed the bound by more (13,213); with it, every band is within
+         1,626 cycles (I). This is the best two-stream set measured, but it
+         leaves no ways for stream 3 of the 120 Hz configuration.
        - A higher bulk quota with a lower preview reserve adds about 0.24
          pixels per cycle at the same preview latency (C against A), and the
          bulk stream keeps about 53 lines in flight instead of 44. C was not
@@ -284,7 +300,7 @@ Missed or unmeasured targets
   measured. The 120 Hz worked example gives 1.951 without stream 3
   (``product_latency`` on ``80ca6f9``), the earlier worked example 3.002 on
   the same tree, and the best set measured, the bulk stream on three ways and
-  the preview on five, 3.136 on ``8a18af6`` (see the settings table above).
+  the preview on five, 3.219 on the same tree (see the settings table above).
 - 4K recording at 60 Hz in the 120 Hz configuration: the bulk stream on one
   way writes a frame in about 6.6 million cycles when backlogged, longer than
   the source period of 6 million (``product_120hz``).
