@@ -270,7 +270,11 @@ Failing tests
        ``product_example`` times them beside the bulk stream and gives
        11,006 cycles, just over the bound. ``product_120hz_level`` with the quotas
        before (column H) gave the same result: all bands within 9,892
-       cycles and one bulk frame. ``product_120hz_roll_neg`` and ``product_120hz_level`` were not run on ``80ca6f9``.
+       cycles and one bulk frame. ``product_120hz_roll_neg`` on ``80ca6f9``
+       fails the same way: every band within 9,892, 1,661 and 1,972 cycles in
+       frames 0 to 2, in-between frames in 2,554,137 and 2,770,857 cycles,
+       one bulk frame in 6,328,544 cycles, and 2.305 pixels per cycle over
+       it. ``product_120hz_level`` was not run on ``80ca6f9``.
 
        The scoreboard still times a band released while an earlier band was
        unwritten from its frame start. The product tests recover the frame
@@ -290,8 +294,9 @@ Missed or unmeasured targets
   times without a bound, so it passes). Met with the anticlockwise roll in
   ``product_latency`` (1,867 cycles worst, bulk stream backlogged) and in
   every band of three frames of ``product_120hz`` (9,892 worst, in the frame
-  written before the other streams start), both on ``80ca6f9``. Clockwise roll and no roll were not run on that tree;
-  ``product_120hz_level`` on ``8a18af6`` gave 9,892. Before the band order the
+  written before the other streams start; 9,892 also with the clockwise roll
+  in ``product_120hz_roll_neg``), all on ``80ca6f9``. No roll was not run
+  on that tree, and ``product_120hz_level`` on ``8a18af6`` gave 9,892. Before the band order the
   anticlockwise roll missed (11,846 with the earlier settings). The small
   set-ups above still miss.
 - Sustained output of 3.4 pixels per cycle over a frame: met in the small
