@@ -27,29 +27,12 @@ module kv_sched_lens
 );
 
   localparam int POS_W = LENS_POS_W;
-  localparam int GRID_W = LENS_GRID_W;
   localparam int K_W = LENS_CELL_W;
-  localparam int WT_W = LENS_WT_W;
-  localparam int DIFF_W = LENS_OFF_W + 1;
-  localparam int LERP_W = DIFF_W + WT_W;
-  localparam int H_W = 28;  // Q.16 pixels after the first lerp, a blend of two words
-  localparam int HD_W = H_W + 1;
-  localparam int CORNER_W = HD_W + WT_W;
   localparam int OFF_W = 24;  // Q16.8 pixels
-  localparam int ALONG_W = OFF_W + LENS_SCALE_W + 1;
-  localparam int AOFF_W = 20;  // an offset along an edge is within +/-2^18 in Q.8
   localparam int SUM_W = 52;  // Q.32 sums along an edge
   localparam int RET_LAT = LENS_RD_LAT + 2;  // request and word registered in kv_sched
-  localparam int DEFER = NUM_STREAMS;  // a second corner waits for its stream's next slot
   localparam int DRAIN_CYCLES = 32;  // last read to the last extent written back
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-
-  typedef enum logic [1:0] {
-    PASS_LEFT   = 2'd0,
-    PASS_RIGHT  = 2'd1,
-    PASS_TOP    = 2'd2,
-    PASS_BOTTOM = 2'd3
-  } pass_e;
 
   // REQUESTS
   // A check starts when its i_run rises, and everything of that stream stops
@@ -95,14 +78,14 @@ module kv_sched_lens
   // walk of each stream is kept in its own registers and stepped in its slot.
   logic                  reading_r [NUM_STREAMS];
   logic                  read_end_r[NUM_STREAMS];
-  pass_e                 pass_r    [NUM_STREAMS];
+  lens_pass_e            pass_r    [NUM_STREAMS];
   logic        [K_W-1:0] k_r       [NUM_STREAMS];
   logic                  half_r    [NUM_STREAMS];
   logic        [ STREAM_W-1:0] rd_stream;
   // verilator lint_off UNUSEDSIGNAL
   lens_edges_t           rd_edges;
   // verilator lint_on UNUSEDSIGNAL
-  pass_e                 rd_pass;
+  lens_pass_e            rd_pass;
   logic        [K_W-1:0] rd_k;
   logic                  rd_half;
   logic                  pass_empty;
@@ -112,7 +95,7 @@ module kv_sched_lens
   logic        [K_W-1:0] row;
   logic                  step_next_pass;
 
-  function automatic logic [K_W-1:0] pass_first(input pass_e pass, input logic [K_W-1:0] top,
+  function automatic logic [K_W-1:0] pass_first(input lens_pass_e pass, input logic [K_W-1:0] top,
                                                 input logic [K_W-1:0] left);
     return ((pass == PASS_LEFT) || (pass == PASS_RIGHT)) ? top : left + 1'b1;
   endfunction
@@ -173,8 +156,8 @@ module kv_sched_lens
             reading_r[s]  <= 1'b0;
             read_end_r[s] <= 1'b1;
           end else begin
-            pass_r[s] <= pass_e'(rd_pass + 1'b1);
-            k_r[s]    <= pass_first(pass_e'(rd_pass + 1'b1), rd_edges.b_top, rd_edges.a_left);
+            pass_r[s] <= lens_pass_e'(rd_pass + 1'b1);
+            k_r[s]    <= pass_first(lens_pass_e'(rd_pass + 1'b1), rd_edges.b_top, rd_edges.a_left);
           end
         end else begin
           half_r[s] <= !rd_half;
@@ -200,11 +183,13 @@ module kv_sched_lens
   // slots of one stream, so the first is the word of four cycles before.
   logic       [RET_LAT-1:0] ret_valid_r;
   logic       [     STREAM_W-1:0] ret_stream_r[RET_LAT];
-  pass_e                    ret_pass_r  [RET_LAT];
+  lens_pass_e               ret_pass_r  [RET_LAT];
   logic       [    K_W-1:0] ret_k_r     [RET_LAT];
   logic       [RET_LAT-1:0] ret_half_r;
   lens_word_t               word_r      [NUM_STREAMS];
   lens_word_t               word0;
+  logic                     lerp_issue;
+  logic        [STREAM_W-1:0] lerp_stream;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,413 +220,55 @@ module kv_sched_lens
   end
 
   assign word0 = word_r[NUM_STREAMS-1];
+  assign lerp_issue  = ret_valid_r[RET_LAT-1] && ret_half_r[RET_LAT-1];
+  assign lerp_stream = ret_stream_r[RET_LAT-1];
 
-  // FIRST LERP
-  // Vertical edges interpolate across with u, horizontal edges down with v.
-  logic                     lerp_issue;
-  logic        [    STREAM_W-1:0] lerp_stream;
-  // verilator lint_off UNUSEDSIGNAL
-  lens_edges_t              lerp_edges;
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [  WT_W-1:0] lerp_weight;
-  logic signed [DIFF_W-1:0] diff_x;
-  logic signed [DIFF_W-1:0] diff_y;
-  logic                     lerp_valid;
-  logic signed [LERP_W-1:0] lerp_x;
-  logic signed [LERP_W-1:0] lerp_y;
-  logic                     lerp_y_valid;
+  // POINTS AND CORNERS
+  logic                      along_valid;
+  logic signed [  SUM_W-1:0] along_p;
+  logic        [STREAM_W-1:0] along_stream;
+  logic                      along_vertical;
+  logic signed [  POS_W-1:0] along_cross;  // moved coordinate across the edge
+  logic signed [  OFF_W-1:0] along_out;  // outward offset
+  logic        [STREAM_W-1:0] limit_stream;
+  logic                      limit_vertical;
+  logic                      corner_valid;
+  logic        [STREAM_W-1:0] corner_stream;
+  logic signed [  POS_W-1:0] corner_x;
+  logic signed [  POS_W-1:0] corner_y;
+  logic signed [  OFF_W-1:0] corner_out_x;
+  logic signed [  OFF_W-1:0] corner_out_y;
 
-  always_comb begin
-    lerp_issue  = ret_valid_r[RET_LAT-1] && ret_half_r[RET_LAT-1];
-    lerp_stream = ret_stream_r[RET_LAT-1];
-    lerp_edges  = edges[lerp_stream];
-    case (ret_pass_r[RET_LAT-1])
-      PASS_LEFT:  lerp_weight = lerp_edges.u_left;
-      PASS_RIGHT: lerp_weight = lerp_edges.u_right;
-      PASS_TOP:   lerp_weight = lerp_edges.v_top;
-      default:    lerp_weight = lerp_edges.v_bottom;
-    endcase
-    diff_x = DIFF_W'(i_rd_data.dx) - DIFF_W'(word0.dx);
-    diff_y = DIFF_W'(i_rd_data.dy) - DIFF_W'(word0.dy);
-  end
-
-  kv_mul #(
-      .A_W(DIFF_W),
-      .B_W(WT_W)
-  ) u_lerp_x (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(lerp_issue),
-      .i_a    (diff_x),
-      .i_b    (lerp_weight),
-      .o_valid(lerp_valid),
-      .o_p    (lerp_x)
+  kv_sched_lens_points #(
+      .OFF_W(OFF_W),
+      .SUM_W(SUM_W)
+  ) u_points (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cancel        (cancel),
+      .i_edges         (edges),
+      .i_done          (o_done),
+      .i_valid         (lerp_issue),
+      .i_stream        (lerp_stream),
+      .i_pass          (ret_pass_r[RET_LAT-1]),
+      .i_k             (ret_k_r[RET_LAT-1]),
+      .i_first         (word0),
+      .i_second        (i_rd_data),
+      .o_along_valid   (along_valid),
+      .o_along_p       (along_p),
+      .o_along_stream  (along_stream),
+      .o_along_vertical(along_vertical),
+      .o_along_cross   (along_cross),
+      .o_along_out     (along_out),
+      .o_limit_stream  (limit_stream),
+      .o_limit_vertical(limit_vertical),
+      .o_corner_valid  (corner_valid),
+      .o_corner_stream (corner_stream),
+      .o_corner_x      (corner_x),
+      .o_corner_y      (corner_y),
+      .o_corner_out_x  (corner_out_x),
+      .o_corner_out_y  (corner_out_y)
   );
-
-  kv_mul #(
-      .A_W(DIFF_W),
-      .B_W(WT_W)
-  ) u_lerp_y (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(lerp_issue),
-      .i_a    (diff_y),
-      .i_b    (lerp_weight),
-      .o_valid(lerp_y_valid),
-      .o_p    (lerp_y)
-  );
-
-  logic       [   STREAM_W-1:0] lp_stream_r[MUL_LAT];
-  pass_e                  lp_pass_r  [MUL_LAT];
-  logic       [  K_W-1:0] lp_k_r     [MUL_LAT];
-  lens_word_t             lp_word_r  [MUL_LAT];
-
-  always_ff @(posedge i_clk) begin
-    lp_stream_r[0] <= lerp_stream;
-    lp_pass_r[0]   <= ret_pass_r[RET_LAT-1];
-    lp_k_r[0]      <= ret_k_r[RET_LAT-1];
-    lp_word_r[0]   <= word0;
-    for (int i = 1; i < MUL_LAT; i++) begin
-      lp_stream_r[i] <= lp_stream_r[i-1];
-      lp_pass_r[i]   <= lp_pass_r[i-1];
-      lp_k_r[i]      <= lp_k_r[i-1];
-      lp_word_r[i]   <= lp_word_r[i-1];
-    end
-  end
-
-  // h = (P0 2^16 + w (P1 - P0)) >>> 5, Q.16 pixels. The offset on a grid line,
-  // (h + 128) >>> 8, is formed from the same sum in parallel.
-  logic signed [  H_W+7:0] blend_x;
-  logic signed [  H_W+7:0] blend_y;
-  logic signed [  H_W-1:0] h_x;
-  logic signed [  H_W-1:0] h_y;
-  logic signed [OFF_W-1:0] h_line_x;
-  logic signed [OFF_W-1:0] h_line_y;
-  pass_e                   h_pass;
-  logic        [  K_W-1:0] h_k;
-  logic        [   STREAM_W-1:0] h_stream;
-  // verilator lint_off UNUSEDSIGNAL
-  lens_edges_t             h_edges;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    blend_x  = ((H_W + 8)'(lp_word_r[MUL_LAT-1].dx) <<< 16) + (H_W + 8)'(lerp_x);
-    blend_y  = ((H_W + 8)'(lp_word_r[MUL_LAT-1].dy) <<< 16) + (H_W + 8)'(lerp_y);
-    h_x      = H_W'(blend_x >>> 5);
-    h_y      = H_W'(blend_y >>> 5);
-    h_line_x = OFF_W'((blend_x + (H_W + 8)'(4096)) >>> 13);
-    h_line_y = OFF_W'((blend_y + (H_W + 8)'(4096)) >>> 13);
-    h_pass   = lp_pass_r[MUL_LAT-1];
-    h_k      = lp_k_r[MUL_LAT-1];
-    h_stream = lp_stream_r[MUL_LAT-1];
-    h_edges  = edges[h_stream];
-  end
-
-  // POINTS
-  // The last two points of each stream stay in its own registers, where the
-  // corners of its vertical edges find them.
-  logic                    point_valid_r;
-  logic        [   STREAM_W-1:0] point_stream_r;
-  pass_e                   point_pass_r;
-  logic        [  K_W-1:0] point_k_r;
-  logic signed [  H_W-1:0] h_x_r    [NUM_STREAMS];
-  logic signed [  H_W-1:0] h_y_r    [NUM_STREAMS];
-  logic signed [  H_W-1:0] hprev_x_r[NUM_STREAMS];
-  logic signed [  H_W-1:0] hprev_y_r[NUM_STREAMS];
-  logic signed [OFF_W-1:0] line_dx;
-  logic signed [OFF_W-1:0] line_dy;
-  logic                    point_vertical_r;
-  logic                    point_inward_r;  // left and top edges move outward by -d
-  logic signed [POS_W-1:0] point_edge_r;  // the edge's own coordinate
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      point_valid_r <= 1'b0;
-    end else begin
-      point_valid_r <= lerp_valid && !cancel[h_stream];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (lerp_valid) begin
-      point_stream_r      <= h_stream;
-      point_pass_r        <= h_pass;
-      point_k_r           <= h_k;
-      h_x_r[h_stream]     <= h_x;
-      h_y_r[h_stream]     <= h_y;
-      hprev_x_r[h_stream] <= h_x_r[h_stream];
-      hprev_y_r[h_stream] <= h_y_r[h_stream];
-      line_dx             <= h_line_x;
-      line_dy             <= h_line_y;
-      point_vertical_r    <= (h_pass == PASS_LEFT) || (h_pass == PASS_RIGHT);
-      point_inward_r      <= (h_pass == PASS_LEFT) || (h_pass == PASS_TOP);
-      case (h_pass)
-        PASS_LEFT:   point_edge_r <= h_edges.x_left;
-        PASS_RIGHT:  point_edge_r <= h_edges.x_right;
-        PASS_TOP:    point_edge_r <= h_edges.y_top;
-        default:     point_edge_r <= h_edges.y_bottom;
-      endcase
-    end
-  end
-
-  // A vertical edge crosses row line k strictly between its ends, a horizontal
-  // edge column line k. The offset on a line is h rounded to Q.8.
-  // verilator lint_off UNUSEDSIGNAL
-  lens_edges_t             point_edges;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                    vertical;
-  logic                    line_cross;
-  logic       [GRID_W-1:0] line_pos;
-  logic                    corner_top;
-  logic                    corner_bottom;
-
-  always_comb begin
-    point_edges = edges[point_stream_r];
-    vertical    = point_vertical_r;
-    line_pos    = GRID_W'(point_k_r) << 32;
-    if (vertical) begin
-      line_cross = (line_pos > point_edges.ty_top) && (line_pos < point_edges.ty_bottom);
-    end else begin
-      line_cross = (line_pos > point_edges.tx_left) && (line_pos < point_edges.tx_right);
-    end
-    corner_top    = point_valid_r && vertical && (point_k_r == point_edges.b_top + 1'b1);
-    corner_bottom = point_valid_r && vertical && (point_k_r == point_edges.b_bottom + 1'b1);
-  end
-
-  // position along the edge: k 2^32 + off lens_scale, Q.32 grid cells
-  logic        [         K_W-1:0] al_k_r[MUL_LAT];
-  logic                           along_issue;
-  logic signed [      AOFF_W-1:0] along_off;
-  logic        [LENS_SCALE_W-1:0] along_scale;
-  logic                           along_valid;
-  logic signed [       SUM_W-1:0] along_p;
-  logic signed [       SUM_W-1:0] along_p_r;
-
-  always_comb begin
-    along_issue = point_valid_r && line_cross;
-    along_off   = AOFF_W'(vertical ? line_dy : line_dx);
-    along_scale = vertical ? point_edges.scale_y : point_edges.scale_x;
-  end
-
-  // Three 20x8 products of the offset with the bytes of the scale, summed a
-  // cycle later, in the MUL_LAT cycles of the other products.
-  localparam int SLICE_W = LENS_SCALE_W / 3;
-  localparam int PART_W = AOFF_W + SLICE_W + 1;
-  logic        [MUL_LAT-1:0] along_v_r;
-  logic signed [ AOFF_W-1:0] along_off_r;
-  logic        [SLICE_W-1:0] along_s_r   [3];
-  logic signed [ PART_W-1:0] along_part_r[3];
-  logic signed [ALONG_W-1:0] along_sum_r;
-  logic        [     STREAM_W-1:0] al_stream_r [MUL_LAT];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      along_v_r <= '0;
-    end else begin
-      along_v_r[0] <= along_issue && !cancel[point_stream_r];
-      for (int i = 1; i < MUL_LAT; i++) begin
-        along_v_r[i] <= along_v_r[i-1] && !cancel[al_stream_r[i-1]];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    along_off_r <= along_off;
-    for (int i = 0; i < 3; i++) begin
-      along_s_r[i]    <= along_scale[SLICE_W*i+:SLICE_W];
-      along_part_r[i] <= along_off_r * $signed({1'b0, along_s_r[i]});
-    end
-    along_sum_r <= (ALONG_W'(along_part_r[2]) <<< (2 * SLICE_W))
-        + (ALONG_W'(along_part_r[1]) <<< SLICE_W) + ALONG_W'(along_part_r[0]);
-    along_p_r   <= (SUM_W'(al_k_r[MUL_LAT-2]) <<< 32) + SUM_W'(along_sum_r);
-  end
-
-  assign along_valid = along_v_r[MUL_LAT-1];
-  assign along_p     = along_p_r;
-
-  // The edge's own coordinate and outward offset travel with the product.
-  logic                    al_vertical_r[MUL_LAT];
-  logic signed [POS_W-1:0] al_cross_r   [MUL_LAT];  // moved coordinate across the edge
-  logic signed [OFF_W-1:0] al_out_r     [MUL_LAT];  // outward offset
-  logic signed [POS_W-1:0] cross_pos;
-  logic signed [OFF_W-1:0] out_off;
-  logic signed [OFF_W-1:0] cross_off;
-
-  always_comb begin
-    cross_off = vertical ? line_dx : line_dy;
-    cross_pos = point_edge_r + POS_W'(cross_off);
-    out_off   = point_inward_r ? -cross_off : cross_off;
-  end
-
-  always_ff @(posedge i_clk) begin
-    al_stream_r[0]   <= point_stream_r;
-    al_vertical_r[0] <= vertical;
-    al_k_r[0]        <= point_k_r;
-    al_cross_r[0]    <= cross_pos;
-    al_out_r[0]      <= out_off;
-    for (int i = 1; i < MUL_LAT; i++) begin
-      al_stream_r[i]   <= al_stream_r[i-1];
-      al_vertical_r[i] <= al_vertical_r[i-1];
-      al_k_r[i]        <= al_k_r[i-1];
-      al_cross_r[i]    <= al_cross_r[i-1];
-      al_out_r[i]      <= al_out_r[i-1];
-    end
-  end
-
-  // CORNERS
-  // o = h(b) 2^16 + v (h(b+1) - h(b)), rounded to Q.8 as the mesh generator does.
-  // With both corners of a vertical edge in one cell row the bottom corner
-  // waits four cycles, for its stream's next corner cycle. No point takes that
-  // cycle, because a stream's points are at least eight cycles apart and the
-  // other streams' points fall in other phases of the slots.
-  logic        [   DEFER-1:0] defer_valid_r;
-  logic        [      STREAM_W-1:0] defer_stream_r[DEFER];
-  logic        [   DEFER-1:0] defer_left_r;
-  logic                       deferred;
-  logic                       corner_issue;
-  logic                       corner_is_bottom;
-  logic                       corner_left;
-  logic        [      STREAM_W-1:0] corner_stream;
-  // verilator lint_off UNUSEDSIGNAL
-  lens_edges_t                corner_edges;
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [    WT_W-1:0] corner_weight;
-  logic signed [    HD_W-1:0] corner_dx;
-  logic signed [    HD_W-1:0] corner_dy;
-  logic                       corner_valid;
-  logic signed [CORNER_W-1:0] corner_px;
-  logic signed [CORNER_W-1:0] corner_py;
-  logic                       corner_y_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      defer_valid_r <= '0;
-    end else begin
-      defer_valid_r[0] <= corner_top && corner_bottom && !cancel[point_stream_r];
-      for (int i = 1; i < DEFER; i++) begin
-        defer_valid_r[i] <= defer_valid_r[i-1] && !cancel[defer_stream_r[i-1]];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    defer_stream_r[0] <= point_stream_r;
-    defer_left_r[0]   <= point_pass_r == PASS_LEFT;
-    for (int i = 1; i < DEFER; i++) begin
-      defer_stream_r[i] <= defer_stream_r[i-1];
-      defer_left_r[i]   <= defer_left_r[i-1];
-    end
-  end
-
-  always_comb begin
-    deferred         = defer_valid_r[DEFER-1];
-    corner_issue     = corner_top || corner_bottom || deferred;
-    corner_is_bottom = deferred || (corner_bottom && !corner_top);
-    corner_left      = deferred ? defer_left_r[DEFER-1] : (point_pass_r == PASS_LEFT);
-    corner_stream    = deferred ? defer_stream_r[DEFER-1] : point_stream_r;
-    corner_edges     = edges[corner_stream];
-    corner_weight    = corner_is_bottom ? corner_edges.v_bottom : corner_edges.v_top;
-    corner_dx        = HD_W'(h_x_r[corner_stream]) - HD_W'(hprev_x_r[corner_stream]);
-    corner_dy        = HD_W'(h_y_r[corner_stream]) - HD_W'(hprev_y_r[corner_stream]);
-  end
-
-  kv_mul #(
-      .A_W(HD_W),
-      .B_W(WT_W)
-  ) u_corner_x (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(corner_issue),
-      .i_a    (corner_dx),
-      .i_b    (corner_weight),
-      .o_valid(corner_valid),
-      .o_p    (corner_px)
-  );
-
-  kv_mul #(
-      .A_W(HD_W),
-      .B_W(WT_W)
-  ) u_corner_y (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(corner_issue),
-      .i_a    (corner_dy),
-      .i_b    (corner_weight),
-      .o_valid(corner_y_valid),
-      .o_p    (corner_py)
-  );
-
-  logic        [ STREAM_W-1:0] cr_stream_r[MUL_LAT];
-  logic                  cr_bottom_r[MUL_LAT];
-  logic                  cr_left_r  [MUL_LAT];
-  logic signed [H_W-1:0] cr_base_x_r[MUL_LAT];
-  logic signed [H_W-1:0] cr_base_y_r[MUL_LAT];
-
-  always_ff @(posedge i_clk) begin
-    cr_stream_r[0] <= corner_stream;
-    cr_bottom_r[0] <= corner_is_bottom;
-    cr_left_r[0]   <= corner_left;
-    cr_base_x_r[0] <= hprev_x_r[corner_stream];
-    cr_base_y_r[0] <= hprev_y_r[corner_stream];
-    for (int i = 1; i < MUL_LAT; i++) begin
-      cr_stream_r[i] <= cr_stream_r[i-1];
-      cr_bottom_r[i] <= cr_bottom_r[i-1];
-      cr_left_r[i]   <= cr_left_r[i-1];
-      cr_base_x_r[i] <= cr_base_x_r[i-1];
-      cr_base_y_r[i] <= cr_base_y_r[i-1];
-    end
-  end
-
-  logic signed [OFF_W-1:0] corner_off_x;
-  logic signed [OFF_W-1:0] corner_off_y;
-  logic signed [POS_W-1:0] corner_x;
-  logic signed [POS_W-1:0] corner_y;
-  logic signed [OFF_W-1:0] corner_out_x;
-  logic signed [OFF_W-1:0] corner_out_y;
-
-  // The rounded offsets are registered before the moved corner is formed.
-  logic                    corner_valid_r;
-  logic        [ STREAM_W-1:0]   corner_stream_r;
-  // verilator lint_off UNUSEDSIGNAL
-  lens_edges_t             moved_edges;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                    corner_left_r;
-  logic                    corner_bottom_r;
-  logic signed [OFF_W-1:0] corner_off_x_r;
-  logic signed [OFF_W-1:0] corner_off_y_r;
-
-  always_comb begin
-    corner_off_x = OFF_W'(((56'(cr_base_x_r[MUL_LAT-1]) <<< 16) + 56'(corner_px) + 56'sd8388608)
-        >>> 24);
-    corner_off_y = OFF_W'(((56'(cr_base_y_r[MUL_LAT-1]) <<< 16) + 56'(corner_py) + 56'sd8388608)
-        >>> 24);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corner_valid_r <= 1'b0;
-    end else begin
-      corner_valid_r <= corner_valid && !cancel[cr_stream_r[MUL_LAT-1]];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    corner_stream_r <= cr_stream_r[MUL_LAT-1];
-    corner_left_r   <= cr_left_r[MUL_LAT-1];
-    corner_bottom_r <= cr_bottom_r[MUL_LAT-1];
-    corner_off_x_r  <= corner_off_x;
-    corner_off_y_r  <= corner_off_y;
-  end
-
-  always_comb begin
-    moved_edges  = edges[corner_stream_r];
-    corner_x     = $signed(corner_left_r ? moved_edges.x_left : moved_edges.x_right)
-        + POS_W'(corner_off_x_r);
-    corner_y     = $signed(corner_bottom_r ? moved_edges.y_bottom : moved_edges.y_top)
-        + POS_W'(corner_off_y_r);
-    corner_out_x = corner_left_r ? -corner_off_x_r : corner_off_x_r;
-    corner_out_y = corner_bottom_r ? corner_off_y_r : -corner_off_y_r;
-  end
 
   // MOVED POINTS INSIDE THE SOURCE
   // Across an edge the moved coordinate is compared in Q.8 with -0.5 and
@@ -658,12 +285,12 @@ module kv_sched_lens
   logic signed [POS_W-1:0] cross_top_r;
 
   always_ff @(posedge i_clk) begin
-    along_lim_r <= al_vertical_r[MUL_LAT-2] ? SUM_W'({limit_edges.lim_y, 8'd0})
+    along_lim_r <= limit_vertical ? SUM_W'({limit_edges.lim_y, 8'd0})
         : SUM_W'({limit_edges.lim_x, 8'd0});
-    cross_top_r <= al_vertical_r[MUL_LAT-2] ? limit_edges.top_x : limit_edges.top_y;
+    cross_top_r <= limit_vertical ? limit_edges.top_x : limit_edges.top_y;
   end
 
-  assign limit_edges = edges[al_stream_r[MUL_LAT-2]];
+  assign limit_edges = edges[limit_stream];
 
   // along-edge results, one step after the product
   logic                    ar_valid_r;
@@ -681,20 +308,20 @@ module kv_sched_lens
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
     end else begin
-      ar_valid_r <= along_valid && !cancel[al_stream_r[MUL_LAT-1]];
+      ar_valid_r <= along_valid && !cancel[along_stream];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ar_stream_r   <= al_stream_r[MUL_LAT-1];
-    ar_vertical_r <= al_vertical_r[MUL_LAT-1];
-    ar_out_r      <= al_out_r[MUL_LAT-1];
+    ar_stream_r   <= along_stream;
+    ar_vertical_r <= along_vertical;
+    ar_out_r      <= along_out;
     ar_sign_r     <= along_p[SUM_W-1];
     ar_hi_lt_r    <= along_p[SUM_W-1:CMP_W] < along_lim_r[SUM_W-1:CMP_W];
     ar_hi_eq_r    <= along_p[SUM_W-1:CMP_W] == along_lim_r[SUM_W-1:CMP_W];
     ar_lo_le_r    <= along_p[CMP_W-1:0] <= along_lim_r[CMP_W-1:0];
-    ar_cross_ok_r <= (al_cross_r[MUL_LAT-1] >= -POS_W'(128))
-        && (al_cross_r[MUL_LAT-1] <= cross_top_r);
+    ar_cross_ok_r <= (along_cross >= -POS_W'(128))
+        && (along_cross <= cross_top_r);
   end
 
   assign along_ok = !ar_sign_r && (ar_hi_lt_r || (ar_hi_eq_r && ar_lo_le_r)) && ar_cross_ok_r;
@@ -720,7 +347,7 @@ module kv_sched_lens
       cm_valid_r <= 1'b0;
       ct_valid_r <= 1'b0;
     end else begin
-      cm_valid_r <= corner_valid_r && !cancel[corner_stream_r];
+      cm_valid_r <= corner_valid && !cancel[corner_stream];
       ct_valid_r <= cm_valid_r && !cancel[cm_stream_r];
     end
   end
@@ -728,7 +355,7 @@ module kv_sched_lens
   assign test_edges = edges[cm_stream_r];
 
   always_ff @(posedge i_clk) begin
-    cm_stream_r <= corner_stream_r;
+    cm_stream_r <= corner_stream;
     cm_x_r      <= corner_x;
     cm_y_r      <= corner_y;
     cm_out_x_r  <= corner_out_x;
@@ -848,14 +475,6 @@ module kv_sched_lens
                    o_rd_valid |-> o_rd.index < LENS_INDEX_W'(LENS_WORDS))
   else $error("table read past the last grid point");
 
-  a_lerp_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lerp_valid == lerp_y_valid)
-  else $error("lerp multipliers out of step");
-
-  a_corner_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) corner_valid == corner_y_valid)
-  else $error("corner multipliers out of step");
-
   a_one_lerp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    lerp_issue |-> !$past(lerp_issue, NUM_STREAMS)
@@ -874,36 +493,16 @@ module kv_sched_lens
                    ret_valid_r[RET_LAT-1] |-> ret_stream_r[RET_LAT-1] == i_slot)
   else $error("table word returned outside its stream's slot");
 
-  a_deferred_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   deferred |-> !point_valid_r)
-  else $error("deferred corner meets a point");
-
-  a_deferred_same_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   deferred |-> !$past(lerp_valid && (h_stream == corner_stream), 1)
-                   && !$past(lerp_valid && (h_stream == corner_stream), 2)
-                   && !$past(lerp_valid && (h_stream == corner_stream), 3)
-                   && !$past(lerp_valid && (h_stream == corner_stream), 4))
-  else $error("point of the stream replaced before its deferred corner");
-
-  // Nothing of a stream is in flight once its check is done.
+  // Nothing of a stream is in flight here once its check is done.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check
     logic in_flight;
 
     always_comb begin
-      in_flight = point_valid_r && (point_stream_r == STREAM_W'(s));
+      in_flight = 1'b0;
       for (int i = 0; i < RET_LAT; i++) begin
         in_flight = in_flight || (ret_valid_r[i] && (ret_stream_r[i] == STREAM_W'(s)));
       end
-      for (int i = 0; i < MUL_LAT; i++) begin
-        in_flight = in_flight || (along_v_r[i] && (al_stream_r[i] == STREAM_W'(s)));
-      end
-      for (int i = 0; i < DEFER; i++) begin
-        in_flight = in_flight || (defer_valid_r[i] && (defer_stream_r[i] == STREAM_W'(s)));
-      end
       in_flight = in_flight || (ar_valid_r && (ar_stream_r == STREAM_W'(s)))
-          || (corner_valid_r && (corner_stream_r == STREAM_W'(s)))
           || (cm_valid_r && (cm_stream_r == STREAM_W'(s))) || (ct_valid_r && (ct_stream_r == STREAM_W'(s)));
     end
 

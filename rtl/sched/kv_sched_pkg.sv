@@ -74,6 +74,14 @@ package kv_sched_pkg;
     logic [LENS_LIM_W-1:0]   lim_y;
   } lens_edges_t;
 
+  // Walk of the crop edges, one pass for each edge
+  typedef enum logic [1:0] {
+    PASS_LEFT   = 2'd0,
+    PASS_RIGHT  = 2'd1,
+    PASS_TOP    = 2'd2,
+    PASS_BOTTOM = 2'd3
+  } lens_pass_e;
+
   // FRAME CONTROL STATES
   typedef enum logic [3:0] {
     FS_IDLE     = 4'd0,

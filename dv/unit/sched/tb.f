@@ -5,6 +5,7 @@ rtl/sched/kv_sched_source.sv
 rtl/sched/kv_sched_check.sv
 rtl/common/kv_mul.sv
 rtl/sched/kv_sched_lens_setup.sv
+rtl/sched/kv_sched_lens_points.sv
 rtl/sched/kv_sched_lens.sv
 rtl/sched/kv_sched_blocks.sv
 rtl/sched/kv_sched_bank.sv
