@@ -79,6 +79,7 @@ rtl/sched/kv_sched_lens_points.sv
 rtl/sched/kv_sched_lens.sv
 rtl/sched/kv_sched_blocks.sv
 rtl/sched/kv_sched_bank.sv
+rtl/sched/kv_sched_check_passes.sv
 rtl/sched/kv_sched_frame.sv
 rtl/sched/kv_sched_arb.sv
 rtl/sched/kv_sched.sv

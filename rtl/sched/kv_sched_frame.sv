@@ -128,8 +128,6 @@ module kv_sched_frame
   logic                            launch_pending_r;
   logic          [   SOURCE_W-1:0] launch_source_r;
   logic          [      GEN_W-1:0] launch_gen_r;
-  logic          [CHECK_CNT_W-1:0] check_count_r;
-  logic                            check_long_r;
   logic                            blocked;
 
   // running frame
@@ -226,109 +224,51 @@ module kv_sched_frame
   end
 
   // CONFIGURATION CHECK
-  // A record with lens_en set passes the check twice: the field rules first,
-  // then, LENS_CHECK_CYCLES later, the same rules with F of the table check
-  // and the table rules.
   logic                  restart;
-  logic                  check_ok;
-  logic [      FP_W-1:0] check_fp;
-  logic [      FP_W-1:0] check_fp_r;
-  logic                  check_valid;
+  logic                  confirm;
   logic                  check_done;
-  logic                  lens_pass_r;
-  logic [LENS_CNT_W-1:0] lens_count_r;
+  logic                  check_ok;
   logic                  lens_relaunch;
-  logic                  lens_run;
-  logic                  lens_done;
+  logic                  lens_pass;
   logic                  lens_ok;
+  logic [      FP_W-1:0] check_fp;
   logic [LENS_EXT_W-1:0] lens_ex;
   logic [LENS_EXT_W-1:0] lens_ey;
-  logic [      FP_W-1:0] lens_fp;
-  logic                  lens_ok_r;
-  logic [LENS_EXT_W-1:0] lens_ex_r;
-  logic [LENS_EXT_W-1:0] lens_ey_r;
-  logic [      FP_W-1:0] lens_fp_r;
-  stream_cfg_t           check_bank;
-  logic                  check_long;
 
-  // A bank with late latch and no stabilization takes BUDGET_LAT more cycles
-  // in each pass, and its second pass starts that much earlier, so the two
-  // results stay LENS_CHECK_CYCLES apart.
-  assign lens_run = (state_r == FS_LENS);
-  // The second pass picks its bank as the launch did. The choice can differ
-  // from the launch's only after a commit, and a commit restarts the begin, so
-  // the pass is then never read.
-  assign lens_relaunch = lens_run && (lens_count_r == (check_long_r ?
-      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - BUDGET_LAT - 1) :
-      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1)));
-  assign check_bank = launch_use_pending ? i_pend_cfg : i_active;
-  assign check_long = check_bank.ll_en && !check_bank.eis_en;
-
-  kv_sched_check u_check (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (launch || lens_relaunch),
-      .i_bank     (check_bank),
-      .i_lens_pass(lens_relaunch),
-      .i_footprint(lens_fp),
-      .i_ex       (lens_ex),
-      .i_ey       (lens_ey),
-      .i_src      (queue_rec_r.cfg),
-      .o_valid    (check_valid),
-      .o_ok       (check_ok),
-      .o_footprint(check_fp)
+  kv_sched_check_passes #(
+      .STREAM(STREAM)
+  ) u_passes (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_state             (state_r),
+      .i_launch            (launch),
+      .i_launch_use_pending(launch_use_pending),
+      .i_use_pending       (use_pending_r),
+      .i_restart           (restart),
+      .i_confirm           (confirm),
+      .i_active            (i_active),
+      .i_pend_cfg          (i_pend_cfg),
+      .i_src               (queue_rec_r.cfg),
+      .i_source            (queue_source_r),
+      .o_lens_run          (o_lens_run),
+      .o_lens_bank         (o_lens_bank),
+      .o_lens_src          (o_lens_src),
+      .o_lens_source       (o_lens_source),
+      .i_lens_done         (i_lens_done),
+      .i_lens_ok           (i_lens_ok),
+      .i_lens_ex           (i_lens_ex),
+      .i_lens_ey           (i_lens_ey),
+      .i_lens_fp           (i_lens_fp),
+      .o_done              (check_done),
+      .o_ok                (check_ok),
+      .o_relaunch          (lens_relaunch),
+      .o_lens_pass         (lens_pass),
+      .o_lens_ok           (lens_ok),
+      .o_footprint         (check_fp),
+      .o_lens_ex           (lens_ex),
+      .o_lens_ey           (lens_ey)
   );
-
-  assign check_done = (state_r == FS_CHECK) && (check_count_r == (check_long_r ?
-      CHECK_CNT_W'(CHECK_LAT + BUDGET_LAT - 1) : CHECK_CNT_W'(CHECK_LAT - 1)));
-
-  assign o_lens_run    = lens_run;
-  assign o_lens_bank   = use_pending_r ? i_pend_cfg : i_active;
-  assign o_lens_src    = queue_rec_r.cfg;
-  assign o_lens_source = queue_source_r;
-  assign lens_done     = i_lens_done;
-  assign lens_ok       = i_lens_ok;
-  assign lens_ex       = i_lens_ex;
-  assign lens_ey       = i_lens_ey;
-  assign lens_fp       = i_lens_fp;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lens_pass_r  <= 1'b0;
-      lens_count_r <= '0;
-      lens_ok_r    <= 1'b0;
-      check_long_r <= 1'b0;
-    end else begin
-      lens_count_r <= lens_run ? lens_count_r + 1'b1 : '0;
-      if (launch || lens_relaunch) begin
-        check_long_r <= check_long;
-      end
-      if (launch) begin
-        lens_pass_r <= 1'b0;
-      end else if (lens_relaunch) begin
-        lens_pass_r <= 1'b1;
-        lens_ok_r   <= lens_ok;
-      end
-    end
-  end
-
-  // F of the last check pass, which is the pass that lets the frame begin.
-  always_ff @(posedge i_clk) begin
-    if (check_done) begin
-      check_fp_r <= check_fp;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (lens_relaunch) begin
-      lens_ex_r <= lens_ex;
-      lens_ey_r <= lens_ey;
-      lens_fp_r <= lens_fp;
-    end
-  end
-
   // HANDOVER
-  logic confirm;
   logic begin_lost;
   logic reserve_never;
   logic bank_moved_r;
@@ -528,17 +468,17 @@ module kv_sched_frame
         if (restart) begin
           state_nxt = FS_IDLE;
         end else if (check_done) begin
-          if (check_ok && queue_rec_r.cfg.lens_en && !lens_pass_r) begin
+          if (check_ok && queue_rec_r.cfg.lens_en && !lens_pass) begin
             state_nxt = FS_LENS;
-          end else if (check_ok && (!lens_pass_r || lens_ok_r)) begin
+          end else if (check_ok && (!lens_pass || lens_ok)) begin
             state_nxt = FS_HANDOVER;
           end else begin
             // The second pass fails only by the table, so the stream stays unblocked.
             state_nxt = FS_IDLE;
             queue_valid_nxt = 1'b0;
             skip = fallback_r;
-            config_error = !fallback_r && !lens_pass_r;
-            lens_error = !fallback_r && lens_pass_r;
+            config_error = !fallback_r && !lens_pass;
+            lens_error = !fallback_r && lens_pass;
           end
         end
       end
@@ -636,13 +576,11 @@ module kv_sched_frame
       state_r       <= FS_IDLE;
       queue_valid_r <= 1'b0;
       event_r       <= '0;
-      check_count_r <= '0;
       drain_count_r <= '0;
     end else begin
       state_r       <= state_nxt;
       queue_valid_r <= queue_valid_nxt;
       event_r       <= event_nxt;
-      check_count_r <= (state_r == FS_CHECK) ? check_count_r + 1'b1 : '0;
       if (state_r != FS_DRAIN) begin
         drain_count_r <= '0;
       end else if (drain_count_r != DRAIN_CNT_W'(DRAIN_MIN)) begin
@@ -761,10 +699,10 @@ module kv_sched_frame
         frame_r.event_stamp <= queue_stamp_r;
         frame_r.reread    <= queue_reread_r;
         frame_r.dst_buf   <= dst_index(begun_mod_r, i_active.dst_count);
-        frame_r.footprint <= check_fp_r;
+        frame_r.footprint <= check_fp;
         if (queue_rec_r.cfg.lens_en) begin
-          frame_r.lens_ex <= lens_ex_r;
-          frame_r.lens_ey <= lens_ey_r;
+          frame_r.lens_ex <= lens_ex;
+          frame_r.lens_ey <= lens_ey;
         end else begin
           frame_r.lens_ex <= '0;
           frame_r.lens_ey <= '0;
@@ -839,10 +777,6 @@ module kv_sched_frame
                    && (o_held_reserve == i_active.mshr_reserve))
   else $error("stream %0d: running with ways or reserve it does not hold", STREAM);
 
-  a_check_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_done |-> check_valid)
-  else $error("stream %0d: check result not aligned", STREAM);
-
   a_pending_source_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    launch && launch_use_pending && (queue_rec_r.gen == i_pend_gen)
@@ -865,33 +799,6 @@ module kv_sched_frame
                    live_d_r |-> rows_avail_r == released_d_r)
   else $error("stream %0d: rows available differ from the rows released", STREAM);
 
-  a_lens_done_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_relaunch |-> lens_done)
-  else $error("stream %0d: table check not done within its cycles", STREAM);
-
-  a_footprint_of_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   confirm && !queue_rec_r.cfg.lens_en
-                   |-> check_fp_r == FP_W'(kv_cache_pkg::footprint_ways(queue_rec_r.cfg.format,
-                                                                       i_active.scale_x,
-                                                                       i_active.scale_y)))
-  else $error("stream %0d: F of the check differs from that of the applied bank", STREAM);
-
-  a_relaunch_same_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   lens_relaunch && !restart |-> launch_use_pending == use_pending_r)
-  else $error("stream %0d: second check pass on another bank", STREAM);
-
-  a_footprint_of_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   confirm && queue_rec_r.cfg.lens_en |-> check_fp_r == lens_fp_r)
-  else $error("stream %0d: F of the check differs from that of the table check", STREAM);
-
-  a_lens_checked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   confirm && queue_rec_r.cfg.lens_en |-> lens_pass_r && lens_ok_r)
-  else $error("stream %0d: frame with the table begins without its table check", STREAM);
-
   a_sof_event_stamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    event_take && (event_trigger_r == TRIG_SOF)
@@ -903,11 +810,6 @@ module kv_sched_frame
                    confirm |=> o_frame.event_stamp == $past(queue_stamp_r)
                    && o_frame.reread == $past(queue_reread_r))
   else $error("stream %0d: frame record without the stamp of its event", STREAM);
-
-  a_check_long_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   lens_relaunch && !restart |-> check_long == check_long_r)
-  else $error("stream %0d: second check pass with another length", STREAM);
 
   a_begin_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_rd_busy && !i_mshr_busy)
