@@ -535,17 +535,6 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-- Under Verilator the assertion ``a_horizon_settled`` of ``kv_mesh_sched``
-  fails in 11 of the 20 mesh unit tests (instances of streams 1 and 3),
-  while the simulator passes them, so ``make coverage`` fails. A monitor bound
-  into a scratch build showed ``horizon_r`` unchanged across the cycles in
-  which the assertion fails, so Verilator's ``$stable`` of the net
-  ``horizon`` in the generate block is wrong there. ``$stable(horizon_r[n])``
-  does not build in Verilator. In a scratch copy that compares ``horizon``
-  with a register of its value one cycle before, all 20 mesh tests pass under
-  Verilator. The partial coverage figures of the test plan leave these tests
-  out.
-
 - Late latch, found with the reference model (``model_ll``): the smoother's
   clamp measures the correction at the row-0 exposure only, so with the
   rolling-shutter solve on, the motion during the readout alone takes the crop

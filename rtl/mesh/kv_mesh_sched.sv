@@ -629,10 +629,14 @@ module kv_mesh_sched
       pick[n] |-> (ROW_W'(next_row_r[n]) < ROW_W'(i_mesh_free[n]) + ROW_W'(MESH_RING)));
   end
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_assert_choice
+    // The last cycle's horizon is held in a register of its own, because $stable of a
+    // net that copies an array element misreads in Verilator.
     logic [STAMP_W-1:0] horizon;
+    logic [STAMP_W-1:0] horizon_last_r;
     assign horizon = horizon_r[n];
+    always_ff @(posedge i_clk) horizon_last_r <= horizon;
     a_horizon_settled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) h_valid_r[n] |=> $stable(horizon));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) h_valid_r[n] |=> (horizon == horizon_last_r));
     a_pick_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[n] |-> ready[n]);
     for (genvar m = 0; m < NUM_STREAMS; m++) begin : g_other

@@ -44,6 +44,11 @@ AXI, APB and IMU ports. The target library is ASAP7.
   table, rejects one that moves the crop at rest outside the source, and gives
   the frame its extents and its footprint bound with the table's stretch; the
   smoother's margin clamp takes both.
+- Late-latch reprojection per stream: the virtual camera is taken at the
+  display's scan-out time of each vertex row, with orientations extrapolated
+  past the newest gyro sample from the rate of the history interval at the
+  horizon, a span limit, a per-row angle budget that the margin clamp keeps
+  room for, and row horizons that let a re-reading stream follow the display.
 - A 192 KB tile cache in eight banks with 2D-hashed sets, per-stream way masks,
   128 MSHRs with quotas and reserves, line pins with a holder mask per way, and
   hit-under-miss. Younger blocks of a stream may pin every way of its mask,
@@ -55,6 +60,12 @@ AXI, APB and IMU ports. The target library is ASAP7.
   for the rest, with the rest held back while a viewfinder block waits for
   its fills or has work queued ahead of it, producer-row waits with timeouts, and per-stream drop, drain and
   abort on errors. Read and write address windows per stream.
+- A band tilted by roll is taken from the end that the source releases first,
+  and the written-row count covers a band once all its blocks are answered.
+  The mesh generator builds a following viewfinder's vertex rows first.
+- A 120 Hz viewfinder over a 60 Hz source runs as two streams of the same
+  source: one follows the producer from each SOF, the other re-reads the last
+  complete frame at the display's in-between trigger.
 
 ## Using it
 
@@ -134,6 +145,31 @@ This tree adds to it:
   to R57), so a way mask of `F` ways is legal. Two designs of this were made
   for the preview latency and output targets at the product sizes; both
   targets are still missed, with the figures below.
+- Tilted bands are dispatched from the end that is released first, and the
+  writer counts a band's answered blocks. With it the preview band latency at
+  the product sizes is met in every run with the old worked example's ways
+  and in the 120 Hz runs, but one band of `product_example` ends 6 cycles
+  over the bound.
+- The mesh generator builds a following PREVIEW stream's rows ahead of other
+  ready rows. In the small top-level set-ups, whose sources release rows ten
+  to eighteen times faster than the product's, the single row engine is
+  over-subscribed and the preview now always wins it, so five tests that
+  passed before fail (`doc/known_issues.rst`).
+- The worked example is the 120 Hz configuration of three streams: the
+  viewfinder following every SOF, a BULK stream that re-reads the last
+  complete frame at the in-between trigger, and 4K recording. The latency
+  definition no longer leaves out bands released while a viewfinder catches
+  up.
+- The second item of later work, late-latch reprojection, is built in the
+  orientation unit, the smoother, the mesh generator, the registers and the
+  scheduler, with its reference model, a SciPy check of the extrapolated
+  orientations, unit and top-level tests, and mutant rows. Its specification
+  was reviewed before its RTL (review table R61 to R74).
+- A block that loses a line after its walk walks again from its first line,
+  which mends a hang at the bottom rows of a source that the band order
+  exposed.
+- The planner's walk and job choices search one-hot, and seven long RTL files
+  are split along their natural boundaries.
 
 ## Measured results
 
@@ -143,17 +179,17 @@ sizes run only in `make product`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | 3.58 over whole frames in the small set-up (test `throughput`); missed at the product sizes with the worked example's settings after two designs of the takeover: 2.797 over the bulk frame rolling anticlockwise on the final RTL, 2.979 clockwise and 3.006 with no roll on the RTL before the planner's last change (tests `product_latency`, `product_latency_roll_neg`, `product_latency_level`; 2.232 before the takeover) | `make test`, `make product` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | missed at the product sizes rolling anticlockwise after two designs of the takeover: 10,595 cycles worst over the first 18 bands and 11,724 over the whole frame on the final RTL, 21 of 96 bands above the bound (test `product_latency`; 14,464 before the takeover); met clockwise (1,545, `product_latency_roll_neg`) and with no roll (9,105, `product_latency_level`) on the RTL before the planner's last change; 35,528 and 17,690 in the small set-ups (tests `preview_latency`, `preview_latency_tall`); programmed by the viewfinder rules and timed as the interface defines the latency, 3,902 (`preview_latency_spec`, met, but only 4 of its 64 bands fall under the definition) and 11,763 (`preview_latency_tall_spec`, missed on 1 of 42 timed bands) | `make product`, `make test` |
-| worked firmware example at the product sizes | runs as programmed | two whole frames, 0 samples off, `kv_status(2)` = {1, 0, 0} (test `product_example`, release 1.0); with the main sensor's barrel table, one whole frame of each stream, 0 samples off, vertices within 0.0039 pixel, no drop (test `product_lens_example`, this tree) | `make product` |
-| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
+| sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | missed. At the product sizes with the band order (tests `product_latency` and settings runs on `80ca6f9`, rolling anticlockwise): 3.219 over the bulk frame with the bulk stream on three ways and the preview on five, the best set measured; 3.002 with the old worked example's ways; 1.951 with the 120 Hz example's masks (one bulk way). 2.797 before the band order. In the small set-up 3.333 (test `throughput`, failing since the mesh row order; 3.58 before, when the preview lost row jobs to the bulk stream) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. Small set-ups: `preview_latency_tall_spec` 2,080 (96 of 96 bands timed), `preview_latency_tall` 8,241, `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
+| worked firmware example at the product sizes | runs as programmed | the 120 Hz example: one whole frame of the viewfinder and of 4K recording, 0 samples off, `kv_status` = {1, 0, 0} for both (test `product_example`, `80ca6f9`); with the main sensor's barrel table, 0 samples off, no drop, worst band 8,596 (test `product_lens_example`, `80ca6f9`). The bulk stream on one way cannot keep 60 Hz beside the other two streams (`product_120hz`, listed) | `make product` |
+| mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`, and `mesh_ll_accuracy` with late latch), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
-| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`) | `make test`, `make product` |
-| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate: with this tree's split adds of the smoother, the accumulators, the nlerp and the mesh dot step (`e66d928`) the synthesis layout estimate meets the clock with 217 ps to spare, against 178 ps at `256b0a1`, short of the 278 ps margin (282 ps on release 1.0); its path report before buffering has four negative endpoints on the planner's walk choice (worst -46.2 ps, +79.3 ps at `256b0a1` with the same planner RTL); 1.55 M cells, 345 k registers, 381,008 um2 at `fceca64`. Layout, unit by unit, of this tree's RTL (`kv_reset_sync` and `kv_coord` from `87125c4`, whose netlists have not changed since; `kv_smoother`, `kv_orient`, `kv_imu_ingress`, `kv_mesh`, `kv_axi_rd`, `kv_sched` and `kv_cache` on this tree's RTL; the other four on the lens and takeover RTL of `51cc02e` to `c9d8d15`): all 13 units routed with every net and no DRC violation, and none with negative setup or hold slack at the slow or fast corner; at the slow corner `kv_coord` (+7.2 ps), `kv_cache` (+68.0 ps), `kv_axi_rd` (+172.0 ps), `kv_mesh` (+176.9 ps), `kv_smoother` (+188.7 ps) and `kv_imu_ingress` (+254.2 ps) keep less than the 278 ps margin (`syn/README.rst`) | `make synth`, `make pnr` |
-| equivalence of routed netlists | proved | all 13 routed units proved equal to their RTL, registers matched freely and every unknown value of the RTL taken as a free input, nine of them on the lens and takeover RTL (`syn/README.rst`) | `make equiv` |
-| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of this tree's RTL (`fceca64`) from an all-unknown start: `reg_access` passes, and `one_frame` runs a whole 256x256 P010 frame checked at the ports, 0 samples off, every byte written once, `o_irq` matching on 28,307 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 30 minutes in all | `make gate` |
-| line and branch coverage | 90% and the test plan's cover points | `make coverage` passes on `0994459`: 99.4% of lines (7,175 of 7,218), 98.3% of branches (1,917 of 1,950), 115 of 115 cover points, 88.5 minutes with three jobs; the cache unit tests now build and pass under Verilator, `planner_ways_full` passes there and `rand_switch_a` reaches the SOF switch point. Not run again after the shared table-check engine, the one-hot set register of the holder masks and the split adds (the scheduler's lens list alone gives `kv_sched_lens` 99.7% and 98.6%, `kv_sched_lens_setup` 97.6% and 80.0%) | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 53 rows; of the 30 drawn faults 29 caught (M08, the planner's stale-answer test, by the planner unit list since `planner_stale_answer`) and 1 waived as equivalent (`dv/mutants_waived.list`); the 15 faults of the lens logic (table, mesh generator, registers, table check, held banks, smoother) and the 7 of the shared table-check engine's stream choice and write-back (M49 to M55) caught; the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
+| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`). Extrapolated answers within their specified bound against SciPy's rotation-vector step (`check_extrap.py` on `model_ll` and on the design's answers of `top_ll_pan` and `top_ll_shake`: 414 answers, worst 0.016 of the tolerance). With no target: the prediction against the later integrated orientation, worst over the model's hand-shake and pan traces, is 0.0017 and 0.144 degree at 2 ms, 0.0068 and 0.340 at 4 ms, 0.0267 and 0.368 at 8 ms | `make test`, `make product` |
+| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `f492ccc` (with the band order, the planner's one-hot choices and late latch): the layout estimate meets the clock with 192 ps to spare, short of the 278 ps margin (217 ps at `e66d928`); before buffering 583 endpoints keep less than the margin and two are negative, in the planner's walk step (`act_cur_r` to `wb_valid_r`, -74.3 ps); the walk and job choices negative at `e66d928` now keep +532 and +1,034 ps; 1.66 M cells, 367 k registers, 396,519 um2. Layout, unit by unit: every unit laid out this time routed with every net, no DRC violation and no negative setup or hold slack at either corner (`kv_writer` and `kv_sched` on the band order RTL, `kv_mesh`, `kv_orient`, `kv_smoother` and `kv_regs` on their late-latch RTL, `kv_planner` on its one-hot choices); the rows and the units whose last layout predates their RTL are in `syn/README.rst` | `make synth`, `make pnr` |
+| equivalence of routed netlists | proved | every unit laid out this time proved equal to its RTL with registers matched freely and unknowns free (`syn/README.rst`) | `make equiv` |
+| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of `f492ccc`: `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, no read above the released count, `o_irq` matching on 28,343 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 18 minutes. The gate frame carries no lens table | `make gate` |
+| line and branch coverage | 90% and the test plan's cover points | the whole run last passed on `0994459` (99.4% of lines, 98.3% of branches, 115 of 115 cover points) and was not run on this tree. The orient, smoother, mesh, writer and sched unit lists alone give the new and changed files of late latch and the band order 91.5% to 100% of lines and 95.3% to 100% of branches, 98.4% and 97.3% in all (`make coverage` with those lists) | `make coverage` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 71 rows. The 16 rows drawn over the late-latch and band-order lines (M56 to M71, `scripts/draw_mutants.py --since`) are caught but M59, proved equivalent by `scripts/mutant_equiv.py` and waived; with M15 that uses both waivers. The 53 earlier rows as before, and the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 19 tasks, every proof unbounded: the service bound of each of the four streams; the scheduler producer gate (both sources, with the lens check left out of that harness, whose source has no table); the planner producer gate; the MSHR file; the read-master ID tracker at four MSHRs (six MSHRs covered, proof open); the takeover's classification of one set; the holder masks of the first and last set of a bank over time, and the oldest walk refused only while a way of its stream is pending, each failed on planted faults in scratch copies | `make formal JOBS=2` |
 
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
