@@ -1677,10 +1677,13 @@ Late latch and band order
 
 A partial run over the orient, smoother, mesh, writer and sched unit lists
 (``make coverage COVERAGE_SELECT='.*' COVERAGE_TESTS=...`` with those five
-lists, 172 s with three jobs on ``cce3877``) fails, because 11 of the 20 mesh
-tests fail under Verilator on the assertion ``a_horizon_settled`` (see Known
-issues). Only passing tests give points, so the mesh figures below leave out
-those 11 tests. Every other test of the five lists passes. The new files and
+lists, 172 s with three jobs on ``cce3877``) gave the figures below. On that
+tree 11 of the 20 mesh tests failed under Verilator on the assertion
+``a_horizon_settled``, whose ``$stable`` of a net Verilator misreads, so the
+mesh figures leave out those 11 tests. The assertion now compares the horizon
+with a register of its last value, and on ``c3ec0de`` all 20 mesh tests pass
+under Verilator (``make coverage`` with the mesh list alone, 626 s with two
+jobs), with ``kv_mesh_sched`` at 213/213 lines and 63/64 branches. The new files and
 the modules that late latch and the band order change give, against the 90%
 target:
 
@@ -1738,10 +1741,7 @@ target:
      - 97/98, 99.0%
 
 The five lists together give 98.4% of lines (4,417 of 4,491) and 97.3% of
-branches (1,099 of 1,130). In a scratch copy with ``a_horizon_settled``
-rewritten, all 20 mesh tests pass under Verilator, and the mesh list alone
-gives ``kv_mesh_sched`` 213/213 lines and 63/64 branches, with the other mesh
-figures above unchanged.
+branches (1,099 of 1,130), on ``cce3877``.
 
 The lines of the new logic that no test reaches are these:
 
@@ -1759,7 +1759,7 @@ The lines of the new logic that no test reaches are these:
   308, ``kv_smoother_calc`` 694, ``kv_mesh_engine`` 435) cannot be reached.
 * ``kv_writer`` 226 to 232 (a drop while a row is being assembled) and
   ``kv_mesh_sched`` 173 and 550 are older logic. The two mesh lines are
-  reached by the mesh tests that fail under Verilator.
+  reached once every mesh test passes under Verilator.
 
 Three groups of lines were reached by new unit tests. The
 row-camera negation (``kv_mesh_camera`` 419 to 423) is reached by
