@@ -938,8 +938,7 @@ Late latch
 ----------
 
 The top-level tests need every part of late latch in the RTL, the register
-block and the event stamps included, and fail on a tree without them (Known
-issues).
+block and the event stamps included.
 
 The model computes, in double precision, the scan-out times ``t_scan(j)``,
 the horizons ``H_ll(j)``, the extrapolation ``normalize(q_h (1, v))`` with ``v``
@@ -972,20 +971,47 @@ Accuracy.
      - IMU stop inside a span: the wait gives up, the answer is the newest
        quaternion with ``after_newest``, not extrapolated, counted in
        ``GIVEUP_COUNT``
-   * - ``smoother_ll``
-     - horizon ``min(time - lead, t_scan0 - ll_lead)`` with both terms
-       binding, strict wait, two queries, filter on ``q_p``, clamp against
-       ``q_m`` with and without the budget terms, first frame, stabilization
-       off and on, ``q_scan`` on the output
+   * - ``orient_ll_stress``
+     - extrapolated and plain queries back to back on both ports, answers in
+       order at ``Q_LAT``
+   * - ``smoother_ll_case``
+     - the first query in exactly the eighth cycle, each horizon term
+       binding, a re-read frame, a negative ``ll_lead``, a horizon on a
+       stamp, the span limit; ``q_l`` from ``q_p`` with stabilization on and
+       off; the clamp against ``q_m`` with and without the budget terms and a
+       rotation past the margin; the filter restart when ``ll_en`` toggles; a
+       drop and a replacing start between the two queries; ``q_scan``
+   * - ``smoother_ll``, ``smoother_ll_b``
+     - random late-latch frames during a pan, with drops and replaced frames
+   * - ``smoother_ll_off``
+     - every late-latch field random with ``ll_en`` clear: no extrapolation,
+       results as without late latch
+   * - ``smoother_ll_lens``
+     - late latch with the lens table's stretch in the margin use
    * - ``mesh_ll_horizon``
-     - ``H_ll(j)`` with either term binding and on the write interface, the
-       strict readiness test, a row without queries, the per-row camera, the
-       budget clamp and ``o_budget_event``
-   * - ``sched_ll_stamp``
-     - event stamp of a ``TRIG_SOF`` event, of a trigger (the timebase of
-       its port cycle, with a timebase that does not count cycles), and of an
-       event that replaces a waiting one
-   * - ``regs_ll``
+     - ``H_ll(j)`` with either term binding, following and re-read frames
+   * - ``mesh_ll_stamp``
+     - rows held while the newest stamp equals their horizon (strict wait)
+   * - ``mesh_ll_extrapolate``
+     - extrapolated rolling-shutter queries, some held at the span limit
+   * - ``mesh_ll_camera``, ``mesh_ll_camera_sign``, ``mesh_ll_camera_wait``
+     - the per-row camera with stabilization off, its budget clamp and
+       ``o_budget_event``, the negated turn, and the engine waiting for the
+       camera
+   * - ``mesh_ll_no_query``
+     - rows with no queries wait for no gyro data
+   * - ``mesh_ll_accuracy``, ``mesh_ll_product_pace``
+     - vertices within 1/16 pixel of the double-precision solve with late
+       latch on; the viewfinder lead rule and the engine's busy fraction at
+       the product load
+   * - ``sched_stamp``
+     - event stamp of a ``TRIG_SOF`` event, of a trigger (the timebase of its
+       port cycle), of an event that replaces a waiting one, and ``reread``
+   * - ``sched_budget``
+     - the budget rule at its boundary, with and without the table, at the
+       report cycles ``t + 11`` and ``t + 11 + 1024``, and unchanged timing
+       with ``ll_en`` clear
+   * - ``regs_late_latch``
      - reset values, read-back and banking of the late-latch block, the
        unmapped words ``0x18`` and ``0x1C``, ``SPAN_COUNT`` and
        ``STM_BUDGET_COUNT``
