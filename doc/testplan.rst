@@ -1220,6 +1220,18 @@ and 29.5 ms. Frame 0 takes the lock reference before the roll, so frame 1
 and the frames after it are rolled by the whole angle, and the bottom edge of
 every band rises by 10 to 15 source rows from one end to the other. A positive roll rate lifts the right end.
 
+The unit tests behind the band order are ``sched_band_rtl``,
+``sched_band_ltr``, ``sched_band_tie``, ``sched_band_mixed`` and
+``sched_band_slow`` (the numbering in both directions, at a tie, with mixed
+tilts and slow vertex rows, each dispatch and issue position against the
+rule), ``sched_band_wide_rtl`` and ``sched_band_wide_ltr`` (bands of 21
+blocks, wider than the 16 blocks a stream holds), and ``wr_order_rtl``,
+``wr_order_shuffle`` and ``wr_order_error`` (the written-row count with a
+band answered right to left, in a shuffled order, and with a write error in
+the middle of a right-to-left band). ``planner_last_row_loss`` makes a block
+lose a line after a walk that reached the source's last row, the case that
+hung ``rel_limit_wide`` once the band order changed which blocks lose lines.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
