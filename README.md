@@ -185,7 +185,7 @@ sizes run only in `make product`.
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0021 pixel worst (test `mesh_accuracy`, and `mesh_ll_accuracy` with late latch), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000563 degree at the top level after 64,511 samples (test `rel_orient_64k`). Extrapolated answers within their specified bound against SciPy's rotation-vector step (`check_extrap.py` on `model_ll` and on the design's answers of `top_ll_pan` and `top_ll_shake`: 414 answers, worst 0.016 of the tolerance). With no target: the prediction against the later integrated orientation, worst over the model's hand-shake and pan traces, is 0.0017 and 0.144 degree at 2 ms, 0.0068 and 0.340 at 4 ms, 0.0267 and 0.368 at 8 ms | `make test`, `make product` |
-| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `f492ccc` (with the band order, the planner's one-hot choices and late latch): the layout estimate meets the clock with 192 ps to spare, short of the 278 ps margin (217 ps at `e66d928`); before buffering 583 endpoints keep less than the margin and two are negative, in the planner's walk step (`act_cur_r` to `wb_valid_r`, -74.3 ps); the walk and job choices negative at `e66d928` now keep +532 and +1,034 ps; 1.66 M cells, 367 k registers, 396,519 um2. Layout, unit by unit: every unit laid out this time routed with every net, no DRC violation and no negative setup or hold slack at either corner (`kv_writer` and `kv_sched` on the band order RTL, `kv_mesh`, `kv_orient`, `kv_smoother` and `kv_regs` on their late-latch RTL, `kv_planner` on its one-hot choices); the rows and the units whose last layout predates their RTL are in `syn/README.rst` | `make synth`, `make pnr` |
+| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `f492ccc` (with the band order, the planner's one-hot choices and late latch): the layout estimate meets the clock with 192 ps to spare, short of the 278 ps margin (217 ps at `e66d928`); before buffering 583 endpoints keep less than the margin and two are negative, in the planner's walk step (`act_cur_r` to `wb_valid_r`, -74.3 ps); the walk and job choices negative at `e66d928` now keep +532 and +1,034 ps; 1.66 M cells, 367 k registers, 396,519 um2. Layout, unit by unit: every unit laid out this time routed with every net, no DRC violation and no negative setup or hold slack at either corner (`kv_writer` on the band order RTL, `kv_sched` and `kv_planner` at `5275083`, `kv_mesh`, `kv_orient`, `kv_smoother` and `kv_regs` on their late-latch RTL; `kv_sched` keeps +278.4 ps at the slow corner); the other six units keep their earlier layouts, which `syn/README.rst` lists with their commits | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | every unit laid out this time proved equal to its RTL with registers matched freely and unknowns free (`syn/README.rst`) | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | on the engine netlist of `f492ccc`: `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, no read above the released count, `o_irq` matching on 28,343 cycles and every control output known on every edge after reset; `one_frame_random` passes from random flop values with the same output; 18 minutes. The gate frame carries no lens table | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | the whole run last passed on `0994459` (99.4% of lines, 98.3% of branches, 115 of 115 cover points) and was not run on this tree. The orient, smoother, mesh, writer and sched unit lists alone give the new and changed files of late latch and the band order 91.5% to 100% of lines and 95.3% to 100% of branches, 98.4% and 97.3% in all (`make coverage` with those lists) | `make coverage` |
