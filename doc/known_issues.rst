@@ -277,13 +277,18 @@ Failing tests
        timing still apply it.
 
    * - ``throughput``, ``mask_f_ways``, ``rel_config_rules``,
-       ``lens_illegal``
+       ``lens_illegal``, ``commit_on_activate_illegal``, ``reserve_abort``
      - These tests passed before the mesh row order of the architecture plan
        (Revision, mesh row order) was built and fail since: each passes on
        ``7dae3f3`` and fails on ``be7a3be``, the commit that starts a
        following PREVIEW stream's vertex rows ahead of every other ready row
-       (``rel_config_rules`` and ``lens_illegal`` were run on both, the other
-       two on the trees before and after). ``throughput`` gives 3.333 output
+       (``rel_config_rules``, ``lens_illegal``,
+       ``commit_on_activate_illegal`` and ``reserve_abort`` were run on both
+       and on three later merges, the other two on the trees before and
+       after). ``commit_on_activate_illegal`` and ``reserve_abort`` fail their
+       windows for frames done (stream 1 completes 3 frames within 60,000
+       cycles where 4 are expected, and stream 2 1 within 150,000 where 2
+       are). ``throughput`` gives 3.333 output
        pixels per cycle against 3.4 (3.582 before). ``mask_f_ways`` drops one
        frame of each of its three non-preview streams for source overrun
        (error 8). ``rel_config_rules`` and ``lens_illegal`` end at their

@@ -153,7 +153,7 @@ This tree adds to it:
 - The mesh generator builds a following PREVIEW stream's rows ahead of other
   ready rows. In the small top-level set-ups, whose sources release rows ten
   to eighteen times faster than the product's, the single row engine is
-  over-subscribed and the preview now always wins it, so five tests that
+  over-subscribed and the preview now always wins it, so seven tests that
   passed before fail (`doc/known_issues.rst`).
 - The worked example is the 120 Hz configuration of three streams: the
   viewfinder following every SOF, a BULK stream that re-reads the last
