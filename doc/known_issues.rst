@@ -476,29 +476,16 @@ Missed or unmeasured targets
   (worst +92.4 ps, ``i_retired_seq`` into the retirement clear of the holder
   masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
   runs of the same RTL move these figures by tens of picoseconds.
-- CI must finish within 90 minutes on two cores with two jobs. ``.ci/run``
-  on a clean clone of ``256b0a1`` with an empty HOME, under ``taskset -c 0,1``
-  with the machine's other work kept off those two cores, passed in 75.4
-  minutes (4,522 s): ``make test`` ran 270 tests in 124 CPU-minutes (267
-  passed and the 3 listed failures), ``make mutants`` killed 44 rows with M08
-  surviving (listed then) and M15 waived, and ``make formal`` passed 19 tasks
-  in 441 s. The other six cores were busy with other work during that run.
-  Since then the two preview latency tests of the specification's rules
-  and new unit tests came in. ``.ci/run`` on a clean clone of ``a45b038``
-  with three jobs (``JOBS=3``) on the loaded eight-core machine passed in 40
-  minutes (2,399 s): ``make test`` ran 275 tests in 118.4 CPU-minutes (272
-  passed and the 3 listed failures), ``make mutants`` killed 52 rows with
-  M15 waived, and ``make formal`` passed 19 tasks. That tree was not timed on
-  two cores; from its CPU time the test step comes to about an hour on two,
-  as in the run of ``256b0a1``. The later commits put back the planner's
-  slot clears of ``256b0a1``, split the sum stage of the mesh dot step (the
-  mesh unit list and nine top-level tests pass with it) and change
-  documents and layout settings. A mutant run kept every mutant's build,
-  about 1.7 GB in all, and once stopped a CI run on a full disk; the mutant
-  runner now deletes a mutant's copy and builds once its verdict is in and
-  keeps the logs. ``make coverage`` and ``make regress`` run outside CI, in
-  the release checklist. Every test of ``dv/top/regress.list`` passed in the
-  timed run of ``38e3308``.
+- CI must finish within 90 minutes on two cores with two jobs, and this
+  tree was not timed so. ``.ci/run`` on a clean clone of ``f7b3110`` with
+  four jobs on the loaded eight-core machine took 30.7 minutes: ``make test``
+  ran 322 tests in 136.9 CPU-minutes, ``make mutants`` killed 52 rows with M15
+  waived, and ``make formal`` passed 19 tasks. The last two-core run, on
+  ``8a18af6``, took 68 minutes for 129 CPU-minutes of tests; from the CPU
+  time this tree comes to about 75 minutes on two cores, an estimate, not a
+  measurement. The 16 mutant rows drawn since took 133 s with two jobs.
+  ``make coverage`` and ``make regress`` run outside CI, in the release
+  checklist.
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
   for one test, because each of its three rounds needs two source frames at
   the random tests' line times.

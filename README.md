@@ -195,12 +195,16 @@ sizes run only in `make product`.
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
 CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
 `make equiv` and `make gate` run outside it, in the release checklist.
-`.ci/run` on two cores, under `taskset -c 0,1` on a clean clone with an empty
-HOME, passed in 75.4 minutes (4,522 s) on `256b0a1`; `a45b038`, with the
-tests added since, passed `.ci/run` with three jobs and was not timed on two
-cores (`doc/known_issues.rst`). Layout runs unit by unit because the engine is far
-past the size the flow takes in one run; `syn/README.rst` describes the
-set-up.
+`.ci/run` on a clean clone of `f7b3110` with an empty HOME and four jobs, on
+the eight-core machine beside other work, took 30.7 minutes (1,840 s): `make
+test` 322 tests in 136.9 CPU-minutes, 313 passing, 7 failing as listed, and
+`commit_on_activate_illegal` and `reserve_abort` failing, which are listed
+since; mutants 52 killed and M15 waived; formal 19 of 19. It was not timed on two cores. The last two-core
+run, on `8a18af6`, took 68 minutes with 129 CPU-minutes of tests, so this
+tree's 137 CPU-minutes and the 16 mutant rows added since (133 s with two
+jobs) put it at about 75 minutes, inside the 90 minutes CI allows, by that
+estimate only. Layout runs unit by unit because the engine is far past the
+size the flow takes in one run; `syn/README.rst` describes the set-up.
 
 ## Known issues
 
