@@ -147,9 +147,8 @@ This tree adds to it:
   targets are still missed, with the figures below.
 - Tilted bands are dispatched from the end that is released first, and the
   writer counts a band's answered blocks. With it the preview band latency at
-  the product sizes is met in every run with the old worked example's ways
-  and in the 120 Hz runs, but one band of `product_example` ends 6 cycles
-  over the bound.
+  the product sizes is met in the settings runs and the 120 Hz runs that were
+  measured, but one band of `product_example` ends 6 cycles over the bound.
 - The mesh generator builds a following PREVIEW stream's rows ahead of other
   ready rows. In the small top-level set-ups, whose sources release rows ten
   to eighteen times faster than the product's, the single row engine is
