@@ -4,6 +4,8 @@
 A tests.list line is: NAME TOP SEED [ARG ...]. The file list tb.f sits beside it. An argument
 '@random_init=MODULE' starts MODULE's state at random values; other arguments are plusargs.
 A test passes only when the simulator exits 0 and the test printed 'NAME: N passed, 0 failed' with N > 0.
+A failing test named in --known counts as a known failure only when its log shows nothing but the
+failure it is listed for (see unexplained below).
 Each simulation runs on one thread: with one job per core, more threads only add load. The CPU
 time of each test, read with wait4, is printed beside its wall time.
 """
@@ -41,6 +43,111 @@ def read_lists(paths):
     return tests
 
 
+# KNOWN FAILURES
+# Message forms of Poppy as (pattern, kind). Group 1 of an error is its message, and a follow
+# line continues the message before it.
+SIMULATOR_FORMS = [
+    (r"(?:ERROR|FATAL): (?:\S+:\d+: )?(.*)", "error"),
+    (r"\S+:\d+: error: (.*)", "error"),
+    (r"poppy: (?!warning: )(.*)", "error"),
+    (r"(?:WARNING|INFO): .*", "note"),
+    (r"\S+:\d+: (?:warning|note): .*", "note"),
+    (r"poppy: warning: .*", "note"),
+    (r"\s+Time: \d+\s+Scope: \S+", "follow"),
+]
+SIMULATOR_FAILURE = 1
+
+# Words that mark a line as a failure report; such a line in no known form is not understood.
+ALARM = re.compile(r"\b(error|fatal|fail\w*|assert\w*|abort\w*|segmentation|dumped|exception|traceback|"
+                   r"killed|panic|watchdog)\b", re.I)
+
+
+def read_known(path):
+    """{test name: [pattern, ...]} from lines 'NAME PATTERN'; a test may have several lines."""
+    if not os.path.exists(path):
+        sys.exit(f"no list of known failures at {path}")
+    known = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            name, _, pattern = line.strip().partition(" ")
+            if not pattern.strip():
+                sys.exit(f"{path}:{number}: expected NAME PATTERN")
+            try:
+                known.setdefault(name, []).append(re.compile(pattern.strip()))
+            except re.error as error:
+                sys.exit(f"{path}:{number}: {error}")
+    return known
+
+
+def unexplained(name, code, output, patterns, forms=SIMULATOR_FORMS, failure=SIMULATOR_FAILURE):
+    """Why a failed run is not the known failure of the test, or '' when it is.
+
+    The run must end with the simulator's failure exit and print one closing line with N > 0
+    passed and M > 0 failed. Every error message must match one of the patterns in whole, and
+    there must be exactly M of them, not counting the closing '$fatal' after the closing line,
+    so that a failure the test did not count (an assertion, say) or did not show is caught.
+    A line that reads as a failure report in no known form is not understood, and fails.
+    """
+    if code != failure:
+        return "wall-clock limit" if code == -1 else f"exit code {code}"
+    closing = re.compile(r"\s*" + re.escape(name) + r": (\d+) passed, (\d+) failed\s*")
+    check = re.compile(re.escape(name) + r": FAIL (.*)")
+    own = re.compile(re.escape(name) + r": .*")
+    forms = [(re.compile(pattern), kind) for pattern, kind in forms]
+    counts = []
+    errors = []
+    closing_fatal = False
+    in_message = False
+    for line in output.splitlines():
+        line = line.rstrip()
+        if not line:
+            continue
+        found = closing.fullmatch(line)
+        if found:
+            counts.append((int(found.group(1)), int(found.group(2))))
+            continue
+        found = check.fullmatch(line)
+        if found:
+            errors.append(found.group(1))
+            in_message = False
+            continue
+        kind = None
+        for form, form_kind in forms:
+            found = form.fullmatch(line)
+            if found:
+                kind = form_kind
+                break
+        if kind == "error":
+            message = found.group(1)
+            if counts and message == f"{name} failed" and not closing_fatal:
+                closing_fatal = True
+            else:
+                errors.append(message)
+            in_message = True
+        elif kind == "follow":
+            if not in_message:
+                return f"line not understood: {line}"
+        elif kind == "note":
+            in_message = True
+        elif own.fullmatch(line) or not ALARM.search(line):
+            in_message = False
+        else:
+            return f"line not understood: {line}"
+    if len(counts) != 1:
+        return f"{len(counts)} closing lines"
+    passed, failed = counts[0]
+    if not passed or not failed:
+        return f"{passed} passed, {failed} failed"
+    for message in errors:
+        if not any(pattern.fullmatch(message) for pattern in patterns):
+            return f"not a listed failure: {message}"
+    if len(errors) != failed:
+        return f"{failed} failed but {len(errors)} error messages"
+    return ""
+
+
 def command(test, build, filelist=None):
     # Poppy keeps nothing, and says nothing, when the parent of its cache folder is missing.
     cache = os.path.join(build, "cache", test["unit"])
@@ -63,7 +170,7 @@ def watchdog(test):
     return 0
 
 
-def run(test, build, timeout):
+def run(test, build, timeout, known):
     log_path = os.path.join(build, "logs", test["name"] + ".log")
     start = time.time()
     expired = threading.Event()
@@ -91,6 +198,12 @@ def run(test, build, timeout):
         passed, failed = (int(v) for v in closing[-1])
         if failed or not passed:
             verdict, reason = "fail", f"{passed} passed, {failed} failed"
+    if verdict == "fail" and test["name"] in known:
+        other = unexplained(test["name"], code, output, known[test["name"]])
+        if other:
+            reason += f", not only its known failure ({other})"
+        else:
+            verdict = "known"
     return test, verdict, reason, time.time() - start, cpu, log_path
 
 
@@ -105,16 +218,14 @@ def main():
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
+    parser.add_argument("--known", default=None,
+                        help="tests known to fail, one 'NAME PATTERN' a line, with a regular expression of its failure")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--select", default=None, help="regular expression; run only the tests whose name matches")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
-    known = set()
-    if args.known and os.path.exists(args.known):
-        with open(args.known) as handle:
-            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    known = read_known(args.known) if args.known else {}
     tests = read_lists(args.lists)
     if args.select:
         tests = [test for test in tests if re.fullmatch(args.select, test["name"])]
@@ -131,13 +242,13 @@ def main():
         group.insert(0, group.pop())
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        firsts = [pool.submit(run, group[0], args.build, args.timeout) for group in by_unit.values()]
+        firsts = [pool.submit(run, group[0], args.build, args.timeout, known) for group in by_unit.values()]
         rest = []
         for future in concurrent.futures.as_completed(firsts):
             results.append(future.result())
             progress(results[-1], len(results), len(tests))
             unit = results[-1][0]["unit"]
-            rest += [pool.submit(run, test, args.build, args.timeout) for test in by_unit[unit][1:]]
+            rest += [pool.submit(run, test, args.build, args.timeout, known) for test in by_unit[unit][1:]]
         for future in concurrent.futures.as_completed(rest):
             results.append(future.result())
             progress(results[-1], len(results), len(tests))
@@ -148,7 +259,7 @@ def main():
             passed += 1
             note = " (listed as a known failure, now passing)" if test["name"] in known else ""
             print(f"PASS  {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} cpu{note}")
-        elif test["name"] in known:
+        elif verdict == "known":
             known_failed += 1
             print(f"KNOWN {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} cpu  {reason}  {log}")
         else:
