@@ -3,9 +3,15 @@ Known issues
 
 This is the one list of failing tests, missed targets, missing features and
 weaknesses found by probes or by reasoning. Tests named here run in
-``make test`` and are listed in ``dv/known_failures.list``, so they do not stop
-the run; they stay in the suite until they pass. The product-size tests run in
-``make product``, outside CI.
+``make test`` and stay in the suite until they pass. The product-size tests run
+in ``make product``, outside CI.
+
+Each failing test of ``make test`` is listed in ``dv/known_failures.list``
+with a regular expression of the failure given for it below. ``make test`` and
+``make coverage`` count it as a known failure only when every failure message
+in its log matches and its closing line counts exactly those messages. Any
+other failure of the test, such as a sample off, a window or producer-gate
+breach, an assertion, a crash or a time-out, fails the run.
 
 Failing tests
 -------------
@@ -285,11 +291,15 @@ Failing tests
        (``rel_config_rules``, ``lens_illegal``,
        ``commit_on_activate_illegal`` and ``reserve_abort`` were run on both
        and on three later merges, the other two on the trees before and
-       after). ``commit_on_activate_illegal`` and ``reserve_abort`` fail their
-       windows for frames done (stream 1 completes 3 frames within 60,000
-       cycles where 4 are expected, and stream 2 1 within 150,000 where 2
-       are). ``throughput`` gives 3.333 output
-       pixels per cycle against 3.4 (3.582 before). ``mask_f_ways`` drops one
+       after). ``commit_on_activate_illegal`` misses two windows for frames done.
+       Its stream 1 completes 3 frames within 60,000 cycles where 4 are
+       expected, and 4 within the 80,000 cycles after the legal commit where
+       5 are. ``reserve_abort`` misses one, as its stream 2 completes 1
+       frame within 150,000 cycles where 2 are, and its status register then
+       shows 1 frame done where at least 2 are expected.
+       ``throughput`` gave 3.333 output pixels per cycle against 3.4 on
+       ``be7a3be`` (3.582 before) and gives 3.182 on ``f62c0e1``. The fall
+       from 3.333 to 3.182 was not traced. ``mask_f_ways`` drops one
        frame of each of its three non-preview streams for source overrun
        (error 8). ``rel_config_rules`` and ``lens_illegal`` end at their
        watchdogs with only stream 0 writing frames; in ``rel_config_rules``

@@ -1684,8 +1684,9 @@ coverage and runs each test on its seed, so the unit lists, the model list and
 the top-level list are measured with the same tests and seeds as ``make
 test``. It runs outside CI, in the release checklist. It passes when:
 
-* every testbench builds and every test passes, except those named in
-  ``dv/known_failures.list``, which give no coverage;
+* every testbench builds and every test passes, except a test that fails
+  with only the failure that ``dv/known_failures.list`` gives for it, which
+  gives no coverage;
 * lines and branches of the RTL, merged over all lists, reach 90% each;
 * every RTL file with a procedural block has points in some list;
 * every cover point and covergroup bin is hit;
