@@ -136,12 +136,13 @@ transfer. Before the first such edge after power-up these outputs are unknown,
 so the system must hold ``i_rst_n`` low for at least one clock edge (we use
 eight).
 
-Let E0 be the first rising edge that samples ``i_rst_n`` high. The units stay
-in reset at E0 and E1 and leave it at E2. The ready outputs and the AXI valids
-may first be high in the cycle that follows E2. An APB setup phase may be
-driven in that cycle (or earlier). Its access phase then completes at the next
-edge for a write and one edge later for a read, which always takes one wait
-state (see Registers).
+Let E0 be the first rising edge that samples ``i_rst_n`` high, and r the
+cycle that it ends. The units stay in reset at E0 and E1 and leave it at E2.
+The ready outputs and the AXI valids may first be high in the cycle that
+follows E2 (r + 3). An APB setup phase may be driven in r + 2 (or earlier).
+One in r + 2 completes in r + 3 for a write and in r + 4 for a read, which
+always takes one wait state. An access set up earlier, or held through reset,
+completes as one set up in r + 2 (see Registers).
 
 Reset returns every unit to idle, empties every queue and history, clears
 status and counters, and sets every register to its reset value. A transaction

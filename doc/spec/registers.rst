@@ -19,13 +19,14 @@ completes in its first cycle. In the first cycle of the access phase of a read
 also low while reset is asserted and in the first cycle in which ``i_rst_n``
 of the register block is high. In every other cycle it is high, apart from the
 extra wait of an access phase held through reset, described below. At the top
-level, where the reset reaches the block two cycles late, ``o_pready`` first
-rises in the third cycle after the port ``i_rst_n`` rises, as Reset states. A
-setup phase in that first cycle is therefore served as any other: a write
-completes without a wait and a read with one. An access phase that is already
-driven in that cycle, with no setup phase after reset, completes one cycle
-later than it would after its setup phase (in the second cycle for a write,
-the third for a read).
+level the reset reaches the block two cycles late. Where the edge that ends
+cycle r is the first to sample the port ``i_rst_n`` high, the block's
+``i_rst_n`` is first high in r + 2 and ``o_pready`` first rises in r + 3, as
+Reset states. A setup phase in the first cycle in which the block's
+``i_rst_n`` is high (r + 2 at the top level) is served as any other. An access
+phase already driven in that cycle, with no setup phase after reset, is served
+as if that cycle were its setup phase. At the top level either one completes in
+r + 3 as a write and in r + 4 as a read.
 
 A read returns the register contents of the cycle before ``o_pready`` rises,
 which is the first cycle of its access phase, so an event that arrives in
