@@ -588,9 +588,10 @@ as follows:
 - A commit that copies source ``s`` (see Banks and commit) with ``written``
   set makes the shadow table bank the source's pending table, replacing an
   older pending table, and the source's pending bank takes its number, its
-  ``complete`` bit and its stretch values. ``ready`` and ``written`` clear,
-  ``index`` returns to 0, and the next shadow table bank is taken in the first
-  cycle in which a bank is held by nothing. Taking it starts a sweep.
+  ``complete`` bit and its stretch values. ``ready``, ``written``,
+  ``complete`` and the stretch values clear, and ``index`` returns to 0. The
+  next shadow table bank is taken in the first cycle in which a bank is held
+  by nothing. Taking it starts a sweep.
 - A commit with ``written`` clear gives the source's pending bank the table of
   the pending table if there is one, and otherwise that of the active table.
 - The switch at the source's SOF (``i_src_switch[s]``) makes the pending table
