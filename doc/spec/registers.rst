@@ -1285,7 +1285,7 @@ arbitration). It may hold 112 of the 128 MSHRs, all but the reserve of stream
 quota over the read latency. It holds a reserve of 32. Its lead follows the
 viewfinder rule of Mesh (Viewfinder lead). With ``cell_h`` = 96, ``dv`` = 81
 and a scale of 1.51875, ``D = ceil(1.51875 x 81) + 2 x 129 + 1 = 383`` rows, so the lead must be at
-least 383 x 2,304 + 3,600 + 45,000 + 3,600 = 934,632 ticks. The example
+least 383 x 2,304 + 3,600 + 45,000 + 4,000 = 935,032 ticks. The example
 programs 406 line times, 935,424 ticks.
 
 Stream 3 writes the in-between frames. It runs on the external trigger, and
