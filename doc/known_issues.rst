@@ -713,7 +713,6 @@ Weaknesses
 Later work
 ----------
 
-The requirements list later work that is not built: late-latch reprojection
-with gyro extrapolation, look-ahead smoothing for bulk streams, fusion of
-optical-stabilization lens position and a third source. Lens distortion
-correction through a per-source mesh offset table, the first item, is built.
+Of the later work that the requirements list, look-ahead smoothing for bulk
+streams, fusion of optical-stabilization lens position and a third source are
+not built.
