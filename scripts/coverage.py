@@ -5,7 +5,8 @@ Each tests.list is built once in Verilator with line and user coverage, and ever
 list runs on its seed from that one binary. A test counts only when it exits 0 and prints
 'NAME: N passed, 0 failed' with N > 0, as in the simulator runs. '@random_init=MODULE' becomes
 +verilator+rand+reset+2, which starts the whole model at random values. Only passing tests give
-coverage; a test named in --known is reported and does not fail the run, as in the test target.
+coverage. A test named in --known that fails with only its listed failure is reported and does not
+fail the run, judged by the test target's own rule.
 Points are merged over all tests and counted once per source location, so a line or branch of a
 module is covered when any instance in any testbench reaches it. Figures are given per RTL file,
 per list (over the files its testbench builds) and in total.
@@ -33,6 +34,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "tools"))
+from run_tests import read_known, unexplained  # noqa: E402
+
 TARGET = 90.0
 RTL = "rtl"
 EXCLUDE_OPEN = "verilator coverage_off"
@@ -44,6 +48,17 @@ COVER_KINDS = ("user", "covergroup")
 SPLIT = "4000"
 OPT = ("OPT_FAST = -O1", "OPT_SLOW = -O0", "OPT_GLOBAL = -O1")
 HEAVY = 2_000_000  # bytes of a generated file that is compiled at -O0
+
+# Message forms of a Verilator model, as (pattern, kind) for unexplained(). A '$fatal' or an
+# '$error' past the error limit stops the model with a '$stop' notice after its message.
+MESSAGE_FORMS = [
+    (r"%Error: \S+:\d+: Verilog \$stop", "follow"),
+    (r"Aborting\.\.\.", "follow"),
+    (r"(?:\[\d+\] )?%(?:Error|Fatal)(?:-[\w-]+)?: (?:\S+:\d+: )?(?:Assertion failed in \S+: )?(.*)", "error"),
+    (r"(?:\[\d+\] )?%(?:Warning|Info)(?:-[\w-]+)?: .*", "note"),
+    (r"-Info: .*", "note"),
+]
+MODEL_FAILURE = 1
 
 
 def read_lists(paths):
@@ -148,7 +163,7 @@ def build(unit, folder, top, out, jobs):
     return {"unit": unit, "ok": ok, "binary": binary, "tail": tail, "seconds": seconds, "cpu": cpu}
 
 
-def run(test, binary, out, timeout):
+def run(test, binary, out, timeout, patterns=None):
     data = os.path.join(out, "data", test["unit"], test["name"] + ".dat")
     log = os.path.join(out, "logs", f"{test['unit']}_{test['name']}.log")
     for old in (data, log):
@@ -159,8 +174,8 @@ def run(test, binary, out, timeout):
         if arg.startswith("@random_init="):
             cmd.append("+verilator+rand+reset+2")
         elif arg.startswith("@"):
-            return {"test": test, "reason": f"unknown test option {arg}", "data": data, "log": log,
-                    "seconds": 0.0, "cpu": 0.0}
+            return {"test": test, "reason": f"unknown test option {arg}", "known": "", "data": data,
+                    "log": log, "seconds": 0.0, "cpu": 0.0}
         else:
             cmd.append(arg)
     code, seconds, cpu = execute(cmd, log, timeout)
@@ -175,7 +190,12 @@ def run(test, binary, out, timeout):
         reason = f"{closing[-1][0]} passed, {closing[-1][1]} failed"
     elif not os.path.exists(data):
         reason = "no coverage data written"
-    return {"test": test, "reason": reason, "data": data, "log": log, "seconds": seconds, "cpu": cpu}
+    known = ""
+    if reason and patterns:
+        known = unexplained(test["name"], code, output, patterns, MESSAGE_FORMS, MODEL_FAILURE)
+        known = f"not only its known failure ({known})" if known else "known"
+    return {"test": test, "reason": reason, "known": known, "data": data, "log": log, "seconds": seconds,
+            "cpu": cpu}
 
 
 def schedule(jobs, slots, after):
@@ -332,18 +352,14 @@ def main():
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test in seconds")
-    parser.add_argument("--known", default=None, help="names of tests known to fail, one a line")
+    parser.add_argument("--known", default=None,
+                        help="tests known to fail, one 'NAME PATTERN' a line, with a regular expression of its failure")
     parser.add_argument("--select", default=None,
                         help="regular expression; run only the tests whose name matches (figures then cover only those)")
     args = parser.parse_args()
     wall_start = time.time()
 
-    known = set()
-    if args.known:
-        if not os.path.exists(args.known):
-            sys.exit(f"no list of known failures at {args.known}")
-        with open(args.known) as handle:
-            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    known = read_known(args.known) if args.known else {}
     tests = read_lists(args.lists)
     if args.select:
         tests = [test for test in tests if re.fullmatch(args.select, test["name"])]
@@ -383,7 +399,7 @@ def main():
         if not value["ok"]:
             return []
         return [(-estimate(t, previous), 1,
-                 lambda t=t: ("run", run(t, value["binary"], args.build, args.timeout)))
+                 lambda t=t: ("run", run(t, value["binary"], args.build, args.timeout, known.get(t["name"]))))
                 for t in tests if t["unit"] == value["unit"]]
 
     results = schedule(jobs, max(1, args.jobs), after)
@@ -402,8 +418,7 @@ def main():
         if not builds[test["unit"]]["ok"]:
             failures.append(f"test {test['unit']}/{test['name']} (not built)")
 
-    # Only tests that pass give coverage. A known failure is reported and does not
-    # fail the run, as in the simulator's test target.
+    # Only tests that pass give coverage. A known failure is reported and does not fail the run.
     datas = collections.defaultdict(list)
     seconds = dict(previous)
     for unit, value in builds.items():
@@ -416,9 +431,10 @@ def main():
             datas[test["unit"]].append(value["data"])
             note = " (listed as a known failure, now passing)" if test["name"] in known else ""
             print(f"PASS  {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU{note}")
-        elif test["name"] in known:
+        elif value["known"] == "known":
             print(f"KNOWN {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU  {reason}  {log}")
         else:
+            reason = ", ".join(filter(None, [reason, value["known"]]))
             print(f"FAIL  {test['unit'] + '/' + test['name']:44s} {value['seconds']:7.1f} s {value['cpu']:7.1f} s CPU  {reason}  {log}")
             failures.append(f"test {test['unit']}/{test['name']}: {reason}")
     with open(times_path, "w") as handle:
