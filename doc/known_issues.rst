@@ -346,10 +346,11 @@ Missed or unmeasured targets
   on that tree, and ``product_120hz_level`` on ``8a18af6`` gave 9,892. Before the band order the
   anticlockwise roll missed (11,846 with the earlier settings). The small
   set-ups above still miss.
-- Sustained output of 3.4 pixels per cycle over a frame: met in the small
-  set-up (``throughput``, 3.579 on the tree of ``393a14e`` and 3.596 at
-  ``3edc01e``), missed at the product sizes with every cache setting
-  measured. The 120 Hz worked example gives 1.951 without stream 3
+- Sustained output of 3.4 pixels per cycle over a frame: missed in the small
+  set-up since the mesh row order (``throughput``, 3.182 on ``f62c0e1``, see
+  Failing tests), where it was met before (3.579 on the tree of ``393a14e``
+  and 3.596 at ``3edc01e``), and missed at the product sizes with every cache
+  setting measured. The 120 Hz worked example gives 1.951 without stream 3
   (``product_latency`` on ``80ca6f9``), the earlier worked example 3.002 on
   the same tree, and the best set measured, the bulk stream on three ways and
   the preview on five, 3.219 on the same tree (see the settings table above).
