@@ -19,7 +19,7 @@ import shutil
 import subprocess
 import sys
 
-from run_tests import command, read_lists
+from run_tests import command, read_known, read_lists
 
 TOP_LIST = os.path.join("dv", "top", "tests.list")
 
@@ -100,10 +100,7 @@ def run_row_tidy(row, build, timeout):
 
 
 def known_failures(path=os.path.join("dv", "known_failures.list")):
-    if not os.path.exists(path):
-        return set()
-    with open(path) as handle:
-        return {line.split("#", 1)[0].strip() for line in handle} - {""}
+    return set(read_known(path))
 
 
 def mutant_filelist(path, work):
