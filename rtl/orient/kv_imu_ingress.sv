@@ -75,6 +75,7 @@ module kv_imu_ingress
   logic   [  STAMP_W-1:0] prev_stamp_r;
   logic   [IMU_CNT_W-1:0] prev_count_r;
   logic   [  STAMP_W-1:0] elapsed_r;
+  logic                   behind_r;  // stamp below prev_stamp_r
   logic                   count_skip_r;
   logic                   discard_nxt;
   logic                   gap_nxt;
@@ -152,6 +153,7 @@ module kv_imu_ingress
   logic        [   HALF_W-1:0] stamp_hi_r;
   logic        [   HALF_W-1:0] time_hi_r;
   logic                        stamp_borrow_r;
+  logic                        early_r;
   logic        [  STAMP_W-1:0] stamp_r;
   logic        [IMU_CNT_W-1:0] count_r;
   logic signed [   RATE_W-1:0] raw_r            [3];
@@ -161,6 +163,7 @@ module kv_imu_ingress
   logic        [     HALF_W:0] elapsed_lo_nxt;
   logic        [   HALF_W-1:0] elapsed_lo_r;
   logic                        elapsed_borrow_r;
+  logic        [     HALF_W:0] elapsed_hi_nxt;
 
   assign stamp_lo_nxt   = {1'b0, pop_data[PAYLOAD_W+:HALF_W]} - {1'b0, i_imu_cfg.group_delay};
   assign elapsed_lo_nxt = {1'b0, stamp_lo_r} - {1'b0, prev_stamp_r[HALF_W-1:0]};
@@ -182,6 +185,7 @@ module kv_imu_ingress
   always_ff @(posedge i_clk) begin
     if (state_r == ST_BIAS) begin
       stamp_hi_r       <= time_hi_r - HALF_W'(stamp_borrow_r);
+      early_r          <= stamp_borrow_r && (time_hi_r == '0);
       elapsed_lo_r     <= elapsed_lo_nxt[HALF_W-1:0];
       elapsed_borrow_r <= elapsed_lo_nxt[HALF_W];
       count_skip_r     <= (count_r != prev_count_r + 1'b1);
@@ -192,17 +196,19 @@ module kv_imu_ingress
   end
 
   // ORDER AND GAP CHECK
+  assign elapsed_hi_nxt = {1'b0, stamp_hi_r} - {1'b0, prev_stamp_r[STAMP_W-1:HALF_W]}
+                          - (HALF_W + 1)'(elapsed_borrow_r);
+
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ELAPSED) begin
-      elapsed_r <= {
-        stamp_hi_r - prev_stamp_r[STAMP_W-1:HALF_W] - HALF_W'(elapsed_borrow_r), elapsed_lo_r
-      };
+      elapsed_r <= {elapsed_hi_nxt[HALF_W-1:0], elapsed_lo_r};
+      behind_r  <= elapsed_hi_nxt[HALF_W];
     end
   end
 
-  // The stamp difference wraps like the timebase, so a stamp at or below the
-  // previous one shows up as zero or a difference with the top bit set.
-  assign discard_nxt = have_prev_r && ((elapsed_r == '0) || elapsed_r[STAMP_W-1]);
+  // A sample taken before the timebase reached the group delay has no stamp and
+  // never becomes prev. Stamps then never wrap and compare unsigned.
+  assign discard_nxt = early_r || (have_prev_r && (behind_r || (elapsed_r == '0)));
   assign gap_nxt = have_prev_r && (count_skip_r
                    || ((i_imu_cfg.gap_limit != '0) && (elapsed_r > STAMP_W'(i_imu_cfg.gap_limit))));
   assign dt_nxt = !have_prev_r ? '0
@@ -334,6 +340,22 @@ module kv_imu_ingress
     i_tvalid && !o_tready |=> i_tvalid && $stable(
       i_tdata
   ));
+
+  logic               out_seen_r;
+  logic [STAMP_W-1:0] out_stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_seen_r <= 1'b0;
+    end else if (o_sample_valid) begin
+      out_seen_r  <= 1'b1;
+      out_stamp_r <= o_sample.stamp;
+    end
+  end
+
+  a_stamp_rising :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample_valid && out_seen_r |-> o_sample.stamp > out_stamp_r);
 `endif
 
 endmodule

@@ -60,6 +60,7 @@ module tb_imu;
   bit            last_discarded = 1'b0;
   longint        expected_last_stamp;
   bit            expected_last_stamp_valid = 1'b0;
+  ingress_sample first_out;  // first sample the ingress passed on
 
   function automatic void check(bit ok, string what);
     tally.check(ok, $sformatf("%s: cycle %0d: %s", test_name, cycle, what));
@@ -105,6 +106,12 @@ module tb_imu;
       check(last_out_cycle < 0 || cycle - last_out_cycle >= PERIOD, $sformatf(
             "samples %0d cycles apart", cycle - last_out_cycle));
       last_out_cycle = cycle;
+      if (first_out == null) begin
+        first_out       = new();
+        first_out.stamp = longint'(sample.stamp);
+        first_out.dt    = longint'(sample.dt);
+        first_out.gap   = sample.gap;
+      end
       if (expected.size() == 0) begin
         check(0, "sample out with none expected");
       end else begin
@@ -225,9 +232,70 @@ module tb_imu;
     imu_cfg = settings.pack();
   endtask
 
+  // Samples every 150 cycles from cycle 21 of a timebase that counts the clock from zero at the
+  // release of reset. Those accepted before the timebase reaches the group delay are discarded.
+  task automatic timebase_from_zero();
+    longint raw[3];
+    longint when;
+    longint first_when;
+    int early;
+    int gaps_before;
+    early = 0;
+    first_when = -1;
+    for (int k = 0; k < num_samples; k++) begin
+      when = 21 + 150 * longint'(k);
+      if (when < settings.group_delay) early++;
+      else if (first_when < 0) first_when = when;
+      for (int i = 0; i < 3; i++) raw[i] = random_raw();
+      send_at(when, raw, k % 65536);
+    end
+    repeat (PERIOD * (FIFO_DEPTH + 3)) @(posedge clk);
+    check(first_out != null, "no sample passed on");
+    if (first_out != null) begin
+      check(first_out.stamp == first_when - settings.group_delay && first_out.dt == 0
+            && !first_out.gap, $sformatf(
+            "first sample stamp %0d dt %0d gap %0b, expected stamp %0d dt 0 gap 0",
+            first_out.stamp,
+            first_out.dt,
+            first_out.gap,
+            first_when - settings.group_delay
+            ));
+    end
+    check(gaps_seen == early, $sformatf(
+          "%0d gap events for %0d samples before the group delay", gaps_seen, early));
+    check(samples_seen == num_samples - early, $sformatf(
+          "%0d samples passed on, expected %0d", samples_seen, num_samples - early));
+
+    // Stamps compare unsigned, so a jump of more than 2^63 ticks is a long gap, not a step back.
+    gaps_before = gaps_seen;
+    @(negedge clk);
+    timebase = timebase + (64'd1 << 63);
+    when = longint'(timebase) + 20;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 3; i++) raw[i] = random_raw();
+      send_at(when + 150 * longint'(k), raw, (num_samples + k) % 65536);
+    end
+    repeat (PERIOD * (FIFO_DEPTH + 3)) @(posedge clk);
+    check(samples_seen == num_samples - early + 2, "a sample after the long jump was lost");
+    check(gaps_seen == gaps_before + 1, $sformatf(
+          "%0d gap events over the long jump, expected 1", gaps_seen - gaps_before));
+  endtask
+
+  task automatic send_at(longint when, longint raw[3], int count);
+    do @(negedge clk); while (timebase != 64'(when));
+    for (int i = 0; i < 3; i++) tdata[i*32+:32] = 32'(raw[i]);
+    tdata[111:96] = 16'(count);
+    tdata[127:112] = 16'($urandom);
+    tvalid = 1'b1;
+    #1;
+    check(tready, $sformatf("ready low for the sample at timebase %0d", when));
+    @(negedge clk);
+    tvalid = 1'b0;
+  endtask
+
   initial begin
     cycle = 0;
-    timebase = 64'hffff_ffff_fff0_0000;  // wraps during the test
+    timebase = 64'hffff_fff0_fff0_0000;  // the low word wraps during the test
     tick_step = 300;
     tvalid = 1'b0;
     tdata = '0;
@@ -245,11 +313,20 @@ module tb_imu;
     settings = new();
     model = new(settings);
     randomize_settings(0);
+    if (test_mode == "timebase_zero") begin
+      if (!$value$plusargs("group_delay=%d", settings.group_delay)) settings.group_delay = 3000;
+      settings.gap_limit = 40000;
+      imu_cfg = settings.pack();
+    end
 
     repeat (4) @(posedge clk);
     #1;
     check(!tready, "ready in reset");
     rst_n = 1'b1;
+    if (test_mode == "timebase_zero") begin
+      timebase  = '0;
+      tick_step = 1;
+    end
     check(!tready, "ready in the first cycle after reset");
 
     unique case (test_mode)
@@ -302,6 +379,7 @@ module tb_imu;
         gaps_expected  = gaps_seen;
         for (int k = 0; k < num_samples / 2; k++) send_random(2, (k % 10) < 5);
       end
+      "timebase_zero": timebase_from_zero();
       default: $fatal(1, "unknown test %s", test_mode);
     endcase
 

@@ -204,8 +204,10 @@ package orient_tb_pkg;
       wide_t acc;
       logic [63:0] stamp_u;
       logic [63:0] elapsed;
+      bit          early;
       smp = new();
       stamp_u = 64'(timebase) - 64'(cfg.group_delay);
+      early = ($unsigned(timebase) < $unsigned(cfg.group_delay));
       smp.stamp = longint'(stamp_u);
       for (int i = 0; i < 3; i++) d[i] = sat32(wide_t'(raw[i]) - wide_t'(cfg.bias[i]));
       for (int s = 0; s < 2; s++) begin
@@ -224,12 +226,13 @@ package orient_tb_pkg;
       smp.discarded = 0;
       smp.gap = 0;
       smp.dt = 0;
+      // Early samples and stamps not above the previous one (unsigned) are discarded.
+      if (early || (have_prev && stamp_u <= 64'(prev_stamp))) begin
+        smp.discarded = 1;
+        return smp;
+      end
       if (have_prev) begin
         elapsed = stamp_u - 64'(prev_stamp);
-        if (elapsed == 0 || elapsed[63]) begin
-          smp.discarded = 1;
-          return smp;
-        end
         smp.dt = (elapsed > 64'h7fff_ffff) ? 64'h7fff_ffff : longint'(elapsed);
         smp.gap = (count != ((prev_count + 1) % 65536))
                || (cfg.gap_limit != 0 && elapsed > 64'(cfg.gap_limit));

@@ -105,6 +105,8 @@ module tb_orient;
   int ll_count[string];  // extrapolated answers checked, by kind
   int directed_tag;
   orient_rsp_t directed_rsp[int];  // answers of directed requests, by tag
+  longint tick_step = TICKS_PER_CYCLE;
+  longint first_entry_stamp = -1;  // stamp of the first history entry after reset
 
   typedef struct {
     longint        cycle;
@@ -140,7 +142,7 @@ module tb_orient;
   // CYCLE COUNT, TIMEBASE AND WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    timebase <= timebase + STAMP_W'(TICKS_PER_CYCLE);
+    timebase <= timebase + STAMP_W'(tick_step);
     if (cycle > watchdog_limit) begin
       $fatal(1, "%s: watchdog expired after %0d cycles", test_name, cycle);
     end
@@ -299,6 +301,9 @@ module tb_orient;
       endcase
       req.time_stamp = req.horizon + 64'(past);
     end
+    // Stamps near zero would put times below zero, which the model reads signed.
+    if (longint'(req.time_stamp) < 0) req.time_stamp = '0;
+    if (longint'(req.horizon) < 0) req.horizon = '0;
     return req;
   endfunction
 
@@ -428,6 +433,7 @@ module tb_orient;
       end else begin
         ingress_sample smp;
         smp = pending.pop_front();
+        if (model.hist.size() == 0) first_entry_stamp = smp.stamp;
         model.apply(smp);
         check(newest_stamp[0] == 64'(smp.stamp) && newest_stamp[1] == 64'(smp.stamp), $sformatf(
               "newest stamp %0d, expected %0d", newest_stamp[0], smp.stamp));
@@ -709,6 +715,54 @@ module tb_orient;
     end
   endtask
 
+  // A timebase that counts the clock from zero at the release of reset, with samples every 150
+  // cycles from cycle 21. The samples accepted before it reaches the group delay are discarded,
+  // and the first that can be placed becomes the first history entry.
+  task automatic timebase_from_zero();
+    longint when;
+    longint first_when;
+    orient_req_t req;
+    first_when = -1;
+    for (int k = 0; k < num_samples; k++) begin
+      when = 21 + 150 * longint'(k);
+      if (first_when < 0 && when >= settings.group_delay) first_when = when;
+      while (timebase != 64'(when - 1)) @(negedge clk);
+      send_sample(k, k % 65536);
+      sent++;
+    end
+    repeat (Q_LAT + 300) @(posedge clk);
+    check(first_entry_stamp == first_when - settings.group_delay, $sformatf(
+          "first history entry stamped %0d, expected %0d", first_entry_stamp,
+          first_when - settings.group_delay));
+
+    // inside the first interval, between the two oldest entries, and before the oldest
+    query_enable = 0;
+    repeat (Q_LAT + 2) @(posedge clk);
+    own_port(1);
+    req = '0;
+    req.time_stamp = 64'(first_when - settings.group_delay + 75);
+    req.horizon = req.time_stamp;
+    req.tag = QTAG_W'(directed_tag);
+    directed_tag = (directed_tag + 1) % 256;
+    directed_request(req);
+    req.time_stamp = 64'(first_when - settings.group_delay - 1);
+    req.horizon = req.time_stamp;
+    req.tag = QTAG_W'(directed_tag);
+    directed_tag = (directed_tag + 1) % 256;
+    directed_request(req);
+    release_port(1);
+    repeat (Q_LAT + 2) @(posedge clk);
+    if (!directed_rsp.exists(int'(req.tag) - 1) || !directed_rsp.exists(int'(req.tag))) begin
+      check(0, "a directed answer near the oldest entry is missing");
+    end else begin
+      check(!directed_rsp[int'(req.tag)-1].before_oldest
+            && !directed_rsp[int'(req.tag)-1].after_newest,
+            "a time inside the first interval was answered outside the history");
+      check(directed_rsp[int'(req.tag)].before_oldest,
+            "a time before the first entry was not answered as early");
+    end
+  endtask
+
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
@@ -768,8 +822,17 @@ module tb_orient;
       end
     end
 
+    if (test_mode == "timebase_zero") begin
+      if (!$value$plusargs("group_delay=%d", settings.group_delay)) settings.group_delay = 3000;
+      imu_cfg = settings.pack();
+    end
     apply_reset(5);
-    repeat (3) @(posedge clk);
+    if (test_mode == "timebase_zero") begin
+      timebase  = '0;
+      tick_step = 1;
+    end else begin
+      repeat (3) @(posedge clk);
+    end
 
     unique case (test_mode)
       "accuracy": begin
@@ -992,6 +1055,11 @@ module tb_orient;
         end
         release_port(1);
         run_samples(num_samples / 2, num_samples / 2);
+      end
+      "timebase_zero": begin
+        query_enable = 1;
+        query_rate   = 20;
+        timebase_from_zero();
       end
       "ll_stress": begin
         // both ports request in every cycle they can, half of them late-latch requests
