@@ -165,13 +165,30 @@ module kv_regs_status
     end
   end
 
+  // STREAM STATE
+  // A read decodes its word in the cycle after its setup phase, so the state is
+  // registered once to show it as of the setup phase, like the counts.
+  stream_state_e stream_state_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stream_state_r[n] <= STATE_IDLE;
+      end
+    end else begin
+      for (int n = 0; n < NUM_STREAMS; n++) begin
+        stream_state_r[n] <= i_stream_state[n];
+      end
+    end
+  end
+
   // STATUS WORDS
   always_comb begin
     for (int n = 0; n < NUM_STREAMS; n++) begin
       o_status_word[n] = '0;
       case (i_sts_index)
         STS_STATUS: begin
-          o_status_word[n][1:0] = i_stream_state[n];
+          o_status_word[n][1:0] = stream_state_r[n];
           o_status_word[n][STATUS_ERROR_LSB+:4] = last_error_view[n];
         end
         STS_FRAMES_DONE: o_status_word[n] = frames_done_view[n];

@@ -705,6 +705,51 @@ module tb_regs;
     expect_reg(A_GIVEUP_COUNT, late, "GIVEUP_COUNT, span events");
   endtask
 
+  // STM_STATUS.state as of the setup phase, with the stream state changed at the start of the
+  // access phase and again in its second cycle.
+  task automatic read_state_across(input int n, input stream_state_e setup_state,
+                                   input stream_state_e access_state);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(A_STATUS + STATUS_SPAN * n);
+    pstrb = 4'b0000;
+    stream_state[n] = setup_state;
+    @(negedge clk);
+    penable = 1'b1;
+    stream_state[n] = access_state;
+    #1;
+    check(!pready, "STM_STATUS read without its wait state");
+    @(negedge clk);
+    stream_state[n] = stream_state_e'(~access_state);
+    #1;
+    check(pready && !pslverr && prdata == 32'(setup_state), $sformatf(
+          "STM_STATUS[%0d] reads 0x%08h with state %0d in the setup phase and %0d after, expected 0x%08h",
+          n,
+          prdata,
+          setup_state,
+          access_state,
+          32'(setup_state)
+          ));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_status_state();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      for (int a = 0; a < 4; a++) begin
+        for (int b = 0; b < 4; b++) read_state_across(n, stream_state_e'(a), stream_state_e'(b));
+      end
+    end
+    // waiting up to the cycle before frame start and running from it, as at a start of frame
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      read_state_across(n, STATE_WAITING, STATE_RUNNING);
+      read_state_across(n, STATE_RUNNING, STATE_RUNNING);
+    end
+  endtask
+
   function automatic int ll_addr(int n, int word, bit active = 1'b0);
     return (active ? A_LL_ACTIVE : A_LL) + LL_SPAN * n + 4 * word;
   endfunction
@@ -1170,6 +1215,7 @@ module tb_regs;
       "regs_lens": test_lens();
       "regs_lens_random": random_traffic(4000, 40);
       "regs_late_latch": test_late_latch();
+      "regs_status_state": test_status_state();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
     idle(4);

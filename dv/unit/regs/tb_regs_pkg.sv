@@ -366,6 +366,7 @@ package tb_regs_pkg;
     int frames_skipped[NUM_STREAMS];
     int clamp_count[NUM_STREAMS];
     int last_error[NUM_STREAMS];
+    stream_state_e last_states[NUM_STREAMS];  // stream states of the cycle before this edge's
     int gap_count;
     int early_count;
     int giveup_count;
@@ -425,6 +426,7 @@ package tb_regs_pkg;
         ll_active[n][k] = 0;
       end
       foreach (budget_count[n]) budget_count[n] = 0;
+      foreach (last_states[n]) last_states[n] = STATE_IDLE;
       span_count = 0;
       foreach (stm_pending[n]) begin
         stm_pending[n]    = 0;
@@ -647,7 +649,10 @@ package tb_regs_pkg;
       clear = 0;
 
       foreach (lens_held_in[s]) lens_held_in[s] = e.lens_held[s];
-      lookup(addr, e.states, mapped, writable, value);
+      // The word of a read is taken at the edge that ends its first access cycle, with the
+      // stream states of the cycle before, its setup phase.
+      lookup(addr, last_states, mapped, writable, value);
+      last_states = e.states;
 
       // Table state before this edge: commit view, held banks and the next shadow bank.
       for (int s = 0; s < NUM_SOURCES; s++) begin
