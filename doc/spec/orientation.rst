@@ -48,24 +48,32 @@ One beat of ``i_imu_tdata`` is one gyro sample.
 IMU ingress
 ~~~~~~~~~~~
 
-``o_imu_tready`` is high whenever the four-entry input FIFO has room, except in
-reset and in the first cycle after reset. A beat is accepted in every cycle in
-which ``i_imu_tvalid`` and ``o_imu_tready`` are both high, and the ingress
-records ``i_timebase`` of that cycle with it.
+``o_imu_tready`` is high whenever the four-entry input FIFO has room, except
+while the ingress's own reset is asserted and in the first cycle after it, so
+at the top level it is first high in the cycle that follows E2 (see Reset). A
+beat is accepted in every cycle in which ``i_imu_tvalid`` and ``o_imu_tready``
+are both high, and the ingress records ``i_timebase`` of that cycle with it.
 
 Samples leave the FIFO in order, at most one every 128 cycles. For each one the
 ingress computes
 
 .. code-block:: text
 
-   stamp   = (i_timebase at acceptance - group_delay) mod 2^64
+   stamp   = i_timebase at acceptance - group_delay
    d[i]    = sat32(raw[i] - bias[i])                          i = 0..2
    rate[s][r] = sat32((sum_c mount[s][3r + c] * d[c] + 2^15) >>> 16)
 
 with ``mount`` in Q2.16, so ``rate`` has 20 fraction bits again. The settings
 are read when the sample leaves the FIFO.
 
-Against the previous sample accepted since reset (``prev``), the ingress forms
+A sample accepted while ``i_timebase`` is below ``group_delay`` (unsigned)
+cannot be placed in time and is discarded, so the first sample passed on after
+reset is the first that can be placed. A timebase that counts from zero with
+the engine therefore loses the samples of its first ``group_delay`` ticks.
+Because ``i_timebase`` is monotonic, stamps never wrap and are compared
+unsigned.
+
+Against the previous sample passed on since reset (``prev``), the ingress forms
 
 .. code-block:: text
 
@@ -73,10 +81,10 @@ Against the previous sample accepted since reset (``prev``), the ingress forms
    gap = (count != (prev.count + 1) mod 2^16)
          or (gap_limit != 0 and stamp - prev.stamp > gap_limit)
 
-The first sample after reset has ``dt = 0`` and no gap. A sample whose stamp is
-not above ``prev.stamp`` (only possible when ``group_delay`` grows between
-samples) is discarded. It still raises a gap event, and ``prev`` keeps its old
-value.
+The first sample passed on after reset has ``dt = 0`` and no gap. A sample
+whose stamp is not above ``prev.stamp`` is discarded as well, which can happen
+only when ``group_delay`` grows between samples. A discarded sample still
+raises a gap event, and ``prev`` keeps its old value.
 
 Every sample with ``gap`` set or discarded pulses ``o_gap_event`` for one cycle,
 which the registers count in ``GAP_COUNT``. A gap does not change the
@@ -123,7 +131,9 @@ Notes on range:
 History
 ~~~~~~~
 
-Each sample that the ingress passes on appends one entry to the history. An entry holds the stamp,
+Each sample that the ingress passes on appends one entry to the history, so
+the first entry after reset is the first sample that could be placed, and
+every entry is stamped above the one before. An entry holds the stamp,
 the quaternion of each source and the reciprocal of the interval to the next
 entry. The reciprocal is computed when the next entry arrives. Both sources share
 the stamps.
