@@ -955,8 +955,8 @@ resets to zero. Counters are 32 bits and wrap.
      - ``STM_STATUS``
      - 1:0
      - ``state``
-     - ``kv_pkg::stream_state_e`` as the scheduler reports it now: 0 idle,
-       1 waiting, 2 running, 3 draining
+     - ``kv_pkg::stream_state_e`` as the scheduler reported it in the setup
+       phase of the read: 0 idle, 1 waiting, 2 running, 3 draining
    * -
      -
      - 11:8
