@@ -2109,14 +2109,20 @@ run again for the table and is copied from the README's measured results.
    * - interrupts, per-stream status and error counters
      - ``kv_regs``
      - ``irq_clear_race``, ``imu_stop``; every test compares ``o_irq`` in
-       every cycle and reads every status register at its end
+       every cycle and reads every status register at its end; unit test
+       ``regs_status_state`` (``STM_STATUS.state`` as of the setup phase,
+       with the state changed in the access phase)
      - ``make test``
    * - IMU ingress: 128-bit stream up to 8 kHz, timebase stamp, group delay,
        bias
      - ``kv_imu_ingress``
      - every test (bias on all three axes); ``rel_mount_qos`` with a group
        delay of 777 ticks; ``rel_orient_64k`` with the port held back by the
-       ingress rate for 64,000 samples
+       ingress rate for 64,000 samples; unit tests ``imu_timebase_zero`` and
+       ``orient_timebase_zero`` (a timebase from zero with a group delay of
+       3,000 ticks, the samples before it discarded, the first placed sample
+       the first history entry) and, in ``imu_timebase_zero``, a sample
+       placed after a jump of 2^63 ticks
      - ``make test``
    * - 3x3 mounting rotation per source
      - ``kv_imu_ingress``
