@@ -2065,6 +2065,36 @@ All sixteen rows M56 to M71 were run again together on ``a16d84a``, which
 holds the late-latch registers and the new mesh and smoother tests, with the
 same verdicts.
 
+Rows M72 to M74 cover the discard of IMU samples taken before the timebase
+reaches the group delay, the unsigned order check of the stamps and the
+status word's state as of the setup phase. They were run with
+``tools/run_mutants.py --all`` on a table of those rows, with M31 and M70,
+whose file changed with them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 40 22
+
+   * - row
+     - line
+     - fault
+     - killed by
+   * - M72
+     - ``kv_imu_ingress`` early sample
+     - a sample counts as early whenever the low word of its timebase is
+       below the group delay
+     - ``imu_exact``
+   * - M73
+     - ``kv_imu_ingress`` order check
+     - a stamp below the previous one is passed on
+     - ``imu_exact``
+   * - M74
+     - ``kv_regs_status`` status word
+     - the state of the access cycle is shown
+     - ``regs_random``
+
+M31 and M70 were killed as well, by ``regs_counters`` and ``regs_reset``.
+
 Two faults of the row camera were planted in scratch copies and are not in the
 table. An engine that never waits for the row camera passed every mesh test
 up to ``mesh_ll_camera`` and is caught by ``mesh_ll_camera_wait``. A camera
