@@ -149,9 +149,10 @@ and ``dst_buf`` the same number modulo ``dst_count``. Both count from zero after
 reset.
 
 A begin runs through the check (three cycles), the handover (one cycle or
-more) and an apply cycle. When the pending bank is used,
-``o_stream_activate[n]`` pulses in the cycle after the apply cycle, two cycles
-before ``o_frame_start[n]``, from a register. With it come
+more) and an apply cycle. The handover waits for the ways and reserve of the
+bank, or refuses the bank by the claim rules (Ways and MSHR reserves). When
+the pending bank is used, ``o_stream_activate[n]`` pulses in the cycle after
+the apply cycle, two cycles before ``o_frame_start[n]``, from a register. With it come
 ``o_stream_activate_src[n]`` and ``o_stream_activate_gen[n]``, the source and
 generation of the pending bank in the apply cycle, which are those of the bank
 that was checked. The register block copies its pending bank only if that bank
@@ -174,11 +175,19 @@ applied after the frame that begins. An illegal bank is reported with
 Ways and MSHR reserves
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Ways and reserved MSHRs move between streams only when they are free. Each
-stream holds a set of ways, those of the last bank it applied, also between
-frames. A stream with a frame running or draining therefore holds exactly the
-way mask of its active bank. An idle stream whose active bank has ``enable``
-clear holds no way.
+Ways and reserved MSHRs move between streams only when they are free. A stream
+takes the way mask of the bank it applies in the cycle after the grant of its
+handover, so while a frame runs or drains it holds exactly the way mask of its
+active bank. Between frames it keeps only the ways that its next frame can
+still use. In every cycle in which it has no frame running or draining and no
+begin past its grant, it cuts its held ways as follows, from the next cycle:
+
+* to none while a configuration error blocks it or its active bank has
+  ``enable`` clear;
+* to the ways that the pending mask also contains while a bank is pending;
+* in its handover, to the ways that the bank it applies also contains.
+
+Otherwise it keeps the ways of the last bank it applied, also between frames.
 
 A stream holds an MSHR reserve only for a frame. It takes the reserve of its
 bank in the cycle after the grant of its handover and releases it in the cycle
@@ -190,48 +199,77 @@ apart exactly these reserves.
 
 A bank may begin a frame only if its way mask meets no way held by another
 stream and its reserve plus the reserves held by the other streams is at most
-128. Otherwise the stream stays idle (``STATE_WAITING``) with its event queued,
-and it reduces its held ways to the ways that both its holding and its new mask
-contain. It checks again in every cycle and begins as soon as the other streams
-have released what it needs. Only one stream applies a bank in any cycle, the
-lowest-numbered one, so two streams can never take the same free way at once.
+128. Otherwise the stream stays in its handover (``STATE_WAITING``) with its
+event queued. It checks again in every cycle and begins as soon as the other
+streams have released what it needs. Only one stream applies a bank in any
+cycle, the lowest-numbered one, so two streams can never take the same free
+way at once.
+
+Ways that another stream keeps and reserves that can never fit would make that
+wait endless, so they are configuration errors. Each stream has two claims,
+which are registered and therefore one cycle old where they are used:
+
+* The way claim is the set of ways that the stream holds and will keep. It is
+  empty while a configuration error blocks the stream or while its active or
+  pending bank has ``enable`` clear. Otherwise it is the held ways, cut to the
+  pending mask when a bank is pending.
+* The reserve claim is the least reserve that the stream will hold in its next
+  frame. It is zero in the same cases. Otherwise it is the reserve of its
+  active bank, or the reserve of its pending bank if one is pending and that
+  is smaller.
+
+Both claims of a stream that is refused are zero from the cycle after the
+refusal. In every handover cycle the bank that the stream applies is refused
+if its way mask meets the way claim of another stream, or if its reserve plus
+the reserve claims of the other streams is above 128. It is refused as in
+Configuration check, with ``ERR_CONFIG``, or the event is skipped when the bank
+is an active bank used in place of a newer pending one. When several streams
+reach this in one cycle, only the lowest-numbered one is refused or skipped.
+The others stay in their handovers and are decided again in the next cycle,
+against the claims as they then stand.
+
+The stream that would complete an impossible set of banks is therefore the one
+refused. A stream that keeps running on its active bank with no bank pending
+holds its whole mask between frames, and it is never refused because of the
+new bank of another stream. A stream that is not refused waits only for ways
+and reserves that other streams hold for frames that they run, drain or have
+been granted, so its wait ends with those frames. Reserves or ways swapped
+between two streams in one commit pass, because each claim keeps only what
+both banks of its stream contain.
 
 Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
-gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Each finishes its frame.
-If stream 1 reaches its next event first, it finds ways 6 and 7 held, so it
-waits holding ways 2 to 5. At its own event stream 2 finds ways 0 and 1 free
-and begins, and from the next cycle stream 1 finds ways 6 and 7 free and begins
-too. In the other order stream 2 waits holding no way and stream 1 begins at
-its event. Neither waits longer than one frame of the other, and no way is ever
-held by two streams.
+gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Between frames stream 1
+keeps ways 2 to 5 and stream 2 keeps none, and these are their way claims, so
+neither new mask meets the claim of the other stream. If stream 1 reaches its
+handover while stream 2 still runs its frame, it waits for ways 6 and 7 until
+that frame ends, and stream 2 likewise waits for ways 0 and 1 while stream 1
+runs. Otherwise each begins at once. Neither waits longer than one frame of
+the other, and no way is ever held by two streams.
 
-A reserve that can never fit is a configuration error. Each stream has a claim,
-the least reserve it will hold in its next frame. The claim is zero while a
-configuration error blocks the stream or while its pending bank has ``enable``
-clear. Otherwise it is the reserve of its active bank (zero if that bank has
-``enable`` clear), or the reserve of its pending bank if one is pending and that
-is smaller. Claims are registered, so they are one cycle old where they are
-used. In every handover cycle the stream compares the reserve of the bank it
-applies plus the claims of the other streams with 128. If the sum is larger,
-the bank is refused as in Configuration check, with ``ERR_CONFIG``, or the
-event is skipped when the bank is an active bank used in place of a newer
-pending one. The stream that would complete an impossible sum is therefore the
-one refused, and a stream that runs on its active bank is never refused because
-of the new bank of another stream. Reserves swapped between two streams in one
-commit pass, because each claim is the smaller of the two banks.
+Example: streams 0 and 1 are idle with ways 0 to 3 and 4 to 7, and one commit
+gives stream 0 ways 0 to 5 and stream 1 ways 2 to 7. Each keeps its old ways,
+which its new mask contains, so the way claims are ways 0 to 3 and ways 4 to
+7, and each new mask meets the claim of the other stream. The stream that
+reaches its handover first is refused with ``ERR_CONFIG`` and holds no way
+from the next cycle, and the other then begins. If both reach it in one
+cycle, stream 0 is refused and stream 1 is granted in the next cycle. If
+instead only stream 1 is committed, with ways 2 to 5, idle stream 0 keeps ways
+0 to 3 and stream 1 is refused at its handover.
 
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
 
 A bank that breaks one of these rules is never applied. The frame is dropped
 with ``ERR_CONFIG`` at once (there is nothing to drain), the old active bank
-stays, and the stream ignores events until a new commit of it is pending. The
-field rules are decided at the end of the check and the reserve rule in every
-handover cycle. For a stream that is idle with no read outstanding, an event at
-the port in cycle ``t`` therefore reports ``frame_dropped`` in cycle ``t + 7``
-when a field rule fails and in cycle ``t + 8`` when the reserve can never fit.
-A stream that already waits in its handover reports it in the cycle after the
-claims make the sum too large.
+stays, the stream holds no way from the next cycle, and it ignores events until
+a new commit of it is pending. The field rules are decided at the end of the
+check and the claim rules (way and reserve claims of the other streams) in
+every handover cycle. For a stream that is idle with no read outstanding, an
+event at the port in cycle ``t`` therefore reports ``frame_dropped`` in cycle
+``t + 7`` when a field rule fails and in cycle ``t + 8`` when a claim rule
+fails, one cycle later for each cycle in which a lower-numbered stream is
+refused instead. A stream that already waits in its handover reports it in the
+cycle after the one in which it is refused.
 ``W`` and ``H`` are the record's ``width`` and ``height``, crop values are
 Q14.8 and scales Q2.16 as the register map gives them.
 
@@ -255,7 +293,8 @@ Q14.8 and scales Q2.16 as the register map gives them.
    * - ``way_mask``
      - at least ``F`` ways, with ``F`` the footprint bound of the Cache
        section for the record's format and the two scales, and the table's
-       stretch when the record's ``lens_en`` is set
+       stretch when the record's ``lens_en`` is set, and no way in the way
+       claim of another stream (see Ways and MSHR reserves)
    * - lens table, when the record's ``lens_en`` is set
      - ``lens_complete`` set, every stretch value at most 1,024 pixels
        (``0x8000``), ``B <= 704`` in the footprint bound with the table, and
@@ -263,7 +302,8 @@ Q14.8 and scales Q2.16 as the register map gives them.
        source (below)
    * - ``mshr_quota``, ``mshr_reserve``
      - ``reserve <= quota <= 128`` and ``quota >= 1``, and ``reserve`` plus the
-       claims of the other streams at most 128 (see Ways and MSHR reserves)
+       reserve claims of the other streams at most 128 (see Ways and MSHR
+       reserves)
    * - read and write windows
      - ``rd_win_lo < rd_win_hi`` and ``wr_win_lo < wr_win_hi``
    * - destination
@@ -647,12 +687,17 @@ Reported state and events
    * - ``frame_done``
      - the last block of a frame is written
    * - ``frame_dropped``
-     - a drain ends, or a bank fails the check, with ``error``
+     - a drain ends, or a bank fails the check or is refused in its handover,
+       with ``error``
    * - ``frame_skipped``
      - a waiting or unusable event is lost (see Start-of-frame events)
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
+
+In the rows on an abort, the abort is the cycle of ``i_abort[n]``, which the
+register block drives in the cycle after the access phase of the ``ABORT``
+write.
 
 .. list-table::
    :header-rows: 1
@@ -710,6 +755,10 @@ Requests that meet
      - the frame is done, the cause is ignored
    * - two streams able to apply a bank in one cycle
      - the lower-numbered stream applies first, the other one cycle later
+   * - two streams whose banks meet a claim of another stream in one handover
+       cycle
+     - the lower-numbered stream is refused (or its event skipped), and the
+       other is decided in the next cycle against the claims without it
    * - hold and a drop cause of the holding stream in one cycle
      - the stream does not hold in that cycle, and its count restarts
    * - hold count reaching 1,024 in the cycle in which the head becomes ready
