@@ -209,38 +209,52 @@ Ways that another stream keeps and reserves that can never fit would make that
 wait endless, so they are configuration errors. Each stream has two claims,
 which are registered and therefore one cycle old where they are used:
 
-* The way claim is the set of ways that the stream holds and will keep. It is
-  empty while a configuration error blocks the stream or while its active or
-  pending bank has ``enable`` clear. Otherwise it is the held ways, cut to the
-  pending mask when a bank is pending.
+* The way claim is the set of ways that the stream will keep. It is empty
+  while a configuration error blocks the stream or while its pending bank has
+  ``enable`` clear. In a cycle of its handover in which the begin does not
+  restart, on a bank other than an active bank used in place of a newer
+  pending one, it is the way mask of that bank. Otherwise it is the held ways,
+  cut to the pending mask when a bank is pending, and empty while the active
+  bank has ``enable`` clear.
 * The reserve claim is the least reserve that the stream will hold in its next
-  frame. It is zero in the same cases. Otherwise it is the reserve of its
-  active bank, or the reserve of its pending bank if one is pending and that
-  is smaller.
+  frame. It is zero when the way claim is empty for one of these reasons, and
+  it is the reserve of the bank in the same handover cycles. Otherwise it is
+  the reserve of its active bank, or the reserve of its pending bank if one is
+  pending and that is smaller.
 
-Both claims of a stream that is refused are zero from the cycle after the
-refusal. In every handover cycle the bank that the stream applies is refused
-if its way mask meets the way claim of another stream, or if its reserve plus
-the reserve claims of the other streams is above 128. It is refused as in
+In every handover cycle the bank that the stream applies is refused if its way
+mask meets the way claim of another stream, or if its reserve plus the reserve
+claims of the other streams is above 128. For an active bank used in place of
+a newer pending one, each other stream counts with the larger of the reserve it
+holds and its reserve claim, because several such frames taking turns could
+otherwise keep a waiting stream out for ever. The bank is refused as in
 Configuration check, with ``ERR_CONFIG``, or the event is skipped when the bank
-is an active bank used in place of a newer pending one. When several streams
-reach this in one cycle, only the lowest-numbered one is refused or skipped.
-The others stay in their handovers and are decided again in the next cycle,
-against the claims as they then stand.
+is an active bank used in place of a newer pending one. Both claims of a stream
+refused with ``ERR_CONFIG`` are zero from the cycle after the refusal, and a
+skipped event leaves the claims as the list above gives them. When several
+streams reach this in one cycle, only the lowest-numbered one is refused or
+skipped. The others stay in their handovers and are decided again in the next
+cycle, against the claims as they then stand.
 
 The stream that would complete an impossible set of banks is therefore the one
 refused. A stream that keeps running on its active bank with no bank pending
 holds its whole mask between frames, and it is never refused because of the
 new bank of another stream. A stream that is not refused waits only for ways
 and reserves that other streams hold for frames that they run, drain or have
-been granted, so its wait ends with those frames. Reserves or ways swapped
-between two streams in one commit pass, because each claim keeps only what
-both banks of its stream contain.
+been granted. While it waits, its claims keep the other streams from beginning
+frames that would hold back what it needs, so its wait ends after a bounded
+number of their frames, one of each in the examples below. Reserves or ways
+swapped between two streams in one commit pass, because each claim keeps only
+what both banks of its stream contain. Ways or reserve that move between
+streams must therefore be committed in one ``COMMIT`` write, or first for the
+stream that gives them up: a bank committed alone that takes ways another
+stream keeps is refused at its handover.
 
 Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
 gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Between frames stream 1
-keeps ways 2 to 5 and stream 2 keeps none, and these are their way claims, so
-neither new mask meets the claim of the other stream. If stream 1 reaches its
+keeps ways 2 to 5 and stream 2 keeps none, and these are their way claims
+outside their handovers, so neither new mask meets the claim of the other
+stream. If stream 1 reaches its
 handover while stream 2 still runs its frame, it waits for ways 6 and 7 until
 that frame ends, and stream 2 likewise waits for ways 0 and 1 while stream 1
 runs. Otherwise each begins at once. Neither waits longer than one frame of
@@ -268,7 +282,7 @@ every handover cycle. For a stream that is idle with no read outstanding, an
 event at the port in cycle ``t`` therefore reports ``frame_dropped`` in cycle
 ``t + 7`` when a field rule fails and in cycle ``t + 8`` when a claim rule
 fails, one cycle later for each cycle in which a lower-numbered stream is
-refused instead. A stream that already waits in its handover reports it in the
+refused or skipped instead. A stream that already waits in its handover reports it in the
 cycle after the one in which it is refused.
 ``W`` and ``H`` are the record's ``width`` and ``height``, crop values are
 Q14.8 and scales Q2.16 as the register map gives them.
@@ -758,7 +772,12 @@ write.
    * - two streams whose banks meet a claim of another stream in one handover
        cycle
      - the lower-numbered stream is refused (or its event skipped), and the
-       other is decided in the next cycle against the claims without it
+       other is decided in the next cycle against the claims as they then
+       stand
+   * - abort, commit of ``n``, newer event or overwrite in the handover cycle in
+       which the bank of ``n`` would be refused
+     - the begin restarts as the rows above give, with no event. The stream is
+       not blocked, and it does not count as the stream refused in that cycle
    * - hold and a drop cause of the holding stream in one cycle
      - the stream does not hold in that cycle, and its count restarts
    * - hold count reaching 1,024 in the cycle in which the head becomes ready
