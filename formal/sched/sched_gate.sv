@@ -155,6 +155,7 @@ module sched_gate (
   stream_event_t        stream_event;
   stream_state_e        state;
   logic                 apply_request;
+  logic                 refuse_request;
   logic [CACHE_WAYS-1:0] held_ways;
   logic [MSHR_CNT_W-1:0] held_reserve;
   logic                 frame_start;
@@ -196,11 +197,16 @@ module sched_gate (
     .i_rows_released  (rows),
     .i_others_ways    ('0),
     .i_others_reserve ('0),
+    .i_others_way_claim('0),
     .i_others_claim   ('0),
+    .i_others_load    ('0),
     .o_apply_request  (apply_request),
     .i_apply_grant    (i_apply_grant && apply_request),
+    .o_refuse_request (refuse_request),
+    .i_refuse_grant   (refuse_request),
     .o_held_ways      (held_ways),
     .o_held_reserve   (held_reserve),
+    .o_way_claim      (),
     .o_claim          (),
     .o_frame          (frame),
     .o_frame_start    (frame_start),

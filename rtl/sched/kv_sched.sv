@@ -212,119 +212,130 @@ module kv_sched
   end
 
   // STREAMS
-  logic   [CACHE_WAYS-1:0] held_ways     [NUM_STREAMS];
-  logic   [MSHR_CNT_W-1:0] held_reserve  [NUM_STREAMS];
-  logic   [CACHE_WAYS-1:0] others_ways   [NUM_STREAMS];
-  logic   [ RES_SUM_W-1:0] others_reserve[NUM_STREAMS];
-  logic   [MSHR_CNT_W-1:0] claim         [NUM_STREAMS];
-  logic   [ RES_SUM_W-1:0] others_claim  [NUM_STREAMS];
-  logic                    apply_request [NUM_STREAMS];
-  logic                    apply_grant   [NUM_STREAMS];
-  logic                    drop_now      [NUM_STREAMS];
-  logic                    plan_request  [NUM_STREAMS];
-  block_t                  plan_block    [NUM_STREAMS];
-  logic                    plan_take     [NUM_STREAMS];
-  logic                    head_ready    [NUM_STREAMS];
-  logic                    head_filling  [NUM_STREAMS];
-  block_t                  head_block    [NUM_STREAMS];
-  logic   [   BEATS_W-1:0] exec_beats    [NUM_STREAMS];
-  logic                    issue_take    [NUM_STREAMS];
-  logic                    lens_run      [NUM_STREAMS];
-  stream_cfg_t             lens_bank     [NUM_STREAMS];
-  src_cfg_t                lens_src      [NUM_STREAMS];
-  logic   [  SOURCE_W-1:0] lens_source   [NUM_STREAMS];
-  logic                    lens_done     [NUM_STREAMS];
-  logic                    lens_ok       [NUM_STREAMS];
-  logic   [LENS_EXT_W-1:0] lens_ex       [NUM_STREAMS];
-  logic   [LENS_EXT_W-1:0] lens_ey       [NUM_STREAMS];
-  logic   [      FP_W-1:0] lens_fp       [NUM_STREAMS];
-  logic                    lens_rd_valid;
-  lens_rd_t                lens_rd;
-  logic   [LENS_BANKS-1:0] lens_hold     [NUM_STREAMS][NUM_SOURCES];
-  logic   [LENS_SLOT_W-1:0] lens_slot_r;
-  lens_word_t              lens_chk_data_r;
+  logic        [ CACHE_WAYS-1:0] held_ways       [NUM_STREAMS];
+  logic        [ MSHR_CNT_W-1:0] held_reserve    [NUM_STREAMS];
+  logic        [ CACHE_WAYS-1:0] others_ways     [NUM_STREAMS];
+  logic        [  RES_SUM_W-1:0] others_reserve  [NUM_STREAMS];
+  logic        [ CACHE_WAYS-1:0] way_claim       [NUM_STREAMS];
+  logic        [ CACHE_WAYS-1:0] others_way_claim[NUM_STREAMS];
+  logic        [ MSHR_CNT_W-1:0] claim           [NUM_STREAMS];
+  logic        [  RES_SUM_W-1:0] others_claim    [NUM_STREAMS];
+  logic        [ MSHR_CNT_W-1:0] reserve_load    [NUM_STREAMS];
+  logic        [  RES_SUM_W-1:0] others_load     [NUM_STREAMS];
+  logic                          apply_request   [NUM_STREAMS];
+  logic                          apply_grant     [NUM_STREAMS];
+  logic                          refuse_request  [NUM_STREAMS];
+  logic                          refuse_grant    [NUM_STREAMS];
+  logic                          drop_now        [NUM_STREAMS];
+  logic                          plan_request    [NUM_STREAMS];
+  block_t                        plan_block      [NUM_STREAMS];
+  logic                          plan_take       [NUM_STREAMS];
+  logic                          head_ready      [NUM_STREAMS];
+  logic                          head_filling    [NUM_STREAMS];
+  block_t                        head_block      [NUM_STREAMS];
+  logic        [    BEATS_W-1:0] exec_beats      [NUM_STREAMS];
+  logic                          issue_take      [NUM_STREAMS];
+  logic                          lens_run        [NUM_STREAMS];
+  stream_cfg_t                   lens_bank       [NUM_STREAMS];
+  src_cfg_t                      lens_src        [NUM_STREAMS];
+  logic        [   SOURCE_W-1:0] lens_source     [NUM_STREAMS];
+  logic                          lens_done       [NUM_STREAMS];
+  logic                          lens_ok         [NUM_STREAMS];
+  logic        [ LENS_EXT_W-1:0] lens_ex         [NUM_STREAMS];
+  logic        [ LENS_EXT_W-1:0] lens_ey         [NUM_STREAMS];
+  logic        [       FP_W-1:0] lens_fp         [NUM_STREAMS];
+  logic                          lens_rd_valid;
+  lens_rd_t                      lens_rd;
+  logic        [ LENS_BANKS-1:0] lens_hold       [NUM_STREAMS] [NUM_SOURCES];
+  logic        [LENS_SLOT_W-1:0] lens_slot_r;
+  lens_word_t                    lens_chk_data_r;
 
   for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_stream
     kv_sched_frame #(
         .STREAM(n)
     ) u_frame (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_active         (i_stream_cfg[n]),
-        .i_pending        (i_stream_pending[n]),
-        .i_pend_cfg       (i_stream_pend_cfg[n]),
-        .i_pend_src       (i_stream_pend_src[n]),
-        .i_pend_gen       (i_stream_pend_gen[n]),
-        .o_activate       (o_stream_activate[n]),
-        .o_activate_src   (o_stream_activate_src[n]),
-        .o_activate_gen   (o_stream_activate_gen[n]),
-        .i_abort          (i_abort[n]),
-        .o_event          (o_stream_event[n]),
-        .o_state          (o_stream_state[n]),
-        .i_src_event      (src_event),
-        .i_src_event_buf  (src_event_buf),
-        .i_src_event_rows (src_event_rows),
-        .i_src_writing    (src_writing),
-        .i_src_complete   (src_complete),
-        .i_src_count      (src_count),
-        .i_trigger_event  (trigger_d2_r[n]),
-        .i_trigger_stamp  (timebase_d2_r),
-        .o_lens_run       (lens_run[n]),
-        .o_lens_bank      (lens_bank[n]),
-        .o_lens_src       (lens_src[n]),
-        .o_lens_source    (lens_source[n]),
-        .i_lens_done      (lens_done[n]),
-        .i_lens_ok        (lens_ok[n]),
-        .i_lens_ex        (lens_ex[n]),
-        .i_lens_ey        (lens_ey[n]),
-        .i_lens_fp        (lens_fp[n]),
-        .o_lens_hold      (lens_hold[n]),
-        .i_sof            (sof),
-        .i_rows_released  (rows_released),
-        .i_others_ways    (others_ways[n]),
-        .i_others_reserve (others_reserve[n]),
-        .i_others_claim   (others_claim[n]),
-        .o_apply_request  (apply_request[n]),
-        .i_apply_grant    (apply_grant[n]),
-        .o_held_ways      (held_ways[n]),
-        .o_held_reserve   (held_reserve[n]),
-        .o_claim          (claim[n]),
-        .o_frame          (o_frame[n]),
-        .o_frame_start    (o_frame_start[n]),
-        .o_invalidate     (o_invalidate[n]),
-        .o_drop           (o_stream_drop[n]),
-        .o_drop_now       (drop_now[n]),
-        .o_retired_seq    (o_retired_seq[n]),
-        .o_mesh_free      (o_mesh_free[n]),
-        .o_rows_avail     (o_rows_avail[n]),
-        .i_vrow_done      (vrow_done_r[n]),
-        .i_vrow           (vrow_r),
-        .i_right_first    (right_first_r),
-        .o_plan_request   (plan_request[n]),
-        .o_plan_block     (plan_block[n]),
-        .i_plan_take      (plan_take[n]),
-        .i_walk_done      (i_walk_done_valid && (i_walk_done.stream == STREAM_W'(n))),
-        .i_walk_done_seq  (i_walk_done.seq),
-        .i_row_wait       (i_row_wait[n]),
-        .i_fill_busy      (i_fill_busy[n]),
-        .i_mshr_busy      (i_mshr_busy[n]),
-        .i_ex_miss        (i_ex_miss[n]),
-        .i_fp_err         (i_fp_err_valid && (i_fp_err_stream == STREAM_W'(n))),
-        .o_head_ready     (head_ready[n]),
-        .o_head_filling   (head_filling[n]),
-        .o_head_block     (head_block[n]),
-        .o_exec_beats     (exec_beats[n]),
-        .i_issue_take     (issue_take[n]),
-        .i_read_done      (i_read_done_valid && (i_read_done.stream == STREAM_W'(n))),
-        .i_read_done_seq  (i_read_done.seq),
-        .i_blk_written    (i_blk_written_valid && (i_blk_written.stream == STREAM_W'(n))),
-        .i_blk_written_seq(i_blk_written.seq),
-        .i_rd_err_valid   (i_rd_err_valid[n]),
-        .i_rd_err_code    (i_rd_err_code[n]),
-        .i_rd_busy        (i_rd_busy[n]),
-        .i_wr_err_valid   (i_wr_err_valid[n]),
-        .i_wr_err_code    (i_wr_err_code[n]),
-        .i_wr_busy        (i_wr_busy[n])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_active          (i_stream_cfg[n]),
+        .i_pending         (i_stream_pending[n]),
+        .i_pend_cfg        (i_stream_pend_cfg[n]),
+        .i_pend_src        (i_stream_pend_src[n]),
+        .i_pend_gen        (i_stream_pend_gen[n]),
+        .o_activate        (o_stream_activate[n]),
+        .o_activate_src    (o_stream_activate_src[n]),
+        .o_activate_gen    (o_stream_activate_gen[n]),
+        .i_abort           (i_abort[n]),
+        .o_event           (o_stream_event[n]),
+        .o_state           (o_stream_state[n]),
+        .i_src_event       (src_event),
+        .i_src_event_buf   (src_event_buf),
+        .i_src_event_rows  (src_event_rows),
+        .i_src_writing     (src_writing),
+        .i_src_complete    (src_complete),
+        .i_src_count       (src_count),
+        .i_trigger_event   (trigger_d2_r[n]),
+        .i_trigger_stamp   (timebase_d2_r),
+        .o_lens_run        (lens_run[n]),
+        .o_lens_bank       (lens_bank[n]),
+        .o_lens_src        (lens_src[n]),
+        .o_lens_source     (lens_source[n]),
+        .i_lens_done       (lens_done[n]),
+        .i_lens_ok         (lens_ok[n]),
+        .i_lens_ex         (lens_ex[n]),
+        .i_lens_ey         (lens_ey[n]),
+        .i_lens_fp         (lens_fp[n]),
+        .o_lens_hold       (lens_hold[n]),
+        .i_sof             (sof),
+        .i_rows_released   (rows_released),
+        .i_others_ways     (others_ways[n]),
+        .i_others_reserve  (others_reserve[n]),
+        .i_others_way_claim(others_way_claim[n]),
+        .i_others_claim    (others_claim[n]),
+        .i_others_load     (others_load[n]),
+        .o_apply_request   (apply_request[n]),
+        .i_apply_grant     (apply_grant[n]),
+        .o_refuse_request  (refuse_request[n]),
+        .i_refuse_grant    (refuse_grant[n]),
+        .o_held_ways       (held_ways[n]),
+        .o_held_reserve    (held_reserve[n]),
+        .o_way_claim       (way_claim[n]),
+        .o_claim           (claim[n]),
+        .o_frame           (o_frame[n]),
+        .o_frame_start     (o_frame_start[n]),
+        .o_invalidate      (o_invalidate[n]),
+        .o_drop            (o_stream_drop[n]),
+        .o_drop_now        (drop_now[n]),
+        .o_retired_seq     (o_retired_seq[n]),
+        .o_mesh_free       (o_mesh_free[n]),
+        .o_rows_avail      (o_rows_avail[n]),
+        .i_vrow_done       (vrow_done_r[n]),
+        .i_vrow            (vrow_r),
+        .i_right_first     (right_first_r),
+        .o_plan_request    (plan_request[n]),
+        .o_plan_block      (plan_block[n]),
+        .i_plan_take       (plan_take[n]),
+        .i_walk_done       (i_walk_done_valid && (i_walk_done.stream == STREAM_W'(n))),
+        .i_walk_done_seq   (i_walk_done.seq),
+        .i_row_wait        (i_row_wait[n]),
+        .i_fill_busy       (i_fill_busy[n]),
+        .i_mshr_busy       (i_mshr_busy[n]),
+        .i_ex_miss         (i_ex_miss[n]),
+        .i_fp_err          (i_fp_err_valid && (i_fp_err_stream == STREAM_W'(n))),
+        .o_head_ready      (head_ready[n]),
+        .o_head_filling    (head_filling[n]),
+        .o_head_block      (head_block[n]),
+        .o_exec_beats      (exec_beats[n]),
+        .i_issue_take      (issue_take[n]),
+        .i_read_done       (i_read_done_valid && (i_read_done.stream == STREAM_W'(n))),
+        .i_read_done_seq   (i_read_done.seq),
+        .i_blk_written     (i_blk_written_valid && (i_blk_written.stream == STREAM_W'(n))),
+        .i_blk_written_seq (i_blk_written.seq),
+        .i_rd_err_valid    (i_rd_err_valid[n]),
+        .i_rd_err_code     (i_rd_err_code[n]),
+        .i_rd_busy         (i_rd_busy[n]),
+        .i_wr_err_valid    (i_wr_err_valid[n]),
+        .i_wr_err_code     (i_wr_err_code[n]),
+        .i_wr_busy         (i_wr_busy[n])
     );
   end
 
@@ -408,25 +419,38 @@ module kv_sched
 
   // HANDOVER
   // One stream applies a bank per cycle, the lowest-numbered, so two streams never
-  // take the same free way in one cycle.
+  // take the same free way in one cycle. Refusals go the same way: two banks that
+  // meet each other's claims in one cycle would otherwise both be refused, so the
+  // higher-numbered stream is decided again against the claims that follow.
   always_comb begin
+    for (int m = 0; m < NUM_STREAMS; m++) begin
+      reserve_load[m] = (held_reserve[m] > claim[m]) ? held_reserve[m] : claim[m];
+    end
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      others_ways[n]    = '0;
-      others_reserve[n] = '0;
-      others_claim[n]   = '0;
+      others_ways[n]      = '0;
+      others_reserve[n]   = '0;
+      others_way_claim[n] = '0;
+      others_claim[n]     = '0;
+      others_load[n]      = '0;
       for (int m = 0; m < NUM_STREAMS; m++) begin
         if (m != n) begin
-          others_ways[n]    = others_ways[n] | held_ways[m];
+          others_ways[n] = others_ways[n] | held_ways[m];
           others_reserve[n] = others_reserve[n] + RES_SUM_W'(held_reserve[m]);
-          others_claim[n]   = others_claim[n] + RES_SUM_W'(claim[m]);
+          others_way_claim[n] = others_way_claim[n] | way_claim[m];
+          others_claim[n] = others_claim[n] + RES_SUM_W'(claim[m]);
+          others_load[n] = others_load[n] + RES_SUM_W'(reserve_load[m]);
         end
       end
     end
     for (int n = 0; n < NUM_STREAMS; n++) begin
-      apply_grant[n] = apply_request[n];
+      apply_grant[n]  = apply_request[n];
+      refuse_grant[n] = refuse_request[n];
       for (int m = 0; m < n; m++) begin
         if (apply_request[m]) begin
           apply_grant[n] = 1'b0;
+        end
+        if (refuse_request[m]) begin
+          refuse_grant[n] = 1'b0;
         end
       end
     end

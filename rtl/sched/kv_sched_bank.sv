@@ -19,7 +19,6 @@ module kv_sched_bank
     input  logic                        i_config_error,
     input  logic                        i_disable_apply,
     output logic                        o_blocked,
-    output logic                        o_reserve_never,
 
     // banks
     input logic                  i_active_enable,
@@ -40,11 +39,16 @@ module kv_sched_bank
     // other streams
     input  logic [CACHE_WAYS-1:0] i_others_ways,
     input  logic [ RES_SUM_W-1:0] i_others_reserve,
+    input  logic [CACHE_WAYS-1:0] i_others_way_claim,
     input  logic [ RES_SUM_W-1:0] i_others_claim,
+    input  logic [ RES_SUM_W-1:0] i_others_load,       // larger of held reserve and claim
     output logic                  o_apply_request,
     input  logic                  i_apply_grant,
+    output logic                  o_refuse_request,
+    input  logic                  i_refuse_grant,
     output logic [CACHE_WAYS-1:0] o_held_ways,
     output logic [MSHR_CNT_W-1:0] o_held_reserve,
+    output logic [CACHE_WAYS-1:0] o_way_claim,
     output logic [MSHR_CNT_W-1:0] o_claim
 );
 
@@ -82,8 +86,11 @@ module kv_sched_bank
   logic [CACHE_WAYS-1:0] new_ways;
   logic [MSHR_CNT_W-1:0] new_reserve_r;
   logic                  ways_free;
+  logic                  ways_never;
   logic                  reserve_never;
+  logic                  never;
   logic                  handover;
+  logic                  fallback;
   logic                  take;
 
   always_ff @(posedge i_clk) begin
@@ -96,17 +103,24 @@ module kv_sched_bank
 
   always_comb begin
     handover = (i_state == FS_HANDOVER);
+    fallback = i_pending && !i_use_pending;
     new_ways = i_use_pending ? i_pend_ways : i_active_ways;
     ways_free = ((new_ways & i_others_ways) == '0)
         && ((RES_SUM_W'(new_reserve_r) + i_others_reserve) <= RES_SUM_W'(NUM_MSHRS));
-    // The other streams will hold at least their claims once each has moved to
-    // its next bank, so a reserve beyond what the claims leave can never be met.
-    reserve_never = (RES_SUM_W'(new_reserve_r) + i_others_claim) > RES_SUM_W'(NUM_MSHRS);
+    // The other streams keep their way claims and hold at least their reserve
+    // claims once each has moved to its next bank, so a bank that meets either
+    // can never be met. An old active bank used in place of a newer pending one
+    // also counts the reserves held now: several such frames taking turns could
+    // otherwise keep a waiting stream out for ever.
+    ways_never = (new_ways & i_others_way_claim) != '0;
+    reserve_never = (RES_SUM_W'(new_reserve_r) + (fallback ? i_others_load : i_others_claim))
+        > RES_SUM_W'(NUM_MSHRS);
+    never = ways_never || reserve_never;
     take = handover && i_apply_grant && !i_restart;
   end
 
-  assign o_apply_request = handover && ways_free && !reserve_never && !i_restart;
-  assign o_reserve_never = reserve_never;
+  assign o_apply_request  = handover && ways_free && !never && !i_restart;
+  assign o_refuse_request = handover && never && !i_restart;
 
   // ACTIVATION
   // The pulse leaves from a register with the source and generation of the bank
@@ -134,19 +148,31 @@ module kv_sched_bank
   assign o_activate_gen = activate_gen_r;
 
   // HELD WAYS AND RESERVE
-  // Ways stay held between frames until a new bank gives them up. The reserve
-  // is held from the grant until the frame is written or its drain ends.
+  // Between frames a stream keeps only the ways its next frame can still use.
+  // The reserve is held from the grant until the frame is written or its drain
+  // ends.
   logic                  idle_like;
   logic                  releasing;
-  logic [MSHR_CNT_W-1:0] active_reserve;
+  logic                  claim_none;
+  logic                  claim_bank;
+  logic [CACHE_WAYS-1:0] keep_ways;
   logic [CACHE_WAYS-1:0] held_ways_r;
   logic [MSHR_CNT_W-1:0] held_reserve_r;
+  logic [CACHE_WAYS-1:0] way_claim_r;
   logic [MSHR_CNT_W-1:0] claim_r;
 
   always_comb begin
     idle_like = (i_state == FS_IDLE) || (i_state == FS_CHECK) || (i_state == FS_LENS) || handover;
     releasing = idle_like || i_frame_end || i_begin_lost;
-    active_reserve = i_active_enable ? i_active_reserve : '0;
+    if (blocked_r || i_config_error || !i_active_enable) begin
+      keep_ways = '0;
+    end else if (i_pending) begin
+      keep_ways = i_pend_ways;
+    end else begin
+      keep_ways = '1;
+    end
+    claim_none = blocked_r || i_config_error || (i_pending && !i_pend_enable);
+    claim_bank = handover && !fallback && !i_restart;
   end
 
   always_ff @(posedge i_clk) begin
@@ -154,10 +180,12 @@ module kv_sched_bank
       held_ways_r <= '0;
     end else if (take) begin
       held_ways_r <= new_ways;
-    end else if (idle_like && !i_active_enable) begin
+    end else if (i_config_error) begin
       held_ways_r <= '0;
-    end else if (handover && !ways_free) begin
-      held_ways_r <= held_ways_r & new_ways;
+    end else if (handover) begin
+      held_ways_r <= held_ways_r & keep_ways & new_ways;
+    end else if (idle_like) begin
+      held_ways_r <= held_ways_r & keep_ways;
     end
   end
 
@@ -171,23 +199,37 @@ module kv_sched_bank
     end
   end
 
-  // The claim is the least reserve the stream will hold in its next frame: none
-  // while a configuration error blocks it, and otherwise the smaller of its
-  // active and pending banks.
+  // CLAIMS
+  // The way claim is what the stream holds and will keep, and the reserve claim
+  // the least reserve of its next frame. A waiting stream claims the whole bank
+  // it applies, so no other begin can take what it waits for. Both drop with a
+  // refusal.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      claim_r <= '0;
-    end else if (blocked_r || (i_pending && !i_pend_enable)) begin
-      claim_r <= '0;
-    end else if (i_pending && (i_pend_reserve < active_reserve)) begin
-      claim_r <= i_pend_reserve;
+      way_claim_r <= '0;
+      claim_r     <= '0;
+    end else if (claim_none) begin
+      way_claim_r <= '0;
+      claim_r     <= '0;
+    end else if (claim_bank) begin
+      way_claim_r <= new_ways;
+      claim_r     <= new_reserve_r;
+    end else if (!i_active_enable) begin
+      way_claim_r <= '0;
+      claim_r     <= '0;
     end else begin
-      claim_r <= active_reserve;
+      way_claim_r <= held_ways_r & keep_ways;
+      if (i_pending && (i_pend_reserve < i_active_reserve)) begin
+        claim_r <= i_pend_reserve;
+      end else begin
+        claim_r <= i_active_reserve;
+      end
     end
   end
 
   assign o_held_ways    = held_ways_r;
   assign o_held_reserve = held_reserve_r;
+  assign o_way_claim    = way_claim_r;
   assign o_claim        = claim_r;
 
   // ASSERTIONS
@@ -200,6 +242,21 @@ module kv_sched_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_apply_request |-> ((new_ways & i_others_ways) == '0))
   else $error("stream %0d: handover requested with a way held by another stream", STREAM);
+
+  a_refuse_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse_grant |-> o_refuse_request)
+  else $error("stream %0d: refused without a request", STREAM);
+
+  a_refuse_or_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_refuse_request && o_apply_request))
+  else $error("stream %0d: handover both refused and requested", STREAM);
+
+  // Between frames the held ways follow the claim one cycle later, which is
+  // what bounds the wait of every stream that is not refused.
+  a_idle_holds_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   idle_like && !take && !claim_none |=> (held_ways_r & ~way_claim_r) == '0)
+  else $error("stream %0d: holds ways beyond its claim between frames", STREAM);
 
   a_idle_holds_no_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -50,11 +50,16 @@ module kv_sched_frame
     // way and reserve handover
     input  logic [CACHE_WAYS-1:0] i_others_ways,
     input  logic [ RES_SUM_W-1:0] i_others_reserve,
+    input  logic [CACHE_WAYS-1:0] i_others_way_claim,
     input  logic [ RES_SUM_W-1:0] i_others_claim,
+    input  logic [ RES_SUM_W-1:0] i_others_load,
     output logic                  o_apply_request,
     input  logic                  i_apply_grant,
+    output logic                  o_refuse_request,
+    input  logic                  i_refuse_grant,
     output logic [CACHE_WAYS-1:0] o_held_ways,
     output logic [MSHR_CNT_W-1:0] o_held_reserve,
+    output logic [CACHE_WAYS-1:0] o_way_claim,
     output logic [MSHR_CNT_W-1:0] o_claim,
 
     // frame
@@ -270,7 +275,6 @@ module kv_sched_frame
   );
   // HANDOVER
   logic begin_lost;
-  logic reserve_never;
   logic bank_moved_r;
 
   // The confirm cycle takes the bank comparison from a register, which keeps
@@ -494,7 +498,7 @@ module kv_sched_frame
       FS_HANDOVER: begin
         if (restart) begin
           state_nxt = FS_IDLE;
-        end else if (reserve_never) begin
+        end else if (i_refuse_grant) begin
           state_nxt = FS_IDLE;
           queue_valid_nxt = 1'b0;
           skip = fallback_r;
@@ -642,39 +646,43 @@ module kv_sched_frame
   kv_sched_bank #(
       .STREAM(STREAM)
   ) u_bank (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_state         (state_r),
-      .i_use_pending   (use_pending_r),
-      .i_launch_source (launch_source_r),
-      .i_launch_gen    (launch_gen_r),
-      .i_restart       (restart),
-      .i_begin_lost    (begin_lost),
-      .i_frame_end     (done_now || drain_end),
-      .i_config_error  (config_error),
-      .i_disable_apply (disable_apply),
-      .o_blocked       (blocked),
-      .o_reserve_never (reserve_never),
-      .i_active_enable (i_active.enable),
-      .i_active_ways   (i_active.way_mask),
-      .i_active_reserve(i_active.mshr_reserve),
-      .i_pending       (i_pending),
-      .i_pend_enable   (i_pend_cfg.enable),
-      .i_pend_source   (i_pend_cfg.source),
-      .i_pend_gen      (i_pend_gen),
-      .i_pend_ways     (i_pend_cfg.way_mask),
-      .i_pend_reserve  (i_pend_cfg.mshr_reserve),
-      .o_activate      (o_activate),
-      .o_activate_src  (o_activate_src),
-      .o_activate_gen  (o_activate_gen),
-      .i_others_ways   (i_others_ways),
-      .i_others_reserve(i_others_reserve),
-      .i_others_claim  (i_others_claim),
-      .o_apply_request (o_apply_request),
-      .i_apply_grant   (i_apply_grant),
-      .o_held_ways     (o_held_ways),
-      .o_held_reserve  (o_held_reserve),
-      .o_claim         (o_claim)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state           (state_r),
+      .i_use_pending     (use_pending_r),
+      .i_launch_source   (launch_source_r),
+      .i_launch_gen      (launch_gen_r),
+      .i_restart         (restart),
+      .i_begin_lost      (begin_lost),
+      .i_frame_end       (done_now || drain_end),
+      .i_config_error    (config_error),
+      .i_disable_apply   (disable_apply),
+      .o_blocked         (blocked),
+      .i_active_enable   (i_active.enable),
+      .i_active_ways     (i_active.way_mask),
+      .i_active_reserve  (i_active.mshr_reserve),
+      .i_pending         (i_pending),
+      .i_pend_enable     (i_pend_cfg.enable),
+      .i_pend_source     (i_pend_cfg.source),
+      .i_pend_gen        (i_pend_gen),
+      .i_pend_ways       (i_pend_cfg.way_mask),
+      .i_pend_reserve    (i_pend_cfg.mshr_reserve),
+      .o_activate        (o_activate),
+      .o_activate_src    (o_activate_src),
+      .o_activate_gen    (o_activate_gen),
+      .i_others_ways     (i_others_ways),
+      .i_others_reserve  (i_others_reserve),
+      .i_others_way_claim(i_others_way_claim),
+      .i_others_claim    (i_others_claim),
+      .i_others_load     (i_others_load),
+      .o_apply_request   (o_apply_request),
+      .i_apply_grant     (i_apply_grant),
+      .o_refuse_request  (o_refuse_request),
+      .i_refuse_grant    (i_refuse_grant),
+      .o_held_ways       (o_held_ways),
+      .o_held_reserve    (o_held_reserve),
+      .o_way_claim       (o_way_claim),
+      .o_claim           (o_claim)
   );
 
   // FRAME RECORD
