@@ -503,11 +503,10 @@
   endtask
 
   // WAY AND RESERVE HANDOVER
-  int handover_waits;
-
   task automatic test_handover();
     stream_cfg_t one;
     stream_cfg_t two;
+    int dropped;
     run_producer(0, 1, 512, 100, 3);
     run_producer(1, 2, 300, 100, 3);
     exec_time_max = 3;
@@ -525,19 +524,7 @@
     wait_done(1, 2, 20000);
     wait_done(2, 2, 20000);
 
-    // one commit swaps both; the blocked waits are counted from the scheduler's own
-    // state, only to show that the case was reached
-    fork
-      begin
-        handover_waits = 0;
-        repeat (30000) begin
-          @(posedge clk);
-          if ((u_dut.g_stream[1].u_frame.state_r == 3'd2 && !u_dut.g_stream[1].u_frame.u_bank.ways_free)
-              || (u_dut.g_stream[2].u_frame.state_r == 3'd2 && !u_dut.g_stream[2].u_frame.u_bank.ways_free))
-            handover_waits++;
-        end
-      end
-    join_none
+    // one commit swaps both while they run at different phases
     one.way_mask = 8'hfc;
     one.mshr_reserve = 20;
     two.way_mask = 8'h03;
@@ -549,20 +536,488 @@
     wait_done(1, 2, 20000);
     wait_done(2, 2, 20000);
     check(act_cfg[1].way_mask == 8'hfc && act_cfg[2].way_mask == 8'h03, "handover: new masks not active");
-    check(handover_waits > 0, "handover: no stream ever waited for a way or reserve");
     check(ev_dropped[1] == 0 && ev_dropped[2] == 0, "handover: a frame was dropped");
 
-    // and back, committed while both run at different phases
+    // and back in two commits: the first alone meets the ways that stream 2
+    // keeps, so it is refused, and it runs once stream 2 has moved
+    queue_check_on = 0;
     one.way_mask = 8'h0f;
     two.way_mask = 8'hf0;
-    shadow_stream[1] = one;
-    shadow_stream[2] = two;
-    commit(4'b0010);
-    wait_cycles(700);
-    commit(4'b0100);
-    wait_done(1, 2, 20000);
+    dropped = ev_dropped[1];
+    start_stream(1, one);
+    wait_outcome(1, 20000);
+    check(ev_dropped[1] == dropped + 1 && last_error[1] == ERR_CONFIG,
+          "handover: mask over the ways of a running stream not refused");
+    start_stream(2, two);
     wait_done(2, 2, 20000);
+    start_stream(1, one);
+    wait_done(1, 2, 20000);
     check(act_cfg[1].way_mask == 8'h0f && act_cfg[2].way_mask == 8'hf0, "handover: second swap not active");
+    check(ev_dropped[1] == dropped + 1 && ev_dropped[2] == 0, "handover: a frame was dropped in the second swap");
+  endtask
+
+  // OVERLAPPING WAY MASKS
+  // Streams a and b on sources 0 and 1 each run one frame from idle on ways
+  // mask_a and mask_b, and stay idle. The delay from the SOF to o_frame_start
+  // of a stream that begins from idle is returned.
+  task automatic ways_pair(input int a, input int b, input logic [7:0] mask_a,
+                           input logic [7:0] mask_b, output longint delay,
+                           output stream_cfg_t cfg_a, output stream_cfg_t cfg_b);
+    queue_check_on = 0;
+    exec_time_max = 2;
+    cfg_a = default_stream(a);
+    cfg_a.source = 1'b0;
+    cfg_a.way_mask = mask_a;
+    cfg_b = default_stream(b);
+    cfg_b.source = 1'b1;
+    cfg_b.way_mask = mask_b;
+    shadow_stream[a] = cfg_a;
+    shadow_stream[b] = cfg_b;
+    commit(NS'((1 << a) | (1 << b)));
+    pulse_sof(0, 0);
+    wait_done(a, 1, 20000);
+    delay = start_cycle[a] - src_frames[0][$].sof_cycle;
+    pulse_sof(1, 0);
+    wait_done(b, 1, 20000);
+    check(start_cycle[b] - src_frames[1][$].sof_cycle == delay,
+          $sformatf("ways: stream %0d began %0d cycles after its SOF, stream %0d %0d", b,
+                    start_cycle[b] - src_frames[1][$].sof_cycle, a, delay));
+    wait_state(a, STATE_IDLE, 2000);
+    wait_state(b, STATE_IDLE, 2000);
+    check(ev_dropped[a] == 0 && ev_dropped[b] == 0, "ways: a first frame was dropped");
+  endtask
+
+  // Both SOFs in one cycle.
+  task automatic pulse_sof_both(input int buf_idx);
+    manual_sof[0] <= 1'b1;
+    manual_sof[1] <= 1'b1;
+    manual_buf[0] <= BUF_IDX_W'(buf_idx);
+    manual_buf[1] <= BUF_IDX_W'(buf_idx);
+    @(posedge clk);
+    manual_sof[0] <= 1'b0;
+    manual_sof[1] <= 1'b0;
+  endtask
+
+  // Waits until stream n begins a frame or reports a drop, at most limit cycles.
+  task automatic wait_outcome(input int n, input int limit);
+    int taken = ev_taken[n];
+    int dropped = ev_dropped[n];
+    int waited = 0;
+    while (ev_taken[n] == taken && ev_dropped[n] == dropped && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Streams 0 and 1 idle on 0x0F and 0xF0, and one commit gives them 0x3F and
+  // 0xFC, so each new mask meets the way claim of the other stream. The stream
+  // whose handover comes first is refused, stream 0 when both come in one cycle.
+  task automatic test_ways_cross(input string kind);
+    stream_cfg_t zero;
+    stream_cfg_t one;
+    stream_cfg_t again;
+    longint delay;
+    int refused;
+    int begins;
+    int taken[NS];
+    int dropped[NS];
+    ways_pair(0, 1, 8'h0f, 8'hf0, delay, zero, one);
+    zero.way_mask = 8'h3f;
+    one.way_mask = 8'hfc;
+    shadow_stream[0] = zero;
+    shadow_stream[1] = one;
+    commit(4'b0011);
+    for (int n = 0; n < NS; n++) begin
+      taken[n] = ev_taken[n];
+      dropped[n] = ev_dropped[n];
+    end
+    refused = (kind == "first1") ? 1 : 0;
+    begins = 1 - refused;
+    case (kind)
+      "first0": begin
+        pulse_sof(0, 1);
+        wait_cycles(100);
+        pulse_sof(1, 1);
+      end
+      "first1": begin
+        pulse_sof(1, 1);
+        wait_cycles(100);
+        pulse_sof(0, 1);
+      end
+      default: pulse_sof_both(1);
+    endcase
+    wait_outcome(begins, 20000);
+    wait_cycles(4);
+
+    check(ev_dropped[refused] == dropped[refused] + 1 && last_error[refused] == ERR_CONFIG
+          && ev_taken[refused] == taken[refused],
+          $sformatf("ways %s: stream %0d not refused with ERR_CONFIG (%0d drops, error %0d, %0d begun)",
+                    kind, refused, ev_dropped[refused] - dropped[refused], last_error[refused],
+                    ev_taken[refused] - taken[refused]));
+    check(drop_event_cycle[refused] - src_frames[refused][$].sof_cycle == 8,
+          $sformatf("ways %s: refusal %0d cycles after the SOF, expected 8", kind,
+                    drop_event_cycle[refused] - src_frames[refused][$].sof_cycle));
+    check(ev_taken[begins] == taken[begins] + 1 && ev_dropped[begins] == dropped[begins],
+          $sformatf("ways %s: stream %0d did not begin", kind, begins));
+    check(start_cycle[begins] - src_frames[begins][$].sof_cycle == delay + ((kind == "same") ? 1 : 0),
+          $sformatf("ways %s: stream %0d began %0d cycles after its SOF, expected %0d", kind, begins,
+                    start_cycle[begins] - src_frames[begins][$].sof_cycle,
+                    delay + ((kind == "same") ? 1 : 0)));
+    check(u_dut.held_ways[refused] == '0,
+          $sformatf("ways %s: refused stream still holds ways %02h", kind, u_dut.held_ways[refused]));
+    wait_done(begins, 1, 20000);
+    check(act_cfg[0].way_mask == ((refused == 0) ? 8'h0f : 8'h3f)
+          && act_cfg[1].way_mask == ((refused == 1) ? 8'hf0 : 8'hfc),
+          $sformatf("ways %s: active masks %02h and %02h", kind, act_cfg[0].way_mask, act_cfg[1].way_mask));
+
+    // The refused stream ignores its SOFs until a new commit, and nobody waits.
+    pulse_sof(0, 2);
+    pulse_sof(1, 2);
+    wait_done(begins, 1, 20000);
+    wait_cycles(2000);
+    check(ev_taken[refused] == taken[refused] && ev_dropped[refused] == dropped[refused] + 1
+          && stream_state[refused] == STATE_IDLE,
+          $sformatf("ways %s: refused stream not blocked", kind));
+    check(stream_state[begins] == STATE_IDLE, $sformatf("ways %s: stream %0d still busy", kind, begins));
+
+    // Committed again with its old mask, the refused stream holds none of it and
+    // claims nothing, so the stream that runs on is not refused and it is.
+    again = (refused == 0) ? zero : one;
+    again.way_mask = (refused == 0) ? 8'h0f : 8'hf0;
+    dropped[begins] = ev_dropped[begins];
+    taken[begins] = ev_taken[begins];
+    dropped[refused] = ev_dropped[refused];
+    start_stream(refused, again);
+    pulse_sof(begins, 0);
+    wait_done(begins, 1, 20000);
+    pulse_sof(refused, 0);
+    wait_outcome(refused, 20000);
+    check(ev_dropped[refused] == dropped[refused] + 1 && last_error[refused] == ERR_CONFIG,
+          $sformatf("ways %s: old mask over held ways not refused", kind));
+    pulse_sof(begins, 1);
+    wait_done(begins, 1, 20000);
+    check(ev_dropped[begins] == dropped[begins] && ev_taken[begins] == taken[begins] + 2,
+          $sformatf("ways %s: running stream refused for the claim of a blocked one", kind));
+
+    // A mask off the other stream's ways runs.
+    again.way_mask = (refused == 0) ? 8'h03 : 8'hc0;
+    start_stream(refused, again);
+    pulse_sof(refused, 1);
+    wait_done(refused, 1, 20000);
+    check(act_cfg[refused].way_mask == again.way_mask && ev_dropped[refused] == dropped[refused] + 1,
+          $sformatf("ways %s: free mask not applied", kind));
+  endtask
+
+  // Only stream 1 is committed, with 0x3C, while idle stream 0 keeps 0x0F.
+  task automatic test_ways_kept();
+    stream_cfg_t zero;
+    stream_cfg_t one;
+    longint delay;
+    int dropped;
+    int taken;
+    ways_pair(0, 1, 8'h0f, 8'hf0, delay, zero, one);
+    one.way_mask = 8'h3c;
+    dropped = ev_dropped[1];
+    taken = ev_taken[1];
+    start_stream(1, one);
+    pulse_sof(1, 1);
+    wait_outcome(1, 20000);
+    wait_cycles(4);
+    check(ev_dropped[1] == dropped + 1 && last_error[1] == ERR_CONFIG && ev_taken[1] == taken,
+          "ways kept: mask over the ways of an idle stream not refused");
+    check(drop_event_cycle[1] - src_frames[1][$].sof_cycle == 8,
+          $sformatf("ways kept: refusal %0d cycles after the SOF, expected 8",
+                    drop_event_cycle[1] - src_frames[1][$].sof_cycle));
+    check(act_cfg[1].way_mask == 8'hf0 && stream_state[1] == STATE_IDLE && stream_state[0] == STATE_IDLE,
+          "ways kept: refused bank applied or a stream busy");
+    check(u_dut.held_ways[1] == '0 && u_dut.held_ways[0] == 8'h0f,
+          $sformatf("ways kept: held ways %02h and %02h", u_dut.held_ways[0], u_dut.held_ways[1]));
+    check(ev_dropped[0] == 0 && ev_taken[0] == 1, "ways kept: idle stream 0 changed");
+
+    // Once stream 0 has a pending bank without ways 2 and 3 it gives them up at
+    // once, although it stays idle, and stream 1 begins on its next commit.
+    zero.way_mask = 8'h03;
+    start_stream(0, zero);
+    wait_cycles(2);
+    check(u_dut.held_ways[0] == 8'h03,
+          $sformatf("ways kept: idle stream with a pending bank holds %02h", u_dut.held_ways[0]));
+    start_stream(1, one);
+    pulse_sof(1, 2);
+    wait_done(1, 1, 20000);
+    check(start_cycle[1] - src_frames[1][$].sof_cycle == delay && act_cfg[1].way_mask == 8'h3c,
+          $sformatf("ways kept: stream 1 began %0d cycles after its SOF on %02h, expected %0d on 3c",
+                    start_cycle[1] - src_frames[1][$].sof_cycle, act_cfg[1].way_mask, delay));
+    check(ev_dropped[1] == dropped + 1 && ev_dropped[0] == 0, "ways kept: a frame was dropped");
+  endtask
+
+  // The example of Frames, Ways and MSHR reserves: stream 1 on 0x3F and stream 2
+  // on 0xC0 get 0xFC and 0x03 in one commit. Neither is refused. A stream whose
+  // handover comes while the other runs its frame waits for that frame only.
+  task automatic test_ways_example(input string kind);
+    stream_cfg_t one;
+    stream_cfg_t two;
+    longint delay;
+    longint done_at;
+    int first;
+    int second;
+    int taken;
+    ways_pair(1, 2, 8'h3f, 8'hc0, delay, one, two);
+    one.way_mask = 8'hfc;
+    two.way_mask = 8'h03;
+    first = (kind == "wait2") ? 1 : 2;
+    second = 3 - first;
+    if (kind == "idle") begin
+      shadow_stream[1] = one;
+      shadow_stream[2] = two;
+      commit(4'b0110);
+      pulse_sof(0, 1);
+      wait_done(1, 1, 20000);
+      check(start_cycle[1] - src_frames[0][$].sof_cycle == delay, "ways example: stream 1 waited");
+      pulse_sof(1, 1);
+      wait_done(2, 1, 20000);
+      check(start_cycle[2] - src_frames[1][$].sof_cycle == delay, "ways example: stream 2 waited");
+    end else begin
+      // the first stream begins on its old mask, and the commit lands in its frame
+      pulse_sof(first - 1, 1);
+      do @(posedge clk); while (!tb_run[first]);
+      shadow_stream[1] = one;
+      shadow_stream[2] = two;
+      commit(4'b0110);
+      taken = ev_taken[second];
+      pulse_sof(second - 1, 1);
+      done_at = -1;
+      while (ev_taken[second] == taken && cyc < src_frames[second - 1][$].sof_cycle + 20000) begin
+        @(posedge clk);
+        if (ev_done[first] > 1 && done_at < 0) done_at = cyc;
+      end
+      check(done_at > src_frames[second - 1][$].sof_cycle + delay,
+            $sformatf("ways example %s: stream %0d ended its frame before the other could wait", kind, first));
+      check(ev_taken[second] == taken + 1 && start_cycle[second] > done_at && start_cycle[second] < done_at + 20,
+            $sformatf("ways example %s: stream %0d began at %0d, the frame it waited for ended at %0d",
+                      kind, second, start_cycle[second], done_at));
+      pulse_sof(first - 1, 2);
+      wait_done(first, 1, 20000);
+      check(start_cycle[first] - src_frames[first - 1][$].sof_cycle == delay,
+            $sformatf("ways example %s: stream %0d waited", kind, first));
+    end
+    wait_state(1, STATE_IDLE, 20000);
+    wait_state(2, STATE_IDLE, 20000);
+    // the stream that ran on its old mask in between has one frame more
+    check(ev_done[1] == ((kind == "wait2") ? 3 : 2) && ev_done[2] == ((kind == "wait1") ? 3 : 2),
+          $sformatf("ways example %s: %0d and %0d frames done", kind, ev_done[1], ev_done[2]));
+    check(act_cfg[1].way_mask == 8'hfc && act_cfg[2].way_mask == 8'h03,
+          $sformatf("ways example %s: active masks %02h and %02h", kind, act_cfg[1].way_mask, act_cfg[2].way_mask));
+    for (int n = 1; n <= 2; n++) begin
+      check(ev_dropped[n] == 0, $sformatf("ways example %s: stream %0d dropped a frame", kind, n));
+    end
+  endtask
+
+  // The givers re-read the last complete frame of source 0, which has stopped,
+  // so every event of theirs predates their pending banks and they run their
+  // active banks back to back, at different phases. Stream 2 on source 1 is
+  // committed with a bank that needs a way of each of two givers, or a reserve
+  // that fits beside only one of three. While it waits it claims its whole bank,
+  // so the old banks that would keep it out are skipped, and it begins within
+  // about a frame of each.
+  bit ways_triggers_on;
+
+  task automatic ways_triggers(input int givers);
+    for (int k = 0; k < givers; k++) begin
+      fork
+        automatic int n = (k == 2) ? 3 : k;
+        automatic int phase = 13 * k;
+        begin
+          wait_cycles(phase);
+          while (ways_triggers_on) begin
+            pulse_trigger(n);
+            wait_cycles(38);
+          end
+        end
+      join_none
+    end
+  endtask
+
+  task automatic test_ways_fallback(input string kind);
+    stream_cfg_t cfg[NS];
+    stream_cfg_t next[NS];
+    longint sof_at;
+    int givers;
+    int taken;
+    int waited;
+    queue_check_on = 0;
+    exec_time_max = 3;
+    run_producer(0, 1, 300, 100, 3);
+    run_producer(1, 1, 300, 900, 3);
+    givers = (kind == "reserve") ? 3 : 2;
+    for (int n = 0; n < NS; n++) begin
+      cfg[n] = default_stream(n);
+      cfg[n].mshr_quota = 8'd64;
+      cfg[n].source = (n == 2) ? 1'b1 : 1'b0;
+      cfg[n].enable = (n < 3) || (givers == 3);
+      if (n != 2) begin
+        cfg[n].trigger = TRIG_EXT;
+        cfg[n].trig_rows = '1;
+      end
+    end
+    if (kind == "reserve") begin
+      cfg[0].mshr_reserve = 8'd40;
+      cfg[1].mshr_reserve = 8'd40;
+      cfg[3].mshr_reserve = 8'd40;
+      cfg[2].mshr_reserve = 8'd8;
+    end else begin
+      cfg[0].way_mask = 8'h07;
+      cfg[1].way_mask = 8'h38;
+      cfg[2].way_mask = 8'hc0;
+    end
+    for (int n = 0; n < NS; n++) begin
+      check(bank_legal(cfg[n], default_src(n == 2 ? 1 : 0)), $sformatf("ways fallback: bank %0d illegal", n));
+      shadow_stream[n] = cfg[n];
+      next[n] = cfg[n];
+    end
+    commit(4'b1111);
+
+    // source 0 stops after three frames
+    do @(posedge clk); while (src_frames[0].size() < 3);
+    prod_on[0] = 0;
+    ways_triggers_on = 1;
+    ways_triggers(givers);
+    wait_done(0, 2, 20000);
+    wait_done(1, 2, 20000);
+
+    if (kind == "reserve") begin
+      next[0].mshr_reserve = 8'd10;
+      next[1].mshr_reserve = 8'd10;
+      next[3].mshr_reserve = 8'd10;
+      next[2].mshr_reserve = 8'd60;
+    end else begin
+      next[0].way_mask = 8'h03;
+      next[1].way_mask = 8'h18;
+      next[2].way_mask = 8'he4;
+    end
+    for (int n = 0; n < NS; n++) begin
+      check(bank_legal(next[n], default_src(n == 2 ? 1 : 0)), $sformatf("ways fallback: new bank %0d illegal", n));
+      shadow_stream[n] = next[n];
+    end
+    commit(4'b1111);
+    taken = ev_taken[2];
+    wait_sof_edge(1);
+    @(posedge clk);
+    sof_at = src_frames[1][$].sof_cycle;
+    waited = 0;
+    while (ev_taken[2] == taken && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(ev_taken[2] == taken + 1 && act_cfg[2] == next[2],
+          $sformatf("ways fallback %s: stream 2 did not begin on its new bank within 20,000 cycles", kind));
+    check(start_cycle[2] - sof_at < 2000,
+          $sformatf("ways fallback %s: stream 2 began %0d cycles after its SOF", kind, start_cycle[2] - sof_at));
+    for (int n = 0; n < NS; n++) begin
+      check(ev_dropped[n] == 0, $sformatf("ways fallback %s: stream %0d dropped a frame", kind, n));
+      if (n != 2) begin
+        check(act_cfg[n] == cfg[n], $sformatf("ways fallback %s: stream %0d left its old bank", kind, n));
+      end
+    end
+
+    // once source 0 runs again, its new records take the pending banks
+    ways_triggers_on = 0;
+    wait_cycles(100);
+    prod_on[0] = 1;
+    do @(posedge clk); while (src_frames[0].size() < 6);
+    ways_triggers_on = 1;
+    ways_triggers(givers);
+    waited = 0;
+    while (!(act_cfg[0] == next[0] && act_cfg[1] == next[1] && act_cfg[3] == next[3]) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    ways_triggers_on = 0;
+    check(act_cfg[0] == next[0] && act_cfg[1] == next[1] && act_cfg[3] == next[3],
+          $sformatf("ways fallback %s: the givers are not on their new banks", kind));
+    wait_cycles(2000);
+    for (int n = 0; n < NS; n++) begin
+      check(ev_dropped[n] == 0, $sformatf("ways fallback %s: stream %0d dropped a frame", kind, n));
+    end
+  endtask
+
+  // Random masks and reserves committed to four running streams at random
+  // times. Whatever is refused, no stream may wait without end, and a final
+  // commit of disjoint masks must let every stream run again. A commit can end
+  // a wait, so every fourth commit is followed by a quiet spell longer than the
+  // limit.
+  localparam int WAYS_WAIT_LIMIT = 15000;
+
+  task automatic test_ways_random();
+    stream_cfg_t cfg[NS];
+    int waiting[NS];
+    int longest[NS];
+    int refusals = 0;
+    int taken[NS];
+    bit watch = 1'b1;
+    queue_check_on = 0;
+    run_producer(0, 1, 300, 150, 3);
+    run_producer(1, 2, 200, 120, 3);
+    exec_time_max = 3;
+    for (int n = 0; n < NS; n++) begin
+      cfg[n] = default_stream(n);
+      cfg[n].source = 1'(n % 2);
+      shadow_stream[n] = cfg[n];
+      waiting[n] = 0;
+      longest[n] = 0;
+    end
+    commit(4'b1111);
+    fork
+      while (watch) begin
+        @(posedge clk);
+        for (int n = 0; n < NS; n++) begin
+          waiting[n] = (stream_state[n] == STATE_WAITING) ? waiting[n] + 1 : 0;
+          if (waiting[n] > longest[n]) longest[n] = waiting[n];
+          if (stream_event[n].frame_dropped && stream_event[n].error == ERR_CONFIG) refusals++;
+        end
+      end
+    join_none
+    for (int round = 0; round < 120; round++) begin
+      logic [NS-1:0] mask;
+      wait_cycles((round % 4 == 3) ? WAYS_WAIT_LIMIT + 3000 : $urandom_range(50, 1500));
+      mask = NS'($urandom_range(1, 15));
+      for (int n = 0; n < NS; n++) begin
+        if (mask[n]) begin
+          cfg[n].enable = ($urandom_range(0, 9) != 0);
+          do begin
+            cfg[n].way_mask = 8'($urandom_range(1, 255));
+          end while (popcount(cfg[n].way_mask) < 2 || popcount(cfg[n].way_mask) > 4);
+          cfg[n].mshr_quota = 8'd64;
+          cfg[n].mshr_reserve = 8'($urandom_range(0, 60));
+          shadow_stream[n] = cfg[n];
+        end
+      end
+      commit(mask);
+    end
+    for (int n = 0; n < NS; n++) begin
+      check(longest[n] <= WAYS_WAIT_LIMIT,
+            $sformatf("ways random: stream %0d waited %0d cycles", n, longest[n]));
+    end
+    check(refusals > 0, "ways random: no bank was refused");
+
+    // disjoint masks and small reserves: every stream runs again
+    for (int n = 0; n < NS; n++) begin
+      cfg[n] = default_stream(n);
+      cfg[n].source = 1'(n % 2);
+      shadow_stream[n] = cfg[n];
+      taken[n] = ev_taken[n];
+    end
+    commit(4'b1111);
+    wait_cycles(8000);
+    watch = 1'b0;
+    for (int n = 0; n < NS; n++) begin
+      check(ev_taken[n] >= taken[n] + 2,
+            $sformatf("ways random: stream %0d began %0d frames after the last commit", n, ev_taken[n] - taken[n]));
+      check(longest[n] <= WAYS_WAIT_LIMIT,
+            $sformatf("ways random: stream %0d waited %0d cycles", n, longest[n]));
+      check(act_cfg[n].way_mask == cfg[n].way_mask, $sformatf("ways random: stream %0d mask not applied", n));
+    end
+    $display("ways random: %0d refusals, longest waits %0d %0d %0d %0d cycles", refusals, longest[0],
+             longest[1], longest[2], longest[3]);
   endtask
 
   // SOURCE CHANGE WITH AN EXTERNALLY TRIGGERED STREAM
@@ -2349,6 +2804,23 @@
       "sched_sof_pair": test_sof_pair();
       "sched_count_wrap": test_count_wrap();
       "sched_reserve": test_reserve();
+      "sched_ways_cross": begin
+        if (!$value$plusargs("case=%s", cause)) cause = "first0";
+        test_name = {name, "_", cause};
+        test_ways_cross(cause);
+      end
+      "sched_ways_kept": test_ways_kept();
+      "sched_ways_random": test_ways_random();
+      "sched_ways_fallback": begin
+        if (!$value$plusargs("case=%s", cause)) cause = "ways";
+        test_name = {name, "_", cause};
+        test_ways_fallback(cause);
+      end
+      "sched_ways_example": begin
+        if (!$value$plusargs("case=%s", cause)) cause = "idle";
+        test_name = {name, "_", cause};
+        test_ways_example(cause);
+      end
       "sched_random": test_random();
       "sched_stamp": test_stamp();
       "sched_budget": test_budget();
