@@ -254,11 +254,11 @@ Example: stream 1 holds ways 0 to 5 and stream 2 ways 6 and 7, and one commit
 gives stream 1 ways 2 to 7 and stream 2 ways 0 and 1. Between frames stream 1
 keeps ways 2 to 5 and stream 2 keeps none, and these are their way claims
 outside their handovers, so neither new mask meets the claim of the other
-stream. If stream 1 reaches its
-handover while stream 2 still runs its frame, it waits for ways 6 and 7 until
-that frame ends, and stream 2 likewise waits for ways 0 and 1 while stream 1
-runs. Otherwise each begins at once. Neither waits longer than one frame of
-the other, and no way is ever held by two streams.
+stream. If stream 1 reaches its handover while stream 2 still runs its frame,
+it waits for ways 6 and 7 until that frame ends, and stream 2 likewise waits
+for ways 0 and 1 while stream 1 runs. Otherwise each begins at once. Neither
+waits longer than one frame of the other, and no way is ever held by two
+streams.
 
 Example: streams 0 and 1 are idle with ways 0 to 3 and 4 to 7, and one commit
 gives stream 0 ways 0 to 5 and stream 1 ways 2 to 7. Each keeps its old ways,
