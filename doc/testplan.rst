@@ -1232,6 +1232,47 @@ the middle of a right-to-left band). ``planner_last_row_loss`` makes a block
 lose a line after a walk that reached the source's last row, the case that
 hung ``rel_limit_wide`` once the band order changed which blocks lose lines.
 
+The unit tests behind the way claims of Frames (Ways and MSHR reserves) drive
+the scheduler with manual SOFs and triggers. Expected outcomes and report
+cycles come from that section and from Configuration check.
+
+* ``sched_ways_cross_first0``, ``sched_ways_cross_first1`` and
+  ``sched_ways_cross_same`` run two idle streams on 0x0F and 0xF0 that one
+  commit moves to 0x3F and 0xFC, with either SOF first or both in one cycle.
+  The stream whose handover comes first (stream 0 at a tie) must report
+  ``ERR_CONFIG`` eight cycles after its SOF and hold no way, and the other
+  must begin at the delay of a plain begin, one cycle later at a tie. The
+  refused stream must ignore its next SOF, be refused again when committed
+  with its old mask while the other keeps running unrefused, and run on a
+  free mask.
+* ``sched_ways_kept`` commits 0x3C alone to stream 1 beside idle stream 0 on
+  0x0F, which must be refused. Stream 0 is then committed with 0x03 and must
+  give up ways 2 and 3 at once, although it stays idle, and stream 1 must
+  then begin at the plain delay.
+* ``sched_ways_example_idle``, ``sched_ways_example_wait1`` and
+  ``sched_ways_example_wait2`` run the example of that section with both
+  streams idle, and with the commit landing while one stream runs, so that
+  the other must wait for exactly that frame and begin within 20 cycles of
+  its end.
+* ``sched_ways_fallback_ways`` and ``sched_ways_fallback_reserve`` stop
+  source 0 under two (or three) triggered streams that re-read its last
+  complete frame, so they re-run their old active banks back to back. Stream
+  2 is committed with a bank that needs a way of each of the two, or a
+  reserve that fits beside only one of the three, and must begin within 2,000
+  cycles of its SOF. The givers must take their new banks once source 0 runs
+  again.
+* ``sched_ways_random`` and ``sched_ways_random_2`` commit random masks and
+  reserves to four running streams, with every fourth commit followed by a
+  quiet spell longer than the limit. No stream may stay ``STATE_WAITING`` for
+  more than 15,000 cycles, some bank must be refused, and after a last commit
+  of disjoint masks every stream must begin two frames.
+
+The assertions ``a_idle_holds_claim``, ``a_refuse_requested`` and
+``a_refuse_or_apply`` of ``kv_sched_bank`` and ``a_ways_exclusive`` of
+``kv_sched`` run in every unit test. On the RTL before the claims every one of
+these tests fails, and so does ``sched_handover``, whose second swap now
+expects the refusal of a bank committed alone onto ways another stream keeps.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -2064,6 +2105,42 @@ rule. They were drawn the same way once those had landed, with ``--count 4
 All sixteen rows M56 to M71 were run again together on ``a16d84a``, which
 holds the late-latch registers and the new mesh and smoother tests, with the
 same verdicts.
+
+Rows M72 to M75 cover the way claims of the scheduler. They were drawn with
+``--count 4 --since d1b73b7 --units sched``, committed, and then run alone
+with M41, whose line moved:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 16 30
+
+   * - row
+     - line
+     - kind
+     - verdict
+   * - M72
+     - ``kv_sched.sv`` 453
+     - control
+     - killed, ``sched_handover``
+   * - M73
+     - ``kv_sched_bank.sv`` 106
+     - control
+     - killed, ``sched_ways_fallback_ways``
+   * - M74
+     - ``kv_sched.sv`` 440
+     - data
+     - killed, ``sched_preview``
+   * - M75
+     - ``kv_sched.sv`` 427
+     - data
+     - survived
+
+M75 turns ``>`` into ``>=`` in the larger of a stream's held reserve and its
+reserve claim. Both forms give the same value when the two are equal, so we
+expect no test to kill it. ``scripts/mutant_equiv.py`` did not finish on
+``kv_sched`` within 20 minutes, so the equivalence is not proved, and the row
+is not in the waiver list, which already holds its two rows. M41 is still
+killed by ``sched_lens_held``.
 
 Two faults of the row camera were planted in scratch copies and are not in the
 table. An engine that never waits for the row camera passed every mesh test
