@@ -138,7 +138,11 @@ package kv_mesh_pkg;
   endfunction
 
   // The direction d = (DX, DY, 1) is rotated by q_v into w and then by the
-  // conjugate of q_m into s, each as t = 2 u x v and v + w0 t + u x t.
+  // conjugate of q_m into s, each as v + 2 w0 h + 2 u x h with h = u x v. The
+  // T registers hold h, not t = 2 h: |v| < sqrt(33), so |h| stays below 5.75 and
+  // fits Q4.28, where t reaches 11.5 at a half turn.
+  // The projection holds s.x / s.z and s.y / s.z in Q8.24: with s.z at least
+  // 1/16 (the marker threshold) each is below 16 sqrt(33), about 92, in size.
   function automatic instr_t program_step(input logic [PC_W-1:0] pc);
     instr_t instr;
     case (pc)
@@ -155,7 +159,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TX,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_VY,
           SRC_ONE,
           1'b0,
@@ -170,7 +174,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TY,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_VZ,
           SRC_DX,
           1'b0,
@@ -185,7 +189,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TZ,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_VX,
           SRC_DY,
           1'b0,
@@ -197,13 +201,13 @@ package kv_mesh_pkg;
           1'b0
       );
       5'd9:
-      instr = dot3(REG_WX, SRC_DX, 6'd30, SRC_VW, SRC_TX, 1'b0, SRC_VY, SRC_TZ, 1'b0, SRC_VZ,
+      instr = dot3(REG_WX, SRC_DX, 6'd29, SRC_VW, SRC_TX, 1'b0, SRC_VY, SRC_TZ, 1'b0, SRC_VZ,
                    SRC_TY, 1'b1);
       5'd10:
-      instr = dot3(REG_WY, SRC_DY, 6'd30, SRC_VW, SRC_TY, 1'b0, SRC_VZ, SRC_TX, 1'b0, SRC_VX,
+      instr = dot3(REG_WY, SRC_DY, 6'd29, SRC_VW, SRC_TY, 1'b0, SRC_VZ, SRC_TX, 1'b0, SRC_VX,
                    SRC_TZ, 1'b1);
       5'd11:
-      instr = dot3(REG_WZ, SRC_ONE, 6'd30, SRC_VW, SRC_TZ, 1'b0, SRC_VX, SRC_TY, 1'b0, SRC_VY,
+      instr = dot3(REG_WZ, SRC_ONE, 6'd29, SRC_VW, SRC_TZ, 1'b0, SRC_VX, SRC_TY, 1'b0, SRC_VY,
                    SRC_TX, 1'b1);
       // orientation at the row estimate
       5'd12: instr = special(OP_QUERY, REG_QW, SRC_ZERO);
@@ -212,7 +216,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TX,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_MZ,
           SRC_WY,
           1'b0,
@@ -227,7 +231,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TY,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_MX,
           SRC_WZ,
           1'b0,
@@ -242,7 +246,7 @@ package kv_mesh_pkg;
       instr = dot3(
           REG_TZ,
           SRC_ZERO,
-          6'd29,
+          6'd30,
           SRC_MY,
           SRC_WX,
           1'b0,
@@ -254,24 +258,24 @@ package kv_mesh_pkg;
           1'b0
       );
       5'd16:
-      instr = dot3(REG_SX, SRC_WX, 6'd30, SRC_MW, SRC_TX, 1'b0, SRC_MZ, SRC_TY, 1'b0, SRC_MY,
+      instr = dot3(REG_SX, SRC_WX, 6'd29, SRC_MW, SRC_TX, 1'b0, SRC_MZ, SRC_TY, 1'b0, SRC_MY,
                    SRC_TZ, 1'b1);
       5'd17:
-      instr = dot3(REG_SY, SRC_WY, 6'd30, SRC_MW, SRC_TY, 1'b0, SRC_MX, SRC_TZ, 1'b0, SRC_MZ,
+      instr = dot3(REG_SY, SRC_WY, 6'd29, SRC_MW, SRC_TY, 1'b0, SRC_MX, SRC_TZ, 1'b0, SRC_MZ,
                    SRC_TX, 1'b1);
       5'd18:
-      instr = dot3(REG_SZ, SRC_WZ, 6'd30, SRC_MW, SRC_TZ, 1'b0, SRC_MY, SRC_TX, 1'b0, SRC_MX,
+      instr = dot3(REG_SZ, SRC_WZ, 6'd29, SRC_MW, SRC_TZ, 1'b0, SRC_MY, SRC_TX, 1'b0, SRC_MX,
                    SRC_TY, 1'b1);
       // projection
       5'd19: instr = special(OP_RECIP, REG_RM, SRC_SZ);
-      5'd20: instr = dot1(REG_SX, SRC_ZERO, 6'd2, 1'b1, SRC_SX, SRC_RM);
-      5'd21: instr = dot1(REG_SY, SRC_ZERO, 6'd2, 1'b1, SRC_SY, SRC_RM);
+      5'd20: instr = dot1(REG_SX, SRC_ZERO, 6'd6, 1'b1, SRC_SX, SRC_RM);
+      5'd21: instr = dot1(REG_SY, SRC_ZERO, 6'd6, 1'b1, SRC_SY, SRC_RM);
       5'd22: begin
-        instr    = dot1(REG_XS, SRC_CX, 6'd28, 1'b0, SRC_FX, SRC_SX);
+        instr    = dot1(REG_XS, SRC_CX, 6'd24, 1'b0, SRC_FX, SRC_SX);
         instr.op = OP_OUT;
       end
       5'd23: begin
-        instr    = dot1(REG_YS, SRC_CY, 6'd28, 1'b0, SRC_FY, SRC_SY);
+        instr    = dot1(REG_YS, SRC_CY, 6'd24, 1'b0, SRC_FY, SRC_SY);
         instr.op = OP_OUT;
       end
       // lens offset

@@ -525,9 +525,29 @@ module tb_mesh;
     return normalized(qmul(s.q_v, normalized(r)));
   endfunction
 
+  // s.z of the reference's last projection, and the largest component of 2 u x v in the
+  // rotations of its last vertex, for the steep-direction test.
+  real ref_sz = 1.0;
+  real ref_turn = 0.0;
+
+  function automatic void note_turn(quat4_t q, vec3_t v);
+    real t[3];
+    t[0] = 2.0 * (q[2] * v[2] - q[3] * v[1]);
+    t[1] = 2.0 * (q[3] * v[0] - q[1] * v[2]);
+    t[2] = 2.0 * (q[1] * v[1] - q[2] * v[0]);
+    foreach (t[k]) begin
+      if (t[k] > ref_turn) ref_turn = t[k];
+      if (-t[k] > ref_turn) ref_turn = -t[k];
+    end
+  endfunction
+
   function automatic void project(setup_t s, vec3_t w, quat4_t q_m, output real xs, output real ys);
     vec3_t d;
+    quat4_t c;
+    c = '{q_m[0], -q_m[1], -q_m[2], -q_m[3]};
+    note_turn(c, w);
     d = rotate_inverse(q_m, w);
+    ref_sz = d[2];
     if (d[2] < 1.0 / 16.0) begin
       xs = -32768.0;
       ys = -32768.0;
@@ -568,6 +588,8 @@ module tb_mesh;
     yc = s.crop_y + s.scale_y * (real'(j * cell_h) + 0.5) - 0.5;
     d = '{(xc - s.cx) / s.fx, (yc - s.cy) / s.fy, 1.0};
     q_v = row_camera(s, j, clamped, near_limit);
+    ref_turn = 0.0;
+    note_turn(q_v, d);
     w = rotate(q_v, d);
     project(s, w, s.q_f, xs, ys);
     distort(s, xs, ys);
@@ -596,6 +618,16 @@ module tb_mesh;
   int      vertices_checked = 0;
   int      vertices_saturated = 0;
   int      vertices_behind = 0;
+  // Vertices of directions far off the source axis, in front of the marker threshold: a
+  // coordinate inside the vertex range beyond 8 focal lengths from the principal point, a
+  // rotation with a component of 2 u x v above 8, and at a focal length of 16,384 pixels or
+  // more with s.z below 1/8, with the worst error of such coordinates and the least s.z.
+  int      vertices_off [NUM_STREAMS] = '{default: 0};  // beyond the tolerance, per stream
+  int      vertices_steep = 0;
+  int      vertices_wide_turn = 0;
+  int      vertices_long_steep = 0;
+  real     worst_error_long = 0.0;
+  real     least_sz = 1.0e9;
   bit      expect_give_up = 1'b0;
   bit      dropped [NUM_STREAMS];
 
@@ -624,9 +656,26 @@ module tb_mesh;
       if (ey < 0.0) ey = -ey;
       if (ex > worst_error) worst_error = ex;
       if (ey > worst_error) worst_error = ey;
+      if (ex > TOLERANCE || ey > TOLERANCE) vertices_off[n]++;
       check(ex <= TOLERANCE && ey <= TOLERANCE,
             $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
                       wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
+      if (!(xs == -32768.0 && ys == -32768.0)) begin
+        bit x_in, y_in;
+        x_in = xs > -32768.0 && xs < 32768.0 - 1.0 / 256;
+        y_in = ys > -32768.0 && ys < 32768.0 - 1.0 / 256;
+        if ((x_in && (xs - s.cx > 8.0 * s.fx || s.cx - xs > 8.0 * s.fx))
+            || (y_in && (ys - s.cy > 8.0 * s.fy || s.cy - ys > 8.0 * s.fy))) begin
+          vertices_steep++;
+        end
+        if (ref_turn > 8.0) vertices_wide_turn++;
+        if (ref_sz < least_sz) least_sz = ref_sz;
+        if (ref_sz < 0.125 && ((x_in && s.fx >= 16384.0) || (y_in && s.fy >= 16384.0))) begin
+          vertices_long_steep++;
+          if (x_in && s.fx >= 16384.0 && ex > worst_error_long) worst_error_long = ex;
+          if (y_in && s.fy >= 16384.0 && ey > worst_error_long) worst_error_long = ey;
+        end
+      end
       stored[n][wr.vrow][wr.vcol] = wr.vtx;
       if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d", n, wr.frame_id, wr.vrow, wr.vcol, wr.vtx.x, wr.vtx.y, wr.horizon);
       if (int'(wr.vcol) == 0) count_row(s, int'(wr.vrow));
@@ -820,6 +869,19 @@ module tb_mesh;
     setup[n].q_v = from_fixed(to_fixed(s.q_v));
     setup[n].q_f = from_fixed(to_fixed(s.q_f));
     setup[n].q_scan = from_fixed(to_fixed(s.q_scan));
+    if (dump_fd != 0) begin
+      // the frame's raw settings, for a bit-exact model outside the testbench
+      quat_t qv, qf;
+      qv = to_fixed(s.q_v);
+      qf = to_fixed(s.q_f);
+      $fdisplay(dump_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                n, s.frame_id, frame[n].src.fx, frame[n].src.fy, $signed(frame[n].src.cx),
+                $signed(frame[n].src.cy), $signed(stream_cfg[n].crop_x), $signed(stream_cfg[n].crop_y),
+                stream_cfg[n].scale_x, stream_cfg[n].scale_y, stream_cfg[n].out_w, stream_cfg[n].out_h,
+                $signed(qv.w), $signed(qv.x), $signed(qv.y), $signed(qv.z), $signed(qf.w),
+                $signed(qf.x), $signed(qf.y), $signed(qf.z), s.rs_en, s.lens_en, s.ll_en, s.eis_off,
+                s.fx >= 16384.0);
+    end
     while (int'(mesh_rows[n]) < MESH_VTX_Y || expect_row[n] < MESH_VTX_Y) @(negedge clk);
     check(expect_row[n] == MESH_VTX_Y && expect_col[n] == 0,
           $sformatf("stream %0d: frame ended at vertex (%0d, %0d)", n, expect_col[n], expect_row[n]));
@@ -1141,6 +1203,129 @@ module tb_mesh;
     join
     check(vertices_saturated > 0, "no saturated vertex");
     check(vertices_behind > 0, "no vertex behind the sensor");
+  endtask
+
+  // STEEP DIRECTIONS
+  // The direction component of the outermost vertex column (vertical clear) or row (set) on
+  // the near or far side of the crop.
+  function automatic real edge_d(setup_t s, bit vertical, bit far);
+    longint cells;
+    real    c;
+    if (vertical) begin
+      cells = far ? 16 * ((s.out_h + 15) >> 4) : 0;
+      c = s.crop_y + s.scale_y * (real'(cells) + 0.5) - 0.5;
+      return (c - s.cy) / s.fy;
+    end
+    cells = far ? 32 * ((s.out_w + 31) >> 5) : 0;
+    c = s.crop_x + s.scale_x * (real'(cells) + 0.5) - 0.5;
+    return (c - s.cx) / s.fx;
+  endfunction
+
+  // The turn about the x or y axis at which the direction (e, 0, 1) or (0, e, 1) on the side of
+  // the turn reaches s.z = 1/16, the marker threshold.
+  function automatic real critical_angle(real e);
+    if (e < 0.0) e = -e;
+    return $acos(1.0 / (16.0 * $sqrt(1.0 + e * e))) - $atan(e);
+  endfunction
+
+  // A 512-pixel-wide source with a short focal length and the crop of the filed case: 200
+  // source pixels centred, output 256x256 at scale 0.78125, so the crop edges lie 3.8 to 3.9
+  // focal lengths from the principal point at fx = 26.
+  function automatic setup_t wide_setup(int n, int frame_id, real fx, int height);
+    setup_t s;
+    s = random_setup(n, frame_id, 2);
+    s.width = 512;
+    s.height = height;
+    s.fx = quantize(fx, 16);
+    s.fy = s.fx;
+    s.cx = 255.5;
+    s.cy = real'(height - 1) / 2.0;
+    s.out_w = 256;
+    s.out_h = 256;
+    s.scale_x = 0.78125;
+    s.scale_y = 0.78125;
+    s.crop_x = 156.0;
+    s.crop_y = real'(height - 200) / 2.0;
+    s.margin_y = 10;
+    return s;
+  endfunction
+
+  real steep_fraction[5] = '{0.9, 0.97, 0.995, 0.999, 0.9999};
+
+  // Stream 0: the filed case (fx = 26, 8 degrees of yaw, so the left crop edge looks 83.4
+  // degrees off the axis), then yaws to a fraction of the marker threshold at the crop edge
+  // on alternating sides. Stream 1: the same with pitch on a source that is upside down
+  // (turned half a turn about an axis near the image diagonal). Stream 2: focal lengths of
+  // 16,384 to 32,767 pixels turned about 86 degrees about an axis near x or y, so rows and
+  // columns lie on both sides of the threshold with the other coordinate in range. Stream 3:
+  // the upside-down source with a short focal length and a small random turn, where 2 u x v
+  // of both rotations exceeds 8 at the crop corners.
+  function automatic setup_t steep_setup(int n, int frame_id);
+    setup_t s;
+    real    fx, e, angle, frac, psi;
+    int     sign;
+    sign = (frame_id % 2) ? 1 : -1;
+    frac = steep_fraction[frame_id % 5];
+    fx = 25.6 + 14.4 * $urandom_range(0, 1000) / 1000.0;
+    case (n)
+      0: begin
+        if (frame_id == 1) begin
+          s = wide_setup(n, frame_id, 26.0, 256);
+          s.rs_en = 1'b0;
+          angle = -8.0 * PI / 180.0;
+        end else begin
+          s = wide_setup(n, frame_id, fx, 256);
+          s.rs_en = frame_id % 2;
+          e = edge_d(s, 1'b0, sign > 0);
+          angle = sign * frac * critical_angle(e);
+        end
+        s.q_v = qmul(s.q_f, axis_angle(0, 1, 0, angle));
+      end
+      1: begin
+        s = wide_setup(n, frame_id, fx, 512);
+        s.rs_en = frame_id % 2;
+        // a positive pitch lowers s.z on the upper side
+        e = edge_d(s, 1'b1, sign < 0);
+        angle = sign * frac * critical_angle(e);
+        s.q_v = qmul(s.q_f, axis_angle(1, 0, 0, angle));
+      end
+      2: begin
+        s = random_setup(n, frame_id, 2);
+        s.fx = quantize(real'($urandom_range(16384, 32766)) + $urandom_range(0, 1000) / 1000.0, 16);
+        s.fy = quantize(s.fx * (0.98 + 0.02 * $urandom_range(0, 1000) / 1000.0), 16);
+        psi = (($urandom_range(0, 2000) / 1000.0 - 1.0) * 15.0 + ((frame_id % 2) ? 90.0 : 0.0)) * PI / 180.0;
+        angle = sign * ($acos(1.0 / 16.0) + ($urandom_range(0, 8000) / 1000.0 - 6.0) * PI / 180.0);
+        s.q_v = qmul(s.q_f, axis_angle($cos(psi), $sin(psi), 0, angle));
+      end
+      default: begin
+        s = wide_setup(n, frame_id, fx, 512);
+        angle = 6.0 * PI / 180.0 * $urandom_range(0, 1000) / 1000.0;
+        s.q_v = qmul(s.q_f, axis_angle($urandom_range(0, 2000) / 1000.0 - 1.0,
+                                       $urandom_range(0, 2000) / 1000.0 - 1.0,
+                                       $urandom_range(0, 2000) / 1000.0 - 1.0, angle));
+      end
+    endcase
+    return s;
+  endfunction
+
+  task automatic test_steep();
+    // source 1 upside down, half a turn about an axis near the image diagonal
+    src_base[1] = qmul(axis_angle(1.0, -1.0, 0.15, PI), src_base[1]);
+    fork
+      for (int f = 0; f < frames_per_stream; f++) run_frame(0, steep_setup(0, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(1, steep_setup(1, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(2, steep_setup(2, f + 1));
+      for (int f = 0; f < frames_per_stream; f++) run_frame(3, steep_setup(3, f + 1));
+    join
+    check(vertices_steep > 0, "no vertex in range beyond 8 focal lengths");
+    check(vertices_wide_turn > 0, "no rotation with a component of 2 u x v above 8");
+    check(vertices_long_steep > 0, "no coordinate in range at a long focal length with s.z below 1/8");
+    check(least_sz < 0.0625 * 1.05, $sformatf("least s.z %f, not near the marker threshold", least_sz));
+    check(vertices_behind > 0, "no vertex past the marker threshold");
+    $display("%s: %0d vertices beyond 8 focal lengths, %0d with 2 u x v above 8, least s.z %f",
+             test_name, vertices_steep, vertices_wide_turn, least_sz);
+    $display("%s: worst error %f pixel over %0d coordinates in range at fx or fy of 16,384 or more with s.z below 1/8",
+             test_name, worst_error_long, vertices_long_steep);
   endtask
 
   // Holds the newest stamp below every horizon, so each row waits out the
@@ -1945,6 +2130,7 @@ module tb_mesh;
       "mesh_give_up": test_give_up();
       "mesh_drop_reset": test_drop_reset();
       "mesh_extreme": test_extreme();
+      "mesh_steep": test_steep();
       "mesh_product_pace": test_product_pace(1'b0, 1'b0);
       "mesh_lens_product_pace": test_product_pace(1'b1, 1'b0);
       "mesh_lens_exact": test_lens_exact();
@@ -1968,6 +2154,10 @@ module tb_mesh;
              worst_error, vertices_checked, queries);
     $display("%s: %0d vertices saturated, %0d behind the sensor", test_name, vertices_saturated,
              vertices_behind);
+    if (failed > 0) begin
+      $display("%s: vertices beyond the tolerance by stream: %0d %0d %0d %0d", test_name,
+               vertices_off[0], vertices_off[1], vertices_off[2], vertices_off[3]);
+    end
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
     $finish;
