@@ -2142,7 +2142,11 @@ run again for the table and is copied from the README's measured results.
        reciprocal, two rows buffered
      - ``kv_mesh`` and its parts, ``kv_recip``
      - every test checks every vertex; ``one_eis_off`` with the correction
-       off
+       off; ``mesh_steep`` with directions up to the marker threshold
+       (the filed case of a 512-pixel source at ``fx`` = 26 turned 8 degrees,
+       yaws and pitches to 99.99% of the threshold turn at the crop edge,
+       focal lengths of 16,384 to 32,767 pixels turned about 86 degrees, and
+       a source turned half a turn with ``2 u x v`` above 8)
      - ``make test``
    * - lens offset table in the mesh generator: interpolation at grid points,
        on cell edges, at the far grid edge and outside the grid, saturation,
@@ -2300,9 +2304,12 @@ run again for the table and is copied from the README's measured results.
    * - mesh vertices within 1/16 pixel
      - ``kv_mesh``
      - every test
-     - ``make test`` (``mesh_accuracy``: 0.0021 pixel; 0.0039 pixel in the
-       release tests), ``make product`` (0.0078 pixel in ``rel_orient_64k``,
-       against the model's own orientation)
+     - ``make test`` (``mesh_accuracy``: 0.0027 pixel; ``mesh_steep``:
+       0.0112 pixel, at long focal lengths near the marker threshold; 0.0039
+       pixel in the release tests, and the same in ``rel_limit_wide`` and
+       ten other top-level tests of the mesh on the Q8.24 quotient),
+       ``make product`` (0.0078 pixel in ``rel_orient_64k``, against the
+       model's own orientation, measured before the Q8.24 quotient)
    * - output samples within 1 LSB
      - ``kv_resampler``
      - every test

@@ -681,10 +681,16 @@ The engine works in 32-bit two's complement with fixed binary points:
      - note
    * - crop point offsets ``xc - cx``
      - Q15.17
-     - exact
-   * - ``d``, ``w``, ``s``, ``s.x / s.z``
+     - exact, below 16,384 in size
+   * - ``d``, ``w``, ``s``
      - Q4.28
-     - ``|d|`` below 4 on each axis
+     - below ``sqrt(33)`` (5.75) in size on each axis
+   * - ``h = u x v`` of each rotation (below)
+     - Q4.28
+     - below ``sqrt(33)`` in size on each axis
+   * - ``s.x / s.z``, ``s.y / s.z``
+     - Q8.24
+     - below ``16 sqrt(33)`` (92) in size while ``s.z`` is at least 1/16
    * - quaternions
      - Q2.30
      - as received
@@ -692,11 +698,26 @@ The engine works in 32-bit two's complement with fixed binary points:
      - Q16.8 (24 bits)
      - rounded, saturated
 
+Each rotation of a vector ``v`` by a quaternion ``(q.w, u)`` is computed as
+``v + 2 q.w h + 2 u x h`` with ``h = u x v``, and the engine holds ``h``, not
+``2 h``. With ``|d.x|`` and ``|d.y|`` below 4 and ``d.z = 1``, ``|d|`` is below
+``sqrt(33)``, every rotation keeps that length, and ``|h| <= |u| |v|`` keeps
+``h`` below it as well for any unit quaternion, also at a half turn, where
+``2 h`` reaches 11.5. The quotients take the range that the marker threshold
+leaves: with ``s.z`` at least 1/16, ``|s.x| / s.z`` and ``|s.y| / s.z`` are
+below ``16 |s|``, that is below 92, so a direction up to the threshold, about
+89 degrees off the source axis at the crop corners of the widest field of view,
+is projected without saturation. The vertex is then ``fx (s.x / s.z) + cx``
+and ``fy (s.y / s.z) + cy``.
+
 Every product is truncated to the working format and every sum saturates at
-the 32-bit range. The configuration must keep ``|xc - cx| < 4 fx`` and
+the 32-bit range. Within the ranges below no value of the table saturates
+before the vertex. The configuration must keep ``|xc - cx| < 4 fx`` and
 ``|yc - cy| < 4 fy`` at every vertex (a field of view below 152 degrees); outside
 that range the vertices are not specified. The engine also needs ``fx`` and
-``fy`` below 32768 pixels and ``line_time`` below 2^31 ticks. A projected coordinate outside the
+``fy`` below 32768 pixels, ``|xc - cx|`` and ``|yc - cy|`` below 16,383 pixels
+at every vertex (a principal point inside the source keeps them below 8,256),
+and ``line_time`` below 2^31 ticks. A projected coordinate outside the
 24-bit range saturates to -32768 or 32768 - 1/256. A direction with ``s.z``
 below 1/16 (at least 86 degrees off the source axis) gives the vertex
 (-32768, -32768). The planner and the resampler treat such vertices as points
@@ -720,13 +741,46 @@ Accuracy
 
 Against a double-precision solve of the same formulas, with the same ``fo``
 orientations and the same query answers, every vertex is within 1/16 pixel on
-each axis. The fixed-point error budget is dominated by the Q4.28 direction
-and the reciprocal (each below 2^-26 relative, so under 1/500 pixel at a focal
-length of 8,192 pixels) and by the final rounding (1/512 pixel). With
-``rs_en`` set, a double-precision model that forms the query time from its own
-``ys`` can see a different row only through that rounding, which changes the
+each axis, for every direction short of the marker threshold, any
+orientations and every focal length below the limit of `Number formats and
+saturation`_. The fixed-point errors are:
+
+* the truncations of the Q4.28 direction and of its two rotations, a few
+  units of 2^-28 on each axis of ``s``;
+* the reciprocal, below 2^-28 relative;
+* the truncation of the Q8.24 quotients, below ``fx 2^-24``, which is under
+  1/512 pixel at the largest focal length;
+* the final rounding, 1/512 pixel.
+
+The quotient divides the errors of ``s`` by ``s.z``, so they grow up to
+sixteen times towards the marker threshold, in proportion to the focal length
+and, for the error of ``s.z``, to the distance of the coordinate from the
+principal point. The worst vertices therefore have focal lengths near 32,768
+pixels, ``s.z`` just above 1/16 and a coordinate near the edge of the 24-bit
+range. A bit-exact model of the program (``dv/unit/mesh/projection_sweep.py``,
+checked against the engine vertex by vertex) gives at most 0.022 pixel over 8
+million such vertices with random orientations (focal lengths 30,000 to
+32,768 pixels, ``s.z`` within 0.2% of 1/16 for most of them, the coordinate
+anywhere in the range), and a search for larger errors from the worst of them
+found at most 0.027 pixel. The program with the Q4.28 quotient and ``2 h``
+held gave at most 0.015 pixel on 2 million of these vertices, where its
+quotients stay below 8. With the turns of
+stabilization, up to the margin angle, the error stays near the final rounding
+(0.0027 pixel in ``mesh_accuracy``, at focal lengths up to about 10,000
+pixels). With the lens table, the interpolation adds less than
+1/32 pixel (`Accuracy with the table`_), so the sum stays within 1/16.
+
+With ``rs_en`` set, a double-precision model that forms the query time from its own
+``ys`` can see a different row only through the rounding of ``ys``, which changes the
 time by less than one line time in 256.
 
 The mesh testbench measures the worst vertex error over random orientations
 up to the margin limit, roll up to 3 degrees and scales from 0.25 to 2.0 and
-prints it (test ``mesh_accuracy``).
+prints it (test ``mesh_accuracy``). Test ``mesh_steep`` turns the camera up to
+the marker threshold: the case of a 512-pixel-wide source with ``fx`` = 26 and
+a 200-pixel crop turned 8 degrees, whose crop edge looks 83.4 degrees off the
+axis with ``s.x / s.z`` about 8.6, yaws and pitches to between 90% and 99.99%
+of the turn at which the crop edge reaches the threshold, focal lengths of
+16,384 to 32,767 pixels turned about 86 degrees, so that rows and columns lie
+on both sides of the threshold, and a source turned half a turn, where ``2 h``
+exceeds 8 at the crop corners.
