@@ -381,12 +381,15 @@ With ``eis_en`` set, the smoother forms:
    ill-conditioned to hold the accuracy below) and ``q_l = q_s`` for that
    frame. Without the lock, ``q_l = q_s`` and ``q_ref`` is dropped.
 6. The correction after smoothing, ``c = q_m* (x) q_l``. If ``c.w < 0``, both
-   ``q_l`` and ``c`` are negated. Then ``m = use(c)``.
-7. The clamp. If ``m > 1``, ``q_v = nlerp(q_m, q_l, 1 / m)`` and the frame is
-   clamped. Otherwise ``q_v = q_l``.
+   ``q_l`` and ``c`` are negated.
+7. The clamp of `Margin clamp`_. If ``c`` passes its test, ``q_v = q_l``.
+   Otherwise the frame is clamped and ``q_v = nlerp(q_m, q_l, lambda)`` with
+   the clamp factor ``lambda`` that the clamp finds, and ``q_v = q_m`` for
+   ``lambda = 0``.
 
-The margin use of a correction ``c`` is a small-angle bound on how far the crop
-moves in the source, relative to the margin the stream allows:
+The margin use of step 2 is a small-angle estimate of how far a correction
+``c`` moves the crop in the source, relative to the margin the stream allows.
+It only picks the coefficient of step 3:
 
 .. code-block:: text
 
@@ -409,20 +412,161 @@ with the stretch values ``k'`` of Cache, Footprint bound, rounded up to 16
 fraction bits, and the extents ``ex`` and ``ey`` that the configuration check
 found for the frame (Frames, Configuration check). A shift of the crop along
 one axis moves the table's offsets along the other, so each axis takes the
-shear of the other's shift. The clamp then keeps the crop's corners and edge
-midpoints, moved by the table, inside the source to the same small-angle
-bound. A margin that the table uses up whole (``margin_x <= ex``) counts as a
-margin of zero. With the table disabled, the stretch values and the extents
-of the frame record are not read, and the use is the one above.
+shear of the other's shift. A margin that the table uses up whole
+(``margin_x <= ex``) counts as a margin of zero. With the table disabled, the
+stretch values and the extents of the frame record are not read, and the use
+is the one above.
 
 ``fx`` and ``fy`` come from the frame record, the rest from ``stream_cfg``. The
 first term of each is the shift of the crop center by yaw or pitch, the second
 the extra shift of a crop corner by roll (half the crop size times the roll
 angle). The unit holds ``use`` with 24 fraction bits and saturates it just below
 128. A saturated use, which includes any nonzero correction with a margin of
-zero, clamps the frame to ``q_v = q_m``. The bound ignores the principal point
-offset and the growth of the shift toward the edge of a wide field of view, so
-firmware should keep a few pixels of margin in reserve.
+zero, takes the last entry. The estimate ignores the principal point and the
+growth of the shift toward the edge of a wide field of view, so near the
+margin it can pick a lower entry than the real shift would. The clamp does
+not use it.
+
+Margin clamp
+^^^^^^^^^^^^
+
+The clamp keeps the crop inside the source. It moves a few points of the crop,
+its test points, by a candidate correction to their source points (Output
+mapping in the interface) and tests each against the crop at rest grown by the
+room that the margins leave. With ``xc`` and ``yc`` of Mesh, Vertex geometry,
+the outer output pixels have their centers at (center system)
+
+.. code-block:: text
+
+   x0 = crop_x + scale_x / 2 - 0.5                 xc of u = 0
+   x1 = crop_x + scale_x (out_w - 1/2) - 0.5       xc of u = out_w - 1
+   y0 = crop_y + scale_y / 2 - 0.5                 yc of v = 0
+   y1 = crop_y + scale_y (out_h - 1/2) - 0.5       yc of v = out_h - 1
+   xm = (x0 + x1) / 2                              ym = (y0 + y1) / 2
+
+The test points are the crop's four corners ``(x0, y0)``, ``(x1, y0)``,
+``(x0, y1)`` and ``(x1, y1)``. With the lens table of the frame's source
+enabled, the four edge midpoints ``(xm, y0)``, ``(xm, y1)``, ``(x0, ym)`` and
+``(x1, ym)`` are test points too. A test point on the left edge (``x = x0``)
+takes the left test below, one on the right edge (``x = x1``) the right test,
+one on the top edge (``y = y0``) the top test and one on the bottom edge
+(``y = y1``) the bottom test, so a corner takes two tests and a midpoint one.
+The rooms are
+
+.. code-block:: text
+
+   room_x = max(margin_x - ex - bx, 0)
+   room_y = max(margin_y - ey - by, 0)
+
+with the extents ``ex`` and ``ey`` of the configuration check when the table is
+enabled and zero otherwise, and ``bx`` and ``by`` of Late latch below, which are
+zero unless the frame has ``ll_en`` set and ``eis_en`` clear.
+
+A correction ``e``, a nonzero quaternion of which only the direction counts,
+moves the test point ``p = (px, py)`` along its ray ``d`` to ``p'``:
+
+.. code-block:: text
+
+   d        = ((px - cx) / fx, (py - cy) / fy, 1)
+   s        = R(e / |e|) d
+   p'       = (cx + fx s.x / s.z, cy + fy s.y / s.z)
+   (dx, dy) = p' - p
+
+For ``e = q_m* (x) q_v`` this is the source point of Output mapping. ``fx``,
+``fy``, ``cx`` and ``cy`` come from the frame record, and the crop, the scales,
+the sizes and the margins from ``stream_cfg``. The point passes when
+``s.z > 0`` and each of its tests holds:
+
+.. code-block:: text
+
+   left      -dx + kxx' ax + kxy' ay <= room_x
+   right      dx + kxx' ax + kxy' ay <= room_x
+   top       -dy + kyy' ay + kyx' ax <= room_y
+   bottom     dy + kyy' ay + kyx' ax <= room_y
+
+``ax`` and ``ay`` are the sizes of the shift, ``|dx|`` and ``|dy|`` for ``c``
+itself and bounds of them for the other candidates (below), and the ``k'`` are
+the stretch values of step 2 with the table and zero without it. A correction
+passes when every test point passes.
+
+The candidates are the corrections on the way from no correction to ``c``:
+
+.. code-block:: text
+
+   e(lambda) = (1 - lambda) (1, 0, 0, 0) + lambda c          0 <= lambda <= 1
+
+``e(lambda)`` is, up to its norm, the correction of ``nlerp(q_m, q_l,
+lambda)`` (for ``q_m`` of unit norm), a turn about the axis of ``c`` by an angle that grows with
+``lambda``. ``e(1) = c``, and ``e(0)`` is no correction, which moves no point
+and passes, because no room is negative. Because ``R(e) |e|^2`` is quadratic in
+``e``, the ray of a test point under ``e(lambda)`` and its shift times ``s.z``
+are sums of three parts, in which only the weights depend on ``lambda``:
+
+.. code-block:: text
+
+   Y          = c.w d + (c.x, c.y, c.z) x d            (x the cross product)
+   Z          = |c|^2 R(c / |c|) d
+   s |e|^2    = (1 - lambda)^2 d + 2 lambda (1 - lambda) Y + lambda^2 Z
+   hx(V)      = fx V.x - (px - cx) V.z                 hx(d) = 0
+   hy(V)      = fy V.y - (py - cy) V.z                 hy(d) = 0
+   dx s.z |e|^2 = 2 lambda (1 - lambda) hx(Y) + lambda^2 hx(Z)
+   dy s.z |e|^2 = 2 lambda (1 - lambda) hy(Y) + lambda^2 hy(Z)
+
+For every candidate the clamp takes
+
+.. code-block:: text
+
+   ax s.z |e|^2 = 2 lambda (1 - lambda) |hx(Y)| + lambda^2 |hx(Z)|
+   ay s.z |e|^2 = 2 lambda (1 - lambda) |hy(Y)| + lambda^2 |hy(Z)|
+
+which is ``|dx|`` and ``|dy|`` at ``lambda = 1``, and at other ``lambda`` never
+less. The two are equal unless the point's shift turns back on the way, in
+which case the bound only makes the clamp stricter. With both sides multiplied
+by ``s.z |e|^2``, which is positive for a point that passes, every test is a
+quadratic in ``lambda`` without a divide.
+
+The clamp then runs:
+
+.. code-block:: text
+
+   if c passes:    not clamped
+   else:           k = 0
+                   for b = 11 down to 0:
+                       if e((k + 2^b) / 4096) passes: k = k + 2^b
+                   lambda = k / 4096, clamped
+
+Each ``k`` that the search keeps passes, ``k = 0`` included, so the clamped
+camera passes its own test. Where the tests fail from some ``lambda`` on, as
+for a turn that moves the test points steadily outward, ``lambda`` is the
+largest multiple of 1/4096 that passes. Where they do not, the search still
+ends on one that passes.
+
+Without the table the test holds the whole crop. A rotation maps straight
+lines to straight lines, so while the four corners have ``s.z > 0`` the source
+points of all the crop's pixel centers form the convex quadrilateral of the
+corners' source points, and that lies inside the rectangle ``x0 - room_x <= x
+<= x1 + room_x``, ``y0 - room_y <= y <= y1 + room_y``. The crop rule of the
+configuration check puts this rectangle at least ``scale_x / 2`` source pixels
+inside the source edges ``x = -0.5`` and ``x = W - 0.5`` (likewise in ``y``).
+With the table, each test point's offset at ``p'`` differs from its offset at
+rest by at most ``kxx' |dx| + kxy' |dy|`` across and ``kyy' |dy| + kyx' |dx|``
+down, because the stretch values bound the slope of the bilinear offsets, and
+the offset at rest moves a point of the left or right edge out by at most
+``ex`` (``ey`` for the top and bottom edges). So every test point stays inside
+the source after the table as well. Between the test points an edge is held to
+the extent that the table's offsets along it stay within those bounds, as the
+configuration check assumes at rest. The mesh places each output pixel by
+bilinear interpolation between vertices (Coordinate interpolation), and a
+pixel of the last column or row of cells reads vertices past the crop's last
+pixel, so its point may differ from its source point above by the vertex
+error and by the curvature of the warp over one cell. For the product's
+settings these are hundredths of a pixel, well inside the ``scale_x / 2``
+pixels between the outer pixel centers and the crop edges.
+
+The test runs on the smoother's multipliers. A frame that goes through steps 6
+and 7 spends about 250 cycles, about 700 with the table, setting up the parts
+of its tests, and about 45 cycles (60 with the table) on each candidate. A
+frame that passes tests one candidate, and a clamped frame 13.
 
 Late latch
 ^^^^^^^^^^
@@ -473,28 +617,27 @@ Steps 6 and 7 follow as written, with ``q_m`` and with every frame going
 through the clamp, so ``c = q_m* (x) q_l`` is the whole rotation from the
 exposure to the virtual camera at row 0. With ``eis_en`` clear each vertex row
 may turn further from row 0, by at most the half angle ``b = ll_budget / 2^20``
-rad on each axis (Mesh, Late latch), and the clamp keeps room for it. The
-margin use of step 6 is then
+rad on each axis (Mesh, Late latch), and the clamp keeps room for it. Its
+rooms (`Margin clamp`_) then give up
 
 .. code-block:: text
 
    bx  = b (2 fx + out_h scale_y)
    by  = b (2 fy + out_w scale_x)
-   use = max(ux / (margin_x - ex - bx), uy / (margin_y - ey - by))
 
-with ``ux``, ``uy``, ``ex`` and ``ey`` as above (``ex = ey = 0`` and the plain
-``ux`` and ``uy`` without the lens table). ``bx`` and ``by`` are held in pixels
-with 16 fraction bits, rounded up. With ``eis_en`` set the frame has one
-virtual camera, and ``bx = by = 0``. A margin that the budget and the table use
-up whole counts as a margin of zero, so a nonzero correction then clamps the
-frame to ``q_v = q_m``. The configuration check (Frames) rejects a budget
-larger than the margin, so that the rows' turn alone never takes the crop
-outside the source.
+``bx`` and ``by`` are held in pixels with 16 fraction bits, rounded up. With
+``eis_en`` set the frame has one virtual camera, and ``bx = by = 0``. A room
+that the budget and the table use up whole counts as zero, so the clamp then
+takes out any correction that moves a test point outward on that axis. The
+configuration check (Frames) rejects a budget larger than the margin. ``bx``
+and ``by`` are the allowance of the configuration check's budget rule, a
+small-angle figure: a row's own turn moves an edge at angle ``a`` from the axis
+by up to about ``1 / cos^2 a`` times it, which the rooms do not add.
 
-A frame with ``m > 1`` is clamped whether or not stabilization is on. That is
-the case of a re-read frame during a fast pan: 19 ms from exposure to scan-out
-at 120 degrees per second takes about 143 rows at ``fy`` = 3,600, more than the
-product's margin of 129 rows.
+A frame whose correction fails the test is clamped whether or not
+stabilization is on. That is the case of a re-read frame during a fast pan: 19
+ms from exposure to scan-out at 120 degrees per second takes about 143 rows at
+``fy`` = 3,600, more than the product's margin of 129 rows.
 
 With ``ll_en`` clear the smoother makes one query as in `Frame query`_.
 
@@ -556,20 +699,27 @@ Accuracy
   is 160 and the bound is below 2^-20. The norm is the Newton step's from
   ``|p|``, within 10^-4 of one with the clamp.
 * The smoother output is within 2^-24 of its real-arithmetic steps, except where
-  ``m0`` lies within 2^-12 of a multiple of 1/8 or ``m`` within 2^-12 of one. The
-  table index or the clamp decision may then go either way.
+  ``m0`` lies within 2^-12 of a multiple of 1/8, where the table index may go
+  either way, and where a test of the clamp lies within its tolerance below.
+* The clamp decides each test on its left-hand side less its right-hand side,
+  times ``s.z`` for the unit quaternion ``e / |e|`` (pixels times ``s.z``), to
+  within ``eps = (2^-8 + 2^-16 (fx + fy)) (1 + kxx' + kxy' + kyx' + kyy')``,
+  with the ``k'`` zero without the table. A test whose real value lies within
+  ``eps`` of zero may go either way. The decision to clamp and each step of the
+  search may then follow either outcome, and ``k``, ``clamped`` and ``q_v``
+  with them. ``eps`` covers the unit's fixed-point test and the difference
+  between the unit's ``q_l`` and the real one, a turn of about 2^-22 rad at
+  most, which moves a test point by less than ``2^-16 fx`` at a field of view
+  below 152 degrees.
 * The unit holds ``ux`` and ``uy`` in pixels with 16 fraction bits, truncated.
   With the lens table, they are formed from ``sx0`` and ``sy0`` truncated to 32
   fraction bits, so where the real value lies less than 2^-20 above a multiple
   of 2^-16 they may fall one unit below the truncated real value. With
   ``margin_x - ex`` (or ``margin_y - ey``) zero or less, a correction whose
   ``ux`` (or ``uy``) is below 2^-16 (or, with the table, below
-  2^-16 + 2^-20) may therefore count as zero or as nonzero, in ``m0`` and in
-  ``m``. The table index, the clamp decision, ``clamped`` and ``q_v`` may then
-  follow either value.
+  2^-16 + 2^-20) may therefore count as zero or as nonzero in ``m0``, and the
+  table index and ``q_v`` may then follow either value.
 * ``sx0``, ``sy0``, ``ux`` and ``uy`` saturate just below 2^15 pixels. With a
   margin of at most 4,096 pixels, which the configuration check allows, a
-  saturated term gives a use of 8 or more, so the frame is clamped, but with
-  ``1 / m`` larger than the real value, and the clamped correction can then
-  exceed the margin. A shift that large needs a correction of many degrees,
-  or a table stretch far beyond a lens's.
+  saturated term gives a use of 8 or more, which takes the last entry as the
+  real use does.
