@@ -447,11 +447,10 @@ the outer output pixels have their centers at (center system)
 The test points are the crop's four corners ``(x0, y0)``, ``(x1, y0)``,
 ``(x0, y1)`` and ``(x1, y1)``. With the lens table of the frame's source
 enabled, the four edge midpoints ``(xm, y0)``, ``(xm, y1)``, ``(x0, ym)`` and
-``(x1, ym)`` are test points too. A test point on the left edge (``x = x0``)
-takes the left test below, one on the right edge (``x = x1``) the right test,
-one on the top edge (``y = y0``) the top test and one on the bottom edge
-(``y = y1``) the bottom test, so a corner takes two tests and a midpoint one.
-The rooms are
+``(x1, ym)`` are test points too. A corner takes all four tests below, one
+for each edge of the crop. A midpoint takes the test of its own edge only:
+``(xm, y0)`` the top test, ``(xm, y1)`` the bottom, ``(x0, ym)`` the left and
+``(x1, ym)`` the right. The rooms are
 
 .. code-block:: text
 
@@ -474,16 +473,20 @@ moves the test point ``p = (px, py)`` along its ray ``d`` to ``p'``:
 
 For ``e = q_m* (x) q_v`` this is the source point of Output mapping. ``fx``,
 ``fy``, ``cx`` and ``cy`` come from the frame record, and the crop, the scales,
-the sizes and the margins from ``stream_cfg``. The point passes when
+the sizes and the margins from ``stream_cfg``. The unit forms ``d`` with the
+reciprocals of ``fx`` and ``fy`` from the smoother's own reciprocal unit (as in
+Mesh, Reciprocal unit), so it needs no divide. The point passes when
 ``s.z > 0`` and each of its tests holds:
 
 .. code-block:: text
 
-   left      -dx + kxx' ax + kxy' ay <= room_x
-   right      dx + kxx' ax + kxy' ay <= room_x
-   top       -dy + kyy' ay + kyx' ax <= room_y
-   bottom     dy + kyy' ay + kyx' ax <= room_y
+   left      -dx + kxx' ax + kxy' ay <= room_x + (px - x0)
+   right      dx + kxx' ax + kxy' ay <= room_x + (x1 - px)
+   top       -dy + kyy' ay + kyx' ax <= room_y + (py - y0)
+   bottom     dy + kyy' ay + kyx' ax <= room_y + (y1 - py)
 
+Each test keeps the moved point on the inner side of one edge of the rectangle
+``x0 - room_x <= x <= x1 + room_x``, ``y0 - room_y <= y <= y1 + room_y``.
 ``ax`` and ``ay`` are the sizes of the shift, ``|dx|`` and ``|dy|`` for ``c``
 itself and bounds of them for the other candidates (below), and the ``k'`` are
 the stretch values of step 2 with the table and zero without it. A correction
@@ -544,28 +547,35 @@ ends on one that passes.
 Without the table the test holds the whole crop. A rotation maps straight
 lines to straight lines, so while the four corners have ``s.z > 0`` the source
 points of all the crop's pixel centers form the convex quadrilateral of the
-corners' source points, and that lies inside the rectangle ``x0 - room_x <= x
-<= x1 + room_x``, ``y0 - room_y <= y <= y1 + room_y``. The crop rule of the
-configuration check puts this rectangle at least ``scale_x / 2`` source pixels
+corners' source points. Every corner lies inside the rectangle above, whatever
+the size of the turn, so the whole quadrilateral does. The crop rule of the
+configuration check puts the rectangle at least ``scale_x / 2`` source pixels
 inside the source edges ``x = -0.5`` and ``x = W - 0.5`` (likewise in ``y``).
 With the table, each test point's offset at ``p'`` differs from its offset at
 rest by at most ``kxx' |dx| + kxy' |dy|`` across and ``kyy' |dy| + kyx' |dx|``
 down, because the stretch values bound the slope of the bilinear offsets, and
 the offset at rest moves a point of the left or right edge out by at most
 ``ex`` (``ey`` for the top and bottom edges). So every test point stays inside
-the source after the table as well. Between the test points an edge is held to
-the extent that the table's offsets along it stay within those bounds, as the
-configuration check assumes at rest. The mesh places each output pixel by
-bilinear interpolation between vertices (Coordinate interpolation), and a
-pixel of the last column or row of cells reads vertices past the crop's last
-pixel, so its point may differ from its source point above by the vertex
-error and by the curvature of the warp over one cell. For the product's
-settings these are hundredths of a pixel, well inside the ``scale_x / 2``
-pixels between the outer pixel centers and the crop edges.
+the source after the table as well, on its own edges. Between the test points
+an edge is held to the extent that the table's offsets along it stay within
+those bounds, as the configuration check assumes at rest, and the tests of a
+corner against the far edges take its offset at rest as at most ``ex`` and
+``ey`` too. The mesh places each output pixel by bilinear interpolation between
+vertices (Coordinate interpolation), and a pixel of the last column or row of
+cells reads vertices past the crop's last pixel, so its point may differ from
+its source point above by the vertex error and by the curvature of the warp
+over one cell. For the product's settings these are a fraction of the
+``scale_x / 2`` pixels between the outer pixel centers and the crop edges.
+
+The clamp tests the correction against ``q_m``, the orientation at the row-0
+exposure. With ``rs_en`` set each vertex row takes the measured orientation of
+its own exposure (Mesh, Rolling-shutter solve), and the camera's turn during
+the readout is not part of the test, so in a fast pan the lower rows can still
+leave the source by that turn.
 
 The test runs on the smoother's multipliers. A frame that goes through steps 6
-and 7 spends about 250 cycles, about 700 with the table, setting up the parts
-of its tests, and about 45 cycles (60 with the table) on each candidate. A
+and 7 spends about 300 cycles, about 800 with the table, setting up the parts
+of its tests, and about 60 cycles (75 with the table) on each candidate. A
 frame that passes tests one candidate, and a clamped frame 13.
 
 Late latch
