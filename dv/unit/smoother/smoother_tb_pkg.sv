@@ -23,6 +23,11 @@ package smoother_tb_pkg;
     longint fx;  // Q16.16
     longint fy;
     longint exposure;
+    // crop and principal point, which the margin clamp reads
+    int     crop_x;  // Q14.8, edge system
+    int     crop_y;
+    longint cx;  // Q16.16, center system
+    longint cy;
     // lens table of the frame's source
     bit     lens_en;
     int     lens_scale_x;  // Q0.24 grid cells per source pixel
@@ -60,6 +65,7 @@ package smoother_tb_pkg;
       fx = 64'd1600 << 16;
       fy = 64'd1600 << 16;
       exposure = 3600000;
+      place();
       lens_en = 0;
       lens_scale_x = 0;
       lens_scale_y = 0;
@@ -80,6 +86,25 @@ package smoother_tb_pkg;
       cut_y = 0.0;
     endfunction
 
+    // A source just large enough for the crop and its margins, with the crop centered as the
+    // firmware example centers it and the principal point at the source's center.
+    function void place();
+      longint span_x;
+      longint span_y;
+      longint w;
+      longint h;
+      span_x = longint'(out_w) * longint'(scale_x);
+      span_y = longint'(out_h) * longint'(scale_y);
+      w = 2 * margin_x + ((span_x + 65535) >> 16) + 2;
+      h = 2 * margin_y + ((span_y + 65535) >> 16) + 2;
+      w = w + (w & 1);
+      h = h + (h & 1);
+      crop_x = int'(((w << 16) - span_x) >>> 9);
+      crop_y = int'(((h << 16) - span_y) >>> 9);
+      cx = (w - 1) <<< 15;
+      cy = (h - 1) <<< 15;
+    endfunction
+
     function void pack(ref stream_cfg_t cfg, ref frame_t frame);
       cfg.eis_en = eis_en;
       cfg.horizon_lock = lock;
@@ -90,6 +115,10 @@ package smoother_tb_pkg;
       cfg.scale_y = 18'(scale_y);
       cfg.margin_x = 16'(margin_x);
       cfg.margin_y = 16'(margin_y);
+      cfg.crop_x = 24'(crop_x);
+      cfg.crop_y = 24'(crop_y);
+      frame.src.cx = 32'(cx);
+      frame.src.cy = 32'(cy);
       for (int k = 0; k < 8; k++) cfg.smooth_coef[k] = 16'(coef[k]);
       cfg.lead = 32'(lead);
       frame.src.fx = 32'(fx);
@@ -165,6 +194,180 @@ package smoother_tb_pkg;
       my = (room_y <= 0.0) ? ((uy > 0.0) ? 1.0e9 : 0.0) : uy / room_y;
       return (mx > my) ? mx : my;
     endfunction
+
+    // MARGIN CLAMP (Orientation, Margin clamp)
+    // Stretch values k' of the table, zero without it: kxx', kxy', kyx', kyy'.
+    function void clamp_stretch(output real k[4]);
+      k = '{0.0, 0.0, 0.0, 0.0};
+      if (lens_en) begin
+        k[0] = stretch_up(kxx, lens_scale_x);
+        k[1] = stretch_up(kxy, lens_scale_y);
+        k[2] = stretch_up(kyx, lens_scale_x);
+        k[3] = stretch_up(kyy, lens_scale_y);
+      end
+    endfunction
+
+    // Test points in the center system, with the side of each test: -1 left or top, +1 right
+    // or bottom, 0 none. Corners first, then the edge midpoints with the table.
+    function int clamp_points(output real px[8], output real py[8], output int side_x[8],
+                              output int side_y[8]);
+      real x0;
+      real x1;
+      real y0;
+      real y1;
+      real sx;
+      real sy;
+      sx = real'(scale_x) / 65536.0;
+      sy = real'(scale_y) / 65536.0;
+      x0 = real'(crop_x) / 256.0 + sx / 2.0 - 0.5;
+      x1 = real'(crop_x) / 256.0 + sx * (real'(out_w) - 0.5) - 0.5;
+      y0 = real'(crop_y) / 256.0 + sy / 2.0 - 0.5;
+      y1 = real'(crop_y) / 256.0 + sy * (real'(out_h) - 0.5) - 0.5;
+      px = '{x0, x1, x0, x1, (x0 + x1) / 2.0, (x0 + x1) / 2.0, x0, x1};
+      py = '{y0, y0, y1, y1, y0, y1, (y0 + y1) / 2.0, (y0 + y1) / 2.0};
+      side_x = '{-1, 1, -1, 1, 0, 0, -1, 1};
+      side_y = '{-1, -1, 1, 1, -1, 1, 0, 0};
+      return lens_en ? 8 : 4;
+    endfunction
+
+    function void clamp_rooms(output real room_x, output real room_y);
+      room_x = real'(margin_x) - cut_x;
+      room_y = real'(margin_y) - cut_y;
+      if (lens_en) begin
+        room_x = room_x - real'(lens_ex) / 256.0;
+        room_y = room_y - real'(lens_ey) / 256.0;
+      end
+      if (room_x < 0.0) room_x = 0.0;
+      if (room_y < 0.0) room_y = 0.0;
+    endfunction
+
+    // Tolerance of a test, pixels times s.z.
+    function real clamp_eps();
+      real k[4];
+      clamp_stretch(k);
+      return (1.0 / 256.0 + (real'(fx) + real'(fy)) / 65536.0 / 65536.0)
+           * (1.0 + k[0] + k[1] + k[2] + k[3]);
+    endfunction
+
+    // The largest test value (left-hand side less right-hand side, times s.z for the unit
+    // candidate) of candidate e(lambda) of correction c; front is clear when a corner lies
+    // behind the source camera.
+    function real clamp_worst(real c[4], real lambda, output bit front);
+      real px[8];
+      real py[8];
+      int side_x[8];
+      int side_y[8];
+      int npts;
+      real k[4];
+      real room_x;
+      real room_y;
+      real d[3];
+      real u[3];
+      real w;
+      real cr[3];
+      real y[3];
+      real z[3];
+      real s[3];
+      real ud;
+      real uu;
+      real wa;
+      real wb;
+      real wc;
+      real ee;
+      real hxy;
+      real hxz;
+      real hyy;
+      real hyz;
+      real hx;
+      real hy;
+      real bx;
+      real by;
+      real v;
+      real worst;
+      real fxr;
+      real fyr;
+      npts = clamp_points(px, py, side_x, side_y);
+      clamp_stretch(k);
+      clamp_rooms(room_x, room_y);
+      fxr = real'(fx) / 65536.0;
+      fyr = real'(fy) / 65536.0;
+      w = c[0];
+      u = '{c[1], c[2], c[3]};
+      uu = u[0] * u[0] + u[1] * u[1] + u[2] * u[2];
+      wa = (1.0 - lambda) * (1.0 - lambda);
+      wb = 2.0 * lambda * (1.0 - lambda);
+      wc = lambda * lambda;
+      ee = (1.0 - lambda + lambda * w) * (1.0 - lambda + lambda * w) + lambda * lambda * uu;
+      front = 1;
+      worst = -1.0e30;
+      for (int i = 0; i < npts; i++) begin
+        d = '{(px[i] - real'(cx) / 65536.0) / fxr, (py[i] - real'(cy) / 65536.0) / fyr, 1.0};
+        cr = '{u[1] * d[2] - u[2] * d[1], u[2] * d[0] - u[0] * d[2], u[0] * d[1] - u[1] * d[0]};
+        ud = u[0] * d[0] + u[1] * d[1] + u[2] * d[2];
+        for (int a = 0; a < 3; a++) begin
+          y[a] = w * d[a] + cr[a];
+          z[a] = (w * w - uu) * d[a] + 2.0 * ud * u[a] + 2.0 * w * cr[a];
+          s[a] = wa * d[a] + wb * y[a] + wc * z[a];
+        end
+        if (i < 4 && s[2] <= 0.0) front = 0;
+        hxy = fxr * y[0] - (px[i] - real'(cx) / 65536.0) * y[2];
+        hxz = fxr * z[0] - (px[i] - real'(cx) / 65536.0) * z[2];
+        hyy = fyr * y[1] - (py[i] - real'(cy) / 65536.0) * y[2];
+        hyz = fyr * z[1] - (py[i] - real'(cy) / 65536.0) * z[2];
+        hx = wb * hxy + wc * hxz;
+        hy = wb * hyy + wc * hyz;
+        bx = wb * ((hxy < 0.0) ? -hxy : hxy) + wc * ((hxz < 0.0) ? -hxz : hxz);
+        by = wb * ((hyy < 0.0) ? -hyy : hyy) + wc * ((hyz < 0.0) ? -hyz : hyz);
+        // a corner against all four edges, a midpoint against its own
+        for (int b = 0; b < 4; b++) begin
+          real limit;
+          if (i >= 4 && !((b < 2) ? (side_x[i] == ((b == 0) ? -1 : 1))
+                                  : (side_y[i] == ((b == 2) ? -1 : 1)))) continue;
+          unique case (b)
+            0: limit = room_x + (px[i] - px[0]);
+            1: limit = room_x + (px[3] - px[i]);
+            2: limit = room_y + (py[i] - py[0]);
+            default: limit = room_y + (py[3] - py[i]);
+          endcase
+          if (b < 2) begin
+            v = (((b == 0) ? -hx : hx) + k[0] * bx + k[1] * by - limit * s[2]) / ee;
+          end else begin
+            v = (((b == 2) ? -hy : hy) + k[3] * by + k[2] * bx - limit * s[2]) / ee;
+          end
+          if (v > worst) worst = v;
+        end
+      end
+      return worst;
+    endfunction
+
+    // 0 fails, 1 passes, 2 may go either way within the tolerance.
+    function int clamp_class(real c[4], real lambda);
+      real worst;
+      real eps;
+      bit front;
+      worst = clamp_worst(c, lambda, front);
+      eps = clamp_eps();
+      if (!front || worst > eps) return 0;
+      if (worst <= -eps) return 1;
+      return 2;
+    endfunction
+
+    // The search of the clamp with every undecided test taken as failing (strict) or passing.
+    function int clamp_search(real c[4], bit loose, bit nominal);
+      int k;
+      int cls;
+      bit front;
+      k = 0;
+      for (int b = 11; b >= 0; b--) begin
+        if (nominal) begin
+          cls = (clamp_worst(c, real'(k + (1 << b)) / 4096.0, front) <= 0.0 && front) ? 1 : 0;
+        end else begin
+          cls = clamp_class(c, real'(k + (1 << b)) / 4096.0);
+        end
+        if (cls == 1 || (cls == 2 && loose)) k += (1 << b);
+      end
+      return k;
+    endfunction
   endclass
 
   function automatic void nlerp_real(input real p[4], input real q[4], input real t,
@@ -180,24 +383,37 @@ package smoother_tb_pkg;
     real q_ref[4];
     bit  ref_valid;
     real m0;
-    real m;
-    bit  saturated;  // the correction's shift saturated, so the clamp falls short of the margin
+    real q_m[4];
+    real q_l[4];  // the orientation that goes into the clamp, sign fixed
+    bit  clamp_run;  // the frame went through steps 6 and 7
+    real excess;  // largest test value of c itself, pixels times s.z
+    int  clamp_cls;  // c fails (0), passes (1) or may go either way (2)
+    int  k;  // clamp factor in 1/4096, real-arithmetic search
+    int  k_lo;  // the search with undecided tests failing and passing
+    int  k_hi;
   } smooth_result_t;
 
   // Alpha index override: -1 follows the rule, else forces the table entry used.
   function automatic smooth_result_t smooth_step(stream_settings st, real q_m[4], real q_v_in[4],
                                                  bit v_valid, real q_ref_in[4], bit ref_valid,
-                                                 int force_index, int force_clamp);
-    return late_step(st, 1'b0, q_m, q_m, q_v_in, v_valid, q_ref_in, ref_valid, force_index,
-                     force_clamp);
+                                                 int force_index);
+    return late_step(st, 1'b0, q_m, q_m, q_v_in, v_valid, q_ref_in, ref_valid, force_index);
+  endfunction
+
+  // The virtual camera of the clamp's factor k: q_m itself for k = 0.
+  function automatic void clamp_result(real q_m[4], real q_l[4], int k, output real q[4]);
+    if (k == 0) begin
+      q = q_m;
+    end else begin
+      nlerp_real(q_m, q_l, real'(k) / 4096.0, q);
+    end
   endfunction
 
   // With late latch the filter takes q_p in place of q_m, every frame is clamped against q_m,
   // and without stabilization the margins give up the rows' turn budget.
   function automatic smooth_result_t late_step(stream_settings st, bit ll, real q_m[4],
                                                real q_p[4], real q_v_in[4], bit v_valid,
-                                               real q_ref_in[4], bit ref_valid, int force_index,
-                                               int force_clamp);
+                                               real q_ref_in[4], bit ref_valid, int force_index);
     smooth_result_t res;
     real q_v[4];
     real cm[4];
@@ -211,13 +427,19 @@ package smoother_tb_pkg;
     real alpha;
     real tw;
     int k;
-    bit clamp;
+    bit front;
     res.clamped = 0;
     res.q_ref = q_ref_in;
     res.ref_valid = 0;
     res.m0 = 0.0;
-    res.m = 0.0;
-    res.saturated = 0;
+    res.q_m = q_m;
+    res.q_l = q_m;
+    res.clamp_run = 0;
+    res.excess = 0.0;
+    res.clamp_cls = 1;
+    res.k = 0;
+    res.k_lo = 0;
+    res.k_hi = 0;
     if (!ll && (!st.eis_en || !v_valid)) begin
       res.q_virtual = q_m;
       return res;
@@ -268,22 +490,23 @@ package smoother_tb_pkg;
       st.cut_x = st.budget_room(st.fx, st.out_h, st.scale_y);
       st.cut_y = st.budget_room(st.fy, st.out_w, st.scale_x);
     end
-    res.m = st.use_of(c);
+    res.q_l = q_l;
+    res.clamp_run = 1;
+    res.excess = st.clamp_worst(c, 1.0, front);
+    res.clamp_cls = st.clamp_class(c, 1.0);
+    if (res.excess <= 0.0 && front) begin
+      res.q_virtual = q_l;
+    end else begin
+      res.clamped = 1;
+      res.k = st.clamp_search(c, 1'b0, 1'b1);
+      clamp_result(q_m, q_l, res.k, res.q_virtual);
+    end
+    if (res.clamp_cls != 1) begin
+      res.k_lo = st.clamp_search(c, 1'b0, 1'b0);
+      res.k_hi = st.clamp_search(c, 1'b1, 1'b0);
+    end
     st.cut_x = 0.0;
     st.cut_y = 0.0;
-    res.saturated = st.saturated;
-    clamp = (res.m > 1.0);
-    if (force_clamp >= 0) clamp = force_clamp[0];
-    if (clamp && res.m >= 2147483647.0 / 16777216.0) begin
-      // a saturated margin use removes the correction
-      res.q_virtual = q_m;
-      res.clamped   = 1;
-    end else if (clamp) begin
-      nlerp_real(q_m, q_l, 1.0 / res.m, res.q_virtual);
-      res.clamped = 1;
-    end else begin
-      res.q_virtual = q_l;
-    end
     return res;
   endfunction
 

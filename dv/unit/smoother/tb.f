@@ -5,6 +5,7 @@ rtl/orient/kv_orient_pkg.sv
 rtl/orient/kv_quat_mac.sv
 rtl/orient/kv_smoother_norm.sv
 rtl/orient/kv_smoother_margin.sv
+rtl/orient/kv_smoother_clamp.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 dv/unit/orient/orient_tb_pkg.sv

@@ -362,7 +362,6 @@ module tb_smoother;
     smooth_result_t cand;
     int idx_lo;
     int idx_hi;
-    bit clamp_near;
     quat_to_real(last_qm[n], q_m);
     quat_to_real(fo.q_virtual, got);
     ll = frame_ll[n];
@@ -371,67 +370,63 @@ module tb_smoother;
     // a filter state stored by a frame of the other ll_en is invalid
     v_ok = model_v_ok[n] && (model_v_ll[n] == ll);
     ref_ok = model_ref_ok[n] && (model_v_ll[n] == ll);
-    // nominal step first, then the neighbours the specification allows near a bin edge
-    best = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok, -1,
-                     -1);
-    best_lsb = align_lsb(got, best.q_virtual);
+    // nominal step first, then the neighbours the specification allows near a bin edge, each
+    // with every outcome of the clamp that its tolerance allows
+    best = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok, -1);
+    best_lsb = (best.clamped == fo.clamped) ? align_lsb(got, best.q_virtual) : 1.0e30;
     idx_lo = int'($floor(8.0 * best.m0 - 8.0 / 4096.0));
     idx_hi = int'($floor(8.0 * best.m0 + 8.0 / 4096.0));
-    clamp_near = (best.m > 1.0 - 1.0 / 4096.0) && (best.m < 1.0 + 1.0 / 4096.0);
     for (int i = idx_lo; i <= idx_hi; i++) begin
-      for (int c = -1; c <= (clamp_near ? 1 : -1); c++) begin
-        real lsb;
-        cand = late_step(
-            settings[n],
-            ll,
-            q_m,
-            q_p,
-            model_q_v[n],
-            v_ok,
-            model_q_ref[n],
-            ref_ok,
-            (i < 0) ? 0 : ((i > 7) ? 7 : i),
-            c
-        );
-        lsb = align_lsb(got, cand.q_virtual);
-        if (lsb < best_lsb && cand.clamped == fo.clamped) begin
-          best = cand;
-          best_lsb = lsb;
+      cand = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok,
+                       (i < 0) ? 0 : ((i > 7) ? 7 : i));
+      if (!cand.clamp_run) begin
+        try_outcome(got, cand, cand.q_virtual, 1'b0, -1, best, best_lsb);
+        continue;
+      end
+      if (cand.clamp_cls != 0) try_outcome(got, cand, cand.q_l, 1'b0, -1, best, best_lsb);
+      if (cand.clamp_cls != 1) begin
+        for (int k = cand.k_lo; k <= cand.k_hi; k++) begin
+          real q[4];
+          clamp_result(cand.q_m, cand.q_l, k, q);
+          try_outcome(got, cand, q, 1'b1, k, best, best_lsb);
         end
       end
     end
     if (best_lsb > worst_lsb) worst_lsb = best_lsb;
     check(best_lsb <= Q_TOL_LSB, $sformatf(
-          "stream %0d q_virtual off by %.1f LSB (m0 %.4f m %.4f)", n, best_lsb, best.m0, best.m));
+          "stream %0d q_virtual off by %.1f LSB (m0 %.4f, excess %.4f, k %0d in %0d..%0d)", n,
+          best_lsb, best.m0, best.excess, best.k, best.k_lo, best.k_hi));
     check(fo.clamped == best.clamped, $sformatf(
-          "stream %0d clamped %0b, expected %0b (m %.5f)", n, fo.clamped, best.clamped, best.m));
+          "stream %0d clamped %0b, expected %0b (excess %.5f)", n, fo.clamped, best.clamped,
+          best.excess));
     if (best.clamped) clamps_model++;
     if (fo.clamped) clamps_seen++;
     if (ll) ll_frames++;
     if (ll && fo.clamped && !settings[n].eis_en) ll_clamped_off++;
-    // The clamped correction must sit on the margin. A removed correction is exactly zero,
-    // which the real product of q_m* and q_m can miss by a few units of 2^-60, so a margin
-    // that the table or the row budget uses up whole would count it as over. With the table,
-    // a saturated shift leaves the clamp short of the margin.
-    if ((ll || (settings[n].eis_en && v_ok))
-        && fo.q_virtual != last_qm[n] && !(settings[n].lens_en && best.saturated)) begin
+    // Every test point of the result lies inside its room: the test of the design's own
+    // correction passes, to the tolerance.
+    if (ll || (settings[n].eis_en && v_ok)) begin
       real cm[4];
       real c [4];
       real u;
+      real eps;
+      bit front;
       qconj_real(q_m, cm);
       qmul_real(cm, got, c);
+      if (c[0] < 0.0) for (int i = 0; i < 4; i++) c[i] = -c[i];
       if (ll && !settings[n].eis_en) begin
         settings[n].cut_x = settings[n].budget_room(settings[n].fx, settings[n].out_h,
                                                     settings[n].scale_y);
         settings[n].cut_y = settings[n].budget_room(settings[n].fy, settings[n].out_w,
                                                     settings[n].scale_x);
       end
-      u = settings[n].use_of(c);
+      u = settings[n].clamp_worst(c, 1.0, front);
+      eps = settings[n].clamp_eps();
       settings[n].cut_x = 0.0;
       settings[n].cut_y = 0.0;
       if (u > worst_use) worst_use = u;
-      check(u <= 1.0 + 1.0 / 1024.0, $sformatf("stream %0d correction uses %.5f of the margin", n, u
-            ));
+      check(front && u <= eps, $sformatf(
+            "stream %0d result leaves a test point %.5f (times s.z) past its room", n, u));
     end
     model_q_v[n] = got;
     model_v_ok[n] = 1'b1;
@@ -439,6 +434,20 @@ module tb_smoother;
     model_q_ref[n] = best.q_ref;
     model_ref_ok[n] = best.ref_valid;
   endtask
+
+  // Keep an outcome of the model if it is closer to the design's result and agrees on the clamp.
+  function automatic void try_outcome(real got[4], smooth_result_t cand, real q[4], bit clamped,
+                                      int k, ref smooth_result_t best, ref real best_lsb);
+    real lsb;
+    lsb = align_lsb(got, q);
+    if (lsb < best_lsb && clamped == fo.clamped) begin
+      best = cand;
+      best.q_virtual = q;
+      best.clamped = clamped;
+      if (k >= 0) best.k = k;
+      best_lsb = lsb;
+    end
+  endfunction
 
   function automatic real align_lsb(real got[4], real want[4]);
     real w [4];
@@ -625,6 +634,7 @@ module tb_smoother;
     settings[0].fx = 64'd500 << 16;
     settings[0].fy = 64'd500 << 16;
     settings[0].coef = '{1000, 2000, 4000, 16'h1999, 8000, 12000, 20000, 30000};
+    settings[0].place();
 
     // throughput, seed 19, cycle 121044, stream 0
     p = '{0.999990, -0.000696, 0.000045, 0.004347};
@@ -801,19 +811,20 @@ module tb_smoother;
     check(exp_horizon[0] == stamp, "horizon not on the stamp");
     late_past_horizons();
 
-    // The rows' turn budget: a yaw that uses 0.8 of the x margin clamps once the budget takes
-    // 50 of its 120 pixels, and without the budget it does not.
+    // The rows' turn budget: a yaw that moves the right corners by about 0.8 of the x margin
+    // clamps once the budget takes 50 of its 120 pixels, and without the budget it does not.
     settings[0].margin_x = 120;
     settings[0].margin_y = 80;
     settings[0].ll_budget = 12250;
-    axis_quat(2, 3.44, c);
+    axis_quat(2, 2.5, c);
     qmul_real(a, c, d);
     no_budget = new settings[0];
     no_budget.ll_budget = 0;
-    plain = late_step(no_budget, 1'b1, a, d, a, 1'b0, a, 1'b0, -1, -1);
-    late = late_step(settings[0], 1'b1, a, d, a, 1'b0, a, 1'b0, -1, -1);
-    check(plain.m > 0.7 && plain.m < 0.9 && late.m > 1.2, $sformatf(
-          "budget case set up wrongly: use %.3f without the budget, %.3f with it", plain.m, late.m));
+    plain = late_step(no_budget, 1'b1, a, d, a, 1'b0, a, 1'b0, -1);
+    late = late_step(settings[0], 1'b1, a, d, a, 1'b0, a, 1'b0, -1);
+    check(!plain.clamped && late.clamped, $sformatf(
+          "budget case set up wrongly: excess %.3f without the budget, %.3f with it",
+          plain.excess, late.excess));
     late_frame(a, d);
     check(fo_clamped_last[0], "budget and rotation beyond the margin: not clamped");
     settings[0].ll_budget = 0;
@@ -869,7 +880,7 @@ module tb_smoother;
       quat_to_real(to_q230(c), q_m);
       quat_to_real(to_q230(d), q_p);
       plain = late_step(settings[0], 1'b1, q_m, q_m, model_q_v[0], 1'b1, model_q_ref[0],
-                        model_ref_ok[0], -1, -1);
+                        model_ref_ok[0], -1);
       late_frame(c, d);
       quat_to_real(fo_q_last[0], got);
       check(align_lsb(got, plain.q_virtual) > 4.0 * Q_TOL_LSB, $sformatf(
@@ -943,6 +954,132 @@ module tb_smoother;
     check(ll_clamped_off > 0, "no frame clamped without stabilization");
   endtask
 
+  // MARGIN EXHAUSTION CASES
+  // The source point of output pixel (u, v) of stream n for the measured and virtual cameras,
+  // by Output mapping with a divide, independent of the clamp's own test.
+  function automatic void source_point(int n, int u, int v, real q_m[4], real q_v[4], output real x,
+                                       output real y);
+    real cm[4];
+    real c[4];
+    real d[3];
+    real s[3];
+    real uu;
+    real cr[3];
+    real ud;
+    real fxr;
+    real fyr;
+    real cxr;
+    real cyr;
+    fxr = real'(settings[n].fx) / 65536.0;
+    fyr = real'(settings[n].fy) / 65536.0;
+    cxr = real'(settings[n].cx) / 65536.0;
+    cyr = real'(settings[n].cy) / 65536.0;
+    qconj_real(q_m, cm);
+    qmul_real(cm, q_v, c);
+    qnorm_real(c);
+    d[0] = (real'(settings[n].crop_x) / 256.0 + real'(settings[n].scale_x) / 65536.0
+            * (real'(u) + 0.5) - 0.5 - cxr) / fxr;
+    d[1] = (real'(settings[n].crop_y) / 256.0 + real'(settings[n].scale_y) / 65536.0
+            * (real'(v) + 0.5) - 0.5 - cyr) / fyr;
+    d[2] = 1.0;
+    uu = c[1] * c[1] + c[2] * c[2] + c[3] * c[3];
+    cr = '{c[2] * d[2] - c[3] * d[1], c[3] * d[0] - c[1] * d[2], c[1] * d[1] - c[2] * d[0]};
+    ud = c[1] * d[0] + c[2] * d[1] + c[3] * d[2];
+    for (int a = 0; a < 3; a++) s[a] = (c[0] * c[0] - uu) * d[a] + 2.0 * ud * c[a+1] + 2.0 * c[0] * cr[a];
+    x = cxr + fxr * s[0] / s[2];
+    y = cyr + fyr * s[1] / s[2];
+  endfunction
+
+  // The reported case: a 312x312 source at 30 degrees of half field, the output 256x256 at
+  // scale 1.0 with margins of 27, every coefficient 0x0100, the camera still in frame 0 and
+  // panned by 0.2 to 0.32 rad for frame 1. Then margins of 26 to 40, half fields of 28 to 34
+  // degrees, yaw with pitch and roll, and a principal point off the center. Every corner's
+  // source point must lie inside the crop grown by its margins, and the clamp must reach it.
+  task automatic margin_case(real half_deg, int margin, real yaw, real pitch, real roll,
+                             real offset_x, real offset_y, string what);
+    real still[4];
+    real q[4];
+    real q_m[4];
+    real got[4];
+    real x;
+    real y;
+    real x_lo;
+    real x_hi;
+    real y_lo;
+    real y_hi;
+    real reach;
+    int w;
+    int clamps_before;
+    settings[0].out_w = 256;
+    settings[0].out_h = 256;
+    settings[0].scale_x = 65536;
+    settings[0].scale_y = 65536;
+    settings[0].margin_x = margin;
+    settings[0].margin_y = margin;
+    settings[0].fx = longint'(127.5 / $tan(half_deg * PI / 180.0) * 65536.0 + 0.5);
+    settings[0].fy = settings[0].fx;
+    settings[0].coef = '{256, 256, 256, 256, 256, 256, 256, 256};
+    settings[0].lock = 1'b0;
+    w = 256 + 2 * margin + 2;
+    settings[0].crop_x = (margin + 1) * 256;
+    settings[0].crop_y = (margin + 1) * 256;
+    settings[0].cx = (longint'(w - 1) <<< 15) + longint'(offset_x * 65536.0);
+    settings[0].cy = (longint'(w - 1) <<< 15) + longint'(offset_y * 65536.0);
+    still = '{1.0, 0.0, 0.0, 0.0};
+    chain_quat(2, yaw * 180.0 / PI, 1, pitch * 180.0 / PI, 3, roll * 180.0 / PI, q);
+    settings[0].eis_en = 1'b0;
+    directed_frame(0, still, 1'b0);
+    settings[0].eis_en = 1'b1;
+    clamps_before = clamps_seen;
+    directed_frame(0, q, 1'b0);
+    check(clamps_seen == clamps_before + 1, $sformatf("%s: frame 1 not clamped", what));
+    quat_to_real(last_qm[0], q_m);
+    quat_to_real(fo_q_last[0], got);
+    // the crop grown by its margins, through the outer pixel centers
+    x_lo = real'(margin + 1) - real'(margin);
+    x_hi = real'(margin + 1) + 255.0 + real'(margin);
+    y_lo = x_lo;
+    y_hi = x_hi;
+    reach = -1.0e9;
+    for (int k = 0; k < 4; k++) begin
+      source_point(0, k[0] ? 255 : 0, k[1] ? 255 : 0, q_m, got, x, y);
+      check(x >= x_lo - 1.0 / 64.0 && x <= x_hi + 1.0 / 64.0 && y >= y_lo - 1.0 / 64.0
+            && y <= y_hi + 1.0 / 64.0, $sformatf(
+            "%s: pixel (%0d, %0d) takes its source point at (%.2f, %.2f), outside %.1f..%.1f on a %0dx%0d source",
+            what, k[0] ? 255 : 0, k[1] ? 255 : 0, x, y, x_lo, x_hi, w, w));
+      if (x_lo - x > reach) reach = x_lo - x;
+      if (x - x_hi > reach) reach = x - x_hi;
+      if (y_lo - y > reach) reach = y_lo - y;
+      if (y - y_hi > reach) reach = y - y_hi;
+    end
+    // The search stops within a step of 1/4096 of the correction, well under a pixel here.
+    check(reach > -0.5, $sformatf("%s: the clamped crop stays %.3f pixels short of its margin",
+                                  what, -reach));
+    $display("%s: clamped corner %.3f pixels from the margin", what, reach);
+  endtask
+
+  task automatic margin_cases();
+    margin_case(30.0, 27, 0.2, 0.0, 0.0, 0.0, 0.0, "reported case, 0.2 rad");
+    margin_case(30.0, 27, 0.26, 0.0, 0.0, 0.0, 0.0, "reported case, 0.26 rad");
+    margin_case(30.0, 27, 0.32, 0.0, 0.0, 0.0, 0.0, "reported case, 0.32 rad");
+    margin_case(30.0, 27, -0.25, 0.0, 0.0, 0.0, 0.0, "reported case, left");
+    for (int k = 0; k < 8; k++) begin
+      int margin;
+      real half;
+      margin = 26 + 2 * k;
+      half = 28.0 + 0.75 * real'(k);
+      margin_case(half, margin, 0.2 + 0.015 * real'(k), 0.0, 0.0, 0.0, 0.0,
+                  $sformatf("margin %0d, half field %.2f, yaw", margin, half));
+      margin_case(half, margin, 0.15 + 0.02 * real'(k), (k[0] ? -0.12 : 0.12), 0.0, 0.0, 0.0,
+                  $sformatf("margin %0d, half field %.2f, yaw and pitch", margin, half));
+      margin_case(half, margin, (k[1] ? -0.1 : 0.1), 0.08, (k[0] ? 0.15 : -0.15), 0.0, 0.0,
+                  $sformatf("margin %0d, half field %.2f, yaw, pitch and roll", margin, half));
+    end
+    margin_case(34.0, 32, 0.22, -0.16, 0.0, 0.0, 0.0, "margin 32, half field 34, yaw and pitch");
+    margin_case(31.0, 30, 0.25, 0.05, 0.02, 9.5, -6.25, "principal point off the center");
+    margin_case(31.0, 30, -0.2, -0.1, 0.0, -12.0, 7.0, "principal point off the other way");
+  endtask
+
   // LENS TABLE CASES
   // A frame at p without stabilization, so q_v is p exactly, then a frame at q with it.
   task automatic lens_pair(real p[4], real q[4]);
@@ -955,7 +1092,10 @@ module tb_smoother;
   // The frame at q with the table set, against the same frame without it: the design must
   // follow the table model, and differ from the plain result exactly where the table should
   // change the margin use.
-  task automatic lens_term(string what, real p[4], real q[4], bit expect_change);
+  // expect_change: 1 the table must change the result, 0 it must not, -1 as the model says.
+  int lens_changes;
+
+  task automatic lens_term(string what, real p[4], real q[4], int expect_change);
     real q_m[4];
     real p_lanes[4];
     real got[4];
@@ -968,18 +1108,21 @@ module tb_smoother;
     settings[0].eis_en = 1'b1;
     quat_to_real(to_q230(q), q_m);
     p_lanes = model_q_v[0];
-    with_table = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1, -1);
+    with_table = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1);
     settings[0].lens_en = 1'b0;
-    plain = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1, -1);
+    plain = smooth_step(settings[0], q_m, p_lanes, 1'b1, p_lanes, 1'b0, -1);
     settings[0].lens_en = 1'b1;
     directed_frame(0, q, 1'b0);
     quat_to_real(fo_q_last[0], got);
     d_models = align_lsb(with_table.q_virtual, plain.q_virtual);
     d_plain = align_lsb(got, plain.q_virtual);
-    check((d_models > 4.0 * Q_TOL_LSB) == expect_change, $sformatf(
-          "%s: the table moves the model result by %.1f LSB (m %.4f, without %.4f)", what,
-          d_models, with_table.m, plain.m));
-    if (expect_change) begin
+    if (expect_change >= 0) begin
+      check((d_models > 4.0 * Q_TOL_LSB) == (expect_change == 1), $sformatf(
+            "%s: the table moves the model result by %.1f LSB (excess %.4f, without %.4f)",
+            what, d_models, with_table.excess, plain.excess));
+    end
+    if (d_models > 4.0 * Q_TOL_LSB) lens_changes++;
+    if (d_models > 4.0 * Q_TOL_LSB) begin
       check(d_plain > 4.0 * Q_TOL_LSB, $sformatf("%s: result only %.1f LSB from the one without the table",
                                         what, d_plain));
     end else begin
@@ -997,6 +1140,15 @@ module tb_smoother;
             last_qm[0]));
     end else begin
       check(fo_q_last[0] != last_qm[0], $sformatf("%s: correction removed", what));
+    end
+  endtask
+
+  task automatic used_up_or_pair(string what, real p[4], real q[4], bit used_up);
+    if (used_up) begin
+      lens_used_up(what, p, q, 1'b1);
+    end else begin
+      lens_pair(p, q);
+      check(fo_clamped_last[0], $sformatf("%s: not clamped", what));
     end
   endtask
 
@@ -1066,17 +1218,18 @@ module tb_smoother;
       // too, and every frame is clamped, so the result follows the use.
       settings[0].margin_x = (term == 0) ? 6 : (term == 1) ? 3 : 16;
       settings[0].margin_y = (term == 2) ? 5 : 12;
+      // Each term moves the test of its own axis directly and the other through the keystone
+      // of yaw or pitch, so the model says which frames change, and every term changes some.
+      lens_changes = 0;
       for (int axis = 1; axis < 4; axis++) begin
         for (int sign = -1; sign <= 1; sign += 2) begin
-          bit moves;
-          moves = (axis == 3)
-                || (axis == 2 && (term == 0 || term == 2))
-                || (axis == 1 && (term == 1 || term == 3));
           axis_quat(axis, real'(sign) * ((axis == 3) ? 3.0 : 4.0), q);
           lens_term($sformatf("k term %0d alone, %s %0d", term, axis_name[axis], sign), p, q,
-                    moves);
+                    (axis == 3) ? 1 : -1);
         end
       end
+      check(lens_changes >= 4, $sformatf("k term %0d alone changes only %0d frames", term,
+                                         lens_changes));
     end
 
     // All four terms with mixed signs of the three axes.
@@ -1095,34 +1248,37 @@ module tb_smoother;
     set_table(40, 10, 10, 40, 0, 5 * 256 + 33);
     axis_quat(1, -1.5, q);
     lens_term("ey half the margin", p, q, 1'b1);
+    // A room of 1/256 pixel keeps a sliver of the correction, which the model decides; a room
+    // used up whole takes out every correction that moves a test point outward.
     for (int k = 0; k < 3; k++) begin
       int over;
       over = (k == 0) ? -1 : (k == 1) ? 0 : 700;
       set_table(40, 0, 0, 40, 16 * 256 + over, 0);
       axis_quat(2, -0.6, q);
-      lens_used_up($sformatf("ex margin and %0d/256, yaw", over), p, q, 1'b1);
-      // no shear, so the pitch-free frame leaves ux at zero and the x room does not matter
+      used_up_or_pair($sformatf("ex margin and %0d/256, yaw", over), p, q, over >= 0);
+      // pitch moves the corners of one edge outward in x too (the keystone)
       axis_quat(1, 0.6, q);
-      lens_used_up($sformatf("ex margin and %0d/256, pitch", over), p, q, 1'b0);
+      used_up_or_pair($sformatf("ex margin and %0d/256, pitch", over), p, q, over >= 0);
       set_table(40, 0, 0, 40, 0, 12 * 256 + over);
       axis_quat(1, 0.6, q);
-      lens_used_up($sformatf("ey margin and %0d/256, pitch", over), p, q, 1'b1);
+      used_up_or_pair($sformatf("ey margin and %0d/256, pitch", over), p, q, over >= 0);
       axis_quat(3, -0.4, q);
-      lens_used_up($sformatf("ey margin and %0d/256, roll", over), p, q, 1'b1);
+      used_up_or_pair($sformatf("ey margin and %0d/256, roll", over), p, q, over >= 0);
     end
     // a room of half a pixel and a correction that fits in it, but takes another coefficient
     set_table(40, 0, 0, 40, 16 * 256 - 128, 0);
     axis_quat(2, 0.003, q);
     lens_term("half-pixel room", p, q, 1'b1);
     // A shift below 2^-16 pixel that the stretch takes past it, against a room of zero: the
-    // stretched shift is formed before it is truncated, so the frame is clamped.
+    // margin use of the index forms the stretched shift before it is truncated, and the clamp
+    // may decide either way so close to its limit.
     settings[0].lens_scale_x = 16777215;
     settings[0].coef = '{32768, 32768, 32768, 32768, 32768, 32768, 32768, 32768};
     set_table(96, 0, 0, 0, 16 * 256, 0);
     q = '{1.0, 0.0, 6.0 / 1073741824.0, 0.0};
-    lens_used_up("sub-LSB shift stretched", p, q, 1'b1);
-    // Stretched shifts past 2^15 pixels saturate there, so rooms far wider than any legal
-    // margin still see a use that clamps by the saturated shift.
+    lens_pair(p, q);
+    // The stretched shifts of the margin use saturate past 2^15 pixels, and the clamp's test
+    // terms at the top of their format, so rooms far wider than any legal margin still clamp.
     settings[0].lens_scale_x = 16777215;
     settings[0].lens_scale_y = 16777215;
     set_table(65535, 65535, 65535, 65535, 0, 0);
@@ -1147,12 +1303,14 @@ module tb_smoother;
     end
     settings[0].margin_x = 16;
     settings[0].margin_y = 12;
-    // the largest stretch values, which saturate the use
+    // the largest stretch values, which saturate the margin use and leave the clamp a small
+    // fraction of the correction
     settings[0].lens_scale_x = 16777215;
     settings[0].lens_scale_y = 16777215;
     set_table(65535, 65535, 65535, 65535, 0, 0);
     axis_quat(3, 0.2, q);
-    lens_used_up("largest stretch", p, q, 1'b1);
+    lens_pair(p, q);
+    check(fo_clamped_last[0], "largest stretch: not clamped");
   endtask
 
   task automatic random_lens(int n);
@@ -1218,6 +1376,7 @@ module tb_smoother;
     for (int k = 0; k < 8; k++) begin
       settings[n].coef[k] = 1000 + k * 4000 + $urandom_range(2000);
     end
+    settings[n].place();
   endtask
 
   // Reset with frames waiting, computing and offered, then a frame start in
@@ -1333,6 +1492,8 @@ module tb_smoother;
     if (!$value$plusargs("name=%s", test_name)) test_name = {"smoother_", test_mode};
     if (!$value$plusargs("frames=%d", frames_per_stream)) frames_per_stream = 30;
     watchdog_limit = longint'(frames_per_stream) * 6000 + 200000;
+    // The table cases run some 400 frames one after another, each through the clamp.
+    if (test_mode == "lens_case") watchdog_limit = 2000000;
     imu_cfg = '0;
     imu_cfg.giveup_limit = 24'(giveup_limit);
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -1415,7 +1576,7 @@ module tb_smoother;
         path[0].pan_len   = 0.12;
         path[0].roll_rate = 0.2;
       end
-      "lock_case", "drop_offered", "lens_case", "ll_case": begin
+      "lock_case", "drop_offered", "lens_case", "ll_case", "margin_case": begin
         active_streams = 1;
         flip_percent = 0;
         settings[0] = new();
@@ -1436,6 +1597,8 @@ module tb_smoother;
       lens_cases();
     end else if (test_mode == "ll_case") begin
       late_cases();
+    end else if (test_mode == "margin_case") begin
+      margin_cases();
     end else begin
       fork
         stream_frames(0, 3600);
