@@ -21,6 +21,7 @@ rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
 rtl/orient/kv_smoother_margin.sv
+rtl/orient/kv_smoother_clamp.sv
 rtl/orient/kv_smoother_calc.sv
 rtl/orient/kv_smoother.sv
 rtl/mesh/kv_mesh_pkg.sv

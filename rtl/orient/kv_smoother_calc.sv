@@ -18,6 +18,10 @@ module kv_smoother_calc
     input  logic                        i_lock,
     input  logic  [         31:0]       i_fx,            // Q16.16
     input  logic  [         31:0]       i_fy,
+    input  logic  [         31:0]       i_cx,            // Q16.16, signed
+    input  logic  [         31:0]       i_cy,
+    input  logic  [         23:0]       i_crop_x,        // Q14.8, signed
+    input  logic  [         23:0]       i_crop_y,
     input  logic  [OUT_DIM_W-1:0]       i_out_w,
     input  logic  [OUT_DIM_W-1:0]       i_out_h,
     input  logic  [         17:0]       i_scale_x,       // Q2.16
@@ -44,7 +48,6 @@ module kv_smoother_calc
   localparam int ITERATIONS = 4;
   localparam int USE_W = 32;  // margin use, Q8.24
   localparam logic [USE_W-1:0] USE_ONE = 32'h0100_0000;
-  localparam logic [USE_W-1:0] USE_MAX = 32'h7fff_ffff;
   localparam logic signed [SUM_W-1:0] TWIST_MIN = SUM_W'(64'sd1 << 48);  // 2^-12
 
   typedef enum logic [5:0] {
@@ -67,8 +70,9 @@ module kv_smoother_calc
     ST_LOCK_DONE,
     ST_C1,
     ST_C1_DONE,
-    ST_CLAMP,
-    ST_BETA_WAIT,
+    ST_CL_BEGIN,
+    ST_CL_WB,
+    ST_CL_NEXT,
     ST_BETA_DONE,
     ST_CLAMP_DONE,
     ST_NZ_DOT,
@@ -97,16 +101,15 @@ module kv_smoother_calc
     ST_LL_ROOM,
     ST_LL_BUDGET,
     ST_LL_ROOM_LO,
-    ST_LL_ROOM_HI,
-    ST_LL_RECIP_X,
-    ST_LL_RECIP_Y
+    ST_LL_ROOM_HI
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_ELEM,
     OP_QMUL,
     OP_LERP,
-    OP_STRETCH
+    OP_STRETCH,
+    OP_CLAMP
   } op_e;
 
   // LANES
@@ -164,7 +167,6 @@ module kv_smoother_calc
   logic                   done_r;
   logic                   ref_valid_r;
 
-  logic   [    USE_W-1:0] use_r;
   logic   [    USE_W-1:0] m0_r;
 
   logic   [OUT_DIM_W-1:0] out_w_r;
@@ -195,9 +197,13 @@ module kv_smoother_calc
   logic   [         15:0] u_y_low;
   logic   [    USE_W-1:0] use_x_nxt;
   logic   [    USE_W-1:0] use_y_nxt;
-  logic   [          1:0] recip_seen;
+  logic   [          2:0] recip_seen;
   lane_t                  margin_inverse                                         [2];
-  lane_t                  beta_nxt;
+  lane_t                  stretch                                                [4];
+  recip_t                 recip_fx;
+  recip_t                 recip_fy;
+  logic   [         31:0] room_x;
+  logic   [         31:0] room_y;
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
@@ -218,14 +224,13 @@ module kv_smoother_calc
       .i_out_h         (out_h_r),
       .i_scale_x       (scale_x_r),
       .i_scale_y       (scale_y_r),
+      .i_fx            (i_fx),
+      .i_fy            (i_fy),
       .i_mac_acc       (mac_acc),
-      .i_use           (use_r),
       .i_u_x           (u_x_r),
       .i_u_y           (u_y_r),
       .i_idle          (state_r == ST_IDLE),
       .i_start_step    (state_r == ST_START),
-      .i_c0_step       (state_r == ST_C0),
-      .i_clamp_step    (state_r == ST_CLAMP),
       .i_k_capture     (state_r == ST_LENS_K),
       .i_k_round       (state_r == ST_LENS_UP),
       .i_shift_capture (state_r == ST_USE_S),
@@ -234,10 +239,9 @@ module kv_smoother_calc
       .i_budget_step   (state_r == ST_LL_BUDGET),
       .i_room_low      (state_r == ST_LL_ROOM_LO),
       .i_room_high     (state_r == ST_LL_ROOM_HI),
-      .i_recip_x_step  (state_r == ST_LL_RECIP_X),
-      .i_recip_y_step  (state_r == ST_LL_RECIP_Y),
       .o_lens_en       (lens_en),
       .o_stretch_k     (stretch_k),
+      .o_stretch       (stretch),
       .o_stretch_u     (stretch_u),
       .o_span_x        (span_x),
       .o_span_y        (span_y),
@@ -249,7 +253,57 @@ module kv_smoother_calc
       .o_use_y         (use_y_nxt),
       .o_recip_seen    (recip_seen),
       .o_margin_inverse(margin_inverse),
-      .o_beta          (beta_nxt)
+      .o_recip_fx      (recip_fx),
+      .o_recip_fy      (recip_fy),
+      .o_room_x        (room_x),
+      .o_room_y        (room_y)
+  );
+
+  // MARGIN CLAMP
+  logic          cl_hold;
+  logic   [ 1:0] cl_last_term;
+  lanes_t        cl_a;
+  lanes_t        cl_b;
+  logic          cl_go;
+  logic          cl_done;
+  logic          cl_clamped;
+  logic   [11:0] cl_k;
+
+  assign cl_hold = (state_r == ST_HOLD) && (ret_r == ST_CL_WB);
+
+  kv_smoother_clamp u_clamp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_lens_en  (lens_en),
+      .i_crop_x   (i_crop_x),
+      .i_crop_y   (i_crop_y),
+      .i_cx       (i_cx),
+      .i_cy       (i_cy),
+      .i_fx       (i_fx),
+      .i_fy       (i_fy),
+      .i_scale_x  (scale_x_r),
+      .i_scale_y  (scale_y_r),
+      .i_span_x   (span_x),
+      .i_span_y   (span_y),
+      .i_room_x   (room_x),
+      .i_room_y   (room_y),
+      .i_stretch  (stretch),
+      .i_corr     (corr_r),
+      .i_recip_ok (recip_seen == 3'd4),
+      .i_recip_fx (recip_fx),
+      .i_recip_fy (recip_fy),
+      .i_begin    (state_r == ST_CL_BEGIN),
+      .i_term     (term_r),
+      .i_hold     (cl_hold),
+      .i_write    (state_r == ST_CL_WB),
+      .i_acc      (mac_acc),
+      .o_last_term(cl_last_term),
+      .o_a        (cl_a),
+      .o_b        (cl_b),
+      .o_go       (cl_go),
+      .o_done     (cl_done),
+      .o_clamped  (cl_clamped),
+      .o_k        (cl_k)
   );
 
   // OPERATION ISSUE
@@ -260,6 +314,7 @@ module kv_smoother_calc
       OP_QMUL:    op_terms = 2'd3;
       OP_LERP:    op_terms = 2'd1;
       OP_STRETCH: op_terms = 2'd1;
+      OP_CLAMP:   op_terms = cl_last_term;
       default:    op_terms = 2'd0;
     endcase
   end
@@ -292,6 +347,10 @@ module kv_smoother_calc
           mac_a = {op_a_r[2], op_a_r[3], op_a_r[0], op_a_r[1]};
           mac_b = {stretch_k[2], stretch_k[1], stretch_k[2], stretch_k[1]};
         end
+      end
+      OP_CLAMP: begin
+        mac_a = cl_a;
+        mac_b = cl_b;
       end
       default: begin
       end
@@ -448,7 +507,7 @@ module kv_smoother_calc
                      lane_t'(span_x), lane_t'(i_fy), lane_t'(span_y), lane_t'(i_fx)}, 1'b0, '0,
                      ST_LL_BUDGET);
           end else begin
-            state_r <= ST_LL_RECIP_Y;
+            state_r <= ST_C1;
           end
         end
         ST_LL_BUDGET: begin
@@ -458,12 +517,6 @@ module kv_smoother_calc
           state_r <= ST_LL_ROOM_HI;
         end
         ST_LL_ROOM_HI: begin
-          state_r <= ST_LL_RECIP_X;
-        end
-        ST_LL_RECIP_X: begin
-          state_r <= ST_LL_RECIP_Y;
-        end
-        ST_LL_RECIP_Y: begin
           state_r <= ST_C1;
         end
         ST_ISSUE: begin
@@ -517,7 +570,7 @@ module kv_smoother_calc
             start_op(OP_STRETCH, {lane_t'(u_y_low), lane_t'(u_x_low), lane_t'(u_y16), lane_t'(u_x16)
                      }, {stretch_k[3], stretch_k[0], stretch_k[3], stretch_k[0]}, 1'b0, '0,
                      ST_USE_S);
-          end else if (recip_seen >= 2'd2) begin
+          end else if (recip_seen >= 3'd2) begin
             start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y16), lane_t'(u_x16)}, {
                      lane_t'(0), lane_t'(0), margin_inverse[1], margin_inverse[0]}, 1'b0, '0,
                      ST_USE_C);
@@ -539,17 +592,14 @@ module kv_smoother_calc
           state_r <= ST_USE_R;
         end
         ST_USE_R: begin
-          if (recip_seen >= 2'd2) begin
+          if (recip_seen >= 3'd2) begin
             start_op(OP_ELEM, {lane_t'(0), lane_t'(0), lane_t'(u_y_r), lane_t'(u_x_r)}, {
                      lane_t'(0), lane_t'(0), margin_inverse[1], margin_inverse[0]}, 1'b0, '0,
                      ST_USE_C);
           end
         end
         ST_USE_C: begin
-          use_r <= use_nxt;
-          if (use_ret_r == ST_ALPHA) begin
-            m0_r <= use_nxt;
-          end
+          m0_r    <= use_nxt;
           state_r <= use_ret_r;
         end
 
@@ -613,29 +663,30 @@ module kv_smoother_calc
           end else begin
             corr_r <= acc_round_r;
           end
-          use_ret_r <= ST_CLAMP;
-          state_r   <= ST_USE_A;
+          state_r <= ST_CL_BEGIN;
         end
 
         // clamp
-        ST_CLAMP: begin
-          // A saturated use (a zero margin or a correction of 128 margins) removes
-          // the correction rather than scaling it by a wrong 1 / m.
-          if (use_r == USE_MAX) begin
-            clamped_r <= 1'b1;
-            q_out_r   <= q_meas_r;
-            state_r   <= ST_DONE;
-          end else if (use_r > USE_ONE) begin
-            clamped_r <= 1'b1;
-            state_r   <= ST_BETA_WAIT;
-          end else begin
-            q_out_r <= q_level_r;
-            state_r <= ST_DONE;
-          end
+        ST_CL_BEGIN: begin
+          state_r <= ST_CL_NEXT;
         end
-        ST_BETA_WAIT: begin
-          if (recip_seen == 2'd3) begin
-            start_op(OP_LERP, q_meas_r, q_level_r, 1'b0, beta_nxt, ST_BETA_DONE);
+        ST_CL_WB: begin
+          state_r <= ST_CL_NEXT;
+        end
+        ST_CL_NEXT: begin
+          if (cl_done) begin
+            clamped_r <= cl_clamped;
+            if (!cl_clamped) begin
+              q_out_r <= q_level_r;
+              state_r <= ST_DONE;
+            end else if (cl_k == '0) begin
+              q_out_r <= q_meas_r;
+              state_r <= ST_DONE;
+            end else begin
+              start_op(OP_LERP, q_meas_r, q_level_r, 1'b0, lane_t'({cl_k, 18'd0}), ST_BETA_DONE);
+            end
+          end else if (cl_go) begin
+            start_op(OP_CLAMP, '0, '0, 1'b0, '0, ST_CL_WB);
           end
         end
         ST_BETA_DONE: begin
@@ -713,11 +764,14 @@ module kv_smoother_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
   a_direct_late_latch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_LL_SPAN_A, ST_LL_SPAN_B, ST_LL_ROOM, ST_LL_RECIP_Y}) |-> direct_r);
+    (state_r inside {ST_LL_SPAN_A, ST_LL_SPAN_B, ST_LL_ROOM}) |-> direct_r);
   a_budget_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_LL_BUDGET, ST_LL_ROOM_LO, ST_LL_ROOM_HI, ST_LL_RECIP_X}) |-> budget_r
-        && direct_r);
+    (state_r inside {ST_LL_BUDGET, ST_LL_ROOM_LO, ST_LL_ROOM_HI}) |-> budget_r && direct_r);
+  // The clamp reads the correction of step 6 with its sign fixed.
+  a_clamp_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CL_BEGIN) |-> (corr_r[0] >= 0));
   a_filter_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {ST_C0, ST_ALPHA, ST_LOCK}) |-> !direct_r);

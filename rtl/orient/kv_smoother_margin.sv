@@ -1,4 +1,4 @@
-// Margin use of the smoother: reciprocals, output spans, lens stretch and the use of each margin.
+// Margin use of the smoother: reciprocals, output spans, lens stretch, rooms and the use of each margin.
 module kv_smoother_margin
   import kv_pkg::*;
   import kv_orient_pkg::*;
@@ -17,18 +17,17 @@ module kv_smoother_margin
     input logic [OUT_DIM_W-1:0] i_out_h,
     input logic [         17:0] i_scale_x,   // Q2.16
     input logic [         17:0] i_scale_y,
+    input logic [         31:0] i_fx,        // Q16.16
+    input logic [         31:0] i_fy,
 
     // lane results and sequencer registers
     input acc_t        i_mac_acc[4],
     input logic [31:0] i_u_x,         // shifts of the margin use
     input logic [31:0] i_u_y,
-    input logic [31:0] i_use,         // larger margin use
 
     // steps of the sequencer
     input logic i_idle,           // frame settings are taken
-    input logic i_start_step,     // reciprocal of the x margin
-    input logic i_c0_step,        // reciprocal of the y margin
-    input logic i_clamp_step,     // reciprocal of the margin use
+    input logic i_start_step,     // reciprocals of the margins and the focal lengths
     input logic i_k_capture,      // stretch sums are copied
     input logic i_k_round,        // stretch values are rounded up
     input logic i_shift_capture,  // stretched shifts are copied
@@ -37,27 +36,28 @@ module kv_smoother_margin
     input logic i_budget_step,    // budget spans bx and by are copied
     input logic i_room_low,       // low half of the rooms less the budget
     input logic i_room_high,      // high half
-    input logic i_recip_x_step,   // reciprocal of the x room less the budget
-    input logic i_recip_y_step,   // reciprocal of the y room, less the budget if any
 
-    output logic         o_lens_en,
-    output lane_t        o_stretch_k     [4],  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
-    output logic  [31:0] o_stretch_u     [2],  // stretched shifts
-    output logic  [31:0] o_span_x,             // out_w * scale_x, Q15.16
-    output logic  [31:0] o_span_y,
-    output logic  [31:0] o_u_x16,              // shifts, 16 fraction bits
-    output logic  [31:0] o_u_y16,
-    output logic  [15:0] o_u_x_low,            // fraction bits 17 to 32, for the stretch
-    output logic  [15:0] o_u_y_low,
-    output logic  [31:0] o_use_x,              // margin use, Q8.24
-    output logic  [31:0] o_use_y,
-    output logic  [ 1:0] o_recip_seen,         // reciprocals returned since the start step
-    output lane_t        o_margin_inverse[2],  // reciprocal mantissas of the margins
-    output lane_t        o_beta                // clamp weight, 1 / use
+    output logic          o_lens_en,
+    output lane_t         o_stretch_k     [4],  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
+    output lane_t         o_stretch       [4],  // kxx', kxy', kyx', kyy', Q15.16
+    output logic   [31:0] o_stretch_u     [2],  // stretched shifts
+    output logic   [31:0] o_span_x,             // out_w * scale_x, Q15.16
+    output logic   [31:0] o_span_y,
+    output logic   [31:0] o_u_x16,              // shifts, 16 fraction bits
+    output logic   [31:0] o_u_y16,
+    output logic   [15:0] o_u_x_low,            // fraction bits 17 to 32, for the stretch
+    output logic   [15:0] o_u_y_low,
+    output logic   [31:0] o_use_x,              // margin use, Q8.24
+    output logic   [31:0] o_use_y,
+    output logic   [ 2:0] o_recip_seen,         // reciprocals returned since the start step
+    output lane_t         o_margin_inverse[2],  // reciprocal mantissas of the margins
+    output recip_t        o_recip_fx,           // reciprocals of the focal lengths
+    output recip_t        o_recip_fy,
+    output logic   [31:0] o_room_x,             // rooms of the clamp, Q16.16
+    output logic   [31:0] o_room_y
 );
 
   localparam int USE_W = 32;  // margin use, Q8.24
-  localparam logic [USE_W-1:0] USE_ONE = 32'h0100_0000;
   localparam logic [USE_W-1:0] USE_MAX = 32'h7fff_ffff;
 
   // LENS TABLE
@@ -76,6 +76,7 @@ module kv_smoother_margin
   logic [31:0] room_x;  // zero where the table uses the margin up
   logic [31:0] room_y;
   lane_t stretch_k_r[4];
+  lane_t stretch_r[4];
   // The lane sums are copied before they are added, so these adds keep apart from those that
   // read the lanes directly.
   logic [STRETCH_W-1:0] lens_cap_r[4];
@@ -114,6 +115,9 @@ module kv_smoother_margin
       stretch_k_r[1] <= lane_t'((K_SUM_W'(lens_cap_r[1]) + K_UP) >> K_SHIFT);
       stretch_k_r[2] <= lane_t'((K_SUM_W'(lens_cap_r[2]) + K_UP) >> K_SHIFT);
       stretch_k_r[3] <= lane_t'((K_SUM_W'(lens_cap_r[3]) + K_ONE_UP) >> K_SHIFT);
+      for (int c = 0; c < 4; c++) begin
+        stretch_r[c] <= lane_t'((K_SUM_W'(lens_cap_r[c]) + K_UP) >> K_SHIFT);
+      end
     end
   end
 
@@ -143,31 +147,38 @@ module kv_smoother_margin
 
   assign o_lens_en   = lens_en_r;
   assign o_stretch_k = stretch_k_r;
+  assign o_stretch   = stretch_r;
 
   // RECIPROCALS
+  // The start step issues the two rooms and the two focal lengths on consecutive cycles, and
+  // they return in that order.
+  localparam int RECIPS = 4;
+
   logic          recip_start;
   logic   [31:0] recip_x;
   logic          recip_valid;
   logic   [31:0] recip_mant;
   logic   [ 4:0] recip_exp;
   logic          recip_zero;
-  logic   [ 1:0] recip_seen_r;
+  logic   [ 2:0] issue_r;
+  logic   [ 2:0] recip_seen_r;
   recip_t        margin_recip_r[2];
   logic          margin_zero_r [2];
-  recip_t        beta_recip_r;
+  recip_t        recip_fx_r;
+  recip_t        recip_fy_r;
+  logic   [31:0] fx_r;
+  logic   [31:0] fy_r;
 
-  // The rooms are held in Q16.8, or in Q16.16 less the budget, and the use shift takes the
-  // scale of each.
+  // The rooms are held in Q16.8, and the use shift takes their scale.
   localparam int USE_SHIFT_W = 6;
   localparam int ROOM_SHIFT = 14;
-  localparam int FINE_SHIFT = 6;
 
   logic [USE_SHIFT_W-1:0] use_shift_nxt;
   logic [USE_SHIFT_W-1:0] use_shift_r[2];
   logic [31:0] fine_x_r;  // rooms less the budget, Q16.16
   logic [31:0] fine_y_r;
 
-  assign use_shift_nxt = USE_SHIFT_W'(fine_r ? FINE_SHIFT : ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
+  assign use_shift_nxt = USE_SHIFT_W'(ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
 
   kv_recip u_recip (
       .i_clk  (i_clk),
@@ -180,22 +191,34 @@ module kv_smoother_margin
       .o_zero (recip_zero)
   );
 
-  // With the budget, the x room is known only after the budget step, so the start step leaves it.
-  assign recip_start = (i_start_step && !fine_r) || i_c0_step || i_recip_x_step
-                     || i_recip_y_step || (i_clamp_step && (i_use > USE_ONE) && (i_use != USE_MAX));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+    end else if (i_start_step) begin
+      issue_r <= 3'd1;
+    end else if (issue_r != '0 && issue_r != 3'(RECIPS)) begin
+      issue_r <= issue_r + 1'b1;
+    end else begin
+      issue_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_idle) begin
+      fx_r <= i_fx;
+      fy_r <= i_fy;
+    end
+  end
+
+  assign recip_start = i_start_step || ((issue_r != '0) && (issue_r != 3'(RECIPS)));
 
   always_comb begin
-    if (i_start_step) begin
-      recip_x = room_x;
-    end else if (i_c0_step) begin
-      recip_x = room_y;
-    end else if (i_recip_x_step) begin
-      recip_x = fine_x_r;
-    end else if (i_recip_y_step) begin
-      recip_x = fine_r ? fine_y_r : room_y;
-    end else begin
-      recip_x = i_use;
-    end
+    unique case (issue_r)
+      3'd1: recip_x = room_y;
+      3'd2: recip_x = fx_r;
+      3'd3: recip_x = fy_r;
+      default: recip_x = room_x;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -203,7 +226,7 @@ module kv_smoother_margin
       recip_seen_r <= '0;
     end else if (i_start_step) begin
       recip_seen_r <= '0;
-    end else if (recip_valid && (recip_seen_r != 2'd3)) begin
+    end else if (recip_valid && (recip_seen_r != 3'(RECIPS))) begin
       recip_seen_r <= recip_seen_r + 1'b1;
     end
   end
@@ -211,18 +234,21 @@ module kv_smoother_margin
   always_ff @(posedge i_clk) begin
     if (recip_valid) begin
       unique case (recip_seen_r)
-        2'd0: begin
+        3'd0: begin
           margin_recip_r[0] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[0]  <= recip_zero;
           use_shift_r[0]    <= use_shift_nxt;
         end
-        2'd1: begin
+        3'd1: begin
           margin_recip_r[1] <= '{mant: recip_mant, exp: recip_exp};
           margin_zero_r[1]  <= recip_zero;
           use_shift_r[1]    <= use_shift_nxt;
         end
+        3'd2: begin
+          recip_fx_r <= '{mant: recip_mant, exp: recip_exp};
+        end
         default: begin
-          beta_recip_r <= '{mant: recip_mant, exp: recip_exp};
+          recip_fy_r <= '{mant: recip_mant, exp: recip_exp};
         end
       endcase
     end
@@ -232,10 +258,15 @@ module kv_smoother_margin
     for (int k = 0; k < 2; k++) begin
       o_margin_inverse[k] = lane_t'({1'b0, margin_recip_r[k].mant[31:1]});
     end
-    o_beta = lane_t'({1'b0, beta_recip_r.mant} >> (int'(beta_recip_r.exp) - 23));
   end
 
   assign o_recip_seen = recip_seen_r;
+  assign o_recip_fx = recip_fx_r;
+  assign o_recip_fy = recip_fy_r;
+
+  // The clamp's rooms take the budget only with it.
+  assign o_room_x = fine_r ? fine_x_r : {room_x[23:0], 8'd0};
+  assign o_room_y = fine_r ? fine_y_r : {room_y[23:0], 8'd0};
 
   // MARGIN USE ARITHMETIC
   // The span terms are summed in two halves, the low one in the hold step.
@@ -368,7 +399,8 @@ module kv_smoother_margin
                  && (fine_sum[1][FINE_W-1] || (fine_sum[1][FINE_W-2:32] == '0)));
   a_budget_steps_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_budget_step || i_room_low || i_room_high || i_recip_x_step |-> fine_r);
+    i_budget_step || i_room_low || i_room_high |-> fine_r);
+
   // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
   a_stretch_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -392,8 +424,6 @@ module kv_smoother_margin
       {
         i_idle,
         i_start_step,
-        i_c0_step,
-        i_clamp_step,
         i_k_capture,
         i_k_round,
         i_shift_capture,
@@ -401,9 +431,7 @@ module kv_smoother_margin
         i_shift_high,
         i_budget_step,
         i_room_low,
-        i_room_high,
-        i_recip_x_step,
-        i_recip_y_step
+        i_room_high
       }
   ));
 `endif
