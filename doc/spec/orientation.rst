@@ -574,9 +574,10 @@ the readout is not part of the test, so in a fast pan the lower rows can still
 leave the source by that turn.
 
 The test runs on the smoother's multipliers. A frame that goes through steps 6
-and 7 spends about 300 cycles, about 800 with the table, setting up the parts
-of its tests, and about 60 cycles (75 with the table) on each candidate. A
-frame that passes tests one candidate, and a clamped frame 13.
+and 7 spends about 220 cycles, about 600 with the table, setting up the parts
+of its tests, and about 75 cycles (90 with the table) on each candidate. A
+frame that passes tests one candidate and a clamped frame 13, so the clamp
+takes up to about 1,200 cycles, and 1,750 with the table.
 
 Late latch
 ^^^^^^^^^^
