@@ -1136,6 +1136,57 @@ horizon, a re-read frame, the budget clamp, the smoother's clamp with
 stabilization off and a change of ``ll_en``. A span exactly at the limit and a
 horizon on a stamp are left to the unit tests.
 
+Margin clamp
+------------
+
+The smoother's unit testbench models the clamp of Orientation, Margin clamp in
+real arithmetic: the test points from each stream's crop and principal point,
+the quadratic tests of every candidate and the search of the factor. Where a
+test lies within its tolerance of its limit, the model runs the search with
+every undecided test failing and with every one passing, and takes the
+design's result if it matches ``nlerp(q_m, q_l, k / 4096)`` within 2^-24 for a
+``k`` between the two. The correction of every result that went through the
+clamp must pass its own test, to the tolerance. The random tests place each
+stream's crop centered on a source just large enough for it and its margins,
+with the principal point at the source's center.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - checks
+   * - ``smoother_margin_case``
+     - the reported case (a 312x312 source at 30 degrees of half field, 256x256
+       at scale 1.0, margins of 27, every coefficient ``0x0100``, the camera
+       still in frame 0 and panned by 0.2 to 0.32 rad for frame 1, either way),
+       margins of 26 to 40 at half fields of 28 to 34 degrees under yaw, yaw
+       and pitch, and yaw, pitch and roll, and a principal point off the
+       center; each frame clamped, every corner pixel's source point,
+       projected with a divide, inside the crop grown by its margins to 1/64
+       pixel, and the clamped corner within half a pixel of that edge
+   * - ``smoother_lens_case``
+     - each stretch value alone and all four together against yaw, pitch and
+       roll, with the table changing the clamped result wherever the model
+       says so; rooms that the extents use up whole, where every correction
+       that moves a test point outward is taken out (pitch as well, which
+       moves the corners of one edge outward in x)
+   * - ``smoother_ll_case``
+     - the budget case: a yaw that moves the right corners by about 0.8 of
+       the x margin clamps only with the rows' budget
+   * - ``smoother_pan``, ``smoother_lens``, ``smoother_ll_lens``
+     - random frames during pans with the clamp engaged, with and without the
+       table and late latch
+
+``smoother_margin_case`` fails on the clamp by the small-angle use: the reported
+frame is clamped with its corner pixel (255, 0) at x = 322.05 on the 312x312
+source, and every case of the test leaves a corner pixels outside (967 checks
+passed, 121 failed). On the corner clamp every clamped corner ends within
+0.03 pixel inside its edge. The smoother rows of the fault table (M20, M21,
+M32, M47, M48 and M57) were run again on the corner clamp with
+``tools/run_mutants.py --all`` given a table of those rows alone, and every one
+was killed by the smoother unit list.
+
 Lost and back-to-back SOF pulses
 --------------------------------
 
@@ -2136,7 +2187,8 @@ run again for the table and is copied from the README's measured results.
      - ``make test``
    * - path smoother, margin clamp, horizon lock
      - ``kv_smoother``
-     - ``margin_pan``, ``one_horizon_lock``, ``drop_storm``
+     - ``margin_pan``, ``one_horizon_lock``, ``drop_storm``, and the unit
+       tests of Margin clamp
      - ``make test``
    * - mesh: homography, two-iteration rolling-shutter solve, Newton
        reciprocal, two rows buffered
