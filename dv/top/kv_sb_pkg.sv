@@ -97,6 +97,164 @@ package kv_sb_pkg;
                                            kv_frame_state frame);
   endclass
 
+  // WAY AND RESERVE CLAIMS
+  // Frames, Ways and MSHR reserves, followed at the level of commits, frame begins, frame ends
+  // and refusals. Tests tell it of every commit. A begin takes the pending bank when the frame
+  // runs with it and the active bank otherwise, and aborts are not followed.
+  class kv_way_model;
+    localparam int MSHRS = 128;
+    kv_stream_config active[4];
+    kv_stream_config pending[4];
+    bit              pending_legal[4];  // the pending bank passes every field rule
+    bit [7:0]        held[4];
+    bit              blocked[4];  // refused, until the next commit
+    bit              busy[4];  // a frame runs or drains
+    int              refusals[4];
+    int              begins[4];
+    int              faults = 0;
+    int              checks = 0;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (held[n]) begin
+        active[n] = null;
+        pending[n] = null;
+        pending_legal[n] = 0;
+        held[n] = '0;
+        blocked[n] = 0;
+        busy[n] = 0;
+        refusals[n] = 0;
+        begins[n] = 0;
+      end
+    endfunction
+
+    function kv_way_model copy();
+      kv_way_model other;
+      other = new this;
+      return other;
+    endfunction
+
+    function bit disabled(int n);
+      return active[n] == null || !active[n].enable || (pending[n] != null && !pending[n].enable);
+    endfunction
+
+    // Held ways between frames, cut as the pending bank and a refusal allow.
+    function void cut(int n);
+      if (busy[n]) return;
+      if (blocked[n] || active[n] == null || !active[n].enable) held[n] = '0;
+      else if (pending[n] != null) held[n] &= pending[n].way_mask;
+    endfunction
+
+    function bit [7:0] way_claim(int n);
+      if (blocked[n] || disabled(n)) return '0;
+      return (pending[n] != null) ? (held[n] & pending[n].way_mask) : held[n];
+    endfunction
+
+    function int reserve_claim(int n);
+      if (blocked[n] || disabled(n)) return 0;
+      if (pending[n] != null && pending[n].mshr_reserve < active[n].mshr_reserve)
+        return pending[n].mshr_reserve;
+      return active[n].mshr_reserve;
+    endfunction
+
+    function void commit(int n, kv_stream_config cfg, bit legal);
+      pending[n] = cfg;
+      pending_legal[n] = legal;
+      blocked[n] = 0;
+      cut(n);
+    endfunction
+
+    // The bank that the next handover of stream n applies.
+    function kv_stream_config next_bank(int n);
+      return (pending[n] != null) ? pending[n] : active[n];
+    endfunction
+
+    // Why the handover of stream n with a bank is refused, or an empty string.
+    function string refusal(int n, kv_stream_config cfg);
+      int sum;
+      if (cfg == pending[n] && !pending_legal[n]) return "field rule";
+      sum = cfg.mshr_reserve;
+      for (int m = 0; m < 4; m++) begin
+        if (m == n) continue;
+        if ((cfg.way_mask & way_claim(m)) != 0)
+          return $sformatf("ways 0x%02h meet the claim 0x%02h of stream %0d", cfg.way_mask,
+                           way_claim(m), m);
+        sum += reserve_claim(m);
+      end
+      if (sum > MSHRS) return $sformatf("reserve %0d with the claims of the others is %0d",
+                                        cfg.mshr_reserve, sum);
+      return "";
+    endfunction
+
+    function string expect_handover(int n);
+      if (next_bank(n) == null) return "no bank";
+      return refusal(n, next_bank(n));
+    endfunction
+
+    // Ways that another stream holds now.
+    function bit [7:0] held_by_others(int n);
+      bit [7:0] ways = '0;
+      for (int m = 0; m < 4; m++) if (m != n) ways |= held[m];
+      return ways;
+    endfunction
+
+    function void granted(int n, kv_stream_config cfg);
+      if (pending[n] != null && cfg == pending[n]) pending[n] = null;
+      active[n] = cfg;
+      held[n] = cfg.way_mask;
+      busy[n] = 1;
+      begins[n]++;
+    endfunction
+
+    function void refused(int n);
+      blocked[n] = 1;
+      held[n] = '0;
+      refusals[n]++;
+    endfunction
+
+    function void ended(int n);
+      busy[n] = 0;
+      cut(n);
+    endfunction
+
+    // A frame begin seen at o_frame_start: the bank must pass the claim rules and take no way
+    // that another stream holds.
+    function void began(int n, kv_stream_config cfg, longint cycle);
+      string why;
+      bit [7:0] others;
+      why = refusal(n, cfg);
+      others = held_by_others(n);
+      checks++;
+      if (why != "" || (cfg.way_mask & others) != 0) begin
+        faults++;
+        kv_report::error($sformatf("cycle %0d stream %0d began on ways 0x%02h with other streams holding 0x%02h%s",
+                                   cycle, n, cfg.way_mask, others, (why == "") ? "" : {", but ", why}));
+      end else kv_report::check(1, "");
+      granted(n, cfg);
+    endfunction
+
+    // A frame_dropped event. Without a frame it is a refusal at the check or the handover, which
+    // the bank must deserve.
+    function void dropped(int n, int code, longint cycle);
+      string why;
+      if (busy[n]) begin
+        ended(n);
+        return;
+      end
+      checks++;
+      why = (next_bank(n) == null) ? "" : refusal(n, next_bank(n));
+      if (code != int'(ERR_CONFIG) || why == "") begin
+        faults++;
+        kv_report::error($sformatf("cycle %0d stream %0d dropped with error %0d and no frame, model %s",
+                                   cycle, n, code, (why == "") ? "expects no refusal" : why));
+      end else kv_report::check(1, "");
+      refused(n);
+    endfunction
+  endclass
+
   // ONE TIMED PREVIEW BAND
   typedef struct {
     int     stream;
@@ -124,6 +282,7 @@ package kv_sb_pkg;
     kv_stream_config   active_cfg[4];
     kv_imu_config      imu_cfg;
     kv_frame_rule      frame_rule;
+    kv_way_model       ways;  // claim rules, when a test follows them
 
     // observation state
     int            imu_fed = 0;
@@ -156,6 +315,7 @@ package kv_sb_pkg;
     int            fo_count = 0;
     int            clamp_count[4];
     int            give_ups = 0;
+    int            early_discards = 0;  // samples accepted below the group delay
     int            drops_noted = 0;
     bit            verbose_latency = 0;
     int            early_answers = 0;
@@ -264,6 +424,8 @@ package kv_sb_pkg;
       end
       newest_stamp[0] = 0;
       newest_stamp[1] = 0;
+      early_discards = 0;
+      if (ways != null) ways.reset();
       span_cycles.delete();
       foreach (budget_min[n]) begin
         budget_min[n] = 0;
@@ -293,6 +455,15 @@ package kv_sb_pkg;
       while (imu_fed < imu.accepted.size()) begin
         kv_imu_sample sample;
         sample = imu.accepted[imu_fed];
+        // A sample accepted while the timebase is still below the group delay would be stamped
+        // past 2^64. It is discarded with a gap event and does not become prev.
+        if (unsigned'(sample.stamp) < unsigned'(orient.group_delay)) begin
+          orient.gaps++;
+          orient.discarded++;
+          early_discards++;
+          imu_fed++;
+          continue;
+        end
         orient.add_sample(sample.stamp, sample.raw, sample.count);
         if (extrap_dump != 0)
           $fdisplay(extrap_dump, "S %s %0d %0d %0d %0d", kv_report::test_name,
@@ -619,6 +790,7 @@ package kv_sb_pkg;
         return;
       end
       if (frame.src == null) frame.src = src_cfg[frame.cfg.source];
+      if (ways != null) ways.began(n, frame.cfg, cycle);
       kv_report::check(record.running == 1'b0 || record.running == 1'b1, "frame record known");
       kv_report::check(record.frame_id == 8'(frames_begun[n]),
                        $sformatf("stream %0d frame_id %0d, expected %0d", n, record.frame_id,
@@ -1687,6 +1859,8 @@ package kv_sb_pkg;
           last_error[n] = int'(events[n].error);
         end
         if (events[n].frame_skipped === 1'b1) skipped_count[n]++;
+        if (ways != null && events[n].frame_done === 1'b1) ways.ended(n);
+        if (ways != null && events[n].frame_dropped === 1'b1) ways.dropped(n, int'(events[n].error), cycle);
         if (clamp[n] === 1'b1) clamp_events[n]++;
       end
       if (gap === 1'b1) begin
