@@ -506,6 +506,7 @@ package kv_rand_pkg;
 
     function new(kv_scoreboard sb);
       this.sb = sb;
+      if (sb.ways == null) sb.ways = new();
       frame_cover = new();
       reset();
     endfunction
@@ -547,6 +548,17 @@ package kv_rand_pkg;
           entry.gen = gen[cfg[n].source];
           entry.cycle = cycle;
           pending[n].push_back(entry);
+          sb.ways.commit(n, cfg[n], config_error(cfg[n], src[cfg[n].source]) == "" &&
+                         lens_error(cfg[n], src[cfg[n].source], 1) == "");
+        end
+
+      // A legal bank must not meet the claims of the other streams, or it would be refused.
+      for (int n = 0; n < 4; n++)
+        if (streams[n] && sb.ways.pending_legal[n]) begin
+          string why;
+          why = sb.ways.refusal(n, cfg[n]);
+          kv_report::check(why == "", $sformatf("stream %0d drawn a bank that the claim rules refuse: %s",
+                                                n, why));
         end
     endfunction
 
