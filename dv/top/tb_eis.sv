@@ -350,10 +350,18 @@ module tb_eis;
     return cfg;
   endfunction
 
-  task automatic apply_reset(int length);
+  // With release_timebase set, the timebase holds that value in the first cycle with reset
+  // released and counts from there.
+  task automatic apply_reset(int length, longint release_timebase = -1);
     rst_n <= 1'b0;
     mem.reset(1);
-    repeat (length) @(posedge clk);
+    repeat (length - 1) @(posedge clk);
+    if (release_timebase >= 0) begin
+      timebase_value <= 64'(release_timebase);
+      timebase_load <= 1'b1;
+    end
+    @(posedge clk);
+    timebase_load <= 1'b0;
     // Stop the gyro only once the units are in reset, because a sample it offers must stay
     // valid until TREADY or reset takes it.
     imu_gen.enabled = 0;
@@ -1000,6 +1008,7 @@ module tb_eis;
   `include "tests_closure.svh"
   `include "tests_band.svh"
   `include "tests_latch.svh"
+  `include "tests_control.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1073,6 +1082,7 @@ module tb_eis;
         if (!found) closure_tests(test_name, found);
         if (!found) band_tests(test_name, found);
         if (!found) latch_tests(test_name, found);
+        if (!found) control_tests(test_name, found);
 `ifdef KV_GATE
         if (!found) gate_tests(test_name, found);
 `endif
