@@ -120,7 +120,7 @@
       int begun, expected;
       if (k > 0) ctl_wait_idle(2'b01, 4'b0001, 200, 80000, "before the SOF");
       begun = sb.frames_begun[0];
-      ctl_next_sof(0, 80000, sof);
+      ctl_next_sof(0, 100000, sof);
       if (sof < 0) return;
       setup = sof + offsets[k];
       ctl_read_at(12'(STM_STATUS_BASE + ST_STATUS), setup, value);
@@ -239,9 +239,10 @@
     longint sof[2], drop_at, start;
     int order[2];
     int refused, other, begun;
+    // Two frames side by side take about 60,000 cycles, so each source period is 84,576.
     iso_sources(64, 64, 3);
-    producer[0].vblank = 20000;
-    producer[1].vblank = 20000;
+    producer[0].vblank = 60000;
+    producer[1].vblank = 60000;
     sb.ways = new();
     fork
       iso_monitor();
@@ -279,8 +280,8 @@
 
     begun = sb.frames_begun[other];
     fork
-      ctl_next_sof(0, 80000, sof[0]);
-      ctl_next_sof(1, 80000, sof[1]);
+      ctl_next_sof(0, 100000, sof[0]);
+      ctl_next_sof(1, 100000, sof[1]);
     join
     kv_report::note($sformatf("SOFs in cycles %0d and %0d", sof[0], sof[1]));
     if (sof[0] < 0 || sof[1] < 0) return;
@@ -320,7 +321,7 @@
       int refused_begun;
       longint next;
       refused_begun = sb.frames_begun[refused];
-      ctl_next_sof(refused, 80000, next);
+      ctl_next_sof(refused, 100000, next);
       repeat (200) @(posedge clk);
       kv_report::check(sb.frames_begun[refused] == refused_begun && iso_drop_codes[refused].size() == 1,
                        $sformatf("stream %0d after its next SOF: %0d frames begun, %0d drops", refused,
@@ -343,7 +344,7 @@
       ctl_commit_one(refused, recovery);
       why = sb.ways.expect_handover(refused);
       kv_report::check(why == "", $sformatf("model refuses the recovery bank: %s", why));
-      iso_wait_checked(refused, sb.frames_checked[refused] + 1, 120000, "recovery bank");
+      iso_wait_checked(refused, sb.frames_checked[refused] + 1, 200000, "recovery bank");
     end
     iso_wait_checked(other, begun + 2, 80000, "second frame of the bank that fits");
     ctl_expect_refusals(0, "end");
@@ -360,9 +361,10 @@
     string why;
     longint sof, next;
     int begun;
+    // Two frames side by side take about 60,000 cycles, so each source period is 84,576.
     iso_sources(64, 64, 3);
-    producer[0].vblank = 20000;
-    producer[1].vblank = 20000;
+    producer[0].vblank = 60000;
+    producer[1].vblank = 60000;
     sb.ways = new();
     fork
       iso_monitor();
@@ -389,7 +391,7 @@
     kv_report::note($sformatf("model: stream 1 '%s'", why));
     kv_report::check(why != "", "model grants a bank that meets the claim of idle stream 0");
 
-    ctl_next_sof(1, 80000, sof);
+    ctl_next_sof(1, 100000, sof);
     if (sof < 0) return;
     begin
       longint deadline;
@@ -411,7 +413,7 @@
 
     // Blocked until a new commit: its next event is ignored, and the old mask runs again.
     begun = sb.frames_begun[1];
-    ctl_next_sof(1, 80000, next);
+    ctl_next_sof(1, 100000, next);
     repeat (200) @(posedge clk);
     kv_report::check(sb.frames_begun[1] == begun && iso_drop_codes[1].size() == 1,
                      $sformatf("stream 1 after its next SOF: %0d frames begun, %0d drops",
@@ -420,7 +422,7 @@
     ctl_commit_one(1, recovery);
     why = sb.ways.expect_handover(1);
     kv_report::check(why == "", $sformatf("model refuses the old bank again: %s", why));
-    iso_wait_checked(1, sb.frames_checked[1] + 1, 120000, "bank committed again");
+    iso_wait_checked(1, sb.frames_checked[1] + 1, 200000, "bank committed again");
     ctl_expect_refusals(1, "end");
     kv_report::check(sb.ways.faults == 0 && sb.ways.checks > 0,
                      $sformatf("way model: %0d faults in %0d checks", sb.ways.faults, sb.ways.checks));
@@ -436,10 +438,11 @@
     longint sof, freed, start, second;
     int begun[4];
     string why[4];
-    iso_sources(48, 160, 3);
-    // Stream 2 reads up to about row 335 of source 1, so its frame ends near cycle 56,000. The
-    // second SOF of source 0 comes near cycle 34,000, while it runs.
-    producer[0].vblank = 12000;
+    iso_sources(48, 240, 3);
+    // Stream 2 reads up to about row 335 of source 1, so its frame ends near cycle 82,000. The
+    // second SOF of source 0 comes near cycle 62,000, while it runs, and stream 1 has long
+    // finished its first frame by then.
+    producer[0].vblank = 40000;
     sb.ways = new();
     fork
       iso_monitor();
@@ -452,7 +455,7 @@
     producer[1].start(2000);
     producer[0].start(4000);
     iso_wait_checked(1, 1, 60000, "first frame");
-    ctl_wait_idle(2'b01, 4'b0010, 2000, 40000, "before the commit");
+    ctl_wait_idle(2'b01, 4'b0010, 2000, 60000, "before the commit");
     kv_report::check(sb.frames_begun[2] == 1 && sb.frames_checked[2] == 0,
                      "stream 2 not in its first frame at the commit");
 
