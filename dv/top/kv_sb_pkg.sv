@@ -141,6 +141,19 @@ package kv_sb_pkg;
       return active[n] == null || !active[n].enable || (pending[n] != null && !pending[n].enable);
     endfunction
 
+    // Claims outside a handover. In its handover a stream claims the whole mask and the reserve of
+    // the bank it applies, which the model does not time, so a refusal is also accepted when that
+    // larger claim explains it.
+    function bit [7:0] handover_way_claim(int n);
+      if (blocked[n] || busy[n] || next_bank(n) == null || !next_bank(n).enable) return way_claim(n);
+      return way_claim(n) | next_bank(n).way_mask;
+    endfunction
+
+    function int handover_reserve_claim(int n);
+      if (blocked[n] || busy[n] || next_bank(n) == null || !next_bank(n).enable) return reserve_claim(n);
+      return (next_bank(n).mshr_reserve > reserve_claim(n)) ? next_bank(n).mshr_reserve : reserve_claim(n);
+    endfunction
+
     // Held ways between frames, cut as the pending bank and a refusal allow.
     function void cut(int n);
       if (busy[n]) return;
@@ -172,17 +185,19 @@ package kv_sb_pkg;
       return (pending[n] != null) ? pending[n] : active[n];
     endfunction
 
-    // Why the handover of stream n with a bank is refused, or an empty string.
-    function string refusal(int n, kv_stream_config cfg);
+    // Why the handover of stream n with a bank is refused, or an empty string. With wide set the
+    // other streams count with their handover claims.
+    function string refusal(int n, kv_stream_config cfg, bit wide = 0);
       int sum;
       if (cfg == pending[n] && !pending_legal[n]) return "field rule";
       sum = cfg.mshr_reserve;
       for (int m = 0; m < 4; m++) begin
+        bit [7:0] claim;
         if (m == n) continue;
-        if ((cfg.way_mask & way_claim(m)) != 0)
-          return $sformatf("ways 0x%02h meet the claim 0x%02h of stream %0d", cfg.way_mask,
-                           way_claim(m), m);
-        sum += reserve_claim(m);
+        claim = wide ? handover_way_claim(m) : way_claim(m);
+        if ((cfg.way_mask & claim) != 0)
+          return $sformatf("ways 0x%02h meet the claim 0x%02h of stream %0d", cfg.way_mask, claim, m);
+        sum += wide ? handover_reserve_claim(m) : reserve_claim(m);
       end
       if (sum > MSHRS) return $sformatf("reserve %0d with the claims of the others is %0d",
                                         cfg.mshr_reserve, sum);
@@ -245,7 +260,7 @@ package kv_sb_pkg;
         return;
       end
       checks++;
-      why = (next_bank(n) == null) ? "" : refusal(n, next_bank(n));
+      why = (next_bank(n) == null) ? "" : refusal(n, next_bank(n), 1);
       if (code != int'(ERR_CONFIG) || why == "") begin
         faults++;
         kv_report::error($sformatf("cycle %0d stream %0d dropped with error %0d and no frame, model %s",
