@@ -131,6 +131,8 @@
                        $sformatf("SOF in cycle %0d, frame start in cycle %0d, expected %0d", sof, start,
                                  sof + CTL_BEGIN_DELAY));
       expected = (setup >= start) ? int'(STATE_RUNNING) : int'(STATE_WAITING);
+      kv_report::note($sformatf("SOF in cycle %0d, setup phase SOF + %0d, frame start SOF + %0d, state %0d",
+                                sof, offsets[k], start - sof, value[1:0]));
       kv_report::check(int'(value[1:0]) == expected,
                        $sformatf("STM_STATUS.state %0d with its setup phase in cycle SOF + %0d, frame start SOF + %0d, expected %0d",
                                  value[1:0], offsets[k], start - sof, expected));
@@ -214,6 +216,8 @@
                                first_placed));
 
     regs.apb.read(REG_GAP_COUNT, value);
+    kv_report::note($sformatf("GAP_COUNT %0d, first history entry at stamp %0d", value,
+                              sb.orient.size() > 0 ? sb.orient.stamp[0] : -1));
     kv_report::check(value == 32'(sb.orient.gaps),
                      $sformatf("GAP_COUNT %0d, model gaps %0d", value, sb.orient.gaps));
     regs.apb.read(REG_EARLY_COUNT, value);
@@ -299,6 +303,7 @@
                                iso_drop_codes[refused].size() > 0 ? iso_drop_codes[refused][0] : -1));
     if (iso_drop_cycles[refused].size() > 0) begin
       drop_at = iso_drop_cycles[refused][0];
+      kv_report::note($sformatf("stream %0d refused in cycle %0d", refused, drop_at));
       kv_report::check(drop_at == sof[refused] + CTL_REFUSE_DELAY,
                        $sformatf("stream %0d refused in cycle %0d, SOF in cycle %0d, expected SOF + %0d",
                                  refused, drop_at, sof[refused], CTL_REFUSE_DELAY));
@@ -306,6 +311,7 @@
     iso_wait_begun(other, begun + 1, 200, "frame of the bank that fits");
     if (sb.frames_begun[other] > begun) begin
       start = sb.current[other].start_cycle;
+      kv_report::note($sformatf("stream %0d began in cycle %0d", other, start));
       kv_report::check(start == sof[other] + CTL_BEGIN_DELAY + ((sof[0] == sof[1]) ? 1 : 0),
                        $sformatf("stream %0d began in cycle %0d, SOF in cycle %0d", other, start,
                                  sof[other]));
@@ -405,6 +411,8 @@
                                iso_drop_cycles[1].size() > 0 ? iso_drop_cycles[1][0] : -1,
                                iso_drop_codes[1].size() > 0 ? iso_drop_codes[1][0] : -1,
                                sof + CTL_REFUSE_DELAY, int'(ERR_CONFIG)));
+    if (iso_drop_cycles[1].size() > 0)
+      kv_report::note($sformatf("stream 1 refused in cycle %0d", iso_drop_cycles[1][0]));
     ctl_expect_refusals(1, "after the refusal");
     ctl_expect_refusals(0, "after the refusal");
     ctl_expect_state(1, int'(STATE_IDLE), "after the refusal");
@@ -439,6 +447,7 @@
     int begun[4];
     string why[4];
     iso_sources(48, 240, 3);
+    producer[1].vblank = 20000;
     // Stream 2 reads up to about row 335 of source 1, so its frame ends near cycle 82,000. The
     // second SOF of source 0 comes near cycle 62,000, while it runs, and stream 1 has long
     // finished its first frame by then.
