@@ -1331,6 +1331,96 @@ On this tree ``band_reread_viewfinder`` fails (see the known-issues list).
      - 207,000
      - 72
 
+Status timing, IMU start-up and way claims
+------------------------------------------
+
+These tests live in ``dv/top/tests_control.svh`` and use the 512x384 P010
+source of the isolation tests. An SOF in cycle ``t`` is high in the cycle that
+ends at edge ``t``, the numbering of the scoreboard.
+
+The scoreboard can follow the claim rules of Frames (Ways and MSHR reserves)
+with a model of each stream's held ways, way claim and reserve claim. A test
+tells the model of every commit, and the model follows every frame begin,
+frame end and refusal that the design makes. At each ``o_frame_start`` the
+bank must meet no claim of another stream and take no way that another stream
+holds. At each ``frame_dropped`` of a stream with no frame, a field rule or a
+claim rule must explain the refusal. The model does not time handovers, so it
+counts the other streams with their held ways cut to their pending masks, and
+a refusal is also accepted when the whole mask that a stream claims in its
+handover explains it. The tests take the refusals, dropped counts and last
+errors they expect from the model.
+
+The random tests follow the same model through their bank model, and a commit
+that draws a legal bank that meets the claim of another stream fails at once.
+The random streams hold disjoint pairs of ways and trade them only among the
+streams of one commit, so every claim of a traded pair is empty and no drawn
+bank is refused.
+
+The scoreboard discards a gyro sample accepted while the timebase is below the
+group delay, with a gap and without making it ``prev``, as Orientation (IMU
+ingress) gives it. The testbench can load the timebase with a given value in
+the first cycle with reset released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``status_state_at_begin``
+     - stream 0 on the SOF of source 0, alone, with a vertical blank of 20,000
+       cycles, so it is idle with no read outstanding at every SOF. Six SOFs
+       get one ``STM_STATUS`` read each, with the setup phase in ``t + 8``
+       to ``t + 13``. Every frame must start in ``t + 11``, and the state
+       must read 1 (waiting) for a setup phase before the start and 2
+       (running) from it. The six frames must be exact
+   * - ``imu_timebase_start``
+     - the timebase counts from zero in the first cycle with reset released,
+       the group delay is 3,000 ticks, and a sample is accepted every 150
+       cycles from cycle 21 with consecutive counts. The first SOF comes at
+       timebase 2,200, before the first sample that can be placed (cycle
+       3,021). Three frames with stabilization on must be exact, with every
+       orientation answer, its flags, every smoother output and every vertex
+       against the model. The model must discard exactly the 20 samples
+       below the group delay and start its history at stamp 21, and
+       ``GAP_COUNT``, ``EARLY_COUNT`` and ``IRQ_STATUS.imu_gap`` must match it
+   * - ``ways_overlap_both``, ``ways_overlap_first1``
+     - streams 0 and 1 on sources 0 and 1 (scale 1.35, ``F`` = 3) write a
+       frame each on ways 0x0F and 0xF0 and go idle. One commit gives them
+       0x3F and 0xFC. The next SOFs of the two sources come in one cycle, or
+       with source 1 500 cycles ahead. The stream the model refuses (stream
+       0 in the tie, stream 1 otherwise) must drop with ``ERR_CONFIG`` in
+       ``t + 8`` and read idle, with its dropped bit and ``o_irq`` set, and
+       the other must begin in ``t + 11`` (``t + 12`` in the tie) and read
+       running. The refused stream must ignore its next SOF. A bank on the
+       two ways left free (scale 1.08, ``F`` = 1) must then begin and be
+       written, and the other stream must write two more exact frames
+   * - ``ways_overlap_idle``
+     - as above, but source 0 stops after its first frame, so stream 0 stays
+       idle on 0x0F with no event, and stream 1 alone is committed with
+       0x3C. Stream 1 must drop with ``ERR_CONFIG`` in ``t + 8``, read idle
+       and ignore its next SOF, and the bank on 0xF0 committed again must
+       begin and be written
+   * - ``ways_spec_example``
+     - the example of Ways and MSHR reserves. Stream 1 (source 0, 48 cycles
+       a row, scale 1.35) holds 0x3F and stream 2 (source 1, 240 cycles a
+       row, scale 1.08) holds 0xC0. While stream 2 writes its first frame and
+       stream 1 is idle, one commit gives stream 1 0xFC and stream 2 0x03, and
+       the model must give way claims 0x3C and none. Stream 1's next SOF comes
+       while stream 2 still runs, so stream 1 must read waiting, with no drop,
+       and begin within 32 cycles of stream 2's ``frame_done``. Stream 2 must
+       begin in ``t + 11`` of its next SOF on the two ways stream 1 has given
+       up. Both must write exact frames on the new banks, which the active
+       views must show
+
+Every wait of these tests has its own cycle limit, so a stream that waits for
+ever fails there and does not reach the test's watchdog. On this tree all six
+fail: the state reads 2 with its setup phase in ``t + 10``, the samples below
+the group delay are placed and the history assertion fires, the refused
+streams of the three overlap tests wait in their handovers for good, and in
+the example stream 1 waits for stream 2's next event instead of the end of its
+frame (see the known-issues list).
+
 Formal proofs
 -------------
 
