@@ -1917,6 +1917,10 @@ package kv_sb_pkg;
                                 record_row_faults));
       kv_report::note($sformatf("o_irq compared in %0d cycles, %0d mismatches; %0d register reads predicted",
                                 irq_checks, irq_mismatches, register_reads));
+      if (ways != null)
+        kv_report::note($sformatf("way model: %0d begins and refusals checked, %0d faults, refusals %0d %0d %0d %0d",
+                                  ways.checks, ways.faults, ways.refusals[0], ways.refusals[1],
+                                  ways.refusals[2], ways.refusals[3]));
     endfunction
   endclass
 
