@@ -1421,6 +1421,36 @@ streams of the three overlap tests wait in their handovers for good, and in
 the example stream 1 waits for stream 2's next event instead of the end of its
 frame (see the known-issues list).
 
+With the scheduler and ingress changes that the specification now gives, all
+six pass. The cycles below are those that each ran there, and the CPU times
+those that ``tools/run_tests.py`` printed, two tests at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - test
+     - cycles
+     - CPU seconds
+   * - ``status_state_at_begin``
+     - 259,000
+     - 78
+   * - ``imu_timebase_start``
+     - 101,000
+     - 45
+   * - ``ways_overlap_both``
+     - 317,000
+     - 73
+   * - ``ways_overlap_first1``
+     - 317,000
+     - 72
+   * - ``ways_overlap_idle``
+     - 290,000
+     - 85
+   * - ``ways_spec_example``
+     - 222,000
+     - 78
+
 Formal proofs
 -------------
 
