@@ -1023,6 +1023,11 @@ the same generation.
 Shadow writes after a commit never reach the committed banks. A commit that
 finds a bank already pending replaces it.
 
+Ways or MSHR reserve that move from one stream to another are committed for
+both streams in one ``COMMIT`` write, or for the stream that gives them up
+first. A bank committed alone that takes ways which another stream still
+claims is refused at its frame begin (Frames, Ways and MSHR reserves).
+
 A pulse on ``i_stream_activate[n]`` names a bank by ``i_stream_activate_src[n]``
 and ``i_stream_activate_gen[n]``. If a bank is pending and its source and
 generation (``o_stream_pend_cfg[n].source`` and ``o_stream_pend_gen[n]``) are
