@@ -22,7 +22,10 @@ architecture plan, its DR-17, DR-18 and DR-20) gave R58 to R60. The late-latch
 plan's review (its DR-15, DR-16 and DR-19) gave R61 to R63, and a reviewer who
 had not worked on the late-latch specification found R64 to R74 in it before
 its RTL. A reviewer who had not worked on the mesh row order found R75 in a
-proposed change to it, which was then not built.
+proposed change to it, which was then not built. Two defects found at the
+engine's ports changed specified rules, the margin clamp and the way handover,
+and a reviewer who had not worked on either found R76 to R83 in the new
+specification text before its RTL.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -708,7 +711,8 @@ product use; major means the same under a rarer sequence of events.
      - major
      - A waiting stream gives up every way its new mask does not contain, and
        only the lowest-numbered stream applies a bank in a cycle (Frames, Ways
-       and MSHR reserves).
+       and MSHR reserves). Between frames a stream holds only its way claim,
+       so an idle giver lets go of the swapped ways when the commit lands.
      - ``way_swap_first0``, ``way_swap_first1``, ``way_swap_same`` (top
        level, the swap with either SOF first and with both in one cycle,
        frame begins checked against a model of the way holds, active views
@@ -863,3 +867,73 @@ product use; major means the same under a rarer sequence of events.
        known-issues list with the arithmetic.
      - ``throughput``, ``mask_f_ways``, ``preview_latency_spec`` (top level,
        listed as failing)
+   * - R76
+     - The clamp's first draft tested each corner of the crop only against the
+       two edges beside it. A roll of 101.5 to 178 degrees (a stream whose
+       virtual orientation is old, or horizon lock after a large roll) carries
+       a corner past the far edge, so the frame passed unclamped with output
+       pixels up to 633 pixels outside the source.
+     - major
+     - Every corner is tested against all four edges of the grown crop
+       (Orientation, Path smoother).
+     - ``smoother_margin_case`` (unit, yaw, pitch and roll); ``margin_exhaust_yaw``,
+       ``margin_exhaust_wide`` (top level)
+   * - R77
+     - With the rolling-shutter solve on, each vertex row adds the camera's turn
+       since row 0 to the clamped correction. A 0.5 rad/s pan of the 4K stream
+       with the virtual camera 0.3 rad behind puts output pixel (0, 2159) 40
+       pixels outside the source after the clamp.
+     - major
+     - None in this change. The specification says that the clamp measures the
+       correction at the row-0 exposure only. A turn budget for the rows is
+       later work.
+     - none; in the known-issues list
+   * - R78
+     - The late-latch rooms ``bx`` and ``by`` are small-angle figures. A row's
+       own turn on three axes at once exceeds them by 20 to 55%, so with
+       ``ll_en`` set and ``eis_en`` clear the viewfinder at ``ll_budget``
+       13,018 puts output pixel (0, 0) 23 pixels above the source with no
+       correction at all.
+     - major
+     - None in this change. The specification says that the rooms are a
+       small-angle figure. The fix changes the configuration check's budget
+       rule and the mesh's per-row clamp together.
+     - none; in the known-issues list
+   * - R79
+     - The test points' rays were written with a divide by ``fx`` and ``fy``.
+     - minor
+     - The unit takes the reciprocals of ``fx`` and ``fy`` from its own
+       reciprocal unit, and the tolerance covers its error.
+     - ``smoother_margin_case`` (unit)
+   * - R80
+     - Two streams that re-run their active banks in place of newer pending
+       ones take turns holding the two ways that a third, waiting stream
+       needs, so it never finds both free while their source is stopped.
+     - major
+     - A stream in its handover claims its whole bank, and an old active bank
+       that meets that claim is skipped. An old active bank also counts the
+       larger of each other stream's held reserve and reserve claim.
+     - ``sched_ways_fallback_ways``, ``sched_ways_fallback_reserve`` (unit)
+   * - R81
+     - A stream committed to take ways in an earlier ``COMMIT`` write than the
+       stream that gives them up is refused at its handover, where the old
+       rule let it wait.
+     - minor
+     - Firmware commits moved ways or reserve in one write, or the giver first
+       (Frames, Ways and MSHR reserves; Registers, Banks and commit).
+     - ``sched_handover`` (unit, the refusal and then the giver first)
+   * - R82
+     - An abort in the handover cycle in which the bank would be refused had
+       no defined outcome.
+     - minor
+     - A begin that restarts in that cycle restarts with no event, is not
+       blocked and takes no part in that cycle's refusal (Frames, Requests
+       that meet).
+     - not written; in the known-issues list
+   * - R83
+     - "Refused" covered both an ``ERR_CONFIG`` refusal and a skipped event,
+       so whether a skip cleared the stream's claims had two readings.
+     - minor
+     - Only an ``ERR_CONFIG`` refusal clears the claims. A skipped event
+       leaves them as the claim list gives them.
+     - ``sched_ways_fallback_ways`` (unit)
