@@ -549,7 +549,24 @@ Weaknesses
   by about 126 rows at ``fy`` = 3,600, nearly the whole margin of 129. The
   fast-tilt tests therefore run without the solve; review item DR-16 asks for
   every source coordinate inside the source with the solve as the product
-  runs it.
+  runs it. The same holds for a pan with stabilization on (review table R77):
+  with the 4K stream's crop and a yaw pan of 0.5 rad/s, the virtual camera
+  0.3 rad behind, the clamped frame keeps every corner inside without the
+  solve, and with it output pixel (0, 2159) lands 40 pixels left of the
+  source (figures from a double-precision model of the rule, not from a
+  test).
+- Late latch with stabilization off: the rooms ``bx`` and ``by`` that the
+  budget rule and the clamp keep for the rows' own turn are small-angle
+  figures (yaw at the centre and roll at a half-height corner). A row that
+  turns by the budget on all three axes at once moves the crop's corners 20
+  to 55% further (review table R78). For the viewfinder at ``ll_budget``
+  13,018, which the budget rule accepts, output pixel (0, 0) lands 23 pixels
+  above the source with no correction at all (double-precision model, not a
+  test). The mend changes the budget rule of the configuration check and the
+  mesh's per-row clamp together.
+- An abort in the handover cycle in which a bank would be refused for a way
+  or reserve claim restarts the begin with no event (Frames, Requests that
+  meet). No test aims an abort at that cycle (review table R82).
 - Late latch: the row camera renormalizes the clamped turn, so a clamped
   component ends slightly above the budget ``b``, by the factor ``1 / |r'|``
   (below 1 + 2^-10 for the tests' turns). ``model_ll`` holds the row turn
@@ -635,11 +652,6 @@ Weaknesses
   two ways of every stream of its source accept it, so strong tables are drawn
   only beside small scales. It commits tables at random times and aims none at
   an SOF cycle.
-- The smoother's margin use with the table saturates the stretched shift
-  just below 2^15 pixels. A saturated shift clamps with a ``1 / m`` that is
-  too large, so the clamped correction can pass the margin. This needs
-  correction angles of many degrees or a table far beyond a real lens, and
-  holds without the table too.
 - No top-level test observes ``o_lens_held`` directly; the unit test
   ``sched_lens_held`` does, for the banks of records and running frames but
   not of waiting events. Grid-line crossings past the grid's edge (a
