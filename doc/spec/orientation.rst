@@ -96,7 +96,7 @@ Integration
 
 Each source ``s`` has its own orientation ``q = (w, x, y, z)``, a Q2.30
 quaternion in the convention of `Camera and orientation`_. The first sample
-after reset sets ``q`` of both sources to the identity ``(2^30, 0, 0, 0)`` and
+passed on after reset sets ``q`` of both sources to the identity ``(2^30, 0, 0, 0)`` and
 becomes the first history entry. Each later sample ``k`` advances both sources
 over ``(stamp[k-1], stamp[k]]`` with its own rate:
 
