@@ -64,7 +64,7 @@ PRODUCT_FRAMES := build/frames/product_p010_4608/meta.txt
 
 .PHONY: product
 
-product: $(PRODUCT_FRAMES)
+product: frames $(PRODUCT_FRAMES)
 	$(PYTHON) tools/run_tests.py --build $(BUILD)/product --jobs 2 --timeout 14400 dv/top/product.list
 
 header-test:
