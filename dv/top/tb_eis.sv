@@ -1000,6 +1000,7 @@ module tb_eis;
   `include "tests_closure.svh"
   `include "tests_band.svh"
   `include "tests_latch.svh"
+  `include "tests_geometry.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_p010_bicubic";
@@ -1073,6 +1074,7 @@ module tb_eis;
         if (!found) closure_tests(test_name, found);
         if (!found) band_tests(test_name, found);
         if (!found) latch_tests(test_name, found);
+        if (!found) geometry_tests(test_name, found);
 `ifdef KV_GATE
         if (!found) gate_tests(test_name, found);
 `endif

@@ -1,0 +1,358 @@
+  // GEOMETRY AT THE EDGES OF THE MARGIN AND THE FIELD
+
+  localparam int  GEOM_SAMPLE_PERIOD = 150;  // ticks between gyro samples
+  localparam int  GEOM_FIRST_SOF = 6000;  // ticks after the timebase start
+  localparam int  GEOM_VBLANK = 14000;
+  localparam real GEOM_PAN_START = 0.006;  // seconds after the gyro starts
+  localparam real GEOM_PAN_LENGTH = 0.020;
+  localparam int  GEOM_OUT = 256;
+
+  // One frame solved again from the model alone: the measured orientation from the model's
+  // history, the virtual camera from a smoother of the test's own, and the vertices of both.
+  class kv_geom_frame;
+    kv_frame_state frame;
+    int            frame_id;
+    quat_r         q_m;
+    quat_r         q_v;
+    bit            clamped;
+    bit            near;  // a decision of the smoother lies in its accuracy band
+    real           use_before;  // margin use of the correction before smoothing
+    kv_mesh_grid   grid;
+    real           widest;  // largest |s.x / s.z| or |s.y / s.z| of a vertex
+    int            markers;  // vertices of a direction behind the source
+  endclass
+
+  // Focal length that gives the crop a half field of the given angle, measured to the centres
+  // of its outer pixels.
+  function automatic real geom_focal(int scale, real half_field_deg);
+    return (real'(GEOM_OUT) * real'(scale) / 65536.0 - 1.0) / 2.0 / $tan(half_field_deg * PI / 180.0);
+  endfunction
+
+  // SET-UP
+  // One source from a recipe with square pixels and its principal point at the centre, a still
+  // gyro with one pan, and one stream with its crop centred, stabilization on, rolling-shutter
+  // correction off and the slowest filter. The source stops after its second frame, so frame 0
+  // sees the camera still and frame 1 the camera after the pan.
+  task automatic geom_run(string recipe, real focal, int scale, int margin, real rate_x,
+                          real rate_y);
+    kv_stream_config cfg;
+    foreach (imu_gen.shake_amp[i]) imu_gen.shake_amp[i] = 0.0;
+    imu_gen.period = GEOM_SAMPLE_PERIOD;
+    imu_gen.add_pan(GEOM_PAN_START, GEOM_PAN_START + GEOM_PAN_LENGTH, rate_x, rate_y, 0.0);
+    bring_up(recipe);
+    src_cfg[0].fx = 32'(longint'($floor(focal * 65536.0 + 0.5)));
+    src_cfg[0].fy = src_cfg[0].fx;
+    producer[0].vblank = GEOM_VBLANK;
+    cfg = stream_for(0, src_cfg[0], 0, GEOM_OUT, GEOM_OUT, 10);
+    cfg.set_scale(src_cfg[0], scale);
+    cfg.margin_x = margin;
+    cfg.margin_y = margin;
+    cfg.eis_en = 1;
+    cfg.rs_en = 0;
+    cfg.horizon_lock = 0;
+    cfg.lead = 0;
+    foreach (cfg.smooth_coef[k]) cfg.smooth_coef[k] = 16'h0100;
+    kv_report::note($sformatf("%s: fx %.3f, crop %0dx%0d at (%.2f, %.2f), scale %.5f, margins %0d %0d",
+                              recipe, src_cfg[0].fx_real(), cfg.out_w, cfg.out_h, cfg.crop_x_real(),
+                              cfg.crop_y_real(), cfg.scale_x_real(), cfg.margin_x, cfg.margin_y));
+    start_stream(0, cfg);
+    producer[0].start_at(TIMEBASE_START + GEOM_FIRST_SOF);
+    while (producer[0].frames.size() < 2) @(posedge clk);
+    producer[0].stop_at_end = 1;
+    wait_frames(0, 2);
+    expect_status(0, 2, 0, 0);
+  endtask
+
+  // MODEL SOLVE
+  function automatic smooth_cfg_t geom_smooth_config(kv_frame_state frame);
+    smooth_cfg_t cfg;
+    cfg.fx = frame.src.fx_real();
+    cfg.fy = frame.src.fy_real();
+    cfg.out_w = frame.cfg.out_w;
+    cfg.out_h = frame.cfg.out_h;
+    cfg.scale_x = frame.cfg.scale_x_real();
+    cfg.scale_y = frame.cfg.scale_y_real();
+    cfg.margin_x = frame.cfg.margin_x;
+    cfg.margin_y = frame.cfg.margin_y;
+    cfg.eis_en = frame.cfg.eis_en;
+    cfg.horizon_lock = frame.cfg.horizon_lock;
+    for (int k = 0; k < 8; k++) cfg.coef[k] = real'(frame.cfg.smooth_coef[k]) / 65536.0;
+    return frame.cfg.with_lens_margin(frame.src, cfg);
+  endfunction
+
+  // The frames of stream n written in full, in order, solved again. The history view of each
+  // frame query is the first entry at or past its horizon, which the design waited for.
+  function automatic bit geom_solve(int n, ref kv_geom_frame solved[$]);
+    kv_smoother_model smoother;
+    smoother = new();
+    solved.delete();
+    for (int k = 0; k < sb.finished[n].size(); k++) begin
+      kv_frame_state frame;
+      kv_geom_frame result;
+      smooth_cfg_t cfg;
+      mesh_cfg_t mesh;
+      longint time_stamp, horizon;
+      int view;
+      bit early, late, valid, near_index, near_clamp, ref_valid;
+      quat_r ref_next;
+      frame = sb.finished[n][k];
+      if (!frame.checked || frame.dropped || frame.cfg.ll_en) continue;
+      result = new();
+      result.frame = frame;
+      result.frame_id = frame.record.frame_id;
+
+      time_stamp = longint'(frame.record.sof_stamp) + longint'(frame.src.exposure >> 1);
+      horizon = time_stamp - longint'(frame.cfg.lead);
+      view = sb.orient.index_at(horizon);
+      if (view >= 0 && sb.orient.stamp[view] != horizon) view++;
+      if (view < 0 || view >= sb.orient.size()) begin
+        kv_report::error($sformatf("stream %0d frame %0d: the model's history does not reach horizon %0d",
+                                   n, result.frame_id, horizon));
+        return 0;
+      end
+      result.q_m = sb.orient.query(frame.cfg.source, time_stamp, horizon, view, early, late);
+
+      cfg = geom_smooth_config(frame);
+      result.use_before = 0.0;
+      if (smoother.qv_valid[n]) begin
+        quat_r c0;
+        c0 = mul(conj(result.q_m), smoother.qv[n]);
+        if (c0.w < 0.0) c0 = negate(c0);
+        result.use_before = kv_smoother_model::margin_use(c0, cfg);
+      end
+      result.q_v = smoother.step(n, result.q_m, cfg, 0, 0, result.clamped, valid, near_index,
+                                 near_clamp, ref_next, ref_valid);
+      result.near = near_index || near_clamp;
+      smoother.accept(n, result.q_v, ref_next, ref_valid);
+
+      mesh = sb.mesh_config(frame);
+      result.grid = new();
+      result.grid.clear();
+      result.widest = 0.0;
+      result.markers = 0;
+      for (int j = 0; j <= 16; j++)
+        for (int i = 0; i <= 32; i++) begin
+          longint xs, ys;
+          real xr, yr, ratio_x, ratio_y;
+          kv_mesh_model::project(mesh, result.q_v, result.q_m, i, j, xs, ys, xr, yr);
+          result.grid.vx[j][i] = xs;
+          result.grid.vy[j][i] = ys;
+          result.grid.seen[j][i] = 1;
+          if (xs == kv_mesh_model::COORD_MIN && ys == kv_mesh_model::COORD_MIN) begin
+            result.markers++;
+            continue;
+          end
+          ratio_x = magnitude(xr - mesh.cx) / mesh.fx;
+          ratio_y = magnitude(yr - mesh.cy) / mesh.fy;
+          if (ratio_x > result.widest) result.widest = ratio_x;
+          if (ratio_y > result.widest) result.widest = ratio_y;
+        end
+      kv_report::note($sformatf("stream %0d frame %0d model: use before smoothing %.4f, clamped %0d, widest vertex direction %.3f, %0d markers",
+                                n, result.frame_id, result.use_before, result.clamped,
+                                result.widest, result.markers));
+      solved.push_back(result);
+    end
+    return 1;
+  endfunction
+
+  // SOURCE POINTS
+  // Every luma sample's source point, interpolated from the model's vertices, against the source
+  // from -0.5 to W - 0.5 and from -0.5 to H - 0.5. Returns the samples outside.
+  function automatic int geom_outside(kv_frame_state frame, kv_geom_frame solved);
+    longint x_high, y_high;
+    int outside, worst_u, worst_v;
+    real worst;
+    x_high = longint'(frame.src.width) * 256 - 128;
+    y_high = longint'(frame.src.height) * 256 - 128;
+    outside = 0;
+    worst = 0.0;
+    worst_u = -1;
+    worst_v = -1;
+    for (int v = 0; v < frame.cfg.out_h; v++)
+      for (int u = 0; u < frame.cfg.out_w; u++) begin
+        longint xs, ys, beyond;
+        kv_pixel_model::luma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+        beyond = 0;
+        if (-128 - xs > beyond) beyond = -128 - xs;
+        if (xs - x_high > beyond) beyond = xs - x_high;
+        if (-128 - ys > beyond) beyond = -128 - ys;
+        if (ys - y_high > beyond) beyond = ys - y_high;
+        if (beyond > 0) outside++;
+        if (real'(beyond) / 256.0 > worst) begin
+          worst = real'(beyond) / 256.0;
+          worst_u = u;
+          worst_v = v;
+        end
+      end
+    for (int corner = 0; corner < 4; corner++) begin
+      int u, v;
+      longint xs, ys;
+      u = (corner % 2) ? frame.cfg.out_w - 1 : 0;
+      v = (corner / 2) ? frame.cfg.out_h - 1 : 0;
+      kv_pixel_model::luma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+      kv_report::note($sformatf("stream %0d frame %0d model: pixel (%0d, %0d) takes source point (%.2f, %.2f) of %0dx%0d",
+                                frame.stream, solved.frame_id, u, v, real'(xs) / 256.0,
+                                real'(ys) / 256.0, frame.src.width, frame.src.height));
+    end
+    kv_report::check(outside == 0,
+                     $sformatf("stream %0d frame %0d: %0d luma samples take source points outside the source, worst pixel (%0d, %0d) by %.2f pixels",
+                               frame.stream, solved.frame_id, outside, worst_u, worst_v, worst));
+    return outside;
+  endfunction
+
+  // Samples of a frame that differ from those filtered at the model's own vertices. The check
+  // of the scoreboard filters at the design's vertices, so this figure shows how far a vertex
+  // error reaches the image.
+  function automatic int geom_samples_off(kv_frame_state frame, kv_geom_frame solved);
+    kv_frame_planes src;
+    bit [39:0] base;
+    int bps, max_value, off;
+    bit clean;
+    src = sb.frames[frame.cfg.source].planes[frame.record.src_buf];
+    base = sb.out_base(frame);
+    bps = frame.src.p010 ? 2 : 1;
+    max_value = frame.src.p010 ? 1023 : 255;
+    off = 0;
+    for (int v = 0; v < frame.cfg.out_h; v++)
+      for (int u = 0; u < frame.cfg.out_w; u++) begin
+        longint xs, ys;
+        int expected, seen;
+        kv_pixel_model::luma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+        expected = sb.pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value);
+        seen = sb.sample_at(base + v * frame.cfg.dst_pitch + u * bps, frame.src.p010, clean);
+        if (seen - expected > 1 || expected - seen > 1) begin
+          if (off == 0)
+            kv_report::note($sformatf("stream %0d frame %0d luma (%0d, %0d) is %0d, %0d at the model's vertices",
+                                      frame.stream, solved.frame_id, u, v, seen, expected));
+          off++;
+        end
+      end
+    for (int n = 0; n < frame.cfg.out_h / 2; n++)
+      for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
+        longint xs, ys;
+        bit [39:0] addr;
+        addr = base + frame.cfg.dst_chroma_offset + n * frame.cfg.dst_pitch + 2 * m * bps;
+        kv_pixel_model::chroma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, m, n, xs, ys);
+        for (int plane = 0; plane < 2; plane++) begin
+          int expected, seen;
+          expected = sb.pixel.sample(plane ? src.cr : src.cb, xs, ys, frame.cfg.bicubic, max_value);
+          seen = sb.sample_at(addr + plane * bps, frame.src.p010, clean);
+          if (seen - expected > 1 || expected - seen > 1) off++;
+        end
+      end
+    return off;
+  endfunction
+
+  // Source point of vertex (i, j) with rotation matrices, apart from the model's quaternion
+  // products: s = R(q_m)^T R(q_v) d.
+  function automatic void geom_matrix_point(mesh_cfg_t mesh, quat_r q_v, quat_r q_m, int i, int j,
+                                            output real xs, output real ys);
+    real rv[3][3], rm[3][3], d[3], w[3], s[3];
+    real xc, yc;
+    geom_matrix(normalize(q_v), rv);
+    geom_matrix(normalize(q_m), rm);
+    xc = real'(mesh.crop_x) / 256.0 + real'(mesh.scale_x) / 65536.0 *
+        (real'(i * kv_mesh_model::cell_w(mesh)) + 0.5) - 0.5;
+    yc = real'(mesh.crop_y) / 256.0 + real'(mesh.scale_y) / 65536.0 *
+        (real'(j * kv_mesh_model::cell_h(mesh)) + 0.5) - 0.5;
+    d = '{(xc - mesh.cx) / mesh.fx, (yc - mesh.cy) / mesh.fy, 1.0};
+    for (int r = 0; r < 3; r++) w[r] = rv[r][0] * d[0] + rv[r][1] * d[1] + rv[r][2] * d[2];
+    for (int r = 0; r < 3; r++) s[r] = rm[0][r] * w[0] + rm[1][r] * w[1] + rm[2][r] * w[2];
+    xs = mesh.fx * s[0] / s[2] + mesh.cx;
+    ys = mesh.fy * s[1] / s[2] + mesh.cy;
+  endfunction
+
+  function automatic void geom_matrix(quat_r q, output real m[3][3]);
+    m[0][0] = 1.0 - 2.0 * (q.y * q.y + q.z * q.z);
+    m[0][1] = 2.0 * (q.x * q.y - q.w * q.z);
+    m[0][2] = 2.0 * (q.x * q.z + q.w * q.y);
+    m[1][0] = 2.0 * (q.x * q.y + q.w * q.z);
+    m[1][1] = 1.0 - 2.0 * (q.x * q.x + q.z * q.z);
+    m[1][2] = 2.0 * (q.y * q.z - q.w * q.x);
+    m[2][0] = 2.0 * (q.x * q.z - q.w * q.y);
+    m[2][1] = 2.0 * (q.y * q.z + q.w * q.x);
+    m[2][2] = 1.0 - 2.0 * (q.x * q.x + q.y * q.y);
+  endfunction
+
+  // TESTS
+  // Frame 1 follows a pan that takes the correction far past the margin, so the clamp decides
+  // where the crop lies. Its output, virtual camera and clamp flag are checked by the
+  // scoreboard. Here the model alone must clamp frame 1 and keep every source point inside the
+  // source, and CLAMP_COUNT must count the one clamped frame.
+  task automatic test_margin_exhaust(string recipe, real half_field_deg, int margin, real rate_x,
+                                     real rate_y);
+    kv_geom_frame solved[$];
+    int state, error, done, drops, skipped, clamped, expected;
+    geom_run(recipe, geom_focal(65536, half_field_deg), 65536, margin, rate_x, rate_y);
+    if (!geom_solve(0, solved)) return;
+    kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
+    if (solved.size() != 2) return;
+    kv_report::check(!solved[0].clamped && solved[1].clamped && !solved[1].near &&
+                     solved[1].use_before > 1.5,
+                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d with a use of %.3f before smoothing (near a decision %0d)",
+                               solved[0].clamped, solved[1].clamped, solved[1].use_before,
+                               solved[1].near));
+    foreach (solved[k]) void'(geom_outside(solved[k].frame, solved[k]));
+    expected = 0;
+    foreach (solved[k]) expected += solved[k].clamped;
+    regs.status(0, state, error, done, drops, skipped, clamped);
+    kv_report::check(clamped == expected,
+                     $sformatf("CLAMP_COUNT %0d, the model clamps %0d frames", clamped, expected));
+  endtask
+
+  // A 200-pixel crop at a focal length of 26 pixels sees 75 degrees off the source axis at its
+  // edges, and 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z near 8.6). Frame 1 is
+  // not clamped. The scoreboard holds every vertex to 1/16 pixel of the model, which here must
+  // itself reach past s.x / s.z = 8 without a marker and agree with a solve by rotation matrices.
+  task automatic test_projection_wide_angle();
+    kv_geom_frame solved[$];
+    kv_frame_state frame;
+    mesh_cfg_t mesh;
+    int state, error, done, drops, skipped, clamped, disagree;
+    geom_run("src_p010_wide512", 26.0, 51200, 10, 0.0, 7.0);
+    if (!geom_solve(0, solved)) return;
+    kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
+    if (solved.size() != 2) return;
+    kv_report::check(!solved[0].clamped && !solved[1].clamped && !solved[1].near,
+                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d (near a decision %0d), use %.3f",
+                               solved[0].clamped, solved[1].clamped, solved[1].near,
+                               solved[1].use_before));
+    kv_report::check(solved[1].widest > 8.0 && solved[1].markers == 0,
+                     $sformatf("model frame 1: widest vertex direction %.3f, %0d markers", solved[1].widest,
+                               solved[1].markers));
+
+    frame = solved[1].frame;
+    mesh = sb.mesh_config(frame);
+    disagree = 0;
+    for (int j = 0; j <= 16; j++)
+      for (int i = 0; i <= 32; i++) begin
+        real xs, ys;
+        longint dx, dy;
+        geom_matrix_point(mesh, solved[1].q_v, solved[1].q_m, i, j, xs, ys);
+        dx = solved[1].grid.vx[j][i] - kv_mesh_model::to_raw(xs);
+        dy = solved[1].grid.vy[j][i] - kv_mesh_model::to_raw(ys);
+        if (dx > 1 || dx < -1 || dy > 1 || dy < -1) begin
+          if (disagree == 0)
+            kv_report::note($sformatf("model vertex (%0d, %0d) at (%0d, %0d), rotation matrices give (%.3f, %.3f)",
+                                      i, j, solved[1].grid.vx[j][i], solved[1].grid.vy[j][i],
+                                      xs * 256.0, ys * 256.0));
+          disagree++;
+        end
+      end
+    kv_report::check(disagree == 0,
+                     $sformatf("%0d model vertices of frame 1 off the solve by rotation matrices", disagree));
+    kv_report::note($sformatf("frame 1: %0d samples differ by more than 1 LSB from those at the model's vertices",
+                              geom_samples_off(frame, solved[1])));
+    regs.status(0, state, error, done, drops, skipped, clamped);
+    kv_report::check(clamped == 0, $sformatf("CLAMP_COUNT %0d, the model clamps no frame", clamped));
+  endtask
+
+  task automatic geometry_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "margin_exhaust_yaw": test_margin_exhaust("src_nv12_square312", 30.0, 27, 0.0, -11.0);
+      "margin_exhaust_wide": test_margin_exhaust("src_p010_square322", 34.0, 32, -10.0, -15.0);
+      "projection_wide_angle": test_projection_wide_angle();
+      default: found = 1'b0;
+    endcase
+  endtask
