@@ -407,6 +407,78 @@ module tb_model;
     end
   endtask
 
+  // PROJECTION RANGE TEST
+  // The vertex solve against the closed form of a pure yaw or pitch turn of the measured camera,
+  // s.x / s.z = tan(alpha - theta) or s.y / s.z = tan(beta + phi), for directions up to and past
+  // the marker threshold s.z = 1/16. The crop is that of the wide-angle top-level test, 200
+  // pixels at a focal length of 26 pixels, 75 degrees off the axis at its edges.
+  task automatic run_projection();
+    mesh_cfg_t mesh;
+    int wide, markers;
+    mesh.fx = 26.0;
+    mesh.fy = 26.0;
+    mesh.cx = 255.5;
+    mesh.cy = 127.5;
+    mesh.height = 256;
+    mesh.crop_x = 156 * 256;
+    mesh.crop_y = 28 * 256;
+    mesh.scale_x = 51200;
+    mesh.scale_y = 51200;
+    mesh.out_w = 256;
+    mesh.out_h = 256;
+    mesh.lens_en = 0;
+    wide = 0;
+    markers = 0;
+    for (int axis = 0; axis < 2; axis++)
+      for (int step = -125; step <= 125; step++) begin
+        real angle;
+        quat_r q_m;
+        angle = 0.002 * step;
+        q_m = (axis == 0) ? quat($cos(angle / 2.0), 0.0, $sin(angle / 2.0), 0.0) :
+            quat($cos(angle / 2.0), $sin(angle / 2.0), 0.0, 0.0);
+        for (int k = 0; k <= 32; k++) begin
+          int i, j;
+          real a, b, s_x, s_y, s_z, x_expected, y_expected;
+          longint xs, ys;
+          real xr, yr;
+          i = (axis == 0) ? k : 16;
+          j = (axis == 0) ? 8 : k / 2;
+          a = (real'(mesh.crop_x) / 256.0 + 0.78125 * (real'(i * 8) + 0.5) - 0.5 - mesh.cx) / mesh.fx;
+          b = (real'(mesh.crop_y) / 256.0 + 0.78125 * (real'(j * 16) + 0.5) - 0.5 - mesh.cy) / mesh.fy;
+          if (axis == 0) begin
+            s_x = $cos(angle) * a - $sin(angle);
+            s_y = b;
+            s_z = $sin(angle) * a + $cos(angle);
+          end else begin
+            s_x = a;
+            s_y = $cos(angle) * b + $sin(angle);
+            s_z = $cos(angle) - $sin(angle) * b;
+          end
+          kv_mesh_model::project(mesh, identity(), q_m, i, j, xs, ys, xr, yr);
+          if (magnitude(s_z - 1.0 / 16.0) < 1.0e-9) continue;
+          if (s_z < 1.0 / 16.0) begin
+            markers++;
+            check(xs == kv_mesh_model::COORD_MIN && ys == kv_mesh_model::COORD_MIN,
+                  $sformatf("axis %0d turn %.3f vertex (%0d, %0d): s.z %.4f is not the marker", axis,
+                            angle, i, j, s_z));
+            continue;
+          end
+          x_expected = mesh.fx * s_x / s_z + mesh.cx;
+          y_expected = mesh.fy * s_y / s_z + mesh.cy;
+          if (magnitude(s_x / s_z) > 8.0 || magnitude(s_y / s_z) > 8.0) wide++;
+          check(xs != kv_mesh_model::COORD_MIN && ys != kv_mesh_model::COORD_MIN &&
+                magnitude(real'(xs) - x_expected * 256.0) <= 0.5 + 1.0e-6 &&
+                magnitude(real'(ys) - y_expected * 256.0) <= 0.5 + 1.0e-6,
+                $sformatf("axis %0d turn %.3f vertex (%0d, %0d): (%0d, %0d), closed form (%.3f, %.3f)",
+                          axis, angle, i, j, xs, ys, x_expected * 256.0, y_expected * 256.0));
+        end
+      end
+    $display("%s: %0d directions past s.x / s.z = 8 short of the marker, %0d past the marker",
+             test_name, wide, markers);
+    check(wide > 100 && markers > 10,
+          $sformatf("%0d directions past 8 and %0d markers reached", wide, markers));
+  endtask
+
   // LATE LATCH TEST
   // Extrapolation on the hand-shake and pan traces of the testbench's gyro model, the rules at the
   // edges of a span, the late-latch horizons, the per-row camera and the smoother with the
@@ -933,6 +1005,7 @@ module tb_model;
       "model_orient": run_orient();
       "model_lens": run_lens();
       "model_ll": run_ll();
+      "model_projection": run_projection();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
