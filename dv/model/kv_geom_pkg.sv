@@ -365,6 +365,11 @@ package kv_geom_pkg;
     bit  ll_en;  // late latch: the filter follows q_p, and every frame goes through the clamp
     real ll_bx;  // margin kept for the rows' turn, pixels, zero with stabilization on
     real ll_by;
+    bit  crop_known;  // the crop and principal point below are given
+    real crop_x;  // left and top crop edges, pixels in the edge system
+    real crop_y;
+    real cx;  // principal point of the frame record
+    real cy;
   } smooth_cfg_t;
 
   class kv_smoother_model;
@@ -421,6 +426,11 @@ package kv_geom_pkg;
       shift_y = 2.0 * cfg.fy * magnitude(c.x) + cfg.out_w * cfg.scale_x * magnitude(c.z);
       ux = shift_x * (1.0 + cfg.lens_kxx) + shift_y * cfg.lens_kxy;
       uy = shift_y * (1.0 + cfg.lens_kyy) + shift_x * cfg.lens_kyx;
+      rooms(cfg, room_x, room_y);
+    endfunction
+
+    // Margins left by the table's extents and the rows' turn, never below zero.
+    static function void rooms(smooth_cfg_t cfg, output real room_x, output real room_y);
       room_x = cfg.margin_x - cfg.lens_extent_x - cfg.ll_bx;
       room_y = cfg.margin_y - cfg.lens_extent_y - cfg.ll_by;
       if (room_x < 0.0) room_x = 0.0;
@@ -443,8 +453,9 @@ package kv_geom_pkg;
       return (a > b) ? a : b;
     endfunction
 
-    // One frame. index_shift and clamp_choice pick the alternative near a decision boundary
-    // (0 is the real-arithmetic choice); ambiguous tells whether alternatives exist.
+    // One frame. index_shift and clamp_choice number the alternative result, 2 index_shift +
+    // clamp_choice, where a decision lies in its accuracy band: 0 is the real-arithmetic result,
+    // and valid_choice is clear when the alternative does not exist.
     function quat_r step(int n, quat_r q_m, smooth_cfg_t cfg, int index_shift, int clamp_choice,
                          output bit clamped, output bit valid_choice, output bit near_index,
                          output bit near_clamp, output quat_r q_ref_next,
@@ -457,31 +468,60 @@ package kv_geom_pkg;
     // q_p, the orientation predicted at scan-out, and the clamp measures against q_m. With
     // cfg.ll_en clear q_p is not used, and the result is that of the filter without late latch.
     // A stored q_v of the other ll_en counts as invalid, as after reset.
+    // The alternatives are listed index first: every clamp outcome of the real table index, then
+    // those of the other index where the index is near a step.
     function quat_r step_ll(int n, quat_r q_m, quat_r q_p, smooth_cfg_t cfg, int index_shift,
                             int clamp_choice, output bit clamped, output bit valid_choice,
                             output bit near_index, output bit near_clamp,
                             output quat_r q_ref_next, output bit q_ref_valid_next);
+      int choice, outcomes;
+      if (!cfg.ll_en) q_p = q_m;
+      choice = 2 * index_shift + clamp_choice;
+      clamped = 0;
+      valid_choice = 0;
+      near_index = 0;
+      near_clamp = 0;
+      q_ref_next = qref[n];
+      q_ref_valid_next = 0;
+      if (!cfg.eis_en || !qv_valid[n] || qv_ll[n] != cfg.ll_en) begin
+        if (!cfg.ll_en) begin
+          valid_choice = choice == 0;
+          return q_m;
+        end
+        return clamp_choice_of(q_m, q_p, cfg, choice, clamped, valid_choice, near_clamp, outcomes);
+      end
+      for (int shift = 0; shift < 2; shift++) begin
+        quat_r q_l, ref_next, result;
+        bit ref_valid, near, exists, choice_clamped, choice_valid, choice_near;
+        q_l = filter(n, q_p, cfg, shift, near, exists, ref_next, ref_valid);
+        if (shift == 0) near_index = near;
+        if (!exists) continue;
+        result = clamp_choice_of(q_m, q_l, cfg, choice, choice_clamped, choice_valid, choice_near,
+                                 outcomes);
+        if (shift == 0) near_clamp = choice_near;
+        if (choice_valid) begin
+          clamped = choice_clamped;
+          valid_choice = 1;
+          q_ref_next = ref_next;
+          q_ref_valid_next = ref_valid;
+          return result;
+        end
+        choice -= outcomes;
+      end
+      return q_m;
+    endfunction
+
+    // Steps 1 to 5 of an eis_en frame with a valid q_v: the filter and the horizon lock. shift 1
+    // takes the other table index, which exists only where the index is near a step.
+    function quat_r filter(int n, quat_r q_p, smooth_cfg_t cfg, int shift, output bit near_index,
+                           output bit exists, output quat_r q_ref_next,
+                           output bit q_ref_valid_next);
       quat_r prev, c0, q_s, q_l;
       real m0, a;
       int k;
       bit tiny0;
-      if (!cfg.ll_en) q_p = q_m;
-      clamped = 0;
-      valid_choice = 1;
-      near_index = 0;
-      near_clamp = 0;
       q_ref_next = qref[n];
       q_ref_valid_next = qref_valid[n] && qv_ll[n] == cfg.ll_en;
-      if (!cfg.eis_en || !qv_valid[n] || qv_ll[n] != cfg.ll_en) begin
-        q_ref_valid_next = 0;
-        if (!cfg.ll_en) begin
-          valid_choice = (index_shift == 0 && clamp_choice == 0);
-          return q_m;
-        end
-        if (index_shift != 0) valid_choice = 0;
-        q_l = q_p;
-        return clamp_step(q_m, q_l, cfg, clamp_choice, clamped, valid_choice, near_clamp);
-      end
       prev = qv[n];
       c0 = mul(conj(q_p), prev);
       if (c0.w < 0.0) begin
@@ -490,19 +530,18 @@ package kv_geom_pkg;
       end
       // Near a zero margin the alternative index takes the small term as zero.
       tiny0 = ambiguous_use(c0, cfg);
-      m0 = margin_use(c0, cfg, tiny0 && index_shift != 0);
+      m0 = margin_use(c0, cfg, tiny0 && shift != 0);
       if (m0 > 1.0e20) k = 8;
       else k = int'($floor(8.0 * m0));
+      near_index = 0;
       if (m0 < 1.0e20) begin
         real frac;
         frac = 8.0 * m0 - $floor(8.0 * m0);
         near_index = k < 8 && ((frac < 8.0 / 4096.0 && k > 0) || (frac > 1.0 - 8.0 / 4096.0 && k < 7));
       end
       if (tiny0) near_index = 1;
-      if (index_shift != 0) begin
-        if (!near_index) valid_choice = 0;
-        if (!tiny0) k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
-      end
+      exists = shift == 0 || near_index;
+      if (shift != 0 && !tiny0) k = (8.0 * m0 - $floor(8.0 * m0) < 0.5) ? k - 1 : k + 1;
       a = (k >= 7) ? cfg.coef[7] : (k < 0) ? cfg.coef[0] : cfg.coef[k];
       q_s = nlerp(prev, q_p, a);
       if (cfg.horizon_lock) begin
@@ -521,32 +560,162 @@ package kv_geom_pkg;
         q_l = q_s;
         q_ref_valid_next = 0;
       end
-      return clamp_step(q_m, q_l, cfg, clamp_choice, clamped, valid_choice, near_clamp);
+      return q_l;
     endfunction
 
-    // Steps 6 and 7: the correction from q_m to q_l against the margin.
-    static function quat_r clamp_step(quat_r q_m, quat_r q_l, smooth_cfg_t cfg, int clamp_choice,
-                                      output bit clamped, inout bit valid_choice,
-                                      output bit near_clamp);
+    // Steps 6 and 7 with the outcome numbered choice among those the tolerance allows.
+    static function quat_r clamp_choice_of(quat_r q_m, quat_r q_l, smooth_cfg_t cfg, int choice,
+                                           output bit clamped, output bit valid_choice,
+                                           output bit near_clamp, output int outcomes);
       quat_r c;
-      real m;
-      bit tiny;
+      int found[$];
       clamped = 0;
       c = mul(conj(q_m), q_l);
       if (c.w < 0.0) begin
         q_l = negate(q_l);
         c = negate(c);
       end
-      // Near a zero margin the alternative decision takes the small term as zero.
-      tiny = ambiguous_use(c, cfg);
-      m = margin_use(c, cfg, tiny && clamp_choice != 0);
-      near_clamp = magnitude(m - 1.0) < 1.0 / 4096.0 || tiny;
-      if (clamp_choice != 0 && !near_clamp) valid_choice = 0;
-      if ((m > 1.0) != (clamp_choice != 0 && !tiny)) begin
-        clamped = 1;
-        return nlerp(q_m, q_l, 1.0 / m);
+      clamp_outcomes(c, cfg, found, near_clamp);
+      outcomes = found.size();
+      valid_choice = choice < found.size();
+      if (!valid_choice || found[choice] < 0) return q_l;
+      clamped = 1;
+      if (found[choice] == 0) return q_m;
+      return nlerp(q_m, q_l, real'(found[choice]) / 4096.0);
+    endfunction
+
+    // MARGIN CLAMP
+    localparam int CLAMP_STEPS = 12;  // lambda in units of 2^-12
+    localparam int OUTCOME_LIMIT = 8;
+
+    // Test points of the crop: the corners, and with the table the edge midpoints, each with its
+    // tests (bit 0 left, 1 right, 2 top, 3 bottom).
+    static function void test_points(smooth_cfg_t cfg, output real px[8], output real py[8],
+                                     output bit [3:0] tests[8], output int count);
+      real x0, x1, y0, y1, xm, ym;
+      if (cfg.crop_known) begin
+        x0 = cfg.crop_x + cfg.scale_x / 2.0 - 0.5;
+        x1 = cfg.crop_x + cfg.scale_x * (cfg.out_w - 0.5) - 0.5;
+        y0 = cfg.crop_y + cfg.scale_y / 2.0 - 0.5;
+        y1 = cfg.crop_y + cfg.scale_y * (cfg.out_h - 0.5) - 0.5;
+      end else begin
+        // A caller without the crop has it centred on the principal point.
+        x0 = cfg.cx - cfg.scale_x * (cfg.out_w - 1.0) / 2.0;
+        x1 = cfg.cx + cfg.scale_x * (cfg.out_w - 1.0) / 2.0;
+        y0 = cfg.cy - cfg.scale_y * (cfg.out_h - 1.0) / 2.0;
+        y1 = cfg.cy + cfg.scale_y * (cfg.out_h - 1.0) / 2.0;
       end
-      return q_l;
+      xm = (x0 + x1) / 2.0;
+      ym = (y0 + y1) / 2.0;
+      px = '{x0, x1, x0, x1, xm, xm, x0, x1};
+      py = '{y0, y0, y1, y1, y0, y1, ym, ym};
+      tests = '{4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
+      count = cfg.lens_en ? 8 : 4;
+    endfunction
+
+    // Worst test of the candidate e(lambda) = (1 - lambda) + lambda c over the test points, its
+    // left-hand side less its right-hand side in pixels times s.z of the unit quaternion. The
+    // candidate passes when the value is at most zero and no point has s.z <= 0 (behind).
+    static function real candidate_test(quat_r c, real lambda, smooth_cfg_t cfg,
+                                        output bit behind);
+      real px[8], py[8], room_x, room_y, worst, weight_y, weight_z, weight_d, norm2;
+      bit [3:0] tests[8];
+      int count;
+      vec_r d, y, z;
+      test_points(cfg, px, py, tests, count);
+      rooms(cfg, room_x, room_y);
+      weight_d = (1.0 - lambda) * (1.0 - lambda);
+      weight_y = 2.0 * lambda * (1.0 - lambda);
+      weight_z = lambda * lambda;
+      norm2 = (1.0 - lambda + lambda * c.w) * (1.0 - lambda + lambda * c.w) +
+          lambda * lambda * (c.x * c.x + c.y * c.y + c.z * c.z);
+      behind = 0;
+      worst = -1.0e30;
+      for (int p = 0; p < count; p++) begin
+        real ox, oy, sz, hxy, hxz, hyy, hyz, dx, dy, ax, ay, value[4];
+        ox = px[p] - cfg.cx;
+        oy = py[p] - cfg.cy;
+        d.x = ox / cfg.fx;
+        d.y = oy / cfg.fy;
+        d.z = 1.0;
+        // Y = c.w d + v x d and Z = c d c*, which is |c|^2 R(c / |c|) d
+        y.x = c.w * d.x + c.y * d.z - c.z * d.y;
+        y.y = c.w * d.y + c.z * d.x - c.x * d.z;
+        y.z = c.w * d.z + c.x * d.y - c.y * d.x;
+        z = rotate(c, d);
+        sz = weight_d * d.z + weight_y * y.z + weight_z * z.z;
+        if (!(sz > 0.0)) begin
+          behind = 1;
+          return 1.0e30;
+        end
+        hxy = cfg.fx * y.x - ox * y.z;
+        hxz = cfg.fx * z.x - ox * z.z;
+        hyy = cfg.fy * y.y - oy * y.z;
+        hyz = cfg.fy * z.y - oy * z.z;
+        dx = weight_y * hxy + weight_z * hxz;
+        dy = weight_y * hyy + weight_z * hyz;
+        ax = weight_y * magnitude(hxy) + weight_z * magnitude(hxz);
+        ay = weight_y * magnitude(hyy) + weight_z * magnitude(hyz);
+        value[0] = -dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - room_x * sz;
+        value[1] = dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - room_x * sz;
+        value[2] = -dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - room_y * sz;
+        value[3] = dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - room_y * sz;
+        for (int t = 0; t < 4; t++)
+          if (tests[p][t] && value[t] / norm2 > worst) worst = value[t] / norm2;
+      end
+      return worst;
+    endfunction
+
+    // Tolerance of a test, pixels times s.z (Orientation, Accuracy).
+    static function real clamp_tolerance(smooth_cfg_t cfg);
+      return (1.0 / 256.0 + (cfg.fx + cfg.fy) / 65536.0) *
+          (1.0 + cfg.lens_kxx + cfg.lens_kxy + cfg.lens_kyx + cfg.lens_kyy);
+    endfunction
+
+    // Worst test of the correction from q_m to q_v, for checks of a clamped camera.
+    static function real clamp_test(quat_r q_m, quat_r q_v, smooth_cfg_t cfg, output bit behind);
+      quat_r c;
+      c = mul(conj(q_m), q_v);
+      if (c.w < 0.0) c = negate(c);
+      return candidate_test(c, 1.0, cfg, behind);
+    endfunction
+
+    // Outcomes of the clamp that the tolerance allows, the real-arithmetic one first: -1 where c
+    // passes, otherwise k of lambda = k / 4096. A test within the tolerance of zero is taken
+    // both ways, the real way first, so the outcomes nearest the real one come next.
+    static function void clamp_outcomes(quat_r c, smooth_cfg_t cfg, ref int outcomes[$],
+                                        output bit near_clamp);
+      real value, eps;
+      bit behind, pass, ambiguous;
+      outcomes.delete();
+      eps = clamp_tolerance(cfg);
+      value = candidate_test(c, 1.0, cfg, behind);
+      pass = !behind && value <= 0.0;
+      ambiguous = !behind && magnitude(value) <= eps;
+      near_clamp = ambiguous;
+      if (pass) outcomes.push_back(-1);
+      if (!pass || ambiguous) search(c, cfg, eps, CLAMP_STEPS - 1, 0, outcomes, near_clamp);
+      if (!pass && ambiguous && outcomes.size() < OUTCOME_LIMIT) outcomes.push_back(-1);
+    endfunction
+
+    // The bisection of the clamp from bit b down with k kept so far.
+    static function void search(quat_r c, smooth_cfg_t cfg, real eps, int b, int k,
+                                ref int outcomes[$], inout bit near_clamp);
+      real value;
+      bit behind, pass, ambiguous;
+      int taken;
+      if (b < 0) begin
+        foreach (outcomes[o]) if (outcomes[o] == k) return;
+        if (outcomes.size() < OUTCOME_LIMIT) outcomes.push_back(k);
+        return;
+      end
+      taken = k + (1 << b);
+      value = candidate_test(c, real'(taken) / real'(1 << CLAMP_STEPS), cfg, behind);
+      pass = !behind && value <= 0.0;
+      ambiguous = !behind && magnitude(value) <= eps;
+      if (ambiguous) near_clamp = 1;
+      search(c, cfg, eps, b - 1, pass ? taken : k, outcomes, near_clamp);
+      if (ambiguous) search(c, cfg, eps, b - 1, pass ? k : taken, outcomes, near_clamp);
     endfunction
 
     // Keep the design's accepted result as the state of the next frame.
