@@ -479,6 +479,231 @@ module tb_model;
           $sformatf("%0d directions past 8 and %0d markers reached", wide, markers));
   endtask
 
+  // MARGIN CLAMP TEST
+  // The clamp of Orientation, Margin clamp, against the crop's corners projected directly by the
+  // rotation of each correction. Without the table its tests are exact, so a correction that
+  // passes keeps every corner inside the crop grown by the rooms, a clamped one stops inside,
+  // and one step of lambda more leaves. The filed cases of margin exhaustion (half fields of 30
+  // and 34 degrees) are among them, and an alternative outcome exists at a test within the
+  // tolerance.
+
+  // Worst direct test of a correction's corners (and midpoints with the table), pixels. With
+  // the table the shift sizes are the shifts themselves.
+  function automatic real direct_test(quat_r e, smooth_cfg_t cfg, output bit behind);
+    real x0, x1, y0, y1, xm, ym, worst, room_x, room_y;
+    real px[8], py[8];
+    bit [3:0] tests[8];
+    int count;
+    x0 = cfg.crop_x + cfg.scale_x / 2.0 - 0.5;
+    x1 = cfg.crop_x + cfg.scale_x * (cfg.out_w - 0.5) - 0.5;
+    y0 = cfg.crop_y + cfg.scale_y / 2.0 - 0.5;
+    y1 = cfg.crop_y + cfg.scale_y * (cfg.out_h - 0.5) - 0.5;
+    xm = (x0 + x1) / 2.0;
+    ym = (y0 + y1) / 2.0;
+    px = '{x0, x1, x0, x1, xm, xm, x0, x1};
+    py = '{y0, y0, y1, y1, y0, y1, ym, ym};
+    tests = '{4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
+    count = cfg.lens_en ? 8 : 4;
+    room_x = cfg.margin_x - cfg.lens_extent_x - cfg.ll_bx;
+    room_y = cfg.margin_y - cfg.lens_extent_y - cfg.ll_by;
+    if (room_x < 0.0) room_x = 0.0;
+    if (room_y < 0.0) room_y = 0.0;
+    behind = 0;
+    worst = -1.0e30;
+    for (int p = 0; p < count; p++) begin
+      vec_r d, s;
+      real dx, dy, spread_x, spread_y, value[4];
+      d.x = (px[p] - cfg.cx) / cfg.fx;
+      d.y = (py[p] - cfg.cy) / cfg.fy;
+      d.z = 1.0;
+      s = rotate(normalize(e), d);
+      if (s.z <= 0.0) begin
+        behind = 1;
+        return 1.0e30;
+      end
+      dx = cfg.cx + cfg.fx * s.x / s.z - px[p];
+      dy = cfg.cy + cfg.fy * s.y / s.z - py[p];
+      spread_x = cfg.lens_kxx * magnitude(dx) + cfg.lens_kxy * magnitude(dy);
+      spread_y = cfg.lens_kyy * magnitude(dy) + cfg.lens_kyx * magnitude(dx);
+      value = '{-dx + spread_x - room_x, dx + spread_x - room_x, -dy + spread_y - room_y,
+                dy + spread_y - room_y};
+      for (int t = 0; t < 4; t++) if (tests[p][t] && value[t] > worst) worst = value[t];
+    end
+    return worst;
+  endfunction
+
+  function automatic quat_r candidate(quat_r c, int k);
+    real lambda;
+    lambda = real'(k) / 4096.0;
+    return quat(1.0 - lambda + lambda * c.w, lambda * c.x, lambda * c.y, lambda * c.z);
+  endfunction
+
+  // A crop of out_w x out_h at a scale, centred on a square source of the given size with the
+  // principal point at its centre, and a focal length that gives a half field in degrees.
+  function automatic smooth_cfg_t clamp_cfg(int size, int out, real scale, real half_field_deg,
+                                            int margin);
+    smooth_cfg_t cfg;
+    cfg.out_w = out;
+    cfg.out_h = out;
+    cfg.scale_x = scale;
+    cfg.scale_y = scale;
+    cfg.fx = (real'(out) * scale - scale) / 2.0 / $tan(half_field_deg * 3.14159265358979 / 180.0);
+    cfg.fy = cfg.fx;
+    cfg.margin_x = margin;
+    cfg.margin_y = margin;
+    cfg.eis_en = 1;
+    cfg.crop_known = 1;
+    cfg.cx = (size - 1) / 2.0;
+    cfg.cy = (size - 1) / 2.0;
+    cfg.crop_x = $floor((real'(size) - real'(out) * scale) / 2.0 * 256.0) / 256.0;
+    cfg.crop_y = cfg.crop_x;
+    return cfg;
+  endfunction
+
+  // Turn about the axis (x, y, z) by an angle, as the correction c of a clamp.
+  function automatic quat_r turn(real angle, real x, real y, real z);
+    real len;
+    len = $sqrt(x * x + y * y + z * z);
+    return quat($cos(angle / 2.0), $sin(angle / 2.0) * x / len, $sin(angle / 2.0) * y / len,
+                $sin(angle / 2.0) * z / len);
+  endfunction
+
+  // The clamp of one correction: outcomes, then the direct test of the result and of the next
+  // step. Returns the real-arithmetic k, or -1 where the correction passes.
+  function automatic int clamp_case(string name, quat_r c, smooth_cfg_t cfg, bit exact);
+    int outcomes[$];
+    bit near, behind;
+    real value, next;
+    kv_smoother_model::clamp_outcomes(c, cfg, outcomes, near);
+    check(outcomes.size() >= 1, $sformatf("%s: no outcome", name));
+    if (outcomes.size() == 0) return -1;
+    if (outcomes[0] < 0) begin
+      value = direct_test(c, cfg, behind);
+      check(!behind && value <= 1.0e-9, $sformatf("%s passes with a corner %.6f pixel out", name, value));
+      return -1;
+    end
+    value = direct_test(candidate(c, outcomes[0]), cfg, behind);
+    check(!behind && value <= 1.0e-9,
+          $sformatf("%s clamped at k %0d with a corner %.6f pixel out", name, outcomes[0], value));
+    if (exact && outcomes[0] < 4095) begin
+      next = direct_test(candidate(c, outcomes[0] + 1), cfg, behind);
+      check(behind || next > -1.0e-9,
+            $sformatf("%s clamped at k %0d, and k + 1 passes as well (%.6f)", name, outcomes[0], next));
+    end
+    return outcomes[0];
+  endfunction
+
+  task automatic run_clamp();
+    smooth_cfg_t cfg;
+    int k, clamped, passed_cases, alternatives;
+
+    // Filed cases: a yaw pan on a 312x312 source at a half field of 30 degrees and margin 27,
+    // and yaw with pitch on a 322x322 source at 34 degrees and margin 32. The clamped crop
+    // stays half a pixel inside the source.
+    for (int filed = 0; filed < 2; filed++) begin
+      quat_r c;
+      real worst_x, worst_y;
+      int size;
+      size = filed ? 322 : 312;
+      cfg = clamp_cfg(size, 256, 1.0, filed ? 34.0 : 30.0, filed ? 32 : 27);
+      c = filed ? turn(0.3606, 0.2, 0.3, 0.0) : turn(0.22, 0.0, 1.0, 0.0);
+      k = clamp_case(filed ? "filed wide case" : "filed yaw case", c, cfg, 1);
+      check(k >= 0, $sformatf("filed case %0d not clamped", filed));
+      worst_x = 0.0;
+      worst_y = 0.0;
+      for (int corner = 0; corner < 4; corner++) begin
+        vec_r d, s;
+        real px, py, xs, ys;
+        px = cfg.crop_x + ((corner % 2) ? 255.5 : 0.5) - 0.5;
+        py = cfg.crop_y + ((corner / 2) ? 255.5 : 0.5) - 0.5;
+        d.x = (px - cfg.cx) / cfg.fx;
+        d.y = (py - cfg.cy) / cfg.fy;
+        d.z = 1.0;
+        s = rotate(normalize(candidate(c, k)), d);
+        xs = cfg.cx + cfg.fx * s.x / s.z;
+        ys = cfg.cy + cfg.fy * s.y / s.z;
+        check(xs >= 0.0 && xs <= size - 1.0 && ys >= 0.0 && ys <= size - 1.0,
+              $sformatf("filed case %0d corner %0d at (%.3f, %.3f) of %0dx%0d", filed, corner, xs, ys,
+                        size, size));
+        $display("%s: filed case %0d clamped at k %0d, corner %0d at (%.3f, %.3f)", test_name, filed,
+                 k, corner, xs, ys);
+      end
+    end
+
+    // Random crops, focal lengths and turns, without and with stretch values.
+    clamped = 0;
+    passed_cases = 0;
+    for (int n = 0; n < 600; n++) begin
+      quat_r c;
+      real scale, half;
+      int size, out, margin;
+      out = 256 + 4 * $urandom_range(0, 64);
+      scale = 0.5 + $urandom_range(0, 1000) / 1000.0;
+      margin = $urandom_range(0, 60);
+      size = int'($ceil(real'(out) * scale)) + 2 * margin + 2 * $urandom_range(1, 20);
+      half = 10.0 + $urandom_range(0, 600) / 10.0;
+      cfg = clamp_cfg(size, out, scale, half, margin);
+      // an off-centre crop on half the cases
+      if (n % 2) begin
+        cfg.crop_x += $urandom_range(0, 8) - 4.0;
+        cfg.cy += $urandom_range(0, 16) / 4.0 - 2.0;
+      end
+      if (n % 3 == 0) begin
+        cfg.lens_en = 1;
+        cfg.lens_kxx = $urandom_range(0, 200) / 1000.0;
+        cfg.lens_kxy = $urandom_range(0, 100) / 1000.0;
+        cfg.lens_kyx = $urandom_range(0, 100) / 1000.0;
+        cfg.lens_kyy = $urandom_range(0, 200) / 1000.0;
+        cfg.lens_extent_x = $urandom_range(0, 40) / 4.0;
+        cfg.lens_extent_y = $urandom_range(0, 40) / 4.0;
+      end
+      c = turn($urandom_range(0, 150) / 1000.0, $urandom_range(0, 2000) / 1000.0 - 1.0,
+               $urandom_range(0, 2000) / 1000.0 - 1.0, ($urandom_range(0, 2000) / 1000.0 - 1.0) * 0.3);
+      k = clamp_case($sformatf("random case %0d", n), c, cfg, !cfg.lens_en);
+      if (k >= 0) clamped++;
+      else passed_cases++;
+
+      // The quadratic form of the unit and the direct projection agree at lambda = 1 without
+      // the table, to rounding.
+      if (!cfg.lens_en) begin
+        bit behind_q, behind_d;
+        real value_q, value_d, sz;
+        vec_r s;
+        value_q = kv_smoother_model::candidate_test(c, 1.0, cfg, behind_q);
+        value_d = direct_test(c, cfg, behind_d);
+        check(behind_q == behind_d && (behind_q || value_q <= 0.0 == value_d <= 0.0),
+              $sformatf("random case %0d: the clamp's test %.6f and the direct test %.6f differ",
+                        n, value_q, value_d));
+      end
+    end
+    $display("%s: %0d random corrections passed, %0d clamped", test_name, passed_cases, clamped);
+    check(clamped > 100 && passed_cases > 100,
+          $sformatf("%0d random corrections passed and %0d clamped", passed_cases, clamped));
+
+    // A correction whose worst corner lies on the room's edge is taken both ways.
+    cfg = clamp_cfg(312, 256, 1.0, 30.0, 27);
+    begin
+      real low, high, middle, value;
+      bit behind, near;
+      int outcomes[$];
+      low = 0.0;
+      high = 0.3;
+      repeat (60) begin
+        middle = (low + high) / 2.0;
+        value = kv_smoother_model::candidate_test(turn(middle, 0.0, -1.0, 0.0), 1.0, cfg, behind);
+        if (value <= 0.0) low = middle;
+        else high = middle;
+      end
+      kv_smoother_model::clamp_outcomes(turn(low, 0.0, -1.0, 0.0), cfg, outcomes, near);
+      alternatives = outcomes.size();
+      check(near && outcomes.size() >= 2 && outcomes[0] == -1 && outcomes[1] >= 4000,
+            $sformatf("a correction on the edge of the room: near %0d, %0d outcomes, first %0d",
+                      near, outcomes.size(), outcomes[0]));
+      $display("%s: a turn of %.6f rad puts a corner on the room's edge, %0d outcomes", test_name,
+               low, alternatives);
+    end
+  endtask
+
   // LATE LATCH TEST
   // Extrapolation on the hand-shake and pan traces of the testbench's gyro model, the rules at the
   // edges of a span, the late-latch horizons, the per-row camera and the smoother with the
@@ -847,13 +1072,17 @@ module tb_model;
                            ref_valid);
     check(!clamped && valid && component_error(q_v, q_p) == 0.0,
           "stabilization off: the virtual camera is the prediction");
-    // A large one is clamped, so that it uses the margin left by the budget exactly.
+    // A large one is clamped, so that a corner takes the room left by the budget to within one
+    // step of the clamp factor (under 0.01 pixel here).
     q_p = normalize(mul(q_m, quat(1.0, 0.03, 0.0, 0.0)));
     q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
                            ref_valid);
-    m = kv_smoother_model::margin_use(mul(conj(q_m), q_v), cfg);
-    check(clamped && magnitude(m - 1.0) < 1.0e-3,
-          $sformatf("stabilization off: clamped %0d, margin use %.8f", clamped, m));
+    begin
+      bit behind;
+      m = kv_smoother_model::clamp_test(q_m, q_v, cfg, behind);
+      check(clamped && !behind && m <= 0.0 && m > -0.01,
+            $sformatf("stabilization off: clamped %0d, worst test %.6f pixel", clamped, m));
+    end
     // The whole margin taken by the budget clamps any correction to q_m.
     cfg = ll_smooth_cfg(0, 25000);
     q_p = normalize(mul(q_m, quat(1.0, 0.0001, 0.0, 0.0)));
@@ -924,6 +1153,11 @@ module tb_model;
     cfg = ll_smooth_cfg(eis_en, mesh.ll_budget);
     cfg.margin_x = 62.0;
     cfg.margin_y = 14.0;
+    cfg.crop_known = 1;
+    cfg.crop_x = real'(mesh.crop_x) / 256.0;
+    cfg.crop_y = real'(mesh.crop_y) / 256.0;
+    cfg.cx = mesh.cx;
+    cfg.cy = mesh.cy;
     if (!eis_en) kv_smoother_model::budget_terms(mesh.ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
     time_stamp = mesh.sof_stamp + 1000;
     t_scan0 = mesh.event_stamp + mesh.ll_offset;
@@ -1006,6 +1240,7 @@ module tb_model;
       "model_lens": run_lens();
       "model_ll": run_ll();
       "model_projection": run_projection();
+      "model_clamp": run_clamp();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
