@@ -77,6 +77,11 @@
     cfg.eis_en = frame.cfg.eis_en;
     cfg.horizon_lock = frame.cfg.horizon_lock;
     for (int k = 0; k < 8; k++) cfg.coef[k] = real'(frame.cfg.smooth_coef[k]) / 65536.0;
+    cfg.crop_known = 1;
+    cfg.crop_x = frame.cfg.crop_x_real();
+    cfg.crop_y = frame.cfg.crop_y_real();
+    cfg.cx = frame.src.cx_real();
+    cfg.cy = frame.src.cy_real();
     return frame.cfg.with_lens_margin(frame.src, cfg);
   endfunction
 
