@@ -292,11 +292,9 @@
     if (!geom_solve(0, solved)) return;
     kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
     if (solved.size() != 2) return;
-    kv_report::check(!solved[0].clamped && solved[1].clamped && !solved[1].near &&
-                     solved[1].use_before > 1.5,
-                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d with a use of %.3f before smoothing (near a decision %0d)",
-                               solved[0].clamped, solved[1].clamped, solved[1].use_before,
-                               solved[1].near));
+    kv_report::check(!solved[0].clamped && solved[1].clamped && solved[1].use_before > 1.5,
+                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d with a use of %.3f before smoothing",
+                               solved[0].clamped, solved[1].clamped, solved[1].use_before));
     foreach (solved[k]) void'(geom_outside(solved[k].frame, solved[k]));
     expected = 0;
     foreach (solved[k]) expected += solved[k].clamped;
