@@ -1331,6 +1331,89 @@ On this tree ``band_reread_viewfinder`` fails (see the known-issues list).
      - 207,000
      - 72
 
+Geometry at the edges of the margin and the field
+-------------------------------------------------
+
+These tests live in ``dv/top/tests_geometry.svh``. Each runs one stream on a
+source of its own, with square pixels and the principal point at the centre,
+the crop centred, stabilization on, rolling-shutter correction, horizon lock
+and the lens table off, every ``smooth_coef`` at ``0x0100`` and a lead of zero.
+The gyro gives a sample every 150 ticks with no hand shake and turns the
+camera at a constant rate from 6 to 26 ms after it starts. The source stops
+after two frames, so frame 0 sees the camera still and starts the filter at
+the measured orientation, and frame 1 sees it after the turn.
+
+On top of the scoreboard's checks (every sample against the pixel model at
+the design's vertices, every vertex within 1/16 pixel of the model, the
+virtual camera and the clamp flag against the smoother model), each test
+solves both frames again from the model alone. The frame query is answered by
+the model's history with the view the design waited for, the smoother runs on
+a state of its own, and the 33x17 vertices come from the model's orientations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``margin_exhaust_yaw``
+     - NV12 312x312, ``fx`` 220.8 (a half field of 30 degrees to the outer
+       pixel centres), 256x256 at scale 1.0 with margins of 27, and a yaw of
+       -11 rad/s (0.22 rad). The model must clamp frame 1 alone, from a
+       margin use above 1.5 before smoothing. Every luma sample's source
+       point, interpolated from the model's vertices, must lie inside the
+       source (-0.5 to ``W - 0.5`` on each axis), and ``CLAMP_COUNT`` must
+       equal the model's count of clamped frames
+   * - ``margin_exhaust_wide``
+     - the same on a P010 322x322 source with a half field of 34 degrees
+       (``fx`` 189.0), margins of 32, and a yaw of -15 rad/s with a pitch of
+       -10 rad/s
+   * - ``projection_wide_angle``
+     - P010 512x256, ``fx`` 26, 256x256 at scale 0.78125 (a 200-pixel crop
+       whose edges look 75 degrees off the axis) with margins of 10, and a
+       yaw of 7 rad/s (0.14 rad). The model must leave frame 1 unclamped and
+       take one crop edge to 83.4 degrees, with a vertex beyond
+       ``|s.x / s.z| = 8`` and none the marker. Every model vertex must lie
+       within 1/256 pixel of a solve by rotation matrices written in the
+       test, and ``CLAMP_COUNT`` must read zero. The test prints, with no
+       bound, how many samples differ by more than 1 LSB from those filtered
+       at the model's own vertices
+
+Before the margin clamp was specified as a test of the crop's corners, the
+model's small-angle clamp let frame 1 of ``margin_exhaust_yaw`` take pixel
+(255, 0) from x = 322.0 and that of ``margin_exhaust_wide`` from
+(358.7, -25.5), so the check of the source points fails on that rule.
+
+The model clamps as Orientation (Margin clamp) gives it. It moves the test
+points by each candidate correction with the quadratic form of the
+specification and keeps the real-arithmetic decision of each test. Where a
+test lies within the tolerance of Orientation (Accuracy), the model lists
+every outcome that the bisection can then reach, the real one first and the
+nearest after it. The scoreboard tries four alternatives of each frame, and
+the model numbers them ``2 index_shift + clamp_choice`` over the outcomes of
+the real table index followed by those of the other index where the index is
+near a step, so up to four outcomes are tried. The scoreboard does
+not give the smoother model the crop and the principal point, so for its
+check the model takes the crop centred on the principal point. That holds
+to 1/256 pixel for every crop placed by ``set_margin`` or ``set_scale`` on a
+source with its principal point at the centre, but not for the random tests'
+off-centre crops, which need the scoreboard to set ``crop_known``, the crop
+and ``cx`` and ``cy`` in the smoother settings.
+
+Two model self-tests back the top-level ones. ``model_projection`` compares
+the vertex solve with the closed form of a pure yaw or pitch of the measured
+camera, ``tan(alpha - theta)``, over the crop of ``projection_wide_angle``
+for turns up to 0.25 rad. Every direction with ``s.z`` at least 1/16 must
+round to within half a unit of 1/256 pixel of it, and every other must be
+the marker. ``model_clamp`` projects the crop's corners directly by each
+correction. Without the table the clamp's tests are exact, so a correction
+that passes must keep every corner inside the crop grown by the rooms, a
+clamped one must stop inside, and one more step of 1/4096 must leave it. It
+runs the two filed corrections and 600 random crops, focal lengths, margins
+and turns, a third of them with stretch values and extents, and it checks
+that a correction with a corner on the room's edge has an alternative
+outcome.
+
 Formal proofs
 -------------
 
