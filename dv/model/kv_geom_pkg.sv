@@ -704,6 +704,7 @@ package kv_geom_pkg;
       real value;
       bit behind, pass, ambiguous;
       int taken;
+      if (outcomes.size() >= OUTCOME_LIMIT) return;
       if (b < 0) begin
         foreach (outcomes[o]) if (outcomes[o] == k) return;
         if (outcomes.size() < OUTCOME_LIMIT) outcomes.push_back(k);
