@@ -630,6 +630,19 @@ module tb_model;
       end
     end
 
+    // The filed range: margins of 26 to 40 and half fields of 28 to 34 degrees, on a source that
+    // the crop and its margins just fill, with pans of 0.2 to 0.32 rad.
+    for (int margin = 26; margin <= 40; margin += 7)
+      for (int half = 28; half <= 34; half += 2)
+        for (int pan = 0; pan < 3; pan++) begin
+          quat_r c;
+          cfg = clamp_cfg(256 + 2 * margin + 2, 256, 1.0, real'(half), margin);
+          c = (pan == 0) ? turn(0.2, 0.0, 1.0, 0.0) : (pan == 1) ? turn(0.32, 0.0, -1.0, 0.0) :
+              turn(0.32, 0.6, 0.8, 0.0);
+          k = clamp_case($sformatf("margin %0d half field %0d pan %0d", margin, half, pan), c, cfg, 1);
+          check(k >= 0, $sformatf("margin %0d half field %0d pan %0d not clamped", margin, half, pan));
+        end
+
     // Random crops, focal lengths and turns, without and with stretch values.
     clamped = 0;
     passed_cases = 0;
