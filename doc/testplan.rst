@@ -1406,13 +1406,18 @@ camera, ``tan(alpha - theta)``, over the crop of ``projection_wide_angle``
 for turns up to 0.25 rad. Every direction with ``s.z`` at least 1/16 must
 round to within half a unit of 1/256 pixel of it, and every other must be
 the marker. ``model_clamp`` projects the crop's corners directly by each
-correction. Without the table the clamp's tests are exact, so a correction
-that passes must keep every corner inside the crop grown by the rooms, a
-clamped one must stop inside, and one more step of 1/4096 must leave it. It
-runs the two filed corrections and 600 random crops, focal lengths, margins
-and turns, a third of them with stretch values and extents, and it checks
-that a correction with a corner on the room's edge has an alternative
-outcome.
+correction and tests each against all four edges of the crop grown by the
+rooms. Without the table the clamp's tests are exact, so a correction that
+passes must keep every corner inside, a clamped one must stop inside, and for
+a turn that moves the corners steadily outward one more step of 1/4096 must
+leave. It runs the two filed corrections, the filed range (margins of 26 to
+40, half fields of 28 to 34 degrees, pans of 0.2 to 0.32 rad), a roll of
+3 rad of a crop 10 pixels off the principal point, which carries each corner
+past the far edges, and 600 random crops, focal lengths, margins and turns,
+a third of them with stretch values and extents and a tenth with turns of up
+to a radian. It also checks that a correction with a corner on the room's
+edge has an alternative outcome. With the corners tested on their own two
+edges only, as the first draft of the rule had it, the roll case fails.
 
 Formal proofs
 -------------

@@ -589,10 +589,12 @@ package kv_geom_pkg;
     localparam int OUTCOME_LIMIT = 8;
 
     // Test points of the crop: the corners, and with the table the edge midpoints, each with its
-    // tests (bit 0 left, 1 right, 2 top, 3 bottom).
+    // tests (bit 0 left, 1 right, 2 top, 3 bottom) and the crop's edges x0, x1, y0 and y1.
     static function void test_points(smooth_cfg_t cfg, output real px[8], output real py[8],
-                                     output bit [3:0] tests[8], output int count);
-      real x0, x1, y0, y1, xm, ym;
+                                     output bit [3:0] tests[8], output int count,
+                                     output real x0, output real x1, output real y0,
+                                     output real y1);
+      real xm, ym;
       if (cfg.crop_known) begin
         x0 = cfg.crop_x + cfg.scale_x / 2.0 - 0.5;
         x1 = cfg.crop_x + cfg.scale_x * (cfg.out_w - 0.5) - 0.5;
@@ -609,7 +611,7 @@ package kv_geom_pkg;
       ym = (y0 + y1) / 2.0;
       px = '{x0, x1, x0, x1, xm, xm, x0, x1};
       py = '{y0, y0, y1, y1, y0, y1, ym, ym};
-      tests = '{4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
+      tests = '{4'b1111, 4'b1111, 4'b1111, 4'b1111, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
       count = cfg.lens_en ? 8 : 4;
     endfunction
 
@@ -619,10 +621,11 @@ package kv_geom_pkg;
     static function real candidate_test(quat_r c, real lambda, smooth_cfg_t cfg,
                                         output bit behind);
       real px[8], py[8], room_x, room_y, worst, weight_y, weight_z, weight_d, norm2;
+      real x0, x1, y0, y1;
       bit [3:0] tests[8];
       int count;
       vec_r d, y, z;
-      test_points(cfg, px, py, tests, count);
+      test_points(cfg, px, py, tests, count, x0, x1, y0, y1);
       rooms(cfg, room_x, room_y);
       weight_d = (1.0 - lambda) * (1.0 - lambda);
       weight_y = 2.0 * lambda * (1.0 - lambda);
@@ -656,10 +659,11 @@ package kv_geom_pkg;
         dy = weight_y * hyy + weight_z * hyz;
         ax = weight_y * magnitude(hxy) + weight_z * magnitude(hxz);
         ay = weight_y * magnitude(hyy) + weight_z * magnitude(hyz);
-        value[0] = -dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - room_x * sz;
-        value[1] = dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - room_x * sz;
-        value[2] = -dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - room_y * sz;
-        value[3] = dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - room_y * sz;
+        // each edge of the crop grown by the rooms, measured from the point
+        value[0] = -dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - (room_x + px[p] - x0) * sz;
+        value[1] = dx + cfg.lens_kxx * ax + cfg.lens_kxy * ay - (room_x + x1 - px[p]) * sz;
+        value[2] = -dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - (room_y + py[p] - y0) * sz;
+        value[3] = dy + cfg.lens_kyy * ay + cfg.lens_kyx * ax - (room_y + y1 - py[p]) * sz;
         for (int t = 0; t < 4; t++)
           if (tests[p][t] && value[t] / norm2 > worst) worst = value[t] / norm2;
       end

@@ -483,12 +483,14 @@ module tb_model;
   // The clamp of Orientation, Margin clamp, against the crop's corners projected directly by the
   // rotation of each correction. Without the table its tests are exact, so a correction that
   // passes keeps every corner inside the crop grown by the rooms, a clamped one stops inside,
-  // and one step of lambda more leaves. The filed cases of margin exhaustion (half fields of 30
+  // and for a turn that moves the corners steadily outward one step of lambda more leaves. The filed cases of margin exhaustion (half fields of 30
   // and 34 degrees) are among them, and an alternative outcome exists at a test within the
   // tolerance.
 
-  // Worst direct test of a correction's corners (and midpoints with the table), pixels. With
-  // the table the shift sizes are the shifts themselves.
+  // Worst direct test of a correction's corners (and midpoints with the table), pixels: how far
+  // a moved point, widened by the table's spread, lies outside the crop grown by the rooms. A
+  // corner is tested on all four edges and a midpoint on its own. With the table the shift
+  // sizes are the shifts themselves.
   function automatic real direct_test(quat_r e, smooth_cfg_t cfg, output bit behind);
     real x0, x1, y0, y1, xm, ym, worst, room_x, room_y;
     real px[8], py[8];
@@ -502,7 +504,7 @@ module tb_model;
     ym = (y0 + y1) / 2.0;
     px = '{x0, x1, x0, x1, xm, xm, x0, x1};
     py = '{y0, y0, y1, y1, y0, y1, ym, ym};
-    tests = '{4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
+    tests = '{4'b1111, 4'b1111, 4'b1111, 4'b1111, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
     count = cfg.lens_en ? 8 : 4;
     room_x = cfg.margin_x - cfg.lens_extent_x - cfg.ll_bx;
     room_y = cfg.margin_y - cfg.lens_extent_y - cfg.ll_by;
@@ -525,8 +527,9 @@ module tb_model;
       dy = cfg.cy + cfg.fy * s.y / s.z - py[p];
       spread_x = cfg.lens_kxx * magnitude(dx) + cfg.lens_kxy * magnitude(dy);
       spread_y = cfg.lens_kyy * magnitude(dy) + cfg.lens_kyx * magnitude(dx);
-      value = '{-dx + spread_x - room_x, dx + spread_x - room_x, -dy + spread_y - room_y,
-                dy + spread_y - room_y};
+      // the moved point, widened by the spread, against the crop grown by the rooms
+      value = '{(x0 - room_x) - (px[p] + dx - spread_x), (px[p] + dx + spread_x) - (x1 + room_x),
+                (y0 - room_y) - (py[p] + dy - spread_y), (py[p] + dy + spread_y) - (y1 + room_y)};
       for (int t = 0; t < 4; t++) if (tests[p][t] && value[t] > worst) worst = value[t];
     end
     return worst;
@@ -643,6 +646,14 @@ module tb_model;
           check(k >= 0, $sformatf("margin %0d half field %0d pan %0d not clamped", margin, half, pan));
         end
 
+    // A roll of 3 rad turns a crop 10 pixels off the principal point nearly onto itself, but
+    // carries each corner 20 pixels past the far edges, more than the room of 5.
+    cfg = clamp_cfg(320, 256, 1.0, 30.0, 5);
+    cfg.cx += 10.0;
+    cfg.cy += 10.0;
+    k = clamp_case("roll of 3 rad off the principal point", turn(3.0, 0.0, 0.0, 1.0), cfg, 0);
+    check(k >= 0, "a roll of 3 rad off the principal point is not clamped");
+
     // Random crops, focal lengths and turns, without and with stretch values.
     clamped = 0;
     passed_cases = 0;
@@ -670,9 +681,11 @@ module tb_model;
         cfg.lens_extent_x = $urandom_range(0, 40) / 4.0;
         cfg.lens_extent_y = $urandom_range(0, 40) / 4.0;
       end
-      c = turn($urandom_range(0, 150) / 1000.0, $urandom_range(0, 2000) / 1000.0 - 1.0,
-               $urandom_range(0, 2000) / 1000.0 - 1.0, ($urandom_range(0, 2000) / 1000.0 - 1.0) * 0.3);
-      k = clamp_case($sformatf("random case %0d", n), c, cfg, !cfg.lens_en);
+      // a tenth of them with turns of up to a radian, which can carry a corner across the crop
+      c = turn($urandom_range(0, (n % 10 == 9) ? 1000 : 150) / 1000.0,
+               $urandom_range(0, 2000) / 1000.0 - 1.0, $urandom_range(0, 2000) / 1000.0 - 1.0,
+               ($urandom_range(0, 2000) / 1000.0 - 1.0) * 0.3);
+      k = clamp_case($sformatf("random case %0d", n), c, cfg, !cfg.lens_en && n % 10 != 9);
       if (k >= 0) clamped++;
       else passed_cases++;
 
