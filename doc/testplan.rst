@@ -1369,9 +1369,11 @@ a state of its own, and the 33x17 vertices come from the model's orientations.
        (``fx`` 189.0), margins of 32, and a yaw of -15 rad/s with a pitch of
        -10 rad/s
    * - ``projection_wide_angle``
-     - P010 512x256, ``fx`` 26, 256x256 at scale 0.78125 (a 200-pixel crop
-       whose edges look 75 degrees off the axis) with margins of 10, and a
-       yaw of 7 rad/s (0.14 rad). The model must leave frame 1 unclamped and
+     - P010 512x512, ``fx`` 26, 256x256 at scale 0.78125 (a 200-pixel crop
+       whose edges look 75 degrees off the axis) with margins of 150, and a
+       yaw of 7 rad/s (0.14 rad). The turn moves the corners of the near
+       edge by about 125 pixels across and 120 down or up, which the margins
+       hold. The model must leave frame 1 unclamped and
        take one crop edge to 83.4 degrees, with a vertex beyond
        ``|s.x / s.z| = 8`` and none the marker. Every model vertex must lie
        within 1/256 pixel of a solve by rotation matrices written in the

@@ -304,15 +304,17 @@
   endtask
 
   // A 200-pixel crop at a focal length of 26 pixels sees 75 degrees off the source axis at its
-  // edges, and 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z near 8.6). Frame 1 is
-  // not clamped. The scoreboard holds every vertex to 1/16 pixel of the model, which here must
-  // itself reach past s.x / s.z = 8 without a marker and agree with a solve by rotation matrices.
+  // edges, and 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z near 8.6). The turn
+  // moves that edge's corners by about 125 pixels across and 120 up or down, so the margins of
+  // 150 on a 512x512 source let frame 1 through unclamped. The scoreboard holds every vertex to
+  // 1/16 pixel of the model, which here must itself reach past s.x / s.z = 8 without a marker
+  // and agree with a solve by rotation matrices.
   task automatic test_projection_wide_angle();
     kv_geom_frame solved[$];
     kv_frame_state frame;
     mesh_cfg_t mesh;
     int state, error, done, drops, skipped, clamped, disagree;
-    geom_run("src_p010_wide512", 26.0, 51200, 10, 0.0, 7.0);
+    geom_run("src_p010_square512", 26.0, 51200, 150, 0.0, 7.0);
     if (!geom_solve(0, solved)) return;
     kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
     if (solved.size() != 2) return;
