@@ -686,20 +686,28 @@ package kv_geom_pkg;
 
     // Outcomes of the clamp that the tolerance allows, the real-arithmetic one first: -1 where c
     // passes, otherwise k of lambda = k / 4096. A test within the tolerance of zero is taken
-    // both ways, the real way first, so the outcomes nearest the real one come next.
+    // both ways, the real way first. The other decision on c itself comes second, because it
+    // also sets the clamped flag, and the search's own alternatives follow, the nearest first.
     static function void clamp_outcomes(quat_r c, smooth_cfg_t cfg, ref int outcomes[$],
                                         output bit near_clamp);
       real value, eps;
       bit behind, pass, ambiguous;
+      int searched[$];
       outcomes.delete();
       eps = clamp_tolerance(cfg);
       value = candidate_test(c, 1.0, cfg, behind);
       pass = !behind && value <= 0.0;
       ambiguous = !behind && magnitude(value) <= eps;
       near_clamp = ambiguous;
-      if (pass) outcomes.push_back(-1);
-      if (!pass || ambiguous) search(c, cfg, eps, CLAMP_STEPS - 1, 0, outcomes, near_clamp);
-      if (!pass && ambiguous && outcomes.size() < OUTCOME_LIMIT) outcomes.push_back(-1);
+      if (!pass || ambiguous) search(c, cfg, eps, CLAMP_STEPS - 1, 0, searched, near_clamp);
+      if (pass) begin
+        outcomes.push_back(-1);
+        if (ambiguous) outcomes = {outcomes, searched};
+      end else begin
+        outcomes.push_back(searched[0]);
+        if (ambiguous) outcomes.push_back(-1);
+        for (int o = 1; o < searched.size(); o++) outcomes.push_back(searched[o]);
+      end
     endfunction
 
     // The bisection of the clamp from bit b down with k kept so far.

@@ -728,6 +728,18 @@ module tb_model;
       $display("%s: a turn of %.6f rad puts a corner on the room's edge, %0d outcomes", test_name,
                low, alternatives);
     end
+
+    // With no room, a correction far inside the tolerance (a filter that nearly reaches q_m)
+    // clamps to q_m in real arithmetic, and passing unclamped is the next outcome.
+    cfg = clamp_cfg(312, 256, 1.0, 30.0, 0);
+    begin
+      bit near;
+      int outcomes[$];
+      kv_smoother_model::clamp_outcomes(turn(1.0e-7, 0.3, -0.4, 0.5), cfg, outcomes, near);
+      check(near && outcomes.size() >= 2 && outcomes[0] == 0 && outcomes[1] == -1,
+            $sformatf("a tiny correction with no room: near %0d, %0d outcomes, first %0d %0d", near,
+                      outcomes.size(), outcomes[0], (outcomes.size() > 1) ? outcomes[1] : 99));
+    end
   endtask
 
   // LATE LATCH TEST
