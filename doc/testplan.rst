@@ -1421,6 +1421,29 @@ to a radian. It also checks that a correction with a corner on the room's
 edge has an alternative outcome. With the corners tested on their own two
 edges only, as the first draft of the rule had it, the roll case fails.
 
+On the design with the small-angle clamp and the Q4.28 quotient all three
+top-level tests fail: the two margin tests on the virtual camera of frame 1,
+and ``projection_wide_angle`` on the 17 vertices of column 0, which sit at
+``cx - 8 fx`` against the model's ``cx - 8.645 fx``. With the corner clamp and
+the wider quotient merged, they pass with these figures, two at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - test
+     - cycles
+     - CPU seconds
+   * - ``margin_exhaust_yaw``
+     - 60,300
+     - 25
+   * - ``margin_exhaust_wide``
+     - 61,400
+     - 31
+   * - ``projection_wide_angle``
+     - 108,900
+     - 40
+
 Formal proofs
 -------------
 
