@@ -1381,9 +1381,9 @@ a state of its own, and the 33x17 vertices come from the model's orientations.
        bound, how many samples differ by more than 1 LSB from those filtered
        at the model's own vertices
 
-Before the margin clamp was specified as a test of the crop's corners, the
-model's small-angle clamp let frame 1 of ``margin_exhaust_yaw`` take pixel
-(255, 0) from x = 322.0 and that of ``margin_exhaust_wide`` from
+Under the small-angle clamp, the rule before the test of the crop's corners,
+frame 1 of ``margin_exhaust_yaw`` takes pixel (255, 0) from x = 322.0 on a
+source whose last column is 311, and that of ``margin_exhaust_wide`` from
 (358.7, -25.5), so the check of the source points fails on that rule.
 
 The model clamps as Orientation (Margin clamp) gives it. It moves the test
@@ -1418,8 +1418,10 @@ leave. It runs the two filed corrections, the filed range (margins of 26 to
 past the far edges, and 600 random crops, focal lengths, margins and turns,
 a third of them with stretch values and extents and a tenth with turns of up
 to a radian. It also checks that a correction with a corner on the room's
-edge has an alternative outcome. With the corners tested on their own two
-edges only, as the first draft of the rule had it, the roll case fails.
+edge has an alternative outcome, and that a correction far inside the
+tolerance with no room, which the random zero-margin tests make, clamps to
+``q_m`` with the unclamped result second. With the corners tested on their
+own two edges only, the roll case fails.
 
 On the design with the small-angle clamp and the Q4.28 quotient all three
 top-level tests fail: the two margin tests on the virtual camera of frame 1,
