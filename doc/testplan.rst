@@ -1427,7 +1427,9 @@ On the design with the small-angle clamp and the Q4.28 quotient all three
 top-level tests fail: the two margin tests on the virtual camera of frame 1,
 and ``projection_wide_angle`` on the 17 vertices of column 0, which sit at
 ``cx - 8 fx`` against the model's ``cx - 8.645 fx``. With the corner clamp and
-the wider quotient merged, they pass with these figures, two at a time:
+the wider quotient merged, they pass with these figures, two at a time, and
+``margin_pan``, ``one_horizon_lock``, ``top_ll_pan``, ``top_ll_tilt_eis`` and
+``lens_fast_pan`` pass beside them with the model's corner clamp:
 
 .. list-table::
    :header-rows: 1
@@ -1438,13 +1440,13 @@ the wider quotient merged, they pass with these figures, two at a time:
      - CPU seconds
    * - ``margin_exhaust_yaw``
      - 60,300
-     - 25
+     - 27
    * - ``margin_exhaust_wide``
      - 61,400
-     - 31
+     - 40
    * - ``projection_wide_angle``
      - 108,900
-     - 40
+     - 46
 
 Formal proofs
 -------------
