@@ -101,7 +101,13 @@
       bit early, late, valid, near_index, near_clamp, ref_valid;
       quat_r ref_next;
       frame = sb.finished[n][k];
-      if (!frame.checked || frame.dropped || frame.cfg.ll_en) continue;
+      if (!frame.checked || frame.dropped) continue;
+      // The solve here takes the frame orientation for every vertex and one query per frame.
+      if (frame.cfg.rs_en || frame.cfg.ll_en) begin
+        kv_report::error($sformatf("stream %0d frame %0d has rs_en %0d ll_en %0d, which the geometry solve does not model",
+                                   n, frame.record.frame_id, frame.cfg.rs_en, frame.cfg.ll_en));
+        return 0;
+      end
       result = new();
       result.frame = frame;
       result.frame_id = frame.record.frame_id;
