@@ -310,17 +310,18 @@
   endtask
 
   // A 200-pixel crop at a focal length of 26 pixels sees 75 degrees off the source axis at its
-  // edges, and 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z near 8.6). The turn
-  // moves that edge's corners by about 125 pixels across and 120 up or down, so the margins of
-  // 150 on a 512x512 source let frame 1 through unclamped. The scoreboard holds every vertex to
-  // 1/16 pixel of the model, which here must itself reach past s.x / s.z = 8 without a marker
-  // and agree with a solve by rotation matrices.
-  task automatic test_projection_wide_angle();
+  // edges. In projection_wide_angle 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z
+  // near 8.6) and move its corners by about 125 pixels across and 120 up or down, so margins of
+  // 150 on a 512x512 source let frame 1 through unclamped. In projection_steep 11.5 degrees take
+  // the edge to 87 degrees (s.x / s.z near 18) on a 1024x1024 source with margins of 400. The
+  // scoreboard holds every vertex to 1/16 pixel of the model, which here must itself reach past
+  // the given s.x / s.z without a marker and agree with a solve by rotation matrices.
+  task automatic test_projection(string recipe, int margin, real rate_y, real widest);
     kv_geom_frame solved[$];
     kv_frame_state frame;
     mesh_cfg_t mesh;
     int state, error, done, drops, skipped, clamped, disagree;
-    geom_run("src_p010_square512", 26.0, 51200, 150, 0.0, 7.0);
+    geom_run(recipe, 26.0, 51200, margin, 0.0, rate_y);
     if (!geom_solve(0, solved)) return;
     kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
     if (solved.size() != 2) return;
@@ -328,7 +329,7 @@
                      $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d (near a decision %0d), use %.3f",
                                solved[0].clamped, solved[1].clamped, solved[1].near,
                                solved[1].use_before));
-    kv_report::check(solved[1].widest > 8.0 && solved[1].markers == 0,
+    kv_report::check(solved[1].widest > widest && solved[1].markers == 0,
                      $sformatf("model frame 1: widest vertex direction %.3f, %0d markers", solved[1].widest,
                                solved[1].markers));
 
@@ -363,7 +364,8 @@
     case (name)
       "margin_exhaust_yaw": test_margin_exhaust("src_nv12_square312", 30.0, 27, 0.0, -11.0);
       "margin_exhaust_wide": test_margin_exhaust("src_p010_square322", 34.0, 32, -10.0, -15.0);
-      "projection_wide_angle": test_projection_wide_angle();
+      "projection_wide_angle": test_projection("src_p010_square512", 150, 7.0, 8.0);
+      "projection_steep": test_projection("src_p010_square1024", 400, 10.0, 16.0);
       default: found = 1'b0;
     endcase
   endtask
