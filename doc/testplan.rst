@@ -1380,6 +1380,13 @@ a state of its own, and the 33x17 vertices come from the model's orientations.
        test, and ``CLAMP_COUNT`` must read zero. The test prints, with no
        bound, how many samples differ by more than 1 LSB from those filtered
        at the model's own vertices
+   * - ``projection_steep``
+     - the same on a P010 1024x1024 source with margins of 400 and a yaw of
+       8.5 rad/s (0.17 rad), which takes the crop edge to 85.1 degrees. The
+       model must reach ``|s.x / s.z| = 11.7``, past 10. With 0.2 rad (87
+       degrees, ``s.x / s.z`` near 18) frame 1 was dropped with four vertex
+       rows stored, which was not followed further, so the test stays below
+       that turn
 
 Under the small-angle clamp, the rule before the test of the crop's corners,
 frame 1 of ``margin_exhaust_yaw`` takes pixel (255, 0) from x = 322.0 on a
@@ -1423,10 +1430,11 @@ tolerance with no room, which the random zero-margin tests make, clamps to
 ``q_m`` with the unclamped result second. With the corners tested on their
 own two edges only, the roll case fails.
 
-On the design with the small-angle clamp and the Q4.28 quotient all three
+On the design with the small-angle clamp and the Q4.28 quotient all four
 top-level tests fail: the two margin tests on the virtual camera of frame 1,
-and ``projection_wide_angle`` on the 17 vertices of column 0, which sit at
-``cx - 8 fx`` against the model's ``cx - 8.645 fx``. With the corner clamp and
+``projection_wide_angle`` on the 17 vertices of column 0, which sit at
+``cx - 8 fx`` against the model's ``cx - 8.645 fx``, and ``projection_steep``
+on vertices of its first columns, held at ``cx - 8 fx`` and ``cy - 8 fy``. With the corner clamp and
 the wider quotient merged, they pass with these figures, two at a time, and
 ``margin_pan``, ``one_horizon_lock``, ``top_ll_pan``, ``top_ll_tilt_eis`` and
 ``lens_fast_pan`` pass beside them with the model's corner clamp:

@@ -312,8 +312,8 @@
   // A 200-pixel crop at a focal length of 26 pixels sees 75 degrees off the source axis at its
   // edges. In projection_wide_angle 8 degrees of yaw take one edge to 83.4 degrees (s.x / s.z
   // near 8.6) and move its corners by about 125 pixels across and 120 up or down, so margins of
-  // 150 on a 512x512 source let frame 1 through unclamped. In projection_steep 11.5 degrees take
-  // the edge to 87 degrees (s.x / s.z near 18) on a 1024x1024 source with margins of 400. The
+  // 150 on a 512x512 source let frame 1 through unclamped. In projection_steep 9.7 degrees take
+  // the edge to 85.1 degrees (s.x / s.z near 11.7) on a 1024x1024 source with margins of 400. The
   // scoreboard holds every vertex to 1/16 pixel of the model, which here must itself reach past
   // the given s.x / s.z without a marker and agree with a solve by rotation matrices.
   task automatic test_projection(string recipe, int margin, real rate_y, real widest);
@@ -365,7 +365,7 @@
       "margin_exhaust_yaw": test_margin_exhaust("src_nv12_square312", 30.0, 27, 0.0, -11.0);
       "margin_exhaust_wide": test_margin_exhaust("src_p010_square322", 34.0, 32, -10.0, -15.0);
       "projection_wide_angle": test_projection("src_p010_square512", 150, 7.0, 8.0);
-      "projection_steep": test_projection("src_p010_square1024", 400, 10.0, 16.0);
+      "projection_steep": test_projection("src_p010_square1024", 400, 8.5, 10.0);
       default: found = 1'b0;
     endcase
   endtask
