@@ -1455,6 +1455,9 @@ the wider quotient merged, they pass with these figures, two at a time, and
    * - ``projection_wide_angle``
      - 108,900
      - 46
+   * - ``projection_steep``
+     - 173,800
+     - 43
 
 Formal proofs
 -------------
