@@ -381,15 +381,17 @@
 
   // WAY-MASK SWAP (DR-18)
   // Stream 0 (PREVIEW, source 0, F = 3) holds 0x3F and stream 1 (BULK, source 1, at scale 1.08
-  // so F = 1) 0xC0; one commit
-  // gives stream 0 0xF8 and stream 1 0x07. Every frame ends well before its source's next SOF,
-  // and source 1's SOF comes offset cycles after source 0's (negative: before it). The way holds
-  // are modeled by the rules of Frames (Ways and MSHR reserves): a stream holds the mask of the
-  // last bank it applied, and may cut it to its pending mask while it waits.
+  // so F = 1) 0xC0; one commit, made while both run a frame, gives stream 0 0xF8 and stream 1
+  // 0x07. Every frame ends well before its source's next SOF, and source 1's SOF comes offset
+  // cycles after source 0's (negative: before it). Between frames stream 0 keeps ways 3 to 5 and
+  // stream 1 none, so neither new mask meets the claim of the other stream and each begins at its
+  // own event. The way holds are modeled by the rules of Frames (Ways and MSHR reserves): a stream
+  // holds the mask of the last bank it applied and cuts it to its pending mask between frames.
+  localparam int SWAP_BEGIN_DELAY = 11;  // event at the port to o_frame_start of an idle stream
+
   bit [7:0] swap_held[2];
   bit [7:0] swap_pending[2];
   bit       swap_has_pending[2];
-  bit [7:0] swap_next[2];
   longint   swap_start[2][$];
   int       swap_faults = 0;
 
@@ -404,7 +406,7 @@
           for (int m = 0; m < 2; m++) begin
             bit [7:0] other;
             if (m == n) continue;
-            // A stream in a frame holds its whole mask; only a waiting one may have cut it.
+            // A stream in a frame holds its whole mask; only one between frames has cut it.
             if (sb.current[m] != null && !sb.current[m].checked && !sb.current[m].dropped)
               other = swap_held[m];
             else other = swap_has_pending[m] ? (swap_held[m] & swap_pending[m]) : swap_held[m];
@@ -423,12 +425,16 @@
 
   task automatic test_way_swap(int offset);
     kv_stream_config preview, bulk;
+    kv_way_model plan;
+    string verdict[2];
+    int order[2];
     int begun[2];
-    longint commit_cycle, event_cycle[2], later, gap;
-    int first;
+    longint commit_cycle, event_cycle[2], expected[2];
+    int first, leader;
     band_clear();
     iso_sources(96, 96, 3);
     sb.ack_checks = 1;
+    sb.ways = new();
     // A BULK frame on two ways has taken up to 71,000 cycles here, so the vertical blank makes
     // the source period 81,864 cycles.
     producer[0].vblank = 45000;
@@ -442,7 +448,9 @@
     swap_held = '{8'h3F, 8'hC0};
     swap_has_pending = '{0, 0};
     start_stream(0, preview);
+    sb.ways.commit(0, preview, kv_rand_pkg::config_error(preview, src_cfg[0]) == "");
     start_stream(1, bulk);
+    sb.ways.commit(1, bulk, kv_rand_pkg::config_error(bulk, src_cfg[1]) == "");
     fork
       iso_monitor();
       swap_monitor();
@@ -469,10 +477,28 @@
     begun[1] = sb.frames_begun[1];
     commit_cycle = longint'(cycle);
     regs.commit(4'b0011);
+    sb.ways.commit(0, preview, kv_rand_pkg::config_error(preview, src_cfg[0]) == "");
+    sb.ways.commit(1, bulk, kv_rand_pkg::config_error(bulk, src_cfg[1]) == "");
     swap_pending = '{8'hF8, 8'h07};
     swap_has_pending = '{1, 1};
     kv_report::check(!sb.current[0].checked && !sb.current[1].checked,
                      "both streams in a frame when the swap was committed");
+
+    // Claims between frames, and the handovers in the order of the events.
+    first = (offset > 0) ? 0 : (offset < 0) ? 1 : -1;
+    leader = (first < 0) ? 0 : first;
+    order = '{leader, 1 - leader};
+    plan = sb.ways.copy();
+    foreach (order[k]) begin
+      verdict[order[k]] = plan.expect_handover(order[k]);
+      if (verdict[order[k]] == "") plan.granted(order[k], plan.next_bank(order[k]));
+      else plan.refused(order[k]);
+    end
+    kv_report::note($sformatf("model: way claims 0x%02h and 0x%02h, stream 0 '%s', stream 1 '%s'",
+                              sb.ways.way_claim(0), sb.ways.way_claim(1), verdict[0], verdict[1]));
+    kv_report::check(sb.ways.way_claim(0) == 8'h38 && sb.ways.way_claim(1) == 8'h00,
+                     "way claims of the swap between frames");
+    kv_report::check(verdict[0] == "" && verdict[1] == "", "model refuses neither bank of the swap");
     iso_wait_begun(0, begun[0] + 1, 150000, "swap");
     iso_wait_begun(1, begun[1] + 1, 150000, "swap");
 
@@ -486,25 +512,29 @@
                        $sformatf("stream %0d wrote its frame before its event in cycle %0d", n,
                                  event_cycle[n]));
     end
-    later = (event_cycle[0] > event_cycle[1]) ? event_cycle[0] : event_cycle[1];
-    first = (event_cycle[0] < event_cycle[1]) ? 0 : (event_cycle[1] < event_cycle[0]) ? 1 : -1;
+    kv_report::check((event_cycle[1] > event_cycle[0]) == (offset > 0) &&
+                     (event_cycle[1] < event_cycle[0]) == (offset < 0),
+                     $sformatf("SOF events in cycles %0d and %0d in the order planned", event_cycle[0],
+                               event_cycle[1]));
     kv_report::note($sformatf("swap: frames written in cycles %0d and %0d, SOF events in cycles %0d and %0d, frames began in cycles %0d and %0d",
                               iso_done_cycles[0].size() > 0 ? iso_done_cycles[0][$] : -1,
                               iso_done_cycles[1].size() > 0 ? iso_done_cycles[1][$] : -1,
                               event_cycle[0], event_cycle[1], sb.current[0].start_cycle,
                               sb.current[1].start_cycle));
-    // The stream whose event came first waits for the other's begin; neither begins before the
-    // later event, and both begin within a frame begin of it.
+
+    // Neither waits for the other. Each begins at its own event like an idle stream alone, except
+    // that in a tie stream 1 applies its bank one cycle after stream 0.
     for (int n = 0; n < 2; n++) begin
-      gap = sb.current[n].start_cycle - later;
-      kv_report::check(gap >= 0 && gap <= 40,
-                       $sformatf("stream %0d began %0d cycles after the later event", n, gap));
+      expected[n] = event_cycle[n] + SWAP_BEGIN_DELAY + ((first < 0 && n == 1) ? 1 : 0);
+      kv_report::check(sb.frames_begun[n] > begun[n] && sb.current[n].start_cycle == expected[n],
+                       $sformatf("stream %0d began in cycle %0d, %0d cycles after its event, expected cycle %0d",
+                                 n, sb.current[n].start_cycle,
+                                 sb.current[n].start_cycle - event_cycle[n], expected[n]));
     end
-    if (first >= 0)
-      kv_report::check(sb.current[first].start_cycle > sb.current[1 - first].start_cycle,
-                       $sformatf("stream %0d, whose event came first, began in cycle %0d, stream %0d in cycle %0d",
-                                 first, sb.current[first].start_cycle, 1 - first,
-                                 sb.current[1 - first].start_cycle));
+    kv_report::check(sb.current[leader].start_cycle < sb.current[1 - leader].start_cycle,
+                     $sformatf("stream %0d, whose event came first or won the tie, began in cycle %0d, stream %0d in cycle %0d",
+                               leader, sb.current[leader].start_cycle, 1 - leader,
+                               sb.current[1 - leader].start_cycle));
     iso_expect_active(0, preview, "after the swap");
     iso_expect_active(1, bulk, "after the swap");
 
@@ -514,6 +544,10 @@
     kv_report::check(swap_faults == 0, $sformatf("%0d frame begins on ways another stream held", swap_faults));
     kv_report::check(swap_start[0].size() >= begun[0] + 2 && swap_start[1].size() >= begun[1] + 2,
                      "frame begins seen by the way model");
+    kv_report::check(sb.ways.faults == 0 && sb.ways.checks >= begun[0] + begun[1] + 4 &&
+                     sb.ways.refusals[0] == 0 && sb.ways.refusals[1] == 0,
+                     $sformatf("way model: %0d faults in %0d checks, %0d and %0d refusals", sb.ways.faults,
+                               sb.ways.checks, sb.ways.refusals[0], sb.ways.refusals[1]));
     band_note_acks();
     expect_status(0, begun[0] + 2, 0, 0);
     expect_status(1, begun[1] + 2, 0, 0);
