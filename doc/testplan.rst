@@ -1364,13 +1364,18 @@ expects the refusal of a bank committed alone onto ways another stream keeps.
        0x07. The sources have a line time of 96 cycles and a vertical blank
        of 45,000, so each frame is written before its source's next SOF, and
        source 1's SOF comes 12,000 cycles after source 0's, 12,000 before
-       it, or in the same cycle. Both streams must begin within 40 cycles of
-       the later SOF, the stream whose SOF came first after the other, and
-       the active views must read the new banks. A model of the way holds of
-       Frames (Ways and MSHR reserves) checks every frame begin: a stream in
-       a frame holds its whole mask, and an idle stream holds the mask of its
-       last bank, cut to its pending mask. Both streams must then write two
-       exact frames each, with no drop
+       it, or in the same cycle. Between frames stream 0 keeps ways 3 to 5
+       and stream 1 none, and the scoreboard's way model must give these way
+       claims and refuse neither bank. Neither stream waits for the other.
+       Each must begin in ``t + 11`` of its own SOF, except stream 1 in the
+       tie, which applies its bank one cycle after stream 0 and begins in
+       ``t + 12``, so the stream whose SOF came first begins first. The
+       active views must read the new banks. The way model checks every
+       begin against the claims, and a second model of the way holds checks
+       that no begin takes a way that the other stream holds: a stream in a
+       frame holds its whole mask, and one between frames holds the mask of
+       its last bank, cut to its pending mask. Both streams must then write
+       two exact frames each, with no drop or refusal
    * - ``band_reread_viewfinder``
      - Design review DR-20. Stream 0 is a viewfinder on the SOF of source 0
        (PREVIEW, lead by the viewfinder rule, a bucket of 8 every 300
@@ -2710,9 +2715,10 @@ Gaps left
 ~~~~~~~~~
 
 * Way ownership inside the cache is not observed at the top level. The
-  ``way_swap`` tests check frame begins against a model of the scheduler's
-  way holds, which sees only frame begins and takes an idle stream's hold as
-  cut to its pending mask from the commit on, the earliest the rule allows.
+  ``way_swap`` tests check frame begins against models of the scheduler's
+  way holds and claims, which see only commits, frame begins, frame ends and
+  refusals, and take an idle stream's hold as cut to its pending mask from
+  the commit on.
 * The preview latency bound is not timed under bulk faults, and it is missed
   without them.
 * The largest sizes are run one axis at a time. A source of 8192x4096 would
