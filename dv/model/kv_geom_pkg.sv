@@ -128,6 +128,13 @@ package kv_geom_pkg;
     return longint'(scaled_value);
   endfunction
 
+  // HORIZONS
+  // Rest less a sign-extended lead, modulo 2^64, or zero where the subtraction borrows
+  function automatic longint minus_lead(longint rest, longint lead);
+    if (lead > 0 && unsigned'(rest) < unsigned'(lead)) return 0;
+    return rest - lead;
+  endfunction
+
   // ORIENTATION HISTORY
   class kv_orient_model;
     localparam int RING = 512;
@@ -852,7 +859,8 @@ package kv_geom_pkg;
     endfunction
 
     static function longint horizon(mesh_cfg_t cfg, int j);
-      return cfg.sof_stamp + nominal_row(cfg, j) * cfg.line_time + (cfg.exposure >>> 1) - cfg.lead;
+      return minus_lead(cfg.sof_stamp + nominal_row(cfg, j) * cfg.line_time + (cfg.exposure >>> 1),
+                        cfg.lead);
     endfunction
 
     // Scan-out time of vertex row j and the late-latch horizon, modulo 2^64.
@@ -864,7 +872,7 @@ package kv_geom_pkg;
     static function longint horizon_ll(mesh_cfg_t cfg, int j);
       longint h, latch;
       h = horizon(cfg, j);
-      latch = scan_time(cfg, j) - cfg.ll_lead;
+      latch = minus_lead(scan_time(cfg, j), cfg.ll_lead);
       if (cfg.ll_reread) return latch;
       return (unsigned'(latch) < unsigned'(h)) ? latch : h;
     endfunction

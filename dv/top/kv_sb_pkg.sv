@@ -646,14 +646,14 @@ package kv_sb_pkg;
         return;
       end
       time_stamp = current[n].record.sof_stamp + (current[n].src.exposure >> 1);
-      horizon = time_stamp - longint'(current[n].cfg.lead);
+      horizon = minus_lead(time_stamp, longint'(current[n].cfg.lead));
       current[n].smoother_queries++;
       if (current[n].cfg.ll_en) begin
         longint t_scan0, latch;
         int k;
         k = current[n].smoother_queries;
         t_scan0 = current[n].event_stamp + longint'(current[n].cfg.ll_offset);
-        latch = t_scan0 - longint'(current[n].cfg.ll_lead);
+        latch = minus_lead(t_scan0, longint'(current[n].cfg.ll_lead));
         if (current[n].reread || unsigned'(latch) < unsigned'(horizon)) horizon = latch;
         // The exposure query is held at the horizon, the scan-out query extrapolated.
         kv_report::check(k <= 2 && req.source == current[n].cfg.source &&
