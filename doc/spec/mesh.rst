@@ -233,8 +233,15 @@ integer arithmetic:
 
 ``yc_q17`` is the crop-point row of the vertex row with 17 fraction bits, so
 ``>>> 17`` is its floor. ``lead`` is sign-extended and ``H(j)`` is taken modulo
-2^64. The horizon is reported with every vertex of the row on the write
-interface, also when ``rs_en`` is clear.
+2^64, except that a horizon whose subtraction borrows (the lead is larger than
+the rest of the sum) is taken as zero. Such a horizon occurs with a timebase
+that counts from zero with the engine, in a frame that starts within ``lead``
+ticks of reset. A horizon of zero passes the test of `Scheduling of row jobs`_
+at once, and the orientation unit clamps the row's query times to zero, so its
+answers are the oldest quaternion with ``before_oldest`` set, or the identity
+with ``after_newest`` set while the history is still empty. The horizon is
+reported with every vertex of the row on the write interface, also when
+``rs_en`` is clear.
 
 Scheduling of row jobs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -355,7 +362,9 @@ and ``ll_step`` ticks per vertex row:
 
 in 64-bit unsigned arithmetic, with ``ll_lead`` sign-extended, ``H(j)`` of
 `Horizons`_ (including ``lens_row_pad`` when the table is on) and an unsigned
-minimum. A frame re-reads a complete frame when its event took the last
+minimum. A scan-out term whose subtraction borrows is taken as zero, as
+``H(j)`` is. Because the late-latch test below is strict, a row with a horizon
+of zero waits for the first entry stamped after zero. A frame re-reads a complete frame when its event took the last
 complete frame of its source (Frames, Start-of-frame events), and follows its
 producer otherwise. ``H_ll(j)`` takes the place of ``H(j)`` for the row
 everywhere: it is the horizon of every query of the row, it orders the row
