@@ -452,18 +452,27 @@ module tb_mesh;
   endfunction
 
   // REFERENCE SOLVE
+  // A horizon below zero is taken as zero. The stamps of these tests stay far below 2^63, so
+  // signed arithmetic shows the borrow.
   function automatic longint unsigned source_horizon(setup_t s, int j);
-    longint yc_q17, nominal, cell_h;
+    longint yc_q17, nominal, cell_h, h;
     cell_h = (s.out_h + 15) >> 4;
     yc_q17 = longint'($rtoi(s.crop_y * 256.0)) * 512 + longint'($rtoi(s.scale_y * 65536.0)) * (2 * j * cell_h + 1) - 65536;
     nominal = (yc_q17 >>> 17) + s.margin_y + (s.lens_en ? s.lens_pad : 0);
     if (nominal < 0) nominal = 0;
     if (nominal > s.height - 1) nominal = s.height - 1;
-    return s.sof + longint'(nominal) * s.line_time + (s.exposure >> 1) - s.lead;
+    h = longint'(s.sof) + nominal * s.line_time + (s.exposure >> 1) - s.lead;
+    return (h < 0) ? 64'd0 : 64'(h);
   endfunction
 
   function automatic longint unsigned scan_time(setup_t s, int j);
     return s.event_stamp + 64'(s.ll_offset) + 64'(j) * 64'(s.ll_step);
+  endfunction
+
+  function automatic longint unsigned latch_horizon(setup_t s, int j);
+    longint h;
+    h = longint'(scan_time(s, j)) - s.ll_lead;
+    return (h < 0) ? 64'd0 : 64'(h);
   endfunction
 
   // H_ll of a late-latch row, the earlier of both terms unless the frame re-reads
@@ -471,7 +480,7 @@ module tb_mesh;
     longint unsigned source, latch;
     source = source_horizon(s, j);
     if (!s.ll_en) return source;
-    latch = scan_time(s, j) - 64'(s.ll_lead);
+    latch = latch_horizon(s, j);
     if (s.reread || latch < source) return latch;
     return source;
   endfunction
@@ -721,7 +730,7 @@ module tb_mesh;
     quat4_t q;
     if (!s.ll_en) return;
     source = source_horizon(s, j);
-    latch = scan_time(s, j) - 64'(s.ll_lead);
+    latch = latch_horizon(s, j);
     if (latch < source) rows_latch_bound++;
     else rows_source_bound++;
     if (s.reread && source < latch) rows_min_differs++;
@@ -1762,6 +1771,93 @@ module tb_mesh;
   endtask
 
 
+  // HORIZONS BELOW ZERO
+  // Frames that start within a lead of the timebase's start. Every row's horizon is checked
+  // on the write interface and in its queries, and no query may give up unless the case
+  // expects it.
+  function automatic setup_t early_setup(int frame_id);
+    setup_t s;
+    s = random_setup(0, frame_id, 1);
+    s.sof = 64'(1000 * frame_id);
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = s.q_f;
+    return s;
+  endfunction
+
+  function automatic int zero_rows(setup_t s);
+    int count = 0;
+    for (int j = 0; j < MESH_VTX_Y; j++) if (horizon_of(s, j) == 0) count++;
+    return count;
+  endfunction
+
+  task automatic test_early_horizon();
+    setup_t s;
+    longint unsigned raw_first, raw_last;
+    int given_up;
+    imu_cfg.giveup_limit = 24'd2000;
+    query_stream = 0;
+
+    // Every row below zero on an empty history: the rows pass the test at once.
+    expect_extrapolate = 0;
+    s = early_setup(1);
+    s.lead = longint'(s.sof) + longint'(s.height) * s.line_time + (s.exposure >> 1) + 1000;
+    check(zero_rows(s) == MESH_VTX_Y, "empty history case: a horizon above zero");
+    newest_stamp[s.source] = '0;
+    run_frame(0, s);
+
+    // Half the rows below zero, on a running history.
+    newest_stamp[s.source] = '1;
+    s = early_setup(2);
+    s.lead = 0;
+    raw_first = source_horizon(s, 0);
+    raw_last = source_horizon(s, MESH_VTX_Y - 1);
+    s.lead = longint'((raw_first + raw_last) / 2);
+    check(zero_rows(s) > 0 && zero_rows(s) < MESH_VTX_Y, $sformatf(
+          "part case: %0d rows at zero", zero_rows(s)));
+    run_frame(0, s);
+
+    // Late latch, a following frame whose scan-out term is below zero on the first rows and
+    // whose source term is above zero on every row.
+    expect_extrapolate = 1;
+    s = early_setup(3);
+    s.ll_en = 1'b1;
+    s.lead = -100000;
+    s.event_stamp = s.sof;
+    s.ll_offset = 0;
+    s.ll_step = 100000;
+    s.ll_lead = 800000;
+    s.ll_span = (1 << LL_SPAN_W) - 1;
+    s.ll_budget = 1000;
+    s.q_scan = orientation_at(s.source, scan_time(s, 0));
+    check(zero_rows(s) == 8, $sformatf("following case: %0d rows at zero", zero_rows(s)));
+    run_frame(0, s);
+
+    // the same frame re-read, and with the source term below zero as well
+    s.frame_id = 4;
+    s.reread = 1'b1;
+    run_frame(0, s);
+    s.frame_id = 5;
+    s.reread = 1'b0;
+    s.lead = longint'(s.sof) + longint'(s.height) * s.line_time + (s.exposure >> 1) + 1000;
+    check(zero_rows(s) == MESH_VTX_Y, "both terms case: a horizon above zero");
+    run_frame(0, s);
+
+    // An empty history holds a late-latch row, whose test is strict, until the give-up. A
+    // span limit of zero gives the extrapolated answer the give-up answer, which is held at
+    // the horizon.
+    s.frame_id = 6;
+    s.ll_span = 0;
+    newest_stamp[s.source] = '0;
+    given_up = queries_given_up;
+    expect_give_up = 1'b1;
+    run_frame(0, s);
+    check(queries_given_up - given_up == 2 * MESH_VTX_X * MESH_VTX_Y, $sformatf(
+          "empty history, late latch: %0d give-up queries", queries_given_up - given_up));
+    expect_give_up = 1'b0;
+    newest_stamp[s.source] = '1;
+    $display("%s: %0d queries, %0d given up", test_name, queries, queries_given_up);
+  endtask
+
   // LATE LATCH
   // A late-latch frame on a random setup. The event is the source SOF, or for
   // a re-read frame a trigger after the frame's last row.
@@ -2146,6 +2242,7 @@ module tb_mesh;
       "mesh_ll_no_query": test_ll_no_query();
       "mesh_ll_accuracy": test_ll_accuracy();
       "mesh_ll_product_pace": test_product_pace(1'b0, 1'b1);
+      "mesh_early_horizon": test_early_horizon();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);

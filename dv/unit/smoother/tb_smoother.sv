@@ -490,13 +490,16 @@ module tb_smoother;
     prev_ll[n] = frame_ll[n];
     prev_scan[n] = exp_scan[n];
     exp_time[n] = sof + settings[n].exposure / 2;
+    // A horizon below zero is taken as zero.
     exp_horizon[n] = exp_time[n] - settings[n].lead;
+    if (exp_horizon[n] < 0) exp_horizon[n] = 0;
     frame_ll[n] = settings[n].ll_en;
     exp_scan[n] = sof + settings[n].event_delay + settings[n].ll_offset;
     if (frame_ll[n]) begin
       // unsigned minimum for a following frame, the scan-out term alone for a re-read one
       follow = 64'(exp_horizon[n]);
       latch  = 64'(exp_scan[n] - settings[n].ll_lead);
+      if (exp_scan[n] < settings[n].ll_lead) latch = '0;
       if (settings[n].reread) begin
         horizon_kind[2]++;
         exp_horizon[n] = longint'(latch);
@@ -952,6 +955,69 @@ module tb_smoother;
     check(seconds_after_drop == 2, $sformatf("%0d scan-out queries after a drop",
                                              seconds_after_drop));
     check(ll_clamped_off > 0, "no frame clamped without stabilization");
+  endtask
+
+  // HORIZONS BELOW ZERO
+  // Frames within a lead of the timebase's start, first on an empty history (newest stamp 0)
+  // and then on a running one. Each horizon is checked against the query's field by the
+  // responder, and the waits by the give-up count and the cycle of the first query.
+  task automatic early_frame(string what, longint sof, bit ll, bit expect_give_up);
+    int giveups_before;
+    real a[4];
+    real b[4];
+    chain_quat(1, 0.4, 2, -0.3, 3, 0.2, a);
+    chain_quat(1, 0.4, 2, 0.2, 3, 0.2, b);
+    giveups_before = giveups;
+    force_sof[0] = sof;
+    settings[0].ll_en = ll;
+    if (ll) begin
+      late_frame(a, b);
+    end else begin
+      directed_frame(0, a, 1'b0);
+    end
+    check(exp_horizon[0] == 0, $sformatf("%s: test horizon %0d, not zero", what, exp_horizon[0]));
+    check(giveups == giveups_before + int'(expect_give_up), $sformatf(
+          "%s: %0d give-ups, expected %0d", what, giveups - giveups_before, expect_give_up));
+    if (!expect_give_up) begin
+      check(first_query_cycle[0] == start_cycle[0] + (ll ? 7 : 5), $sformatf(
+            "%s: first query %0d cycles after the start pulse", what,
+            first_query_cycle[0] - start_cycle[0] + 1));
+    end
+  endtask
+
+  task automatic early_horizon_cases();
+    ready_percent = 100;
+    settings[0].eis_en = 1'b0;
+    settings[0].lead = 3000000;
+    settings[0].event_delay = 0;
+    settings[0].ll_span = 24'h12_3456;
+
+    // Empty history: the non-strict test passes at once, the strict one waits to the limit.
+    early_frame("empty history, exposure horizon", 0, 1'b0, 1'b0);
+    settings[0].ll_offset = 2000000;
+    settings[0].ll_lead = 1000000;
+    settings[0].reread = 1'b0;
+    early_frame("empty history, late latch", 1000, 1'b1, 1'b1);
+
+    stall_until = cycle;
+    repeat (10) @(posedge clk);
+    check(newest_stamp[0] > 0, "history still empty");
+
+    early_frame("exposure horizon", 2000, 1'b0, 1'b0);
+    // the exposure term below zero, the scan-out term above
+    early_frame("late latch, exposure term", 3000, 1'b1, 1'b0);
+    // the scan-out term below zero, the exposure term above
+    settings[0].lead = -100000;
+    settings[0].ll_offset = 500000;
+    settings[0].ll_lead = 2000000;
+    early_frame("late latch, scan-out term", 4000, 1'b1, 1'b0);
+    settings[0].reread = 1'b1;
+    early_frame("re-read, scan-out term", 5000, 1'b1, 1'b0);
+    settings[0].reread = 1'b0;
+    settings[0].lead = 3000000;
+    early_frame("late latch, both terms", 6000, 1'b1, 1'b0);
+    force_sof[0] = -1;
+    forced_p_on[0] = 1'b0;
   endtask
 
   // MARGIN EXHAUSTION CASES
@@ -1581,6 +1647,14 @@ module tb_smoother;
         flip_percent = 0;
         settings[0] = new();
       end
+      "early_case": begin
+        // the newest stamp stays at zero, an empty history, until the case releases it
+        active_streams = 1;
+        flip_percent = 0;
+        settings[0] = new();
+        stall_from = 0;
+        stall_until = 64'h7fff_ffff_ffff_ffff;
+      end
       default: $fatal(1, "unknown test %s", test_mode);
     endcase
 
@@ -1599,6 +1673,8 @@ module tb_smoother;
       late_cases();
     end else if (test_mode == "margin_case") begin
       margin_cases();
+    end else if (test_mode == "early_case") begin
+      early_horizon_cases();
     end else begin
       fork
         stream_frames(0, 3600);
