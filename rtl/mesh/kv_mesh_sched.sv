@@ -392,13 +392,19 @@ module kv_mesh_sched
   logic                       h4_valid_r;
   h_tag_t                     h4_tag_r;
   logic        [        33:0] h4_low_r;
-  logic        [        31:0] h4_high_r;
+  logic        [        33:0] h4_high_r;
+  logic                       h4_lead_pos_r;
   logic        [        33:0] h4_scan_low_r;
   logic        [        31:0] h4_scan_high_r;
   logic        [        33:0] h4_latch_low_r;
-  logic        [        31:0] h4_latch_high_r;
+  logic        [        33:0] h4_latch_high_r;
+  logic                       h4_ll_lead_pos_r;
   logic                       h4_ll_en_r;
   logic                       h4_reread_r;
+  logic        [        33:0] h4_high_sum;
+  logic        [        33:0] h4_latch_high_sum;
+  logic                       h4_borrow;
+  logic                       h4_latch_borrow;
   logic                       h5_valid_r;
   h_tag_t                     h5_tag_r;
   logic        [ STAMP_W-1:0] h5_horizon_r;
@@ -460,21 +466,32 @@ module kv_mesh_sched
     h4_tag_r <= h3_tag;
     h4_low_r  <= 34'(h3_sof_r[31:0]) + 34'(h3_offset[31:0])
                + 34'(h3_exposure_half_r) + 34'(h3_lead_inv[31:0]) + 34'd1;
-    h4_high_r <= h3_sof_r[63:32] + h3_offset[63:32] + h3_lead_inv[63:32];
+    h4_high_r <= 34'(h3_sof_r[63:32]) + 34'(h3_offset[63:32]) + 34'(h3_lead_inv[63:32]);
+    h4_lead_pos_r <= !h3_lead[31];
     h4_scan_low_r <= 34'(h3_event_r[31:0]) + 34'(h3_ll_offset_r) + 34'(h3_step);
     h4_scan_high_r <= h3_event_r[63:32];
     h4_latch_low_r  <= 34'(h3_event_r[31:0]) + 34'(h3_ll_offset_r) + 34'(h3_step)
                      + 34'(h3_ll_lead_inv[31:0]) + 34'd1;
-    h4_latch_high_r <= h3_event_r[63:32] + h3_ll_lead_inv[63:32];
+    h4_latch_high_r <= 34'(h3_event_r[63:32]) + 34'(h3_ll_lead_inv[63:32]);
+    h4_ll_lead_pos_r <= !h3_ll_lead_r[31];
     h4_ll_en_r <= h3_ll_en_r;
     h4_reread_r <= h3_reread_r;
     h5_tag_r <= h4_tag_r;
-    h5_horizon_r <= {h4_high_r + 32'(h4_low_r[33:32]), h4_low_r[31:0]};
+    h5_horizon_r <= h4_borrow ? '0 : {h4_high_sum[31:0], h4_low_r[31:0]};
     h5_scan_r <= {h4_scan_high_r + 32'(h4_scan_low_r[33:32]), h4_scan_low_r[31:0]};
-    h5_latch_r <= {h4_latch_high_r + 32'(h4_latch_low_r[33:32]), h4_latch_low_r[31:0]};
+    h5_latch_r <= h4_latch_borrow ? '0 : {h4_latch_high_sum[31:0], h4_latch_low_r[31:0]};
     h5_ll_en_r <= h4_ll_en_r;
     h5_reread_r <= h4_reread_r;
   end
+
+  // A positive lead adds 2^64 - lead, so a sum that stays below 2^64 has borrowed. Such a
+  // horizon is taken as zero, because modulo 2^64 it would lie just below 2^64 and the row
+  // would wait for it until the give-up. The high words keep two carry bits, so a sum whose
+  // other terms alone pass 2^64 is not taken for a borrow.
+  assign h4_high_sum       = h4_high_r + 34'(h4_low_r[33:32]);
+  assign h4_latch_high_sum = h4_latch_high_r + 34'(h4_latch_low_r[33:32]);
+  assign h4_borrow         = h4_lead_pos_r && (h4_high_sum[33:32] == 2'd0);
+  assign h4_latch_borrow   = h4_ll_lead_pos_r && (h4_latch_high_sum[33:32] == 2'd0);
 
   // H_ll takes the scan-out term alone for a re-read frame.
   always_ff @(posedge i_clk) begin

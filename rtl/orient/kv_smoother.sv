@@ -72,6 +72,12 @@ module kv_smoother
   logic                       below_lo_r  [NUM_STREAMS];
   logic        [ STAMP_W-1:0] scan_nxt    [NUM_STREAMS];
 
+  // high words of the two horizons, with their carries
+  logic        [        32:0] horizon_hi    [NUM_STREAMS];
+  logic        [        32:0] latch_hi      [NUM_STREAMS];
+  logic                       horizon_borrow[NUM_STREAMS];
+  logic                       latch_borrow  [NUM_STREAMS];
+
   state_e                     state_r;
   logic        [STREAM_W-1:0] cur_r;
   logic                       cancel_r;
@@ -169,9 +175,7 @@ module kv_smoother
         scan_r[n][63:32] <= scan_r[n][63:32] + 32'(scan_carry_r[n]);
       end
       if (arm3_r[n]) begin
-        latch_r[n] <= {
-          scan_r[n][63:32] + {32{~ll_lead_r[n][31]}} + 32'(latch_lo_r[n][32]), latch_lo_r[n][31:0]
-        };
+        latch_r[n] <= latch_borrow[n] ? '0 : {latch_hi[n][31:0], latch_lo_r[n][31:0]};
       end
       // unsigned minimum of the two horizons, compared by words
       if (arm4_r[n]) begin
@@ -190,14 +194,22 @@ module kv_smoother
       end
     end
 
+    // A positive lead adds 2^64 - lead, so a sum without a carry out of bit 63 has borrowed.
+    // Such a horizon is taken as zero, because modulo 2^64 it would lie just below 2^64 and
+    // the stream would wait for it until the give-up.
+    assign horizon_hi[n] = {1'b0, time_r[n][63:32]} + {1'b0, {32{~lead_r[n][31]}}}
+                         + 33'(horizon_lo_r[n][32]);
+    assign latch_hi[n] = {1'b0, scan_r[n][63:32]} + {1'b0, {32{~ll_lead_r[n][31]}}}
+                       + 33'(latch_lo_r[n][32]);
+    assign horizon_borrow[n] = !lead_r[n][31] && !horizon_hi[n][32];
+    assign latch_borrow[n] = !ll_lead_r[n][31] && !latch_hi[n][32];
+
     // The horizon starts at its maximum, so no stream passes it before its first frame.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         horizon_r[n] <= '1;
       end else if (arm3_r[n]) begin
-        horizon_r[n] <= {
-          time_r[n][63:32] + {32{~lead_r[n][31]}} + 32'(horizon_lo_r[n][32]), horizon_lo_r[n][31:0]
-        };
+        horizon_r[n] <= horizon_borrow[n] ? '0 : {horizon_hi[n][31:0], horizon_lo_r[n][31:0]};
       end else if (arm5_r[n]) begin
         // A re-read frame takes the scan-out horizon alone.
         if (reread_r[n] || below_hi_r[n] || (equal_hi_r[n] && below_lo_r[n])) begin
@@ -524,6 +536,15 @@ module kv_smoother
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fo_wait_r && !i_stream_drop[fo_last_r.stream] && !i_frame_start[fo_last_r.stream]
     |-> o_fo_valid && (o_fo == fo_last_r));
+  // A lead of zero or more never puts a horizon past its time, also when it borrows.
+  for (genvar n = 0; n < NUM_STREAMS; n++) begin : g_horizon_check
+    a_horizon_not_after_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm3_r[n] && !lead_r[n][31] |=> (horizon_r[n] <= time_r[n]));
+    a_latch_not_after_scan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm3_r[n] && !ll_lead_r[n][31] |=> (latch_r[n] <= scan_r[n]));
+  end
 `endif
 
 endmodule
