@@ -1543,6 +1543,55 @@ those that ``tools/run_tests.py`` printed, two tests at a time.
      - 222,000
      - 78
 
+Horizons near the timebase's start
+----------------------------------
+
+A frame whose SOF comes within ``lead`` ticks of a timebase that counts from
+zero has a horizon that would be below zero, and the smoother and the mesh
+take it as zero (Orientation, Frame query and Late latch, and Mesh generator,
+Horizons and Late latch). Two unit tests start such frames. Their testbenches
+form the expected horizons from that rule in signed 64-bit arithmetic, which
+shows the borrow because their stamps stay far below 2^63. Each holds the
+newest stamp at zero, an empty history, for its first frames and then lets
+it run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs and checks
+   * - ``smoother_early_case``
+     - stream 0 with a lead of 3,000,000 ticks and SOF stamps from 0 to
+       6,000. On the empty history, a frame without late latch must query in
+       the sixth cycle with horizon 0 and no give-up, and a late-latch frame
+       must wait for ``giveup_limit`` (3,000 cycles) and give up, because its
+       test is strict. On the running history, a frame without late latch, a
+       following late-latch frame with the exposure term below zero, one with
+       the scan-out term below zero, the same frame re-read, and one with
+       both terms below zero must each query with horizon 0, without a
+       give-up, in the sixth cycle (the eighth with late latch)
+   * - ``mesh_early_horizon``
+     - stream 0 with ``rs_en`` set, ``giveup_limit`` 2,000 and SOF stamps
+       from 1,000 to 3,000. A frame whose every ``H(j)`` is below zero runs
+       on the empty history without a give-up. On the running history follow
+       a frame with about half its rows below zero, a following late-latch
+       frame whose scan-out term is below zero on rows 0 to 7, the same frame
+       re-read, and a frame with both terms below zero, all without a
+       give-up. The last frame runs again on the empty history, where every
+       query must give up, with ``ll_span`` 0 so that the reference's
+       extrapolated answer is the held answer of a give-up. Every horizon on
+       the write interface and in every query, and every vertex, is checked
+       against the reference
+
+On the RTL before the mend, in a scratch copy, ``smoother_early_case`` ended
+with 127 checks passed and 15 failed: horizons such as
+18,446,744,073,708,351,616 in place of 0, and give-ups 3,006 cycles after the
+start pulse. ``mesh_early_horizon`` ended with 135,823 passed and 10,032
+failed: queries with ``give_up`` set, a row 0 horizon of
+18,446,744,073,693,702,330, and vertices up to 95 pixels off. With the mend
+both pass, with 142 and 139,092 checks.
+
 Formal proofs
 -------------
 
@@ -2343,6 +2392,33 @@ expect no test to kill it. ``scripts/mutant_equiv.py`` did not finish on
 ``kv_sched`` within 20 minutes, so the equivalence is not proved, and the row
 is not in the waiver list, which already holds its two rows. M41 is still
 killed by ``sched_lens_held``.
+
+Rows M79 and M80 cover the borrow of the horizons. They were drawn with
+``--count 4 --since 93672bd --units orient,mesh``, which found only two data
+lines among the changed ones, committed, and run with
+``tools/run_mutants.py --all`` together with M05, M20, M21, M23, M32, M38 and
+M59, whose files changed with them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 16 30
+
+   * - row
+     - line
+     - kind
+     - verdict
+   * - M79
+     - ``kv_smoother.sv`` 201
+     - data
+     - killed, ``smoother_track``
+   * - M80
+     - ``kv_mesh_sched.sv`` 494
+     - data
+     - killed, ``mesh_ll_horizon``
+
+The other seven rows kept their verdicts. M59 survived as before, and
+``scripts/mutant_equiv.py`` still proves it equivalent on the changed
+``kv_mesh_sched``.
 
 Two faults of the row camera were planted in scratch copies and are not in the
 table. An engine that never waits for the row camera passed every mesh test
