@@ -1006,10 +1006,10 @@ module tb_model;
     check(kv_mesh_model::row_horizon(cfg, 0) == h0, "negative latch lead, row 0 keeps H(0)");
     cfg.event_stamp = h0 - 5000 - 300;
     check(kv_mesh_model::row_horizon(cfg, 0) == h0 - 300, "negative latch lead binding at row 0");
-    // The minimum is unsigned: a latch term that wraps below zero is the largest value.
+    // A latch term whose subtraction borrows is zero, so it binds.
     cfg.event_stamp = 10;
     cfg.ll_lead = 20;
-    check(kv_mesh_model::row_horizon(cfg, 0) == h0, "a wrapped latch term does not bind");
+    check(kv_mesh_model::row_horizon(cfg, 0) == 0, "a borrowed latch term is zero and binds");
     // Both terms just below 2^64.
     cfg.sof_stamp = -64'sd50000;
     h0 = kv_mesh_model::horizon(cfg, 0);
