@@ -153,6 +153,15 @@ def main():
     if os.path.exists("dv/mutants_waived.list"):
         with open("dv/mutants_waived.list") as handle:
             waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    # Rows proved equivalent to the design by scripts/mutant_equiv.py cannot be killed; they
+    # are reported and do not fail the run, and they are not waivers.
+    equivalent = set()
+    if os.path.exists("dv/mutants_equivalent.list"):
+        with open("dv/mutants_equivalent.list") as handle:
+            equivalent = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    proved = [r["id"] for r, v, _ in results if v == "survived" and r["id"] in equivalent]
+    if proved:
+        print(f"survivors proved equivalent: {', '.join(proved)}")
     # Survivors that the known-issues list describes are reported and do not fail the run, as
     # the known test failures do.
     known = set()
@@ -165,7 +174,8 @@ def main():
     # A row that does not build or whose line is gone cannot be checked, so it fails the run.
     bad = [r["id"] for r, v, _ in results
            if v in ("survived", "bad test entry", "build error", "line gone")
-           and r["id"] not in waived and not (v == "survived" and r["id"] in known)]
+           and r["id"] not in waived
+           and not (v == "survived" and (r["id"] in known or r["id"] in equivalent))]
     print(f"{counts.get('killed', 0)} passed, {len(bad)} failed")
     sys.exit(1 if bad else 0)
 
