@@ -362,12 +362,13 @@ and ``ll_step`` ticks per vertex row:
 
 in 64-bit unsigned arithmetic, with ``ll_lead`` sign-extended, ``H(j)`` of
 `Horizons`_ (including ``lens_row_pad`` when the table is on) and an unsigned
-minimum. A scan-out term whose subtraction borrows is taken as zero, as
-``H(j)`` is. Because the late-latch test below is strict, a row with a horizon
-of zero waits for the first entry stamped after zero. A frame re-reads a complete frame when its event took the last
-complete frame of its source (Frames, Start-of-frame events), and follows its
-producer otherwise. ``H_ll(j)`` takes the place of ``H(j)`` for the row
-everywhere: it is the horizon of every query of the row, it orders the row
+minimum. A scan-out term whose ``ll_lead`` is larger than ``event_stamp +
+ll_offset + j * ll_step`` is taken as zero, as ``H(j)`` is. Because the
+late-latch test below is strict, a row with a horizon of zero waits for the
+first entry stamped after zero. A frame re-reads a complete frame when its
+event took the last complete frame of its source (Frames, Start-of-frame
+events), and follows its producer otherwise. ``H_ll(j)`` takes the place of
+``H(j)`` for the row everywhere: it is the horizon of every query of the row, it orders the row
 among the ready rows, and it is shown on the write interface.
 
 For a viewfinder that follows its producer ``H_ll(j)`` is never later than
