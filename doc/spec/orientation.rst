@@ -344,16 +344,15 @@ arithmetic,
 A horizon whose subtraction borrows (``time < lead``) is taken as zero. This
 happens with a timebase that counts from zero with the engine, for a frame
 that starts within ``lead`` ticks of reset, and the horizon would otherwise lie
-just below 2^64 and end in a give-up.
+just below 2^64 and end in a give-up. A horizon of zero passes the test of
+`Queries`_ at once, also while the history is empty. The query time is then
+clamped to zero, so the answer is the oldest quaternion with
+``before_oldest`` set, unless the oldest entry is stamped zero, or the
+identity with ``after_newest`` set while the history is still empty.
 
-It then waits for the horizon as in `Queries`_ and queries port 0 with
+The smoother then waits for the horizon as in `Queries`_ and queries port 0 with
 ``source = stream_cfg.source``, ``time_stamp = time``, ``horizon`` and ``tag``
 holding the stream number. The answer is the measured orientation ``q_m``.
-A horizon of zero passes the test of `Queries`_ at once, also while the
-history is empty. The query time is then clamped to zero, so the answer is
-the oldest quaternion with ``before_oldest`` set, unless the oldest entry is
-stamped zero, or the identity with ``after_newest`` set while the history is
-still empty.
 Streams waiting for their horizons wait independently, and among the streams
 that may query, the lowest stream number goes first. The horizon is ready in the
 fourth cycle after the pulse, the wait is counted from then, and the horizon test
@@ -620,8 +619,8 @@ difference whose subtraction borrows is taken as zero, as in `Frame query`_.
 The smoother waits until ``i_newest_stamp[source] > horizon`` or for
 ``giveup_limit`` cycles, so a horizon of zero waits for the first entry stamped
 after zero. The horizon is ready in the sixth cycle after the pulse, so the
-first query is raised at the earliest in the eighth. The two queries go out on port
-0 one after the other, each with ``horizon``, the same ``give_up``,
+first query is raised at the earliest in the eighth. The two queries go out
+on port 0 one after the other, each with ``horizon``, the same ``give_up``,
 ``span_limit = ll_span`` and the stream as tag. The first has
 ``time_stamp = time`` and ``extrapolate`` clear, and its answer is ``q_m``, the
 orientation at the row-0 exposure midpoint, held at the horizon as without
