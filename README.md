@@ -169,6 +169,27 @@ This tree adds to it:
   exposed.
 - The planner's walk and job choices search one-hot, and seven long RTL files
   are split along their natural boundaries.
+- The margin clamp tests the crop's corners, and with the lens table its edge
+  midpoints, as each candidate correction moves them, and searches the clamp
+  factor by bisection, so a clamped crop stays inside the source at any field
+  of view. The small-angle margin use now only picks the smoothing
+  coefficient. The clamp measures the correction at the row-0 exposure, as
+  before, so the rows' own turn under the rolling-shutter solve and late latch
+  is not bounded by it (`doc/known_issues.rst`).
+- An IMU sample accepted while the timebase is below the group delay is
+  discarded as a gap, so stamps never wrap, and a horizon whose lead is larger
+  than the rest of its sum is zero. A timebase that starts with the engine
+  therefore works from the first sample that can be placed.
+- Each stream has a way claim beside its reserve claim, holds only that claim
+  between frames, and a bank whose way mask meets the claim of another stream
+  is refused with `ERR_CONFIG`, so no accepted configuration waits for ways
+  without end. Ways that move between streams are committed in one write, or
+  for the giving stream first.
+- The projection holds `s.x / s.z` and `s.y / s.z` up to the marker threshold
+  (Q8.24), so directions up to 86 degrees off the source axis no longer
+  saturate. `STM_STATUS.state` shows the state of the setup-phase cycle.
+- Each known failure of `make test` is listed with the failure message it is
+  known for, and any other failure of that test fails the run.
 
 ## Measured results
 
