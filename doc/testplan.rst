@@ -2448,7 +2448,8 @@ same verdicts.
 
 Rows M72 to M74 cover the discard of IMU samples taken before the timebase
 reaches the group delay, the unsigned order check of the stamps and the
-status word's state as of the setup phase. They were run with
+status word's state as of the setup phase. They were chosen by hand on the
+changed lines, not drawn by ``scripts/draw_mutants.py``. They were run with
 ``tools/run_mutants.py --all`` on a table of those rows, with M31 and M70,
 whose file changed with them:
 
