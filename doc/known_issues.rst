@@ -564,6 +564,18 @@ Weaknesses
   above the source with no correction at all (double-precision model, not a
   test). The mend changes the budget rule of the configuration check and the
   mesh's per-row clamp together.
+- Three RTL files are past the house limit of about 600 lines of logic:
+  ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (705) and
+  ``kv_sched_frame`` (696). They were not split, because a split needs a new
+  layout and equivalence run of the unit.
+- A yaw of 0.2 rad that takes the crop edge of the 1024x1024 set-up of
+  ``projection_steep`` to about 87 degrees off the axis, past the marker
+  threshold, dropped frame 1 after 4 of its 17 vertex rows. The error code
+  was not read and the case was not followed up. The test runs at 0.17 rad.
+- A unit test that reports its checks with ``$error`` stops at the first one
+  under Verilator, so it cannot be listed as a known failure for the coverage
+  run. The top-level testbench prints at most 40 failure lines, so a top-level
+  test with more failures is never counted as known.
 - An abort in the handover cycle in which a bank would be refused for a way
   or reserve claim restarts the begin with no event (Frames, Requests that
   meet). No test aims an abort at that cycle (review table R82).
