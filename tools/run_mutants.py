@@ -99,6 +99,14 @@ def run_row_tidy(row, build, timeout):
     return result
 
 
+def read_ids(path):
+    """The row names of a list with one name a line and '#' comments, empty if it is missing."""
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#", 1)[0].strip() for line in handle} - {""}
+
+
 def known_failures(path=os.path.join("dv", "known_failures.list")):
     return set(read_known(path))
 
@@ -131,10 +139,7 @@ def main():
     args = parser.parse_args()
 
     rows = read_table(args.table)
-    units = set()
-    if os.path.exists(args.ci_units):
-        with open(args.ci_units) as handle:
-            units = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    units = read_ids(args.ci_units)
     chosen = [r for r in rows if args.all or r["unit"] in units]
     os.makedirs(args.build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -149,25 +154,16 @@ def main():
           f"{counts.get('build error', 0)} build errors, {counts.get('line gone', 0)} lines gone, "
           f"{counts.get('bad test entry', 0)} with a bad test entry, "
           f"{skipped} not in this run (unit not yet in CI)")
-    waived = set()
-    if os.path.exists("dv/mutants_waived.list"):
-        with open("dv/mutants_waived.list") as handle:
-            waived = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    waived = read_ids("dv/mutants_waived.list")
     # Rows proved equivalent to the design by scripts/mutant_equiv.py cannot be killed; they
     # are reported and do not fail the run, and they are not waivers.
-    equivalent = set()
-    if os.path.exists("dv/mutants_equivalent.list"):
-        with open("dv/mutants_equivalent.list") as handle:
-            equivalent = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    equivalent = read_ids("dv/mutants_equivalent.list")
     proved = [r["id"] for r, v, _ in results if v == "survived" and r["id"] in equivalent]
     if proved:
         print(f"survivors proved equivalent: {', '.join(proved)}")
     # Survivors that the known-issues list describes are reported and do not fail the run, as
     # the known test failures do.
-    known = set()
-    if os.path.exists("dv/mutants_known.list"):
-        with open("dv/mutants_known.list") as handle:
-            known = {l.split("#", 1)[0].strip() for l in handle} - {""}
+    known = read_ids("dv/mutants_known.list")
     listed = [r["id"] for r, v, _ in results if v == "survived" and r["id"] in known]
     if listed:
         print(f"known survivors (doc/known_issues.rst): {', '.join(listed)}")
