@@ -59,8 +59,13 @@ Failing tests
        band from 11,846 cycles to 1,902 with the earlier settings. The
        bulk stream on its single way is the cause (see the table). No
        frame drops, no sample off and no execute lookup misses.
-       ``product_latency_roll_neg`` and ``product_latency_level`` were not
-       run on this tree.
+       On this tree (``make product`` after the defect mends) the three
+       runs give 1.952, 2.006 (clockwise) and 2.073 (level) pixels per cycle,
+       with the worst preview band at 1,728 and 1,920 cycles rolling. With the
+       camera level, ``product_latency_level`` also misses the latency
+       target on two bands of frame 0, written 11,233 and 11,698 cycles after
+       their last rows were released (bands 2 and 13). This run had not been
+       made on a tree before, and the cause was not traced.
 
        No cache setting that we measured meets both targets. Each set below
        was run as ``product_latency`` with ``+whole_frames`` and the camera
