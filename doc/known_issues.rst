@@ -493,13 +493,12 @@ Missed or unmeasured targets
   masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
   runs of the same RTL move these figures by tens of picoseconds.
 - CI must finish within 90 minutes on two cores with two jobs, and this
-  tree was not timed so. ``.ci/run`` on a clean clone of ``f7b3110`` with
-  four jobs on the loaded eight-core machine took 30.7 minutes: ``make test``
-  ran 322 tests in 136.9 CPU-minutes, ``make mutants`` killed 52 rows with M15
-  waived, and ``make formal`` passed 19 tasks. The last two-core run, on
-  ``8a18af6``, took 68 minutes for 129 CPU-minutes of tests; from the CPU
-  time this tree comes to about 75 minutes on two cores, an estimate, not a
-  measurement. The 16 mutant rows drawn since took 133 s with two jobs.
+  tree was not timed so. ``.ci/run`` on a clean clone of ``f4e6603`` with
+  four jobs on the loaded eight-core machine took 22.6 minutes and 128
+  CPU-minutes in all (``make test`` 355 tests in 103.3 CPU-minutes). The last
+  two-core run, on ``8a18af6``, took 68 minutes for 129 CPU-minutes of tests,
+  so this tree comes to about 70 minutes on two cores, an estimate, not a
+  measurement.
   ``make coverage`` and ``make regress`` run outside CI, in the release
   checklist.
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at
