@@ -492,24 +492,12 @@ module tb_model;
   // corner is tested on all four edges and a midpoint on its own. With the table the shift
   // sizes are the shifts themselves.
   function automatic real direct_test(quat_r e, smooth_cfg_t cfg, output bit behind);
-    real x0, x1, y0, y1, xm, ym, worst, room_x, room_y;
+    real x0, x1, y0, y1, worst, room_x, room_y;
     real px[8], py[8];
     bit [3:0] tests[8];
     int count;
-    x0 = cfg.crop_x + cfg.scale_x / 2.0 - 0.5;
-    x1 = cfg.crop_x + cfg.scale_x * (cfg.out_w - 0.5) - 0.5;
-    y0 = cfg.crop_y + cfg.scale_y / 2.0 - 0.5;
-    y1 = cfg.crop_y + cfg.scale_y * (cfg.out_h - 0.5) - 0.5;
-    xm = (x0 + x1) / 2.0;
-    ym = (y0 + y1) / 2.0;
-    px = '{x0, x1, x0, x1, xm, xm, x0, x1};
-    py = '{y0, y0, y1, y1, y0, y1, ym, ym};
-    tests = '{4'b1111, 4'b1111, 4'b1111, 4'b1111, 4'b0100, 4'b1000, 4'b0001, 4'b0010};
-    count = cfg.lens_en ? 8 : 4;
-    room_x = cfg.margin_x - cfg.lens_extent_x - cfg.ll_bx;
-    room_y = cfg.margin_y - cfg.lens_extent_y - cfg.ll_by;
-    if (room_x < 0.0) room_x = 0.0;
-    if (room_y < 0.0) room_y = 0.0;
+    kv_smoother_model::test_points(cfg, px, py, tests, count, x0, x1, y0, y1);
+    kv_smoother_model::rooms(cfg, room_x, room_y);
     behind = 0;
     worst = -1.0e30;
     for (int p = 0; p < count; p++) begin
