@@ -316,6 +316,7 @@ package kv_pkg;
     quat_t               q_frame;    // measured at the row-0 exposure midpoint
     logic                clamped;
     quat_t               q_scan;     // predicted at scan-out of vertex row 0
+    logic [LL_BUDGET_W-1:0] row_budget;  // rows' half angle per axis, 20 fraction bits
   } frame_orient_t;
 
   // MESH

@@ -328,27 +328,12 @@ Q14.8 and scales Q2.16 as the register map gives them.
      - at least 1
    * - ``bucket_depth``, ``bucket_period``
      - for ``CLASS_PREVIEW`` only: depth 1 to 16, period at least 1
-   * - ``ll_budget``, when ``ll_en`` is set and ``eis_en`` clear
-     - zero, or ``ll_budget (2 fx + out_h scale_y) <= 2^28 (256 margin_x - ex)``
-       and ``ll_budget (2 fy + out_w scale_x) <= 2^28 (256 margin_y - ey)``
-       (below)
 
 The crop rule is exact and uses the crop edges, so the scaled crop with its
 margins lies inside the source on both axes.
 
-The budget rule keeps the turn that late latch allows each vertex row within
-the margin left by the lens table (Orientation, Late latch). ``fx`` and ``fy``
-are the record's Q16.16 values, and ``ex`` and ``ey`` are the extents in
-Q16.8 pixels below, zero when the record's ``lens_en`` is clear. Both sides are
-exact integers in units of 2^-36 pixel. Without the table the rule is a field
-rule. Its products take four cycles, so each pass of the check of a bank with
-``ll_en`` set and ``eis_en`` clear runs four cycles longer. Its frame begins
-four cycles later than the cycles given above, a failed field rule reports
-``frame_dropped`` in cycle ``t + 11``, and with the table a failed table rule
-or budget rule reports it in cycle ``t + 11 + 1024``. With the table the
-budget rule is decided with the table rules, in the second pass, because
-``ex`` and ``ey`` come from the table check, and a frame that fails it there
-is dropped as for a table rule, with the stream not blocked.
+No rule of the check reads ``ll_budget``. The smoother lowers the row budget
+of each frame to the turn that the margin can hold (Orientation, Late latch).
 
 The crop edges at rest are the four edges of the crop with no correction,
 through the centers of the output's outer pixels: ``x = xc(0)`` and

@@ -202,7 +202,7 @@ With ``rs_en`` set, every vertex is solved on its own:
    source, form the exposure-midpoint time of that row, query the orientation
    at that time and compute a new ``(xs, ys)`` with the answer as ``q_m``.
 3. The vertex is estimate 2, so both of its coordinates come from the second
-   query.
+   query, and then goes through the row limit of `Row limit`_.
 
 The row and time of an iteration are exact integer arithmetic on the raw
 values:
@@ -216,6 +216,50 @@ The query of vertex ``(i, j)`` carries ``time_stamp = time``, the source of the
 frame, the horizon ``H(j)`` of its row (below), the row's ``give_up`` flag and
 ``tag = i``. The orientation unit clamps the time to the horizon. The
 computation of ``w`` does not depend on ``q_m`` and is done once per vertex.
+
+Row limit
+~~~~~~~~~
+
+The clamp of the path smoother and its rooms hold estimate 0 of every vertex
+inside the source (Orientation, Margin clamp and Late latch). The
+rolling-shutter solve then adds the camera's turn during the readout, which
+nothing before the row knows, so a row with ``rs_en`` set is limited where it
+is built.
+
+The row's estimates 0 ``(x0(i), y0(i))``, ``i = 0`` to 32, as they would be
+stored (24-bit, 8 fraction bits, after the lens step when the table is on),
+give its allowances toward the four source edges, in units of 1/256 pixel:
+
+.. code-block:: text
+
+   left  = max(min_i x0(i) + 128, 0)
+   right = max(256 W - 128 - max_i x0(i), 0)
+   up    = max(min_i y0(i) + 128, 0)
+   down  = max(256 H - 128 - max_i y0(i), 0)
+
+with the source width ``W`` and height ``H``. Each vertex of the row is then
+stored as
+
+.. code-block:: text
+
+   x(i) = x0(i) + clamp(x2(i) - x0(i), -left, right)
+   y(i) = y0(i) + clamp(y2(i) - y0(i), -up, down)
+
+with estimate 2 ``(x2(i), y2(i))``. The arithmetic is exact on the stored
+24-bit values, and a marker vertex (-32768, -32768) is limited like any other.
+
+Every output pixel is placed by bilinear interpolation between four vertices
+(Coordinate interpolation), so a pixel lies inside the rectangle
+``-0.5 <= x <= W - 0.5``, ``-0.5 <= y <= H - 0.5`` whenever its four vertices
+do. The allowances keep every vertex of the row inside that rectangle when the
+estimates 0 are, and never further out than the farthest estimate 0 when they
+are not. The limit is the same for every vertex of a row, so a held row moves
+as a whole and keeps its shape, and the image keeps the part of the
+rolling-shutter skew that did not fit. A row whose estimates 0 already reach
+past an edge, which happens only when vertex column 32 or vertex row 16 lies
+beyond a margin narrower than its overhang past the crop, moves no vertex
+further toward that edge. With ``rs_en`` clear the vertex is estimate 0 and
+nothing is limited.
 
 Horizons
 ~~~~~~~~
@@ -410,8 +454,8 @@ orientation at ``t_scan(j)`` (``tag`` = 33), and with its answer ``q_sj``:
 .. code-block:: text
 
    r     = round30(fo.q_scan* (x) q_sj)        negated if r.w < 0
-   B     = ll_budget * 2^10                    Q2.30
-   r'    = (r.w, clamp(r.x, -B, B), clamp(r.y, -B, B), clamp(r.z, -B, B))
+   B     = fo.row_budget * 2^10                Q2.30
+   r'    = (max(r.w, 63/64), clamp(r.x, -B, B), clamp(r.y, -B, B), clamp(r.z, -B, B))
    r''   = newton(r')
    q_vj  = newton(round30(fo.q_virtual (x) r''))
 
@@ -421,9 +465,19 @@ scan-out of row 0 to that of row ``j``, and it is applied on top of the
 virtual camera of row 0, clamped or not. ``q_vj`` takes the place of
 ``fo.q_virtual`` in `Vertex geometry`_ for every vertex of the row. A row in
 which any component of ``r`` was clamped pulses ``o_budget_event[n]`` once,
-and the registers count it in ``STM_BUDGET_COUNT``. The clamp keeps each row's
-added shift within ``bx`` and ``by`` of Orientation, Late latch, which the
-smoother has kept free in the margin.
+and the registers count it in ``STM_BUDGET_COUNT``.
+
+``fo.row_budget`` is the frame's row budget of Orientation, Late latch, at most
+``ll_budget`` and lowered by the smoother where the margin cannot hold the
+turn. A row whose turn stays within it on every axis has ``r.w`` above
+``sqrt(1 - 3 (2^-4)^2)``, more than 63/64, so the floor on ``r.w`` changes only
+a row that is clamped. There it bounds the turn: without it a row turned by
+nearly half a turn would keep a tiny ``r.w`` and its clamped components would
+normalize to nearly half a turn again. With the floor the turn of ``r''`` is
+at most ``phi = 2 asin(sqrt(3) b / (63/64))`` for ``b = fo.row_budget / 2^20``,
+below ``113/32 b`` for every 16-bit budget. The smoother keeps room for that
+turn in the margin, so estimate 0 of every vertex of the row stays inside the
+source.
 
 Cost and timing
 ^^^^^^^^^^^^^^^

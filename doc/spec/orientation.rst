@@ -477,8 +477,9 @@ for each edge of the crop. A midpoint takes the test of its own edge only:
    room_y = max(margin_y - ey - by, 0)
 
 with the extents ``ex`` and ``ey`` of the configuration check when the table is
-enabled and zero otherwise, and ``bx`` and ``by`` of Late latch below, which are
-zero unless the frame has ``ll_en`` set and ``eis_en`` clear.
+enabled and zero otherwise, and the rooms ``bx`` and ``by`` of the rows' own
+turn (Late latch below), which are zero unless the frame has ``ll_en`` set and
+``eis_en`` clear.
 
 A correction ``e``, a nonzero quaternion of which only the direction counts,
 moves the test point ``p = (px, py)`` along its ray ``d`` to ``p'``:
@@ -587,10 +588,12 @@ over one cell. For the product's settings these are a fraction of the
 ``scale_x / 2`` pixels between the outer pixel centers and the crop edges.
 
 The clamp tests the correction against ``q_m``, the orientation at the row-0
-exposure. With ``rs_en`` set each vertex row takes the measured orientation of
-its own exposure (Mesh, Rolling-shutter solve), and the camera's turn during
-the readout is not part of the test, so in a fast pan the lower rows can still
-leave the source by that turn.
+exposure, which is estimate 0 of every vertex (Mesh, Vertex geometry). With
+``rs_en`` set each vertex then takes the measured orientation of its own
+exposure, and the camera's turn during the readout, which the smoother cannot
+know, is limited where each row is built (Mesh, Row limit): no vertex moves
+past a source edge that its row's estimates 0 keep inside. The clamp keeps no
+room for the readout.
 
 The test runs on the smoother's multipliers. A frame that goes through steps 6
 and 7 spends about 220 cycles, about 600 with the table, setting up the parts
@@ -649,23 +652,57 @@ the exposure. The orientation ``q_l`` that goes into step 6 is:
 Steps 6 and 7 follow as written, with ``q_m`` and with every frame going
 through the clamp, so ``c = q_m* (x) q_l`` is the whole rotation from the
 exposure to the virtual camera at row 0. With ``eis_en`` clear each vertex row
-may turn further from row 0, by at most the half angle ``b = ll_budget / 2^20``
-rad on each axis (Mesh, Late latch), and the clamp keeps room for it. Its
-rooms (`Margin clamp`_) then give up
+then turns further from row 0 (Mesh, Per-row virtual camera), by at most the
+half angle ``b = row_budget / 2^20`` rad on each axis, and the clamp keeps
+room for that turn.
+
+The row budget is ``ll_budget``, lowered where the margin cannot hold its
+turn. A turn of the quaternion components allowed by ``b`` is a rotation by at
+most ``phi = (113/32) b`` (Mesh, Per-row virtual camera), in any direction and
+also after the correction ``c``, because a rotation keeps the angle between two
+directions. A rotation with angular rate ``w`` moves the image point
+``(cx + fx a, cy + fy b')`` at most ``fx |w| sqrt((1 + a^2)(1 + a^2 + b'^2))``
+across and ``fy |w| sqrt((1 + b'^2)(1 + a^2 + b'^2))`` down, which grow toward
+the edge of the field. With ``A`` and ``B`` the largest ``|a|`` and ``|b'|`` in
+the crop grown by its margins,
 
 .. code-block:: text
 
-   bx  = b (2 fx + out_h scale_y)
-   by  = b (2 fy + out_w scale_x)
+   X  = max(|crop_x - margin_x - 0.5 - cx|, |crop_x + scale_x out_w + margin_x - 0.5 - cx|)
+   Y  = max(|crop_y - margin_y - 0.5 - cy|, |crop_y + scale_y out_h + margin_y - 0.5 - cy|)
+   A  = X / fx                 B = Y / fy
+   Sx = fx (1 + A^2 + B^2 / 2)
+   Sy = fy (1 + B^2 + A^2 / 2)
+   Tx = (113/32) (Sx (1 + kxx') + Sy kxy')
+   Ty = (113/32) (Sy (1 + kyy') + Sx kyx')
 
-``bx`` and ``by`` are held in pixels with 16 fraction bits, rounded up. With
-``eis_en`` set the frame has one virtual camera, and ``bx = by = 0``. A room
-that the budget and the table use up whole counts as zero, so the clamp then
-takes out any correction that moves a test point outward on that axis. The
-configuration check (Frames) rejects a budget larger than the margin. ``bx``
-and ``by`` are the allowance of the configuration check's budget rule, a
-small-angle figure: a row's own turn moves an edge at angle ``a`` from the axis
-by up to about ``1 / cos^2 a`` times it, which the rooms do not add.
+(``crop_x`` and ``crop_y`` in source pixels) bound the shift per radian of
+budget across and down, with the stretch values ``k'`` of the margin use when
+the lens table is enabled and zero otherwise (the table moves a shifted point
+by at most the stretch times the shift). The square root is bounded by the
+mean of its two factors. The smoother forms
+
+.. code-block:: text
+
+   b_fit      = largest integer k with k Tx <= 2^20 (margin_x - ex)
+                                   and k Ty <= 2^20 (margin_y - ey)
+   row_budget = min(ll_budget, b_fit)                units of 2^-20 rad
+   bx         = row_budget Tx / 2^20
+   by         = row_budget Ty / 2^20
+
+with ``b_fit`` zero where a margin is used up by the table. The unit forms
+``A``, ``B``, the ``S`` and the ``T`` with its own reciprocals of ``fx`` and
+``fy`` and rounds each up, so its ``bx`` and ``by`` are never below the real
+bound, and it may take ``b_fit`` up to two units below the largest budget of
+the real values. The rooms of `Margin clamp`_ then give up ``bx`` and ``by``.
+Every test point moved by ``c`` lies inside the crop grown by the rooms, so a
+row's further turn moves it, along a path that stays inside the crop grown by
+the margins, by at most ``bx`` across and ``by`` down, and its source point
+stays inside the source. With ``eis_en`` set the frame has one virtual camera,
+``bx = by = 0`` and ``row_budget`` is zero. ``o_fo.row_budget`` carries the row
+budget to the mesh. A budget that the margin cannot hold is therefore lowered
+frame by frame, and the rows that reach the lowered budget are counted in
+``STM_BUDGET_COUNT``.
 
 A frame whose correction fails the test is clamped whether or not
 stabilization is on. That is the case of a re-read frame during a fast pan: 19
@@ -689,7 +726,8 @@ Output
 Each computed frame is offered on ``o_fo`` with valid/ready. ``o_fo.stream`` is
 the stream, ``q_virtual`` is ``q_v``, ``q_frame`` is ``q_m`` and ``clamped`` is
 set when step 7 clamped. ``q_scan`` is ``q_p`` with ``ll_en`` set, and zero
-otherwise. The smoother stores ``q_v`` and ``q_ref`` for the next
+otherwise. ``row_budget`` is the row budget of `Late latch`_ with ``ll_en``
+set and ``eis_en`` clear, and zero otherwise. The smoother stores ``q_v`` and ``q_ref`` for the next
 frame, with their validity, only when the result is accepted. A reference that a
 frame captures or drops therefore counts only if that frame's result is
 accepted. ``o_clamp_event[n]`` pulses in the cycle after a clamped result of

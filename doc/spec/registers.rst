@@ -932,9 +932,10 @@ zero, so late latch is off after reset. Times are timebase ticks.
 
 The words at ``0x18`` and ``0x1C`` of each block are unmapped. Firmware
 derives ``ll_offset`` and ``ll_step`` from its display timing, ``ll_step``
-being the scan-out time of ``cell_h`` output rows. The one rule on these
-fields, that the budget fits in the margin, is part of the configuration check
-(Frames), and a bank that breaks it is refused with ``ERR_CONFIG``. A commit that sets or clears
+being the scan-out time of ``cell_h`` output rows. No configuration rule
+reads these fields. The budget is the largest row turn that firmware allows,
+and the smoother lowers it in a frame whose margin cannot hold it
+(Orientation, Late latch). A commit that sets or clears
 ``ll_en`` takes effect at the frame begin that applies the bank, as every
 stream field does.
 
@@ -989,7 +990,8 @@ resets to zero. Counters are 32 bits and wrap.
      - ``STM_BUDGET_COUNT``
      - 31:0
      - ``count``
-     - late-latch vertex rows whose turn from row 0 was held at the budget
+     - late-latch vertex rows whose turn from row 0 was held at the frame's row
+       budget
 
 Banks and commit
 ~~~~~~~~~~~~~~~~
