@@ -220,46 +220,59 @@ computation of ``w`` does not depend on ``q_m`` and is done once per vertex.
 Row limit
 ~~~~~~~~~
 
-The clamp of the path smoother and its rooms hold estimate 0 of every vertex
-inside the source (Orientation, Margin clamp and Late latch). The
-rolling-shutter solve then adds the camera's turn during the readout, which
-nothing before the row knows, so a row with ``rs_en`` set is limited where it
-is built.
+The clamp of the path smoother and its rooms keep the source point of every
+output pixel inside the source at estimate 0 (Orientation, Margin clamp and
+Late latch). The rolling-shutter solve then adds the camera's turn during the
+readout, which nothing before the row knows, so a row with ``rs_en`` set is
+limited where it is built.
 
-The row's estimates 0 ``(x0(i), y0(i))``, ``i = 0`` to 32, as they would be
-stored (24-bit, 8 fraction bits, after the lens step when the table is on),
-give its allowances toward the four source edges, in units of 1/256 pixel:
-
-.. code-block:: text
-
-   left  = max(min_i x0(i) + 128, 0)
-   right = max(256 W - 128 - max_i x0(i), 0)
-   up    = max(min_i y0(i) + 128, 0)
-   down  = max(256 H - 128 - max_i y0(i), 0)
-
-with the source width ``W`` and height ``H``. Each vertex of the row is then
-stored as
+The row's references are its estimates 0 ``(x0(i), y0(i))``, ``i = 0`` to 32,
+as they would be stored (24-bit, 8 fraction bits, after the lens step when the
+table is on), each clamped into the source rectangle:
 
 .. code-block:: text
 
-   x(i) = x0(i) + clamp(x2(i) - x0(i), -left, right)
-   y(i) = y0(i) + clamp(y2(i) - y0(i), -up, down)
+   xr(i) = clamp(x0(i), -128, 256 width - 128)
+   yr(i) = clamp(y0(i), -128, 256 height - 128)
+
+in units of 1/256 pixel, with the source ``width`` and ``height``. The
+columns that output pixels read are ``i = 0`` to ``I = floor((out_w - 1) /
+cell_w) + 1``, and the row's allowances toward the four source edges are taken
+over those columns:
+
+.. code-block:: text
+
+   left  = min_{i <= I} xr(i) + 128
+   right = 256 width - 128 - max_{i <= I} xr(i)
+   up    = min_{i <= I} yr(i) + 128
+   down  = 256 height - 128 - max_{i <= I} yr(i)
+
+Every vertex of the row, all 33 columns, is then stored as
+
+.. code-block:: text
+
+   x(i) = xr(i) + clamp(x2(i) - xr(i), -left, right)
+   y(i) = yr(i) + clamp(y2(i) - yr(i), -up, down)
 
 with estimate 2 ``(x2(i), y2(i))``. The arithmetic is exact on the stored
-24-bit values, and a marker vertex (-32768, -32768) is limited like any other.
+24-bit values. A marker estimate (-32768, -32768) is limited like any other
+value, so a limited row holds no marker.
 
-Every output pixel is placed by bilinear interpolation between four vertices
-(Coordinate interpolation), so a pixel lies inside the rectangle
-``-0.5 <= x <= W - 0.5``, ``-0.5 <= y <= H - 0.5`` whenever its four vertices
-do. The allowances keep every vertex of the row inside that rectangle when the
-estimates 0 are, and never further out than the farthest estimate 0 when they
-are not. The limit is the same for every vertex of a row, so a held row moves
-as a whole and keeps its shape, and the image keeps the part of the
-rolling-shutter skew that did not fit. A row whose estimates 0 already reach
-past an edge, which happens only when vertex column 32 or vertex row 16 lies
-beyond a margin narrower than its overhang past the crop, moves no vertex
-further toward that edge. With ``rs_en`` clear the vertex is estimate 0 and
-nothing is limited.
+Every vertex of columns 0 to ``I`` of a limited row lies inside the
+rectangle ``-0.5 <= x <= width - 0.5``, ``-0.5 <= y <= height - 0.5``, and
+every output pixel is placed by bilinear interpolation between four such
+vertices (Coordinate interpolation), so its source point lies inside the
+source. The references differ from the estimates 0 only where those lie
+outside the source. That happens at rest only for a vertex past the crop's
+last pixel (vertex row 16, or vertex column ``I``) with less room left by the
+clamp than its overhang, and it pulls that vertex onto the edge. The
+allowances are common to the row, so a row whose readout shift fits is stored
+as the solve gives it, and in a row whose shift does not fit every vertex's shift is cut to the
+common allowance, so the outermost vertex stops on the edge. Vertices whose
+shift is smaller keep it, so a row turned by roll during the readout can
+change shape there. The image keeps the part of the rolling-shutter skew that
+did not fit. With ``rs_en`` clear the vertex is estimate 0 and nothing is
+limited.
 
 Horizons
 ~~~~~~~~
@@ -465,7 +478,9 @@ scan-out of row 0 to that of row ``j``, and it is applied on top of the
 virtual camera of row 0, clamped or not. ``q_vj`` takes the place of
 ``fo.q_virtual`` in `Vertex geometry`_ for every vertex of the row. A row in
 which any component of ``r`` was clamped pulses ``o_budget_event[n]`` once,
-and the registers count it in ``STM_BUDGET_COUNT``.
+and the registers count it in ``STM_BUDGET_COUNT``. A component is clamped
+when its size is above ``B``, and the floor on ``r.w`` alone is no clamp. With
+a row budget of zero every row whose turn has a nonzero component pulses.
 
 ``fo.row_budget`` is the frame's row budget of Orientation, Late latch, at most
 ``ll_budget`` and lowered by the smoother where the margin cannot hold the
@@ -833,6 +848,9 @@ stabilization, up to the margin angle, the error stays near the final rounding
 (0.0027 pixel in ``mesh_accuracy``, at focal lengths up to about 10,000
 pixels). With the lens table, the interpolation adds less than
 1/32 pixel (`Accuracy with the table`_), so the sum stays within 1/16.
+A vertex that the row limit cuts takes its allowance from the reference of
+another vertex, whose error adds to its own, so it is within 1/8 pixel of a
+model that forms the limit from its own estimates 0.
 
 With ``rs_en`` set, a double-precision model that forms the query time from its own
 ``ys`` can see a different row only through the rounding of ``ys``, which changes the

@@ -700,9 +700,14 @@ row's further turn moves it, along a path that stays inside the crop grown by
 the margins, by at most ``bx`` across and ``by`` down, and its source point
 stays inside the source. With ``eis_en`` set the frame has one virtual camera,
 ``bx = by = 0`` and ``row_budget`` is zero. ``o_fo.row_budget`` carries the row
-budget to the mesh. A budget that the margin cannot hold is therefore lowered
-frame by frame, and the rows that reach the lowered budget are counted in
-``STM_BUDGET_COUNT``.
+budget to the mesh. ``b_fit`` depends only on the stream's settings and the
+frame record, so a budget that the margin cannot hold is lowered to the same
+value in every frame with those settings, and the rows that reach the lowered
+budget are counted in ``STM_BUDGET_COUNT``. A budget at ``b_fit`` gives rooms
+of zero, and the clamp then takes out every correction of row 0 that moves
+a test point outward. Firmware keeps ``ll_budget`` well below ``b_fit`` (half
+of it keeps half of each margin for the correction of row 0). The engine does
+not report the lowered budget.
 
 A frame whose correction fails the test is clamped whether or not
 stabilization is on. That is the case of a re-read frame during a fast pan: 19

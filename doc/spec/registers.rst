@@ -933,9 +933,10 @@ zero, so late latch is off after reset. Times are timebase ticks.
 The words at ``0x18`` and ``0x1C`` of each block are unmapped. Firmware
 derives ``ll_offset`` and ``ll_step`` from its display timing, ``ll_step``
 being the scan-out time of ``cell_h`` output rows. No configuration rule
-reads these fields. The budget is the largest row turn that firmware allows,
-and the smoother lowers it in a frame whose margin cannot hold it
-(Orientation, Late latch). A commit that sets or clears
+reads these fields. The budget is the largest row turn that firmware allows.
+The smoother lowers it to the largest turn that the margins can hold,
+``b_fit`` of Orientation, Late latch, which leaves no room for the correction
+of row 0, so firmware keeps it well below ``b_fit``. A commit that sets or clears
 ``ll_en`` takes effect at the frame begin that applies the bank, as every
 stream field does.
 
