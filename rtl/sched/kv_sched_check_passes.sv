@@ -43,7 +43,6 @@ module kv_sched_check_passes
 );
 
   logic [CHECK_CNT_W-1:0] check_count_r;
-  logic                   check_long_r;
 
   // CONFIGURATION CHECK
   // A record with lens_en set passes the check twice: the field rules first,
@@ -68,20 +67,14 @@ module kv_sched_check_passes
   logic [LENS_EXT_W-1:0] lens_ey_r;
   logic [      FP_W-1:0] lens_fp_r;
   stream_cfg_t           check_bank;
-  logic                  check_long;
 
-  // A bank with late latch and no stabilization takes BUDGET_LAT more cycles
-  // in each pass, and its second pass starts that much earlier, so the two
-  // results stay LENS_CHECK_CYCLES apart.
   assign lens_run = (i_state == FS_LENS);
   // The second pass picks its bank as the launch did. The choice can differ
   // from the launch's only after a commit, and a commit restarts the begin, so
   // the pass is then never read.
-  assign lens_relaunch = lens_run && (lens_count_r == (check_long_r ?
-      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - BUDGET_LAT - 1) :
-      LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1)));
+  assign lens_relaunch = lens_run
+      && (lens_count_r == LENS_CNT_W'(LENS_CHECK_CYCLES - CHECK_LAT - 1));
   assign check_bank = i_launch_use_pending ? i_pend_cfg : i_active;
-  assign check_long = check_bank.ll_en && !check_bank.eis_en;
 
   kv_sched_check u_check (
       .i_clk      (i_clk),
@@ -90,16 +83,13 @@ module kv_sched_check_passes
       .i_bank     (check_bank),
       .i_lens_pass(lens_relaunch),
       .i_footprint(lens_fp),
-      .i_ex       (lens_ex),
-      .i_ey       (lens_ey),
       .i_src      (i_src),
       .o_valid    (check_valid),
       .o_ok       (check_ok),
       .o_footprint(check_fp)
   );
 
-  assign check_done = (i_state == FS_CHECK) && (check_count_r == (check_long_r ?
-      CHECK_CNT_W'(CHECK_LAT + BUDGET_LAT - 1) : CHECK_CNT_W'(CHECK_LAT - 1)));
+  assign check_done = (i_state == FS_CHECK) && (check_count_r == CHECK_CNT_W'(CHECK_LAT - 1));
 
   assign o_lens_run    = lens_run;
   assign o_lens_bank   = i_use_pending ? i_pend_cfg : i_active;
@@ -116,14 +106,10 @@ module kv_sched_check_passes
       lens_pass_r   <= 1'b0;
       lens_count_r  <= '0;
       lens_ok_r     <= 1'b0;
-      check_long_r  <= 1'b0;
       check_count_r <= '0;
     end else begin
       lens_count_r  <= lens_run ? lens_count_r + 1'b1 : '0;
       check_count_r <= (i_state == FS_CHECK) ? check_count_r + 1'b1 : '0;
-      if (i_launch || lens_relaunch) begin
-        check_long_r <= check_long;
-      end
       if (i_launch) begin
         lens_pass_r <= 1'b0;
       end else if (lens_relaunch) begin
@@ -190,11 +176,6 @@ module kv_sched_check_passes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_confirm && i_src.lens_en |-> lens_pass_r && lens_ok_r)
   else $error("stream %0d: frame with the table begins without its table check", STREAM);
-
-  a_check_long_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   lens_relaunch && !i_restart |-> check_long == check_long_r)
-  else $error("stream %0d: second check pass with another length", STREAM);
 `endif
 
 endmodule

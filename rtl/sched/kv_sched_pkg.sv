@@ -6,8 +6,7 @@ package kv_sched_pkg;
   // SIZES
   localparam int FRAME_NO_W = 4;  // source frame count, compared only near its SOF
   localparam int CHECK_LAT = 3;  // configuration check pipeline depth
-  localparam int BUDGET_LAT = 4;  // added to each pass by the late-latch budget rule
-  localparam int CHECK_CNT_W = $clog2(CHECK_LAT + BUDGET_LAT);
+  localparam int CHECK_CNT_W = $clog2(CHECK_LAT);
   localparam int LENS_CHECK_CYCLES = 1024;  // table check, first result to second
   localparam int LENS_CNT_W = $clog2(LENS_CHECK_CYCLES);
   localparam int LENS_SLOT_W = STREAM_W;  // the check port serves the streams in turn

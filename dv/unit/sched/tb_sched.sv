@@ -955,12 +955,6 @@ module tb_sched;
                   $sformatf("stream %0d: extents without the table", n));
           end
           frame_lens_start[n] = cyc;
-          // every frame that begins meets the budget rule of its bank
-          if (act_cfg[n].ll_en && !act_cfg[n].eis_en) begin
-            check(budget_fits(act_cfg[n], frame[n].src, longint'(frame[n].lens_ex),
-                              longint'(frame[n].lens_ey)),
-                  $sformatf("stream %0d: frame begins with a budget over its margin", n));
-          end
           if (queue_check_on) begin
             check(tb_queue[n].valid, $sformatf("stream %0d: frame begins with no event waiting", n));
             check(frame[n].sof_stamp == tb_queue[n].stamp,

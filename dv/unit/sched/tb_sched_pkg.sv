@@ -78,33 +78,6 @@ package tb_sched_pkg;
 
   // Configuration rules, written from the check table of the specification with
   // integer arithmetic wide enough to be exact.
-  // Budget rule of the configuration check, on exact integers in units of
-  // 2^-36 pixel. Extents are Q16.8, zero without the table.
-  function automatic bit budget_fits(input stream_cfg_t b, input src_cfg_t src, input longint ex,
-                                     input longint ey);
-    longint lhs_x, lhs_y, rhs_x, rhs_y;
-    if (b.ll_budget == 0) return 1'b1;
-    lhs_x = longint'(b.ll_budget) * (2 * longint'(src.fx) + longint'(b.out_h) * longint'(b.scale_y));
-    lhs_y = longint'(b.ll_budget) * (2 * longint'(src.fy) + longint'(b.out_w) * longint'(b.scale_x));
-    rhs_x = (longint'(1) << 28) * (256 * longint'(b.margin_x) - ex);
-    rhs_y = (longint'(1) << 28) * (256 * longint'(b.margin_y) - ey);
-    return (lhs_x <= rhs_x) && (lhs_y <= rhs_y);
-  endfunction
-
-  // Largest budget that fits both axes, or -1 when none but zero does.
-  function automatic longint budget_limit(input stream_cfg_t b, input src_cfg_t src,
-                                          input longint ex, input longint ey);
-    longint turn_x, turn_y, room_x, room_y, limit_x, limit_y;
-    turn_x = 2 * longint'(src.fx) + longint'(b.out_h) * longint'(b.scale_y);
-    turn_y = 2 * longint'(src.fy) + longint'(b.out_w) * longint'(b.scale_x);
-    room_x = (longint'(1) << 28) * (256 * longint'(b.margin_x) - ex);
-    room_y = (longint'(1) << 28) * (256 * longint'(b.margin_y) - ey);
-    if (room_x < 0 || room_y < 0) return -1;
-    limit_x = (turn_x == 0) ? 65535 : room_x / turn_x;
-    limit_y = (turn_y == 0) ? 65535 : room_y / turn_y;
-    return (limit_x < limit_y) ? limit_x : limit_y;
-  endfunction
-
   function automatic bit bank_legal(input stream_cfg_t b, input src_cfg_t src);
     longint crop_x, crop_y, low_x, low_y, high_x, high_y;
     int bps;
@@ -134,8 +107,6 @@ package tb_sched_pkg;
     if (b.weight == 0) ok = 0;
     if (b.cls == CLASS_PREVIEW && (b.bucket_depth < 1 || b.bucket_depth > 16 || b.bucket_period == 0))
       ok = 0;
-    // with the table the budget rule waits for the extents of the table check
-    if (b.ll_en && !b.eis_en && !src.lens_en && !budget_fits(b, src, 0, 0)) ok = 0;
     return ok;
   endfunction
 

@@ -2571,7 +2571,7 @@
     check(ev_dropped[0] == 0 && ev_dropped[1] == 0, "stamp: no drop expected");
   endtask
 
-  // LATE-LATCH BUDGET RULE
+  // LATE LATCH AND THE CHECK
   // Commits a bank and waits for its begin or refusal. after is the cycle of
   // the frame begin or of the frame_dropped event, counted from the SOF at the
   // port. A frame that begins is aborted again.
@@ -2612,7 +2612,7 @@
     if (blocked) begin
       check(ev_dropped[0] == d && ev_taken[0] == t, $sformatf("%s: stream not blocked", name));
     end else begin
-      check(ev_dropped[0] > d, $sformatf("%s: stream blocked after a budget or table failure", name));
+      check(ev_dropped[0] > d, $sformatf("%s: stream blocked after a table failure", name));
     end
   endtask
 
@@ -2622,6 +2622,38 @@
                                            expect_began ? "a begin" : "a refusal"));
     check(after == expect_after, $sformatf("%s: %0d cycles after the SOF, expected %0d", name, after,
                                            expect_after));
+  endtask
+
+  // Whether the smoother has to lower ll_budget for this bank. The shift per
+  // radian of budget is at least 113/32 times the focal length on each axis, so
+  // a budget above 32 2^20 margin / (113 f) cannot be held on that axis.
+  function automatic bit budget_over_margin(input stream_cfg_t b, input src_cfg_t src);
+    longint need_x = 113 * longint'(b.ll_budget) * longint'(src.fx);
+    longint need_y = 113 * longint'(b.ll_budget) * longint'(src.fy);
+    longint room_x = 32 * (longint'(b.margin_x) << 36);
+    longint room_y = 32 * (longint'(b.margin_y) << 36);
+    return (need_x > room_x) || (need_y > room_y);
+  endfunction
+
+  // A bank with ll_en set and eis_en clear is checked as any other, whatever
+  // its budget: it begins in the cycle of the same bank with ll_en clear and
+  // is refused only for the rules of the check table.
+  task automatic budget_pair(input string name, input stream_cfg_t cfg, input src_cfg_t src,
+                             input lens_table_t t, input longint expect_after);
+    bit began;
+    longint after;
+    longint clear_after;
+    check(budget_over_margin(cfg, src), $sformatf("budget: %s: the margin holds the budget", name));
+    cfg.eis_en = 1'b0;
+    cfg.ll_en = 1'b0;
+    budget_run(cfg, src, t, began, clear_after);
+    budget_expect({name, ", ll_en clear"}, began, clear_after, 1'b1, expect_after);
+    cfg.ll_en = 1'b1;
+    budget_run(cfg, src, t, began, after);
+    budget_expect({name, ", ll_en set"}, began, after, 1'b1, clear_after);
+    cfg.eis_en = 1'b1;
+    budget_run(cfg, src, t, began, after);
+    budget_expect({name, ", ll_en and eis_en set"}, began, after, 1'b1, clear_after);
   endtask
 
   task automatic test_budget();
@@ -2635,8 +2667,7 @@
     bit began;
     longint after;
     longint plain;
-    longint limit;
-    longint table_limit;
+    int margins[4][2] = '{'{0, 0}, '{2, 16}, '{16, 2}, '{16, 16}};
     run_producer(0, 2, 512, 2000, 3);
     exec_time_max = 0;
     src = default_src(0);
@@ -2644,128 +2675,63 @@
     zero = lens_uniform(0, 0);
     base = default_stream(0);
 
-    // without late latch: today's begin
-    budget_run(base, src, zero, began, after);
+    // begin of the plain bank
+    budget_run(base, src, zero, began, plain);
     check(began, "budget: plain bank refused");
-    plain = after;
+    $display("budget: plain bank begins %0d cycles after the SOF", plain);
 
-    // limit of the default bank, from the rule
-    limit = budget_limit(base, src, 0, 0);
-    check(limit > 16 && limit < 65535, $sformatf("budget: limit %0d out of the test's range", limit));
-
-    // ll_en clear: any budget is ignored and the timing is today's
-    cfg = base;
-    cfg.ll_budget = 16'hFFFF;
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("ll_en clear", began, after, 1'b1, plain);
-
-    // stabilization on: the rule does not apply and the pass is not longer
-    cfg.ll_en = 1'b1;
-    cfg.eis_en = 1'b1;
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("eis_en set", began, after, 1'b1, plain);
-
-    // late latch alone: four cycles longer, zero passes whatever the margin
-    cfg.eis_en = 1'b0;
-    cfg.ll_budget = '0;
-    cfg.margin_x = '0;
-    cfg.crop_x = 24'(32 * 256);
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("zero budget", began, after, 1'b1, plain + 4);
-    cfg.margin_x = base.margin_x;
-
-    // the boundary, and one step past it on either axis
-    cfg.ll_budget = 16'(limit);
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("budget at the limit", began, after, 1'b1, plain + 4);
-    cfg.ll_budget = 16'(limit + 1);
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("budget past the limit", began, after, 1'b0, 11);
-    budget_blocked("budget past the limit", 1'b1);
-    cfg = base;
-    cfg.ll_en = 1'b1;
-    cfg.ll_budget = 16'(budget_limit(cfg, src, 0, 0));
-    cfg.margin_y = 16'd15;  // one pixel less across
-    cfg.crop_y = 24'(32 * 256);
-    check(!budget_fits(cfg, src, 0, 0) && budget_fits(cfg, src, 0, -256),
-          "budget: vertical case does not sit at its boundary");
-    budget_run(cfg, src, zero, began, after);
-    budget_expect("vertical margin short", began, after, 1'b0, 11);
-
-    // unequal turns across the axes: the focal lengths and output sizes differ,
-    // so each axis must use its own turn. The first binds down, the second across.
-    for (int k = 0; k < 2; k++) begin
-      src_cfg_t odd_src;
-      longint odd_limit;
-      odd_src = src;
-      odd_src.fx = (k == 0) ? (32'd600 << 16) : (32'd1000 << 16);
-      odd_src.fy = (k == 0) ? (32'd1000 << 16) : (32'd600 << 16);
+    // the largest budget over small margins, and the smallest over none
+    for (int k = 0; k < 4; k++) begin
       cfg = base;
-      cfg.ll_en = 1'b1;
-      cfg.out_w = 13'd512;
-      odd_limit = budget_limit(cfg, odd_src, 0, 0);
-      cfg.ll_budget = 16'(odd_limit + 1);
-      check(odd_limit > 0 && !budget_fits(cfg, odd_src, 0, 0)
-            && budget_fits(cfg, odd_src, (k == 0) ? 0 : -4096, (k == 0) ? -4096 : 0),
-            $sformatf("budget: unequal turns %0d do not bind on one axis", k));
-      cfg.ll_budget = 16'(odd_limit);
-      budget_run(cfg, odd_src, zero, began, after);
-      budget_expect($sformatf("unequal turns %0d at the limit", k), began, after, 1'b1, plain + 4);
-      cfg.ll_budget = 16'(odd_limit + 1);
-      budget_run(cfg, odd_src, zero, began, after);
-      budget_expect($sformatf("unequal turns %0d past the limit", k), began, after, 1'b0, 11);
+      cfg.margin_x = 16'(margins[k][0]);
+      cfg.margin_y = 16'(margins[k][1]);
+      cfg.ll_budget = 16'hFFFF;
+      budget_pair($sformatf("budget 65535, margins %0d %0d", margins[k][0], margins[k][1]), cfg,
+                  src, zero, plain);
     end
+    cfg = base;
+    cfg.margin_x = '0;
+    cfg.margin_y = '0;
+    cfg.ll_budget = 16'd1;
+    budget_pair("budget 1, no margin", cfg, src, zero, plain);
 
-    // a field rule with late latch reports four cycles later
+    // a field rule with late latch reports in the cycle of any other bank
     cfg = base;
     cfg.ll_en = 1'b1;
+    cfg.ll_budget = 16'hFFFF;
     cfg.out_w = 13'd250;
     budget_run(cfg, src, zero, began, after);
-    budget_expect("field rule with late latch", began, after, 1'b0, 11);
+    budget_expect("field rule with late latch", began, after, 1'b0, 7);
+    budget_blocked("field rule with late latch", 1'b1);
 
-    // with the table: the extents take their share of the margin, and the rule
-    // is decided with the table rules. The first table binds across, the second down.
+    // with the table, whose extents take part of the small margins
     for (int k = 0; k < 2; k++) begin
       t = (k == 0) ? lens_uniform(32, -64) : lens_uniform(-64, 32);
       table_src = lens_src(0, 1 + k, t);
       cfg = base;
-      cfg.ll_en = 1'b1;
+      cfg.margin_x = 16'd2;
+      cfg.margin_y = 16'd2;
+      cfg.ll_budget = 16'hFFFF;
       r = lens_check(cfg, table_src, t);
       check(r.ok && r.ex == ((k == 0) ? 256 : 512) && r.ey == ((k == 0) ? 512 : 256),
             $sformatf("budget: table model ok %0b ex %0d ey %0d", r.ok, r.ex, r.ey));
-      table_limit = budget_limit(cfg, table_src, r.ex, r.ey);
-      check(table_limit > 0 && table_limit < limit,
-            $sformatf("budget: table limit %0d, plain limit %0d", table_limit, limit));
-      cfg.ll_budget = 16'(table_limit);
-      budget_run(cfg, table_src, t, began, after);
-      budget_expect($sformatf("table %0d, budget at the limit", k), began, after, 1'b1,
-                    plain + 4 + LENS_CHECK_CYCLES);
-      cfg.ll_budget = 16'(table_limit + 1);
-      budget_run(cfg, table_src, t, began, after);
-      budget_expect($sformatf("table %0d, budget past the limit", k), began, after, 1'b0,
-                    11 + LENS_CHECK_CYCLES);
-      budget_blocked($sformatf("table %0d, budget past the limit", k), 1'b0);
+      budget_pair($sformatf("table %0d, budget 65535", k), cfg, table_src, t,
+                  plain + LENS_CHECK_CYCLES);
     end
+    cfg.margin_x = '0;
+    cfg.margin_y = '0;
+    budget_pair("table, no margin", cfg, table_src, t, plain + LENS_CHECK_CYCLES);
 
     // a table rule and a field rule of a late-latch bank with the table
-    cfg.ll_budget = 16'(table_limit);
+    cfg.ll_en = 1'b1;
     table_src.lens_complete = 1'b0;
     budget_run(cfg, table_src, t, began, after);
-    budget_expect("table rule with late latch", began, after, 1'b0, 11 + LENS_CHECK_CYCLES);
+    budget_expect("table rule with late latch", began, after, 1'b0, 7 + LENS_CHECK_CYCLES);
     budget_blocked("table rule with late latch", 1'b0);
     table_src.lens_complete = 1'b1;
     cfg.out_h = 13'd255;
     budget_run(cfg, table_src, t, began, after);
-    budget_expect("field rule with the table", began, after, 1'b0, 11);
-
-    // stabilization on with the table: as today
-    cfg = base;
-    cfg.ll_en = 1'b1;
-    cfg.eis_en = 1'b1;
-    cfg.ll_budget = 16'hFFFF;
-    budget_run(cfg, table_src, t, began, after);
-    budget_expect("table, eis_en set", began, after, 1'b1, plain + LENS_CHECK_CYCLES);
-    check(ev_dropped[0] >= 7, "budget: refusals counted");
+    budget_expect("field rule with the table", began, after, 1'b0, 7);
   endtask
 
   task automatic run_test(input string name);
