@@ -1008,9 +1008,11 @@ Accuracy.
      - event stamp of a ``TRIG_SOF`` event, of a trigger (the timebase of its
        port cycle), of an event that replaces a waiting one, and ``reread``
    * - ``sched_budget``
-     - the budget rule at its boundary, with and without the table, at the
-       report cycles ``t + 11`` and ``t + 11 + 1024``, and unchanged timing
-       with ``ll_en`` clear
+     - banks with ``ll_en`` set, stabilization off and budgets that the
+       margins cannot hold (up to 65,535 with no margin) begin in the cycle of
+       the same bank with ``ll_en`` clear, with and without the table, and
+       their field and table failures report at ``t + 7`` and
+       ``t + 7 + 1024``
    * - ``regs_late_latch``
      - reset values, read-back and banking of the late-latch block, the
        unmapped words ``0x18`` and ``0x1C``, ``SPAN_COUNT`` and
