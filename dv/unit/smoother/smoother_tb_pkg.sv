@@ -49,6 +49,7 @@ package smoother_tb_pkg;
     bit     reread;
     real    cut_x;  // room taken from each margin by the rows' turn
     real    cut_y;
+    int     row_pick;  // row budget the clamp model takes, -1 for the largest allowed
 
     function new();
       eis_en = 1;
@@ -84,6 +85,7 @@ package smoother_tb_pkg;
       reread = 0;
       cut_x = 0.0;
       cut_y = 0.0;
+      row_pick = -1;
     endfunction
 
     // A source just large enough for the crop and its margins, with the crop centered as the
@@ -141,12 +143,90 @@ package smoother_tb_pkg;
       frame.reread = reread;
     endfunction
 
-    // bx or by: b (2 f + span) in pixels, rounded up to 16 fraction bits, from the integer
-    // fields (b with 20 fraction bits, f and the scale with 16).
-    function real budget_room(longint f, int out_dim, int scale);
-      longint product;
-      product = longint'(ll_budget) * (2 * f + longint'(out_dim) * longint'(scale));
-      return real'((product + (64'd1 << 20) - 1) >> 20) / 65536.0;
+    // ROWS' OWN TURN (Orientation, Late latch)
+    // Shift per radian of budget across (tx) and down (ty) at the edge of the crop grown by its
+    // margins, in pixels, from the real values of the fields.
+    function void row_shift(output real tx, output real ty);
+      real k[4];
+      real fxr;
+      real fyr;
+      real lo;
+      real hi;
+      real x;
+      real y;
+      real a;
+      real b;
+      real sx;
+      real sy;
+      fxr = real'(fx) / 65536.0;
+      fyr = real'(fy) / 65536.0;
+      lo = real'(crop_x) / 256.0 - real'(margin_x) - 0.5 - real'(cx) / 65536.0;
+      hi = real'(crop_x) / 256.0 + real'(scale_x) / 65536.0 * real'(out_w) + real'(margin_x) - 0.5
+         - real'(cx) / 65536.0;
+      x = (lo < 0.0) ? -lo : lo;
+      if (hi > x) x = hi;
+      if (-hi > x) x = -hi;
+      lo = real'(crop_y) / 256.0 - real'(margin_y) - 0.5 - real'(cy) / 65536.0;
+      hi = real'(crop_y) / 256.0 + real'(scale_y) / 65536.0 * real'(out_h) + real'(margin_y) - 0.5
+         - real'(cy) / 65536.0;
+      y = (lo < 0.0) ? -lo : lo;
+      if (hi > y) y = hi;
+      if (-hi > y) y = -hi;
+      a = x / fxr;
+      b = y / fyr;
+      sx = fxr * (1.0 + a * a + b * b / 2.0);
+      sy = fyr * (1.0 + b * b + a * a / 2.0);
+      clamp_stretch(k);
+      tx = 113.0 / 32.0 * (sx * (1.0 + k[0]) + sy * k[1]);
+      ty = 113.0 / 32.0 * (sy * (1.0 + k[3]) + sx * k[2]);
+    endfunction
+
+    // b_fit of the real values: the largest budget whose shift fits the margins less the
+    // table's extents, zero where the table uses a margin up.
+    function int fit_budget();
+      real tx;
+      real ty;
+      real mx;
+      real my;
+      real bx;
+      real by;
+      row_shift(tx, ty);
+      mx = real'(margin_x) - (lens_en ? real'(lens_ex) / 256.0 : 0.0);
+      my = real'(margin_y) - (lens_en ? real'(lens_ey) / 256.0 : 0.0);
+      if (mx <= 0.0 || my <= 0.0) return 0;
+      bx = $floor(1048576.0 * mx / tx);
+      by = $floor(1048576.0 * my / ty);
+      if (by < bx) bx = by;
+      return (bx > 1.0e9) ? 1000000000 : int'(bx);
+    endfunction
+
+    // Row budgets the unit may carry: min(ll_budget, b_fit) with b_fit up to two units below
+    // the real one, and zero without late latch or with stabilization.
+    function void row_range(output int lo, output int hi);
+      int fit;
+      lo = 0;
+      hi = 0;
+      if (!ll_en || eis_en) return;
+      fit = fit_budget();
+      hi = (ll_budget < fit) ? ll_budget : fit;
+      lo = (ll_budget < fit - 2) ? ll_budget : ((fit > 2) ? fit - 2 : 0);
+    endfunction
+
+    // bx and by of a row budget, real values; the unit's are never below them.
+    function void take_row(int row);
+      real tx;
+      real ty;
+      row_shift(tx, ty);
+      cut_x = real'(row) * tx / 1048576.0;
+      cut_y = real'(row) * ty / 1048576.0;
+    endfunction
+
+    // The row budget of the clamp model: row_pick, or the largest allowed.
+    function int row_taken();
+      int lo;
+      int hi;
+      row_range(lo, hi);
+      return (row_pick >= 0) ? row_pick : hi;
     endfunction
 
     // Stretch value k' in pixels per pixel, k * scale / 2^29 rounded up to 16 fraction bits.
@@ -410,7 +490,7 @@ package smoother_tb_pkg;
   endfunction
 
   // With late latch the filter takes q_p in place of q_m, every frame is clamped against q_m,
-  // and without stabilization the margins give up the rows' turn budget.
+  // and without stabilization the margins give up the shift of the rows' own turn.
   function automatic smooth_result_t late_step(stream_settings st, bit ll, real q_m[4],
                                                real q_p[4], real q_v_in[4], bit v_valid,
                                                real q_ref_in[4], bit ref_valid, int force_index);
@@ -486,10 +566,7 @@ package smoother_tb_pkg;
         q_l[i] = -q_l[i];
       end
     end
-    if (ll && !st.eis_en) begin
-      st.cut_x = st.budget_room(st.fx, st.out_h, st.scale_y);
-      st.cut_y = st.budget_room(st.fy, st.out_w, st.scale_x);
-    end
+    if (ll && !st.eis_en) st.take_row(st.row_taken());
     res.q_l = q_l;
     res.clamp_run = 1;
     res.excess = st.clamp_worst(c, 1.0, front);

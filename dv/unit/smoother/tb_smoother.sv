@@ -100,6 +100,8 @@ module tb_smoother;
   real            worst_use;
   quat_t          fo_q_last                                          [NUM_STREAMS];
   bit             fo_clamped_last                                    [NUM_STREAMS];
+  int             fo_row_last                                        [NUM_STREAMS];
+  int             rows_lowered;  // late-latch results whose row budget is below ll_budget
   int             lens_frames;
 
   // late latch
@@ -341,6 +343,7 @@ module tb_smoother;
             "stream %0d q_scan %h", n, fo.q_scan));
       fo_q_last[n] = fo.q_virtual;
       fo_clamped_last[n] = fo.clamped;
+      check_row_budget(n);
       if (settings[n].lens_en && settings[n].eis_en) lens_frames++;
       check_result(n);
       outstanding[n] = 1'b0;
@@ -349,6 +352,20 @@ module tb_smoother;
       frames_done[n]++;
     end
   end
+
+  // The row budget of the result: min(ll_budget, b_fit) within the rounding that the
+  // specification allows, and zero without late latch or with stabilization.
+  task automatic check_row_budget(int n);
+    int lo;
+    int hi;
+    settings[n].row_range(lo, hi);
+    fo_row_last[n] = int'(fo.row_budget);
+    check(!$isunknown(fo.row_budget) && int'(fo.row_budget) >= lo && int'(fo.row_budget) <= hi,
+          $sformatf("stream %0d row budget %0d, expected %0d..%0d (ll_budget %0d, ll_en %0b, eis_en %0b)",
+                    n, fo.row_budget, lo, hi, settings[n].ll_budget, frame_ll[n],
+                    settings[n].eis_en));
+    if (frame_ll[n] && !settings[n].eis_en && hi < settings[n].ll_budget) rows_lowered++;
+  endtask
 
   task automatic check_result(int n);
     real q_m[4];
@@ -362,6 +379,8 @@ module tb_smoother;
     smooth_result_t cand;
     int idx_lo;
     int idx_hi;
+    int row_lo;
+    int row_hi;
     quat_to_real(last_qm[n], q_m);
     quat_to_real(fo.q_virtual, got);
     ll = frame_ll[n];
@@ -371,27 +390,32 @@ module tb_smoother;
     v_ok = model_v_ok[n] && (model_v_ll[n] == ll);
     ref_ok = model_ref_ok[n] && (model_v_ll[n] == ll);
     // nominal step first, then the neighbours the specification allows near a bin edge, each
-    // with every outcome of the clamp that its tolerance allows
+    // with every row budget and every outcome of the clamp that its tolerance allows
     best = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok, -1);
     best_lsb = (best.clamped == fo.clamped) ? align_lsb(got, best.q_virtual) : 1.0e30;
     idx_lo = int'($floor(8.0 * best.m0 - 8.0 / 4096.0));
     idx_hi = int'($floor(8.0 * best.m0 + 8.0 / 4096.0));
-    for (int i = idx_lo; i <= idx_hi; i++) begin
-      cand = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok,
-                       (i < 0) ? 0 : ((i > 7) ? 7 : i));
-      if (!cand.clamp_run) begin
-        try_outcome(got, cand, cand.q_virtual, 1'b0, -1, best, best_lsb);
-        continue;
-      end
-      if (cand.clamp_cls != 0) try_outcome(got, cand, cand.q_l, 1'b0, -1, best, best_lsb);
-      if (cand.clamp_cls != 1) begin
-        for (int k = cand.k_lo; k <= cand.k_hi; k++) begin
-          real q[4];
-          clamp_result(cand.q_m, cand.q_l, k, q);
-          try_outcome(got, cand, q, 1'b1, k, best, best_lsb);
+    settings[n].row_range(row_lo, row_hi);
+    for (int row = row_lo; row <= row_hi; row++) begin
+      settings[n].row_pick = row;
+      for (int i = idx_lo; i <= idx_hi; i++) begin
+        cand = late_step(settings[n], ll, q_m, q_p, model_q_v[n], v_ok, model_q_ref[n], ref_ok,
+                         (i < 0) ? 0 : ((i > 7) ? 7 : i));
+        if (!cand.clamp_run) begin
+          try_outcome(got, cand, cand.q_virtual, 1'b0, -1, best, best_lsb);
+          continue;
+        end
+        if (cand.clamp_cls != 0) try_outcome(got, cand, cand.q_l, 1'b0, -1, best, best_lsb);
+        if (cand.clamp_cls != 1) begin
+          for (int k = cand.k_lo; k <= cand.k_hi; k++) begin
+            real q[4];
+            clamp_result(cand.q_m, cand.q_l, k, q);
+            try_outcome(got, cand, q, 1'b1, k, best, best_lsb);
+          end
         end
       end
     end
+    settings[n].row_pick = -1;
     if (best_lsb > worst_lsb) worst_lsb = best_lsb;
     check(best_lsb <= Q_TOL_LSB, $sformatf(
           "stream %0d q_virtual off by %.1f LSB (m0 %.4f, excess %.4f, k %0d in %0d..%0d)", n,
@@ -403,8 +427,9 @@ module tb_smoother;
     if (fo.clamped) clamps_seen++;
     if (ll) ll_frames++;
     if (ll && fo.clamped && !settings[n].eis_en) ll_clamped_off++;
-    // Every test point of the result lies inside its room: the test of the design's own
-    // correction passes, to the tolerance.
+    // Every test point of the result lies inside its room, with the rooms of the row budget
+    // that the result carries to the mesh: the test of the design's own correction passes, to
+    // the tolerance.
     if (ll || (settings[n].eis_en && v_ok)) begin
       real cm[4];
       real c [4];
@@ -414,12 +439,7 @@ module tb_smoother;
       qconj_real(q_m, cm);
       qmul_real(cm, got, c);
       if (c[0] < 0.0) for (int i = 0; i < 4; i++) c[i] = -c[i];
-      if (ll && !settings[n].eis_en) begin
-        settings[n].cut_x = settings[n].budget_room(settings[n].fx, settings[n].out_h,
-                                                    settings[n].scale_y);
-        settings[n].cut_y = settings[n].budget_room(settings[n].fy, settings[n].out_w,
-                                                    settings[n].scale_x);
-      end
+      if (ll && !settings[n].eis_en) settings[n].take_row(fo_row_last[n]);
       u = settings[n].clamp_worst(c, 1.0, front);
       eps = settings[n].clamp_eps();
       settings[n].cut_x = 0.0;
@@ -1146,6 +1166,177 @@ module tb_smoother;
     margin_case(31.0, 30, -0.2, -0.1, 0.0, -12.0, 7.0, "principal point off the other way");
   endtask
 
+  // ROW BUDGET CASES
+  // Late latch without stabilization on a 256x256 output at scale 1.0, centered on a source
+  // of 258 + 2 margin pixels with the principal point at its center.
+  task automatic budget_geometry(int margin, longint f, int ll_budget);
+    int w;
+    settings[0].out_w = 256;
+    settings[0].out_h = 256;
+    settings[0].scale_x = 65536;
+    settings[0].scale_y = 65536;
+    settings[0].margin_x = margin;
+    settings[0].margin_y = margin;
+    settings[0].fx = f;
+    settings[0].fy = f;
+    w = 256 + 2 * margin + 2;
+    settings[0].crop_x = (margin + 1) * 256;
+    settings[0].crop_y = (margin + 1) * 256;
+    settings[0].cx = longint'(w - 1) <<< 15;
+    settings[0].cy = longint'(w - 1) <<< 15;
+    settings[0].lens_en = 1'b0;
+    settings[0].lock = 1'b0;
+    settings[0].eis_en = 1'b0;
+    settings[0].ll_en = 1'b1;
+    settings[0].ll_budget = ll_budget;
+    late_past_horizons();
+  endtask
+
+  // Test value of correction c at the rooms of row budget row, and at the rooms of the
+  // small-angle rule that the smoother had before, bx = b (2 fx + out_h scale_y) / 2^20.
+  function automatic void budget_excess(real c[4], int row, output real with_turn, output real small_angle);
+    bit front;
+    settings[0].take_row(row);
+    with_turn = settings[0].clamp_worst(c, 1.0, front);
+    settings[0].cut_x = real'(settings[0].ll_budget) * (2.0 * real'(settings[0].fx)
+        + real'(settings[0].out_h) * real'(settings[0].scale_y)) / 65536.0 / 1048576.0;
+    settings[0].cut_y = real'(settings[0].ll_budget) * (2.0 * real'(settings[0].fy)
+        + real'(settings[0].out_w) * real'(settings[0].scale_x)) / 65536.0 / 1048576.0;
+    small_angle = settings[0].clamp_worst(c, 1.0, front);
+    settings[0].cut_x = 0.0;
+    settings[0].cut_y = 0.0;
+  endfunction
+
+  // One late-latch frame at q_m = identity and q_p = c, with its row budget and clamp.
+  task automatic budget_frame(string what, real c[4], bit expect_clamp);
+    real still[4];
+    int lo;
+    int hi;
+    still = '{1.0, 0.0, 0.0, 0.0};
+    settings[0].row_range(lo, hi);
+    late_frame(still, c);
+    check(fo_row_last[0] >= lo && fo_row_last[0] <= hi, $sformatf(
+          "%s: row budget %0d, expected %0d..%0d", what, fo_row_last[0], lo, hi));
+    check(fo_clamped_last[0] == expect_clamp, $sformatf(
+          "%s: clamped %0b, expected %0b", what, fo_clamped_last[0], expect_clamp));
+    $display("%s: row budget %0d (model %0d..%0d, ll_budget %0d), clamped %0b", what,
+             fo_row_last[0], lo, hi, settings[0].ll_budget, fo_clamped_last[0]);
+  endtask
+
+  task automatic budget_cases(string which);
+    real still[4];
+    real c[4];
+    real with_turn;
+    real small_angle;
+    real eps;
+    real tx;
+    real ty;
+    int lo;
+    int hi;
+    ready_percent = 100;
+    still = '{1.0, 0.0, 0.0, 0.0};
+    unique case (which)
+      // The reported settings: 314x314 source, fx = fy = 220.8 and margins of 28. The turn of
+      // ll_budget 42,082 moves the edge of the grown crop by about 55 pixels, so the budget is
+      // lowered to b_fit and the rooms are used up.
+      "defect": begin
+        budget_geometry(28, longint'(220.8 * 65536.0 + 0.5), 42082);
+        settings[0].row_range(lo, hi);
+        check(hi < 42082 && hi > 20000, $sformatf("defect: model b_fit %0d", hi));
+        budget_frame("defect, no correction", still, 1'b0);
+        axis_quat(2, 1.0, c);
+        budget_frame("defect, yaw 1 degree", c, 1'b1);
+        check(fo_q_last[0] != last_qp[0], "defect: yaw 1 degree taken whole");
+        axis_quat(1, -0.5, c);
+        budget_frame("defect, pitch -0.5 degree", c, 1'b1);
+      end
+      // A budget that fits keeps ll_budget, and its rooms take the real shift at the edge of
+      // the field, about twice the small-angle figure: a yaw of 3.4 degrees fits the old rooms
+      // and not the new ones.
+      "fits": begin
+        budget_geometry(28, longint'(220.8 * 65536.0 + 0.5), 10000);
+        settings[0].row_range(lo, hi);
+        check(lo == 10000 && hi == 10000, $sformatf("fits: model row budget %0d..%0d", lo, hi));
+        eps = settings[0].clamp_eps();
+        for (int sign = -1; sign <= 1; sign += 2) begin
+          axis_quat(2, 3.4 * real'(sign), c);
+          budget_excess(c, 10000, with_turn, small_angle);
+          check(with_turn > eps && small_angle < -eps, $sformatf(
+                "fits: case set up wrongly, test value %.3f with the rows' shift, %.3f without",
+                with_turn, small_angle));
+          budget_frame($sformatf("fits, yaw %0d x 3.4 degrees", sign), c, 1'b1);
+        end
+        axis_quat(2, 1.5, c);
+        budget_frame("fits, yaw 1.5 degrees", c, 1'b0);
+        check(fo_q_last[0] == last_qp[0], "fits: yaw 1.5 degrees not taken whole");
+      end
+      // The table's stretch across makes x the limiting axis: the budget is lowered to the x
+      // fit, and the y room keeps what the y turn leaves.
+      "lens": begin
+        budget_geometry(60, longint'(220.8 * 65536.0 + 0.5), 40000);
+        settings[0].lens_en = 1'b1;
+        settings[0].lens_scale_x = 1 << 22;
+        settings[0].lens_scale_y = 1 << 22;
+        settings[0].kxx = 64;
+        settings[0].kxy = 16;
+        settings[0].kyx = 0;
+        settings[0].kyy = 0;
+        settings[0].lens_ex = 4 * 256;
+        settings[0].lens_ey = 2 * 256;
+        settings[0].row_shift(tx, ty);
+        settings[0].row_range(lo, hi);
+        check(hi == int'($floor(1048576.0 * 56.0 / tx)) && 1048576.0 * 58.0 / ty > real'(hi + 1000),
+              $sformatf("lens: x is not the limiting axis (Tx %.2f, Ty %.2f, budget %0d)", tx, ty,
+                        hi));
+        eps = settings[0].clamp_eps();
+        axis_quat(2, 2.0, c);
+        budget_excess(c, hi, with_turn, small_angle);
+        check(with_turn > eps && small_angle < -eps, $sformatf(
+              "lens: case set up wrongly, test value %.3f with the rows' shift, %.3f without",
+              with_turn, small_angle));
+        budget_frame("lens, yaw 2 degrees", c, 1'b1);
+        budget_frame("lens, no correction", still, 1'b0);
+      end
+      // A margin that the table uses up: b_fit is zero, so no row turns and the rooms are
+      // what the table leaves.
+      "used_up": begin
+        budget_geometry(28, longint'(220.8 * 65536.0 + 0.5), 30000);
+        settings[0].lens_en = 1'b1;
+        settings[0].lens_scale_x = 1 << 22;
+        settings[0].lens_scale_y = 1 << 22;
+        settings[0].kxx = 16;
+        settings[0].kxy = 0;
+        settings[0].kyx = 0;
+        settings[0].kyy = 16;
+        settings[0].lens_ex = 28 * 256 + 64;
+        settings[0].lens_ey = 2 * 256;
+        settings[0].row_range(lo, hi);
+        check(lo == 0 && hi == 0, $sformatf("used up: model row budget %0d..%0d", lo, hi));
+        budget_frame("used up, no correction", still, 1'b0);
+        axis_quat(1, 1.0, c);
+        budget_frame("used up, pitch 1 degree", c, 1'b1);
+        settings[0].lens_ex = 28 * 256;
+        budget_frame("used up exactly, pitch 1 degree", c, 1'b1);
+        check(fo_row_last[0] == 0, "used up exactly: row budget not zero");
+        // with the table off the same bank keeps its budget
+        settings[0].lens_en = 1'b0;
+        settings[0].ll_budget = 5000;
+        budget_frame("table off, no correction", still, 1'b0);
+        check(fo_row_last[0] == 5000, "table off: row budget not ll_budget");
+      end
+      default: $fatal(1, "unknown budget case %s", which);
+    endcase
+    // with stabilization or without late latch the row budget is zero
+    settings[0].eis_en = 1'b1;
+    late_frame(still, still);
+    check(fo_row_last[0] == 0, "stabilization on: row budget not zero");
+    settings[0].eis_en = 1'b0;
+    settings[0].ll_en = 1'b0;
+    directed_frame(0, still, 1'b0);
+    check(fo_row_last[0] == 0, "late latch off: row budget not zero");
+    forced_p_on[0] = 1'b0;
+  endtask
+
   // LENS TABLE CASES
   // A frame at p without stabilization, so q_v is p exactly, then a frame at q with it.
   task automatic lens_pair(real p[4], real q[4]);
@@ -1402,8 +1593,8 @@ module tb_smoother;
     end
   endtask
 
-  // Late-latch settings of one frame. The budget is mostly within the margins, as the
-  // configuration check requires, and now and then beyond them.
+  // Late-latch settings of one frame. The budget is mostly within the small-angle figure of the
+  // margins and now and then beyond it, so that some frames keep ll_budget and others lower it.
   task automatic random_late(int n, bit enable);
     longint span_y;
     longint span_x;
@@ -1539,6 +1730,7 @@ module tb_smoother;
     hold_second = 1'b0;
     ll_frames = 0;
     ll_clamped_off = 0;
+    rows_lowered = 0;
     extrapolations = 0;
     seconds_after_drop = 0;
     horizon_kind = '{0, 0, 0};
@@ -1589,6 +1781,7 @@ module tb_smoother;
       frame_serial[n] = 0;
       answered_p[n] = 1'b0;
       model_v_ll[n] = 1'b0;
+      fo_row_last[n] = -1;
       settings[n].pack(stream_cfg[n], frame[n]);
     end
     r_valid = 1'b0;
@@ -1642,7 +1835,7 @@ module tb_smoother;
         path[0].pan_len   = 0.12;
         path[0].roll_rate = 0.2;
       end
-      "lock_case", "drop_offered", "lens_case", "ll_case", "margin_case": begin
+      "lock_case", "drop_offered", "lens_case", "ll_case", "margin_case", "budget_case": begin
         active_streams = 1;
         flip_percent = 0;
         settings[0] = new();
@@ -1673,6 +1866,10 @@ module tb_smoother;
       late_cases();
     end else if (test_mode == "margin_case") begin
       margin_cases();
+    end else if (test_mode == "budget_case") begin
+      string which;
+      if (!$value$plusargs("case=%s", which)) $fatal(1, "budget_case needs +case=NAME");
+      budget_cases(which);
     end else if (test_mode == "early_case") begin
       early_horizon_cases();
     end else begin
@@ -1699,6 +1896,7 @@ module tb_smoother;
       check(ll_frames > 20 && extrapolations > ll_frames, $sformatf(
             "%0d late-latch results, %0d scan-out queries", ll_frames, extrapolations));
       check(ll_clamped_off > 0, "no late-latch frame clamped without stabilization");
+      check(rows_lowered > 0, "no late-latch frame lowered its row budget");
       check(horizon_kind[0] > 0 && horizon_kind[1] > 0 && horizon_kind[2] > 0, $sformatf(
             "horizons by exposure %0d, scan-out %0d, re-read %0d", horizon_kind[0],
             horizon_kind[1], horizon_kind[2]));
