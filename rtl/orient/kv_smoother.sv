@@ -239,6 +239,7 @@ module kv_smoother
   logic        calc_clamped;
   quat_t       calc_q_ref;
   logic        calc_ref_valid;
+  logic [LL_BUDGET_W-1:0] calc_row_budget;
   // verilator lint_off UNUSEDSIGNAL
   stream_cfg_t cur_cfg;
   frame_t      cur_frame;
@@ -400,7 +401,8 @@ module kv_smoother
       .o_q_virtual   (calc_q_virtual),
       .o_clamped     (calc_clamped),
       .o_q_ref       (calc_q_ref),
-      .o_ref_valid   (calc_ref_valid)
+      .o_ref_valid   (calc_ref_valid),
+      .o_row_budget  (calc_row_budget)
   );
 
   // STATE UPDATE
@@ -450,6 +452,7 @@ module kv_smoother
     o_fo.q_frame = q_meas_r;
     o_fo.clamped = calc_clamped;
     o_fo.q_scan = cur_ll_r ? q_pred_r : '0;
+    o_fo.row_budget = calc_row_budget;
     for (int n = 0; n < NUM_STREAMS; n++) begin
       o_clamp_event[n] = clamp_event_r[n];
     end

@@ -3,46 +3,47 @@ module kv_smoother_calc
   import kv_pkg::*;
   import kv_orient_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_start,
-    input  quat_t                       i_q_meas,        // measured at the row-0 exposure midpoint
-    input  quat_t                       i_q_pred,        // predicted at scan-out, late latch
-    input  logic                        i_ll_en,
-    input  logic  [         15:0]       i_budget,        // Q0.20 rad per row and axis
-    input  quat_t                       i_q_prev,        // virtual orientation of the last frame
-    input  logic                        i_prev_valid,
-    input  quat_t                       i_q_ref,         // horizon-lock reference
-    input  logic                        i_ref_valid,
-    input  logic                        i_eis_en,
-    input  logic                        i_lock,
-    input  logic  [         31:0]       i_fx,            // Q16.16
-    input  logic  [         31:0]       i_fy,
-    input  logic  [         31:0]       i_cx,            // Q16.16, signed
-    input  logic  [         31:0]       i_cy,
-    input  logic  [         23:0]       i_crop_x,        // Q14.8, signed
-    input  logic  [         23:0]       i_crop_y,
-    input  logic  [OUT_DIM_W-1:0]       i_out_w,
-    input  logic  [OUT_DIM_W-1:0]       i_out_h,
-    input  logic  [         17:0]       i_scale_x,       // Q2.16
-    input  logic  [         17:0]       i_scale_y,
-    input  logic  [         15:0]       i_margin_x,
-    input  logic  [         15:0]       i_margin_y,
-    input  logic  [          7:0][15:0] i_coef,          // Q0.16 by correction eighths
-    input  logic                        i_lens_en,
-    input  logic  [         23:0]       i_lens_scale_x,  // Q0.24 grid cells per pixel
-    input  logic  [         23:0]       i_lens_scale_y,
-    input  logic  [         15:0]       i_lens_kxx,      // Q10.5 stretch values of the table
-    input  logic  [         15:0]       i_lens_kxy,
-    input  logic  [         15:0]       i_lens_kyx,
-    input  logic  [         15:0]       i_lens_kyy,
-    input  logic  [         23:0]       i_lens_ex,       // Q16.8, margin the table uses at rest
-    input  logic  [         23:0]       i_lens_ey,
-    output logic                        o_done,
-    output quat_t                       o_q_virtual,
-    output logic                        o_clamped,
-    output quat_t                       o_q_ref,
-    output logic                        o_ref_valid
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input quat_t i_q_meas,  // measured at the row-0 exposure midpoint
+    input quat_t i_q_pred,  // predicted at scan-out, late latch
+    input logic i_ll_en,
+    input logic [LL_BUDGET_W-1:0] i_budget,  // Q0.20 rad per row and axis
+    input quat_t i_q_prev,  // virtual orientation of the last frame
+    input logic i_prev_valid,
+    input quat_t i_q_ref,  // horizon-lock reference
+    input logic i_ref_valid,
+    input logic i_eis_en,
+    input logic i_lock,
+    input logic [31:0] i_fx,  // Q16.16
+    input logic [31:0] i_fy,
+    input logic [31:0] i_cx,  // Q16.16, signed
+    input logic [31:0] i_cy,
+    input logic [23:0] i_crop_x,  // Q14.8, signed
+    input logic [23:0] i_crop_y,
+    input logic [OUT_DIM_W-1:0] i_out_w,
+    input logic [OUT_DIM_W-1:0] i_out_h,
+    input logic [17:0] i_scale_x,  // Q2.16
+    input logic [17:0] i_scale_y,
+    input logic [15:0] i_margin_x,
+    input logic [15:0] i_margin_y,
+    input logic [7:0][15:0] i_coef,  // Q0.16 by correction eighths
+    input logic i_lens_en,
+    input logic [23:0] i_lens_scale_x,  // Q0.24 grid cells per pixel
+    input logic [23:0] i_lens_scale_y,
+    input logic [15:0] i_lens_kxx,  // Q10.5 stretch values of the table
+    input logic [15:0] i_lens_kxy,
+    input logic [15:0] i_lens_kyx,
+    input logic [15:0] i_lens_kyy,
+    input logic [23:0] i_lens_ex,  // Q16.8, margin the table uses at rest
+    input logic [23:0] i_lens_ey,
+    output logic o_done,
+    output quat_t o_q_virtual,
+    output logic o_clamped,
+    output quat_t o_q_ref,
+    output logic o_ref_valid,
+    output logic [LL_BUDGET_W-1:0] o_row_budget  // rows' half angle, 20 fraction bits
 );
 
   localparam int ITERATIONS = 4;
@@ -99,9 +100,7 @@ module kv_smoother_calc
     ST_LL_SPAN_A,
     ST_LL_SPAN_B,
     ST_LL_ROOM,
-    ST_LL_BUDGET,
-    ST_LL_ROOM_LO,
-    ST_LL_ROOM_HI
+    ST_LL_BUDGET
   } state_e;
 
   typedef enum logic [2:0] {
@@ -141,69 +140,72 @@ module kv_smoother_calc
   end
 
   // SEQUENCER STATE
-  state_e                 state_r;
-  state_e                 ret_r;  // step after the lane operation
-  state_e                 use_ret_r;  // step after the margin use
-  state_e                 norm_ret_r;  // step after a normalization
-  op_e                    op_r;
-  lanes_t                 op_a_r;
-  lanes_t                 op_b_r;
-  logic                   op_conj_r;
-  lane_t                  op_t_r;  // lerp weight
-  logic   [          1:0] term_r;
-  logic   [          1:0] iter_r;
+  state_e                   state_r;
+  state_e                   ret_r;  // step after the lane operation
+  state_e                   use_ret_r;  // step after the margin use
+  state_e                   norm_ret_r;  // step after a normalization
+  op_e                      op_r;
+  lanes_t                   op_a_r;
+  lanes_t                   op_b_r;
+  logic                     op_conj_r;
+  lane_t                    op_t_r;  // lerp weight
+  logic   [            1:0] term_r;
+  logic   [            1:0] iter_r;
 
-  lanes_t                 q_meas_r;
-  lanes_t                 q_filt_r;  // filter input, q_p with late latch
-  logic                   direct_r;  // late latch with q_l = q_p
-  logic                   budget_r;  // margins less the rows' budget
-  lanes_t                 q_prev_r;
-  lanes_t                 q_ref_r;
-  lanes_t                 q_smooth_r;
-  lanes_t                 q_level_r;
-  lanes_t                 q_out_r;
-  lanes_t                 corr_r;
-  logic                   clamped_r;
-  logic                   done_r;
-  logic                   ref_valid_r;
+  lanes_t                   q_meas_r;
+  lanes_t                   q_filt_r;  // filter input, q_p with late latch
+  logic                     direct_r;  // late latch with q_l = q_p
+  logic                     budget_r;  // margins less the shift of the rows' turn
+  logic   [LL_BUDGET_W-1:0] row_budget_r;
+  lanes_t                   q_prev_r;
+  lanes_t                   q_ref_r;
+  lanes_t                   q_smooth_r;
+  lanes_t                   q_level_r;
+  lanes_t                   q_out_r;
+  lanes_t                   corr_r;
+  logic                     clamped_r;
+  logic                     done_r;
+  logic                     ref_valid_r;
 
-  logic   [    USE_W-1:0] m0_r;
+  logic   [      USE_W-1:0] m0_r;
 
-  logic   [OUT_DIM_W-1:0] out_w_r;
-  logic   [OUT_DIM_W-1:0] out_h_r;
-  logic   [         17:0] scale_x_r;
-  logic   [         17:0] scale_y_r;
+  logic   [  OUT_DIM_W-1:0] out_w_r;
+  logic   [  OUT_DIM_W-1:0] out_h_r;
+  logic   [           17:0] scale_x_r;
+  logic   [           17:0] scale_y_r;
 
-  lanes_t                 norm_in_r;
-  lanes_t                 acc_round_r;  // lane results, rounded in the hold step
+  lanes_t                   norm_in_r;
+  lanes_t                   acc_round_r;  // lane results, rounded in the hold step
 
   // MARGIN USE
-  logic   [    USE_W-1:0] u_x_r;
-  logic   [    USE_W-1:0] u_y_r;
-  logic   [    USE_W-1:0] use_x_r;
-  logic   [    USE_W-1:0] use_y_r;
+  logic   [      USE_W-1:0] u_x_r;
+  logic   [      USE_W-1:0] u_y_r;
+  logic   [      USE_W-1:0] use_x_r;
+  logic   [      USE_W-1:0] use_y_r;
   // The margin use reads the vector part only.
   // verilator lint_off UNUSEDSIGNAL
-  lanes_t                 corr_abs;
+  lanes_t                   corr_abs;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   lens_en;
-  lane_t                  stretch_k                                              [4];
-  logic   [    USE_W-1:0] stretch_u                                              [2];
-  logic   [         31:0] span_x;
-  logic   [         31:0] span_y;
-  logic   [    USE_W-1:0] u_x16;
-  logic   [    USE_W-1:0] u_y16;
-  logic   [         15:0] u_x_low;
-  logic   [         15:0] u_y_low;
-  logic   [    USE_W-1:0] use_x_nxt;
-  logic   [    USE_W-1:0] use_y_nxt;
-  logic   [          2:0] recip_seen;
-  lane_t                  margin_inverse                                         [2];
-  lane_t                  stretch                                                [4];
-  recip_t                 recip_fx;
-  recip_t                 recip_fy;
-  logic   [         31:0] room_x;
-  logic   [         31:0] room_y;
+  logic                     lens_en;
+  lane_t                    stretch_k                                              [4];
+  logic   [      USE_W-1:0] stretch_u                                              [2];
+  logic   [           31:0] span_x;
+  logic   [           31:0] span_y;
+  logic   [      USE_W-1:0] u_x16;
+  logic   [      USE_W-1:0] u_y16;
+  logic   [           15:0] u_x_low;
+  logic   [           15:0] u_y_low;
+  logic   [      USE_W-1:0] use_x_nxt;
+  logic   [      USE_W-1:0] use_y_nxt;
+  logic   [            2:0] recip_seen;
+  lane_t                    margin_inverse                                         [2];
+  lane_t                    stretch                                                [4];
+  recip_t                   recip_fx;
+  recip_t                   recip_fy;
+  logic   [           31:0] room_x;
+  logic   [           31:0] room_y;
+  logic                     budget_done;
+  logic   [LL_BUDGET_W-1:0] row_budget;
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
@@ -216,6 +218,11 @@ module kv_smoother_calc
       .i_rst_n         (i_rst_n),
       .i_lens_en       (i_lens_en),
       .i_fine          (i_ll_en && !i_eis_en),
+      .i_budget        (i_budget),
+      .i_crop_x        (i_crop_x),
+      .i_crop_y        (i_crop_y),
+      .i_cx            (i_cx),
+      .i_cy            (i_cy),
       .i_margin_x      (i_margin_x),
       .i_margin_y      (i_margin_y),
       .i_lens_ex       (i_lens_ex),
@@ -236,9 +243,7 @@ module kv_smoother_calc
       .i_shift_capture (state_r == ST_USE_S),
       .i_shift_low     (state_r == ST_USE_T),
       .i_shift_high    (state_r == ST_USE_V),
-      .i_budget_step   (state_r == ST_LL_BUDGET),
-      .i_room_low      (state_r == ST_LL_ROOM_LO),
-      .i_room_high     (state_r == ST_LL_ROOM_HI),
+      .i_budget_start  ((state_r == ST_LL_ROOM) && budget_r),
       .o_lens_en       (lens_en),
       .o_stretch_k     (stretch_k),
       .o_stretch       (stretch),
@@ -256,7 +261,9 @@ module kv_smoother_calc
       .o_recip_fx      (recip_fx),
       .o_recip_fy      (recip_fy),
       .o_room_x        (room_x),
-      .o_room_y        (room_y)
+      .o_room_y        (room_y),
+      .o_budget_done   (budget_done),
+      .o_row_budget    (row_budget)
   );
 
   // MARGIN CLAMP
@@ -388,7 +395,6 @@ module kv_smoother_calc
   logic signed [SUM_W-1:0] twist_norm;
   lane_t                   alpha_nxt;
   logic        [      2:0] coef_index;
-  lane_t                   budget_lane;  // Q2.30
 
   always_comb begin
     use_nxt    = (use_x_r > use_y_r) ? use_x_r : use_y_r;
@@ -396,7 +402,6 @@ module kv_smoother_calc
     // Corrections at or beyond the margin take the last entry, and the clamp does the rest.
     coef_index = (m0_r >= USE_ONE) ? 3'd7 : m0_r[23:21];
     alpha_nxt  = lane_t'({i_coef[coef_index], 14'd0});
-    budget_lane = lane_t'({i_budget, 10'd0});
   end
 
   // Set up one lane operation and the step that reads its result.
@@ -433,19 +438,20 @@ module kv_smoother_calc
           end
         end
         ST_START: begin
-          clamped_r   <= 1'b0;
-          ref_valid_r <= i_ref_valid && i_lock && i_eis_en;
-          q_ref_r     <= quat_to_lanes(i_q_ref);
-          q_meas_r    <= quat_to_lanes(i_q_meas);
-          q_filt_r    <= quat_to_lanes(i_ll_en ? i_q_pred : i_q_meas);
-          q_prev_r    <= quat_to_lanes(i_q_prev);
-          q_out_r     <= quat_to_lanes(i_q_meas);
-          out_w_r     <= i_out_w;
-          out_h_r     <= i_out_h;
-          scale_x_r   <= i_scale_x;
-          scale_y_r   <= i_scale_y;
-          direct_r    <= 1'b0;
-          budget_r    <= i_ll_en && !i_eis_en;
+          clamped_r    <= 1'b0;
+          row_budget_r <= '0;
+          ref_valid_r  <= i_ref_valid && i_lock && i_eis_en;
+          q_ref_r      <= quat_to_lanes(i_q_ref);
+          q_meas_r     <= quat_to_lanes(i_q_meas);
+          q_filt_r     <= quat_to_lanes(i_ll_en ? i_q_pred : i_q_meas);
+          q_prev_r     <= quat_to_lanes(i_q_prev);
+          q_out_r      <= quat_to_lanes(i_q_meas);
+          out_w_r      <= i_out_w;
+          out_h_r      <= i_out_h;
+          scale_x_r    <= i_scale_x;
+          scale_y_r    <= i_scale_y;
+          direct_r     <= 1'b0;
+          budget_r     <= i_ll_en && !i_eis_en;
           if (i_ll_en && (!i_eis_en || !i_prev_valid)) begin
             // Every late-latch frame goes through the clamp, so q_l is the prediction here.
             ref_valid_r <= 1'b0;
@@ -500,24 +506,15 @@ module kv_smoother_calc
         ST_LL_SPAN_B: begin
           state_r <= ST_LL_ROOM;
         end
+        // The margin unit forms the row budget and the rooms it leaves.
         ST_LL_ROOM: begin
-          if (budget_r) begin
-            // bx and by on the use lanes, with the budget in place of the correction
-            start_op(OP_ELEM, broadcast(budget_lane), {
-                     lane_t'(span_x), lane_t'(i_fy), lane_t'(span_y), lane_t'(i_fx)}, 1'b0, '0,
-                     ST_LL_BUDGET);
-          end else begin
-            state_r <= ST_C1;
-          end
+          state_r <= budget_r ? ST_LL_BUDGET : ST_C1;
         end
         ST_LL_BUDGET: begin
-          state_r <= ST_LL_ROOM_LO;
-        end
-        ST_LL_ROOM_LO: begin
-          state_r <= ST_LL_ROOM_HI;
-        end
-        ST_LL_ROOM_HI: begin
-          state_r <= ST_C1;
+          if (budget_done) begin
+            row_budget_r <= row_budget;
+            state_r      <= ST_C1;
+          end
         end
         ST_ISSUE: begin
           term_r <= term_r + 1'b1;
@@ -750,11 +747,12 @@ module kv_smoother_calc
   end
 
   // OUTPUT
-  assign o_done      = done_r;
-  assign o_q_virtual = lanes_to_quat(q_out_r);
-  assign o_clamped   = clamped_r;
-  assign o_q_ref     = lanes_to_quat(q_ref_r);
-  assign o_ref_valid = ref_valid_r;
+  assign o_done       = done_r;
+  assign o_q_virtual  = lanes_to_quat(q_out_r);
+  assign o_clamped    = clamped_r;
+  assign o_q_ref      = lanes_to_quat(q_ref_r);
+  assign o_ref_valid  = ref_valid_r;
+  assign o_row_budget = row_budget_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -767,7 +765,7 @@ module kv_smoother_calc
     (state_r inside {ST_LL_SPAN_A, ST_LL_SPAN_B, ST_LL_ROOM}) |-> direct_r);
   a_budget_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_LL_BUDGET, ST_LL_ROOM_LO, ST_LL_ROOM_HI}) |-> budget_r && direct_r);
+    (state_r == ST_LL_BUDGET) |-> budget_r && direct_r);
   // The clamp reads the correction of step 6 with its sign fixed.
   a_clamp_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
