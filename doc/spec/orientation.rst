@@ -599,7 +599,9 @@ The test runs on the smoother's multipliers. A frame that goes through steps 6
 and 7 spends about 220 cycles, about 600 with the table, setting up the parts
 of its tests, and about 75 cycles (90 with the table) on each candidate. A
 frame that passes tests one candidate and a clamped frame 13, so the clamp
-takes up to about 1,200 cycles, and 1,750 with the table.
+takes up to about 1,200 cycles, and 1,750 with the table. A frame with
+``ll_en`` set and ``eis_en`` clear forms its row budget (`Late latch`_) before
+the set-up.
 
 Late latch
 ^^^^^^^^^^
@@ -692,9 +694,10 @@ mean of its two factors. The smoother forms
 
 with ``b_fit`` zero where a margin is used up by the table. The unit forms
 ``A``, ``B``, the ``S`` and the ``T`` with its own reciprocals of ``fx`` and
-``fy`` and rounds each up, so its ``bx`` and ``by`` are never below the real
-bound, and it may take ``b_fit`` up to two units below the largest budget of
-the real values. The rooms of `Margin clamp`_ then give up ``bx`` and ``by``.
+``fy``, raised so that they are never below the true reciprocals, and rounds
+each step up, so its ``bx`` and ``by`` are never below the real bound. It may
+take ``b_fit`` up to two units below the largest budget of the real values
+(formats below). The rooms of `Margin clamp`_ then give up ``bx`` and ``by``.
 Every test point moved by ``c`` lies inside the crop grown by the rooms, so a
 row's further turn moves it, along a path that stays inside the crop grown by
 the margins, by at most ``bx`` across and ``by`` down, and its source point
@@ -708,6 +711,46 @@ of zero, and the clamp then takes out every correction of row 0 that moves
 a test point outward. Firmware keeps ``ll_budget`` well below ``b_fit`` (half
 of it keeps half of each margin for the correction of row 0). The engine does
 not report the lowered budget.
+
+The unit's formats are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - value
+     - format
+   * - ``X``, ``Y``
+     - Q18.13, rounded up from the exact value in Q.16
+   * - ``1 / fx``, ``1 / fy``
+     - the reciprocal unit's mantissa halved and raised by 9 units of 2^-30
+       (Mesh, Reciprocal unit), which covers its error of 2^-28
+   * - ``A``, ``B``
+     - Q4.27, rounded up
+   * - ``A^2``, ``B^2``
+     - Q8.23, rounded up
+   * - ``Sx / fx``, ``Sy / fy``
+     - Q9.22, each term rounded up
+   * - ``fx``, ``fy`` in ``S``
+     - Q16.14, rounded up
+   * - ``Tx``, ``Ty``
+     - Q36.12 pixels per radian, rounded up from the exact products
+   * - ``row_budget Tx``, ``row_budget Ty``
+     - exact, in units of 2^-32 pixel
+   * - rooms of `Margin clamp`_
+     - Q16.16, truncated
+
+The unit finds ``b_fit`` and the row budget together, one bit from the top
+at a time. A bit is kept when the budget stays within ``ll_budget`` and both
+``k Tx <= 2^20 (margin_x - ex)`` and ``k Ty <= 2^20 (margin_y - ey)`` hold,
+compared as exact integers in units of 2^-32 pixel with the unit's ``T``. The
+budget is therefore never one too large for the unit's ``T``. The rounding
+raises each ``T`` by less than 2^-15.8 of itself while ``fx`` and ``fy`` are
+at least 16 pixels, and by less than 2^-17.5 from 64 pixels, so ``b_fit``
+falls at most two units below the real value, and at most one from 64 pixels.
+A frame whose ``A`` or ``B`` reaches 16, whose ``T`` reaches 2^36 pixels or
+whose ``fx`` or ``fy`` is zero takes a row budget of zero. The row budget adds
+about 90 cycles to a frame with ``ll_en`` set and ``eis_en`` clear.
 
 A frame whose correction fails the test is clamped whether or not
 stabilization is on. That is the case of a re-read frame during a fast pan: 19
