@@ -370,15 +370,16 @@ module kv_smoother_margin
     return REACH_W'((far + EDGE_W'(7)) >> 3);
   endfunction
 
+  logic signed [EDGE_W-1:0] base_x_r;  // crop_x - 0.5 - cx
+  logic signed [EDGE_W-1:0] base_y_r;
+
   always_ff @(posedge i_clk) begin
-    edge_x_r[0] <= (EDGE_W'(i_crop_x) <<< 8) - (EDGE_W'(i_margin_x) << 16) - EDGE_W'(1 << 15)
-                 - EDGE_W'(i_cx);
-    edge_x_r[1] <= (EDGE_W'(i_crop_x) <<< 8) + EDGE_W'(span_x_r) + (EDGE_W'(i_margin_x) << 16)
-                 - EDGE_W'(1 << 15) - EDGE_W'(i_cx);
-    edge_y_r[0] <= (EDGE_W'(i_crop_y) <<< 8) - (EDGE_W'(i_margin_y) << 16) - EDGE_W'(1 << 15)
-                 - EDGE_W'(i_cy);
-    edge_y_r[1] <= (EDGE_W'(i_crop_y) <<< 8) + EDGE_W'(span_y_r) + (EDGE_W'(i_margin_y) << 16)
-                 - EDGE_W'(1 << 15) - EDGE_W'(i_cy);
+    base_x_r <= (EDGE_W'(i_crop_x) <<< 8) - EDGE_W'(1 << 15) - EDGE_W'(i_cx);
+    base_y_r <= (EDGE_W'(i_crop_y) <<< 8) - EDGE_W'(1 << 15) - EDGE_W'(i_cy);
+    edge_x_r[0] <= base_x_r - (EDGE_W'(i_margin_x) << 16);
+    edge_x_r[1] <= base_x_r + EDGE_W'(span_x_r) + (EDGE_W'(i_margin_x) << 16);
+    edge_y_r[0] <= base_y_r - (EDGE_W'(i_margin_y) << 16);
+    edge_y_r[1] <= base_y_r + EDGE_W'(span_y_r) + (EDGE_W'(i_margin_y) << 16);
     reach_x_r <= reach_up(edge_x_r[0], edge_x_r[1]);
     reach_y_r <= reach_up(edge_y_r[0], edge_y_r[1]);
   end
