@@ -147,6 +147,13 @@ package smoother_tb_pkg;
     // Shift per radian of budget across (tx) and down (ty) at the edge of the crop grown by its
     // margins, in pixels, from the real values of the fields.
     function void row_shift(output real tx, output real ty);
+      real a;
+      real b;
+      row_reach(a, b, tx, ty);
+    endfunction
+
+    // A and B with the T. The unit takes a budget of zero from an A or B of 16 on.
+    function void row_reach(output real a, output real b, output real tx, output real ty);
       real k[4];
       real fxr;
       real fyr;
@@ -154,8 +161,6 @@ package smoother_tb_pkg;
       real hi;
       real x;
       real y;
-      real a;
-      real b;
       real sx;
       real sy;
       fxr = real'(fx) / 65536.0;
@@ -184,13 +189,16 @@ package smoother_tb_pkg;
     // b_fit of the real values: the largest budget whose shift fits the margins less the
     // table's extents, zero where the table uses a margin up.
     function int fit_budget();
+      real a;
+      real b;
       real tx;
       real ty;
       real mx;
       real my;
       real bx;
       real by;
-      row_shift(tx, ty);
+      row_reach(a, b, tx, ty);
+      if (a >= 16.0 || b >= 16.0) return 0;
       mx = real'(margin_x) - (lens_en ? real'(lens_ex) / 256.0 : 0.0);
       my = real'(margin_y) - (lens_en ? real'(lens_ey) / 256.0 : 0.0);
       if (mx <= 0.0 || my <= 0.0) return 0;

@@ -102,6 +102,7 @@ module tb_smoother;
   bit             fo_clamped_last                                    [NUM_STREAMS];
   int             fo_row_last                                        [NUM_STREAMS];
   int             rows_lowered;  // late-latch results whose row budget is below ll_budget
+  int             rows_short[3];  // results by how far the row budget lies below the real one
   int             lens_frames;
 
   // late latch
@@ -365,6 +366,9 @@ module tb_smoother;
                     n, fo.row_budget, lo, hi, settings[n].ll_budget, frame_ll[n],
                     settings[n].eis_en));
     if (frame_ll[n] && !settings[n].eis_en && hi < settings[n].ll_budget) rows_lowered++;
+    if (frame_ll[n] && !settings[n].eis_en && hi - int'(fo.row_budget) inside {[0 : 2]}) begin
+      rows_short[hi-int'(fo.row_budget)]++;
+    end
   endtask
 
   task automatic check_result(int n);
@@ -1337,6 +1341,63 @@ module tb_smoother;
     forced_p_on[0] = 1'b0;
   endtask
 
+  // Row budgets over random geometry: focal lengths of 16 to 16,000 pixels, output sizes,
+  // scales, margins up to 4,096, an off-center principal point, the table and budgets up to
+  // 65,535. Each frame has no correction but the rounding of its answers, so the clamp runs
+  // against rooms of zero where the budget is lowered to b_fit.
+  task automatic budget_sweep();
+    real still[4];
+    real a;
+    real b;
+    real tx;
+    real ty;
+    int tried;
+    int fit;
+    still = '{1.0, 0.0, 0.0, 0.0};
+    ready_percent = 100;
+    tried = 0;
+    while (tried < frames_per_stream) begin
+      real focal;
+      settings[0] = new();
+      settings[0].out_w = 256 + 4 * $urandom_range(960);
+      settings[0].out_h = 256 + 2 * $urandom_range(1920);
+      settings[0].scale_x = 16384 + $urandom_range(114688);
+      settings[0].scale_y = ($urandom_range(1) == 0) ? settings[0].scale_x
+                                                     : 16384 + $urandom_range(114688);
+      settings[0].margin_x = ($urandom_range(3) == 0) ? $urandom_range(4096) : $urandom_range(300);
+      settings[0].margin_y = ($urandom_range(3) == 0) ? $urandom_range(4096) : $urandom_range(300);
+      focal = 16.0 * $pow(1000.0, real'($urandom_range(1000)) / 1000.0);
+      settings[0].fx = longint'(focal * 65536.0) + longint'($urandom_range(65535));
+      settings[0].fy = longint'(real'(settings[0].fx) * (0.8 + real'($urandom_range(450)) / 1000.0));
+      settings[0].place();
+      settings[0].cx += longint'($urandom_range(2000)) * 4096 - 4096000;
+      settings[0].cy += longint'($urandom_range(2000)) * 4096 - 4096000;
+      if ($urandom_range(1) == 0) random_lens(0);
+      if ($urandom_range(3) == 0) begin
+        settings[0].kxx = $urandom_range(32768);
+        settings[0].kyy = $urandom_range(32768);
+      end
+      settings[0].ll_en = 1'b1;
+      settings[0].eis_en = 1'b0;
+      late_past_horizons();
+      // The clamp holds test points within 4 fx and 4 fy of the principal point, a field of
+      // view below 152 degrees, as the mesh requires.
+      settings[0].row_reach(a, b, tx, ty);
+      if (a >= 3.9 || b >= 3.9) continue;
+      // budgets far above b_fit, at it within two units, and below it
+      fit = settings[0].fit_budget();
+      unique case ($urandom_range(2))
+        0: settings[0].ll_budget = $urandom_range(65535);
+        1: settings[0].ll_budget = fit + $urandom_range(4) - 2;
+        default: settings[0].ll_budget = $urandom_range(fit);
+      endcase
+      if (settings[0].ll_budget < 0) settings[0].ll_budget = 0;
+      if (settings[0].ll_budget > 65535) settings[0].ll_budget = 65535;
+      late_frame(still, still);
+      tried++;
+    end
+  endtask
+
   // LENS TABLE CASES
   // A frame at p without stabilization, so q_v is p exactly, then a frame at q with it.
   task automatic lens_pair(real p[4], real q[4]);
@@ -1731,6 +1792,7 @@ module tb_smoother;
     ll_frames = 0;
     ll_clamped_off = 0;
     rows_lowered = 0;
+    rows_short = '{0, 0, 0};
     extrapolations = 0;
     seconds_after_drop = 0;
     horizon_kind = '{0, 0, 0};
@@ -1835,7 +1897,8 @@ module tb_smoother;
         path[0].pan_len   = 0.12;
         path[0].roll_rate = 0.2;
       end
-      "lock_case", "drop_offered", "lens_case", "ll_case", "margin_case", "budget_case": begin
+      "lock_case", "drop_offered", "lens_case", "ll_case", "margin_case", "budget_case",
+          "budget_sweep": begin
         active_streams = 1;
         flip_percent = 0;
         settings[0] = new();
@@ -1870,6 +1933,8 @@ module tb_smoother;
       string which;
       if (!$value$plusargs("case=%s", which)) $fatal(1, "budget_case needs +case=NAME");
       budget_cases(which);
+    end else if (test_mode == "budget_sweep") begin
+      budget_sweep();
     end else if (test_mode == "early_case") begin
       early_horizon_cases();
     end else begin
@@ -1909,6 +1974,11 @@ module tb_smoother;
             "%0d late-latch results, %0d with the table, %0d clamped without stabilization",
             ll_frames, lens_frames, ll_clamped_off));
     end
+    if (test_mode == "budget_sweep") begin
+      check(rows_lowered > frames_per_stream / 8 && rows_short[0] > frames_per_stream / 4,
+            $sformatf("sweep: %0d of %0d row budgets lowered, %0d at the real one", rows_lowered,
+                      frames_per_stream, rows_short[0]));
+    end
     if (test_mode == "lens" || test_mode == "lens_case")
       check(lens_frames > 20, $sformatf("only %0d frames with the table", lens_frames));
     $display(
@@ -1920,6 +1990,8 @@ module tb_smoother;
           "%s: %0d late-latch results, %0d clamped without stabilization, %0d scan-out queries (%0d after a drop), horizons %0d/%0d/%0d",
           test_name, ll_frames, ll_clamped_off, extrapolations, seconds_after_drop,
           horizon_kind[0], horizon_kind[1], horizon_kind[2]);
+      $display("%s: %0d row budgets lowered, %0d/%0d/%0d at 0/1/2 units below the real one",
+               test_name, rows_lowered, rows_short[0], rows_short[1], rows_short[2]);
     end
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (trace_fd != 0) $fclose(trace_fd);
