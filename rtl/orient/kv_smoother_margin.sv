@@ -356,17 +356,20 @@ module kv_smoother_margin
 
   logic signed [EDGE_W-1:0] edge_x_r[2];  // left and right edge less cx
   logic signed [EDGE_W-1:0] edge_y_r[2];
+  logic [EDGE_W-1:0] span_x_abs_r[2];  // distances of the two edges
+  logic [EDGE_W-1:0] span_y_abs_r[2];
   logic [REACH_W-1:0] reach_x_r;
   logic [REACH_W-1:0] reach_y_r;
 
-  function automatic logic [REACH_W-1:0] reach_up(input logic signed [EDGE_W-1:0] low,
-                                                  input logic signed [EDGE_W-1:0] high);
-    logic [EDGE_W-1:0] low_abs;
-    logic [EDGE_W-1:0] high_abs;
+  function automatic logic [EDGE_W-1:0] magnitude(input logic signed [EDGE_W-1:0] value);
+    return value[EDGE_W-1] ? EDGE_W'(-value) : EDGE_W'(value);
+  endfunction
+
+  // the larger of the two edges, rounded up to 13 fraction bits
+  function automatic logic [REACH_W-1:0] reach_up(input logic [EDGE_W-1:0] low,
+                                                  input logic [EDGE_W-1:0] high);
     logic [EDGE_W-1:0] far;
-    low_abs = low[EDGE_W-1] ? EDGE_W'(-low) : EDGE_W'(low);
-    high_abs = high[EDGE_W-1] ? EDGE_W'(-high) : EDGE_W'(high);
-    far = (low_abs > high_abs) ? low_abs : high_abs;
+    far = (low > high) ? low : high;
     return REACH_W'((far + EDGE_W'(7)) >> 3);
   endfunction
 
@@ -380,8 +383,12 @@ module kv_smoother_margin
     edge_x_r[1] <= base_x_r + EDGE_W'(span_x_r) + (EDGE_W'(i_margin_x) << 16);
     edge_y_r[0] <= base_y_r - (EDGE_W'(i_margin_y) << 16);
     edge_y_r[1] <= base_y_r + EDGE_W'(span_y_r) + (EDGE_W'(i_margin_y) << 16);
-    reach_x_r <= reach_up(edge_x_r[0], edge_x_r[1]);
-    reach_y_r <= reach_up(edge_y_r[0], edge_y_r[1]);
+    for (int k = 0; k < 2; k++) begin
+      span_x_abs_r[k] <= magnitude(edge_x_r[k]);
+      span_y_abs_r[k] <= magnitude(edge_y_r[k]);
+    end
+    reach_x_r <= reach_up(span_x_abs_r[0], span_x_abs_r[1]);
+    reach_y_r <= reach_up(span_y_abs_r[0], span_y_abs_r[1]);
   end
 
   // Operands held for the frame. kv_recip may be low by 2^-28 relative, so nine units are added
@@ -416,7 +423,7 @@ module kv_smoother_margin
   // is readable when its product issues.
   localparam int TICK_W = 7;
   localparam int RESULT_LAT = MUL_LAT + 3;
-  localparam int SUM_LAT = 4;  // the T from the last product
+  localparam int SUM_LAT = 5;  // the T from the last product
   localparam int T_A = 1;
   localparam int T_A2 = T_A + RESULT_LAT;
   localparam int T_G = T_A2 + 2 + RESULT_LAT;  // G of both axes is readable
@@ -624,6 +631,8 @@ module kv_smoother_margin
   localparam int T_W = 48;
   localparam int SCALED_W = 65;
 
+  logic [     W_W-1:0] part_u_r[2];  // U of each axis
+  logic [     W_W-1:0] part_v_r[2];
   logic [     W_W-1:0] sum_r   [2];
   logic [SCALED_W-1:0] scaled_r[2];  // 112 times the sum
   logic [SCALED_W-1:0] total_r [2];  // 113 times the sum
@@ -632,7 +641,9 @@ module kv_smoother_margin
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
-      sum_r[k] <= W_W'(far_r[2*k]) + W_W'(near_r[2*k]) + W_W'(far_r[2*k+1]) + W_W'(near_r[2*k+1]);
+      part_u_r[k] <= W_W'(far_r[2*k]) + W_W'(near_r[2*k]);
+      part_v_r[k] <= W_W'(far_r[2*k+1]) + W_W'(near_r[2*k+1]);
+      sum_r[k] <= part_u_r[k] + part_v_r[k];
       scaled_r[k] <= (SCALED_W'(sum_r[k]) << 7) - (SCALED_W'(sum_r[k]) << 4);
       total_r[k] <= scaled_r[k] + SCALED_W'(sum_r[k]);
       t_r[k] <= T_W'((total_r[k] + SCALED_W'(16'hffff)) >> 16);
