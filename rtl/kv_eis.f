@@ -20,6 +20,7 @@ rtl/orient/kv_orient_round_sum.sv
 rtl/orient/kv_orient_extrap.sv
 rtl/orient/kv_orient.sv
 rtl/orient/kv_smoother_norm.sv
+rtl/orient/kv_smoother_budget.sv
 rtl/orient/kv_smoother_margin.sv
 rtl/orient/kv_smoother_clamp.sv
 rtl/orient/kv_smoother_calc.sv

@@ -4,6 +4,7 @@ rtl/common/kv_recip.sv
 rtl/orient/kv_orient_pkg.sv
 rtl/orient/kv_quat_mac.sv
 rtl/orient/kv_smoother_norm.sv
+rtl/orient/kv_smoother_budget.sv
 rtl/orient/kv_smoother_margin.sv
 rtl/orient/kv_smoother_clamp.sv
 rtl/orient/kv_smoother_calc.sv
