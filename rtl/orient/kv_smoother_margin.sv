@@ -1,4 +1,4 @@
-// Margin use of the smoother: reciprocals, output spans, lens stretch, rooms and the use of each margin.
+// Margin use of the smoother: reciprocals, output spans, lens stretch, rooms, row budget and margin use.
 module kv_smoother_margin
   import kv_pkg::*;
   import kv_orient_pkg::*;
@@ -7,18 +7,23 @@ module kv_smoother_margin
     input logic i_rst_n,
 
     // frame settings
-    input logic                 i_lens_en,
-    input logic                 i_fine,      // rooms less the rows' budget, Q16.16
-    input logic [         15:0] i_margin_x,
-    input logic [         15:0] i_margin_y,
-    input logic [         23:0] i_lens_ex,   // Q16.8, margin the table uses at rest
-    input logic [         23:0] i_lens_ey,
-    input logic [OUT_DIM_W-1:0] i_out_w,
-    input logic [OUT_DIM_W-1:0] i_out_h,
-    input logic [         17:0] i_scale_x,   // Q2.16
-    input logic [         17:0] i_scale_y,
-    input logic [         31:0] i_fx,        // Q16.16
-    input logic [         31:0] i_fy,
+    input logic                          i_lens_en,
+    input logic                          i_fine,      // rooms less the shift of the rows' turn
+    input logic        [LL_BUDGET_W-1:0] i_budget,    // ll_budget, 20 fraction bits
+    input logic signed [           23:0] i_crop_x,    // Q14.8, edge system
+    input logic signed [           23:0] i_crop_y,
+    input logic signed [           31:0] i_cx,        // Q16.16
+    input logic signed [           31:0] i_cy,
+    input logic        [           15:0] i_margin_x,
+    input logic        [           15:0] i_margin_y,
+    input logic        [           23:0] i_lens_ex,   // Q16.8, margin the table uses at rest
+    input logic        [           23:0] i_lens_ey,
+    input logic        [  OUT_DIM_W-1:0] i_out_w,
+    input logic        [  OUT_DIM_W-1:0] i_out_h,
+    input logic        [           17:0] i_scale_x,   // Q2.16
+    input logic        [           17:0] i_scale_y,
+    input logic        [           31:0] i_fx,        // Q16.16
+    input logic        [           31:0] i_fy,
 
     // lane results and sequencer registers
     input acc_t        i_mac_acc[4],
@@ -33,28 +38,28 @@ module kv_smoother_margin
     input logic i_shift_capture,  // stretched shifts are copied
     input logic i_shift_low,      // low word of the stretched sum
     input logic i_shift_high,     // high word of the stretched sum
-    input logic i_budget_step,    // budget spans bx and by are copied
-    input logic i_room_low,       // low half of the rooms less the budget
-    input logic i_room_high,      // high half
+    input logic i_budget_start,   // row budget and its rooms, once the reciprocals are back
 
-    output logic          o_lens_en,
-    output lane_t         o_stretch_k     [4],  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
-    output lane_t         o_stretch       [4],  // kxx', kxy', kyx', kyy', Q15.16
-    output logic   [31:0] o_stretch_u     [2],  // stretched shifts
-    output logic   [31:0] o_span_x,             // out_w * scale_x, Q15.16
-    output logic   [31:0] o_span_y,
-    output logic   [31:0] o_u_x16,              // shifts, 16 fraction bits
-    output logic   [31:0] o_u_y16,
-    output logic   [15:0] o_u_x_low,            // fraction bits 17 to 32, for the stretch
-    output logic   [15:0] o_u_y_low,
-    output logic   [31:0] o_use_x,              // margin use, Q8.24
-    output logic   [31:0] o_use_y,
-    output logic   [ 2:0] o_recip_seen,         // reciprocals returned since the start step
-    output lane_t         o_margin_inverse[2],  // reciprocal mantissas of the margins
-    output recip_t        o_recip_fx,           // reciprocals of the focal lengths
-    output recip_t        o_recip_fy,
-    output logic   [31:0] o_room_x,             // rooms of the clamp, Q16.16
-    output logic   [31:0] o_room_y
+    output logic o_lens_en,
+    output lane_t o_stretch_k[4],  // 1 + kxx', kxy', kyx', 1 + kyy', Q15.16
+    output lane_t o_stretch[4],  // kxx', kxy', kyx', kyy', Q15.16
+    output logic [31:0] o_stretch_u[2],  // stretched shifts
+    output logic [31:0] o_span_x,  // out_w * scale_x, Q15.16
+    output logic [31:0] o_span_y,
+    output logic [31:0] o_u_x16,  // shifts, 16 fraction bits
+    output logic [31:0] o_u_y16,
+    output logic [15:0] o_u_x_low,  // fraction bits 17 to 32, for the stretch
+    output logic [15:0] o_u_y_low,
+    output logic [31:0] o_use_x,  // margin use, Q8.24
+    output logic [31:0] o_use_y,
+    output logic [2:0] o_recip_seen,  // reciprocals returned since the start step
+    output lane_t o_margin_inverse[2],  // reciprocal mantissas of the margins
+    output recip_t o_recip_fx,  // reciprocals of the focal lengths
+    output recip_t o_recip_fy,
+    output logic [31:0] o_room_x,  // rooms of the clamp, Q16.16
+    output logic [31:0] o_room_y,
+    output logic o_budget_done,
+    output logic [LL_BUDGET_W-1:0] o_row_budget
 );
 
   localparam int USE_W = 32;  // margin use, Q8.24
@@ -166,6 +171,7 @@ module kv_smoother_margin
   logic          margin_zero_r [2];
   recip_t        recip_fx_r;
   recip_t        recip_fy_r;
+  logic          focal_zero_r  [2];
   logic   [31:0] fx_r;
   logic   [31:0] fy_r;
 
@@ -175,8 +181,6 @@ module kv_smoother_margin
 
   logic [USE_SHIFT_W-1:0] use_shift_nxt;
   logic [USE_SHIFT_W-1:0] use_shift_r[2];
-  logic [31:0] fine_x_r;  // rooms less the budget, Q16.16
-  logic [31:0] fine_y_r;
 
   assign use_shift_nxt = USE_SHIFT_W'(ROOM_SHIFT) + USE_SHIFT_W'(recip_exp);
 
@@ -246,9 +250,11 @@ module kv_smoother_margin
         end
         3'd2: begin
           recip_fx_r <= '{mant: recip_mant, exp: recip_exp};
+          focal_zero_r[0] <= recip_zero;
         end
         default: begin
           recip_fy_r <= '{mant: recip_mant, exp: recip_exp};
+          focal_zero_r[1] <= recip_zero;
         end
       endcase
     end
@@ -261,12 +267,9 @@ module kv_smoother_margin
   end
 
   assign o_recip_seen = recip_seen_r;
-  assign o_recip_fx = recip_fx_r;
-  assign o_recip_fy = recip_fy_r;
+  assign o_recip_fx   = recip_fx_r;
+  assign o_recip_fy   = recip_fy_r;
 
-  // The clamp's rooms take the budget only with it.
-  assign o_room_x = fine_r ? fine_x_r : {room_x[23:0], 8'd0};
-  assign o_room_y = fine_r ? fine_y_r : {room_y[23:0], 8'd0};
 
   // MARGIN USE ARITHMETIC
   // The span terms are summed in two halves, the low one in the hold step.
@@ -344,63 +347,40 @@ module kv_smoother_margin
   assign o_span_x = span_x_r;
   assign o_span_y = span_y_r;
 
-  // ROOMS LESS THE BUDGET
-  // bx and by come from the use lanes with the budget in place of the correction, rounded up to
-  // 16 fraction bits. The rooms are then formed in Q16.16 in two halves.
-  localparam int FINE_W = ROOM_W + 9;  // signed Q17.16
-  localparam int FINE_LO_W = 16;
-
-  logic [USE_W-1:0] budget_r[2];
-  logic budget_up_r[2];
-  logic [FINE_LO_W:0] fine_lo_r[2];
-  logic signed [FINE_W-1:0] fine_a[2];  // room, Q17.16
-  logic [FINE_W-1:0] fine_b[2];  // budget, complemented
-  logic signed [FINE_W-1:0] fine_sum[2];
-
-  always_comb begin
-    fine_a[0] = FINE_W'(room_x_r) <<< 8;
-    fine_a[1] = FINE_W'(room_y_r) <<< 8;
-    for (int k = 0; k < 2; k++) begin
-      fine_b[k] = ~FINE_W'(budget_r[k]);
-      fine_sum[k] = {
-        fine_a[k][FINE_W-1:FINE_LO_W] + fine_b[k][FINE_W-1:FINE_LO_W]
-            + (FINE_W - FINE_LO_W)'(fine_lo_r[k][FINE_LO_W]),
-        fine_lo_r[k][FINE_LO_W-1:0]
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_budget_step) begin
-      budget_r[0]    <= o_u_x16;
-      budget_r[1]    <= o_u_y16;
-      budget_up_r[0] <= !u_x_sat && (span_u_x[29:0] != '0);
-      budget_up_r[1] <= !u_y_sat && (span_u_y[29:0] != '0);
-    end
-    // room - budget - up, with the borrow of the rounding as the carry in
-    if (i_room_low) begin
-      for (int k = 0; k < 2; k++) begin
-        fine_lo_r[k] <= {1'b0, fine_a[k][FINE_LO_W-1:0]} + {1'b0, fine_b[k][FINE_LO_W-1:0]}
-                      + (FINE_LO_W + 1)'(!budget_up_r[k]);
-      end
-    end
-    if (i_room_high) begin
-      fine_x_r <= fine_sum[0][FINE_W-1] ? 32'd0 : fine_sum[0][31:0];
-      fine_y_r <= fine_sum[1][FINE_W-1] ? 32'd0 : fine_sum[1][31:0];
-    end
-  end
+  // ROW BUDGET
+  kv_smoother_budget u_budget (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fine        (fine_r),
+      .i_budget      (i_budget),
+      .i_crop_x      (i_crop_x),
+      .i_crop_y      (i_crop_y),
+      .i_cx          (i_cx),
+      .i_cy          (i_cy),
+      .i_margin_x    (i_margin_x),
+      .i_margin_y    (i_margin_y),
+      .i_fx          (fx_r),
+      .i_fy          (fy_r),
+      .i_lens_en     (lens_en_r),
+      .i_stretch_k   (stretch_k_r),
+      .i_stretch     (stretch_r),
+      .i_span_x      (span_x_r),
+      .i_span_y      (span_y_r),
+      .i_room_x      (room_x),
+      .i_room_y      (room_y),
+      .i_recip_fx    (recip_fx_r),
+      .i_recip_fy    (recip_fy_r),
+      .i_focal_zero  (focal_zero_r),
+      .i_recips_back (recip_seen_r == 3'(RECIPS)),
+      .i_budget_start(i_budget_start),
+      .o_budget_done (o_budget_done),
+      .o_row_budget  (o_row_budget),
+      .o_room_x      (o_room_x),
+      .o_room_y      (o_room_y)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The rooms in Q16.16 fit the 32 bits of the reciprocal.
-  a_fine_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_room_high |-> (fine_sum[0][FINE_W-1] || (fine_sum[0][FINE_W-2:32] == '0))
-                 && (fine_sum[1][FINE_W-1] || (fine_sum[1][FINE_W-2:32] == '0)));
-  a_budget_steps_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_budget_step || i_room_low || i_room_high |-> fine_r);
-
   // The rounded-up stretch stays below 2^27, so 1 + k fits a lane.
   a_stretch_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -429,9 +409,7 @@ module kv_smoother_margin
         i_shift_capture,
         i_shift_low,
         i_shift_high,
-        i_budget_step,
-        i_room_low,
-        i_room_high
+        i_budget_start
       }
   ));
 `endif
