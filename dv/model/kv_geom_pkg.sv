@@ -372,6 +372,7 @@ package kv_geom_pkg;
     bit  ll_en;  // late latch: the filter follows q_p, and every frame goes through the clamp
     real ll_bx;  // margin kept for the rows' turn, pixels, zero with stabilization on
     real ll_by;
+    real ll_room_slack;  // band of the rooms that the design's row budget may move, pixels times s.z
     bit  crop_known;  // the crop and principal point below are given
     real crop_x;  // left and top crop edges, pixels in the edge system
     real crop_y;
@@ -405,14 +406,95 @@ package kv_geom_pkg;
       return (value > 0.0) ? 1.0e30 : 0.0;
     endfunction
 
-    // Margin kept for the rows' turn with late latch and stabilization off, in pixels with 16
-    // fraction bits, rounded up.
+    // ROW BUDGET
+    // Largest |a| and |b'| of the crop grown by its margins. A caller without the crop has it
+    // centred on the principal point.
+    static function void field_extent(smooth_cfg_t cfg, output real a, output real b);
+      real x, y;
+      if (cfg.crop_known) begin
+        x = magnitude(cfg.crop_x - cfg.margin_x - 0.5 - cfg.cx);
+        if (magnitude(cfg.crop_x + cfg.scale_x * cfg.out_w + cfg.margin_x - 0.5 - cfg.cx) > x)
+          x = magnitude(cfg.crop_x + cfg.scale_x * cfg.out_w + cfg.margin_x - 0.5 - cfg.cx);
+        y = magnitude(cfg.crop_y - cfg.margin_y - 0.5 - cfg.cy);
+        if (magnitude(cfg.crop_y + cfg.scale_y * cfg.out_h + cfg.margin_y - 0.5 - cfg.cy) > y)
+          y = magnitude(cfg.crop_y + cfg.scale_y * cfg.out_h + cfg.margin_y - 0.5 - cfg.cy);
+      end else begin
+        x = cfg.scale_x * cfg.out_w / 2.0 + cfg.margin_x;
+        y = cfg.scale_y * cfg.out_h / 2.0 + cfg.margin_y;
+      end
+      a = x / cfg.fx;
+      b = y / cfg.fy;
+    endfunction
+
+    // Shift per radian of budget across and down, Tx and Ty, in real arithmetic.
+    static function void turn_shift(smooth_cfg_t cfg, output real tx, output real ty);
+      real a, b, sx, sy;
+      field_extent(cfg, a, b);
+      sx = cfg.fx * (1.0 + a * a + b * b / 2.0);
+      sy = cfg.fy * (1.0 + b * b + a * a / 2.0);
+      tx = 113.0 / 32.0 * (sx * (1.0 + cfg.lens_kxx) + sy * cfg.lens_kxy);
+      ty = 113.0 / 32.0 * (sy * (1.0 + cfg.lens_kyy) + sx * cfg.lens_kyx);
+    endfunction
+
+    // b_fit of the real values: the largest budget whose turn both margins hold after the table.
+    static function longint budget_fit(smooth_cfg_t cfg);
+      real tx, ty, room_x, room_y, k_real;
+      longint k;
+      turn_shift(cfg, tx, ty);
+      room_x = (cfg.margin_x - cfg.lens_extent_x) * 1048576.0;
+      room_y = (cfg.margin_y - cfg.lens_extent_y) * 1048576.0;
+      if (room_x <= 0.0 || room_y <= 0.0) return 0;
+      k_real = (room_x / tx < room_y / ty) ? room_x / tx : room_y / ty;
+      k = longint'($floor(k_real));
+      while (k > 0 && (real'(k) * tx > room_x || real'(k) * ty > room_y)) k--;
+      while (real'(k + 1) * tx <= room_x && real'(k + 1) * ty <= room_y) k++;
+      return k;
+    endfunction
+
+    // Row budget of a frame, units of 2^-20 rad. high is that of the real values, and low the
+    // least the design may take, because its b_fit may lie up to two units below.
+    static function void row_budget(longint ll_budget, smooth_cfg_t cfg, output longint high,
+                                    output longint low);
+      longint fit;
+      high = 0;
+      low = 0;
+      if (!cfg.ll_en || cfg.eis_en) return;
+      fit = budget_fit(cfg);
+      high = (ll_budget < fit) ? ll_budget : fit;
+      low = (ll_budget < fit - 2) ? ll_budget : fit - 2;
+      if (low < 0) low = 0;
+    endfunction
+
+    // Rooms of the rows' turn, bx and by, of the real row budget.
     static function void budget_terms(longint ll_budget, smooth_cfg_t cfg, output real bx,
                                       output real by);
-      real b;
-      b = real'(ll_budget) / 1048576.0;
-      bx = $ceil(b * (2.0 * cfg.fx + cfg.out_h * cfg.scale_y) * 65536.0) / 65536.0;
-      by = $ceil(b * (2.0 * cfg.fy + cfg.out_w * cfg.scale_x) * 65536.0) / 65536.0;
+      real tx, ty;
+      longint high, low;
+      cfg.ll_en = 1;
+      cfg.eis_en = 0;
+      row_budget(ll_budget, cfg, high, low);
+      turn_shift(cfg, tx, ty);
+      bx = real'(high) * tx / 1048576.0;
+      by = real'(high) * ty / 1048576.0;
+    endfunction
+
+    // A frame's smoother settings with the rooms of its row budget. The design's bx and by lie
+    // between those of its own b_fit, up to two units lower, and the bound of its rounded-up T,
+    // taken here as 2^-12 of the room, so a test that close to zero may go either way.
+    static function smooth_cfg_t with_row_budget(longint ll_budget, smooth_cfg_t cfg);
+      real tx, ty, a, b, widest;
+      cfg.ll_bx = 0.0;
+      cfg.ll_by = 0.0;
+      cfg.ll_room_slack = 0.0;
+      if (!cfg.ll_en || cfg.eis_en) return cfg;
+      budget_terms(ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
+      turn_shift(cfg, tx, ty);
+      field_extent(cfg, a, b);
+      widest = (tx > ty) ? tx : ty;
+      cfg.ll_room_slack = (2.0 * widest / 1048576.0 +
+                           ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 4096.0) *
+          $sqrt(1.0 + a * a + b * b);
+      return cfg;
     endfunction
 
     // The unit holds ux and uy with 16 fraction bits, truncated, so against a zero margin a
@@ -680,7 +762,7 @@ package kv_geom_pkg;
     // Tolerance of a test, pixels times s.z (Orientation, Accuracy).
     static function real clamp_tolerance(smooth_cfg_t cfg);
       return (1.0 / 256.0 + (cfg.fx + cfg.fy) / 65536.0) *
-          (1.0 + cfg.lens_kxx + cfg.lens_kxy + cfg.lens_kyx + cfg.lens_kyy);
+          (1.0 + cfg.lens_kxx + cfg.lens_kxy + cfg.lens_kyx + cfg.lens_kyy) + cfg.ll_room_slack;
     endfunction
 
     // Worst test of the correction from q_m to q_v, for checks of a clamped camera.
@@ -1015,7 +1097,8 @@ package kv_geom_pkg;
     longint ll_step;
     longint ll_lead;  // signed
     longint ll_span;
-    longint ll_budget;  // half angle per axis, 20 fraction bits
+    longint ll_budget;  // row budget, half angle per axis, 20 fraction bits
+    longint ll_budget_low;  // least row budget that the design may take
   } mesh_cfg_t;
 
   class kv_mesh_model;
@@ -1075,23 +1158,29 @@ package kv_geom_pkg;
     endfunction
 
     // Virtual camera of a row from the prediction of its scan-out (Mesh, Per-row virtual
-    // camera): the turn from the scan-out of row 0, clamped to the budget on each axis, on top
-    // of the camera of row 0. near is set where a component lies within 2^-27 of the budget,
-    // where the design's clamp decision may go either way.
+    // camera): the turn from the scan-out of row 0, clamped to the row budget on each axis and
+    // with r.w floored at 63/64, on top of the camera of row 0. The design's row budget lies
+    // between budget_low and budget, so near is set where a component lies in that band or
+    // within 2^-27 of it, where the design's clamp decision may go either way.
     static function quat_r row_camera(quat_r q_virtual, quat_r q_scan, quat_r q_sj,
-                                      longint budget, output bit clamped, output bit near);
+                                      longint budget, output bit clamped, output bit near,
+                                      input longint budget_low = -1);
       quat_r r;
-      real b, limit[3];
+      real b, b_low, limit[3];
       r = mul(conj(normalize(q_scan)), normalize(q_sj));
       if (r.w < 0.0) r = negate(r);
+      if (budget_low < 0 || budget_low > budget) budget_low = budget;
       b = real'(budget) / 1048576.0;
+      b_low = real'(budget_low) / 1048576.0;
       limit[0] = r.x;
       limit[1] = r.y;
       limit[2] = r.z;
       clamped = 0;
       near = 0;
       for (int i = 0; i < 3; i++) begin
-        if (magnitude(magnitude(limit[i]) - b) < 1.0 / 134217728.0) near = 1;
+        if (magnitude(limit[i]) > b_low - 1.0 / 134217728.0 &&
+            magnitude(limit[i]) < b + 1.0 / 134217728.0)
+          near = 1;
         if (limit[i] > b) begin
           limit[i] = b;
           clamped = 1;
@@ -1101,6 +1190,7 @@ package kv_geom_pkg;
           clamped = 1;
         end
       end
+      if (r.w < 63.0 / 64.0) r.w = 63.0 / 64.0;
       r = normalize(quat(r.w, limit[0], limit[1], limit[2]));
       return normalize(mul(q_virtual, r));
     endfunction

@@ -79,6 +79,9 @@ package kv_sb_pkg;
     int             smoother_queries;
     int             budget_rows_min;  // rows whose turn was clamped, and those that may be
     int             budget_rows_max;
+    longint         row_budget;  // of the real values, units of 2^-20 rad
+    longint         row_budget_low;  // least that the design may take
+    kv_mesh_grid    model_grid;  // the model's vertices of a late-latch frame
     int             vertices_outside;  // vertices beyond the source edges
     real            worst_outside;
     longint         row_stored[17];  // cycle of each vertex row's last vertex
@@ -722,16 +725,22 @@ package kv_sb_pkg;
         q_p = from_q30(fo.q_scan);
         frame.q_scan = q_p;
         cfg.ll_en = 1;
-        if (!frame.cfg.eis_en)
-          kv_smoother_model::budget_terms(frame.cfg.ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
+        cfg = kv_smoother_model::with_row_budget(frame.cfg.ll_budget, cfg);
+        kv_smoother_model::row_budget(frame.cfg.ll_budget, cfg, frame.row_budget,
+                                      frame.row_budget_low);
+        kv_report::check(fo.row_budget >= frame.row_budget_low && fo.row_budget <= frame.row_budget,
+                         $sformatf("stream %0d row budget %0d, model %0d to %0d (ll_budget %0d)", n,
+                                   fo.row_budget, frame.row_budget_low, frame.row_budget,
+                                   frame.cfg.ll_budget));
         kv_report::check(frame.smoother_answers.size() == 2 &&
                          fo.q_scan == frame.smoother_answers[1] &&
                          fo.q_frame == frame.smoother_answers[0],
                          $sformatf("stream %0d q_frame and q_scan are not the answers of its two queries (%0d answers)",
                                    n, frame.smoother_answers.size()));
       end else if (ll_checks)
-        kv_report::check(fo.q_scan === '0, $sformatf("stream %0d q_scan %h with late latch off", n,
-                                                    fo.q_scan));
+        kv_report::check(fo.q_scan === '0 && fo.row_budget === '0,
+                         $sformatf("stream %0d q_scan %h row budget %0d with late latch off", n,
+                                   fo.q_scan, fo.row_budget));
       best_error = 1.0e9;
       best_clamped = 0;
       best = q_m;
@@ -1144,7 +1153,8 @@ package kv_sb_pkg;
         cfg.ll_step = frame.cfg.ll_step;
         cfg.ll_lead = frame.cfg.ll_lead;
         cfg.ll_span = frame.cfg.ll_span;
-        cfg.ll_budget = frame.cfg.ll_budget;
+        cfg.ll_budget = frame.row_budget;
+        cfg.ll_budget_low = frame.row_budget_low;
       end
       return cfg;
     endfunction
@@ -1230,7 +1240,16 @@ package kv_sb_pkg;
       kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
                        $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), model (%0d, %0d)",
                                  wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
-      if (cfg.ll_en) note_outside(frame, wr);
+      if (cfg.ll_en) begin
+        note_outside(frame, wr);
+        if (frame.model_grid == null) begin
+          frame.model_grid = new();
+          frame.model_grid.clear();
+        end
+        frame.model_grid.vx[j][i] = xs;
+        frame.model_grid.vy[j][i] = ys;
+        frame.model_grid.seen[j][i] = 1;
+      end
       if (i == 32) frame.row_stored[j] = cycle;
 
       // Solve again with the design's own answers, which isolates the mesh arithmetic.
@@ -1306,9 +1325,9 @@ package kv_sb_pkg;
       q_sj = orient.query_ll(frame.cfg.source, t_scan, horizon, answer.newest, 1, give_up,
                              cfg.ll_span, early, late, extrapolated, limited);
       q_row = kv_mesh_model::row_camera(frame.q_virtual, frame.q_scan, q_sj, cfg.ll_budget, clamped,
-                                        near);
+                                        near, cfg.ll_budget_low);
       q_row_answers = kv_mesh_model::row_camera(frame.q_virtual, frame.q_scan, answer.q,
-                                                cfg.ll_budget, clamped, near);
+                                                cfg.ll_budget, clamped, near, cfg.ll_budget_low);
       if (i == 32) begin
         void'(mesh_answers[key].pop_front());
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);

@@ -123,8 +123,6 @@
       reread.margin_x = reread.margin_x * 3 / 4;
       reread.margin_y = reread.margin_y * 3 / 4;
     end
-    kv_report::check(view.ll_budget_fits(src_cfg[0], 0, 0) && reread.ll_budget_fits(src_cfg[0], 0, 0),
-              "the budget fits the margins");
     start_stream(0, view);
     start_stream(1, reread);
     producer[0].start(2000);
@@ -340,14 +338,18 @@
   endtask
 
   // Late-latch preview on source 0 alone, then beside a bulk stream of source 1 that sees SLVERR
-  // responses and a producer stall, and then a bank that breaks the budget rule.
+  // responses and a producer stall, and then a bank whose budget is wider than its margin. That
+  // bank is not refused, because the smoother lowers the row budget instead, so the bulk stream
+  // keeps dropping on its read errors.
   task automatic ll_isolation_run(bit faults, output int digests[$], output longint stamps[$]);
-    kv_stream_config preview, bulk, illegal;
+    kv_stream_config preview, bulk, wide;
     kv_frame_set set;
+    int drops_before;
     restart();
     src_line_time = 128;
     bring_up("src_p010_testsrc2");
     ll_begin();
+    drops_before = 0;
     set = sb.frames[0];
     preload(set, src_cfg[1]);
     producer[1].line_time = src_cfg[1].line_time;
@@ -386,18 +388,18 @@
       while (sb.dropped_count[1] == 0) @(posedge clk);
       regs.status(1, state, error, done, drops, skipped, clamped);
       kv_report::check(error == int'(ERR_RD_RESP), $sformatf("bulk dropped with error %0d", error));
-      // A half angle of 0.87 degree per axis takes 20.5 of the 19 rows of vertical margin.
-      illegal = stream_for(1, src_cfg[1], 1, 320, 256, 10);
-      illegal.way_mask = bulk.way_mask;
-      illegal.mshr_quota = bulk.mshr_quota;
-      illegal.mshr_reserve = bulk.mshr_reserve;
-      illegal.lead = bulk.lead;
-      ll_config(illegal, LL_VIEW_LEAD, 0, 16000);
-      kv_report::check(!illegal.ll_budget_fits(src_cfg[1], 0, 0) || ll_dry,
-                       "the illegal bank meets the budget rule");
-      stream_cfg[1] = illegal;
-      regs.program_stream(1, illegal);
+      // A half angle of 0.87 degree per axis would take more than the 19 rows of vertical margin.
+      wide = stream_for(1, src_cfg[1], 1, 320, 256, 10);
+      wide.way_mask = bulk.way_mask;
+      wide.mshr_quota = bulk.mshr_quota;
+      wide.mshr_reserve = bulk.mshr_reserve;
+      wide.lead = bulk.lead;
+      ll_config(wide, LL_VIEW_LEAD, 0, 16000);
+      stream_cfg[1] = wide;
+      sb.pending_cfg[1] = wide;
+      regs.program_stream(1, wide);
       regs.commit(4'b0010);
+      drops_before = sb.dropped_count[1];
     end
     wait_frames(0, 3);
     for (int k = 0; k < sb.finished[0].size(); k++)
@@ -414,9 +416,10 @@
     if (faults) begin
       int state, error, done, drops, skipped, clamped;
       regs.status(1, state, error, done, drops, skipped, clamped);
-      ll_expect(drops > 1 && error == int'(ERR_CONFIG),
-                $sformatf("bulk with a budget past its margin: %0d dropped, last error %0d", drops,
-                          error));
+      ll_expect(sb.dropped_count[1] > drops_before && error == int'(ERR_RD_RESP),
+                $sformatf("bulk with a budget past its margin: %0d dropped, %0d since its commit, last error %0d (%0d is ERR_RD_RESP, %0d ERR_CONFIG)",
+                          drops, sb.dropped_count[1] - drops_before, error, int'(ERR_RD_RESP),
+                          int'(ERR_CONFIG)));
     end
   endtask
 
@@ -438,6 +441,151 @@
     kv_report::check(matched >= 2, $sformatf("%0d preview frames of the same source frame in both runs", matched));
   endtask
 
+  // ROW BUDGET AT THE CORNER
+  // A 256x256 crop at scale 1.0 with margins of 28 on a 314x314 source at fx = fy = 220.8, so the
+  // crop grown by its margins reaches 0.71 fx from the principal point on both axes. Late latch
+  // with stabilization off, one SOF, and the camera turning at 20 rad/s about every axis from 400
+  // ticks after the scan-out of vertex row 0 to 300 ticks after that of row 16. The turn past row
+  // 0 outgrows the budget within the frame, so most rows are held at the row budget, which the
+  // smoother must have lowered to what the margin holds at the corner of the field.
+  typedef class kv_geom_frame;
+
+  localparam int LLB_SIZE = 314;
+  localparam int LLB_FIRST_SOF = 6000;  // ticks after the timebase start
+  localparam int LLB_OFFSET = 3000;
+  localparam int LLB_STEP = 500;
+  localparam int LLB_TURN_FROM = LLB_OFFSET + 400;  // ticks after the event stamp
+  localparam int LLB_TURN_TO = LLB_OFFSET + 16 * LLB_STEP + 300;
+  localparam real LLB_RATE = 20.0;  // rad/s
+
+  task automatic test_ll_budget_corner(bit lens, int budget, int margin);
+    kv_synth_frame_set set;
+    kv_imu_config imu;
+    kv_stream_config cfg;
+    kv_frame_state frame;
+    kv_geom_frame model_points, design_points;
+    longint event_stamp, turn_from, turn_to;
+    int count, outside_model, outside_design;
+    set = new("synthetic");
+    if (!set.build(LLB_SIZE, LLB_SIZE, 1'b0, 3)) begin
+      kv_report::error("synthetic frame set not built");
+      return;
+    end
+
+    // Source, gyro and one stream
+    src_line_time = 20;
+    imu = new();
+    imu.group_delay = 100;
+    imu_gen.period = 150;
+    imu_gen.delay_max = 0;
+    foreach (imu_gen.shake_amp[i]) imu_gen.shake_amp[i] = 0.0;
+    src_cfg[0] = source_from(set, SRC0_BASE);
+    src_cfg[1] = source_from(set, SRC1_BASE);
+    for (int s = 0; s < 2; s++) begin
+      src_cfg[s].line_time = src_line_time;
+      src_cfg[s].exposure = 400;
+      src_cfg[s].fx = 32'(longint'($floor(220.8 * 65536.0 + 0.5)));
+      src_cfg[s].fy = src_cfg[s].fx;
+      sb.frames[s] = set;
+    end
+    preload(set, src_cfg[0]);
+    producer[0].line_time = src_cfg[0].line_time;
+    producer[0].height = src_cfg[0].height;
+    producer[0].ring_count = src_cfg[0].ring_count;
+    producer[0].exposure = src_cfg[0].exposure;
+    imu_cfg = imu;
+    imu_gen.bias_raw = imu.bias;
+    sb.set_imu(imu);
+    wait_until_ready();
+    regs.program_imu(imu);
+    imu_gen.start(TIMEBASE_START + 200);
+    ll_begin();
+    if (lens) begin
+      kv_lens_table table_words;
+      table_words = new();
+      table_words.radial_preset(LENS_MAIN_BARREL, LLB_SIZE, LLB_SIZE);
+      src_cfg[0].set_lens(table_words);
+      lens_write(0, table_words);
+      regs.program_lens_fields(0, src_cfg[0]);
+    end
+    for (int s = 0; s < 2; s++) sb.src_cfg[s] = src_cfg[s];
+
+    cfg = stream_for(0, src_cfg[0], 0, 256, 256, 10);
+    cfg.set_scale(src_cfg[0], 65536);
+    cfg.margin_x = margin;
+    cfg.margin_y = margin;
+    cfg.eis_en = 0;
+    cfg.rs_en = 0;
+    cfg.horizon_lock = 0;
+    cfg.ext_trigger = 0;
+    cfg.lead = -400000;
+    cfg.ll_program = 1;
+    cfg.ll_en = 1;
+    cfg.ll_offset = LLB_OFFSET;
+    cfg.ll_step = LLB_STEP;
+    cfg.ll_lead = 0;
+    cfg.ll_span = 0;
+    cfg.ll_budget = budget;
+    kv_report::check(kv_rand_pkg::config_error(cfg, src_cfg[0]) == "",
+                     {"the bank breaks a rule of the configuration check: ",
+                      kv_rand_pkg::config_error(cfg, src_cfg[0])});
+    start_stream(0, cfg);
+    producer[0].start_at(TIMEBASE_START + LLB_FIRST_SOF);
+
+    // The turn, placed from the event stamp once the SOF is seen. A gyro sample describes the
+    // camera a group delay before it is sent, so the generator's times are that much later.
+    while (producer[0].frames.size() == 0) @(posedge clk);
+    producer[0].stop_at_end = 1;
+    event_stamp = producer[0].frames[0].stamp;
+    turn_from = event_stamp + LLB_TURN_FROM + imu.group_delay - imu_gen.origin;
+    turn_to = event_stamp + LLB_TURN_TO + imu.group_delay - imu_gen.origin;
+    imu_gen.add_pan(real'(turn_from) * imu_gen.tick_seconds, real'(turn_to) * imu_gen.tick_seconds,
+                    -LLB_RATE, LLB_RATE, LLB_RATE);
+    kv_report::note($sformatf("event stamp %0d, turn from %0d to %0d, gyro origin %0d", event_stamp,
+                              event_stamp + LLB_TURN_FROM, event_stamp + LLB_TURN_TO,
+                              imu_gen.origin));
+    ll_wait_frames(0, 1);
+    ll_quiesce();
+    expect_status(0, 1, 0, 0);
+    if (sb.finished[0].size() == 0 && sb.current[0] == null) begin
+      kv_report::error("no frame of stream 0");
+      return;
+    end
+    frame = (sb.current[0] != null) ? sb.current[0] : sb.finished[0][$];
+    if (!frame.checked || frame.model_grid == null) begin
+      kv_report::error($sformatf("stream 0 frame %0d not checked, or without the model's vertices",
+                                 frame.record.frame_id));
+      return;
+    end
+    kv_report::note($sformatf("ll_budget %0d, model row budget %0d to %0d, clamped rows %0d to %0d",
+                              budget, frame.row_budget_low, frame.row_budget,
+                              frame.budget_rows_min, frame.budget_rows_max));
+    ll_expect(frame.row_budget < budget,
+              $sformatf("model row budget %0d, not below ll_budget %0d", frame.row_budget, budget));
+
+    // Every output pixel's source point, at the model's vertices and at the design's
+    model_points = new();
+    model_points.frame = frame;
+    model_points.frame_id = frame.record.frame_id;
+    model_points.grid = frame.model_grid;
+    design_points = new();
+    design_points.frame = frame;
+    design_points.frame_id = frame.record.frame_id;
+    design_points.grid = frame.grid;
+    kv_report::note("source points at the model's vertices");
+    outside_model = geom_outside(frame, model_points);
+    kv_report::note("source points at the design's vertices");
+    outside_design = geom_outside(frame, design_points);
+
+    regs.budget_count(0, count);
+    kv_report::note($sformatf("luma samples outside the source: %0d at the model's vertices, %0d at the design's; STM_BUDGET_COUNT %0d, model %0d to %0d rows",
+                              outside_model, outside_design, count, sb.budget_min[0],
+                              sb.budget_max[0]));
+    ll_expect(count >= sb.budget_min[0] && count <= sb.budget_max[0] && sb.budget_min[0] > 0,
+              $sformatf("STM_BUDGET_COUNT %0d, model %0d to %0d rows", count, sb.budget_min[0],
+                        sb.budget_max[0]));
+  endtask
+
   task automatic latch_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -448,6 +596,9 @@
       "top_ll_imu_stop": test_ll_imu_stop();
       "top_ll_toggle": test_ll_toggle();
       "top_ll_isolation": test_ll_isolation();
+      "ll_budget_corner": test_ll_budget_corner(0, 42082, 28);
+      "ll_budget_corner_lens": test_ll_budget_corner(1, 42082, 28);
+      "ll_budget_max": test_ll_budget_corner(0, 65535, 23);
       default: found = 1'b0;
     endcase
     if (found) ll_sample_cover();
