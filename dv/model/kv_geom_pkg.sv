@@ -437,10 +437,14 @@ package kv_geom_pkg;
     endfunction
 
     // b_fit of the real values: the largest budget whose turn both margins hold after the table.
+    // A field too wide for the unit's formats takes zero.
     static function longint budget_fit(smooth_cfg_t cfg);
-      real tx, ty, room_x, room_y, k_real;
+      real tx, ty, room_x, room_y, k_real, a, b;
       longint k;
+      if (!(cfg.fx > 0.0) || !(cfg.fy > 0.0)) return 0;
+      field_extent(cfg, a, b);
       turn_shift(cfg, tx, ty);
+      if (a >= 16.0 || b >= 16.0 || tx >= 68719476736.0 || ty >= 68719476736.0) return 0;
       room_x = (cfg.margin_x - cfg.lens_extent_x) * 1048576.0;
       room_y = (cfg.margin_y - cfg.lens_extent_y) * 1048576.0;
       if (room_x <= 0.0 || room_y <= 0.0) return 0;
@@ -479,8 +483,9 @@ package kv_geom_pkg;
     endfunction
 
     // A frame's smoother settings with the rooms of its row budget. The design's bx and by lie
-    // between those of its own b_fit, up to two units lower, and the bound of its rounded-up T,
-    // taken here as 2^-12 of the room, so a test that close to zero may go either way.
+    // between those of its own b_fit, up to two units lower, and those of its T, rounded up by
+    // less than 2^-15.8 of itself, and its rooms are truncated to 2^-16 pixel, so a test that
+    // close to zero may go either way.
     static function smooth_cfg_t with_row_budget(longint ll_budget, smooth_cfg_t cfg);
       real tx, ty, a, b, widest;
       cfg.ll_bx = 0.0;
@@ -492,8 +497,8 @@ package kv_geom_pkg;
       field_extent(cfg, a, b);
       widest = (tx > ty) ? tx : ty;
       cfg.ll_room_slack = (2.0 * widest / 1048576.0 +
-                           ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 4096.0) *
-          $sqrt(1.0 + a * a + b * b);
+                           ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 32768.0 +
+                           1.0 / 65536.0) * $sqrt(1.0 + a * a + b * b);
       return cfg;
     endfunction
 
