@@ -372,7 +372,8 @@ package kv_geom_pkg;
     bit  ll_en;  // late latch: the filter follows q_p, and every frame goes through the clamp
     real ll_bx;  // margin kept for the rows' turn, pixels, zero with stabilization on
     real ll_by;
-    real ll_room_slack;  // band of the rooms that the design's row budget may move, pixels times s.z
+    real ll_room_band;  // the design's bx and by may lie this far either way, pixels
+    real ll_room_slack;  // that band in pixels times s.z, for the tolerance of a test
     bit  crop_known;  // the crop and principal point below are given
     real crop_x;  // left and top crop edges, pixels in the edge system
     real crop_y;
@@ -490,15 +491,16 @@ package kv_geom_pkg;
       real tx, ty, a, b, widest;
       cfg.ll_bx = 0.0;
       cfg.ll_by = 0.0;
+      cfg.ll_room_band = 0.0;
       cfg.ll_room_slack = 0.0;
       if (!cfg.ll_en || cfg.eis_en) return cfg;
       budget_terms(ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
       turn_shift(cfg, tx, ty);
       field_extent(cfg, a, b);
       widest = (tx > ty) ? tx : ty;
-      cfg.ll_room_slack = (2.0 * widest / 1048576.0 +
-                           ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 32768.0 +
-                           1.0 / 65536.0) * $sqrt(1.0 + a * a + b * b);
+      cfg.ll_room_band = 2.0 * widest / 1048576.0 +
+          ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 32768.0 + 1.0 / 65536.0;
+      cfg.ll_room_slack = cfg.ll_room_band * $sqrt(1.0 + a * a + b * b);
       return cfg;
     endfunction
 
@@ -802,6 +804,47 @@ package kv_geom_pkg;
         if (ambiguous) outcomes.push_back(-1);
         for (int o = 1; o < searched.size(); o++) outcomes.push_back(searched[o]);
       end
+      if (cfg.ll_room_band > 0.0) room_outcomes(c, cfg, outcomes, near_clamp);
+    endfunction
+
+    // Rooms known only to a band add every outcome between those of the band's narrowest and
+    // widest rooms, because lambda can move by many steps when the rooms are nearly used up.
+    static function void room_outcomes(quat_r c, smooth_cfg_t cfg, ref int outcomes[$],
+                                       inout bit near_clamp);
+      int ends[2];
+      for (int side = 0; side < 2; side++) begin
+        smooth_cfg_t bound;
+        int found[$];
+        bit behind, unused;
+        bound = cfg;
+        bound.ll_bx = cfg.ll_bx + (side ? -cfg.ll_room_band : cfg.ll_room_band);
+        bound.ll_by = cfg.ll_by + (side ? -cfg.ll_room_band : cfg.ll_room_band);
+        bound.ll_room_band = 0.0;
+        bound.ll_room_slack = 0.0;
+        if (!behind_or_fails(c, bound)) ends[side] = -1;
+        else begin
+          search(c, bound, 0.0, CLAMP_STEPS - 1, 0, found, unused);
+          ends[side] = found[0];
+        end
+      end
+      if (ends[0] != ends[1]) near_clamp = 1;
+      // -1, no clamp, counts as the widest outcome
+      for (int k = ends[0]; k <= ((ends[1] < 0) ? 4096 : ends[1]); k++) begin
+        int value;
+        bit known;
+        value = (k == 4096 || k < 0) ? -1 : k;
+        known = 0;
+        foreach (outcomes[o]) if (outcomes[o] == value) known = 1;
+        if (!known) outcomes.push_back(value);
+        if (k < 0) break;
+      end
+    endfunction
+
+    static function bit behind_or_fails(quat_r c, smooth_cfg_t cfg);
+      bit behind;
+      real value;
+      value = candidate_test(c, 1.0, cfg, behind);
+      return behind || value > 0.0;
     endfunction
 
     // The bisection of the clamp from bit b down with k kept so far.

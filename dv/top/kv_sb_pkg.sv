@@ -746,15 +746,15 @@ package kv_sb_pkg;
       best = q_m;
       best_ref = identity();
       best_ref_valid = 0;
-      // Near a table step or the clamp point either decision is allowed.
-      for (int shift = 0; shift < 2; shift++)
-        for (int flip = 0; flip < 2; flip++) begin
+      // Near a table step or the clamp point either decision is allowed, and with the rooms of
+      // a row budget every clamp outcome of their band.
+      for (int choice = 0; choice < 8192; choice++) begin
           bit clamped, valid, near_index, near_clamp, ref_valid;
           quat_r candidate, ref_next;
           real error;
-          candidate = smoother.step_ll(n, q_m, q_p, cfg, shift, flip, clamped, valid, near_index,
+          candidate = smoother.step_ll(n, q_m, q_p, cfg, 0, choice, clamped, valid, near_index,
                                        near_clamp, ref_next, ref_valid);
-          if (!valid) continue;
+          if (!valid) break;
           error = component_error(candidate, q_v);
           if (clamped != fo.clamped) error += 1.0;
           if (error < best_error) begin
