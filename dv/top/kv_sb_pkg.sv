@@ -749,22 +749,22 @@ package kv_sb_pkg;
       // Near a table step or the clamp point either decision is allowed, and with the rooms of
       // a row budget every clamp outcome of their band.
       for (int choice = 0; choice < ((cfg.ll_room_band > 0.0) ? 8192 : 4); choice++) begin
-          bit clamped, valid, near_index, near_clamp, ref_valid;
-          quat_r candidate, ref_next;
-          real error;
-          candidate = smoother.step_ll(n, q_m, q_p, cfg, 0, choice, clamped, valid, near_index,
-                                       near_clamp, ref_next, ref_valid);
-          if (!valid) break;
-          error = component_error(candidate, q_v);
-          if (clamped != fo.clamped) error += 1.0;
-          if (error < best_error) begin
-            best_error = error;
-            best = candidate;
-            best_clamped = clamped;
-            best_ref = ref_next;
-            best_ref_valid = ref_valid;
-          end
+        bit clamped, valid, near_index, near_clamp, ref_valid;
+        quat_r candidate, ref_next;
+        real error;
+        candidate = smoother.step_ll(n, q_m, q_p, cfg, 0, choice, clamped, valid, near_index,
+                                     near_clamp, ref_next, ref_valid);
+        if (!valid) break;
+        error = component_error(candidate, q_v);
+        if (clamped != fo.clamped) error += 1.0;
+        if (error < best_error) begin
+          best_error = error;
+          best = candidate;
+          best_clamped = clamped;
+          best_ref = ref_next;
+          best_ref_valid = ref_valid;
         end
+      end
       if (best_error < 1.0 && best_error > worst_smooth) worst_smooth = best_error;
       if (best_error > SMOOTH_LIMIT)
         kv_report::note($sformatf("cycle %0d stream %0d smoother: q_m (%.6f %.6f %.6f %.6f) previous (%.6f %.6f %.6f %.6f) design (%.6f %.6f %.6f %.6f) model (%.6f %.6f %.6f %.6f)",
