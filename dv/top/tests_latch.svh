@@ -458,7 +458,9 @@
   localparam int LLB_TURN_TO = LLB_OFFSET + 16 * LLB_STEP + 300;
   localparam real LLB_RATE = 20.0;  // rad/s
 
-  task automatic test_ll_budget_corner(bit lens, int budget, int margin);
+  // At three times the rate the rows from vertex row 8 on turn by more than the floor of r.w
+  // allows (Mesh, Per-row virtual camera), so the floor decides their cameras.
+  task automatic test_ll_budget_corner(bit lens, int budget, int margin, real rate = LLB_RATE);
     kv_synth_frame_set set;
     kv_imu_config imu;
     kv_stream_config cfg;
@@ -540,7 +542,7 @@
     turn_from = event_stamp + LLB_TURN_FROM + imu.group_delay - imu_gen.origin;
     turn_to = event_stamp + LLB_TURN_TO + imu.group_delay - imu_gen.origin;
     imu_gen.add_pan(real'(turn_from) * imu_gen.tick_seconds, real'(turn_to) * imu_gen.tick_seconds,
-                    -LLB_RATE, LLB_RATE, LLB_RATE);
+                    -rate, rate, rate);
     kv_report::note($sformatf("event stamp %0d, turn from %0d to %0d, gyro origin %0d", event_stamp,
                               event_stamp + LLB_TURN_FROM, event_stamp + LLB_TURN_TO,
                               imu_gen.origin));
@@ -599,6 +601,7 @@
       "ll_budget_corner": test_ll_budget_corner(0, 42082, 28);
       "ll_budget_corner_lens": test_ll_budget_corner(1, 42082, 28);
       "ll_budget_max": test_ll_budget_corner(0, 65535, 23);
+      "ll_budget_floor": test_ll_budget_corner(0, 42082, 28, 3.0 * LLB_RATE);
       default: found = 1'b0;
     endcase
     if (found) ll_sample_cover();
