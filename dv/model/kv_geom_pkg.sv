@@ -372,8 +372,9 @@ package kv_geom_pkg;
     bit  ll_en;  // late latch: the filter follows q_p, and every frame goes through the clamp
     real ll_bx;  // margin kept for the rows' turn, pixels, zero with stabilization on
     real ll_by;
-    real ll_room_band;  // the design's bx and by may lie this far either way, pixels
-    real ll_room_slack;  // that band in pixels times s.z, for the tolerance of a test
+    real ll_room_wider;  // the design's rooms may be this much wider, pixels
+    real ll_room_narrower;  // or this much narrower
+    real ll_room_slack;  // the larger of the two in pixels times s.z, for the tolerance of a test
     bit  crop_known;  // the crop and principal point below are given
     real crop_x;  // left and top crop edges, pixels in the edge system
     real crop_y;
@@ -491,16 +492,19 @@ package kv_geom_pkg;
       real tx, ty, a, b, widest;
       cfg.ll_bx = 0.0;
       cfg.ll_by = 0.0;
-      cfg.ll_room_band = 0.0;
+      cfg.ll_room_wider = 0.0;
+      cfg.ll_room_narrower = 0.0;
       cfg.ll_room_slack = 0.0;
       if (!cfg.ll_en || cfg.eis_en) return cfg;
       budget_terms(ll_budget, cfg, cfg.ll_bx, cfg.ll_by);
       turn_shift(cfg, tx, ty);
       field_extent(cfg, a, b);
       widest = (tx > ty) ? tx : ty;
-      cfg.ll_room_band = 2.0 * widest / 1048576.0 +
-          ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 32768.0 + 1.0 / 65536.0;
-      cfg.ll_room_slack = cfg.ll_room_band * $sqrt(1.0 + a * a + b * b);
+      cfg.ll_room_wider = 2.0 * widest / 1048576.0;
+      cfg.ll_room_narrower = ((cfg.ll_bx > cfg.ll_by) ? cfg.ll_bx : cfg.ll_by) / 32768.0 +
+          1.0 / 65536.0;
+      cfg.ll_room_slack = ((cfg.ll_room_wider > cfg.ll_room_narrower) ? cfg.ll_room_wider :
+                           cfg.ll_room_narrower) * $sqrt(1.0 + a * a + b * b);
       return cfg;
     endfunction
 
@@ -804,7 +808,8 @@ package kv_geom_pkg;
         if (ambiguous) outcomes.push_back(-1);
         for (int o = 1; o < searched.size(); o++) outcomes.push_back(searched[o]);
       end
-      if (cfg.ll_room_band > 0.0) room_outcomes(c, cfg, outcomes, near_clamp);
+      if (cfg.ll_room_wider > 0.0 || cfg.ll_room_narrower > 0.0)
+        room_outcomes(c, cfg, outcomes, near_clamp);
     endfunction
 
     // Rooms known only to a band add every outcome between those of the band's narrowest and
@@ -815,11 +820,12 @@ package kv_geom_pkg;
       for (int side = 0; side < 2; side++) begin
         smooth_cfg_t bound;
         int found[$];
-        bit behind, unused;
+        bit unused;
         bound = cfg;
-        bound.ll_bx = cfg.ll_bx + (side ? -cfg.ll_room_band : cfg.ll_room_band);
-        bound.ll_by = cfg.ll_by + (side ? -cfg.ll_room_band : cfg.ll_room_band);
-        bound.ll_room_band = 0.0;
+        bound.ll_bx = cfg.ll_bx + (side ? -cfg.ll_room_wider : cfg.ll_room_narrower);
+        bound.ll_by = cfg.ll_by + (side ? -cfg.ll_room_wider : cfg.ll_room_narrower);
+        bound.ll_room_wider = 0.0;
+        bound.ll_room_narrower = 0.0;
         bound.ll_room_slack = 0.0;
         if (!behind_or_fails(c, bound)) ends[side] = -1;
         else begin

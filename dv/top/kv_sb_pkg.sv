@@ -748,7 +748,7 @@ package kv_sb_pkg;
       best_ref_valid = 0;
       // Near a table step or the clamp point either decision is allowed, and with the rooms of
       // a row budget every clamp outcome of their band.
-      for (int choice = 0; choice < ((cfg.ll_room_band > 0.0) ? 8192 : 4); choice++) begin
+      for (int choice = 0; choice < ((cfg.ll_room_slack > 0.0) ? 8192 : 4); choice++) begin
         bit clamped, valid, near_index, near_clamp, ref_valid;
         quat_r candidate, ref_next;
         real error;
