@@ -830,6 +830,11 @@ Accuracy
   between the unit's ``q_l`` and the real one, a turn of about 2^-22 rad at
   most, which moves a test point by less than ``2^-16 fx`` at a field of view
   below 152 degrees.
+* With a row budget (`Late latch`_), the rooms take ``bx`` and ``by`` of a
+  budget that may lie up to two units below the real ``b_fit``, so where the
+  budget is lowered they may be wider than the real rooms by up to
+  ``2 Tx / 2^20`` and ``2 Ty / 2^20``. A test within that band of zero may go
+  either way, and ``k``, ``clamped`` and ``q_v`` with it.
 * The unit holds ``ux`` and ``uy`` in pixels with 16 fraction bits, truncated.
   With the lens table, they are formed from ``sx0`` and ``sy0`` truncated to 32
   fraction bits, so where the real value lies less than 2^-20 above a multiple
