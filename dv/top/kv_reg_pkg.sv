@@ -353,18 +353,6 @@ package kv_reg_pkg;
       endcase
     endfunction
 
-    // Late-latch rule of the configuration check, exact in units of 2^-36 pixel, with the lens
-    // extents in Q16.8 (zero without the table).
-    function bit ll_budget_fits(kv_src_config src, longint ex_q8, longint ey_q8);
-      longint budget, across_x, across_y;
-      if (!ll_en || eis_en || ll_budget == 0) return 1;
-      budget = longint'(ll_budget);
-      across_x = 2 * longint'(src.fx) + longint'(out_h) * scale_y;
-      across_y = 2 * longint'(src.fy) + longint'(out_w) * scale_x;
-      return budget * across_x <= (64'sd1 <<< 28) * (256 * longint'(margin_x) - ex_q8) &&
-          budget * across_y <= (64'sd1 <<< 28) * (256 * longint'(margin_y) - ey_q8);
-    endfunction
-
     // Lens rules of the configuration check (Frames, Configuration check). Each crop edge at rest
     // is tested at its two ends, moved by the table with the integer rule of the mesh generator,
     // and at every grid line strictly between the clamped grid positions of its ends, with the
