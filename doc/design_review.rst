@@ -25,6 +25,10 @@ its RTL. A reviewer who had not worked on the mesh row order found R75 in a
 proposed change to it, which was then not built. Two defects found at the
 engine's ports changed specified rules, the margin clamp and the way handover,
 and a reviewer who had not worked on either found R76 to R83 in the new
+specification text before its RTL. Two more defects found at the engine's
+ports (the readout turn under the rolling-shutter solve, and late latch's
+small-angle row budget) changed the mesh, the smoother and the check, and a
+reviewer who had not worked on them found R84 to R94 in the new
 specification text before its RTL.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
@@ -884,10 +888,12 @@ product use; major means the same under a rarer sequence of events.
        with the virtual camera 0.3 rad behind puts output pixel (0, 2159) 40
        pixels outside the source after the clamp.
      - major
-     - None in this change. The specification says that the clamp measures the
-       correction at the row-0 exposure only. A turn budget for the rows is
-       later work.
-     - none; in the known-issues list
+     - Each row with ``rs_en`` set is limited where it is built: its readout
+       shift is cut to the room that its estimates 0 leave to the source
+       edges (Mesh, Row limit).
+     - ``mesh_row_limit``, ``mesh_row_limit_lens``,
+       ``mesh_row_limit_overhang`` (unit); ``margin_exhaust_rs``,
+       ``margin_exhaust_rs_neg``, ``margin_exhaust_rs_tilt`` (top level)
    * - R78
      - The late-latch rooms ``bx`` and ``by`` are small-angle figures. A row's
        own turn on three axes at once exceeds them by 20 to 55%, so with
@@ -895,10 +901,16 @@ product use; major means the same under a rarer sequence of events.
        13,018 puts output pixel (0, 0) 23 pixels above the source with no
        correction at all.
      - major
-     - None in this change. The specification says that the rooms are a
-       small-angle figure. The fix changes the configuration check's budget
-       rule and the mesh's per-row clamp together.
-     - none; in the known-issues list
+     - The rooms bound the real shift of a turn of the row budget at the edge
+       of the crop grown by its margins, with the table's stretch, and the
+       smoother lowers a budget that the margins cannot hold to ``b_fit``.
+       The configuration check's budget rule is removed (Orientation, Late
+       latch; Frames, Configuration check).
+     - ``smoother_budget_defect``, ``smoother_budget_fits``,
+       ``smoother_budget_lens``, ``smoother_budget_used_up``,
+       ``smoother_budget_sweep``, ``sched_budget`` (unit);
+       ``ll_budget_corner``, ``ll_budget_corner_lens``, ``ll_budget_max``
+       (top level)
    * - R79
      - The test points' rays were written with a divide by ``fx`` and ``fy``.
      - minor
@@ -937,3 +949,83 @@ product use; major means the same under a rarer sequence of events.
      - Only an ``ERR_CONFIG`` refusal clears the claims. A skipped event
        leaves them as the claim list gives them.
      - ``sched_ways_fallback_ways`` (unit)
+   * - R84
+     - The row limit took its allowances from the estimates 0 of every
+       vertex. The first vertex row past the last output row can lie outside
+       the source at rest when the frame is clamped at that edge, and the
+       row above it then kept its whole allowance, so pixels of the last cell
+       row could still leave the source (7.4 pixels at a 1080-row output).
+     - major
+     - The references are the estimates 0 clamped into the source, so every
+       read vertex of a limited row lies inside the source (Mesh, Row limit).
+     - ``mesh_row_limit_overhang`` (unit); ``margin_pan`` (top level)
+   * - R85
+     - Vertex columns past the output, which no pixel reads, entered the
+       row's extremes and could zero an allowance at rest.
+     - minor
+     - The extremes are taken over the columns that pixels read.
+     - ``mesh_row_limit_overhang`` (unit, output 260 wide)
+   * - R86
+     - A limited vertex takes its allowance from another vertex's estimate,
+       so it can be 1/8 pixel from a model that forms its own.
+     - minor
+     - Mesh, Accuracy states 1/8 pixel for a vertex that the limit cuts.
+     - ``mesh_row_limit`` (unit)
+   * - R87
+     - A budget at ``b_fit`` leaves the clamp no room for the correction of
+       row 0, and the old check would have refused it. Nothing tells
+       firmware that the budget was lowered.
+     - major
+     - The specification says so and gives firmware the rule of keeping the
+       budget well below ``b_fit``. No register reports the row budget in
+       use.
+     - ``ll_budget_max`` (top level); in the known-issues list
+   * - R88
+     - The reciprocal unit can fall below the true reciprocal by 2^-28, so
+       rounding the products up did not make ``bx`` and ``by`` upper bounds.
+     - minor
+     - The reciprocals are raised by 9 units of 2^-30 before use.
+     - ``smoother_budget_sweep`` (unit)
+   * - R89
+     - The formats of ``A``, ``B``, ``S``, ``T`` and the rooms, and the way
+       ``b_fit`` is found, were not given, so the tolerance could not be
+       checked.
+     - minor
+     - Orientation, Late latch gives the formats and the bit search, exact
+       against the unit's ``T``.
+     - ``smoother_budget_sweep`` (unit)
+   * - R90
+     - Whether the floor on ``r.w`` alone counts as a budget event, and what
+       a row budget of zero does, were not stated.
+     - minor
+     - A component above ``B`` is a clamp, the floor alone is not, and with a
+       row budget of zero every turned row pulses.
+     - ``mesh_ll_row_budget``, ``mesh_ll_half_turn`` (unit);
+       ``ll_budget_floor`` (top level)
+   * - R91
+     - Without a floor on ``r.w``, a row turned by nearly half a turn kept a
+       tiny ``r.w`` and its clamped components normalized to nearly half a
+       turn again.
+     - major
+     - The row camera floors ``r.w`` at 63/64 before the Newton step.
+     - ``mesh_ll_half_turn`` (unit); ``ll_budget_floor`` (top level)
+   * - R92
+     - A marker estimate was left undefined under the limit.
+     - minor
+     - A marker is limited like any other value, so a limited row holds no
+       marker.
+     - ``mesh_extreme``, ``mesh_steep`` (unit, with ``rs_en`` cleared in the
+       frames that aim at markers)
+   * - R93
+     - The clamp's tolerance did not cover the rooms of a budget that the
+       bit search takes up to two units low.
+     - minor
+     - Orientation, Accuracy gives the band in which a test may go either way.
+     - ``top_ll_isolation`` (top level)
+   * - R94
+     - Text elsewhere still described the removed budget rule, its four
+       extra cycles and the small-angle rooms.
+     - minor
+     - The test plan, the register map and the known-issues list were
+       brought to the new rules.
+     - none needed
