@@ -218,13 +218,14 @@
 
   // A tilt of 120 degrees per second against the vertical margin. The re-read frame is scanned
   // out about 100 ms after its exposure, so its correction is clamped, and no vertex of either
-  // stream may leave the source. The solve is off, because with it the motion during readout
-  // alone takes the crop outside the source in this tilt (doc/known_issues.rst).
-  task automatic test_ll_tilt(bit reread_eis);
+  // stream may leave the source. With the solve on, the motion during the readout alone would
+  // take the lower rows out of the source without the row limit, and the margins are
+  // programmed whole.
+  task automatic test_ll_tilt(bit reread_eis, bit rs = 0);
     kv_stream_config view, reread;
     int state, error, done, drops, skipped, clamped;
     imu_gen.add_pan(0.02, 0.40, 2.094, 0.0, 0.0);
-    ll_pair(!reread_eis, reread_eis, 0, 1, view, reread);
+    ll_pair(!reread_eis, reread_eis, rs, !rs, view, reread);
     ll_pair_frames();
     ll_quiesce();
     expect_status(0, 3, 0, 0);
@@ -595,6 +596,8 @@
       "top_ll_shake": test_ll_motion(0);
       "top_ll_tilt": test_ll_tilt(0);
       "top_ll_tilt_eis": test_ll_tilt(1);
+      "top_ll_tilt_rs": test_ll_tilt(0, 1);
+      "top_ll_tilt_eis_rs": test_ll_tilt(1, 1);
       "top_ll_imu_stop": test_ll_imu_stop();
       "top_ll_toggle": test_ll_toggle();
       "top_ll_isolation": test_ll_isolation();
