@@ -48,6 +48,7 @@ module kv_mesh
   quat_t                        q_virtual        [NUM_STREAMS];
   quat_t                        q_frame          [NUM_STREAMS];
   quat_t                        q_scan           [NUM_STREAMS];
+  logic       [LL_BUDGET_W-1:0] row_budget       [NUM_STREAMS];
   logic                         budget_event;
   logic                         budget_event_r   [NUM_STREAMS];
   logic                         store_valid;
@@ -86,7 +87,8 @@ module kv_mesh
       .o_cancel      (cancel),
       .o_q_virtual   (q_virtual),
       .o_q_frame     (q_frame),
-      .o_q_scan      (q_scan)
+      .o_q_scan      (q_scan),
+      .o_row_budget  (row_budget)
   );
 
   // VECTOR ENGINE
@@ -100,6 +102,7 @@ module kv_mesh
       .i_q_virtual       (q_virtual[job.stream]),
       .i_q_frame         (q_frame[job.stream]),
       .i_q_scan          (q_scan[job.stream]),
+      .i_row_budget      (row_budget[job.stream]),
       .i_cancel          (cancel),
       .o_busy            (engine_busy),
       .o_q_valid         (o_q_valid),

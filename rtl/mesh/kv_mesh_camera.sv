@@ -21,6 +21,9 @@ module kv_mesh_camera
   localparam int WIDE_W = HI_W + 3;
   localparam int GAIN_W = HI_W + 3;
   localparam int LINE = MUL_LAT;
+  // A clamped turn keeps its scalar part at 63/64 or more, so that it stays small once
+  // normalized. The floor never counts as a clamp.
+  localparam logic signed [QUAT_W-1:0] W_FLOOR = 32'sh3F00_0000;
 
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
@@ -423,6 +426,7 @@ module kv_mesh_camera
       r_r.z <= neg_sat(r_r.z);
     end
     if (state_r == ST_CLAMP) begin
+      r_r.w <= ($signed(r_r.w) < W_FLOOR) ? W_FLOOR : r_r.w;
       r_r.x <= clamp_out[0];
       r_r.y <= clamp_out[1];
       r_r.z <= clamp_out[2];

@@ -15,6 +15,7 @@ module kv_mesh_engine
     input  quat_t                         i_q_virtual,
     input  quat_t                         i_q_frame,
     input  quat_t                         i_q_scan,
+    input  logic        [LL_BUDGET_W-1:0] i_row_budget,
     input  logic                          i_cancel,
     output logic                          o_busy,
     output logic                          o_q_valid,
@@ -64,6 +65,7 @@ module kv_mesh_engine
   logic        [    SOURCE_W-1:0] source_r;
   logic        [            17:0] scale_x_r;
   logic        [            17:0] scale_y_r;
+  logic        [   OUT_DIM_W-1:0] out_w_r;
   logic        [   OUT_DIM_W-1:0] cell_w_r;
   logic        [   OUT_DIM_W-1:0] cell_h_r;
   logic signed [            23:0] crop_x_r;
@@ -71,10 +73,12 @@ module kv_mesh_engine
   logic signed [      WORD_W-1:0] kx_r;
   logic signed [      WORD_W-1:0] ky_r;
   logic signed [      WORD_W-1:0] v2p1_r;
+  logic        [     OUT_DIM_W:0] reach_r;  // 2 u + 1 of a column that pixels read is below
   logic signed [      WORD_W-1:0] fx_r;
   logic signed [      WORD_W-1:0] fy_r;
   logic signed [      WORD_W-1:0] cx_r;
   logic signed [      WORD_W-1:0] cy_r;
+  logic        [     SRC_X_W-1:0] width_r;
   logic        [     SRC_Y_W-1:0] height_r;
   logic        [            31:0] line_time_r;
   logic        [            30:0] exposure_half_r;
@@ -90,7 +94,7 @@ module kv_mesh_engine
   logic                           ll_en_r;
   logic                           own_camera_r;  // late latch with stabilization off
   logic        [   LL_SPAN_W-1:0] ll_span_r;
-  logic        [ LL_BUDGET_W-1:0] ll_budget_r;
+  logic        [ LL_BUDGET_W-1:0] row_budget_r;
   quat_t                          q_scan_r;
   logic                           camera_ready_r;
   logic                           camera_busy;
@@ -112,6 +116,7 @@ module kv_mesh_engine
   logic                           issue;
   logic                           last_col;
   logic                           query_first;
+  logic        [       CNT_W-1:0] drain_last;
 
   assign instr    = program_step(pc_r);
   assign issue    = (state_r == ST_RUN);
@@ -121,6 +126,9 @@ module kv_mesh_engine
   // No response can be outstanding when a query step begins, because the
   // previous one waited for all of its answers.
   assign query_first = issue && (instr.op == OP_QUERY) && (col_r == '0);
+
+  // Only the limit step's store is in flight at the end of a rolling-shutter row.
+  assign drain_last = rs_en_r ? CNT_W'(LIMIT_LAT) : CNT_W'(DRAIN_LAT);
 
   // The scan-out answer goes to the row's camera, every other answer to its column.
   assign scan_answer   = i_r_valid && (i_r_rsp.tag == QTAG_W'(SCAN_TAG));
@@ -174,13 +182,18 @@ module kv_mesh_engine
             end else if ((pc_r == PC_W'(PC_LAST)) && lens_en_r) begin
               pc_r <= PC_W'(PC_LENS);
             end else if ((pc_r == PC_W'(PC_LAST)) || (pc_r == PC_W'(PC_LENS))) begin
-              if (!rs_en_r || (iter_r == 2'(ITERATIONS))) begin
+              if (!rs_en_r) begin
                 state_r <= ST_DRAIN;
                 drain_r <= '0;
+              end else if (iter_r == 2'(ITERATIONS)) begin
+                pc_r <= PC_W'(PC_LIMIT);
               end else begin
                 iter_r <= iter_r + 1'b1;
                 pc_r   <= PC_W'(PC_QUERY);
               end
+            end else if (pc_r == PC_W'(PC_LIMIT)) begin
+              state_r <= ST_DRAIN;
+              drain_r <= '0;
             end else if ((pc_r == PC_W'(PC_VIRTUAL - 1)) && own_camera_r && !camera_ready_r) begin
               state_r <= ST_WAIT_CAM;
             end else if (pc_r == PC_W'(PC_QUERY - 1)) begin
@@ -204,7 +217,7 @@ module kv_mesh_engine
 
         ST_DRAIN: begin
           drain_r <= drain_r + 1'b1;
-          if (drain_r == CNT_W'(DRAIN_LAT)) begin
+          if (drain_r == drain_last) begin
             state_r <= ST_IDLE;
           end
         end
@@ -247,6 +260,7 @@ module kv_mesh_engine
       source_r        <= i_cfg.source;
       scale_x_r       <= i_cfg.scale_x;
       scale_y_r       <= i_cfg.scale_y;
+      out_w_r         <= i_cfg.out_w;
       cell_w_r        <= (i_cfg.out_w + OUT_DIM_W'(31)) >> 5;
       cell_h_r        <= (i_cfg.out_h + OUT_DIM_W'(15)) >> 4;
       crop_x_r        <= i_cfg.crop_x;
@@ -255,6 +269,7 @@ module kv_mesh_engine
       fy_r            <= i_frame.src.fy;
       cx_r            <= i_frame.src.cx;
       cy_r            <= i_frame.src.cy;
+      width_r         <= i_frame.src.width;
       height_r        <= i_frame.src.height;
       line_time_r     <= i_frame.src.line_time;
       exposure_half_r <= i_frame.src.exposure[31:1];
@@ -262,7 +277,7 @@ module kv_mesh_engine
       q_frame_r       <= i_q_frame;
       q_scan_r        <= i_q_scan;
       ll_span_r       <= i_cfg.ll_span;
-      ll_budget_r     <= i_cfg.ll_budget;
+      row_budget_r    <= i_row_budget;
       lens_bank_r     <= i_frame.src.lens_bank;
       lens_scale_x_r  <= i_frame.src.lens_scale_x;
       lens_scale_y_r  <= i_frame.src.lens_scale_y;
@@ -294,6 +309,7 @@ module kv_mesh_engine
       kx_r <= WORD_W'({crop_x_r, 9'd0}) - WORD_W'(1 << 16) - {cx_r[WORD_W-2:0], 1'b0};
       ky_r <= WORD_W'({crop_y_r, 9'd0}) - WORD_W'(1 << 16) - {cy_r[WORD_W-2:0], 1'b0};
       v2p1_r <= WORD_W'({job_r.vrow * cell_h_r, 1'b1});
+      reach_r <= {out_w_r + cell_w_r, 1'b1};
       time_base_low_r <= {1'b0, sof_r[31:0]} + {2'b0, exposure_half_r};
     end
     if (state_r == ST_BASE) begin
@@ -377,6 +393,8 @@ module kv_mesh_engine
   logic   [WORD_W-1:0] s1_u2p1_r;
   logic                s1_queried_r;
   logic                s1_store_r;
+  logic                s1_capture_r;
+  logic                s1_read_col_r;
   logic                last_step;
 
   always_ff @(posedge i_clk) begin
@@ -388,11 +406,13 @@ module kv_mesh_engine
   end
 
   always_ff @(posedge i_clk) begin
-    s1_instr_r   <= instr;
-    s1_col_r     <= col_r;
-    s1_u2p1_r    <= u2p1_r;
-    s1_queried_r <= (iter_r != '0);
-    s1_store_r   <= last_step && (!rs_en_r || (iter_r == 2'(ITERATIONS)));
+    s1_instr_r    <= instr;
+    s1_col_r      <= col_r;
+    s1_u2p1_r     <= u2p1_r;
+    s1_queried_r  <= (iter_r != '0);
+    s1_store_r    <= last_step && !rs_en_r;
+    s1_capture_r  <= (instr.op == OP_QUERY) && (iter_r == 2'd1);
+    s1_read_col_r <= (u2p1_r < WORD_W'(reach_r));
   end
 
   assign last_step = lens_en_r ? (pc_r == PC_W'(PC_LENS)) : (pc_r == PC_W'(PC_LAST));
@@ -441,8 +461,8 @@ module kv_mesh_engine
   op_e                         s2_op_r;
   reg_e                        s2_dst_r;
   logic        [    COL_W-1:0] s2_col_r;
-  logic        [   WORD_W-1:0] s2_a_r       [NUM_SLOTS];
-  logic        [   WORD_W-1:0] s2_b_r       [NUM_SLOTS];
+  logic        [   WORD_W-1:0] s2_a_r        [NUM_SLOTS];
+  logic        [   WORD_W-1:0] s2_b_r        [NUM_SLOTS];
   logic        [NUM_SLOTS-1:0] s2_neg_r;
   logic        [   WORD_W-1:0] s2_c_r;
   logic        [  SHIFT_W-1:0] s2_shift_r;
@@ -451,6 +471,10 @@ module kv_mesh_engine
   logic                        s2_store_r;
   logic        [ ROW_Q8_W-1:0] s2_row_q8_r;
   logic        [  COORD_W-1:0] s2_ys_r;
+  logic                        s2_capture_r;
+  logic                        s2_read_col_r;
+  vertex_t                     s2_ref_r;
+  vertex_t                     ref_rdata;
 
   // Row estimate of a query, clamped to the source.
   logic signed [   WORD_W-1:0] ys_estimate;
@@ -471,18 +495,29 @@ module kv_mesh_engine
     end
   end
 
+  // The query step of iteration 1 reads estimate 0 of every column.
   always_ff @(posedge i_clk) begin
-    s2_op_r      <= s1_instr_r.op;
-    s2_dst_r     <= s1_instr_r.dst;
-    s2_col_r     <= s1_col_r;
-    s2_neg_r     <= s1_instr_r.neg;
-    s2_c_r       <= operand(s1_instr_r.c);
-    s2_shift_r   <= s1_instr_r.shift + (s1_instr_r.use_exp ? SHIFT_W'(reg_rdata[REG_RE][4:0]) : '0);
+    if (!i_rst_n) begin
+      s2_capture_r <= 1'b0;
+    end else begin
+      s2_capture_r <= s1_valid_r && s1_capture_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_op_r <= s1_instr_r.op;
+    s2_dst_r <= s1_instr_r.dst;
+    s2_col_r <= s1_col_r;
+    s2_neg_r <= s1_instr_r.neg;
+    s2_c_r <= operand(s1_instr_r.c);
+    s2_shift_r <= s1_instr_r.shift + (s1_instr_r.use_exp ? SHIFT_W'(reg_rdata[REG_RE][4:0]) : '0);
     s2_invalid_r <= reg_rdata[REG_RE][RE_INVALID];
-    s2_aux_r     <= reg_rdata[REG_XS];
-    s2_store_r   <= s1_store_r;
-    s2_row_q8_r  <= row_q8_nxt;
-    s2_ys_r      <= reg_rdata[REG_YS][COORD_W-1:0];
+    s2_aux_r <= reg_rdata[REG_XS];
+    s2_store_r <= s1_store_r;
+    s2_row_q8_r <= row_q8_nxt;
+    s2_ys_r <= reg_rdata[REG_YS][COORD_W-1:0];
+    s2_ref_r <= ref_rdata;
+    s2_read_col_r <= s1_read_col_r;
     for (int k = 0; k < NUM_SLOTS; k++) begin
       s2_a_r[k] <= operand(s1_instr_r.a[k]);
       s2_b_r[k] <= operand(s1_instr_r.b[k]);
@@ -607,7 +642,7 @@ module kv_mesh_engine
       .i_answer      (i_r_rsp.q),
       .i_q_scan      (q_scan_r),
       .i_q_virtual   (q_virtual_r),
-      .i_budget      (ll_budget_r),
+      .i_budget      (row_budget_r),
       .o_busy        (camera_busy),
       .o_done        (camera_done),
       .o_clamped     (camera_clamped),
@@ -649,22 +684,224 @@ module kv_mesh_engine
   assign o_lens_cell_source = source_r;
   assign o_lens_cell_bank   = lens_bank_r;
 
-  // VERTEX STORE
-  // The store comes from the lens step when the frame has a table and from
-  // the last dot step otherwise. The withdraw is taken from cancel_r alone, so
-  // that no path runs from a frame start or drop to the write port, and a
-  // vertex in the cycle of the cancel is still written.
-  logic [COL_W-1:0] store_col;
+  // ROW LIMIT
+  // Estimate 0 of each column is taken while the query step of iteration 1 reads it, and
+  // clamped into the source as the column's reference. The extremes of the references
+  // over the columns that pixels read give the row's allowances, and the limit step holds
+  // each shift from the reference to them and stores the vertex.
+  logic signed [DELTA_W-1:0] edge_x;
+  logic signed [DELTA_W-1:0] edge_y;
+  logic signed [DELTA_W-1:0] capture_x;
+  logic signed [DELTA_W-1:0] capture_y;
+  logic                      c1_capture_r;
+  logic                      c1_read_col_r;
+  logic        [  COL_W-1:0] c1_col_r;
+  vertex_t                   c1_ref_r;
+  logic signed [COORD_W-1:0] low_x_r;
+  logic signed [COORD_W-1:0] high_x_r;
+  logic signed [COORD_W-1:0] low_y_r;
+  logic signed [COORD_W-1:0] high_y_r;
+  logic signed [DELTA_W-1:0] left_neg_r;  // -left
+  logic signed [DELTA_W-1:0] right_r;
+  logic signed [DELTA_W-1:0] up_neg_r;  // -up
+  logic signed [DELTA_W-1:0] down_r;
+  logic                      limit_issue;
 
-  assign store_col        = lens_store ? lens_col : wb_col_r;
-  assign o_store_valid    = (wb_store_r || lens_store) && !cancel_r;
+  // outer pixel edges, at -128 and 256 size - 128
+  assign edge_x = DELTA_W'({width_r, 8'd0}) - DELTA_W'(128);
+  assign edge_y = DELTA_W'({height_r, 8'd0}) - DELTA_W'(128);
+  assign capture_x = DELTA_W'($signed(s2_aux_r[COORD_W-1:0]));
+  assign capture_y = DELTA_W'($signed(s2_ys_r));
+
+  // reference, estimate 0 clamped into the source
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_capture_r <= 1'b0;
+    end else begin
+      c1_capture_r <= s2_capture_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c1_read_col_r <= s2_read_col_r;
+    c1_col_r      <= s2_col_r;
+    if (capture_x < -DELTA_W'(128)) begin
+      c1_ref_r.x <= -COORD_W'(128);
+    end else if (capture_x > edge_x) begin
+      c1_ref_r.x <= COORD_W'(edge_x);
+    end else begin
+      c1_ref_r.x <= COORD_W'(capture_x);
+    end
+    if (capture_y < -DELTA_W'(128)) begin
+      c1_ref_r.y <= -COORD_W'(128);
+    end else if (capture_y > edge_y) begin
+      c1_ref_r.y <= COORD_W'(edge_y);
+    end else begin
+      c1_ref_r.y <= COORD_W'(capture_y);
+    end
+  end
+
+  kv_ram_1r1w #(
+      .WIDTH(VERTEX_W),
+      .DEPTH(NUM_COLS)
+  ) u_reference (
+      .i_clk    (i_clk),
+      .i_wr_en  (c1_capture_r),
+      .i_wr_addr(c1_col_r),
+      .i_wr_data(c1_ref_r),
+      .i_rd_en  (issue),
+      .i_rd_addr(col_r),
+      .o_rd_data(ref_rdata)
+  );
+
+  // extremes over the columns that pixels read, of which column 0 is the first
+  always_ff @(posedge i_clk) begin
+    if (c1_capture_r && c1_read_col_r) begin
+      if ((c1_col_r == '0) || ($signed(c1_ref_r.x) < low_x_r)) begin
+        low_x_r <= c1_ref_r.x;
+      end
+      if ((c1_col_r == '0) || ($signed(c1_ref_r.x) > high_x_r)) begin
+        high_x_r <= c1_ref_r.x;
+      end
+      if ((c1_col_r == '0) || ($signed(c1_ref_r.y) < low_y_r)) begin
+        low_y_r <= c1_ref_r.y;
+      end
+      if ((c1_col_r == '0) || ($signed(c1_ref_r.y) > high_y_r)) begin
+        high_y_r <= c1_ref_r.y;
+      end
+    end
+  end
+
+  // The extremes are complete long before the limit step, so the allowances follow
+  // them without an enable. The references lie inside the source, so no allowance is
+  // negative.
+  always_ff @(posedge i_clk) begin
+    left_neg_r <= -(DELTA_W'(low_x_r) + DELTA_W'(128));
+    right_r    <= edge_x - DELTA_W'(high_x_r);
+    up_neg_r   <= -(DELTA_W'(low_y_r) + DELTA_W'(128));
+    down_r     <= edge_y - DELTA_W'(high_y_r);
+  end
+
+  assign limit_issue = s2_valid_r && (s2_op_r == OP_LIMIT);
+
+  // shift from the reference
+  logic                      l1_valid_r;
+  logic                      l1_read_col_r;
+  logic        [  COL_W-1:0] l1_col_r;
+  vertex_t                   l1_ref_r;
+  logic signed [DELTA_W-1:0] l1_shift_x_r;
+  logic signed [DELTA_W-1:0] l1_shift_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l1_valid_r <= 1'b0;
+    end else begin
+      l1_valid_r <= limit_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l1_col_r      <= s2_col_r;
+    l1_read_col_r <= s2_read_col_r;
+    l1_ref_r      <= s2_ref_r;
+    l1_shift_x_r  <= DELTA_W'($signed(s2_aux_r[COORD_W-1:0])) - DELTA_W'($signed(s2_ref_r.x));
+    l1_shift_y_r  <= DELTA_W'($signed(s2_ys_r)) - DELTA_W'($signed(s2_ref_r.y));
+  end
+
+  // shift held to the allowances
+  logic                      l2_valid_r;
+  logic                      l2_read_col_r;
+  logic        [  COL_W-1:0] l2_col_r;
+  vertex_t                   l2_ref_r;
+  logic signed [DELTA_W-1:0] l2_shift_x_r;
+  logic signed [DELTA_W-1:0] l2_shift_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l2_valid_r <= 1'b0;
+    end else begin
+      l2_valid_r <= l1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l2_col_r <= l1_col_r;
+    l2_read_col_r <= l1_read_col_r;
+    l2_ref_r <= l1_ref_r;
+    if (l1_shift_x_r < left_neg_r) begin
+      l2_shift_x_r <= left_neg_r;
+    end else if (l1_shift_x_r > right_r) begin
+      l2_shift_x_r <= right_r;
+    end else begin
+      l2_shift_x_r <= l1_shift_x_r;
+    end
+    if (l1_shift_y_r < up_neg_r) begin
+      l2_shift_y_r <= up_neg_r;
+    end else if (l1_shift_y_r > down_r) begin
+      l2_shift_y_r <= down_r;
+    end else begin
+      l2_shift_y_r <= l1_shift_y_r;
+    end
+  end
+
+  // The held vertex lies between the reference and estimate 2 or inside the source edges,
+  // so it fits the coordinate format.
+  logic                      limit_store_r;
+  logic                      limit_read_col_r;
+  logic    [      COL_W-1:0] limit_col_r;
+  logic    [RING_ADDR_W-1:0] limit_addr_r;
+  vertex_t                   limit_vtx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_store_r <= 1'b0;
+    end else begin
+      limit_store_r <= l2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    limit_col_r <= l2_col_r;
+    limit_read_col_r <= l2_read_col_r;
+    limit_addr_r <= ring_base_r + RING_ADDR_W'(l2_col_r);
+    limit_vtx_r.x <= COORD_W'(DELTA_W'($signed(l2_ref_r.x)) + l2_shift_x_r);
+    limit_vtx_r.y <= COORD_W'(DELTA_W'($signed(l2_ref_r.y)) + l2_shift_y_r);
+  end
+
+  // VERTEX STORE
+  // The store comes from the limit step on a rolling-shutter row, and otherwise from the
+  // lens step when the frame has a table and from the last dot step without one. The
+  // withdraw is taken from cancel_r alone, so that no path runs from a frame start or drop
+  // to the write port, and a vertex in the cycle of the cancel is still written.
+  logic    [      COL_W-1:0] store_col;
+  logic    [RING_ADDR_W-1:0] store_addr;
+  vertex_t                   store_vtx;
+
+  always_comb begin
+    if (limit_store_r) begin
+      store_col  = limit_col_r;
+      store_addr = limit_addr_r;
+      store_vtx  = limit_vtx_r;
+    end else if (lens_store) begin
+      store_col   = lens_col;
+      store_addr  = ring_base_r + RING_ADDR_W'(lens_col);
+      store_vtx.x = lens_x;
+      store_vtx.y = lens_y;
+    end else begin
+      store_col   = wb_col_r;
+      store_addr  = wb_addr_r;
+      store_vtx.x = wb_x_r;
+      store_vtx.y = COORD_W'(wb_data_r);
+    end
+  end
+
+  assign o_store_valid    = (wb_store_r || lens_store || limit_store_r) && !cancel_r;
   assign o_store.stream   = job_r.stream;
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;
   assign o_store.vcol     = store_col;
-  assign o_store_addr     = lens_store ? ring_base_r + RING_ADDR_W'(lens_col) : wb_addr_r;
-  assign o_store.vtx.x    = lens_store ? lens_x : wb_x_r;
-  assign o_store.vtx.y    = lens_store ? lens_y : COORD_W'(wb_data_r);
+  assign o_store_addr     = store_addr;
+  assign o_store.vtx      = store_vtx;
   assign o_store.horizon  = job_r.horizon;
   assign o_row_done       = o_store_valid && (store_col == COL_W'(NUM_COLS - 1));
   assign o_row_stream     = job_r.stream;
@@ -701,6 +938,28 @@ module kv_mesh_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lens_store && wb_store_r));
   a_lens_only_with_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_issue |-> lens_en_r);
+  a_limit_only_rolling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_issue |-> rs_en_r);
+  a_limit_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    limit_issue |-> ##(LIMIT_LAT-2) limit_store_r);
+  a_one_limit_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    limit_store_r |-> !(lens_store || wb_store_r));
+  // Every vertex of a column that pixels read is stored inside the source edges.
+  logic signed [DELTA_W-1:0] limit_x;
+  logic signed [DELTA_W-1:0] limit_y;
+
+  assign limit_x = DELTA_W'($signed(limit_vtx_r.x));
+  assign limit_y = DELTA_W'($signed(limit_vtx_r.y));
+
+  a_limit_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    limit_store_r && limit_read_col_r |-> (limit_x >= -DELTA_W'(128)) && (limit_x <= edge_x)
+    && (limit_y >= -DELTA_W'(128)) && (limit_y <= edge_y));
+  a_allowances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    limit_issue |-> (left_neg_r <= 0) && (right_r >= 0) && (up_neg_r <= 0) && (down_r >= 0));
 `endif
 
 endmodule

@@ -17,6 +17,8 @@ package kv_mesh_pkg;
   localparam int ROW_Q8_W = kv_pkg::SRC_Y_W + kv_pkg::COORD_FRAC;
   localparam int LENS_LAT = 21;  // lens step, issue to write
   localparam int SCAN_TAG = NUM_COLS;  // tag of a row's scan-out query
+  localparam int LIMIT_LAT = 5;  // limit step, issue to store
+  localparam int DELTA_W = kv_pkg::COORD_W + 2;  // shift from estimate 0 and the allowances
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {
@@ -85,7 +87,8 @@ package kv_mesh_pkg;
     OP_OUT   = 3'd1,  // sum of products rounded to a vertex coordinate
     OP_RECIP = 3'd2,
     OP_QUERY = 3'd3,
-    OP_LENS  = 3'd4   // lens offset added to the vertex
+    OP_LENS  = 3'd4,  // lens offset added to the vertex
+    OP_LIMIT = 3'd5   // row limit, stores the vertex
   } op_e;
 
   typedef struct packed {
@@ -105,6 +108,7 @@ package kv_mesh_pkg;
   localparam int PC_QUERY = 12;
   localparam int PC_LAST = 23;
   localparam int PC_LENS = 24;  // after PC_LAST when the frame has a lens table
+  localparam int PC_LIMIT = 25;  // after the last estimate of a rolling-shutter row
 
   function automatic instr_t dot3(input reg_e dst, input src_e c, input logic [SHIFT_W-1:0] shift,
                                   input src_e a0, input src_e b0, input logic n0, input src_e a1,
@@ -280,6 +284,8 @@ package kv_mesh_pkg;
       end
       // lens offset
       5'd24: instr = special(OP_LENS, REG_XS, SRC_ZERO);
+      // row limit
+      5'd25: instr = special(OP_LIMIT, REG_XS, SRC_ZERO);
       default: instr = special(OP_DOT, REG_DX, SRC_ZERO);
     endcase
     return instr;

@@ -29,7 +29,8 @@ module kv_mesh_sched
     output logic o_cancel,
     output quat_t o_q_virtual[NUM_STREAMS],
     output quat_t o_q_frame[NUM_STREAMS],
-    output quat_t o_q_scan[NUM_STREAMS]
+    output quat_t o_q_scan[NUM_STREAMS],
+    output logic [LL_BUDGET_W-1:0] o_row_budget[NUM_STREAMS]
 );
 
   localparam int EPOCH_W = 2;
@@ -43,33 +44,34 @@ module kv_mesh_sched
   localparam int STEP_B_W = LL_STEP_W + 1;
 
   // STREAM STATE
-  logic                fo_ready_r;
-  logic                active_r   [NUM_STREAMS];
-  logic  [ VROW_W-1:0] next_row_r [NUM_STREAMS];
-  logic  [ VROW_W-1:0] rows_r     [NUM_STREAMS];
-  logic  [  SEQ_W-1:0] frame_id_r [NUM_STREAMS];
-  quat_t               q_virtual_r[NUM_STREAMS];
-  quat_t               q_frame_r  [NUM_STREAMS];
-  quat_t               q_scan_r   [NUM_STREAMS];
-  logic  [EPOCH_W-1:0] epoch_r    [NUM_STREAMS];
-  logic                h_valid_r  [NUM_STREAMS];
-  logic                h_busy_r   [NUM_STREAMS];
-  logic  [STAMP_W-1:0] horizon_r  [NUM_STREAMS];
-  logic  [STAMP_W-1:0] scan_r     [NUM_STREAMS];
-  logic  [ WAIT_W-1:0] wait_r     [NUM_STREAMS];
+  logic                    fo_ready_r;
+  logic                    active_r    [NUM_STREAMS];
+  logic  [     VROW_W-1:0] next_row_r  [NUM_STREAMS];
+  logic  [     VROW_W-1:0] rows_r      [NUM_STREAMS];
+  logic  [      SEQ_W-1:0] frame_id_r  [NUM_STREAMS];
+  quat_t                   q_virtual_r [NUM_STREAMS];
+  quat_t                   q_frame_r   [NUM_STREAMS];
+  quat_t                   q_scan_r    [NUM_STREAMS];
+  logic  [LL_BUDGET_W-1:0] row_budget_r[NUM_STREAMS];
+  logic  [    EPOCH_W-1:0] epoch_r     [NUM_STREAMS];
+  logic                    h_valid_r   [NUM_STREAMS];
+  logic                    h_busy_r    [NUM_STREAMS];
+  logic  [    STAMP_W-1:0] horizon_r   [NUM_STREAMS];
+  logic  [    STAMP_W-1:0] scan_r      [NUM_STREAMS];
+  logic  [     WAIT_W-1:0] wait_r      [NUM_STREAMS];
 
-  logic                fo_take    [NUM_STREAMS];
-  logic                slot_free  [NUM_STREAMS];
-  logic                stamp_ok   [NUM_STREAMS];
-  logic                stamp_ok_r [NUM_STREAMS];
-  logic                waited_out [NUM_STREAMS];
-  logic                ready      [NUM_STREAMS];
-  logic                ready_r    [NUM_STREAMS];
-  logic                give_up_r  [NUM_STREAMS];
-  logic                has_queries[NUM_STREAMS];
-  logic                pick       [NUM_STREAMS];
-  logic                h_issue    [NUM_STREAMS];
-  logic                h_done     [NUM_STREAMS];
+  logic                    fo_take     [NUM_STREAMS];
+  logic                    slot_free   [NUM_STREAMS];
+  logic                    stamp_ok    [NUM_STREAMS];
+  logic                    stamp_ok_r  [NUM_STREAMS];
+  logic                    waited_out  [NUM_STREAMS];
+  logic                    ready       [NUM_STREAMS];
+  logic                    ready_r     [NUM_STREAMS];
+  logic                    give_up_r   [NUM_STREAMS];
+  logic                    has_queries [NUM_STREAMS];
+  logic                    pick        [NUM_STREAMS];
+  logic                    h_issue     [NUM_STREAMS];
+  logic                    h_done      [NUM_STREAMS];
 
   assign o_fo_ready = fo_ready_r;
 
@@ -624,6 +626,7 @@ module kv_mesh_sched
         q_virtual_r[n] <= i_fo.q_virtual;
         q_frame_r[n]   <= i_fo.q_frame;
         q_scan_r[n]    <= i_fo.q_scan;
+        row_budget_r[n] <= i_fo.row_budget;
       end
     end
 
@@ -631,6 +634,7 @@ module kv_mesh_sched
     assign o_q_virtual[n] = q_virtual_r[n];
     assign o_q_frame[n]   = q_frame_r[n];
     assign o_q_scan[n]    = q_scan_r[n];
+    assign o_row_budget[n] = row_budget_r[n];
   end
 
   // ASSERTIONS

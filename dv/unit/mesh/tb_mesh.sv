@@ -2,8 +2,8 @@
 module tb_mesh;
   import kv_pkg::*;
 
-  localparam int ORIENT_LAT = 32;
   localparam real TOLERANCE = 1.0 / 16.0;
+  localparam real CUT_TOLERANCE = 1.0 / 8.0;  // a vertex that the row limit cuts
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -15,6 +15,7 @@ module tb_mesh;
   int    failed = 0;
   int    frames_per_stream = 6;
   int    watchdog_cycles = 4000000;
+  int    orient_lat = 32;  // query answer latency, 56 in the orientation unit
   real   worst_error = 0.0;
   int    cycle = 0;
 
@@ -215,7 +216,7 @@ module tb_mesh;
         t = q_req.horizon + span;
         queries_extrapolated++;
       end
-      p.due = cycle + ORIENT_LAT;
+      p.due = cycle + orient_lat;
       p.rsp.q = to_fixed(orientation_at(q_req.source, t));
       p.rsp.tag = q_req.tag;
       p.rsp.before_oldest = 1'b0;
@@ -258,6 +259,8 @@ module tb_mesh;
     longint ll_offset, ll_step, ll_lead, ll_span;
     int     ll_budget;  // Q.20 half angle
     quat4_t q_scan;
+    int     row_budget;  // fo.row_budget, ll_budget unless row_budget_set
+    bit     row_budget_set;
   } setup_t;
 
   // LENS TABLES
@@ -497,6 +500,11 @@ module tb_mesh;
     return orientation_at(s.source, horizon + span);
   endfunction
 
+  // The smoother's row budget of the frame, which a test may set below or above ll_budget.
+  function automatic int row_budget_of(setup_t s);
+    return s.row_budget_set ? s.row_budget : s.ll_budget;
+  endfunction
+
   function automatic quat4_t normalized(quat4_t q);
     real n;
     quat4_t r;
@@ -518,7 +526,7 @@ module tb_mesh;
     q_s = from_fixed(to_fixed(answer_of(s, j, scan_time(s, j))));
     r = qmul('{s.q_scan[0], -s.q_scan[1], -s.q_scan[2], -s.q_scan[3]}, q_s);
     if (r[0] < 0.0) foreach (r[k]) r[k] = -r[k];
-    budget = real'(s.ll_budget) / 2.0 ** 20;
+    budget = real'(row_budget_of(s)) / 2.0 ** 20;
     for (int k = 1; k < 4; k++) begin
       real size;
       size = (r[k] < 0.0) ? -r[k] : r[k];
@@ -531,6 +539,7 @@ module tb_mesh;
         clamped = 1'b1;
       end
     end
+    if (r[0] < 63.0 / 64.0) r[0] = 63.0 / 64.0;
     return normalized(qmul(s.q_v, normalized(r)));
   endfunction
 
@@ -583,7 +592,10 @@ module tb_mesh;
     if (ys > 32768.0 - 1.0 / 256) ys = 32768.0 - 1.0 / 256;
   endfunction
 
-  function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
+  // Estimate 0 of vertex (i, j), and estimate 2 unless only the first is asked for. Without
+  // rolling-shutter correction estimate 2 is estimate 0.
+  function automatic void solve_vertex(setup_t s, int i, int j, bit first_only, output real x0,
+                                       output real y0, output real xs, output real ys);
     longint      cell_w, cell_h;
     real         xc, yc;
     vec3_t       d, w;
@@ -602,7 +614,9 @@ module tb_mesh;
     w = rotate(q_v, d);
     project(s, w, s.q_f, xs, ys);
     distort(s, xs, ys);
-    if (!s.rs_en) return;
+    x0 = xs;
+    y0 = ys;
+    if (!s.rs_en || first_only) return;
     for (int k = 0; k < 2; k++) begin
       row = quantize(ys, 8);
       if (row < 0.0) row = 0.0;
@@ -611,6 +625,90 @@ module tb_mesh;
       project(s, w, answer_of(s, j, t), xs, ys);
       distort(s, xs, ys);
     end
+  endfunction
+
+  // A coordinate as the engine stores it, rounded to 1/256 pixel and saturated.
+  function automatic real stored_coord(real value);
+    value = quantize(value, 8);
+    if (value < -32768.0) value = -32768.0;
+    if (value > 32768.0 - 1.0 / 256) value = 32768.0 - 1.0 / 256;
+    return value;
+  endfunction
+
+  // ROW LIMIT
+  // The references of row j are its stored estimates 0 clamped into the source, and its
+  // allowances toward the left, right, upper and lower source edges, in pixels, come from
+  // the references of columns 0 to I, the columns that output pixels read.
+  typedef struct {
+    real x_ref[MESH_VTX_X];
+    real y_ref[MESH_VTX_X];
+    real left, right, up, down;
+  } allowance_t;
+
+  function automatic int last_read_column(setup_t s);
+    int cell_w;
+    cell_w = (s.out_w + 31) >> 5;
+    return (s.out_w - 1) / cell_w + 1;
+  endfunction
+
+  function automatic real clamp_real(real value, real low, real high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic allowance_t row_allowances(setup_t s, int j);
+    allowance_t a;
+    real        x0, y0, x2, y2, low_x, high_x, low_y, high_y;
+    low_x  = 1.0e9;
+    high_x = -1.0e9;
+    low_y  = 1.0e9;
+    high_y = -1.0e9;
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      solve_vertex(s, i, j, 1'b1, x0, y0, x2, y2);
+      a.x_ref[i] = clamp_real(stored_coord(x0), -0.5, real'(s.width) - 0.5);
+      a.y_ref[i] = clamp_real(stored_coord(y0), -0.5, real'(s.height) - 0.5);
+      if (i <= last_read_column(s)) begin
+        if (a.x_ref[i] < low_x) low_x = a.x_ref[i];
+        if (a.x_ref[i] > high_x) high_x = a.x_ref[i];
+        if (a.y_ref[i] < low_y) low_y = a.y_ref[i];
+        if (a.y_ref[i] > high_y) high_y = a.y_ref[i];
+      end
+    end
+    a.left  = low_x + 0.5;
+    a.right = real'(s.width) - 0.5 - high_x;
+    a.up    = low_y + 0.5;
+    a.down  = real'(s.height) - 0.5 - high_y;
+    return a;
+  endfunction
+
+  // Which limit cut the last reference vertex (left, right, up, down), and whether a
+  // shift came within 1/8 pixel of an allowance, where a vertex that the engine cuts takes
+  // the error of another vertex's reference as well.
+  bit ref_limited[4];
+  bit ref_near_cut;
+
+  function automatic real limit_shift(real shift, real low, real high, output bit held_low,
+                                      output bit held_high);
+    held_low  = shift < -low;
+    held_high = shift > high;
+    if (shift < -low + 0.125 || shift > high - 0.125) ref_near_cut = 1'b1;
+    if (held_low) return -low;
+    if (held_high) return high;
+    return shift;
+  endfunction
+
+  // The solve of the vertex itself runs last, so that ref_sz and ref_turn are its own.
+  function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
+    allowance_t a;
+    real        x0, y0;
+    ref_limited  = '{default: 1'b0};
+    ref_near_cut = 1'b0;
+    if (s.rs_en) a = row_allowances(s, j);
+    solve_vertex(s, i, j, 1'b0, x0, y0, xs, ys);
+    if (!s.rs_en) return;
+    xs = a.x_ref[i] + limit_shift(xs - a.x_ref[i], a.left, a.right, ref_limited[0], ref_limited[1]);
+    ys = a.y_ref[i] + limit_shift(ys - a.y_ref[i], a.up, a.down, ref_limited[2], ref_limited[3]);
   endfunction
 
   int dump_fd = 0;
@@ -639,11 +737,12 @@ module tb_mesh;
   real     least_sz = 1.0e9;
   bit      expect_give_up = 1'b0;
   bit      dropped [NUM_STREAMS];
+  int      vertices_limited[4] = '{default: 0};  // held left, right, up, down
 
   always @(posedge clk) begin
     if (rst_n && wr_valid) begin
       int     n;
-      real    xs, ys, ex, ey;
+      real    xs, ys, ex, ey, limit;
       setup_t s;
       n = int'(wr.stream);
       s = setup[n];
@@ -659,14 +758,16 @@ module tb_mesh;
       check(int'(wr.vrow) < int'(mesh_free[n]) + MESH_RING,
             $sformatf("stream %0d: row %0d written with free row %0d", n, wr.vrow, mesh_free[n]));
       reference_vertex(s, int'(wr.vcol), int'(wr.vrow), xs, ys);
+      foreach (ref_limited[k]) if (ref_limited[k]) vertices_limited[k]++;
       ex = real'(wr.vtx.x) / 256.0 - xs;
       ey = real'(wr.vtx.y) / 256.0 - ys;
       if (ex < 0.0) ex = -ex;
       if (ey < 0.0) ey = -ey;
       if (ex > worst_error) worst_error = ex;
       if (ey > worst_error) worst_error = ey;
-      if (ex > TOLERANCE || ey > TOLERANCE) vertices_off[n]++;
-      check(ex <= TOLERANCE && ey <= TOLERANCE,
+      limit = ref_near_cut ? CUT_TOLERANCE : TOLERANCE;
+      if (ex > limit || ey > limit) vertices_off[n]++;
+      check(ex <= limit && ey <= limit,
             $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
                       wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
       if (!(xs == -32768.0 && ys == -32768.0)) begin
@@ -712,6 +813,7 @@ module tb_mesh;
   int rows_clamped = 0;
   int rows_near_limit = 0;
   int rows_turn_negated = 0;
+  int rows_floored = 0;
   int budget_events [NUM_STREAMS];
 
   // The scalar part of q_scan* (x) q_sj is the dot product of the two.
@@ -722,6 +824,16 @@ module tb_mesh;
     w = 0.0;
     foreach (q_s[k]) w += s.q_scan[k] * q_s[k];
     return w < 0.0;
+  endfunction
+
+  // The row's turn has a scalar part below the floor of 63/64, either sign.
+  function automatic bit turn_floored(setup_t s, int j);
+    quat4_t q_s;
+    real    w;
+    q_s = from_fixed(to_fixed(answer_of(s, j, scan_time(s, j))));
+    w = 0.0;
+    foreach (q_s[k]) w += s.q_scan[k] * q_s[k];
+    return w < 63.0 / 64.0 && w > -63.0 / 64.0;
   endfunction
 
   function automatic void count_row(setup_t s, int j);
@@ -738,6 +850,7 @@ module tb_mesh;
     if (s.eis_off) rows_own_camera++;
     if (clamped) rows_clamped++;
     if (s.eis_off && turn_negated(s, j)) rows_turn_negated++;
+    if (s.eis_off && turn_floored(s, j)) rows_floored++;
     if (near_limit) rows_near_limit++;
   endfunction
 
@@ -868,6 +981,7 @@ module tb_mesh;
     fo.q_virtual = to_fixed(s.q_v);
     fo.q_frame = to_fixed(s.q_f);
     fo.q_scan = to_fixed(s.q_scan);
+    fo.row_budget = LL_BUDGET_W'(row_budget_of(s));
     fo.clamped = 1'b0;
     fo_valid = 1'b1;
     do @(posedge clk); while (!fo_ready);
@@ -920,6 +1034,7 @@ module tb_mesh;
     fo.q_virtual = to_fixed(s.q_v);
     fo.q_frame = to_fixed(s.q_f);
     fo.q_scan = to_fixed(s.q_scan);
+    fo.row_budget = LL_BUDGET_W'(row_budget_of(s));
     fo_valid = 1'b1;
     do @(posedge clk); while (!fo_ready);
     @(negedge clk);
@@ -1187,11 +1302,15 @@ module tb_mesh;
   // Turns the virtual camera 70 or 84 degrees off the source axis with a long
   // focal length, so vertices saturate on each side and near the 1/16 limit of
   // s.z, or 120 degrees, so every direction lies behind the sensor. Signs
-  // alternate from frame to frame.
+  // alternate from frame to frame, and rolling-shutter correction is on in
+  // every other pair of frames, the first included. The row limit keeps the
+  // vertices of those frames inside the source, so the others show the
+  // saturated vertices and the markers.
   function automatic setup_t extreme_setup(int n, int frame_id);
     setup_t s;
     real    angle;
     s = random_setup(n, frame_id, 1);
+    s.rs_en = ((frame_id / 2) % 2 == 0);
     s.fx = quantize(real'($urandom_range(24000, 30000)), 16);
     s.fy = quantize(s.fx * (0.98 + 0.04 * $urandom_range(0, 1000) / 1000.0), 16);
     angle = ((frame_id % 2) ? 1.0 : -1.0) * ((n == 2) ? 120.0 : (frame_id % 2) ? 70.0 : 84.0);
@@ -1266,7 +1385,8 @@ module tb_mesh;
   // on alternating sides. Stream 1: the same with pitch on a source that is upside down
   // (turned half a turn about an axis near the image diagonal). Stream 2: focal lengths of
   // 16,384 to 32,767 pixels turned about 86 degrees about an axis near x or y, so rows and
-  // columns lie on both sides of the threshold with the other coordinate in range. Stream 3:
+  // columns lie on both sides of the threshold with the other coordinate in range, with
+  // rolling-shutter correction off in frames 2 and 3 of every four. Stream 3:
   // the upside-down source with a short focal length and a small random turn, where 2 u x v
   // of both rotations exceeds 8 at the crop corners.
   function automatic setup_t steep_setup(int n, int frame_id);
@@ -1300,6 +1420,7 @@ module tb_mesh;
       end
       2: begin
         s = random_setup(n, frame_id, 2);
+        s.rs_en = (frame_id % 4 < 2);
         s.fx = quantize(real'($urandom_range(16384, 32766)) + $urandom_range(0, 1000) / 1000.0, 16);
         s.fy = quantize(s.fx * (0.98 + 0.02 * $urandom_range(0, 1000) / 1000.0), 16);
         psi = (($urandom_range(0, 2000) / 1000.0 - 1.0) * 15.0 + ((frame_id % 2) ? 90.0 : 0.0)) * PI / 180.0;
@@ -1553,6 +1674,26 @@ module tb_mesh;
 
   always @(posedge clk) begin
     if (busy_from >= 0 && cycle >= busy_from && u_dut.engine_busy) busy_cycles++;
+  end
+
+  // ROW JOB CYCLES
+  // The longest row job with rolling-shutter correction, from its start to the engine's
+  // idle, by whether the row has a camera of its own and the lens table.
+  int row_job_start = 0;
+  int longest_row_job[2][2] = '{default: 0};
+  bit engine_busy_last = 1'b0;
+
+  always @(posedge clk) begin
+    engine_busy_last <= u_dut.engine_busy;
+    if (rst_n && u_dut.start) row_job_start = cycle;
+    if (rst_n && engine_busy_last && !u_dut.engine_busy && u_dut.u_engine.rs_en_r) begin
+      int camera, lens;
+      camera = u_dut.u_engine.own_camera_r;
+      lens = u_dut.u_engine.lens_en_r;
+      if (cycle - row_job_start > longest_row_job[camera][lens]) begin
+        longest_row_job[camera][lens] = cycle - row_job_start;
+      end
+    end
   end
 
   task automatic test_product_pace(bit lens, bit late_latch);
@@ -2138,6 +2279,236 @@ module tb_mesh;
              test_name, queries_extrapolated, queries_span_limited, rows_own_camera, rows_clamped);
   endtask
 
+  // ROW LIMIT TESTS
+  // A 2000x1500 source with a unit-scale crop and no correction, so each estimate 0 is the
+  // crop point. The horizons lie past every row, so the queries are never held.
+  function automatic setup_t limit_setup(int frame_id, real crop_x, real crop_y, int out_w,
+                                         int out_h);
+    setup_t s;
+    s = random_setup(0, frame_id, 1);
+    s.width = 2000;
+    s.height = 1500;
+    s.fx = 1600.0;
+    s.fy = 1600.0;
+    s.cx = 999.5;
+    s.cy = 749.5;
+    s.line_time = 5000;
+    s.exposure = 20000;
+    s.lead = -10000000;
+    s.out_w = out_w;
+    s.out_h = out_h;
+    s.scale_x = 1.0;
+    s.scale_y = 1.0;
+    s.crop_x = crop_x;
+    s.crop_y = crop_y;
+    s.margin_y = 150;
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = s.q_f;
+    return s;
+  endfunction
+
+  // Turns source 0 about its own x and y axes at the given rate, with the signs that move
+  // the estimate 2 of vertex (i, j) toward the given sides.
+  function automatic setup_t readout_turn(setup_t s, real rate, bit right, bit down, int i, int j);
+    real x0, y0, x2, y2;
+    for (int k = 0; k < 4; k++) begin
+      src_rate[0] = '{(k % 2) ? rate : -rate, (k / 2) ? rate : -rate, 0.0};
+      s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+      s.q_v = s.q_f;
+      solve_vertex(s, i, j, 1'b0, x0, y0, x2, y2);
+      if ((x2 > x0) == right && (y2 > y0) == down) return s;
+    end
+    return s;
+  endfunction
+
+  // Runs the frame without and then with rolling-shutter correction, and checks each shift
+  // from the reference against the allowances of its row, both computed exactly from the
+  // estimates 0 that the first frame stored. Every vertex of the columns that pixels read
+  // must lie inside the rectangle of the source's outer pixel edges. With held_inside set,
+  // every estimate 0 of those columns must lie inside it as well.
+  vertex_t estimate0[MESH_VTX_Y][MESH_VTX_X];
+
+  task automatic row_limit_case(setup_t s, bit held_inside);
+    longint edge_x, edge_y;
+    int     last;
+    s.rs_en = 1'b0;
+    run_frame(0, s);
+    estimate0 = stored[0];
+    s.rs_en = 1'b1;
+    s.frame_id++;
+    run_frame(0, s);
+    edge_x = 256 * longint'(s.width) - 128;
+    edge_y = 256 * longint'(s.height) - 128;
+    last = last_read_column(s);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      longint x_ref[MESH_VTX_X];
+      longint y_ref[MESH_VTX_X];
+      longint low_x, high_x, low_y, high_y, left, right, up, down;
+      low_x  = edge_x;
+      high_x = -128;
+      low_y  = edge_y;
+      high_y = -128;
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        x_ref[i] = longint'(estimate0[j][i].x);
+        y_ref[i] = longint'(estimate0[j][i].y);
+        if (held_inside && i <= last) begin
+          check(x_ref[i] >= -128 && x_ref[i] <= edge_x && y_ref[i] >= -128 && y_ref[i] <= edge_y,
+                $sformatf("estimate 0 of vertex (%0d, %0d) at (%0d, %0d) outside the source", i,
+                          j, x_ref[i], y_ref[i]));
+        end
+        if (x_ref[i] < -128) x_ref[i] = -128;
+        if (x_ref[i] > edge_x) x_ref[i] = edge_x;
+        if (y_ref[i] < -128) y_ref[i] = -128;
+        if (y_ref[i] > edge_y) y_ref[i] = edge_y;
+        if (i <= last) begin
+          if (x_ref[i] < low_x) low_x = x_ref[i];
+          if (x_ref[i] > high_x) high_x = x_ref[i];
+          if (y_ref[i] < low_y) low_y = y_ref[i];
+          if (y_ref[i] > high_y) high_y = y_ref[i];
+        end
+      end
+      left  = low_x + 128;
+      right = edge_x - high_x;
+      up    = low_y + 128;
+      down  = edge_y - high_y;
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        longint x, y, dx, dy;
+        x  = longint'(stored[0][j][i].x);
+        y  = longint'(stored[0][j][i].y);
+        dx = x - x_ref[i];
+        dy = y - y_ref[i];
+        check(dx >= -left && dx <= right && dy >= -up && dy <= down,
+              $sformatf("vertex (%0d, %0d) shifted (%0d, %0d) from its reference, allowances left %0d right %0d up %0d down %0d",
+                        i, j, dx, dy, left, right, up, down));
+        if (i <= last) begin
+          check(x >= -128 && x <= edge_x && y >= -128 && y <= edge_y,
+                $sformatf("vertex (%0d, %0d) at (%0d, %0d) outside the source", i, j, x, y));
+        end
+      end
+    end
+  endtask
+
+  // The crop lies 200 pixels from the left edge and 150 from the bottom, and the readout
+  // turn moves the lower rows further than that toward both.
+  task automatic test_row_limit(bit lens);
+    setup_t s;
+    if (lens) begin
+      radial_table(0, 0, -0.05, 0.01, 800.0);
+      write_table(0, 0);
+    end
+    for (int f = 0; f < 2; f++) begin
+      s = limit_setup(2 * f + 1, 200.0, 350.0, 1600, 1000);
+      if (lens) begin
+        s.lens_en = 1'b1;
+        s.lens_bank = 0;
+        s.lens_scale_x = int'((64'd1 << 24) * 32 / s.width);
+        s.lens_scale_y = int'((64'd1 << 24) * 16 / s.height);
+        s.lens_pad = table_pad(0, 0);
+      end
+      s = readout_turn(s, (f == 0) ? 3.0e-8 : 4.5e-8, 1'b0, 1'b1, 0, MESH_VTX_Y - 1);
+      row_limit_case(s, 1'b1);
+    end
+    check(vertices_limited[0] > 10 * MESH_VTX_X && vertices_limited[3] > 10 * MESH_VTX_X,
+          $sformatf("only %0d vertices held at the left edge and %0d at the bottom",
+                    vertices_limited[0], vertices_limited[3]));
+    check(vertices_limited[0] < 2 * MESH_VTX_X * MESH_VTX_Y,
+          "every vertex held at the left edge");
+  endtask
+
+  // Vertex column 32 lies 24 output pixels past the crop, which ends 10 pixels from the right
+  // edge, so every row's estimate 0 there reaches past the edge and its reference lies on it.
+  // A turn to the right moves no vertex further right, and a turn to the left is held by the
+  // left edge alone. With an output of 260 pixels the cells are 9 pixels wide, pixels read
+  // columns 0 to 29, and columns 30 to 32 past the edge do not take the allowance.
+  task automatic test_row_limit_overhang();
+    setup_t s;
+    int     frame_id = 1;
+    int     limited_before;
+    for (int f = 0; f < 3; f++) begin
+      if (f < 2) begin
+        s = limit_setup(frame_id, 990.0, 250.0, 1000, 1000);
+      end else begin
+        s = limit_setup(frame_id, 1730.0, 250.0, 260, 1000);
+      end
+      s = readout_turn(s, 1.5e-8, f != 1, 1'b1, MESH_VTX_X - 1, MESH_VTX_Y - 1);
+      limited_before = vertices_limited[1];
+      row_limit_case(s, 1'b0);
+      frame_id += 2;
+      for (int j = 0; j < MESH_VTX_Y; j++) begin
+        check(longint'(estimate0[j][MESH_VTX_X-1].x) > 256 * longint'(s.width) - 128,
+              $sformatf("estimate 0 of vertex column 32 of row %0d inside the source", j));
+        if (f == 2) begin
+          check(longint'(estimate0[j][last_read_column(s)].x) < 256 * longint'(s.width) - 128
+                && longint'(estimate0[j][last_read_column(s) + 1].x) > 256 * longint'(s.width) - 128,
+                $sformatf("row %0d: estimates 0 of columns %0d and %0d not on both sides of the edge",
+                          j, last_read_column(s), last_read_column(s) + 1));
+        end
+      end
+      if (f != 1) begin
+        check(vertices_limited[1] - limited_before > 10 * MESH_VTX_X,
+              $sformatf("frame %0d: only %0d vertices held at the right edge", f,
+                        vertices_limited[1] - limited_before));
+      end
+    end
+    check(last_read_column(s) == 29, $sformatf("columns read up to %0d", last_read_column(s)));
+  endtask
+
+  // The frame's row budget binds where the stream's budget does not, and a row budget of
+  // zero, which the smoother gives where the margin is used up, holds every row at row 0's
+  // camera.
+  task automatic test_ll_row_budget();
+    setup_t s;
+    query_stream = 0;
+    expect_extrapolate = 1;
+    src_rate[0] = '{1.2e-9, -0.8e-9, 0.5e-9};
+    src_rate[1] = '{-0.6e-9, 1.1e-9, -0.9e-9};
+    for (int f = 0; f < 4; f++) begin
+      s = ll_setup(0, f + 1, 1, f % 2, 1'b1);
+      s.rs_en = (f < 2);
+      s.ll_step = $urandom_range(300000, 500000);
+      s.ll_budget = 60000;
+      s.row_budget_set = 1'b1;
+      s.row_budget = (f < 3) ? $urandom_range(1500, 3000) : 0;
+      s.q_scan = orientation_at(s.source, scan_time(s, 0));
+      run_frame(0, s);
+    end
+    check(rows_clamped > MESH_VTX_Y && rows_clamped < rows_own_camera,
+          $sformatf("%0d of %0d rows clamped", rows_clamped, rows_own_camera));
+    check(budget_events[0] >= rows_clamped - rows_near_limit
+          && budget_events[0] <= rows_clamped + rows_near_limit,
+          $sformatf("%0d budget events for %0d clamped rows, %0d near the limit", budget_events[0],
+                    rows_clamped, rows_near_limit));
+    $display("%s: %0d rows with their own camera, %0d clamped, %0d budget events", test_name,
+             rows_own_camera, rows_clamped, budget_events[0]);
+  endtask
+
+  // The frame's scan-out orientation is turned by nearly half a turn, either way, so every
+  // row's turn has a scalar part far below the floor and is clamped on every axis.
+  task automatic test_ll_half_turn();
+    setup_t s;
+    real    angle[4] = '{172.0, -176.0, 179.0, 184.0};
+    query_stream = 0;
+    expect_extrapolate = 1;
+    for (int f = 0; f < 4; f++) begin
+      s = ll_setup(0, f + 1, 1, f % 2, 1'b1);
+      s.rs_en = (f < 2);
+      s.ll_step = $urandom_range(300000, 500000);
+      s.ll_budget = $urandom_range(1500, 3000);
+      s.q_scan = qmul(orientation_at(s.source, scan_time(s, 0)),
+                      axis_angle($urandom_range(1, 1000) / 1000.0, $urandom_range(0, 2000) / 1000.0 - 1.0,
+                                 $urandom_range(0, 2000) / 1000.0 - 1.0, angle[f] * PI / 180.0));
+      run_frame(0, s);
+    end
+    check(rows_floored == rows_own_camera && rows_clamped == rows_own_camera
+          && rows_own_camera == 4 * MESH_VTX_Y,
+          $sformatf("%0d rows with their own camera, %0d below the floor, %0d clamped",
+                    rows_own_camera, rows_floored, rows_clamped));
+    check(budget_events[0] == rows_clamped,
+          $sformatf("%0d budget events for %0d clamped rows", budget_events[0], rows_clamped));
+    $display("%s: %0d rows below the floor, %0d budget events", test_name, rows_floored,
+             budget_events[0]);
+  endtask
+
   task automatic test_row_order();
     setup_t bulk, viewfinder, reread, other;
 
@@ -2189,6 +2560,8 @@ module tb_mesh;
     int rs_mode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mesh_accuracy";
     void'($value$plusargs("frames=%d", frames_per_stream));
+    void'($value$plusargs("orient_lat=%d", orient_lat));
+    void'($value$plusargs("ready_percent=%d", ready_percent));
     fo_lock = new(1);
     imu_cfg = '0;
     imu_cfg.giveup_limit = 24'hffffff;
@@ -2243,6 +2616,11 @@ module tb_mesh;
       "mesh_ll_accuracy": test_ll_accuracy();
       "mesh_ll_product_pace": test_product_pace(1'b0, 1'b1);
       "mesh_early_horizon": test_early_horizon();
+      "mesh_row_limit": test_row_limit(1'b0);
+      "mesh_row_limit_lens": test_row_limit(1'b1);
+      "mesh_row_limit_overhang": test_row_limit_overhang();
+      "mesh_ll_row_budget": test_ll_row_budget();
+      "mesh_ll_half_turn": test_ll_half_turn();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
@@ -2251,6 +2629,11 @@ module tb_mesh;
              worst_error, vertices_checked, queries);
     $display("%s: %0d vertices saturated, %0d behind the sensor", test_name, vertices_saturated,
              vertices_behind);
+    $display("%s: vertices held by the row limit left %0d, right %0d, up %0d, down %0d", test_name,
+             vertices_limited[0], vertices_limited[1], vertices_limited[2], vertices_limited[3]);
+    $display("%s: longest row job with rs_en %0d cycles, %0d with the row camera, %0d and %0d with the lens table (query latency %0d)",
+             test_name, longest_row_job[0][0], longest_row_job[1][0], longest_row_job[0][1],
+             longest_row_job[1][1], orient_lat);
     if (failed > 0) begin
       $display("%s: vertices beyond the tolerance by stream: %0d %0d %0d %0d", test_name,
                vertices_off[0], vertices_off[1], vertices_off[2], vertices_off[3]);
