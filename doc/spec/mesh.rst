@@ -63,7 +63,7 @@ are:
   acceptance time minus the group delay.
 * ``A`` covers the ingress and the history commit (under 200 cycles), a row job
   of another stream already running and the row job itself, each at most
-  1,750 cycles with ``rs_en`` set, or 1,900 with a late-latch virtual camera
+  about 1,750 cycles with ``rs_en`` set, also with a late-latch virtual camera
   of its own (see `Scheduling of row jobs`_ and Late latch).
 
 With the rule met, the vertex row is stored before the band's last row reaches
@@ -111,7 +111,7 @@ Two other settings bound the wait for a vertex row:
   and later of either stream up to 639,632 and 381,584. A limit of 1,000,000
   cycles (``0x0F_4240``) covers them.
 * At the start of a frame, rows 0 and 1 are stored two row jobs (at most
-  3,400 cycles) after the frame orientation is accepted. The lead puts the
+  about 3,500 cycles) after the frame orientation is accepted. The lead puts the
   smoother's horizon (``time - lead``) in the past as well, so the smoother does
   not wait for gyro data either. A frame that starts at the source SOF releases
   the last row of its first band at least ``16 scale_y`` line times later
@@ -274,6 +274,22 @@ change shape there. The image keeps the part of the rolling-shutter skew that
 did not fit. With ``rs_en`` clear the vertex is estimate 0 and nothing is
 limited.
 
+Implementation
+^^^^^^^^^^^^^^
+
+The query step of iteration 1 reads estimate 0 of every column. The engine
+clamps it into the source there, writes it as the column's reference into a
+column RAM of its own (33 words of 48 bits) and gathers the four extremes over
+the columns that pixels read, which are those with ``u`` below ``out_w +
+cell_w``. The allowances are registered from the extremes, which are complete
+long before the end of the row.
+
+A row with ``rs_en`` set ends with a limit step, which reads estimate 2 and the
+reference of each column, holds the shift to the allowances and stores the
+vertex 5 cycles after issue, in place of the last dot or lens step. Only its
+own store is then in flight, so the drain after it takes 5 cycles instead of
+27, and the limit adds 11 cycles to the row job.
+
 Horizons
 ~~~~~~~~
 
@@ -347,7 +363,7 @@ only ready rows are started. A following viewfinder needs 17 row jobs a
 frame, which at the product load is a small share of the engine (see
 `Viewfinder lead`_).
 
-A row job takes at most about 1,600 cycles plus the query latency twice when
+A row job takes at most about 1,610 cycles plus the query latency twice when
 ``rs_en`` is set, and about 800 cycles otherwise.
 
 Write interface and ring
@@ -501,10 +517,13 @@ A row with its own virtual camera adds one query and one rotation build to
 the row job. Every query takes ``Q_LAT`` = 56 cycles, 24 more than the lookup
 and nlerp alone, so a row job with ``rs_en`` set takes about 50 cycles more
 whether or not late latch is on, against a consumer that needs about 50,000
-cycles per cell row. By this estimate a row
-job with ``rs_en`` set takes up to about 1,750 cycles, and about 1,900 with a
-virtual camera of its own, which ``A`` of the viewfinder lead rule covers
-(6,000 cycles with the lens table). The latency is the same with ``ll_en``
+cycles per cell row. By this estimate a row job with ``rs_en`` set takes up
+to about 1,750 cycles, also with a virtual camera of its own, because the
+camera is built while the engine runs its first steps (Implementation below).
+With ``Q_LAT`` = 56 and a query port that is always ready, the mesh testbench
+measures 1,725 cycles for such a row job with or without a camera, the row
+limit included, and 1,824 with the lens table. ``A`` of the viewfinder lead
+rule covers them (6,000 cycles with the lens table). The latency is the same with ``ll_en``
 clear, so the values, not the cycles, are those of the engine without late
 latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
 
