@@ -64,7 +64,8 @@ are:
 * ``A`` covers the ingress and the history commit (under 200 cycles), a row job
   of another stream already running and the row job itself, each at most
   about 1,750 cycles with ``rs_en`` set, also with a late-latch virtual camera
-  of its own (see `Scheduling of row jobs`_ and Late latch).
+  of its own, and about 1,850 when the query port takes a request only every
+  other cycle (see `Scheduling of row jobs`_ and Late latch).
 
 With the rule met, the vertex row is stored before the band's last row reaches
 its exposure midpoint, which is half an exposure before the producer can
@@ -287,7 +288,7 @@ long before the end of the row.
 A row with ``rs_en`` set ends with a limit step, which reads estimate 2 and the
 reference of each column, holds the shift to the allowances and stores the
 vertex 5 cycles after issue, in place of the last dot or lens step. Only its
-own store is then in flight, so the drain after it takes 5 cycles instead of
+own store is then in flight, so the drain after it waits 5 cycles instead of
 27, and the limit adds 11 cycles to the row job.
 
 Horizons
@@ -522,10 +523,11 @@ to about 1,750 cycles, also with a virtual camera of its own, because the
 camera is built while the engine runs its first steps (Implementation below).
 With ``Q_LAT`` = 56 and a query port that is always ready, the mesh testbench
 measures 1,725 cycles for such a row job with or without a camera, the row
-limit included, and 1,824 with the lens table. ``A`` of the viewfinder lead
-rule covers them (6,000 cycles with the lens table). The latency is the same with ``ll_en``
-clear, so the values, not the cycles, are those of the engine without late
-latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
+limit included, and 1,824 with the lens table. With the port ready half the
+time it measures 1,824 without a camera and 1,813 with one. ``A`` of the
+viewfinder lead rule covers them (6,000 cycles with the lens table). The
+latency is the same with ``ll_en`` clear, so the values, not the cycles, are
+those of the engine without late latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
 
 .. code-block:: text
 
