@@ -278,9 +278,10 @@ limited.
 Implementation
 ^^^^^^^^^^^^^^
 
-The query step of iteration 1 reads estimate 0 of every column. The engine
-clamps it into the source there, writes it as the column's reference into a
-column RAM of its own (33 words of 48 bits) and gathers the four extremes over
+The row limit is placed in ``kv_mesh_limit`` inside the engine. The query step
+of iteration 1 reads estimate 0 of every column. The row limit clamps it into
+the source there, writes it as the column's reference into a column RAM of its
+own (33 words of 48 bits) and gathers the four extremes over
 the columns that pixels read, which are those with ``u`` below ``out_w +
 cell_w``. The allowances are registered from the extremes, which are complete
 long before the end of the row.

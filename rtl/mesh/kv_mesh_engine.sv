@@ -473,8 +473,6 @@ module kv_mesh_engine
   logic        [  COORD_W-1:0] s2_ys_r;
   logic                        s2_capture_r;
   logic                        s2_read_col_r;
-  vertex_t                     s2_ref_r;
-  vertex_t                     ref_rdata;
 
   // Row estimate of a query, clamped to the source.
   logic signed [   WORD_W-1:0] ys_estimate;
@@ -516,7 +514,6 @@ module kv_mesh_engine
     s2_store_r <= s1_store_r;
     s2_row_q8_r <= row_q8_nxt;
     s2_ys_r <= reg_rdata[REG_YS][COORD_W-1:0];
-    s2_ref_r <= ref_rdata;
     s2_read_col_r <= s1_read_col_r;
     for (int k = 0; k < NUM_SLOTS; k++) begin
       s2_a_r[k] <= operand(s1_instr_r.a[k]);
@@ -685,188 +682,35 @@ module kv_mesh_engine
   assign o_lens_cell_bank   = lens_bank_r;
 
   // ROW LIMIT
-  // Estimate 0 of each column is taken while the query step of iteration 1 reads it, and
-  // clamped into the source as the column's reference. The extremes of the references
-  // over the columns that pixels read give the row's allowances, and the limit step holds
-  // each shift from the reference to them and stores the vertex.
-  logic signed [DELTA_W-1:0] edge_x;
-  logic signed [DELTA_W-1:0] edge_y;
-  logic signed [DELTA_W-1:0] capture_x;
-  logic signed [DELTA_W-1:0] capture_y;
-  logic                      c1_capture_r;
-  logic                      c1_read_col_r;
-  logic        [  COL_W-1:0] c1_col_r;
-  vertex_t                   c1_ref_r;
-  logic signed [COORD_W-1:0] low_x_r;
-  logic signed [COORD_W-1:0] high_x_r;
-  logic signed [COORD_W-1:0] low_y_r;
-  logic signed [COORD_W-1:0] high_y_r;
-  logic signed [DELTA_W-1:0] left_neg_r;  // -left
-  logic signed [DELTA_W-1:0] right_r;
-  logic signed [DELTA_W-1:0] up_neg_r;  // -up
-  logic signed [DELTA_W-1:0] down_r;
+  // The query step of iteration 1 captures the references, and the limit step stores the
+  // vertex in place of the last dot or lens step.
   logic                      limit_issue;
-
-  // outer pixel edges, at -128 and 256 size - 128
-  assign edge_x = DELTA_W'({width_r, 8'd0}) - DELTA_W'(128);
-  assign edge_y = DELTA_W'({height_r, 8'd0}) - DELTA_W'(128);
-  assign capture_x = DELTA_W'($signed(s2_aux_r[COORD_W-1:0]));
-  assign capture_y = DELTA_W'($signed(s2_ys_r));
-
-  // reference, estimate 0 clamped into the source
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_capture_r <= 1'b0;
-    end else begin
-      c1_capture_r <= s2_capture_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    c1_read_col_r <= s2_read_col_r;
-    c1_col_r      <= s2_col_r;
-    if (capture_x < -DELTA_W'(128)) begin
-      c1_ref_r.x <= -COORD_W'(128);
-    end else if (capture_x > edge_x) begin
-      c1_ref_r.x <= COORD_W'(edge_x);
-    end else begin
-      c1_ref_r.x <= COORD_W'(capture_x);
-    end
-    if (capture_y < -DELTA_W'(128)) begin
-      c1_ref_r.y <= -COORD_W'(128);
-    end else if (capture_y > edge_y) begin
-      c1_ref_r.y <= COORD_W'(edge_y);
-    end else begin
-      c1_ref_r.y <= COORD_W'(capture_y);
-    end
-  end
-
-  kv_ram_1r1w #(
-      .WIDTH(VERTEX_W),
-      .DEPTH(NUM_COLS)
-  ) u_reference (
-      .i_clk    (i_clk),
-      .i_wr_en  (c1_capture_r),
-      .i_wr_addr(c1_col_r),
-      .i_wr_data(c1_ref_r),
-      .i_rd_en  (issue),
-      .i_rd_addr(col_r),
-      .o_rd_data(ref_rdata)
-  );
-
-  // extremes over the columns that pixels read, of which column 0 is the first
-  always_ff @(posedge i_clk) begin
-    if (c1_capture_r && c1_read_col_r) begin
-      if ((c1_col_r == '0) || ($signed(c1_ref_r.x) < low_x_r)) begin
-        low_x_r <= c1_ref_r.x;
-      end
-      if ((c1_col_r == '0) || ($signed(c1_ref_r.x) > high_x_r)) begin
-        high_x_r <= c1_ref_r.x;
-      end
-      if ((c1_col_r == '0) || ($signed(c1_ref_r.y) < low_y_r)) begin
-        low_y_r <= c1_ref_r.y;
-      end
-      if ((c1_col_r == '0) || ($signed(c1_ref_r.y) > high_y_r)) begin
-        high_y_r <= c1_ref_r.y;
-      end
-    end
-  end
-
-  // The extremes are complete long before the limit step, so the allowances follow
-  // them without an enable. The references lie inside the source, so no allowance is
-  // negative.
-  always_ff @(posedge i_clk) begin
-    left_neg_r <= -(DELTA_W'(low_x_r) + DELTA_W'(128));
-    right_r    <= edge_x - DELTA_W'(high_x_r);
-    up_neg_r   <= -(DELTA_W'(low_y_r) + DELTA_W'(128));
-    down_r     <= edge_y - DELTA_W'(high_y_r);
-  end
+  logic                      limit_store;
+  logic    [      COL_W-1:0] limit_col;
+  logic    [RING_ADDR_W-1:0] limit_addr;
+  vertex_t                   limit_vtx;
 
   assign limit_issue = s2_valid_r && (s2_op_r == OP_LIMIT);
 
-  // shift from the reference
-  logic                      l1_valid_r;
-  logic                      l1_read_col_r;
-  logic        [  COL_W-1:0] l1_col_r;
-  vertex_t                   l1_ref_r;
-  logic signed [DELTA_W-1:0] l1_shift_x_r;
-  logic signed [DELTA_W-1:0] l1_shift_y_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      l1_valid_r <= 1'b0;
-    end else begin
-      l1_valid_r <= limit_issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    l1_col_r      <= s2_col_r;
-    l1_read_col_r <= s2_read_col_r;
-    l1_ref_r      <= s2_ref_r;
-    l1_shift_x_r  <= DELTA_W'($signed(s2_aux_r[COORD_W-1:0])) - DELTA_W'($signed(s2_ref_r.x));
-    l1_shift_y_r  <= DELTA_W'($signed(s2_ys_r)) - DELTA_W'($signed(s2_ref_r.y));
-  end
-
-  // shift held to the allowances
-  logic                      l2_valid_r;
-  logic                      l2_read_col_r;
-  logic        [  COL_W-1:0] l2_col_r;
-  vertex_t                   l2_ref_r;
-  logic signed [DELTA_W-1:0] l2_shift_x_r;
-  logic signed [DELTA_W-1:0] l2_shift_y_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      l2_valid_r <= 1'b0;
-    end else begin
-      l2_valid_r <= l1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    l2_col_r <= l1_col_r;
-    l2_read_col_r <= l1_read_col_r;
-    l2_ref_r <= l1_ref_r;
-    if (l1_shift_x_r < left_neg_r) begin
-      l2_shift_x_r <= left_neg_r;
-    end else if (l1_shift_x_r > right_r) begin
-      l2_shift_x_r <= right_r;
-    end else begin
-      l2_shift_x_r <= l1_shift_x_r;
-    end
-    if (l1_shift_y_r < up_neg_r) begin
-      l2_shift_y_r <= up_neg_r;
-    end else if (l1_shift_y_r > down_r) begin
-      l2_shift_y_r <= down_r;
-    end else begin
-      l2_shift_y_r <= l1_shift_y_r;
-    end
-  end
-
-  // The held vertex lies between the reference and estimate 2 or inside the source edges,
-  // so it fits the coordinate format.
-  logic                      limit_store_r;
-  logic                      limit_read_col_r;
-  logic    [      COL_W-1:0] limit_col_r;
-  logic    [RING_ADDR_W-1:0] limit_addr_r;
-  vertex_t                   limit_vtx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      limit_store_r <= 1'b0;
-    end else begin
-      limit_store_r <= l2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    limit_col_r <= l2_col_r;
-    limit_read_col_r <= l2_read_col_r;
-    limit_addr_r <= ring_base_r + RING_ADDR_W'(l2_col_r);
-    limit_vtx_r.x <= COORD_W'(DELTA_W'($signed(l2_ref_r.x)) + l2_shift_x_r);
-    limit_vtx_r.y <= COORD_W'(DELTA_W'($signed(l2_ref_r.y)) + l2_shift_y_r);
-  end
+  kv_mesh_limit u_limit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_width    (width_r),
+      .i_height   (height_r),
+      .i_addr_base(ring_base_r),
+      .i_rd_en    (issue),
+      .i_rd_col   (col_r),
+      .i_capture  (s2_capture_r),
+      .i_issue    (limit_issue),
+      .i_col      (s2_col_r),
+      .i_read_col (s2_read_col_r),
+      .i_x        (s2_aux_r[COORD_W-1:0]),
+      .i_y        (s2_ys_r),
+      .o_store    (limit_store),
+      .o_col      (limit_col),
+      .o_addr     (limit_addr),
+      .o_vtx      (limit_vtx)
+  );
 
   // VERTEX STORE
   // The store comes from the limit step on a rolling-shutter row, and otherwise from the
@@ -878,10 +722,10 @@ module kv_mesh_engine
   vertex_t                   store_vtx;
 
   always_comb begin
-    if (limit_store_r) begin
-      store_col  = limit_col_r;
-      store_addr = limit_addr_r;
-      store_vtx  = limit_vtx_r;
+    if (limit_store) begin
+      store_col  = limit_col;
+      store_addr = limit_addr;
+      store_vtx  = limit_vtx;
     end else if (lens_store) begin
       store_col   = lens_col;
       store_addr  = ring_base_r + RING_ADDR_W'(lens_col);
@@ -895,7 +739,7 @@ module kv_mesh_engine
     end
   end
 
-  assign o_store_valid    = (wb_store_r || lens_store || limit_store_r) && !cancel_r;
+  assign o_store_valid    = (wb_store_r || lens_store || limit_store) && !cancel_r;
   assign o_store.stream   = job_r.stream;
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;
@@ -940,26 +784,9 @@ module kv_mesh_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lens_issue |-> lens_en_r);
   a_limit_only_rolling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_issue |-> rs_en_r);
-  a_limit_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    limit_issue |-> ##(LIMIT_LAT-2) limit_store_r);
   a_one_limit_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    limit_store_r |-> !(lens_store || wb_store_r));
-  // Every vertex of a column that pixels read is stored inside the source edges.
-  logic signed [DELTA_W-1:0] limit_x;
-  logic signed [DELTA_W-1:0] limit_y;
-
-  assign limit_x = DELTA_W'($signed(limit_vtx_r.x));
-  assign limit_y = DELTA_W'($signed(limit_vtx_r.y));
-
-  a_limit_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    limit_store_r && limit_read_col_r |-> (limit_x >= -DELTA_W'(128)) && (limit_x <= edge_x)
-    && (limit_y >= -DELTA_W'(128)) && (limit_y <= edge_y));
-  a_allowances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    limit_issue |-> (left_neg_r <= 0) && (right_r >= 0) && (up_neg_r <= 0) && (down_r >= 0));
+    limit_store |-> !(lens_store || wb_store_r));
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ rtl/mesh/kv_mesh_pkg.sv
 rtl/mesh/kv_mesh_dot.sv
 rtl/mesh/kv_mesh_query.sv
 rtl/mesh/kv_mesh_camera.sv
+rtl/mesh/kv_mesh_limit.sv
 rtl/mesh/kv_mesh_engine.sv
 rtl/mesh/kv_mesh_sched.sv
 rtl/mesh/kv_mesh_ring.sv
