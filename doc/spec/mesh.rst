@@ -18,7 +18,7 @@ The row scheduler and the horizons are in ``kv_mesh_sched`` and the ring in
 holds the column registers, and passes dot steps to the shared multipliers
 and the round stages (``kv_mesh_dot``) and query steps to the query time and
 queue (``kv_mesh_query``). The per-row virtual camera of Late latch is built
-in ``kv_mesh_camera``.
+in ``kv_mesh_camera``, and the row limit in ``kv_mesh_limit``.
 
 Viewfinder lead
 ~~~~~~~~~~~~~~~
@@ -265,8 +265,8 @@ every output pixel is placed by bilinear interpolation between four such
 vertices (Coordinate interpolation), so its source point lies inside the
 source. The references differ from the estimates 0 only where those lie
 outside the source. That happens at rest only for a vertex past the crop's
-last pixel (vertex row 16, or vertex column ``I``) with less room left by the
-clamp than its overhang, and it pulls that vertex onto the edge. The
+last pixel (vertex row 16, or a vertex column from ``I`` on) with less room
+left by the clamp than its overhang, and it pulls that vertex onto the edge. The
 allowances are common to the row, so a row whose readout shift fits is stored
 as the solve gives it, and in a row whose shift does not fit every vertex's shift is cut to the
 common allowance, so the outermost vertex stops on the edge. Vertices whose
@@ -568,7 +568,7 @@ drop or frame start cuts before its camera is done counts no event.
 
 At the product load of the pacing test, with late latch on the viewfinder,
 stabilization off, the display timing of the 120 Hz tests and the source
-horizons binding, the engine is busy 0.85% of the frame, the same as without
+horizons binding, the engine is busy 0.86% of the frame, the same as without
 late latch (``mesh_ll_product_pace`` and ``mesh_product_pace``).
 
 The mesh testbench covers late latch with these tests:
@@ -754,7 +754,7 @@ over the undistorted one. The next iteration's query therefore takes the
 distorted row, and the last lens step stores the vertex in the ring instead
 of the last dot step. Each lens step adds 33 cycles to a row job, three per
 job with ``rs_en`` set. At the product load of the pacing test the engine is
-busy 0.90% of the frame with a barrel table and 0.85% without
+busy 0.91% of the frame with a barrel table and 0.86% without
 (``mesh_lens_product_pace`` and ``mesh_product_pace`` in ``make test``).
 
 Accuracy with the table
