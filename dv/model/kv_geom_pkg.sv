@@ -990,6 +990,7 @@ package kv_geom_pkg;
     real    fy;
     real    cx;
     real    cy;
+    longint width;  // source size, for the row limit
     longint height;
     longint line_time;
     longint exposure;
@@ -1178,7 +1179,8 @@ package kv_geom_pkg;
     // Whole solve of one vertex against an orientation history: estimate 0 at q_frame and, with
     // rs_en, two iterations whose query rows come from the previous distorted estimate.
     // With late latch the queries carry the row's horizon H_ll(j) and are extrapolated past it,
-    // and q_v is the row's own camera where it has one (row_camera).
+    // and q_v is the row's own camera where it has one (row_camera). The result is estimate 2,
+    // which solve_row then limits with the rest of its row.
     static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
                                int newest, quat_r q_v, quat_r q_frame, int i, int j,
                                output longint xs, output longint ys, input bit give_up = 0);
@@ -1193,6 +1195,71 @@ package kv_geom_pkg;
                                 give_up, cfg.ll_span, early, late, extrapolated, limited);
         else q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
         project(cfg, q_v, q_m, i, j, xs, ys, xr, yr);
+      end
+    endfunction
+
+    // ROW LIMIT
+    // Estimates 0 of vertex row j as stored, with the frame orientation.
+    static function void row_estimates(mesh_cfg_t cfg, quat_r q_v, quat_r q_frame, int j,
+                                       output longint x0[33], output longint y0[33]);
+      for (int i = 0; i <= 32; i++) begin
+        real xr, yr;
+        project(cfg, q_v, q_frame, i, j, x0[i], y0[i], xr, yr);
+      end
+    endfunction
+
+    // Room of a row toward the left, right, top and bottom source edges, raw 8 fraction bits.
+    static function void allowances(mesh_cfg_t cfg, longint x0[33], longint y0[33],
+                                    output longint left, output longint right,
+                                    output longint up, output longint down);
+      longint x_min, x_max, y_min, y_max;
+      if (cfg.width <= 0 || cfg.height <= 0)
+        $fatal(1, "row limit with a source of %0dx%0d", cfg.width, cfg.height);
+      x_min = x0[0];
+      x_max = x0[0];
+      y_min = y0[0];
+      y_max = y0[0];
+      for (int i = 1; i <= 32; i++) begin
+        if (x0[i] < x_min) x_min = x0[i];
+        if (x0[i] > x_max) x_max = x0[i];
+        if (y0[i] < y_min) y_min = y0[i];
+        if (y0[i] > y_max) y_max = y0[i];
+      end
+      left = x_min + 128;
+      right = cfg.width * 256 - 128 - x_max;
+      up = y_min + 128;
+      down = cfg.height * 256 - 128 - y_max;
+      if (left < 0) left = 0;
+      if (right < 0) right = 0;
+      if (up < 0) up = 0;
+      if (down < 0) down = 0;
+    endfunction
+
+    // Estimate 2 moved from estimate 0 by at most the room on each side.
+    static function longint limited(longint estimate0, longint estimate2, longint low,
+                                    longint high);
+      longint shift;
+      shift = estimate2 - estimate0;
+      if (shift < -low) shift = -low;
+      if (shift > high) shift = high;
+      return estimate0 + shift;
+    endfunction
+
+    // Whole solve of vertex row j: every vertex by solve_vertex, and with rs_en the row limit on
+    // the stored values. Clearing limit gives estimate 2 as it was before the limit.
+    static function void solve_row(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
+                                   int newest, quat_r q_v, quat_r q_frame, int j,
+                                   output longint xs[33], output longint ys[33],
+                                   input bit give_up = 0, input bit limit = 1);
+      longint x0[33], y0[33], left, right, up, down;
+      for (int i = 0; i <= 32; i++)
+        solve_vertex(cfg, rs_en, orient, source, newest, q_v, q_frame, i, j, xs[i], ys[i], give_up);
+      if (!rs_en || !limit) return;
+      row_estimates(cfg, q_v, q_frame, j, x0, y0);
+      allowances(cfg, x0, y0, left, right, up, down);
+      for (int i = 0; i <= 32; i++) begin
+        xs[i] = limited(x0[i], xs[i], left, right);
+        ys[i] = limited(y0[i], ys[i], up, down);
       end
     endfunction
   endclass

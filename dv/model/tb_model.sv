@@ -1258,6 +1258,192 @@ module tb_model;
       for (int rs = 0; rs < 2; rs++) ll_tilt(eis, rs);
   endtask
 
+  // ROW LIMIT TEST
+  // A still frame and, after 20 ms of yaw, a frame whose correction the smoother clamps, read
+  // out while the yaw goes on. The sweep covers margins of 25 to 40 pixels on a centred 256-pixel
+  // crop with one spare pixel each side, crop half fields of 28 to 36 degrees and 12 to 15 rad/s
+  // either way. Every limited vertex must lie inside the source, and without the limit some
+  // must not, so the sweep reaches the rule.
+  localparam int RL_PERIOD = 150;
+  localparam int RL_LINE_TIME = 20;
+  localparam int RL_EXPOSURE = 400;
+  localparam int RL_PAN_BEFORE = 20000;
+  localparam int RL_PAN_AFTER = 8760;
+  localparam int RL_OUT = 256;
+
+  function automatic int rl_beyond(longint x, longint y, longint size);
+    longint high, beyond;
+    high = size * 256 - 128;
+    beyond = 0;
+    if (-128 - x > beyond) beyond = -128 - x;
+    if (x - high > beyond) beyond = x - high;
+    if (-128 - y > beyond) beyond = -128 - y;
+    if (y - high > beyond) beyond = y - high;
+    return int'(beyond);
+  endfunction
+
+  // Allowances and the limit on hand-made rows.
+  task automatic rl_rule();
+    mesh_cfg_t cfg;
+    longint x0[33], y0[33], left, right, up, down;
+    cfg.width = 100;
+    cfg.height = 50;
+    for (int i = 0; i <= 32; i++) begin
+      x0[i] = 256 * (10 + 2 * i);
+      y0[i] = 256 * 20 + i;
+    end
+    kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+    check(left == 2688 && right == 25600 - 128 - 18944 && up == 5248 &&
+          down == 12800 - 128 - 5152,
+          $sformatf("allowances (%0d, %0d, %0d, %0d)", left, right, up, down));
+    check(kv_mesh_model::limited(1000, 600, 300, 50) == 700 &&
+              kv_mesh_model::limited(1000, 1200, 300, 50) == 1050 &&
+              kv_mesh_model::limited(1000, 990, 300, 50) == 990,
+          "limit of one axis");
+    // A row already past an edge moves no further toward it, and a marker counts as a vertex.
+    x0[32] = 25700;
+    y0[5] = kv_mesh_model::COORD_MIN;
+    kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+    check(right == 0 && up == 0, $sformatf("past an edge: right %0d, up %0d", right, up));
+    check(kv_mesh_model::limited(x0[32], x0[32] + 40, left, right) == x0[32] &&
+              kv_mesh_model::limited(x0[32], x0[32] - 40, left, right) == x0[32] - 40,
+          "a row past the right edge");
+  endtask
+
+  task automatic rl_case(int margin, real half_field_deg, real yaw, output int held,
+                         output int outside_limited, output int outside_free, output int worst_free);
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    kv_smoother_model smoother;
+    smooth_cfg_t cfg;
+    mesh_cfg_t mesh;
+    quat_r q_m[2], q_v;
+    bit clamped[2], valid, near_index, near_clamp, ref_valid;
+    quat_r q_ref;
+    longint sof[2];
+    int size, samples, outside_zero;
+    size = RL_OUT + 2 * margin + 2;
+    sof[0] = 1006000 - RL_EXPOSURE;
+    sof[1] = sof[0] + longint'(size) * RL_LINE_TIME + RL_PAN_BEFORE;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.period = RL_PERIOD;
+    gen.add_pan(real'(sof[0] + RL_EXPOSURE + size * RL_LINE_TIME - gen.origin) * 1.0e-6,
+                real'(sof[1] + RL_EXPOSURE + RL_PAN_AFTER - gen.origin) * 1.0e-6, 0.0, yaw, 0.0);
+    model = new();
+    model.group_delay = 100;
+    model.gap_limit = 190;
+    model.tick_scale = 64'd281474977;
+    for (int i = 0; i < 3; i++) model.bias[i] = 0;
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 9; k++) model.mount[s][k] = (k % 4 == 0) ? 65536 : 0;
+    samples = int'((sof[1] + 20000 - gen.origin) / RL_PERIOD);
+    for (int k = 0; k < samples; k++) begin
+      int raw[3];
+      real t;
+      t = real'(k * gen.period) * gen.tick_seconds;
+      for (int i = 0; i < 3; i++) raw[i] = int'(longint'($floor(gen.rate(i, t) * 1048576.0 + 0.5)));
+      model.add_sample(gen.due_at(k) + 1, raw, k & 16'hFFFF);
+    end
+
+    cfg = clamp_cfg(size, RL_OUT, 1.0, half_field_deg, margin);
+    cfg.coef = '{default: 1.0 / 256.0};
+    cfg.horizon_lock = 0;
+    smoother = new();
+    for (int f = 0; f < 2; f++) begin
+      longint t;
+      int newest;
+      bit early, late;
+      t = sof[f] + RL_EXPOSURE / 2;
+      newest = model.index_at(t) + 1;
+      q_m[f] = model.query(0, t, t, newest, early, late);
+      q_v = smoother.step(0, q_m[f], cfg, 0, 0, clamped[f], valid, near_index, near_clamp, q_ref,
+                          ref_valid);
+      smoother.accept(0, q_v, q_ref, ref_valid);
+    end
+    check(!clamped[0] && clamped[1],
+          $sformatf("margin %0d half field %.0f yaw %.0f: frames clamped %0d %0d", margin,
+                    half_field_deg, yaw, clamped[0], clamped[1]));
+
+    mesh.fx = cfg.fx;
+    mesh.fy = cfg.fy;
+    mesh.cx = cfg.cx;
+    mesh.cy = cfg.cy;
+    mesh.width = size;
+    mesh.height = size;
+    mesh.line_time = RL_LINE_TIME;
+    mesh.exposure = RL_EXPOSURE;
+    mesh.sof_stamp = sof[1];
+    mesh.crop_x = longint'(cfg.crop_x * 256.0);
+    mesh.crop_y = longint'(cfg.crop_y * 256.0);
+    mesh.scale_x = 65536;
+    mesh.scale_y = 65536;
+    mesh.margin_y = margin;
+    mesh.out_w = RL_OUT;
+    mesh.out_h = RL_OUT;
+    mesh.lead = 0;
+    mesh.lens_en = 0;
+    held = 0;
+    outside_limited = 0;
+    outside_free = 0;
+    outside_zero = 0;
+    worst_free = 0;
+    for (int j = 0; j <= 16; j++) begin
+      longint xs[33], ys[33], xf[33], yf[33], x0[33], y0[33];
+      int newest;
+      newest = model.index_at(kv_mesh_model::horizon(mesh, j)) + 1;
+      kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xs, ys);
+      kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xf, yf, 0, 0);
+      kv_mesh_model::row_estimates(mesh, q_v, q_m[1], j, x0, y0);
+      for (int i = 0; i <= 32; i++) begin
+        int beyond;
+        if (xs[i] != xf[i] || ys[i] != yf[i]) held++;
+        if (rl_beyond(x0[i], y0[i], size) > 0) outside_zero++;
+        if (rl_beyond(xs[i], ys[i], size) > 0) outside_limited++;
+        beyond = rl_beyond(xf[i], yf[i], size);
+        if (beyond > 0) outside_free++;
+        if (beyond > worst_free) worst_free = beyond;
+      end
+    end
+    check(outside_zero == 0,
+          $sformatf("margin %0d half field %.0f yaw %.0f: %0d estimates 0 outside the source",
+                    margin, half_field_deg, yaw, outside_zero));
+    check(outside_limited == 0,
+          $sformatf("margin %0d half field %.0f yaw %.0f: %0d limited vertices outside the source",
+                    margin, half_field_deg, yaw, outside_limited));
+  endtask
+
+  task automatic run_row_limit();
+    int cases, reached, held_total, free_total, worst;
+    rl_rule();
+    cases = 0;
+    reached = 0;
+    held_total = 0;
+    free_total = 0;
+    worst = 0;
+    for (int margin = 25; margin <= 40; margin += 5)
+      for (int half = 28; half <= 36; half += 4)
+        for (int k = 0; k < 4; k++) begin
+          real yaw;
+          int held, outside_limited, outside_free, worst_free;
+          yaw = (k < 2) ? -15.0 + 3.0 * k : 12.0 + 3.0 * (k - 2);
+          rl_case(margin, real'(half), yaw, held, outside_limited, outside_free, worst_free);
+          $display("%s: margin %0d half field %0d yaw %5.1f: %3d vertices held, %3d outside without the limit (worst %.2f pixel), %0d with it",
+                   test_name, margin, half, yaw, held, outside_free, real'(worst_free) / 256.0,
+                   outside_limited);
+          cases++;
+          if (outside_free > 0) reached++;
+          held_total += held;
+          free_total += outside_free;
+          if (worst_free > worst) worst = worst_free;
+        end
+    $display("%s: %0d cases, %0d leave the source without the limit, worst %.2f pixel", test_name,
+             cases, reached, real'(worst) / 256.0);
+    check(reached > cases / 2 && held_total > 0,
+          $sformatf("only %0d of %0d cases leave the source without the limit (%0d vertices held)",
+                    reached, cases, held_total));
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     case (test_name)
@@ -1267,6 +1453,7 @@ module tb_model;
       "model_ll": run_ll();
       "model_projection": run_projection();
       "model_clamp": run_clamp();
+      "model_row_limit": run_row_limit();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();

@@ -1122,6 +1122,7 @@ package kv_sb_pkg;
       cfg.fy = frame.src.fy_real();
       cfg.cx = frame.src.cx_real();
       cfg.cy = frame.src.cy_real();
+      cfg.width = frame.src.width;
       cfg.height = frame.src.height;
       cfg.line_time = frame.src.line_time;
       cfg.exposure = frame.src.exposure;
@@ -1153,6 +1154,7 @@ package kv_sb_pkg;
       kv_frame_state frame;
       mesh_cfg_t cfg;
       longint xs, ys, horizon, dx, dy;
+      longint x0[33], y0[33], left, right, up, down;
       real xr, yr;
       int i, j;
       bit queries, give_up;
@@ -1201,7 +1203,8 @@ package kv_sb_pkg;
         end
       end
 
-      // Solve with the model's own orientation history, seen as the design's query saw it.
+      // Solve with the model's own orientation history, seen as the design's query saw it, and
+      // limit the vertex by its row.
       kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs, ys, xr, yr);
       if (frame.cfg.rs_en) begin
         string view_key;
@@ -1221,6 +1224,12 @@ package kv_sb_pkg;
           else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
           kv_mesh_model::project(cfg, q_row, q_m, i, j, xs, ys, xr, yr);
         end
+        // A held vertex carries the errors of two estimates 0, its own and the row's outermost
+        // one, each a rounding step or two, well inside VERTEX_LIMIT.
+        kv_mesh_model::row_estimates(cfg, q_row, frame.q_frame, j, x0, y0);
+        kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+        xs = kv_mesh_model::limited(x0[i], xs, left, right);
+        ys = kv_mesh_model::limited(y0[i], ys, up, down);
       end
       dx = longint'(wr.vtx.x) - xs;
       dy = longint'(wr.vtx.y) - ys;
@@ -1256,6 +1265,10 @@ package kv_sb_pkg;
                                        answer.req.span_limit));
           kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
+        kv_mesh_model::row_estimates(cfg, q_row_answers, frame.q_frame, j, x0, y0);
+        kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+        xs = kv_mesh_model::limited(x0[i], xs, left, right);
+        ys = kv_mesh_model::limited(y0[i], ys, up, down);
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
         dx = longint'(wr.vtx.x) - xs;
         dy = longint'(wr.vtx.y) - ys;
