@@ -6,6 +6,11 @@
   localparam real GEOM_PAN_START = 0.006;  // seconds after the gyro starts
   localparam real GEOM_PAN_LENGTH = 0.020;
   localparam int  GEOM_OUT = 256;
+  localparam int  GEOM_RS_LINE_TIME = 20;
+  localparam int  GEOM_RS_EXPOSURE = 400;
+  localparam int  GEOM_RS_GROUP_DELAY = 100;
+  localparam int  GEOM_RS_PAN_BEFORE = 20000;  // ticks of pan between frame 0 and the SOF of frame 1
+  localparam int  GEOM_RS_PAN_AFTER = 8760;  // ticks of pan after that SOF
 
   // One frame solved again from the model alone: the measured orientation from the model's
   // history, the virtual camera from a smoother of the test's own, and the vertices of both.
@@ -18,6 +23,7 @@
     bit            near;  // a decision of the smoother lies in its accuracy band
     real           use_before;  // margin use of the correction before smoothing
     kv_mesh_grid   grid;
+    kv_mesh_grid   grid_free;  // with rs_en, the vertices before the row limit
     real           widest;  // largest |s.x / s.z| or |s.y / s.z| of a vertex
     int            markers;  // vertices of a direction behind the source
   endclass
@@ -63,6 +69,69 @@
     expect_status(0, 2, 0, 0);
   endtask
 
+  // The same with rolling-shutter correction on, a short readout and a yaw or tilt that starts
+  // when frame 0 is complete and goes on through the readout of frame 1. The gyro has no bias
+  // and a group delay of 100 ticks.
+  task automatic geom_rs_run(string recipe, real focal, int margin, real rate_x, real rate_y);
+    kv_frame_set set;
+    kv_stream_config cfg;
+    real pan_start;
+    set = load_frames(recipe);
+    src_cfg[0] = source_from(set, SRC0_BASE);
+    src_cfg[1] = source_from(set, SRC1_BASE);
+    for (int s = 0; s < 2; s++) begin
+      src_cfg[s].line_time = GEOM_RS_LINE_TIME;
+      src_cfg[s].exposure = GEOM_RS_EXPOSURE;
+    end
+    src_cfg[0].fx = 32'(longint'($floor(focal * 65536.0 + 0.5)));
+    src_cfg[0].fy = src_cfg[0].fx;
+    sb.frames[0] = set;
+    sb.frames[1] = set;
+    sb.src_cfg[0] = src_cfg[0];
+    sb.src_cfg[1] = src_cfg[1];
+    preload(set, src_cfg[0]);
+    producer[0].line_time = src_cfg[0].line_time;
+    producer[0].height = src_cfg[0].height;
+    producer[0].ring_count = src_cfg[0].ring_count;
+    producer[0].exposure = src_cfg[0].exposure;
+    producer[0].vblank = GEOM_RS_PAN_BEFORE;
+
+    imu_cfg = new();
+    imu_cfg.group_delay = GEOM_RS_GROUP_DELAY;
+    if (giveup_short) imu_cfg.giveup_limit = 3000;
+    imu_gen.bias_raw = imu_cfg.bias;
+    foreach (imu_gen.shake_amp[i]) imu_gen.shake_amp[i] = 0.0;
+    imu_gen.period = GEOM_SAMPLE_PERIOD;
+    // The gyro starts 200 ticks after the timebase and frame 0 is complete one readout after
+    // its SOF.
+    pan_start = real'(GEOM_FIRST_SOF - 200 + src_cfg[0].height * GEOM_RS_LINE_TIME) * 1.0e-6;
+    imu_gen.add_pan(pan_start, pan_start + real'(GEOM_RS_PAN_BEFORE + GEOM_RS_PAN_AFTER) * 1.0e-6,
+                    rate_x, rate_y, 0.0);
+    sb.set_imu(imu_cfg);
+    wait_until_ready();
+    regs.program_imu(imu_cfg);
+    imu_gen.start(TIMEBASE_START + 200);
+
+    cfg = stream_for(0, src_cfg[0], 0, GEOM_OUT, GEOM_OUT, 10);
+    cfg.set_scale(src_cfg[0], 65536);
+    cfg.margin_x = margin;
+    cfg.margin_y = margin;
+    cfg.eis_en = 1;
+    cfg.rs_en = 1;
+    cfg.horizon_lock = 0;
+    cfg.lead = 0;
+    foreach (cfg.smooth_coef[k]) cfg.smooth_coef[k] = 16'h0100;
+    kv_report::note($sformatf("%s: fx %.3f, crop %0dx%0d at (%.2f, %.2f), margins %0d %0d, rates (%.1f, %.1f) rad/s",
+                              recipe, src_cfg[0].fx_real(), cfg.out_w, cfg.out_h, cfg.crop_x_real(),
+                              cfg.crop_y_real(), cfg.margin_x, cfg.margin_y, rate_x, rate_y));
+    start_stream(0, cfg);
+    producer[0].start_at(TIMEBASE_START + GEOM_FIRST_SOF);
+    while (producer[0].frames.size() < 2) @(posedge clk);
+    producer[0].stop_at_end = 1;
+    wait_frames(0, 2);
+    expect_status(0, 2, 0, 0);
+  endtask
+
   // MODEL SOLVE
   function automatic smooth_cfg_t geom_smooth_config(kv_frame_state frame);
     smooth_cfg_t cfg;
@@ -85,6 +154,15 @@
     return frame.cfg.with_lens_margin(frame.src, cfg);
   endfunction
 
+  // Index of the first history entry at or past a horizon, or -1 when the history ends before.
+  function automatic int geom_view(longint horizon);
+    int view;
+    view = sb.orient.index_at(horizon);
+    if (view >= 0 && sb.orient.stamp[view] != horizon) view++;
+    if (view < 0 || view >= sb.orient.size()) return -1;
+    return view;
+  endfunction
+
   // The frames of stream n written in full, in order, solved again. The history view of each
   // frame query is the first entry at or past its horizon, which the design waited for.
   function automatic bit geom_solve(int n, ref kv_geom_frame solved[$]);
@@ -102,10 +180,10 @@
       quat_r ref_next;
       frame = sb.finished[n][k];
       if (!frame.checked || frame.dropped) continue;
-      // The solve here takes the frame orientation for every vertex and one query per frame.
-      if (frame.cfg.rs_en || frame.cfg.ll_en) begin
-        kv_report::error($sformatf("stream %0d frame %0d has rs_en %0d ll_en %0d, which the geometry solve does not model",
-                                   n, frame.record.frame_id, frame.cfg.rs_en, frame.cfg.ll_en));
+      // The solve here takes one virtual camera per frame.
+      if (frame.cfg.ll_en) begin
+        kv_report::error($sformatf("stream %0d frame %0d has ll_en set, which the geometry solve does not model",
+                                   n, frame.record.frame_id));
         return 0;
       end
       result = new();
@@ -114,9 +192,8 @@
 
       time_stamp = longint'(frame.record.sof_stamp) + longint'(frame.src.exposure >> 1);
       horizon = time_stamp - longint'(frame.cfg.lead);
-      view = sb.orient.index_at(horizon);
-      if (view >= 0 && sb.orient.stamp[view] != horizon) view++;
-      if (view < 0 || view >= sb.orient.size()) begin
+      view = geom_view(horizon);
+      if (view < 0) begin
         kv_report::error($sformatf("stream %0d frame %0d: the model's history does not reach horizon %0d",
                                    n, result.frame_id, horizon));
         return 0;
@@ -139,13 +216,45 @@
       mesh = sb.mesh_config(frame);
       result.grid = new();
       result.grid.clear();
+      result.grid_free = new();
+      result.grid_free.clear();
       result.widest = 0.0;
       result.markers = 0;
+      // With rs_en each row queries the history as the design saw it at the row's horizon.
+      if (frame.cfg.rs_en)
+        for (int j = 0; j <= 16; j++) begin
+          longint xs[33], ys[33], xf[33], yf[33];
+          int row_view;
+          row_view = geom_view(kv_mesh_model::horizon(mesh, j));
+          if (row_view < 0) begin
+            kv_report::error($sformatf("stream %0d frame %0d: the model's history does not reach the horizon of row %0d",
+                                       n, result.frame_id, j));
+            return 0;
+          end
+          kv_mesh_model::solve_row(mesh, 1, sb.orient, frame.cfg.source, row_view, result.q_v,
+                                   result.q_m, j, xs, ys);
+          kv_mesh_model::solve_row(mesh, 1, sb.orient, frame.cfg.source, row_view, result.q_v,
+                                   result.q_m, j, xf, yf, 0, 0);
+          for (int i = 0; i <= 32; i++) begin
+            result.grid_free.vx[j][i] = xf[i];
+            result.grid_free.vy[j][i] = yf[i];
+            result.grid_free.seen[j][i] = 1;
+            result.grid.vx[j][i] = xs[i];
+            result.grid.vy[j][i] = ys[i];
+            result.grid.seen[j][i] = 1;
+          end
+        end
       for (int j = 0; j <= 16; j++)
         for (int i = 0; i <= 32; i++) begin
           longint xs, ys;
           real xr, yr, ratio_x, ratio_y;
-          kv_mesh_model::project(mesh, result.q_v, result.q_m, i, j, xs, ys, xr, yr);
+          if (frame.cfg.rs_en) begin
+            xs = result.grid.vx[j][i];
+            ys = result.grid.vy[j][i];
+            xr = real'(xs) / 256.0;
+            yr = real'(ys) / 256.0;
+          end else
+            kv_mesh_model::project(mesh, result.q_v, result.q_m, i, j, xs, ys, xr, yr);
           result.grid.vx[j][i] = xs;
           result.grid.vy[j][i] = ys;
           result.grid.seen[j][i] = 1;
@@ -170,6 +279,14 @@
   // Every luma sample's source point, interpolated from the model's vertices, against the source
   // from -0.5 to W - 0.5 and from -0.5 to H - 0.5. Returns the samples outside.
   function automatic int geom_outside(kv_frame_state frame, kv_geom_frame solved);
+    int outside;
+    outside = geom_outside_of(frame, solved.grid, $sformatf("frame %0d model", solved.frame_id), 1);
+    return outside;
+  endfunction
+
+  // The same for any vertex grid of a frame, checked or only noted.
+  function automatic int geom_outside_of(kv_frame_state frame, kv_mesh_grid grid, string label,
+                                         bit must_hold);
     longint x_high, y_high;
     int outside, worst_u, worst_v;
     real worst;
@@ -182,7 +299,7 @@
     for (int v = 0; v < frame.cfg.out_h; v++)
       for (int u = 0; u < frame.cfg.out_w; u++) begin
         longint xs, ys, beyond;
-        kv_pixel_model::luma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+        kv_pixel_model::luma_coord(grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
         beyond = 0;
         if (-128 - xs > beyond) beyond = -128 - xs;
         if (xs - x_high > beyond) beyond = xs - x_high;
@@ -200,14 +317,19 @@
       longint xs, ys;
       u = (corner % 2) ? frame.cfg.out_w - 1 : 0;
       v = (corner / 2) ? frame.cfg.out_h - 1 : 0;
-      kv_pixel_model::luma_coord(solved.grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
-      kv_report::note($sformatf("stream %0d frame %0d model: pixel (%0d, %0d) takes source point (%.2f, %.2f) of %0dx%0d",
-                                frame.stream, solved.frame_id, u, v, real'(xs) / 256.0,
+      kv_pixel_model::luma_coord(grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+      kv_report::note($sformatf("stream %0d %s: pixel (%0d, %0d) takes source point (%.2f, %.2f) of %0dx%0d",
+                                frame.stream, label, u, v, real'(xs) / 256.0,
                                 real'(ys) / 256.0, frame.src.width, frame.src.height));
     end
-    kv_report::check(outside == 0,
-                     $sformatf("stream %0d frame %0d: %0d luma samples take source points outside the source, worst pixel (%0d, %0d) by %.2f pixels",
-                               frame.stream, solved.frame_id, outside, worst_u, worst_v, worst));
+    // The figure is printed also when the check has shown its quota of failures.
+    if (outside > 0 || !must_hold)
+      kv_report::note($sformatf("stream %0d %s: %0d luma samples take source points outside the source, worst pixel (%0d, %0d) by %.2f pixels",
+                                frame.stream, label, outside, worst_u, worst_v, worst));
+    if (must_hold)
+      kv_report::check(outside == 0,
+                       $sformatf("stream %0d %s: %0d luma samples take source points outside the source",
+                                 frame.stream, label, outside));
     return outside;
   endfunction
 
@@ -359,11 +481,70 @@
     kv_report::check(clamped == 0, $sformatf("CLAMP_COUNT %0d, the model clamps no frame", clamped));
   endtask
 
+  // Frame 1 is clamped against its row-0 exposure, and the yaw or tilt during its readout would
+  // take the lower rows past the source edge. The row limit holds every vertex of the model inside
+  // the source, so every output pixel's source point, by the model's vertices and by the design's,
+  // must be inside. The model without the limit must leave the source, so the case reaches the
+  // limit. The scoreboard checks the vertices and output pixels against the model.
+  task automatic test_margin_exhaust_rs(string recipe, real focal, int margin, real rate_x,
+                                        real rate_y);
+    kv_geom_frame solved[$];
+    kv_frame_state frame;
+    int state, error, done, drops, skipped, clamped, expected, beyond_free, vertices_out;
+    geom_rs_run(recipe, focal, margin, rate_x, rate_y);
+    if (!geom_solve(0, solved)) return;
+    kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
+    if (solved.size() != 2) return;
+    kv_report::check(!solved[0].clamped && solved[1].clamped && !solved[1].near,
+                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d (near a decision %0d) with a use of %.3f before smoothing",
+                               solved[0].clamped, solved[1].clamped, solved[1].near,
+                               solved[1].use_before));
+    foreach (solved[k]) begin
+      frame = solved[k].frame;
+      void'(geom_outside(frame, solved[k]));
+      void'(geom_outside_of(frame, frame.grid, $sformatf("frame %0d design", solved[k].frame_id), 1));
+      vertices_out = 0;
+      for (int j = 0; j <= 16; j++)
+        for (int i = 0; i <= 32; i++) begin
+          longint x, y;
+          x = solved[k].grid.vx[j][i];
+          y = solved[k].grid.vy[j][i];
+          if (x < -128 || x > longint'(frame.src.width) * 256 - 128 || y < -128 ||
+              y > longint'(frame.src.height) * 256 - 128) begin
+            if (vertices_out == 0)
+              kv_report::note($sformatf("frame %0d model vertex (%0d, %0d) at (%.2f, %.2f)",
+                                        solved[k].frame_id, i, j, real'(x) / 256.0,
+                                        real'(y) / 256.0));
+            vertices_out++;
+          end
+        end
+      kv_report::check(vertices_out == 0,
+                       $sformatf("frame %0d: %0d model vertices outside the source",
+                                 solved[k].frame_id, vertices_out));
+    end
+    frame = solved[1].frame;
+    beyond_free = geom_outside_of(frame, solved[1].grid_free,
+                                  $sformatf("frame %0d model without the row limit", solved[1].frame_id),
+                                  0);
+    kv_report::check(beyond_free > 0,
+                     $sformatf("frame %0d: the model without the row limit keeps every source point inside, so the case does not reach the limit",
+                               solved[1].frame_id));
+    expected = 0;
+    foreach (solved[k]) expected += solved[k].clamped;
+    regs.status(0, state, error, done, drops, skipped, clamped);
+    kv_report::check(clamped == expected,
+                     $sformatf("CLAMP_COUNT %0d, the model clamps %0d frames", clamped, expected));
+  endtask
+
   task automatic geometry_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "margin_exhaust_yaw": test_margin_exhaust("src_nv12_square312", 30.0, 27, 0.0, -11.0);
       "margin_exhaust_wide": test_margin_exhaust("src_p010_square322", 34.0, 32, -10.0, -15.0);
+      "margin_exhaust_rs": test_margin_exhaust_rs("src_nv12_square338", 230.0, 40, 0.0, 15.0);
+      "margin_exhaust_rs_neg":
+      test_margin_exhaust_rs("src_p010_square322", geom_focal(65536, 36.0), 25, 0.0, -15.0);
+      "margin_exhaust_rs_tilt": test_margin_exhaust_rs("src_nv12_square338", 230.0, 40, 15.0, 0.0);
       "projection_wide_angle": test_projection("src_p010_square512", 150, 7.0, 8.0);
       "projection_steep": test_projection("src_p010_square1024", 400, 8.5, 10.0);
       default: found = 1'b0;
