@@ -1199,50 +1199,62 @@ package kv_geom_pkg;
     endfunction
 
     // ROW LIMIT
-    // Estimates 0 of vertex row j as stored, with the frame orientation.
-    static function void row_estimates(mesh_cfg_t cfg, quat_r q_v, quat_r q_frame, int j,
-                                       output longint x0[33], output longint y0[33]);
+    // Last vertex column that output pixels read.
+    static function int last_read_column(mesh_cfg_t cfg);
+      return int'((cfg.out_w - 1) / cell_w(cfg)) + 1;
+    endfunction
+
+    // Estimate 0 clamped into the source, raw 8 fraction bits.
+    static function longint reference(longint estimate0, longint size);
+      if (estimate0 < -128) return -128;
+      if (estimate0 > size * 256 - 128) return size * 256 - 128;
+      return estimate0;
+    endfunction
+
+    // References of vertex row j, from its estimates 0 with the frame orientation.
+    static function void row_references(mesh_cfg_t cfg, quat_r q_v, quat_r q_frame, int j,
+                                        output longint xr[33], output longint yr[33]);
+      if (cfg.width <= 0 || cfg.height <= 0)
+        $fatal(1, "row limit with a source of %0dx%0d", cfg.width, cfg.height);
       for (int i = 0; i <= 32; i++) begin
-        real xr, yr;
-        project(cfg, q_v, q_frame, i, j, x0[i], y0[i], xr, yr);
+        longint x0, y0;
+        real xu, yu;
+        project(cfg, q_v, q_frame, i, j, x0, y0, xu, yu);
+        xr[i] = reference(x0, cfg.width);
+        yr[i] = reference(y0, cfg.height);
       end
     endfunction
 
-    // Room of a row toward the left, right, top and bottom source edges, raw 8 fraction bits.
-    static function void allowances(mesh_cfg_t cfg, longint x0[33], longint y0[33],
+    // Room of a row toward the left, right, top and bottom source edges over the columns that
+    // output pixels read, raw 8 fraction bits.
+    static function void allowances(mesh_cfg_t cfg, longint xr[33], longint yr[33],
                                     output longint left, output longint right,
                                     output longint up, output longint down);
       longint x_min, x_max, y_min, y_max;
-      if (cfg.width <= 0 || cfg.height <= 0)
-        $fatal(1, "row limit with a source of %0dx%0d", cfg.width, cfg.height);
-      x_min = x0[0];
-      x_max = x0[0];
-      y_min = y0[0];
-      y_max = y0[0];
-      for (int i = 1; i <= 32; i++) begin
-        if (x0[i] < x_min) x_min = x0[i];
-        if (x0[i] > x_max) x_max = x0[i];
-        if (y0[i] < y_min) y_min = y0[i];
-        if (y0[i] > y_max) y_max = y0[i];
+      x_min = xr[0];
+      x_max = xr[0];
+      y_min = yr[0];
+      y_max = yr[0];
+      for (int i = 1; i <= last_read_column(cfg); i++) begin
+        if (xr[i] < x_min) x_min = xr[i];
+        if (xr[i] > x_max) x_max = xr[i];
+        if (yr[i] < y_min) y_min = yr[i];
+        if (yr[i] > y_max) y_max = yr[i];
       end
       left = x_min + 128;
       right = cfg.width * 256 - 128 - x_max;
       up = y_min + 128;
       down = cfg.height * 256 - 128 - y_max;
-      if (left < 0) left = 0;
-      if (right < 0) right = 0;
-      if (up < 0) up = 0;
-      if (down < 0) down = 0;
     endfunction
 
-    // Estimate 2 moved from estimate 0 by at most the room on each side.
-    static function longint limited(longint estimate0, longint estimate2, longint low,
+    // Estimate 2 moved from the reference by at most the room on each side.
+    static function longint limited(longint reference, longint estimate2, longint low,
                                     longint high);
       longint shift;
-      shift = estimate2 - estimate0;
+      shift = estimate2 - reference;
       if (shift < -low) shift = -low;
       if (shift > high) shift = high;
-      return estimate0 + shift;
+      return reference + shift;
     endfunction
 
     // Whole solve of vertex row j: every vertex by solve_vertex, and with rs_en the row limit on
@@ -1251,15 +1263,15 @@ package kv_geom_pkg;
                                    int newest, quat_r q_v, quat_r q_frame, int j,
                                    output longint xs[33], output longint ys[33],
                                    input bit give_up = 0, input bit limit = 1);
-      longint x0[33], y0[33], left, right, up, down;
+      longint xr[33], yr[33], left, right, up, down;
       for (int i = 0; i <= 32; i++)
         solve_vertex(cfg, rs_en, orient, source, newest, q_v, q_frame, i, j, xs[i], ys[i], give_up);
       if (!rs_en || !limit) return;
-      row_estimates(cfg, q_v, q_frame, j, x0, y0);
-      allowances(cfg, x0, y0, left, right, up, down);
+      row_references(cfg, q_v, q_frame, j, xr, yr);
+      allowances(cfg, xr, yr, left, right, up, down);
       for (int i = 0; i <= 32; i++) begin
-        xs[i] = limited(x0[i], xs[i], left, right);
-        ys[i] = limited(y0[i], ys[i], up, down);
+        xs[i] = limited(xr[i], xs[i], left, right);
+        ys[i] = limited(yr[i], ys[i], up, down);
       end
     endfunction
   endclass

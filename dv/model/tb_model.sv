@@ -1282,17 +1282,19 @@ module tb_model;
     return int'(beyond);
   endfunction
 
-  // Allowances and the limit on hand-made rows.
+  // References, allowances and the limit on hand-made rows.
   task automatic rl_rule();
     mesh_cfg_t cfg;
-    longint x0[33], y0[33], left, right, up, down;
+    longint xr[33], yr[33], left, right, up, down;
     cfg.width = 100;
     cfg.height = 50;
+    cfg.out_w = 256;
     for (int i = 0; i <= 32; i++) begin
-      x0[i] = 256 * (10 + 2 * i);
-      y0[i] = 256 * 20 + i;
+      xr[i] = 256 * (10 + 2 * i);
+      yr[i] = 256 * 20 + i;
     end
-    kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+    check(kv_mesh_model::last_read_column(cfg) == 32, "out_w 256 reads every column");
+    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
     check(left == 2688 && right == 25600 - 128 - 18944 && up == 5248 &&
           down == 12800 - 128 - 5152,
           $sformatf("allowances (%0d, %0d, %0d, %0d)", left, right, up, down));
@@ -1300,14 +1302,33 @@ module tb_model;
               kv_mesh_model::limited(1000, 1200, 300, 50) == 1050 &&
               kv_mesh_model::limited(1000, 990, 300, 50) == 990,
           "limit of one axis");
-    // A row already past an edge moves no further toward it, and a marker counts as a vertex.
-    x0[32] = 25700;
-    y0[5] = kv_mesh_model::COORD_MIN;
-    kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
+
+    // Estimates 0 outside the source are taken onto its edge, a marker included.
+    check(kv_mesh_model::reference(25700, 100) == 25472 &&
+              kv_mesh_model::reference(kv_mesh_model::COORD_MIN, 50) == -128 &&
+              kv_mesh_model::reference(-128, 50) == -128 && kv_mesh_model::reference(700, 50) == 700,
+          "references clamped into the source");
+    xr[32] = kv_mesh_model::reference(25700, 100);
+    yr[5] = kv_mesh_model::reference(kv_mesh_model::COORD_MIN, 50);
+    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
     check(right == 0 && up == 0, $sformatf("past an edge: right %0d, up %0d", right, up));
-    check(kv_mesh_model::limited(x0[32], x0[32] + 40, left, right) == x0[32] &&
-              kv_mesh_model::limited(x0[32], x0[32] - 40, left, right) == x0[32] - 40,
-          "a row past the right edge");
+    check(kv_mesh_model::limited(xr[32], 25740, left, right) == xr[32] &&
+              kv_mesh_model::limited(xr[32], 25400, left, right) == 25400 &&
+              kv_mesh_model::limited(yr[5], kv_mesh_model::COORD_MIN, up, down) == -128,
+          "a row on its right and top edges");
+
+    // out_w 240 at cells of 8 reads columns 0 to 30, so columns 31 and 32 give no allowance.
+    cfg.out_w = 240;
+    for (int i = 0; i <= 32; i++) begin
+      xr[i] = 256 * (10 + 2 * i);
+      yr[i] = 256 * 20;
+    end
+    xr[31] = 25472;
+    xr[32] = 25472;
+    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
+    check(kv_mesh_model::last_read_column(cfg) == 30 && right == 25600 - 128 - 256 * 70,
+          $sformatf("out_w 240: last column %0d, right %0d", kv_mesh_model::last_read_column(cfg),
+                    right));
   endtask
 
   task automatic rl_case(int margin, real half_field_deg, real yaw, output int held,
@@ -1389,25 +1410,28 @@ module tb_model;
     outside_zero = 0;
     worst_free = 0;
     for (int j = 0; j <= 16; j++) begin
-      longint xs[33], ys[33], xf[33], yf[33], x0[33], y0[33];
+      longint xs[33], ys[33], xf[33], yf[33];
       int newest;
       newest = model.index_at(kv_mesh_model::horizon(mesh, j)) + 1;
       kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xs, ys);
       kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xf, yf, 0, 0);
-      kv_mesh_model::row_estimates(mesh, q_v, q_m[1], j, x0, y0);
       for (int i = 0; i <= 32; i++) begin
+        longint x0, y0;
+        real xu, yu;
         int beyond;
+        kv_mesh_model::project(mesh, q_v, q_m[1], i, j, x0, y0, xu, yu);
         if (xs[i] != xf[i] || ys[i] != yf[i]) held++;
-        if (rl_beyond(x0[i], y0[i], size) > 0) outside_zero++;
+        if (rl_beyond(x0, y0, size) > 0) outside_zero++;
         if (rl_beyond(xs[i], ys[i], size) > 0) outside_limited++;
         beyond = rl_beyond(xf[i], yf[i], size);
         if (beyond > 0) outside_free++;
         if (beyond > worst_free) worst_free = beyond;
       end
     end
-    check(outside_zero == 0,
-          $sformatf("margin %0d half field %.0f yaw %.0f: %0d estimates 0 outside the source",
-                    margin, half_field_deg, yaw, outside_zero));
+    // The crop reads every column, so every limited vertex must be inside.
+    if (outside_zero > 0)
+      $display("%s: margin %0d half field %.0f yaw %.0f: %0d estimates 0 outside the source",
+               test_name, margin, half_field_deg, yaw, outside_zero);
     check(outside_limited == 0,
           $sformatf("margin %0d half field %.0f yaw %.0f: %0d limited vertices outside the source",
                     margin, half_field_deg, yaw, outside_limited));

@@ -1154,7 +1154,7 @@ package kv_sb_pkg;
       kv_frame_state frame;
       mesh_cfg_t cfg;
       longint xs, ys, horizon, dx, dy;
-      longint x0[33], y0[33], left, right, up, down;
+      longint x_ref[33], y_ref[33], left, right, up, down;
       real xr, yr;
       int i, j;
       bit queries, give_up;
@@ -1224,12 +1224,13 @@ package kv_sb_pkg;
           else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
           kv_mesh_model::project(cfg, q_row, q_m, i, j, xs, ys, xr, yr);
         end
-        // A held vertex carries the errors of two estimates 0, its own and the row's outermost
-        // one, each a rounding step or two, well inside VERTEX_LIMIT.
-        kv_mesh_model::row_estimates(cfg, q_row, frame.q_frame, j, x0, y0);
-        kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
-        xs = kv_mesh_model::limited(x0[i], xs, left, right);
-        ys = kv_mesh_model::limited(y0[i], ys, up, down);
+        // A cut vertex carries the errors of two estimates 0, its own and the row's outermost
+        // one, for which the specification allows 1/8 pixel. Each is a rounding step or two
+        // here, so VERTEX_LIMIT is kept for it as well.
+        kv_mesh_model::row_references(cfg, q_row, frame.q_frame, j, x_ref, y_ref);
+        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
+        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
+        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
       end
       dx = longint'(wr.vtx.x) - xs;
       dy = longint'(wr.vtx.y) - ys;
@@ -1265,10 +1266,10 @@ package kv_sb_pkg;
                                        answer.req.span_limit));
           kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
-        kv_mesh_model::row_estimates(cfg, q_row_answers, frame.q_frame, j, x0, y0);
-        kv_mesh_model::allowances(cfg, x0, y0, left, right, up, down);
-        xs = kv_mesh_model::limited(x0[i], xs, left, right);
-        ys = kv_mesh_model::limited(y0[i], ys, up, down);
+        kv_mesh_model::row_references(cfg, q_row_answers, frame.q_frame, j, x_ref, y_ref);
+        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
+        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
+        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
         dx = longint'(wr.vtx.x) - xs;
         dy = longint'(wr.vtx.y) - ys;

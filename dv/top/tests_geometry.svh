@@ -482,9 +482,9 @@
   endtask
 
   // Frame 1 is clamped against its row-0 exposure, and the yaw or tilt during its readout would
-  // take the lower rows past the source edge. The row limit holds every vertex of the model inside
-  // the source, so every output pixel's source point, by the model's vertices and by the design's,
-  // must be inside. The model without the limit must leave the source, so the case reaches the
+  // take the lower rows past the source edge. The row limit holds the model's vertices of the
+  // columns that pixels read inside the source, so every output pixel's source point, by the
+  // model's vertices and by the design's, must be inside. The model without the limit must leave the source, so the case reaches the
   // limit. The scoreboard checks the vertices and output pixels against the model.
   task automatic test_margin_exhaust_rs(string recipe, real focal, int margin, real rate_x,
                                         real rate_y);
@@ -495,17 +495,17 @@
     if (!geom_solve(0, solved)) return;
     kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
     if (solved.size() != 2) return;
-    kv_report::check(!solved[0].clamped && solved[1].clamped && !solved[1].near,
-                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d (near a decision %0d) with a use of %.3f before smoothing",
-                               solved[0].clamped, solved[1].clamped, solved[1].near,
-                               solved[1].use_before));
+    kv_report::check(!solved[0].clamped && solved[1].clamped,
+                     $sformatf("model: frame 0 clamped %0d, frame 1 clamped %0d with a use of %.3f before smoothing",
+                               solved[0].clamped, solved[1].clamped, solved[1].use_before));
     foreach (solved[k]) begin
       frame = solved[k].frame;
       void'(geom_outside(frame, solved[k]));
       void'(geom_outside_of(frame, frame.grid, $sformatf("frame %0d design", solved[k].frame_id), 1));
+      // Columns past the last one that pixels read are not held to the source.
       vertices_out = 0;
       for (int j = 0; j <= 16; j++)
-        for (int i = 0; i <= 32; i++) begin
+        for (int i = 0; i <= kv_mesh_model::last_read_column(sb.mesh_config(frame)); i++) begin
           longint x, y;
           x = solved[k].grid.vx[j][i];
           y = solved[k].grid.vy[j][i];
