@@ -1238,8 +1238,8 @@ package kv_sb_pkg;
       if (dy < 0) dy = -dy;
       if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex) worst_vertex = real'(dx > dy ? dx : dy) / 256.0;
       kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                       $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), model (%0d, %0d)",
-                                 wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
+                       $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), model (%0d, %0d)",
+                                 wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
       if (cfg.ll_en) note_outside(frame, wr);
       if (i == 32) frame.row_stored[j] = cycle;
 
@@ -1278,8 +1278,8 @@ package kv_sb_pkg;
         if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex_answers)
           worst_vertex_answers = real'(dx > dy ? dx : dy) / 256.0;
         kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                         $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), solve with its answers (%0d, %0d)",
-                                   wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
+                         $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), solve with its answers (%0d, %0d)",
+                                   wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
       end
       if (!queries && cfg.ll_en) begin
         string key;
