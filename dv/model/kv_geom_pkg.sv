@@ -1126,6 +1126,7 @@ package kv_geom_pkg;
     real    fy;
     real    cx;
     real    cy;
+    longint width;  // source size, for the row limit
     longint height;
     longint line_time;
     longint exposure;
@@ -1322,7 +1323,8 @@ package kv_geom_pkg;
     // Whole solve of one vertex against an orientation history: estimate 0 at q_frame and, with
     // rs_en, two iterations whose query rows come from the previous distorted estimate.
     // With late latch the queries carry the row's horizon H_ll(j) and are extrapolated past it,
-    // and q_v is the row's own camera where it has one (row_camera).
+    // and q_v is the row's own camera where it has one (row_camera). The result is estimate 2,
+    // which solve_row then limits with the rest of its row.
     static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
                                int newest, quat_r q_v, quat_r q_frame, int i, int j,
                                output longint xs, output longint ys, input bit give_up = 0);
@@ -1337,6 +1339,83 @@ package kv_geom_pkg;
                                 give_up, cfg.ll_span, early, late, extrapolated, limited);
         else q_m = orient.query(source, query_time(cfg, ys), horizon(cfg, j), newest, early, late);
         project(cfg, q_v, q_m, i, j, xs, ys, xr, yr);
+      end
+    endfunction
+
+    // ROW LIMIT
+    // Last vertex column that output pixels read.
+    static function int last_read_column(mesh_cfg_t cfg);
+      return int'((cfg.out_w - 1) / cell_w(cfg)) + 1;
+    endfunction
+
+    // Estimate 0 clamped into the source, raw 8 fraction bits.
+    static function longint reference(longint estimate0, longint size);
+      if (estimate0 < -128) return -128;
+      if (estimate0 > size * 256 - 128) return size * 256 - 128;
+      return estimate0;
+    endfunction
+
+    // References of vertex row j, from its estimates 0 with the frame orientation.
+    static function void row_references(mesh_cfg_t cfg, quat_r q_v, quat_r q_frame, int j,
+                                        output longint xr[33], output longint yr[33]);
+      if (cfg.width <= 0 || cfg.height <= 0)
+        $fatal(1, "row limit with a source of %0dx%0d", cfg.width, cfg.height);
+      for (int i = 0; i <= 32; i++) begin
+        longint x0, y0;
+        real xu, yu;
+        project(cfg, q_v, q_frame, i, j, x0, y0, xu, yu);
+        xr[i] = reference(x0, cfg.width);
+        yr[i] = reference(y0, cfg.height);
+      end
+    endfunction
+
+    // Room of a row toward the left, right, top and bottom source edges over the columns that
+    // output pixels read, raw 8 fraction bits.
+    static function void allowances(mesh_cfg_t cfg, longint xr[33], longint yr[33],
+                                    output longint left, output longint right,
+                                    output longint up, output longint down);
+      longint x_min, x_max, y_min, y_max;
+      x_min = xr[0];
+      x_max = xr[0];
+      y_min = yr[0];
+      y_max = yr[0];
+      for (int i = 1; i <= last_read_column(cfg); i++) begin
+        if (xr[i] < x_min) x_min = xr[i];
+        if (xr[i] > x_max) x_max = xr[i];
+        if (yr[i] < y_min) y_min = yr[i];
+        if (yr[i] > y_max) y_max = yr[i];
+      end
+      left = x_min + 128;
+      right = cfg.width * 256 - 128 - x_max;
+      up = y_min + 128;
+      down = cfg.height * 256 - 128 - y_max;
+    endfunction
+
+    // Estimate 2 moved from the reference by at most the room on each side.
+    static function longint limited(longint reference, longint estimate2, longint low,
+                                    longint high);
+      longint shift;
+      shift = estimate2 - reference;
+      if (shift < -low) shift = -low;
+      if (shift > high) shift = high;
+      return reference + shift;
+    endfunction
+
+    // Whole solve of vertex row j: every vertex by solve_vertex, and with rs_en the row limit on
+    // the stored values. Clearing limit gives estimate 2 as it was before the limit.
+    static function void solve_row(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
+                                   int newest, quat_r q_v, quat_r q_frame, int j,
+                                   output longint xs[33], output longint ys[33],
+                                   input bit give_up = 0, input bit limit = 1);
+      longint xr[33], yr[33], left, right, up, down;
+      for (int i = 0; i <= 32; i++)
+        solve_vertex(cfg, rs_en, orient, source, newest, q_v, q_frame, i, j, xs[i], ys[i], give_up);
+      if (!rs_en || !limit) return;
+      row_references(cfg, q_v, q_frame, j, xr, yr);
+      allowances(cfg, xr, yr, left, right, up, down);
+      for (int i = 0; i <= 32; i++) begin
+        xs[i] = limited(xr[i], xs[i], left, right);
+        ys[i] = limited(yr[i], ys[i], up, down);
       end
     endfunction
   endclass

@@ -1131,6 +1131,7 @@ package kv_sb_pkg;
       cfg.fy = frame.src.fy_real();
       cfg.cx = frame.src.cx_real();
       cfg.cy = frame.src.cy_real();
+      cfg.width = frame.src.width;
       cfg.height = frame.src.height;
       cfg.line_time = frame.src.line_time;
       cfg.exposure = frame.src.exposure;
@@ -1163,6 +1164,7 @@ package kv_sb_pkg;
       kv_frame_state frame;
       mesh_cfg_t cfg;
       longint xs, ys, horizon, dx, dy;
+      longint x_ref[33], y_ref[33], left, right, up, down;
       real xr, yr;
       int i, j;
       bit queries, give_up;
@@ -1211,7 +1213,8 @@ package kv_sb_pkg;
         end
       end
 
-      // Solve with the model's own orientation history, seen as the design's query saw it.
+      // Solve with the model's own orientation history, seen as the design's query saw it, and
+      // limit the vertex by its row.
       kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs, ys, xr, yr);
       if (frame.cfg.rs_en) begin
         string view_key;
@@ -1231,6 +1234,13 @@ package kv_sb_pkg;
           else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
           kv_mesh_model::project(cfg, q_row, q_m, i, j, xs, ys, xr, yr);
         end
+        // A cut vertex carries the errors of two estimates 0, its own and the row's outermost
+        // one, for which the specification allows 1/8 pixel. Each is a rounding step or two
+        // here, so VERTEX_LIMIT is kept for it as well.
+        kv_mesh_model::row_references(cfg, q_row, frame.q_frame, j, x_ref, y_ref);
+        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
+        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
+        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
       end
       dx = longint'(wr.vtx.x) - xs;
       dy = longint'(wr.vtx.y) - ys;
@@ -1238,8 +1248,8 @@ package kv_sb_pkg;
       if (dy < 0) dy = -dy;
       if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex) worst_vertex = real'(dx > dy ? dx : dy) / 256.0;
       kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                       $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), model (%0d, %0d)",
-                                 wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
+                       $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), model (%0d, %0d)",
+                                 wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
       if (cfg.ll_en) begin
         note_outside(frame, wr);
         if (frame.model_grid == null) begin
@@ -1275,6 +1285,10 @@ package kv_sb_pkg;
                                        answer.req.span_limit));
           kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
+        kv_mesh_model::row_references(cfg, q_row_answers, frame.q_frame, j, x_ref, y_ref);
+        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
+        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
+        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
         dx = longint'(wr.vtx.x) - xs;
         dy = longint'(wr.vtx.y) - ys;
@@ -1283,8 +1297,8 @@ package kv_sb_pkg;
         if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex_answers)
           worst_vertex_answers = real'(dx > dy ? dx : dy) / 256.0;
         kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                         $sformatf("stream %0d vertex (%0d, %0d) is (%0d, %0d), solve with its answers (%0d, %0d)",
-                                   wr.stream, i, j, wr.vtx.x, wr.vtx.y, xs, ys));
+                         $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), solve with its answers (%0d, %0d)",
+                                   wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
       end
       if (!queries && cfg.ll_en) begin
         string key;
