@@ -1053,9 +1053,9 @@ module tb_model;
       if (r.w < 0.0) r = negate(r);
       b = 2048.0 / 1048576.0;
       // The normalization after the clamp lengthens the clamped turn by a factor of
-      // 1 / |r'|, below 1 + 2^-10 for turns of these sizes.
-      check(magnitude(r.x) <= b * 1.001 && magnitude(r.y) <= b * 1.001 &&
-            magnitude(r.z) <= b * 1.001,
+      // 1 / |r'|, at most 64/63 with the floor on r.w.
+      check(magnitude(r.x) <= b * 64.0 / 63.0 && magnitude(r.y) <= b * 64.0 / 63.0 &&
+            magnitude(r.z) <= b * 64.0 / 63.0,
             $sformatf("row turn (%.6f %.6f %.6f) past the budget %.6f", r.x, r.y, r.z, b));
       r = mul(conj(q_scan), q_sj);
       check(clamped == (magnitude(r.x) > b || magnitude(r.y) > b || magnitude(r.z) > b),
@@ -1086,11 +1086,23 @@ module tb_model;
     smooth_cfg_t cfg;
     quat_r q_m, q_p, q_v, q_ref;
     bit clamped, valid, near_index, near_clamp, ref_valid;
-    real m;
+    real m, turn_x, turn_y;
     smoother = new();
     cfg = ll_smooth_cfg(0, 4096);
-    check(magnitude(cfg.ll_bx - 4096.0 / 1048576.0 * (1000.0 + 256 * 1.35)) < 1.0 / 65536.0 &&
-          cfg.ll_bx * 65536.0 == $floor(cfg.ll_bx * 65536.0), $sformatf("bx %.6f", cfg.ll_bx));
+    // Orientation, Late latch: the crop grown by its margins reaches 1.35 * 128 + 25 and
+    // 1.35 * 128 + 19 pixels from the principal point.
+    begin
+      real a, bb, sx, sy;
+      a = (1.35 * 128.0 + 25.0) / 500.0;
+      bb = (1.35 * 128.0 + 19.0) / 500.0;
+      sx = 500.0 * (1.0 + a * a + bb * bb / 2.0);
+      sy = 500.0 * (1.0 + bb * bb + a * a / 2.0);
+      turn_x = 113.0 / 32.0 * sx;
+      turn_y = 113.0 / 32.0 * sy;
+    end
+    check(magnitude(cfg.ll_bx - 4096.0 / 1048576.0 * turn_x) < 1.0e-9 &&
+          magnitude(cfg.ll_by - 4096.0 / 1048576.0 * turn_y) < 1.0e-9,
+          $sformatf("bx %.6f by %.6f", cfg.ll_bx, cfg.ll_by));
     q_m = normalize(quat(1.0, 0.001, 0.002, 0.0));
     // A small turn to the scan-out is the virtual camera.
     q_p = normalize(mul(q_m, quat(1.0, 0.002, 0.0, 0.0)));
@@ -1109,12 +1121,21 @@ module tb_model;
       check(clamped && !behind && m <= 0.0 && m > -0.01,
             $sformatf("stabilization off: clamped %0d, worst test %.6f pixel", clamped, m));
     end
-    // The whole margin taken by the budget clamps any correction to q_m.
+    // A budget past what the margins hold is lowered to b_fit, set by the vertical margin here,
+    // and the clamp is then left less than one budget step of room.
+    begin
+      longint high, low, fit;
+      fit = longint'($floor(19.0 * 1048576.0 / turn_y));
+      kv_smoother_model::row_budget(25000, ll_smooth_cfg(0, 0), high, low);
+      check(high == fit && low == fit - 2,
+            $sformatf("row budget %0d to %0d, b_fit %0d", low, high, fit));
+    end
     cfg = ll_smooth_cfg(0, 25000);
     q_p = normalize(mul(q_m, quat(1.0, 0.0001, 0.0, 0.0)));
     q_v = smoother.step_ll(0, q_m, q_p, cfg, 0, 0, clamped, valid, near_index, near_clamp, q_ref,
                            ref_valid);
-    check(clamped && component_error(q_v, q_m) < 1.0e-12, "a budget as large as the margin holds q_m");
+    check(clamped && component_error(q_v, q_m) < 5.0e-6,
+          "a budget lowered to b_fit leaves the correction no more than a budget step");
     // Stabilization on: the filter follows q_p, and with a coefficient of one it reaches it.
     cfg = ll_smooth_cfg(1, 4096);
     check(cfg.ll_bx == 0.0 && cfg.ll_by == 0.0, "stabilization on keeps no budget");
