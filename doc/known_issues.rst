@@ -568,10 +568,11 @@ Weaknesses
   above the source with no correction at all (double-precision model, not a
   test). The mend changes the budget rule of the configuration check and the
   mesh's per-row clamp together.
-- Three RTL files are past the house limit of about 600 lines of logic:
-  ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (705) and
-  ``kv_sched_frame`` (696). They were not split, because a split needs a new
-  layout and equivalence run of the unit.
+- Four RTL files are past the house limit of about 600 lines of logic:
+  ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (703),
+  ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (683, with the row limit
+  already moved out into ``kv_mesh_limit``). The engine's further split
+  (reciprocal write-back, register-file write select) was not made.
 - A yaw of 0.2 rad that takes the crop edge of the 1024x1024 set-up of
   ``projection_steep`` to about 87 degrees off the axis, past the marker
   threshold, dropped frame 1 after 4 of its 17 vertex rows. The error code
