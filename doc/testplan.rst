@@ -1044,7 +1044,11 @@ Accuracy.
      - tilt of 120 degrees per second against the vertical margin, with the
        re-reading stream's stabilization off and on (the viewfinder the other
        way): the re-read frames clamped and no vertex outside the source; the
-       solve is off, see Known issues
+       solve is off and the margins keep a quarter in reserve
+   * - ``top_ll_tilt_rs``, ``top_ll_tilt_eis_rs``
+     - the same tilt with the rolling-shutter solve on and the whole margins
+       programmed, so that the readout alone would carry the lower rows out
+       of the source without the row limit
    * - ``top_ll_imu_stop``
      - gyro stop longer than the give-up limit inside a span: the rows give
        up, ``GIVEUP_COUNT`` and ``IRQ_STATUS.giveup``
@@ -1056,7 +1060,8 @@ Accuracy.
      - late-latch preview, with the lead of the viewfinder rule, bit-identical
        to its run alone and its bands within 11,000 cycles, while the bulk
        stream sees SLVERR responses, a producer stall and then a bank whose
-       budget is larger than its margin (``ERR_CONFIG``)
+       budget is larger than its margins can hold, which runs with its row
+       budget lowered while the stream keeps dropping on its read errors
    * - random regression
      - the draw of ``kv_rand_pkg`` covers ``ll_en``, the offset, step, lead,
        span limit and budget, with stabilization and rolling-shutter
@@ -1074,8 +1079,9 @@ ticks from its SOF, so that no output row is scanned out before its source
 rows are released (with 3,000,000 rows below about 1,272 would be) and
 ``t_scan(16)`` lies after the exposure midpoint of the last source row. The span
 limit is 7,200,000 ticks (20 ms) and the budget 8,192 (2^-7 rad of half
-angle), which keeps 80.5 of the viewfinder's 129 rows of vertical margin for
-the rows' turn. The re-reading stream's frame query waits up to
+angle). At the viewfinder's ``fx`` = 3,600 that is above ``b_fit`` (about
+7,975), so the smoother lowers it and leaves the clamp no room for row 0
+(Orientation, Late latch). The re-reading stream's frame query waits up to
 ``ll_offset - ll_lead + W``, about 2.65 M cycles, so ``giveup_limit`` is
 4,000,000 cycles. These are the tests' choices, not values the engine
 requires.
@@ -1661,6 +1667,86 @@ the wider quotient merged, they pass with these figures, two at a time, and
    * - ``projection_steep``
      - 173,800
      - 43
+
+Row limit and row budget
+------------------------
+
+Two defects found at the engine's ports have their own tests. With the
+rolling-shutter solve on, the readout turn of a fast pan carried the lower
+rows of a clamped frame out of the source, and late latch's row budget, held
+by small-angle rooms, let a row's own turn do the same. The mesh now limits
+each rolling-shutter row (Mesh, Row limit) and the smoother bounds the rows'
+turn by its real shift and lowers a budget that the margins cannot hold
+(Orientation, Late latch). The configuration check has no budget rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - ``margin_exhaust_rs``
+     - NV12 338x338, ``fx`` 230 (a crop half field of 29 degrees), 256x256 at
+       scale 1.0 with margins of 40, stabilization and the solve on, a yaw of
+       +15 rad/s through frame 1's readout: frame 1 clamped, every vertex
+       against the model with the row limit, and every luma source point
+       inside the source by the model's and by the design's vertices. The
+       unlimited model must leave the source, so the test reaches the limit
+   * - ``margin_exhaust_rs_neg``, ``margin_exhaust_rs_tilt``
+     - the same with a yaw of -15 rad/s on 322x322 with margins of 25 and a
+       36-degree half field, and with a pitch of +15 rad/s against the bottom
+       edge
+   * - ``ll_budget_corner``
+     - P010 314x314, ``fx`` 220.8, 256x256 with margins of 28, late latch on
+       with stabilization and the solve off, ``ll_budget`` 42,082, and a turn
+       of 20 rad/s on all three axes between the scan-outs of rows 0 and 16:
+       ``o_fo.row_budget`` within the model's range (``b_fit`` 21,532 less
+       up to two), every vertex and source point against the model and inside
+       the source, ``STM_BUDGET_COUNT`` equal to the model's count
+   * - ``ll_budget_corner_lens``, ``ll_budget_max``, ``ll_budget_floor``
+     - the same with a lens table, with budget 65,535 and margins of 23
+       (refused by the old check), and at 60 rad/s, where the floor on
+       ``r.w`` decides the held rows
+   * - ``top_ll_tilt_rs``, ``top_ll_tilt_eis_rs``
+     - see Late latch above
+   * - ``mesh_row_limit``, ``mesh_row_limit_lens``
+     - a fast readout turn that carries the lower rows past the left and
+       bottom edges, without and with the table: vertices against the
+       double-precision model with the limit, all inside
+   * - ``mesh_row_limit_overhang``
+     - vertex column 32 past the edge at rest, and an output 260 wide whose
+       columns past 29 no pixel reads
+   * - ``mesh_ll_row_budget``, ``mesh_ll_half_turn``
+     - the row camera clamped at ``fo.row_budget`` rather than ``ll_budget``,
+       and rows turned by nearly half a turn, where the floor on ``r.w``
+       holds the turn, with the budget events
+   * - ``smoother_budget_defect``, ``smoother_budget_fits``,
+       ``smoother_budget_lens``, ``smoother_budget_used_up``
+     - the row budget and the rooms of the ``ll_budget_corner`` settings,
+       of a budget that fits, with the table's stretch and one axis binding,
+       and with a margin that the table uses up (``b_fit`` zero)
+   * - ``smoother_budget_sweep``
+     - 400 random frames: the row budget within two units below the real
+       ``b_fit`` and the clamp's outcome against the model's rooms
+   * - ``sched_budget``
+     - see Late latch above
+   * - ``model_row_limit``
+     - the model's limit on hand-made rows and a sweep of margins 25 to 40,
+       half fields 28 to 36 degrees and yaws of 12 and 15 rad/s either way:
+       every limited vertex inside, every unlimited row outside
+
+On the tree before the mend each new test fails. The top-level figures were:
+``margin_exhaust_rs`` 3,603 luma samples outside, pixel (0, 255) at
+x = -35.06; ``margin_exhaust_rs_neg`` pixel (255, 255) at x = 344.19;
+``margin_exhaust_rs_tilt`` pixel (0, 255) at y = 374.45;
+``ll_budget_corner`` pixel (255, 255) at (304.27, 328.69) and
+``STM_BUDGET_COUNT`` 8 against the model's 12; ``ll_budget_max`` refused
+with ``ERR_CONFIG``; ``top_ll_tilt_rs`` and ``top_ll_tilt_eis_rs`` 264
+vertices outside, worst 43.4 and 36.9 pixels (with the new smoother and check
+and the old mesh). The unit tests fail on the old RTL by thousands of checks
+(``mesh_row_limit`` vertex (0, 4) at x = -33.09 against -0.50), and
+``sched_budget`` on a refused bank and the four cycles of the old long pass.
+All pass on the mended tree.
 
 Horizons near the timebase's start
 ----------------------------------
