@@ -756,7 +756,9 @@ product use; major means the same under a rarer sequence of events.
      - ``smoother_ll_case`` (unit, the clamp against ``q_m`` with and
        without the budget, rotation beyond the margin); ``top_ll_tilt``,
        ``top_ll_tilt_eis`` (top level, fast tilt with a re-read frame, every
-       source coordinate of the crop inside the source)
+       source coordinate of the crop inside the source), and
+       ``top_ll_tilt_rs``, ``top_ll_tilt_eis_rs`` with the rolling-shutter
+       solve on as the product runs it (R77)
    * - R63
      - An extrapolated query whose horizon lies exactly on a sample stamp has
        no end entry for its interval yet, so its rate depends on when the
