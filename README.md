@@ -173,9 +173,14 @@ This tree adds to it:
   midpoints, as each candidate correction moves them, and searches the clamp
   factor by bisection, so a clamped crop stays inside the source at any field
   of view. The small-angle margin use now only picks the smoothing
-  coefficient. The clamp measures the correction at the row-0 exposure, as
-  before, so the rows' own turn under the rolling-shutter solve and late latch
-  is not bounded by it (`doc/known_issues.rst`).
+  coefficient.
+- The mesh limits each rolling-shutter row to the room that its estimates at
+  the row-0 exposure leave to the source edges, so the camera's turn during
+  the readout never carries a vertex out of the source. Under late latch the
+  rooms bound the real shift of the rows' own turn, the smoother lowers a
+  budget that the margins cannot hold, and the row camera floors the turn's
+  scalar part. The configuration check no longer has a budget rule (review
+  table R84 to R94).
 - An IMU sample accepted while the timebase is below the group delay is
   discarded as a gap, so stamps never wrap, and a horizon whose lead is larger
   than the rest of its sum is zero. A timebase that starts with the engine
@@ -200,11 +205,11 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | missed. At the product sizes with the band order (tests `product_latency` and settings runs on `80ca6f9`, rolling anticlockwise): 3.219 over the bulk frame with the bulk stream on three ways and the preview on five, the best set measured; 3.002 with the old worked example's ways; 1.951 with the 120 Hz example's masks (one bulk way). 2.797 before the band order. In the small set-up 3.180 (test `throughput`, failing since the mesh row order; 3.58 before, when the preview lost row jobs to the bulk stream) | `make product`, `make test` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On this tree: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes); `product_latency_level`, first run on this tree, misses on two bands (11,233 and 11,698). Small set-ups: `preview_latency_tall_spec` 2,080 (96 of 96 bands timed), `preview_latency_tall` 8,241, `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On `9c3e21b`, before the row limit: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes; 10,851 on `66fab52`); `product_latency_level`, first run there, misses on two bands (11,233 and 11,698). Small set-ups: `preview_latency_tall_spec` 2,080 (96 of 96 bands timed), `preview_latency_tall` 8,241, `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | the 120 Hz example: one whole frame of the viewfinder and of 4K recording, 0 samples off, `kv_status` = {1, 0, 0} for both (test `product_example`, `80ca6f9`); with the main sensor's barrel table, 0 samples off, no drop, worst band 8,596 (test `product_lens_example`, `80ca6f9`). Both pass again on the tree with the row limit and the row budget (`66fab52`): worst bands 10,851 and 8,596 cycles. The bulk stream on one way cannot keep 60 Hz beside the other two streams (`product_120hz`, listed) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0027 pixel worst in `mesh_accuracy` with the wider projection quotient, 0.0112 pixel in `mesh_steep` (turns up to the marker threshold, focal lengths up to 32,767 pixels), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
-| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000401 degree at the top level after 64,524 samples (test `rel_orient_64k`, on this tree). Extrapolated answers within their specified bound against SciPy's rotation-vector step (`check_extrap.py` on `model_ll` and on the design's answers of `top_ll_pan` and `top_ll_shake`: 414 answers, worst 0.016 of the tolerance). With no target: the prediction against the later integrated orientation, worst over the model's hand-shake and pan traces, is 0.0017 and 0.144 degree at 2 ms, 0.0068 and 0.340 at 4 ms, 0.0267 and 0.368 at 8 ms | `make test`, `make product` |
+| orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000401 degree at the top level after 64,524 samples (test `rel_orient_64k`, on `9c3e21b`, whose orientation unit this tree keeps). Extrapolated answers within their specified bound against SciPy's rotation-vector step (`check_extrap.py` on `model_ll` and on the design's answers of `top_ll_pan` and `top_ll_shake`: 414 answers, worst 0.016 of the tolerance). With no target: the prediction against the later integrated orientation, worst over the model's hand-shake and pan traces, is 0.0017 and 0.144 degree at 2 ms, 0.0068 and 0.340 at 4 ms, 0.0267 and 0.368 at 8 ms | `make test`, `make product` |
 | clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `66fab52` (with the row limit and the row budget): the layout estimate meets the clock with 99 ps to spare, short of the 278 ps margin (192 ps at `f492ccc`); its latest path is new, inside the smoother's row budget (`far_r` to the partial product `part_v_r` of its multiplier). Before buffering the worst endpoint is -12.7 ps in the resampler's tap loader (`look_r` to `tap_r`, RTL unchanged since `f492ccc`, where the planner's walk step was worst at -74.3 ps and now is not among the ten worst); 1.69 M cells, 374 k registers, 401,160 um2. Layout, unit by unit: the three units whose RTL the row limit and the row budget change (`kv_sched`, `kv_smoother` and `kv_mesh`) were laid out again on their final RTL and route with every net, no DRC violation and no negative setup or hold slack at either corner (+293.9, +219.4 and +270.7 ps at the slow corner); the other ten units keep their earlier layouts as `syn/README.rst` lists them with their commits | `make synth`, `make pnr` |
 | equivalence of routed netlists | proved | each of the three units laid out on this tree proved equal to its RTL with registers matched freely and unknowns free, as every earlier layout in `syn/README.rst` was | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | met on the engine netlist of `66fab52` (with the row limit and the row budget): `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, `o_irq` matching on 28,343 cycles and every control output known on every one of 28,341 edges after reset; `one_frame_random` passes from random flop values with the same output and checks; about 9 minutes beside other work. The gate frame carries no lens table and no rolling-shutter motion | `make gate` |
