@@ -59,7 +59,7 @@ Failing tests
        band from 11,846 cycles to 1,902 with the earlier settings. The
        bulk stream on its single way is the cause (see the table). No
        frame drops, no sample off and no execute lookup misses.
-       On this tree (``make product`` after the defect mends) the three
+       On ``9c3e21b`` (``make product`` after the defect mends) the three
        runs give 1.952, 2.006 (clockwise) and 2.073 (level) pixels per cycle,
        with the worst preview band at 1,728 and 1,920 cycles rolling. With the
        camera level, ``product_latency_level`` also misses the latency
@@ -434,6 +434,15 @@ Missed or unmeasured targets
   stabilization and rolling-shutter correction off, so the gyro path, the
   smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
   errors and resets in traffic do not run at gate level.
+- Timing margin, latest: synthesis of the engine (``make synth``) at
+  ``66fab52``, with the row limit and the row budget, meets the clock in its
+  layout estimate with 99 ps to spare, against 192 ps at ``f492ccc``. The
+  latest path is new, inside the multiplier of the smoother's row budget
+  (``far_r`` to the partial product ``part_v_r`` of ``kv_smoother_budget``),
+  which the unit's own layout meets with +219.4 ps. Before buffering the
+  worst endpoints are in the resampler's tap loader (``look_r`` to
+  ``tap_r``, -12.7 ps, five endpoints negative), whose RTL did not change.
+  A further pipeline stage in the row budget's products was not tried.
 - Timing margin: synthesis of the engine (``make synth``) on the RTL of
   ``fceca64``, aimed at 90% of the period, meets the clock in its layout
   estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
@@ -703,10 +712,6 @@ Weaknesses
   of the same row select and guard of their macro tiles. One module for both
   would need entries in the engine's file list, nine unit file lists and a
   proof's list, and was not made.
-- The engine was last synthesized at ``e66d928``, whose RTL lacks this tree's
-  shared table-check engine and one-hot set register of the holder masks, so
-  the engine estimate of this tree's RTL is not measured. ``make gate`` last
-  passed on the netlist of ``fceca64`` and was not run on this tree.
 - The mesh generator runs one vertex-row job at a time. It is under 2% busy at
   the product load (``mesh_product_pace``), but small outputs with cells of one
   band saturate it.
