@@ -441,7 +441,7 @@ Missed or unmeasured targets
   (``far_r`` to the partial product ``part_v_r`` of ``kv_smoother_budget``),
   which the unit's own layout meets with +219.4 ps. Before buffering the
   worst endpoints are in the resampler's tap loader (``look_r`` to
-  ``tap_r``, -12.7 ps, five endpoints negative), whose RTL did not change.
+  ``tap_r``, -12.7 ps, twelve endpoints negative), whose RTL did not change.
   A further pipeline stage in the row budget's products was not tried.
 - Timing margin: synthesis of the engine (``make synth``) on the RTL of
   ``fceca64``, aimed at 90% of the period, meets the clock in its layout
