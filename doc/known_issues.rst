@@ -551,32 +551,11 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-- Late latch, found with the reference model (``model_ll``): the smoother's
-  clamp measures the correction at the row-0 exposure only, so with the
-  rolling-shutter solve on, the motion during the readout alone takes the crop
-  outside the source in a fast tilt. In the model's tilt of 120 degrees per
-  second on the 512x384 source (readout 49 ms, ``fy`` = 500, 14 of 19 rows of
-  margin programmed), 51 of 561 vertices leave the source by up to 26.9 pixels
-  with stabilization off, and 66 with it on, while none does without the
-  solve. At the product's readout of 16.6 ms the same tilt moves the last rows
-  by about 126 rows at ``fy`` = 3,600, nearly the whole margin of 129. The
-  fast-tilt tests therefore run without the solve; review item DR-16 asks for
-  every source coordinate inside the source with the solve as the product
-  runs it. The same holds for a pan with stabilization on (review table R77):
-  with the 4K stream's crop and a yaw pan of 0.5 rad/s, the virtual camera
-  0.3 rad behind, the clamped frame keeps every corner inside without the
-  solve, and with it output pixel (0, 2159) lands 40 pixels left of the
-  source (figures from a double-precision model of the rule, not from a
-  test).
-- Late latch with stabilization off: the rooms ``bx`` and ``by`` that the
-  budget rule and the clamp keep for the rows' own turn are small-angle
-  figures (yaw at the centre and roll at a half-height corner). A row that
-  turns by the budget on all three axes at once moves the crop's corners 20
-  to 55% further (review table R78). For the viewfinder at ``ll_budget``
-  13,018, which the budget rule accepts, output pixel (0, 0) lands 23 pixels
-  above the source with no correction at all (double-precision model, not a
-  test). The mend changes the budget rule of the configuration check and the
-  mesh's per-row clamp together.
+- Late latch: the smoother lowers a row budget that the margins cannot hold
+  to ``b_fit`` (Orientation, Late latch) without telling firmware. A budget
+  at ``b_fit`` leaves the clamp no room for the correction of row 0, which
+  the old configuration check would have refused. No register shows the
+  row budget in use (review table R87).
 - Four RTL files are past the house limit of about 600 lines of logic:
   ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (703),
   ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (683, with the row limit
@@ -594,9 +573,9 @@ Weaknesses
   or reserve claim restarts the begin with no event (Frames, Requests that
   meet). No test aims an abort at that cycle (review table R82).
 - Late latch: the row camera renormalizes the clamped turn, so a clamped
-  component ends slightly above the budget ``b``, by the factor ``1 / |r'|``
-  (below 1 + 2^-10 for the tests' turns). ``model_ll`` holds the row turn
-  to ``1.001 b``.
+  component ends above the row budget ``b`` by the factor ``1 / |r'|``, at
+  most 64/63 with the floor on ``r.w``. The bound of Orientation, Late latch
+  takes this in.
 - Late latch: the smoother's reset of its filter when ``ll_en`` changes is
   checked only through the model at the top level, where no test changes
   ``ll_en`` with stabilization on. ``top_ll_toggle`` runs with it off, so that
