@@ -48,6 +48,17 @@ module kv_mesh_limit
   assign capture_x = DELTA_W'($signed(i_x));
   assign capture_y = DELTA_W'($signed(i_y));
 
+  function automatic logic signed [DELTA_W-1:0] clamp_delta(input logic signed [DELTA_W-1:0] value,
+                                                            input logic signed [DELTA_W-1:0] low,
+                                                            input logic signed [DELTA_W-1:0] high);
+    if (value < low) begin
+      return low;
+    end else if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
   // reference, estimate 0 clamped into the source
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,20 +71,8 @@ module kv_mesh_limit
   always_ff @(posedge i_clk) begin
     c1_read_col_r <= i_read_col;
     c1_col_r      <= i_col;
-    if (capture_x < -DELTA_W'(128)) begin
-      c1_ref_r.x <= -COORD_W'(128);
-    end else if (capture_x > edge_x) begin
-      c1_ref_r.x <= COORD_W'(edge_x);
-    end else begin
-      c1_ref_r.x <= COORD_W'(capture_x);
-    end
-    if (capture_y < -DELTA_W'(128)) begin
-      c1_ref_r.y <= -COORD_W'(128);
-    end else if (capture_y > edge_y) begin
-      c1_ref_r.y <= COORD_W'(edge_y);
-    end else begin
-      c1_ref_r.y <= COORD_W'(capture_y);
-    end
+    c1_ref_r.x    <= COORD_W'(clamp_delta(capture_x, -DELTA_W'(128), edge_x));
+    c1_ref_r.y    <= COORD_W'(clamp_delta(capture_y, -DELTA_W'(128), edge_y));
   end
 
   kv_ram_1r1w #(
@@ -166,20 +165,8 @@ module kv_mesh_limit
     l2_col_r <= l1_col_r;
     l2_read_col_r <= l1_read_col_r;
     l2_ref_r <= l1_ref_r;
-    if (l1_shift_x_r < left_neg_r) begin
-      l2_shift_x_r <= left_neg_r;
-    end else if (l1_shift_x_r > right_r) begin
-      l2_shift_x_r <= right_r;
-    end else begin
-      l2_shift_x_r <= l1_shift_x_r;
-    end
-    if (l1_shift_y_r < up_neg_r) begin
-      l2_shift_y_r <= up_neg_r;
-    end else if (l1_shift_y_r > down_r) begin
-      l2_shift_y_r <= down_r;
-    end else begin
-      l2_shift_y_r <= l1_shift_y_r;
-    end
+    l2_shift_x_r <= clamp_delta(l1_shift_x_r, left_neg_r, right_r);
+    l2_shift_y_r <= clamp_delta(l1_shift_y_r, up_neg_r, down_r);
   end
 
   // STORED VERTEX
