@@ -502,12 +502,12 @@ Missed or unmeasured targets
   masks, then execute-lane paths from ``i_ex_valid`` at +136 ps). Repeated
   runs of the same RTL move these figures by tens of picoseconds.
 - CI must finish within 90 minutes on two cores with two jobs, and this
-  tree was not timed so. ``.ci/run`` on a clean clone of ``f4e6603`` with
-  four jobs on the loaded eight-core machine took 22.6 minutes and 128
-  CPU-minutes in all (``make test`` 355 tests in 103.3 CPU-minutes). The last
-  two-core run, on ``8a18af6``, took 68 minutes for 129 CPU-minutes of tests,
-  so this tree comes to about 70 minutes on two cores, an estimate, not a
-  measurement.
+  tree was not timed so. ``.ci/run`` on a clean clone of ``7a324bf`` with
+  four jobs on the eight-core machine took 21.5 minutes (``make test`` 375
+  tests in 118.8 CPU-minutes). The last two-core run, on ``8a18af6``, took
+  68 minutes for 129 CPU-minutes of tests, so this tree comes to about 76
+  minutes on two cores, an estimate, not a measurement, with 14 minutes
+  left to the limit.
   ``make coverage`` and ``make regress`` run outside CI, in the release
   checklist.
 - ``rand_commit_edge`` takes 4.2 CPU-minutes, above the two minutes aimed at

@@ -220,16 +220,14 @@ sizes run only in `make product`.
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
 CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
 `make equiv` and `make gate` run outside it, in the release checklist.
-`.ci/run` on a clean clone of `f4e6603` with an empty HOME and four jobs, on
-the eight-core machine beside other work, took 22.6 minutes and 128
-CPU-minutes in all: `make test` 355 tests, 346 passing and the 9 listed
-failures each failing only as listed, in 103.3 CPU-minutes; mutants 75 killed,
-M59 and M78 proved equivalent and M15 waived; formal 19 of 19. The commits
-after it change documents and fold the mutant runner's list readers into one
-function, which was run on a table of two rows. It was not timed on two
-cores. The last two-core run, on `8a18af6`, took 68 minutes with 129
-CPU-minutes of tests; this run's 128 CPU-minutes in all put it at about 70
-minutes, inside the 90 minutes CI allows, by that estimate only. Layout runs unit by unit because the engine is far past the
+`.ci/run` on a clean clone of `7a324bf` with an empty HOME and four jobs, on
+the eight-core machine, took 21.5 minutes: `make test` 375 tests, 366 passing
+and the 9 listed failures each failing only as listed, in 118.8 CPU-minutes;
+mutants 77 killed, M59 and M78 proved equivalent and M15 waived; formal 19 of
+19. It was not timed on two cores. The last two-core run, on `8a18af6`, took
+68 minutes with 129 CPU-minutes of tests, so this run's tests come to about
+63 minutes on two cores and the whole run to about 76 with the mutants and
+proofs, inside the 90 minutes CI allows, by that estimate only. Layout runs unit by unit because the engine is far past the
 size the flow takes in one run; `syn/README.rst` describes the set-up.
 
 ## Known issues
