@@ -224,73 +224,82 @@ Row limit
 The clamp of the path smoother and its rooms keep the source point of every
 output pixel inside the source at estimate 0 (Orientation, Margin clamp and
 Late latch). The rolling-shutter solve then adds the camera's turn during the
-readout, which nothing before the row knows, so a row with ``rs_en`` set is
-limited where it is built.
+readout, which nothing before the row knows. A row with ``rs_en`` set is
+therefore checked where it is built, and moved back only where the output
+pixels it places would leave the source.
 
-The row's references are its estimates 0 ``(x0(i), y0(i))``, ``i = 0`` to 32,
-as they would be stored (24-bit, 8 fraction bits, after the lens step when the
-table is on), each clamped into the source rectangle:
-
-.. code-block:: text
-
-   xr(i) = clamp(x0(i), -128, 256 width - 128)
-   yr(i) = clamp(y0(i), -128, 256 height - 128)
-
-in units of 1/256 pixel, with the source ``width`` and ``height``. The
-columns that output pixels read are ``i = 0`` to ``I = floor((out_w - 1) /
-cell_w) + 1``, and the row's allowances toward the four source edges are taken
-over those columns:
+Each vertex row has a line of output pixels. For row ``j`` below 16 it is
+output row ``j cell_h``, which the row places on its own. Row 16 lies past
+the last output row, and its line is output row ``out_h - 1``, which lies
+between row 15 as stored and row 16. Along a line the pixels lie between
+vertex columns 0 and ``I = floor((out_w - 1) / cell_w) + 1``, and column
+``I`` lies past the last output column. The line points are formed on each
+axis from estimate 2 ``e(i)`` of the row (raw, 8 fraction bits, after the
+lens step when the table is on), with the weights of Coordinate interpolation
+for the last output column and row:
 
 .. code-block:: text
 
-   left  = min_{i <= I} xr(i) + 128
-   right = 256 width - 128 - max_{i <= I} xr(i)
-   up    = min_{i <= I} yr(i) + 128
-   down  = 256 height - 128 - max_{i <= I} yr(i)
+   ax = out_w - 1 - (I - 1) cell_w        wx = (ax RX + 2^7) >> 8
+   ay = out_h - 1 - 15 cell_h             wy = (ay RY + 2^7) >> 8
 
-Every vertex of the row, all 33 columns, is then stored as
+   row j < 16:   b(i) = 0                 w = 4096
+   row 16:       b(i) = row 15 as stored  w = wy
+
+   q(i) = 4096 b(i) + w (e(i) - b(i))                 i = 0 to I
+   p(i) = 4096 q(i)                                   i = 0 to I - 1
+   p(I) = (4096 - wx) q(I - 1) + wx q(I)
+
+The points are exact integers in units of 2^-32 pixel. Before its final
+rounding, every output pixel of the frame lies between two points of one line
+or between two such positions on neighbouring lines, with weights that are
+never negative (the cells' weights ``wx`` and ``wy`` grow with the position
+and end at the values above), and every chroma position lies among the luma
+positions of its cell. So a frame whose line points lie inside the source
+rectangle places every output pixel inside it, and the rounding keeps it
+there.
+
+On each axis, with ``lo = -128 * 2^24`` and ``hi = (256 size - 128) * 2^24``
+for the source ``width`` or ``height`` as ``size``, ``m`` and ``M`` the least
+and the greatest line point, and ``K = 4096 w``, the row's offset is
 
 .. code-block:: text
 
-   x(i) = xr(i) + clamp(x2(i) - xr(i), -left, right)
-   y(i) = yr(i) + clamp(y2(i) - yr(i), -up, down)
+   c = 0                          m >= lo and M <= hi
+   c = ceil((lo - m) / K)         m < lo
+   c = -ceil((M - hi) / K)        m >= lo and M > hi
 
-with estimate 2 ``(x2(i), y2(i))``. The arithmetic is exact on the stored
-24-bit values. A marker estimate (-32768, -32768) is limited like any other
-value, so a limited row holds no marker.
+A change of ``c`` in every ``e(i)`` moves every line point by ``c K``. If
+``m + c K >= lo`` and ``M + c K <= hi``, every vertex of the row, all 33
+columns, is stored as ``e(i) + c``, saturated to the 24-bit format. Otherwise
+the line is wider than the source on that axis, and every vertex is stored
+with that coordinate clamped to ``[-128, 256 size - 128]``. Row 15 as stored
+lies inside along its line, so either way the line points of every row lie
+inside. Row 16 with ``wy = 0`` is read by no pixel and is stored as estimate
+2.
 
-Every vertex of columns 0 to ``I`` of a limited row lies inside the
-rectangle ``-0.5 <= x <= width - 0.5``, ``-0.5 <= y <= height - 0.5``, and
-every output pixel is placed by bilinear interpolation between four such
-vertices (Coordinate interpolation), so its source point lies inside the
-source. The references differ from the estimates 0 only where those lie
-outside the source. That happens at rest only for a vertex past the crop's
-last pixel (vertex row 16, or a vertex column from ``I`` on) with less room
-left by the clamp than its overhang, and it pulls that vertex onto the edge. The
-allowances are common to the row, so a row whose readout shift fits is stored
-as the solve gives it, and in a row whose shift does not fit every vertex's shift is cut to the
-common allowance, so the outermost vertex stops on the edge. Vertices whose
-shift is smaller keep it, so a row turned by roll during the readout can
-change shape there. The image keeps the part of the rolling-shutter skew that
-did not fit. With ``rs_en`` clear the vertex is estimate 0 and nothing is
-limited.
+A row whose line points lie inside is stored as the solve gives it, so a
+still camera, whose line points are those of the crop, gives the scaled crop
+with ``rs_en`` set as with it clear. A row whose readout turn does not fit is
+moved back as a whole, by the least offset that brings its line inside, so its
+shape, the rolling-shutter skew included, is kept. For row 16 the offset is
+divided by ``w``, so a small ``wy`` gives a large offset of the vertices and a
+small one of the pixels. With ``rs_en`` clear the vertex is estimate 0 and
+nothing is checked.
 
 Implementation
 ^^^^^^^^^^^^^^
 
-The row limit is placed in ``kv_mesh_limit`` inside the engine. The query step
-of iteration 1 reads estimate 0 of every column. The row limit clamps it into
-the source there, writes it as the column's reference into a column RAM of its
-own (33 words of 48 bits) and gathers the four extremes over
-the columns that pixels read, which are those with ``u`` below ``out_w +
-cell_w``. The allowances are registered from the extremes, which are complete
-long before the end of the row.
-
-A row with ``rs_en`` set ends with a limit step, which reads estimate 2 and the
-reference of each column, holds the shift to the allowances and stores the
-vertex 5 cycles after issue, in place of the last dot or lens step. Only its
-own store is then in flight, so the drain after it waits 5 cycles instead of
-27, and the limit adds 11 cycles to the row job.
+The row limit is placed in ``kv_mesh_limit`` inside the engine. It forms
+``RX``, ``RY``, ``wx`` and ``wy`` of the job's stream with a shift-and-subtract
+sequence while the first steps run, and gathers the line's extremes from
+estimate 2 as the last step of iteration 2 writes it. Row 15 of every stream
+is kept as stored in a RAM of its own (4 x 33 words of 48 bits) for row 16.
+The offset of a row below 16 follows the extremes in a few cycles; that of
+row 16 takes a shift-and-subtract division, one quotient bit per cycle on each
+axis. The engine waits for the offset and then runs the limit step, which
+reads estimate 2 of each column, adds the offset or clamps the coordinate,
+and stores the vertex in place of the last dot or lens step.
 
 Horizons
 ~~~~~~~~
@@ -870,9 +879,13 @@ stabilization, up to the margin angle, the error stays near the final rounding
 (0.0027 pixel in ``mesh_accuracy``, at focal lengths up to about 10,000
 pixels). With the lens table, the interpolation adds less than
 1/32 pixel (`Accuracy with the table`_), so the sum stays within 1/16.
-A vertex that the row limit cuts takes its allowance from the reference of
-another vertex, whose error adds to its own, so it is within 1/8 pixel of a
-model that forms the limit from its own estimates 0.
+A row that the row limit moves takes its offset from its extreme line point,
+whose error is that of the vertices it is formed from, plus the rounding up of
+the offset by less than 1/256 pixel. A moved row below 16 is therefore within
+33/256 pixel of a model that forms the offset from its own estimates 2. A
+moved row 16 is within that of the model at its line points, where the output
+pixels are; its vertices are so within ``4096 / wy`` times as much, because
+the offset is divided by ``wy``.
 
 With ``rs_en`` set, a double-precision model that forms the query time from its own
 ``ys`` can see a different row only through the rounding of ``ys``, which changes the

@@ -591,8 +591,8 @@ The clamp tests the correction against ``q_m``, the orientation at the row-0
 exposure, which is estimate 0 of every vertex (Mesh, Vertex geometry). With
 ``rs_en`` set each vertex then takes the measured orientation of its own
 exposure, and the camera's turn during the readout, which the smoother cannot
-know, is limited where each row is built (Mesh, Row limit): no vertex moves
-past a source edge that its row's estimates 0 keep inside. The clamp keeps no
+know, is limited where each row is built (Mesh, Row limit), which moves a row
+back only where its output pixels would leave the source. The clamp keeps no
 room for the readout.
 
 The test runs on the smoother's multipliers. A frame that goes through steps 6
