@@ -229,8 +229,9 @@ therefore checked where it is built, and moved back only where the output
 pixels it places would leave the source.
 
 Each vertex row has a line of output pixels. For row ``j`` below 16 it is
-output row ``j cell_h``, which the row places on its own. Row 16 lies past
-the last output row, and its line is output row ``out_h - 1``, which lies
+output row ``j cell_h``, which the row places on its own. The configuration
+check keeps ``out_h`` even and at least 256, so row 16 is the only vertex row
+past the last output row. Its line is output row ``out_h - 1``, which lies
 between row 15 as stored and row 16. Along a line the pixels lie between
 vertex columns 0 and ``I = floor((out_w - 1) / cell_w) + 1``, and column
 ``I`` lies past the last output column. The line points are formed on each
@@ -250,18 +251,20 @@ for the last output column and row:
    p(i) = 4096 q(i)                                   i = 0 to I - 1
    p(I) = (4096 - wx) q(I - 1) + wx q(I)
 
-The points are exact integers in units of 2^-32 pixel. Before its final
-rounding, every output pixel of the frame lies between two points of one line
-or between two such positions on neighbouring lines, with weights that are
-never negative (the cells' weights ``wx`` and ``wy`` grow with the position
-and end at the values above), and every chroma position lies among the luma
-positions of its cell. So a frame whose line points lie inside the source
-rectangle places every output pixel inside it, and the rounding keeps it
-there.
+The points are exact integers in units of 2^-32 pixel, 49 bits signed. With
+``ay`` at least 2, ``wy`` is at least 482. Every output pixel of the frame is,
+before its final rounding, a mean with non-negative weights of points of one
+line or of two neighbouring lines, because the weights ``wx`` and ``wy`` of a
+cell grow with the position and end at the values above, and every chroma
+position lies among the luma positions of its cell. The rounding
+``(X + 2^23) >>> 24`` of Coordinate interpolation then gives a pixel inside the
+source exactly when its value lies in ``[lo, hi]`` below, so a frame whose line
+points all lie in that range places every output pixel inside the source.
 
-On each axis, with ``lo = -128 * 2^24`` and ``hi = (256 size - 128) * 2^24``
-for the source ``width`` or ``height`` as ``size``, ``m`` and ``M`` the least
-and the greatest line point, and ``K = 4096 w``, the row's offset is
+On each axis, with ``lo = -128 * 2^24 - 2^23`` and ``hi = (256 size - 128) *
+2^24 + 2^23 - 1`` for the source ``width`` or ``height`` as ``size``, ``m`` and
+``M`` the least and the greatest line point, and ``K = 4096 w``, the row's
+offset is
 
 .. code-block:: text
 
@@ -269,22 +272,30 @@ and the greatest line point, and ``K = 4096 w``, the row's offset is
    c = ceil((lo - m) / K)         m < lo
    c = -ceil((M - hi) / K)        m >= lo and M > hi
 
-A change of ``c`` in every ``e(i)`` moves every line point by ``c K``. If
-``m + c K >= lo`` and ``M + c K <= hi``, every vertex of the row, all 33
-columns, is stored as ``e(i) + c``, saturated to the 24-bit format. Otherwise
-the line is wider than the source on that axis, and every vertex is stored
-with that coordinate clamped to ``[-128, 256 size - 128]``. Row 15 as stored
-lies inside along its line, so either way the line points of every row lie
-inside. Row 16 with ``wy = 0`` is read by no pixel and is stored as estimate
-2.
+A change of ``c`` in every ``e(i)`` moves every line point by ``c K``. The
+offset is taken if ``m + c K >= lo``, ``M + c K <= hi`` and ``e(i) + c`` fits
+the 24-bit format for every column ``i`` from 0 to ``I``. Then every vertex of
+the row, all 33 columns, is stored as ``e(i) + c``, saturated to the format in
+the columns past ``I``. Otherwise no offset brings the line inside, and every
+vertex is stored with that coordinate clamped to ``[-128, 256 size - 128]``.
+Row 15 as stored lies inside along its line, so either way the line points of
+every row lie inside. ``c`` is below 2^23 in size, because the rows are checked
+in order and row 15's line is inside when row 16 is checked.
 
-A row whose line points lie inside is stored as the solve gives it, so a
-still camera, whose line points are those of the crop, gives the scaled crop
-with ``rs_en`` set as with it clear. A row whose readout turn does not fit is
-moved back as a whole, by the least offset that brings its line inside, so its
-shape, the rolling-shutter skew included, is kept. For row 16 the offset is
-divided by ``w``, so a small ``wy`` gives a large offset of the vertices and a
-small one of the pixels. With ``rs_en`` clear the vertex is estimate 0 and
+A row whose line points lie inside is stored as the solve gives it. A still
+camera without the lens table therefore gives the scaled crop with ``rs_en``
+set as with it clear, because the crop rule keeps the outer pixel centers
+``scale / 2`` inside the source. With the table a still row can be moved where
+the curvature of the warp over one cell puts its line past an edge, and the
+frame with ``rs_en`` clear is cut there by the resampler's edge instead. A row
+whose readout turn does not fit is moved back as a whole, by the least offset
+that brings its line inside, so its shape, the rolling-shutter skew included,
+is kept. For row 16 the offset is ``1 / w`` of the pixels' shift, so a small
+``wy`` gives a large offset of the vertices and a small one of the pixels. The
+clamp does not keep the row's shape. It is reached only where the line is
+wider than the source, for example with a marker (-32768, -32768) in a column
+that pixels read, which is stored as (-0.5, -0.5). A marker is otherwise an
+estimate like any other. With ``rs_en`` clear the vertex is estimate 0 and
 nothing is checked.
 
 Implementation
@@ -293,10 +304,13 @@ Implementation
 The row limit is placed in ``kv_mesh_limit`` inside the engine. It forms
 ``RX``, ``RY``, ``wx`` and ``wy`` of the job's stream with a shift-and-subtract
 sequence while the first steps run, and gathers the line's extremes from
-estimate 2 as the last step of iteration 2 writes it. Row 15 of every stream
-is kept as stored in a RAM of its own (4 x 33 words of 48 bits) for row 16.
-The offset of a row below 16 follows the extremes in a few cycles; that of
-row 16 takes a shift-and-subtract division, one quotient bit per cycle on each
+estimate 2 as the last dot steps (or the lens step) of iteration 2 write it,
+on small pipelined multipliers of its own for ``w (e(i) - b(i))`` and the
+point at column ``I``. Row 15 of every stream is kept as stored in a RAM of
+its own (4 x 33 words of 48 bits) for row 16. The offset of a row below 16
+follows the extremes in a few cycles. That of row 16 is
+``ceil(ceil((lo - m) / 4096) / wy)`` (or the same for ``M - hi``), from a
+shift-and-subtract division with 24 quotient bits, one bit per cycle on each
 axis. The engine waits for the offset and then runs the limit step, which
 reads estimate 2 of each column, adds the offset or clamps the coordinate,
 and stores the vertex in place of the last dot or lens step.
@@ -881,11 +895,12 @@ pixels). With the lens table, the interpolation adds less than
 1/32 pixel (`Accuracy with the table`_), so the sum stays within 1/16.
 A row that the row limit moves takes its offset from its extreme line point,
 whose error is that of the vertices it is formed from, plus the rounding up of
-the offset by less than 1/256 pixel. A moved row below 16 is therefore within
-33/256 pixel of a model that forms the offset from its own estimates 2. A
-moved row 16 is within that of the model at its line points, where the output
-pixels are; its vertices are so within ``4096 / wy`` times as much, because
-the offset is divided by ``wy``.
+the offset by less than 1/256 pixel. Against a model that forms the offset
+from its own estimates 2 and, for row 16, from row 15 as the engine stores it,
+every vertex of a row with ``rs_en`` set is therefore within 33/256 pixel.
+Where the line of a row is wider than the source by less than 1/8 pixel, or
+narrower by less, the engine and such a model can take different branches
+(offset or clamp), and the bound does not hold.
 
 With ``rs_en`` set, a double-precision model that forms the query time from its own
 ``ys`` can see a different row only through the rounding of ``ys``, which changes the
