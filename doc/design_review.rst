@@ -29,7 +29,10 @@ specification text before its RTL. Two more defects found at the engine's
 ports (the readout turn under the rolling-shutter solve, and late latch's
 small-angle row budget) changed the mesh, the smoother and the check, and a
 reviewer who had not worked on them found R84 to R94 in the new
-specification text before its RTL.
+specification text before its RTL. A defect found at the engine's ports (the
+row limit moved a still camera's crop at the last vertex row and column)
+changed the row limit again, and a reviewer who had not worked on it found
+R95 to R105 in the new text before its RTL.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
@@ -890,9 +893,9 @@ product use; major means the same under a rarer sequence of events.
        with the virtual camera 0.3 rad behind puts output pixel (0, 2159) 40
        pixels outside the source after the clamp.
      - major
-     - Each row with ``rs_en`` set is limited where it is built: its readout
-       shift is cut to the room that its estimates 0 leave to the source
-       edges (Mesh, Row limit).
+     - Each row with ``rs_en`` set is checked where it is built and moved
+       back as a whole where its line of output pixels would leave the
+       source (Mesh, Row limit).
      - ``mesh_row_limit``, ``mesh_row_limit_lens``,
        ``mesh_row_limit_overhang`` (unit); ``margin_exhaust_rs``,
        ``margin_exhaust_rs_neg``, ``margin_exhaust_rs_tilt`` (top level)
@@ -958,8 +961,9 @@ product use; major means the same under a rarer sequence of events.
        row above it then kept its whole allowance, so pixels of the last cell
        row could still leave the source (7.4 pixels at a 1080-row output).
      - major
-     - The references are the estimates 0 clamped into the source, so every
-       read vertex of a limited row lies inside the source (Mesh, Row limit).
+     - Row 16 is checked at output row ``out_h - 1``, between row 15 as
+       stored and row 16, so the last cell row stays inside (Mesh, Row
+       limit).
      - ``mesh_row_limit_overhang`` (unit); ``margin_pan`` (top level)
    * - R85
      - Vertex columns past the output, which no pixel reads, entered the
@@ -971,7 +975,8 @@ product use; major means the same under a rarer sequence of events.
      - A limited vertex takes its allowance from another vertex's estimate,
        so it can be 1/8 pixel from a model that forms its own.
      - minor
-     - Mesh, Accuracy states 1/8 pixel for a vertex that the limit cuts.
+     - Mesh, Accuracy states the bound of a row that the limit moves
+       (R96).
      - ``mesh_row_limit`` (unit)
    * - R87
      - A budget at ``b_fit`` leaves the clamp no room for the correction of
@@ -1014,8 +1019,7 @@ product use; major means the same under a rarer sequence of events.
    * - R92
      - A marker estimate was left undefined under the limit.
      - minor
-     - A marker is limited like any other value, so a limited row holds no
-       marker.
+     - A marker is an estimate like any other (R104).
      - ``mesh_extreme``, ``mesh_steep`` (unit, with ``rs_en`` cleared in the
        frames that aim at markers)
    * - R93
@@ -1030,4 +1034,79 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - The test plan, the register map and the known-issues list were
        brought to the new rules.
+     - none needed
+   * - R95
+     - With an offset, a read column of row 16 that saturates does not move
+       by ``c``, so the last pixel could stay outside (a row-15 vertex
+       thousands of pixels outside, near the marker threshold).
+     - minor
+     - The offset is taken only if no column that pixels read saturates;
+       otherwise the coordinate is clamped.
+     - ``mesh_limit_clamp`` (unit)
+   * - R96
+     - The Accuracy sentence did not say which row 15 a model uses for row
+       16, and its row-16 bound grew as ``4096 / wy``. Engine and model can
+       take different branches where the line is about as wide as the
+       source.
+     - minor
+     - The model takes row 15 as the engine stores it, every vertex of a
+       rolling-shutter row is within 33/256 pixel, and rows within 1/8 pixel
+       of the branch threshold are excepted (Mesh, Accuracy).
+     - ``mesh_limit_row16`` (unit); the top-level scoreboard
+   * - R97
+     - The implementation gave no cycle cost, and the measured row-job
+       figures elsewhere were stale.
+     - minor
+     - The division has 24 quotient bits, and the row-job cycles were
+       measured again (Mesh, Cost and timing).
+     - ``mesh_product_pace`` (unit)
+   * - R98
+     - The multipliers of the line points and the steps that write estimate
+       2 were not named.
+     - minor
+     - Mesh, Row limit, Implementation names them.
+     - none needed
+   * - R99
+     - The widths of the line points and the bound on the offset were not
+       given.
+     - minor
+     - The points are 49 bits signed and the offset is below 2^23.
+     - ``mesh_limit_row16`` (unit)
+   * - R100
+     - "The line is wider than the source" was not the exact condition of
+       the clamp, which does not keep the row's shape.
+     - minor
+     - The text says that no offset brings the line inside and that the
+       clamp, reached with a marker or a line wider than the source, does
+       not keep the shape.
+     - ``mesh_limit_clamp`` (unit)
+   * - R101
+     - The test ran before the final rounding, so a row whose rounded pixels
+       are all inside could be moved by 1/256 pixel.
+     - minor
+     - ``lo`` and ``hi`` are the exact bounds of a rounded pixel.
+     - ``model_row_limit`` (model)
+   * - R102
+     - The clause for ``wy = 0`` could not be reached: ``out_h`` is even and
+       at least 256, so ``wy`` is at least 482.
+     - minor
+     - The clause is removed and the bound stated.
+     - none needed
+   * - R103
+     - "A still camera, whose line points are those of the crop" did not
+       hold with the lens table.
+     - minor
+     - The text limits it to a still camera without the table and says what
+       the table gives.
+     - ``limit_still_rows``, ``limit_still_cols`` (top level)
+   * - R104
+     - What the limit does with a marker was no longer stated.
+     - minor
+     - A marker is an estimate like any other, and one in a column that
+       pixels read forces the clamp.
+     - ``mesh_limit_clamp`` (unit)
+   * - R105
+     - The test plan still said that every limited vertex lies inside.
+     - minor
+     - The test plan states the line points and source points instead.
      - none needed
