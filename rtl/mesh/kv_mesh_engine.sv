@@ -48,13 +48,14 @@ module kv_mesh_engine
   localparam int CNT_W = 6;
 
   typedef enum logic [2:0] {
-    ST_IDLE     = 3'd0,
-    ST_PROLOGUE = 3'd1,
-    ST_BASE     = 3'd2,
-    ST_RUN      = 3'd3,
-    ST_WAIT_Q   = 3'd4,
-    ST_DRAIN    = 3'd5,
-    ST_WAIT_CAM = 3'd6
+    ST_IDLE      = 3'd0,
+    ST_PROLOGUE  = 3'd1,
+    ST_BASE      = 3'd2,
+    ST_RUN       = 3'd3,
+    ST_WAIT_Q    = 3'd4,
+    ST_DRAIN     = 3'd5,
+    ST_WAIT_CAM  = 3'd6,
+    ST_WAIT_LINE = 3'd7
   } state_e;
 
   // JOB CONSTANTS
@@ -65,7 +66,6 @@ module kv_mesh_engine
   logic        [    SOURCE_W-1:0] source_r;
   logic        [            17:0] scale_x_r;
   logic        [            17:0] scale_y_r;
-  logic        [   OUT_DIM_W-1:0] out_w_r;
   logic        [   OUT_DIM_W-1:0] cell_w_r;
   logic        [   OUT_DIM_W-1:0] cell_h_r;
   logic signed [            23:0] crop_x_r;
@@ -73,7 +73,6 @@ module kv_mesh_engine
   logic signed [      WORD_W-1:0] kx_r;
   logic signed [      WORD_W-1:0] ky_r;
   logic signed [      WORD_W-1:0] v2p1_r;
-  logic        [     OUT_DIM_W:0] reach_r;  // 2 u + 1 of a column that pixels read is below
   logic signed [      WORD_W-1:0] fx_r;
   logic signed [      WORD_W-1:0] fy_r;
   logic signed [      WORD_W-1:0] cx_r;
@@ -98,6 +97,7 @@ module kv_mesh_engine
   quat_t                          q_scan_r;
   logic                           camera_ready_r;
   logic                           camera_busy;
+  logic                           limit_ready;
   logic                           camera_done;
   logic                           camera_clamped;
   quat_t                          camera_q;
@@ -186,7 +186,8 @@ module kv_mesh_engine
                 state_r <= ST_DRAIN;
                 drain_r <= '0;
               end else if (iter_r == 2'(ITERATIONS)) begin
-                pc_r <= PC_W'(PC_LIMIT);
+                state_r <= ST_WAIT_LINE;
+                pc_r    <= PC_W'(PC_LIMIT);
               end else begin
                 iter_r <= iter_r + 1'b1;
                 pc_r   <= PC_W'(PC_QUERY);
@@ -229,6 +230,12 @@ module kv_mesh_engine
           end
         end
 
+        ST_WAIT_LINE: begin
+          if (limit_ready) begin
+            state_r <= ST_RUN;
+          end
+        end
+
         // Unreachable: state_r leaves reset in ST_IDLE and takes only named states.
         /* verilator coverage_off */
         default: state_r <= ST_IDLE;
@@ -236,7 +243,6 @@ module kv_mesh_engine
       endcase
     end
   end
-
 
   // JOB LATCH
   always_ff @(posedge i_clk) begin
@@ -260,7 +266,6 @@ module kv_mesh_engine
       source_r        <= i_cfg.source;
       scale_x_r       <= i_cfg.scale_x;
       scale_y_r       <= i_cfg.scale_y;
-      out_w_r         <= i_cfg.out_w;
       cell_w_r        <= (i_cfg.out_w + OUT_DIM_W'(31)) >> 5;
       cell_h_r        <= (i_cfg.out_h + OUT_DIM_W'(15)) >> 4;
       crop_x_r        <= i_cfg.crop_x;
@@ -309,7 +314,6 @@ module kv_mesh_engine
       kx_r <= WORD_W'({crop_x_r, 9'd0}) - WORD_W'(1 << 16) - {cx_r[WORD_W-2:0], 1'b0};
       ky_r <= WORD_W'({crop_y_r, 9'd0}) - WORD_W'(1 << 16) - {cy_r[WORD_W-2:0], 1'b0};
       v2p1_r <= WORD_W'({job_r.vrow * cell_h_r, 1'b1});
-      reach_r <= {out_w_r + cell_w_r, 1'b1};
       time_base_low_r <= {1'b0, sof_r[31:0]} + {2'b0, exposure_half_r};
     end
     if (state_r == ST_BASE) begin
@@ -393,8 +397,6 @@ module kv_mesh_engine
   logic   [WORD_W-1:0] s1_u2p1_r;
   logic                s1_queried_r;
   logic                s1_store_r;
-  logic                s1_capture_r;
-  logic                s1_read_col_r;
   logic                last_step;
 
   always_ff @(posedge i_clk) begin
@@ -406,13 +408,11 @@ module kv_mesh_engine
   end
 
   always_ff @(posedge i_clk) begin
-    s1_instr_r    <= instr;
-    s1_col_r      <= col_r;
-    s1_u2p1_r     <= u2p1_r;
-    s1_queried_r  <= (iter_r != '0);
-    s1_store_r    <= last_step && !rs_en_r;
-    s1_capture_r  <= (instr.op == OP_QUERY) && (iter_r == 2'd1);
-    s1_read_col_r <= (u2p1_r < WORD_W'(reach_r));
+    s1_instr_r   <= instr;
+    s1_col_r     <= col_r;
+    s1_u2p1_r    <= u2p1_r;
+    s1_queried_r <= (iter_r != '0);
+    s1_store_r   <= last_step && (!rs_en_r || (iter_r == 2'(ITERATIONS)));
   end
 
   assign last_step = lens_en_r ? (pc_r == PC_W'(PC_LENS)) : (pc_r == PC_W'(PC_LAST));
@@ -461,8 +461,8 @@ module kv_mesh_engine
   op_e                         s2_op_r;
   reg_e                        s2_dst_r;
   logic        [    COL_W-1:0] s2_col_r;
-  logic        [   WORD_W-1:0] s2_a_r        [NUM_SLOTS];
-  logic        [   WORD_W-1:0] s2_b_r        [NUM_SLOTS];
+  logic        [   WORD_W-1:0] s2_a_r       [NUM_SLOTS];
+  logic        [   WORD_W-1:0] s2_b_r       [NUM_SLOTS];
   logic        [NUM_SLOTS-1:0] s2_neg_r;
   logic        [   WORD_W-1:0] s2_c_r;
   logic        [  SHIFT_W-1:0] s2_shift_r;
@@ -471,8 +471,6 @@ module kv_mesh_engine
   logic                        s2_store_r;
   logic        [ ROW_Q8_W-1:0] s2_row_q8_r;
   logic        [  COORD_W-1:0] s2_ys_r;
-  logic                        s2_capture_r;
-  logic                        s2_read_col_r;
 
   // Row estimate of a query, clamped to the source.
   logic signed [   WORD_W-1:0] ys_estimate;
@@ -493,15 +491,6 @@ module kv_mesh_engine
     end
   end
 
-  // The query step of iteration 1 reads estimate 0 of every column.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_capture_r <= 1'b0;
-    end else begin
-      s2_capture_r <= s1_valid_r && s1_capture_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     s2_op_r <= s1_instr_r.op;
     s2_dst_r <= s1_instr_r.dst;
@@ -514,7 +503,6 @@ module kv_mesh_engine
     s2_store_r <= s1_store_r;
     s2_row_q8_r <= row_q8_nxt;
     s2_ys_r <= reg_rdata[REG_YS][COORD_W-1:0];
-    s2_read_col_r <= s1_read_col_r;
     for (int k = 0; k < NUM_SLOTS; k++) begin
       s2_a_r[k] <= operand(s1_instr_r.a[k]);
       s2_b_r[k] <= operand(s1_instr_r.b[k]);
@@ -682,9 +670,12 @@ module kv_mesh_engine
   assign o_lens_cell_bank   = lens_bank_r;
 
   // ROW LIMIT
-  // The query step of iteration 1 captures the references, and the limit step stores the
-  // vertex in place of the last dot or lens step.
+  // On a rolling-shutter row the last estimate's writes feed the row's line, and the limit
+  // step stores the vertex in place of the last dot or lens step.
   logic                      limit_issue;
+  logic    [      COL_W-1:0] store_col;
+  logic    [RING_ADDR_W-1:0] store_addr;
+  vertex_t                   store_vtx;
   logic                      limit_store;
   logic    [      COL_W-1:0] limit_col;
   logic    [RING_ADDR_W-1:0] limit_addr;
@@ -693,23 +684,27 @@ module kv_mesh_engine
   assign limit_issue = s2_valid_r && (s2_op_r == OP_LIMIT);
 
   kv_mesh_limit u_limit (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_width    (width_r),
-      .i_height   (height_r),
-      .i_addr_base(ring_base_r),
-      .i_rd_en    (issue),
-      .i_rd_col   (col_r),
-      .i_capture  (s2_capture_r),
-      .i_issue    (limit_issue),
-      .i_col      (s2_col_r),
-      .i_read_col (s2_read_col_r),
-      .i_x        (s2_aux_r[COORD_W-1:0]),
-      .i_y        (s2_ys_r),
-      .o_store    (limit_store),
-      .o_col      (limit_col),
-      .o_addr     (limit_addr),
-      .o_vtx      (limit_vtx)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_out_w     (i_cfg.out_w),
+      .i_out_h     (i_cfg.out_h),
+      .i_vrow      (job_r.vrow),
+      .i_width     (width_r),
+      .i_height    (height_r),
+      .i_addr_base (ring_base_r),
+      .i_line_valid((wb_store_r || lens_store) && rs_en_r),
+      .i_line_col  (store_col),
+      .i_line_vtx  (store_vtx),
+      .o_ready     (limit_ready),
+      .i_issue     (limit_issue),
+      .i_col       (s2_col_r),
+      .i_x         (s2_aux_r[COORD_W-1:0]),
+      .i_y         (s2_ys_r),
+      .o_store     (limit_store),
+      .o_col       (limit_col),
+      .o_addr      (limit_addr),
+      .o_vtx       (limit_vtx)
   );
 
   // VERTEX STORE
@@ -717,10 +712,6 @@ module kv_mesh_engine
   // lens step when the frame has a table and from the last dot step without one. The
   // withdraw is taken from cancel_r alone, so that no path runs from a frame start or drop
   // to the write port, and a vertex in the cycle of the cancel is still written.
-  logic    [      COL_W-1:0] store_col;
-  logic    [RING_ADDR_W-1:0] store_addr;
-  vertex_t                   store_vtx;
-
   always_comb begin
     if (limit_store) begin
       store_col  = limit_col;
@@ -739,7 +730,7 @@ module kv_mesh_engine
     end
   end
 
-  assign o_store_valid    = (wb_store_r || lens_store || limit_store) && !cancel_r;
+  assign o_store_valid    = (((wb_store_r || lens_store) && !rs_en_r) || limit_store) && !cancel_r;
   assign o_store.stream   = job_r.stream;
   assign o_store.frame_id = job_r.frame_id;
   assign o_store.vrow     = job_r.vrow;

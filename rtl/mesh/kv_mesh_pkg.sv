@@ -18,7 +18,6 @@ package kv_mesh_pkg;
   localparam int LENS_LAT = 21;  // lens step, issue to write
   localparam int SCAN_TAG = NUM_COLS;  // tag of a row's scan-out query
   localparam int LIMIT_LAT = 5;  // limit step, issue to store
-  localparam int DELTA_W = kv_pkg::COORD_W + 2;  // shift from the reference and the allowances
 
   // COLUMN REGISTERS
   typedef enum logic [4:0] {
