@@ -1,4 +1,4 @@
-// Row limit of the rolling-shutter solve: the line of output pixels, its offset and the stored vertex.
+// Row limit of the rolling-shutter solve: line points, offset and stored vertex of a row.
 module kv_mesh_limit
   import kv_pkg::*;
   import kv_mesh_pkg::*;
@@ -43,13 +43,18 @@ module kv_mesh_limit
   localparam int SUM_W = OFFSET_W + 1;
   localparam int CLAMP_W = COORD_W + 2;
   localparam int SETUP_PROD_W = SIZE_W + CELL_RECIP_W;
+  localparam logic [SETUP_PROD_W-1:0] HALF_STEP = SETUP_PROD_W'(128);
+  localparam logic [SETUP_PROD_W-1:0] WEIGHT_LIMIT = SETUP_PROD_W'(1 << (FRAC_W + 8));
   localparam int DIV_RX = 0;
   localparam int DIV_RY = 1;
   localparam int DIV_COLS = 2;  // (out_w - 1) / cell_w, remainder ax
   localparam int NUM_DIVS = 3;
   localparam logic [VROW_W-1:0] ROW_ABOVE = VROW_W'(NUM_ROWS - 2);
   localparam logic [VROW_W-1:0] ROW_BOTTOM = VROW_W'(NUM_ROWS - 1);
-  localparam logic signed [LINE_POINT_W-1:0] LINE_LO = -(LINE_POINT_W'(128) <<< 24) - LINE_POINT_W'(1 << 23);
+  localparam logic signed [LINE_POINT_W-1:0] LINE_LO =
+      -(LINE_POINT_W'(128) <<< 24) - LINE_POINT_W'(1 << 23);
+  localparam logic [LINE_POINT_W-1:0] PIXEL_MASK = LINE_POINT_W'((1 << 24) - 1);
+  localparam logic [LINE_POINT_W-1:0] WEIGHT_MASK = LINE_POINT_W'((1 << FRAC_W) - 1);
   localparam logic signed [SUM_W-1:0] COORD_MAX = SUM_W'(2 ** (COORD_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] COORD_MIN = -SUM_W'(2 ** (COORD_W - 1));
 
@@ -92,8 +97,8 @@ module kv_mesh_limit
   assign cell_h = SIZE_W'(({1'b0, out_h_r} + (OUT_DIM_W + 1)'(15)) >> 4);
   // ay is below cell_h, so it is formed modulo 2^9
   assign ay = SIZE_W'(out_h_r) - SIZE_W'(1) - SIZE_W'({cell_h, 4'd0}) + cell_h;
-  assign wx_full = SETUP_PROD_W'(rem_r[DIV_COLS]) * SETUP_PROD_W'(quot_r[DIV_RX]) + SETUP_PROD_W'(128);
-  assign wy_full = SETUP_PROD_W'(ay_r) * SETUP_PROD_W'(quot_r[DIV_RY]) + SETUP_PROD_W'(128);
+  assign wx_full = SETUP_PROD_W'(rem_r[DIV_COLS]) * SETUP_PROD_W'(quot_r[DIV_RX]) + HALF_STEP;
+  assign wy_full = SETUP_PROD_W'(ay_r) * SETUP_PROD_W'(quot_r[DIV_RY]) + HALF_STEP;
 
   // Restoring divisions, one quotient bit per cycle, all three side by side.
   for (genvar k = 0; k < NUM_DIVS; k++) begin : g_setup_div
@@ -147,8 +152,12 @@ module kv_mesh_limit
       end
       SETUP_DIVIDE: begin
         for (int k = 0; k < NUM_DIVS; k++) begin
-          rem_r[k]   <= rem_ge[k] ? SIZE_W'(rem_shift[k] - {1'b0, divisor_r[k]}) : SIZE_W'(rem_shift[k]);
-          quot_r[k] <= {quot_r[k][NUMER_W-2:0], rem_ge[k]};
+          if (rem_ge[k]) begin
+            rem_r[k] <= SIZE_W'(rem_shift[k] - {1'b0, divisor_r[k]});
+          end else begin
+            rem_r[k] <= SIZE_W'(rem_shift[k]);
+          end
+          quot_r[k]  <= {quot_r[k][NUMER_W-2:0], rem_ge[k]};
           numer_r[k] <= numer_r[k] << 1;
         end
       end
@@ -180,24 +189,20 @@ module kv_mesh_limit
   logic                      g2_edge;  // column I
   logic signed [COORD_W-1:0] prev_b_r                  [NUM_AXES];
   logic signed [ DIFF_W-1:0] prev_diff_r               [NUM_AXES];
-  logic signed [ DIFF_W-1:0] step_b_r                  [NUM_AXES];
   logic signed [ DIFF_W-1:0] step_diff_r               [NUM_AXES];
   logic signed [COORD_W-1:0] e_min_r                   [NUM_AXES];
   logic signed [COORD_W-1:0] e_max_r                   [NUM_AXES];
-  logic                      base_issue_r;
   logic                      step_issue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       g1_valid_r   <= 1'b0;
       g2_valid_r   <= 1'b0;
-      base_issue_r <= 1'b0;
       step_issue_r <= 1'b0;
     end else begin
       g1_valid_r   <= i_line_valid;
       g2_valid_r   <= g1_valid_r;
-      base_issue_r <= g2_edge;
-      step_issue_r <= base_issue_r;
+      step_issue_r <= g2_edge;
     end
   end
 
@@ -226,7 +231,6 @@ module kv_mesh_limit
         prev_diff_r[a] <= g2_diff[a];
       end
       if (g2_edge) begin
-        step_b_r[a]    <= DIFF_W'(g2_b_r[a]) - DIFF_W'(prev_b_r[a]);
         step_diff_r[a] <= g2_diff[a] - prev_diff_r[a];
       end
       if (g2_read && ((g2_col_r == '0) || (g2_e_r[a] < e_min_r[a]))) begin
@@ -239,7 +243,7 @@ module kv_mesh_limit
   end
 
   // LINE PRODUCTS
-  // Each column of 0 to I gives w (e - b). The two cycles after column I give the terms of
+  // Each column below I gives w (e - b). Column I and the cycle after it give the terms of
   // p(I) beyond 4096 q(I - 1): wx times the step of b, and wx w times the step of e - b.
   typedef enum logic [1:0] {
     PRODUCT_POINT = 2'd0,
@@ -267,20 +271,22 @@ module kv_mesh_limit
   // wx w, with w = 4096 below row 16
   assign wxw = bottom ? wxy_r : {wx_r, FRAC_W'(0)};
 
-  assign product_valid = g2_read || base_issue_r || step_issue_r;
+  assign product_valid = g2_read || step_issue_r;
 
   always_comb begin
     product_side.first = (g2_col_r == '0);
     product_side.inner = (g2_col_r < last_col_r);
     product_side.next_to_edge = (g2_col_r == last_col_r - 1'b1);
-    if (base_issue_r) begin
-      product_side.kind = PRODUCT_BASE;
-      product_factor    = FACTOR_W'(wx_r);
-      product_term      = step_b_r;
-    end else if (step_issue_r) begin
+    if (step_issue_r) begin
       product_side.kind = PRODUCT_STEP;
       product_factor    = FACTOR_W'(wxw);
       product_term      = step_diff_r;
+    end else if (g2_edge) begin
+      product_side.kind = PRODUCT_BASE;
+      product_factor    = FACTOR_W'(wx_r);
+      for (int a = 0; a < NUM_AXES; a++) begin
+        product_term[a] = DIFF_W'(g2_b_r[a]) - DIFF_W'(prev_b_r[a]);
+      end
     end else begin
       product_side.kind = PRODUCT_POINT;
       product_factor    = bottom ? FACTOR_W'(wy_r) : FACTOR_W'(1 << FRAC_W);
@@ -394,13 +400,12 @@ module kv_mesh_limit
   // excess by 4096 and then by wy, rounding up each time.
   typedef enum logic [2:0] {
     OFFSET_IDLE   = 3'd0,
-    OFFSET_EXCESS = 3'd1,
-    OFFSET_SPLIT  = 3'd2,
-    OFFSET_DIVIDE = 3'd3,
-    OFFSET_ROUND  = 3'd4,
-    OFFSET_SIGN   = 3'd5,
-    OFFSET_CHECK  = 3'd6,
-    OFFSET_READY  = 3'd7
+    OFFSET_SPLIT  = 3'd1,
+    OFFSET_DIVIDE = 3'd2,
+    OFFSET_ROUND  = 3'd3,
+    OFFSET_SIGN   = 3'd4,
+    OFFSET_CHECK  = 3'd5,
+    OFFSET_READY  = 3'd6
   } offset_e;
 
   offset_e                        offset_state_r;
@@ -414,6 +419,7 @@ module kv_mesh_limit
   logic        [LINE_POINT_W-1:0] excess_up      [NUM_AXES];  // rounded up to a multiple of 2^24
   logic        [LINE_POINT_W-1:0] excess_scaled  [NUM_AXES];
   logic        [    SCALED_W-1:0] scaled_r       [NUM_AXES];  // ceil(excess / 4096)
+  logic        [    SCALED_W-1:0] scaled_up      [NUM_AXES];
   logic        [      QUOT_W-1:0] div_numer_r    [NUM_AXES];
   logic        [      FRAC_W-1:0] div_rem_r      [NUM_AXES];
   logic        [      QUOT_W-1:0] div_quot_r     [NUM_AXES];
@@ -431,20 +437,21 @@ module kv_mesh_limit
   logic signed [       SUM_W-1:0] moved_e_max    [NUM_AXES];
 
   // exact bounds of a line point whose rounded pixel lies inside
-  assign line_hi[0]  = ((LINE_POINT_W'({i_width, 8'd0}) - LINE_POINT_W'(128)) <<< 24) + LINE_POINT_W'((1 << 23) - 1);
-  assign line_hi[1]  = ((LINE_POINT_W'({i_height, 8'd0}) - LINE_POINT_W'(128)) <<< 24) + LINE_POINT_W'((1 << 23) - 1);
   assign clamp_hi[0] = CLAMP_W'({i_width, 8'd0}) - CLAMP_W'(128);
   assign clamp_hi[1] = CLAMP_W'({i_height, 8'd0}) - CLAMP_W'(128);
+  assign line_hi[0]  = (LINE_POINT_W'(clamp_hi[0]) <<< 24) + LINE_POINT_W'(PIXEL_MASK >> 1);
+  assign line_hi[1]  = (LINE_POINT_W'(clamp_hi[1]) <<< 24) + LINE_POINT_W'(PIXEL_MASK >> 1);
 
   for (genvar a = 0; a < NUM_AXES; a++) begin : g_offset
-    assign excess_up[a]     = (excess_r[a] + LINE_POINT_W'((1 << 24) - 1)) & ~LINE_POINT_W'((1 << 24) - 1);
-    assign excess_scaled[a] = (excess_r[a] + LINE_POINT_W'((1 << FRAC_W) - 1)) >> FRAC_W;
-    assign div_shift[a] = {div_rem_r[a], div_numer_r[a][QUOT_W-1]};
-    assign div_ge[a] = div_shift[a] >= {1'b0, wy_r};
-    assign moved_low[a] = low_r[a] + shift_r[a];
-    assign moved_high[a] = high_r[a] + shift_r[a];
-    assign moved_e_min[a] = SUM_W'(e_min_r[a]) + SUM_W'(offset_r[a]);
-    assign moved_e_max[a] = SUM_W'(e_max_r[a]) + SUM_W'(offset_r[a]);
+    assign excess_up[a]     = (excess_r[a] + PIXEL_MASK) & ~PIXEL_MASK;
+    assign excess_scaled[a] = (excess_r[a] + WEIGHT_MASK) >> FRAC_W;
+    assign scaled_up[a]     = scaled_r[a] + SCALED_W'(wy_r) - SCALED_W'(div_rem_r[a]);
+    assign div_shift[a]     = {div_rem_r[a], div_numer_r[a][QUOT_W-1]};
+    assign div_ge[a]        = div_shift[a] >= {1'b0, wy_r};
+    assign moved_low[a]     = low_r[a] + shift_r[a];
+    assign moved_high[a]    = high_r[a] + shift_r[a];
+    assign moved_e_min[a]   = SUM_W'(e_min_r[a]) + SUM_W'(offset_r[a]);
+    assign moved_e_max[a]   = SUM_W'(e_max_r[a]) + SUM_W'(offset_r[a]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -459,15 +466,13 @@ module kv_mesh_limit
       case (offset_state_r)
         OFFSET_IDLE: begin
           if (extremes_valid_r) begin
-            offset_state_r <= OFFSET_EXCESS;
+            offset_state_r <= OFFSET_SPLIT;
           end
-        end
-        OFFSET_EXCESS: begin
-          offset_state_r <= OFFSET_SPLIT;
         end
         OFFSET_SPLIT: begin
           offset_state_r <= bottom ? OFFSET_DIVIDE : OFFSET_SIGN;
           offset_step_r  <= '0;
+          ready_r        <= !bottom;
         end
         OFFSET_DIVIDE: begin
           offset_step_r <= offset_step_r + 1'b1;
@@ -475,12 +480,12 @@ module kv_mesh_limit
             offset_state_r <= OFFSET_ROUND;
           end
         end
-        OFFSET_ROUND: offset_state_r <= OFFSET_SIGN;
-        OFFSET_SIGN:  offset_state_r <= OFFSET_CHECK;
-        OFFSET_CHECK: begin
-          offset_state_r <= OFFSET_READY;
+        OFFSET_ROUND: begin
+          offset_state_r <= OFFSET_SIGN;
           ready_r        <= 1'b1;
         end
+        OFFSET_SIGN:  offset_state_r <= OFFSET_CHECK;
+        OFFSET_CHECK: offset_state_r <= OFFSET_READY;
         default:      ;
       endcase
     end
@@ -489,10 +494,14 @@ module kv_mesh_limit
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_AXES; a++) begin
       case (offset_state_r)
-        OFFSET_EXCESS: begin
+        OFFSET_IDLE: begin
           below_r[a] <= (low_r[a] < LINE_LO);
           above_r[a] <= (high_r[a] > line_hi[a]);
-          excess_r[a] <= (low_r[a] < LINE_LO) ? LINE_POINT_W'(LINE_LO - low_r[a]) : LINE_POINT_W'(high_r[a] - line_hi[a]);
+          if (low_r[a] < LINE_LO) begin
+            excess_r[a] <= LINE_POINT_W'(LINE_LO - low_r[a]);
+          end else begin
+            excess_r[a] <= LINE_POINT_W'(high_r[a] - line_hi[a]);
+          end
         end
         OFFSET_SPLIT: begin
           count_r[a]     <= COUNT_W'(excess_up[a] >> 24);
@@ -515,7 +524,7 @@ module kv_mesh_limit
           // c wy is ceil(excess / 4096) rounded up to a multiple of wy
           count_r[a] <= COUNT_W'(div_quot_r[a]) + COUNT_W'(div_rem_r[a] != '0);
           if (div_rem_r[a] != '0) begin
-            span_r[a] <= (LINE_POINT_W'(scaled_r[a]) + LINE_POINT_W'(wy_r) - LINE_POINT_W'(div_rem_r[a])) <<< FRAC_W;
+            span_r[a] <= LINE_POINT_W'(scaled_up[a]) <<< FRAC_W;
           end else begin
             span_r[a] <= LINE_POINT_W'(scaled_r[a]) <<< FRAC_W;
           end
@@ -541,6 +550,8 @@ module kv_mesh_limit
     end
   end
 
+  // The engine's first limit step reaches this module three cycles after it sees ready, and
+  // reads the offset there and the check a cycle later, so ready is raised with the sign step.
   assign o_ready = ready_r;
 
   // LIMIT STEP
@@ -643,7 +654,8 @@ module kv_mesh_limit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue |-> ##(LIMIT_LAT-2) limit_store_r);
   a_offset_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue |-> (offset_state_r == OFFSET_READY));
   a_weights_before_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_line_valid |-> (setup_r == SETUP_DONE));
@@ -652,7 +664,7 @@ module kv_mesh_limit
     (setup_r == SETUP_SCALE) |-> (quot_r[DIV_COLS] < NUMER_W'(NUM_COLS - 1)) && (ay_r < cell_h));
   a_weights_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (setup_r == SETUP_SCALE) |-> ((wx_full >> 8) < (1 << FRAC_W)) && ((wy_full >> 8) < (1 << FRAC_W)));
+    (setup_r == SETUP_SCALE) |-> (wx_full < WEIGHT_LIMIT) && (wy_full < WEIGHT_LIMIT));
   a_row_weight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (offset_state_r == OFFSET_SPLIT) && bottom |-> (wy_r != '0));
@@ -668,7 +680,7 @@ module kv_mesh_limit
   logic signed [COORD_W-1:0] stored_prev_r[NUM_AXES];
   logic signed [COORD_W-1:0] stored_coord [NUM_AXES];
   longint                    stored_point [NUM_AXES];
-  logic                      stored_inside[NUM_AXES];
+  logic                      point_inside [NUM_AXES];
 
   always_ff @(posedge i_clk) begin
     if (limit_store_r) begin
@@ -688,14 +700,14 @@ module kv_mesh_limit
       end else begin
         stored_point[a] = longint'(stored_coord[a]) * (longint'(1) << 24);
       end
-      stored_inside[a] = (stored_point[a] >= longint'(LINE_LO))
+      point_inside[a] = (stored_point[a] >= longint'(LINE_LO))
                        && (stored_point[a] <= longint'(line_hi[a]));
     end
   end
 
   a_line_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    limit_store_r && !bottom && (limit_col_r <= last_col_r) |-> stored_inside[0] && stored_inside[1]);
+    limit_store_r && !bottom && (limit_col_r <= last_col_r) |-> point_inside[0] && point_inside[1]);
 `endif
 
 endmodule
