@@ -1156,6 +1156,17 @@ package kv_geom_pkg;
     longint ll_budget_low;  // least row budget that the design may take
   } mesh_cfg_t;
 
+  // Decision of the row limit for one row, per axis x then y
+  typedef struct {
+    longint weight;  // w, 4096 below row 16 and wy for row 16
+    longint low[2];  // least and greatest line point of estimate 2, 2^-32 pixel
+    longint high[2];
+    longint offset[2];  // c
+    bit     clamp[2];  // the line is wider than the source
+    bit     moved;
+    bit     skipped;  // row 16 with wy = 0
+  } row_limit_t;
+
   class kv_mesh_model;
     localparam longint COORD_MAX = (64'sd1 <<< 23) - 1;
     localparam longint COORD_MIN = -(64'sd1 <<< 23);
@@ -1324,7 +1335,7 @@ package kv_geom_pkg;
     // rs_en, two iterations whose query rows come from the previous distorted estimate.
     // With late latch the queries carry the row's horizon H_ll(j) and are extrapolated past it,
     // and q_v is the row's own camera where it has one (row_camera). The result is estimate 2,
-    // which solve_row then limits with the rest of its row.
+    // which limit_row then limits with the rest of its row.
     static function void solve_vertex(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
                                int newest, quat_r q_v, quat_r q_frame, int i, int j,
                                output longint xs, output longint ys, input bit give_up = 0);
@@ -1343,80 +1354,178 @@ package kv_geom_pkg;
     endfunction
 
     // ROW LIMIT
-    // Last vertex column that output pixels read.
+    // Last vertex column that output pixels read (I). It lies past the last output column.
     static function int last_read_column(mesh_cfg_t cfg);
       return int'((cfg.out_w - 1) / cell_w(cfg)) + 1;
     endfunction
 
-    // Estimate 0 clamped into the source, raw 8 fraction bits.
-    static function longint reference(longint estimate0, longint size);
-      if (estimate0 < -128) return -128;
-      if (estimate0 > size * 256 - 128) return size * 256 - 128;
-      return estimate0;
+    static function longint reciprocal(longint size);
+      return ((64'sd1 <<< 20) + (size >>> 1)) / size;
     endfunction
 
-    // References of vertex row j, from its estimates 0 with the frame orientation.
-    static function void row_references(mesh_cfg_t cfg, quat_r q_v, quat_r q_frame, int j,
-                                        output longint xr[33], output longint yr[33]);
+    // Weights of Coordinate interpolation for the last output column and row.
+    static function void last_weights(mesh_cfg_t cfg, output longint wx, output longint wy);
+      longint ax, ay;
+      ax = cfg.out_w - 1 - longint'(last_read_column(cfg) - 1) * cell_w(cfg);
+      ay = cfg.out_h - 1 - 15 * cell_h(cfg);
+      if (ax < 0 || ay < 0)
+        $fatal(1, "row limit with an output of %0dx%0d whose last pixel lies before cell column %0d or cell row 15",
+               cfg.out_w, cfg.out_h, last_read_column(cfg) - 1);
+      wx = (ax * reciprocal(cell_w(cfg)) + 128) >>> 8;
+      wy = (ay * reciprocal(cell_h(cfg)) + 128) >>> 8;
+    endfunction
+
+    // Weight w of the row's own estimates in its line points.
+    static function longint line_weight(mesh_cfg_t cfg, int j);
+      longint wx, wy;
+      if (j < 16) return 4096;
+      last_weights(cfg, wx, wy);
+      return wy;
+    endfunction
+
+    static function bit in_format(longint value);
+      return value >= COORD_MIN && value <= COORD_MAX;
+    endfunction
+
+    // Line points of one axis of row j, columns 0 to I, in units of 2^-32 pixel. e is the row
+    // and base is row 15 as stored, which only row 16 reads. Every input is a 24-bit value, so
+    // a point stays below 2^50 in size.
+    static function void line_points(mesh_cfg_t cfg, int j, longint e[33], longint base[33],
+                                     output longint p[33]);
+      longint wx, wy, w, q[33];
+      int last;
+      last = last_read_column(cfg);
+      last_weights(cfg, wx, wy);
+      w = (j < 16) ? 4096 : wy;
+      for (int i = 0; i <= last; i++) begin
+        longint b;
+        b = (j < 16) ? 0 : base[i];
+        if (!in_format(e[i]) || !in_format(b))
+          $fatal(1, "row %0d column %0d: line point from %0d and %0d outside the 24-bit format", j, i,
+                 e[i], b);
+        q[i] = 4096 * b + w * (e[i] - b);
+      end
+      for (int i = 0; i <= 32; i++) p[i] = 0;
+      for (int i = 0; i < last; i++) p[i] = 4096 * q[i];
+      p[last] = (4096 - wx) * q[last - 1] + wx * q[last];
+      for (int i = 0; i <= last; i++)
+        if (p[i] >= (64'sd1 <<< 50) || p[i] <= -(64'sd1 <<< 50))
+          $fatal(1, "row %0d column %0d: line point %0d past 50 bits", j, i, p[i]);
+    endfunction
+
+    static function void line_span(mesh_cfg_t cfg, int j, longint e[33], longint base[33],
+                                   output longint low, output longint high);
+      longint p[33];
+      line_points(cfg, j, e, base, p);
+      low = p[0];
+      high = p[0];
+      for (int i = 1; i <= last_read_column(cfg); i++) begin
+        if (p[i] < low) low = p[i];
+        if (p[i] > high) high = p[i];
+      end
+    endfunction
+
+    // Source edges of one axis for line points, lo and hi.
+    static function longint line_low();
+      return -128 * (64'sd1 <<< 24);
+    endfunction
+
+    static function longint line_high(longint size);
+      return (256 * size - 128) * (64'sd1 <<< 24);
+    endfunction
+
+    static function longint ceil_quotient(longint a, longint b);
+      return (a + b - 1) / b;
+    endfunction
+
+    // Offset c of one axis from the line's extremes, and whether the line is wider than the
+    // source so that the coordinate is clamped instead.
+    static function void axis_offset(longint low, longint high, longint w, longint size,
+                                     output longint offset, output bit clamp);
+      longint k;
+      k = 4096 * w;
+      offset = 0;
+      if (low < line_low()) offset = ceil_quotient(line_low() - low, k);
+      else if (high > line_high(size)) offset = -ceil_quotient(high - line_high(size), k);
+      clamp = !(low + offset * k >= line_low() && high + offset * k <= line_high(size));
+    endfunction
+
+    static function longint saturated(longint value);
+      if (value < COORD_MIN) return COORD_MIN;
+      if (value > COORD_MAX) return COORD_MAX;
+      return value;
+    endfunction
+
+    // Row limit of Mesh, Row limit on the estimates 2 of row j. base_x and base_y are row 15 as
+    // stored, read for row 16 only.
+    static function void limit_row(mesh_cfg_t cfg, int j, inout longint xs[33],
+                                   inout longint ys[33], input longint base_x[33],
+                                   input longint base_y[33], output row_limit_t limit);
+      longint size[2];
       if (cfg.width <= 0 || cfg.height <= 0)
         $fatal(1, "row limit with a source of %0dx%0d", cfg.width, cfg.height);
+      size[0] = cfg.width;
+      size[1] = cfg.height;
+      limit.weight = line_weight(cfg, j);
+      limit.moved = 0;
+      limit.skipped = limit.weight == 0;
+      for (int axis = 0; axis < 2; axis++) begin
+        limit.offset[axis] = 0;
+        limit.clamp[axis] = 0;
+        limit.low[axis] = 0;
+        limit.high[axis] = 0;
+      end
+      // Row 16 with wy = 0 is read by no pixel.
+      if (limit.skipped) return;
+      line_span(cfg, j, xs, base_x, limit.low[0], limit.high[0]);
+      line_span(cfg, j, ys, base_y, limit.low[1], limit.high[1]);
+      for (int axis = 0; axis < 2; axis++) begin
+        axis_offset(limit.low[axis], limit.high[axis], limit.weight, size[axis],
+                    limit.offset[axis], limit.clamp[axis]);
+        if (limit.offset[axis] != 0 || limit.clamp[axis]) limit.moved = 1;
+      end
       for (int i = 0; i <= 32; i++) begin
-        longint x0, y0;
-        real xu, yu;
-        project(cfg, q_v, q_frame, i, j, x0, y0, xu, yu);
-        xr[i] = reference(x0, cfg.width);
-        yr[i] = reference(y0, cfg.height);
+        if (limit.clamp[0])
+          xs[i] = (xs[i] < -128) ? -128 : (xs[i] > 256 * size[0] - 128) ? 256 * size[0] - 128 : xs[i];
+        else xs[i] = saturated(xs[i] + limit.offset[0]);
+        if (limit.clamp[1])
+          ys[i] = (ys[i] < -128) ? -128 : (ys[i] > 256 * size[1] - 128) ? 256 * size[1] - 128 : ys[i];
+        else ys[i] = saturated(ys[i] + limit.offset[1]);
       end
     endfunction
 
-    // Room of a row toward the left, right, top and bottom source edges over the columns that
-    // output pixels read, raw 8 fraction bits.
-    static function void allowances(mesh_cfg_t cfg, longint xr[33], longint yr[33],
-                                    output longint left, output longint right,
-                                    output longint up, output longint down);
-      longint x_min, x_max, y_min, y_max;
-      x_min = xr[0];
-      x_max = xr[0];
-      y_min = yr[0];
-      y_max = yr[0];
-      for (int i = 1; i <= last_read_column(cfg); i++) begin
-        if (xr[i] < x_min) x_min = xr[i];
-        if (xr[i] > x_max) x_max = xr[i];
-        if (yr[i] < y_min) y_min = yr[i];
-        if (yr[i] > y_max) y_max = yr[i];
-      end
-      left = x_min + 128;
-      right = cfg.width * 256 - 128 - x_max;
-      up = y_min + 128;
-      down = cfg.height * 256 - 128 - y_max;
+    // Whether every line point of a stored row lies inside the source, the property that the
+    // row limit keeps for every row it stores.
+    static function bit line_inside(mesh_cfg_t cfg, int j, longint xs[33], longint ys[33],
+                                    longint base_x[33], longint base_y[33],
+                                    output longint low[2], output longint high[2]);
+      line_span(cfg, j, xs, base_x, low[0], high[0]);
+      line_span(cfg, j, ys, base_y, low[1], high[1]);
+      return low[0] >= line_low() && high[0] <= line_high(cfg.width) && low[1] >= line_low() &&
+          high[1] <= line_high(cfg.height);
     endfunction
 
-    // Estimate 2 moved from the reference by at most the room on each side.
-    static function longint limited(longint reference, longint estimate2, longint low,
-                                    longint high);
-      longint shift;
-      shift = estimate2 - reference;
-      if (shift < -low) shift = -low;
-      if (shift > high) shift = high;
-      return reference + shift;
-    endfunction
-
-    // Whole solve of vertex row j: every vertex by solve_vertex, and with rs_en the row limit on
-    // the stored values. Clearing limit gives estimate 2 as it was before the limit.
+    // Whole solve of vertex row j: every vertex by solve_vertex, and with rs_en the row limit.
+    // base_x and base_y are row 15 as stored, which row 16 needs. Clearing limit gives estimate 2.
     static function void solve_row(mesh_cfg_t cfg, bit rs_en, kv_orient_model orient, int source,
                                    int newest, quat_r q_v, quat_r q_frame, int j,
+                                   input longint base_x[33], input longint base_y[33],
                                    output longint xs[33], output longint ys[33],
-                                   input bit give_up = 0, input bit limit = 1);
-      longint xr[33], yr[33], left, right, up, down;
+                                   output row_limit_t limit, input bit give_up = 0,
+                                   input bit apply_limit = 1);
+      limit.weight = 0;
+      limit.moved = 0;
+      limit.skipped = 1;
+      for (int axis = 0; axis < 2; axis++) begin
+        limit.offset[axis] = 0;
+        limit.clamp[axis] = 0;
+        limit.low[axis] = 0;
+        limit.high[axis] = 0;
+      end
       for (int i = 0; i <= 32; i++)
         solve_vertex(cfg, rs_en, orient, source, newest, q_v, q_frame, i, j, xs[i], ys[i], give_up);
-      if (!rs_en || !limit) return;
-      row_references(cfg, q_v, q_frame, j, xr, yr);
-      allowances(cfg, xr, yr, left, right, up, down);
-      for (int i = 0; i <= 32; i++) begin
-        xs[i] = limited(xr[i], xs[i], left, right);
-        ys[i] = limited(yr[i], ys[i], up, down);
-      end
+      if (!rs_en || !apply_limit) return;
+      limit_row(cfg, j, xs, ys, base_x, base_y, limit);
     endfunction
   endclass
 

@@ -1280,11 +1280,6 @@ module tb_model;
   endtask
 
   // ROW LIMIT TEST
-  // A still frame and, after 20 ms of yaw, a frame whose correction the smoother clamps, read
-  // out while the yaw goes on. The sweep covers margins of 25 to 40 pixels on a centred 256-pixel
-  // crop with one spare pixel each side, crop half fields of 28 to 36 degrees and 12 to 15 rad/s
-  // either way. Every limited vertex must lie inside the source, and without the limit some
-  // must not, so the sweep reaches the rule.
   localparam int RL_PERIOD = 150;
   localparam int RL_LINE_TIME = 20;
   localparam int RL_EXPOSURE = 400;
@@ -1292,86 +1287,154 @@ module tb_model;
   localparam int RL_PAN_AFTER = 8760;
   localparam int RL_OUT = 256;
 
-  function automatic int rl_beyond(longint x, longint y, longint size);
-    longint high, beyond;
-    high = size * 256 - 128;
-    beyond = 0;
-    if (-128 - x > beyond) beyond = -128 - x;
-    if (x - high > beyond) beyond = x - high;
-    if (-128 - y > beyond) beyond = -128 - y;
-    if (y - high > beyond) beyond = y - high;
-    return int'(beyond);
+  function automatic mesh_cfg_t rl_plain_cfg(longint width, longint height, longint out_w,
+                                             longint out_h);
+    mesh_cfg_t cfg;
+    cfg.width = width;
+    cfg.height = height;
+    cfg.out_w = out_w;
+    cfg.out_h = out_h;
+    return cfg;
   endfunction
 
-  // References, allowances and the limit on hand-made rows.
+  // The rule on hand-made rows, with the expected values worked out by hand.
   task automatic rl_rule();
     mesh_cfg_t cfg;
-    longint xr[33], yr[33], left, right, up, down;
-    cfg.width = 100;
-    cfg.height = 50;
-    cfg.out_w = 256;
-    for (int i = 0; i <= 32; i++) begin
-      xr[i] = 256 * (10 + 2 * i);
-      yr[i] = 256 * 20 + i;
-    end
-    check(kv_mesh_model::last_read_column(cfg) == 32, "out_w 256 reads every column");
-    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
-    check(left == 2688 && right == 25600 - 128 - 18944 && up == 5248 &&
-          down == 12800 - 128 - 5152,
-          $sformatf("allowances (%0d, %0d, %0d, %0d)", left, right, up, down));
-    check(kv_mesh_model::limited(1000, 600, 300, 50) == 700 &&
-              kv_mesh_model::limited(1000, 1200, 300, 50) == 1050 &&
-              kv_mesh_model::limited(1000, 990, 300, 50) == 990,
-          "limit of one axis");
+    longint xs[33], ys[33], bx[33], by[33], wx, wy, low[2], high[2];
+    row_limit_t limit;
 
-    // Estimates 0 outside the source are taken onto its edge, a marker included.
-    check(kv_mesh_model::reference(25700, 100) == 25472 &&
-              kv_mesh_model::reference(kv_mesh_model::COORD_MIN, 50) == -128 &&
-              kv_mesh_model::reference(-128, 50) == -128 && kv_mesh_model::reference(700, 50) == 700,
-          "references clamped into the source");
-    xr[32] = kv_mesh_model::reference(25700, 100);
-    yr[5] = kv_mesh_model::reference(kv_mesh_model::COORD_MIN, 50);
-    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
-    check(right == 0 && up == 0, $sformatf("past an edge: right %0d, up %0d", right, up));
-    check(kv_mesh_model::limited(xr[32], 25740, left, right) == xr[32] &&
-              kv_mesh_model::limited(xr[32], 25400, left, right) == 25400 &&
-              kv_mesh_model::limited(yr[5], kv_mesh_model::COORD_MIN, up, down) == -128,
-          "a row on its right and top edges");
+    // out 256x258: cells 8x17, I = 32, ax = 7 and ay = 2
+    cfg = rl_plain_cfg(100, 50, 256, 258);
+    kv_mesh_model::last_weights(cfg, wx, wy);
+    check(kv_mesh_model::reciprocal(8) == 131072 && kv_mesh_model::reciprocal(17) == 61681 &&
+              kv_mesh_model::last_read_column(cfg) == 32 && wx == 3584 && wy == 482,
+          $sformatf("out 256x258: RY %0d, I %0d, wx %0d, wy %0d", kv_mesh_model::reciprocal(17),
+                    kv_mesh_model::last_read_column(cfg), wx, wy));
 
-    // out_w 240 at cells of 8 reads columns 0 to 30, so columns 31 and 32 give no allowance.
-    cfg.out_w = 240;
+    // Row 3 with column 32 past the right edge (25480 > 25472) but its line inside: the last
+    // point is (512 * 24690 + 3584 * 25480) / 4096 = 25381.25, so nothing moves.
     for (int i = 0; i <= 32; i++) begin
-      xr[i] = 256 * (10 + 2 * i);
-      yr[i] = 256 * 20;
+      xs[i] = 790 * i + 200;
+      ys[i] = 5000 + i;
+      bx[i] = 0;
+      by[i] = 0;
     end
-    xr[31] = 25472;
-    xr[32] = 25472;
-    kv_mesh_model::allowances(cfg, xr, yr, left, right, up, down);
-    check(kv_mesh_model::last_read_column(cfg) == 30 && right == 25600 - 128 - 256 * 70,
-          $sformatf("out_w 240: last column %0d, right %0d", kv_mesh_model::last_read_column(cfg),
-                    right));
+    kv_mesh_model::limit_row(cfg, 3, xs, ys, bx, by, limit);
+    check(!limit.moved && xs[32] == 25480 && ys[7] == 5007 &&
+              limit.high[0] == (64'sd2538125 <<< 24) / 100,
+          $sformatf("overhanging vertex with its line inside: moved %0d, x(32) %0d, high %0d",
+                    limit.moved, xs[32], limit.high[0]));
+
+    // 100 more on x takes the last point to 25481.25, so c = -ceil(9.25) = -10.
+    for (int i = 0; i <= 32; i++) xs[i] = 790 * i + 300;
+    kv_mesh_model::limit_row(cfg, 3, xs, ys, bx, by, limit);
+    check(limit.moved && limit.offset[0] == -10 && !limit.clamp[0] && limit.offset[1] == 0 &&
+              xs[0] == 290 && xs[32] == 25570 && ys[0] == 5000,
+          $sformatf("line past the right edge: offset %0d clamp %0d, x(0) %0d, y(0) %0d",
+                    limit.offset[0], limit.clamp[0], xs[0], ys[0]));
+    check(kv_mesh_model::line_inside(cfg, 3, xs, ys, bx, by, low, high),
+          "the moved row's line lies inside");
+
+    // Past the top edge at the last point, (512 * -100 + 3584 * -150) / 4096 = -143.75, so
+    // c = ceil(15.75) = 16 and column 32 stays past the edge.
+    for (int i = 0; i <= 32; i++) begin
+      xs[i] = 700 * i;
+      ys[i] = 0;
+    end
+    ys[31] = -100;
+    ys[32] = -150;
+    kv_mesh_model::limit_row(cfg, 3, xs, ys, bx, by, limit);
+    check(limit.offset[0] == 0 && limit.offset[1] == 16 && ys[0] == 16 && ys[32] == -134 &&
+              xs[5] == 3500,
+          $sformatf("line past the top edge: offsets %0d %0d, y(0) %0d, y(32) %0d",
+                    limit.offset[0], limit.offset[1], ys[0], ys[32]));
+
+    // A line wider than the source on x is clamped per coordinate, y keeps its offset rule.
+    for (int i = 0; i <= 32; i++) begin
+      xs[i] = 1000 * i - 500;
+      ys[i] = 12800 + i;
+    end
+    kv_mesh_model::limit_row(cfg, 5, xs, ys, bx, by, limit);
+    check(limit.clamp[0] && !limit.clamp[1] && xs[0] == -128 && xs[1] == 500 &&
+              xs[30] == 25472 && xs[32] == 25472 && limit.offset[1] < 0 &&
+              ys[32] == 12800 + 32 + limit.offset[1],
+          $sformatf("wide line: clamp %0d %0d, x %0d %0d %0d, y offset %0d", limit.clamp[0],
+                    limit.clamp[1], xs[0], xs[1], xs[30], limit.offset[1]));
+    check(kv_mesh_model::line_inside(cfg, 5, xs, ys, bx, by, low, high),
+          "the clamped row's line lies inside");
+
+    // Row 16 between row 15 at y = 12500 and itself at 14000 on a 50-row source:
+    // q = 4096 * 12500 + 482 * 1500 = 51923000, over 12672 * 4096 by 18488, so
+    // c = -ceil(18488 / 482) = -39. The vertices move by 39, the line by 39 * 482 / 4096.
+    for (int i = 0; i <= 32; i++) begin
+      bx[i] = 700 * i;
+      by[i] = 12500;
+      xs[i] = 700 * i;
+      ys[i] = 14000;
+    end
+    kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
+    check(limit.weight == 482 && limit.offset[1] == -39 && !limit.clamp[1] && ys[4] == 13961 &&
+              limit.offset[0] == 0 && xs[4] == 2800,
+          $sformatf("row 16: w %0d, offset %0d, y(4) %0d", limit.weight, limit.offset[1], ys[4]));
+    check(kv_mesh_model::line_inside(cfg, 16, xs, ys, bx, by, low, high),
+          "row 16 moved back lies inside along its line");
+
+    // The same with row 15 on the bottom edge: 38 is just short, 39 brings the line in.
+    for (int i = 0; i <= 32; i++) begin
+      by[i] = 12672;
+      ys[i] = 12720;
+    end
+    kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
+    check(limit.offset[1] == -48 && ys[0] == 12672,
+          $sformatf("row 16 over row 15 on the edge: offset %0d, y(0) %0d", limit.offset[1], ys[0]));
+
+    // A marker row is moved like any other value, and saturates in the 24-bit format.
+    for (int i = 0; i <= 32; i++) begin
+      xs[i] = kv_mesh_model::COORD_MIN;
+      ys[i] = kv_mesh_model::COORD_MIN;
+    end
+    kv_mesh_model::limit_row(cfg, 2, xs, ys, bx, by, limit);
+    check(xs[0] == -128 && ys[0] == -128 && !limit.clamp[0] &&
+              limit.offset[0] == 8388608 - 128,
+          $sformatf("marker row: offset %0d, vertex (%0d, %0d)", limit.offset[0], xs[0], ys[0]));
+
+    // out_h 241 has cells of 16 and ay = 0, so wy = 0 and row 16 is stored as estimate 2
+    // however far out it lies.
+    cfg = rl_plain_cfg(100, 50, 256, 241);
+    kv_mesh_model::last_weights(cfg, wx, wy);
+    for (int i = 0; i <= 32; i++) begin
+      bx[i] = 700 * i;
+      by[i] = 12000;
+      xs[i] = 700 * i + 9000;
+      ys[i] = 40000;
+    end
+    kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
+    check(wy == 0 && limit.skipped && !limit.moved && ys[3] == 40000 && xs[32] == 31400,
+          $sformatf("wy %0d: row 16 skipped %0d, y(3) %0d, x(32) %0d", wy, limit.skipped, ys[3],
+                    xs[32]));
+
+    // out_w 292 has cells of 10, I = 30 and ax = 1, so wx = 410; column 30 is past the
+    // last pixel and columns 31 and 32 are not in the line.
+    cfg = rl_plain_cfg(298, 272, 292, 256);
+    kv_mesh_model::last_weights(cfg, wx, wy);
+    check(kv_mesh_model::last_read_column(cfg) == 30 && wx == 410 && wy == 3840,
+          $sformatf("out 292x256: I %0d, wx %0d, wy %0d", kv_mesh_model::last_read_column(cfg), wx,
+                    wy));
+    for (int i = 0; i <= 32; i++) begin
+      xs[i] = 2560 * i + 300;
+      ys[i] = 300;
+    end
+    xs[31] = 1000000;
+    xs[32] = 1000000;
+    kv_mesh_model::limit_row(cfg, 0, xs, ys, bx, by, limit);
+    check(!limit.moved && xs[30] == 77100 && xs[31] == 1000000,
+          $sformatf("out_w 292: columns past I ignored, moved %0d", limit.moved));
   endtask
 
-  task automatic rl_case(int margin, real half_field_deg, real yaw, output int held,
-                         output int outside_limited, output int outside_free, output int worst_free);
-    kv_bfm_pkg::kv_imu_gen gen;
+  // Zero-rate or panning gyro history with the settings of the top-level geometry tests.
+  function automatic kv_orient_model rl_history(kv_bfm_pkg::kv_imu_gen gen, longint last);
     kv_orient_model model;
-    kv_smoother_model smoother;
-    smooth_cfg_t cfg;
-    mesh_cfg_t mesh;
-    quat_r q_m[2], q_v;
-    bit clamped[2], valid, near_index, near_clamp, ref_valid;
-    quat_r q_ref;
-    longint sof[2];
-    int size, samples, outside_zero;
-    size = RL_OUT + 2 * margin + 2;
-    sof[0] = 1006000 - RL_EXPOSURE;
-    sof[1] = sof[0] + longint'(size) * RL_LINE_TIME + RL_PAN_BEFORE;
-    gen = new(null, null);
-    gen.origin = 1000200;
-    gen.period = RL_PERIOD;
-    gen.add_pan(real'(sof[0] + RL_EXPOSURE + size * RL_LINE_TIME - gen.origin) * 1.0e-6,
-                real'(sof[1] + RL_EXPOSURE + RL_PAN_AFTER - gen.origin) * 1.0e-6, 0.0, yaw, 0.0);
+    int samples;
     model = new();
     model.group_delay = 100;
     model.gap_limit = 190;
@@ -1379,7 +1442,7 @@ module tb_model;
     for (int i = 0; i < 3; i++) model.bias[i] = 0;
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 9; k++) model.mount[s][k] = (k % 4 == 0) ? 65536 : 0;
-    samples = int'((sof[1] + 20000 - gen.origin) / RL_PERIOD);
+    samples = int'((last - gen.origin) / gen.period);
     for (int k = 0; k < samples; k++) begin
       int raw[3];
       real t;
@@ -1387,6 +1450,110 @@ module tb_model;
       for (int i = 0; i < 3; i++) raw[i] = int'(longint'($floor(gen.rate(i, t) * 1048576.0 + 0.5)));
       model.add_sample(gen.due_at(k) + 1, raw, k & 16'hFFFF);
     end
+    return model;
+  endfunction
+
+  // A still camera: every row, rs_en set, is its crop points, as with rs_en clear.
+  task automatic rl_still(string name, longint width, longint height, longint out_w,
+                          longint out_h, longint crop_x, longint crop_y, longint margin_y);
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    mesh_cfg_t mesh;
+    longint bx[33], by[33];
+    int moved, off_crop, off_plain;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.period = 160;
+    mesh.fx = 300.0;
+    mesh.fy = 300.0;
+    mesh.cx = real'(width - 1) / 2.0;
+    mesh.cy = real'(height - 1) / 2.0;
+    mesh.width = width;
+    mesh.height = height;
+    mesh.line_time = 8;
+    mesh.exposure = 2000;
+    mesh.sof_stamp = 1001000;
+    mesh.crop_x = crop_x;
+    mesh.crop_y = crop_y;
+    mesh.scale_x = 65536;
+    mesh.scale_y = 65536;
+    mesh.margin_y = margin_y;
+    mesh.out_w = out_w;
+    mesh.out_h = out_h;
+    mesh.lead = 0;
+    mesh.lens_en = 0;
+    model = rl_history(gen, mesh.sof_stamp + 20000);
+    moved = 0;
+    off_crop = 0;
+    off_plain = 0;
+    for (int i = 0; i <= 32; i++) begin
+      bx[i] = 0;
+      by[i] = 0;
+    end
+    for (int j = 0; j <= 16; j++) begin
+      longint xs[33], ys[33];
+      row_limit_t limit;
+      int newest;
+      quat_r q;
+      bit early, late;
+      newest = model.index_at(kv_mesh_model::horizon(mesh, j)) + 1;
+      q = model.query(0, mesh.sof_stamp, mesh.sof_stamp, newest, early, late);
+      kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q, q, j, bx, by, xs, ys, limit);
+      if (limit.moved) moved++;
+      for (int i = 0; i <= 32; i++) begin
+        longint x0, y0, xc, yc;
+        real xr, yr;
+        kv_mesh_model::project(mesh, q, q, i, j, x0, y0, xr, yr);
+        // crop point of output (i cell_w, j cell_h) at scale 1
+        xc = crop_x + 256 * (i * kv_mesh_model::cell_w(mesh));
+        yc = crop_y + 256 * (j * kv_mesh_model::cell_h(mesh));
+        if (xs[i] != xc || ys[i] != yc) begin
+          if (off_crop == 0)
+            $display("%s: %s vertex (%0d, %0d) at (%0d, %0d), crop point (%0d, %0d)", test_name,
+                     name, i, j, xs[i], ys[i], xc, yc);
+          off_crop++;
+        end
+        if (xs[i] != x0 || ys[i] != y0) off_plain++;
+      end
+      bx = xs;
+      by = ys;
+    end
+    $display("%s: %s still: %0d rows moved, %0d vertices off the crop points, %0d off rs_en clear",
+             test_name, name, moved, off_crop, off_plain);
+    check(moved == 0 && off_crop == 0 && off_plain == 0,
+          $sformatf("%s still camera: %0d rows moved, %0d vertices off the crop, %0d off rs_en clear",
+                    name, moved, off_crop, off_plain));
+  endtask
+
+  // One frame read out during a fast turn about one axis (0 pitch, 1 yaw, 2 roll), after a still
+  // frame whose correction the smoother takes up. Every stored row must lie inside along its
+  // line, a row must move only when its line leaves, an unmoved row is estimate 2 exactly, and a
+  // moved row keeps its shape on an axis that is not clamped.
+  task automatic rl_case(int margin, real half_field_deg, int axis, real rate, output int moved,
+                         output int outside_free, output int clamped_rows);
+    kv_bfm_pkg::kv_imu_gen gen;
+    kv_orient_model model;
+    kv_smoother_model smoother;
+    smooth_cfg_t cfg;
+    mesh_cfg_t mesh;
+    quat_r q_m[2], q_v[2];
+    bit clamped[2], valid, near_index, near_clamp, ref_valid;
+    quat_r q_ref;
+    longint sof[2];
+    string name;
+    int size;
+    name = $sformatf("margin %0d half field %.0f axis %0d rate %.1f", margin, half_field_deg, axis,
+                     rate);
+    size = RL_OUT + 2 * margin + 2;
+    sof[0] = 1006000 - RL_EXPOSURE;
+    sof[1] = sof[0] + longint'(size) * RL_LINE_TIME + RL_PAN_BEFORE;
+    gen = new(null, null);
+    gen.origin = 1000200;
+    gen.period = RL_PERIOD;
+    gen.add_pan(real'(sof[0] + RL_EXPOSURE + size * RL_LINE_TIME - gen.origin) * 1.0e-6,
+                real'(sof[1] + RL_EXPOSURE + RL_PAN_AFTER - gen.origin) * 1.0e-6,
+                (axis == 0) ? rate : 0.0, (axis == 1) ? rate : 0.0, (axis == 2) ? rate : 0.0);
+    model = rl_history(gen, sof[1] + 20000);
 
     cfg = clamp_cfg(size, RL_OUT, 1.0, half_field_deg, margin);
     cfg.coef = '{default: 1.0 / 256.0};
@@ -1399,13 +1566,13 @@ module tb_model;
       t = sof[f] + RL_EXPOSURE / 2;
       newest = model.index_at(t) + 1;
       q_m[f] = model.query(0, t, t, newest, early, late);
-      q_v = smoother.step(0, q_m[f], cfg, 0, 0, clamped[f], valid, near_index, near_clamp, q_ref,
-                          ref_valid);
-      smoother.accept(0, q_v, q_ref, ref_valid);
+      q_v[f] = smoother.step(0, q_m[f], cfg, 0, 0, clamped[f], valid, near_index, near_clamp,
+                             q_ref, ref_valid);
+      smoother.accept(0, q_v[f], q_ref, ref_valid);
     end
-    check(!clamped[0] && clamped[1],
-          $sformatf("margin %0d half field %.0f yaw %.0f: frames clamped %0d %0d", margin,
-                    half_field_deg, yaw, clamped[0], clamped[1]));
+    if (axis != 2)
+      check(!clamped[0] && clamped[1],
+            $sformatf("%s: frames clamped %0d %0d", name, clamped[0], clamped[1]));
 
     mesh.fx = cfg.fx;
     mesh.fy = cfg.fy;
@@ -1415,7 +1582,6 @@ module tb_model;
     mesh.height = size;
     mesh.line_time = RL_LINE_TIME;
     mesh.exposure = RL_EXPOSURE;
-    mesh.sof_stamp = sof[1];
     mesh.crop_x = longint'(cfg.crop_x * 256.0);
     mesh.crop_y = longint'(cfg.crop_y * 256.0);
     mesh.scale_x = 65536;
@@ -1425,68 +1591,84 @@ module tb_model;
     mesh.out_h = RL_OUT;
     mesh.lead = 0;
     mesh.lens_en = 0;
-    held = 0;
-    outside_limited = 0;
+    moved = 0;
     outside_free = 0;
-    outside_zero = 0;
-    worst_free = 0;
-    for (int j = 0; j <= 16; j++) begin
-      longint xs[33], ys[33], xf[33], yf[33];
-      int newest;
-      newest = model.index_at(kv_mesh_model::horizon(mesh, j)) + 1;
-      kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xs, ys);
-      kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v, q_m[1], j, xf, yf, 0, 0);
+    clamped_rows = 0;
+    for (int f = 0; f < 2; f++) begin
+      longint bx[33], by[33];
+      mesh.sof_stamp = sof[f];
       for (int i = 0; i <= 32; i++) begin
-        longint x0, y0;
-        real xu, yu;
-        int beyond;
-        kv_mesh_model::project(mesh, q_v, q_m[1], i, j, x0, y0, xu, yu);
-        if (xs[i] != xf[i] || ys[i] != yf[i]) held++;
-        if (rl_beyond(x0, y0, size) > 0) outside_zero++;
-        if (rl_beyond(xs[i], ys[i], size) > 0) outside_limited++;
-        beyond = rl_beyond(xf[i], yf[i], size);
-        if (beyond > 0) outside_free++;
-        if (beyond > worst_free) worst_free = beyond;
+        bx[i] = 0;
+        by[i] = 0;
+      end
+      for (int j = 0; j <= 16; j++) begin
+        longint xs[33], ys[33], xf[33], yf[33], low[2], high[2];
+        row_limit_t limit, free;
+        bit leaves, same, shape;
+        int newest;
+        newest = model.index_at(kv_mesh_model::horizon(mesh, j)) + 1;
+        kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v[f], q_m[f], j, bx, by, xs, ys,
+                                 limit);
+        kv_mesh_model::solve_row(mesh, 1, model, 0, newest, q_v[f], q_m[f], j, bx, by, xf, yf,
+                                 free, 0, 0);
+        leaves = !kv_mesh_model::line_inside(mesh, j, xf, yf, bx, by, low, high);
+        check(kv_mesh_model::line_inside(mesh, j, xs, ys, bx, by, low, high),
+              $sformatf("%s frame %0d row %0d: line points (%0d..%0d, %0d..%0d) outside the source",
+                        name, f, j, low[0] >>> 24, high[0] >>> 24, low[1] >>> 24, high[1] >>> 24));
+        check(limit.moved == leaves,
+              $sformatf("%s frame %0d row %0d: moved %0d, estimate 2 leaves %0d", name, f, j,
+                        limit.moved, leaves));
+        same = 1;
+        shape = 1;
+        for (int i = 0; i <= 32; i++) begin
+          if (xs[i] != xf[i] || ys[i] != yf[i]) same = 0;
+          if (!limit.clamp[0] && xs[i] - xf[i] != limit.offset[0]) shape = 0;
+          if (!limit.clamp[1] && ys[i] - yf[i] != limit.offset[1]) shape = 0;
+        end
+        check(limit.moved || same,
+              $sformatf("%s frame %0d row %0d: unmoved row differs from estimate 2", name, f, j));
+        check(shape, $sformatf("%s frame %0d row %0d: moved row not shifted as a whole", name, f, j));
+        if (f == 0)
+          check(!limit.moved, $sformatf("%s: still frame row %0d moved", name, j));
+        if (f == 1 && leaves) outside_free++;
+        if (f == 1 && limit.moved) moved++;
+        if (limit.clamp[0] || limit.clamp[1]) clamped_rows++;
+        bx = xs;
+        by = ys;
       end
     end
-    // The crop reads every column, so every limited vertex must be inside.
-    if (outside_zero > 0)
-      $display("%s: margin %0d half field %.0f yaw %.0f: %0d estimates 0 outside the source",
-               test_name, margin, half_field_deg, yaw, outside_zero);
-    check(outside_limited == 0,
-          $sformatf("margin %0d half field %.0f yaw %.0f: %0d limited vertices outside the source",
-                    margin, half_field_deg, yaw, outside_limited));
   endtask
 
   task automatic run_row_limit();
-    int cases, reached, held_total, free_total, worst;
+    int cases, reached[3], moved_total[3];
     rl_rule();
+    rl_still("limit_still_rows", 270, 260, 256, 258, 7 * 256, 256, 0);
+    rl_still("limit_still_cols", 298, 272, 292, 256, 3 * 256, 256, 0);
     cases = 0;
-    reached = 0;
-    held_total = 0;
-    free_total = 0;
-    worst = 0;
-    for (int margin = 25; margin <= 40; margin += 5)
-      for (int half = 28; half <= 36; half += 4)
-        for (int k = 0; k < 4; k++) begin
-          real yaw;
-          int held, outside_limited, outside_free, worst_free;
-          yaw = (k < 2) ? -15.0 + 3.0 * k : 12.0 + 3.0 * (k - 2);
-          rl_case(margin, real'(half), yaw, held, outside_limited, outside_free, worst_free);
-          $display("%s: margin %0d half field %0d yaw %5.1f: %3d vertices held, %3d outside without the limit (worst %.2f pixel), %0d with it",
-                   test_name, margin, half, yaw, held, outside_free, real'(worst_free) / 256.0,
-                   outside_limited);
-          cases++;
-          if (outside_free > 0) reached++;
-          held_total += held;
-          free_total += outside_free;
-          if (worst_free > worst) worst = worst_free;
-        end
-    $display("%s: %0d cases, %0d leave the source without the limit, worst %.2f pixel", test_name,
-             cases, reached, real'(worst) / 256.0);
-    check(reached > cases / 2 && held_total > 0,
-          $sformatf("only %0d of %0d cases leave the source without the limit (%0d vertices held)",
-                    reached, cases, held_total));
+    foreach (reached[a]) begin
+      reached[a] = 0;
+      moved_total[a] = 0;
+    end
+    for (int axis = 0; axis < 3; axis++)
+      for (int margin = 25; margin <= 40; margin += 5)
+        for (int half = 28; half <= 36; half += 4)
+          for (int k = 0; k < 4; k++) begin
+            real rate;
+            int moved, outside_free, clamped_rows;
+            rate = (k < 2) ? -15.0 + 3.0 * k : 12.0 + 3.0 * (k - 2);
+            if (axis == 2) rate = rate * 4.0;
+            rl_case(margin, real'(half), axis, rate, moved, outside_free, clamped_rows);
+            $display("%s: axis %0d margin %0d half field %0d rate %6.1f: %2d rows leave at estimate 2, %2d moved, %0d clamped",
+                     test_name, axis, margin, half, rate, outside_free, moved, clamped_rows);
+            cases++;
+            if (moved > 0) reached[axis]++;
+            moved_total[axis] += moved;
+          end
+    $display("%s: %0d cases, cases with moved rows by axis %0d %0d %0d", test_name, cases,
+             reached[0], reached[1], reached[2]);
+    check(reached[0] > 0 && reached[1] > 0 && reached[2] > 0,
+          $sformatf("the sweep moves rows about every axis: %0d %0d %0d cases", reached[0],
+                    reached[1], reached[2]));
   endtask
 
   initial begin

@@ -221,9 +221,16 @@
       result.widest = 0.0;
       result.markers = 0;
       // With rs_en each row queries the history as the design saw it at the row's horizon.
-      if (frame.cfg.rs_en)
+      // Row 16 is limited against row 15 as stored.
+      if (frame.cfg.rs_en) begin
+        longint base_x[33], base_y[33];
+        foreach (base_x[i]) begin
+          base_x[i] = 0;
+          base_y[i] = 0;
+        end
         for (int j = 0; j <= 16; j++) begin
           longint xs[33], ys[33], xf[33], yf[33];
+          row_limit_t limit;
           int row_view;
           row_view = geom_view(kv_mesh_model::horizon(mesh, j));
           if (row_view < 0) begin
@@ -232,9 +239,9 @@
             return 0;
           end
           kv_mesh_model::solve_row(mesh, 1, sb.orient, frame.cfg.source, row_view, result.q_v,
-                                   result.q_m, j, xs, ys);
+                                   result.q_m, j, base_x, base_y, xs, ys, limit);
           kv_mesh_model::solve_row(mesh, 1, sb.orient, frame.cfg.source, row_view, result.q_v,
-                                   result.q_m, j, xf, yf, 0, 0);
+                                   result.q_m, j, base_x, base_y, xf, yf, limit, 0, 0);
           for (int i = 0; i <= 32; i++) begin
             result.grid_free.vx[j][i] = xf[i];
             result.grid_free.vy[j][i] = yf[i];
@@ -243,7 +250,10 @@
             result.grid.vy[j][i] = ys[i];
             result.grid.seen[j][i] = 1;
           end
+          base_x = xs;
+          base_y = ys;
         end
+      end
       for (int j = 0; j <= 16; j++)
         for (int i = 0; i <= 32; i++) begin
           longint xs, ys;
@@ -331,6 +341,36 @@
                        $sformatf("stream %0d %s: %0d luma samples take source points outside the source",
                                  frame.stream, label, outside));
     return outside;
+  endfunction
+
+  // Rows of a grid whose line points (Mesh, Row limit) leave the source, checked.
+  function automatic int geom_lines_outside(kv_frame_state frame, kv_mesh_grid grid, string label);
+    mesh_cfg_t mesh;
+    longint base_x[33], base_y[33];
+    int rows;
+    mesh = sb.mesh_config(frame);
+    rows = 0;
+    for (int j = 0; j <= 16; j++) begin
+      longint xs[33], ys[33], low[2], high[2];
+      for (int i = 0; i <= 32; i++) begin
+        xs[i] = grid.vx[j][i];
+        ys[i] = grid.vy[j][i];
+      end
+      if (kv_mesh_model::line_weight(mesh, j) != 0 &&
+          !kv_mesh_model::line_inside(mesh, j, xs, ys, base_x, base_y, low, high)) begin
+        if (rows == 0)
+          kv_report::note($sformatf("stream %0d %s: row %0d line from (%.3f, %.3f) to (%.3f, %.3f)",
+                                    frame.stream, label, j, real'(low[0]) / 2.0 ** 32,
+                                    real'(low[1]) / 2.0 ** 32, real'(high[0]) / 2.0 ** 32,
+                                    real'(high[1]) / 2.0 ** 32));
+        rows++;
+      end
+      base_x = xs;
+      base_y = ys;
+    end
+    kv_report::check(rows == 0, $sformatf("stream %0d %s: %0d rows with line points outside the source",
+                                          frame.stream, label, rows));
+    return rows;
   endfunction
 
   // Samples of a frame that differ from those filtered at the model's own vertices. The check
@@ -482,15 +522,15 @@
   endtask
 
   // Frame 1 is clamped against its row-0 exposure, and the yaw or tilt during its readout would
-  // take the lower rows past the source edge. The row limit holds the model's vertices of the
-  // columns that pixels read inside the source, so every output pixel's source point, by the
-  // model's vertices and by the design's, must be inside. The model without the limit must leave the source, so the case reaches the
-  // limit. The scoreboard checks the vertices and output pixels against the model.
+  // take the lower rows past the source edge. The row limit moves those rows back until their
+  // line points lie inside, so every output pixel's source point, by the model's vertices and by
+  // the design's, must be inside. The model without the limit must leave the source, so the case
+  // reaches the limit. The scoreboard checks the vertices and output pixels against the model.
   task automatic test_margin_exhaust_rs(string recipe, real focal, int margin, real rate_x,
                                         real rate_y);
     kv_geom_frame solved[$];
     kv_frame_state frame;
-    int state, error, done, drops, skipped, clamped, expected, beyond_free, vertices_out;
+    int state, error, done, drops, skipped, clamped, expected, beyond_free;
     geom_rs_run(recipe, focal, margin, rate_x, rate_y);
     if (!geom_solve(0, solved)) return;
     kv_report::check(solved.size() == 2, $sformatf("%0d frames solved, expected 2", solved.size()));
@@ -502,25 +542,8 @@
       frame = solved[k].frame;
       void'(geom_outside(frame, solved[k]));
       void'(geom_outside_of(frame, frame.grid, $sformatf("frame %0d design", solved[k].frame_id), 1));
-      // Columns past the last one that pixels read are not held to the source.
-      vertices_out = 0;
-      for (int j = 0; j <= 16; j++)
-        for (int i = 0; i <= kv_mesh_model::last_read_column(sb.mesh_config(frame)); i++) begin
-          longint x, y;
-          x = solved[k].grid.vx[j][i];
-          y = solved[k].grid.vy[j][i];
-          if (x < -128 || x > longint'(frame.src.width) * 256 - 128 || y < -128 ||
-              y > longint'(frame.src.height) * 256 - 128) begin
-            if (vertices_out == 0)
-              kv_report::note($sformatf("frame %0d model vertex (%0d, %0d) at (%.2f, %.2f)",
-                                        solved[k].frame_id, i, j, real'(x) / 256.0,
-                                        real'(y) / 256.0));
-            vertices_out++;
-          end
-        end
-      kv_report::check(vertices_out == 0,
-                       $sformatf("frame %0d: %0d model vertices outside the source",
-                                 solved[k].frame_id, vertices_out));
+      // Vertices past the last pixel may lie outside, so the rows are held at their line points.
+      void'(geom_lines_outside(frame, solved[k].grid, $sformatf("frame %0d model", solved[k].frame_id)));
     end
     frame = solved[1].frame;
     beyond_free = geom_outside_of(frame, solved[1].grid_free,
