@@ -24,6 +24,8 @@ package kv_sb_pkg;
   localparam real ORIENT_LIMIT_DEG = 0.01;
   localparam real SMOOTH_LIMIT = 1.0 / 16777216.0;  // 2^-24
   localparam longint VERTEX_LIMIT = 16;  // 1/16 pixel in 1/256 units
+  localparam longint MOVED_LIMIT = 33;  // a row that the row limit moves, 1/256 units
+  localparam longint LINE_UNIT = 64'sd1 << 24;  // 1/256 pixel in line-point units
 
   // Rounding bias check. The filter sum has 16 fraction bits and is exact, so a sample can
   // legitimately differ from the model only where that sum lies within NEAR_BOUNDARY units
@@ -85,6 +87,14 @@ package kv_sb_pkg;
     int             vertices_outside;  // vertices beyond the source edges
     real            worst_outside;
     longint         row_stored[17];  // cycle of each vertex row's last vertex
+
+    // row limit, each row solved once at its first vertex
+    bit             row_solved[17];
+    bit             row_answered[17];  // every column had its two answers
+    row_limit_t     row_limit[17];  // of the solve with the model's history
+    row_limit_t     answer_limit[17];  // of the solve with the design's answers
+    kv_mesh_grid    limit_grid;  // rows as the model stores them
+    kv_mesh_grid    answer_grid;
 
     // rounding statistics by plane
     int             compared[NUM_PLANES];
@@ -387,6 +397,9 @@ package kv_sb_pkg;
     int            budget_min[4];
     int            budget_max[4];
     int            outside_vertices = 0;
+    int            limited_rows = 0;  // rows that the model's row limit moved
+    int            line_rows = 0;  // stored rows whose line points were checked
+    int            line_checks = 0;  // rows 16 compared at their line points
     real           worst_outside = 0.0;
     real           worst_extrap = 0.0;
     int            extrap_dump = 0;  // SciPy dump of the design's extrapolated answers
@@ -1163,8 +1176,7 @@ package kv_sb_pkg;
     function void on_vertex(mesh_wr_t wr);
       kv_frame_state frame;
       mesh_cfg_t cfg;
-      longint xs, ys, horizon, dx, dy;
-      longint x_ref[33], y_ref[33], left, right, up, down;
+      longint xs, ys, horizon;
       real xr, yr;
       int i, j;
       bit queries, give_up;
@@ -1213,43 +1225,17 @@ package kv_sb_pkg;
         end
       end
 
-      // Solve with the model's own orientation history, seen as the design's query saw it, and
-      // limit the vertex by its row.
-      kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs, ys, xr, yr);
+      // Solve with the model's own orientation history, seen as the design's query saw it. With
+      // rs_en the row limit needs the whole row, so the row is solved at its first vertex.
       if (frame.cfg.rs_en) begin
-        string view_key;
-        view_key = $sformatf("%0d:%0d", horizon, i);
-        for (int k = 1; k <= 2; k++) begin
-          longint t;
-          bit early, late, extrapolated, limited;
-          quat_r q_m;
-          int newest;
-          newest = orient.index_at(longint'(newest_stamp[frame.cfg.source]));
-          if (mesh_answers.exists(view_key) && mesh_answers[view_key].size() >= k)
-            newest = mesh_answers[view_key][k-1].newest;
-          t = kv_mesh_model::query_time(cfg, ys);
-          if (cfg.ll_en)
-            q_m = orient.query_ll(frame.cfg.source, t, horizon, newest, 1, give_up, cfg.ll_span,
-                                  early, late, extrapolated, limited);
-          else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
-          kv_mesh_model::project(cfg, q_row, q_m, i, j, xs, ys, xr, yr);
-        end
-        // A cut vertex carries the errors of two estimates 0, its own and the row's outermost
-        // one, for which the specification allows 1/8 pixel. Each is a rounding step or two
-        // here, so VERTEX_LIMIT is kept for it as well.
-        kv_mesh_model::row_references(cfg, q_row, frame.q_frame, j, x_ref, y_ref);
-        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
-        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
-        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
-      end
-      dx = longint'(wr.vtx.x) - xs;
-      dy = longint'(wr.vtx.y) - ys;
-      if (dx < 0) dx = -dx;
-      if (dy < 0) dy = -dy;
-      if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex) worst_vertex = real'(dx > dy ? dx : dy) / 256.0;
-      kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                       $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), model (%0d, %0d)",
-                                 wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
+        if (!frame.row_solved[j]) solve_limit_row(frame, cfg, j, horizon, q_row, q_row_answers, give_up);
+        xs = frame.limit_grid.vx[j][i];
+        ys = frame.limit_grid.vy[j][i];
+      end else kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs, ys, xr, yr);
+      // A moved row 16 is checked at its line points once it is complete.
+      if (!frame.cfg.rs_en || !row_at_lines(frame, cfg, j, frame.row_limit[j]))
+        check_vertex(wr, xs, ys, (frame.cfg.rs_en && limit_near(cfg, frame.row_limit[j])) ?
+                     MOVED_LIMIT : VERTEX_LIMIT, "model", worst_vertex);
       if (cfg.ll_en) begin
         note_outside(frame, wr);
         if (frame.model_grid == null) begin
@@ -1271,7 +1257,6 @@ package kv_sb_pkg;
                                      wr.stream, i, j));
           return;
         end
-        kv_mesh_model::project(cfg, q_row_answers, frame.q_frame, i, j, xs, ys, xr, yr);
         for (int k = 1; k <= 2; k++) begin
           kv_answer answer;
           answer = mesh_answers[key].pop_front();
@@ -1283,22 +1268,13 @@ package kv_sb_pkg;
                              $sformatf("stream %0d vertex (%0d, %0d) query %0d: extrapolate %b span %0d",
                                        wr.stream, i, j, k, answer.req.extrapolate,
                                        answer.req.span_limit));
-          kv_mesh_model::project(cfg, q_row_answers, answer.q, i, j, xs, ys, xr, yr);
         end
-        kv_mesh_model::row_references(cfg, q_row_answers, frame.q_frame, j, x_ref, y_ref);
-        kv_mesh_model::allowances(cfg, x_ref, y_ref, left, right, up, down);
-        xs = kv_mesh_model::limited(x_ref[i], xs, left, right);
-        ys = kv_mesh_model::limited(y_ref[i], ys, up, down);
         if (mesh_answers[key].size() == 0) mesh_answers.delete(key);
-        dx = longint'(wr.vtx.x) - xs;
-        dy = longint'(wr.vtx.y) - ys;
-        if (dx < 0) dx = -dx;
-        if (dy < 0) dy = -dy;
-        if (real'(dx > dy ? dx : dy) / 256.0 > worst_vertex_answers)
-          worst_vertex_answers = real'(dx > dy ? dx : dy) / 256.0;
-        kv_report::check(dx <= VERTEX_LIMIT && dy <= VERTEX_LIMIT,
-                         $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), solve with its answers (%0d, %0d)",
-                                   wr.stream, i, j, cycle, wr.vtx.x, wr.vtx.y, xs, ys));
+        if (frame.row_answered[j] && !row_at_lines(frame, cfg, j, frame.answer_limit[j]))
+          check_vertex(wr, frame.answer_grid.vx[j][i], frame.answer_grid.vy[j][i],
+                       limit_near(cfg, frame.answer_limit[j]) ? MOVED_LIMIT : VERTEX_LIMIT,
+                       "solve with its answers", worst_vertex_answers);
+        if (i == 32) check_row_lines(frame, cfg, j);
       end
       if (!queries && cfg.ll_en) begin
         string key;
@@ -1306,6 +1282,184 @@ package kv_sb_pkg;
         kv_report::check(!mesh_answers.exists(key),
                          $sformatf("stream %0d late-latch row %0d without queries has answers", wr.stream, j));
       end
+    endfunction
+
+    function void check_vertex(mesh_wr_t wr, longint xs, longint ys, longint limit, string label,
+                               inout real worst);
+      longint dx, dy;
+      dx = longint'(wr.vtx.x) - xs;
+      dy = longint'(wr.vtx.y) - ys;
+      if (dx < 0) dx = -dx;
+      if (dy < 0) dy = -dy;
+      if (real'(dx > dy ? dx : dy) / 256.0 > worst) worst = real'(dx > dy ? dx : dy) / 256.0;
+      kv_report::check(dx <= limit && dy <= limit,
+                       $sformatf("stream %0d vertex (%0d, %0d) in cycle %0d is (%0d, %0d), %s (%0d, %0d)",
+                                 wr.stream, wr.vcol, wr.vrow, cycle, wr.vtx.x, wr.vtx.y, label,
+                                 xs, ys));
+    endfunction
+
+    // A row that the model moves, or whose estimate-2 line lies within the moved-row tolerance of
+    // a source edge, so that the design may move it where the model does not.
+    static function bit limit_near(mesh_cfg_t cfg, row_limit_t limit);
+      longint margin;
+      if (limit.skipped) return 0;
+      if (limit.moved) return 1;
+      margin = MOVED_LIMIT * LINE_UNIT;
+      return limit.low[0] < kv_mesh_model::line_low() + margin ||
+          limit.high[0] > kv_mesh_model::line_high(cfg.width) - margin ||
+          limit.low[1] < kv_mesh_model::line_low() + margin ||
+          limit.high[1] > kv_mesh_model::line_high(cfg.height) - margin;
+    endfunction
+
+    // Row 16 near or past an edge is divided by wy, so it is compared at its line points.
+    function bit row_at_lines(kv_frame_state frame, mesh_cfg_t cfg, int j, row_limit_t limit);
+      return j == 16 && limit_near(cfg, limit);
+    endfunction
+
+    // Both solves of row j over all 33 columns, from the answers queued for the row, and the row
+    // limit on each. Row 16 is limited against row 15 as each solve stored it.
+    function void solve_limit_row(kv_frame_state frame, mesh_cfg_t cfg, int j, longint horizon,
+                                  quat_r q_row, quat_r q_row_answers, bit camera_give_up);
+      longint xs[33], ys[33], xa[33], ya[33], base_x[33], base_y[33], answer_x[33], answer_y[33];
+      bit answered;
+      if (frame.limit_grid == null) begin
+        frame.limit_grid = new();
+        frame.limit_grid.clear();
+        frame.answer_grid = new();
+        frame.answer_grid.clear();
+      end
+      answered = 1;
+      for (int i = 0; i <= 32; i++) begin
+        string key;
+        real xr, yr;
+        bit give_up, queued;
+        key = $sformatf("%0d:%0d", horizon, i);
+        queued = mesh_answers.exists(key) && mesh_answers[key].size() >= 2;
+        give_up = camera_give_up;
+        if (cfg.ll_en && !kv_mesh_model::own_camera(cfg))
+          give_up = (mesh_answers.exists(key) && mesh_answers[key].size() > 0) ?
+              mesh_answers[key][0].req.give_up : 1'b0;
+        kv_mesh_model::project(cfg, q_row, frame.q_frame, i, j, xs[i], ys[i], xr, yr);
+        for (int k = 1; k <= 2; k++) begin
+          longint t;
+          bit early, late, extrapolated, limited;
+          quat_r q_m;
+          int newest;
+          newest = orient.index_at(longint'(newest_stamp[frame.cfg.source]));
+          if (mesh_answers.exists(key) && mesh_answers[key].size() >= k)
+            newest = mesh_answers[key][k-1].newest;
+          t = kv_mesh_model::query_time(cfg, ys[i]);
+          if (cfg.ll_en)
+            q_m = orient.query_ll(frame.cfg.source, t, horizon, newest, 1, give_up, cfg.ll_span,
+                                  early, late, extrapolated, limited);
+          else q_m = orient.query(frame.cfg.source, t, horizon, newest, early, late);
+          kv_mesh_model::project(cfg, q_row, q_m, i, j, xs[i], ys[i], xr, yr);
+        end
+        xa[i] = 0;
+        ya[i] = 0;
+        if (!queued) begin
+          answered = 0;
+          continue;
+        end
+        kv_mesh_model::project(cfg, q_row_answers, frame.q_frame, i, j, xa[i], ya[i], xr, yr);
+        for (int k = 1; k <= 2; k++)
+          kv_mesh_model::project(cfg, q_row_answers, mesh_answers[key][k-1].q, i, j, xa[i], ya[i],
+                                 xr, yr);
+      end
+      for (int i = 0; i <= 32; i++) begin
+        base_x[i] = frame.limit_grid.vx[15][i];
+        base_y[i] = frame.limit_grid.vy[15][i];
+        answer_x[i] = frame.answer_grid.vx[15][i];
+        answer_y[i] = frame.answer_grid.vy[15][i];
+      end
+      if (j == 16 && !frame.row_solved[15])
+        kv_report::error($sformatf("stream %0d row 16 solved before row 15", frame.stream));
+      kv_mesh_model::limit_row(cfg, j, xs, ys, base_x, base_y, frame.row_limit[j]);
+      if (answered) kv_mesh_model::limit_row(cfg, j, xa, ya, answer_x, answer_y, frame.answer_limit[j]);
+      if (j == 16 && answered && !frame.row_answered[15]) answered = 0;
+      for (int i = 0; i <= 32; i++) begin
+        frame.limit_grid.vx[j][i] = xs[i];
+        frame.limit_grid.vy[j][i] = ys[i];
+        frame.limit_grid.seen[j][i] = 1;
+        frame.answer_grid.vx[j][i] = xa[i];
+        frame.answer_grid.vy[j][i] = ya[i];
+        frame.answer_grid.seen[j][i] = answered;
+      end
+      frame.row_solved[j] = 1;
+      frame.row_answered[j] = answered;
+      if (frame.row_limit[j].moved) limited_rows++;
+    endfunction
+
+    // Rows of the design's grid, and of a solve's grid, for the line points of row j.
+    function void grid_rows(kv_mesh_grid grid, int j, output longint xs[33], output longint ys[33],
+                            output longint base_x[33], output longint base_y[33]);
+      for (int i = 0; i <= 32; i++) begin
+        xs[i] = grid.vx[j][i];
+        ys[i] = grid.vy[j][i];
+        base_x[i] = (j == 16) ? grid.vx[15][i] : 0;
+        base_y[i] = (j == 16) ? grid.vy[15][i] : 0;
+      end
+    endfunction
+
+    // Once row j is written: every line point of the design's stored row lies inside the source,
+    // and a row 16 that is checked at its line points lies within MOVED_LIMIT of both solves.
+    function void check_row_lines(kv_frame_state frame, mesh_cfg_t cfg, int j);
+      longint xs[33], ys[33], base_x[33], base_y[33], low[2], high[2];
+      int last;
+      last = kv_mesh_model::last_read_column(cfg);
+      for (int i = 0; i <= last; i++)
+        if (!frame.grid.seen[j][i] || (j == 16 && !frame.grid.seen[15][i])) begin
+          kv_report::error($sformatf("stream %0d row %0d complete without column %0d", frame.stream,
+                                     j, i));
+          return;
+        end
+      if (kv_mesh_model::line_weight(cfg, j) == 0) return;
+      grid_rows(frame.grid, j, xs, ys, base_x, base_y);
+      line_rows++;
+      kv_report::check(kv_mesh_model::line_inside(cfg, j, xs, ys, base_x, base_y, low, high),
+                       $sformatf("stream %0d frame %0d row %0d as stored has line points from (%.4f, %.4f) to (%.4f, %.4f), outside the %0dx%0d source",
+                                 frame.stream, frame.record.frame_id, j,
+                                 real'(low[0]) / 2.0 ** 32, real'(low[1]) / 2.0 ** 32,
+                                 real'(high[0]) / 2.0 ** 32, real'(high[1]) / 2.0 ** 32,
+                                 cfg.width, cfg.height));
+      if (row_at_lines(frame, cfg, j, frame.row_limit[j]))
+        compare_lines(frame, cfg, frame.limit_grid, "model");
+      if (frame.row_answered[j] && row_at_lines(frame, cfg, j, frame.answer_limit[j]))
+        compare_lines(frame, cfg, frame.answer_grid, "solve with its answers");
+    endfunction
+
+    function void compare_lines(kv_frame_state frame, mesh_cfg_t cfg, kv_mesh_grid solved,
+                                string label);
+      longint xs[33], ys[33], base_x[33], base_y[33];
+      longint stored[2][33], solved_points[2][33], worst;
+      int worst_column, worst_axis;
+      grid_rows(frame.grid, 16, xs, ys, base_x, base_y);
+      kv_mesh_model::line_points(cfg, 16, xs, base_x, stored[0]);
+      kv_mesh_model::line_points(cfg, 16, ys, base_y, stored[1]);
+      grid_rows(solved, 16, xs, ys, base_x, base_y);
+      kv_mesh_model::line_points(cfg, 16, xs, base_x, solved_points[0]);
+      kv_mesh_model::line_points(cfg, 16, ys, base_y, solved_points[1]);
+      worst = -1;
+      worst_column = 0;
+      worst_axis = 0;
+      for (int axis = 0; axis < 2; axis++)
+        for (int i = 0; i <= kv_mesh_model::last_read_column(cfg); i++) begin
+          longint difference;
+          difference = stored[axis][i] - solved_points[axis][i];
+          if (difference < 0) difference = -difference;
+          if (difference > worst) begin
+            worst = difference;
+            worst_column = i;
+            worst_axis = axis;
+          end
+        end
+      line_checks++;
+      kv_report::check(worst <= MOVED_LIMIT * LINE_UNIT,
+                       $sformatf("stream %0d frame %0d row 16 line point %0d %s is %.4f, %s %.4f",
+                                 frame.stream, frame.record.frame_id, worst_column,
+                                 worst_axis ? "y" : "x",
+                                 real'(stored[worst_axis][worst_column]) / 2.0 ** 32, label,
+                                 real'(solved_points[worst_axis][worst_column]) / 2.0 ** 32));
     endfunction
 
     // Camera of a late-latch row with stabilization off, from the model's own prediction at the
@@ -1938,6 +2092,8 @@ package kv_sb_pkg;
                                 give_ups, early_answers));
       kv_report::note($sformatf("vertices %0d, worst %.4f pixel (own orientation), %.4f pixel (design answers)",
                                 vertices, worst_vertex, worst_vertex_answers));
+      kv_report::note($sformatf("row limit: %0d rows moved by the model, %0d stored rows held inside at their line points, %0d rows 16 compared at their line points",
+                                limited_rows, line_rows, line_checks));
       if (ll_checks)
         kv_report::note($sformatf("extrapolated answers %0d, worst %.2e degree; vertices outside the source %0d, worst %.2f pixel; budget rows %0d to %0d %0d to %0d %0d to %0d %0d to %0d",
                                   extrapolated_answers, worst_extrap, outside_vertices, worst_outside,
