@@ -559,6 +559,211 @@
                      $sformatf("CLAMP_COUNT %0d, the model clamps %0d frames", clamped, expected));
   endtask
 
+  // STILL CAMERA WITH THE CROP'S CELLS PAST THE SOURCE
+  localparam int LIMIT_LINE_TIME = 8;
+  localparam int LIMIT_SAMPLE_PERIOD = 160;
+  localparam int LIMIT_SOF_DELAY = 800;  // cycles from the commit to the SOF
+  localparam bit [31:0] LIMIT_TICK_SCALE = 32'h000B_EE33;
+
+  // SOF of source 0 with every row released in the next cycle. The pulse and the count are
+  // driven from falling edges, and the producer stays off so that it drives neither.
+  task automatic limit_sof_all_rows();
+    kv_producer prod;
+    kv_src_frame frame;
+    prod = producer[0];
+    prod.enabled = 0;
+    @(negedge clk);
+    frame = new();
+    frame.sof_cycle = prod.cycle + 1;
+    frame.buffer = (prod.buffer + 1) % prod.ring_count;
+    frame.stamp = longint'(prod.vif.timebase) - prod.exposure;
+    frame.release_cycle = new[prod.height];
+    foreach (frame.release_cycle[r]) frame.release_cycle[r] = frame.sof_cycle + 1;
+    frame.complete = 0;
+    frame.lost = 0;
+    prod.vif.sof[0] = 1'b1;
+    prod.vif.sof_buf[0] = 2'(frame.buffer);
+    prod.vif.sof_stamp[0] = 64'(frame.stamp);
+    prod.vif.rows_released[0] = '0;
+    prod.frames.push_back(frame);
+    prod.buffer = frame.buffer;
+    prod.complete_buffer[frame.buffer] = 0;
+    kv_report::note($sformatf("cycle %0d source 0 SOF into buffer %0d, every row released in the next cycle",
+                              frame.sof_cycle, frame.buffer));
+    @(negedge clk);
+    prod.vif.rows_released[0] = 13'(prod.height);
+    frame.complete = 1;
+    prod.complete_buffer[frame.buffer] = 1;
+  endtask
+
+  // Every output sample of a frame against the samples filtered at a grid of vertices. The first
+  // few differences are printed as notes, because the report shows only the first failures.
+  function automatic int limit_samples_off(kv_frame_state frame, kv_mesh_grid grid, string label);
+    kv_frame_planes src;
+    bit [39:0] base;
+    int bps, max_value, off;
+    src = sb.frames[frame.cfg.source].planes[frame.record.src_buf];
+    base = sb.out_base(frame);
+    bps = frame.src.p010 ? 2 : 1;
+    max_value = frame.src.p010 ? 1023 : 255;
+    off = 0;
+    for (int v = 0; v < frame.cfg.out_h; v++)
+      for (int u = 0; u < frame.cfg.out_w; u++) begin
+        longint xs, ys;
+        int expected, seen;
+        bit clean;
+        kv_pixel_model::luma_coord(grid, frame.cfg.out_w, frame.cfg.out_h, u, v, xs, ys);
+        expected = sb.pixel.sample(src.luma, xs, ys, frame.cfg.bicubic, max_value);
+        seen = sb.sample_at(base + v * frame.cfg.dst_pitch + u * bps, frame.src.p010, clean);
+        if (seen - expected > 1 || expected - seen > 1) begin
+          if (off < 5)
+            kv_report::note($sformatf("stream %0d frame %0d luma (%0d, %0d) is %0d, %s %0d at source point (%.3f, %.3f)",
+                                       frame.stream, frame.record.frame_id, u, v, seen, label,
+                                       expected, real'(xs) / 256.0, real'(ys) / 256.0));
+          off++;
+        end
+      end
+    for (int n = 0; n < frame.cfg.out_h / 2; n++)
+      for (int m = 0; m < frame.cfg.out_w / 2; m++) begin
+        longint xs, ys;
+        bit [39:0] addr;
+        addr = base + frame.cfg.dst_chroma_offset + n * frame.cfg.dst_pitch + 2 * m * bps;
+        kv_pixel_model::chroma_coord(grid, frame.cfg.out_w, frame.cfg.out_h, m, n, xs, ys);
+        for (int plane = 0; plane < 2; plane++) begin
+          int expected, seen;
+          bit clean;
+          expected = sb.pixel.sample(plane ? src.cr : src.cb, xs, ys, frame.cfg.bicubic, max_value);
+          seen = sb.sample_at(addr + plane * bps, frame.src.p010, clean);
+          if (seen - expected > 1 || expected - seen > 1) begin
+            if (off < 5)
+              kv_report::note($sformatf("stream %0d frame %0d %s (%0d, %0d) is %0d, %s %0d",
+                                         frame.stream, frame.record.frame_id, plane ? "cr" : "cb",
+                                         m, n, seen, label, expected));
+            off++;
+          end
+        end
+      end
+    return off;
+  endfunction
+
+  // A still camera with rolling-shutter correction on, one frame at scale 1.0 whose last vertex
+  // row or column lies past the source edge by more than the margin. The frame must be the
+  // scaled crop: the model's rows with rs_en set must equal its rows with rs_en clear and the
+  // crop points, and every output sample must match the samples filtered at them. The
+  // scoreboard checks the vertices and the samples at the design's vertices as well.
+  task automatic test_limit_still(string recipe, int out_w, int out_h, int crop_x, int crop_y,
+                                  int margin_x, int margin_y, bit eis_en);
+    kv_frame_set set;
+    kv_stream_config cfg;
+    kv_geom_frame solved[$];
+    kv_frame_state frame;
+    mesh_cfg_t mesh;
+    int off_plain, off_crop, overhang, last, bad;
+    set = load_frames(recipe);
+    src_cfg[0] = source_from(set, SRC0_BASE);
+    src_cfg[1] = source_from(set, SRC1_BASE);
+    for (int s = 0; s < 2; s++) src_cfg[s].line_time = LIMIT_LINE_TIME;
+    sb.frames[0] = set;
+    sb.frames[1] = set;
+    sb.src_cfg[0] = src_cfg[0];
+    sb.src_cfg[1] = src_cfg[1];
+    preload(set, src_cfg[0]);
+    producer[0].line_time = src_cfg[0].line_time;
+    producer[0].height = src_cfg[0].height;
+    producer[0].ring_count = src_cfg[0].ring_count;
+    producer[0].exposure = src_cfg[0].exposure;
+
+    imu_cfg = new();
+    imu_cfg.group_delay = 100;
+    imu_cfg.gap_limit = 0;
+    imu_cfg.tick_scale = LIMIT_TICK_SCALE;
+    imu_gen.bias_raw = imu_cfg.bias;
+    foreach (imu_gen.shake_amp[i]) imu_gen.shake_amp[i] = 0.0;
+    imu_gen.period = LIMIT_SAMPLE_PERIOD;
+    imu_gen.delay_max = 0;
+    imu_gen.tick_seconds = imu_cfg.tick_seconds();
+    sb.set_imu(imu_cfg);
+    wait_until_ready();
+    regs.program_imu(imu_cfg);
+    imu_gen.start();
+
+    cfg = stream_for(0, src_cfg[0], 0, out_w, out_h, 10);
+    cfg.scale_x = 65536;
+    cfg.scale_y = 65536;
+    cfg.crop_x = crop_x;
+    cfg.crop_y = crop_y;
+    cfg.margin_x = margin_x;
+    cfg.margin_y = margin_y;
+    cfg.rs_en = 1;
+    cfg.eis_en = eis_en;
+    cfg.bicubic = 1;
+    cfg.horizon_lock = 0;
+    cfg.lead = 0;
+    kv_report::note($sformatf("%s: output %0dx%0d, crop (%.2f, %.2f), margins %0d %0d, eis_en %0d",
+                              recipe, cfg.out_w, cfg.out_h, cfg.crop_x_real(), cfg.crop_y_real(),
+                              cfg.margin_x, cfg.margin_y, eis_en));
+    start_stream(0, cfg);
+    repeat (LIMIT_SOF_DELAY) @(posedge clk);
+    limit_sof_all_rows();
+    wait_frames(0, 1);
+    expect_status(0, 1, 0, 0);
+
+    if (!geom_solve(0, solved)) return;
+    kv_report::check(solved.size() == 1, $sformatf("%0d frames solved, expected 1", solved.size()));
+    if (solved.size() != 1) return;
+    frame = solved[0].frame;
+    mesh = sb.mesh_config(frame);
+    last = kv_mesh_model::last_read_column(mesh);
+
+    // model with rs_en set against rs_en clear and the crop points
+    off_plain = 0;
+    off_crop = 0;
+    overhang = 0;
+    for (int j = 0; j <= 16; j++)
+      for (int i = 0; i <= 32; i++) begin
+        longint x0, y0, xc, yc;
+        real xr, yr;
+        kv_mesh_model::project(mesh, solved[0].q_v, solved[0].q_m, i, j, x0, y0, xr, yr);
+        xc = kv_mesh_model::to_raw(real'(mesh.crop_x) / 256.0 + real'(mesh.scale_x) / 65536.0 *
+                                   (real'(i * kv_mesh_model::cell_w(mesh)) + 0.5) - 0.5);
+        yc = kv_mesh_model::to_raw(real'(mesh.crop_y) / 256.0 + real'(mesh.scale_y) / 65536.0 *
+                                   (real'(j * kv_mesh_model::cell_h(mesh)) + 0.5) - 0.5);
+        if (solved[0].grid.vx[j][i] != x0 || solved[0].grid.vy[j][i] != y0) off_plain++;
+        if (solved[0].grid.vx[j][i] != xc || solved[0].grid.vy[j][i] != yc) begin
+          if (off_crop == 0)
+            kv_report::note($sformatf("model vertex (%0d, %0d) at (%.3f, %.3f), crop point (%.3f, %.3f)",
+                                      i, j, real'(solved[0].grid.vx[j][i]) / 256.0,
+                                      real'(solved[0].grid.vy[j][i]) / 256.0, real'(xc) / 256.0,
+                                      real'(yc) / 256.0));
+          off_crop++;
+        end
+        if (i <= last && (xc > 256 * longint'(frame.src.width) - 128 ||
+                          yc > 256 * longint'(frame.src.height) - 128))
+          overhang++;
+      end
+    kv_report::check(off_plain == 0,
+                     $sformatf("model: %0d vertices with rs_en set differ from rs_en clear", off_plain));
+    kv_report::check(off_crop == 0,
+                     $sformatf("model: %0d vertices off their crop points", off_crop));
+    kv_report::check(overhang > 0, "no crop point of the read columns lies past the source edge");
+    kv_report::note($sformatf("%0d crop points of columns 0 to %0d lie past the source edge",
+                              overhang, last));
+    kv_report::note($sformatf("design vertex (0, 16) at (%.3f, %.3f), (%0d, 0) at (%.3f, %.3f); model (%.3f, %.3f) and (%.3f, %.3f)",
+                              real'(frame.grid.vx[16][0]) / 256.0,
+                              real'(frame.grid.vy[16][0]) / 256.0, last,
+                              real'(frame.grid.vx[0][last]) / 256.0,
+                              real'(frame.grid.vy[0][last]) / 256.0,
+                              real'(solved[0].grid.vx[16][0]) / 256.0,
+                              real'(solved[0].grid.vy[16][0]) / 256.0,
+                              real'(solved[0].grid.vx[0][last]) / 256.0,
+                              real'(solved[0].grid.vy[0][last]) / 256.0));
+    void'(geom_lines_outside(frame, solved[0].grid, "model"));
+    bad = limit_samples_off(frame, solved[0].grid, "crop");
+    kv_report::note($sformatf("%0d samples differ from the scaled crop by more than 1 LSB", bad));
+    kv_report::check(bad == 0, $sformatf("stream 0 frame %0d: %0d samples off the scaled crop",
+                                         solved[0].frame_id, bad));
+  endtask
+
   task automatic geometry_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -570,6 +775,10 @@
       "margin_exhaust_rs_tilt": test_margin_exhaust_rs("src_nv12_square338", 230.0, 40, 15.0, 0.0);
       "projection_wide_angle": test_projection("src_p010_square512", 150, 7.0, 8.0);
       "projection_steep": test_projection("src_p010_square1024", 400, 8.5, 10.0);
+      "limit_still_rows": test_limit_still("src_p010_limit270", 256, 258, 1792, 256, 6, 0, 0);
+      "limit_still_rows_nv12": test_limit_still("src_nv12_limit270", 256, 258, 1792, 256, 6, 0, 0);
+      "limit_still_rows_eis": test_limit_still("src_p010_limit270", 256, 258, 1792, 256, 6, 0, 1);
+      "limit_still_cols": test_limit_still("src_p010_limit298", 292, 256, 768, 256, 2, 0, 0);
       default: found = 1'b0;
     endcase
   endtask
