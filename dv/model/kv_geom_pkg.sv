@@ -1162,9 +1162,9 @@ package kv_geom_pkg;
     longint low[2];  // least and greatest line point of estimate 2, 2^-32 pixel
     longint high[2];
     longint offset[2];  // c
-    bit     clamp[2];  // the line is wider than the source
+    bit     clamp[2];  // no offset brings the line inside
     bit     moved;
-    bit     skipped;  // row 16 with wy = 0
+    bit     ambiguous;  // another solve within 1/8 pixel may take the other branch
   } row_limit_t;
 
   class kv_mesh_model;
@@ -1363,16 +1363,17 @@ package kv_geom_pkg;
       return ((64'sd1 <<< 20) + (size >>> 1)) / size;
     endfunction
 
-    // Weights of Coordinate interpolation for the last output column and row.
+    // Weights of Coordinate interpolation for the last output column and row. The configuration
+    // check keeps ay at 2 or more, so wy is never zero.
     static function void last_weights(mesh_cfg_t cfg, output longint wx, output longint wy);
       longint ax, ay;
       ax = cfg.out_w - 1 - longint'(last_read_column(cfg) - 1) * cell_w(cfg);
       ay = cfg.out_h - 1 - 15 * cell_h(cfg);
-      if (ax < 0 || ay < 0)
-        $fatal(1, "row limit with an output of %0dx%0d whose last pixel lies before cell column %0d or cell row 15",
-               cfg.out_w, cfg.out_h, last_read_column(cfg) - 1);
       wx = (ax * reciprocal(cell_w(cfg)) + 128) >>> 8;
       wy = (ay * reciprocal(cell_h(cfg)) + 128) >>> 8;
+      if (ax < 0 || ay < 0 || wy == 0)
+        $fatal(1, "row limit with an output of %0dx%0d that the configuration check refuses (ax %0d, ay %0d)",
+               cfg.out_w, cfg.out_h, ax, ay);
     endfunction
 
     // Weight w of the row's own estimates in its line points.
@@ -1389,7 +1390,7 @@ package kv_geom_pkg;
 
     // Line points of one axis of row j, columns 0 to I, in units of 2^-32 pixel. e is the row
     // and base is row 15 as stored, which only row 16 reads. Every input is a 24-bit value, so
-    // a point stays below 2^50 in size.
+    // a point fits 49 bits signed.
     static function void line_points(mesh_cfg_t cfg, int j, longint e[33], longint base[33],
                                      output longint p[33]);
       longint wx, wy, w, q[33];
@@ -1409,8 +1410,8 @@ package kv_geom_pkg;
       for (int i = 0; i < last; i++) p[i] = 4096 * q[i];
       p[last] = (4096 - wx) * q[last - 1] + wx * q[last];
       for (int i = 0; i <= last; i++)
-        if (p[i] >= (64'sd1 <<< 50) || p[i] <= -(64'sd1 <<< 50))
-          $fatal(1, "row %0d column %0d: line point %0d past 50 bits", j, i, p[i]);
+        if (p[i] >= (64'sd1 <<< 48) || p[i] < -(64'sd1 <<< 48))
+          $fatal(1, "row %0d column %0d: line point %0d past 49 bits", j, i, p[i]);
     endfunction
 
     static function void line_span(mesh_cfg_t cfg, int j, longint e[33], longint base[33],
@@ -1425,34 +1426,58 @@ package kv_geom_pkg;
       end
     endfunction
 
-    // Source edges of one axis for line points, lo and hi.
+    // Bounds of one axis for line points, lo and hi. A point rounds to a pixel inside the source
+    // exactly when it lies between them.
     static function longint line_low();
-      return -128 * (64'sd1 <<< 24);
+      return -128 * (64'sd1 <<< 24) - (64'sd1 <<< 23);
     endfunction
 
     static function longint line_high(longint size);
-      return (256 * size - 128) * (64'sd1 <<< 24);
+      return (256 * size - 128) * (64'sd1 <<< 24) + (64'sd1 <<< 23) - 1;
     endfunction
 
     static function longint ceil_quotient(longint a, longint b);
       return (a + b - 1) / b;
     endfunction
 
-    // Offset c of one axis from the line's extremes, and whether the line is wider than the
-    // source so that the coordinate is clamped instead.
-    static function void axis_offset(longint low, longint high, longint w, longint size,
-                                     output longint offset, output bit clamp);
+    // Offset c of one axis of a row, and whether the coordinate is clamped instead because no
+    // offset brings the line inside or a read column would leave the 24-bit format.
+    static function void axis_offset(mesh_cfg_t cfg, longint e[33], longint low, longint high,
+                                     longint w, longint size, output longint offset,
+                                     output bit clamp);
       longint k;
       k = 4096 * w;
       offset = 0;
       if (low < line_low()) offset = ceil_quotient(line_low() - low, k);
       else if (high > line_high(size)) offset = -ceil_quotient(high - line_high(size), k);
       clamp = !(low + offset * k >= line_low() && high + offset * k <= line_high(size));
+      for (int i = 0; i <= last_read_column(cfg); i++)
+        if (!in_format(e[i] + offset)) clamp = 1;
+    endfunction
+
+    // A row whose branch another solve of the same row within the vertex tolerance can decide the
+    // other way: a line whose width is within 1/8 pixel of the source's, or an offset that takes
+    // a read column within 1/8 pixel of the format's ends.
+    static function bit axis_ambiguous(mesh_cfg_t cfg, longint e[33], longint low, longint high,
+                                       longint offset, longint size);
+      longint width_gap, eighth;
+      eighth = 64'sd1 <<< 29;
+      width_gap = (high - low) - (line_high(size) - line_low());
+      if (width_gap > -eighth && width_gap < eighth) return 1;
+      for (int i = 0; i <= last_read_column(cfg); i++)
+        if (e[i] + offset > COORD_MAX - 32 || e[i] + offset < COORD_MIN + 32) return 1;
+      return 0;
     endfunction
 
     static function longint saturated(longint value);
       if (value < COORD_MIN) return COORD_MIN;
       if (value > COORD_MAX) return COORD_MAX;
+      return value;
+    endfunction
+
+    static function longint clamped(longint value, longint size);
+      if (value < -128) return -128;
+      if (value > 256 * size - 128) return 256 * size - 128;
       return value;
     endfunction
 
@@ -1468,29 +1493,21 @@ package kv_geom_pkg;
       size[1] = cfg.height;
       limit.weight = line_weight(cfg, j);
       limit.moved = 0;
-      limit.skipped = limit.weight == 0;
-      for (int axis = 0; axis < 2; axis++) begin
-        limit.offset[axis] = 0;
-        limit.clamp[axis] = 0;
-        limit.low[axis] = 0;
-        limit.high[axis] = 0;
-      end
-      // Row 16 with wy = 0 is read by no pixel.
-      if (limit.skipped) return;
+      limit.ambiguous = 0;
       line_span(cfg, j, xs, base_x, limit.low[0], limit.high[0]);
       line_span(cfg, j, ys, base_y, limit.low[1], limit.high[1]);
-      for (int axis = 0; axis < 2; axis++) begin
-        axis_offset(limit.low[axis], limit.high[axis], limit.weight, size[axis],
-                    limit.offset[axis], limit.clamp[axis]);
+      axis_offset(cfg, xs, limit.low[0], limit.high[0], limit.weight, size[0], limit.offset[0],
+                  limit.clamp[0]);
+      axis_offset(cfg, ys, limit.low[1], limit.high[1], limit.weight, size[1], limit.offset[1],
+                  limit.clamp[1]);
+      for (int axis = 0; axis < 2; axis++)
         if (limit.offset[axis] != 0 || limit.clamp[axis]) limit.moved = 1;
-      end
+      limit.ambiguous = axis_ambiguous(cfg, xs, limit.low[0], limit.high[0], limit.offset[0],
+                                       size[0]) ||
+          axis_ambiguous(cfg, ys, limit.low[1], limit.high[1], limit.offset[1], size[1]);
       for (int i = 0; i <= 32; i++) begin
-        if (limit.clamp[0])
-          xs[i] = (xs[i] < -128) ? -128 : (xs[i] > 256 * size[0] - 128) ? 256 * size[0] - 128 : xs[i];
-        else xs[i] = saturated(xs[i] + limit.offset[0]);
-        if (limit.clamp[1])
-          ys[i] = (ys[i] < -128) ? -128 : (ys[i] > 256 * size[1] - 128) ? 256 * size[1] - 128 : ys[i];
-        else ys[i] = saturated(ys[i] + limit.offset[1]);
+        xs[i] = limit.clamp[0] ? clamped(xs[i], size[0]) : saturated(xs[i] + limit.offset[0]);
+        ys[i] = limit.clamp[1] ? clamped(ys[i], size[1]) : saturated(ys[i] + limit.offset[1]);
       end
     endfunction
 
@@ -1515,7 +1532,7 @@ package kv_geom_pkg;
                                    input bit apply_limit = 1);
       limit.weight = 0;
       limit.moved = 0;
-      limit.skipped = 1;
+      limit.ambiguous = 0;
       for (int axis = 0; axis < 2; axis++) begin
         limit.offset[axis] = 0;
         limit.clamp[axis] = 0;

@@ -1325,18 +1325,19 @@ module tb_model;
           $sformatf("overhanging vertex with its line inside: moved %0d, x(32) %0d, high %0d",
                     limit.moved, xs[32], limit.high[0]));
 
-    // 100 more on x takes the last point to 25481.25, so c = -ceil(9.25) = -10.
+    // 100 more on x takes the last point to 25481.25, past the pixel bound 25472.5 by 8.75
+    // and a unit of 2^-32, so c = -9.
     for (int i = 0; i <= 32; i++) xs[i] = 790 * i + 300;
     kv_mesh_model::limit_row(cfg, 3, xs, ys, bx, by, limit);
-    check(limit.moved && limit.offset[0] == -10 && !limit.clamp[0] && limit.offset[1] == 0 &&
-              xs[0] == 290 && xs[32] == 25570 && ys[0] == 5000,
+    check(limit.moved && limit.offset[0] == -9 && !limit.clamp[0] && limit.offset[1] == 0 &&
+              xs[0] == 291 && xs[32] == 25571 && ys[0] == 5000,
           $sformatf("line past the right edge: offset %0d clamp %0d, x(0) %0d, y(0) %0d",
                     limit.offset[0], limit.clamp[0], xs[0], ys[0]));
     check(kv_mesh_model::line_inside(cfg, 3, xs, ys, bx, by, low, high),
           "the moved row's line lies inside");
 
-    // Past the top edge at the last point, (512 * -100 + 3584 * -150) / 4096 = -143.75, so
-    // c = ceil(15.75) = 16 and column 32 stays past the edge.
+    // Past the top edge at the last point, (512 * -100 + 3584 * -150) / 4096 = -143.75, below
+    // the pixel bound -128.5 by 15.25, so c = 16 and column 32 stays past the edge.
     for (int i = 0; i <= 32; i++) begin
       xs[i] = 700 * i;
       ys[i] = 0;
@@ -1364,8 +1365,9 @@ module tb_model;
           "the clamped row's line lies inside");
 
     // Row 16 between row 15 at y = 12500 and itself at 14000 on a 50-row source:
-    // q = 4096 * 12500 + 482 * 1500 = 51923000, over 12672 * 4096 by 18488, so
-    // c = -ceil(18488 / 482) = -39. The vertices move by 39, the line by 39 * 482 / 4096.
+    // q = 4096 * 12500 + 482 * 1500 = 51923000, so M - hi = 4096 * 18488 - 2^23 + 1 =
+    // 67338241 and c = -ceil(67338241 / (4096 * 482)) = -35. The vertices move by 35, the line
+    // by 35 * 482 / 4096.
     for (int i = 0; i <= 32; i++) begin
       bx[i] = 700 * i;
       by[i] = 12500;
@@ -1373,22 +1375,23 @@ module tb_model;
       ys[i] = 14000;
     end
     kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
-    check(limit.weight == 482 && limit.offset[1] == -39 && !limit.clamp[1] && ys[4] == 13961 &&
+    check(limit.weight == 482 && limit.offset[1] == -35 && !limit.clamp[1] && ys[4] == 13965 &&
               limit.offset[0] == 0 && xs[4] == 2800,
           $sformatf("row 16: w %0d, offset %0d, y(4) %0d", limit.weight, limit.offset[1], ys[4]));
     check(kv_mesh_model::line_inside(cfg, 16, xs, ys, bx, by, low, high),
           "row 16 moved back lies inside along its line");
 
-    // The same with row 15 on the bottom edge: 38 is just short, 39 brings the line in.
+    // The same with row 15 on the bottom edge and row 16 at 12720: M - hi = 4096 * 482 * 48 -
+    // 2^23 + 1, so c = -ceil(43.75) = -44.
     for (int i = 0; i <= 32; i++) begin
       by[i] = 12672;
       ys[i] = 12720;
     end
     kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
-    check(limit.offset[1] == -48 && ys[0] == 12672,
+    check(limit.offset[1] == -44 && ys[0] == 12676,
           $sformatf("row 16 over row 15 on the edge: offset %0d, y(0) %0d", limit.offset[1], ys[0]));
 
-    // A marker row is moved like any other value, and saturates in the 24-bit format.
+    // A row of markers is moved like any other value, onto the top-left pixel bound.
     for (int i = 0; i <= 32; i++) begin
       xs[i] = kv_mesh_model::COORD_MIN;
       ys[i] = kv_mesh_model::COORD_MIN;
@@ -1398,20 +1401,72 @@ module tb_model;
               limit.offset[0] == 8388608 - 128,
           $sformatf("marker row: offset %0d, vertex (%0d, %0d)", limit.offset[0], xs[0], ys[0]));
 
-    // out_h 241 has cells of 16 and ay = 0, so wy = 0 and row 16 is stored as estimate 2
-    // however far out it lies.
-    cfg = rl_plain_cfg(100, 50, 256, 241);
-    kv_mesh_model::last_weights(cfg, wx, wy);
+    // One marker in a read column: the offset would take the other columns out of the format,
+    // so both coordinates are clamped and the marker is stored as (-0.5, -0.5).
     for (int i = 0; i <= 32; i++) begin
-      bx[i] = 700 * i;
-      by[i] = 12000;
-      xs[i] = 700 * i + 9000;
-      ys[i] = 40000;
+      xs[i] = 700 * i;
+      ys[i] = 5000;
     end
+    xs[5] = kv_mesh_model::COORD_MIN;
+    ys[5] = kv_mesh_model::COORD_MIN;
+    kv_mesh_model::limit_row(cfg, 4, xs, ys, bx, by, limit);
+    check(limit.clamp[0] && limit.clamp[1] && xs[5] == -128 && ys[5] == -128 && xs[4] == 2800 &&
+              ys[4] == 5000 && xs[32] == 22400,
+          $sformatf("marker in column 5: clamp %0d %0d, vertex (%0d, %0d)", limit.clamp[0],
+                    limit.clamp[1], xs[5], ys[5]));
+
+    // Row 16 with a saturated read column (8192-pixel source, out 364x258: cells 12x17, I = 31,
+    // wx 1024). Row 15 holds x(30) = 1500 and x(31) = -4400 pixels, its line ending at 25.0.
+    // Row 16 has x(30) = -11179 and x(31) saturated, which puts its last point at -0.565, so
+    // c = ceil(271550464 / 1974272) = 138, and x(31) + 138 leaves the format: x is clamped.
+    cfg = rl_plain_cfg(8192, 50, 364, 258);
+    for (int i = 0; i <= 32; i++) begin
+      bx[i] = 3072 * i;
+      by[i] = 1000;
+      xs[i] = 3072 * i;
+      ys[i] = 1000;
+    end
+    bx[30] = 384000;
+    bx[31] = -1126400;
+    xs[30] = -2861824;
+    xs[31] = kv_mesh_model::COORD_MAX;
+    check(kv_mesh_model::line_inside(cfg, 15, bx, by, bx, by, low, high),
+          "row 15 of the saturation case lies inside along its line");
     kv_mesh_model::limit_row(cfg, 16, xs, ys, bx, by, limit);
-    check(wy == 0 && limit.skipped && !limit.moved && ys[3] == 40000 && xs[32] == 31400,
-          $sformatf("wy %0d: row 16 skipped %0d, y(3) %0d, x(32) %0d", wy, limit.skipped, ys[3],
-                    xs[32]));
+    check(limit.clamp[0] && limit.offset[0] == 138 && !limit.clamp[1] && xs[30] == -128 &&
+              xs[31] == 8192 * 256 - 128 && xs[3] == 9216 &&
+              limit.low[0] == -2427422720,
+          $sformatf("saturated column: clamp %0d, offset %0d, low %0d, x(30) %0d, x(31) %0d",
+                    limit.clamp[0], limit.offset[0], limit.low[0], xs[30], xs[31]));
+    check(kv_mesh_model::line_inside(cfg, 16, xs, ys, bx, by, low, high),
+          "row 16 clamped after a saturated column lies inside along its line");
+
+    // Every legal output height keeps ay at 2 or more and wy at 482 or more, and every legal
+    // width reads columns 29 to 32 with ax in the last cell.
+    begin
+      int bad_h, bad_w;
+      longint least_wy;
+      bad_h = 0;
+      bad_w = 0;
+      least_wy = 4096;
+      for (int h = 256; h <= 4096; h += 2) begin
+        cfg = rl_plain_cfg(100, 50, 256, h);
+        kv_mesh_model::last_weights(cfg, wx, wy);
+        if (h - 1 - 15 * kv_mesh_model::cell_h(cfg) < 2 || wy < 482) bad_h++;
+        if (wy < least_wy) least_wy = wy;
+      end
+      for (int w = 256; w <= 4096; w += 4) begin
+        int last;
+        cfg = rl_plain_cfg(100, 50, w, 256);
+        last = kv_mesh_model::last_read_column(cfg);
+        if (last < 29 || last > 32 || w - 1 < (last - 1) * kv_mesh_model::cell_w(cfg) ||
+            w - 1 >= last * kv_mesh_model::cell_w(cfg))
+          bad_w++;
+      end
+      check(bad_h == 0 && bad_w == 0 && least_wy == 482,
+            $sformatf("legal outputs: %0d heights and %0d widths off, least wy %0d", bad_h, bad_w,
+                      least_wy));
+    end
 
     // out_w 292 has cells of 10, I = 30 and ax = 1, so wx = 410; column 30 is past the
     // last pixel and columns 31 and 32 are not in the line.
