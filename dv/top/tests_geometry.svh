@@ -356,8 +356,7 @@
         xs[i] = grid.vx[j][i];
         ys[i] = grid.vy[j][i];
       end
-      if (kv_mesh_model::line_weight(mesh, j) != 0 &&
-          !kv_mesh_model::line_inside(mesh, j, xs, ys, base_x, base_y, low, high)) begin
+      if (!kv_mesh_model::line_inside(mesh, j, xs, ys, base_x, base_y, low, high)) begin
         if (rows == 0)
           kv_report::note($sformatf("stream %0d %s: row %0d line from (%.3f, %.3f) to (%.3f, %.3f)",
                                     frame.stream, label, j, real'(low[0]) / 2.0 ** 32,

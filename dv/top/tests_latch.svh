@@ -220,10 +220,11 @@
   // out about 100 ms after its exposure, so its correction is clamped, and no vertex of either
   // stream may leave the source. With the solve on, the motion during the readout alone would
   // take the lower rows out of the source without the row limit, and the margins are
-  // programmed whole.
+  // programmed whole. The row limit then holds the output pixels inside rather than the
+  // vertices, so every luma sample's source point is checked instead.
   task automatic test_ll_tilt(bit reread_eis, bit rs = 0);
     kv_stream_config view, reread;
-    int state, error, done, drops, skipped, clamped;
+    int state, error, done, drops, skipped, clamped, outside, frames;
     imu_gen.add_pan(0.02, 0.40, 2.094, 0.0, 0.0);
     ll_pair(!reread_eis, reread_eis, rs, !rs, view, reread);
     ll_pair_frames();
@@ -232,9 +233,28 @@
     expect_status(1, 2, 0, 0);
     regs.status(1, state, error, done, drops, skipped, clamped);
     ll_expect(clamped > 0, $sformatf("re-reading stream: %0d clamped frames", clamped));
-    ll_expect(sb.outside_vertices == 0,
-              $sformatf("%0d vertices outside the source, worst %.2f pixel", sb.outside_vertices,
-                        sb.worst_outside));
+    if (!rs)
+      ll_expect(sb.outside_vertices == 0,
+                $sformatf("%0d vertices outside the source, worst %.2f pixel", sb.outside_vertices,
+                          sb.worst_outside));
+    else begin
+      outside = 0;
+      frames = 0;
+      for (int n = 0; n < 2; n++)
+        foreach (sb.finished[n][k]) begin
+          kv_frame_state frame;
+          frame = sb.finished[n][k];
+          if (!frame.checked || frame.dropped) continue;
+          frames++;
+          outside += geom_outside_of(frame, frame.grid,
+                                     $sformatf("frame %0d design", frame.record.frame_id), 0);
+        end
+      kv_report::note($sformatf("%0d vertices outside the source, worst %.2f pixel",
+                                sb.outside_vertices, sb.worst_outside));
+      ll_expect(frames >= 5 && outside == 0,
+                $sformatf("%0d luma samples of %0d frames take source points outside the source",
+                          outside, frames));
+    end
     ll_counters(0, reread_eis ? 4'b0001 : 4'b0010);
   endtask
 
