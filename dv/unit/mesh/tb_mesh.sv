@@ -3,7 +3,6 @@ module tb_mesh;
   import kv_pkg::*;
 
   localparam real TOLERANCE = 1.0 / 16.0;
-  localparam real CUT_TOLERANCE = 1.0 / 8.0;  // a vertex that the row limit cuts
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -636,19 +635,95 @@ module tb_mesh;
   endfunction
 
   // ROW LIMIT
-  // The references of row j are its stored estimates 0 clamped into the source, and its
-  // allowances toward the left, right, upper and lower source edges, in pixels, come from
-  // the references of columns 0 to I, the columns that output pixels read.
-  typedef struct {
-    real x_ref[MESH_VTX_X];
-    real y_ref[MESH_VTX_X];
-    real left, right, up, down;
-  } allowance_t;
+  // A row with rs_en set is checked at its line of output pixels: output row j cell_h, or for
+  // row 16 output row out_h - 1 between row 15 as stored and row 16. The line points are exact
+  // integers in 2^-32 pixel, formed from estimate 2 as the engine would store it.
+  localparam real    MOVE_TOLERANCE = 33.0 / 256.0;  // a row that the row limit moves
+  localparam longint LINE_NEAR = 64'sd9 <<< 26;  // 9/64 pixel, past any engine's own error
+
+  typedef longint coord_row_t[MESH_VTX_X];
 
   function automatic int last_read_column(setup_t s);
     int cell_w;
     cell_w = (s.out_w + 31) >> 5;
     return (s.out_w - 1) / cell_w + 1;
+  endfunction
+
+  function automatic longint cell_weight(int size, int offset);
+    longint reciprocal;
+    reciprocal = ((64'sd1 <<< 20) + size / 2) / size;
+    return (longint'(offset) * reciprocal + 128) >>> 8;
+  endfunction
+
+  function automatic longint column_weight(setup_t s);
+    int cell_w;
+    cell_w = (s.out_w + 31) >> 5;
+    return cell_weight(cell_w, s.out_w - 1 - (last_read_column(s) - 1) * cell_w);
+  endfunction
+
+  function automatic longint row_weight(setup_t s);
+    int cell_h;
+    cell_h = (s.out_h + 15) >> 4;
+    return cell_weight(cell_h, s.out_h - 1 - 15 * cell_h);
+  endfunction
+
+  function automatic longint line_weight(setup_t s, int j);
+    return (j < MESH_VTX_Y - 1) ? 64'sd4096 : row_weight(s);
+  endfunction
+
+  // Line points of one axis over columns 0 to I; the entries past I repeat that of I.
+  function automatic coord_row_t line_points(setup_t s, int j, coord_row_t e, coord_row_t b);
+    coord_row_t p, q;
+    longint     w, wx;
+    int         last;
+    last = last_read_column(s);
+    w = line_weight(s, j);
+    wx = column_weight(s);
+    for (int i = 0; i <= last; i++) q[i] = 4096 * b[i] + w * (e[i] - b[i]);
+    for (int i = 0; i < last; i++) p[i] = 4096 * q[i];
+    p[last] = (4096 - wx) * q[last-1] + wx * q[last];
+    for (int i = last + 1; i < MESH_VTX_X; i++) p[i] = p[last];
+    return p;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic longint line_low();
+    return -(64'sd128 <<< 24);
+  endfunction
+
+  function automatic longint line_high(int size);
+    return (256 * longint'(size) - 128) <<< 24;
+  endfunction
+
+  typedef struct {
+    longint offset;     // c, in 1/256 pixel
+    bit     fits;       // the moved line lies inside, else the coordinate is clamped
+    bit     near;       // an extreme point lies so near an edge that the engine may decide otherwise
+    bit     wide_near;  // the line is about as wide as the source
+  } axis_limit_t;
+
+  function automatic axis_limit_t limit_axis(coord_row_t p, longint w, int size);
+    axis_limit_t a;
+    longint      lo, hi, k, least, most;
+    lo = line_low();
+    hi = line_high(size);
+    k = 4096 * w;
+    least = p[0];
+    most = p[0];
+    foreach (p[i]) begin
+      if (p[i] < least) least = p[i];
+      if (p[i] > most) most = p[i];
+    end
+    a.offset = 0;
+    if (least < lo) a.offset = (lo - least + k - 1) / k;
+    else if (most > hi) a.offset = -((most - hi + k - 1) / k);
+    a.fits = (least + a.offset * k >= lo) && (most + a.offset * k <= hi);
+    a.near = magnitude(least - lo) <= LINE_NEAR || magnitude(most - hi) <= LINE_NEAR;
+    a.wide_near = magnitude((most - least) - (hi - lo)) <= 2 * LINE_NEAR + k;
+    return a;
   endfunction
 
   function automatic real clamp_real(real value, real low, real high);
@@ -657,58 +732,127 @@ module tb_mesh;
     return value;
   endfunction
 
-  function automatic allowance_t row_allowances(setup_t s, int j);
-    allowance_t a;
-    real        x0, y0, x2, y2, low_x, high_x, low_y, high_y;
-    low_x  = 1.0e9;
-    high_x = -1.0e9;
-    low_y  = 1.0e9;
-    high_y = -1.0e9;
+  function automatic real distance(real a, real b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  function automatic real least_of(real a, real b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic real saturate_real(real value);
+    return clamp_real(value, -32768.0, 32768.0 - 1.0 / 256);
+  endfunction
+
+  function automatic longint clamp_raw(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // Reference of one vertex row. Where the line's width is about the source's, the other
+  // decision (moved or clamped) is accepted as well. The tolerances follow Mesh, Accuracy: a
+  // moved row is within 33/256 pixel, and row 16 is within that at its line points, so
+  // 4096 / wy times as much at its vertices. Row 15's own excess adds to row 16's line.
+  typedef struct {
+    int          row;
+    bit          limited;  // rs_en set and the row read by output pixels
+    axis_limit_t axis[2];
+    real         x[MESH_VTX_X];
+    real         y[MESH_VTX_X];
+    bit          other[2];
+    real         x_other[MESH_VTX_X];
+    real         y_other[MESH_VTX_X];
+    real         tolerance[2];
+    real         line_tolerance[2];
+    coord_row_t  raw_x;  // as the model stores it
+    coord_row_t  raw_y;
+    coord_row_t  line_x;
+    coord_row_t  line_y;
+    real         sz[MESH_VTX_X];
+    real         turn[MESH_VTX_X];
+  } row_ref_t;
+
+  function automatic void row_reference(setup_t s, int j, row_ref_t above, output row_ref_t r);
+    coord_row_t estimate_x, estimate_y, base_x, base_y;
+    real        x0, y0;
+    longint     w;
+    r.row = j;
     for (int i = 0; i < MESH_VTX_X; i++) begin
-      solve_vertex(s, i, j, 1'b1, x0, y0, x2, y2);
-      a.x_ref[i] = clamp_real(stored_coord(x0), -0.5, real'(s.width) - 0.5);
-      a.y_ref[i] = clamp_real(stored_coord(y0), -0.5, real'(s.height) - 0.5);
-      if (i <= last_read_column(s)) begin
-        if (a.x_ref[i] < low_x) low_x = a.x_ref[i];
-        if (a.x_ref[i] > high_x) high_x = a.x_ref[i];
-        if (a.y_ref[i] < low_y) low_y = a.y_ref[i];
-        if (a.y_ref[i] > high_y) high_y = a.y_ref[i];
+      solve_vertex(s, i, j, 1'b0, x0, y0, r.x[i], r.y[i]);
+      r.sz[i] = ref_sz;
+      r.turn[i] = ref_turn;
+      estimate_x[i] = longint'($rtoi(stored_coord(r.x[i]) * 256.0));
+      estimate_y[i] = longint'($rtoi(stored_coord(r.y[i]) * 256.0));
+      base_x[i] = (j == MESH_VTX_Y - 1) ? above.raw_x[i] : 0;
+      base_y[i] = (j == MESH_VTX_Y - 1) ? above.raw_y[i] : 0;
+    end
+    r.raw_x = estimate_x;
+    r.raw_y = estimate_y;
+    r.x_other = r.x;
+    r.y_other = r.y;
+    r.other = '{default: 1'b0};
+    r.tolerance = '{default: TOLERANCE};
+    r.line_tolerance = '{default: MOVE_TOLERANCE};
+    w = line_weight(s, j);
+    r.limited = s.rs_en && w != 0;
+    for (int k = 0; k < 2; k++) begin
+      r.axis[k].offset = 0;
+      r.axis[k].fits = 1'b1;
+      r.axis[k].near = 1'b0;
+      r.axis[k].wide_near = 1'b0;
+    end
+    if (r.limited) begin
+      r.axis[0] = limit_axis(line_points(s, j, estimate_x, base_x), w, s.width);
+      r.axis[1] = limit_axis(line_points(s, j, estimate_y, base_y), w, s.height);
+      for (int k = 0; k < 2; k++) begin
+        int     size;
+        longint far_edge;
+        size = k ? s.height : s.width;
+        far_edge = 256 * longint'(size) - 128;
+        if (j == MESH_VTX_Y - 1) r.line_tolerance[k] += above.tolerance[k] - TOLERANCE;
+        for (int i = 0; i < MESH_VTX_X; i++) begin
+          real    value, moved, held;
+          longint raw;
+          value = k ? r.y[i] : r.x[i];
+          raw = k ? estimate_y[i] : estimate_x[i];
+          moved = saturate_real(value + real'(r.axis[k].offset) / 256.0);
+          held = clamp_real(value, -0.5, real'(size) - 0.5);
+          if (r.axis[k].fits) raw = clamp_raw(raw + r.axis[k].offset, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
+          else raw = clamp_raw(raw, -128, far_edge);
+          if (k == 0) begin
+            r.x[i] = r.axis[k].fits ? moved : held;
+            r.x_other[i] = r.axis[k].fits ? held : moved;
+            r.raw_x[i] = raw;
+          end else begin
+            r.y[i] = r.axis[k].fits ? moved : held;
+            r.y_other[i] = r.axis[k].fits ? held : moved;
+            r.raw_y[i] = raw;
+          end
+        end
+        r.other[k] = r.axis[k].wide_near;
+        if (r.axis[k].wide_near
+            || (r.axis[k].fits && (r.axis[k].offset != 0 || r.axis[k].near))) begin
+          r.tolerance[k] = r.line_tolerance[k] * 4096.0 / real'(w);
+        end
       end
     end
-    a.left  = low_x + 0.5;
-    a.right = real'(s.width) - 0.5 - high_x;
-    a.up    = low_y + 0.5;
-    a.down  = real'(s.height) - 0.5 - high_y;
-    return a;
+    r.line_x = line_points(s, j, r.raw_x, base_x);
+    r.line_y = line_points(s, j, r.raw_y, base_y);
   endfunction
 
-  // Which limit cut the last reference vertex (left, right, up, down), and whether a
-  // shift came within 1/8 pixel of an allowance, where a vertex that the engine cuts takes
-  // the error of another vertex's reference as well.
-  bit ref_limited[4];
-  bit ref_near_cut;
-
-  function automatic real limit_shift(real shift, real low, real high, output bit held_low,
-                                      output bit held_high);
-    held_low  = shift < -low;
-    held_high = shift > high;
-    if (shift < -low + 0.125 || shift > high - 0.125) ref_near_cut = 1'b1;
-    if (held_low) return -low;
-    if (held_high) return high;
-    return shift;
+  // Row 16 is formed on the model's own row 15 as stored.
+  function automatic void row_reference_at(setup_t s, int j, output row_ref_t r);
+    row_ref_t above;
+    if (j == MESH_VTX_Y - 1) row_reference(s, j - 1, above, above);
+    row_reference(s, j, above, r);
   endfunction
 
-  // The solve of the vertex itself runs last, so that ref_sz and ref_turn are its own.
   function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
-    allowance_t a;
-    real        x0, y0;
-    ref_limited  = '{default: 1'b0};
-    ref_near_cut = 1'b0;
-    if (s.rs_en) a = row_allowances(s, j);
-    solve_vertex(s, i, j, 1'b0, x0, y0, xs, ys);
-    if (!s.rs_en) return;
-    xs = a.x_ref[i] + limit_shift(xs - a.x_ref[i], a.left, a.right, ref_limited[0], ref_limited[1]);
-    ys = a.y_ref[i] + limit_shift(ys - a.y_ref[i], a.up, a.down, ref_limited[2], ref_limited[3]);
+    row_ref_t r;
+    row_reference_at(s, j, r);
+    xs = r.x[i];
+    ys = r.y[i];
   endfunction
 
   int dump_fd = 0;
@@ -737,12 +881,91 @@ module tb_mesh;
   real     least_sz = 1.0e9;
   bit      expect_give_up = 1'b0;
   bit      dropped [NUM_STREAMS];
-  int      vertices_limited[4] = '{default: 0};  // held left, right, up, down
+
+  // Read rows with rs_en set in the reference, those stored as solved clear of every edge,
+  // those moved right, left, down and up, those clamped on x and y, and those near an edge.
+  row_ref_t row_ref [NUM_STREAMS];
+  int       rows_limited = 0;
+  int       rows_as_solved = 0;
+  int       rows_moved[4] = '{default: 0};
+  int       rows_held[2] = '{default: 0};
+  int       rows_near = 0;
+
+  function automatic void count_limit(row_ref_t r);
+    bit near;
+    if (!r.limited) return;
+    rows_limited++;
+    near = r.axis[0].near || r.axis[1].near || r.axis[0].wide_near || r.axis[1].wide_near;
+    if (near) rows_near++;
+    if (!near && r.axis[0].fits && r.axis[1].fits && r.axis[0].offset == 0
+        && r.axis[1].offset == 0) begin
+      rows_as_solved++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (r.axis[k].fits && r.axis[k].offset > 0) rows_moved[2*k]++;
+      if (r.axis[k].fits && r.axis[k].offset < 0) rows_moved[2*k+1]++;
+      if (!r.axis[k].fits) rows_held[k]++;
+    end
+  endfunction
+
+  // The row as the engine stored it: every line point inside the source, a row that the
+  // model moves by a clear margin moved by the least offset, and row 16 at its line points
+  // within the line tolerance of the model.
+  task automatic check_stored_row(int n, setup_t s, row_ref_t r);
+    int j;
+    j = r.row;
+    for (int k = 0; k < 2; k++) begin
+      coord_row_t got, base, p, model;
+      longint     lo, hi, step, least, most, worst;
+      string      axis;
+      axis = k ? "y" : "x";
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        got[i] = k ? longint'(stored[n][j][i].y) : longint'(stored[n][j][i].x);
+        base[i] = 0;
+        if (j == MESH_VTX_Y - 1) begin
+          base[i] = k ? longint'(stored[n][j-1][i].y) : longint'(stored[n][j-1][i].x);
+        end
+      end
+      p = line_points(s, j, got, base);
+      model = k ? r.line_y : r.line_x;
+      lo = line_low();
+      hi = line_high(k ? s.height : s.width);
+      step = 4096 * line_weight(s, j);
+      least = p[0];
+      most = p[0];
+      worst = 0;
+      foreach (p[i]) begin
+        if (p[i] < least) least = p[i];
+        if (p[i] > most) most = p[i];
+        if (magnitude(p[i] - model[i]) > worst) worst = magnitude(p[i] - model[i]);
+      end
+      check(least >= lo && most <= hi,
+            $sformatf("stream %0d row %0d: line points on %s from %f to %f, outside the source", n,
+                      j, axis, real'(least) / 2.0 ** 32, real'(most) / 2.0 ** 32));
+      if (r.axis[k].fits && !r.axis[k].near && !r.axis[k].wide_near) begin
+        if (r.axis[k].offset > 0) begin
+          check(least < lo + step,
+                $sformatf("stream %0d row %0d: line moved on %s to %f, past the least offset", n,
+                          j, axis, real'(least) / 2.0 ** 32));
+        end
+        if (r.axis[k].offset < 0) begin
+          check(most > hi - step,
+                $sformatf("stream %0d row %0d: line moved on %s to %f, past the least offset", n,
+                          j, axis, real'(most) / 2.0 ** 32));
+        end
+      end
+      if (j == MESH_VTX_Y - 1 && !r.axis[k].wide_near) begin
+        check(real'(worst) / 2.0 ** 32 <= r.line_tolerance[k],
+              $sformatf("stream %0d row 16: a line point on %s %f pixel from the model's", n, axis,
+                        real'(worst) / 2.0 ** 32));
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && wr_valid) begin
       int     n;
-      real    xs, ys, ex, ey, limit;
+      real    xs, ys, ex, ey;
       setup_t s;
       n = int'(wr.stream);
       s = setup[n];
@@ -757,19 +980,33 @@ module tb_mesh;
                       horizon_of(s, int'(wr.vrow))));
       check(int'(wr.vrow) < int'(mesh_free[n]) + MESH_RING,
             $sformatf("stream %0d: row %0d written with free row %0d", n, wr.vrow, mesh_free[n]));
-      reference_vertex(s, int'(wr.vcol), int'(wr.vrow), xs, ys);
-      foreach (ref_limited[k]) if (ref_limited[k]) vertices_limited[k]++;
+      if (int'(wr.vcol) == 0 || row_ref[n].row != int'(wr.vrow)) begin
+        check(s.out_h - 1 >= 15 * ((s.out_h + 15) >> 4),
+              $sformatf("stream %0d: output height %0d ends above vertex row 15", n, s.out_h));
+        row_reference_at(s, int'(wr.vrow), row_ref[n]);
+        count_limit(row_ref[n]);
+      end
+      xs = row_ref[n].x[wr.vcol];
+      ys = row_ref[n].y[wr.vcol];
+      ref_sz = row_ref[n].sz[wr.vcol];
+      ref_turn = row_ref[n].turn[wr.vcol];
       ex = real'(wr.vtx.x) / 256.0 - xs;
       ey = real'(wr.vtx.y) / 256.0 - ys;
       if (ex < 0.0) ex = -ex;
       if (ey < 0.0) ey = -ey;
+      if (row_ref[n].other[0]) begin
+        ex = least_of(ex, distance(real'(wr.vtx.x) / 256.0, row_ref[n].x_other[wr.vcol]));
+      end
+      if (row_ref[n].other[1]) begin
+        ey = least_of(ey, distance(real'(wr.vtx.y) / 256.0, row_ref[n].y_other[wr.vcol]));
+      end
       if (ex > worst_error) worst_error = ex;
       if (ey > worst_error) worst_error = ey;
-      limit = ref_near_cut ? CUT_TOLERANCE : TOLERANCE;
-      if (ex > limit || ey > limit) vertices_off[n]++;
-      check(ex <= limit && ey <= limit,
-            $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
-                      wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
+      if (ex > row_ref[n].tolerance[0] || ey > row_ref[n].tolerance[1]) vertices_off[n]++;
+      check(ex <= row_ref[n].tolerance[0] && ey <= row_ref[n].tolerance[1],
+            $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f) within (%f, %f)",
+                      n, wr.vcol, wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs,
+                      ys, row_ref[n].tolerance[0], row_ref[n].tolerance[1]));
       if (!(xs == -32768.0 && ys == -32768.0)) begin
         bit x_in, y_in;
         x_in = xs > -32768.0 && xs < 32768.0 - 1.0 / 256;
@@ -787,6 +1024,7 @@ module tb_mesh;
         end
       end
       stored[n][wr.vrow][wr.vcol] = wr.vtx;
+      if (int'(wr.vcol) == MESH_VTX_X - 1 && row_ref[n].limited) check_stored_row(n, s, row_ref[n]);
       if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d", n, wr.frame_id, wr.vrow, wr.vcol, wr.vtx.x, wr.vtx.y, wr.horizon);
       if (int'(wr.vcol) == 0) count_row(s, int'(wr.vrow));
       vertices_checked++;
@@ -1601,17 +1839,19 @@ module tb_mesh;
     int cell_h, bands, j;
     real top[MESH_VTX_X];
     real bottom[MESH_VTX_X];
-    real x, y, t, worst;
+    real y, t, worst;
+    row_ref_t rows[MESH_VTX_Y];
     cell_h = (s.out_h + 15) >> 4;
     bands  = (s.out_h + 15) / 16;
+    for (int k = 0; k < MESH_VTX_Y; k++) row_reference(s, k, rows[(k > 0) ? k - 1 : 0], rows[k]);
     for (int k = 0; k < bands; k++) begin
       j = (16 * k + 15) / cell_h;
       if (j > MESH_VTX_Y - 2) j = MESH_VTX_Y - 2;
       t = real'(16 * k + 15 - j * cell_h) / real'(cell_h);
       worst = -1.0e9;
       for (int i = 0; i < MESH_VTX_X; i++) begin
-        reference_vertex(s, i, j, x, top[i]);
-        reference_vertex(s, i, j + 1, x, bottom[i]);
+        top[i] = rows[j].y[i];
+        bottom[i] = rows[j+1].y[i];
         y = top[i] + t * (bottom[i] - top[i]);
         if (y > worst) worst = y;
       end
@@ -1800,6 +2040,7 @@ module tb_mesh;
     $display("%s: row engine busy %0d of %0d cycles (%.2f%%) from the source SOF to the last row",
              test_name, busy_cycles, cycle - pace_sof_cycle,
              100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
+
   endtask
 
 
@@ -2307,12 +2548,13 @@ module tb_mesh;
     return s;
   endfunction
 
-  // Turns source 0 about its own x and y axes at the given rate, with the signs that move
-  // the estimate 2 of vertex (i, j) toward the given sides.
-  function automatic setup_t readout_turn(setup_t s, real rate, bit right, bit down, int i, int j);
+  // Turns source 0 about its own x and y axes at the given rates, with the signs that move
+  // estimate 2 of vertex (i, j) toward the given sides.
+  function automatic setup_t readout_turn_rates(setup_t s, real tilt, real pan, bit right, bit down,
+                                                int i, int j);
     real x0, y0, x2, y2;
     for (int k = 0; k < 4; k++) begin
-      src_rate[0] = '{(k % 2) ? rate : -rate, (k / 2) ? rate : -rate, 0.0};
+      src_rate[0] = '{(k % 2) ? tilt : -tilt, (k / 2) ? pan : -pan, 0.0};
       s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
       s.q_v = s.q_f;
       solve_vertex(s, i, j, 1'b0, x0, y0, x2, y2);
@@ -2321,75 +2563,39 @@ module tb_mesh;
     return s;
   endfunction
 
-  // Runs the frame without and then with rolling-shutter correction, and checks each shift
-  // from the reference against the allowances of its row, both computed exactly from the
-  // estimates 0 that the first frame stored. Every vertex of the columns that pixels read
-  // must lie inside the rectangle of the source's outer pixel edges. With held_inside set,
-  // every estimate 0 of those columns must lie inside it as well.
+  function automatic setup_t readout_turn(setup_t s, real rate, bit right, bit down, int i, int j);
+    return readout_turn_rates(s, rate, rate, right, down, i, j);
+  endfunction
+
+  // Runs the frame without and then with rolling-shutter correction; the write monitor holds
+  // the second to the row limit's reference. With held_inside set, every estimate 0 of the
+  // columns that pixels read must lie inside the source.
   vertex_t estimate0[MESH_VTX_Y][MESH_VTX_X];
 
   task automatic row_limit_case(setup_t s, bit held_inside);
-    longint edge_x, edge_y;
-    int     last;
+    longint edge_x, edge_y, x, y;
     s.rs_en = 1'b0;
     run_frame(0, s);
     estimate0 = stored[0];
     s.rs_en = 1'b1;
     s.frame_id++;
     run_frame(0, s);
+    if (!held_inside) return;
     edge_x = 256 * longint'(s.width) - 128;
     edge_y = 256 * longint'(s.height) - 128;
-    last = last_read_column(s);
     for (int j = 0; j < MESH_VTX_Y; j++) begin
-      longint x_ref[MESH_VTX_X];
-      longint y_ref[MESH_VTX_X];
-      longint low_x, high_x, low_y, high_y, left, right, up, down;
-      low_x  = edge_x;
-      high_x = -128;
-      low_y  = edge_y;
-      high_y = -128;
-      for (int i = 0; i < MESH_VTX_X; i++) begin
-        x_ref[i] = longint'(estimate0[j][i].x);
-        y_ref[i] = longint'(estimate0[j][i].y);
-        if (held_inside && i <= last) begin
-          check(x_ref[i] >= -128 && x_ref[i] <= edge_x && y_ref[i] >= -128 && y_ref[i] <= edge_y,
-                $sformatf("estimate 0 of vertex (%0d, %0d) at (%0d, %0d) outside the source", i,
-                          j, x_ref[i], y_ref[i]));
-        end
-        if (x_ref[i] < -128) x_ref[i] = -128;
-        if (x_ref[i] > edge_x) x_ref[i] = edge_x;
-        if (y_ref[i] < -128) y_ref[i] = -128;
-        if (y_ref[i] > edge_y) y_ref[i] = edge_y;
-        if (i <= last) begin
-          if (x_ref[i] < low_x) low_x = x_ref[i];
-          if (x_ref[i] > high_x) high_x = x_ref[i];
-          if (y_ref[i] < low_y) low_y = y_ref[i];
-          if (y_ref[i] > high_y) high_y = y_ref[i];
-        end
-      end
-      left  = low_x + 128;
-      right = edge_x - high_x;
-      up    = low_y + 128;
-      down  = edge_y - high_y;
-      for (int i = 0; i < MESH_VTX_X; i++) begin
-        longint x, y, dx, dy;
-        x  = longint'(stored[0][j][i].x);
-        y  = longint'(stored[0][j][i].y);
-        dx = x - x_ref[i];
-        dy = y - y_ref[i];
-        check(dx >= -left && dx <= right && dy >= -up && dy <= down,
-              $sformatf("vertex (%0d, %0d) shifted (%0d, %0d) from its reference, allowances left %0d right %0d up %0d down %0d",
-                        i, j, dx, dy, left, right, up, down));
-        if (i <= last) begin
-          check(x >= -128 && x <= edge_x && y >= -128 && y <= edge_y,
-                $sformatf("vertex (%0d, %0d) at (%0d, %0d) outside the source", i, j, x, y));
-        end
+      for (int i = 0; i <= last_read_column(s); i++) begin
+        x = longint'(estimate0[j][i].x);
+        y = longint'(estimate0[j][i].y);
+        check(x >= -128 && x <= edge_x && y >= -128 && y <= edge_y,
+              $sformatf("estimate 0 of vertex (%0d, %0d) at (%0d, %0d) outside the source", i, j,
+                        x, y));
       end
     end
   endtask
 
   // The crop lies 200 pixels from the left edge and 150 from the bottom, and the readout
-  // turn moves the lower rows further than that toward both.
+  // turn moves the lower rows further than that toward both, so they are moved back.
   task automatic test_row_limit(bit lens);
     setup_t s;
     if (lens) begin
@@ -2408,22 +2614,21 @@ module tb_mesh;
       s = readout_turn(s, (f == 0) ? 3.0e-8 : 4.5e-8, 1'b0, 1'b1, 0, MESH_VTX_Y - 1);
       row_limit_case(s, 1'b1);
     end
-    check(vertices_limited[0] > 10 * MESH_VTX_X && vertices_limited[3] > 10 * MESH_VTX_X,
-          $sformatf("only %0d vertices held at the left edge and %0d at the bottom",
-                    vertices_limited[0], vertices_limited[3]));
-    check(vertices_limited[0] < 2 * MESH_VTX_X * MESH_VTX_Y,
-          "every vertex held at the left edge");
+    check(rows_moved[0] >= 10 && rows_moved[3] >= 4,
+          $sformatf("only %0d rows moved right and %0d up", rows_moved[0], rows_moved[3]));
+    check(rows_as_solved >= 2, $sformatf("only %0d rows stored as solved", rows_as_solved));
   endtask
 
   // Vertex column 32 lies 24 output pixels past the crop, which ends 10 pixels from the right
-  // edge, so every row's estimate 0 there reaches past the edge and its reference lies on it.
-  // A turn to the right moves no vertex further right, and a turn to the left is held by the
-  // left edge alone. With an output of 260 pixels the cells are 9 pixels wide, pixels read
-  // columns 0 to 29, and columns 30 to 32 past the edge do not take the allowance.
+  // edge, so every row's estimate 0 there lies past the edge. A turn to the right moves every
+  // row back to the left. A turn to the left leaves every line inside, so the rows are stored
+  // as solved with column 32 outside. With an output of 260 pixels the cells are 9 pixels
+  // wide, pixels read columns 0 to 29, and columns 30 to 32 lie past the edge.
   task automatic test_row_limit_overhang();
     setup_t s;
     int     frame_id = 1;
-    int     limited_before;
+    int     moved_before, x_before;
+    longint far_edge;
     for (int f = 0; f < 3; f++) begin
       if (f < 2) begin
         s = limit_setup(frame_id, 990.0, 250.0, 1000, 1000);
@@ -2431,23 +2636,32 @@ module tb_mesh;
         s = limit_setup(frame_id, 1730.0, 250.0, 260, 1000);
       end
       s = readout_turn(s, 1.5e-8, f != 1, 1'b1, MESH_VTX_X - 1, MESH_VTX_Y - 1);
-      limited_before = vertices_limited[1];
+      moved_before = rows_moved[1];
+      x_before = rows_moved[0] + rows_moved[1] + rows_held[0];
       row_limit_case(s, 1'b0);
       frame_id += 2;
+      far_edge = 256 * longint'(s.width) - 128;
       for (int j = 0; j < MESH_VTX_Y; j++) begin
-        check(longint'(estimate0[j][MESH_VTX_X-1].x) > 256 * longint'(s.width) - 128,
+        check(longint'(estimate0[j][MESH_VTX_X-1].x) > far_edge,
               $sformatf("estimate 0 of vertex column 32 of row %0d inside the source", j));
+        if (f == 1) begin
+          check(longint'(stored[0][j][MESH_VTX_X-1].x) > far_edge,
+                $sformatf("row %0d: vertex column 32 stored at x %f, not past the edge as solved", j,
+                          real'(stored[0][j][MESH_VTX_X-1].x) / 256.0));
+        end
         if (f == 2) begin
-          check(longint'(estimate0[j][last_read_column(s)].x) < 256 * longint'(s.width) - 128
-                && longint'(estimate0[j][last_read_column(s) + 1].x) > 256 * longint'(s.width) - 128,
+          check(longint'(estimate0[j][last_read_column(s)].x) < far_edge
+                && longint'(estimate0[j][last_read_column(s) + 1].x) > far_edge,
                 $sformatf("row %0d: estimates 0 of columns %0d and %0d not on both sides of the edge",
                           j, last_read_column(s), last_read_column(s) + 1));
         end
       end
       if (f != 1) begin
-        check(vertices_limited[1] - limited_before > 10 * MESH_VTX_X,
-              $sformatf("frame %0d: only %0d vertices held at the right edge", f,
-                        vertices_limited[1] - limited_before));
+        check(rows_moved[1] - moved_before >= 10,
+              $sformatf("frame %0d: only %0d rows moved left", f, rows_moved[1] - moved_before));
+      end else begin
+        check(rows_moved[0] + rows_moved[1] + rows_held[0] == x_before,
+              "frame 1: a row moved or clamped on x");
       end
     end
     check(last_read_column(s) == 29, $sformatf("columns read up to %0d", last_read_column(s)));
@@ -2629,8 +2843,9 @@ module tb_mesh;
              worst_error, vertices_checked, queries);
     $display("%s: %0d vertices saturated, %0d behind the sensor", test_name, vertices_saturated,
              vertices_behind);
-    $display("%s: vertices held by the row limit left %0d, right %0d, up %0d, down %0d", test_name,
-             vertices_limited[0], vertices_limited[1], vertices_limited[2], vertices_limited[3]);
+    $display("%s: row limit on %0d rows, %0d as solved, moved right %0d, left %0d, down %0d, up %0d, clamped on x %0d, on y %0d, %0d near an edge",
+             test_name, rows_limited, rows_as_solved, rows_moved[0], rows_moved[1], rows_moved[2],
+             rows_moved[3], rows_held[0], rows_held[1], rows_near);
     $display("%s: longest row job with rs_en %0d cycles, %0d with the row camera, %0d and %0d with the lens table (query latency %0d)",
              test_name, longest_row_job[0][0], longest_row_job[1][0], longest_row_job[0][1],
              longest_row_job[1][1], orient_lat);
