@@ -244,6 +244,8 @@ module tb_mesh;
     longint unsigned sof;
     real    crop_x, crop_y, scale_x, scale_y;
     int     out_w, out_h, margin_y;
+    int     margin_x;  // 0.1 width unless margin_x_set
+    bit     margin_x_set;
     bit     rs_en;
     int     source;
     quat4_t q_v, q_f;
@@ -419,7 +421,7 @@ module tb_mesh;
     c.crop_y = 24'($rtoi(s.crop_y * 256.0));
     c.scale_x = 18'($rtoi(s.scale_x * 65536.0));
     c.scale_y = 18'($rtoi(s.scale_y * 65536.0));
-    c.margin_x = 16'($rtoi(0.1 * s.width));
+    c.margin_x = s.margin_x_set ? 16'(s.margin_x) : 16'($rtoi(0.1 * s.width));
     c.margin_y = 16'(s.margin_y);
     c.eis_en = !s.eis_off;
     c.rs_en = s.rs_en;
@@ -2667,6 +2669,297 @@ module tb_mesh;
     check(last_read_column(s) == 29, $sformatf("columns read up to %0d", last_read_column(s)));
   endtask
 
+  // STILL CAMERA
+  // Every orientation is the source's base, so estimates 0 and 2 are the crop points of
+  // Vertex geometry, and the frame must be the crop with rs_en set as with it clear.
+  function automatic setup_t still_setup(int frame_id, int width, int height, int out_w,
+                                         int out_h, real crop_x, real crop_y, int margin_x,
+                                         int margin_y);
+    setup_t s;
+    src_rate[0] = '{0.0, 0.0, 0.0};
+    s = limit_setup(frame_id, crop_x, crop_y, out_w, out_h);
+    s.width = width;
+    s.height = height;
+    s.fx = quantize(1.2 * width, 16);
+    s.fy = s.fx;
+    s.cx = real'(width - 1) / 2.0;
+    s.cy = real'(height - 1) / 2.0;
+    s.margin_x = margin_x;
+    s.margin_x_set = 1'b1;
+    s.margin_y = margin_y;
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = s.q_f;
+    return s;
+  endfunction
+
+  function automatic real crop_x_of(setup_t s, real u);
+    return s.crop_x + s.scale_x * (u + 0.5) - 0.5;
+  endfunction
+
+  function automatic real crop_y_of(setup_t s, real v);
+    return s.crop_y + s.scale_y * (v + 0.5) - 0.5;
+  endfunction
+
+  // Source point of output pixel (u, v) of stream n from its stored vertices.
+  function automatic void pixel_point(setup_t s, int n, int u, int v, output real xs,
+                                      output real ys);
+    int     cell_w, cell_h, i, j;
+    longint wx, wy;
+    cell_w = (s.out_w + 31) >> 5;
+    cell_h = (s.out_h + 15) >> 4;
+    i = u / cell_w;
+    j = v / cell_h;
+    wx = cell_weight(cell_w, u - i * cell_w);
+    wy = cell_weight(cell_h, v - j * cell_h);
+    for (int k = 0; k < 2; k++) begin
+      longint top_left, bottom_left, top_right, bottom_right, left, right, p;
+      top_left = k ? longint'(stored[n][j][i].y) : longint'(stored[n][j][i].x);
+      bottom_left = k ? longint'(stored[n][j+1][i].y) : longint'(stored[n][j+1][i].x);
+      top_right = k ? longint'(stored[n][j][i+1].y) : longint'(stored[n][j][i+1].x);
+      bottom_right = k ? longint'(stored[n][j+1][i+1].y) : longint'(stored[n][j+1][i+1].x);
+      left = top_left * (4096 - wy) + bottom_left * wy;
+      right = top_right * (4096 - wy) + bottom_right * wy;
+      p = (left * (4096 - wx) + right * wx + (64'sd1 <<< 23)) >>> 24;
+      if (k == 0) xs = real'(p) / 256.0;
+      else ys = real'(p) / 256.0;
+    end
+  endfunction
+
+  task automatic check_pixel(setup_t s, int u, int v, inout real worst);
+    real x, y, error;
+    pixel_point(s, 0, u, v, x, y);
+    error = distance(x, crop_x_of(s, u));
+    if (distance(y, crop_y_of(s, v)) > error) error = distance(y, crop_y_of(s, v));
+    if (error > worst) worst = error;
+    check(error <= TOLERANCE + 1.0 / 256,
+          $sformatf("pixel (%0d, %0d) at (%f, %f), crop point (%f, %f)", u, v, x, y,
+                    crop_x_of(s, u), crop_y_of(s, v)));
+  endtask
+
+  // Every vertex and every pixel of the last two output rows and columns against the crop,
+  // and every vertex against the frame with rs_en clear.
+  task automatic still_case(setup_t s);
+    vertex_t clear_frame[MESH_VTX_Y][MESH_VTX_X];
+    int      cell_w, cell_h, last;
+    real     x, y, worst, row_x, row_y, column_x, column_y;
+    s.rs_en = 1'b0;
+    run_frame(0, s);
+    clear_frame = stored[0];
+    s.rs_en = 1'b1;
+    s.frame_id++;
+    run_frame(0, s);
+    s = setup[0];
+    cell_w = (s.out_w + 31) >> 5;
+    cell_h = (s.out_h + 15) >> 4;
+    last = last_read_column(s);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        x = real'(stored[0][j][i].x) / 256.0;
+        y = real'(stored[0][j][i].y) / 256.0;
+        check(distance(x, crop_x_of(s, i * cell_w)) <= TOLERANCE
+              && distance(y, crop_y_of(s, j * cell_h)) <= TOLERANCE,
+              $sformatf("vertex (%0d, %0d) at (%f, %f), crop point (%f, %f)", i, j, x, y,
+                        crop_x_of(s, i * cell_w), crop_y_of(s, j * cell_h)));
+        check(stored[0][j][i] == clear_frame[j][i],
+              $sformatf("vertex (%0d, %0d) at (%f, %f) with rs_en set, (%f, %f) with it clear", i,
+                        j, x, y, real'(clear_frame[j][i].x) / 256.0,
+                        real'(clear_frame[j][i].y) / 256.0));
+      end
+    end
+    worst = 0.0;
+    for (int u = 0; u < s.out_w; u++) begin
+      check_pixel(s, u, s.out_h - 2, worst);
+      check_pixel(s, u, s.out_h - 1, worst);
+    end
+    for (int v = 0; v < s.out_h - 2; v++) begin
+      check_pixel(s, s.out_w - 2, v, worst);
+      check_pixel(s, s.out_w - 1, v, worst);
+    end
+    pixel_point(s, 0, 0, s.out_h - 1, x, row_y);
+    pixel_point(s, 0, s.out_w - 1, 0, column_x, y);
+    $display("%s: vertex (0, 16) at y %f (crop %f), vertex (%0d, 0) at x %f (crop %f)", test_name,
+             real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, crop_y_of(s, 16 * cell_h), last,
+             real'(stored[0][0][last].x) / 256.0, crop_x_of(s, last * cell_w));
+    $display("%s: pixel (0, %0d) at y %f (crop %f), pixel (%0d, 0) at x %f (crop %f), worst pixel error %f",
+             test_name, s.out_h - 1, row_y, crop_y_of(s, s.out_h - 1), s.out_w - 1, column_x,
+             crop_x_of(s, s.out_w - 1), worst);
+  endtask
+
+  // Output 256x258 (cells of 8x17) on a 270x260 source: vertex row 16 lies at output row 272,
+  // 14 rows past the last, and 13.5 pixels below the source.
+  task automatic test_limit_still_rows();
+    setup_t s;
+    s = still_setup(1, 270, 260, 256, 258, 7.0, 1.0, 6, 0);
+    check(crop_y_of(s, 272) > real'(s.height) - 0.5, "vertex row 16 inside the source");
+    still_case(s);
+  endtask
+
+  // Output 292x256 (cells of 10x16) on a 298x272 source: vertex column 30 lies at output
+  // column 300, 9 pixels past the last, and 5.5 pixels right of the source.
+  task automatic test_limit_still_cols();
+    setup_t s;
+    s = still_setup(1, 298, 272, 292, 256, 3.0, 8.0, 2, 8);
+    check(last_read_column(s) == 30 && crop_x_of(s, 300) > real'(s.width) - 0.5,
+          "vertex column 30 not read or inside the source");
+    still_case(s);
+  endtask
+
+  // Output 1920x1080 (cells of 61x68) on a 2000x1080 source with margin_y 0: vertex row 16
+  // lies at output row 1088, 8.5 pixels below the source.
+  task automatic test_limit_still_1080();
+    setup_t s;
+    s = still_setup(1, 2000, 1080, 1920, 1080, 40.0, 0.0, 40, 0);
+    check(crop_y_of(s, 1088) > real'(s.height) - 0.5, "vertex row 16 inside the source");
+    still_case(s);
+  endtask
+
+  // ROW 16 AND THE CLAMP
+  // The crop ends 1.5 pixels above the source's lower edge, and vertex row 16 lies 7.5 pixels
+  // below it. A tilt during the readout moves the last output row past the edge while rows 0
+  // to 15 keep room, so row 16 alone moves up, by 4096 / wy times the line's overshoot. The
+  // faster tilt of the second frame moves row 15 as well, and row 16 is formed on it as stored.
+  task automatic test_limit_row16();
+    setup_t   s;
+    row_ref_t rows[MESH_VTX_Y];
+    real      rate[2] = '{8.0e-10, 6.0e-9};
+    int       last;
+    last = 0;
+    for (int f = 0; f < 2; f++) begin
+      real    e[MESH_VTX_X];
+      real    x0, y0, x2, line, most, wx, wy, overshoot, expected;
+      s = limit_setup(f + 1, 200.0, 499.0, 1600, 1000);
+      s = readout_turn_rates(s, rate[f], rate[f] / 4.0, 1'b1, 1'b1, 16, MESH_VTX_Y - 1);
+      run_frame(0, s);
+      s = setup[0];
+      last = last_read_column(s);
+      for (int j = 0; j < MESH_VTX_Y; j++) row_reference(s, j, rows[(j > 0) ? j - 1 : 0], rows[j]);
+      check(crop_y_of(s, 1008) > real'(s.height) - 0.5, "vertex row 16 inside the source at rest");
+      for (int j = 0; j < MESH_VTX_Y - 2; j++) begin
+        check(rows[j].axis[0].offset == 0 && rows[j].axis[1].offset == 0 && rows[j].axis[0].fits
+              && rows[j].axis[1].fits,
+              $sformatf("frame %0d: row %0d moved in the model", f, j));
+      end
+      check((rows[15].axis[1].offset < 0) == (f == 1) && rows[15].axis[0].offset == 0,
+            $sformatf("frame %0d: row 15 offset (%0d, %0d) in the model", f,
+                      rows[15].axis[0].offset, rows[15].axis[1].offset));
+      check(rows[16].limited && rows[16].axis[1].fits && rows[16].axis[1].offset < 0
+            && !rows[16].axis[1].near && rows[16].axis[0].offset == 0,
+            $sformatf("frame %0d: row 16 offset (%0d, %0d) in the model", f,
+                      rows[16].axis[0].offset, rows[16].axis[1].offset));
+
+      // the model's offset against the line's overshoot in double precision
+      wx = real'(column_weight(s)) / 4096.0;
+      wy = real'(row_weight(s)) / 4096.0;
+      most = -1.0e9;
+      for (int i = 0; i <= last; i++) begin
+        solve_vertex(s, i, MESH_VTX_Y - 1, 1'b0, x0, y0, x2, e[i]);
+        e[i] = real'(rows[15].raw_y[i]) / 256.0 + wy * (e[i] - real'(rows[15].raw_y[i]) / 256.0);
+      end
+      for (int i = 0; i <= last; i++) begin
+        line = (i < last) ? e[i] : (1.0 - wx) * e[last-1] + wx * e[last];
+        if (line > most) most = line;
+      end
+      overshoot = most - (real'(s.height) - 0.5);
+      expected = -overshoot / wy * 256.0;
+      check(distance(real'(rows[16].axis[1].offset), expected) <= 2.0,
+            $sformatf("frame %0d: row 16 offset %0d in the model, %f for an overshoot of %f", f,
+                      rows[16].axis[1].offset, expected, overshoot));
+      $display("%s: frame %0d: row 16 line %f pixel past the edge, offset %f pixel with wy %0d, vertex (0, 16) stored at y %f, model %f",
+               test_name, f, overshoot, real'(rows[16].axis[1].offset) / 256.0, row_weight(s),
+               real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, rows[16].y[0]);
+    end
+  endtask
+
+  // A table that stretches grid row 8 by 25 pixels to each side, on a still camera whose crop
+  // leaves 10 pixels on each side. Vertex row 8 lies on that grid row, and its line is wider
+  // than the source, so its x is clamped per vertex. Rows 7 and 9 take a third of the stretch
+  // and still fit, so they are stored as solved.
+  task automatic test_limit_clamp();
+    setup_t   s;
+    row_ref_t rows[MESH_VTX_Y];
+    int       held[2];
+    longint   far_edge;
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      lens_dx[0][0][i] = 0;
+      lens_dy[0][0][i] = 0;
+    end
+    for (int a = 0; a < LENS_GRID_X; a++) lens_dx[0][0][LENS_GRID_X*8+a] = (a - 16) * 50;
+    write_table(0, 0);
+    s = still_setup(1, 1620, 1500, 1600, 1000, 10.0, 246.0, 10, 150);
+    s.lens_en = 1'b1;
+    s.lens_bank = 0;
+    s.lens_scale_x = int'((64'd1 << 24) * 32 / s.width);
+    s.lens_scale_y = int'((64'd1 << 24) * 16 / s.height);
+    s.lens_pad = 0;
+    run_frame(0, s);
+    s = setup[0];
+    for (int j = 0; j < MESH_VTX_Y; j++) row_reference(s, j, rows[(j > 0) ? j - 1 : 0], rows[j]);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      check((rows[j].axis[0].fits == (j != 8)) && !rows[j].axis[0].wide_near
+            && rows[j].axis[1].fits && (j == 8 || rows[j].axis[0].offset == 0)
+            && rows[j].axis[1].offset == 0,
+            $sformatf("row %0d: offset (%0d, %0d), fits (%0d, %0d) in the model", j,
+                      rows[j].axis[0].offset, rows[j].axis[1].offset, rows[j].axis[0].fits,
+                      rows[j].axis[1].fits));
+    end
+    check(!rows[7].axis[0].near && !rows[9].axis[0].near, "rows 7 and 9 near an edge");
+    far_edge = 256 * longint'(s.width) - 128;
+    held = '{0, 0};
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      real x0, y0, x2, y2;
+      solve_vertex(s, i, 8, 1'b0, x0, y0, x2, y2);
+      if (x2 < -0.5 - TOLERANCE) begin
+        held[0]++;
+        check(longint'(stored[0][8][i].x) == -128,
+              $sformatf("vertex (%0d, 8) at x %f, solved at %f, not on the left edge", i,
+                        real'(stored[0][8][i].x) / 256.0, x2));
+      end
+      if (x2 > real'(s.width) - 0.5 + TOLERANCE) begin
+        held[1]++;
+        check(longint'(stored[0][8][i].x) == far_edge,
+              $sformatf("vertex (%0d, 8) at x %f, solved at %f, not on the right edge", i,
+                        real'(stored[0][8][i].x) / 256.0, x2));
+      end
+    end
+    check(held[0] > 0 && held[1] > 0,
+          $sformatf("row 8: %0d vertices past the left edge and %0d past the right", held[0],
+                    held[1]));
+    $display("%s: row 8 clamped on x with %0d vertices past the left edge and %0d past the right, vertex (0, 8) stored at x %f",
+             test_name, held[0], held[1], real'(stored[0][8][0].x) / 256.0);
+  endtask
+
+  // An output of 241 rows in cells of 16: the last output row is row 15's own, so wy is 0 and
+  // row 16, 15.5 pixels below the source, is read by no pixel. It must be stored as estimate
+  // 2, with the camera still and with a tilt that moves row 15 up.
+  task automatic test_limit_row16_unread();
+    setup_t   s;
+    row_ref_t above, r;
+    for (int f = 0; f < 2; f++) begin
+      s = still_setup(f + 1, 300, 250, 256, 241, 22.0, 9.0, 22, 0);
+      if (f == 1) s = readout_turn_rates(s, 7.0e-9, 1.0e-9, 1'b1, 1'b1, 16, MESH_VTX_Y - 1);
+      run_frame(0, s);
+      s = setup[0];
+      row_reference_at(s, MESH_VTX_Y - 2, above);
+      row_reference_at(s, MESH_VTX_Y - 1, r);
+      check(row_weight(s) == 0 && !r.limited, $sformatf("wy %0d", row_weight(s)));
+      check((above.axis[1].offset < 0) == (f == 1),
+            $sformatf("frame %0d: row 15 offset %0d in the model", f, above.axis[1].offset));
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        real x0, y0, x2, y2, x, y;
+        solve_vertex(s, i, MESH_VTX_Y - 1, 1'b0, x0, y0, x2, y2);
+        x = real'(stored[0][MESH_VTX_Y-1][i].x) / 256.0;
+        y = real'(stored[0][MESH_VTX_Y-1][i].y) / 256.0;
+        check(y > real'(s.height) - 0.5 && distance(x, x2) <= TOLERANCE
+              && distance(y, y2) <= TOLERANCE,
+              $sformatf("frame %0d: vertex (%0d, 16) at (%f, %f), estimate 2 (%f, %f)", f, i, x, y,
+                        x2, y2));
+      end
+      $display("%s: frame %0d: vertex (0, 16) stored at y %f, estimate 2 %f, row 15 offset %f pixel",
+               test_name, f, real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, r.y[0],
+               real'(above.axis[1].offset) / 256.0);
+    end
+  endtask
+
   // The frame's row budget binds where the stream's budget does not, and a row budget of
   // zero, which the smoother gives where the margin is used up, holds every row at row 0's
   // camera.
@@ -2835,6 +3128,12 @@ module tb_mesh;
       "mesh_row_limit_overhang": test_row_limit_overhang();
       "mesh_ll_row_budget": test_ll_row_budget();
       "mesh_ll_half_turn": test_ll_half_turn();
+      "mesh_limit_still_rows": test_limit_still_rows();
+      "mesh_limit_still_cols": test_limit_still_cols();
+      "mesh_limit_still_1080": test_limit_still_1080();
+      "mesh_limit_row16": test_limit_row16();
+      "mesh_limit_clamp": test_limit_clamp();
+      "mesh_limit_row16_unread": test_limit_row16_unread();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
