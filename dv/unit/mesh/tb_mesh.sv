@@ -1940,7 +1940,7 @@ module tb_mesh;
 
   task automatic test_product_pace(bit lens, bit late_latch);
     setup_t preview, bulk;
-    int cell_h, bands, j, worst_slack, midpoint, pad;
+    int cell_h, bands, j, worst_slack, midpoint, pad, job_bound;
     real pitch;
     pace_sof = 64'd42_000_000;
     pace_sof_cycle = cycle + 1000;
@@ -2043,6 +2043,14 @@ module tb_mesh;
              test_name, busy_cycles, cycle - pace_sof_cycle,
              100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
 
+    // A of the lead rule holds 200 cycles of ingress and two row jobs
+    job_bound = lens ? (6000 - 200) / 2 : (4000 - 200) / 2;
+    check(longest_row_job[0][lens] > 0, "no row job with rs_en measured");
+    for (int camera = 0; camera < 2; camera++) begin
+      check(longest_row_job[camera][lens] <= job_bound,
+            $sformatf("a row job of %0d cycles, %0d with the lead rule's A",
+                      longest_row_job[camera][lens], job_bound));
+    end
   endtask
 
 
