@@ -642,6 +642,8 @@ module tb_mesh;
   // integers in 2^-32 pixel, formed from estimate 2 as the engine would store it.
   localparam real    MOVE_TOLERANCE = 33.0 / 256.0;  // a row that the row limit moves
   localparam longint LINE_NEAR = 64'sd9 <<< 26;  // 9/64 pixel, past any engine's own error
+  localparam longint WIDTH_NEAR = (64'sd1 <<< 29) + (64'sd1 <<< 25);  // 1/8 + 1/128 pixel
+  localparam longint RAW_LIMIT = 64'sd1 <<< 23;  // of the 24-bit coordinate format
 
   typedef longint coord_row_t[MESH_VTX_X];
 
@@ -692,22 +694,25 @@ module tb_mesh;
     return (value < 0) ? -value : value;
   endfunction
 
+  // Bounds of a line point whose rounded pixel lies inside the source
   function automatic longint line_low();
-    return -(64'sd128 <<< 24);
+    return -(64'sd128 <<< 24) - (64'sd1 <<< 23);
   endfunction
 
   function automatic longint line_high(int size);
-    return (256 * longint'(size) - 128) <<< 24;
+    return ((256 * longint'(size) - 128) <<< 24) + (64'sd1 <<< 23) - 1;
   endfunction
 
   typedef struct {
     longint offset;     // c, in 1/256 pixel
-    bit     fits;       // the moved line lies inside, else the coordinate is clamped
+    bit     fits;       // the offset is taken, else the coordinate is clamped
     bit     near;       // an extreme point lies so near an edge that the engine may decide otherwise
-    bit     wide_near;  // the line is about as wide as the source
+    bit     wide_near;  // the line about as wide as the source, or a read column near saturation
   } axis_limit_t;
 
-  function automatic axis_limit_t limit_axis(coord_row_t p, longint w, int size);
+  // The offset is taken only where the moved line lies inside and no read column saturates.
+  function automatic axis_limit_t limit_axis(coord_row_t p, coord_row_t e, int last, longint w,
+                                             int size);
     axis_limit_t a;
     longint      lo, hi, k, least, most;
     lo = line_low();
@@ -724,7 +729,11 @@ module tb_mesh;
     else if (most > hi) a.offset = -((most - hi + k - 1) / k);
     a.fits = (least + a.offset * k >= lo) && (most + a.offset * k <= hi);
     a.near = magnitude(least - lo) <= LINE_NEAR || magnitude(most - hi) <= LINE_NEAR;
-    a.wide_near = magnitude((most - least) - (hi - lo)) <= 2 * LINE_NEAR + k;
+    a.wide_near = magnitude((most - least) - (hi - lo)) <= WIDTH_NEAR + k;
+    for (int i = 0; i <= last; i++) begin
+      if (e[i] + a.offset < -RAW_LIMIT || e[i] + a.offset > RAW_LIMIT - 1) a.fits = 1'b0;
+      if (e[i] + a.offset < -RAW_LIMIT + 32 || e[i] + a.offset > RAW_LIMIT - 33) a.wide_near = 1'b1;
+    end
     return a;
   endfunction
 
@@ -752,13 +761,13 @@ module tb_mesh;
     return value;
   endfunction
 
-  // Reference of one vertex row. Where the line's width is about the source's, the other
-  // decision (moved or clamped) is accepted as well. The tolerances follow Mesh, Accuracy: a
-  // moved row is within 33/256 pixel, and row 16 is within that at its line points, so
-  // 4096 / wy times as much at its vertices. Row 15's own excess adds to row 16's line.
+  // Reference of one vertex row, with row 16 formed on the given row 15 as stored, which the
+  // write monitor takes from the engine. Where the line's width is about the source's, the
+  // other decision (moved or clamped) is accepted as well. A row that is moved, or that lies
+  // near an edge, is held to 33/256 pixel (Mesh, Accuracy), and any other row to 1/16.
   typedef struct {
     int          row;
-    bit          limited;  // rs_en set and the row read by output pixels
+    bit          limited;  // rs_en set
     axis_limit_t axis[2];
     real         x[MESH_VTX_X];
     real         y[MESH_VTX_X];
@@ -766,7 +775,6 @@ module tb_mesh;
     real         x_other[MESH_VTX_X];
     real         y_other[MESH_VTX_X];
     real         tolerance[2];
-    real         line_tolerance[2];
     coord_row_t  raw_x;  // as the model stores it
     coord_row_t  raw_y;
     coord_row_t  line_x;
@@ -795,9 +803,8 @@ module tb_mesh;
     r.y_other = r.y;
     r.other = '{default: 1'b0};
     r.tolerance = '{default: TOLERANCE};
-    r.line_tolerance = '{default: MOVE_TOLERANCE};
     w = line_weight(s, j);
-    r.limited = s.rs_en && w != 0;
+    r.limited = s.rs_en;
     for (int k = 0; k < 2; k++) begin
       r.axis[k].offset = 0;
       r.axis[k].fits = 1'b1;
@@ -805,14 +812,15 @@ module tb_mesh;
       r.axis[k].wide_near = 1'b0;
     end
     if (r.limited) begin
-      r.axis[0] = limit_axis(line_points(s, j, estimate_x, base_x), w, s.width);
-      r.axis[1] = limit_axis(line_points(s, j, estimate_y, base_y), w, s.height);
+      r.axis[0] = limit_axis(line_points(s, j, estimate_x, base_x), estimate_x,
+                             last_read_column(s), w, s.width);
+      r.axis[1] = limit_axis(line_points(s, j, estimate_y, base_y), estimate_y,
+                             last_read_column(s), w, s.height);
       for (int k = 0; k < 2; k++) begin
         int     size;
         longint far_edge;
         size = k ? s.height : s.width;
         far_edge = 256 * longint'(size) - 128;
-        if (j == MESH_VTX_Y - 1) r.line_tolerance[k] += above.tolerance[k] - TOLERANCE;
         for (int i = 0; i < MESH_VTX_X; i++) begin
           real    value, moved, held;
           longint raw;
@@ -820,7 +828,7 @@ module tb_mesh;
           raw = k ? estimate_y[i] : estimate_x[i];
           moved = saturate_real(value + real'(r.axis[k].offset) / 256.0);
           held = clamp_real(value, -0.5, real'(size) - 0.5);
-          if (r.axis[k].fits) raw = clamp_raw(raw + r.axis[k].offset, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
+          if (r.axis[k].fits) raw = clamp_raw(raw + r.axis[k].offset, -RAW_LIMIT, RAW_LIMIT - 1);
           else raw = clamp_raw(raw, -128, far_edge);
           if (k == 0) begin
             r.x[i] = r.axis[k].fits ? moved : held;
@@ -835,7 +843,7 @@ module tb_mesh;
         r.other[k] = r.axis[k].wide_near;
         if (r.axis[k].wide_near
             || (r.axis[k].fits && (r.axis[k].offset != 0 || r.axis[k].near))) begin
-          r.tolerance[k] = r.line_tolerance[k] * 4096.0 / real'(w);
+          r.tolerance[k] = MOVE_TOLERANCE;
         end
       end
     end
@@ -843,7 +851,7 @@ module tb_mesh;
     r.line_y = line_points(s, j, r.raw_y, base_y);
   endfunction
 
-  // Row 16 is formed on the model's own row 15 as stored.
+  // Row 16 formed on the model's own row 15, for stimuli that are set up before the frame runs
   function automatic void row_reference_at(setup_t s, int j, output row_ref_t r);
     row_ref_t above;
     if (j == MESH_VTX_Y - 1) row_reference(s, j - 1, above, above);
@@ -893,6 +901,15 @@ module tb_mesh;
   int       rows_held[2] = '{default: 0};
   int       rows_near = 0;
 
+  // Row j of stream n as the engine stored it, as the base of row 16
+  function automatic void engine_row(int n, int j, output row_ref_t r);
+    r.row = j;
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      r.raw_x[i] = longint'(stored[n][j][i].x);
+      r.raw_y[i] = longint'(stored[n][j][i].y);
+    end
+  endfunction
+
   function automatic void count_limit(row_ref_t r);
     bit near;
     if (!r.limited) return;
@@ -912,7 +929,7 @@ module tb_mesh;
 
   // The row as the engine stored it: every line point inside the source, a row that the
   // model moves by a clear margin moved by the least offset, and row 16 at its line points
-  // within the line tolerance of the model.
+  // within 33/256 pixel of the model.
   task automatic check_stored_row(int n, setup_t s, row_ref_t r);
     int j;
     j = r.row;
@@ -957,7 +974,7 @@ module tb_mesh;
         end
       end
       if (j == MESH_VTX_Y - 1 && !r.axis[k].wide_near) begin
-        check(real'(worst) / 2.0 ** 32 <= r.line_tolerance[k],
+        check(real'(worst) / 2.0 ** 32 <= MOVE_TOLERANCE,
               $sformatf("stream %0d row 16: a line point on %s %f pixel from the model's", n, axis,
                         real'(worst) / 2.0 ** 32));
       end
@@ -983,9 +1000,12 @@ module tb_mesh;
       check(int'(wr.vrow) < int'(mesh_free[n]) + MESH_RING,
             $sformatf("stream %0d: row %0d written with free row %0d", n, wr.vrow, mesh_free[n]));
       if (int'(wr.vcol) == 0 || row_ref[n].row != int'(wr.vrow)) begin
-        check(s.out_h - 1 >= 15 * ((s.out_h + 15) >> 4),
-              $sformatf("stream %0d: output height %0d ends above vertex row 15", n, s.out_h));
-        row_reference_at(s, int'(wr.vrow), row_ref[n]);
+        row_ref_t above;
+        check(!s.rs_en || (s.out_h % 2 == 0 && s.out_h >= 256),
+              $sformatf("stream %0d: output height %0d, which the row limit does not cover", n,
+                        s.out_h));
+        if (int'(wr.vrow) == MESH_VTX_Y - 1) engine_row(n, MESH_VTX_Y - 2, above);
+        row_reference(s, int'(wr.vrow), above, row_ref[n]);
         count_limit(row_ref[n]);
       end
       xs = row_ref[n].x[wr.vcol];
@@ -1920,13 +1940,17 @@ module tb_mesh;
 
   // ROW JOB CYCLES
   // The longest row job with rolling-shutter correction, from its start to the engine's
-  // idle, by whether the row has a camera of its own and the lens table.
+  // idle, by whether the row has a camera of its own and the lens table, and the longest of
+  // vertex row 16, which the row limit judges on row 15.
   int row_job_start = 0;
+  int row_job_row = 0;
   int longest_row_job[2][2] = '{default: 0};
+  int longest_row16_job[2][2] = '{default: 0};
   bit engine_busy_last = 1'b0;
 
   always @(posedge clk) begin
     engine_busy_last <= u_dut.engine_busy;
+    if (rst_n && wr_valid) row_job_row = int'(wr.vrow);
     if (rst_n && u_dut.start) row_job_start = cycle;
     if (rst_n && engine_busy_last && !u_dut.engine_busy && u_dut.u_engine.rs_en_r) begin
       int camera, lens;
@@ -1934,6 +1958,10 @@ module tb_mesh;
       lens = u_dut.u_engine.lens_en_r;
       if (cycle - row_job_start > longest_row_job[camera][lens]) begin
         longest_row_job[camera][lens] = cycle - row_job_start;
+      end
+      if (row_job_row == MESH_VTX_Y - 1
+          && cycle - row_job_start > longest_row16_job[camera][lens]) begin
+        longest_row16_job[camera][lens] = cycle - row_job_start;
       end
     end
   end
@@ -2825,10 +2853,12 @@ module tb_mesh;
   // The crop ends 1.5 pixels above the source's lower edge, and vertex row 16 lies 7.5 pixels
   // below it. A tilt during the readout moves the last output row past the edge while rows 0
   // to 15 keep room, so row 16 alone moves up, by 4096 / wy times the line's overshoot. The
-  // faster tilt of the second frame moves row 15 as well, and row 16 is formed on it as stored.
+  // faster tilt of the second frame moves row 15 as well, and row 16 is formed on row 15 as
+  // the engine stored it.
   task automatic test_limit_row16();
     setup_t   s;
     row_ref_t rows[MESH_VTX_Y];
+    row_ref_t base;
     real      rate[2] = '{8.0e-10, 6.0e-9};
     int       last;
     last = 0;
@@ -2840,7 +2870,9 @@ module tb_mesh;
       run_frame(0, s);
       s = setup[0];
       last = last_read_column(s);
-      for (int j = 0; j < MESH_VTX_Y; j++) row_reference(s, j, rows[(j > 0) ? j - 1 : 0], rows[j]);
+      for (int j = 0; j < MESH_VTX_Y - 1; j++) row_reference(s, j, base, rows[j]);
+      engine_row(0, MESH_VTX_Y - 2, base);
+      row_reference(s, MESH_VTX_Y - 1, base, rows[MESH_VTX_Y-1]);
       check(crop_y_of(s, 1008) > real'(s.height) - 0.5, "vertex row 16 inside the source at rest");
       for (int j = 0; j < MESH_VTX_Y - 2; j++) begin
         check(rows[j].axis[0].offset == 0 && rows[j].axis[1].offset == 0 && rows[j].axis[0].fits
@@ -2861,13 +2893,13 @@ module tb_mesh;
       most = -1.0e9;
       for (int i = 0; i <= last; i++) begin
         solve_vertex(s, i, MESH_VTX_Y - 1, 1'b0, x0, y0, x2, e[i]);
-        e[i] = real'(rows[15].raw_y[i]) / 256.0 + wy * (e[i] - real'(rows[15].raw_y[i]) / 256.0);
+        e[i] = real'(base.raw_y[i]) / 256.0 + wy * (e[i] - real'(base.raw_y[i]) / 256.0);
       end
       for (int i = 0; i <= last; i++) begin
         line = (i < last) ? e[i] : (1.0 - wx) * e[last-1] + wx * e[last];
         if (line > most) most = line;
       end
-      overshoot = most - (real'(s.height) - 0.5);
+      overshoot = most - (real'(s.height) - 0.5 + 0.5 / 256.0);
       expected = -overshoot / wy * 256.0;
       check(distance(real'(rows[16].axis[1].offset), expected) <= 2.0,
             $sformatf("frame %0d: row 16 offset %0d in the model, %f for an overshoot of %f", f,
@@ -2881,7 +2913,8 @@ module tb_mesh;
   // A table that stretches grid row 8 by 25 pixels to each side, on a still camera whose crop
   // leaves 10 pixels on each side. Vertex row 8 lies on that grid row, and its line is wider
   // than the source, so its x is clamped per vertex. Rows 7 and 9 take a third of the stretch
-  // and still fit, so they are stored as solved.
+  // and still fit, so they are stored as solved. A second frame holds a marker in a read
+  // column of every row.
   task automatic test_limit_clamp();
     setup_t   s;
     row_ref_t rows[MESH_VTX_Y];
@@ -2934,38 +2967,25 @@ module tb_mesh;
                     held[1]));
     $display("%s: row 8 clamped on x with %0d vertices past the left edge and %0d past the right, vertex (0, 8) stored at x %f",
              test_name, held[0], held[1], real'(stored[0][8][0].x) / 256.0);
-  endtask
 
-  // An output of 241 rows in cells of 16: the last output row is row 15's own, so wy is 0 and
-  // row 16, 15.5 pixels below the source, is read by no pixel. It must be stored as estimate
-  // 2, with the camera still and with a tilt that moves row 15 up.
-  task automatic test_limit_row16_unread();
-    setup_t   s;
-    row_ref_t above, r;
-    for (int f = 0; f < 2; f++) begin
-      s = still_setup(f + 1, 300, 250, 256, 241, 22.0, 9.0, 22, 0);
-      if (f == 1) s = readout_turn_rates(s, 7.0e-9, 1.0e-9, 1'b1, 1'b1, 16, MESH_VTX_Y - 1);
-      run_frame(0, s);
-      s = setup[0];
-      row_reference_at(s, MESH_VTX_Y - 2, above);
-      row_reference_at(s, MESH_VTX_Y - 1, r);
-      check(row_weight(s) == 0 && !r.limited, $sformatf("wy %0d", row_weight(s)));
-      check((above.axis[1].offset < 0) == (f == 1),
-            $sformatf("frame %0d: row 15 offset %0d in the model", f, above.axis[1].offset));
-      for (int i = 0; i < MESH_VTX_X; i++) begin
-        real x0, y0, x2, y2, x, y;
-        solve_vertex(s, i, MESH_VTX_Y - 1, 1'b0, x0, y0, x2, y2);
-        x = real'(stored[0][MESH_VTX_Y-1][i].x) / 256.0;
-        y = real'(stored[0][MESH_VTX_Y-1][i].y) / 256.0;
-        check(y > real'(s.height) - 0.5 && distance(x, x2) <= TOLERANCE
-              && distance(y, y2) <= TOLERANCE,
-              $sformatf("frame %0d: vertex (%0d, 16) at (%f, %f), estimate 2 (%f, %f)", f, i, x, y,
-                        x2, y2));
-      end
-      $display("%s: frame %0d: vertex (0, 16) stored at y %f, estimate 2 %f, row 15 offset %f pixel",
-               test_name, f, real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, r.y[0],
-               real'(above.axis[1].offset) / 256.0);
+    // The filed case of the steep test yawed just past the marker threshold of the crop's
+    // left edge, so column 0 of every row is a marker, which must be stored as (-0.5, -0.5).
+    s = wide_setup(0, 3, 26.0, 256);
+    s.rs_en = 1'b1;
+    s.q_v = qmul(s.q_f, axis_angle(0, 1, 0, -1.01 * critical_angle(edge_d(s, 1'b0, 1'b0))));
+    run_frame(0, s);
+    s = setup[0];
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      real x0, y0, x2, y2;
+      solve_vertex(s, 0, j, 1'b0, x0, y0, x2, y2);
+      check(x2 == -32768.0 && y2 == -32768.0,
+            $sformatf("estimate 2 of vertex (0, %0d) at (%f, %f), not a marker", j, x2, y2));
+      check(longint'(stored[0][j][0].x) == -128 && longint'(stored[0][j][0].y) == -128,
+            $sformatf("marker of vertex (0, %0d) stored at (%f, %f)", j,
+                      real'(stored[0][j][0].x) / 256.0, real'(stored[0][j][0].y) / 256.0));
     end
+    check(rows_held[0] >= MESH_VTX_Y + 1 && rows_held[1] >= MESH_VTX_Y,
+          $sformatf("%0d rows clamped on x and %0d on y", rows_held[0], rows_held[1]));
   endtask
 
   // The frame's row budget binds where the stream's budget does not, and a row budget of
@@ -3141,7 +3161,6 @@ module tb_mesh;
       "mesh_limit_still_1080": test_limit_still_1080();
       "mesh_limit_row16": test_limit_row16();
       "mesh_limit_clamp": test_limit_clamp();
-      "mesh_limit_row16_unread": test_limit_row16_unread();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
@@ -3156,6 +3175,9 @@ module tb_mesh;
     $display("%s: longest row job with rs_en %0d cycles, %0d with the row camera, %0d and %0d with the lens table (query latency %0d)",
              test_name, longest_row_job[0][0], longest_row_job[1][0], longest_row_job[0][1],
              longest_row_job[1][1], orient_lat);
+    $display("%s: longest job of row 16 %0d cycles, %0d with the row camera, %0d and %0d with the lens table",
+             test_name, longest_row16_job[0][0], longest_row16_job[1][0], longest_row16_job[0][1],
+             longest_row16_job[1][1]);
     if (failed > 0) begin
       $display("%s: vertices beyond the tolerance by stream: %0d %0d %0d %0d", test_name,
                vertices_off[0], vertices_off[1], vertices_off[2], vertices_off[3]);
