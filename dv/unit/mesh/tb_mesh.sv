@@ -2659,9 +2659,9 @@ module tb_mesh;
 
   // Vertex column 32 lies 24 output pixels past the crop, which ends 10 pixels from the right
   // edge, so every row's estimate 0 there lies past the edge. A turn to the right moves every
-  // row back to the left. A turn to the left leaves every line inside, so the rows are stored
-  // as solved with column 32 outside. With an output of 260 pixels the cells are 9 pixels
-  // wide, pixels read columns 0 to 29, and columns 30 to 32 lie past the edge.
+  // row back to the left. A turn to the left leaves every line inside, so the rows, column 32
+  // included, are stored as solved. With an output of 260 pixels the cells are 9 pixels wide,
+  // pixels read columns 0 to 29, and columns 30 to 32 lie past the edge.
   task automatic test_row_limit_overhang();
     setup_t s;
     int     frame_id = 1;
@@ -2683,9 +2683,11 @@ module tb_mesh;
         check(longint'(estimate0[j][MESH_VTX_X-1].x) > far_edge,
               $sformatf("estimate 0 of vertex column 32 of row %0d inside the source", j));
         if (f == 1) begin
-          check(longint'(stored[0][j][MESH_VTX_X-1].x) > far_edge,
-                $sformatf("row %0d: vertex column 32 stored at x %f, not past the edge as solved", j,
-                          real'(stored[0][j][MESH_VTX_X-1].x) / 256.0));
+          real x0, y0, x2, y2;
+          solve_vertex(setup[0], MESH_VTX_X - 1, j, 1'b0, x0, y0, x2, y2);
+          check(distance(real'(stored[0][j][MESH_VTX_X-1].x) / 256.0, x2) <= TOLERANCE,
+                $sformatf("row %0d: vertex column 32 stored at x %f, solved at %f", j,
+                          real'(stored[0][j][MESH_VTX_X-1].x) / 256.0, x2));
         end
         if (f == 2) begin
           check(longint'(estimate0[j][last_read_column(s)].x) < far_edge
