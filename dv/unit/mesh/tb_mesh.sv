@@ -1940,12 +1940,12 @@ module tb_mesh;
 
   // ROW JOB CYCLES
   // The longest row job with rolling-shutter correction, from its start to the engine's
-  // idle, by whether the row has a camera of its own and the lens table, and the longest of
-  // vertex row 16, which the row limit judges on row 15.
+  // idle, by whether the row has a camera of its own and the lens table, and the same apart
+  // for rows below 16 and for row 16, which the row limit judges on row 15.
   int row_job_start = 0;
   int row_job_row = 0;
   int longest_row_job[2][2] = '{default: 0};
-  int longest_row16_job[2][2] = '{default: 0};
+  int longest_job_by_row[2][2][2] = '{default: 0};  // row 16, camera, lens
   bit engine_busy_last = 1'b0;
 
   always @(posedge clk) begin
@@ -1953,15 +1953,15 @@ module tb_mesh;
     if (rst_n && wr_valid) row_job_row = int'(wr.vrow);
     if (rst_n && u_dut.start) row_job_start = cycle;
     if (rst_n && engine_busy_last && !u_dut.engine_busy && u_dut.u_engine.rs_en_r) begin
-      int camera, lens;
+      int camera, lens, row16;
       camera = u_dut.u_engine.own_camera_r;
       lens = u_dut.u_engine.lens_en_r;
       if (cycle - row_job_start > longest_row_job[camera][lens]) begin
         longest_row_job[camera][lens] = cycle - row_job_start;
       end
-      if (row_job_row == MESH_VTX_Y - 1
-          && cycle - row_job_start > longest_row16_job[camera][lens]) begin
-        longest_row16_job[camera][lens] = cycle - row_job_start;
+      row16 = (row_job_row == MESH_VTX_Y - 1);
+      if (cycle - row_job_start > longest_job_by_row[row16][camera][lens]) begin
+        longest_job_by_row[row16][camera][lens] = cycle - row_job_start;
       end
     end
   end
@@ -3177,9 +3177,12 @@ module tb_mesh;
     $display("%s: longest row job with rs_en %0d cycles, %0d with the row camera, %0d and %0d with the lens table (query latency %0d)",
              test_name, longest_row_job[0][0], longest_row_job[1][0], longest_row_job[0][1],
              longest_row_job[1][1], orient_lat);
-    $display("%s: longest job of row 16 %0d cycles, %0d with the row camera, %0d and %0d with the lens table",
-             test_name, longest_row16_job[0][0], longest_row16_job[1][0], longest_row16_job[0][1],
-             longest_row16_job[1][1]);
+    for (int row16 = 0; row16 < 2; row16++) begin
+      $display("%s: longest job %s %0d cycles, %0d with the row camera, %0d and %0d with the lens table",
+               test_name, row16 ? "of row 16" : "below row 16", longest_job_by_row[row16][0][0],
+               longest_job_by_row[row16][1][0], longest_job_by_row[row16][0][1],
+               longest_job_by_row[row16][1][1]);
+    end
     if (failed > 0) begin
       $display("%s: vertices beyond the tolerance by stream: %0d %0d %0d %0d", test_name,
                vertices_off[0], vertices_off[1], vertices_off[2], vertices_off[3]);
