@@ -3,7 +3,6 @@ module tb_mesh;
   import kv_pkg::*;
 
   localparam real TOLERANCE = 1.0 / 16.0;
-  localparam real CUT_TOLERANCE = 1.0 / 8.0;  // a vertex that the row limit cuts
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -245,6 +244,8 @@ module tb_mesh;
     longint unsigned sof;
     real    crop_x, crop_y, scale_x, scale_y;
     int     out_w, out_h, margin_y;
+    int     margin_x;  // 0.1 width unless margin_x_set
+    bit     margin_x_set;
     bit     rs_en;
     int     source;
     quat4_t q_v, q_f;
@@ -420,7 +421,7 @@ module tb_mesh;
     c.crop_y = 24'($rtoi(s.crop_y * 256.0));
     c.scale_x = 18'($rtoi(s.scale_x * 65536.0));
     c.scale_y = 18'($rtoi(s.scale_y * 65536.0));
-    c.margin_x = 16'($rtoi(0.1 * s.width));
+    c.margin_x = s.margin_x_set ? 16'(s.margin_x) : 16'($rtoi(0.1 * s.width));
     c.margin_y = 16'(s.margin_y);
     c.eis_en = !s.eis_off;
     c.rs_en = s.rs_en;
@@ -636,19 +637,104 @@ module tb_mesh;
   endfunction
 
   // ROW LIMIT
-  // The references of row j are its stored estimates 0 clamped into the source, and its
-  // allowances toward the left, right, upper and lower source edges, in pixels, come from
-  // the references of columns 0 to I, the columns that output pixels read.
-  typedef struct {
-    real x_ref[MESH_VTX_X];
-    real y_ref[MESH_VTX_X];
-    real left, right, up, down;
-  } allowance_t;
+  // A row with rs_en set is checked at its line of output pixels: output row j cell_h, or for
+  // row 16 output row out_h - 1 between row 15 as stored and row 16. The line points are exact
+  // integers in 2^-32 pixel, formed from estimate 2 as the engine would store it.
+  localparam real    MOVE_TOLERANCE = 33.0 / 256.0;  // a row that the row limit moves
+  localparam longint LINE_NEAR = 64'sd9 <<< 26;  // 9/64 pixel, past any engine's own error
+  localparam longint WIDTH_NEAR = (64'sd1 <<< 29) + (64'sd1 <<< 25);  // 1/8 + 1/128 pixel
+  localparam longint RAW_LIMIT = 64'sd1 <<< 23;  // of the 24-bit coordinate format
+
+  typedef longint coord_row_t[MESH_VTX_X];
 
   function automatic int last_read_column(setup_t s);
     int cell_w;
     cell_w = (s.out_w + 31) >> 5;
     return (s.out_w - 1) / cell_w + 1;
+  endfunction
+
+  function automatic longint cell_weight(int size, int offset);
+    longint reciprocal;
+    reciprocal = ((64'sd1 <<< 20) + size / 2) / size;
+    return (longint'(offset) * reciprocal + 128) >>> 8;
+  endfunction
+
+  function automatic longint column_weight(setup_t s);
+    int cell_w;
+    cell_w = (s.out_w + 31) >> 5;
+    return cell_weight(cell_w, s.out_w - 1 - (last_read_column(s) - 1) * cell_w);
+  endfunction
+
+  function automatic longint row_weight(setup_t s);
+    int cell_h;
+    cell_h = (s.out_h + 15) >> 4;
+    return cell_weight(cell_h, s.out_h - 1 - 15 * cell_h);
+  endfunction
+
+  function automatic longint line_weight(setup_t s, int j);
+    return (j < MESH_VTX_Y - 1) ? 64'sd4096 : row_weight(s);
+  endfunction
+
+  // Line points of one axis over columns 0 to I; the entries past I repeat that of I.
+  function automatic coord_row_t line_points(setup_t s, int j, coord_row_t e, coord_row_t b);
+    coord_row_t p, q;
+    longint     w, wx;
+    int         last;
+    last = last_read_column(s);
+    w = line_weight(s, j);
+    wx = column_weight(s);
+    for (int i = 0; i <= last; i++) q[i] = 4096 * b[i] + w * (e[i] - b[i]);
+    for (int i = 0; i < last; i++) p[i] = 4096 * q[i];
+    p[last] = (4096 - wx) * q[last-1] + wx * q[last];
+    for (int i = last + 1; i < MESH_VTX_X; i++) p[i] = p[last];
+    return p;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Bounds of a line point whose rounded pixel lies inside the source
+  function automatic longint line_low();
+    return -(64'sd128 <<< 24) - (64'sd1 <<< 23);
+  endfunction
+
+  function automatic longint line_high(int size);
+    return ((256 * longint'(size) - 128) <<< 24) + (64'sd1 <<< 23) - 1;
+  endfunction
+
+  typedef struct {
+    longint offset;     // c, in 1/256 pixel
+    bit     fits;       // the offset is taken, else the coordinate is clamped
+    bit     near;       // an extreme point lies so near an edge that the engine may decide otherwise
+    bit     wide_near;  // the line about as wide as the source, or a read column near saturation
+  } axis_limit_t;
+
+  // The offset is taken only where the moved line lies inside and no read column saturates.
+  function automatic axis_limit_t limit_axis(coord_row_t p, coord_row_t e, int last, longint w,
+                                             int size);
+    axis_limit_t a;
+    longint      lo, hi, k, least, most;
+    lo = line_low();
+    hi = line_high(size);
+    k = 4096 * w;
+    least = p[0];
+    most = p[0];
+    foreach (p[i]) begin
+      if (p[i] < least) least = p[i];
+      if (p[i] > most) most = p[i];
+    end
+    a.offset = 0;
+    if (least < lo) a.offset = (lo - least + k - 1) / k;
+    else if (most > hi) a.offset = -((most - hi + k - 1) / k);
+    a.fits = (least + a.offset * k >= lo) && (most + a.offset * k <= hi);
+    a.near = magnitude(least - lo) <= LINE_NEAR || magnitude(most - hi) <= LINE_NEAR;
+    a.wide_near = magnitude((most - least) - (hi - lo)) <= WIDTH_NEAR + k;
+    for (int i = 0; i <= last; i++) begin
+      if (e[i] + a.offset < -RAW_LIMIT || e[i] + a.offset > RAW_LIMIT - 1) a.fits = 1'b0;
+      if (e[i] + a.offset < -RAW_LIMIT + 32 || e[i] + a.offset > RAW_LIMIT - 33) a.wide_near = 1'b1;
+    end
+    return a;
   endfunction
 
   function automatic real clamp_real(real value, real low, real high);
@@ -657,58 +743,126 @@ module tb_mesh;
     return value;
   endfunction
 
-  function automatic allowance_t row_allowances(setup_t s, int j);
-    allowance_t a;
-    real        x0, y0, x2, y2, low_x, high_x, low_y, high_y;
-    low_x  = 1.0e9;
-    high_x = -1.0e9;
-    low_y  = 1.0e9;
-    high_y = -1.0e9;
+  function automatic real distance(real a, real b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  function automatic real least_of(real a, real b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic real saturate_real(real value);
+    return clamp_real(value, -32768.0, 32768.0 - 1.0 / 256);
+  endfunction
+
+  function automatic longint clamp_raw(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // Reference of one vertex row, with row 16 formed on the given row 15 as stored, which the
+  // write monitor takes from the engine. Where the line's width is about the source's, the
+  // other decision (moved or clamped) is accepted as well. A row that is moved, or that lies
+  // near an edge, is held to 33/256 pixel (Mesh, Accuracy), and any other row to 1/16.
+  typedef struct {
+    int          row;
+    bit          limited;  // rs_en set
+    axis_limit_t axis[2];
+    real         x[MESH_VTX_X];
+    real         y[MESH_VTX_X];
+    bit          other[2];
+    real         x_other[MESH_VTX_X];
+    real         y_other[MESH_VTX_X];
+    real         tolerance[2];
+    coord_row_t  raw_x;  // as the model stores it
+    coord_row_t  raw_y;
+    coord_row_t  line_x;
+    coord_row_t  line_y;
+    real         sz[MESH_VTX_X];
+    real         turn[MESH_VTX_X];
+  } row_ref_t;
+
+  function automatic void row_reference(setup_t s, int j, row_ref_t above, output row_ref_t r);
+    coord_row_t estimate_x, estimate_y, base_x, base_y;
+    real        x0, y0;
+    longint     w;
+    r.row = j;
     for (int i = 0; i < MESH_VTX_X; i++) begin
-      solve_vertex(s, i, j, 1'b1, x0, y0, x2, y2);
-      a.x_ref[i] = clamp_real(stored_coord(x0), -0.5, real'(s.width) - 0.5);
-      a.y_ref[i] = clamp_real(stored_coord(y0), -0.5, real'(s.height) - 0.5);
-      if (i <= last_read_column(s)) begin
-        if (a.x_ref[i] < low_x) low_x = a.x_ref[i];
-        if (a.x_ref[i] > high_x) high_x = a.x_ref[i];
-        if (a.y_ref[i] < low_y) low_y = a.y_ref[i];
-        if (a.y_ref[i] > high_y) high_y = a.y_ref[i];
+      solve_vertex(s, i, j, 1'b0, x0, y0, r.x[i], r.y[i]);
+      r.sz[i] = ref_sz;
+      r.turn[i] = ref_turn;
+      estimate_x[i] = longint'($rtoi(stored_coord(r.x[i]) * 256.0));
+      estimate_y[i] = longint'($rtoi(stored_coord(r.y[i]) * 256.0));
+      base_x[i] = (j == MESH_VTX_Y - 1) ? above.raw_x[i] : 0;
+      base_y[i] = (j == MESH_VTX_Y - 1) ? above.raw_y[i] : 0;
+    end
+    r.raw_x = estimate_x;
+    r.raw_y = estimate_y;
+    r.x_other = r.x;
+    r.y_other = r.y;
+    r.other = '{default: 1'b0};
+    r.tolerance = '{default: TOLERANCE};
+    w = line_weight(s, j);
+    r.limited = s.rs_en;
+    for (int k = 0; k < 2; k++) begin
+      r.axis[k].offset = 0;
+      r.axis[k].fits = 1'b1;
+      r.axis[k].near = 1'b0;
+      r.axis[k].wide_near = 1'b0;
+    end
+    if (r.limited) begin
+      r.axis[0] = limit_axis(line_points(s, j, estimate_x, base_x), estimate_x,
+                             last_read_column(s), w, s.width);
+      r.axis[1] = limit_axis(line_points(s, j, estimate_y, base_y), estimate_y,
+                             last_read_column(s), w, s.height);
+      for (int k = 0; k < 2; k++) begin
+        int     size;
+        longint far_edge;
+        size = k ? s.height : s.width;
+        far_edge = 256 * longint'(size) - 128;
+        for (int i = 0; i < MESH_VTX_X; i++) begin
+          real    value, moved, held;
+          longint raw;
+          value = k ? r.y[i] : r.x[i];
+          raw = k ? estimate_y[i] : estimate_x[i];
+          moved = saturate_real(value + real'(r.axis[k].offset) / 256.0);
+          held = clamp_real(value, -0.5, real'(size) - 0.5);
+          if (r.axis[k].fits) raw = clamp_raw(raw + r.axis[k].offset, -RAW_LIMIT, RAW_LIMIT - 1);
+          else raw = clamp_raw(raw, -128, far_edge);
+          if (k == 0) begin
+            r.x[i] = r.axis[k].fits ? moved : held;
+            r.x_other[i] = r.axis[k].fits ? held : moved;
+            r.raw_x[i] = raw;
+          end else begin
+            r.y[i] = r.axis[k].fits ? moved : held;
+            r.y_other[i] = r.axis[k].fits ? held : moved;
+            r.raw_y[i] = raw;
+          end
+        end
+        r.other[k] = r.axis[k].wide_near;
+        if (r.axis[k].wide_near
+            || (r.axis[k].fits && (r.axis[k].offset != 0 || r.axis[k].near))) begin
+          r.tolerance[k] = MOVE_TOLERANCE;
+        end
       end
     end
-    a.left  = low_x + 0.5;
-    a.right = real'(s.width) - 0.5 - high_x;
-    a.up    = low_y + 0.5;
-    a.down  = real'(s.height) - 0.5 - high_y;
-    return a;
+    r.line_x = line_points(s, j, r.raw_x, base_x);
+    r.line_y = line_points(s, j, r.raw_y, base_y);
   endfunction
 
-  // Which limit cut the last reference vertex (left, right, up, down), and whether a
-  // shift came within 1/8 pixel of an allowance, where a vertex that the engine cuts takes
-  // the error of another vertex's reference as well.
-  bit ref_limited[4];
-  bit ref_near_cut;
-
-  function automatic real limit_shift(real shift, real low, real high, output bit held_low,
-                                      output bit held_high);
-    held_low  = shift < -low;
-    held_high = shift > high;
-    if (shift < -low + 0.125 || shift > high - 0.125) ref_near_cut = 1'b1;
-    if (held_low) return -low;
-    if (held_high) return high;
-    return shift;
+  // Row 16 formed on the model's own row 15, for stimuli that are set up before the frame runs
+  function automatic void row_reference_at(setup_t s, int j, output row_ref_t r);
+    row_ref_t above;
+    if (j == MESH_VTX_Y - 1) row_reference(s, j - 1, above, above);
+    row_reference(s, j, above, r);
   endfunction
 
-  // The solve of the vertex itself runs last, so that ref_sz and ref_turn are its own.
   function automatic void reference_vertex(setup_t s, int i, int j, output real xs, output real ys);
-    allowance_t a;
-    real        x0, y0;
-    ref_limited  = '{default: 1'b0};
-    ref_near_cut = 1'b0;
-    if (s.rs_en) a = row_allowances(s, j);
-    solve_vertex(s, i, j, 1'b0, x0, y0, xs, ys);
-    if (!s.rs_en) return;
-    xs = a.x_ref[i] + limit_shift(xs - a.x_ref[i], a.left, a.right, ref_limited[0], ref_limited[1]);
-    ys = a.y_ref[i] + limit_shift(ys - a.y_ref[i], a.up, a.down, ref_limited[2], ref_limited[3]);
+    row_ref_t r;
+    row_reference_at(s, j, r);
+    xs = r.x[i];
+    ys = r.y[i];
   endfunction
 
   int dump_fd = 0;
@@ -737,12 +891,100 @@ module tb_mesh;
   real     least_sz = 1.0e9;
   bit      expect_give_up = 1'b0;
   bit      dropped [NUM_STREAMS];
-  int      vertices_limited[4] = '{default: 0};  // held left, right, up, down
+
+  // Read rows with rs_en set in the reference, those stored as solved clear of every edge,
+  // those moved right, left, down and up, those clamped on x and y, and those near an edge.
+  row_ref_t row_ref [NUM_STREAMS];
+  int       rows_limited = 0;
+  int       rows_as_solved = 0;
+  int       rows_moved[4] = '{default: 0};
+  int       rows_held[2] = '{default: 0};
+  int       rows_near = 0;
+
+  // Row j of stream n as the engine stored it, as the base of row 16
+  function automatic void engine_row(int n, int j, output row_ref_t r);
+    r.row = j;
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      r.raw_x[i] = longint'(stored[n][j][i].x);
+      r.raw_y[i] = longint'(stored[n][j][i].y);
+    end
+  endfunction
+
+  function automatic void count_limit(row_ref_t r);
+    bit near;
+    if (!r.limited) return;
+    rows_limited++;
+    near = r.axis[0].near || r.axis[1].near || r.axis[0].wide_near || r.axis[1].wide_near;
+    if (near) rows_near++;
+    if (!near && r.axis[0].fits && r.axis[1].fits && r.axis[0].offset == 0
+        && r.axis[1].offset == 0) begin
+      rows_as_solved++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (r.axis[k].fits && r.axis[k].offset > 0) rows_moved[2*k]++;
+      if (r.axis[k].fits && r.axis[k].offset < 0) rows_moved[2*k+1]++;
+      if (!r.axis[k].fits) rows_held[k]++;
+    end
+  endfunction
+
+  // The row as the engine stored it: every line point inside the source, a row that the
+  // model moves by a clear margin moved by the least offset, and row 16 at its line points
+  // within 33/256 pixel of the model.
+  task automatic check_stored_row(int n, setup_t s, row_ref_t r);
+    int j;
+    j = r.row;
+    for (int k = 0; k < 2; k++) begin
+      coord_row_t got, base, p, model;
+      longint     lo, hi, step, least, most, worst;
+      string      axis;
+      axis = k ? "y" : "x";
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        got[i] = k ? longint'(stored[n][j][i].y) : longint'(stored[n][j][i].x);
+        base[i] = 0;
+        if (j == MESH_VTX_Y - 1) begin
+          base[i] = k ? longint'(stored[n][j-1][i].y) : longint'(stored[n][j-1][i].x);
+        end
+      end
+      p = line_points(s, j, got, base);
+      model = k ? r.line_y : r.line_x;
+      lo = line_low();
+      hi = line_high(k ? s.height : s.width);
+      step = 4096 * line_weight(s, j);
+      least = p[0];
+      most = p[0];
+      worst = 0;
+      foreach (p[i]) begin
+        if (p[i] < least) least = p[i];
+        if (p[i] > most) most = p[i];
+        if (magnitude(p[i] - model[i]) > worst) worst = magnitude(p[i] - model[i]);
+      end
+      check(least >= lo && most <= hi,
+            $sformatf("stream %0d row %0d: line points on %s from %f to %f, outside the source", n,
+                      j, axis, real'(least) / 2.0 ** 32, real'(most) / 2.0 ** 32));
+      if (r.axis[k].fits && !r.axis[k].near && !r.axis[k].wide_near) begin
+        if (r.axis[k].offset > 0) begin
+          check(least < lo + step,
+                $sformatf("stream %0d row %0d: line moved on %s to %f, past the least offset", n,
+                          j, axis, real'(least) / 2.0 ** 32));
+        end
+        if (r.axis[k].offset < 0) begin
+          check(most > hi - step,
+                $sformatf("stream %0d row %0d: line moved on %s to %f, past the least offset", n,
+                          j, axis, real'(most) / 2.0 ** 32));
+        end
+      end
+      if (j == MESH_VTX_Y - 1 && !r.axis[k].wide_near) begin
+        check(real'(worst) / 2.0 ** 32 <= MOVE_TOLERANCE,
+              $sformatf("stream %0d row 16: a line point on %s %f pixel from the model's", n, axis,
+                        real'(worst) / 2.0 ** 32));
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && wr_valid) begin
       int     n;
-      real    xs, ys, ex, ey, limit;
+      real    xs, ys, ex, ey;
       setup_t s;
       n = int'(wr.stream);
       s = setup[n];
@@ -757,19 +999,36 @@ module tb_mesh;
                       horizon_of(s, int'(wr.vrow))));
       check(int'(wr.vrow) < int'(mesh_free[n]) + MESH_RING,
             $sformatf("stream %0d: row %0d written with free row %0d", n, wr.vrow, mesh_free[n]));
-      reference_vertex(s, int'(wr.vcol), int'(wr.vrow), xs, ys);
-      foreach (ref_limited[k]) if (ref_limited[k]) vertices_limited[k]++;
+      if (int'(wr.vcol) == 0 || row_ref[n].row != int'(wr.vrow)) begin
+        row_ref_t above;
+        check(!s.rs_en || (s.out_h % 2 == 0 && s.out_h >= 256),
+              $sformatf("stream %0d: output height %0d, which the row limit does not cover", n,
+                        s.out_h));
+        if (int'(wr.vrow) == MESH_VTX_Y - 1) engine_row(n, MESH_VTX_Y - 2, above);
+        row_reference(s, int'(wr.vrow), above, row_ref[n]);
+        count_limit(row_ref[n]);
+      end
+      xs = row_ref[n].x[wr.vcol];
+      ys = row_ref[n].y[wr.vcol];
+      ref_sz = row_ref[n].sz[wr.vcol];
+      ref_turn = row_ref[n].turn[wr.vcol];
       ex = real'(wr.vtx.x) / 256.0 - xs;
       ey = real'(wr.vtx.y) / 256.0 - ys;
       if (ex < 0.0) ex = -ex;
       if (ey < 0.0) ey = -ey;
+      if (row_ref[n].other[0]) begin
+        ex = least_of(ex, distance(real'(wr.vtx.x) / 256.0, row_ref[n].x_other[wr.vcol]));
+      end
+      if (row_ref[n].other[1]) begin
+        ey = least_of(ey, distance(real'(wr.vtx.y) / 256.0, row_ref[n].y_other[wr.vcol]));
+      end
       if (ex > worst_error) worst_error = ex;
       if (ey > worst_error) worst_error = ey;
-      limit = ref_near_cut ? CUT_TOLERANCE : TOLERANCE;
-      if (ex > limit || ey > limit) vertices_off[n]++;
-      check(ex <= limit && ey <= limit,
-            $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f)", n, wr.vcol,
-                      wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs, ys));
+      if (ex > row_ref[n].tolerance[0] || ey > row_ref[n].tolerance[1]) vertices_off[n]++;
+      check(ex <= row_ref[n].tolerance[0] && ey <= row_ref[n].tolerance[1],
+            $sformatf("stream %0d vertex (%0d, %0d): (%f, %f), reference (%f, %f) within (%f, %f)",
+                      n, wr.vcol, wr.vrow, real'(wr.vtx.x) / 256.0, real'(wr.vtx.y) / 256.0, xs,
+                      ys, row_ref[n].tolerance[0], row_ref[n].tolerance[1]));
       if (!(xs == -32768.0 && ys == -32768.0)) begin
         bit x_in, y_in;
         x_in = xs > -32768.0 && xs < 32768.0 - 1.0 / 256;
@@ -787,6 +1046,7 @@ module tb_mesh;
         end
       end
       stored[n][wr.vrow][wr.vcol] = wr.vtx;
+      if (int'(wr.vcol) == MESH_VTX_X - 1 && row_ref[n].limited) check_stored_row(n, s, row_ref[n]);
       if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d", n, wr.frame_id, wr.vrow, wr.vcol, wr.vtx.x, wr.vtx.y, wr.horizon);
       if (int'(wr.vcol) == 0) count_row(s, int'(wr.vrow));
       vertices_checked++;
@@ -1601,17 +1861,19 @@ module tb_mesh;
     int cell_h, bands, j;
     real top[MESH_VTX_X];
     real bottom[MESH_VTX_X];
-    real x, y, t, worst;
+    real y, t, worst;
+    row_ref_t rows[MESH_VTX_Y];
     cell_h = (s.out_h + 15) >> 4;
     bands  = (s.out_h + 15) / 16;
+    for (int k = 0; k < MESH_VTX_Y; k++) row_reference(s, k, rows[(k > 0) ? k - 1 : 0], rows[k]);
     for (int k = 0; k < bands; k++) begin
       j = (16 * k + 15) / cell_h;
       if (j > MESH_VTX_Y - 2) j = MESH_VTX_Y - 2;
       t = real'(16 * k + 15 - j * cell_h) / real'(cell_h);
       worst = -1.0e9;
       for (int i = 0; i < MESH_VTX_X; i++) begin
-        reference_vertex(s, i, j, x, top[i]);
-        reference_vertex(s, i, j + 1, x, bottom[i]);
+        top[i] = rows[j].y[i];
+        bottom[i] = rows[j+1].y[i];
         y = top[i] + t * (bottom[i] - top[i]);
         if (y > worst) worst = y;
       end
@@ -1678,27 +1940,35 @@ module tb_mesh;
 
   // ROW JOB CYCLES
   // The longest row job with rolling-shutter correction, from its start to the engine's
-  // idle, by whether the row has a camera of its own and the lens table.
+  // idle, by whether the row has a camera of its own and the lens table, and the same apart
+  // for rows below 16 and for row 16, which the row limit judges on row 15.
   int row_job_start = 0;
+  int row_job_row = 0;
   int longest_row_job[2][2] = '{default: 0};
+  int longest_job_by_row[2][2][2] = '{default: 0};  // row 16, camera, lens
   bit engine_busy_last = 1'b0;
 
   always @(posedge clk) begin
     engine_busy_last <= u_dut.engine_busy;
+    if (rst_n && wr_valid) row_job_row = int'(wr.vrow);
     if (rst_n && u_dut.start) row_job_start = cycle;
     if (rst_n && engine_busy_last && !u_dut.engine_busy && u_dut.u_engine.rs_en_r) begin
-      int camera, lens;
+      int camera, lens, row16;
       camera = u_dut.u_engine.own_camera_r;
       lens = u_dut.u_engine.lens_en_r;
       if (cycle - row_job_start > longest_row_job[camera][lens]) begin
         longest_row_job[camera][lens] = cycle - row_job_start;
+      end
+      row16 = (row_job_row == MESH_VTX_Y - 1);
+      if (cycle - row_job_start > longest_job_by_row[row16][camera][lens]) begin
+        longest_job_by_row[row16][camera][lens] = cycle - row_job_start;
       end
     end
   end
 
   task automatic test_product_pace(bit lens, bit late_latch);
     setup_t preview, bulk;
-    int cell_h, bands, j, worst_slack, midpoint, pad;
+    int cell_h, bands, j, worst_slack, midpoint, pad, job_bound;
     real pitch;
     pace_sof = 64'd42_000_000;
     pace_sof_cycle = cycle + 1000;
@@ -1800,6 +2070,15 @@ module tb_mesh;
     $display("%s: row engine busy %0d of %0d cycles (%.2f%%) from the source SOF to the last row",
              test_name, busy_cycles, cycle - pace_sof_cycle,
              100.0 * busy_cycles / real'(cycle - pace_sof_cycle));
+
+    // A of the lead rule holds 200 cycles of ingress and two row jobs
+    job_bound = lens ? (6000 - 200) / 2 : (4000 - 200) / 2;
+    check(longest_row_job[0][lens] > 0, "no row job with rs_en measured");
+    for (int camera = 0; camera < 2; camera++) begin
+      check(longest_row_job[camera][lens] <= job_bound,
+            $sformatf("a row job of %0d cycles, %0d with the lead rule's A",
+                      longest_row_job[camera][lens], job_bound));
+    end
   endtask
 
 
@@ -2307,12 +2586,13 @@ module tb_mesh;
     return s;
   endfunction
 
-  // Turns source 0 about its own x and y axes at the given rate, with the signs that move
-  // the estimate 2 of vertex (i, j) toward the given sides.
-  function automatic setup_t readout_turn(setup_t s, real rate, bit right, bit down, int i, int j);
+  // Turns source 0 about its own x and y axes at the given rates, with the signs that move
+  // estimate 2 of vertex (i, j) toward the given sides.
+  function automatic setup_t readout_turn_rates(setup_t s, real tilt, real pan, bit right, bit down,
+                                                int i, int j);
     real x0, y0, x2, y2;
     for (int k = 0; k < 4; k++) begin
-      src_rate[0] = '{(k % 2) ? rate : -rate, (k / 2) ? rate : -rate, 0.0};
+      src_rate[0] = '{(k % 2) ? tilt : -tilt, (k / 2) ? pan : -pan, 0.0};
       s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
       s.q_v = s.q_f;
       solve_vertex(s, i, j, 1'b0, x0, y0, x2, y2);
@@ -2321,75 +2601,39 @@ module tb_mesh;
     return s;
   endfunction
 
-  // Runs the frame without and then with rolling-shutter correction, and checks each shift
-  // from the reference against the allowances of its row, both computed exactly from the
-  // estimates 0 that the first frame stored. Every vertex of the columns that pixels read
-  // must lie inside the rectangle of the source's outer pixel edges. With held_inside set,
-  // every estimate 0 of those columns must lie inside it as well.
+  function automatic setup_t readout_turn(setup_t s, real rate, bit right, bit down, int i, int j);
+    return readout_turn_rates(s, rate, rate, right, down, i, j);
+  endfunction
+
+  // Runs the frame without and then with rolling-shutter correction; the write monitor holds
+  // the second to the row limit's reference. With held_inside set, every estimate 0 of the
+  // columns that pixels read must lie inside the source.
   vertex_t estimate0[MESH_VTX_Y][MESH_VTX_X];
 
   task automatic row_limit_case(setup_t s, bit held_inside);
-    longint edge_x, edge_y;
-    int     last;
+    longint edge_x, edge_y, x, y;
     s.rs_en = 1'b0;
     run_frame(0, s);
     estimate0 = stored[0];
     s.rs_en = 1'b1;
     s.frame_id++;
     run_frame(0, s);
+    if (!held_inside) return;
     edge_x = 256 * longint'(s.width) - 128;
     edge_y = 256 * longint'(s.height) - 128;
-    last = last_read_column(s);
     for (int j = 0; j < MESH_VTX_Y; j++) begin
-      longint x_ref[MESH_VTX_X];
-      longint y_ref[MESH_VTX_X];
-      longint low_x, high_x, low_y, high_y, left, right, up, down;
-      low_x  = edge_x;
-      high_x = -128;
-      low_y  = edge_y;
-      high_y = -128;
-      for (int i = 0; i < MESH_VTX_X; i++) begin
-        x_ref[i] = longint'(estimate0[j][i].x);
-        y_ref[i] = longint'(estimate0[j][i].y);
-        if (held_inside && i <= last) begin
-          check(x_ref[i] >= -128 && x_ref[i] <= edge_x && y_ref[i] >= -128 && y_ref[i] <= edge_y,
-                $sformatf("estimate 0 of vertex (%0d, %0d) at (%0d, %0d) outside the source", i,
-                          j, x_ref[i], y_ref[i]));
-        end
-        if (x_ref[i] < -128) x_ref[i] = -128;
-        if (x_ref[i] > edge_x) x_ref[i] = edge_x;
-        if (y_ref[i] < -128) y_ref[i] = -128;
-        if (y_ref[i] > edge_y) y_ref[i] = edge_y;
-        if (i <= last) begin
-          if (x_ref[i] < low_x) low_x = x_ref[i];
-          if (x_ref[i] > high_x) high_x = x_ref[i];
-          if (y_ref[i] < low_y) low_y = y_ref[i];
-          if (y_ref[i] > high_y) high_y = y_ref[i];
-        end
-      end
-      left  = low_x + 128;
-      right = edge_x - high_x;
-      up    = low_y + 128;
-      down  = edge_y - high_y;
-      for (int i = 0; i < MESH_VTX_X; i++) begin
-        longint x, y, dx, dy;
-        x  = longint'(stored[0][j][i].x);
-        y  = longint'(stored[0][j][i].y);
-        dx = x - x_ref[i];
-        dy = y - y_ref[i];
-        check(dx >= -left && dx <= right && dy >= -up && dy <= down,
-              $sformatf("vertex (%0d, %0d) shifted (%0d, %0d) from its reference, allowances left %0d right %0d up %0d down %0d",
-                        i, j, dx, dy, left, right, up, down));
-        if (i <= last) begin
-          check(x >= -128 && x <= edge_x && y >= -128 && y <= edge_y,
-                $sformatf("vertex (%0d, %0d) at (%0d, %0d) outside the source", i, j, x, y));
-        end
+      for (int i = 0; i <= last_read_column(s); i++) begin
+        x = longint'(estimate0[j][i].x);
+        y = longint'(estimate0[j][i].y);
+        check(x >= -128 && x <= edge_x && y >= -128 && y <= edge_y,
+              $sformatf("estimate 0 of vertex (%0d, %0d) at (%0d, %0d) outside the source", i, j,
+                        x, y));
       end
     end
   endtask
 
   // The crop lies 200 pixels from the left edge and 150 from the bottom, and the readout
-  // turn moves the lower rows further than that toward both.
+  // turn moves the lower rows further than that toward both, so they are moved back.
   task automatic test_row_limit(bit lens);
     setup_t s;
     if (lens) begin
@@ -2408,22 +2652,21 @@ module tb_mesh;
       s = readout_turn(s, (f == 0) ? 3.0e-8 : 4.5e-8, 1'b0, 1'b1, 0, MESH_VTX_Y - 1);
       row_limit_case(s, 1'b1);
     end
-    check(vertices_limited[0] > 10 * MESH_VTX_X && vertices_limited[3] > 10 * MESH_VTX_X,
-          $sformatf("only %0d vertices held at the left edge and %0d at the bottom",
-                    vertices_limited[0], vertices_limited[3]));
-    check(vertices_limited[0] < 2 * MESH_VTX_X * MESH_VTX_Y,
-          "every vertex held at the left edge");
+    check(rows_moved[0] >= 10 && rows_moved[3] >= 4,
+          $sformatf("only %0d rows moved right and %0d up", rows_moved[0], rows_moved[3]));
+    check(rows_as_solved >= 2, $sformatf("only %0d rows stored as solved", rows_as_solved));
   endtask
 
   // Vertex column 32 lies 24 output pixels past the crop, which ends 10 pixels from the right
-  // edge, so every row's estimate 0 there reaches past the edge and its reference lies on it.
-  // A turn to the right moves no vertex further right, and a turn to the left is held by the
-  // left edge alone. With an output of 260 pixels the cells are 9 pixels wide, pixels read
-  // columns 0 to 29, and columns 30 to 32 past the edge do not take the allowance.
+  // edge, so every row's estimate 0 there lies past the edge. A turn to the right moves every
+  // row back to the left. A turn to the left leaves every line inside, so the rows, column 32
+  // included, are stored as solved. With an output of 260 pixels the cells are 9 pixels wide,
+  // pixels read columns 0 to 29, and columns 30 to 32 lie past the edge.
   task automatic test_row_limit_overhang();
     setup_t s;
     int     frame_id = 1;
-    int     limited_before;
+    int     moved_before, x_before;
+    longint far_edge;
     for (int f = 0; f < 3; f++) begin
       if (f < 2) begin
         s = limit_setup(frame_id, 990.0, 250.0, 1000, 1000);
@@ -2431,26 +2674,320 @@ module tb_mesh;
         s = limit_setup(frame_id, 1730.0, 250.0, 260, 1000);
       end
       s = readout_turn(s, 1.5e-8, f != 1, 1'b1, MESH_VTX_X - 1, MESH_VTX_Y - 1);
-      limited_before = vertices_limited[1];
+      moved_before = rows_moved[1];
+      x_before = rows_moved[0] + rows_moved[1] + rows_held[0];
       row_limit_case(s, 1'b0);
       frame_id += 2;
+      far_edge = 256 * longint'(s.width) - 128;
       for (int j = 0; j < MESH_VTX_Y; j++) begin
-        check(longint'(estimate0[j][MESH_VTX_X-1].x) > 256 * longint'(s.width) - 128,
+        check(longint'(estimate0[j][MESH_VTX_X-1].x) > far_edge,
               $sformatf("estimate 0 of vertex column 32 of row %0d inside the source", j));
+        if (f == 1) begin
+          real x0, y0, x2, y2;
+          solve_vertex(setup[0], MESH_VTX_X - 1, j, 1'b0, x0, y0, x2, y2);
+          check(distance(real'(stored[0][j][MESH_VTX_X-1].x) / 256.0, x2) <= TOLERANCE,
+                $sformatf("row %0d: vertex column 32 stored at x %f, solved at %f", j,
+                          real'(stored[0][j][MESH_VTX_X-1].x) / 256.0, x2));
+        end
         if (f == 2) begin
-          check(longint'(estimate0[j][last_read_column(s)].x) < 256 * longint'(s.width) - 128
-                && longint'(estimate0[j][last_read_column(s) + 1].x) > 256 * longint'(s.width) - 128,
+          check(longint'(estimate0[j][last_read_column(s)].x) < far_edge
+                && longint'(estimate0[j][last_read_column(s) + 1].x) > far_edge,
                 $sformatf("row %0d: estimates 0 of columns %0d and %0d not on both sides of the edge",
                           j, last_read_column(s), last_read_column(s) + 1));
         end
       end
       if (f != 1) begin
-        check(vertices_limited[1] - limited_before > 10 * MESH_VTX_X,
-              $sformatf("frame %0d: only %0d vertices held at the right edge", f,
-                        vertices_limited[1] - limited_before));
+        check(rows_moved[1] - moved_before >= 10,
+              $sformatf("frame %0d: only %0d rows moved left", f, rows_moved[1] - moved_before));
+      end else begin
+        check(rows_moved[0] + rows_moved[1] + rows_held[0] == x_before,
+              "frame 1: a row moved or clamped on x");
       end
     end
     check(last_read_column(s) == 29, $sformatf("columns read up to %0d", last_read_column(s)));
+  endtask
+
+  // STILL CAMERA
+  // Every orientation is the source's base, so estimates 0 and 2 are the crop points of
+  // Vertex geometry, and the frame must be the crop with rs_en set as with it clear.
+  function automatic setup_t still_setup(int frame_id, int width, int height, int out_w,
+                                         int out_h, real crop_x, real crop_y, int margin_x,
+                                         int margin_y);
+    setup_t s;
+    src_rate[0] = '{0.0, 0.0, 0.0};
+    s = limit_setup(frame_id, crop_x, crop_y, out_w, out_h);
+    s.width = width;
+    s.height = height;
+    s.fx = quantize(1.2 * width, 16);
+    s.fy = s.fx;
+    s.cx = real'(width - 1) / 2.0;
+    s.cy = real'(height - 1) / 2.0;
+    s.margin_x = margin_x;
+    s.margin_x_set = 1'b1;
+    s.margin_y = margin_y;
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = s.q_f;
+    return s;
+  endfunction
+
+  function automatic real crop_x_of(setup_t s, real u);
+    return s.crop_x + s.scale_x * (u + 0.5) - 0.5;
+  endfunction
+
+  function automatic real crop_y_of(setup_t s, real v);
+    return s.crop_y + s.scale_y * (v + 0.5) - 0.5;
+  endfunction
+
+  // Source point of output pixel (u, v) of stream n from its stored vertices.
+  function automatic void pixel_point(setup_t s, int n, int u, int v, output real xs,
+                                      output real ys);
+    int     cell_w, cell_h, i, j;
+    longint wx, wy;
+    cell_w = (s.out_w + 31) >> 5;
+    cell_h = (s.out_h + 15) >> 4;
+    i = u / cell_w;
+    j = v / cell_h;
+    wx = cell_weight(cell_w, u - i * cell_w);
+    wy = cell_weight(cell_h, v - j * cell_h);
+    for (int k = 0; k < 2; k++) begin
+      longint top_left, bottom_left, top_right, bottom_right, left, right, p;
+      top_left = k ? longint'(stored[n][j][i].y) : longint'(stored[n][j][i].x);
+      bottom_left = k ? longint'(stored[n][j+1][i].y) : longint'(stored[n][j+1][i].x);
+      top_right = k ? longint'(stored[n][j][i+1].y) : longint'(stored[n][j][i+1].x);
+      bottom_right = k ? longint'(stored[n][j+1][i+1].y) : longint'(stored[n][j+1][i+1].x);
+      left = top_left * (4096 - wy) + bottom_left * wy;
+      right = top_right * (4096 - wy) + bottom_right * wy;
+      p = (left * (4096 - wx) + right * wx + (64'sd1 <<< 23)) >>> 24;
+      if (k == 0) xs = real'(p) / 256.0;
+      else ys = real'(p) / 256.0;
+    end
+  endfunction
+
+  task automatic check_pixel(setup_t s, int u, int v, inout real worst);
+    real x, y, error;
+    pixel_point(s, 0, u, v, x, y);
+    error = distance(x, crop_x_of(s, u));
+    if (distance(y, crop_y_of(s, v)) > error) error = distance(y, crop_y_of(s, v));
+    if (error > worst) worst = error;
+    check(error <= TOLERANCE + 1.0 / 256,
+          $sformatf("pixel (%0d, %0d) at (%f, %f), crop point (%f, %f)", u, v, x, y,
+                    crop_x_of(s, u), crop_y_of(s, v)));
+  endtask
+
+  // Every vertex and every pixel of the last two output rows and columns against the crop,
+  // and every vertex against the frame with rs_en clear.
+  task automatic still_case(setup_t s);
+    vertex_t clear_frame[MESH_VTX_Y][MESH_VTX_X];
+    int      cell_w, cell_h, last;
+    real     x, y, worst, row_x, row_y, column_x, column_y;
+    s.rs_en = 1'b0;
+    run_frame(0, s);
+    clear_frame = stored[0];
+    s.rs_en = 1'b1;
+    s.frame_id++;
+    run_frame(0, s);
+    s = setup[0];
+    cell_w = (s.out_w + 31) >> 5;
+    cell_h = (s.out_h + 15) >> 4;
+    last = last_read_column(s);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        x = real'(stored[0][j][i].x) / 256.0;
+        y = real'(stored[0][j][i].y) / 256.0;
+        check(distance(x, crop_x_of(s, i * cell_w)) <= TOLERANCE
+              && distance(y, crop_y_of(s, j * cell_h)) <= TOLERANCE,
+              $sformatf("vertex (%0d, %0d) at (%f, %f), crop point (%f, %f)", i, j, x, y,
+                        crop_x_of(s, i * cell_w), crop_y_of(s, j * cell_h)));
+        check(stored[0][j][i] == clear_frame[j][i],
+              $sformatf("vertex (%0d, %0d) at (%f, %f) with rs_en set, (%f, %f) with it clear", i,
+                        j, x, y, real'(clear_frame[j][i].x) / 256.0,
+                        real'(clear_frame[j][i].y) / 256.0));
+      end
+    end
+    worst = 0.0;
+    for (int u = 0; u < s.out_w; u++) begin
+      check_pixel(s, u, s.out_h - 2, worst);
+      check_pixel(s, u, s.out_h - 1, worst);
+    end
+    for (int v = 0; v < s.out_h - 2; v++) begin
+      check_pixel(s, s.out_w - 2, v, worst);
+      check_pixel(s, s.out_w - 1, v, worst);
+    end
+    pixel_point(s, 0, 0, s.out_h - 1, x, row_y);
+    pixel_point(s, 0, s.out_w - 1, 0, column_x, y);
+    $display("%s: vertex (0, 16) at y %f (crop %f), vertex (%0d, 0) at x %f (crop %f)", test_name,
+             real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, crop_y_of(s, 16 * cell_h), last,
+             real'(stored[0][0][last].x) / 256.0, crop_x_of(s, last * cell_w));
+    $display("%s: pixel (0, %0d) at y %f (crop %f), pixel (%0d, 0) at x %f (crop %f), worst pixel error %f",
+             test_name, s.out_h - 1, row_y, crop_y_of(s, s.out_h - 1), s.out_w - 1, column_x,
+             crop_x_of(s, s.out_w - 1), worst);
+  endtask
+
+  // Output 256x258 (cells of 8x17) on a 270x260 source: vertex row 16 lies at output row 272,
+  // 14 rows past the last, and 13.5 pixels below the source.
+  task automatic test_limit_still_rows();
+    setup_t s;
+    s = still_setup(1, 270, 260, 256, 258, 7.0, 1.0, 6, 0);
+    check(crop_y_of(s, 272) > real'(s.height) - 0.5, "vertex row 16 inside the source");
+    still_case(s);
+  endtask
+
+  // Output 292x256 (cells of 10x16) on a 298x272 source: vertex column 30 lies at output
+  // column 300, 9 pixels past the last, and 5.5 pixels right of the source.
+  task automatic test_limit_still_cols();
+    setup_t s;
+    s = still_setup(1, 298, 272, 292, 256, 3.0, 8.0, 2, 8);
+    check(last_read_column(s) == 30 && crop_x_of(s, 300) > real'(s.width) - 0.5,
+          "vertex column 30 not read or inside the source");
+    still_case(s);
+  endtask
+
+  // Output 1920x1080 (cells of 61x68) on a 2000x1080 source with margin_y 0: vertex row 16
+  // lies at output row 1088, 8.5 pixels below the source.
+  task automatic test_limit_still_1080();
+    setup_t s;
+    s = still_setup(1, 2000, 1080, 1920, 1080, 40.0, 0.0, 40, 0);
+    check(crop_y_of(s, 1088) > real'(s.height) - 0.5, "vertex row 16 inside the source");
+    still_case(s);
+  endtask
+
+  // ROW 16 AND THE CLAMP
+  // The crop ends 1.5 pixels above the source's lower edge, and vertex row 16 lies 7.5 pixels
+  // below it. A tilt during the readout moves the last output row past the edge while rows 0
+  // to 15 keep room, so row 16 alone moves up, by 4096 / wy times the line's overshoot. The
+  // faster tilt of the second frame moves row 15 as well, and row 16 is formed on row 15 as
+  // the engine stored it.
+  task automatic test_limit_row16();
+    setup_t   s;
+    row_ref_t rows[MESH_VTX_Y];
+    row_ref_t base;
+    real      rate[2] = '{8.0e-10, 6.0e-9};
+    int       last;
+    last = 0;
+    for (int f = 0; f < 2; f++) begin
+      real    e[MESH_VTX_X];
+      real    x0, y0, x2, line, most, wx, wy, overshoot, expected;
+      s = limit_setup(f + 1, 200.0, 499.0, 1600, 1000);
+      s = readout_turn_rates(s, rate[f], rate[f] / 4.0, 1'b1, 1'b1, 16, MESH_VTX_Y - 1);
+      run_frame(0, s);
+      s = setup[0];
+      last = last_read_column(s);
+      for (int j = 0; j < MESH_VTX_Y - 1; j++) row_reference(s, j, base, rows[j]);
+      engine_row(0, MESH_VTX_Y - 2, base);
+      row_reference(s, MESH_VTX_Y - 1, base, rows[MESH_VTX_Y-1]);
+      check(crop_y_of(s, 1008) > real'(s.height) - 0.5, "vertex row 16 inside the source at rest");
+      for (int j = 0; j < MESH_VTX_Y - 2; j++) begin
+        check(rows[j].axis[0].offset == 0 && rows[j].axis[1].offset == 0 && rows[j].axis[0].fits
+              && rows[j].axis[1].fits,
+              $sformatf("frame %0d: row %0d moved in the model", f, j));
+      end
+      check((rows[15].axis[1].offset < 0) == (f == 1) && rows[15].axis[0].offset == 0,
+            $sformatf("frame %0d: row 15 offset (%0d, %0d) in the model", f,
+                      rows[15].axis[0].offset, rows[15].axis[1].offset));
+      check(rows[16].limited && rows[16].axis[1].fits && rows[16].axis[1].offset < 0
+            && !rows[16].axis[1].near && rows[16].axis[0].offset == 0,
+            $sformatf("frame %0d: row 16 offset (%0d, %0d) in the model", f,
+                      rows[16].axis[0].offset, rows[16].axis[1].offset));
+
+      // the model's offset against the line's overshoot in double precision
+      wx = real'(column_weight(s)) / 4096.0;
+      wy = real'(row_weight(s)) / 4096.0;
+      most = -1.0e9;
+      for (int i = 0; i <= last; i++) begin
+        solve_vertex(s, i, MESH_VTX_Y - 1, 1'b0, x0, y0, x2, e[i]);
+        e[i] = real'(base.raw_y[i]) / 256.0 + wy * (e[i] - real'(base.raw_y[i]) / 256.0);
+      end
+      for (int i = 0; i <= last; i++) begin
+        line = (i < last) ? e[i] : (1.0 - wx) * e[last-1] + wx * e[last];
+        if (line > most) most = line;
+      end
+      overshoot = most - (real'(s.height) - 0.5 + 0.5 / 256.0);
+      expected = -overshoot / wy * 256.0;
+      check(distance(real'(rows[16].axis[1].offset), expected) <= 2.0,
+            $sformatf("frame %0d: row 16 offset %0d in the model, %f for an overshoot of %f", f,
+                      rows[16].axis[1].offset, expected, overshoot));
+      $display("%s: frame %0d: row 16 line %f pixel past the edge, offset %f pixel with wy %0d, vertex (0, 16) stored at y %f, model %f",
+               test_name, f, overshoot, real'(rows[16].axis[1].offset) / 256.0, row_weight(s),
+               real'(stored[0][MESH_VTX_Y-1][0].y) / 256.0, rows[16].y[0]);
+    end
+  endtask
+
+  // A table that stretches grid row 8 by 25 pixels to each side, on a still camera whose crop
+  // leaves 10 pixels on each side. Vertex row 8 lies on that grid row, and its line is wider
+  // than the source, so its x is clamped per vertex. Rows 7 and 9 take a third of the stretch
+  // and still fit, so they are stored as solved. A second frame holds a marker in a read
+  // column of every row.
+  task automatic test_limit_clamp();
+    setup_t   s;
+    row_ref_t rows[MESH_VTX_Y];
+    int       held[2];
+    longint   far_edge;
+    for (int i = 0; i < LENS_WORDS; i++) begin
+      lens_dx[0][0][i] = 0;
+      lens_dy[0][0][i] = 0;
+    end
+    for (int a = 0; a < LENS_GRID_X; a++) lens_dx[0][0][LENS_GRID_X*8+a] = (a - 16) * 50;
+    write_table(0, 0);
+    s = still_setup(1, 1620, 1500, 1600, 1000, 10.0, 246.0, 10, 150);
+    s.lens_en = 1'b1;
+    s.lens_bank = 0;
+    s.lens_scale_x = int'((64'd1 << 24) * 32 / s.width);
+    s.lens_scale_y = int'((64'd1 << 24) * 16 / s.height);
+    s.lens_pad = 0;
+    run_frame(0, s);
+    s = setup[0];
+    for (int j = 0; j < MESH_VTX_Y; j++) row_reference(s, j, rows[(j > 0) ? j - 1 : 0], rows[j]);
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      check((rows[j].axis[0].fits == (j != 8)) && !rows[j].axis[0].wide_near
+            && rows[j].axis[1].fits && (j == 8 || rows[j].axis[0].offset == 0)
+            && rows[j].axis[1].offset == 0,
+            $sformatf("row %0d: offset (%0d, %0d), fits (%0d, %0d) in the model", j,
+                      rows[j].axis[0].offset, rows[j].axis[1].offset, rows[j].axis[0].fits,
+                      rows[j].axis[1].fits));
+    end
+    check(!rows[7].axis[0].near && !rows[9].axis[0].near, "rows 7 and 9 near an edge");
+    far_edge = 256 * longint'(s.width) - 128;
+    held = '{0, 0};
+    for (int i = 0; i < MESH_VTX_X; i++) begin
+      real x0, y0, x2, y2;
+      solve_vertex(s, i, 8, 1'b0, x0, y0, x2, y2);
+      if (x2 < -0.5 - TOLERANCE) begin
+        held[0]++;
+        check(longint'(stored[0][8][i].x) == -128,
+              $sformatf("vertex (%0d, 8) at x %f, solved at %f, not on the left edge", i,
+                        real'(stored[0][8][i].x) / 256.0, x2));
+      end
+      if (x2 > real'(s.width) - 0.5 + TOLERANCE) begin
+        held[1]++;
+        check(longint'(stored[0][8][i].x) == far_edge,
+              $sformatf("vertex (%0d, 8) at x %f, solved at %f, not on the right edge", i,
+                        real'(stored[0][8][i].x) / 256.0, x2));
+      end
+    end
+    check(held[0] > 0 && held[1] > 0,
+          $sformatf("row 8: %0d vertices past the left edge and %0d past the right", held[0],
+                    held[1]));
+    $display("%s: row 8 clamped on x with %0d vertices past the left edge and %0d past the right, vertex (0, 8) stored at x %f",
+             test_name, held[0], held[1], real'(stored[0][8][0].x) / 256.0);
+
+    // The filed case of the steep test yawed just past the marker threshold of the crop's
+    // left edge, so column 0 of every row is a marker, which must be stored as (-0.5, -0.5).
+    s = wide_setup(0, 3, 26.0, 256);
+    s.rs_en = 1'b1;
+    s.q_v = qmul(s.q_f, axis_angle(0, 1, 0, -1.01 * critical_angle(edge_d(s, 1'b0, 1'b0))));
+    run_frame(0, s);
+    s = setup[0];
+    for (int j = 0; j < MESH_VTX_Y; j++) begin
+      real x0, y0, x2, y2;
+      solve_vertex(s, 0, j, 1'b0, x0, y0, x2, y2);
+      check(x2 == -32768.0 && y2 == -32768.0,
+            $sformatf("estimate 2 of vertex (0, %0d) at (%f, %f), not a marker", j, x2, y2));
+      check(longint'(stored[0][j][0].x) == -128 && longint'(stored[0][j][0].y) == -128,
+            $sformatf("marker of vertex (0, %0d) stored at (%f, %f)", j,
+                      real'(stored[0][j][0].x) / 256.0, real'(stored[0][j][0].y) / 256.0));
+    end
+    check(rows_held[0] >= MESH_VTX_Y + 1 && rows_held[1] >= MESH_VTX_Y,
+          $sformatf("%0d rows clamped on x and %0d on y", rows_held[0], rows_held[1]));
   endtask
 
   // The frame's row budget binds where the stream's budget does not, and a row budget of
@@ -2621,6 +3158,11 @@ module tb_mesh;
       "mesh_row_limit_overhang": test_row_limit_overhang();
       "mesh_ll_row_budget": test_ll_row_budget();
       "mesh_ll_half_turn": test_ll_half_turn();
+      "mesh_limit_still_rows": test_limit_still_rows();
+      "mesh_limit_still_cols": test_limit_still_cols();
+      "mesh_limit_still_1080": test_limit_still_1080();
+      "mesh_limit_row16": test_limit_row16();
+      "mesh_limit_clamp": test_limit_clamp();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
@@ -2629,11 +3171,18 @@ module tb_mesh;
              worst_error, vertices_checked, queries);
     $display("%s: %0d vertices saturated, %0d behind the sensor", test_name, vertices_saturated,
              vertices_behind);
-    $display("%s: vertices held by the row limit left %0d, right %0d, up %0d, down %0d", test_name,
-             vertices_limited[0], vertices_limited[1], vertices_limited[2], vertices_limited[3]);
+    $display("%s: row limit on %0d rows, %0d as solved, moved right %0d, left %0d, down %0d, up %0d, clamped on x %0d, on y %0d, %0d near an edge",
+             test_name, rows_limited, rows_as_solved, rows_moved[0], rows_moved[1], rows_moved[2],
+             rows_moved[3], rows_held[0], rows_held[1], rows_near);
     $display("%s: longest row job with rs_en %0d cycles, %0d with the row camera, %0d and %0d with the lens table (query latency %0d)",
              test_name, longest_row_job[0][0], longest_row_job[1][0], longest_row_job[0][1],
              longest_row_job[1][1], orient_lat);
+    for (int row16 = 0; row16 < 2; row16++) begin
+      $display("%s: longest job %s %0d cycles, %0d with the row camera, %0d and %0d with the lens table",
+               test_name, row16 ? "of row 16" : "below row 16", longest_job_by_row[row16][0][0],
+               longest_job_by_row[row16][1][0], longest_job_by_row[row16][0][1],
+               longest_job_by_row[row16][1][1]);
+    end
     if (failed > 0) begin
       $display("%s: vertices beyond the tolerance by stream: %0d %0d %0d %0d", test_name,
                vertices_off[0], vertices_off[1], vertices_off[2], vertices_off[3]);
