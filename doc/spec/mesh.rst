@@ -313,7 +313,9 @@ follows the extremes in a few cycles. That of row 16 is
 shift-and-subtract division with 24 quotient bits, one bit per cycle on each
 axis. The engine waits for the offset and then runs the limit step, which
 reads estimate 2 of each column, adds the offset or clamps the coordinate,
-and stores the vertex in place of the last dot or lens step.
+and stores the vertex in place of the last dot or lens step. A row below 16
+waits for the last write of estimate 2 and a few cycles more, and row 16
+takes about 25 cycles longer for the division (Cost and timing).
 
 Horizons
 ~~~~~~~~
@@ -546,10 +548,14 @@ cycles per cell row. By this estimate a row job with ``rs_en`` set takes up
 to about 1,750 cycles, also with a virtual camera of its own, because the
 camera is built while the engine runs its first steps (Implementation below).
 With ``Q_LAT`` = 56 and a query port that is always ready, the mesh testbench
-measures 1,725 cycles for such a row job with or without a camera, the row
-limit included, and 1,824 with the lens table. With the port ready half the
-time it measures 1,824 without a camera and 1,813 with one. ``A`` of the
-viewfinder lead rule covers them (6,000 cycles with the lens table). The
+measures 1,699 cycles for a row job below row 16 and 1,724 for row 16, with or
+without a camera, the row limit included, and 1,811 and 1,836 with the lens
+table. With the port ready half the time it measures up to 1,823 cycles
+without a camera, 1,808 with one and 1,910 with the table (the tests
+``mesh_accuracy``, ``mesh_ll_accuracy`` and ``mesh_lens_accuracy`` run with
+``+ready_percent=100`` and ``50``; at the 80% of ``make test`` the longest
+are 1,751, 1,748 and 1,858). ``A`` of the viewfinder lead rule covers them
+(6,000 cycles with the lens table). The
 latency is the same with ``ll_en`` clear, so the values, not the cycles, are
 those of the engine without late latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
 
@@ -591,7 +597,7 @@ drop or frame start cuts before its camera is done counts no event.
 
 At the product load of the pacing test, with late latch on the viewfinder,
 stabilization off, the display timing of the 120 Hz tests and the source
-horizons binding, the engine is busy 0.86% of the frame, the same as without
+horizons binding, the engine is busy 0.87% of the frame, the same as without
 late latch (``mesh_ll_product_pace`` and ``mesh_product_pace``).
 
 The mesh testbench covers late latch with these tests:
@@ -777,7 +783,7 @@ over the undistorted one. The next iteration's query therefore takes the
 distorted row, and the last lens step stores the vertex in the ring instead
 of the last dot step. Each lens step adds 33 cycles to a row job, three per
 job with ``rs_en`` set. At the product load of the pacing test the engine is
-busy 0.91% of the frame with a barrel table and 0.86% without
+busy 0.93% of the frame with a barrel table and 0.87% without
 (``mesh_lens_product_pace`` and ``mesh_product_pace`` in ``make test``).
 
 Accuracy with the table
