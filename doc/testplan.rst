@@ -1675,8 +1675,10 @@ Row limit and row budget
 Two defects found at the engine's ports have their own tests. With the
 rolling-shutter solve on, the readout turn of a fast pan carried the lower
 rows of a clamped frame out of the source, and late latch's row budget, held
-by small-angle rooms, let a row's own turn do the same. The mesh now limits
-each rolling-shutter row (Mesh, Row limit) and the smoother bounds the rows'
+by small-angle rooms, let a row's own turn do the same. The mesh now checks
+each rolling-shutter row at its line of output pixels and moves it back where
+that line would leave the source (Mesh, Row limit), and the smoother bounds
+the rows'
 turn by its real shift and lowers a budget that the margins cannot hold
 (Orientation, Late latch). The configuration check has no budget rule.
 
@@ -1712,11 +1714,35 @@ turn by its real shift and lowers a budget that the margins cannot hold
      - see Late latch above
    * - ``mesh_row_limit``, ``mesh_row_limit_lens``
      - a fast readout turn that carries the lower rows past the left and
-       bottom edges, without and with the table: vertices against the
-       double-precision model with the limit, all inside
+       bottom edges, without and with the table: every line point inside,
+       rows whose line is inside equal to the solve, moved rows within
+       33/256 pixel of the double-precision model
    * - ``mesh_row_limit_overhang``
-     - vertex column 32 past the edge at rest, and an output 260 wide whose
-       columns past 29 no pixel reads
+     - vertex column 32 past the edge at rest: a turn to the right moves every
+       row back, a turn to the left leaves every row, column 32 included, as
+       solved; and an output 260 wide whose columns past 29 no pixel reads
+   * - ``mesh_limit_still_rows``, ``mesh_limit_still_cols``,
+       ``mesh_limit_still_1080``
+     - a still camera with ``rs_en`` set and cells that overhang the crop by
+       more than the margin: 256x258 on 270x260 with ``margin_y`` 0 (vertex
+       row 16 13.5 pixels below the source), 292x256 on 298x272 with
+       ``margin_x`` 2 (vertex column 30 5.5 pixels right of it), and
+       1920x1080 with ``margin_y`` 0: every vertex at its crop point
+   * - ``mesh_limit_row16``
+     - a tilt during the readout that takes the last output row past the
+       bottom edge while rows 0 to 15 keep room, so row 16 alone moves, and a
+       faster one that moves row 15 as well: row 16 formed on row 15 as
+       stored, offsets and line points against the testbench's rule
+   * - ``mesh_limit_clamp``
+     - a lens table that makes one row's line wider than the source, so its
+       x is clamped per vertex while its neighbours are stored as solved, and
+       a marker in a read column of every row
+   * - ``limit_still_rows``, ``limit_still_rows_nv12``,
+       ``limit_still_rows_eis``, ``limit_still_cols``
+     - the still-camera cases at the engine's ports, P010 and NV12, with
+       stabilization off and on: the model's rows with ``rs_en`` set equal
+       its rows with it clear and the crop points, and every output sample
+       matches the samples filtered at them
    * - ``mesh_ll_row_budget``, ``mesh_ll_half_turn``
      - the row camera clamped at ``fo.row_budget`` rather than ``ll_budget``,
        and rows turned by nearly half a turn, where the floor on ``r.w``
@@ -1732,9 +1758,11 @@ turn by its real shift and lowers a budget that the margins cannot hold
    * - ``sched_budget``
      - see Late latch above
    * - ``model_row_limit``
-     - the model's limit on hand-made rows and a sweep of margins 25 to 40,
-       half fields 28 to 36 degrees and yaws of 12 and 15 rad/s either way:
-       every limited vertex inside, every unlimited row outside
+     - the model's rule on hand-made rows, the two still-camera cases, and a
+       sweep of margins 25 to 40, half fields 28 to 36 degrees and turns
+       about each axis of 12 and 15 rad/s either way (four times that in
+       roll): every line point inside, rows moved only where their line
+       leaves the source, and rows about every axis moved
 
 On the tree before the mend each new test fails. The top-level figures were:
 ``margin_exhaust_rs`` 3,603 luma samples outside, pixel (0, 255) at
@@ -2454,7 +2482,7 @@ those rows alone:
      - control
      - killed, ``smoother_track``
    * - M58
-     - ``kv_mesh_engine.sv`` 127
+     - ``kv_mesh_engine.sv`` 135
      - control
      - killed, ``mesh_lens_exact``
    * - M59
