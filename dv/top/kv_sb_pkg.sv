@@ -1388,7 +1388,7 @@ package kv_sb_pkg;
       if (frame.row_limit[j].moved) limited_rows++;
       if (frame.row_limit[j].ambiguous || (answered && frame.answer_limit[j].ambiguous)) begin
         ambiguous_rows++;
-        kv_report::note($sformatf("stream %0d frame %0d row %0d: line width within 1/8 pixel of the source's, vertices not compared",
+        kv_report::note($sformatf("stream %0d frame %0d row %0d: row limit branch within 1/8 pixel of the other one, vertices not compared",
                                   frame.stream, frame.record.frame_id, j));
       end
     endfunction
