@@ -63,8 +63,8 @@ are:
   acceptance time minus the group delay.
 * ``A`` covers the ingress and the history commit (under 200 cycles), a row job
   of another stream already running and the row job itself, each at most
-  about 1,750 cycles with ``rs_en`` set, also with a late-latch virtual camera
-  of its own, and about 1,850 when the query port takes a request only every
+  about 1,775 cycles with ``rs_en`` set, also with a late-latch virtual camera
+  of its own, and about 1,860 when the query port takes a request only every
   other cycle (see `Scheduling of row jobs`_ and Late latch).
 
 With the rule met, the vertex row is stored before the band's last row reaches
@@ -390,7 +390,7 @@ only ready rows are started. A following viewfinder needs 17 row jobs a
 frame, which at the product load is a small share of the engine (see
 `Viewfinder lead`_).
 
-A row job takes at most about 1,610 cycles plus the query latency twice when
+A row job takes at most about 1,660 cycles plus the query latency twice when
 ``rs_en`` is set, and about 800 cycles otherwise.
 
 Write interface and ring
@@ -545,17 +545,17 @@ the row job. Every query takes ``Q_LAT`` = 56 cycles, 24 more than the lookup
 and nlerp alone, so a row job with ``rs_en`` set takes about 50 cycles more
 whether or not late latch is on, against a consumer that needs about 50,000
 cycles per cell row. By this estimate a row job with ``rs_en`` set takes up
-to about 1,750 cycles, also with a virtual camera of its own, because the
+to about 1,775 cycles, also with a virtual camera of its own, because the
 camera is built while the engine runs its first steps (Implementation below).
 With ``Q_LAT`` = 56 and a query port that is always ready, the mesh testbench
-measures 1,699 cycles for a row job below row 16 and 1,724 for row 16, with or
-without a camera, the row limit included, and 1,811 and 1,836 with the lens
-table. With the port ready half the time it measures up to 1,823 cycles
-without a camera, 1,808 with one and 1,910 with the table (the tests
+measures 1,747 cycles for a row job below row 16 and 1,772 for row 16, with or
+without a camera, the row limit included, and 1,859 and 1,884 with the lens
+table. With the port ready half the time it measures up to 1,846 cycles
+without a camera, 1,855 with one and 1,959 with the table. These are the tests
 ``mesh_accuracy``, ``mesh_ll_accuracy`` and ``mesh_lens_accuracy`` run with
-``+ready_percent=100`` and ``50``; at the 80% of ``make test`` the longest
-are 1,751, 1,748 and 1,858). ``A`` of the viewfinder lead rule covers them
-(6,000 cycles with the lens table). The
+``+orient_lat=56`` and ``+ready_percent=100`` or ``50``. ``A`` of the
+viewfinder lead rule covers them (6,000 cycles with the lens table), and the
+pacing tests fail a row job longer than 1,900 cycles (2,900 with the table). The
 latency is the same with ``ll_en`` clear, so the values, not the cycles, are
 those of the engine without late latch. The waits of `Viewfinder lead`_ gain these terms with late latch:
 
