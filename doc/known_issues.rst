@@ -435,14 +435,17 @@ Missed or unmeasured targets
   smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
   errors and resets in traffic do not run at gate level.
 - Timing margin, latest: synthesis of the engine (``make synth``) at
-  ``66fab52``, with the row limit and the row budget, meets the clock in its
-  layout estimate with 99 ps to spare, against 192 ps at ``f492ccc``. The
-  latest path is new, inside the multiplier of the smoother's row budget
-  (``far_r`` to the partial product ``part_v_r`` of ``kv_smoother_budget``),
-  which the unit's own layout meets with +219.4 ps. Before buffering the
-  worst endpoints are in the resampler's tap loader (``look_r`` to
-  ``tap_r``, -12.7 ps, twelve endpoints negative), whose RTL did not change.
-  A further pipeline stage in the row budget's products was not tried.
+  ``96f7e03``, with the row limit at the line of output pixels, meets the
+  clock in its layout estimate with 33 ps to spare, against 99 ps at
+  ``66fab52`` and 192 ps at ``f492ccc``. The latest path is the same as at
+  ``66fab52``, inside the multiplier of the smoother's row budget (``far_r``
+  to the partial product ``part_v_r`` of ``kv_smoother_budget``), whose RTL
+  did not change, so the estimate moved with the rest of the engine (1.70 M
+  cells, 403,068 um2). Before buffering no endpoint is negative (the worst is
+  +18.0 ps, in the scheduler's lens points). The unit layouts meet the clock
+  at both corners, ``kv_smoother`` with +219.4 ps and ``kv_mesh`` with
+  +177.3 ps at the slow corner, both below the 278 ps margin. A further
+  pipeline stage in the row budget's products was not tried.
 - Timing margin: synthesis of the engine (``make synth``) on the RTL of
   ``fceca64``, aimed at 90% of the period, meets the clock in its layout
   estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
@@ -558,8 +561,8 @@ Weaknesses
   row budget in use (review table R87).
 - Four RTL files are past the house limit of about 600 lines of logic:
   ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (703),
-  ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (683, with the row limit
-  already moved out into ``kv_mesh_limit``). The engine's further split
+  ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (677, with the row limit
+  in ``kv_mesh_limit``, which has 574). The engine's further split
   (reciprocal write-back, register-file write select) was not made.
 - A yaw of 0.2 rad that takes the crop edge of the 1024x1024 set-up of
   ``projection_steep`` to about 87 degrees off the axis, past the marker
