@@ -145,7 +145,7 @@ off by one in ``one_p010_bicubic``, ``one_nv12_bilinear``, ``one_nv12_bicubic``,
 ``crop_scales``, ``outside_sensor``, ``rand_mix_0`` and ``rand_mix_1``
 (``make test``), where 12,833 to 19,509 samples of a random test lie near a
 boundary. ``make mutants`` kills it with ``one_nv12_bilinear``. On the
-engine netlist of ``66fab52`` (``make gate``) ``one_frame`` and
+engine netlist of ``96f7e03`` (``make gate``) ``one_frame`` and
 ``one_frame_random`` pass the check with no sample off.
 
 Reads of the frame being written

@@ -205,14 +205,14 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | missed. At the product sizes with the band order (tests `product_latency` and settings runs on `80ca6f9`, rolling anticlockwise): 3.219 over the bulk frame with the bulk stream on three ways and the preview on five, the best set measured; 3.002 with the old worked example's ways; 1.951 with the 120 Hz example's masks (one bulk way). 2.797 before the band order. In the small set-up 3.180 (test `throughput`, failing since the mesh row order; 3.58 before, when the preview lost row jobs to the bulk stream) | `make product`, `make test` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On `9c3e21b`, before the row limit: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes; 10,851 on `66fab52`); `product_latency_level`, first run there, misses on two bands (11,233 and 11,698). Small set-ups: `preview_latency_tall_spec` 2,080 (96 of 96 bands timed), `preview_latency_tall` 8,241, `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
-| worked firmware example at the product sizes | runs as programmed | the 120 Hz example: one whole frame of the viewfinder and of 4K recording, 0 samples off, `kv_status` = {1, 0, 0} for both (test `product_example`, `80ca6f9`); with the main sensor's barrel table, 0 samples off, no drop, worst band 8,596 (test `product_lens_example`, `80ca6f9`). Both pass again on the tree with the row limit and the row budget (`66fab52`): worst bands 10,851 and 8,596 cycles. The bulk stream on one way cannot keep 60 Hz beside the other two streams (`product_120hz`, listed) | `make product` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On `9c3e21b`, before the row limit: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes; 10,851 on `66fab52`, 10,705 with the row limit at the line of output pixels, RTL of `96f7e03`); `product_latency_level`, first run there, misses on two bands (11,233 and 11,698). Small set-ups: `preview_latency_tall_spec` 2,080 (96 of 96 bands timed), `preview_latency_tall` 8,241, `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
+| worked firmware example at the product sizes | runs as programmed | the 120 Hz example: one whole frame of the viewfinder and of 4K recording, 0 samples off, `kv_status` = {1, 0, 0} for both (test `product_example`, `80ca6f9`); with the main sensor's barrel table, 0 samples off, no drop, worst band 8,596 (test `product_lens_example`, `80ca6f9`). Both pass again with the row limit at the line of output pixels (RTL of `96f7e03`): worst bands 10,705 and 8,596 cycles, 0 samples off. The bulk stream on one way cannot keep 60 Hz beside the other two streams (`product_120hz`, listed) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0027 pixel worst in `mesh_accuracy` with the wider projection quotient, 0.0112 pixel in `mesh_steep` (turns up to the marker threshold, focal lengths up to 32,767 pixels), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
 | orientation after 64,000 gyro samples | within 0.01 degree | 0.000346 degree (test `orient_accuracy`, and SciPy on its trace); 0.000401 degree at the top level after 64,524 samples (test `rel_orient_64k`, on `9c3e21b`, whose orientation unit this tree keeps). Extrapolated answers within their specified bound against SciPy's rotation-vector step (`check_extrap.py` on `model_ll` and on the design's answers of `top_ll_pan` and `top_ll_shake`: 414 answers, worst 0.016 of the tolerance). With no target: the prediction against the later integrated orientation, worst over the model's hand-shake and pan traces, is 0.0017 and 0.144 degree at 2 ms, 0.0068 and 0.340 at 4 ms, 0.0267 and 0.368 at 8 ms | `make test`, `make product` |
-| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `66fab52` (with the row limit and the row budget): the layout estimate meets the clock with 99 ps to spare, short of the 278 ps margin (192 ps at `f492ccc`); its latest path is new, inside the smoother's row budget (`far_r` to the partial product `part_v_r` of its multiplier). Before buffering the worst endpoint is -12.7 ps in the resampler's tap loader (`look_r` to `tap_r`, RTL unchanged since `f492ccc`, where the planner's walk step was worst at -74.3 ps and now is not among the ten worst); 1.69 M cells, 374 k registers, 401,160 um2. Layout, unit by unit: the three units whose RTL the row limit and the row budget change (`kv_sched`, `kv_smoother` and `kv_mesh`) were laid out again on their final RTL and route with every net, no DRC violation and no negative setup or hold slack at either corner (+293.9, +219.4 and +270.7 ps at the slow corner); the other ten units keep their earlier layouts as `syn/README.rst` lists them with their commits | `make synth`, `make pnr` |
-| equivalence of routed netlists | proved | each of the three units laid out on this tree proved equal to its RTL with registers matched freely and unknowns free, as every earlier layout in `syn/README.rst` was | `make equiv` |
-| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | met on the engine netlist of `66fab52` (with the row limit and the row budget): `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, `o_irq` matching on 28,343 cycles and every control output known on every one of 28,341 edges after reset; `one_frame_random` passes from random flop values with the same output and checks; about 9 minutes beside other work. The gate frame carries no lens table and no rolling-shutter motion | `make gate` |
+| clock at the slow corner | 360 MHz with 10% slack | missed in the whole-engine estimate at `96f7e03` (with the row limit at the line of output pixels): the layout estimate meets the clock with 33 ps to spare, short of the 278 ps margin (99 ps at `66fab52`, 192 ps at `f492ccc`); its latest path is inside the smoother's row budget (`far_r` to the partial product `part_v_r` of its multiplier, RTL unchanged since `66fab52`). Before buffering no endpoint is negative (worst +18.0 ps); 1.70 M cells, 375 k registers, 403,068 um2. Layout, unit by unit: `kv_mesh`, the one unit whose RTL the line-based row limit changes, was laid out again on its final RTL and routes with every net, no DRC violation and no negative setup or hold slack at either corner (+177.3 ps at the slow corner); `kv_sched` and `kv_smoother` keep their layouts of the row budget (+293.9 and +219.4 ps), and the other ten units their earlier layouts, as `syn/README.rst` lists them with their commits | `make synth`, `make pnr` |
+| equivalence of routed netlists | proved | `kv_mesh`, laid out on this tree, proved equal to its RTL with registers matched freely and unknowns free, as every earlier layout in `syn/README.rst` was | `make equiv` |
+| gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | met on the engine netlist of `96f7e03` (with the row limit at the line of output pixels): `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, `o_irq` matching on 28,343 cycles and every control output known on every one of 28,341 edges after reset; `one_frame_random` passes from random flop values with the same output and checks; about 13 minutes beside other work. The gate frame carries no lens table and no rolling-shutter motion | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | the whole run last passed on `0994459` (99.4% of lines, 98.3% of branches, 115 of 115 cover points) and was not run on this tree. The orient, smoother, mesh, writer and sched unit lists alone give the new and changed files of late latch and the band order 91.5% to 100% of lines and 95.3% to 100% of branches, 98.4% and 97.3% in all (`make coverage` with those lists) | `make coverage` |
 | one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 80 rows. M81 and M82 (the row limit's left allowance and its read columns) and M83 and M84 (the row budget's stretch operand and its bit compare) were chosen by hand on the new logic and are caught by `mesh_extreme`, `mesh_row_limit_overhang` and the smoother list; M69 and M71 were deleted with the budget rule of the check that they changed. Rows M72 to M80 cover the earlier defect mends; all are caught but M78, which `scripts/mutant_equiv.py` proved equivalent. The rows drawn over the late-latch and band-order lines are caught but M59, also proved equivalent. M15 is the one waiver. The earlier rows as before, and the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 19 tasks, every proof unbounded: the service bound of each of the four streams; the scheduler producer gate (both sources, with the lens check left out of that harness, whose source has no table); the planner producer gate; the MSHR file; the read-master ID tracker at four MSHRs (six MSHRs covered, proof open); the takeover's classification of one set; the holder masks of the first and last set of a bank over time, and the oldest walk refused only while a way of its stream is pending, each failed on planted faults in scratch copies | `make formal JOBS=2` |
