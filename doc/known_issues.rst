@@ -28,8 +28,24 @@ Failing tests
        cycles of its release (band 5 of frame 0). The bulk stream never
        completes a frame, for the reason given for ``preview_latency_spec``
        below, so the test's wait for one bulk frame ends at its watchdog of
-       900,000 cycles. ``preview_latency_tall`` passes on this tree, worst
-       8,241 cycles over 96 bands.
+       900,000 cycles. ``preview_latency_tall`` now fails the same way
+       (below).
+   * - ``preview_latency_tall``
+     - The preview meets the bound, 352 bands over eleven frames within
+       9,077 cycles of their release, but the bulk stream drops every frame
+       with ``ERR_OVERRUN``, so the test's wait for one bulk frame ends at its
+       watchdog of 900,000 cycles. Before the row limit at the line of output
+       pixels the bulk stream dropped its frames 0 to 4 and completed frame
+       5 (worst preview band 8,241). The row limit's wait for the offset
+       makes a rolling-shutter row job 22 cycles longer below row 16 and 47
+       longer for row 16 (1,747 and 1,772 cycles at ``Q_LAT`` = 56, against
+       1,725), the preview's frames begin up to 557 cycles later, and in
+       this set-up, whose sources release rows about twenty times faster
+       than the product's, the row engine is over-subscribed as for
+       ``preview_latency_spec``, so the bulk stream no longer catches up.
+       A limit pipeline that adds the offset at its end instead of holding
+       the engine would take back about 12 cycles of a row below 16. It was
+       not tried.
    * - ``preview_latency_spec``
      - The sources and streams of ``preview_latency``, with the preview
        programmed by the viewfinder rules (seed 20). Every one of the 64
