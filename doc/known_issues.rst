@@ -24,8 +24,9 @@ Failing tests
      - what fails and why
    * - ``preview_latency``
      - The preview (lead of ten line times, below the viewfinder rule) now
-       meets the bound: its first four frames have every band within 5,979
-       cycles of its release (band 5 of frame 0). The bulk stream never
+       meets the bound: its first four frames have every band within 6,829
+       cycles of its release (band 2 of frame 3; 5,979 before the row limit
+       at the line of output pixels). The bulk stream never
        completes a frame, for the reason given for ``preview_latency_spec``
        below, so the test's wait for one bulk frame ends at its watchdog of
        900,000 cycles. ``preview_latency_tall`` now fails the same way
@@ -49,8 +50,9 @@ Failing tests
    * - ``preview_latency_spec``
      - The sources and streams of ``preview_latency``, with the preview
        programmed by the viewfinder rules (seed 20). Every one of the 64
-       preview bands is timed and written within 1,872 cycles of its
-       release (band 15 of frame 3), but the bulk stream (320x256 on
+       preview bands is timed and written within 2,186 cycles of its
+       release (band 0 of frame 3; 1,872 before the row limit at the line
+       of output pixels), but the bulk stream (320x256 on
        source 1 at 40 cycles a row, three buffers, lead -2,000) never
        completes a frame. Its frame 0 is written up to band 9 when the SOF
        of cycle 82,097 overwrites its buffer, it drops with ``ERR_OVERRUN``

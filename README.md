@@ -205,7 +205,7 @@ sizes run only in `make product`.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | sustained aggregate output, two bicubic streams, 3 degrees of roll, read latency 200 +/- 50 | at least 3.4 pixels per cycle over a frame | missed. At the product sizes with the band order (tests `product_latency` and settings runs on `80ca6f9`, rolling anticlockwise): 3.219 over the bulk frame with the bulk stream on three ways and the preview on five, the best set measured; 3.002 with the old worked example's ways; 1.951 with the 120 Hz example's masks (one bulk way). 2.797 before the band order. In the small set-up 3.180 (test `throughput`, failing since the mesh row order; 3.58 before, when the preview lost row jobs to the bulk stream) | `make product`, `make test` |
-| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On `9c3e21b`, before the row limit: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes; 10,851 on `66fab52`, 10,705 with the row limit at the line of output pixels, RTL of `96f7e03`); `product_latency_level`, first run there, misses on two bands (11,233 and 11,698). Small set-ups, with the row limit at the line of output pixels: `preview_latency_tall_spec` 1,940 (96 of 96 bands timed; 2,080 before), `preview_latency_tall` 9,077 over 352 bands (8,241 before; the test now fails on its bulk stream, listed), `preview_latency_spec` 1,872 (64 of 64 timed; the test fails on its bulk stream) | `make product`, `make test` |
+| preview band written after its last needed row is released, bulk backlogged | at most 11,000 cycles | met in the settings runs and the 120 Hz runs at the product sizes on `80ca6f9`: 1,902 cycles worst over the whole frame with the old example's ways, 1,626 with the bulk stream on three ways, 1,867 with the 120 Hz masks (test `product_latency`); every band of three following viewfinder frames in the 120 Hz configuration beside the re-reading and the backlogged bulk stream, 9,892 / 1,517 / 1,860 rolling anticlockwise and 9,892 / 1,661 / 1,972 clockwise (`product_120hz`, `product_120hz_roll_neg`, which fail on the bulk stream's frame rate); missed by 6 cycles on one band (11,006) of `product_example`, whose frame 0 has level top bands beside the bulk stream. On `9c3e21b`, before the row limit: `product_latency` 1,728 and `_roll_neg` 1,920 worst, the three 120 Hz runs 9,892, `product_example` 10,822 (passes; 10,851 on `66fab52`, 10,705 with the row limit at the line of output pixels, RTL of `96f7e03`); `product_latency_level`, first run there, misses on two bands (11,233 and 11,698). Small set-ups, with the row limit at the line of output pixels: `preview_latency_tall_spec` 1,940 (96 of 96 bands timed; 2,080 before), `preview_latency_tall` 9,077 over 352 bands (8,241 before; the test now fails on its bulk stream, listed), `preview_latency_spec` 2,186 (64 of 64 timed; 1,872 before; the test fails on its bulk stream) | `make product`, `make test` |
 | worked firmware example at the product sizes | runs as programmed | the 120 Hz example: one whole frame of the viewfinder and of 4K recording, 0 samples off, `kv_status` = {1, 0, 0} for both (test `product_example`, `80ca6f9`); with the main sensor's barrel table, 0 samples off, no drop, worst band 8,596 (test `product_lens_example`, `80ca6f9`). Both pass again with the row limit at the line of output pixels (RTL of `96f7e03`): worst bands 10,705 and 8,596 cycles, 0 samples off. The bulk stream on one way cannot keep 60 Hz beside the other two streams (`product_120hz`, listed) | `make product` |
 | mesh vertex against a double-precision solve | within 1/16 pixel | 0.0027 pixel worst in `mesh_accuracy` with the wider projection quotient, 0.0112 pixel in `mesh_steep` (turns up to the marker threshold, focal lengths up to 32,767 pixels), 0.0039 pixel in the top-level tests, 0.0078 pixel in `rel_orient_64k` against the model's own orientation; 0.0113 pixel with radial and random lens tables in the mesh testbench (test `mesh_lens_accuracy`) | `make test`, `make product` |
 | output samples against the model | within 1 LSB | 0 samples off in every checked frame, and no sample off by one away from a rounding boundary of the model's exact filter sum (the bias check, which fails the deliberate quarter-LSB bias of mutant M33) | `make test`, `make mutants` |
