@@ -24,17 +24,35 @@ Failing tests
      - what fails and why
    * - ``preview_latency``
      - The preview (lead of ten line times, below the viewfinder rule) now
-       meets the bound: its first four frames have every band within 5,979
-       cycles of its release (band 5 of frame 0). The bulk stream never
+       meets the bound: its first four frames have every band within 6,829
+       cycles of its release (band 2 of frame 3; 5,979 before the row limit
+       at the line of output pixels). The bulk stream never
        completes a frame, for the reason given for ``preview_latency_spec``
        below, so the test's wait for one bulk frame ends at its watchdog of
-       900,000 cycles. ``preview_latency_tall`` passes on this tree, worst
-       8,241 cycles over 96 bands.
+       900,000 cycles. ``preview_latency_tall`` now fails the same way
+       (below).
+   * - ``preview_latency_tall``
+     - The preview meets the bound, 352 bands over eleven frames within
+       9,077 cycles of their release, but the bulk stream drops every frame
+       with ``ERR_OVERRUN``, so the test's wait for one bulk frame ends at its
+       watchdog of 900,000 cycles. Before the row limit at the line of output
+       pixels the bulk stream dropped its frames 0 to 4 and completed frame
+       5 (worst preview band 8,241). The row limit's wait for the offset
+       makes a rolling-shutter row job 22 cycles longer below row 16 and 47
+       longer for row 16 (1,747 and 1,772 cycles at ``Q_LAT`` = 56, against
+       1,725), the preview's frames begin up to 557 cycles later, and in
+       this set-up, whose sources release rows about twenty times faster
+       than the product's, the row engine is over-subscribed as for
+       ``preview_latency_spec``, so the bulk stream no longer catches up.
+       A limit pipeline that adds the offset at its end instead of holding
+       the engine would take back about 12 cycles of a row below 16. It was
+       not tried.
    * - ``preview_latency_spec``
      - The sources and streams of ``preview_latency``, with the preview
        programmed by the viewfinder rules (seed 20). Every one of the 64
-       preview bands is timed and written within 1,872 cycles of its
-       release (band 15 of frame 3), but the bulk stream (320x256 on
+       preview bands is timed and written within 2,186 cycles of its
+       release (band 0 of frame 3; 1,872 before the row limit at the line
+       of output pixels), but the bulk stream (320x256 on
        source 1 at 40 cycles a row, three buffers, lead -2,000) never
        completes a frame. Its frame 0 is written up to band 9 when the SOF
        of cycle 82,097 overwrites its buffer, it drops with ``ERR_OVERRUN``
@@ -435,14 +453,17 @@ Missed or unmeasured targets
   smoother and the mesh arithmetic, NV12, bilinear filtering, several streams,
   errors and resets in traffic do not run at gate level.
 - Timing margin, latest: synthesis of the engine (``make synth``) at
-  ``66fab52``, with the row limit and the row budget, meets the clock in its
-  layout estimate with 99 ps to spare, against 192 ps at ``f492ccc``. The
-  latest path is new, inside the multiplier of the smoother's row budget
-  (``far_r`` to the partial product ``part_v_r`` of ``kv_smoother_budget``),
-  which the unit's own layout meets with +219.4 ps. Before buffering the
-  worst endpoints are in the resampler's tap loader (``look_r`` to
-  ``tap_r``, -12.7 ps, twelve endpoints negative), whose RTL did not change.
-  A further pipeline stage in the row budget's products was not tried.
+  ``96f7e03``, with the row limit at the line of output pixels, meets the
+  clock in its layout estimate with 33 ps to spare, against 99 ps at
+  ``66fab52`` and 192 ps at ``f492ccc``. The latest path is the same as at
+  ``66fab52``, inside the multiplier of the smoother's row budget (``far_r``
+  to the partial product ``part_v_r`` of ``kv_smoother_budget``), whose RTL
+  did not change, so the estimate moved with the rest of the engine (1.70 M
+  cells, 403,068 um2). Before buffering no endpoint is negative (the worst is
+  +18.0 ps, in the scheduler's lens points). The unit layouts meet the clock
+  at both corners, ``kv_smoother`` with +219.4 ps and ``kv_mesh`` with
+  +177.3 ps at the slow corner, both below the 278 ps margin. A further
+  pipeline stage in the row budget's products was not tried.
 - Timing margin: synthesis of the engine (``make synth``) on the RTL of
   ``fceca64``, aimed at 90% of the period, meets the clock in its layout
   estimate with 178 ps to spare, short of the 278 ps margin (282 ps on
@@ -558,8 +579,8 @@ Weaknesses
   row budget in use (review table R87).
 - Four RTL files are past the house limit of about 600 lines of logic:
   ``kv_smoother_clamp`` (688), ``kv_smoother_calc`` (703),
-  ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (683, with the row limit
-  already moved out into ``kv_mesh_limit``). The engine's further split
+  ``kv_sched_frame`` (696) and ``kv_mesh_engine`` (677, with the row limit
+  in ``kv_mesh_limit``, which has 574). The engine's further split
   (reciprocal write-back, register-file write select) was not made.
 - A yaw of 0.2 rad that takes the crop edge of the 1024x1024 set-up of
   ``projection_steep`` to about 87 degrees off the axis, past the marker
