@@ -714,7 +714,7 @@ module tb_mesh;
   function automatic axis_limit_t limit_axis(coord_row_t p, coord_row_t e, int last, longint w,
                                              int size);
     axis_limit_t a;
-    longint      lo, hi, k, least, most;
+    longint      lo, hi, k, least, most, band;
     lo = line_low();
     hi = line_high(size);
     k = 4096 * w;
@@ -730,9 +730,15 @@ module tb_mesh;
     a.fits = (least + a.offset * k >= lo) && (most + a.offset * k <= hi);
     a.near = magnitude(least - lo) <= LINE_NEAR || magnitude(most - hi) <= LINE_NEAR;
     a.wide_near = magnitude((most - least) - (hi - lo)) <= WIDTH_NEAR + k;
+    // A read column within the engine's own error of saturation, on its estimate and on the
+    // offset, can go either way. Any column further past must give the clamp.
+    band = (LINE_NEAR >>> 24) + (LINE_NEAR + k - 1) / k;
     for (int i = 0; i <= last; i++) begin
       if (e[i] + a.offset < -RAW_LIMIT || e[i] + a.offset > RAW_LIMIT - 1) a.fits = 1'b0;
-      if (e[i] + a.offset < -RAW_LIMIT + 32 || e[i] + a.offset > RAW_LIMIT - 33) a.wide_near = 1'b1;
+      if (magnitude(e[i] + a.offset + RAW_LIMIT) <= band
+          || magnitude(e[i] + a.offset - (RAW_LIMIT - 1)) <= band) begin
+        a.wide_near = 1'b1;
+      end
     end
     return a;
   endfunction
@@ -2990,6 +2996,100 @@ module tb_mesh;
           $sformatf("%0d rows clamped on x and %0d on y", rows_held[0], rows_held[1]));
   endtask
 
+  // A 2000x1500 source at a focal length of 16,000 pixels without correction, and a table that
+  // moves grid columns 0 to 31 left by 110 and up by 1,023 pixels and grid column 32 down by
+  // 1,023. Grid column 32 lies between vertex columns 31 and 32, so columns 0 to 31 take the
+  // first row's time, and column 32 takes the last row's. The source yaws 65 degrees during the
+  // readout, so estimate 2 of column 32 saturates at +32768, while columns 0 to 31 stay at
+  // their crop points moved by the table. With 900 output columns the cells are 29 pixels wide
+  // and the last output column lies on vertex column 31, so column 32 is read with a weight
+  // of zero. Column 0 lies 9 pixels past the left edge and the line fits the source once moved
+  // right, but column 32 would leave the coordinate format, so x of every row is clamped per
+  // vertex.
+  task automatic test_limit_saturate();
+    setup_t s;
+    int     last;
+    longint far_edge, k;
+    for (int b = 0; b < LENS_GRID_Y; b++) begin
+      for (int a = 0; a < LENS_GRID_X; a++) begin
+        lens_dx[0][0][LENS_GRID_X*b+a] = (a < LENS_GRID_X - 1) ? -110 * 32 : 0;
+        lens_dy[0][0][LENS_GRID_X*b+a] = (a < LENS_GRID_X - 1) ? -32736 : 32736;
+      end
+    end
+    write_table(0, 0);
+    s = still_setup(1, 2000, 1500, 900, 256, 100.0, 718.0, 10, 150);
+    s.fx = 16000.0;
+    s.fy = 16000.0;
+    s.scale_x = 2.0;
+    s.scale_y = 0.25;
+    s.lens_en = 1'b1;
+    s.lens_bank = 0;
+    s.lens_scale_x = int'((64'd1 << 24) * 100 / 6112);
+    s.lens_scale_y = int'((64'd1 << 24) * 16 / s.height);
+    s.lens_pad = table_pad(0, 0);
+    src_rate[0] = '{0.0, -65.0 * PI / 180.0 / real'((s.height - 1) * s.line_time), 0.0};
+    s.q_f = orientation_at(s.source, s.sof + 64'(s.exposure >> 1));
+    s.q_v = s.q_f;
+    run_frame(0, s);
+    s = setup[0];
+    last = last_read_column(s);
+    far_edge = 256 * longint'(s.width) - 128;
+    k = 4096 * line_weight(s, 0);
+    check(last == MESH_VTX_X - 1 && column_weight(s) == 0,
+          $sformatf("columns read up to %0d with weight %0d", last, column_weight(s)));
+
+    for (int j = 0; j < MESH_VTX_Y - 1; j++) begin
+      coord_row_t e, zero, p;
+      row_ref_t   r;
+      longint     least, most;
+      real        x2[MESH_VTX_X];
+      for (int i = 0; i < MESH_VTX_X; i++) begin
+        real x0, y0, y2;
+        solve_vertex(s, i, j, 1'b0, x0, y0, x2[i], y2);
+        e[i] = longint'($rtoi(stored_coord(x2[i]) * 256.0));
+        zero[i] = 0;
+      end
+      p = line_points(s, j, e, zero);
+      least = p[0];
+      most = p[0];
+      foreach (p[i]) begin
+        if (p[i] < least) least = p[i];
+        if (p[i] > most) most = p[i];
+      end
+      row_reference(s, j, r, r);
+
+      // the case in the model
+      check(r.axis[0].offset > 0 && least + r.axis[0].offset * k >= line_low()
+            && most + r.axis[0].offset * k <= line_high(s.width)
+            && e[last] + r.axis[0].offset > RAW_LIMIT - 1,
+            $sformatf("row %0d: offset %0d, line from %f to %f, column %0d at raw %0d", j,
+                      r.axis[0].offset, real'(least) / 2.0 ** 32, real'(most) / 2.0 ** 32, last,
+                      e[last]));
+      check(!r.axis[0].fits && !r.axis[0].wide_near && !r.axis[0].near,
+            $sformatf("row %0d: fits %0d, wide_near %0d, near %0d in the model", j,
+                      r.axis[0].fits, r.axis[0].wide_near, r.axis[0].near));
+
+      // the row as stored
+      check(longint'(stored[0][j][last].x) == far_edge,
+            $sformatf("row %0d: vertex column %0d at raw x %0d, solved at %f, not on the right edge",
+                      j, last, stored[0][j][last].x, x2[last]));
+      check(longint'(stored[0][j][0].x) == -128,
+            $sformatf("row %0d: vertex column 0 at x %f, solved at %f, not on the left edge", j,
+                      real'(stored[0][j][0].x) / 256.0, x2[0]));
+      for (int i = 1; i < last; i++) begin
+        check(distance(real'(stored[0][j][i].x) / 256.0, x2[i]) <= TOLERANCE,
+              $sformatf("row %0d: vertex column %0d at x %f, solved at %f", j, i,
+                        real'(stored[0][j][i].x) / 256.0, x2[i]));
+      end
+      if (j == 0) begin
+        $display("%s: row 0 offset %0d, column %0d at raw %0d, column 1 stored at x %f, solved at %f",
+                 test_name, r.axis[0].offset, last, e[last], real'(stored[0][0][1].x) / 256.0,
+                 x2[1]);
+      end
+    end
+    check(rows_held[0] == MESH_VTX_Y, $sformatf("%0d rows clamped on x", rows_held[0]));
+  endtask
+
   // The frame's row budget binds where the stream's budget does not, and a row budget of
   // zero, which the smoother gives where the margin is used up, holds every row at row 0's
   // camera.
@@ -3163,6 +3263,7 @@ module tb_mesh;
       "mesh_limit_still_1080": test_limit_still_1080();
       "mesh_limit_row16": test_limit_row16();
       "mesh_limit_clamp": test_limit_clamp();
+      "mesh_limit_saturate": test_limit_saturate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(negedge clk);
