@@ -1042,7 +1042,7 @@ product use; major means the same under a rarer sequence of events.
      - minor
      - The offset is taken only if no column that pixels read saturates;
        otherwise the coordinate is clamped.
-     - ``mesh_limit_clamp`` (unit)
+     - ``mesh_limit_saturate`` (unit)
    * - R96
      - The Accuracy sentence did not say which row 15 a model uses for row
        16, and its row-16 bound grew as ``4096 / wy``. Engine and model can

@@ -1737,6 +1737,11 @@ turn by its real shift and lowers a budget that the margins cannot hold
      - a lens table that makes one row's line wider than the source, so its
        x is clamped per vertex while its neighbours are stored as solved, and
        a marker in a read column of every row
+   * - ``mesh_limit_saturate``
+     - a lens table and a 65-degree yaw during the readout that saturate
+       column 32's estimate 2 at the top of the format while every row's
+       line would fit after its offset: the offset is refused and x clamped
+       per vertex, column 32 on the right edge
    * - ``limit_still_rows``, ``limit_still_rows_nv12``,
        ``limit_still_rows_eis``, ``limit_still_cols``
      - the still-camera cases at the engine's ports, P010 and NV12, with
@@ -2664,6 +2669,54 @@ included. That test gives ``fo.q_scan`` with the opposite sign so that every
 row's turn is negated, but the clamp and the Newton steps are odd in the turn,
 so without the negation the row camera names the same rotation and the
 vertices differ only by rounding.
+
+Rows M81, M82 and M85 to M90 cover the row limit at the line of output
+pixels. The rows M81 and M82 of the earlier limit pointed at lines that were
+rewritten, so they were redrawn by hand on the new logic with M85 to M90:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 16 30
+
+   * - row
+     - fault
+     - kind
+     - verdict
+   * - M81
+     - offset of a row below 16 rounded down instead of up
+     - data
+     - killed, ``mesh_extreme``
+   * - M82
+     - fit test on ``m`` instead of ``m + c K``
+     - control
+     - killed, ``mesh_extreme``
+   * - M85
+     - 2^23 term of ``lo`` added instead of subtracted
+     - data
+     - killed, ``mesh_extreme``
+   * - M86
+     - column ``I`` weighted by ``4096 - wx``
+     - data
+     - killed, ``mesh_extreme``
+   * - M87
+     - row 15 taken as the bottom row (``b`` and ``w`` of row 16)
+     - control
+     - killed, ``mesh_extreme``
+   * - M88
+     - saturation check of the read columns without the offset on the high
+       side
+     - control
+     - killed, ``mesh_limit_saturate``
+   * - M89
+     - clamp of the y axis to the x bound
+     - data
+     - killed, ``mesh_steep``
+   * - M90
+     - the engine does not wait for the offset
+     - control
+     - killed, ``mesh_lens_zero`` (assertion ``a_offset_ready``)
+
+M88 survived every test until ``mesh_limit_saturate`` was written for it.
 
 Release checklist
 -----------------

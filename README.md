@@ -214,7 +214,7 @@ sizes run only in `make product`.
 | equivalence of routed netlists | proved | `kv_mesh`, laid out on this tree, proved equal to its RTL with registers matched freely and unknowns free, as every earlier layout in `syn/README.rst` was | `make equiv` |
 | gate-level netlist | passes a top-level test and leaves reset with known control outputs from unknown state | met on the engine netlist of `96f7e03` (with the row limit at the line of output pixels): `reg_access` passes; `one_frame` runs a whole 256x256 P010 frame from an all-unknown start checked at the ports, 0 samples off, the bias check clean, `o_irq` matching on 28,343 cycles and every control output known on every one of 28,341 edges after reset; `one_frame_random` passes from random flop values with the same output and checks; about 13 minutes beside other work. The gate frame carries no lens table and no rolling-shutter motion | `make gate` |
 | line and branch coverage | 90% and the test plan's cover points | the whole run last passed on `0994459` (99.4% of lines, 98.3% of branches, 115 of 115 cover points) and was not run on this tree. The orient, smoother, mesh, writer and sched unit lists alone give the new and changed files of late latch and the band order 91.5% to 100% of lines and 95.3% to 100% of branches, 98.4% and 97.3% in all (`make coverage` with those lists) | `make coverage` |
-| one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 80 rows. M81 and M82 (the row limit's left allowance and its read columns) and M83 and M84 (the row budget's stretch operand and its bit compare) were chosen by hand on the new logic and are caught by `mesh_extreme`, `mesh_row_limit_overhang` and the smoother list; M69 and M71 were deleted with the budget rule of the check that they changed. Rows M72 to M80 cover the earlier defect mends; all are caught but M78, which `scripts/mutant_equiv.py` proved equivalent. The rows drawn over the late-latch and band-order lines are caught but M59, also proved equivalent. M15 is the one waiver. The earlier rows as before, and the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
+| one-line RTL faults | every fault caught or proved equivalent, at most two waived | met: 86 rows. M81, M82 and M85 to M90 (the row limit at the line of output pixels: the offset's rounding, the fit test, the rounding bound, the column-I weight, the row-16 selection, the saturation check, the clamp bound and the engine's wait) were chosen by hand on the new logic and are caught by `mesh_extreme`, `mesh_limit_saturate`, `mesh_steep` and `mesh_lens_zero`; M83 and M84 (the row budget's stretch operand and its bit compare) by the smoother list; M69 and M71 were deleted with the budget rule of the check that they changed. Rows M72 to M80 cover the earlier defect mends; all are caught but M78, which `scripts/mutant_equiv.py` proved equivalent. The rows drawn over the late-latch and band-order lines are caught but M59, also proved equivalent. M15 is the one waiver. The earlier rows as before, and the deliberate test bug of the bias check (M33) caught by `one_nv12_bilinear` | `make mutants` |
 | proofs | pass | 19 tasks, every proof unbounded: the service bound of each of the four streams; the scheduler producer gate (both sources, with the lens check left out of that harness, whose source has no table); the planner producer gate; the MSHR file; the read-master ID tracker at four MSHRs (six MSHRs covered, proof open); the takeover's classification of one set; the holder masks of the first and last set of a bank over time, and the oldest walk refused only while a way of its stream is pending, each failed on planted faults in scratch copies | `make formal JOBS=2` |
 
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
