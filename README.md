@@ -220,14 +220,17 @@ sizes run only in `make product`.
 `make lint`, `make elab`, `make test`, `make mutants` and `make formal` run in
 CI. `make coverage`, `make regress`, `make product`, `make synth`, `make pnr`,
 `make equiv` and `make gate` run outside it, in the release checklist.
-`.ci/run` on a clean clone of `7a324bf` with an empty HOME and four jobs, on
-the eight-core machine, took 21.5 minutes: `make test` 375 tests, 366 passing
-and the 9 listed failures each failing only as listed, in 118.8 CPU-minutes;
-mutants 77 killed, M59 and M78 proved equivalent and M15 waived; formal 19 of
-19. It was not timed on two cores. The last two-core run, on `8a18af6`, took
-68 minutes with 129 CPU-minutes of tests, so this run's tests come to about
-63 minutes on two cores and the whole run to about 76 with the mutants and
-proofs, inside the 90 minutes CI allows, by that estimate only. Layout runs unit by unit because the engine is far past the
+`.ci/run` on a clean clone of `b27dc27` with an empty HOME and four jobs, on
+the eight-core machine, took 25.7 minutes: `make test` 385 tests, 375 passing
+and the 10 listed failures each failing only as listed, in 136.0 CPU-minutes;
+mutants 83 killed, M59 and M78 proved equivalent and M15 waived; formal 19 of
+19. The commits after it change documents only. It was not timed on two
+cores. The last two-core run, on `8a18af6`, took 68 minutes in all with 129
+CPU-minutes of tests. Scaled by this run's 136.0 CPU-minutes that is about 72
+minutes. The 33 mutant rows added since then are a small part of the mutant
+step, which took about a minute of this run with four jobs, so the whole run
+comes to about 75 minutes on two cores, inside the 90 minutes CI allows, by
+that estimate only. Layout runs unit by unit because the engine is far past the
 size the flow takes in one run; `syn/README.rst` describes the set-up.
 
 ## Known issues
