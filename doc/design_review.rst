@@ -31,8 +31,8 @@ small-angle row budget) changed the mesh, the smoother and the check, and a
 reviewer who had not worked on them found R84 to R94 in the new
 specification text before its RTL. A defect found at the engine's ports (the
 row limit moved a still camera's crop at the last vertex row and column)
-changed the row limit again, and a reviewer who had not worked on it found
-R95 to R105 in the new text before its RTL.
+changed the row limit again, and a fresh review of the new text before its
+RTL gave R95 to R105.
 Every case below was checked against the plan
 or the specification, and the plan, the specification or the design was
 changed. The last column names the test or run that covers the case. A test
